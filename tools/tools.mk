@@ -1,0 +1,40 @@
+# house tool commands; the rest of the build names only make variables
+
+SIM := poppy sim
+SIM_CACHE = $(BUILD)/sim/cache
+
+# $(1) unit (top or a unit name), $(2) test, $(3) seed
+define SIM_RUN
+	@mkdir -p $(BUILD)/sim
+	if [ "$(1)" = "top" ]; then \
+	  $(SIM) --cache $(SIM_CACHE) -F $(RTL_F) -F dv/tb/tb.f dv/model/sht_model.c --top tb_top \
+	    --seed $(3) --two-state=random:$(3) --two-state-module $(TOP) +TEST=$(2) +SEED=$(3); \
+	else \
+	  $(SIM) --cache $(SIM_CACHE) -F dv/unit/$(1)/unit.f --top tb_$(1) --seed $(3) +TEST=$(2) +SEED=$(3); \
+	fi 2>&1 | tee $(BUILD)/sim/$(1)_$(2)_$(3).log
+endef
+
+ELAB_RUN = gatesyn lint --top $(TOP) --rules chip --no-latches \
+	$(addprefix --ours rtl/ram/model/,$(shell cat $(MACRO_F))) -F $(RTL_F) \
+	2>&1 | tee $(BUILD)/elab/lint.log
+
+SYNTH_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(TOP) $(BUILD)/synth \
+	2>&1 | tee $(BUILD)/synth/synth.log
+
+SIM_ELAB = poppy elab
+
+.PHONY: tools-check
+tools-check:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
+
+# compile only, to tell a build error from a failing test
+.PHONY: sim-elab
+sim-elab:
+	@mkdir -p $(BUILD)/sim
+	if [ "$(UNIT)" = "top" ]; then \
+	  $(SIM_ELAB) -F $(RTL_F) -F dv/tb/tb.f --top tb_top; \
+	else \
+	  $(SIM_ELAB) -F dv/unit/$(UNIT)/unit.f --top tb_$(UNIT); \
+	fi > $(BUILD)/sim/elab_$(UNIT).log 2>&1

@@ -101,7 +101,7 @@ package sht_pkg;
 
   typedef struct packed {
     bank_t bank;
-    row_t row;
+    row_t  row;
   } cell_id_t;
 
   // two cells of one beat; c1 is meaningless when two is low
@@ -113,32 +113,32 @@ package sht_pkg;
 
   // where admission charged a copy
   typedef enum logic [1:0] {
-    CHG_MIN  = 2'd0,
+    CHG_MIN = 2'd0,
     CHG_POOL = 2'd1,
     CHG_HDRM = 2'd2,
     CHG_REFILL = 2'd3
   } charge_e;
 
   typedef enum logic [1:0] {
-    DEC_DROP = 2'd0,
+    DEC_DROP  = 2'd0,
     DEC_ADMIT = 2'd1,
-    DEC_MARK = 2'd2
+    DEC_MARK  = 2'd2
   } decision_e;
 
   typedef enum logic [2:0] {
-    DROP_NONE = 3'd0,
-    DROP_DESC = 3'd1,
-    DROP_POOL = 3'd2,
+    DROP_NONE   = 3'd0,
+    DROP_DESC   = 3'd1,
+    DROP_POOL   = 3'd2,
     DROP_THRESH = 3'd3,
-    DROP_WRED = 3'd4,
-    DROP_HDRM = 3'd5,
+    DROP_WRED   = 3'd4,
+    DROP_HDRM   = 3'd5,
     DROP_BUFFER = 3'd6
   } drop_reason_e;
 
   typedef enum logic [1:0] {
-    MIG_NORMAL = 2'd0,
+    MIG_NORMAL   = 2'd0,
     MIG_SPILLING = 2'd1,
-    MIG_CLOSING = 2'd2
+    MIG_CLOSING  = 2'd2
   } mig_state_e;
 
   // ingress tuser, sampled on the first beat
@@ -210,9 +210,25 @@ package sht_pkg;
     logic desc;
   } adm_rel_t;
 
+  // beat held by ingress until its decision is known
+  typedef struct packed {
+    logic [BEAT_DATA_W-1:0] data;
+    logic sop;
+    logic eop;
+    logic discard;
+    logic two;
+    logic [LAST_BYTES_W-1:0] last_bytes;
+    logic err;
+    pkt_bytes_t bytes;
+    pkt_cells_t cells;
+    pkt_cells_t unused_cells;
+    qid_t qid;
+    iclass_t iclass;
+  } ing_beat_t;
+
   // enqueue into the queue manager
   typedef struct packed {
-    qid_t qid;
+    qid_t  qid;
     desc_t desc;
   } qm_enq_t;
 
@@ -225,7 +241,7 @@ package sht_pkg;
 
   // launched packet towards dequeue
   typedef struct packed {
-    qid_t qid;
+    qid_t  qid;
     port_t port;
     desc_t desc;
   } launch_t;

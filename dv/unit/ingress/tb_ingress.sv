@@ -1,0 +1,435 @@
+module tb_ingress;
+  import sht_pkg::*;
+
+  localparam int unsigned WATCHDOG = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic init_done;
+  logic in_tvalid;
+  logic in_tready;
+  logic [BEAT_DATA_W-1:0] in_tdata;
+  logic in_tlast;
+  in_user_t in_tuser;
+  logic adm_req_valid;
+  adm_req_t adm_req;
+  logic adm_req_ready;
+  logic adm_dec_valid;
+  adm_dec_t adm_dec;
+  logic cbw_valid;
+  logic cbw_ready;
+  logic [BEAT_DATA_W-1:0] cbw_data;
+  logic cbw_two;
+  logic cbw_sop;
+  logic cbw_eop;
+  refcnt_t cbw_refcnt;
+  logic [LAST_BYTES_W-1:0] cbw_last_bytes;
+  logic cbw_pair_valid;
+  pair_t cbw_pair;
+  logic enq_valid;
+  qm_enq_t enq;
+  logic enq_ready;
+  logic rel_valid;
+  adm_rel_t rel;
+  logic rel_ready;
+  logic len_err;
+  logic qid_err;
+  logic mcast_discard;
+
+  sht_ingress dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_init_done     (init_done),
+      .i_in_tvalid     (in_tvalid),
+      .o_in_tready     (in_tready),
+      .i_in_tdata      (in_tdata),
+      .i_in_tkeep      ('1),
+      .i_in_tlast      (in_tlast),
+      .i_in_tuser      (in_tuser),
+      .o_adm_req_valid (adm_req_valid),
+      .o_adm_req       (adm_req),
+      .i_adm_req_ready (adm_req_ready),
+      .i_adm_dec_valid (adm_dec_valid),
+      .i_adm_dec       (adm_dec),
+      .o_cbw_valid     (cbw_valid),
+      .i_cbw_ready     (cbw_ready),
+      .o_cbw_data      (cbw_data),
+      .o_cbw_two       (cbw_two),
+      .o_cbw_sop       (cbw_sop),
+      .o_cbw_eop       (cbw_eop),
+      .o_cbw_refcnt    (cbw_refcnt),
+      .o_cbw_last_bytes(cbw_last_bytes),
+      .i_cbw_pair_valid(cbw_pair_valid),
+      .i_cbw_pair      (cbw_pair),
+      .o_enq_valid     (enq_valid),
+      .o_enq           (enq),
+      .i_enq_ready     (enq_ready),
+      .o_rel_valid     (rel_valid),
+      .o_rel           (rel),
+      .i_rel_ready     (rel_ready),
+      .o_len_err       (len_err),
+      .o_qid_err       (qid_err),
+      .o_mcast_discard (mcast_discard)
+  );
+
+  // expected per packet, built from the sideband alone
+  typedef struct {
+    int length;
+    int beats_sent;
+    bit mcast;
+    int qid;
+    int iclass;
+    bit ecn;
+    bit valid_len;
+    bit err;
+    int eff_bytes;
+  } pkt_t;
+
+  typedef struct {
+    decision_e decision;
+    adm_dec_t  dec;
+  } verdict_t;
+
+  pkt_t sent[$];
+  pkt_t requested[$];
+  adm_dec_t pending_dec[$];
+  int dec_delay[$];
+  verdict_t verdicts[$];
+  logic [BEAT_DATA_W-1:0] beat_data[$];
+  pair_t write_pairs[$];
+  int errors = 0;
+  int writes_seen = 0;
+  int descs_seen = 0;
+  int rels_seen = 0;
+  int len_errs_seen = 0;
+  int mcast_seen = 0;
+  int cycle = 0;
+  int pair_counter = 0;
+  string test_name;
+  int drop_percent = 20;
+  int ready_percent = 90;
+  int short_percent = 0;
+  int adm_ready_percent = 95;
+  int send_start = 0;
+  int send_cycles = 0;
+
+  task automatic fail(string what);
+    errors++;
+    $display("FAIL cycle %0d: %s", cycle, what);
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // admission stand-in: fixed latency, random verdict
+  always @(posedge clk) begin
+    adm_dec_valid <= 1'b0;
+    if (rst_n && adm_req_valid && adm_req_ready) begin
+      adm_dec_t verdict;
+      pkt_t expect_pkt;
+      verdict = '0;
+      case ($urandom_range(
+          99
+      ) < drop_percent ? 0 : $urandom_range(
+          1, 2
+      ))
+        0: verdict.decision = DEC_DROP;
+        1: verdict.decision = DEC_ADMIT;
+        default: verdict.decision = DEC_MARK;
+      endcase
+      verdict.charge = charge_e'($urandom_range(2));
+      verdict.pool = pool_t'($urandom_range(3));
+      verdict.lossless = 1'($urandom_range(1));
+      if (requested.size() == 0) fail("request without a packet");
+      else begin
+        expect_pkt = requested.pop_front();
+        if (adm_req.qid != qid_t'(expect_pkt.qid) || adm_req.bytes != pkt_bytes_t'(expect_pkt.length)
+            || adm_req.cells != pkt_cells_t'((expect_pkt.length + 63) / 64)
+            || adm_req.iclass != iclass_t'(expect_pkt.iclass) || adm_req.ecn_capable != expect_pkt.ecn)
+          fail($sformatf(
+               "request fields qid %0d bytes %0d cells %0d",
+               adm_req.qid,
+               adm_req.bytes,
+               adm_req.cells
+               ));
+      end
+      pending_dec.push_back(verdict);
+      dec_delay.push_back(ADM_LAT - 1);
+      verdicts.push_back('{verdict.decision, verdict});
+    end
+    foreach (dec_delay[i]) dec_delay[i]--;
+    if (dec_delay.size() > 0 && dec_delay[0] < 0) begin
+      void'(dec_delay.pop_front());
+      adm_dec <= pending_dec.pop_front();
+      adm_dec_valid <= 1'b1;
+    end
+  end
+
+  // cell buffer stand-in
+  always @(posedge clk) begin
+    cbw_ready <= ($urandom_range(99) < ready_percent);
+    enq_ready <= ($urandom_range(99) < ready_percent);
+    rel_ready <= ($urandom_range(99) < 50);
+    adm_req_ready <= ($urandom_range(99) < adm_ready_percent);
+    cbw_pair_valid <= 1'b0;
+    if (rst_n && cbw_valid && cbw_ready) begin
+      pair_t pair;
+      pair.two = cbw_two;
+      pair.c0  = cell_id_t'(pair_counter);
+      pair.c1  = cell_id_t'(pair_counter + 1);
+      pair_counter += 2;
+      cbw_pair <= pair;
+      cbw_pair_valid <= 1'b1;
+      write_pairs.push_back(pair);
+      writes_seen++;
+    end
+    if (rst_n && len_err) len_errs_seen++;
+    if (rst_n && mcast_discard) mcast_seen++;
+    if (rst_n && qid_err) fail("queue error with a 10-bit queue");
+  end
+
+  // scoreboard of writes and descriptors
+  int packet_index = 0;
+  int beat_index = 0;
+  pkt_t cur;
+  verdict_t cur_verdict;
+  pkt_t admitted_pkts[$];
+  verdict_t admitted_verdicts[$];
+  int rel_cells_expect[$];
+
+  function automatic int beats_of_pkt(pkt_t p);
+    return p.err && p.beats_sent < (p.length + 127) / 128 ? p.beats_sent : (p.length + 127) / 128;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && cbw_valid && cbw_ready) begin
+      if (beat_index == 0) begin
+        if (admitted_pkts.size() == 0) fail("write with no admitted packet");
+        else begin
+          cur = admitted_pkts[0];
+          cur_verdict = admitted_verdicts[0];
+        end
+      end
+      begin
+        int total;
+        int rem;
+        total = beats_of_pkt(cur);
+        rem   = cur.eff_bytes - 128 * beat_index;
+        if (cbw_sop != (beat_index == 0)) fail("sop flag");
+        if (cbw_eop != (beat_index == total - 1))
+          fail($sformatf("eop flag beat %0d of %0d", beat_index, total));
+        if (cbw_two != (rem > 64)) fail($sformatf("two flag, %0d bytes left", rem));
+        if (cbw_refcnt != 1) fail("refcnt");
+        if (cbw_eop && cbw_last_bytes != LAST_BYTES_W'(cur.eff_bytes % 64)) fail("last bytes");
+        if (cbw_data[31:0] != 32'(cur.qid * 65536 + beat_index))
+          fail($sformatf(
+               "beat data %h, expected queue %0d beat %0d", cbw_data[31:0], cur.qid, beat_index));
+        beat_index++;
+        if (beat_index == total) begin
+          beat_index = 0;
+          void'(admitted_pkts.pop_front());
+          void'(admitted_verdicts.pop_front());
+        end
+      end
+    end
+  end
+
+  pkt_t desc_expect[$];
+  verdict_t desc_verdict[$];
+  int write_count_at_head[$];
+
+  always @(posedge clk) begin
+    if (rst_n && enq_valid && enq_ready) begin
+      descs_seen++;
+      if (desc_expect.size() == 0) fail("descriptor without an admitted packet");
+      else begin
+        pkt_t p;
+        verdict_t v;
+        int first_write;
+        p = desc_expect.pop_front();
+        v = desc_verdict.pop_front();
+        first_write = write_count_at_head.pop_front();
+        if (enq.qid != qid_t'(p.qid)) fail("descriptor queue");
+        if (enq.desc.bytes != pkt_bytes_t'(p.eff_bytes))
+          fail($sformatf("descriptor bytes %0d, expected %0d", enq.desc.bytes, p.eff_bytes));
+        if (enq.desc.cells != pkt_cells_t'((p.eff_bytes + 63) / 64)) fail("descriptor cells");
+        if (enq.desc.err != p.err) fail("descriptor error flag");
+        if (enq.desc.mark != (v.decision == DEC_MARK)) fail("descriptor mark");
+        if (enq.desc.pool != v.dec.pool || enq.desc.charge != v.dec.charge)
+          fail("descriptor charge");
+        if (enq.desc.iclass != iclass_t'(p.iclass)) fail("descriptor class");
+        if (enq.desc.head != write_pairs[first_write]) fail("descriptor head pair");
+      end
+    end
+    if (rst_n && rel_valid && rel_ready) begin
+      rels_seen++;
+      if (rel_cells_expect.size() == 0) fail("release without a short packet");
+      else if (rel.cells != pkt_cells_t'(rel_cells_expect.pop_front()) || rel.desc || !rel.class_release)
+        fail($sformatf("release of %0d cells", rel.cells));
+    end
+  end
+
+  // keeps the expected lists in decision order
+  int writes_planned = 0;
+  always @(posedge clk) begin
+    if (rst_n && adm_dec_valid) begin
+      pkt_t p;
+      verdict_t v;
+      p = decided_q.pop_front();
+      v = verdicts.pop_front();
+      if (v.decision != DEC_DROP) begin
+        admitted_pkts.push_back(p);
+        admitted_verdicts.push_back(v);
+        desc_expect.push_back(p);
+        desc_verdict.push_back(v);
+        write_count_at_head.push_back(writes_planned);
+        writes_planned += beats_of_pkt(p);
+        if (p.eff_bytes < p.length) begin
+          rel_cells_expect.push_back((p.length + 63) / 64 - (p.eff_bytes + 63) / 64);
+        end
+      end
+    end
+  end
+
+  pkt_t decided_q[$];
+
+  task automatic send_packet(int length, int beats_sent, bit mcast);
+    pkt_t p;
+    int   declared;
+    p.length = length;
+    p.beats_sent = beats_sent;
+    p.mcast = mcast;
+    p.qid = $urandom_range(1023);
+    p.iclass = $urandom_range(5) * 8 + $urandom_range(7);
+    p.ecn = 1'($urandom_range(1));
+    p.valid_len = (length >= 64 && length <= 9216);
+    declared = (length + 127) / 128;
+    p.err = p.valid_len && !mcast && (beats_sent != declared);
+    p.eff_bytes = (p.valid_len && beats_sent < declared) ? 128 * beats_sent : length;
+    if (p.valid_len && !mcast) begin
+      requested.push_back(p);
+      decided_q.push_back(p);
+    end
+    sent.push_back(p);
+    // drive and sample in mid-cycle so the handshake never races the clock edge
+    for (int beat = 0; beat < beats_sent; beat++) begin
+      @(negedge clk);
+      in_tvalid = 1'b1;
+      in_tdata = {$urandom(), $urandom(), 32'(p.qid * 65536 + beat)};
+      in_tlast = (beat == beats_sent - 1);
+      in_tuser = '{
+          ecn_capable: p.ecn,
+          length: pkt_bytes_t'(length),
+          group: 8'($urandom()),
+          mcast: mcast,
+          qid: qid_t'(p.qid),
+          prio: prio_t'(p.iclass % 8),
+          port: port_t'(p.iclass / 8)
+      };
+      while (!in_tready) @(negedge clk);
+    end
+  endtask
+
+  int expected_len_errs = 0;
+  int expected_mcast = 0;
+
+  task automatic random_traffic(int count);
+    for (int i = 0; i < count; i++) begin
+      int kind;
+      int length;
+      int declared;
+      int beats;
+      bit mcast;
+      kind   = $urandom_range(99);
+      length = (kind < 40) ? 64 + $urandom_range(64) : $urandom_range(64, 9216);
+      if (kind >= 96) length = (kind == 99) ? 9217 + $urandom_range(100) : $urandom_range(1, 63);
+      declared = (length + 127) / 128;
+      beats = declared;
+      mcast = ($urandom_range(99) < 5);
+      if ($urandom_range(99) < short_percent && declared > 1)
+        beats = $urandom_range(1, declared - 1);
+      else if ($urandom_range(99) < short_percent) beats = declared + $urandom_range(1, 3);
+      if (length < 64 || length > 9216) expected_len_errs++;
+      else if (mcast) expected_mcast++;
+      else if (beats != declared) expected_len_errs++;
+      send_packet(length, beats, mcast);
+      if ($urandom_range(99) < 10) begin
+        @(negedge clk);
+        in_tvalid = 1'b0;
+        repeat ($urandom_range(0, 4)) @(negedge clk);
+      end
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    in_tvalid = 1'b0;
+    in_tlast = 1'b0;
+    in_tdata = '0;
+    in_tuser = '0;
+    init_done = 1'b0;
+    adm_dec_valid = 1'b0;
+    adm_dec = '0;
+    cbw_ready = 1'b0;
+    enq_ready = 1'b0;
+    rel_ready = 1'b0;
+    adm_req_ready = 1'b1;
+    cbw_pair_valid = 1'b0;
+    cbw_pair = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    if (in_tready) fail("TREADY before init done");
+    init_done <= 1'b1;
+    case (test_name)
+      "random": random_traffic(400);
+      "back_to_back": begin
+        drop_percent = 10;
+        ready_percent = 100;
+        adm_ready_percent = 100;
+        repeat (2) @(posedge clk);
+        send_start = cycle;
+        for (int i = 0; i < 300; i++) send_packet(64, 1, 1'b0);
+        @(negedge clk);
+        in_tvalid   = 1'b0;
+        send_cycles = cycle - send_start;
+      end
+      "length_errors": begin
+        short_percent = 40;
+        random_traffic(300);
+      end
+      default:  fail($sformatf("unknown test %s", test_name));
+    endcase
+    @(negedge clk);
+    in_tvalid = 1'b0;
+    repeat (400) @(posedge clk);
+    if (rel_cells_expect.size() != 0)
+      fail($sformatf("%0d releases never came", rel_cells_expect.size()));
+    if (desc_expect.size() != 0) fail($sformatf("%0d descriptors never came", desc_expect.size()));
+    if (len_errs_seen != expected_len_errs)
+      fail($sformatf("length errors %0d, expected %0d", len_errs_seen, expected_len_errs));
+    if (mcast_seen != expected_mcast)
+      fail($sformatf("multicast discards %0d, expected %0d", mcast_seen, expected_mcast));
+    if (test_name == "back_to_back" && send_cycles > 300 + 2)
+      fail($sformatf("300 one-beat packets took %0d cycles", send_cycles));
+    if (errors == 0)
+      $display(
+          "PASS %s: %0d writes, %0d descriptors, %0d releases",
+          test_name,
+          writes_seen,
+          descs_seen,
+          rels_seen
+      );
+    else $error("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $error("FAIL watchdog after %0d cycles", WATCHDOG);
+    $finish;
+  end
+
+endmodule

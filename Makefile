@@ -1,0 +1,63 @@
+# Shehnai-TM build and test entry points
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD ?= build
+TEST ?=
+SEED ?= 1
+UNIT ?= top
+
+RTL_F := rtl/sht.f
+MACRO_F := rtl/ram/model/macros.f
+TOP := sht_top
+
+include tools/tools.mk
+-include models/model.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab synth coverage formal mutants model pnr clean
+
+all: lint test elab
+
+# lint: the simulation view (assertions in) and the synthesis view (macros in)
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -F $(RTL_F)
+	verilator --lint-only -Wall -DSYNTHESIS --top-module $(TOP) lint/waivers.vlt -F $(MACRO_F) -F $(RTL_F)
+
+lint-slang:
+	slang --quiet --top $(TOP) -F $(RTL_F)
+	slang --quiet --top $(TOP) -DSYNTHESIS -F $(MACRO_F) -F $(RTL_F)
+
+# one test with TEST= (UNIT=top or a unit name), else the regression list
+test:
+ifeq ($(TEST),)
+	scripts/regress.sh
+else
+	@mkdir -p $(BUILD)/sim
+	$(call SIM_RUN,$(UNIT),$(TEST),$(SEED))
+endif
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_RUN)
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_RUN)
+
+mutants:
+	scripts/mutants.sh run
+
+coverage formal pnr:
+	@echo "make $@: not built yet in this release (see the known issues in the README)" >&2
+	@false
+
+ifeq ($(wildcard models/model.mk),)
+model:
+	@echo "make model: models/model.mk is missing" >&2
+	@false
+endif
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,126 @@
+#!/usr/bin/env bash
+# draw: adds rows to the mutant table; run: applies each enabled row to a copy and runs its test
+set -u
+cd "$(dirname "$0")/.."
+table=dv/mutants/table.tsv
+enabled=dv/mutants/enabled.txt
+waived=dv/mutants/waived.txt
+build=${BUILD:-build}/mutants
+units=(ingress admit cellbuf qm sched deq regs)
+shares=(4 5 5 4 4 4 4)
+
+# fixed operator list, first match wins
+operators=('==|!=' '!=|==' '&&|||' '|||&&' ' + | - ' ' - | + ' ' < | <= ' ' > | >= ' ' >= | > ' "1'b1|1'b0" "1'b0|1'b1" ' & | | ' ' | | & ')
+
+mutate() {
+  local text=$1 pair from to
+  for pair in "${operators[@]}"; do
+    from=${pair%%|*}
+    to=${pair#*|}
+    [ "$pair" = '&&|||' ] && { from='&&'; to='||'; }
+    [ "$pair" = '|||&&' ] && { from='||'; to='&&'; }
+    if [[ "$text" == *"$from"* ]]; then
+      printf '%s' "${text/"$from"/"$to"}"
+      return 0
+    fi
+  done
+  return 1
+}
+
+candidates() {
+  local kind=$1
+  shift
+  awk -v kind="$kind" '
+    FNR == 1 { skip = 0 }
+    /`ifndef SYNTHESIS/ { skip = 1 }
+    /`endif/ { skip = 0; next }
+    skip { next }
+    /^[ \t]*\/\// { next }
+    /^[ \t]*(logic|localparam|parameter|input|output|typedef|import|module|function|endfunction)/ { next }
+    /(==|!=|&&|\|\||[^<=!] [-+<>] |>=|1.b[01]| [&|] )/ {
+      control = ($0 ~ /(if \(|case|state|\? |&&|\|\|)/)
+      if ((kind == "control") == control) print FILENAME ":" FNR
+    }' "$@"
+}
+
+draw() {
+  mkdir -p dv/mutants
+  [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
+  local next index unit share files kind count pick file line old new
+  next=$(($(wc -l < "$table")))
+  for index in "${!units[@]}"; do
+    unit=${units[$index]}
+    share=${shares[$index]}
+    grep -q -P "^[0-9]+\t$unit\t" "$table" && continue
+    files=(rtl/"$unit"/*.sv)
+    [ -e "${files[0]}" ] || { echo "mutants: no RTL for $unit" >&2; return 1; }
+    for kind in control data; do
+      count=$((kind == control ? (share + 1) / 2 : share / 2))
+      while read -r pick; do
+        file=${pick%%:*}
+        line=${pick##*:}
+        old=$(sed -n "${line}p" "$file")
+        new=$(mutate "$old") || continue
+        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$kind" "$file" "$line" \
+          "$old" "$new" "$(default_test "$unit")" >> "$table"
+        next=$((next + 1))
+      done < <(candidates "$kind" "${files[@]}" | shuf --random-source=<(yes "$unit") -n "$count")
+    done
+  done
+}
+
+default_test() {
+  awk -v unit="$1" '$1 == unit { print $1 ":" $2 ":" $3; exit }' dv/unit/list.txt
+}
+
+run() {
+  [ -f "$table" ] || { echo "mutants: $table is missing" >&2; return 1; }
+  [ -f "$enabled" ] || { echo "mutants: $enabled is missing" >&2; return 1; }
+  local killed=0 survived=0 errors=0 skipped=0
+  local id unit kind file line old new test copy current tunit ttest tseed
+  while IFS=$'\t' read -r id unit kind file line old new test; do
+    [ "$id" = id ] && continue
+    if ! grep -q -x "$unit" "$enabled"; then
+      skipped=$((skipped + 1))
+      continue
+    fi
+    copy=$build/$id
+    rm -rf "$copy"
+    mkdir -p "$copy"
+    tar -c --exclude=./build --exclude=./.git . | tar -x -C "$copy"
+    current=$(sed -n "${line}p" "$copy/$file")
+    if [ "$current" != "$old" ]; then
+      echo "MUTANT $id: line $file:$line no longer holds its old text"
+      errors=$((errors + 1))
+      continue
+    fi
+    NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
+      "$copy/$file" > "$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
+    IFS=: read -r tunit ttest tseed <<< "$test"
+    if ! make -s -C "$copy" sim-elab UNIT="$tunit" BUILD=build > /dev/null 2>&1; then
+      echo "MUTANT $id: does not build ($file:$line)"
+      errors=$((errors + 1))
+      continue
+    fi
+    if make -s -C "$copy" test UNIT="$tunit" TEST="$ttest" SEED="$tseed" BUILD=build \
+        > "$copy/test.log" 2>&1 && ! grep -q -E '^(FAIL|Error|%Error)' "$copy/test.log"; then
+      if grep -q -x "$id" <(cut -f1 "$waived" 2> /dev/null); then
+        echo "MUTANT $id: survived, waived ($(grep -P "^$id\t" "$waived" | cut -f2))"
+      else
+        echo "MUTANT $id: SURVIVED $file:$line against $test"
+        survived=$((survived + 1))
+      fi
+    else
+      echo "MUTANT $id: killed by $test"
+      killed=$((killed + 1))
+    fi
+  done < "$table"
+  echo "mutants: $killed killed, $survived survived, $errors errors, $skipped not yet enabled"
+  [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ] && [ "$killed" -gt 0 ]
+}
+
+case "${1:-}" in
+  draw) draw ;;
+  run) run ;;
+  *) echo "usage: $0 draw|run" >&2; exit 2 ;;
+esac

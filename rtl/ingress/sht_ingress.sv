@@ -66,6 +66,8 @@ module sht_ingress
   logic beat_fire;
   logic first_beat;
   logic length_ok;
+  logic port_ok;
+  logic accepted_kind;
   logic request;
   logic beat_fifo_full;
   ing_beat_t beat_in;
@@ -138,8 +140,10 @@ module sht_ingress
   assign first_beat = (pkt_state_r == PKT_IDLE);
   assign length_ok = (user.length >= PKT_BYTES_W'(MIN_PKT_BYTES)) &&
       (user.length <= PKT_BYTES_W'(MAX_PKT_BYTES));
+  assign port_ok = (user.port < port_t'(NUM_PORTS));
+  assign accepted_kind = length_ok && port_ok && !user.mcast;
   assign request = i_in_tvalid && i_rst_n && i_init_done && !beat_fifo_full && first_beat &&
-      length_ok && !user.mcast;
+      accepted_kind;
 
   assign beat_length = first_beat ? user.length : length_r;
   assign beat_remain = first_beat ? user.length : remain_r;
@@ -162,7 +166,7 @@ module sht_ingress
     beat_in.data = i_in_tdata;
     beat_in.sop = first_beat;
     beat_in.eop = declared_last || i_in_tlast;
-    beat_in.discard = first_beat ? !(length_ok && !user.mcast) : (pkt_state_r == PKT_DISCARD);
+    beat_in.discard = first_beat ? !accepted_kind : (pkt_state_r == PKT_DISCARD);
     beat_in.two = !declared_last || (beat_remain > PKT_BYTES_W'(CELL_BYTES));
     beat_in.last_bytes = early_last ? '0 : LAST_BYTES_W'(beat_length[5:0]);
     beat_in.err = early_last || late;
@@ -231,10 +235,8 @@ module sht_ingress
 
   assign o_len_err = beat_fire && ((first_beat && !length_ok) ||
       (pkt_state_r != PKT_DISCARD && !beat_in.discard && (early_last || late)));
-  assign o_mcast_discard = beat_fire && first_beat && length_ok && user.mcast;
-
-  // every 10-bit queue and 8-bit group is in range
-  assign o_qid_err = 1'b0;
+  assign o_qid_err = beat_fire && first_beat && length_ok && !port_ok;
+  assign o_mcast_discard = beat_fire && first_beat && length_ok && port_ok && user.mcast;
 
   sht_fifo #(
       .DEPTH(BEAT_DEPTH),

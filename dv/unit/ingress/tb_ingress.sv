@@ -105,6 +105,8 @@ module tb_ingress;
   int rels_seen = 0;
   int len_errs_seen = 0;
   int mcast_seen = 0;
+  int qid_errs_seen = 0;
+  int expected_qid_errs = 0;
   int cycle = 0;
   int pair_counter = 0;
   string test_name;
@@ -186,7 +188,7 @@ module tb_ingress;
     end
     if (rst_n && len_err) len_errs_seen++;
     if (rst_n && mcast_discard) mcast_seen++;
-    if (rst_n && qid_err) fail("queue error with a 10-bit queue");
+    if (rst_n && qid_err) qid_errs_seen++;
   end
 
   // scoreboard of writes and descriptors
@@ -294,16 +296,16 @@ module tb_ingress;
 
   pkt_t decided_q[$];
 
-  task automatic send_packet(int length, int beats_sent, bit mcast);
+  task automatic send_packet(int length, int beats_sent, bit mcast, int port = -1);
     pkt_t p;
     int   declared;
     p.length = length;
     p.beats_sent = beats_sent;
     p.mcast = mcast;
     p.qid = $urandom_range(1023);
-    p.iclass = $urandom_range(5) * 8 + $urandom_range(7);
+    p.iclass = (port < 0 ? $urandom_range(5) : port) * 8 + $urandom_range(7);
     p.ecn = 1'($urandom_range(1));
-    p.valid_len = (length >= 64 && length <= 9216);
+    p.valid_len = (length >= 64 && length <= 9216) && (p.iclass < 48);
     declared = (length + 127) / 128;
     p.err = p.valid_len && !mcast && (beats_sent != declared);
     p.eff_bytes = (p.valid_len && beats_sent < declared) ? 128 * beats_sent : length;
@@ -341,6 +343,7 @@ module tb_ingress;
       int declared;
       int beats;
       bit mcast;
+      int port;
       kind   = $urandom_range(99);
       length = (kind < 40) ? 64 + $urandom_range(64) : $urandom_range(64, 9216);
       if (kind >= 96) length = (kind == 99) ? 9217 + $urandom_range(100) : $urandom_range(1, 63);
@@ -350,10 +353,12 @@ module tb_ingress;
       if ($urandom_range(99) < short_percent && declared > 1)
         beats = $urandom_range(1, declared - 1);
       else if ($urandom_range(99) < short_percent) beats = declared + $urandom_range(1, 3);
+      port = ($urandom_range(99) < 3) ? $urandom_range(6, 7) : $urandom_range(5);
       if (length < 64 || length > 9216) expected_len_errs++;
+      else if (port > 5) expected_qid_errs++;
       else if (mcast) expected_mcast++;
       else if (beats != declared) expected_len_errs++;
-      send_packet(length, beats, mcast);
+      send_packet(length, beats, mcast, port);
       if ($urandom_range(99) < 10) begin
         @(negedge clk);
         in_tvalid = 1'b0;
@@ -410,6 +415,8 @@ module tb_ingress;
     if (desc_expect.size() != 0) fail($sformatf("%0d descriptors never came", desc_expect.size()));
     if (len_errs_seen != expected_len_errs)
       fail($sformatf("length errors %0d, expected %0d", len_errs_seen, expected_len_errs));
+    if (qid_errs_seen != expected_qid_errs)
+      fail($sformatf("port errors %0d, expected %0d", qid_errs_seen, expected_qid_errs));
     if (mcast_seen != expected_mcast)
       fail($sformatf("multicast discards %0d, expected %0d", mcast_seen, expected_mcast));
     if (test_name == "back_to_back" && send_cycles > 300 + 2)

@@ -1,0 +1,189 @@
+Design review
+=============
+
+The architecture was reviewed before design work began, by working concrete
+cases through it: operations meeting on the same state, full queues, errors and
+resets in mid-operation, and a recomputation of its budgets. The interface
+specification was later reviewed in the same way. The tables below keep every
+failing case found, its severity, the fix or the reason for none, and the test
+or run that covers it. Sections named in the fixes are those of the Shehnai-TM
+interface specification. No covering test has been run yet.
+
+Architecture
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Unicast 64-byte traffic at 200 Gb/s needs 0.518 decisions and 0.518
+       releases per cycle. Sharing one counter update slot, releases fall
+       behind without bound, so occupancies read high, a queue under its
+       guarantee drops and XON comes late.
+     - high
+     - Per-queue counters are split into a charge RAM written by decisions and
+       a credit RAM written by releases. Pool and class counters are flops with
+       separate charge and release inputs. Releases are visible within
+       ``REL_LAT_MAX`` (Release visibility).
+     - line_rate_sizes, counters_64_65_66, release_latency (not yet run)
+   * - R2
+     - A spilling queue closes while the spill engine holds a popped packet in
+       a partly filled block and refill has committed every written block. T is
+       spliced, and the staged packet is lost or delivered after T.
+     - high
+     - S includes everything taken from T. The partial block is written when
+       the queue leaves ``SPILLING``, and S has drained only when nothing is
+       unstaged, written or read (Queues and migration).
+     - close_with_staged_packet, migration protocol model (not yet run)
+   * - R3
+     - A class is made lossless while one of its lossy packets waits in T of
+       another class's spilling queue. Its DRAM count is zero, so
+       ``COMMIT_DONE`` rises, and the packet is then written to DRAM.
+     - high
+     - The spill pop checks the active mode of the packet's class and closes
+       the queue when it is lossless. DRAM counts are charged at the pop (Spill,
+       Commit).
+     - lossless_commit_in_flight (not yet run)
+   * - R4
+     - A lossless multicast packet with two copies charges headroom twice per
+       physical cell, so at 100GbE the pause delay needs 590 cells against 486
+       configured and lossless copies drop.
+     - high
+     - Class shared and headroom usage count physical cells, charged at the
+       first admitted copy and released by the last copy (Counters).
+     - mcast_lossless_incast (not yet run)
+   * - R5
+     - A header burst fails twice. The blocks after it cannot be reached, the
+       segment never drains, T is never spliced, and a later commit waits for
+       ever on the class DRAM counts.
+     - high
+     - After one retry the segment is abandoned and its resources are
+       returned. ``DRAM_LOST`` stops ``COMMIT_DONE`` waiting on class DRAM
+       counts until every queue's DRAM count is zero (Errors).
+     - header_read_error (not yet run)
+   * - R6
+     - Refill writes each cell with its own bank choice, so both cells of a
+       refilled pair can land in one single-port bank, and the dequeue then
+       needs two reads of that bank in one cycle. The pair link cannot be
+       written at landing either.
+     - high
+     - A refilled cell avoids the bank of its landed pair-mate. A pair in one
+       bank is legal and is read in two cycles. Pair links are written at
+       commit.
+     - cellbuf unit test (tb_cellbuf: one_bank_pairs, refill_mate)
+       (not yet run)
+   * - R7
+     - After a short incast, four 25 Gb/s queues at 24 Gb/s each never leave
+       ``SPILLING``, so 96 Gb/s crosses DRAM twice, above its share, and lossy
+       packets of queues that are not oversubscribed drop.
+     - high
+     - A spill-exit threshold on total occupancy closes the queue, and a
+       re-spill before S drains continues the same segment (Migration
+       transitions).
+     - incast_then_steady (not yet run)
+   * - R8
+     - Refill counted a block at its reservation, again at landing and again
+       when DRAM counts moved on chip at commit, so an empty queue could sit at
+       its threshold.
+     - medium
+     - One transition table, event by counter, for the design and the
+       reference model. Refilled packets stay on the refill pool until they
+       leave (Counter transitions).
+     - counters_64_65_66 (not yet run)
+   * - R9
+     - With headers pointing two blocks ahead one queue refills at about
+       62 Gb/s at 500 ns DRAM latency, below the 100GbE port's rate.
+     - high
+     - Headers point four blocks ahead, about 124 Gb/s at 500 ns. A queue
+       whose DRAM share is too small grows T on chip under its thresholds
+       (Block format).
+     - spill_100g_500ns, spill_25g_no_gap (not yet run)
+   * - R10
+     - The dequeue banks of a cycle are known only one cycle ahead, and a full
+       three-of-32 write bank pick after that takes 2.2 to 2.6 ns against a
+       1.739 ns period.
+     - medium
+     - Five candidate banks are picked a cycle early, and a late five-to-three
+       select drops the banks being read.
+     - make synth, slow corner timing of the cell buffer (not yet run)
+   * - R11
+     - APB accesses from the first cycle after reset meet the table clear, and
+       AXI responses or a partial ingress packet from before the reset can
+       arrive after it.
+     - medium
+     - Flop registers answer at once and RAM windows wait for ``INIT_DONE``.
+       The DRAM controller and the forwarding pipeline are reset with the block
+       (Reset and initialization).
+     - reset_mid_traffic (not yet run)
+   * - R12
+     - The blocks allocated ahead for a segment leak when it drains.
+     - medium
+     - They are returned when S drains or is abandoned (DRAM blocks).
+     - dram_pool_return (not yet run)
+
+Interface specification
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Partly landed jumbo packets of several queues fill the refill pool.
+       None can reserve the bursts holding its last cells, nothing reaches H,
+       and refill stops for good.
+     - high
+     - A landing reserve of one maximum packet with burst rounding is kept
+       out of ordinary reservations and lent to one queue at a time when the
+       pool is full (Refill).
+     - refill_pool_deadlock (not yet run)
+   * - S2
+     - A lossless class drains its shared cells while its headroom is still
+       occupied, XON is sent, and the arrivals after it overflow the headroom.
+     - high
+     - Releases take a class's cells from headroom first, so shared usage
+       falls only once the headroom is empty (Counter transitions).
+     - xon_after_headroom (not yet run)
+   * - S3
+     - A partial spill block was written only when the queue closed. A queue
+       that stays ``SPILLING`` with no further arrivals keeps its last packets
+       in that block for ever.
+     - high
+     - Every spill turn ends by writing its block, with a short header when it
+       is not full, and a turn starts as soon as refill has no written block
+       left (Spill).
+     - partial_block_flush (not yet run)
+   * - S4
+     - In static mode admission checked only the queue limit, so the queues
+       together could be admitted more cells than the buffer holds.
+     - high
+     - The pool check applies in both threshold modes, and firmware keeps the
+       configured totals within 65,536 cells (Buffer budget).
+     - buffer_overcommit (not yet run)
+   * - S5
+     - The headroom formula counted bytes at 64 per cell. Packets of 65 bytes
+       take two cells each, so the headroom ran out at 100GbE.
+     - high
+     - The formula is given in cells with the worst-case rounding of 85 wire
+       bytes to two cells (Headroom).
+     - headroom_65b (not yet run)
+   * - S6
+     - A spill write fails, and refill later parses whatever header the block
+       held before, or the free list hands out blocks named by a failed ring
+       write.
+     - high
+     - A BRESP error on a spilled block abandons its segment like an
+       unrecoverable header. A failed ring write discards its indices and
+       counts those blocks as lost (Errors).
+     - bresp_stale_block (not yet run)

@@ -1,0 +1,264 @@
+#ifndef SHT_REGS_H
+#define SHT_REGS_H
+
+#include <stdint.h>
+
+#define SHT_FIELD_GET(value, field) \
+  (((uint32_t)(value) & field##_MASK) >> field##_SHIFT)
+#define SHT_FIELD_PREP(field, value) \
+  (((uint32_t)(value) << field##_SHIFT) & field##_MASK)
+
+/* block sizes */
+#define SHT_NUM_PORTS 6u
+#define SHT_NUM_PRIOS 8u
+#define SHT_NUM_ICLASS 48u
+#define SHT_NUM_ECLASS 48u
+#define SHT_NUM_QUEUES 1024u
+#define SHT_NUM_POOLS 4u
+#define SHT_NUM_WRED_PROFILES 4u
+#define SHT_NUM_MCAST_GROUPS 256u
+#define SHT_MCAST_COPIES 7u
+#define SHT_NUM_CELLS 65536u
+#define SHT_CELL_BYTES 64u
+#define SHT_BEAT_BYTES 128u
+#define SHT_MIN_PKT_BYTES 64u
+#define SHT_MAX_PKT_BYTES 9216u
+#define SHT_MAX_PKT_CELLS 144u
+#define SHT_MAX_PKT_BEATS 72u
+#define SHT_DRAM_BLOCK_BYTES 2048u
+#define SHT_DRAM_MAX_BLOCKS 1048576u
+#define SHT_LANDING_RESERVE 160u
+#define SHT_INIT_CYCLES 1024u
+
+#define SHT_ICLASS(port, prio) ((port) * 8u + (prio))
+#define SHT_ECLASS(port, cls) ((port) * 8u + (cls))
+
+/* common field layouts */
+#define SHT_CELL_CNT_SHIFT 0
+#define SHT_CELL_CNT_MASK 0x0001FFFFu
+#define SHT_RATE_SHIFT 0
+#define SHT_RATE_MASK 0x00FFFFFFu
+#define SHT_BURST_SHIFT 0
+#define SHT_BURST_MASK 0x00FFFFFFu
+#define SHT_TH16_SHIFT 0
+#define SHT_TH16_MASK 0x0000FFFFu
+
+/* identification and status */
+#define SHT_ID 0x000u
+#define SHT_ID_VALUE 0x53485401u
+
+#define SHT_STATUS 0x004u
+#define SHT_STATUS_RESET 0x00000002u
+#define SHT_STATUS_INIT_DONE_SHIFT 0
+#define SHT_STATUS_INIT_DONE_MASK 0x00000001u
+#define SHT_STATUS_COMMIT_DONE_SHIFT 1
+#define SHT_STATUS_COMMIT_DONE_MASK 0x00000002u
+#define SHT_STATUS_DRAM_LOST_SHIFT 2
+#define SHT_STATUS_DRAM_LOST_MASK 0x00000004u
+#define SHT_STATUS_COMMIT_BUSY_SHIFT 3
+#define SHT_STATUS_COMMIT_BUSY_MASK 0x00000008u
+
+#define SHT_COMMIT 0x008u
+#define SHT_COMMIT_COMMIT_SHIFT 0
+#define SHT_COMMIT_COMMIT_MASK 0x00000001u
+
+/* interrupts */
+#define SHT_IRQ_STATUS 0x00Cu
+#define SHT_IRQ_ENABLE 0x010u
+#define SHT_IRQ_LOSSLESS_DROP_SHIFT 0
+#define SHT_IRQ_LOSSLESS_DROP_MASK 0x00000001u
+#define SHT_IRQ_LEN_ERR_SHIFT 1
+#define SHT_IRQ_LEN_ERR_MASK 0x00000002u
+#define SHT_IRQ_QID_ERR_SHIFT 2
+#define SHT_IRQ_QID_ERR_MASK 0x00000004u
+#define SHT_IRQ_MCAST_DISCARD_SHIFT 3
+#define SHT_IRQ_MCAST_DISCARD_MASK 0x00000008u
+#define SHT_IRQ_BRESP_ERR_SHIFT 4
+#define SHT_IRQ_BRESP_ERR_MASK 0x00000010u
+#define SHT_IRQ_RRESP_ERR_SHIFT 5
+#define SHT_IRQ_RRESP_ERR_MASK 0x00000020u
+#define SHT_IRQ_DRAM_POOL_EMPTY_SHIFT 6
+#define SHT_IRQ_DRAM_POOL_EMPTY_MASK 0x00000040u
+#define SHT_IRQ_DRAM_LOST_SHIFT 7
+#define SHT_IRQ_DRAM_LOST_MASK 0x00000080u
+#define SHT_IRQ_WATERMARK_SHIFT 8
+#define SHT_IRQ_WATERMARK_MASK 0x00000100u
+#define SHT_IRQ_COUNTER_WRAP_SHIFT 9
+#define SHT_IRQ_COUNTER_WRAP_MASK 0x00000200u
+#define SHT_IRQ_COMMIT_DONE_SHIFT 10
+#define SHT_IRQ_COMMIT_DONE_MASK 0x00000400u
+#define SHT_IRQ_ALL_MASK 0x000007FFu
+
+/* global configuration, shadowed */
+#define SHT_GLOBAL_CFG 0x014u
+#define SHT_GLOBAL_CFG_DYN_THRESH_SHIFT 0
+#define SHT_GLOBAL_CFG_DYN_THRESH_MASK 0x00000001u
+#define SHT_GLOBAL_CFG_ECN_MODE_SHIFT 1
+#define SHT_GLOBAL_CFG_ECN_MODE_MASK 0x00000002u
+#define SHT_GLOBAL_CFG_SPILL_EN_SHIFT 2
+#define SHT_GLOBAL_CFG_SPILL_EN_MASK 0x00000004u
+
+#define SHT_DESC_RESERVE 0x018u
+#define SHT_DESC_RESERVE_RESET 1024u
+#define SHT_DESC_RESERVE_VALUE_SHIFT 0
+#define SHT_DESC_RESERVE_VALUE_MASK 0x0001FFFFu
+
+#define SHT_PRIO_POOL 0x01Cu
+#define SHT_PRIO_POOL_SHIFT(prio) (2u * (prio))
+#define SHT_PRIO_POOL_MASK(prio) (0x3u << (2u * (prio)))
+
+#define SHT_DRAM_BASE_LO 0x020u
+#define SHT_DRAM_BASE_LO_ADDR_SHIFT 11
+#define SHT_DRAM_BASE_LO_ADDR_MASK 0xFFFFF800u
+#define SHT_DRAM_BASE_HI 0x024u
+#define SHT_DRAM_BASE_HI_ADDR_SHIFT 0
+#define SHT_DRAM_BASE_HI_ADDR_MASK 0x000000FFu
+#define SHT_DRAM_BLOCKS 0x028u
+#define SHT_DRAM_BLOCKS_COUNT_SHIFT 0
+#define SHT_DRAM_BLOCKS_COUNT_MASK 0x001FFFFFu
+
+/* error counters, clear on read */
+#define SHT_LEN_ERR_CNT 0x040u
+#define SHT_QID_ERR_CNT 0x044u
+#define SHT_MCAST_DISCARD_CNT 0x048u
+#define SHT_LOSSLESS_DROP_CNT 0x04Cu
+#define SHT_BRESP_ERR_CNT 0x050u
+#define SHT_RRESP_ERR_CNT 0x054u
+#define SHT_DRAM_LOST_BLOCKS 0x058u
+
+/* buffer status */
+#define SHT_FREE_CELLS 0x05Cu
+#define SHT_DESC_USED 0x060u
+
+/* pools */
+#define SHT_POOL_SIZE(pool) (0x080u + 4u * (pool))
+#define SHT_POOL_SIZE_RESET 0x3000u
+#define SHT_POOL_USED(pool) (0x090u + 4u * (pool))
+#define SHT_POOL_WMARK(pool) (0x0A0u + 4u * (pool))
+#define SHT_REFILL_POOL_SIZE 0x0B0u
+#define SHT_REFILL_POOL_SIZE_RESET 4096u
+#define SHT_REFILL_POOL_USED 0x0B4u
+
+/* per port */
+#define SHT_CLASS_MODE(port) (0x100u + 4u * (port))
+#define SHT_CLASS_MODE_LOSSLESS_SHIFT 0
+#define SHT_CLASS_MODE_LOSSLESS_MASK 0x000000FFu
+
+#define SHT_PORT_CFG(port) (0x120u + 4u * (port))
+#define SHT_PORT_CFG_RESET 0x08000000u
+#define SHT_PORT_CFG_STRICT_SHIFT 0
+#define SHT_PORT_CFG_STRICT_MASK 0x00000001u
+#define SHT_PORT_CFG_SHAPER_EN_SHIFT 1
+#define SHT_PORT_CFG_SHAPER_EN_MASK 0x00000002u
+#define SHT_PORT_CFG_QUANTUM_SHIFT 16
+#define SHT_PORT_CFG_QUANTUM_MASK 0xFFFF0000u
+
+#define SHT_PORT_CREDIT_INIT(port) (0x140u + 4u * (port))
+#define SHT_PORT_CREDIT_INIT_RESET 128u
+#define SHT_PORT_CREDIT_INIT_BEATS_SHIFT 0
+#define SHT_PORT_CREDIT_INIT_BEATS_MASK 0x0000FFFFu
+
+#define SHT_PORT_CIR(port) (0x160u + 4u * (port))
+#define SHT_PORT_PIR(port) (0x180u + 4u * (port))
+#define SHT_PORT_CBS(port) (0x1A0u + 4u * (port))
+#define SHT_PORT_PBS(port) (0x1C0u + 4u * (port))
+
+/* ingress classes */
+#define SHT_ICLASS_XOFF(iclass) (0x200u + 16u * (iclass))
+#define SHT_ICLASS_XON(iclass) (0x204u + 16u * (iclass))
+#define SHT_ICLASS_HEADROOM(iclass) (0x208u + 16u * (iclass))
+#define SHT_ICLASS_USAGE(iclass) (0x20Cu + 16u * (iclass))
+#define SHT_ICLASS_XOFF_RESET 0xFFFFu
+#define SHT_ICLASS_XON_RESET 0xFFFFu
+#define SHT_ICLASS_USAGE_SHARED_SHIFT 0
+#define SHT_ICLASS_USAGE_SHARED_MASK 0x0000FFFFu
+#define SHT_ICLASS_USAGE_HEADROOM_SHIFT 16
+#define SHT_ICLASS_USAGE_HEADROOM_MASK 0xFFFF0000u
+
+/* egress classes */
+#define SHT_ECLASS_QUEUES(eclass) (0x600u + 32u * (eclass))
+#define SHT_ECLASS_QUEUES_QBASE_SHIFT 0
+#define SHT_ECLASS_QUEUES_QBASE_MASK 0x000003FFu
+#define SHT_ECLASS_QUEUES_QCOUNT_SHIFT 16
+#define SHT_ECLASS_QUEUES_QCOUNT_MASK 0x07FF0000u
+
+#define SHT_ECLASS_CFG(eclass) (0x604u + 32u * (eclass))
+#define SHT_ECLASS_CFG_RESET 0x08000000u
+#define SHT_ECLASS_CFG_STRICT_SHIFT 0
+#define SHT_ECLASS_CFG_STRICT_MASK 0x00000001u
+#define SHT_ECLASS_CFG_SHAPER_EN_SHIFT 1
+#define SHT_ECLASS_CFG_SHAPER_EN_MASK 0x00000002u
+#define SHT_ECLASS_CFG_QUANTUM_SHIFT 16
+#define SHT_ECLASS_CFG_QUANTUM_MASK 0xFFFF0000u
+
+#define SHT_ECLASS_CIR(eclass) (0x608u + 32u * (eclass))
+#define SHT_ECLASS_PIR(eclass) (0x60Cu + 32u * (eclass))
+#define SHT_ECLASS_CBS(eclass) (0x610u + 32u * (eclass))
+#define SHT_ECLASS_PBS(eclass) (0x614u + 32u * (eclass))
+
+/* wred profiles */
+#define SHT_WRED_MIN_TH(profile) (0xC00u + 16u * (profile))
+#define SHT_WRED_MAX_TH(profile) (0xC04u + 16u * (profile))
+#define SHT_WRED_SLOPE(profile) (0xC08u + 16u * (profile))
+
+/* per-queue configuration, shadowed ram */
+#define SHT_QCFG_ADM(qid) (0x10000u + 16u * (qid))
+#define SHT_QCFG_ADM_MIN_SHIFT 0
+#define SHT_QCFG_ADM_MIN_MASK 0x0000FFFFu
+#define SHT_QCFG_ADM_LIMIT_SHIFT 16
+#define SHT_QCFG_ADM_LIMIT_MASK 0xFFFF0000u
+
+#define SHT_QCFG_MODE(qid) (0x10004u + 16u * (qid))
+#define SHT_QCFG_MODE_ALPHA_SHIFT 0
+#define SHT_QCFG_MODE_ALPHA_MASK 0x0000000Fu
+#define SHT_QCFG_MODE_WRED_PROFILE_SHIFT 4
+#define SHT_QCFG_MODE_WRED_PROFILE_MASK 0x00000030u
+#define SHT_QCFG_MODE_WRED_EN_SHIFT 6
+#define SHT_QCFG_MODE_WRED_EN_MASK 0x00000040u
+#define SHT_QCFG_MODE_SPILL_EN_SHIFT 7
+#define SHT_QCFG_MODE_SPILL_EN_MASK 0x00000080u
+#define SHT_QCFG_MODE_STRICT_SHIFT 8
+#define SHT_QCFG_MODE_STRICT_MASK 0x00000100u
+#define SHT_QCFG_MODE_QUANTUM_SHIFT 16
+#define SHT_QCFG_MODE_QUANTUM_MASK 0xFFFF0000u
+
+#define SHT_QCFG_SPILL(qid) (0x10008u + 16u * (qid))
+#define SHT_QCFG_SPILL_TH_SHIFT 0
+#define SHT_QCFG_SPILL_TH_MASK 0x0000FFFFu
+#define SHT_QCFG_SPILL_EXIT_SHIFT 16
+#define SHT_QCFG_SPILL_EXIT_MASK 0xFFFF0000u
+
+#define SHT_QCFG_REFILL(qid) (0x1000Cu + 16u * (qid))
+#define SHT_QCFG_REFILL_TARGET_SHIFT 0
+#define SHT_QCFG_REFILL_TARGET_MASK 0x0000FFFFu
+#define SHT_QCFG_REFILL_DRAM_WEIGHT_SHIFT 16
+#define SHT_QCFG_REFILL_DRAM_WEIGHT_MASK 0x00FF0000u
+
+/* per-queue state */
+#define SHT_QSTAT_ONCHIP(qid) (0x20000u + 16u * (qid))
+#define SHT_QSTAT_MIN(qid) (0x20004u + 16u * (qid))
+#define SHT_QSTAT_DRAM(qid) (0x20008u + 16u * (qid))
+#define SHT_QSTAT_STATE(qid) (0x2000Cu + 16u * (qid))
+#define SHT_QSTAT_STATE_STATE_SHIFT 0
+#define SHT_QSTAT_STATE_STATE_MASK 0x00000003u
+#define SHT_MIG_NORMAL 0u
+#define SHT_MIG_SPILLING 1u
+#define SHT_MIG_CLOSING 2u
+
+/* multicast groups, shadowed ram */
+#define SHT_MCAST(group, copy) (0x30000u + 32u * (group) + 4u * (copy))
+#define SHT_MCAST_QID_SHIFT 0
+#define SHT_MCAST_QID_MASK 0x000003FFu
+#define SHT_MCAST_VALID_SHIFT 31
+#define SHT_MCAST_VALID_MASK 0x80000000u
+
+/* per-queue statistics */
+#define SHT_STATS_PKTS_LO(qid) (0x40000u + 32u * (qid))
+#define SHT_STATS_PKTS_HI(qid) (0x40004u + 32u * (qid))
+#define SHT_STATS_BYTES_LO(qid) (0x40008u + 32u * (qid))
+#define SHT_STATS_BYTES_HI(qid) (0x4000Cu + 32u * (qid))
+#define SHT_STATS_DROPS(qid) (0x40010u + 32u * (qid))
+#define SHT_STATS_MARKS(qid) (0x40014u + 32u * (qid))
+#define SHT_STATS_WMARK(qid) (0x40018u + 32u * (qid))
+
+#endif

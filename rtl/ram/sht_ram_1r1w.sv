@@ -52,7 +52,8 @@ module sht_ram_1r1w #(
             .rdata_out(rdata_tile[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
             .wen_in   (tile_we),
             .waddr_in (waddr_low),
-            .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH])
+            .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}})
         );
       end
     end

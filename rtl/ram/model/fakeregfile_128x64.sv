@@ -6,7 +6,8 @@ module fakeregfile_128x64 (
     output logic [63:0] rdata_out,
     input  logic        wen_in,
     input  logic [ 6:0] waddr_in,
-    input  logic [63:0] wdata_in
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
 );
 
   logic [63:0] mem[128];
@@ -19,7 +20,7 @@ module fakeregfile_128x64 (
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin
-      mem[waddr_in] <= wdata_in;
+      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
     end
   end
 

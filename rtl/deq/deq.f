@@ -1,0 +1,1 @@
+sht_deq.sv

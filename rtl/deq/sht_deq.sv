@@ -1,0 +1,447 @@
+// launch latency and the descriptor port are checked by assertions only
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNUSEDSIGNAL */
+module sht_deq
+  import sht_pkg::*;
+#(
+    parameter int unsigned LAUNCH_LAT = 2,
+    parameter int unsigned SKID_DEPTH = 4,
+    localparam int unsigned TAG_W = 4
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_sched_launch_valid,
+    input  port_t                        i_sched_launch_port,
+    output logic       [  NUM_PORTS-1:0] o_port_ready,
+    input  logic                         i_launch_valid,
+    input  launch_t                      i_launch,
+    output logic                         o_dqr_valid,
+    input  logic                         i_dqr_ready,
+    output pair_t                        o_dqr_pair,
+    output logic       [      TAG_W-1:0] o_dqr_tag,
+    input  logic                         i_dqd_valid,
+    input  logic       [BEAT_DATA_W-1:0] i_dqd_data,
+    input  pair_t                        i_dqd_next,
+    input  logic       [      TAG_W-1:0] i_dqd_tag,
+    output logic                         o_eg_tvalid,
+    input  logic                         i_eg_tready,
+    output logic       [BEAT_DATA_W-1:0] o_eg_tdata,
+    output logic       [BEAT_KEEP_W-1:0] o_eg_tkeep,
+    output logic                         o_eg_tlast,
+    output port_t                        o_eg_tdest,
+    output eg_user_t                     o_eg_tuser,
+    output logic                         o_pkt_valid,
+    output qid_t                         o_pkt_qid,
+    output pkt_bytes_t                   o_pkt_bytes
+);
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned SEQ_W = TAG_W - 1;
+  localparam int unsigned REM_W = $clog2(BEAT_BYTES);
+  localparam int unsigned SKID_CW = $clog2(SKID_DEPTH + 1);
+  localparam int unsigned FLIGHT_W = $clog2(CB_RD_LAT + 1);
+
+  typedef enum logic [1:0] {
+    SLOT_FREE     = 2'd0,
+    SLOT_RESERVED = 2'd1,
+    SLOT_WALK     = 2'd2
+  } slot_state_e;
+
+  // what travels with a read and waits in the skid store
+  typedef struct packed {
+    logic last;
+    logic [REM_W-1:0] rem;
+    port_t port;
+    eg_user_t user;
+    pkt_bytes_t bytes;
+  } beat_meta_t;
+
+  localparam int unsigned META_W = $bits(beat_meta_t);
+
+  // slots
+  slot_state_e state_r[SLOTS];
+  slot_state_e state_nxt[SLOTS];
+  port_t port_r[SLOTS];
+  port_t port_nxt[SLOTS];
+  eg_user_t user_r[SLOTS];
+  eg_user_t user_nxt[SLOTS];
+  pkt_bytes_t bytes_r[SLOTS];
+  pkt_bytes_t bytes_nxt[SLOTS];
+  pkt_beats_t left_r[SLOTS];
+  pkt_beats_t left_nxt[SLOTS];
+  pair_t link_r[SLOTS];
+  pair_t link_nxt[SLOTS];
+  logic [SLOTS-1:0] link_valid_r;
+  logic [SLOTS-1:0] link_valid_nxt;
+  logic [SLOTS-1:0] wait_r;
+  logic [SLOTS-1:0] wait_nxt;
+
+  // reservations waiting for their descriptor, oldest first
+  logic resv_push;
+  logic resv_pop;
+  logic resv_empty;
+  logic resv_slot;
+  logic alloc_slot;
+
+  // read issue
+  logic [SLOTS-1:0] launch_hit;
+  logic [SLOTS-1:0] return_hit;
+  logic [SLOTS-1:0] fresh;
+  logic [SLOTS-1:0] candidate;
+  pair_t cand_pair[SLOTS];
+  pkt_beats_t cand_left[SLOTS];
+  eg_user_t cand_user[SLOTS];
+  pkt_bytes_t cand_bytes[SLOTS];
+  port_t cand_port[SLOTS];
+  logic space_ok;
+  logic issue_slot;
+  logic accept;
+  logic last_slot_r;
+  logic [SEQ_W-1:0] seq_r;
+
+  // reads in flight, aligned with the cell buffer latency
+  logic [CB_RD_LAT-1:0] flight_valid_r;
+  logic [TAG_W-1:0] flight_tag_r[CB_RD_LAT];
+  beat_meta_t flight_meta_r[CB_RD_LAT];
+  beat_meta_t issue_meta;
+  logic [FLIGHT_W-1:0] in_flight;
+  beat_meta_t return_meta;
+  logic return_slot;
+
+  // skid store
+  logic skid_push;
+  logic skid_pop;
+  logic skid_empty;
+  logic [SKID_CW-1:0] skid_count;
+  beat_meta_t head_meta;
+
+  // fifo status seen by assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic resv_full;
+  logic [$clog2(SLOTS+1)-1:0] resv_count;
+  logic skid_full;
+  logic meta_full;
+  logic meta_empty;
+  logic [SKID_CW-1:0] meta_count;
+  logic [TAG_W-1:0] return_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic pkt_valid_r;
+  qid_t pkt_qid_r;
+  pkt_bytes_t pkt_bytes_r;
+
+  // port readiness
+  always_comb begin
+    logic [SLOTS-1:0] busy;
+    for (int s = 0; s < SLOTS; s++) begin
+      busy[s] = state_r[s] != SLOT_FREE;
+    end
+    alloc_slot = busy[0];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_port_ready[p] = !(&busy);
+      for (int s = 0; s < SLOTS; s++) begin
+        if (busy[s] && port_r[s] == port_t'(p)) begin
+          o_port_ready[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign resv_push = i_sched_launch_valid;
+  assign resv_pop  = i_launch_valid;
+
+  sht_fifo #(
+      .DEPTH(SLOTS),
+      .WIDTH(1)
+  ) u_resv (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (resv_push),
+      .i_data (alloc_slot),
+      .o_full (resv_full),
+      .i_pop  (resv_pop),
+      .o_data (resv_slot),
+      .o_empty(resv_empty),
+      .o_count(resv_count)
+  );
+
+  // candidates: the arriving head, a returned link, or a stored link
+  // the head read leaves with its descriptor, so a one-beat packet frees its slot one cycle later
+  always_comb begin
+    in_flight = '0;
+    for (int i = 0; i < CB_RD_LAT; i++) begin
+      in_flight = in_flight + FLIGHT_W'(flight_valid_r[i]);
+    end
+    space_ok = (SKID_CW + 1)'(skid_count) + (SKID_CW + 1)'(in_flight) < (SKID_CW + 1)'(SKID_DEPTH);
+    return_meta = flight_meta_r[CB_RD_LAT-1];
+    return_tag = i_dqd_tag;
+    return_slot = return_tag[0];
+
+    for (int s = 0; s < SLOTS; s++) begin
+      launch_hit[s] = i_launch_valid && !resv_empty && resv_slot == 1'(s);
+      return_hit[s] = i_dqd_valid && return_slot == 1'(s) && wait_r[s] && !return_meta.last;
+      fresh[s] = state_r[s] == SLOT_RESERVED && launch_hit[s];
+      candidate[s] = space_ok && (fresh[s] || (state_r[s] == SLOT_WALK
+          && (link_valid_r[s] || return_hit[s])));
+      if (fresh[s]) begin
+        cand_pair[s]  = i_launch.desc.head;
+        cand_left[s]  = beats_of(i_launch.desc.bytes);
+        cand_user[s]  = '{err: i_launch.desc.err, mark: i_launch.desc.mark, qid: i_launch.qid};
+        cand_bytes[s] = i_launch.desc.bytes;
+      end else begin
+        cand_pair[s]  = link_valid_r[s] ? link_r[s] : i_dqd_next;
+        cand_left[s]  = left_r[s];
+        cand_user[s]  = user_r[s];
+        cand_bytes[s] = bytes_r[s];
+      end
+      cand_port[s] = port_r[s];
+    end
+
+    // alternate when both packets can go
+    if (&candidate) begin
+      issue_slot = !last_slot_r;
+    end else begin
+      issue_slot = candidate[1];
+    end
+  end
+
+  assign o_dqr_valid = |candidate;
+  assign o_dqr_pair = cand_pair[issue_slot];
+  assign o_dqr_tag = {seq_r, issue_slot};
+  assign accept = o_dqr_valid && i_dqr_ready;
+
+  always_comb begin
+    issue_meta.last  = cand_left[issue_slot] == pkt_beats_t'(1);
+    issue_meta.rem   = cand_bytes[issue_slot][REM_W-1:0];
+    issue_meta.port  = cand_port[issue_slot];
+    issue_meta.user  = cand_user[issue_slot];
+    issue_meta.bytes = cand_bytes[issue_slot];
+  end
+
+  // slot updates
+  always_comb begin
+    state_nxt = state_r;
+    port_nxt = port_r;
+    user_nxt = user_r;
+    bytes_nxt = bytes_r;
+    left_nxt = left_r;
+    link_nxt = link_r;
+    link_valid_nxt = link_valid_r;
+    wait_nxt = wait_r;
+
+    for (int s = 0; s < SLOTS; s++) begin
+      logic issued;
+      issued = accept && issue_slot == 1'(s);
+
+      if (i_sched_launch_valid && alloc_slot == 1'(s)) begin
+        state_nxt[s] = SLOT_RESERVED;
+        port_nxt[s]  = i_sched_launch_port;
+      end
+
+      if (fresh[s]) begin
+        state_nxt[s] = SLOT_WALK;
+        user_nxt[s] = cand_user[s];
+        bytes_nxt[s] = cand_bytes[s];
+        left_nxt[s] = cand_left[s];
+        link_nxt[s] = cand_pair[s];
+        link_valid_nxt[s] = 1'b1;
+        wait_nxt[s] = 1'b0;
+      end
+
+      if (return_hit[s]) begin
+        wait_nxt[s] = 1'b0;
+        link_nxt[s] = i_dqd_next;
+        link_valid_nxt[s] = 1'b1;
+      end
+
+      if (issued) begin
+        left_nxt[s] = cand_left[s] - 1'b1;
+        link_valid_nxt[s] = 1'b0;
+        if (cand_left[s] == pkt_beats_t'(1)) begin
+          state_nxt[s] = SLOT_FREE;
+          wait_nxt[s]  = 1'b0;
+        end else begin
+          state_nxt[s] = SLOT_WALK;
+          wait_nxt[s]  = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        state_r[s] <= SLOT_FREE;
+      end
+      link_valid_r <= '0;
+      wait_r <= '0;
+      last_slot_r <= 1'b0;
+      seq_r <= '0;
+      flight_valid_r <= '0;
+      pkt_valid_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      link_valid_r <= link_valid_nxt;
+      wait_r <= wait_nxt;
+      if (accept) begin
+        last_slot_r <= issue_slot;
+        seq_r <= seq_r + 1'b1;
+      end
+      flight_valid_r <= {flight_valid_r[CB_RD_LAT-2:0], accept};
+      pkt_valid_r <= skid_pop && head_meta.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    port_r <= port_nxt;
+    user_r <= user_nxt;
+    bytes_r <= bytes_nxt;
+    left_r <= left_nxt;
+    link_r <= link_nxt;
+    flight_tag_r[0] <= o_dqr_tag;
+    flight_meta_r[0] <= issue_meta;
+    for (int i = 1; i < CB_RD_LAT; i++) begin
+      flight_tag_r[i]  <= flight_tag_r[i-1];
+      flight_meta_r[i] <= flight_meta_r[i-1];
+    end
+    pkt_qid_r   <= head_meta.user.qid;
+    pkt_bytes_r <= head_meta.bytes;
+  end
+
+  // skid store, data and metadata in lockstep
+  assign skid_push = i_dqd_valid;
+  assign skid_pop  = o_eg_tvalid && i_eg_tready;
+
+  sht_fifo #(
+      .DEPTH(SKID_DEPTH),
+      .WIDTH(BEAT_DATA_W)
+  ) u_skid_data (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (skid_push),
+      .i_data (i_dqd_data),
+      .o_full (skid_full),
+      .i_pop  (skid_pop),
+      .o_data (o_eg_tdata),
+      .o_empty(skid_empty),
+      .o_count(skid_count)
+  );
+
+  sht_fifo #(
+      .DEPTH(SKID_DEPTH),
+      .WIDTH(META_W)
+  ) u_skid_meta (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (skid_push),
+      .i_data (return_meta),
+      .o_full (meta_full),
+      .i_pop  (skid_pop),
+      .o_data (head_meta),
+      .o_empty(meta_empty),
+      .o_count(meta_count)
+  );
+
+  // egress
+  always_comb begin
+    o_eg_tvalid = !skid_empty;
+    o_eg_tlast  = head_meta.last;
+    o_eg_tdest  = head_meta.port;
+    o_eg_tuser  = head_meta.user;
+    for (int i = 0; i < BEAT_KEEP_W; i++) begin
+      o_eg_tkeep[i] = !head_meta.last || head_meta.rem == '0 || REM_W'(i) < head_meta.rem;
+    end
+  end
+
+  assign o_pkt_valid = pkt_valid_r;
+  assign o_pkt_qid   = pkt_qid_r;
+  assign o_pkt_bytes = pkt_bytes_r;
+
+`ifndef SYNTHESIS
+  a_eg_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_eg_tvalid && !i_eg_tready |=> o_eg_tvalid && $stable(
+      o_eg_tdata
+  ) && $stable(
+      o_eg_tkeep
+  ) && $stable(
+      o_eg_tlast
+  ) && $stable(
+      o_eg_tdest
+  ) && $stable(
+      o_eg_tuser
+  ))
+  else $error("sht_deq: egress beat changed before TREADY");
+
+  a_skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (SKID_CW + 1)'(skid_count) + (SKID_CW + 1)'(in_flight) <= (SKID_CW + 1)'(SKID_DEPTH))
+  else $error("sht_deq: skid store can overflow");
+
+  a_skid_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_full && !meta_full)
+  else $error("sht_deq: skid store overflow");
+
+  a_skid_lockstep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skid_count == meta_count && skid_empty == meta_empty)
+  else $error("sht_deq: skid lanes out of step");
+
+  a_return_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dqd_valid == flight_valid_r[CB_RD_LAT-1])
+  else $error("sht_deq: read data without a read, or a read without data");
+
+  a_return_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dqd_valid |-> i_dqd_tag == flight_tag_r[CB_RD_LAT-1])
+  else $error("sht_deq: read returned tag %0h, expected %0h", i_dqd_tag, flight_tag_r[CB_RD_LAT-1]);
+
+  a_launch_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sched_launch_valid |-> o_port_ready[i_sched_launch_port])
+  else $error("sht_deq: launch for port %0d that was not ready", i_sched_launch_port);
+
+  a_reserve_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sched_launch_valid |-> !resv_full)
+  else $error("sht_deq: more than two packets reserved");
+
+  a_descriptor_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_launch_valid |-> !resv_empty && state_r[resv_slot] == SLOT_RESERVED)
+  else $error("sht_deq: descriptor without a reservation");
+
+  a_descriptor_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_launch_valid |-> i_launch.port == port_r[resv_slot])
+  else $error("sht_deq: descriptor port differs from its reservation");
+
+  a_descriptor_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sched_launch_valid |-> ##LAUNCH_LAT i_launch_valid)
+  else $error("sht_deq: descriptor not %0d cycles after its launch", LAUNCH_LAT);
+
+  a_descriptor_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_launch_valid |-> i_launch.desc.bytes >= pkt_bytes_t'(MIN_PKT_BYTES)
+      && i_launch.desc.bytes <= pkt_bytes_t'(MAX_PKT_BYTES))
+  else $error("sht_deq: descriptor length %0d out of range", i_launch.desc.bytes);
+
+  a_ports_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r[0] != SLOT_FREE && state_r[1] != SLOT_FREE |-> port_r[0] != port_r[1])
+  else $error("sht_deq: two packets of port %0d in flight", port_r[0]);
+
+  a_resv_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(resv_count) == 32'(state_r[0] == SLOT_RESERVED) + 32'(state_r[1] == SLOT_RESERVED))
+  else $error("sht_deq: reservation order lost track of the slots");
+
+  a_walk_has_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r[0] == SLOT_WALK |-> left_r[0] != '0)
+  else $error("sht_deq: walking slot with no beats left");
+`endif
+
+endmodule

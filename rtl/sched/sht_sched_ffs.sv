@@ -1,0 +1,121 @@
+module sht_sched_ffs
+  import sht_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_valid,
+    input  port_t                  i_port,
+    input  qid_t                   i_pointer,
+    input  logic  [NUM_QUEUES-1:0] i_candidate,
+    output logic                   o_valid,
+    output port_t                  o_port,
+    output logic                   o_found,
+    output qid_t                   o_qid
+);
+
+  localparam int unsigned BLOCK_SIZE = 32;
+  localparam int unsigned BLOCKS = NUM_QUEUES / BLOCK_SIZE;
+  localparam int unsigned BLOCK_W = $clog2(BLOCKS);
+  localparam int unsigned MEMBER_W = $clog2(BLOCK_SIZE);
+
+  function automatic logic [MEMBER_W-1:0] first_member(logic [BLOCK_SIZE-1:0] bits);
+    logic [MEMBER_W-1:0] index;
+    index = '0;
+    for (int i = BLOCK_SIZE - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        index = MEMBER_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [BLOCK_W-1:0] first_block(logic [BLOCKS-1:0] bits);
+    logic [BLOCK_W-1:0] index;
+    index = '0;
+    for (int i = BLOCKS - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        index = BLOCK_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  logic [BLOCKS-1:0] upper_any;
+  logic [BLOCKS-1:0] all_any;
+  logic [MEMBER_W-1:0] upper_member[BLOCKS];
+  logic [MEMBER_W-1:0] all_member[BLOCKS];
+  logic valid_r;
+  port_t port_r;
+  logic [BLOCKS-1:0] upper_any_r;
+  logic [BLOCKS-1:0] all_any_r;
+  logic [MEMBER_W-1:0] upper_member_r[BLOCKS];
+  logic [MEMBER_W-1:0] all_member_r[BLOCKS];
+  logic [BLOCK_W-1:0] upper_block;
+  logic [BLOCK_W-1:0] all_block;
+
+  // stage 1: per block of 32, any candidate and the first one, at or above the pointer and overall
+  always_comb begin
+    for (int g = 0; g < BLOCKS; g++) begin
+      logic [BLOCK_SIZE-1:0] block;
+      logic [BLOCK_SIZE-1:0] upper;
+      block = i_candidate[g*BLOCK_SIZE+:BLOCK_SIZE];
+      for (int b = 0; b < BLOCK_SIZE; b++) begin
+        upper[b] = block[b] && ((BLOCK_W'(g) > i_pointer[QID_W-1:MEMBER_W])
+            || (BLOCK_W'(g) == i_pointer[QID_W-1:MEMBER_W] && MEMBER_W'(b) >= i_pointer[MEMBER_W-1:0]));
+      end
+      upper_any[g] = |upper;
+      all_any[g] = |block;
+      upper_member[g] = first_member(upper);
+      all_member[g] = first_member(block);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    port_r <= i_port;
+    upper_any_r <= upper_any;
+    all_any_r <= all_any;
+    upper_member_r <= upper_member;
+    all_member_r <= all_member;
+  end
+
+  // stage 2: first block at or above the pointer, else wrap to the first block
+  always_comb begin
+    upper_block = first_block(upper_any_r);
+    all_block = first_block(all_any_r);
+    o_found = |all_any_r;
+    if (|upper_any_r) begin
+      o_qid = {upper_block, upper_member_r[upper_block]};
+    end else begin
+      o_qid = {all_block, all_member_r[all_block]};
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_port  = port_r;
+
+`ifndef SYNTHESIS
+  a_upper_within_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (upper_any_r & ~all_any_r) == '0)
+  else $error("sht_sched_ffs: block above the pointer without a candidate");
+
+  logic [NUM_QUEUES-1:0] candidate_r;
+
+  always_ff @(posedge i_clk) begin
+    candidate_r <= i_candidate;
+  end
+
+  a_found_is_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_found |-> candidate_r[o_qid])
+  else $error("sht_sched_ffs: picked queue %0d was not a candidate", o_qid);
+`endif
+
+endmodule

@@ -10,7 +10,8 @@ define SIM_RUN
 	  $(SIM) --cache $(SIM_CACHE) -F $(RTL_F) -F dv/tb/tb.f dv/model/sht_model.c --top tb_top \
 	    --seed $(3) --two-state=random:$(3) --two-state-module $(TOP) +TEST=$(2) +SEED=$(3); \
 	else \
-	  $(SIM) --cache $(SIM_CACHE) -F dv/unit/$(1)/unit.f --top tb_$(1) --seed $(3) +TEST=$(2) +SEED=$(3); \
+	  $(SIM) --cache $(SIM_CACHE) -F dv/unit/$(1)/unit.f --top tb_$(1) --seed $(3) \
+	    --two-state=random:$(3) --two-state-module sht_$(1) +TEST=$(2) +SEED=$(3); \
 	fi 2>&1 | tee $(BUILD)/sim/$(1)_$(2)_$(3).log
 endef
 

@@ -10,11 +10,8 @@ failed=0
 known_failed=0
 failures=()
 
-lists=()
-[ -f dv/unit/list.txt ] && lists+=(dv/unit/list.txt)
-[ -f dv/tests/list.txt ] && lists+=(dv/tests/list.txt)
-if [ ${#lists[@]} -eq 0 ]; then
-  echo "regress: no test list found" >&2
+if [ ! -f dv/unit/list.txt ] || [ ! -f dv/tests/list.txt ]; then
+  echo "regress: a test list is missing" >&2
   exit 1
 fi
 
@@ -43,7 +40,10 @@ while read -r unit test seed _; do
     failures+=("$unit $test $seed")
     echo "FAIL $unit $test seed $seed (log $log.run)"
   fi
-done < <(cat "${lists[@]}")
+done < <(
+  [ -f dv/unit/list.txt ] && cat dv/unit/list.txt
+  [ -f dv/tests/list.txt ] && sed -E '/^[[:space:]]*(#|$)/d; s/^/top /' dv/tests/list.txt
+)
 
 for entry in "${failures[@]}"; do
   echo "failed: $entry"

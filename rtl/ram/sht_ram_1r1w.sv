@@ -12,9 +12,12 @@ module sht_ram_1r1w #(
     input  logic [WIDTH-1:0] i_wdata
 );
 
+  // simulation keeps the plain array, synthesis maps large arrays to macros
 `ifdef SYNTHESIS
-  localparam int unsigned BITS = DEPTH * WIDTH;
-  localparam bit USE_MACRO = BITS > 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
   localparam int unsigned MACRO_DEPTH = 128;
   localparam int unsigned MACRO_WIDTH = 64;
   localparam int unsigned MACRO_AW = 7;
@@ -24,7 +27,7 @@ module sht_ram_1r1w #(
 
   if (USE_MACRO) begin : g_macro
     logic [COL_TILES*MACRO_WIDTH-1:0] wdata_pad;
-    logic [ROW_TILES-1:0][COL_TILES*MACRO_WIDTH-1:0] rdata_tile;
+    logic [(1<<SEL_W)-1:0][COL_TILES*MACRO_WIDTH-1:0] rdata_tile;
     logic [SEL_W-1:0] sel_r;
     logic [MACRO_AW-1:0] raddr_low;
     logic [MACRO_AW-1:0] waddr_low;
@@ -58,6 +61,11 @@ module sht_ram_1r1w #(
       end
     end
 
+    // rows past the last tile read as zero, so the select never leaves the array
+    for (genvar r = ROW_TILES; r < (1 << SEL_W); r++) begin : g_pad
+      assign rdata_tile[r] = '0;
+    end
+
     if (ROW_TILES > 1) begin : g_sel
       always_ff @(posedge i_clk) begin
         if (i_re) begin
@@ -70,9 +78,6 @@ module sht_ram_1r1w #(
 
     assign o_rdata = WIDTH'(rdata_tile[sel_r]);
   end else begin : g_flop
-`else
-  if (1) begin : g_flop
-`endif
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 

@@ -11,9 +11,12 @@ module sht_ram_sp #(
     output logic [WIDTH-1:0] o_rdata
 );
 
+  // simulation keeps the plain array, synthesis maps large arrays to macros
 `ifdef SYNTHESIS
-  localparam int unsigned BITS = DEPTH * WIDTH;
-  localparam bit USE_MACRO = BITS > 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
   localparam bit WIDE = WIDTH > 64;
   localparam int unsigned MACRO_DEPTH = WIDE ? 256 : 2048;
   localparam int unsigned MACRO_WIDTH = WIDE ? 256 : 39;
@@ -24,7 +27,7 @@ module sht_ram_sp #(
 
   if (USE_MACRO) begin : g_macro
     logic [COL_TILES*MACRO_WIDTH-1:0] wdata_pad;
-    logic [ROW_TILES-1:0][COL_TILES*MACRO_WIDTH-1:0] rdata_tile;
+    logic [(1<<SEL_W)-1:0][COL_TILES*MACRO_WIDTH-1:0] rdata_tile;
     logic [SEL_W-1:0] sel_r;
     logic [MACRO_AW-1:0] addr_low;
 
@@ -61,6 +64,11 @@ module sht_ram_sp #(
       end
     end
 
+    // rows past the last tile read as zero, so the select never leaves the array
+    for (genvar r = ROW_TILES; r < (1 << SEL_W); r++) begin : g_pad
+      assign rdata_tile[r] = '0;
+    end
+
     if (ROW_TILES > 1) begin : g_sel
       always_ff @(posedge i_clk) begin
         if (i_en && !i_we) begin
@@ -73,9 +81,6 @@ module sht_ram_sp #(
 
     assign o_rdata = WIDTH'(rdata_tile[sel_r]);
   end else begin : g_flop
-`else
-  if (1) begin : g_flop
-`endif
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 

@@ -74,6 +74,7 @@ package sht_pkg;
   localparam int unsigned REL_LAT_MAX = 8;
   localparam int unsigned CB_RD_LAT = 2;
   localparam int unsigned QM_EVT_LAT = 2;
+  localparam int unsigned QM_LAUNCH_LAT = 4;
   localparam int unsigned RELAUNCH_GAP = 3;
   localparam int unsigned XOFF_LAT_MAX = 8;
 

@@ -38,11 +38,6 @@ module sht_qm
     output logic            o_init_done
 );
 
-  // named for the assertions, unused by the logic
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned QM_LAUNCH_LAT = 4;
-  /* verilator lint_on UNUSEDPARAM */
-
   // table clear after reset
   logic init_busy_r;
   logic init_done_r;

@@ -4,7 +4,7 @@
 module sht_deq
   import sht_pkg::*;
 #(
-    parameter int unsigned LAUNCH_LAT = 2,
+    parameter int unsigned LAUNCH_LAT = 4,
     parameter int unsigned SKID_DEPTH = 4,
     localparam int unsigned TAG_W = 4
 ) (
@@ -77,6 +77,8 @@ module sht_deq
   logic [SLOTS-1:0] link_valid_nxt;
   logic [SLOTS-1:0] wait_r;
   logic [SLOTS-1:0] wait_nxt;
+  logic [SLOTS-1:0] behind_r;
+  logic [SLOTS-1:0] behind_nxt;
 
   // reservations waiting for their descriptor, oldest first
   logic resv_push;
@@ -84,6 +86,7 @@ module sht_deq
   logic resv_empty;
   logic resv_slot;
   logic alloc_slot;
+  logic [SLOTS-1:0] busy;
 
   // read issue
   logic [SLOTS-1:0] launch_hit;
@@ -133,20 +136,14 @@ module sht_deq
   pkt_bytes_t pkt_bytes_r;
 
   // port readiness
+  // every port may take a free slot, also the one beside its own packet, so that a single
+  // 100GbE queue of short packets is not held to one launch per LAUNCH_LAT+1 cycles
   always_comb begin
-    logic [SLOTS-1:0] busy;
     for (int s = 0; s < SLOTS; s++) begin
       busy[s] = state_r[s] != SLOT_FREE;
     end
-    alloc_slot = busy[0];
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      o_port_ready[p] = !(&busy);
-      for (int s = 0; s < SLOTS; s++) begin
-        if (busy[s] && port_r[s] == port_t'(p)) begin
-          o_port_ready[p] = 1'b0;
-        end
-      end
-    end
+    alloc_slot   = busy[0];
+    o_port_ready = {NUM_PORTS{!(&busy)}};
   end
 
   assign resv_push = i_sched_launch_valid;
@@ -183,7 +180,7 @@ module sht_deq
       launch_hit[s] = i_launch_valid && !resv_empty && resv_slot == 1'(s);
       return_hit[s] = i_dqd_valid && return_slot == 1'(s) && wait_r[s] && !return_meta.last;
       fresh[s] = state_r[s] == SLOT_RESERVED && launch_hit[s];
-      candidate[s] = space_ok && (fresh[s] || (state_r[s] == SLOT_WALK
+      candidate[s] = space_ok && !behind_r[s] && (fresh[s] || (state_r[s] == SLOT_WALK
           && (link_valid_r[s] || return_hit[s])));
       if (fresh[s]) begin
         cand_pair[s]  = i_launch.desc.head;
@@ -230,14 +227,23 @@ module sht_deq
     link_nxt = link_r;
     link_valid_nxt = link_valid_r;
     wait_nxt = wait_r;
+    behind_nxt = behind_r;
 
     for (int s = 0; s < SLOTS; s++) begin
       logic issued;
+      logic other_done;
       issued = accept && issue_slot == 1'(s);
+      other_done = accept && issue_slot != 1'(s) && cand_left[1-s] == pkt_beats_t'(1);
 
+      // a second packet of the same port issues no read before the first has issued its last,
+      // so the two never interleave on the egress stream
       if (i_sched_launch_valid && alloc_slot == 1'(s)) begin
-        state_nxt[s] = SLOT_RESERVED;
-        port_nxt[s]  = i_sched_launch_port;
+        state_nxt[s]  = SLOT_RESERVED;
+        port_nxt[s]   = i_sched_launch_port;
+        behind_nxt[s] = busy[1-s] && port_r[1-s] == i_sched_launch_port;
+      end
+      if (other_done) begin
+        behind_nxt[s] = 1'b0;
       end
 
       if (fresh[s]) begin
@@ -277,6 +283,7 @@ module sht_deq
       end
       link_valid_r <= '0;
       wait_r <= '0;
+      behind_r <= '0;
       last_slot_r <= 1'b0;
       seq_r <= '0;
       flight_valid_r <= '0;
@@ -285,6 +292,7 @@ module sht_deq
       state_r <= state_nxt;
       link_valid_r <= link_valid_nxt;
       wait_r <= wait_nxt;
+      behind_r <= behind_nxt;
       if (accept) begin
         last_slot_r <= issue_slot;
         seq_r <= seq_r + 1'b1;
@@ -360,6 +368,8 @@ module sht_deq
   assign o_pkt_bytes = pkt_bytes_r;
 
 `ifndef SYNTHESIS
+  logic [SLOTS-1:0] started;
+
   a_eg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_eg_tvalid && !i_eg_tready |=> o_eg_tvalid && $stable(
@@ -428,20 +438,49 @@ module sht_deq
       && i_launch.desc.bytes <= pkt_bytes_t'(MAX_PKT_BYTES))
   else $error("sht_deq: descriptor length %0d out of range", i_launch.desc.bytes);
 
-  a_ports_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r[0] != SLOT_FREE && state_r[1] != SLOT_FREE |-> port_r[0] != port_r[1])
-  else $error("sht_deq: two packets of port %0d in flight", port_r[0]);
+  a_two_packets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sched_launch_valid |-> !(&busy))
+  else $error("sht_deq: third packet reserved");
 
   a_resv_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(resv_count) == 32'(state_r[0] == SLOT_RESERVED) + 32'(state_r[1] == SLOT_RESERVED))
   else $error("sht_deq: reservation order lost track of the slots");
 
-  a_walk_has_beats :
+  a_one_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&behind_r))
+  else $error("sht_deq: both slots wait on each other");
+
+  a_same_port_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r[0] == SLOT_WALK |-> left_r[0] != '0)
-  else $error("sht_deq: walking slot with no beats left");
+      &busy && port_r[0] == port_r[1] |-> ^behind_r)
+  else $error("sht_deq: two packets of port %0d without an order", port_r[0]);
+
+  a_behind_issues_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !behind_r[issue_slot])
+  else $error("sht_deq: read issued for a packet behind another of its port");
+
+  a_no_interleave :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_r[0] == port_r[1] |-> !(&started))
+  else $error("sht_deq: reads of two packets of port %0d interleave", port_r[0]);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
+    assign started[s] = state_r[s] == SLOT_WALK && left_r[s] != beats_of(bytes_r[s]);
+
+    a_behind_same_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        behind_r[s] |-> busy[s] && busy[1-s] && port_r[s] == port_r[1-s])
+    else $error("sht_deq: slot %0d waits on a slot of another port", s);
+
+    a_behind_not_started :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) behind_r[s] |-> !started[s])
+    else $error("sht_deq: slot %0d read a beat before the packet ahead finished", s);
+
+    a_walk_has_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[s] == SLOT_WALK |-> left_r[s] != '0)
+    else $error("sht_deq: walking slot %0d with no beats left", s);
+  end
 `endif
 
 endmodule

@@ -1,10 +1,13 @@
 module tb_deq #(
-    parameter int unsigned LAUNCH_LAT = 2
+    parameter int unsigned LAUNCH_LAT = 4
 );
   import sht_pkg::*;
 
   localparam int unsigned TAG_W = 4;
   localparam int unsigned PAIR_W = $bits(pair_t);
+
+  // 64-byte frames at 100 Gb/s take 84 bytes of line time, 148.8 Mpps against a 575 MHz clock
+  localparam int unsigned PORT_100G_PKTS_MILLI = 259;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -96,6 +99,11 @@ module tb_deq #(
   int unsigned min_pkts_milli;
   int unsigned reset_cycle;
   int unsigned reset_lost;
+  int unsigned launch_gap;
+  bit port_round_robin;
+  bit expect_shared;
+  bit one_queue;
+  qid_t queue_qid;
 
   // cell buffer stand-in
   cell_pair_t pairs[logic [PAIR_W-1:0]];
@@ -118,8 +126,12 @@ module tb_deq #(
   int unsigned packet_next_index[int unsigned];
   int unsigned packet_beats_left[int unsigned];
   int packet_port[int unsigned];
+  int unsigned port_order[NUM_PORTS][$];
   int unsigned in_flight;
-  bit port_in_flight[NUM_PORTS];
+  int unsigned port_packets[NUM_PORTS];
+  int unsigned shared_launches;
+  longint last_launch;
+  int unsigned next_port;
 
   longint cycle;
   int unsigned errors;
@@ -201,7 +213,7 @@ module tb_deq #(
       end
       chain.push_back(pair);
     end
-    user.qid  = qid_t'($urandom_range(NUM_QUEUES - 1));
+    user.qid  = one_queue ? queue_qid : qid_t'($urandom_range(NUM_QUEUES - 1));
     user.mark = $urandom_range(3) == 0;
     user.err  = $urandom_range(7) == 0;
     for (int b = 0; b < beats; b++) begin
@@ -221,7 +233,8 @@ module tb_deq #(
     expect_pkts[port].push_back('{qid: user.qid, bytes: pkt_bytes_t'(bytes)});
     packet_next_index[packet] = 0;
     packet_beats_left[packet] = beats;
-    packet_port[packet] = port;
+    packet_port[packet] = int'(port);
+    port_order[port].push_back(packet);
     entry = '0;
     entry.qid = user.qid;
     entry.port = port;
@@ -244,6 +257,11 @@ module tb_deq #(
     min_beats_milli = 0;
     min_pkts_milli = 0;
     reset_cycle = 0;
+    launch_gap = 0;
+    port_round_robin = 1'b0;
+    expect_shared = 1'b1;
+    one_queue = 1'b0;
+    queue_qid = qid_t'($urandom_range(NUM_QUEUES - 1));
     case (test_name)
       "random": begin
       end
@@ -266,12 +284,16 @@ module tb_deq #(
         small_pct = 0;
         max_bytes = MAX_PKT_BYTES;
         packets_wanted = 400;
+        // ports in turn after the last launch, as the scheduler picks them
+        port_round_robin = 1'b1;
+        expect_shared = 1'b0;
         min_beats_milli = 900;
       end
       "reset": begin
         reset_cycle = 3000;
         launch_pct  = 90;
       end
+      // one queue feeding the 100GbE port, relaunched as often as the queue manager allows
       "single": begin
         launch_pct = 100;
         ready_pct = 100;
@@ -279,7 +301,29 @@ module tb_deq #(
         small_pct = 100;
         max_bytes = MIN_PKT_BYTES;
         port_mask = 1 << 4;
-        min_pkts_milli = 1000 / (LAUNCH_LAT + 1) - 1;
+        launch_gap = RELAUNCH_GAP;
+        expect_shared = LAUNCH_LAT >= RELAUNCH_GAP;
+        one_queue = 1'b1;
+        min_pkts_milli = PORT_100G_PKTS_MILLI;
+      end
+      // many queues of the 100GbE port, launched whenever a slot is free
+      "burst64": begin
+        launch_pct = 100;
+        ready_pct = 100;
+        one_bank_pct = 0;
+        small_pct = 100;
+        max_bytes = MIN_PKT_BYTES;
+        port_mask = 1 << 4;
+        min_pkts_milli = PORT_100G_PKTS_MILLI;
+      end
+      // both slots held by one port most of the time
+      "oneport": begin
+        packets_wanted = 1000;
+        launch_pct = 80;
+        ready_pct = 60;
+        small_pct = 40;
+        max_bytes = MAX_PKT_BYTES;
+        port_mask = 1 << 2;
       end
       default: begin
         $fatal(1, "unknown test %s", test_name);
@@ -290,6 +334,7 @@ module tb_deq #(
 
   task automatic step();
     bit launching;
+    bit gap_ok;
     port_t port;
 
     // cell buffer returns
@@ -321,7 +366,7 @@ module tb_deq #(
     // the model of port readiness
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit ready_model;
-      ready_model = in_flight < 2 && !port_in_flight[p];
+      ready_model = in_flight < 2;
       if (port_ready[p] !== ready_model) begin
         fail($sformatf("port %0d ready %b, model %b", p, port_ready[p], ready_model));
       end
@@ -330,9 +375,10 @@ module tb_deq #(
     // scheduler stand-in
     launching = 1'b0;
     port = '0;
-    if (launched < packets_wanted && $urandom_range(99) < launch_pct) begin
+    gap_ok = launch_gap == 0 || cycle - last_launch >= longint'(launch_gap);
+    if (launched < packets_wanted && gap_ok && $urandom_range(99) < launch_pct) begin
       int unsigned start;
-      start = $urandom_range(NUM_PORTS - 1);
+      start = port_round_robin ? next_port : $urandom_range(NUM_PORTS - 1);
       for (int i = 0; i < NUM_PORTS && !launching; i++) begin
         int unsigned p;
         p = (start + i) % NUM_PORTS;
@@ -346,9 +392,14 @@ module tb_deq #(
     sched_launch_port  = launching ? port : port_t'($urandom_range(NUM_PORTS - 1));
     if (launching) begin
       desc_due.push_back(build_packet(port, launched));
-      desc_cycle.push_back(cycle + LAUNCH_LAT);
+      desc_cycle.push_back(cycle + longint'(LAUNCH_LAT));
       in_flight++;
-      port_in_flight[port] = 1'b1;
+      if (port_packets[port] != 0) begin
+        shared_launches++;
+      end
+      port_packets[port]++;
+      last_launch = cycle;
+      next_port   = (int'(port) + 1) % NUM_PORTS;
       launched++;
     end
 
@@ -375,11 +426,26 @@ module tb_deq #(
           fail($sformatf(
                "packet %0d beat %0d read out of order", entry_pair.packet, entry_pair.index));
         end
-        packet_next_index[entry_pair.packet]++;
-        packet_beats_left[entry_pair.packet]--;
-        if (packet_beats_left[entry_pair.packet] == 0) begin
-          in_flight--;
-          port_in_flight[packet_port[entry_pair.packet]] = 1'b0;
+
+        // a packet of a port reads only after every earlier packet of that port is read out
+        begin
+          int port_index;
+          port_index = packet_port[entry_pair.packet];
+          if (port_order[port_index][0] != entry_pair.packet) begin
+            fail($sformatf(
+                 "port %0d packet %0d read while packet %0d ahead of it has reads left",
+                 port_index,
+                 entry_pair.packet,
+                 port_order[port_index][0]
+                 ));
+          end
+          packet_next_index[entry_pair.packet]++;
+          packet_beats_left[entry_pair.packet]--;
+          if (packet_beats_left[entry_pair.packet] == 0) begin
+            in_flight--;
+            port_packets[port_index]--;
+            port_order[port_index].delete(0);
+          end
         end
         // the stand-in returns CB_RD_LAT cycles after the accept
         while (ret_valid.size() < CB_RD_LAT - 1) begin
@@ -416,7 +482,7 @@ module tb_deq #(
     if (eg_tvalid && eg_tready) begin
       beats_out++;
       window_beats++;
-      if (eg_tdest >= NUM_PORTS || expect_beats[eg_tdest].size() == 0) begin
+      if (int'(eg_tdest) >= NUM_PORTS || expect_beats[eg_tdest].size() == 0) begin
         fail($sformatf("unexpected beat on port %0d", eg_tdest));
       end else begin
         beat_t want;
@@ -489,7 +555,8 @@ module tb_deq #(
     for (int p = 0; p < NUM_PORTS; p++) begin
       expect_beats[p].delete();
       expect_pkts[p].delete();
-      port_in_flight[p] = 1'b0;
+      port_order[p].delete();
+      port_packets[p] = 0;
     end
     in_flight = 0;
     second_read = 1'b0;
@@ -510,10 +577,13 @@ module tb_deq #(
     pkts_out = 0;
     reset_lost = 0;
     in_flight = 0;
+    shared_launches = 0;
+    last_launch = 0;
+    next_port = 0;
     second_read = 1'b0;
     hold_check = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_in_flight[p] = 1'b0;
+      port_packets[p] = 0;
     end
     rst_n = 1'b0;
     sched_launch_valid = 1'b0;
@@ -537,7 +607,7 @@ module tb_deq #(
     while ((launched < packets_wanted || pkts_out + reset_lost < launched) && cycle < 400000) begin
       @(posedge clk);
       #1;
-      if (reset_cycle != 0 && cycle == reset_cycle) begin
+      if (reset_cycle != 0 && cycle == longint'(reset_cycle)) begin
         mid_reset();
       end
       if (cycle == 200) begin
@@ -569,6 +639,10 @@ module tb_deq #(
     end
     if (pairs.size() != 0) begin
       fail($sformatf("%0d pairs never read", pairs.size()));
+    end
+    $display("tb_deq: %0d launches found a packet of their port in flight", shared_launches);
+    if (expect_shared && shared_launches == 0) begin
+      fail("no port ever held both slots");
     end
 
     begin

@@ -176,11 +176,11 @@ module sht_regs_status
     assign write_mask[b*8+:8] = {8{i_wstrb[b]}};
   end
 
-  // commit, refused while busy
+  // commit, refused while busy or before init done
   // the copy into the active registers is made one cycle after the write is taken, so that its
   // enable to some 20,000 flops comes from a flop and not from the bus inputs
   assign commit_request = i_write && (select == SEL_COMMIT) && i_wstrb[0] && i_wdata[0];
-  assign commit_refused = i_commit_busy || commit_copy_r;
+  assign commit_refused = i_commit_busy || commit_copy_r || !init_done;
   assign commit_start   = i_access && commit_request && !commit_refused;
   assign o_commit_copy  = commit_copy_r;
 

@@ -8,11 +8,11 @@ define SIM_RUN
 	@mkdir -p $(BUILD)/sim
 	if [ "$(1)" = "top" ]; then \
 	  $(SIM) --cache $(SIM_CACHE) -F $(RTL_F) -F dv/tb/tb.f dv/model/sht_model.c --top tb_top \
-	    --seed $(3) --two-state=random:$(3) --two-state-module $(TOP) +TEST=$(2) +SEED=$(3); \
+	    --seed $(3) --two-state=random:$(3) --two-state-module $(TOP) +TEST=$(2) +SEED=$(3) $(SIM_ARGS); \
 	else \
 	  $(SIM) --cache $(SIM_CACHE) -F dv/unit/$(1)/unit.f --top tb_$(1) --seed $(3) \
-	    --two-state=random:$(3) --two-state-module sht_$(1) +TEST=$(2) +SEED=$(3); \
-	fi 2>&1 | tee $(BUILD)/sim/$(1)_$(2)_$(3).log
+	    --two-state=random:$(3) --two-state-module sht_$(1) +TEST=$(2) +SEED=$(3) $(SIM_ARGS); \
+	fi 2>&1 | tee $(BUILD)/sim/$(1)_$(2)_$(3)$(SIM_TAG).log
 endef
 
 ELAB_RUN = gatesyn lint --top $(TOP) --rules chip --no-latches \

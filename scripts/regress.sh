@@ -15,10 +15,12 @@ if [ ! -f dv/unit/list.txt ] || [ ! -f dv/tests/list.txt ]; then
   exit 1
 fi
 
-while read -r unit test seed _; do
+while read -r unit test seed args; do
   case "$unit" in ''|'#'*) continue ;; esac
-  log="$build/sim/${unit}_${test}_${seed}.log"
-  if make --no-print-directory test UNIT="$unit" TEST="$test" SEED="$seed" > "$log.run" 2>&1 \
+  tag=${args:+_$(echo "$args" | tr -c 'A-Za-z0-9=\n' '_')}
+  log="$build/sim/${unit}_${test}_${seed}${tag}.log"
+  if make --no-print-directory test UNIT="$unit" TEST="$test" SEED="$seed" SIM_ARGS="$args" \
+      SIM_TAG="$tag" > "$log.run" 2>&1 \
       && ! grep -q -E '^(FAIL|Error|%Error)' "$log.run"; then
     result=pass
   else

@@ -15,7 +15,7 @@ module sht_fifo #(
     output logic [   CW-1:0] o_count
 );
 
-  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [DEPTH-1:0][WIDTH-1:0] entry_r;
   logic [PW-1:0] wr_ptr_r;
   logic [PW-1:0] wr_ptr_nxt;
   logic [PW-1:0] rd_ptr_r;
@@ -57,13 +57,16 @@ module sht_fifo #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (push_ok) begin
-      mem_r[wr_ptr_r] <= i_data;
+  // entries are registers, one enable each, so no memory is inferred
+  for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+    always_ff @(posedge i_clk) begin
+      if (push_ok && wr_ptr_r == PW'(e)) begin
+        entry_r[e] <= i_data;
+      end
     end
   end
 
-  assign o_data  = mem_r[rd_ptr_r];
+  assign o_data  = entry_r[rd_ptr_r];
   assign o_empty = (count_r == '0);
   assign o_full  = (count_r == CW'(DEPTH));
   assign o_count = count_r;

@@ -1,1 +1,2 @@
+sht_deq_resv.sv
 sht_deq.sv

@@ -1,10 +1,8 @@
-// launch latency and the descriptor port are checked by assertions only
-/* verilator lint_off UNUSEDPARAM */
-/* verilator lint_off UNUSEDSIGNAL */
 module sht_deq
   import sht_pkg::*;
 #(
     parameter int unsigned LAUNCH_LAT = 4,
+    parameter int unsigned RES_DEPTH = 8,
     parameter int unsigned SKID_DEPTH = 4,
     localparam int unsigned TAG_W = 4
 ) (
@@ -34,20 +32,12 @@ module sht_deq
     output qid_t                         o_pkt_qid,
     output pkt_bytes_t                   o_pkt_bytes
 );
-  /* verilator lint_on UNUSEDPARAM */
-  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned SLOTS = 2;
   localparam int unsigned SEQ_W = TAG_W - 1;
   localparam int unsigned REM_W = $clog2(BEAT_BYTES);
   localparam int unsigned SKID_CW = $clog2(SKID_DEPTH + 1);
   localparam int unsigned FLIGHT_W = $clog2(CB_RD_LAT + 1);
-
-  typedef enum logic [1:0] {
-    SLOT_FREE     = 2'd0,
-    SLOT_RESERVED = 2'd1,
-    SLOT_WALK     = 2'd2
-  } slot_state_e;
 
   // what travels with a read and waits in the skid store
   typedef struct packed {
@@ -60,9 +50,9 @@ module sht_deq
 
   localparam int unsigned META_W = $bits(beat_meta_t);
 
-  // slots
-  slot_state_e state_r[SLOTS];
-  slot_state_e state_nxt[SLOTS];
+  // walking slots
+  logic [SLOTS-1:0] busy_r;
+  logic [SLOTS-1:0] busy_nxt;
   port_t port_r[SLOTS];
   port_t port_nxt[SLOTS];
   eg_user_t user_r[SLOTS];
@@ -80,16 +70,19 @@ module sht_deq
   logic [SLOTS-1:0] behind_r;
   logic [SLOTS-1:0] behind_nxt;
 
-  // reservations waiting for their descriptor, oldest first
-  logic resv_push;
-  logic resv_pop;
-  logic resv_empty;
-  logic resv_slot;
-  logic alloc_slot;
-  logic [SLOTS-1:0] busy;
+  // descriptor queue head
+  logic resv_ready;
+  logic head_valid;
+  port_t head_port;
+  pair_t head_pair;
+  pkt_bytes_t head_bytes;
+  pkt_beats_t head_beats;
+  eg_user_t head_user;
+  logic take;
+  logic take_slot;
+  logic head_behind;
 
   // read issue
-  logic [SLOTS-1:0] launch_hit;
   logic [SLOTS-1:0] return_hit;
   logic [SLOTS-1:0] fresh;
   logic [SLOTS-1:0] candidate;
@@ -122,8 +115,6 @@ module sht_deq
 
   // fifo status seen by assertions only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic resv_full;
-  logic [$clog2(SLOTS+1)-1:0] resv_count;
   logic skid_full;
   logic meta_full;
   logic meta_empty;
@@ -135,37 +126,39 @@ module sht_deq
   qid_t pkt_qid_r;
   pkt_bytes_t pkt_bytes_r;
 
-  // port readiness
-  // every port may take a free slot, also the one beside its own packet, so that a single
-  // 100GbE queue of short packets is not held to one launch per LAUNCH_LAT+1 cycles
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      busy[s] = state_r[s] != SLOT_FREE;
-    end
-    alloc_slot   = busy[0];
-    o_port_ready = {NUM_PORTS{!(&busy)}};
-  end
-
-  assign resv_push = i_sched_launch_valid;
-  assign resv_pop  = i_launch_valid;
-
-  sht_fifo #(
-      .DEPTH(SLOTS),
-      .WIDTH(1)
+  // reservations and descriptors
+  sht_deq_resv #(
+      .RES_DEPTH (RES_DEPTH),
+      .LAUNCH_LAT(LAUNCH_LAT)
   ) u_resv (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (resv_push),
-      .i_data (alloc_slot),
-      .o_full (resv_full),
-      .i_pop  (resv_pop),
-      .o_data (resv_slot),
-      .o_empty(resv_empty),
-      .o_count(resv_count)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_reserve_valid(i_sched_launch_valid),
+      .i_reserve_port (i_sched_launch_port),
+      .o_ready        (resv_ready),
+      .i_fill_valid   (i_launch_valid),
+      .i_fill         (i_launch),
+      .o_head_valid   (head_valid),
+      .o_head_port    (head_port),
+      .o_head_pair    (head_pair),
+      .o_head_bytes   (head_bytes),
+      .o_head_beats   (head_beats),
+      .o_head_user    (head_user),
+      .i_take         (take)
   );
 
-  // candidates: the arriving head, a returned link, or a stored link
-  // the head read leaves with its descriptor, so a one-beat packet frees its slot one cycle later
+  assign o_port_ready = {NUM_PORTS{resv_ready}};
+
+  // slot take
+  // the head goes to a free slot even when it cannot read yet, and waits there behind a packet
+  // of its own port, so the queue keeps launch order
+  always_comb begin
+    take = head_valid && !(&busy_r);
+    take_slot = busy_r[0];
+    head_behind = busy_r[!take_slot] && port_r[!take_slot] == head_port;
+  end
+
+  // candidates: the queue head, a returned link, or a stored link
   always_comb begin
     in_flight = '0;
     for (int i = 0; i < CB_RD_LAT; i++) begin
@@ -177,23 +170,23 @@ module sht_deq
     return_slot = return_tag[0];
 
     for (int s = 0; s < SLOTS; s++) begin
-      launch_hit[s] = i_launch_valid && !resv_empty && resv_slot == 1'(s);
+      fresh[s] = take && take_slot == 1'(s);
       return_hit[s] = i_dqd_valid && return_slot == 1'(s) && wait_r[s] && !return_meta.last;
-      fresh[s] = state_r[s] == SLOT_RESERVED && launch_hit[s];
-      candidate[s] = space_ok && !behind_r[s] && (fresh[s] || (state_r[s] == SLOT_WALK
-          && (link_valid_r[s] || return_hit[s])));
       if (fresh[s]) begin
-        cand_pair[s]  = i_launch.desc.head;
-        cand_left[s]  = beats_of(i_launch.desc.bytes);
-        cand_user[s]  = '{err: i_launch.desc.err, mark: i_launch.desc.mark, qid: i_launch.qid};
-        cand_bytes[s] = i_launch.desc.bytes;
+        candidate[s]  = space_ok && !head_behind;
+        cand_pair[s]  = head_pair;
+        cand_left[s]  = head_beats;
+        cand_user[s]  = head_user;
+        cand_bytes[s] = head_bytes;
+        cand_port[s]  = head_port;
       end else begin
+        candidate[s]  = space_ok && busy_r[s] && !behind_r[s] && (link_valid_r[s] || return_hit[s]);
         cand_pair[s]  = link_valid_r[s] ? link_r[s] : i_dqd_next;
         cand_left[s]  = left_r[s];
         cand_user[s]  = user_r[s];
         cand_bytes[s] = bytes_r[s];
+        cand_port[s]  = port_r[s];
       end
-      cand_port[s] = port_r[s];
     end
 
     // alternate when both packets can go
@@ -219,7 +212,7 @@ module sht_deq
 
   // slot updates
   always_comb begin
-    state_nxt = state_r;
+    busy_nxt = busy_r;
     port_nxt = port_r;
     user_nxt = user_r;
     bytes_nxt = bytes_r;
@@ -235,25 +228,21 @@ module sht_deq
       issued = accept && issue_slot == 1'(s);
       other_done = accept && issue_slot != 1'(s) && cand_left[1-s] == pkt_beats_t'(1);
 
-      // a second packet of the same port issues no read before the first has issued its last,
+      // a packet behind one of its own port issues no read before that one has issued its last,
       // so the two never interleave on the egress stream
-      if (i_sched_launch_valid && alloc_slot == 1'(s)) begin
-        state_nxt[s]  = SLOT_RESERVED;
-        port_nxt[s]   = i_sched_launch_port;
-        behind_nxt[s] = busy[1-s] && port_r[1-s] == i_sched_launch_port;
+      if (fresh[s]) begin
+        busy_nxt[s] = 1'b1;
+        port_nxt[s] = head_port;
+        user_nxt[s] = head_user;
+        bytes_nxt[s] = head_bytes;
+        left_nxt[s] = head_beats;
+        link_nxt[s] = head_pair;
+        link_valid_nxt[s] = 1'b1;
+        wait_nxt[s] = 1'b0;
+        behind_nxt[s] = head_behind;
       end
       if (other_done) begin
         behind_nxt[s] = 1'b0;
-      end
-
-      if (fresh[s]) begin
-        state_nxt[s] = SLOT_WALK;
-        user_nxt[s] = cand_user[s];
-        bytes_nxt[s] = cand_bytes[s];
-        left_nxt[s] = cand_left[s];
-        link_nxt[s] = cand_pair[s];
-        link_valid_nxt[s] = 1'b1;
-        wait_nxt[s] = 1'b0;
       end
 
       if (return_hit[s]) begin
@@ -266,11 +255,11 @@ module sht_deq
         left_nxt[s] = cand_left[s] - 1'b1;
         link_valid_nxt[s] = 1'b0;
         if (cand_left[s] == pkt_beats_t'(1)) begin
-          state_nxt[s] = SLOT_FREE;
-          wait_nxt[s]  = 1'b0;
+          busy_nxt[s] = 1'b0;
+          wait_nxt[s] = 1'b0;
         end else begin
-          state_nxt[s] = SLOT_WALK;
-          wait_nxt[s]  = 1'b1;
+          busy_nxt[s] = 1'b1;
+          wait_nxt[s] = 1'b1;
         end
       end
     end
@@ -278,9 +267,7 @@ module sht_deq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        state_r[s] <= SLOT_FREE;
-      end
+      busy_r <= '0;
       link_valid_r <= '0;
       wait_r <= '0;
       behind_r <= '0;
@@ -289,7 +276,7 @@ module sht_deq
       flight_valid_r <= '0;
       pkt_valid_r <= 1'b0;
     end else begin
-      state_r <= state_nxt;
+      busy_r <= busy_nxt;
       link_valid_r <= link_valid_nxt;
       wait_r <= wait_nxt;
       behind_r <= behind_nxt;
@@ -369,6 +356,21 @@ module sht_deq
 
 `ifndef SYNTHESIS
   logic [SLOTS-1:0] started;
+  logic issue_first;
+  logic [NUM_PORTS-1:0] open_r;
+  logic open_slot_r[NUM_PORTS];
+
+  // per port, the slot whose packet has issued some reads but not its last
+  assign issue_first = cand_left[issue_slot] == beats_of(cand_bytes[issue_slot]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+    end else if (accept) begin
+      open_r[issue_meta.port] <= !issue_meta.last;
+      open_slot_r[issue_meta.port] <= issue_slot;
+    end
+  end
 
   a_eg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -413,39 +415,29 @@ module sht_deq
       i_sched_launch_valid |-> o_port_ready[i_sched_launch_port])
   else $error("sht_deq: launch for port %0d that was not ready", i_sched_launch_port);
 
-  a_reserve_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sched_launch_valid |-> !resv_full)
-  else $error("sht_deq: more than two packets reserved");
-
-  a_descriptor_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_launch_valid |-> !resv_empty && state_r[resv_slot] == SLOT_RESERVED)
-  else $error("sht_deq: descriptor without a reservation");
-
-  a_descriptor_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_launch_valid |-> i_launch.port == port_r[resv_slot])
-  else $error("sht_deq: descriptor port differs from its reservation");
-
-  a_descriptor_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sched_launch_valid |-> ##LAUNCH_LAT i_launch_valid)
-  else $error("sht_deq: descriptor not %0d cycles after its launch", LAUNCH_LAT);
-
   a_descriptor_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_launch_valid |-> i_launch.desc.bytes >= pkt_bytes_t'(MIN_PKT_BYTES)
       && i_launch.desc.bytes <= pkt_bytes_t'(MAX_PKT_BYTES))
   else $error("sht_deq: descriptor length %0d out of range", i_launch.desc.bytes);
 
-  a_two_packets :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sched_launch_valid |-> !(&busy))
-  else $error("sht_deq: third packet reserved");
+  a_take_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !busy_r[take_slot])
+  else $error("sht_deq: descriptor taken into a busy slot");
 
-  a_resv_count :
+  a_two_walking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(open_r) <= SLOTS)
+  else $error("sht_deq: more than two packets walking");
+
+  a_port_no_interleave :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(resv_count) == 32'(state_r[0] == SLOT_RESERVED) + 32'(state_r[1] == SLOT_RESERVED))
-  else $error("sht_deq: reservation order lost track of the slots");
+      accept && open_r[issue_meta.port] |-> !issue_first && issue_slot == open_slot_r[issue_meta.port])
+  else $error("sht_deq: reads of two packets of port %0d interleave", issue_meta.port);
+
+  a_port_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && !open_r[issue_meta.port] |-> issue_first)
+  else $error("sht_deq: packet of port %0d resumed with no packet open", issue_meta.port);
 
   a_one_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&behind_r))
@@ -453,23 +445,27 @@ module sht_deq
 
   a_same_port_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      &busy && port_r[0] == port_r[1] |-> ^behind_r)
+      &busy_r && port_r[0] == port_r[1] |-> ^behind_r)
   else $error("sht_deq: two packets of port %0d without an order", port_r[0]);
 
   a_behind_issues_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !behind_r[issue_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> (fresh[issue_slot] ? !head_behind : !behind_r[issue_slot]))
   else $error("sht_deq: read issued for a packet behind another of its port");
 
   a_no_interleave :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_r[0] == port_r[1] |-> !(&started))
-  else $error("sht_deq: reads of two packets of port %0d interleave", port_r[0]);
+  else $error("sht_deq: two started packets of port %0d in the slots", port_r[0]);
+
+  c_head_of_line :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) take && head_behind);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
-    assign started[s] = state_r[s] == SLOT_WALK && left_r[s] != beats_of(bytes_r[s]);
+    assign started[s] = busy_r[s] && left_r[s] != beats_of(bytes_r[s]);
 
     a_behind_same_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        behind_r[s] |-> busy[s] && busy[1-s] && port_r[s] == port_r[1-s])
+        behind_r[s] |-> busy_r[s] && busy_r[1-s] && port_r[s] == port_r[1-s])
     else $error("sht_deq: slot %0d waits on a slot of another port", s);
 
     a_behind_not_started :
@@ -477,8 +473,7 @@ module sht_deq
     else $error("sht_deq: slot %0d read a beat before the packet ahead finished", s);
 
     a_walk_has_beats :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        state_r[s] == SLOT_WALK |-> left_r[s] != '0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[s] |-> left_r[s] != '0)
     else $error("sht_deq: walking slot %0d with no beats left", s);
   end
 `endif

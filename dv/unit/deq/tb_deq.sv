@@ -1,13 +1,19 @@
 module tb_deq #(
-    parameter int unsigned LAUNCH_LAT = 4
+    parameter int unsigned LAUNCH_LAT = 4,
+    parameter int unsigned RES_DEPTH  = 8
 );
   import sht_pkg::*;
 
   localparam int unsigned TAG_W = 4;
   localparam int unsigned PAIR_W = $bits(pair_t);
+  localparam int unsigned SLOTS = 2;
 
   // 64-byte frames at 100 Gb/s take 84 bytes of line time, 148.8 Mpps against a 575 MHz clock
   localparam int unsigned PORT_100G_PKTS_MILLI = 259;
+
+  // 200 Gb/s of 64-byte and of 129-byte frames, with 20 bytes of line overhead each
+  localparam int unsigned LINE_64_PKTS_MILLI = 518;
+  localparam int unsigned LINE_129_PKTS_MILLI = 292;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -38,7 +44,8 @@ module tb_deq #(
   always #5 clk = !clk;
 
   sht_deq #(
-      .LAUNCH_LAT(LAUNCH_LAT)
+      .LAUNCH_LAT(LAUNCH_LAT),
+      .RES_DEPTH (RES_DEPTH)
   ) u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -95,6 +102,7 @@ module tb_deq #(
   int unsigned small_pct;
   int unsigned port_mask;
   int unsigned max_bytes;
+  int unsigned fixed_bytes;
   int unsigned min_beats_milli;
   int unsigned min_pkts_milli;
   int unsigned reset_cycle;
@@ -127,7 +135,7 @@ module tb_deq #(
   int unsigned packet_beats_left[int unsigned];
   int packet_port[int unsigned];
   int unsigned port_order[NUM_PORTS][$];
-  int unsigned in_flight;
+  int unsigned unstarted;
   int unsigned port_packets[NUM_PORTS];
   int unsigned shared_launches;
   longint last_launch;
@@ -195,7 +203,9 @@ module tb_deq #(
     int unsigned cells;
     pair_t chain[$];
     eg_user_t user;
-    if ($urandom_range(99) < small_pct) begin
+    if (fixed_bytes != 0) begin
+      bytes = fixed_bytes;
+    end else if ($urandom_range(99) < small_pct) begin
       bytes =
           $urandom_range((max_bytes < 2 * BEAT_BYTES) ? max_bytes : 2 * BEAT_BYTES, MIN_PKT_BYTES);
     end else begin
@@ -254,6 +264,7 @@ module tb_deq #(
     small_pct = 50;
     port_mask = (1 << NUM_PORTS) - 1;
     max_bytes = 3000;
+    fixed_bytes = 0;
     min_beats_milli = 0;
     min_pkts_milli = 0;
     reset_cycle = 0;
@@ -325,11 +336,41 @@ module tb_deq #(
         max_bytes = MAX_PKT_BYTES;
         port_mask = 1 << 2;
       end
+      // minimum-size packets over every port in turn, launched whenever there is room
+      "agg64": begin
+        launch_pct = 100;
+        ready_pct = 100;
+        one_bank_pct = 0;
+        fixed_bytes = MIN_PKT_BYTES;
+        port_round_robin = 1'b1;
+        expect_shared = 1'b0;
+        min_pkts_milli = LINE_64_PKTS_MILLI;
+      end
+      // two beats per packet, the second carrying one byte
+      "agg129": begin
+        launch_pct = 100;
+        ready_pct = 100;
+        one_bank_pct = 0;
+        fixed_bytes = BEAT_BYTES + 1;
+        port_round_robin = 1'b1;
+        expect_shared = 1'b0;
+        min_pkts_milli = LINE_129_PKTS_MILLI;
+      end
+      // every packet waits behind the one before it, so reads follow one chain walk
+      "hol129": begin
+        launch_pct = 100;
+        ready_pct = 100;
+        one_bank_pct = 0;
+        fixed_bytes = BEAT_BYTES + 1;
+        port_mask = 1 << 4;
+        min_pkts_milli = LINE_129_PKTS_MILLI;
+      end
       default: begin
         $fatal(1, "unknown test %s", test_name);
       end
     endcase
-    $display("tb_deq: test %s, launch latency %0d", test_name, LAUNCH_LAT);
+    $display("tb_deq: test %s, launch latency %0d, %0d reservations", test_name, LAUNCH_LAT,
+             RES_DEPTH);
   endtask
 
   task automatic step();
@@ -363,12 +404,16 @@ module tb_deq #(
       launch = desc_due.pop_front();
     end
 
-    // the model of port readiness
+    // port readiness
+    // an entry is freed when a slot takes its packet, at or before the first read, and each of the
+    // two slots holds at most one packet that has not read yet
     for (int p = 0; p < NUM_PORTS; p++) begin
-      bit ready_model;
-      ready_model = in_flight < 2;
-      if (port_ready[p] !== ready_model) begin
-        fail($sformatf("port %0d ready %b, model %b", p, port_ready[p], ready_model));
+      bit room;
+      bit full;
+      room = unstarted < RES_DEPTH;
+      full = unstarted >= RES_DEPTH + SLOTS;
+      if ((room && port_ready[p] !== 1'b1) || (full && port_ready[p] !== 1'b0)) begin
+        fail($sformatf("port %0d ready %b, %0d packets not started", p, port_ready[p], unstarted));
       end
     end
 
@@ -393,7 +438,7 @@ module tb_deq #(
     if (launching) begin
       desc_due.push_back(build_packet(port, launched));
       desc_cycle.push_back(cycle + longint'(LAUNCH_LAT));
-      in_flight++;
+      unstarted++;
       if (port_packets[port] != 0) begin
         shared_launches++;
       end
@@ -439,10 +484,12 @@ module tb_deq #(
                  port_order[port_index][0]
                  ));
           end
+          if (entry_pair.index == 0) begin
+            unstarted--;
+          end
           packet_next_index[entry_pair.packet]++;
           packet_beats_left[entry_pair.packet]--;
           if (packet_beats_left[entry_pair.packet] == 0) begin
-            in_flight--;
             port_packets[port_index]--;
             port_order[port_index].delete(0);
           end
@@ -558,7 +605,7 @@ module tb_deq #(
       port_order[p].delete();
       port_packets[p] = 0;
     end
-    in_flight = 0;
+    unstarted = 0;
     second_read = 1'b0;
     hold_check = 1'b0;
     rst_n = 1'b1;
@@ -576,7 +623,7 @@ module tb_deq #(
     beats_out = 0;
     pkts_out = 0;
     reset_lost = 0;
-    in_flight = 0;
+    unstarted = 0;
     shared_launches = 0;
     last_launch = 0;
     next_port = 0;

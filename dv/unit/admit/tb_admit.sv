@@ -1,0 +1,1302 @@
+module tb_admit;
+
+  import sht_pkg::*;
+  import tb_admit_pkg::*;
+
+  localparam int unsigned QUIET_GAP = 12;
+  localparam int unsigned INIT_CYCLES = NUM_QUEUES;
+
+  // dut ports
+  logic clk;
+  logic rst_n;
+  glb_cfg_t glb_cfg;
+  iclass_cfg_t iclass_cfg[NUM_ICLASS];
+  wred_cfg_t wred_cfg[NUM_WRED_PROFILES];
+  cell_cnt_t refill_pool_size;
+  logic qcfg_rd_valid;
+  qid_t qcfg_rd_qid;
+  qcfg_t qcfg;
+  logic req_valid;
+  adm_req_t req;
+  logic req_ready;
+  logic dec_valid;
+  adm_dec_t dec;
+  logic rel_launch_valid;
+  adm_rel_t rel_launch;
+  logic rel_misc_valid;
+  adm_rel_t rel_misc;
+  logic rel_misc_ready;
+  logic [NUM_ICLASS-1:0] xoff;
+  cell_cnt_t pool_used[NUM_POOLS];
+  cell_cnt_t refill_used;
+  logic [15:0] iclass_shared[NUM_ICLASS];
+  logic [15:0] iclass_hdrm[NUM_ICLASS];
+  logic [CELL_CNT_W-1:0] desc_used;
+  logic cnt_rd_valid;
+  qid_t cnt_rd_qid;
+  logic cnt_rd_ready;
+  logic cnt_rd_resp_valid;
+  cell_cnt_t cnt_rd_onchip;
+  cell_cnt_t cnt_rd_min;
+  logic drop_valid;
+  qid_t drop_qid;
+  logic drop_lossless;
+  logic mark_valid;
+  qid_t mark_qid;
+  logic init_done;
+
+  sht_admit u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_glb_cfg          (glb_cfg),
+      .i_iclass_cfg       (iclass_cfg),
+      .i_wred_cfg         (wred_cfg),
+      .i_refill_pool_size (refill_pool_size),
+      .o_qcfg_rd_valid    (qcfg_rd_valid),
+      .o_qcfg_rd_qid      (qcfg_rd_qid),
+      .i_qcfg             (qcfg),
+      .i_req_valid        (req_valid),
+      .i_req              (req),
+      .o_req_ready        (req_ready),
+      .o_dec_valid        (dec_valid),
+      .o_dec              (dec),
+      .i_rel_launch_valid (rel_launch_valid),
+      .i_rel_launch       (rel_launch),
+      .i_rel_misc_valid   (rel_misc_valid),
+      .i_rel_misc         (rel_misc),
+      .o_rel_misc_ready   (rel_misc_ready),
+      .o_xoff             (xoff),
+      .o_pool_used        (pool_used),
+      .o_refill_used      (refill_used),
+      .o_iclass_shared    (iclass_shared),
+      .o_iclass_hdrm      (iclass_hdrm),
+      .o_desc_used        (desc_used),
+      .i_cnt_rd_valid     (cnt_rd_valid),
+      .i_cnt_rd_qid       (cnt_rd_qid),
+      .o_cnt_rd_ready     (cnt_rd_ready),
+      .o_cnt_rd_resp_valid(cnt_rd_resp_valid),
+      .o_cnt_rd_onchip    (cnt_rd_onchip),
+      .o_cnt_rd_min       (cnt_rd_min),
+      .o_drop_valid       (drop_valid),
+      .o_drop_qid         (drop_qid),
+      .o_drop_lossless    (drop_lossless),
+      .o_mark_valid       (mark_valid),
+      .o_mark_qid         (mark_qid),
+      .o_init_done        (init_done)
+  );
+
+  // per-queue table behind the configuration read port
+  qcfg_t qcfg_table[NUM_QUEUES];
+
+  always_ff @(posedge clk) begin
+    if (qcfg_rd_valid) begin
+      qcfg <= qcfg_table[qcfg_rd_qid];
+    end
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // -------- bookkeeping
+
+  typedef struct {
+    longint cycle;
+    adm_req_t req;
+    int packet;
+    int expect_admit;
+  } req_rec_t;
+
+  typedef struct {
+    longint cycle;
+    qid_t   qid;
+  } cnt_rec_t;
+
+  typedef struct {
+    adm_req_t req;
+    exp_dec_t dec;
+    int packet;
+    int cells_left;
+  } held_t;
+
+  typedef struct {
+    int copies;
+    int decided;
+    int held;
+    bit class_charged;
+  } packet_t;
+
+  typedef struct {
+    longint  cycle;
+    iclass_t iclass;
+    longint  cells;
+  } hdrm_charge_t;
+
+  tb_rng rng;
+  admit_model model;
+  string test_name;
+  longint unsigned seed;
+  longint cycle;
+  longint max_cycles;
+  int window;
+  int errors;
+  int checked_exact;
+  int checked_either;
+  int checked_counts;
+  int admits;
+  int drops;
+  int marks;
+  int drop_reasons[8];
+  int checked_loose;
+  int back_to_back;
+  int xoff_edges;
+  longint last_accept_cycle;
+  qid_t last_accept_qid;
+
+  req_rec_t issued[$];
+  req_rec_t inflight[$];
+  cnt_rec_t cnt_inflight[$];
+  rel_rec_t pending_rel[$];
+  rel_rec_t recent_rel[$];
+  held_t held[$];
+  packet_t packets[int];
+  hdrm_charge_t hdrm_charges[$];
+  bit loose_class[NUM_ICLASS];
+  int next_packet;
+  longint last_rel_cycle;
+
+  // traffic knobs
+  bit traffic_on;
+  int req_percent;
+  int launch_percent;
+  int misc_percent;
+  int cnt_percent;
+  int mcast_percent;
+  int queue_span;
+  qid_t queue_list[$];
+  bit lossless_list_only;
+  int max_held;
+
+  task automatic fail(string what);
+    errors++;
+    $error("[%0d] %s", cycle, what);
+  endtask
+
+  function automatic string dec_str(decision_e d, drop_reason_e r, charge_e c);
+    return $sformatf("%s/%s/%s", d.name(), r.name(), c.name());
+  endfunction
+
+  // -------- model side of the checks
+
+  function automatic void apply_release(rel_rec_t r_in);
+    rel_rec_t r;
+    longint   h_model;
+    longint   early;
+    r = r_in;
+    // a headroom split next to a headroom charge of the same class may be
+    // taken before or after that charge
+    early = 0;
+    foreach (hdrm_charges[i]) begin
+      if (hdrm_charges[i].iclass == r.rel.iclass &&
+          hdrm_charges[i].cycle >= r.cycle - 8 && hdrm_charges[i].cycle <= r.cycle + 8) begin
+        early += hdrm_charges[i].cells;
+      end
+    end
+    h_model = model.credit(r.rel);
+    if (r.rel.class_release && early != 0) begin
+      longint h_other;
+      longint base;
+      base = model.hdrm_used[r.rel.iclass] + h_model - early;
+      if (base < 0) base = 0;
+      h_other = (base < r.rel.cells) ? base : r.rel.cells;
+      if (h_other != h_model) loose_class[r.rel.iclass] = 1;
+    end
+    r.hdrm_part = h_model;
+    recent_rel.push_back(r);
+  endfunction
+
+  function automatic void apply_pending(longint until_cycle);
+    while (pending_rel.size() > 0 && pending_rel[0].cycle < until_cycle) begin
+      apply_release(pending_rel.pop_front());
+    end
+    while (recent_rel.size() > 0 && recent_rel[0].cycle < until_cycle - 2 * window) begin
+      void'(recent_rel.pop_front());
+    end
+    while (hdrm_charges.size() > 0 && hdrm_charges[0].cycle < until_cycle - 32) begin
+      void'(hdrm_charges.pop_front());
+    end
+  endfunction
+
+  function automatic bit same_dec(exp_dec_t e, adm_dec_t d);
+    if (e.decision != d.decision || e.reason != d.reason) return 0;
+    if (e.pool != d.pool || e.lossless != d.lossless) return 0;
+    if (e.admit && e.charge != d.charge) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit same_exp(exp_dec_t a, exp_dec_t b);
+    if (a.decision != b.decision || a.reason != b.reason) return 0;
+    if (a.admit && a.charge != b.charge) return 0;
+    return 1;
+  endfunction
+
+  task automatic check_decision(req_rec_t r, adm_dec_t got);
+    view_t v;
+    exp_dec_t first;
+    exp_dec_t cand;
+    exp_dec_t taken;
+    bit matched;
+    bit all_same;
+    int n_recent;
+    bit class_charge;
+
+    apply_pending(r.cycle + 1);
+    v = model.view_of(r.req);
+    first = model.decide(r.req, v, model.lfsr, qcfg_table[r.req.qid]);
+    matched = same_dec(first, got);
+    all_same = 1;
+    taken = first;
+
+    // outcomes for releases the decision may not have seen yet: the newest
+    // releases unseen whole, or only their queue part
+    n_recent = 0;
+    for (int i = recent_rel.size() - 1; i >= 0; i--) begin
+      if (recent_rel[i].cycle < r.cycle - window) break;
+      n_recent++;
+    end
+    for (int whole = 0; whole <= n_recent; whole++) begin
+      for (int part = whole; part <= n_recent && part <= whole + 4; part++) begin
+        view_t u;
+        if (whole == 0 && part == 0) continue;
+        u = v;
+        for (int i = 0; i < part; i++) begin
+          model.unsee(u, r.req, recent_rel[recent_rel.size()-1-i], 1, i < whole);
+        end
+        cand = model.decide(r.req, u, model.lfsr, qcfg_table[r.req.qid]);
+        if (!same_exp(cand, first)) all_same = 0;
+        if (!matched && same_dec(cand, got)) begin
+          matched = 1;
+          taken   = cand;
+        end
+      end
+    end
+
+    if (!matched && loose_class[r.req.iclass]) begin
+      checked_loose++;
+      matched = 1;
+      all_same = 0;
+      taken.admit = got.decision != DEC_DROP;
+      taken.decision = got.decision;
+      taken.reason = got.reason;
+      taken.charge = got.charge;
+      taken.pool = got.pool;
+      taken.lossless = got.lossless;
+    end
+
+    if (!matched) begin
+      fail($sformatf(
+           "q %0d class %0d cells %0d accepted at %0d: expected %s, got %s (O %0d M %0d P %0d S %0d H %0d D %0d)",
+           r.req.qid,
+           r.req.iclass,
+           r.req.cells,
+           r.cycle,
+           dec_str(
+               first.decision, first.reason, first.charge
+           ),
+           dec_str(
+               got.decision, got.reason, got.charge
+           ),
+           model.onchip[r.req.qid],
+           model.min_used[r.req.qid],
+           model.pool_used[first.pool],
+           model.shared_used[r.req.iclass],
+           model.hdrm_used[r.req.iclass],
+           model.desc_used
+           ));
+      // follow the design so one fault is reported once
+      taken.admit = got.decision != DEC_DROP;
+      taken.decision = got.decision;
+      taken.reason = got.reason;
+      taken.charge = got.charge;
+    end else if (all_same) begin
+      checked_exact++;
+    end else begin
+      checked_either++;
+    end
+
+    if (r.expect_admit >= 0 && int'(got.decision != DEC_DROP) != r.expect_admit) begin
+      fail($sformatf(
+           "q %0d cells %0d: directed case expects %s, got %s",
+           r.req.qid,
+           r.req.cells,
+           r.expect_admit ? "admit" : "drop",
+           got.decision.name()
+           ));
+    end
+
+    model.lfsr_step();
+    class_charge = model.charge(r.req, taken);
+    if (taken.admit) begin
+      held_t h;
+      admits++;
+      if (taken.decision == DEC_MARK) marks++;
+      h.req = r.req;
+      h.dec = taken;
+      h.packet = r.packet;
+      h.cells_left = r.req.cells;
+      held.push_back(h);
+      packets[r.packet].held++;
+      if (class_charge) packets[r.packet].class_charged = 1;
+      if (class_charge && taken.charge == CHG_HDRM) begin
+        hdrm_charge_t c;
+        c.cycle  = r.cycle;
+        c.iclass = r.req.iclass;
+        c.cells  = r.req.cells;
+        hdrm_charges.push_back(c);
+      end
+    end else begin
+      drops++;
+      drop_reasons[taken.reason]++;
+    end
+    packets[r.packet].decided++;
+  endtask
+
+  task automatic check_count(cnt_rec_t c, cell_cnt_t onchip, cell_cnt_t min);
+    longint o;
+    longint m;
+    bit ok;
+    adm_req_t probe;
+    apply_pending(c.cycle + 1);
+    o = model.onchip[c.qid];
+    m = model.min_used[c.qid];
+    ok = (onchip == cell_cnt_t'(o)) && (min == cell_cnt_t'(m));
+    probe = '0;
+    probe.qid = c.qid;
+    for (int i = recent_rel.size() - 1; i >= 0 && !ok; i--) begin
+      if (recent_rel[i].cycle < c.cycle - window) break;
+      if (recent_rel[i].rel.qid == c.qid) begin
+        o += recent_rel[i].rel.cells;
+        if (recent_rel[i].rel.charge == CHG_MIN) m += recent_rel[i].rel.cells;
+        ok = (onchip == cell_cnt_t'(o)) && (min == cell_cnt_t'(m));
+      end
+    end
+    checked_counts++;
+    if (!ok) begin
+      fail($sformatf(
+           "counter read q %0d at %0d: expected O %0d M %0d, got O %0d M %0d",
+           c.qid,
+           c.cycle,
+           model.onchip[c.qid],
+           model.min_used[c.qid],
+           onchip,
+           min
+           ));
+    end
+  endtask
+
+  // status outputs once nothing is in flight
+  task automatic check_status(string where);
+    apply_pending(cycle + 1);
+    for (int p = 0; p < NUM_POOLS; p++) begin
+      if (pool_used[p] != cell_cnt_t'(model.pool_used[p])) begin
+        fail($sformatf(
+             "%s: pool %0d used %0d, expected %0d", where, p, pool_used[p], model.pool_used[p]));
+      end
+    end
+    if (desc_used != CELL_CNT_W'(model.desc_used)) begin
+      fail($sformatf("%s: descriptors %0d, expected %0d", where, desc_used, model.desc_used));
+    end
+    if (refill_used != cell_cnt_t'(model.refill_used)) begin
+      fail($sformatf("%s: refill pool %0d, expected %0d", where, refill_used, model.refill_used));
+    end
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      longint total;
+      total = model.shared_used[k] + model.hdrm_used[k];
+      if (loose_class[k]) begin
+        if (longint'(iclass_shared[k]) + longint'(iclass_hdrm[k]) != total) begin
+          fail($sformatf(
+               "%s: class %0d shared+headroom %0d, expected %0d",
+               where,
+               k,
+               iclass_shared[k] + iclass_hdrm[k],
+               total
+               ));
+        end
+        model.shared_used[k] = iclass_shared[k];
+        model.hdrm_used[k] = iclass_hdrm[k];
+        loose_class[k] = 0;
+      end else if (iclass_shared[k] != 16'(model.shared_used[k]) ||
+                   iclass_hdrm[k] != 16'(model.hdrm_used[k])) begin
+        fail($sformatf(
+             "%s: class %0d shared %0d headroom %0d, expected %0d %0d",
+             where,
+             k,
+             iclass_shared[k],
+             iclass_hdrm[k],
+             model.shared_used[k],
+             model.hdrm_used[k]
+             ));
+      end
+      if (!model.lossless[k] && xoff[k]) begin
+        fail($sformatf("%s: xoff of lossy class %0d", where, k));
+      end
+      if (model.lossless[k] && model.shared_used[k] >= model.xoff_th[k] && !xoff[k]) begin
+        fail($sformatf("%s: class %0d at %0d cells without xoff", where, k, model.shared_used[k]));
+      end
+      if (model.lossless[k] && model.shared_used[k] < model.xon_th[k] && xoff[k]) begin
+        fail($sformatf("%s: class %0d at %0d cells still in xoff", where, k, model.shared_used[k]));
+      end
+    end
+  endtask
+
+  // -------- monitors
+
+  bit req_taken;
+  bit misc_taken;
+  bit cnt_taken;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    req_taken  = 0;
+    misc_taken = 0;
+    cnt_taken  = 0;
+    if (rst_n) begin
+      if (req_valid && req_ready) begin
+        req_rec_t r;
+        r = issued.pop_front();
+        r.cycle = cycle;
+        inflight.push_back(r);
+        req_taken = 1;
+        if (last_accept_cycle == cycle - 1 && last_accept_qid == r.req.qid) back_to_back++;
+        last_accept_cycle = cycle;
+        last_accept_qid   = r.req.qid;
+      end
+      if (cnt_rd_valid && cnt_rd_ready) begin
+        cnt_rec_t c;
+        c.cycle = cycle;
+        c.qid   = cnt_rd_qid;
+        cnt_inflight.push_back(c);
+        cnt_taken = 1;
+      end
+      if (rel_launch_valid) begin
+        rel_rec_t r;
+        r.cycle = cycle;
+        r.rel = rel_launch;
+        r.hdrm_part = 0;
+        pending_rel.push_back(r);
+        last_rel_cycle = cycle;
+      end
+      if (rel_misc_valid && rel_misc_ready) begin
+        rel_rec_t r;
+        r.cycle = cycle;
+        r.rel = rel_misc;
+        r.hdrm_part = 0;
+        pending_rel.push_back(r);
+        last_rel_cycle = cycle;
+        misc_taken = 1;
+      end
+      if (dec_valid) begin
+        if (inflight.size() == 0) begin
+          fail("decision without a request");
+        end else begin
+          req_rec_t r;
+          r = inflight.pop_front();
+          if (drop_valid && (drop_qid != r.req.qid || drop_lossless != model.lossless[r.req.iclass]))
+          begin
+            fail("drop pulse names the wrong queue or mode");
+          end
+          if (mark_valid && mark_qid != r.req.qid) fail("mark pulse names the wrong queue");
+          check_decision(r, dec);
+        end
+      end
+      if (drop_valid != (dec_valid && dec.decision == DEC_DROP) ||
+          mark_valid != (dec_valid && dec.decision == DEC_MARK)) begin
+        fail("drop or mark pulse does not match the decision");
+      end
+      if (cnt_rd_resp_valid) begin
+        if (cnt_inflight.size() == 0) fail("counter answer without a read");
+        else check_count(cnt_inflight.pop_front(), cnt_rd_onchip, cnt_rd_min);
+      end
+      if (cycle > max_cycles) begin
+        $fatal(1, "watchdog: %0d cycles", cycle);
+      end
+    end
+  end
+
+  // xoff must follow the shared count, with hysteresis, within the bound
+  logic [NUM_ICLASS-1:0] xoff_seen;
+  logic [NUM_ICLASS-1:0] xoff_expect;
+  int xoff_stable[NUM_ICLASS];
+
+  always @(posedge clk) begin
+    xoff_seen <= xoff;
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      logic next_state;
+      if (!rst_n || !model.lossless[k]) begin
+        next_state = 0;
+      end else if (iclass_shared[k] >= iclass_cfg[k].xoff) begin
+        next_state = 1;
+      end else if (iclass_shared[k] < iclass_cfg[k].xon) begin
+        next_state = 0;
+      end else begin
+        next_state = xoff_expect[k];
+      end
+      xoff_expect[k] <= next_state;
+      xoff_stable[k] <= (next_state == xoff_expect[k]) ? xoff_stable[k] + 1 : 0;
+      if (rst_n && xoff[k] && !xoff_seen[k]) xoff_edges++;
+      if (rst_n && xoff_stable[k] >= XOFF_LAT_MAX && xoff[k] != xoff_expect[k]) begin
+        fail($sformatf(
+             "class %0d xoff %0b, shared count says %0b for %0d cycles",
+             k,
+             xoff[k],
+             xoff_expect[k],
+             xoff_stable[k]
+             ));
+      end
+    end
+  end
+
+  // -------- drivers, on the falling edge
+
+  function automatic adm_req_t make_req(qid_t q, iclass_t k, int cells, bit first, bit last);
+    adm_req_t r;
+    r = '0;
+    r.qid = q;
+    r.iclass = k;
+    r.cells = pkt_cells_t'(cells);
+    r.bytes = pkt_bytes_t'(cells * CELL_BYTES - rng.range(0, CELL_BYTES - 1));
+    if (r.bytes < pkt_bytes_t'(MIN_PKT_BYTES)) r.bytes = pkt_bytes_t'(MIN_PKT_BYTES);
+    r.ecn_capable = rng.chance(50);
+    r.first_copy  = first;
+    r.last_copy   = last;
+    return r;
+  endfunction
+
+  function automatic int random_cells();
+    int pick;
+    pick = rng.range(0, 99);
+    if (pick < 50) return 1;
+    if (pick < 80) return rng.range(2, 24);
+    if (pick < 95) return rng.range(25, 143);
+    return MAX_PKT_CELLS;
+  endfunction
+
+  function automatic qid_t random_queue();
+    if (queue_list.size() > 0) return queue_list[rng.range(0, queue_list.size()-1)];
+    return qid_t'(rng.range(0, queue_span - 1));
+  endfunction
+
+  function automatic iclass_t random_class();
+    iclass_t k;
+    for (int tries = 0; tries < 64; tries++) begin
+      k = iclass_t'(rng.range(0, NUM_ICLASS - 1));
+      if (!lossless_list_only || model.lossless[k]) return k;
+    end
+    return k;
+  endfunction
+
+  // queue one packet (one request per copy) for the request driver
+  function automatic void queue_packet(qid_t q, iclass_t k, int cells, int copies,
+                                       int expect_admit);
+    int id;
+    id = next_packet++;
+    packets[id] = '{copies: copies, decided: 0, held: 0, class_charged: 0};
+    for (int c = 0; c < copies; c++) begin
+      req_rec_t r;
+      r.cycle = 0;
+      r.req = make_req((c == 0) ? q : random_queue(), k, cells, c == 0, c == copies - 1);
+      r.packet = id;
+      r.expect_admit = expect_admit;
+      issued.push_back(r);
+    end
+  endfunction
+
+  // directed releases and counter reads go through the driver
+  adm_rel_t forced_rel[$];
+  qid_t forced_cnt[$];
+  bit drain_mode;
+
+  // a copy can leave once every copy of its packet is decided
+  function automatic int pick_held(bit unicast_only, int min_cells);
+    int start;
+    if (held.size() == 0) return -1;
+    start = rng.range(0, held.size() - 1);
+    for (int i = 0; i < held.size(); i++) begin
+      int j;
+      j = (start + i) % held.size();
+      if (packets[held[j].packet].decided != packets[held[j].packet].copies) continue;
+      if (unicast_only && packets[held[j].packet].copies != 1) continue;
+      if (held[j].cells_left < min_cells) continue;
+      return j;
+    end
+    return -1;
+  endfunction
+
+  function automatic adm_rel_t release_of(int j, int cells, bit whole);
+    adm_rel_t r;
+    packet_t  p;
+    p = packets[held[j].packet];
+    r = '0;
+    r.qid = held[j].req.qid;
+    r.iclass = held[j].req.iclass;
+    r.pool = held[j].dec.pool;
+    r.charge = held[j].dec.charge;
+    r.cells = pkt_cells_t'(cells);
+    r.lossless = held[j].dec.lossless;
+    r.desc = whole;
+    // the class is released with the last copy to leave
+    r.class_release = p.class_charged && (!whole || p.held == 1);
+    return r;
+  endfunction
+
+  task automatic drive_step();
+    // request
+    if (req_valid && req_taken) begin
+      req_valid = 0;
+    end
+    if (!req_valid) begin
+      if (issued.size() == 0 && traffic_on && held.size() < max_held && rng.chance(
+              req_percent
+          )) begin
+        int copies;
+        copies = rng.chance(mcast_percent) ? rng.range(2, 3) : 1;
+        queue_packet(random_queue(), random_class(), random_cells(), copies, -1);
+      end
+      if (issued.size() > 0) begin
+        req = issued[0].req;
+        req_valid = 1;
+      end
+    end
+
+    // launch release, never held
+    rel_launch_valid = 0;
+    if (forced_rel.size() > 0) begin
+      rel_launch = forced_rel.pop_front();
+      rel_launch_valid = 1;
+    end else if ((traffic_on && rng.chance(launch_percent)) || drain_mode) begin
+      int j;
+      j = pick_held(0, 1);
+      if (j >= 0) begin
+        rel_launch = release_of(j, held[j].cells_left, 1);
+        rel_launch_valid = 1;
+        packets[held[j].packet].held--;
+        held.delete(j);
+      end
+    end
+
+    // correction release, held until taken
+    if (rel_misc_valid && misc_taken) begin
+      rel_misc_valid = 0;
+    end
+    if (!rel_misc_valid && traffic_on && rng.chance(misc_percent)) begin
+      int j;
+      j = pick_held(1, 2);
+      if (j >= 0) begin
+        int part;
+        part = rng.range(1, held[j].cells_left - 1);
+        rel_misc = release_of(j, part, 0);
+        rel_misc_valid = 1;
+        held[j].cells_left -= part;
+      end
+    end
+
+    // counter read
+    if (cnt_rd_valid && cnt_taken) begin
+      cnt_rd_valid = 0;
+    end
+    if (!cnt_rd_valid && forced_cnt.size() > 0) begin
+      cnt_rd_qid   = forced_cnt.pop_front();
+      cnt_rd_valid = 1;
+    end else if (!cnt_rd_valid && traffic_on && rng.chance(cnt_percent)) begin
+      cnt_rd_qid   = random_queue();
+      cnt_rd_valid = 1;
+    end
+  endtask
+
+  bit drive_on;
+
+  always @(negedge clk) begin
+    if (!rst_n || !drive_on) begin
+      req_valid = 0;
+      rel_launch_valid = 0;
+      rel_misc_valid = 0;
+      cnt_rd_valid = 0;
+    end else begin
+      drive_step();
+    end
+  end
+
+  // -------- test steps
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    traffic_on = 0;
+    do begin
+      @(posedge clk);
+    end while (issued.size() != 0 || inflight.size() != 0 || cnt_inflight.size() != 0 ||
+               rel_misc_valid || cycle - last_rel_cycle < QUIET_GAP);
+    wait_cycles(2);
+  endtask
+
+  task automatic read_counter(qid_t q);
+    forced_cnt.push_back(q);
+    do @(posedge clk); while (forced_cnt.size() != 0 || cnt_rd_valid);
+  endtask
+
+  task automatic read_all_counters(int span);
+    for (int q = 0; q < span; q++) begin
+      read_counter(qid_t'(q));
+    end
+    wait_quiet();
+  endtask
+
+  // release everything the testbench still holds
+  task automatic drain_all();
+    traffic_on = 0;
+    wait_quiet();
+    drain_mode = 1;
+    while (held.size() > 0) @(posedge clk);
+    drain_mode = 0;
+    wait_quiet();
+  endtask
+
+  task automatic send(qid_t q, iclass_t k, int cells, int expect_admit);
+    queue_packet(q, k, cells, 1, expect_admit);
+    do @(posedge clk); while (issued.size() != 0);
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 0;
+    drive_on = 0;
+    req_valid = 0;
+    rel_launch_valid = 0;
+    rel_misc_valid = 0;
+    cnt_rd_valid = 0;
+    repeat (cycles) @(negedge clk);
+    issued.delete();
+    forced_rel.delete();
+    forced_cnt.delete();
+    inflight.delete();
+    cnt_inflight.delete();
+    pending_rel.delete();
+    recent_rel.delete();
+    held.delete();
+    packets.delete();
+    hdrm_charges.delete();
+    foreach (loose_class[k]) loose_class[k] = 0;
+    model.reset();
+  endtask
+
+  // leave reset with a request, a counter read and an empty correction
+  // already valid, so all three wait for the counters to be cleared
+  task automatic leave_reset_busy();
+    queue_packet(qid_t'(rng.range(0, 15)), iclass_t'(rng.range(0, NUM_ICLASS - 1)), 3, 1, -1);
+    req = issued[0].req;
+    req_valid = 1;
+    cnt_rd_qid = qid_t'(rng.range(0, 15));
+    cnt_rd_valid = 1;
+    rel_misc = '0;
+    rel_misc_valid = 1;
+    rst_n = 1;
+    drive_on = 1;
+  endtask
+
+  task automatic wait_init();
+    int waited;
+    waited = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      waited++;
+      if (!init_done && (req_ready || cnt_rd_ready || rel_misc_ready)) begin
+        fail("a port is ready before the counters are cleared");
+      end
+    end
+    if (waited < INIT_CYCLES || waited > INIT_CYCLES + 4) begin
+      fail($sformatf("init took %0d cycles, expected %0d", waited, INIT_CYCLES));
+    end
+    drive_on = 1;
+  endtask
+
+  // -------- configuration
+
+  function automatic void set_queue(qid_t q, int min_cells, int limit, int alpha, bit wred_en,
+                                    int profile);
+    qcfg_t c;
+    c = '0;
+    c.min_cells = 16'(min_cells);
+    c.limit_cells = 16'(limit);
+    c.alpha = ALPHA_W'(alpha);
+    c.wred_en = wred_en;
+    c.wred_profile = WRED_W'(profile);
+    qcfg_table[q] = c;
+  endfunction
+
+  function automatic void push_config();
+    glb_cfg = '0;
+    glb_cfg.dyn_thresh = model.dyn_thresh;
+    glb_cfg.ecn_mode = model.ecn_mode;
+    glb_cfg.desc_reserve = CELL_CNT_W'(model.desc_reserve);
+    for (int i = 0; i < NUM_PRIOS; i++) begin
+      glb_cfg.prio_pool[i*POOL_W+:POOL_W] = pool_t'(model.prio_pool[i]);
+    end
+    for (int p = 0; p < NUM_POOLS; p++) begin
+      glb_cfg.pool_size[p] = CELL_CNT_W'(model.pool_size[p]);
+    end
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      glb_cfg.lossless[k/NUM_PRIOS][k%NUM_PRIOS] = model.lossless[k];
+      iclass_cfg[k].xoff = 16'(model.xoff_th[k]);
+      iclass_cfg[k].xon = 16'(model.xon_th[k]);
+      iclass_cfg[k].headroom = 16'(model.hdrm_th[k]);
+    end
+    for (int w = 0; w < NUM_WRED_PROFILES; w++) begin
+      wred_cfg[w].min_th = 16'(model.wred_min[w]);
+      wred_cfg[w].max_th = 16'(model.wred_max[w]);
+      wred_cfg[w].slope  = 16'(model.wred_slope[w]);
+    end
+    refill_pool_size = CELL_CNT_W'(4096);
+  endfunction
+
+  // everything lossy, large pools, no limits
+  function automatic void base_config();
+    model.dyn_thresh = 0;
+    model.ecn_mode = 0;
+    model.desc_reserve = 1024;
+    for (int i = 0; i < NUM_PRIOS; i++) model.prio_pool[i] = i % NUM_POOLS;
+    for (int p = 0; p < NUM_POOLS; p++) model.pool_size[p] = 16384;
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      model.lossless[k] = 0;
+      model.xoff_th[k]  = 'hFFFF;
+      model.xon_th[k]   = 'hFFFF;
+      model.hdrm_th[k]  = 0;
+    end
+    for (int w = 0; w < NUM_WRED_PROFILES; w++) begin
+      model.wred_min[w]   = 'hFFFF;
+      model.wred_max[w]   = 'hFFFF;
+      model.wred_slope[w] = 0;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) set_queue(qid_t'(q), 0, 'hFFFF, 0, 0, 0);
+  endfunction
+
+  function automatic void random_config();
+    model.dyn_thresh = rng.chance(40);
+    model.ecn_mode = rng.chance(50);
+    model.desc_reserve = rng.chance(30) ? NUM_DESC - rng.range(100, 400) : rng.range(0, 2048);
+    for (int i = 0; i < NUM_PRIOS; i++) model.prio_pool[i] = rng.range(0, NUM_POOLS - 1);
+    for (int p = 0; p < NUM_POOLS; p++) model.pool_size[p] = rng.range(300, 4000);
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      model.lossless[k] = rng.chance(25);
+      model.xoff_th[k]  = rng.range(50, 1500);
+      model.xon_th[k]   = model.xoff_th[k] - rng.range(0, 40);
+      model.hdrm_th[k]  = rng.range(0, 600);
+    end
+    for (int w = 0; w < NUM_WRED_PROFILES; w++) begin
+      model.wred_min[w]   = rng.range(0, 300);
+      model.wred_max[w]   = model.wred_min[w] + rng.range(1, 600);
+      model.wred_slope[w] = rng.chance(20) ? rng.range(0, 65535) : rng.range(0, 2000);
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      set_queue(qid_t'(q), rng.chance(30) ? rng.range(1, 150) : 0, rng.range(0, 1500), rng.range(
+                -6, 3), rng.chance(30), rng.range(0, NUM_WRED_PROFILES - 1));
+    end
+  endfunction
+
+  // -------- tests
+
+  task automatic test_random(int rounds);
+    queue_span = 32;
+    req_percent = 80;
+    launch_percent = 45;
+    misc_percent = 4;
+    cnt_percent = 4;
+    mcast_percent = 10;
+    max_held = 400;
+    for (int round = 0; round < rounds; round++) begin
+      traffic_on = 1;
+      wait_cycles(rng.range(300, 1500));
+      wait_quiet();
+      check_status($sformatf("round %0d", round));
+      if (rng.chance(30)) begin
+        traffic_on = 0;
+        drain_all();
+        check_status($sformatf("round %0d drained", round));
+      end
+    end
+  endtask
+
+  task automatic test_same_queue_burst();
+    qid_t q;
+    iclass_t k;
+    q = qid_t'(rng.range(0, NUM_QUEUES - 1));
+    k = iclass_t'(rng.range(0, NUM_ICLASS - 1));
+    model.lossless[k] = 0;
+    set_queue(q, 20, 300, 0, 0, 0);
+    push_config();
+    // back to back, one queue, decisions turn from min to pool to drop
+    for (int burst = 0; burst < 20; burst++) begin
+      for (int i = 0; i < 60; i++) begin
+        queue_packet(q, k, rng.range(1, 12), 1, -1);
+      end
+      do @(posedge clk); while (issued.size() != 0);
+      wait_quiet();
+      read_counter(q);
+      wait_quiet();
+      check_status($sformatf("burst %0d", burst));
+      // two queues of one class, alternating
+      for (int i = 0; i < 40; i++) begin
+        queue_packet(qid_t'(q ^ (i & 1)), k, rng.range(1, 8), 1, -1);
+      end
+      do @(posedge clk); while (issued.size() != 0);
+      wait_quiet();
+      drain_all();
+      check_status($sformatf("burst %0d drained", burst));
+    end
+
+    // back to back inside the WRED band, marking in half the bursts
+    model.wred_min[1]   = 10;
+    model.wred_max[1]   = 600;
+    model.wred_slope[1] = 150;
+    set_queue(q, 0, 'hFFFF, 0, 1, 1);
+    for (int burst = 0; burst < 10; burst++) begin
+      model.ecn_mode = burst % 2;
+      push_config();
+      for (int i = 0; i < 80; i++) begin
+        queue_packet(q, k, rng.range(1, 12), 1, -1);
+      end
+      do @(posedge clk); while (issued.size() != 0);
+      wait_quiet();
+      read_counter(q);
+      wait_quiet();
+      check_status($sformatf("wred burst %0d", burst));
+      drain_all();
+    end
+
+    // back to back under the dynamic threshold, one queue and two queues of one pool
+    model.dyn_thresh = 1;
+    model.ecn_mode = 0;
+    model.pool_size[model.pool_of(k)] = 1200;
+    for (int burst = 0; burst < 12; burst++) begin
+      set_queue(q, 0, 0, (burst % 4) - 2, 0, 0);
+      set_queue(qid_t'(q ^ 1), 0, 0, (burst % 3) - 1, 0, 0);
+      push_config();
+      for (int i = 0; i < 80; i++) begin
+        queue_packet((burst % 2 == 0) ? q : qid_t'(q ^ (i & 1)), k, rng.range(1, 16), 1, -1);
+      end
+      do @(posedge clk); while (issued.size() != 0);
+      wait_quiet();
+      check_status($sformatf("dynamic burst %0d", burst));
+      drain_all();
+    end
+    model.dyn_thresh = 0;
+    push_config();
+
+    // back to back on a lossless class: shared up to xoff, then headroom, then drops
+    model.lossless[k] = 1;
+    model.xoff_th[k]  = 300;
+    model.xon_th[k]   = 250;
+    model.hdrm_th[k]  = 200;
+    set_queue(q, 0, 'hFFFF, 0, 0, 0);
+    set_queue(qid_t'(q ^ 1), 0, 'hFFFF, 0, 0, 0);
+    push_config();
+    for (int burst = 0; burst < 10; burst++) begin
+      for (int i = 0; i < 100; i++) begin
+        queue_packet(qid_t'(q ^ (i & burst & 1)), k, rng.range(1, 12), 1, -1);
+      end
+      do @(posedge clk); while (issued.size() != 0);
+      wait_quiet();
+      check_status($sformatf("lossless burst %0d", burst));
+      drain_all();
+    end
+    model.lossless[k] = 0;
+    push_config();
+  endtask
+
+  task automatic test_thresholds();
+    qid_t q;
+    qid_t filler;
+    iclass_t k;
+    int pool;
+    int size;
+    q = 5;
+    filler = 6;
+    k = 1;
+    pool = model.pool_of(k);
+    size = 2000;
+    model.pool_size[pool] = size;
+    set_queue(q, 0, 100, 0, 0, 0);
+    set_queue(filler, 0, 'hFFFF, 0, 0, 0);
+    push_config();
+
+    // static limit: exactly at it, then one over
+    send(q, k, 60, 1);
+    send(q, k, 40, 1);
+    send(q, k, 1, 0);
+    drain_all();
+    send(q, k, 99, 1);
+    send(q, k, 2, 0);
+    send(q, k, 1, 1);
+    drain_all();
+
+    // pool: a jumbo with exactly enough cells, then one short
+    set_queue(q, 0, 'hFFFF, 0, 0, 0);
+    for (int i = 0; i < (size - MAX_PKT_CELLS) / 100; i++) send(filler, k, 100, 1);
+    send(filler, k, (size - MAX_PKT_CELLS) % 100, 1);
+    send(q, k, MAX_PKT_CELLS, 1);
+    drain_all();
+    for (int i = 0; i < (size - MAX_PKT_CELLS + 1) / 100; i++) send(filler, k, 100, 1);
+    send(filler, k, (size - MAX_PKT_CELLS + 1) % 100, 1);
+    send(q, k, MAX_PKT_CELLS, 0);
+    send(q, k, MAX_PKT_CELLS - 1, 1);
+    wait_quiet();
+    check_status("pool edge");
+    drain_all();
+
+    // descriptor reserve: lossy copies stop at 65536 - reserve
+    model.desc_reserve = NUM_DESC - 10;
+    push_config();
+    for (int i = 0; i < 10; i++) send(filler, k, 1, 1);
+    send(filler, k, 1, 0);
+    model.lossless[k+1] = 1;
+    model.xoff_th[k+1]  = 'hFFFF;
+    push_config();
+    send(filler, k + 1, 1, 1);
+    wait_quiet();
+    check_status("descriptor edge");
+    drain_all();
+
+    // dynamic threshold at alpha 0 and -1: (size - used) >> 1
+    model.desc_reserve = 1024;
+    model.dyn_thresh   = 1;
+    set_queue(q, 0, 0, -1, 0, 0);
+    push_config();
+    send(q, k, 100, 1);
+    // free 1900 >> 1 = 950 against 100 + n
+    send(q, k, 144, 1);
+    send(q, k, 144, 1);
+    send(q, k, 144, 1);
+    send(q, k, 144, 1);
+    send(q, k, 144, 0);
+    wait_quiet();
+    check_status("dynamic");
+    drain_all();
+    model.dyn_thresh = 0;
+    push_config();
+
+    // headroom: lossless class over its xoff goes to headroom, then drops
+    model.lossless[k] = 1;
+    model.xoff_th[k]  = 50;
+    model.xon_th[k]   = 40;
+    model.hdrm_th[k]  = 30;
+    push_config();
+    send(q, k, 50, 1);
+    send(q, k, 20, 1);
+    send(q, k, 10, 1);
+    send(q, k, 1, 0);
+    wait_quiet();
+    check_status("headroom");
+    drain_all();
+
+    // xoff holds between xon and xoff, and clears below xon
+    send(q, k, 45, 1);
+    send(q, k, 5, 1);
+    wait_quiet();
+    if (!xoff[k]) fail("xoff not set at the xoff threshold");
+    release_newest();
+    wait_quiet();
+    if (!xoff[k]) fail("xoff cleared above xon");
+    release_newest();
+    wait_quiet();
+    if (xoff[k]) fail("xoff still set below xon");
+    check_status("hysteresis");
+  endtask
+
+  // directed launch release of the newest held copy
+  task automatic release_newest();
+    int j;
+    j = held.size() - 1;
+    forced_rel.push_back(release_of(j, held[j].cells_left, 1));
+    packets[held[j].packet].held--;
+    held.delete(j);
+    do @(negedge clk); while (forced_rel.size() != 0);
+  endtask
+
+  task automatic test_guarantee();
+    qid_t victim;
+    iclass_t k;
+    victim = 9;
+    k = 2;
+    model.pool_size[model.pool_of(k)] = 1500;
+    set_queue(victim, 200, 0, 0, 0, 0);
+    push_config();
+    queue_list = {qid_t'(20), qid_t'(21), qid_t'(22), qid_t'(23)};
+    lossless_list_only = 0;
+    req_percent = 95;
+    launch_percent = 20;
+    misc_percent = 0;
+    cnt_percent = 2;
+    mcast_percent = 0;
+    max_held = 2000;
+    for (int round = 0; round < 6; round++) begin
+      traffic_on = 1;
+      for (int i = 0; i < 40; i++) begin
+        int cells;
+        wait_cycles(rng.range(5, 30));
+        // the victim stays below its minimum, whatever the aggressor does
+        cells = rng.range(1, 4);
+        if (model.min_used[victim] + cells + 8 < 200) begin
+          queue_packet(victim, k, cells, 1, 1);
+        end
+      end
+      wait_quiet();
+      check_status($sformatf("guarantee %0d", round));
+      drain_all();
+    end
+    queue_list.delete();
+  endtask
+
+  task automatic test_release_window();
+    qid_t q;
+    iclass_t k;
+    q = 3;
+    k = 7;
+    model.pool_size[model.pool_of(k)] = 400;
+    set_queue(q, 10, 200, 0, 0, 0);
+    push_config();
+    // releases of one queue placed 0 to 10 cycles before requests near its limit
+    for (int gap = 0; gap <= 10; gap++) begin
+      for (int rep = 0; rep < 8; rep++) begin
+        int j;
+        send(q, k, 150, -1);
+        send(q, k, 40, -1);
+        wait_quiet();
+        j = pick_held(0, 1);
+        forced_rel.push_back(release_of(j, held[j].cells_left, 1));
+        packets[held[j].packet].held--;
+        held.delete(j);
+        do @(negedge clk); while (forced_rel.size() != 0);
+        repeat (gap) @(negedge clk);
+        queue_packet(q, k, 60, 1, -1);
+        do @(posedge clk); while (issued.size() != 0);
+        wait_quiet();
+        read_counter(q);
+        wait_quiet();
+        check_status($sformatf("gap %0d", gap));
+        drain_all();
+      end
+    end
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    queue_span = 16;
+    req_percent = 80;
+    launch_percent = 40;
+    misc_percent = 5;
+    cnt_percent = 3;
+    mcast_percent = 10;
+    max_held = 300;
+    for (int round = 0; round < 4; round++) begin
+      traffic_on = 1;
+      wait_cycles(rng.range(50, 600));
+      do_reset(rng.range(1, 6));
+      traffic_on = 0;
+      leave_reset_busy();
+      wait_init();
+      traffic_on = 1;
+      wait_cycles(rng.range(200, 800));
+      wait_quiet();
+      check_status($sformatf("after reset %0d", round));
+      drain_all();
+      check_status($sformatf("after reset %0d drained", round));
+    end
+  endtask
+
+  initial begin
+    longint unsigned plus_seed;
+    rst_n = 0;
+    drive_on = 0;
+    traffic_on = 0;
+    req_valid = 0;
+    rel_launch_valid = 0;
+    rel_misc_valid = 0;
+    cnt_rd_valid = 0;
+    req = '0;
+    rel_launch = '0;
+    rel_misc = '0;
+    cnt_rd_qid = '0;
+    cycle = 0;
+    last_rel_cycle = 0;
+    errors = 0;
+    next_packet = 0;
+    window = REL_LAT_MAX;
+    drain_mode = 0;
+    checked_loose = 0;
+    back_to_back = 0;
+    xoff_edges = 0;
+    last_accept_cycle = -2;
+    last_accept_qid = '0;
+    queue_span = 32;
+    lossless_list_only = 0;
+    max_held = 400;
+    foreach (drop_reasons[i]) drop_reasons[i] = 0;
+    foreach (loose_class[k]) loose_class[k] = 0;
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("SEED=%d", plus_seed)) plus_seed = longint'($urandom());
+    if ($value$plusargs("WINDOW=%d", window)) begin
+    end
+    seed = plus_seed;
+    rng = new(seed);
+    model = new();
+    max_cycles = 400000;
+
+    base_config();
+    if (test_name == "random" || test_name == "reset_mid_traffic") random_config();
+    push_config();
+
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+    drive_on = 1;
+    wait_init();
+
+    case (test_name)
+      "random": test_random(12);
+      "same_queue_burst": test_same_queue_burst();
+      "thresholds": test_thresholds();
+      "guarantee": test_guarantee();
+      "release_window": test_release_window();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    wait_quiet();
+    check_status("end");
+    read_all_counters(test_name == "random" ? 64 : 32);
+    drain_all();
+    check_status("drained");
+    read_all_counters(32);
+
+    $display("tb_admit: test %s seed %0d cycles %0d", test_name, seed, cycle);
+    $display("tb_admit: decisions exact %0d either %0d, admits %0d drops %0d marks %0d",
+             checked_exact, checked_either, admits, drops, marks);
+    $display("tb_admit: drops by reason desc %0d pool %0d thresh %0d wred %0d hdrm %0d",
+             drop_reasons[DROP_DESC], drop_reasons[DROP_POOL], drop_reasons[DROP_THRESH],
+             drop_reasons[DROP_WRED], drop_reasons[DROP_HDRM]);
+    $display("tb_admit: counter reads checked %0d", checked_counts);
+    $display("tb_admit: decisions taken from the design after a headroom split %0d", checked_loose);
+    $display("tb_admit: back-to-back accepts on one queue %0d, xoff assertions %0d", back_to_back,
+             xoff_edges);
+    if (test_name == "same_queue_burst" && back_to_back == 0) begin
+      fail("no back-to-back requests on one queue");
+    end
+    if (errors != 0 || checked_exact == 0) begin
+      $fatal(1, "tb_admit: FAIL, %0d errors", errors);
+    end
+    $display("tb_admit: PASS");
+    $finish;
+  end
+
+endmodule

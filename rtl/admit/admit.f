@@ -1,0 +1,6 @@
+sht_admit_pkg.sv
+sht_admit_rules.sv
+sht_admit_qcnt.sv
+sht_admit_flops.sv
+sht_admit_wred.sv
+sht_admit.sv

@@ -1,0 +1,765 @@
+module sht_admit
+  import sht_pkg::*;
+  import sht_admit_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  glb_cfg_t                     i_glb_cfg,
+    input  iclass_cfg_t                  i_iclass_cfg       [       NUM_ICLASS],
+    input  wred_cfg_t                    i_wred_cfg         [NUM_WRED_PROFILES],
+    input  cell_cnt_t                    i_refill_pool_size,
+    output logic                         o_qcfg_rd_valid,
+    output qid_t                         o_qcfg_rd_qid,
+    input  qcfg_t                        i_qcfg,
+    input  logic                         i_req_valid,
+    input  adm_req_t                     i_req,
+    output logic                         o_req_ready,
+    output logic                         o_dec_valid,
+    output adm_dec_t                     o_dec,
+    input  logic                         i_rel_launch_valid,
+    input  adm_rel_t                     i_rel_launch,
+    input  logic                         i_rel_misc_valid,
+    input  adm_rel_t                     i_rel_misc,
+    output logic                         o_rel_misc_ready,
+    output logic        [NUM_ICLASS-1:0] o_xoff,
+    output cell_cnt_t                    o_pool_used        [        NUM_POOLS],
+    output cell_cnt_t                    o_refill_used,
+    output logic        [          15:0] o_iclass_shared    [       NUM_ICLASS],
+    output logic        [          15:0] o_iclass_hdrm      [       NUM_ICLASS],
+    output logic        [CELL_CNT_W-1:0] o_desc_used,
+    input  logic                         i_cnt_rd_valid,
+    input  qid_t                         i_cnt_rd_qid,
+    output logic                         o_cnt_rd_ready,
+    output logic                         o_cnt_rd_resp_valid,
+    output cell_cnt_t                    o_cnt_rd_onchip,
+    output cell_cnt_t                    o_cnt_rd_min,
+    output logic                         o_drop_valid,
+    output qid_t                         o_drop_qid,
+    output logic                         o_drop_lossless,
+    output logic                         o_mark_valid,
+    output qid_t                         o_mark_qid,
+    output logic                         o_init_done
+);
+
+  localparam int unsigned SHIFT_W = ALPHA_W + 1;
+  localparam int unsigned ICLASS_SPAN = 2 ** ICLASS_W;
+
+  // counters
+  logic init_done;
+  qcnt_t ram_charge;
+  qcnt_t ram_credit;
+  cell_cnt_t pool_used[NUM_POOLS];
+  cell_cnt_t desc_used;
+  cell_cnt_t shared_used[NUM_ICLASS];
+  cell_cnt_t hdrm_used[NUM_ICLASS];
+
+  // slot taken at the accept
+  logic req_take;
+  logic cnt_take;
+  logic slot_read;
+  qid_t slot_qid;
+  logic [15:0] lfsr_value;
+  slot_t s0_slot;
+  nsum_t n_own;
+  nsum_t n_next;
+  nsum_t n_next2;
+
+  // stage 1
+  slot_t s1_r;
+  logic [15:0] s1_lfsr_r;
+  nsum_set_t s1_sum_n_r;
+  nsum_set_t s1_sum_x_r;
+  nsum_t s1_n1_r;
+  nsum_t s1_n2_r;
+  pool_t s1_pool;
+  logic s1_lossless;
+  iclass_cfg_t s1_icfg;
+  wred_cfg_t s1_wcfg;
+  cell_cnt_t s1_pool_size;
+  qcnt_t s1_charge;
+  cell_cnt_t s1_occ_onchip;
+  cell_cnt_t s1_occ_min;
+  thr_set_t s1_thr_min;
+  thr_set_t s1_thr_lim;
+  thr_set_t s1_thr_pool;
+  thr_set_t s1_thr_xoff;
+  thr_set_t s1_thr_hdrm;
+  thr_set_t s1_thr_desc;
+  logic s1_alpha_neg;
+  logic [SHIFT_W-1:0] s1_shift;
+  dyn_t s1_dyn_base[2*NUM_HYP];
+  dyn_t s1_dyn_e1[2*NUM_HYP];
+  logic s1_same_q1;
+  logic s1_same_q2;
+  logic s1_same_pool1;
+  logic s1_same_pool2;
+  logic s1_same_class1;
+  logic s1_same_class2;
+
+  // stage 2
+  slot_t s2_r;
+  pool_t s2_pool_r;
+  logic s2_lossless_r;
+  logic s2_dyn_r;
+  logic s2_ecn_mode_r;
+  nsum_set_t s2_sum_n_r;
+  nsum_set_t s2_sum_x_r;
+  qcnt_t s2_charge_r;
+  cell_cnt_t s2_occ_onchip_r;
+  cell_cnt_t s2_occ_min_r;
+  thr_set_t s2_thr_min_r;
+  thr_set_t s2_thr_lim_r;
+  thr_set_t s2_thr_pool_r;
+  thr_set_t s2_thr_xoff_r;
+  thr_set_t s2_thr_hdrm_r;
+  thr_set_t s2_thr_desc_r;
+  logic s2_alpha_neg_r;
+  logic [SHIFT_W-1:0] s2_shift_r;
+  dyn_t s2_dyn_base_r[2*NUM_HYP];
+  dyn_t s2_dyn_e1_r[2*NUM_HYP];
+  logic s2_same_q1_r;
+  logic s2_same_q2_r;
+  logic s2_same_pool1_r;
+  logic s2_same_pool2_r;
+  logic s2_same_class1_r;
+  logic s2_same_class2_r;
+  logic s2_hit_o;
+  logic s2_hit_m;
+  logic s2_hit_p;
+  logic s2_hit_s;
+  logic s2_hit_h;
+  logic s2_hit_d;
+  cell_cnt_t s2_pool_cnt;
+  cell_cnt_t s2_shared_cnt;
+  cell_cnt_t s2_hdrm_cnt;
+  logic [NUM_ICLASS-1:0] lossless_class;
+  logic [ICLASS_SPAN-1:0] lossless_span;
+  iclass_cfg_t iclass_cfg_span[ICLASS_SPAN];
+  cell_cnt_t shared_span[ICLASS_SPAN];
+  cell_cnt_t hdrm_span[ICLASS_SPAN];
+  logic [NUM_HYP-1:0] s2_below_min;
+  logic [NUM_HYP-1:0] s2_lim_ok;
+  logic [NUM_HYP-1:0] s2_pool_ok;
+  logic [NUM_HYP-1:0] s2_below_xoff;
+  logic [NUM_HYP-1:0] s2_hdrm_ok;
+  logic [NUM_HYP-1:0] s2_desc_ok;
+  cell_cnt_t [NUM_HYP-1:0] s2_charge_o;
+  cell_cnt_t [NUM_HYP-1:0] s2_charge_m_keep;
+  cell_cnt_t [NUM_HYP-1:0] s2_charge_m_add;
+  cell_cnt_t [NUM_HYP-1:0] s2_resp_o;
+  cell_cnt_t [NUM_HYP-1:0] s2_resp_m;
+  dyn_t s2_dyn_occ;
+  dyn_t s2_dyn_pool;
+  dyn_t s2_dyn_y;
+  dyn_t s2_dyn_thr[2*NUM_HYP];
+
+  // stage 3
+  slot_t s3_r;
+  pool_t s3_pool_r;
+  logic s3_lossless_r;
+  logic s3_dyn_r;
+  logic s3_ecn_mode_r;
+  logic s3_same_q1_r;
+  logic s3_same_pool1_r;
+  logic s3_same_class1_r;
+  logic [NUM_HYP-1:0] s3_below_min_r;
+  logic [NUM_HYP-1:0] s3_lim_ok_r;
+  logic [NUM_HYP-1:0] s3_pool_ok_r;
+  logic [NUM_HYP-1:0] s3_below_xoff_r;
+  logic [NUM_HYP-1:0] s3_hdrm_ok_r;
+  logic [NUM_HYP-1:0] s3_desc_ok_r;
+  cell_cnt_t [NUM_HYP-1:0] s3_charge_o_r;
+  cell_cnt_t [NUM_HYP-1:0] s3_charge_m_keep_r;
+  cell_cnt_t [NUM_HYP-1:0] s3_charge_m_add_r;
+  cell_cnt_t [NUM_HYP-1:0] s3_resp_o_r;
+  cell_cnt_t [NUM_HYP-1:0] s3_resp_m_r;
+  dyn_t s3_dyn_y_r;
+  dyn_t s3_dyn_thr_r[2*NUM_HYP];
+  logic s3_hit_o;
+  logic s3_hit_m;
+  logic s3_hit_p;
+  logic s3_hit_s;
+  logic s3_hit_h;
+  logic s3_hit_d;
+  logic s3_below_min;
+  logic s3_lim_ok;
+  logic s3_pool_ok;
+  logic s3_below_xoff;
+  logic s3_hdrm_ok;
+  logic s3_desc_ok;
+  logic s3_dyn_ok;
+  logic s3_thresh_ok;
+  logic s3_wred_hit;
+  logic s3_admit;
+  decision_e s3_decision;
+  drop_reason_e s3_reason;
+  charge_e s3_charge;
+  logic s3_class_charge;
+  logic class_done_r;
+  logic class_done_nxt;
+  dec_info_t s3_info;
+
+  // decision and the charge it writes
+  dec_info_t dec_r;
+  logic [NUM_ICLASS-1:0] dec_class_hit_r;
+  logic [NUM_ICLASS-1:0] dec_class_hit_nxt;
+  adm_dec_t dec_out_r;
+  logic dec_valid_r;
+  logic hist_valid_r;
+  qid_t hist_qid_r;
+  qcnt_t hist_charge_r;
+  logic resp_valid_r;
+  cell_cnt_t resp_onchip_r;
+  cell_cnt_t resp_min_r;
+
+  // releases
+  logic rel_valid;
+  adm_rel_t rel_pick;
+  logic rel_apply;
+  adm_rel_t rel_apply_r;
+  logic [NUM_ICLASS-1:0] rel_class_hit_r;
+  logic [NUM_ICLASS-1:0] rel_class_hit_nxt;
+
+  // accept
+
+  assign o_cnt_rd_ready = init_done && i_rst_n;
+  assign cnt_take = i_cnt_rd_valid && o_cnt_rd_ready;
+  assign o_req_ready = init_done && i_rst_n && !i_cnt_rd_valid;
+  assign req_take = i_req_valid && o_req_ready;
+  assign slot_read = req_take || cnt_take;
+  assign slot_qid = cnt_take ? i_cnt_rd_qid : i_req.qid;
+
+  assign o_qcfg_rd_valid = req_take;
+  assign o_qcfg_rd_qid = i_req.qid;
+
+  sht_lfsr #(
+      .SEED(LFSR_SEED)
+  ) u_lfsr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_advance(req_take),
+      .o_value  (lfsr_value)
+  );
+
+  always_comb begin
+    s0_slot = '0;
+    s0_slot.valid = req_take;
+    s0_slot.cnt_rd = cnt_take;
+    s0_slot.req = i_req;
+    s0_slot.req.qid = slot_qid;
+  end
+
+  // cell sums of this request and the two ahead of it
+  assign n_own   = NSUM_W'(i_req.cells);
+  assign n_next  = NSUM_W'(s1_r.req.cells);
+  assign n_next2 = NSUM_W'(s2_r.req.cells);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_r.valid  <= 1'b0;
+      s1_r.cnt_rd <= 1'b0;
+    end else begin
+      s1_r.valid  <= s0_slot.valid;
+      s1_r.cnt_rd <= s0_slot.cnt_rd;
+    end
+    if (slot_read) begin
+      s1_r.req  <= s0_slot.req;
+      s1_lfsr_r <= lfsr_value;
+      s1_n1_r   <= n_next;
+      s1_n2_r   <= n_next2;
+      for (int h2 = 0; h2 < NUM_HYP; h2++) begin
+        for (int h1 = 0; h1 < NUM_HYP; h1++) begin
+          s1_sum_x_r[h2][h1] <= (h2 != 0 ? n_next2 : '0) + (h1 != 0 ? n_next : '0);
+          s1_sum_n_r[h2][h1] <= n_own + (h2 != 0 ? n_next2 : '0) + (h1 != 0 ? n_next : '0);
+        end
+      end
+    end
+  end
+
+  // stage 1, counters read and thresholds for each outcome ahead
+
+  // class tables padded to the index range, reading zero past port 5
+  assign lossless_class = i_glb_cfg.lossless;
+  assign lossless_span  = ICLASS_SPAN'(lossless_class);
+
+  always_comb begin
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      iclass_cfg_span[k] = i_iclass_cfg[k];
+      shared_span[k] = shared_used[k];
+      hdrm_span[k] = hdrm_used[k];
+    end
+    for (int k = NUM_ICLASS; k < ICLASS_SPAN; k++) begin
+      iclass_cfg_span[k] = '0;
+      shared_span[k] = '0;
+      hdrm_span[k] = '0;
+    end
+  end
+
+  assign s1_lossless = lossless_span[s1_r.req.iclass];
+  assign s1_pool = i_glb_cfg.prio_pool[s1_r.req.iclass[PRIO_W-1:0]*POOL_W+:POOL_W];
+  assign s1_pool_size = i_glb_cfg.pool_size[s1_pool];
+  assign s1_icfg = iclass_cfg_span[s1_r.req.iclass];
+  assign s1_wcfg = i_wred_cfg[i_qcfg.wred_profile];
+
+  // charges of the two newest decisions are not in the ram yet
+  always_comb begin
+    if (dec_r.valid && dec_r.admit && dec_r.qid == s1_r.req.qid) begin
+      s1_charge = dec_r.charge_new;
+    end else if (hist_valid_r && hist_qid_r == s1_r.req.qid) begin
+      s1_charge = hist_charge_r;
+    end else begin
+      s1_charge = ram_charge;
+    end
+  end
+
+  assign s1_occ_onchip = s1_charge.onchip - ram_credit.onchip;
+  assign s1_occ_min = s1_charge.min - ram_credit.min;
+
+  always_comb begin
+    thr_t res;
+    res = s1_lossless ? '0 : thr_t'(i_glb_cfg.desc_reserve);
+    for (int h2 = 0; h2 < NUM_HYP; h2++) begin
+      for (int h1 = 0; h1 < NUM_HYP; h1++) begin
+        s1_thr_min[h2][h1]  = thr_t'(i_qcfg.min_cells) - thr_t'(1) - thr_t'(s1_sum_x_r[h2][h1]);
+        s1_thr_lim[h2][h1]  = thr_t'(i_qcfg.limit_cells) - thr_t'(s1_sum_n_r[h2][h1]);
+        s1_thr_pool[h2][h1] = thr_t'(s1_pool_size) - thr_t'(s1_sum_n_r[h2][h1]);
+        s1_thr_xoff[h2][h1] = thr_t'(s1_icfg.xoff) - thr_t'(1) - thr_t'(s1_sum_x_r[h2][h1]);
+        s1_thr_hdrm[h2][h1] = thr_t'(s1_icfg.headroom) - thr_t'(s1_sum_n_r[h2][h1]);
+        s1_thr_desc[h2][h1] = thr_t'(NUM_DESC - 1 - h2 - h1) - res;
+      end
+    end
+  end
+
+  // The dynamic threshold is tested as one linear compare, with no shift of
+  // the occupancy sum: occ + n + (pool << alpha) <= size << alpha, or with
+  // s = -alpha, ((occ + n) << s) + pool <= size.
+  assign s1_alpha_neg = i_qcfg.alpha[ALPHA_W-1];
+  assign s1_shift = s1_alpha_neg ? SHIFT_W'(-$signed(i_qcfg.alpha)) : SHIFT_W'(i_qcfg.alpha);
+
+  always_comb begin
+    dyn_t n_own_dyn;
+    dyn_t n1_dyn;
+    dyn_t n2_dyn;
+    dyn_t size_dyn;
+    dyn_t base;
+    dyn_t o2;
+    dyn_t p2;
+    n_own_dyn = dyn_t'(s1_r.req.cells);
+    n1_dyn = dyn_t'(s1_n1_r);
+    n2_dyn = dyn_t'(s1_n2_r);
+    size_dyn = dyn_t'(s1_pool_size);
+    if (s1_alpha_neg) begin
+      base = size_dyn - (n_own_dyn <<< s1_shift);
+      o2 = n2_dyn <<< s1_shift;
+      p2 = n2_dyn;
+      s1_dyn_e1[1] = n1_dyn <<< s1_shift;
+      s1_dyn_e1[2] = n1_dyn;
+      s1_dyn_e1[3] = (n1_dyn <<< s1_shift) + n1_dyn;
+    end else begin
+      base = (size_dyn <<< s1_shift) - n_own_dyn;
+      o2 = n2_dyn;
+      p2 = n2_dyn <<< s1_shift;
+      s1_dyn_e1[1] = n1_dyn;
+      s1_dyn_e1[2] = n1_dyn <<< s1_shift;
+      s1_dyn_e1[3] = n1_dyn + (n1_dyn <<< s1_shift);
+    end
+    s1_dyn_e1[0]   = '0;
+    s1_dyn_base[0] = base;
+    s1_dyn_base[1] = base - o2;
+    s1_dyn_base[2] = base - p2;
+    s1_dyn_base[3] = base - o2 - p2;
+  end
+
+  // identities of the two decisions ahead
+  assign s1_same_q1 = s2_r.valid && s2_r.req.qid == s1_r.req.qid;
+  assign s1_same_q2 = s3_r.valid && s3_r.req.qid == s1_r.req.qid;
+  assign s1_same_pool1 = s2_r.valid && s2_pool_r == s1_pool;
+  assign s1_same_pool2 = s3_r.valid && s3_pool_r == s1_pool;
+  assign s1_same_class1 = s2_r.valid && s2_r.req.iclass == s1_r.req.iclass;
+  assign s1_same_class2 = s3_r.valid && s3_r.req.iclass == s1_r.req.iclass;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_r.valid  <= 1'b0;
+      s2_r.cnt_rd <= 1'b0;
+    end else begin
+      s2_r.valid  <= s1_r.valid;
+      s2_r.cnt_rd <= s1_r.cnt_rd;
+    end
+    if (s1_r.valid || s1_r.cnt_rd) begin
+      s2_r.req <= s1_r.req;
+      s2_pool_r <= s1_pool;
+      s2_lossless_r <= s1_lossless;
+      s2_dyn_r <= i_glb_cfg.dyn_thresh;
+      s2_ecn_mode_r <= i_glb_cfg.ecn_mode;
+      s2_sum_n_r <= s1_sum_n_r;
+      s2_sum_x_r <= s1_sum_x_r;
+      s2_charge_r <= s1_charge;
+      s2_occ_onchip_r <= s1_occ_onchip;
+      s2_occ_min_r <= s1_occ_min;
+      s2_thr_min_r <= s1_thr_min;
+      s2_thr_lim_r <= s1_thr_lim;
+      s2_thr_pool_r <= s1_thr_pool;
+      s2_thr_xoff_r <= s1_thr_xoff;
+      s2_thr_hdrm_r <= s1_thr_hdrm;
+      s2_thr_desc_r <= s1_thr_desc;
+      s2_alpha_neg_r <= s1_alpha_neg;
+      s2_shift_r <= s1_shift;
+      s2_dyn_base_r <= s1_dyn_base;
+      s2_dyn_e1_r <= s1_dyn_e1;
+      s2_same_q1_r <= s1_same_q1;
+      s2_same_q2_r <= s1_same_q2;
+      s2_same_pool1_r <= s1_same_pool1;
+      s2_same_pool2_r <= s1_same_pool2;
+      s2_same_class1_r <= s1_same_class1;
+      s2_same_class2_r <= s1_same_class2;
+    end
+  end
+
+  // stage 2, older decision ahead known
+
+  assign s2_hit_d = dec_r.valid && dec_r.admit;
+  assign s2_hit_o = s2_hit_d && s2_same_q2_r;
+  assign s2_hit_m = s2_hit_o && dec_r.charge == CHG_MIN;
+  assign s2_hit_p = s2_hit_d && dec_r.charge == CHG_POOL && s2_same_pool2_r;
+  assign s2_hit_s = s2_hit_d && dec_r.class_charge && dec_r.charge != CHG_HDRM && s2_same_class2_r;
+  assign s2_hit_h = s2_hit_d && dec_r.class_charge && dec_r.charge == CHG_HDRM && s2_same_class2_r;
+
+  assign s2_pool_cnt = pool_used[s2_pool_r];
+  assign s2_shared_cnt = shared_span[s2_r.req.iclass];
+  assign s2_hdrm_cnt = hdrm_span[s2_r.req.iclass];
+
+  function automatic logic at_most(cell_cnt_t value, thr_t limit);
+    return $signed({{(THR_W - CELL_CNT_W) {1'b0}}, value}) <= limit;
+  endfunction
+
+  always_comb begin
+    for (int h1 = 0; h1 < NUM_HYP; h1++) begin
+      s2_below_min[h1] = at_most(s2_occ_min_r, s2_thr_min_r[s2_hit_m][h1]);
+      s2_lim_ok[h1] = at_most(s2_occ_onchip_r, s2_thr_lim_r[s2_hit_o][h1]);
+      s2_pool_ok[h1] = at_most(s2_pool_cnt, s2_thr_pool_r[s2_hit_p][h1]);
+      s2_below_xoff[h1] = at_most(s2_shared_cnt, s2_thr_xoff_r[s2_hit_s][h1]);
+      s2_hdrm_ok[h1] = at_most(s2_hdrm_cnt, s2_thr_hdrm_r[s2_hit_h][h1]);
+      s2_desc_ok[h1] = at_most(desc_used, s2_thr_desc_r[s2_hit_d][h1]);
+    end
+  end
+
+  // charge words written if this request is admitted, one per outcome ahead
+  always_comb begin
+    for (int h1 = 0; h1 < NUM_HYP; h1++) begin
+      s2_charge_o[h1] = s2_charge_r.onchip + CELL_CNT_W'(s2_sum_n_r[s2_hit_o][h1]);
+      s2_charge_m_keep[h1] = s2_charge_r.min + CELL_CNT_W'(s2_sum_x_r[s2_hit_m][h1]);
+      s2_charge_m_add[h1] = s2_charge_r.min + CELL_CNT_W'(s2_sum_n_r[s2_hit_m][h1]);
+      s2_resp_o[h1] = s2_occ_onchip_r + CELL_CNT_W'(s2_sum_x_r[s2_hit_o][h1]);
+      s2_resp_m[h1] = s2_occ_min_r + CELL_CNT_W'(s2_sum_x_r[s2_hit_m][h1]);
+    end
+  end
+
+  // dynamic threshold, index {pool hit, queue hit} of the younger decision
+  assign s2_dyn_occ = dyn_t'(s2_occ_onchip_r);
+  assign s2_dyn_pool = dyn_t'(s2_pool_cnt);
+  assign s2_dyn_y = s2_alpha_neg_r ? (s2_dyn_occ <<< s2_shift_r) + s2_dyn_pool :
+      s2_dyn_occ + (s2_dyn_pool <<< s2_shift_r);
+  always_comb begin
+    for (int c = 0; c < 2 * NUM_HYP; c++) begin
+      s2_dyn_thr[c] = s2_dyn_base_r[{s2_hit_p, s2_hit_o}] - s2_dyn_e1_r[c];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_r.valid  <= 1'b0;
+      s3_r.cnt_rd <= 1'b0;
+    end else begin
+      s3_r.valid  <= s2_r.valid;
+      s3_r.cnt_rd <= s2_r.cnt_rd;
+    end
+    if (s2_r.valid || s2_r.cnt_rd) begin
+      s3_r.req <= s2_r.req;
+      s3_pool_r <= s2_pool_r;
+      s3_lossless_r <= s2_lossless_r;
+      s3_dyn_r <= s2_dyn_r;
+      s3_ecn_mode_r <= s2_ecn_mode_r;
+      s3_same_q1_r <= s2_same_q1_r;
+      s3_same_pool1_r <= s2_same_pool1_r;
+      s3_same_class1_r <= s2_same_class1_r;
+      s3_below_min_r <= s2_below_min;
+      s3_lim_ok_r <= s2_lim_ok;
+      s3_pool_ok_r <= s2_pool_ok;
+      s3_below_xoff_r <= s2_below_xoff;
+      s3_hdrm_ok_r <= s2_hdrm_ok;
+      s3_desc_ok_r <= s2_desc_ok;
+      s3_charge_o_r <= s2_charge_o;
+      s3_charge_m_keep_r <= s2_charge_m_keep;
+      s3_charge_m_add_r <= s2_charge_m_add;
+      s3_resp_o_r <= s2_resp_o;
+      s3_resp_m_r <= s2_resp_m;
+      s3_dyn_y_r <= s2_dyn_y;
+      s3_dyn_thr_r <= s2_dyn_thr;
+    end
+  end
+
+  // stage 3, younger decision ahead known
+
+  assign s3_hit_d = dec_r.valid && dec_r.admit;
+  assign s3_hit_o = s3_hit_d && s3_same_q1_r;
+  assign s3_hit_m = s3_hit_o && dec_r.charge == CHG_MIN;
+  assign s3_hit_p = s3_hit_d && dec_r.charge == CHG_POOL && s3_same_pool1_r;
+  assign s3_hit_s = s3_hit_d && dec_r.class_charge && dec_r.charge != CHG_HDRM && s3_same_class1_r;
+  assign s3_hit_h = s3_hit_d && dec_r.class_charge && dec_r.charge == CHG_HDRM && s3_same_class1_r;
+
+  assign s3_below_min = s3_below_min_r[s3_hit_m];
+  assign s3_lim_ok = s3_lim_ok_r[s3_hit_o];
+  assign s3_pool_ok = s3_pool_ok_r[s3_hit_p];
+  assign s3_below_xoff = s3_below_xoff_r[s3_hit_s];
+  assign s3_hdrm_ok = s3_hdrm_ok_r[s3_hit_h];
+  assign s3_desc_ok = s3_desc_ok_r[s3_hit_d];
+  assign s3_dyn_ok = s3_dyn_y_r <= s3_dyn_thr_r[{s3_hit_p, s3_hit_o}];
+  assign s3_thresh_ok = s3_dyn_r ? s3_dyn_ok : s3_lim_ok;
+
+  sht_admit_wred u_wred (
+      .i_clk        (i_clk),
+      .i_s1_load    (s1_r.valid),
+      .i_s2_load    (s2_r.valid),
+      .i_cfg        (s1_wcfg),
+      .i_enable     (i_qcfg.wred_en),
+      .i_charge     (s1_charge.onchip),
+      .i_credit     (ram_credit.onchip),
+      .i_occupancy  (s1_occ_onchip),
+      .i_cells_next (s1_n1_r),
+      .i_cells_next2(s1_n2_r),
+      .i_sum_ahead  (s1_sum_x_r),
+      .i_lfsr       (s1_lfsr_r),
+      .i_hit_older  (s2_hit_o),
+      .i_hit_younger(s3_hit_o),
+      .o_hit        (s3_wred_hit)
+  );
+
+  sht_admit_rules u_rules (
+      .i_lossless   (s3_lossless_r),
+      .i_desc_ok    (s3_desc_ok),
+      .i_below_min  (s3_below_min),
+      .i_pool_ok    (s3_pool_ok),
+      .i_below_xoff (s3_below_xoff),
+      .i_hdrm_ok    (s3_hdrm_ok),
+      .i_thresh_ok  (s3_thresh_ok),
+      .i_wred_hit   (s3_wred_hit),
+      .i_ecn_mode   (s3_ecn_mode_r),
+      .i_ecn_capable(s3_r.req.ecn_capable),
+      .o_admit      (s3_admit),
+      .o_decision   (s3_decision),
+      .o_reason     (s3_reason),
+      .o_charge     (s3_charge)
+  );
+
+  // class counters are charged by the first admitted copy of a packet
+  assign s3_class_charge = s3_admit && (s3_r.req.first_copy || !class_done_r);
+  assign class_done_nxt  = s3_r.req.first_copy ? s3_admit : (class_done_r || s3_admit);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_done_r <= 1'b0;
+    end else if (s3_r.valid) begin
+      class_done_r <= class_done_nxt;
+    end
+  end
+
+  always_comb begin
+    s3_info = '0;
+    s3_info.valid = s3_r.valid;
+    s3_info.admit = s3_admit;
+    s3_info.charge = s3_charge;
+    s3_info.class_charge = s3_class_charge;
+    s3_info.qid = s3_r.req.qid;
+    s3_info.pool = s3_pool_r;
+    s3_info.cells = s3_r.req.cells;
+    s3_info.charge_new.onchip = s3_charge_o_r[s3_hit_o];
+    s3_info.charge_new.min = (s3_charge == CHG_MIN) ? s3_charge_m_add_r[s3_hit_m] :
+        s3_charge_m_keep_r[s3_hit_m];
+  end
+
+  // decision out, counter charge
+  always_comb begin
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      dec_class_hit_nxt[k] = s3_r.valid && s3_class_charge && s3_r.req.iclass == iclass_t'(k);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_r.valid <= 1'b0;
+      dec_r.admit <= 1'b0;
+      hist_valid_r <= 1'b0;
+      dec_valid_r <= 1'b0;
+      resp_valid_r <= 1'b0;
+      dec_class_hit_r <= '0;
+    end else begin
+      dec_class_hit_r <= dec_class_hit_nxt;
+      dec_r.valid <= s3_info.valid;
+      dec_r.admit <= s3_info.admit;
+      hist_valid_r <= dec_r.valid && dec_r.admit;
+      dec_valid_r <= s3_r.valid;
+      resp_valid_r <= s3_r.cnt_rd;
+    end
+    if (s3_r.valid) begin
+      dec_r.charge <= s3_info.charge;
+      dec_r.class_charge <= s3_info.class_charge;
+      dec_r.qid <= s3_info.qid;
+      dec_r.pool <= s3_info.pool;
+      dec_r.cells <= s3_info.cells;
+      dec_r.charge_new <= s3_info.charge_new;
+      dec_out_r.decision <= s3_decision;
+      dec_out_r.reason <= s3_reason;
+      dec_out_r.charge <= s3_charge;
+      dec_out_r.pool <= s3_pool_r;
+      dec_out_r.lossless <= s3_lossless_r;
+    end
+    if (dec_r.valid && dec_r.admit) begin
+      hist_qid_r <= dec_r.qid;
+      hist_charge_r <= dec_r.charge_new;
+    end
+    if (s3_r.cnt_rd) begin
+      resp_onchip_r <= s3_resp_o_r[s3_hit_o];
+      resp_min_r <= s3_resp_m_r[s3_hit_m];
+    end
+  end
+
+  assign o_dec_valid = dec_valid_r;
+  assign o_dec = dec_out_r;
+  assign o_drop_valid = dec_valid_r && dec_out_r.decision == DEC_DROP;
+  assign o_drop_qid = dec_r.qid;
+  assign o_drop_lossless = dec_out_r.lossless;
+  assign o_mark_valid = dec_valid_r && dec_out_r.decision == DEC_MARK;
+  assign o_mark_qid = dec_r.qid;
+
+  assign o_cnt_rd_resp_valid = resp_valid_r;
+  assign o_cnt_rd_onchip = resp_onchip_r;
+  assign o_cnt_rd_min = resp_min_r;
+
+  // releases, launch first
+
+  assign o_rel_misc_ready = init_done && i_rst_n && !i_rel_launch_valid;
+  assign rel_valid = i_rel_launch_valid || (i_rel_misc_valid && o_rel_misc_ready);
+  assign rel_pick = i_rel_launch_valid ? i_rel_launch : i_rel_misc;
+
+  always_comb begin
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      rel_class_hit_nxt[k] = rel_valid && rel_pick.class_release && rel_pick.iclass == iclass_t'(k);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_class_hit_r <= '0;
+    end else begin
+      rel_class_hit_r <= rel_class_hit_nxt;
+    end
+    if (rel_valid) begin
+      rel_apply_r <= rel_pick;
+    end
+  end
+
+  sht_admit_qcnt u_qcnt (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_init_done(init_done),
+      .i_rd_valid (slot_read),
+      .i_rd_qid   (slot_qid),
+      .o_rd_charge(ram_charge),
+      .o_rd_credit(ram_credit),
+      .i_chg_valid(dec_r.valid && dec_r.admit),
+      .i_chg_qid  (dec_r.qid),
+      .i_chg_value(dec_r.charge_new),
+      .i_rel_valid(rel_valid),
+      .i_rel_qid  (rel_pick.qid),
+      .i_rel_cells(rel_pick.cells),
+      .i_rel_min  (rel_pick.charge == CHG_MIN),
+      .o_rel_apply(rel_apply)
+  );
+
+  sht_admit_flops u_flops (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lossless     (lossless_class),
+      .i_iclass_cfg   (i_iclass_cfg),
+      .i_chg_valid    (dec_r.valid && dec_r.admit),
+      .i_chg_charge   (dec_r.charge),
+      .i_chg_class_hit(dec_class_hit_r),
+      .i_chg_pool     (dec_r.pool),
+      .i_chg_cells    (dec_r.cells),
+      .i_rel_valid    (rel_apply),
+      .i_rel          (rel_apply_r),
+      .i_rel_class_hit(rel_class_hit_r),
+      .o_pool_used    (pool_used),
+      .o_refill_used  (o_refill_used),
+      .o_desc_used    (desc_used),
+      .o_shared_used  (shared_used),
+      .o_hdrm_used    (hdrm_used),
+      .o_xoff         (o_xoff)
+  );
+
+  assign o_pool_used = pool_used;
+  assign o_desc_used = desc_used;
+  assign o_init_done = init_done;
+
+  always_comb begin
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      o_iclass_shared[k] = shared_used[k][15:0];
+      o_iclass_hdrm[k]   = hdrm_used[k][15:0];
+    end
+  end
+
+  // fields kept for other units, and the refill pool size, which only
+  // refill reservations will read
+  logic unused_inputs;
+  assign unused_inputs = ^{i_refill_pool_size, i_req.bytes, i_req.last_copy, i_qcfg.spill_en,
+      i_qcfg.strict, i_qcfg.quantum, i_qcfg.spill_th, i_qcfg.spill_exit, i_qcfg.refill_target,
+      i_qcfg.dram_weight, s1_icfg.xon, i_glb_cfg.spill_en, i_glb_cfg.dram_base, i_glb_cfg.dram_blocks,
+      i_rel_launch.lossless, i_rel_misc.lossless};
+
+`ifndef SYNTHESIS
+  logic [ADM_LAT-1:0] accept_hist_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_hist_r <= '0;
+    end else begin
+      accept_hist_r <= {accept_hist_r[ADM_LAT-2:0], req_take};
+    end
+  end
+
+  a_one_decision_per_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_valid == accept_hist_r[ADM_LAT-1])
+  else $error("sht_admit: decision not exactly ADM_LAT after its request");
+  a_no_accept_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !o_req_ready && !o_rel_misc_ready);
+  a_no_launch_release_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !i_rel_launch_valid);
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid && !o_req_ready |=> i_req_valid && $stable(
+      i_req
+  ));
+  a_misc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_misc_valid && !o_rel_misc_ready |=> i_rel_misc_valid && $stable(
+      i_rel_misc
+  ));
+  a_cnt_rd_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cnt_take |-> ##ADM_LAT o_cnt_rd_resp_valid);
+  a_occupancy_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_r.valid |-> s1_occ_onchip <= CELL_CNT_W'(NUM_CELLS) && s1_occ_min <= s1_occ_onchip)
+  else $error("sht_admit: queue %0d occupancy out of range", s1_r.req.qid);
+
+  // A release is written to the credit RAMs and flops one cycle after
+  // i_rel_launch_valid, so every decision accepted two cycles after it sees it.
+  a_release_visible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_launch_valid |=> rel_apply && rel_apply_r == $past(
+      i_rel_launch
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,185 @@
+module sht_admit_flops
+  import sht_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic        [NUM_ICLASS-1:0] i_lossless,
+    input  iclass_cfg_t                  i_iclass_cfg   [NUM_ICLASS],
+    input  logic                         i_chg_valid,
+    input  charge_e                      i_chg_charge,
+    input  logic        [NUM_ICLASS-1:0] i_chg_class_hit,
+    input  pool_t                        i_chg_pool,
+    input  pkt_cells_t                   i_chg_cells,
+    input  logic                         i_rel_valid,
+    input  adm_rel_t                     i_rel,
+    input  logic        [NUM_ICLASS-1:0] i_rel_class_hit,
+    output cell_cnt_t                    o_pool_used    [ NUM_POOLS],
+    output cell_cnt_t                    o_refill_used,
+    output cell_cnt_t                    o_desc_used,
+    output cell_cnt_t                    o_shared_used  [NUM_ICLASS],
+    output cell_cnt_t                    o_hdrm_used    [NUM_ICLASS],
+    output logic        [NUM_ICLASS-1:0] o_xoff
+);
+
+  localparam int unsigned LOW_W = PKT_CELLS_W;
+
+  cell_cnt_t pool_r[NUM_POOLS];
+  cell_cnt_t pool_nxt[NUM_POOLS];
+  cell_cnt_t refill_r;
+  cell_cnt_t refill_nxt;
+  cell_cnt_t desc_r;
+  cell_cnt_t desc_nxt;
+  cell_cnt_t shared_r[NUM_ICLASS];
+  cell_cnt_t shared_nxt[NUM_ICLASS];
+  cell_cnt_t hdrm_r[NUM_ICLASS];
+  cell_cnt_t hdrm_nxt[NUM_ICLASS];
+  logic [NUM_ICLASS-1:0] xoff_r;
+  logic [NUM_ICLASS-1:0] xoff_nxt;
+  logic [NUM_ICLASS-1:0] lossless;
+  cell_cnt_t chg_cells;
+  cell_cnt_t rel_cells;
+
+  assign chg_cells = CELL_CNT_W'(i_chg_cells);
+  assign rel_cells = CELL_CNT_W'(i_rel.cells);
+  assign lossless  = i_lossless;
+
+  // pools, refill pool and descriptors
+  always_comb begin
+    for (int p = 0; p < NUM_POOLS; p++) begin
+      pool_nxt[p] = pool_r[p];
+      if (i_chg_valid && i_chg_charge == CHG_POOL && i_chg_pool == pool_t'(p)) begin
+        pool_nxt[p] = pool_nxt[p] + chg_cells;
+      end
+      if (i_rel_valid && i_rel.charge == CHG_POOL && i_rel.pool == pool_t'(p)) begin
+        pool_nxt[p] = pool_nxt[p] - rel_cells;
+      end
+    end
+
+    refill_nxt = refill_r;
+    if (i_rel_valid && i_rel.charge == CHG_REFILL) begin
+      refill_nxt = refill_r - rel_cells;
+    end
+
+    desc_nxt = desc_r;
+    if (i_chg_valid && !(i_rel_valid && i_rel.desc)) begin
+      desc_nxt = desc_r + 1'b1;
+    end else if (!i_chg_valid && i_rel_valid && i_rel.desc) begin
+      desc_nxt = desc_r - 1'b1;
+    end
+  end
+
+  // ingress classes, released headroom first
+  always_comb begin
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      logic charge_here;
+      logic release_here;
+      logic hdrm_covers;
+      logic [LOW_W-1:0] hdrm_part;
+      logic [LOW_W-1:0] shared_part;
+
+      charge_here = i_chg_class_hit[k];
+      release_here = i_rel_class_hit[k];
+      hdrm_covers = (hdrm_r[k][CELL_CNT_W-1:LOW_W] != '0) || (hdrm_r[k][LOW_W-1:0] >= i_rel.cells);
+      hdrm_part = hdrm_covers ? i_rel.cells : hdrm_r[k][LOW_W-1:0];
+      shared_part = hdrm_covers ? '0 : i_rel.cells - hdrm_r[k][LOW_W-1:0];
+
+      hdrm_nxt[k] = hdrm_r[k];
+      shared_nxt[k] = shared_r[k];
+      if (charge_here && i_chg_charge == CHG_HDRM) begin
+        hdrm_nxt[k] = hdrm_nxt[k] + chg_cells;
+      end
+      if (charge_here && i_chg_charge != CHG_HDRM) begin
+        shared_nxt[k] = shared_nxt[k] + chg_cells;
+      end
+      if (release_here) begin
+        hdrm_nxt[k]   = hdrm_nxt[k] - CELL_CNT_W'(hdrm_part);
+        shared_nxt[k] = shared_nxt[k] - CELL_CNT_W'(shared_part);
+      end
+    end
+  end
+
+  // xoff with xon hysteresis, one cycle after the count
+  always_comb begin
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      logic above_xoff;
+      logic below_xon;
+      above_xoff  = shared_r[k] >= CELL_CNT_W'(i_iclass_cfg[k].xoff);
+      below_xon   = shared_r[k] < CELL_CNT_W'(i_iclass_cfg[k].xon);
+      xoff_nxt[k] = lossless[k] && (above_xoff || (xoff_r[k] && !below_xon));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_POOLS; p++) begin
+        pool_r[p] <= '0;
+      end
+      for (int k = 0; k < NUM_ICLASS; k++) begin
+        shared_r[k] <= '0;
+        hdrm_r[k]   <= '0;
+      end
+      refill_r <= '0;
+      desc_r   <= '0;
+      xoff_r   <= '0;
+    end else begin
+      pool_r   <= pool_nxt;
+      shared_r <= shared_nxt;
+      hdrm_r   <= hdrm_nxt;
+      refill_r <= refill_nxt;
+      desc_r   <= desc_nxt;
+      xoff_r   <= xoff_nxt;
+    end
+  end
+
+  logic unused_rel;
+  assign unused_rel    = ^{i_rel.qid, i_rel.iclass, i_rel.class_release, i_rel.lossless};
+
+  assign o_pool_used   = pool_r;
+  assign o_refill_used = refill_r;
+  assign o_desc_used   = desc_r;
+  assign o_shared_used = shared_r;
+  assign o_hdrm_used   = hdrm_r;
+  assign o_xoff        = xoff_r;
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NUM_POOLS; p++) begin : g_pool_check
+    a_pool_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rel_valid && i_rel.charge == CHG_POOL && i_rel.pool == pool_t'(p)
+        |-> pool_r[p] >= rel_cells)
+    else $error("sht_admit_flops: pool %0d released below zero", p);
+  end
+
+  for (genvar k = 0; k < NUM_ICLASS; k++) begin : g_class_check
+    a_class_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rel_class_hit[k] |-> CELL_CNT_W'(shared_r[k]) + hdrm_r[k] >= rel_cells)
+    else $error("sht_admit_flops: class %0d released below zero", k);
+    a_xoff_in_time :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lossless[k] && shared_r[k] >= CELL_CNT_W'(i_iclass_cfg[k].xoff) && $stable(
+        lossless[k]
+    ) |=> xoff_r[k]);
+    a_xoff_lossy_low :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(lossless[k]) |-> !xoff_r[k]);
+  end
+
+  a_one_class_charge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_chg_class_hit
+  ) && (i_chg_class_hit == '0 || i_chg_valid));
+  a_one_class_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_rel_class_hit
+  ) && (i_rel_class_hit == '0 || i_rel_valid));
+  a_refill_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_valid && i_rel.charge == CHG_REFILL |-> refill_r >= rel_cells);
+  a_desc_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_valid && i_rel.desc && !i_chg_valid |-> desc_r != '0);
+  a_desc_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_r <= CELL_CNT_W'(NUM_DESC));
+`endif
+
+endmodule

@@ -1,0 +1,49 @@
+package sht_admit_pkg;
+
+  import sht_pkg::*;
+
+  // signed widths of the speculative compares
+  localparam int unsigned THR_W = 20;
+  localparam int unsigned DYN_W = 30;
+  localparam int unsigned WRED_X_W = 19;
+  localparam int unsigned WRED_P_W = 40;
+  localparam int unsigned NSUM_W = 10;
+
+  // hypotheses on the two decisions ahead: index [older][younger]
+  localparam int unsigned NUM_HYP = 2;
+
+  typedef logic signed [THR_W-1:0] thr_t;
+  typedef logic signed [DYN_W-1:0] dyn_t;
+  typedef logic [NSUM_W-1:0] nsum_t;
+  typedef logic signed [WRED_P_W-1:0] wred_p_t;
+  typedef thr_t thr_set_t[NUM_HYP][NUM_HYP];
+  typedef nsum_t nsum_set_t[NUM_HYP][NUM_HYP];
+
+  // per-queue counter word, used by the charge and credit RAMs
+  typedef struct packed {
+    cell_cnt_t onchip;
+    cell_cnt_t min;
+  } qcnt_t;
+
+  localparam int unsigned QCNT_W = $bits(qcnt_t);
+
+  // one slot of the decision pipeline
+  typedef struct packed {
+    logic valid;
+    logic cnt_rd;
+    adm_req_t req;
+  } slot_t;
+
+  // decision as kept for bypass and counter update
+  typedef struct packed {
+    logic valid;
+    logic admit;
+    charge_e charge;
+    logic class_charge;
+    qid_t qid;
+    pool_t pool;
+    pkt_cells_t cells;
+    qcnt_t charge_new;
+  } dec_info_t;
+
+endpackage

@@ -341,7 +341,7 @@ module sht_deq
 
   // egress
   always_comb begin
-    o_eg_tvalid = !skid_empty;
+    o_eg_tvalid = i_rst_n && !skid_empty;
     o_eg_tlast  = head_meta.last;
     o_eg_tdest  = head_meta.port;
     o_eg_tuser  = head_meta.user;

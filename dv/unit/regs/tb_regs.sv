@@ -487,7 +487,7 @@ module tb_regs;
           RK_STATUS: x.rdata = model_status();
           RK_COMMIT: begin
             if (pwrite && pstrb[0] && pwdata[0]) begin
-              if (model_busy() || m_commit_stage) x.err = 1;
+              if (model_busy() || m_commit_stage || !model_init_done()) x.err = 1;
               else commit_now = 1;
             end
           end

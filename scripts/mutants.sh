@@ -44,6 +44,7 @@ candidates() {
 }
 
 draw() {
+  local wanted=" ${*:-${units[*]}} "
   mkdir -p dv/mutants
   [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
   local next index unit share files kind count pick file line old new
@@ -51,11 +52,12 @@ draw() {
   for index in "${!units[@]}"; do
     unit=${units[$index]}
     share=${shares[$index]}
+    [[ "$wanted" == *" $unit "* ]] || continue
     grep -q -P "^[0-9]+\t$unit\t" "$table" && continue
     files=(rtl/"$unit"/*.sv)
     [ -e "${files[0]}" ] || { echo "mutants: no RTL for $unit" >&2; return 1; }
     for kind in control data; do
-      count=$((kind == control ? (share + 1) / 2 : share / 2))
+      if [ "$kind" = control ]; then count=$(((share + 1) / 2)); else count=$((share / 2)); fi
       while read -r pick; do
         file=${pick%%:*}
         line=${pick##*:}
@@ -69,8 +71,13 @@ draw() {
   done
 }
 
+# the broadest unit test of each unit
 default_test() {
-  awk -v unit="$1" '$1 == unit { print $1 ":" $2 ":" $3; exit }' dv/unit/list.txt
+  case "$1" in
+    ingress) echo "ingress:length_errors:1" ;;
+    qm) echo "qm:random:1" ;;
+    *) echo "$1:random:1" ;;
+  esac
 }
 
 run() {
@@ -120,7 +127,10 @@ run() {
 }
 
 case "${1:-}" in
-  draw) draw ;;
+  draw)
+    shift
+    draw "$@"
+    ;;
   run) run ;;
   *) echo "usage: $0 draw|run" >&2; exit 2 ;;
 esac

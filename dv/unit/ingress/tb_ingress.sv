@@ -114,6 +114,7 @@ module tb_ingress;
   int ready_percent = 90;
   int short_percent = 0;
   int adm_ready_percent = 95;
+  int enq_ready_percent = 90;
   int send_start = 0;
   int send_cycles = 0;
 
@@ -171,7 +172,7 @@ module tb_ingress;
   // cell buffer stand-in
   always @(posedge clk) begin
     cbw_ready <= ($urandom_range(99) < ready_percent);
-    enq_ready <= ($urandom_range(99) < ready_percent);
+    enq_ready <= ($urandom_range(99) < enq_ready_percent);
     rel_ready <= ($urandom_range(99) < 50);
     adm_req_ready <= ($urandom_range(99) < adm_ready_percent);
     cbw_pair_valid <= 1'b0;
@@ -393,6 +394,7 @@ module tb_ingress;
       "back_to_back": begin
         drop_percent = 10;
         ready_percent = 100;
+        enq_ready_percent = 100;
         adm_ready_percent = 100;
         repeat (2) @(posedge clk);
         send_start = cycle;
@@ -400,6 +402,12 @@ module tb_ingress;
         @(negedge clk);
         in_tvalid   = 1'b0;
         send_cycles = cycle - send_start;
+      end
+      "enq_backpressure": begin
+        enq_ready_percent = 5;
+        drop_percent = 5;
+        short_percent = 20;
+        random_traffic(200);
       end
       "length_errors": begin
         short_percent = 40;

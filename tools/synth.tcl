@@ -34,9 +34,9 @@ foreach macro {fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64} {
 
 read_liberty {*}$cells
 read_rtl -top $top -ignore_assertions {*}[file_list $root/rtl/sht.f]
-read_sdc $root/syn/$top.sdc
 set_thread_count 8
 set_design_rules -same_polarity
+read_sdc $root/syn/$top.sdc
 synthesize
 report_results
 report_checks -path_count 20 -format end

@@ -1494,6 +1494,21 @@ before spill blocks. When the deficit does not cover it, the deficit grows by
 the quantum and the arbiter moves on. A queue with no DRAM work has its deficit
 cleared.
 
+Protocol rules from the models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The migration protocol and the queue manager pipeline were model-checked at
+small sizes, and the rules below come from those runs. A block counts as
+written only when its own write responses and those of every earlier block of
+the segment have returned, and refill reads a block only after the header that
+names it has been committed. When a segment is abandoned, the spill turn of
+that queue ends as well, and a packet the spill engine has popped but not yet
+staged is dropped and counted with the segment. A splice and a spill pop are
+never issued for one queue in the same cycle. Every state read of the queue
+manager sees the writes of the two cycles before it, in addition to
+operations on the same queue in the same cycle, which are applied dequeue side
+first.
+
 Scheduler
 ---------
 

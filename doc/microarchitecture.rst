@@ -1,0 +1,209 @@
+Shehnai-TM microarchitecture
+============================
+
+The block is built from the units below, all in one clock domain with one
+synchronous active-low reset. Types, widths and the latencies seen between units
+are fixed in the package ``sht_pkg``. Every RAM is instantiated through
+``sht_ram_sp`` or ``sht_ram_1r1w``, which keep a plain array in simulation and
+map arrays over 4,096 bits to the ASAP7 fakeram (single port, 256 x 256 or
+2048 x 39) and fakeregfile (1R1W, 128 x 64) macros in synthesis. Both wrappers
+have a read latency of one cycle, and the 1R1W wrapper returns the old word when
+one address is read and written in the same cycle.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Unit
+     - Module
+     - Contents
+   * - ingress
+     - ``sht_ingress``
+     - stream slave, sideband checks, one admission request at the first
+       beat, an 8-beat FIFO that covers the decision latency, cell-pair
+       writes, descriptor at the last beat, early and late TLAST handling
+   * - admission
+     - ``sht_admit``
+     - four-stage decision pipeline, per-queue charge and credit RAMs, pool,
+       class and descriptor counters in flops, XOFF hysteresis, WRED datapath
+   * - cell buffer
+     - ``sht_cellbuf``, ``sht_cellfree``
+     - 32 banks of data, link and count RAMs, per-bank free FIFOs, early
+       five-candidate bank pick and late five-to-three select, reference
+       counts with write-back bypass
+   * - queue manager
+     - ``sht_qm``
+     - descriptor pool of 65,536 with its free ring, per-queue state tables for
+       the H and T lists, enqueue and dequeue pipelines with same-queue bypass
+   * - scheduler
+     - ``sht_sched``
+     - backlog bitmap, queue-to-port map rebuilt from the class ranges,
+       pipelined rotating find-first-set, one held selection and one look-ahead
+       per port, port credits, launch round robin
+   * - dequeue
+     - ``sht_deq``
+     - descriptor reservation queue, two walking slots, four-entry skid store,
+       egress stream
+   * - registers
+     - ``sht_regs``
+     - APB slave, flop shadow and active registers, banked per-queue and
+       multicast tables with background refresh, status, interrupts and
+       counters
+
+Spill, refill, the DRAM block manager, the spill arbiter, multicast
+replication, shapers and statistics are not built yet. Their ports on the cell
+buffer and queue manager exist and are tied off in ``sht_top``.
+
+Latencies between units
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Name
+     - Cycles
+     - Meaning
+   * - ``ADM_LAT``
+     - 4
+     - admission request accepted to decision
+   * - ``CB_RD_LAT``
+     - 2
+     - cell-pair read accepted to data, link and tag
+   * - ``QM_LAUNCH_LAT``
+     - 4
+     - scheduler launch to popped descriptor and release
+   * - ``QM_EVT_LAT``
+     - 2
+     - launch to the queue's new head event
+   * - ``RELAUNCH_GAP``
+     - 3
+     - launches of one queue are at least this far apart
+   * - release visible
+     - 2
+     - a release reaches every decision accepted two cycles after it arrives
+       at admission, so six cycles after the launch at most
+
+Ingress
+-------
+
+The admission request leaves in the cycle the first beat is accepted, and
+``o_in_tready`` depends on admission's ready so that a first beat is never taken
+without its request. Beats wait in the FIFO with their write attributes (cell
+count, last-cell bytes, error and correction cells) computed at acceptance. The
+write side takes the decision of a packet at its first beat, writes admitted
+beats as cell pairs and discards the others. The descriptor is pushed one cycle
+after the last write, when the cell buffer has returned the packet's first pair.
+
+Admission
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Stage
+     - Cycle
+     - Work
+   * - S0
+     - A
+     - read the charge RAM and the copy of the credit RAM, request the queue
+       configuration, sample and advance the LFSR
+   * - S1
+     - A+1
+     - occupancy as charge minus credit, bypassing decisions A-3 and A-4,
+       thresholds for every outcome of the two decisions ahead, WRED difference
+   * - S2
+     - A+2
+     - decision A-2 is known, compares selected by it, WRED product
+   * - S3
+     - A+3
+     - decision A-1 is known, rules 1 to 7, class charge at the first copy
+   * - out
+     - A+4
+     - ``o_dec``, charge RAM write, flop counter charges
+
+A release reads the credit RAM in its first cycle and writes both credit RAMs
+and the flop counters in the next, which gives the release visibility above.
+
+Cell buffer
+-----------
+
+An ingress pair accepted in cycle Y was given five candidate banks in Y-1
+(banks with a free row, not read two cycles earlier, with no queued spill read).
+In Y the banks read in Y are dropped, the first two survivors take the pair and
+the next one takes a refill cell. The pair is returned in Y+1, and the link of
+the previous pair of the packet is written then. A dequeue read accepted in T
+reads data, link and count RAMs in T, decrements the count through the
+write-back bypass in T+1, and returns data, link and tag in T+2, when the count
+is written back or the row returns to its bank's free FIFO. A pair held in one
+bank is read in T and T+1, and ``o_dqr_ready`` is low in T+1. It is also low in
+the cycle after a one-bank ingress pair is written, because the second cell is
+written then.
+
+Queue manager
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Side
+     - Cycle
+     - Work
+   * - enqueue
+     - E
+     - take a descriptor from the allocation register, read the enqueue state
+       and dequeue counts
+   * - enqueue
+     - E+1
+     - merge the bypasses, decide empty or one-packet queue, new tail and count
+   * - enqueue
+     - E+2
+     - write state, link of the old tail and the descriptor, ``o_evt_enq``
+   * - dequeue
+     - L
+     - read the dequeue state, the enqueue count copy and the head slots
+   * - dequeue
+     - L+1
+     - packets held, current and new head
+   * - dequeue
+     - L+2
+     - write the state, read the popped descriptor and the new head's link,
+       free the popped descriptor, ``o_evt_deq``
+   * - dequeue
+     - L+3
+     - link data into the next slot
+   * - dequeue
+     - L+4
+     - ``o_launch`` and ``o_rel``
+
+The enqueue side bypasses its own last two writes and the dequeue writes of the
+last two cycles, and the dequeue side bypasses the enqueue writes of the last
+two cycles. With three cycles between launches of one queue, the dequeue state
+written in L+2 is in the RAM before the next read.
+
+Scheduler
+---------
+
+Events from the queue manager set and clear the backlog bitmap and write the
+head bytes. Per port, a search over the queues mapped to that port runs in three
+stages (port round robin and block find-first-set, then the queue within the
+block and the head bytes, then the beats), and its result goes to the port's
+hold or look-ahead. A port is eligible when its hold fits its credits, the
+dequeue can take a launch, and the queue was not launched in the last two
+cycles. One launch per cycle is chosen over ports by round robin.
+
+Dequeue
+-------
+
+The launch pulse reserves an entry of an eight-entry descriptor queue, and the
+descriptor arrives in that entry ``QM_LAUNCH_LAT`` cycles later. Two walking
+slots take descriptors in launch order. A slot issues one pair read per cycle
+from the queue head or from a returned link, the two slots alternate, and a
+packet of a port whose earlier packet is still walking issues no read until that
+packet has issued its last. Read data returns in order into the skid store,
+which drives the egress stream.

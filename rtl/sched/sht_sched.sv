@@ -20,8 +20,15 @@ module sht_sched
 
   localparam int unsigned CREDIT_S_W = CREDIT_W + 2;
   localparam int unsigned HISTORY = RELAUNCH_GAP - 1;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned PORT_SLOTS = 2;
+  localparam int unsigned LOW_W = QID_W / 2;
+  localparam int unsigned LOW_SIZE = 1 << LOW_W;
+  localparam int unsigned HIGH_SIZE = NUM_QUEUES / LOW_SIZE;
 
   typedef logic signed [CREDIT_S_W-1:0] credit_t;
+  typedef logic [NUM_PORTS-1:0] port_set_t;
+  typedef logic [SLOT_W-1:0] slot_cnt_t;
 
   // pause gating and class fields join with the class level
   /* verilator lint_off UNUSEDSIGNAL */
@@ -29,25 +36,37 @@ module sht_sched
   /* verilator lint_on UNUSEDSIGNAL */
   assign pause_unused = i_pause;
 
-  // round robin over ports, lowest offset from start wins
-  function automatic port_t rr_port(logic [NUM_PORTS-1:0] request, port_t start);
-    port_t choice;
-    choice = '0;
-    for (int i = NUM_PORTS - 1; i >= 0; i--) begin
-      logic [PORT_W:0] slot;
-      slot = {1'b0, start} + (PORT_W + 1)'(i);
-      if (slot >= (PORT_W + 1)'(NUM_PORTS)) begin
-        slot = slot - (PORT_W + 1)'(NUM_PORTS);
-      end
-      if (request[slot[PORT_W-1:0]]) begin
-        choice = slot[PORT_W-1:0];
-      end
+  // round robin: first request above the last grant, else the lowest request
+  function automatic port_set_t rr_grant(port_set_t request, port_set_t above_last);
+    port_set_t masked;
+    port_set_t pick;
+    port_set_t grant;
+    masked = request & above_last;
+    pick   = (|masked) ? masked : request;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      grant[p] = pick[p] && (pick & port_set_t'((1 << p) - 1)) == '0;
     end
-    return choice;
+    return grant;
   endfunction
 
-  function automatic port_t port_after(port_t port);
-    return (port == port_t'(NUM_PORTS - 1)) ? '0 : port + 1'b1;
+  function automatic port_set_t rr_above(port_set_t grant);
+    port_set_t above;
+    above[0] = 1'b0;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      above[p] = above[p-1] | grant[p-1];
+    end
+    return above;
+  endfunction
+
+  function automatic port_t port_of(port_set_t grant);
+    port_t index;
+    index = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (grant[p]) begin
+        index = index | port_t'(p);
+      end
+    end
+    return index;
   endfunction
 
   // queue to port map
@@ -76,41 +95,42 @@ module sht_sched
   logic [NUM_QUEUES-1:0] newest_deq_nxt;
 
   // per-port hold, lookahead and search state
-  logic [NUM_PORTS-1:0] hold_valid_r;
-  logic [NUM_PORTS-1:0] hold_valid_nxt;
+  port_set_t hold_valid_r;
+  port_set_t hold_valid_nxt;
+  port_set_t hold_young_r;
+  port_set_t hold_young_nxt;
   qid_t hold_qid_r[NUM_PORTS];
   qid_t hold_qid_nxt[NUM_PORTS];
   pkt_beats_t hold_beats_r[NUM_PORTS];
   pkt_beats_t hold_beats_nxt[NUM_PORTS];
-  logic [NUM_PORTS-1:0] next_valid_r;
-  logic [NUM_PORTS-1:0] next_valid_nxt;
+  port_set_t next_valid_r;
+  port_set_t next_valid_nxt;
   qid_t next_qid_r[NUM_PORTS];
   qid_t next_qid_nxt[NUM_PORTS];
   pkt_beats_t next_beats_r[NUM_PORTS];
   pkt_beats_t next_beats_nxt[NUM_PORTS];
-  qid_t pointer_r[NUM_PORTS];
-  qid_t pointer_nxt[NUM_PORTS];
-  logic [NUM_PORTS-1:0] search_r;
-  logic [NUM_PORTS-1:0] search_nxt;
-  logic [NUM_PORTS-1:0] idle_r;
-  logic [NUM_PORTS-1:0] idle_nxt;
-  logic [NUM_PORTS-1:0] dirty_r;
-  logic [NUM_PORTS-1:0] dirty_nxt;
-  logic [NUM_PORTS-1:0] park_valid_r;
-  logic [NUM_PORTS-1:0] park_valid_nxt;
-  qid_t park_qid_r[NUM_PORTS];
-  qid_t park_qid_nxt[NUM_PORTS];
-  pkt_beats_t park_beats_r[NUM_PORTS];
-  pkt_beats_t park_beats_nxt[NUM_PORTS];
-  port_t search_rr_r;
-  port_t search_rr_nxt;
+  qid_t last_r[NUM_PORTS];
+  qid_t last_nxt[NUM_PORTS];
+  port_set_t idle_r;
+  port_set_t idle_nxt;
+  port_set_t dirty_r;
+  port_set_t dirty_nxt;
+  port_set_t quiet;
+  port_set_t asleep;
+  port_set_t search_above_r;
 
   // search pipeline
-  logic [NUM_PORTS-1:0] search_request;
+  port_set_t s2_here;
+  port_set_t s3_here;
+  port_set_t search_request;
+  port_set_t search_grant;
   logic search_start;
   port_t search_port;
-  qid_t search_pointer;
+  qid_t search_last;
+  logic s3_follow;
   logic [NUM_QUEUES-1:0] candidate;
+  logic enq_joins;
+  logic deq_joins;
   logic s2_valid;
   port_t s2_port;
   logic s2_found;
@@ -120,6 +140,9 @@ module sht_sched
   port_t s3_port_r;
   logic s3_found_r;
   qid_t s3_qid_r;
+  logic s3_hit;
+  logic [HIGH_SIZE-1:0] s3_high_hot;
+  logic [LOW_SIZE-1:0] s3_low_hot;
   pkt_bytes_t enq_bytes_rd;
   pkt_bytes_t deq_bytes_rd;
   pkt_bytes_t s3_bytes;
@@ -133,33 +156,31 @@ module sht_sched
   qm_evt_t evt_deq_d1_data_r;
 
   // launch
-  logic [NUM_PORTS-1:0] eligible;
-  logic [NUM_PORTS-1:0] fits;
-  logic [NUM_PORTS-1:0] gap_hit;
+  port_set_t eligible;
+  port_set_t fits;
+  port_set_t launch_grant;
   logic launch;
   port_t launch_port;
   qid_t launch_qid;
-  pkt_beats_t launch_beats;
-  port_t launch_rr_r;
+  port_set_t launch_above_r;
   logic [HISTORY-1:0] hist_valid_r;
   qid_t hist_qid_r[HISTORY];
   port_t hist_port_r[HISTORY];
 
   // events per port
-  logic [NUM_PORTS-1:0] deq_hist_port;
-  logic [NUM_PORTS-1:0] catch_deq;
-  logic [NUM_PORTS-1:0] result_now;
-  logic [NUM_PORTS-1:0] alone_now;
-  logic park_release;
-  qid_t park_release_qid;
+  port_set_t deq_hist_port;
+  logic deq_recent;
+  port_set_t catch_deq;
   pkt_beats_t deq_beats;
-  logic [NUM_PORTS-1:0] enq_for_port;
-  logic [NUM_PORTS-1:0] deq_for_port;
-  logic [NUM_PORTS-1:0] event_for_port;
+  port_set_t enq_for_port;
+  port_set_t deq_for_port;
+  port_set_t event_for_port;
 
   // credits
   credit_t credit_r[NUM_PORTS];
   credit_t credit_nxt[NUM_PORTS];
+  port_set_t spent_r;
+  pkt_beats_t spent_beats_r[NUM_PORTS];
   logic [CREDIT_W-1:0] credit_init_r[NUM_PORTS];
 
   // head bytes, one table per event source, newest_deq_r picks the live copy
@@ -190,21 +211,20 @@ module sht_sched
   );
 
   // launch arbitration
+  // The relaunch gap is kept by hold_young_r, set when a queue is caught back one cycle after its
+  // launch, so no queue compare sits in front of the grant and the queue manager's RAM address.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       fits[p] = credit_r[p] >= credit_t'(hold_beats_r[p]);
-      gap_hit[p] = 1'b0;
-      for (int h = 0; h < HISTORY; h++) begin
-        if (hist_valid_r[h] && hist_qid_r[h] == hold_qid_r[p]) begin
-          gap_hit[p] = 1'b1;
-        end
-      end
-      eligible[p] = hold_valid_r[p] && fits[p] && i_deq_ready[p] && !gap_hit[p];
+      eligible[p] = hold_valid_r[p] && !hold_young_r[p] && !spent_r[p] && fits[p] && i_deq_ready[p];
     end
+    launch_grant = rr_grant(eligible, launch_above_r);
     launch = |eligible;
-    launch_port = rr_port(eligible, launch_rr_r);
-    launch_qid = hold_qid_r[launch_port];
-    launch_beats = hold_beats_r[launch_port];
+    launch_port = port_of(launch_grant);
+    launch_qid = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      launch_qid = launch_qid | (hold_qid_r[p] & {QID_W{launch_grant[p]}});
+    end
   end
 
   assign o_launch_valid = launch;
@@ -213,7 +233,8 @@ module sht_sched
 
   // events: the deq port comes from the launch history, the enq port from the map
   always_comb begin
-    deq_beats = beats_of(i_evt_deq.head_bytes);
+    deq_beats  = beats_of(i_evt_deq.head_bytes);
+    deq_recent = hist_valid_r[0] && hist_qid_r[0] == i_evt_deq.qid;
     for (int p = 0; p < NUM_PORTS; p++) begin
       deq_hist_port[p] = 1'b0;
       for (int h = 0; h < HISTORY; h++) begin
@@ -221,53 +242,79 @@ module sht_sched
           deq_hist_port[p] = 1'b1;
         end
       end
-      enq_for_port[p] = i_evt_enq_valid && map_valid[i_evt_enq.qid]
-          && map_port[i_evt_enq.qid] == port_t'(p);
-      result_now[p] = s3_valid_r && s3_port_r == port_t'(p);
-      alone_now[p] = idle_r[p] || (result_now[p] && !s3_take);
 
-      // a port left with nothing keeps the queue it just launched
-      catch_deq[p] = i_evt_deq_valid && i_evt_deq.backlog && deq_hist_port[p]
-          && !hold_valid_r[p] && !next_valid_r[p] && !park_valid_r[p]
-          && !(result_now[p] && s3_take);
-      deq_for_port[p] = i_evt_deq_valid && !catch_deq[p] && map_valid[i_evt_deq.qid]
-          && map_port[i_evt_deq.qid] == port_t'(p);
+      // a port that knows no other candidate takes its launched queue straight back
+      quiet[p] = s3_valid_r && s3_port_r == port_t'(p) && !s3_found_r && !dirty_r[p];
+      asleep[p] = idle_r[p] || quiet[p];
+      catch_deq[p] = i_evt_deq_valid && i_evt_deq.backlog && deq_hist_port[p] && asleep[p]
+          && !hold_valid_r[p] && !next_valid_r[p];
+
+      // only events that bring a candidate wake a port
+      enq_for_port[p] = i_evt_enq_valid && i_evt_enq.backlog && map_valid[i_evt_enq.qid]
+          && map_port[i_evt_enq.qid] == port_t'(p);
+      deq_for_port[p] = i_evt_deq_valid && i_evt_deq.backlog && !catch_deq[p]
+          && map_valid[i_evt_deq.qid] && map_port[i_evt_deq.qid] == port_t'(p);
       event_for_port[p] = enq_for_port[p] || deq_for_port[p] || map_sweeping;
     end
   end
 
-  // one search result per cycle, so at most one parked queue is let go
-  always_comb begin
-    park_release = 1'b0;
-    park_release_qid = park_qid_r[s3_port_r];
-    if (s3_take && park_valid_r[s3_port_r]) begin
-      park_release = 1'b1;
-    end
-  end
-
-  // candidates of the searched port
+  // search stage 1: port, starting point and candidates
+  // A port may start a search while its previous one is in stage 3. The new search starts after
+  // the queue in stage 3 and leaves it out, because that queue is not marked busy yet.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      search_request[p] = !next_valid_r[p] && !search_r[p] && (!idle_r[p] || park_valid_r[p]);
+      slot_cnt_t used;
+      logic found_here;
+      s2_here[p] = s2_valid && s2_port == port_t'(p);
+      s3_here[p] = s3_valid_r && s3_port_r == port_t'(p);
+      found_here = s3_here[p] && s3_found_r;
+      used = slot_cnt_t'(hold_valid_r[p]) + slot_cnt_t'(next_valid_r[p]) + slot_cnt_t'(found_here);
+      search_request[p] = !asleep[p] && !s2_here[p] && used < slot_cnt_t'(PORT_SLOTS);
     end
+    search_grant = rr_grant(search_request, search_above_r);
     search_start = |search_request;
-    search_port = rr_port(search_request, search_rr_r);
-    search_pointer = pointer_r[search_port];
-  end
-
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      candidate[q] = backlog_r[q] && !busy_r[q] && map_valid[q] && map_port[q] == search_port;
+    search_port = port_of(search_grant);
+    s3_hit = s3_valid_r && s3_found_r;
+    s3_follow = s3_hit && |(search_grant & s3_here);
+    search_last = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      search_last = search_last | (last_r[p] & {QID_W{search_grant[p]}});
+    end
+    if (s3_follow) begin
+      search_last = s3_qid_r;
     end
   end
 
-  // search stages 1 and 2: rotating find-first-set from the port pointer
+  // the queue in stage 3, decoded in two halves
+  always_comb begin
+    for (int h = 0; h < HIGH_SIZE; h++) begin
+      s3_high_hot[h] = s3_qid_r[QID_W-1:LOW_W] == (QID_W - LOW_W)'(h);
+    end
+    for (int l = 0; l < LOW_SIZE; l++) begin
+      s3_low_hot[l] = s3_qid_r[LOW_W-1:0] == LOW_W'(l);
+    end
+  end
+
+  // events of this cycle join the candidates at once, to save a cycle on every relaunch
+  always_comb begin
+    enq_joins = i_evt_enq_valid && i_evt_enq.backlog;
+    deq_joins = i_evt_deq_valid && i_evt_deq.backlog && !(|catch_deq);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      candidate[q] = ((backlog_r[q] && !busy_r[q])
+          || (enq_joins && i_evt_enq.qid == qid_t'(q))
+          || (deq_joins && i_evt_deq.qid == qid_t'(q)))
+          && map_valid[q] && map_port[q] == search_port
+          && !(s3_hit && s3_high_hot[q/LOW_SIZE] && s3_low_hot[q%LOW_SIZE]);
+    end
+  end
+
+  // search stages 1 and 2: rotating find-first-set after the last queue selected
   sht_sched_ffs u_ffs (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_valid    (search_start),
       .i_port     (search_port),
-      .i_pointer  (search_pointer),
+      .i_last     (search_last),
       .i_candidate(candidate),
       .o_valid    (s2_valid),
       .o_port     (s2_port),
@@ -296,92 +343,74 @@ module sht_sched
       s3_backlog = i_evt_deq.backlog;
     end
     s3_beats = beats_of(s3_bytes);
-    s3_take  = s3_valid_r && s3_found_r && s3_backlog && !busy_r[s3_qid_r];
+    s3_take  = s3_hit && s3_backlog && !busy_r[s3_qid_r];
   end
 
   // per-port hold and lookahead
   always_comb begin
     hold_valid_nxt = hold_valid_r;
+    hold_young_nxt = '0;
     hold_qid_nxt   = hold_qid_r;
     hold_beats_nxt = hold_beats_r;
     next_valid_nxt = next_valid_r;
     next_qid_nxt   = next_qid_r;
     next_beats_nxt = next_beats_r;
-    park_valid_nxt = park_valid_r;
-    park_qid_nxt   = park_qid_r;
-    park_beats_nxt = park_beats_r;
-    pointer_nxt    = pointer_r;
-    search_nxt     = search_r;
+    last_nxt       = last_r;
     idle_nxt       = idle_r;
     dirty_nxt      = dirty_r;
-    search_rr_nxt  = search_rr_r;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic hold_free;
-      logic have_back;
-      qid_t back_qid;
-      pkt_beats_t back_beats;
+      logic result_take;
 
-      hold_free = !hold_valid_r[p] || (launch && launch_port == port_t'(p));
+      hold_free   = !hold_valid_r[p] || launch_grant[p];
+      result_take = s3_take && s3_here[p];
+
+      // hold refills from the lookahead, then a search result, then a caught queue
       if (hold_free) begin
         hold_valid_nxt[p] = 1'b0;
-      end
-
-      // lookahead moves up
-      if (hold_free && next_valid_r[p]) begin
-        hold_valid_nxt[p] = 1'b1;
-        hold_qid_nxt[p]   = next_qid_r[p];
-        hold_beats_nxt[p] = next_beats_r[p];
-        next_valid_nxt[p] = 1'b0;
-      end
-
-      // the launched queue coming back, now or parked earlier
-      have_back  = catch_deq[p] || park_valid_r[p];
-      back_qid   = park_valid_r[p] ? park_qid_r[p] : i_evt_deq.qid;
-      back_beats = park_valid_r[p] ? park_beats_r[p] : deq_beats;
-
-      if (result_now[p] && s3_take) begin
-        // another queue was found, and a parked queue rejoins the round robin
-        pointer_nxt[p] = s3_qid_r + 1'b1;
-        if (hold_free && !next_valid_r[p]) begin
+        if (next_valid_r[p]) begin
+          hold_valid_nxt[p] = 1'b1;
+          hold_qid_nxt[p]   = next_qid_r[p];
+          hold_beats_nxt[p] = next_beats_r[p];
+          next_valid_nxt[p] = 1'b0;
+        end else if (result_take) begin
           hold_valid_nxt[p] = 1'b1;
           hold_qid_nxt[p]   = s3_qid_r;
           hold_beats_nxt[p] = s3_beats;
-        end else begin
-          next_valid_nxt[p] = 1'b1;
-          next_qid_nxt[p]   = s3_qid_r;
-          next_beats_nxt[p] = s3_beats;
+        end else if (catch_deq[p]) begin
+          hold_valid_nxt[p] = 1'b1;
+          hold_young_nxt[p] = deq_recent;
+          hold_qid_nxt[p]   = i_evt_deq.qid;
+          hold_beats_nxt[p] = deq_beats;
         end
-        park_valid_nxt[p] = 1'b0;
-      end else if (have_back && alone_now[p] && !enq_for_port[p]) begin
-        hold_valid_nxt[p] = 1'b1;
-        hold_qid_nxt[p]   = back_qid;
-        hold_beats_nxt[p] = back_beats;
-        pointer_nxt[p]    = back_qid + 1'b1;
-        park_valid_nxt[p] = 1'b0;
-      end else if (catch_deq[p]) begin
-        park_valid_nxt[p] = 1'b1;
-        park_qid_nxt[p]   = i_evt_deq.qid;
-        park_beats_nxt[p] = deq_beats;
+      end
+      if (result_take && !(hold_free && !next_valid_r[p])) begin
+        next_valid_nxt[p] = 1'b1;
+        next_qid_nxt[p]   = s3_qid_r;
+        next_beats_nxt[p] = s3_beats;
       end
 
-      if (result_now[p]) begin
-        search_nxt[p] = 1'b0;
-        idle_nxt[p]   = !s3_found_r && !dirty_r[p];
+      // round robin restarts after every queue found
+      if (s3_here[p] && s3_found_r) begin
+        last_nxt[p] = s3_qid_r;
+      end
+      if (catch_deq[p]) begin
+        last_nxt[p] = i_evt_deq.qid;
       end
 
-      if (search_start && search_port == port_t'(p)) begin
-        search_nxt[p] = 1'b1;
-        dirty_nxt[p]  = 1'b0;
+      // a port that found nothing sleeps until an event brings a candidate
+      if (quiet[p]) begin
+        idle_nxt[p] = 1'b1;
+      end
+      if (search_grant[p]) begin
+        dirty_nxt[p] = 1'b0;
+        idle_nxt[p]  = 1'b0;
       end
       if (event_for_port[p]) begin
         dirty_nxt[p] = 1'b1;
         idle_nxt[p]  = 1'b0;
       end
-    end
-
-    if (search_start) begin
-      search_rr_nxt = port_after(search_port);
     end
   end
 
@@ -401,20 +430,19 @@ module sht_sched
         busy_nxt[i_evt_deq.qid] = 1'b0;
       end
     end
-    if (park_release) begin
-      busy_nxt[park_release_qid] = 1'b0;
-    end
     if (s3_take) begin
       busy_nxt[s3_qid_r] = 1'b1;
     end
   end
 
   // credits
+  // A launch is charged in the next cycle, from registers, to keep the grant out of the adders.
+  // The port may not launch in that cycle, so its check never sees the stale count.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit_nxt[p] = credit_r[p];
-      if (launch && launch_port == port_t'(p)) begin
-        credit_nxt[p] = credit_nxt[p] - credit_t'(launch_beats);
+      if (spent_r[p]) begin
+        credit_nxt[p] = credit_nxt[p] - credit_t'(spent_beats_r[p]);
       end
       if (i_credit_return[p]) begin
         credit_nxt[p] = credit_nxt[p] + credit_t'(1);
@@ -432,13 +460,13 @@ module sht_sched
       busy_r <= '0;
       newest_deq_r <= '0;
       hold_valid_r <= '0;
+      hold_young_r <= '0;
+      spent_r <= '0;
       next_valid_r <= '0;
-      park_valid_r <= '0;
-      search_r <= '0;
       idle_r <= '0;
       dirty_r <= '1;
-      search_rr_r <= '0;
-      launch_rr_r <= '0;
+      search_above_r <= '1;
+      launch_above_r <= '1;
       s3_valid_r <= 1'b0;
       evt_enq_d1_r <= 1'b0;
       evt_deq_d1_r <= 1'b0;
@@ -446,7 +474,7 @@ module sht_sched
       commit_d1_r <= 1'b0;
       commit_d2_r <= 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        pointer_r[p] <= '0;
+        last_r[p] <= '1;
         credit_r[p] <= credit_t'(i_port_cfg[p].credit_init);
         credit_init_r[p] <= i_port_cfg[p].credit_init;
       end
@@ -455,14 +483,16 @@ module sht_sched
       busy_r <= busy_nxt;
       newest_deq_r <= newest_deq_nxt;
       hold_valid_r <= hold_valid_nxt;
+      hold_young_r <= hold_young_nxt;
+      spent_r <= launch_grant;
       next_valid_r <= next_valid_nxt;
-      park_valid_r <= park_valid_nxt;
-      search_r <= search_nxt;
       idle_r <= idle_nxt;
       dirty_r <= dirty_nxt;
-      search_rr_r <= search_rr_nxt;
+      if (search_start) begin
+        search_above_r <= rr_above(search_grant);
+      end
       if (launch) begin
-        launch_rr_r <= port_after(launch_port);
+        launch_above_r <= rr_above(launch_grant);
       end
       s3_valid_r   <= s2_valid;
       evt_enq_d1_r <= i_evt_enq_valid;
@@ -471,8 +501,8 @@ module sht_sched
       commit_d1_r  <= i_commit;
       commit_d2_r  <= commit_d1_r;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        pointer_r[p] <= pointer_nxt[p];
-        credit_r[p]  <= credit_nxt[p];
+        last_r[p]   <= last_nxt[p];
+        credit_r[p] <= credit_nxt[p];
         if (commit_d1_r) begin
           credit_init_r[p] <= i_port_cfg[p].credit_init;
         end
@@ -484,10 +514,9 @@ module sht_sched
   always_ff @(posedge i_clk) begin
     hold_qid_r <= hold_qid_nxt;
     hold_beats_r <= hold_beats_nxt;
+    spent_beats_r <= hold_beats_r;
     next_qid_r <= next_qid_nxt;
     next_beats_r <= next_beats_nxt;
-    park_qid_r <= park_qid_nxt;
-    park_beats_r <= park_beats_nxt;
     s3_port_r <= s2_port;
     s3_found_r <= s2_found;
     s3_qid_r <= s2_qid;
@@ -502,9 +531,7 @@ module sht_sched
   end
 
 `ifndef SYNTHESIS
-  localparam int unsigned PARK_BOUND = 2 * NUM_PORTS + 4;
-
-  logic [NUM_PORTS-1:0] lowered_r;
+  port_set_t lowered_r;
 
   // a commit that lowers credit_init may leave credits below zero until returns catch up
   always_ff @(posedge i_clk) begin
@@ -525,13 +552,19 @@ module sht_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> backlog_r[launch_qid])
   else $error("sht_sched: launch of an empty queue %0d", launch_qid);
 
-  a_launch_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      launch |-> credit_r[launch_port] >= credit_t'(launch_beats))
-  else $error("sht_sched: launch over credits on port %0d", launch_port);
+  a_launch_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (launch_grant & spent_r) == '0)
+  else $error("sht_sched: port %0d launched in two consecutive cycles", launch_port);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_launch_checks
+    a_launch_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        launch_grant[p] |-> credit_r[p] >= credit_t'(hold_beats_r[p]))
+    else $error("sht_sched: launch over credits on port %0d", p);
+  end
 
   a_launch_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> i_deq_ready[launch_port])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (launch_grant & ~i_deq_ready) == '0)
   else $error("sht_sched: launch to a port the dequeue cannot take");
 
   a_launch_port :
@@ -540,9 +573,15 @@ module sht_sched
 
   a_one_launch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      eligible & (NUM_PORTS'(launch) << launch_port)
-  ))
-  else $error("sht_sched: more than one launch in a cycle");
+      launch_grant
+  ) && (launch == |launch_grant))
+  else $error("sht_sched: launch grant is not one port");
+
+  a_one_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      search_grant
+  ) && (search_start == |search_grant))
+  else $error("sht_sched: search grant is not one port");
 
   a_relaunch_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -558,9 +597,10 @@ module sht_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(catch_deq))
   else $error("sht_sched: deq event caught by two ports");
 
-  a_idle_without_search :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (idle_r & search_r) == '0)
-  else $error("sht_sched: idle port with a search in flight");
+  a_take_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_hit && s3_backlog |-> !busy_r[s3_qid_r])
+  else $error("sht_sched: search found queue %0d already held or in flight", s3_qid_r);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
     a_credit_not_negative :
@@ -582,15 +622,9 @@ module sht_sched
         next_valid_r[p] |-> busy_r[next_qid_r[p]] && backlog_r[next_qid_r[p]])
     else $error("sht_sched: port %0d lookahead queue %0d without its state", p, next_qid_r[p]);
 
-    a_park_alone :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        park_valid_r[p] |-> !hold_valid_r[p] && !next_valid_r[p] && busy_r[park_qid_r[p]])
-    else $error("sht_sched: port %0d parked queue beside a hold", p);
-
-    a_park_resolves :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        park_valid_r[p] |-> ##[0:PARK_BOUND] !park_valid_r[p])
-    else $error("sht_sched: port %0d parked queue never placed", p);
+    a_next_needs_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid_r[p] |-> hold_valid_r[p])
+    else $error("sht_sched: port %0d lookahead without a hold", p);
 
     a_no_event_for_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -598,9 +632,24 @@ module sht_sched
         && !(next_valid_r[p] && i_evt_enq_valid && i_evt_enq.qid == next_qid_r[p]))
     else $error("sht_sched: enq event for queue held by port %0d", p);
 
-    a_next_needs_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid_r[p] |-> hold_valid_r[p])
-    else $error("sht_sched: port %0d lookahead without a hold", p);
+    a_one_search_per_stage :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s2_here[p] && s3_here[p]))
+    else $error("sht_sched: port %0d has searches in stages 2 and 3", p);
+
+    a_idle_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        idle_r[p] |-> !s2_here[p] && !s3_here[p])
+    else $error("sht_sched: idle port %0d with a search in flight", p);
+
+    a_result_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s3_take && s3_here[p] |-> !next_valid_r[p] || !hold_valid_r[p] || launch_grant[p])
+    else $error("sht_sched: port %0d search result with no free slot", p);
+
+    a_young_one_cycle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hold_young_r[p] |-> hold_valid_r[p] && !launch_grant[p] ##1 !hold_young_r[p])
+    else $error("sht_sched: port %0d hold blocked past the relaunch gap", p);
   end
 `endif
 

@@ -5,7 +5,7 @@ module sht_sched_ffs
     input  logic                   i_rst_n,
     input  logic                   i_valid,
     input  port_t                  i_port,
-    input  qid_t                   i_pointer,
+    input  qid_t                   i_last,
     input  logic  [NUM_QUEUES-1:0] i_candidate,
     output logic                   o_valid,
     output port_t                  o_port,
@@ -53,15 +53,15 @@ module sht_sched_ffs
   logic [BLOCK_W-1:0] upper_block;
   logic [BLOCK_W-1:0] all_block;
 
-  // stage 1: per block of 32, any candidate and the first one, at or above the pointer and overall
+  // stage 1: per block of 32, any candidate and the first one, above the last queue and overall
   always_comb begin
     for (int g = 0; g < BLOCKS; g++) begin
       logic [BLOCK_SIZE-1:0] block;
       logic [BLOCK_SIZE-1:0] upper;
       block = i_candidate[g*BLOCK_SIZE+:BLOCK_SIZE];
       for (int b = 0; b < BLOCK_SIZE; b++) begin
-        upper[b] = block[b] && ((BLOCK_W'(g) > i_pointer[QID_W-1:MEMBER_W])
-            || (BLOCK_W'(g) == i_pointer[QID_W-1:MEMBER_W] && MEMBER_W'(b) >= i_pointer[MEMBER_W-1:0]));
+        upper[b] = block[b] && ((BLOCK_W'(g) > i_last[QID_W-1:MEMBER_W])
+            || (BLOCK_W'(g) == i_last[QID_W-1:MEMBER_W] && MEMBER_W'(b) > i_last[MEMBER_W-1:0]));
       end
       upper_any[g] = |upper;
       all_any[g] = |block;
@@ -86,7 +86,7 @@ module sht_sched_ffs
     all_member_r <= all_member;
   end
 
-  // stage 2: first block at or above the pointer, else wrap to the first block
+  // stage 2: first block above the last queue, else wrap to the first block
   always_comb begin
     upper_block = first_block(upper_any_r);
     all_block = first_block(all_any_r);
@@ -104,7 +104,7 @@ module sht_sched_ffs
 `ifndef SYNTHESIS
   a_upper_within_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (upper_any_r & ~all_any_r) == '0)
-  else $error("sht_sched_ffs: block above the pointer without a candidate");
+  else $error("sht_sched_ffs: block above the last queue without a candidate");
 
   logic [NUM_QUEUES-1:0] candidate_r;
 

@@ -1,11 +1,11 @@
 module tb_sched;
   import sht_pkg::*;
 
-  localparam int unsigned STARVE_LIMIT = 3;
+  localparam int unsigned STARVE_LIMIT = 2;
   localparam int unsigned STALL_LIMIT = 12;
   localparam int unsigned SWEEP_WAIT = 160;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
   eclass_cfg_t eclass_cfg[NUM_ECLASS];
   port_cfg_t port_cfg[NUM_PORTS];
@@ -21,7 +21,10 @@ module tb_sched;
   logic [NUM_PORTS-1:0] credit_return;
   logic [NUM_ECLASS-1:0] pause;
 
-  always #5 clk = !clk;
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
 
   sht_sched u_dut (
       .i_clk          (clk),
@@ -67,8 +70,8 @@ module tb_sched;
   bit vis_backlog[NUM_QUEUES];
   int unsigned vis_bytes[NUM_QUEUES];
   bit pending[NUM_QUEUES];
-  longint last_launch[NUM_QUEUES];
-  longint credit[NUM_PORTS];
+  int last_launch[NUM_QUEUES];
+  int credit[NUM_PORTS];
   int unsigned credit_init[NUM_PORTS];
   int unsigned owed[NUM_PORTS];
   int unsigned stall[NUM_PORTS];
@@ -76,22 +79,22 @@ module tb_sched;
   qid_t port_queues[NUM_PORTS][$];
 
   // dequeue stand-in: two slots, one per port, freed after the last read
-  longint slot_free_at[2];
+  int slot_free_at[2];
   int slot_port[2];
 
-  longint cycle;
+  int cycle;
   int unsigned errors;
   int unsigned launches;
   int unsigned launches_window;
-  longint window_start;
+  int window_start;
   int unsigned port_launches[NUM_PORTS];
   bit commit_due;
   bit commit_seen;
   bit traffic_on;
   int unsigned reset_cycle;
-  longint live_from;
+  int live_from;
 
-  function automatic longint beats_model(int unsigned bytes);
+  function automatic int beats_model(int unsigned bytes);
     return (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
   endfunction
 
@@ -259,6 +262,25 @@ module tb_sched;
       "reset": begin
         reset_cycle = 5000;
       end
+      "port_rate4": begin
+        cycles = 6000;
+        ready_pct = 100;
+        return_pct = 100;
+        max_bytes = MIN_PKT_BYTES;
+        keep_backlog = 4;
+        per_port = 2;
+        void'($value$plusargs("QUEUES=%d", per_port));
+        void'($value$plusargs("DEPTH=%d", keep_backlog));
+        void'($value$plusargs("DEQ_LAT=%d", deq_model_lat));
+        sparse = 0;
+        one_port = 1;
+        only_port = 4;
+        evt_lat = QM_EVT_LAT;
+        min_rate_milli = 300;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 4096;
+        end
+      end
       "port_rate": begin
         cycles = 6000;
         ready_pct = 100;
@@ -330,8 +352,8 @@ module tb_sched;
       if ($urandom_range(19) == 0) begin
         qid = qid_t'($urandom_range(NUM_QUEUES - 1));
       end else begin
-        int unsigned p;
-        p = $urandom_range(NUM_PORTS - 1);
+        port_t p;
+        p = port_t'($urandom_range(NUM_PORTS - 1));
         if (port_queues[p].size() == 0) begin
           qid = qid_t'($urandom_range(NUM_QUEUES - 1));
         end else begin
@@ -341,7 +363,7 @@ module tb_sched;
     end
   endtask
 
-  function automatic bit eligible_in_model(int unsigned q);
+  function automatic bit eligible_in_model(qid_t q);
     return model_port[q] >= 0 && vis_backlog[q] && !pending[q];
   endfunction
 
@@ -351,7 +373,7 @@ module tb_sched;
     qid_t arr_qid;
     bit deq_valid;
     qid_t deq_qid;
-    longint beats;
+    int beats;
     port_t p;
     qid_t q;
 
@@ -450,10 +472,10 @@ module tb_sched;
       owed[p] += beats;
       if (deq_model_lat != 0) begin
         // the first read goes with the descriptor, later ones every two cycles
-        int j;
-        j = (slot_free_at[0] > cycle) ? 1 : 0;
+        bit j;
+        j = slot_free_at[0] > cycle;
         slot_free_at[j] = cycle + deq_model_lat + 2 * (beats - 1) + 1;
-        slot_port[j] = p;
+        slot_port[j] = int'(p);
       end
       pending[q] = 1'b1;
       qm_pending_launch[q]++;
@@ -508,11 +530,11 @@ module tb_sched;
     // apply this cycle to the model
     if (evt_enq_valid) begin
       vis_backlog[evt_enq.qid] = evt_enq.backlog;
-      vis_bytes[evt_enq.qid]   = evt_enq.head_bytes;
+      vis_bytes[evt_enq.qid]   = int'(evt_enq.head_bytes);
     end
     if (evt_deq_valid) begin
       vis_backlog[evt_deq.qid] = evt_deq.backlog;
-      vis_bytes[evt_deq.qid] = evt_deq.head_bytes;
+      vis_bytes[evt_deq.qid] = int'(evt_deq.head_bytes);
       pending[evt_deq.qid] = 1'b0;
       if (!evt_deq.backlog) begin
         for (int i = 0; i < NUM_QUEUES; i++) begin
@@ -529,8 +551,8 @@ module tb_sched;
     // credits follow a commit one cycle after the pulse
     if (commit_seen) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        credit[i] += longint'(port_cfg[i].credit_init) - longint'(credit_init[i]);
-        credit_init[i] = port_cfg[i].credit_init;
+        credit[i] += int'(port_cfg[i].credit_init) - int'(credit_init[i]);
+        credit_init[i] = int'(port_cfg[i].credit_init);
       end
     end
     commit_seen = commit;

@@ -178,6 +178,44 @@ module tb_admit;
   bit lossless_list_only;
   int max_held;
 
+  // model timeline of xoff, checked against o_xoff with a lag
+  localparam int unsigned XOFF_CHECK_LAG = 24;
+
+  typedef struct {
+    longint cycle;
+    longint deadline;
+    bit state;
+  } xoff_event_t;
+
+  typedef struct {
+    longint cycle;
+    logic [NUM_ICLASS-1:0] value;
+  } xoff_sample_t;
+
+  bit xoff_track_on;
+  bit xoff_base[NUM_ICLASS];
+  longint xoff_base_since[NUM_ICLASS];
+  xoff_event_t xoff_log[NUM_ICLASS][$];
+  xoff_sample_t xoff_samples[$];
+  logic [NUM_ICLASS-1:0] xoff_last_sample;
+  int xoff_samples_checked;
+  longint xoff_rise_latency_max;
+  longint xoff_fall_latency_max;
+
+  // usage watches of the review tests
+  bit pool_watch_on;
+  longint pool_peak[NUM_POOLS];
+  bit class_watch_on;
+  iclass_t watch_class;
+  longint watch_shared_last;
+  longint watch_hdrm_peak;
+  int dut_drop_reasons[8];
+  int dut_lossless_drops;
+  drop_reason_e dut_last_reason;
+  qid_t cnt_read_qids[$];
+  cell_cnt_t read_onchip[NUM_QUEUES];
+  cell_cnt_t read_min[NUM_QUEUES];
+
   task automatic fail(string what);
     errors++;
     $error("[%0d] %s", cycle, what);
@@ -188,6 +226,17 @@ module tb_admit;
   endfunction
 
   // -------- model side of the checks
+
+  // a charge counts from the cycle after its decision, a release from
+  // REL_LAT_MAX after its launch, and xoff follows within XOFF_LAT_MAX
+  function automatic void log_xoff_event(iclass_t k, longint at, longint deadline);
+    xoff_event_t e;
+    if (!xoff_track_on) return;
+    e.cycle = at;
+    e.deadline = deadline;
+    e.state = model.xoff_state[k];
+    xoff_log[k].push_back(e);
+  endfunction
 
   function automatic void apply_release(rel_rec_t r_in);
     rel_rec_t r;
@@ -204,6 +253,9 @@ module tb_admit;
       end
     end
     h_model = model.credit(r.rel);
+    if (r.rel.class_release) begin
+      log_xoff_event(r.rel.iclass, r.cycle, r.cycle + REL_LAT_MAX + XOFF_LAT_MAX);
+    end
     if (r.rel.class_release && early != 0) begin
       longint h_other;
       longint base;
@@ -337,6 +389,18 @@ module tb_admit;
 
     model.lfsr_step();
     class_charge = model.charge(r.req, taken);
+    if (class_charge) log_xoff_event(r.req.iclass, r.cycle, r.cycle + 1 + XOFF_LAT_MAX);
+    if (pool_watch_on && taken.admit && taken.charge == CHG_POOL &&
+        model.pool_used[taken.pool] > model.pool_size[taken.pool]) begin
+      fail($sformatf(
+           "q %0d accepted at %0d takes pool %0d to %0d, above its size %0d",
+           r.req.qid,
+           r.cycle,
+           taken.pool,
+           model.pool_used[taken.pool],
+           model.pool_size[taken.pool]
+           ));
+    end
     if (taken.admit) begin
       held_t h;
       admits++;
@@ -519,7 +583,8 @@ module tb_admit;
         else check_count(cnt_inflight.pop_front(), cnt_rd_onchip, cnt_rd_min);
       end
       if (cycle > max_cycles) begin
-        $fatal(1, "watchdog: %0d cycles", cycle);
+        fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, max_cycles));
+        $fatal(1, "tb_admit: FAIL, test %s stopped by the watchdog", test_name);
       end
     end
   end
@@ -553,6 +618,115 @@ module tb_admit;
              xoff_expect[k],
              xoff_stable[k]
              ));
+      end
+    end
+  end
+
+  // xoff against the model timeline, once every event up to the sample is known
+  task automatic check_xoff_sample(xoff_sample_t sample);
+    xoff_samples_checked++;
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      bit seen;
+      bit allowed;
+      seen = sample.value[k];
+      while (xoff_log[k].size() > 0 && xoff_log[k][0].deadline <= sample.cycle) begin
+        if (xoff_log[k][0].state != xoff_base[k]) xoff_base_since[k] = xoff_log[k][0].cycle;
+        xoff_base[k] = xoff_log[k][0].state;
+        void'(xoff_log[k].pop_front());
+      end
+      allowed = seen == xoff_base[k];
+      for (int i = 0; i < xoff_log[k].size(); i++) begin
+        if (xoff_log[k][i].cycle > sample.cycle) break;
+        if (xoff_log[k][i].state == seen) allowed = 1;
+      end
+      if (!allowed) begin
+        fail($sformatf(
+             "class %0d xoff %0b at cycle %0d, the model allows only %0b",
+             k,
+             seen,
+             sample.cycle,
+             xoff_base[k]
+             ));
+      end
+
+      // edge latency for the report
+      if (seen != xoff_last_sample[k]) begin
+        longint latency;
+        bit previous;
+        latency  = -1;
+        previous = xoff_base[k];
+        for (int i = 0; i < xoff_log[k].size() && latency < 0; i++) begin
+          if (xoff_log[k][i].cycle > sample.cycle) break;
+          if (xoff_log[k][i].state == seen && previous != seen) begin
+            latency = sample.cycle - xoff_log[k][i].cycle;
+          end
+          previous = xoff_log[k][i].state;
+        end
+        if (latency < 0 && seen == xoff_base[k]) latency = sample.cycle - xoff_base_since[k];
+        if (seen && latency > xoff_rise_latency_max) xoff_rise_latency_max = latency;
+        if (!seen && latency > xoff_fall_latency_max) xoff_fall_latency_max = latency;
+      end
+    end
+    xoff_last_sample = sample.value;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && xoff_track_on) begin
+      xoff_sample_t sample;
+      sample.cycle = cycle;
+      sample.value = xoff;
+      xoff_samples.push_back(sample);
+      apply_pending(cycle - XOFF_CHECK_LAG + 1);
+      while (xoff_samples.size() > 0 && xoff_samples[0].cycle <= cycle - XOFF_CHECK_LAG) begin
+        check_xoff_sample(xoff_samples.pop_front());
+      end
+    end
+  end
+
+  // pool and class usage seen at the outputs every cycle
+  always @(posedge clk) begin
+    if (rst_n && pool_watch_on) begin
+      for (int p = 0; p < NUM_POOLS; p++) begin
+        if (longint'(pool_used[p]) > pool_peak[p]) pool_peak[p] = pool_used[p];
+        if (longint'(pool_used[p]) > model.pool_size[p]) begin
+          fail($sformatf(
+               "pool %0d used %0d, above its size %0d", p, pool_used[p], model.pool_size[p]));
+        end
+      end
+    end
+    if (rst_n && class_watch_on) begin
+      longint shared_now;
+      longint hdrm_now;
+      shared_now = iclass_shared[watch_class];
+      hdrm_now   = iclass_hdrm[watch_class];
+      if (shared_now < watch_shared_last && hdrm_now != 0) begin
+        fail($sformatf(
+             "class %0d shared fell from %0d to %0d with %0d headroom cells still held",
+             watch_class,
+             watch_shared_last,
+             shared_now,
+             hdrm_now
+             ));
+      end
+      if (hdrm_now > watch_hdrm_peak) watch_hdrm_peak = hdrm_now;
+      watch_shared_last = shared_now;
+    end
+  end
+
+  // decisions and counter reads as the design gives them
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dec_valid && dec.decision == DEC_DROP) begin
+        dut_drop_reasons[dec.reason]++;
+        dut_last_reason = dec.reason;
+        if (dec.lossless) dut_lossless_drops++;
+      end
+      if (cnt_rd_valid && cnt_rd_ready) cnt_read_qids.push_back(cnt_rd_qid);
+      if (cnt_rd_resp_valid && cnt_read_qids.size() > 0) begin
+        qid_t q;
+        q = cnt_read_qids.pop_front();
+        read_onchip[q] = cnt_rd_onchip;
+        read_min[q] = cnt_rd_min;
       end
     end
   end
@@ -783,6 +957,7 @@ module tb_admit;
     forced_cnt.delete();
     inflight.delete();
     cnt_inflight.delete();
+    cnt_read_qids.delete();
     pending_rel.delete();
     recent_rel.delete();
     held.delete();
@@ -1214,6 +1389,443 @@ module tb_admit;
     end
   endtask
 
+  // review cases
+
+  qid_t review_queues[$];
+
+  task automatic release_held(int j);
+    forced_rel.push_back(release_of(j, held[j].cells_left, 1));
+    packets[held[j].packet].held--;
+    held.delete(j);
+    do @(negedge clk); while (forced_rel.size() != 0);
+  endtask
+
+  function automatic void queue_sized(qid_t q, iclass_t k, pkt_bytes_t bytes, int expect_admit);
+    queue_packet(q, k, int'(cells_of(bytes)), 1, expect_admit);
+    issued[issued.size()-1].req.bytes = bytes;
+  endfunction
+
+  // packets of random sizes adding up to exactly the given cells, back to back
+  task automatic send_cells(iclass_t k, longint cells, int expect_admit);
+    while (cells > 0) begin
+      int n;
+      n = random_cells();
+      if (n > cells) n = int'(cells);
+      queue_packet(review_queues[rng.range(0, review_queues.size()-1)], k, n, 1, expect_admit);
+      cells -= n;
+    end
+    do @(posedge clk); while (issued.size() != 0);
+  endtask
+
+  task automatic xoff_track_start();
+    apply_pending(cycle + 1);
+    xoff_samples.delete();
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      xoff_log[k].delete();
+      model.update_xoff(k);
+      xoff_base[k] = model.xoff_state[k];
+      xoff_base_since[k] = cycle;
+    end
+    xoff_last_sample = xoff;
+    xoff_track_on = 1;
+  endtask
+
+  // quiet, and past the xoff bound of the last release
+  task automatic settle();
+    wait_quiet();
+    wait_cycles(REL_LAT_MAX + XOFF_LAT_MAX);
+  endtask
+
+  task automatic class_watch_start(iclass_t k);
+    watch_class = k;
+    watch_shared_last = iclass_shared[k];
+    watch_hdrm_peak = iclass_hdrm[k];
+    class_watch_on = 1;
+  endtask
+
+  task automatic expect_reason(drop_reason_e reason, string where);
+    if (dut_last_reason != reason) begin
+      fail($sformatf("%s: dropped for %s, expected %s", where, dut_last_reason.name(), reason.name()
+           ));
+    end
+  endtask
+
+  // class usage at a quiet point
+  task automatic check_class_now(iclass_t k, longint shared, longint hdrm, bit xoff_state,
+                                 string where);
+    if (longint'(iclass_shared[k]) != shared || longint'(iclass_hdrm[k]) != hdrm ||
+        xoff[k] != xoff_state) begin
+      fail($sformatf(
+           "%s: class %0d shared %0d headroom %0d xoff %0b, expected %0d %0d %0b",
+           where,
+           k,
+           iclass_shared[k],
+           iclass_hdrm[k],
+           xoff[k],
+           shared,
+           hdrm,
+           xoff_state
+           ));
+    end
+    if (xoff[k] != model.xoff_state[k]) begin
+      fail($sformatf(
+           "%s: class %0d xoff %0b, the model says %0b", where, k, xoff[k], model.xoff_state[k]));
+    end
+  endtask
+
+  task automatic test_xon_after_headroom();
+    iclass_t k;
+    int releases;
+    int releases_to_empty;
+    longint shared_at_xon;
+    longint burst_start;
+    int drops_before;
+    k = iclass_t'(rng.range(0, NUM_ICLASS - 1));
+    review_queues.delete();
+    for (int i = 0; i < 3; i++) review_queues.push_back(qid_t'(rng.range(0, NUM_QUEUES - 1)));
+    model.lossless[k] = 1;
+    model.xoff_th[k] = 1000;
+    model.xon_th[k] = 900;
+    model.hdrm_th[k] = 490;
+    // the smallest pool that the firmware rule allows for one lossless class
+    model.pool_size[model.pool_of(k)] = model.xoff_th[k] + MAX_PKT_CELLS;
+    push_config();
+    settle();
+    check_status("configured");
+    class_watch_start(k);
+    xoff_track_start();
+
+    // shared up to xoff
+    send_cells(k, 1000, 1);
+    settle();
+    check_status("shared at xoff");
+    check_class_now(k, 1000, 0, 1, "shared at xoff");
+
+    // 400 cells into headroom
+    send_cells(k, 400, 1);
+    settle();
+    check_status("headroom held");
+    check_class_now(k, 1000, 400, 1, "headroom held");
+
+    // releases drain headroom before shared
+    releases = 0;
+    releases_to_empty = 0;
+    while (model.shared_used[k] >= model.xon_th[k]) begin
+      int j;
+      j = pick_held(0, 1);
+      if (j < 0) begin
+        fail("no packet left to release above xon");
+        break;
+      end
+      release_held(j);
+      releases++;
+      settle();
+      check_status($sformatf("release %0d", releases));
+      if (model.hdrm_used[k] > 0) begin
+        check_class_now(k, 1000, model.hdrm_used[k], 1, $sformatf("release %0d", releases));
+      end else begin
+        if (releases_to_empty == 0) releases_to_empty = releases;
+        check_class_now(k, model.shared_used[k], 0, model.shared_used[k] >= model.xon_th[k],
+                        $sformatf("release %0d", releases));
+      end
+    end
+    shared_at_xon = model.shared_used[k];
+
+    // a second burst finds the whole headroom free
+    drops_before  = dut_lossless_drops;
+    burst_start   = model.shared_used[k];
+    send_cells(k, model.xoff_th[k] - burst_start, 1);
+    send_cells(k, model.hdrm_th[k], 1);
+    settle();
+    check_status("second burst");
+    check_class_now(k, 1000, 490, 1, "second burst");
+    if (dut_lossless_drops != drops_before) begin
+      fail($sformatf("second burst: %0d lossless drops", dut_lossless_drops - drops_before));
+    end
+
+    $display("tb_admit: class %0d, %0d releases emptied headroom, xon after %0d at shared %0d", k,
+             releases_to_empty, releases, shared_at_xon);
+    $display("tb_admit: second burst from shared %0d, headroom peak %0d of %0d, lossless drops %0d",
+             burst_start, watch_hdrm_peak, model.hdrm_th[k], dut_lossless_drops);
+  endtask
+
+  task automatic test_buffer_overcommit();
+    localparam int unsigned LIMITED = 100;
+    localparam int unsigned GUARANTEED = 20;
+    localparam longint SHARED_POOL = 20000;
+    iclass_t classes[$];
+    int minimum[GUARANTEED];
+    longint given[GUARANTEED];
+    bit done[GUARANTEED];
+    longint budget;
+    longint pool_full;
+    longint overshoot_max;
+    int left;
+
+    // lossy classes of pool 0, static limits far above the pool
+    model.dyn_thresh = 0;
+    for (int p = 0; p < NUM_POOLS; p++) model.pool_size[p] = (p == 0) ? SHARED_POOL : 10000;
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      if (model.pool_of(iclass_t'(k)) == 0) classes.push_back(iclass_t'(k));
+    end
+    for (int q = 0; q < LIMITED; q++) set_queue(qid_t'(q), 0, 1000, 0, 0, 0);
+    for (int i = 0; i < GUARANTEED; i++) begin
+      minimum[i] = rng.range(1, 300);
+      given[i] = 0;
+      done[i] = 0;
+      set_queue(qid_t'(LIMITED + i), minimum[i], 1000, 0, 0, 0);
+    end
+    budget = 4096;
+    for (int p = 0; p < NUM_POOLS; p++) budget += model.pool_size[p];
+    for (int i = 0; i < GUARANTEED; i++) budget += minimum[i] + MAX_PKT_CELLS - 1;
+    if (budget > NUM_CELLS) fail($sformatf("configured totals %0d exceed the buffer", budget));
+    push_config();
+    wait_quiet();
+    for (int p = 0; p < NUM_POOLS; p++) pool_peak[p] = 0;
+    pool_watch_on = 1;
+    xoff_track_start();
+
+    // one queue to its limit while the pool has room
+    for (int i = 0; i < 7; i++) queue_packet(qid_t'(0), classes[0], MAX_PKT_CELLS, 1, i < 6);
+    do @(posedge clk); while (issued.size() != 0);
+    wait_quiet();
+    expect_reason(DROP_THRESH, "queue 0 past its limit");
+
+    // jumbos across the limited queues until the pool is the limit
+    for (int i = 0; i < 260; i++) begin
+      queue_packet(qid_t'(rng.range(1, LIMITED - 1)), classes[rng.range(0, classes.size()-1)],
+                   MAX_PKT_CELLS, 1, -1);
+    end
+    do @(posedge clk); while (issued.size() != 0);
+    settle();
+    check_status("jumbos");
+    pool_full = SHARED_POOL - MAX_PKT_CELLS;
+    if (pool_used[0] <= pool_full) begin
+      fail($sformatf(
+           "pool 0 holds %0d cells after 260 jumbos, expected over %0d", pool_used[0], pool_full));
+    end
+    if (dut_drop_reasons[DROP_POOL] == 0) fail("no pool drops after 260 jumbos");
+
+    // to the edge exactly, then one cell over, then a queue over its limit
+    left = int'(SHARED_POOL - model.pool_used[0]);
+    if (left > 0) send(qid_t'(LIMITED - 1), classes[0], left, 1);
+    send(qid_t'(LIMITED - 2), classes[1], 1, 0);
+    wait_quiet();
+    expect_reason(DROP_POOL, "one cell past the pool");
+    send(qid_t'(0), classes[0], MAX_PKT_CELLS, 0);
+    wait_quiet();
+    expect_reason(DROP_POOL, "queue 0 past its limit with the pool full");
+    settle();
+    check_status("pool edge");
+    if (pool_used[0] != cell_cnt_t'(SHARED_POOL)) begin
+      fail($sformatf("pool 0 at the edge holds %0d cells, expected %0d", pool_used[0], SHARED_POOL
+           ));
+    end
+
+    // releases and jumbos together at the edge
+    for (int step = 0; step < 4000; step++) begin
+      @(posedge clk);
+      if (issued.size() < 2 && rng.chance(70)) begin
+        queue_packet(qid_t'(rng.range(0, LIMITED - 1)), classes[rng.range(0, classes.size()-1)],
+                     rng.chance(70) ? MAX_PKT_CELLS : rng.range(1, MAX_PKT_CELLS - 1), 1, -1);
+      end
+      if (forced_rel.size() == 0 && rng.chance(35)) begin
+        int j;
+        j = pick_held(0, 1);
+        if (j >= 0) begin
+          forced_rel.push_back(release_of(j, held[j].cells_left, 1));
+          packets[held[j].packet].held--;
+          held.delete(j);
+        end
+      end
+    end
+    settle();
+    check_status("churn");
+
+    // fill the pool again
+    while (model.pool_used[0] + MAX_PKT_CELLS <= SHARED_POOL) begin
+      send(qid_t'(rng.range(1, LIMITED - 1)), classes[rng.range(0, classes.size()-1)],
+           MAX_PKT_CELLS, -1);
+      wait_quiet();
+    end
+    pool_full = pool_used[0];
+
+    // every queue below its minimum is admitted with the pool full
+    left = GUARANTEED;
+    while (left > 0) begin
+      int i;
+      int n;
+      i = rng.range(0, GUARANTEED - 1);
+      if (done[i]) continue;
+      n = rng.chance(60) ? MAX_PKT_CELLS : rng.range(1, MAX_PKT_CELLS);
+      if (given[i] < minimum[i]) begin
+        send(qid_t'(LIMITED + i), classes[rng.range(0, classes.size()-1)], n, 1);
+        given[i] += n;
+      end else begin
+        send(qid_t'(LIMITED + i), classes[rng.range(0, classes.size()-1)], MAX_PKT_CELLS, 0);
+        done[i] = 1;
+        left--;
+      end
+      if (rng.chance(30)) begin
+        send(qid_t'(rng.range(0, LIMITED - 1)), classes[rng.range(0, classes.size()-1)],
+             MAX_PKT_CELLS, 0);
+      end
+    end
+    settle();
+    check_status("minimums");
+    if (pool_used[0] != cell_cnt_t'(pool_full)) begin
+      fail($sformatf("pool 0 moved from %0d to %0d under minimum charges", pool_full, pool_used[0]
+           ));
+    end
+    overshoot_max = 0;
+    for (int i = 0; i < GUARANTEED; i++) begin
+      qid_t q;
+      q = qid_t'(LIMITED + i);
+      read_counter(q);
+      wait_quiet();
+      if (longint'(read_min[q]) != given[i] || longint'(read_onchip[q]) != given[i] ||
+          given[i] < minimum[i] || given[i] > minimum[i] + MAX_PKT_CELLS - 1) begin
+        fail($sformatf(
+             "q %0d with minimum %0d: read O %0d M %0d, expected %0d within %0d..%0d",
+             q,
+             minimum[i],
+             read_onchip[q],
+             read_min[q],
+             given[i],
+             minimum[i],
+             minimum[i] + MAX_PKT_CELLS - 1
+             ));
+      end
+      if (given[i] - minimum[i] > overshoot_max) overshoot_max = given[i] - minimum[i];
+    end
+
+    $display("tb_admit: configured totals %0d of %0d cells, pool 0 size %0d peak %0d", budget,
+             NUM_CELLS, SHARED_POOL, pool_peak[0]);
+    $display("tb_admit: drops seen desc %0d pool %0d thresh %0d wred %0d hdrm %0d",
+             dut_drop_reasons[DROP_DESC], dut_drop_reasons[DROP_POOL],
+             dut_drop_reasons[DROP_THRESH], dut_drop_reasons[DROP_WRED],
+             dut_drop_reasons[DROP_HDRM]);
+    $display("tb_admit: largest minimum overshoot %0d cells (bound %0d)", overshoot_max,
+             MAX_PKT_CELLS - 1);
+  endtask
+
+  task automatic test_headroom_65b();
+    localparam int unsigned PORT_100G = 4;
+    localparam longint PORT_BYTES_PER_US = 12500;
+    localparam longint PAUSE_CYCLES = 575;
+    localparam longint INTERNAL_RESPONSE = 16;
+    localparam longint CLOCK_PER_US = 575;
+    localparam int unsigned WIRE_BYTES_65 = 85;
+    iclass_t k;
+    qid_t q;
+    longint window_cycles;
+    longint small_packets;
+    longint hdrm_cells;
+    longint hdrm_bytes_rule;
+    longint xoff_th;
+    k = iclass_t'(PORT_100G * NUM_PRIOS + rng.range(0, NUM_PRIOS - 1));
+    q = qid_t'(rng.range(0, NUM_QUEUES - 1));
+    review_queues.delete();
+    review_queues.push_back(q);
+
+    // headroom in cells by the formula, and by the old rule in bytes
+    window_cycles = PAUSE_CYCLES + INTERNAL_RESPONSE;
+    small_packets = (PORT_BYTES_PER_US * window_cycles + CLOCK_PER_US * WIRE_BYTES_65 - 1) /
+        (CLOCK_PER_US * WIRE_BYTES_65);
+    hdrm_cells = 2 * small_packets + 2 * MAX_PKT_CELLS;
+    hdrm_bytes_rule = (PORT_BYTES_PER_US + 2 * MAX_PKT_BYTES) / CELL_BYTES;
+    if (hdrm_cells != 592) fail($sformatf("headroom formula gives %0d, the table 592", hdrm_cells));
+
+    xoff_th = rng.range(200, 3000);
+    model.lossless[k] = 1;
+    model.xoff_th[k] = xoff_th;
+    model.xon_th[k] = xoff_th - rng.range(0, 100);
+    model.pool_size[model.pool_of(k)] = xoff_th + MAX_PKT_CELLS;
+
+    for (int phase = 0; phase < 2; phase++) begin
+      longint headroom;
+      longint expect_hdrm;
+      int expect_drops;
+      longint expect_drop_cells;
+      int drops_before;
+      longint start;
+      longint offset;
+      longint first_accept;
+      headroom = (phase == 0) ? hdrm_cells : hdrm_bytes_rule;
+      model.hdrm_th[k] = headroom;
+      push_config();
+      settle();
+      check_status($sformatf("phase %0d configured", phase));
+      if (phase == 0) begin
+        class_watch_start(k);
+        xoff_track_start();
+      end
+      watch_hdrm_peak = 0;
+      drops_before = dut_lossless_drops;
+
+      // shared one below xoff
+      send_cells(k, xoff_th - 1, 1);
+      settle();
+      check_status($sformatf("phase %0d below xoff", phase));
+      check_class_now(k, xoff_th - 1, 0, 0, $sformatf("phase %0d below xoff", phase));
+
+      // the crossing jumbo goes to shared, so the formula's worst case needs a
+      // second jumbo in flight at this end besides the peer's last one
+      expect_hdrm = 0;
+      expect_drops = 0;
+      expect_drop_cells = 0;
+      start = cycle;
+      queue_sized(q, k, MAX_PKT_BYTES, 1);
+      for (int i = 0; i < small_packets + 2; i++) begin
+        pkt_bytes_t bytes;
+        int cells;
+        bit fits;
+        bytes = pkt_bytes_t'((i == 0 || i == small_packets + 1) ? MAX_PKT_BYTES : MIN_PKT_BYTES + 1);
+        cells = int'(cells_of(bytes));
+        if (i == 0) offset = 1;
+        else if (i <= small_packets) begin
+          offset = 2 + longint'(i - 1) * WIRE_BYTES_65 * CLOCK_PER_US / PORT_BYTES_PER_US;
+        end else offset = 2 + window_cycles;
+        while (cycle < start + offset || (i == 0 && issued.size() != 0)) @(posedge clk);
+        if (i == 0) first_accept = last_accept_cycle;
+        fits = expect_hdrm + cells <= headroom;
+        if (fits) expect_hdrm += cells;
+        else begin
+          expect_drops++;
+          expect_drop_cells += cells;
+        end
+        queue_sized(q, k, bytes, fits);
+      end
+      do @(posedge clk); while (issued.size() != 0);
+      wait_quiet();
+      $display("tb_admit: phase %0d, last jumbo accepted %0d cycles after the first", phase,
+               last_accept_cycle - first_accept);
+      settle();
+      check_status($sformatf("phase %0d after the window", phase));
+      check_class_now(k, xoff_th - 1 + MAX_PKT_CELLS, expect_hdrm, 1, $sformatf(
+                      "phase %0d after the window", phase));
+      if (dut_lossless_drops - drops_before != expect_drops) begin
+        fail($sformatf(
+             "phase %0d: %0d lossless drops, expected %0d",
+             phase,
+             dut_lossless_drops - drops_before,
+             expect_drops
+             ));
+      end
+      if (phase == 0 && expect_drops != 0) fail("the formula's headroom drops in its own case");
+      if (phase == 1 && expect_drops == 0) fail("the byte rule's headroom does not drop");
+
+      $display(
+          "tb_admit: phase %0d headroom %0d cells, peak use %0d, lossless drops %0d (%0d cells)",
+          phase, headroom, watch_hdrm_peak, dut_lossless_drops - drops_before, expect_drop_cells);
+      drain_all();
+      check_status($sformatf("phase %0d drained", phase));
+    end
+    $display(
+        "tb_admit: class %0d, xoff %0d, %0d packets of 65 bytes in %0d cycles, xoff rise %0d cycles",
+        k, xoff_th, small_packets, window_cycles, xoff_rise_latency_max);
+  endtask
+
   initial begin
     longint unsigned plus_seed;
     rst_n = 0;
@@ -1236,6 +1848,15 @@ module tb_admit;
     checked_loose = 0;
     back_to_back = 0;
     xoff_edges = 0;
+    xoff_track_on = 0;
+    xoff_samples_checked = 0;
+    xoff_rise_latency_max = 0;
+    xoff_fall_latency_max = 0;
+    pool_watch_on = 0;
+    class_watch_on = 0;
+    dut_lossless_drops = 0;
+    dut_last_reason = DROP_NONE;
+    foreach (dut_drop_reasons[i]) dut_drop_reasons[i] = 0;
     last_accept_cycle = -2;
     last_accept_qid = '0;
     queue_span = 32;
@@ -1252,6 +1873,12 @@ module tb_admit;
     rng = new(seed);
     model = new();
     max_cycles = 400000;
+    case (test_name)
+      "xon_after_headroom": max_cycles = 20000;
+      "buffer_overcommit": max_cycles = 40000;
+      "headroom_65b": max_cycles = 20000;
+      default: ;
+    endcase
 
     base_config();
     if (test_name == "random" || test_name == "reset_mid_traffic") random_config();
@@ -1269,6 +1896,9 @@ module tb_admit;
       "guarantee": test_guarantee();
       "release_window": test_release_window();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "xon_after_headroom": test_xon_after_headroom();
+      "buffer_overcommit": test_buffer_overcommit();
+      "headroom_65b": test_headroom_65b();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1291,6 +1921,12 @@ module tb_admit;
              xoff_edges);
     if (test_name == "same_queue_burst" && back_to_back == 0) begin
       fail("no back-to-back requests on one queue");
+    end
+    if (xoff_track_on) begin
+      $display(
+          "tb_admit: xoff samples checked against the model %0d, latest rise %0d fall %0d cycles",
+          xoff_samples_checked, xoff_rise_latency_max, xoff_fall_latency_max);
+      if (xoff_samples_checked == 0) fail("no xoff sample was checked");
     end
     if (errors != 0 || checked_exact == 0) begin
       $fatal(1, "tb_admit: FAIL, %0d errors", errors);

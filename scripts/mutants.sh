@@ -83,7 +83,7 @@ default_test() {
 run() {
   [ -f "$table" ] || { echo "mutants: $table is missing" >&2; return 1; }
   [ -f "$enabled" ] || { echo "mutants: $enabled is missing" >&2; return 1; }
-  local killed=0 survived=0 errors=0 skipped=0
+  local killed=0 survived=0 errors=0 skipped=0 proved=0
   local id unit kind file line old new test copy current tunit ttest tseed
   while IFS=$'\t' read -r id unit kind file line old new test; do
     [ "$id" = id ] && continue
@@ -111,7 +111,10 @@ run() {
     fi
     if make -s -C "$copy" test UNIT="$tunit" TEST="$ttest" SEED="$tseed" BUILD=build \
         > "$copy/test.log" 2>&1 && ! grep -q -E '^(FAIL|Error|%Error)' "$copy/test.log"; then
-      if grep -q -x "$id" <(cut -f1 "$waived" 2> /dev/null); then
+      if [ -f "dv/mutants/proofs/row$id.eqy" ] && dv/mutants/proofs/prove.sh "$id" > "$copy/prove.log" 2>&1; then
+        echo "MUTANT $id: survived, proved equivalent (dv/mutants/proofs/row$id.eqy)"
+        proved=$((proved + 1))
+      elif grep -q -x "$id" <(cut -f1 "$waived" 2> /dev/null); then
         echo "MUTANT $id: survived, waived ($(grep -P "^$id\t" "$waived" | cut -f2))"
       else
         echo "MUTANT $id: SURVIVED $file:$line against $test"
@@ -122,7 +125,7 @@ run() {
       killed=$((killed + 1))
     fi
   done < "$table"
-  echo "mutants: $killed killed, $survived survived, $errors errors, $skipped not yet enabled"
+  echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $errors errors, $skipped not enabled"
   [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ] && [ "$killed" -gt 0 ]
 }
 

@@ -51,5 +51,5 @@ for entry in "${failures[@]}"; do
   echo "failed: $entry"
 done
 echo "known failures (listed in the README): $known_failed"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed" | tee "$build/sim/regress.summary"
 [ $failed -eq 0 ] && [ $passed -gt 0 ]

@@ -7,7 +7,9 @@ resets in mid-operation, and a recomputation of its budgets. The interface
 specification was later reviewed in the same way. The tables below keep every
 failing case found, its severity, the fix or the reason for none, and the test
 or run that covers it. Sections named in the fixes are those of the Shehnai-TM
-interface specification. No covering test has been run yet.
+interface specification. Each covering test is marked with the result of its
+last run (``make test``, ``make synth``, ``make model``), or as not yet run
+where the unit it needs is not built.
 
 Architecture
 ------------
@@ -31,7 +33,9 @@ Architecture
        a credit RAM written by releases. Pool and class counters are flops with
        separate charge and release inputs. Releases are visible within
        ``REL_LAT_MAX`` (Release visibility).
-     - line_rate_sizes, counters_64_65_66, release_latency (not yet run)
+     - line_rate_64, line_rate_65, line_rate_66, line_rate_129,
+       line_rate_1500, line_rate_9216, line_rate_mix, counters_64_65_66,
+       release_latency (passed; spill is not built, so they run without it)
    * - R2
      - A spilling queue closes while the spill engine holds a popped packet in
        a partly filled block and refill has committed every written block. T is
@@ -40,7 +44,8 @@ Architecture
      - S includes everything taken from T. The partial block is written when
        the queue leaves ``SPILLING``, and S has drained only when nothing is
        unstaged, written or read (Queues and migration).
-     - close_with_staged_packet, migration protocol model (not yet run)
+     - migration protocol model (``make model``, passed);
+       close_with_staged_packet (not yet run, spill not built)
    * - R3
      - A class is made lossless while one of its lossy packets waits in T of
        another class's spilling queue. Its DRAM count is zero, so
@@ -76,8 +81,7 @@ Architecture
      - A refilled cell avoids the bank of its landed pair-mate. A pair in one
        bank is legal and is read in two cycles. Pair links are written at
        commit.
-     - cellbuf unit test (tb_cellbuf: one_bank_pairs, refill_mate)
-       (not yet run)
+     - cell buffer unit tests one_bank_pairs and refill_mate (passed)
    * - R7
      - After a short incast, four 25 Gb/s queues at 24 Gb/s each never leave
        ``SPILLING``, so 96 Gb/s crosses DRAM twice, above its share, and lossy
@@ -95,7 +99,8 @@ Architecture
      - One transition table, event by counter, for the design and the
        reference model. Refilled packets stay on the refill pool until they
        leave (Counter transitions).
-     - counters_64_65_66 (not yet run)
+     - counters_64_65_66 (passed, without refill); migration protocol model
+       (passed)
    * - R9
      - With headers pointing two blocks ahead one queue refills at about
        62 Gb/s at 500 ns DRAM latency, below the 100GbE port's rate.
@@ -111,7 +116,7 @@ Architecture
      - medium
      - Five candidate banks are picked a cycle early, and a late five-to-three
        select drops the banks being read.
-     - make synth, slow corner timing of the cell buffer (not yet run)
+     - ``make synth`` at the slow corner (passed by the layout estimate)
    * - R11
      - APB accesses from the first cycle after reset meet the table clear, and
        AXI responses or a partial ingress packet from before the reset can
@@ -120,7 +125,7 @@ Architecture
      - Flop registers answer at once and RAM windows wait for ``INIT_DONE``.
        The DRAM controller and the forwarding pipeline are reset with the block
        (Reset and initialization).
-     - reset_mid_traffic (not yet run)
+     - reset_mid_traffic (passed)
    * - R12
      - The blocks allocated ahead for a segment leak when it drains.
      - medium
@@ -147,14 +152,15 @@ Interface specification
      - A landing reserve of one maximum packet with burst rounding is kept
        out of ordinary reservations and lent to one queue at a time when the
        pool is full (Refill).
-     - refill_pool_deadlock (not yet run)
+     - migration protocol model (passed; the rule removed gives a deadlock);
+       refill_pool_deadlock (not yet run, refill not built)
    * - S2
      - A lossless class drains its shared cells while its headroom is still
        occupied, XON is sent, and the arrivals after it overflow the headroom.
      - high
      - Releases take a class's cells from headroom first, so shared usage
        falls only once the headroom is empty (Counter transitions).
-     - xon_after_headroom (not yet run)
+     - admission unit test xon_after_headroom (passed)
    * - S3
      - A partial spill block was written only when the queue closed. A queue
        that stays ``SPILLING`` with no further arrivals keeps its last packets
@@ -170,14 +176,15 @@ Interface specification
      - high
      - The pool check applies in both threshold modes, and firmware keeps the
        configured totals within 65,536 cells (Buffer budget).
-     - buffer_overcommit (not yet run)
+     - admission unit test buffer_overcommit (passed)
    * - S5
      - The headroom formula counted bytes at 64 per cell. Packets of 65 bytes
        take two cells each, so the headroom ran out at 100GbE.
      - high
      - The formula is given in cells with the worst-case rounding of 85 wire
        bytes to two cells (Headroom).
-     - headroom_65b (not yet run)
+     - admission unit test headroom_65b (passed; 592 cells needed and held,
+       the byte formula's 483 cells drop a packet)
    * - S6
      - A spill write fails, and refill later parses whatever header the block
        held before, or the free list hands out blocks named by a failed ring
@@ -187,3 +194,64 @@ Interface specification
        unrecoverable header. A failed ring write discards its indices and
        counts those blocks as lost (Errors).
      - bresp_stale_block (not yet run)
+
+Implementation
+--------------
+
+The cases below were found while the main path was built and run at the top
+level. They change the unit structure, so they were worked through in the same
+way before the change was made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The dequeue took a launch only for a port it did not already hold. With
+       the queue manager's descriptor four cycles after the launch, one port
+       received at most one packet every five cycles (0.2 per cycle), below the
+       0.259 that 64-byte packets at 100 Gb/s need.
+     - high
+     - A port may hold both walking packets. The second issues no read until
+       the first has issued its last, so the port still sees whole packets in
+       order.
+     - dequeue unit tests single and burst64 (passed)
+   * - D2
+     - Reservations and walks shared two slots, and a slot waited four cycles
+       for its descriptor, so the dequeue took at most 0.4 packets per cycle
+       (154.6 Gb/s at 64 bytes).
+     - high
+     - Launches reserve entries of an eight-entry descriptor queue, and the two
+       walking slots take descriptors from it in launch order.
+     - dequeue unit tests agg64 and agg129; line_rate_64 (passed)
+   * - D3
+     - The scheduler refilled a port's selection only after the queue
+       manager's event, so port 4 launched about every five cycles and
+       reached 75 Gb/s at 64 bytes.
+     - high
+     - Each port keeps a hold and a look-ahead, a new search starts while the
+       previous one finishes, and events join the search in their own cycle.
+     - line_rate_64, line_rate_65, line_rate_66 (passed); scheduler unit test
+       port_rate4 (passed)
+   * - M1
+     - A header read fails twice while the spill engine holds a popped packet
+       of the same queue. The segment ends and T is spliced, and the popped
+       packet is left behind with the queue's DRAM count wrong.
+     - high
+     - Ending a segment also ends the queue's spill turn and drops its popped
+       packet, counted with the segment (Protocol rules from the models).
+     - migration protocol model (passed); header_read_error_mid_spill (not
+       yet run, spill not built)
+   * - M2
+     - An enqueue to an empty queue and a launch of that queue two cycles
+       later: the launch reads the state RAM in the cycle the enqueue writes
+       it and finds H empty.
+     - high
+     - Every state read sees the writes of the two cycles before it.
+     - queue manager pipeline model (passed); queue manager unit test
+       same_queue (passed)

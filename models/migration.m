@@ -131,7 +131,7 @@ var
   dram_lost: boolean;
   hdr_errs: 0..HDR_ERR_MAX;
 
--- list helpers
+-- list procedures
 
 procedure push(var l: list_t; p: pkt_t);
 begin

@@ -1,0 +1,348 @@
+Test plan
+=========
+
+Shehnai-TM is verified at the top level by a testbench of plain SystemVerilog
+classes around ``sht_top`` and a C reference model called through DPI. Both are
+written from the Shehnai-TM interface specification. The testbench drives the
+ingress stream, the APB registers, one MAC per egress port and the DRAM slave,
+and it judges the block only by what it sees at the ports and registers.
+Expected values come from the reference model or from the test's own reading of
+the specification, never from the design.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Component
+     - File
+     - Job
+   * - top
+     - ``dv/tb/tb_top.sv``
+     - clock, reset, ``sht_top``, port rules checked every cycle, watchdog,
+       choice of test by ``+TEST``
+   * - interfaces
+     - ``dv/tb/sht_tb_if.sv``
+     - ingress, egress with credits and PFC, APB, AXI and reset
+   * - ingress driver
+     - ``dv/tb/sht_tb_pkg.sv``
+     - one packet at a time from a mailbox, sideband on the first beat,
+       optional idle gaps and garbage sideband on later beats, forced beat
+       counts for length errors
+   * - APB driver and firmware
+     - ``dv/tb/sht_tb_pkg.sv``
+     - APB4 accesses with wait-state checks, queue ranges, thresholds, pools,
+       classes, COMMIT and the polls of ``INIT_DONE`` and ``COMMIT_DONE``
+   * - MAC model
+     - ``dv/tb/sht_tb_pkg.sv``
+     - one per port, drains at 25, 25, 25, 25, 100 and 10 Gb/s with 20 bytes of
+       wire overhead per packet and returns one credit per beat drained. A test
+       can withhold a port's credits and return them one at a time, and never
+       returns more credits than beats drained
+   * - egress monitor
+     - ``dv/tb/sht_tb_pkg.sv``
+     - random ``i_eg_tready``, reassembly by ``o_eg_tdest``, payload, keep and
+       sideband checks, per-queue sequence check, credit bound per port
+   * - DRAM slave
+     - ``dv/tb/sht_tb_pkg.sv``
+     - AXI4 slave at 44.5 bytes per cycle, configurable latency, responses
+       out of order across IDs and read beats of different IDs interleaved
+       (AXI order within one ID), error responses on chosen bursts
+   * - counter checker
+     - ``dv/tb/sht_tb_pkg.sv``
+     - reads the counters over APB at quiescent points and compares them with
+       the model
+   * - tests
+     - ``dv/tb/sht_tb_tests_pkg.sv``
+     - environment and one class per test
+   * - reference model
+     - ``dv/model/sht_model.c``
+     - admission, accounting, queue order and byte bookkeeping
+
+Every packet carries its own identity in its first 16 bytes: a tag and the
+queue in word 0, a packet number in word 1, the per-queue sequence number in
+word 2 and a checksum of the rest of the packet in word 3. The remaining words
+are a hash of the packet number and word index. The egress monitor checks every
+byte below the keep mask against this pattern, so a lost, repeated, reordered
+or corrupted beat is found at the beat where it happens.
+
+Reference model
+---------------
+
+The model takes every ingress packet with the cycles of its first and last
+beats, in ingress order, which is the decision order. It applies the decision
+rules, the counter transitions and the LFSR of the specification, keeps the
+per-queue FIFOs and records the bytes sent per queue, egress class and port.
+Configuration reaches it as a copy of every APB write that was not refused, and
+a COMMIT starts a new active configuration from the next cycle. A decision
+whose window of cycles f to f + 8 holds a commit is computed under both
+configurations.
+
+A decision is observed at the ports only. A packet that leaves was admitted. A
+packet that never leaves was dropped, which is known once a later packet of
+the same queue has left or the test has drained. The mark comes from
+``o_eg_tuser``.
+
+Releases are not visible at the ports, so the model bounds them from what is.
+The launch of a packet comes after its last ingress beat and before its first
+egress beat, and the beats launched to a port and not yet sent never exceed the
+port's initial credit plus the credits returned. For the decision of a packet
+whose first beat is taken in cycle f, a release is certain when the released packet's
+first egress beat came in cycle f - 7 or earlier. A release is possible when
+its launch could have come by cycle f + 8, as far as the credits allow. The
+model computes the decision with the certain releases only and with all
+possible ones. When the two agree, the decision is checked exactly. When they
+differ, either outcome is accepted, the model follows the design, and a charge
+that cannot be told apart (minimum against pool, or shared against headroom)
+marks the counters it touches as unsettled until they drain to zero. An early
+TLAST correction is taken as certain 24 cycles after the last beat.
+
+Every change of ``o_pfc_xoff`` is passed to the model. When an exact decision
+takes a lossless class's shared usage to its XOFF threshold, the output must
+be high at some cycle from f to f + 16 (the decision window of 8 cycles and
+``XOFF_LAT_MAX``). When a release takes it below XON, the output must be low at
+some cycle from the released packet's last ingress beat to 15 cycles after its
+first egress beat (``REL_LAT_MAX`` and ``XOFF_LAT_MAX`` after a launch that
+comes before that beat).
+
+Counters are compared at quiescent points, where no beat has moved on ingress
+or egress for at least 100 cycles and every MAC is empty. Every launched packet
+has then left, so a packet still held was not launched in any earlier window.
+When no port has its credits withheld, every admitted packet has left as well,
+and the packets not seen are taken as dropped. The test then reads
+``QSTAT_ONCHIP`` and ``QSTAT_MIN`` of every configured queue, ``POOL_USED``,
+``ICLASS_USAGE``, ``DESC_USED``, ``FREE_CELLS``, the error counters and
+``o_pfc_xoff``. Expected values are taken before the first read, and the check
+fails if traffic moves during the reads.
+
+Running tests
+-------------
+
+Each line of ``dv/tests/list.txt`` is one run, a test name and a seed. A run
+prints ``PASS name`` or ``FAIL name`` with its error count, and a failure ends
+with ``$error`` so that the simulator exits with status 1. A test that made no
+check fails. Every test has a cycle watchdog (3,000,000 cycles, or
+``+TIMEOUT=N``). ``+CYCLES=N`` sets the measurement window of the line-rate
+tests, and ``+TEST=line_rate +SIZE=N`` runs one at any packet size (0 for the
+random mix). ``+SEED=N`` reseeds the testbench's random numbers.
+
+The testbench builds with the design's file list followed by
+``dv/tb/tb.f`` and ``dv/model/sht_model.c``, with ``tb_top`` as the top. The
+project's test target starts the design from a random two-state value, so the
+reset must clear every control state. The testbench also builds in Verilator
+5.052 (``--binary --timing --assert``, with line and user coverage) for the
+coverage target.
+
+Features and tests
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Feature
+     - Tests
+     - Checked
+   * - admission rules 1 to 7, LFSR
+     - every test
+     - each decision against the model, exactly or as either outcome
+   * - static thresholds
+     - static_threshold_drop, credit_starve, counters_64_65_66
+     - drops at limits of 1 to 144 cells, ``QSTAT_ONCHIP`` never above the
+       limit
+   * - dynamic thresholds and guarantees
+     - guarantee_under_aggressor
+     - a queue under its minimum never drops while aggressors fill the pool
+   * - pool limit
+     - jumbo_exact_fit
+     - a 144-cell packet admitted with exactly 144 free cells, dropped with 143,
+       and a 143-cell packet admitted after it
+   * - release visibility
+     - release_latency
+     - a queue at its limit admits a packet whose first beat comes 7 cycles
+       after the first egress beat of the packet that freed room. Earlier
+       probes (1 to 6 cycles) are accepted either way and their outcome is
+       printed
+   * - WRED and ECN marking, LFSR
+     - wred_ecn
+     - WRED drops with ``ECN_MODE`` clear, marks of ECN-capable copies with it
+       set, marks of a lossless class, every decision exact against the LFSR
+       sequence
+   * - lossless admission, XOFF and XON
+     - xoff_xon
+     - pool charges up to ``ICLASS_XOFF``, headroom after it, drops with
+       ``LOSSLESS_DROP_CNT`` and ``IRQ_STATUS.LOSSLESS_DROP`` when headroom
+       runs out, ``o_pfc_xoff`` rising within 16 cycles of the first beat of
+       the packet that reaches XOFF (``ADM_LAT``, ``XOFF_LAT_MAX`` and 4 cycles
+       of decision slack), XOFF held while headroom drains and cleared by the
+       release that takes shared usage below ``ICLASS_XON``
+   * - lossless incast
+     - incast_lossless
+     - ingress ports 1 to 5 send one lossless priority at their line rates
+       (185 Gb/s) to four queues of the 25 Gb/s port 0, with packets of 64 to
+       1,500 bytes, mostly 65. Each sender stops one pause delay (1 us, 575
+       cycles, or ``+PAUSE_CYCLES=N``) after the class's XOFF and resumes one
+       pause delay after XON. Headroom follows the formula of the
+       specification. No lossless copy may be dropped
+   * - COMMIT during traffic
+     - commit_in_traffic
+     - limits, WRED enables, ``ECN_MODE`` and ``PRIO_POOL`` changed by commits
+       while packets arrive. A decision within 8 cycles of a commit is
+       accepted under either configuration
+   * - counters and transitions
+     - counters_64_65_66 and every quiescent point
+     - all counters against the model
+   * - throughput
+     - line_rate_64, 65, 66, 129, 1500, 9216, mix
+     - at least 199 Gb/s on the wire over the window (200 Gb/s less 0.5% for
+       the MAC queues at the window edges), no drop
+   * - egress stream
+     - egress_backpressure
+     - beats held under ``i_eg_tready`` low, order, bytes
+   * - credits
+     - credit_starve, every test
+     - beats sent to a port never exceed its credits
+   * - length errors
+     - length_errors
+     - lengths 0 to 63 and above 9,216, TLAST early and late, ports 6 and 7,
+       multicast to a group with no valid entry, ``LEN_ERR_CNT``,
+       ``QID_ERR_CNT``, ``MCAST_DISCARD_CNT``, ``err`` and bytes on egress,
+       ``IRQ_STATUS`` and ``o_irq``
+   * - reset
+     - reset_mid_traffic
+     - reset asserted while an egress beat is offered and an ingress beat and
+       an APB access are in flight, outputs low in reset, accesses in the first
+       cycle after reset, a refused COMMIT before ``INIT_DONE``, ``INIT_DONE``
+       within 1,100 cycles, no ingress beat before it
+   * - registers
+     - smoke, reset_mid_traffic
+     - reset values, PSLVERR cases, byte strobes, refused COMMIT
+
+Port rules checked in every test
+--------------------------------
+
+* While ``i_rst_n`` is low, ``o_in_tready``, ``o_eg_tvalid``,
+  ``o_apb_pready``, every AXI valid and ready output, ``o_pfc_xoff`` and
+  ``o_irq`` are low (from the second cycle of the first reset, because the
+  outputs are unknown before the first clock edge).
+* Out of reset the control outputs are never unknown.
+* An egress beat and its sideband stay unchanged until accepted.
+* ``o_eg_tkeep`` is all ones except on the last beat, where it is a contiguous
+  low mask. ``o_eg_tuser`` is constant over a packet, and ``o_eg_tdest`` is
+  the port of the queue's egress class.
+* The beats of one port form whole packets, and the packets of one queue leave
+  in ingress order with their bytes unchanged.
+* The beats sent to a port never exceed its initial credit plus the credits
+  returned.
+* ``o_pfc_xoff`` is low for every lossy class from 16 cycles after a commit,
+  and follows the model's crossings of XOFF and XON within the windows above.
+* Flop registers answer with no wait state, and table accesses within 16 cycles
+  outside initialization and refresh.
+* The DRAM master stays idle while spill is disabled.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Points
+   * - ingress
+     - length (below 64, 64, 65 and 66, 67 to 128, 129, 130 to 1,500, 1,501
+       to 9,215, 9,216, above 9,216) crossed with TLAST early, exact and late,
+       ports 0 to 5 and 6 or 7, priorities, back-to-back packets
+   * - egress
+     - port crossed with interleaving with another port's packet, mark, err,
+       a beat held by ``i_eg_tready``, packets of 1, 2, 3 to 71 and 72 beats
+   * - decisions
+     - the model's count of each drop reason, of marks and of either outcomes,
+       printed at the end of each test. static_threshold_drop fails without a
+       threshold drop, guarantee_under_aggressor without a pool drop and
+       wred_ecn without a WRED drop or a mark
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Finding
+     - Covered by
+     - Status
+   * - R1
+     - counters_64_65_66, release_latency, line_rate_64 to 66
+     - written. The spill part waits for spill
+   * - R2, R3, R5, R7, R9, R12
+     - spill tests
+     - not yet written
+   * - R4
+     - lossless multicast incast
+     - not yet written (unicast incast is incast_lossless)
+   * - R6, R10
+     - cell buffer unit test, synthesis timing
+     - outside this testbench
+   * - R8
+     - counters_64_65_66 and every quiescent point
+     - written for on-chip traffic. Refill transitions wait for refill
+   * - R11
+     - reset_mid_traffic
+     - written
+   * - S1, S3, S6
+     - spill and refill tests
+     - not yet written
+   * - S2
+     - xoff_xon
+     - written, without the pause path
+   * - S4
+     - jumbo_exact_fit, static_threshold_drop
+     - written
+   * - S5
+     - incast_lossless
+     - written
+
+Tests not yet written or not in the list
+----------------------------------------
+
+The tests below are not yet written, or are written and kept out of
+``dv/tests/list.txt`` until their feature lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - multicast replication, copies to a lossless and a spilling class
+     - multicast is not built. Until it is, multicast packets are discarded and
+       only ``MCAST_DISCARD_CNT`` can be checked
+   * - spill and refill, re-spill with refill in flight, out-of-order read data,
+       DRAM errors, 60% of DRAM peak, 25 Gb/s queue with no gap at 500 ns
+     - spill, refill and the DRAM block manager are not built. The DRAM slave
+       model is written and in the tests only checks that the master stays
+       idle
+   * - pause gating of egress classes by ``i_pfc_pause``, lossless multicast
+       incast, lossy-to-lossless commit with cells in DRAM
+     - the pause input and its scheduler gating, multicast and spill are not
+       built
+   * - DWRR shares at class and port level, strict priority, shapers
+     - the hierarchical scheduler and shapers are not built. The model already
+       records bytes per queue, class and port for these windows
+   * - dwrr_shares (queue level, written)
+     - kept out of the test list until the hierarchical scheduler lands. Three
+       backlogged queues with quanta of 1,000, 2,000 and 4,000 bytes must get
+       byte shares within 2% of 1/7, 2/7 and 4/7 over a 200,000-cycle window.
+       The flat scheduler now gives each about one third
+   * - dynamic-threshold settling within 1% of the formula
+     - needs long runs with steady overload per pool
+   * - stats_counters (written)
+     - kept out of the test list until the statistics land. It checks
+       ``STATS_PKTS`` and ``STATS_BYTES`` against the egress record and
+       ``STATS_DROPS`` and ``STATS_MARKS`` against the model. The registers
+       read 0 now
+   * - watermarks (``POOL_WMARK``, ``STATS_WMARK``)
+     - counters land last

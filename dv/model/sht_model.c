@@ -1,0 +1,1144 @@
+#include "sht_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define NUM_QUEUES 1024
+#define NUM_ICLASS 48
+#define NUM_ECLASS 48
+#define NUM_PORTS 6
+#define NUM_POOLS 4
+#define NUM_WRED 4
+#define NUM_DESC 65536
+#define MIN_BYTES 64
+#define MAX_BYTES 9216
+#define REL_LAT_MAX 8
+#define LFSR_SEED 0xACE1u
+
+/* The decision of a request whose first beat is taken at cycle f reads the
+   counters no later than f + DECISION_SLACK + ADM_LAT. A launch comes at
+   least one cycle after the packet's last beat and at least one cycle before
+   its first egress beat. A release is certainly visible when its launch is
+   REL_LAT_MAX before f, and may be visible up to the latest reading cycle. */
+#define DECISION_SLACK 4
+#define ADM_LAT 4
+#define DECISION_WINDOW (DECISION_SLACK + ADM_LAT)
+#define MAX_ALTERNATIVES 8
+#define CORRECTION_LAT 24
+#define PROCESS_DELAY 1024
+#define XOFF_LAT_MAX 8
+#define MAX_PRINTED_ERRORS 25
+
+enum { CHG_MIN = 0, CHG_POOL = 1, CHG_HDRM = 2, CHG_REFILL = 3 };
+enum {
+  DROP_NONE = 0,
+  DROP_DESC = 1,
+  DROP_POOL = 2,
+  DROP_THRESH = 3,
+  DROP_WRED = 4,
+  DROP_HDRM = 5
+};
+enum { KIND_REQUEST = 0, KIND_LEN_ERR = 1, KIND_MCAST = 2, KIND_PORT_ERR = 3 };
+
+typedef struct {
+  long long start;
+  int dyn_thresh;
+  int ecn_mode;
+  long long desc_reserve;
+  int prio_pool[8];
+  long long pool_size[NUM_POOLS];
+  int lossless[NUM_PORTS];
+  int credit_init[NUM_PORTS];
+  int xoff[NUM_ICLASS];
+  int xon[NUM_ICLASS];
+  int headroom[NUM_ICLASS];
+  int ebase[NUM_ECLASS];
+  int ecount[NUM_ECLASS];
+  int wred_min[NUM_WRED];
+  int wred_max[NUM_WRED];
+  int wred_slope[NUM_WRED];
+  int qmin[NUM_QUEUES];
+  int qlimit[NUM_QUEUES];
+  int alpha[NUM_QUEUES];
+  int wred_profile[NUM_QUEUES];
+  int wred_en[NUM_QUEUES];
+  int qport[NUM_QUEUES];
+} config_t;
+
+typedef struct {
+  int id;
+  long long first;
+  long long last;
+  int port;
+  int prio;
+  int qid;
+  int length;
+  int ecn;
+  int beats;
+  int kind;
+  int bytes;
+  int cells;
+  int decided_cells;
+  int out_beats;
+  int err;
+  int iclass;
+  int qpos;
+
+  int processed;
+  int admit;
+  int mark;
+  int charge;
+  int pool;
+  int lossless;
+  int reason;
+  int either;
+
+  int egressed;
+  long long egress_first;
+  long long egress_last;
+  int egress_port;
+  int egress_qid;
+  int egress_bytes;
+  int egress_mark;
+  int egress_err;
+  int design_dropped;
+  int compared;
+  int released;
+  int corrected;
+} packet_t;
+
+typedef struct {
+  int *items;
+  int count;
+  int size;
+} vector_t;
+
+typedef struct {
+  long long *items;
+  int count;
+  int size;
+} time_vector_t;
+
+typedef struct {
+  long long onchip;
+  long long min;
+  long long pool;
+  long long shared;
+  long long hdrm;
+  long long desc;
+} view_t;
+
+typedef struct {
+  int admit;
+  int mark;
+  int charge;
+  int reason;
+} decision_t;
+
+static uint32_t raw_global[0x400];
+static uint32_t raw_queue[NUM_QUEUES][4];
+
+static config_t *configs;
+static int config_count;
+static int config_size;
+
+static packet_t *packets;
+static int packet_count;
+static int packet_size;
+static vector_t index_of_id;
+
+static vector_t queue_requests[NUM_QUEUES];
+static int queue_observed[NUM_QUEUES];
+static vector_t queue_fifo[NUM_QUEUES];
+static int queue_fifo_head[NUM_QUEUES];
+static int last_egress_pos[NUM_QUEUES];
+
+static vector_t egress_all;
+static vector_t egress_port[NUM_PORTS];
+static time_vector_t credit_times[NUM_PORTS];
+static long long certain_beats[NUM_PORTS];
+static int window_ptr[NUM_PORTS];
+static int release_ptr;
+static vector_t corrections;
+static int correction_ptr;
+
+static long long onchip[NUM_QUEUES];
+static long long min_used[NUM_QUEUES];
+static long long pool_used[NUM_POOLS];
+static long long shared_used[NUM_ICLASS];
+static long long hdrm_used[NUM_ICLASS];
+static long long desc_used;
+static int xoff_state[NUM_ICLASS];
+static uint16_t lfsr;
+
+typedef struct {
+  int iclass;
+  int rise;
+  long long from;
+  long long to;
+  int id;
+} xoff_check_t;
+
+static xoff_check_t *xoff_checks;
+static int xoff_check_count;
+static int xoff_check_size;
+static time_vector_t xoff_edges[NUM_ICLASS];
+
+static int split_unknown[NUM_ICLASS];
+static int queue_unknown[NUM_QUEUES];
+static int pool_unknown[NUM_POOLS];
+static int lossless_drop_unknown;
+
+static int next_decision;
+static int drained;
+static long long quiet_cycle;
+static int error_count;
+static int stats[32];
+static long long len_err_count;
+static long long mcast_discard_count;
+static long long qid_err_count;
+static long long lossless_drop_count;
+static vector_t scratch;
+
+static void push(vector_t *v, int x) {
+  if (v->count == v->size) {
+    v->size = v->size ? 2 * v->size : 64;
+    v->items = (int *)realloc(v->items, (size_t)v->size * sizeof(int));
+  }
+  v->items[v->count++] = x;
+}
+
+static void push_time(time_vector_t *v, long long x) {
+  if (v->count == v->size) {
+    v->size = v->size ? 2 * v->size : 256;
+    v->items =
+        (long long *)realloc(v->items, (size_t)v->size * sizeof(long long));
+  }
+  v->items[v->count++] = x;
+}
+
+static void clear_vector(vector_t *v) {
+  free(v->items);
+  v->items = NULL;
+  v->count = 0;
+  v->size = 0;
+}
+
+static void report(long long cycle, const char *text, const packet_t *p) {
+  error_count++;
+  if (error_count > MAX_PRINTED_ERRORS) return;
+  if (p)
+    printf("MODEL-ERROR cycle %lld: %s (packet %d queue %d port %d prio %d "
+           "length %d first beat %lld)\n",
+           cycle, text, p->id, p->qid, p->port, p->prio, p->length,
+           p->first);
+  else
+    printf("MODEL-ERROR cycle %lld: %s\n", cycle, text);
+  fflush(stdout);
+}
+
+static uint16_t lfsr_next(uint16_t s) {
+  uint16_t bit = (uint16_t)(((s >> 0) ^ (s >> 2) ^ (s >> 3) ^ (s >> 5)) & 1u);
+  return (uint16_t)((s >> 1) | (bit << 15));
+}
+
+/* register decode */
+
+static void decode(config_t *c) {
+  int i;
+  uint32_t g = raw_global[0x014 / 4];
+  c->dyn_thresh = (int)(g & 1u);
+  c->ecn_mode = (int)((g >> 1) & 1u);
+  c->desc_reserve = raw_global[0x018 / 4] & 0x1FFFFu;
+  for (i = 0; i < 8; i++) c->prio_pool[i] = (int)((raw_global[0x01C / 4] >> (2 * i)) & 3u);
+  for (i = 0; i < NUM_POOLS; i++) c->pool_size[i] = raw_global[(0x080 + 4 * i) / 4] & 0x1FFFFu;
+  for (i = 0; i < NUM_PORTS; i++) {
+    c->lossless[i] = (int)(raw_global[(0x100 + 4 * i) / 4] & 0xFFu);
+    c->credit_init[i] = (int)(raw_global[(0x140 + 4 * i) / 4] & 0xFFFFu);
+  }
+  for (i = 0; i < NUM_ICLASS; i++) {
+    c->xoff[i] = (int)(raw_global[(0x200 + 16 * i) / 4] & 0xFFFFu);
+    c->xon[i] = (int)(raw_global[(0x204 + 16 * i) / 4] & 0xFFFFu);
+    c->headroom[i] = (int)(raw_global[(0x208 + 16 * i) / 4] & 0xFFFFu);
+  }
+  for (i = 0; i < NUM_ECLASS; i++) {
+    uint32_t w = raw_global[(0x600 + 32 * i) / 4];
+    c->ebase[i] = (int)(w & 0x3FFu);
+    c->ecount[i] = (int)((w >> 16) & 0x7FFu);
+  }
+  for (i = 0; i < NUM_WRED; i++) {
+    c->wred_min[i] = (int)(raw_global[(0xC00 + 16 * i) / 4] & 0xFFFFu);
+    c->wred_max[i] = (int)(raw_global[(0xC04 + 16 * i) / 4] & 0xFFFFu);
+    c->wred_slope[i] = (int)(raw_global[(0xC08 + 16 * i) / 4] & 0xFFFFu);
+  }
+  for (i = 0; i < NUM_QUEUES; i++) {
+    uint32_t adm = raw_queue[i][0];
+    uint32_t mode = raw_queue[i][1];
+    int a = (int)(mode & 0xFu);
+    c->qmin[i] = (int)(adm & 0xFFFFu);
+    c->qlimit[i] = (int)(adm >> 16);
+    a = a >= 8 ? a - 16 : a;
+    c->alpha[i] = a < -6 ? -6 : (a > 3 ? 3 : a);
+    c->wred_profile[i] = (int)((mode >> 4) & 3u);
+    c->wred_en[i] = (int)((mode >> 6) & 1u);
+    c->qport[i] = -1;
+  }
+  for (i = 0; i < NUM_ECLASS; i++) {
+    int q;
+    for (q = c->ebase[i]; q < c->ebase[i] + c->ecount[i] && q < NUM_QUEUES; q++)
+      if (c->qport[q] < 0) c->qport[q] = i / 8;
+  }
+}
+
+static const config_t *config_at(long long cycle) {
+  int i;
+  for (i = config_count - 1; i > 0; i--)
+    if (configs[i].start <= cycle) return &configs[i];
+  return &configs[0];
+}
+
+static void add_config(long long start) {
+  if (config_count == config_size) {
+    config_size = config_size ? 2 * config_size : 8;
+    configs = (config_t *)realloc(configs, (size_t)config_size * sizeof(config_t));
+  }
+  decode(&configs[config_count]);
+  configs[config_count].start = start;
+  config_count++;
+}
+
+void sht_model_reset(void) {
+  int i;
+  memset(raw_global, 0, sizeof(raw_global));
+  memset(raw_queue, 0, sizeof(raw_queue));
+  raw_global[0x018 / 4] = 1024;
+  for (i = 0; i < NUM_POOLS; i++) raw_global[(0x080 + 4 * i) / 4] = 0x3000;
+  raw_global[0x0B0 / 4] = 4096;
+  for (i = 0; i < NUM_PORTS; i++) {
+    raw_global[(0x120 + 4 * i) / 4] = 0x08000000u;
+    raw_global[(0x140 + 4 * i) / 4] = 128;
+  }
+  for (i = 0; i < NUM_ICLASS; i++) {
+    raw_global[(0x200 + 16 * i) / 4] = 0xFFFF;
+    raw_global[(0x204 + 16 * i) / 4] = 0xFFFF;
+  }
+
+  free(configs);
+  configs = NULL;
+  config_count = 0;
+  config_size = 0;
+  add_config(0);
+
+  free(packets);
+  packets = NULL;
+  packet_count = 0;
+  packet_size = 0;
+  clear_vector(&index_of_id);
+  for (i = 0; i < NUM_QUEUES; i++) {
+    clear_vector(&queue_requests[i]);
+    clear_vector(&queue_fifo[i]);
+    queue_fifo_head[i] = 0;
+    queue_observed[i] = 0;
+    last_egress_pos[i] = -1;
+    onchip[i] = 0;
+    min_used[i] = 0;
+    queue_unknown[i] = 0;
+  }
+  clear_vector(&egress_all);
+  for (i = 0; i < NUM_PORTS; i++) {
+    clear_vector(&egress_port[i]);
+    free(credit_times[i].items);
+    credit_times[i].items = NULL;
+    credit_times[i].count = 0;
+    credit_times[i].size = 0;
+    certain_beats[i] = 0;
+    window_ptr[i] = 0;
+  }
+  clear_vector(&corrections);
+  correction_ptr = 0;
+  release_ptr = 0;
+  for (i = 0; i < NUM_POOLS; i++) {
+    pool_used[i] = 0;
+    pool_unknown[i] = 0;
+  }
+  xoff_check_count = 0;
+  for (i = 0; i < NUM_ICLASS; i++) {
+    xoff_edges[i].count = 0;
+    shared_used[i] = 0;
+    hdrm_used[i] = 0;
+    xoff_state[i] = 0;
+    split_unknown[i] = 0;
+  }
+  desc_used = 0;
+  lfsr = LFSR_SEED;
+  lossless_drop_unknown = 0;
+  next_decision = 0;
+  drained = 0;
+  quiet_cycle = -1;
+  memset(stats, 0, sizeof(stats));
+  len_err_count = 0;
+  mcast_discard_count = 0;
+  qid_err_count = 0;
+  lossless_drop_count = 0;
+}
+
+void sht_model_apb_write(int addr, int data, int strb) {
+  uint32_t a = (uint32_t)addr & 0xFFFFFu;
+  uint32_t mask = 0;
+  uint32_t *word = NULL;
+  int b;
+  for (b = 0; b < 4; b++)
+    if ((strb >> b) & 1) mask |= 0xFFu << (8 * b);
+  if (a < 0x1000u)
+    word = &raw_global[a / 4];
+  else if (a >= 0x10000u && a < 0x10000u + 16u * NUM_QUEUES)
+    word = &raw_queue[(a - 0x10000u) / 16][((a - 0x10000u) % 16) / 4];
+  if (word) *word = (*word & ~mask) | ((uint32_t)data & mask);
+}
+
+void sht_model_commit(long long cycle) { add_config(cycle + 1); }
+
+int sht_model_egress_port(int qid) {
+  if (qid < 0 || qid >= NUM_QUEUES) return -1;
+  return configs[config_count - 1].qport[qid];
+}
+
+/* counters */
+
+/* a change of the model's XOFF state must show on the port somewhere in
+   [from, to]; from < 0 when the cause has no known time */
+static void update_xoff(const config_t *c, int k, long long from, long long to, int id) {
+  int lossless = (c->lossless[k / 8] >> (k % 8)) & 1;
+  int old = xoff_state[k];
+  if (!lossless)
+    xoff_state[k] = 0;
+  else if (shared_used[k] >= c->xoff[k])
+    xoff_state[k] = 1;
+  else if (shared_used[k] < c->xon[k])
+    xoff_state[k] = 0;
+  if (old == xoff_state[k] || from < 0 || !lossless || split_unknown[k]) return;
+  if (xoff_check_count == xoff_check_size) {
+    xoff_check_size = xoff_check_size ? 2 * xoff_check_size : 64;
+    xoff_checks =
+        (xoff_check_t *)realloc(xoff_checks, (size_t)xoff_check_size * sizeof(xoff_check_t));
+  }
+  xoff_checks[xoff_check_count].iclass = k;
+  xoff_checks[xoff_check_count].rise = xoff_state[k];
+  xoff_checks[xoff_check_count].from = from;
+  xoff_checks[xoff_check_count].to = to;
+  xoff_checks[xoff_check_count].id = id;
+  xoff_check_count++;
+}
+
+/* edges are stored as cycle * 2 + value, in time order; the level must be
+   reached by an edge inside the window or hold at its end */
+static int xoff_seen(int k, int value, long long from, long long to) {
+  const time_vector_t *e = &xoff_edges[k];
+  int state = 0;
+  int i;
+  for (i = 0; i < e->count; i++) {
+    long long cycle = e->items[i] >> 1;
+    int level = (int)(e->items[i] & 1);
+    if (cycle > to) break;
+    if (cycle > from && level == value) return 1;
+    state = level;
+  }
+  return state == value;
+}
+
+static void check_xoff(long long now) {
+  int i = 0;
+  while (i < xoff_check_count) {
+    xoff_check_t *x = &xoff_checks[i];
+    if (x->to > now) {
+      i++;
+      continue;
+    }
+    stats[SHT_STAT_XOFF_CHECKS]++;
+    if (!xoff_seen(x->iclass, x->rise, x->from, x->to)) {
+      char text[200];
+      snprintf(text, sizeof(text),
+               "o_pfc_xoff[%d] did not %s between cycles %lld and %lld (packet %d)", x->iclass,
+               x->rise ? "rise" : "fall", x->from, x->to, x->id);
+      report(now, text, NULL);
+    }
+    xoff_checks[i] = xoff_checks[--xoff_check_count];
+  }
+}
+
+void sht_model_xoff_edge(int iclass, long long cycle, int value) {
+  if (iclass >= 0 && iclass < NUM_ICLASS)
+    push_time(&xoff_edges[iclass], cycle * 2 + (value & 1));
+}
+
+static void class_release(long long *shared, long long *hdrm, long long n) {
+  long long h = *hdrm < n ? *hdrm : n;
+  *hdrm -= h;
+  *shared -= n - h;
+}
+
+static void release_launch(packet_t *p, long long now) {
+  const config_t *c = config_at(now);
+  int n = p->cells;
+  if (p->released) return;
+  p->released = 1;
+  onchip[p->qid] -= n;
+  if (p->charge == CHG_MIN) min_used[p->qid] -= n;
+  if (p->charge == CHG_POOL) pool_used[p->pool] -= n;
+  class_release(&shared_used[p->iclass], &hdrm_used[p->iclass], n);
+  desc_used -= 1;
+  update_xoff(c, p->iclass, p->last + 1, p->egress_first - 1 + REL_LAT_MAX + XOFF_LAT_MAX,
+              p->id);
+  if (onchip[p->qid] == 0) queue_unknown[p->qid] = 0;
+  if (pool_used[p->pool] == 0) pool_unknown[p->pool] = 0;
+  if (hdrm_used[p->iclass] == 0 && shared_used[p->iclass] == 0) split_unknown[p->iclass] = 0;
+  if (onchip[p->qid] < 0 || min_used[p->qid] < 0 || pool_used[p->pool] < 0 ||
+      shared_used[p->iclass] < 0 || desc_used < 0)
+    report(now, "model counter below zero at release", p);
+}
+
+static void release_correction(packet_t *p, long long now) {
+  const config_t *c = config_at(now);
+  int n = p->decided_cells - p->cells;
+  if (p->corrected) return;
+  p->corrected = 1;
+  onchip[p->qid] -= n;
+  if (p->charge == CHG_MIN) min_used[p->qid] -= n;
+  if (p->charge == CHG_POOL) pool_used[p->pool] -= n;
+  class_release(&shared_used[p->iclass], &hdrm_used[p->iclass], n);
+  update_xoff(c, p->iclass, -1, -1, p->id);
+}
+
+/* a rise is only timed when the class reaches XOFF even with every possible
+   release of the window seen */
+static int rise_certain;
+
+static void apply_charge(const config_t *c, packet_t *p) {
+  int n = p->decided_cells;
+  onchip[p->qid] += n;
+  if (p->charge == CHG_MIN) min_used[p->qid] += n;
+  if (p->charge == CHG_POOL) pool_used[p->pool] += n;
+  if (p->charge == CHG_HDRM)
+    hdrm_used[p->iclass] += n;
+  else
+    shared_used[p->iclass] += n;
+  desc_used += 1;
+  if (p->either || !rise_certain)
+    update_xoff(c, p->iclass, -1, -1, p->id);
+  else
+    update_xoff(c, p->iclass, p->first, p->first + DECISION_WINDOW + XOFF_LAT_MAX, p->id);
+}
+
+/* admission rules */
+
+static void decide(const config_t *c, const packet_t *p, const view_t *v,
+                   uint16_t random, decision_t *d) {
+  int k = p->iclass;
+  int lossless = (c->lossless[p->port] >> p->prio) & 1;
+  int pool = c->prio_pool[p->prio];
+  long long n = p->decided_cells;
+  int q = p->qid;
+  int charge = CHG_POOL;
+  int mark = 0;
+
+  memset(d, 0, sizeof(*d));
+  if (v->desc >= NUM_DESC - (lossless ? 0 : c->desc_reserve)) {
+    d->reason = DROP_DESC;
+    return;
+  }
+  if (v->min < c->qmin[q]) {
+    d->admit = 1;
+    d->charge = CHG_MIN;
+    return;
+  }
+  if (lossless) {
+    if (v->shared < c->xoff[k] && v->pool + n <= c->pool_size[pool])
+      charge = CHG_POOL;
+    else if (v->hdrm + n <= c->headroom[k])
+      charge = CHG_HDRM;
+    else {
+      d->reason = DROP_HDRM;
+      return;
+    }
+  } else {
+    long long threshold;
+    if (v->pool + n > c->pool_size[pool]) {
+      d->reason = DROP_POOL;
+      return;
+    }
+    if (c->dyn_thresh) {
+      long long free_cells = c->pool_size[pool] - v->pool;
+      if (free_cells < 0) free_cells = 0;
+      threshold = c->alpha[q] >= 0 ? free_cells << c->alpha[q] : free_cells >> -c->alpha[q];
+    } else {
+      threshold = c->qlimit[q];
+    }
+    if (v->onchip + n > threshold) {
+      d->reason = DROP_THRESH;
+      return;
+    }
+  }
+  if (c->wred_en[q]) {
+    int w = c->wred_profile[q];
+    long long prob;
+    if (v->onchip <= c->wred_min[w])
+      prob = 0;
+    else if (v->onchip >= c->wred_max[w])
+      prob = 65536;
+    else {
+      prob = (v->onchip - c->wred_min[w]) * (long long)c->wred_slope[w];
+      if (prob > 65535) prob = 65535;
+    }
+    if ((long long)random < prob) {
+      if (c->ecn_mode && p->ecn)
+        mark = 1;
+      else if (!lossless) {
+        d->reason = DROP_WRED;
+        return;
+      }
+    }
+  }
+  d->admit = 1;
+  d->mark = mark;
+  d->charge = charge;
+}
+
+static void release_view(view_t *v, const packet_t *p, const packet_t *r, int n,
+                         int launch) {
+  if (r->qid == p->qid) {
+    v->onchip -= n;
+    if (r->charge == CHG_MIN) v->min -= n;
+  }
+  if (r->charge == CHG_POOL && r->pool == p->pool) v->pool -= n;
+  if (r->iclass == p->iclass) class_release(&v->shared, &v->hdrm, n);
+  if (launch) v->desc -= 1;
+}
+
+static long long credits_returned(int port, long long cycle) {
+  const time_vector_t *t = &credit_times[port];
+  int lo = 0, hi = t->count;
+  while (lo < hi) {
+    int mid = (lo + hi) / 2;
+    if (t->items[mid] <= cycle)
+      lo = mid + 1;
+    else
+      hi = mid;
+  }
+  return lo;
+}
+
+/* Collect the launch releases that may or may not be visible to the decision
+   of packet p. Per port, launches beyond the credits are impossible, and the
+   egress order of a port is its launch order. */
+static void collect_uncertain(const packet_t *p, long long now) {
+  long long window = p->first + DECISION_SLACK + ADM_LAT;
+  long long latest_last = window - 1;
+  const config_t *c = config_at(window);
+  int port;
+  scratch.count = 0;
+  for (port = 0; port < NUM_PORTS; port++) {
+    long long budget = c->credit_init[port] + credits_returned(port, window) -
+                       certain_beats[port];
+    int k = window_ptr[port];
+    int blocked = 0;
+    for (; k < egress_port[port].count; k++) {
+      packet_t *r = &packets[egress_port[port].items[k]];
+      if (r->last > latest_last || r->out_beats > budget) {
+        blocked = 1;
+        break;
+      }
+      budget -= r->out_beats;
+      if (r->processed && r->admit && !r->released) push(&scratch, (int)(r - packets));
+    }
+    /* at a quiescent point every launched packet has left, so a packet still
+       held then was not launched by any earlier window */
+    if (blocked || drained || budget <= 0 || quiet_cycle >= window) continue;
+    for (k = 0; k < 8; k++) {
+      int e = port * 8 + k;
+      int q;
+      for (q = c->ebase[e]; q < c->ebase[e] + c->ecount[e] && q < NUM_QUEUES; q++) {
+        vector_t *f = &queue_fifo[q];
+        long long queue_budget = budget;
+        int j;
+        if (c->qport[q] != port) continue;
+        while (queue_fifo_head[q] < f->count && packets[f->items[queue_fifo_head[q]]].released)
+          queue_fifo_head[q]++;
+        for (j = queue_fifo_head[q]; j < f->count; j++) {
+          packet_t *r = &packets[f->items[j]];
+          if (r->released || r->egressed) continue;
+          if (r->last > latest_last || r->out_beats > queue_budget) break;
+          queue_budget -= r->out_beats;
+          push(&scratch, (int)(r - packets));
+        }
+      }
+    }
+  }
+  (void)now;
+}
+
+static int same_decision(const decision_t *a, const decision_t *b) {
+  if (a->admit != b->admit) return 0;
+  if (!a->admit) return 1;
+  return a->mark == b->mark && a->charge == b->charge;
+}
+
+static void compare(packet_t *p, long long now) {
+  char text[160];
+  if (p->compared || !p->processed || !(p->egressed || p->design_dropped)) return;
+  p->compared = 1;
+  if (p->egressed && !p->admit) {
+    snprintf(text, sizeof(text), "expected drop (reason %d), seen admit", p->reason);
+    report(now, text, p);
+  } else if (p->design_dropped && p->admit) {
+    snprintf(text, sizeof(text), "expected admit (charge %d), seen drop", p->charge);
+    report(now, text, p);
+  } else if (p->egressed && p->egress_mark != p->mark) {
+    snprintf(text, sizeof(text), "expected mark %d, seen mark %d", p->mark, p->egress_mark);
+    report(now, text, p);
+  }
+}
+
+static void process_one(packet_t *p, long long now) {
+  const config_t *c;
+  const config_t *alt_cfg[MAX_ALTERNATIVES];
+  decision_t alts[MAX_ALTERNATIVES];
+  view_t low, high;
+  int alt_count, exact, pick;
+  int i, j;
+
+  /* releases certainly visible */
+  while (release_ptr < egress_all.count) {
+    packet_t *r = &packets[egress_all.items[release_ptr]];
+    int port = r->egress_port;
+    if (r->egress_first > p->first - (REL_LAT_MAX - 1)) break;
+    if (r->processed && r->admit) release_launch(r, r->egress_first);
+    if (port >= 0 && port < NUM_PORTS) {
+      certain_beats[port] += r->out_beats;
+      window_ptr[port]++;
+    }
+    release_ptr++;
+  }
+  while (correction_ptr < corrections.count) {
+    packet_t *r = &packets[corrections.items[correction_ptr]];
+    if (r->last + CORRECTION_LAT > p->first) break;
+    if (r->processed && r->admit) release_correction(r, r->last);
+    correction_ptr++;
+  }
+
+  if (p->kind == KIND_LEN_ERR) {
+    len_err_count++;
+    p->processed = 1;
+    p->admit = 0;
+    compare(p, now);
+    return;
+  }
+  if (p->kind == KIND_PORT_ERR) {
+    qid_err_count++;
+    p->processed = 1;
+    p->admit = 0;
+    compare(p, now);
+    return;
+  }
+  if (p->kind == KIND_MCAST) {
+    mcast_discard_count++;
+    p->processed = 1;
+    p->admit = 0;
+    compare(p, now);
+    return;
+  }
+  /* the decision may fall on either side of a commit, and may or may not
+     see the releases of the window */
+  alt_count = 0;
+  for (j = 0; j < config_count; j++) {
+    const config_t *cfg = &configs[j];
+    long long until = j + 1 < config_count ? configs[j + 1].start : p->first + DECISION_WINDOW + 1;
+    if (until <= p->first || cfg->start > p->first + DECISION_WINDOW) continue;
+    p->pool = cfg->prio_pool[p->prio];
+    low.onchip = onchip[p->qid];
+    low.min = min_used[p->qid];
+    low.pool = pool_used[p->pool];
+    low.shared = shared_used[p->iclass];
+    low.hdrm = hdrm_used[p->iclass];
+    low.desc = desc_used;
+    high = low;
+    if (alt_count == 0) collect_uncertain(p, now);
+    for (i = 0; i < scratch.count; i++) {
+      packet_t *r = &packets[scratch.items[i]];
+      release_view(&high, p, r, r->cells, 1);
+    }
+    for (i = correction_ptr; i < corrections.count; i++) {
+      packet_t *r = &packets[corrections.items[i]];
+      if (r->last >= p->first) break;
+      if (r->processed && r->admit && !r->corrected)
+        release_view(&high, p, r, r->decided_cells - r->cells, 0);
+    }
+    if (alt_count + 2 > MAX_ALTERNATIVES) break;
+    decide(cfg, p, &low, lfsr, &alts[alt_count]);
+    alt_cfg[alt_count++] = cfg;
+    decide(cfg, p, &high, lfsr, &alts[alt_count]);
+    alt_cfg[alt_count++] = cfg;
+  }
+
+  exact = 1;
+  for (i = 1; i < alt_count; i++)
+    if (!same_decision(&alts[0], &alts[i]) ||
+        (alts[i].admit && alt_cfg[i]->prio_pool[p->prio] != alt_cfg[0]->prio_pool[p->prio]))
+      exact = 0;
+
+  if (exact) {
+    pick = 0;
+    for (i = 1; i < alt_count; i++)
+      if (!alts[0].admit && alts[i].reason != alts[0].reason &&
+          (alts[i].reason == DROP_HDRM || alts[0].reason == DROP_HDRM))
+        lossless_drop_unknown = 1;
+    stats[SHT_STAT_EXACT]++;
+  } else {
+    /* either outcome is legal: follow the design */
+    if (!p->egressed && !p->design_dropped) return;
+    p->either = 1;
+    stats[SHT_STAT_EITHER]++;
+    pick = -1;
+    for (i = 0; i < alt_count && pick < 0; i++) {
+      if (p->egressed && alts[i].admit && alts[i].mark == p->egress_mark) pick = i;
+      if (p->design_dropped && !alts[i].admit) pick = i;
+    }
+    if (pick < 0) pick = alt_count - 1;
+    for (i = 0; i < alt_count; i++) {
+      if (i == pick || alts[i].admit != alts[pick].admit) continue;
+      if (alts[i].admit && (alts[i].charge != alts[pick].charge ||
+                            alt_cfg[i]->prio_pool[p->prio] != alt_cfg[pick]->prio_pool[p->prio])) {
+        queue_unknown[p->qid] = 1;
+        pool_unknown[alt_cfg[i]->prio_pool[p->prio]] = 1;
+        pool_unknown[alt_cfg[pick]->prio_pool[p->prio]] = 1;
+        split_unknown[p->iclass] = 1;
+      }
+      if (!alts[i].admit && alts[i].reason != alts[pick].reason &&
+          (alts[i].reason == DROP_HDRM || alts[pick].reason == DROP_HDRM))
+        lossless_drop_unknown = 1;
+    }
+  }
+  c = alt_cfg[pick];
+  rise_certain = alts[pick].charge != CHG_HDRM &&
+                 high.shared + p->decided_cells >= c->xoff[p->iclass];
+  p->admit = alts[pick].admit;
+  p->mark = alts[pick].mark;
+  p->charge = alts[pick].charge;
+  p->reason = alts[pick].reason;
+  p->pool = c->prio_pool[p->prio];
+  p->lossless = (c->lossless[p->port] >> p->prio) & 1;
+
+  /* charge and headroom order against releases in the window */
+  if (p->admit && p->charge == CHG_HDRM) {
+    for (i = 0; i < scratch.count; i++)
+      if (packets[scratch.items[i]].iclass == p->iclass) split_unknown[p->iclass] = 1;
+  }
+
+  p->processed = 1;
+  if (p->err) len_err_count++;
+  stats[SHT_STAT_REQUESTS]++;
+  lfsr = lfsr_next(lfsr);
+  if (p->admit) {
+    stats[SHT_STAT_ADMITS]++;
+    if (p->mark) stats[SHT_STAT_MARKS]++;
+    apply_charge(c, p);
+    push(&queue_fifo[p->qid], (int)(p - packets));
+  } else {
+    stats[SHT_STAT_DROPS]++;
+    if (p->reason < 16) stats[SHT_STAT_DROP_REASON + p->reason]++;
+    if (p->reason == DROP_HDRM) lossless_drop_count++;
+  }
+  compare(p, now);
+}
+
+static void process(long long now, int force) {
+  while (next_decision < packet_count) {
+    packet_t *p = &packets[next_decision];
+    if (!force && !drained && p->last + PROCESS_DELAY > now) break;
+    process_one(p, now);
+    if (!p->processed) break;
+    next_decision++;
+  }
+}
+
+void sht_model_ingress(int id, long long first, long long last, int port,
+                       int prio, int qid, int mcast, int length, int ecn,
+                       int beats) {
+  packet_t *p;
+  int declared_beats;
+  if (packet_count == packet_size) {
+    packet_size = packet_size ? 2 * packet_size : 1024;
+    packets = (packet_t *)realloc(packets, (size_t)packet_size * sizeof(packet_t));
+  }
+  p = &packets[packet_count];
+  memset(p, 0, sizeof(*p));
+  p->id = id;
+  p->first = first;
+  p->last = last;
+  p->port = port & 7;
+  p->prio = prio & 7;
+  p->qid = qid & (NUM_QUEUES - 1);
+  p->length = length;
+  p->ecn = ecn & 1;
+  p->beats = beats;
+  p->iclass = p->port * 8 + p->prio;
+  if (length < MIN_BYTES || length > MAX_BYTES)
+    p->kind = KIND_LEN_ERR;
+  else if (p->port >= NUM_PORTS)
+    p->kind = KIND_PORT_ERR;
+  else if (mcast)
+    p->kind = KIND_MCAST;
+  else
+    p->kind = KIND_REQUEST;
+  declared_beats = (length + 127) / 128;
+  p->bytes = length < 128 * beats ? length : 128 * beats;
+  p->cells = (p->bytes + 63) / 64;
+  p->decided_cells = (length + 63) / 64;
+  p->out_beats = (p->bytes + 127) / 128;
+  p->err = p->kind == KIND_REQUEST && beats != declared_beats;
+  p->qpos = queue_requests[p->qid].count;
+  push(&queue_requests[p->qid], packet_count);
+  while (index_of_id.count <= id) push(&index_of_id, -1);
+  if (id >= 0) index_of_id.items[id] = packet_count;
+  if (p->kind == KIND_REQUEST && beats < declared_beats) push(&corrections, packet_count);
+  packet_count++;
+}
+
+void sht_model_egress_start(int id, long long first, int port, int qid,
+                            int mark, int err) {
+  packet_t *p;
+  char text[200];
+  int q, pos, j;
+  stats[SHT_STAT_EGRESS]++;
+  if (id < 0 || id >= index_of_id.count || index_of_id.items[id] < 0) {
+    snprintf(text, sizeof(text), "egress of unknown packet id %d on queue %d", id, qid);
+    report(first, text, NULL);
+    return;
+  }
+  p = &packets[index_of_id.items[id]];
+  if (p->egressed) {
+    report(first, "packet seen twice at egress", p);
+    return;
+  }
+  if (port < 0 || port >= NUM_PORTS) {
+    report(first, "egress port out of range", p);
+    port = 0;
+  }
+  p->egressed = 1;
+  p->egress_first = first;
+  p->egress_last = first;
+  p->egress_port = port;
+  p->egress_qid = qid;
+  p->egress_bytes = -1;
+  p->egress_mark = mark;
+  p->egress_err = err;
+  push(&egress_all, (int)(p - packets));
+  push(&egress_port[port], (int)(p - packets));
+
+  if (qid != p->qid) {
+    snprintf(text, sizeof(text), "egress queue %d, expected %d", qid, p->qid);
+    report(first, text, p);
+  }
+  if (err != p->err) {
+    snprintf(text, sizeof(text), "egress error flag %d, expected %d", err, p->err);
+    report(first, text, p);
+  }
+  if (sht_model_egress_port(p->qid) != port) {
+    snprintf(text, sizeof(text), "egress port %d, expected %d", port,
+             sht_model_egress_port(p->qid));
+    report(first, text, p);
+  }
+
+  /* queue order, and drops seen from the ports */
+  q = p->qid;
+  pos = p->qpos;
+  if (pos <= last_egress_pos[q]) {
+    report(first, "queue order broken at egress", p);
+  } else {
+    for (j = queue_observed[q]; j < pos; j++) {
+      packet_t *r = &packets[queue_requests[q].items[j]];
+      if (!r->egressed) {
+        r->design_dropped = 1;
+        compare(r, first);
+      }
+    }
+    queue_observed[q] = pos + 1;
+    last_egress_pos[q] = pos;
+  }
+  compare(p, first);
+}
+
+void sht_model_egress_end(int id, long long last, int bytes) {
+  packet_t *p;
+  char text[200];
+  if (id < 0 || id >= index_of_id.count || index_of_id.items[id] < 0) return;
+  p = &packets[index_of_id.items[id]];
+  if (!p->egressed) {
+    report(last, "end of a packet whose first beat was not seen", p);
+    return;
+  }
+  p->egress_last = last;
+  p->egress_bytes = bytes;
+  if (bytes != p->bytes) {
+    snprintf(text, sizeof(text), "egress bytes %d, expected %d", bytes, p->bytes);
+    report(last, text, p);
+  }
+}
+
+void sht_model_credit(int port, long long cycle) {
+  if (port >= 0 && port < NUM_PORTS) push_time(&credit_times[port], cycle);
+}
+
+void sht_model_advance(long long now) {
+  process(now, 0);
+  check_xoff(now);
+}
+
+static void settle_releases(long long now) {
+  while (release_ptr < egress_all.count) {
+    packet_t *r = &packets[egress_all.items[release_ptr]];
+    int port = r->egress_port;
+    if (r->egress_first > now - REL_LAT_MAX) break;
+    if (!r->processed) break;
+    if (r->admit) release_launch(r, r->egress_first);
+    certain_beats[port] += r->out_beats;
+    window_ptr[port]++;
+    release_ptr++;
+  }
+  while (correction_ptr < corrections.count) {
+    packet_t *r = &packets[corrections.items[correction_ptr]];
+    if (r->last + CORRECTION_LAT > now) break;
+    if (!r->processed) break;
+    if (r->admit) release_correction(r, r->last);
+    correction_ptr++;
+  }
+}
+
+void sht_model_settle(long long now) {
+  process(now, 1);
+  if (next_decision == packet_count) settle_releases(now);
+}
+
+void sht_model_quiescent(long long now) {
+  if (now > quiet_cycle) quiet_cycle = now;
+  sht_model_settle(now);
+  check_xoff(now);
+}
+
+void sht_model_drained(long long now) {
+  int q, j;
+  if (now > quiet_cycle) quiet_cycle = now;
+  drained = 1;
+  for (q = 0; q < NUM_QUEUES; q++) {
+    for (j = queue_observed[q]; j < queue_requests[q].count; j++) {
+      packet_t *r = &packets[queue_requests[q].items[j]];
+      if (!r->egressed) r->design_dropped = 1;
+    }
+    queue_observed[q] = queue_requests[q].count;
+  }
+  process(now, 1);
+  settle_releases(now);
+  for (j = 0; j < packet_count; j++) compare(&packets[j], now);
+  if (next_decision < packet_count) report(now, "decisions left unsettled after the drain", NULL);
+  check_xoff(now);
+  drained = 0;
+}
+
+int sht_model_counter_exact(int kind, int index) {
+  if (next_decision < packet_count) return 0;
+  switch (kind) {
+    case SHT_CNT_MIN:
+      return !(index >= 0 && index < NUM_QUEUES && queue_unknown[index]);
+    case SHT_CNT_POOL:
+      return !(index >= 0 && index < NUM_POOLS && pool_unknown[index]);
+    case SHT_CNT_ICLASS_SHARED:
+    case SHT_CNT_ICLASS_HDRM:
+    case SHT_CNT_XOFF:
+      return !(index >= 0 && index < NUM_ICLASS && split_unknown[index]);
+    case SHT_CNT_LOSSLESS_DROP:
+      return !lossless_drop_unknown;
+    default:
+      return 1;
+  }
+}
+
+int sht_model_counter(int kind, int index) {
+  if (!sht_model_counter_exact(kind, index)) return SHT_UNKNOWN;
+  switch (kind) {
+    case SHT_CNT_ONCHIP:
+      return (int)(onchip[index & (NUM_QUEUES - 1)] & 0x1FFFF);
+    case SHT_CNT_MIN:
+      return (int)(min_used[index & (NUM_QUEUES - 1)] & 0x1FFFF);
+    case SHT_CNT_POOL:
+      return (int)(pool_used[index & 3] & 0x1FFFF);
+    case SHT_CNT_ICLASS_SHARED:
+      return (int)(shared_used[index % NUM_ICLASS] & 0xFFFF);
+    case SHT_CNT_ICLASS_HDRM:
+      return (int)(hdrm_used[index % NUM_ICLASS] & 0xFFFF);
+    case SHT_CNT_ICLASS_SUM:
+      return (int)((shared_used[index % NUM_ICLASS] + hdrm_used[index % NUM_ICLASS]) & 0x1FFFF);
+    case SHT_CNT_DESC:
+      return (int)(desc_used & 0x1FFFF);
+    case SHT_CNT_XOFF: {
+      const config_t *c = &configs[config_count - 1];
+      int k = index % NUM_ICLASS;
+      if (!((c->lossless[k / 8] >> (k % 8)) & 1)) return 0;
+      if (shared_used[k] >= c->xoff[k]) return 1;
+      if (shared_used[k] < c->xon[k]) return 0;
+      return xoff_state[k];
+    }
+    case SHT_CNT_LEN_ERR:
+      return (int)len_err_count;
+    case SHT_CNT_MCAST_DISCARD:
+      return (int)mcast_discard_count;
+    case SHT_CNT_QID_ERR:
+      return (int)qid_err_count;
+    case SHT_CNT_STATS_DROPS:
+    case SHT_CNT_STATS_MARKS: {
+      int count = 0;
+      int j;
+      for (j = 0; j < packet_count; j++) {
+        const packet_t *r = &packets[j];
+        if (r->kind != KIND_REQUEST || !r->processed || r->qid != index) continue;
+        if (kind == SHT_CNT_STATS_DROPS ? !r->admit : (r->admit && r->mark)) count++;
+      }
+      return count;
+    }
+    case SHT_CNT_LOSSLESS_DROP:
+      return (int)lossless_drop_count;
+    default:
+      return SHT_UNKNOWN;
+  }
+}
+
+int sht_model_stat(int kind) {
+  if (kind == SHT_STAT_PENDING) return packet_count - next_decision;
+  if (kind == SHT_STAT_ERRORS) return error_count;
+  if (kind >= 0 && kind < 32) return stats[kind];
+  return 0;
+}
+
+int sht_model_errors(void) { return error_count; }
+
+long long sht_model_bytes(int kind, int index, long long from, long long to) {
+  long long sum = 0;
+  int i;
+  for (i = 0; i < egress_all.count; i++) {
+    const packet_t *p = &packets[egress_all.items[i]];
+    int match = 0;
+    if (p->egress_first < from || p->egress_first >= to) continue;
+    if (kind == SHT_BYTES_QUEUE)
+      match = p->egress_qid == index;
+    else if (kind == SHT_BYTES_PORT)
+      match = p->egress_port == index;
+    else if (kind == SHT_BYTES_ECLASS) {
+      const config_t *c = config_at(p->egress_first);
+      int e;
+      for (e = 0; e < NUM_ECLASS; e++)
+        if (p->egress_qid >= c->ebase[e] && p->egress_qid < c->ebase[e] + c->ecount[e]) break;
+      match = e == index;
+    }
+    if (match) sum += p->egress_bytes;
+  }
+  return sum;
+}

@@ -1,0 +1,79 @@
+#ifndef SHT_MODEL_H
+#define SHT_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* counter kinds for sht_model_counter */
+enum {
+  SHT_CNT_ONCHIP = 0,
+  SHT_CNT_MIN = 1,
+  SHT_CNT_POOL = 2,
+  SHT_CNT_ICLASS_SHARED = 3,
+  SHT_CNT_ICLASS_HDRM = 4,
+  SHT_CNT_DESC = 5,
+  SHT_CNT_XOFF = 6,
+  SHT_CNT_LEN_ERR = 7,
+  SHT_CNT_MCAST_DISCARD = 8,
+  SHT_CNT_LOSSLESS_DROP = 9,
+  SHT_CNT_ICLASS_SUM = 10,
+  SHT_CNT_QID_ERR = 11,
+  SHT_CNT_STATS_DROPS = 12,
+  SHT_CNT_STATS_MARKS = 13
+};
+
+/* statistics kinds for sht_model_stat */
+enum {
+  SHT_STAT_REQUESTS = 0,
+  SHT_STAT_EXACT = 1,
+  SHT_STAT_EITHER = 2,
+  SHT_STAT_ADMITS = 3,
+  SHT_STAT_DROPS = 4,
+  SHT_STAT_MARKS = 5,
+  SHT_STAT_PENDING = 6,
+  SHT_STAT_EGRESS = 7,
+  SHT_STAT_ERRORS = 8,
+  SHT_STAT_XOFF_CHECKS = 9,
+  SHT_STAT_DROP_REASON = 16 /* + drop_reason_e */
+};
+
+/* byte bookkeeping kinds for sht_model_bytes */
+enum { SHT_BYTES_QUEUE = 0, SHT_BYTES_ECLASS = 1, SHT_BYTES_PORT = 2 };
+
+/* value returned by sht_model_counter when the counter depends on an
+   outcome the model could not settle */
+#define SHT_UNKNOWN (-1)
+
+void sht_model_reset(void);
+void sht_model_apb_write(int addr, int data, int strb);
+void sht_model_commit(long long cycle);
+
+void sht_model_ingress(int id, long long first, long long last, int port,
+                       int prio, int qid, int mcast, int length, int ecn,
+                       int beats);
+void sht_model_egress_start(int id, long long first, int port, int qid,
+                            int mark, int err);
+void sht_model_egress_end(int id, long long last, int bytes);
+void sht_model_credit(int port, long long cycle);
+void sht_model_xoff_edge(int iclass, long long cycle, int value);
+
+void sht_model_advance(long long now);
+void sht_model_settle(long long now);
+void sht_model_quiescent(long long now);
+void sht_model_drained(long long now);
+
+int sht_model_counter(int kind, int index);
+int sht_model_counter_exact(int kind, int index);
+int sht_model_stat(int kind);
+int sht_model_errors(void);
+int sht_model_egress_port(int qid);
+long long sht_model_bytes(int kind, int index, long long from, long long to);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

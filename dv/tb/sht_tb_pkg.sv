@@ -1,0 +1,1239 @@
+// Class members are set and read through object handles, which the linter does
+// not follow, and the testbench widens sideband fields to int and cycle counts
+// to longint on purpose. Each file holds several classes of one package.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off VARHIDDEN */
+
+package sht_tb_pkg;
+
+  import sht_pkg::*;
+
+  // reference model
+  import "DPI-C" function void sht_model_reset();
+  import "DPI-C" function void sht_model_apb_write(
+    int addr,
+    int data,
+    int strb
+  );
+  import "DPI-C" function void sht_model_commit(longint cycle);
+  import "DPI-C" function void sht_model_ingress(
+    int id,
+    longint first,
+    longint last,
+    int port,
+    int prio,
+    int qid,
+    int mcast,
+    int length,
+    int ecn,
+    int beats
+  );
+  import "DPI-C" function void sht_model_egress_start(
+    int id,
+    longint first,
+    int port,
+    int qid,
+    int mark,
+    int err
+  );
+  import "DPI-C" function void sht_model_egress_end(
+    int id,
+    longint last,
+    int bytes
+  );
+  import "DPI-C" function void sht_model_credit(
+    int port,
+    longint cycle
+  );
+  import "DPI-C" function void sht_model_xoff_edge(
+    int iclass,
+    longint cycle,
+    int value
+  );
+  import "DPI-C" function void sht_model_advance(longint now);
+  import "DPI-C" function void sht_model_settle(longint now);
+  import "DPI-C" function void sht_model_quiescent(longint now);
+  import "DPI-C" function void sht_model_drained(longint now);
+  import "DPI-C" function int sht_model_counter(
+    int kind,
+    int index
+  );
+  import "DPI-C" function int sht_model_stat(int kind);
+  import "DPI-C" function int sht_model_errors();
+  import "DPI-C" function int sht_model_egress_port(int qid);
+  localparam int BYTES_QUEUE = 0;
+
+  import "DPI-C" function longint sht_model_bytes(
+    int kind,
+    int index,
+    longint from,
+    longint to
+  );
+
+  localparam int CNT_ONCHIP = 0;
+  localparam int CNT_MIN = 1;
+  localparam int CNT_POOL = 2;
+  localparam int CNT_ICLASS_SHARED = 3;
+  localparam int CNT_ICLASS_HDRM = 4;
+  localparam int CNT_DESC = 5;
+  localparam int CNT_XOFF = 6;
+  localparam int CNT_LEN_ERR = 7;
+  localparam int CNT_MCAST_DISCARD = 8;
+  localparam int CNT_LOSSLESS_DROP = 9;
+  localparam int CNT_ICLASS_SUM = 10;
+  localparam int CNT_QID_ERR = 11;
+  localparam int CNT_STATS_DROPS = 12;
+  localparam int CNT_STATS_MARKS = 13;
+
+  localparam int STAT_REQUESTS = 0;
+  localparam int STAT_EXACT = 1;
+  localparam int STAT_EITHER = 2;
+  localparam int STAT_ADMITS = 3;
+  localparam int STAT_DROPS = 4;
+  localparam int STAT_MARKS = 5;
+  localparam int STAT_PENDING = 6;
+  localparam int STAT_EGRESS = 7;
+  localparam int STAT_XOFF_CHECKS = 9;
+  localparam int STAT_DROP_REASON = 16;
+
+  localparam int UNKNOWN = -1;
+
+  // register map
+  localparam bit [19:0] REG_ID = 20'h000;
+  localparam bit [19:0] REG_STATUS = 20'h004;
+  localparam bit [19:0] REG_COMMIT = 20'h008;
+  localparam bit [19:0] REG_IRQ_STATUS = 20'h00C;
+  localparam bit [19:0] REG_IRQ_ENABLE = 20'h010;
+  localparam bit [19:0] REG_GLOBAL_CFG = 20'h014;
+  localparam bit [19:0] REG_DESC_RESERVE = 20'h018;
+  localparam bit [19:0] REG_PRIO_POOL = 20'h01C;
+  localparam bit [19:0] REG_LEN_ERR_CNT = 20'h040;
+  localparam bit [19:0] REG_QID_ERR_CNT = 20'h044;
+  localparam bit [19:0] REG_MCAST_DISCARD_CNT = 20'h048;
+  localparam bit [19:0] REG_QID_ERR = 20'h044;
+  localparam bit [19:0] REG_LOSSLESS_DROP_CNT = 20'h04C;
+  localparam bit [19:0] REG_FREE_CELLS = 20'h05C;
+  localparam bit [19:0] REG_DESC_USED = 20'h060;
+  localparam bit [19:0] REG_POOL_SIZE = 20'h080;
+  localparam bit [19:0] REG_POOL_USED = 20'h090;
+  localparam bit [19:0] REG_REFILL_POOL_SIZE = 20'h0B0;
+  localparam bit [19:0] REG_CLASS_MODE = 20'h100;
+  localparam bit [19:0] REG_PORT_CREDIT_INIT = 20'h140;
+  localparam bit [19:0] REG_ICLASS = 20'h200;
+  localparam bit [19:0] REG_ECLASS = 20'h600;
+  localparam bit [19:0] REG_WRED = 20'hC00;
+  localparam bit [19:0] REG_QCFG = 20'h1_0000;
+  localparam bit [19:0] REG_QSTAT = 20'h2_0000;
+  localparam bit [19:0] REG_STATS = 20'h4_0000;
+
+  localparam int IRQ_LEN_ERR = 1;
+  localparam int IRQ_LOSSLESS_DROP = 0;
+
+  localparam real CLOCK_HZ = 575.0e6;
+  localparam int WIRE_OVERHEAD = 20;
+  localparam int DRAIN_IDLE_CYCLES = 400;
+
+  localparam int CREDIT_INIT_RESET = 128;
+  localparam int INIT_DONE_MAX = 1100;
+  localparam int RAM_WINDOW_WAIT_MAX = 16;
+
+  longint cycle;
+  int unsigned error_count;
+  int unsigned check_count;
+
+  function automatic void tb_error(string text);
+    error_count++;
+    if (error_count <= 60) $display("TB-ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void tb_check(bit ok, string text);
+    check_count++;
+    if (!ok) tb_error(text);
+  endfunction
+
+  function automatic real port_rate_gbps(int port);
+    if (port == 4) return 100.0;
+    if (port == 5) return 10.0;
+    return 25.0;
+  endfunction
+
+  // payload: word 0 tag and queue, word 1 id, word 2 sequence, word 3 checksum
+  function automatic logic [31:0] payload_word(int unsigned id, int unsigned word);
+    logic [31:0] x;
+    x = (id * 32'h9E37_79B1) ^ (word * 32'h85EB_CA6B) ^ 32'h5BD1_E995;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 12);
+    return x;
+  endfunction
+
+  function automatic logic [31:0] word_mask(int bytes_valid);
+    if (bytes_valid >= 4) return 32'hFFFF_FFFF;
+    if (bytes_valid <= 0) return 32'h0;
+    return (32'h1 << (8 * bytes_valid)) - 32'h1;
+  endfunction
+
+  function automatic logic [31:0] payload_checksum(int unsigned id, int length);
+    logic [31:0] sum = 32'h0;
+    int words = (length + 3) / 4;
+    for (int w = 4; w < words; w++) sum = sum ^ (payload_word(id, w) & word_mask(length - 4 * w));
+    return sum;
+  endfunction
+
+  class sht_packet;
+    rand bit [2:0] port;
+    rand bit [2:0] prio;
+    rand bit [9:0] qid;
+    rand bit ecn;
+    bit mcast;
+    bit [7:0] group;
+    int length;
+    int beats;
+    int unsigned id;
+    int unsigned seq;
+    longint not_before;
+    longint first_cycle;
+    longint last_cycle;
+    logic [31:0] checksum;
+
+    int queue_choices[$];
+    int size_choices[$];
+    int min_length = 64;
+    int max_length = 9216;
+    int ecn_percent = 0;
+
+    constraint c_queue {
+      queue_choices.size() > 0 ->
+      qid inside {queue_choices};
+    }
+    constraint c_port {port < 6;}
+
+    function void post_randomize();
+      if (size_choices.size() > 0) length = size_choices[$urandom_range(size_choices.size()-1)];
+      else length = $urandom_range(max_length, min_length);
+      ecn   = ($urandom_range(99) < ecn_percent);
+      beats = (length + 127) / 128;
+    endfunction
+
+    function void set_length(int bytes);
+      length = bytes;
+      beats  = (length + 127) / 128;
+    endfunction
+
+    function int declared_beats();
+      if (length <= 0) return 1;
+      return (length + 127) / 128;
+    endfunction
+
+    function logic [39:0] sideband();
+      in_user_t u;
+      u.port = port;
+      u.prio = prio;
+      u.qid = qid;
+      u.mcast = mcast;
+      u.group = group;
+      u.length = pkt_bytes_t'(length);
+      u.ecn_capable = ecn;
+      return 40'(u);
+    endfunction
+
+    function logic [1023:0] beat_data(int beat);
+      logic [1023:0] data;
+      for (int i = 0; i < 32; i++) begin
+        int w = beat * 32 + i;
+        logic [31:0] value;
+        if (w == 0) value = {16'hC0DE, 6'd0, qid};
+        else if (w == 1) value = id;
+        else if (w == 2) value = seq;
+        else if (w == 3) value = checksum;
+        else value = payload_word(id, w);
+        data[32*i+:32] = value;
+      end
+      return data;
+    endfunction
+
+    function logic [127:0] beat_keep(int beat);
+      int bytes = length - 128 * beat;
+      if (bytes >= 128 || bytes <= 0) return '1;
+      return (128'h1 << bytes) - 128'h1;
+    endfunction
+
+    function string describe();
+      return $sformatf("id %0d queue %0d port %0d prio %0d length %0d seq %0d", id, qid, port, prio,
+                       length, seq);
+    endfunction
+  endclass
+
+  // packets sent, by id, and per-queue sequence numbers
+  class sht_ledger;
+    sht_packet sent[int unsigned];
+    bit received[int unsigned];
+    int unsigned next_id;
+    int unsigned next_seq[1024];
+    int unsigned last_seq_seen[1024];
+    bit seen_any[1024];
+    longint ingress_bytes[6];
+    longint ingress_wire_bytes[6];
+
+    function void clear();
+      sent.delete();
+      foreach (next_seq[q]) begin
+        next_seq[q] = 0;
+        seen_any[q] = 0;
+        last_seq_seen[q] = 0;
+      end
+    endfunction
+
+    function void stamp(sht_packet p);
+      p.id  = next_id++;
+      p.seq = next_seq[p.qid]++;
+      if (p.length >= 16) p.checksum = payload_checksum(p.id, p.length);
+      else p.checksum = 0;
+      sent[p.id] = p;
+    endfunction
+  endclass
+
+  covergroup sht_ingress_cg with function sample (
+      int sent_length,
+      int sent_beats,
+      int declared,
+      int sideband_port,
+      int sideband_prio,
+      bit back_to_back
+  );
+    option.per_instance = 1;
+    cp_length: coverpoint sent_length {
+      bins below_min = {[0 : 63]};
+      bins one_cell = {64};
+      bins two_cells = {65, 66};
+      bins one_beat = {[67 : 128]};
+      bins two_beats = {129};
+      bins mid = {[130 : 1500]};
+      bins long_packet = {[1501 : 9215]};
+      bins jumbo = {9216};
+      bins above_max = {[9217 : 16383]};
+    }
+    cp_tlast: coverpoint (sent_beats < declared ? 0 : (sent_beats == declared ? 1 : 2)) {
+      bins early = {0}; bins exact = {1}; bins late = {2};
+    }
+    cp_port: coverpoint sideband_port {bins valid[] = {[0 : 5]}; bins invalid = {6, 7};}
+    cp_prio: coverpoint sideband_prio {bins prio[] = {[0 : 7]};}
+    cp_back_to_back: coverpoint back_to_back;
+    x_length_tlast: cross cp_length, cp_tlast;
+  endgroup
+
+  class sht_ingress_driver;
+    virtual sht_in_if vif;
+    sht_ingress_cg coverage;
+    sht_ledger ledger;
+    std::mailbox #(sht_packet) queue;
+    int gap_percent;
+    bit garbage_sideband;
+    bit busy;
+    bit enabled;
+    bit manual;
+    longint first_accept;
+    longint previous_last;
+    int unsigned packets_sent;
+    longint beats_sent;
+    longint last_activity;
+
+    function new(virtual sht_in_if bus, sht_ledger packets);
+      vif = bus;
+      ledger = packets;
+      queue = new();
+      enabled = 1;
+      coverage = new();
+    endfunction
+
+    function void idle();
+      vif.tvalid = 1'b0;
+      vif.tlast  = 1'b0;
+      vif.tdata  = '0;
+      vif.tkeep  = '0;
+      vif.tuser  = '0;
+    endfunction
+
+    function int pending();
+      return queue.num() + (busy ? 1 : 0);
+    endfunction
+
+    function void flush();
+      sht_packet p;
+      while (queue.try_get(
+          p
+      )) begin
+      end
+      busy = 0;
+      idle();
+    endfunction
+
+    task automatic run();
+      sht_packet p;
+      int beat;
+      int to_send;
+      idle();
+      forever begin
+        @(negedge vif.clk);
+        if (manual) continue;
+        if (!busy && enabled && queue.num() > 0) begin
+          void'(queue.try_peek(p));
+          if (p.not_before <= cycle) begin
+            void'(queue.try_get(p));
+            busy = 1;
+            beat = 0;
+            to_send = p.beats;
+          end
+        end
+        if (busy && (beat > 0 || gap_percent == 0 || $urandom_range(99) >= gap_percent)) begin
+          vif.tvalid = 1'b1;
+          vif.tdata  = p.beat_data(beat);
+          vif.tkeep  = p.beat_keep(beat);
+          vif.tlast  = (beat == to_send - 1);
+          vif.tuser  = (beat == 0 || !garbage_sideband) ? p.sideband() : 40'($urandom());
+        end else begin
+          vif.tvalid = 1'b0;
+          vif.tlast  = 1'b0;
+        end
+        @(posedge vif.clk);
+        if (vif.tvalid && vif.tready) begin
+          last_activity = cycle;
+          if (first_accept < 0) first_accept = cycle;
+          beats_sent++;
+          if (beat == 0) p.first_cycle = cycle;
+          beat++;
+          if (beat == to_send) begin
+            p.last_cycle = cycle;
+            busy = 0;
+            packets_sent++;
+            if (p.port < 6) begin
+              ledger.ingress_bytes[p.port] += p.length;
+            end
+            sht_model_ingress(p.id, p.first_cycle, p.last_cycle, p.port, p.prio, p.qid, p.mcast,
+                              p.length, p.ecn, to_send);
+            coverage.sample(p.length, to_send, p.declared_beats(), p.port, p.prio,
+                            p.first_cycle == previous_last + 1);
+            previous_last = p.last_cycle;
+          end
+        end
+      end
+    endtask
+  endclass
+
+  class sht_apb_driver;
+    virtual sht_apb_if vif;
+    int timeout_cycles = 20000;
+    bit mirror = 1;
+    bit tables_ready;
+    int last_wait;
+    longint last_commit_cycle;
+
+    function new(virtual sht_apb_if bus);
+      vif = bus;
+    endfunction
+
+    function void idle();
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+      vif.pprot = '0;
+    endfunction
+
+    task automatic access (input bit write, input bit [19:0] addr, input bit [31:0] wdata,
+                           input bit [3:0] strb, output bit [31:0] rdata, output bit err);
+      int waited = 0;
+      @(negedge vif.clk);
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = write ? wdata : 32'h0;
+      vif.pstrb = write ? strb : 4'h0;
+      vif.pprot = 3'b000;
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.pready === 1'b1) break;
+        waited++;
+        if (waited > timeout_cycles) begin
+          tb_error($sformatf(
+                   "apb access to 0x%05h never completed (PREADY low %0d cycles)", addr, waited));
+          break;
+        end
+      end
+      rdata = vif.prdata;
+      err = vif.pslverr;
+      last_wait = waited;
+      if (addr < APB_QCFG_BASE && waited != 0)
+        tb_error($sformatf("flop register 0x%05h answered after %0d wait cycles", addr, waited));
+      if (addr >= APB_QCFG_BASE && tables_ready && waited > RAM_WINDOW_WAIT_MAX)
+        tb_error($sformatf("table access to 0x%05h took %0d wait cycles", addr, waited));
+      @(negedge vif.clk);
+      idle();
+      if (write && !err && mirror) begin
+        sht_model_apb_write(int'(addr), int'(wdata), int'(strb));
+        if (addr == REG_COMMIT && wdata[0] && strb[0]) begin
+          sht_model_commit(cycle);
+          last_commit_cycle = cycle;
+          tables_ready = 0;
+        end
+      end
+    endtask
+
+    task automatic write(bit [19:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+      bit [31:0] unused;
+      bit err;
+      access (1'b1, addr, data, strb, unused, err);
+      if (err) tb_error($sformatf("apb write 0x%08h to 0x%05h answered PSLVERR", data, addr));
+    endtask
+
+    task automatic read(bit [19:0] addr, output bit [31:0] data);
+      bit err;
+      access (1'b0, addr, 32'h0, 4'h0, data, err);
+      if (err) tb_error($sformatf("apb read of 0x%05h answered PSLVERR", addr));
+    endtask
+  endclass
+
+  class sht_firmware;
+    sht_apb_driver apb;
+    int credit_init[6];
+    bit [7:0] lossless[6];
+    bit [15:0] xoff[48];
+    bit [15:0] xon[48];
+    int queue_port[1024];
+    longint last_commit;
+
+    function new(sht_apb_driver driver);
+      apb = driver;
+      reset_view();
+    endfunction
+
+    function void reset_view();
+      foreach (credit_init[p]) credit_init[p] = CREDIT_INIT_RESET;
+      foreach (lossless[p]) lossless[p] = 0;
+      foreach (xoff[k]) begin
+        xoff[k] = 16'hFFFF;
+        xon[k]  = 16'hFFFF;
+      end
+      foreach (queue_port[q]) queue_port[q] = -1;
+    endfunction
+
+    // INIT_DONE must rise within INIT_DONE_MAX cycles of the end of reset
+    task automatic wait_init(longint released, int limit = 20000);
+      bit [31:0] value;
+      int polls = 0;
+      longint low_at = released;
+      do begin
+        apb.read(REG_STATUS, value);
+        if (!value[0]) low_at = cycle;
+        polls++;
+      end while (!value[0] && polls < limit);
+      tb_check(value[0], "INIT_DONE never rose");
+      tb_check(low_at - released < INIT_DONE_MAX, $sformatf(
+               "INIT_DONE still low %0d cycles after reset", low_at - released));
+      apb.tables_ready = 1;
+    endtask
+
+    task automatic set_queue(int q, int min_cells, int limit, int alpha = 0, int wred_profile = 0,
+                             bit wred_en = 0, int quantum = 0);
+      apb.write(REG_QCFG + 20'(16 * q), {16'(limit), 16'(min_cells)});
+      apb.write(REG_QCFG + 20'(16 * q + 4), {
+                16'(quantum), 9'h0, wred_en, 2'(wred_profile), 4'(alpha)});
+    endtask
+
+    task automatic set_eclass(int port, int class_index, int base, int count);
+      apb.write(REG_ECLASS + 20'(32 * (port * 8 + class_index)), {5'h0, 11'(count), 6'h0, 10'(base)
+                });
+      for (int q = base; q < base + count && q < 1024; q++) queue_port[q] = port;
+    endtask
+
+    task automatic set_pool(int pool, int cells);
+      apb.write(REG_POOL_SIZE + 20'(4 * pool), 32'(cells));
+    endtask
+
+    task automatic set_iclass(int k, int xoff_cells, int xon_cells, int headroom);
+      apb.write(REG_ICLASS + 20'(16 * k), 32'(xoff_cells));
+      apb.write(REG_ICLASS + 20'(16 * k + 4), 32'(xon_cells));
+      apb.write(REG_ICLASS + 20'(16 * k + 8), 32'(headroom));
+      xoff[k] = 16'(xoff_cells);
+      xon[k]  = 16'(xon_cells);
+    endtask
+
+    task automatic set_class_mode(int port, bit [7:0] mode);
+      apb.write(REG_CLASS_MODE + 20'(4 * port), {24'h0, mode});
+      lossless[port] = mode;
+    endtask
+
+    task automatic set_credit_init(int port, int beats);
+      apb.write(REG_PORT_CREDIT_INIT + 20'(4 * port), 32'(beats));
+      credit_init[port] = beats;
+    endtask
+
+    task automatic set_prio_pool(int prio, int pool);
+      bit [31:0] value;
+      apb.read(REG_PRIO_POOL, value);
+      value[2*prio+:2] = 2'(pool);
+      apb.write(REG_PRIO_POOL, value);
+    endtask
+
+    task automatic set_global(bit dyn_thresh, bit ecn_mode);
+      apb.write(REG_GLOBAL_CFG, {30'h0, ecn_mode, dyn_thresh});
+    endtask
+
+    task automatic set_wred(int w, int min_th, int max_th, int slope);
+      apb.write(REG_WRED + 20'(16 * w), 32'(min_th));
+      apb.write(REG_WRED + 20'(16 * w + 4), 32'(max_th));
+      apb.write(REG_WRED + 20'(16 * w + 8), 32'(slope));
+    endtask
+
+    task automatic commit(int limit = 50000);
+      bit [31:0] value;
+      int polls = 0;
+      apb.write(REG_COMMIT, 32'h1);
+      last_commit = cycle;
+      do begin
+        apb.read(REG_STATUS, value);
+        polls++;
+      end while ((!value[1] || value[3]) && polls < limit);
+      tb_check(value[1] && !value[3], "COMMIT_DONE never rose after COMMIT");
+      apb.tables_ready = 1;
+    endtask
+
+    // pools, 8 queues per egress class and one static limit for all
+    task automatic standard_setup(int limit = 4000, int queues_per_class = 8);
+      set_pool(0, 40000);
+      set_pool(1, 4000);
+      set_pool(2, 4000);
+      set_pool(3, 4000);
+      for (int p = 0; p < 6; p++)
+        for (int c = 0; c < 8; c++) set_eclass(p, c, p * 64 + c * 8, queues_per_class);
+      for (int p = 0; p < 6; p++)
+        for (int c = 0; c < 8; c++)
+          for (int i = 0; i < queues_per_class; i++) set_queue(p * 64 + c * 8 + i, 0, limit);
+
+      // sink queues hold the packets that use up a port's credits
+      for (int p = 0; p < 6; p++) set_queue(p * 64 + 63, 0, 4000);
+    endtask
+  endclass
+
+  // per-port MAC: drains at line rate and returns one credit per beat
+  class sht_mac_model;
+    int port;
+    real bytes_per_cycle;
+    real budget;
+    int fifo_bytes[$];
+    bit fifo_last[$];
+    bit auto_credit = 1;
+    int grants;
+    int owed;
+    longint drained_wire_bytes;
+    longint drained_beats;
+    longint received_beats;
+    longint credits_returned;
+    int max_depth;
+
+    function new(int index);
+      port = index;
+      bytes_per_cycle = port_rate_gbps(port) * 1.0e9 / 8.0 / CLOCK_HZ;
+    endfunction
+
+    function void reset();
+      fifo_bytes.delete();
+      fifo_last.delete();
+      budget = 0.0;
+      grants = 0;
+      owed = 0;
+      auto_credit = 1;
+      drained_wire_bytes = 0;
+      drained_beats = 0;
+      received_beats = 0;
+      credits_returned = 0;
+      max_depth = 0;
+    endfunction
+
+    function void receive(int bytes, bit last);
+      fifo_bytes.push_back(bytes);
+      fifo_last.push_back(last);
+      received_beats++;
+      if (fifo_bytes.size() > max_depth) max_depth = fifo_bytes.size();
+    endfunction
+
+    function void hold();
+      auto_credit = 0;
+    endfunction
+
+    // return credits withheld for beats already drained, as a MAC does
+    function void release_credits(int count);
+      int n = count < owed ? count : owed;
+      if (n < count)
+        tb_error($sformatf("port %0d: %0d credits asked, %0d withheld", port, count, owed));
+      owed -= n;
+      grants += n;
+    endfunction
+
+    function void resume();
+      grants += owed;
+      owed = 0;
+      auto_credit = 1;
+    endfunction
+
+    // one cycle of draining; returns 1 when a credit pulse goes out this cycle
+    function bit tick();
+      budget += bytes_per_cycle;
+      if (fifo_bytes.size() == 0) begin
+        if (budget > bytes_per_cycle) budget = bytes_per_cycle;
+      end else begin
+        int need = fifo_bytes[0] + (fifo_last[0] ? WIRE_OVERHEAD : 0);
+        if (budget >= need) begin
+          budget -= need;
+          drained_wire_bytes += need;
+          drained_beats++;
+          void'(fifo_bytes.pop_front());
+          void'(fifo_last.pop_front());
+          if (auto_credit) grants++;
+          else owed++;
+        end
+      end
+      if (grants > 0) begin
+        grants--;
+        credits_returned++;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+  covergroup sht_egress_cg with function sample (
+      int egress_port, bit marked, bit errored, bit interleaved, bit stalled, int packet_beats
+  );
+    option.per_instance = 1;
+    cp_port: coverpoint egress_port {bins port[] = {[0 : 5]};}
+    cp_mark: coverpoint marked;
+    cp_err: coverpoint errored;
+    cp_interleaved: coverpoint interleaved;
+    cp_stalled: coverpoint stalled;
+    cp_beats: coverpoint packet_beats {
+      bins one = {1}; bins two = {2}; bins many = {[3 : 71]}; bins max = {72};
+    }
+    x_port_interleaved: cross cp_port, cp_interleaved;
+  endgroup
+
+  // egress reassembly per port, payload checks, TREADY and credit pulses
+  class sht_egress_env;
+    sht_egress_cg coverage;
+    int previous_port = -1;
+    bit open_interleaved[6];
+    bit open_stalled[6];
+    virtual sht_eg_if vif;
+    sht_ledger ledger;
+    sht_firmware firmware;
+    sht_mac_model mac[6];
+    int tready_low_percent;
+    bit [47:0] pause_vector;
+    bit in_reset;
+
+    bit open[6];
+    int unsigned open_id[6];
+    longint open_first[6];
+    int open_beats[6];
+    int open_bytes[6];
+    logic [11:0] open_user[6];
+    bit open_known[6];
+
+    longint packets_received;
+    longint last_activity;
+    longint port_beats[6];
+    longint port_credit_base[6];
+    longint port_packets[6];
+    longint port_bytes[6];
+    longint queue_packets[1024];
+    longint queue_bytes[1024];
+    event packet_started;
+    int unsigned last_started_id;
+    int last_started_queue;
+    longint last_started_cycle;
+
+    function new(virtual sht_eg_if bus, sht_ledger packets, sht_firmware registers);
+      vif = bus;
+      ledger = packets;
+      firmware = registers;
+      for (int p = 0; p < 6; p++) mac[p] = new(p);
+      coverage = new();
+    endfunction
+
+    function void reset();
+      for (int p = 0; p < 6; p++) begin
+        mac[p].reset();
+        open[p] = 0;
+        port_beats[p] = 0;
+        port_credit_base[p] = 0;
+        port_packets[p] = 0;
+        port_bytes[p] = 0;
+      end
+      vif.credit_return = '0;
+      vif.tready = 1'b0;
+      vif.pfc_pause = '0;
+    endfunction
+
+    bit stalled_before;
+
+    function void beat(longint now);
+      int port = vif.tdest;
+      int keep_ones = $countones(vif.tkeep);
+      logic [1023:0] data = vif.tdata;
+      sht_packet p;
+      last_activity = now;
+      if (port > 5) begin
+        tb_error($sformatf("egress TDEST %0d out of range", port));
+        return;
+      end
+      port_beats[port]++;
+      if (port_beats[port] > firmware.credit_init[port] + port_credit_base[port] +
+          mac[port].credits_returned)
+        tb_error($sformatf(
+                 "port %0d sent beat %0d with only %0d credits given",
+                 port,
+                 port_beats[port],
+                 firmware.credit_init[port] + port_credit_base[port] + mac[port].credits_returned
+                 ));
+      if (!vif.tlast && vif.tkeep != '1)
+        tb_error($sformatf("port %0d: TKEEP 0x%032h on a beat that is not the last", port, vif.tkeep
+                 ));
+      if (vif.tlast && (keep_ones == 0 || vif.tkeep != ((keep_ones == 128) ? '1 :
+                                                         ((128'h1 << keep_ones) - 128'h1))))
+        tb_error($sformatf("port %0d: TKEEP 0x%032h not a contiguous low mask", port, vif.tkeep));
+      mac[port].receive(keep_ones, vif.tlast);
+
+      if (!open[port]) begin
+        int unsigned id = data[63:32];
+        open[port] = 1;
+        open_id[port] = id;
+        open_first[port] = now;
+        open_beats[port] = 0;
+        open_bytes[port] = 0;
+        open_user[port] = vif.tuser;
+        open_interleaved[port] = 0;
+        open_stalled[port] = 0;
+        open_known[port] = ledger.sent.exists(id) && data[31:16] == 16'hC0DE;
+        if (!open_known[port])
+          tb_error($sformatf(
+                   "port %0d: packet with unknown header 0x%08h id %0d", port, data[31:0], id));
+        else begin
+          p = ledger.sent[id];
+          if (data[9:0] != p.qid || vif.tuser[9:0] != p.qid)
+            tb_error($sformatf(
+                     "port %0d: queue in header %0d / TUSER %0d, sent on %0d",
+                     port,
+                     data[9:0],
+                     vif.tuser[9:0],
+                     p.qid
+                     ));
+          if (ledger.seen_any[p.qid] && p.seq <= ledger.last_seq_seen[p.qid])
+            tb_error($sformatf(
+                     "queue %0d: sequence %0d after %0d", p.qid, p.seq, ledger.last_seq_seen[p.qid]
+                     ));
+          ledger.seen_any[p.qid] = 1;
+          ledger.received[id] = 1;
+          ledger.last_seq_seen[p.qid] = p.seq;
+          sht_model_egress_start(int'(id), now, port, int'(vif.tuser[9:0]), int'(vif.tuser[10]),
+                                 int'(vif.tuser[11]));
+          last_started_id = id;
+          last_started_queue = p.qid;
+          last_started_cycle = now;
+          ->packet_started;
+        end
+      end else if (vif.tuser != open_user[port]) begin
+        tb_error($sformatf(
+                 "port %0d: TUSER changed within a packet (0x%03h then 0x%03h)",
+                 port,
+                 open_user[port],
+                 vif.tuser
+                 ));
+      end
+
+      if (open_known[port]) begin
+        p = ledger.sent[open_id[port]];
+        for (int i = 0; i < 32; i++) begin
+          int w = open_beats[port] * 32 + i;
+          int valid = keep_ones - 4 * i;
+          logic [31:0] expected;
+          logic [31:0] mask = word_mask(valid);
+          if (w == 0) expected = {16'hC0DE, 6'd0, p.qid};
+          else if (w == 1) expected = p.id;
+          else if (w == 2) expected = p.seq;
+          else if (w == 3) expected = p.checksum;
+          else expected = payload_word(p.id, w);
+          if (((data[32*i+:32] ^ expected) & mask) != 0) begin
+            tb_error($sformatf(
+                     "port %0d packet %0d: word %0d is 0x%08h, expected 0x%08h",
+                     port,
+                     p.id,
+                     w,
+                     data[32*i+:32],
+                     expected
+                     ));
+            break;
+          end
+        end
+      end
+      open_beats[port]++;
+      open_bytes[port] += keep_ones;
+      for (int other = 0; other < 6; other++)
+      if (other != port && open[other]) open_interleaved[port] = 1;
+      if (stalled_before) open_stalled[port] = 1;
+
+      if (vif.tlast) begin
+        open[port] = 0;
+        packets_received++;
+        port_packets[port]++;
+        port_bytes[port] += open_bytes[port];
+        queue_packets[open_user[port][9:0]]++;
+        queue_bytes[open_user[port][9:0]] += open_bytes[port];
+        coverage.sample(port, open_user[port][10], open_user[port][11], open_interleaved[port],
+                        open_stalled[port], open_beats[port]);
+        if (open_known[port]) begin
+          p = ledger.sent[open_id[port]];
+          if (!open_user[port][11] && open_bytes[port] != p.length)
+            tb_error($sformatf(
+                     "packet %0d: %0d bytes at egress, %0d sent", p.id, open_bytes[port], p.length
+                     ));
+          sht_model_egress_end(int'(open_id[port]), now, open_bytes[port]);
+        end
+      end
+    endfunction
+
+    function void abandon_open();
+      foreach (open[p]) open[p] = 0;
+    endfunction
+
+    task automatic run();
+      bit [5:0] pulses;
+      bit accept;
+      forever begin
+        @(negedge vif.clk);
+        vif.tready = (tready_low_percent == 0) || ($urandom_range(99) >= tready_low_percent);
+        vif.pfc_pause = pause_vector;
+        pulses = '0;
+        for (int p = 0; p < 6; p++) pulses[p] = mac[p].tick();
+        vif.credit_return = pulses;
+        @(posedge vif.clk);
+        for (int p = 0; p < 6; p++) if (pulses[p]) sht_model_credit(p, cycle);
+        accept = vif.tvalid === 1'b1 && vif.tready === 1'b1;
+        if (accept && !in_reset) beat(cycle);
+        stalled_before = vif.tvalid === 1'b1 && vif.tready !== 1'b1;
+      end
+    endtask
+
+    function longint wire_bytes_drained();
+      longint sum = 0;
+      for (int p = 0; p < 6; p++) sum += mac[p].drained_wire_bytes;
+      return sum;
+    endfunction
+
+    function int macs_busy();
+      int n = 0;
+      for (int p = 0; p < 6; p++) n += mac[p].fifo_bytes.size();
+      return n;
+    endfunction
+  endclass
+
+  // DRAM behind the AXI4 master: bandwidth limited, configurable latency,
+  // responses out of order across IDs, read beats of different IDs
+  // interleaved, error responses on chosen bursts
+  class sht_dram_model;
+    virtual sht_axi_if vif;
+    int latency = 288;
+    real bytes_per_cycle = 44.5;
+    real budget;
+    bit expect_idle = 1;
+    bit interleave = 1;
+    int error_write_bursts[$];
+    int error_read_bursts[$];
+    logic [511:0] memory[longint];
+
+    typedef struct {
+      longint ready_at;
+      bit [6:0] id;
+      longint addr;
+      int beats;
+      int done;
+      bit [1:0] resp;
+    } burst_t;
+
+    burst_t aw_queue[$];
+    burst_t b_queue[$];
+    burst_t r_queue[$];
+    int w_beat;
+    int write_bursts;
+    int read_bursts;
+    int b_current;
+    int r_current;
+    int r_locked;
+    longint requests;
+
+    function new(virtual sht_axi_if bus);
+      vif = bus;
+    endfunction
+
+    function void reset();
+      aw_queue.delete();
+      b_queue.delete();
+      r_queue.delete();
+      w_beat = 0;
+      b_current = -1;
+      r_current = -1;
+      r_locked = -1;
+      budget = 0.0;
+      vif.awready = 1'b0;
+      vif.wready = 1'b0;
+      vif.bvalid = 1'b0;
+      vif.bid = '0;
+      vif.bresp = '0;
+      vif.arready = 1'b0;
+      vif.rvalid = 1'b0;
+      vif.rid = '0;
+      vif.rdata = '0;
+      vif.rresp = '0;
+      vif.rlast = 1'b0;
+    endfunction
+
+    function bit [1:0] response(ref int list[$], input int index);
+      foreach (list[i]) if (list[i] == index) return 2'b10;
+      return 2'b00;
+    endfunction
+
+    // a random ready burst that is the oldest of its ID, or -1
+    function int pick(ref burst_t list[$]);
+      int ready[$];
+      foreach (list[i]) begin
+        bit oldest = 1;
+        for (int j = 0; j < i; j++) if (list[j].id == list[i].id) oldest = 0;
+        if (oldest && list[i].ready_at <= cycle) ready.push_back(i);
+      end
+      if (ready.size() == 0) return -1;
+      return ready[$urandom_range(ready.size()-1)];
+    endfunction
+
+    task automatic run();
+      burst_t b;
+      forever begin
+        @(negedge vif.clk);
+        budget += bytes_per_cycle;
+        if (budget > 4 * 64.0) budget = 4 * 64.0;
+        vif.awready = ($urandom_range(3) != 0);
+        vif.arready = ($urandom_range(3) != 0);
+        vif.wready  = (aw_queue.size() > 0) && budget >= 64.0;
+
+        // a response stays offered until it is taken
+        if (b_current < 0) b_current = pick(b_queue);
+        vif.bvalid = b_current >= 0;
+        if (b_current >= 0) begin
+          vif.bid   = b_queue[b_current].id;
+          vif.bresp = b_queue[b_current].resp;
+        end
+        if (r_current < 0 && budget >= 64.0)
+          r_current = (!interleave && r_locked >= 0) ? r_locked : pick(r_queue);
+        vif.rvalid = r_current >= 0;
+        vif.rlast  = 1'b0;
+        if (r_current >= 0) begin
+          b = r_queue[r_current];
+          vif.rid = b.id;
+          vif.rresp = b.resp;
+          vif.rlast = (b.done == b.beats - 1);
+          vif.rdata = memory.exists((b.addr >> 6) + b.done) ? memory[(b.addr>>6)+b.done] : '0;
+        end
+
+        @(posedge vif.clk);
+        if (vif.awvalid === 1'b1 && vif.awready) begin
+          requests++;
+          if (expect_idle) tb_error("DRAM write request while spill is disabled");
+          b.id = vif.awid;
+          b.addr = vif.awaddr;
+          b.beats = int'(vif.awlen) + 1;
+          b.done = 0;
+          b.resp = response(error_write_bursts, write_bursts);
+          b.ready_at = 0;
+          write_bursts++;
+          aw_queue.push_back(b);
+        end
+        if (vif.wvalid === 1'b1 && vif.wready) begin
+          budget -= 64.0;
+          b = aw_queue[0];
+          memory[(b.addr>>6)+w_beat] = vif.wdata;
+          w_beat++;
+          if (vif.wlast !== (w_beat == b.beats)) tb_error("DRAM write burst with WLAST misplaced");
+          if (w_beat == b.beats) begin
+            b.ready_at = cycle + latency;
+            b_queue.push_back(b);
+            void'(aw_queue.pop_front());
+            w_beat = 0;
+          end
+        end
+        if (vif.bvalid && vif.bready === 1'b1) begin
+          b_queue.delete(b_current);
+          b_current = -1;
+        end
+        if (vif.arvalid === 1'b1 && vif.arready) begin
+          requests++;
+          if (expect_idle) tb_error("DRAM read request while spill is disabled");
+          b.id = vif.arid;
+          b.addr = vif.araddr;
+          b.beats = int'(vif.arlen) + 1;
+          b.done = 0;
+          b.resp = response(error_read_bursts, read_bursts);
+          b.ready_at = cycle + latency;
+          read_bursts++;
+          r_queue.push_back(b);
+        end
+        if (vif.rvalid && vif.rready === 1'b1) begin
+          budget -= 64.0;
+          r_queue[r_current].done++;
+          r_locked = r_current;
+          if (r_queue[r_current].done == r_queue[r_current].beats) begin
+            r_queue.delete(r_current);
+            r_locked = -1;
+          end
+          r_current = -1;
+        end
+      end
+    endtask
+  endclass
+
+  // counter comparison at quiescent points
+  class sht_counter_checker;
+    sht_apb_driver apb;
+    sht_firmware firmware;
+    virtual sht_eg_if eg;
+    longint len_err_read;
+    longint lossless_drop_read;
+    longint mcast_read;
+    longint qid_err_read;
+    int compared;
+    int skipped;
+    int points;
+
+    function new(sht_apb_driver driver, sht_firmware registers, virtual sht_eg_if bus);
+      apb = driver;
+      firmware = registers;
+      eg = bus;
+    endfunction
+
+    function void reset();
+      len_err_read = 0;
+      lossless_drop_read = 0;
+      mcast_read = 0;
+      qid_err_read = 0;
+    endfunction
+
+    task automatic compare(string name, int expected, bit [31:0] seen);
+      if (expected == UNKNOWN) begin
+        skipped++;
+        return;
+      end
+      compared++;
+      tb_check(seen == 32'(expected), $sformatf("%s is %0d, model expects %0d", name, seen, expected
+               ));
+    endtask
+
+    task automatic check(string where, int queues[$]);
+      bit [31:0] value;
+      longint free_expected = 65536;
+      int before_compared = compared;
+      int before_skipped = skipped;
+      int onchip[$];
+      int min_used[$];
+      int pool[4];
+      int shared[48];
+      int hdrm[48];
+      int sum[48];
+      int xoff[48];
+      int desc;
+      int len_err;
+      int mcast;
+      int qid_err;
+      int lossless_drop;
+      sht_model_quiescent(cycle);
+      points++;
+      if (sht_model_stat(STAT_PENDING) != 0) begin
+        $display("note cycle %0d: %s: %0d decisions wait for an outcome, counters not compared",
+                 cycle, where, sht_model_stat(STAT_PENDING));
+        skipped++;
+        return;
+      end
+
+      // expected values, taken before any read
+      for (int q = 0; q < 1024; q++) free_expected -= sht_model_counter(CNT_ONCHIP, q);
+      foreach (queues[i]) begin
+        onchip.push_back(sht_model_counter(CNT_ONCHIP, queues[i]));
+        min_used.push_back(sht_model_counter(CNT_MIN, queues[i]));
+      end
+      for (int p = 0; p < 4; p++) pool[p] = sht_model_counter(CNT_POOL, p);
+      for (int k = 0; k < 48; k++) begin
+        shared[k] = sht_model_counter(CNT_ICLASS_SHARED, k);
+        hdrm[k] = sht_model_counter(CNT_ICLASS_HDRM, k);
+        sum[k] = sht_model_counter(CNT_ICLASS_SUM, k);
+        xoff[k] = sht_model_counter(CNT_XOFF, k);
+      end
+      desc = sht_model_counter(CNT_DESC, 0);
+      len_err = sht_model_counter(CNT_LEN_ERR, 0);
+      mcast = sht_model_counter(CNT_MCAST_DISCARD, 0);
+      qid_err = sht_model_counter(CNT_QID_ERR, 0);
+      lossless_drop = sht_model_counter(CNT_LOSSLESS_DROP, 0);
+
+      foreach (queues[i]) begin
+        int q = queues[i];
+        apb.read(REG_QSTAT + 20'(16 * q), value);
+        compare($sformatf("QSTAT_ONCHIP[%0d]", q), onchip[i], value);
+        apb.read(REG_QSTAT + 20'(16 * q + 4), value);
+        compare($sformatf("QSTAT_MIN[%0d]", q), min_used[i], value);
+      end
+      for (int p = 0; p < 4; p++) begin
+        apb.read(REG_POOL_USED + 20'(4 * p), value);
+        compare($sformatf("POOL_USED[%0d]", p), pool[p], value);
+      end
+      for (int k = 0; k < 48; k++) begin
+        apb.read(REG_ICLASS + 20'(16 * k + 12), value);
+        if (shared[k] == UNKNOWN)
+          compare($sformatf("ICLASS[%0d] shared+headroom", k), sum[k],
+                  32'(value[15:0]) + 32'(value[31:16]));
+        else begin
+          compare($sformatf("ICLASS[%0d] shared", k), shared[k], 32'(value[15:0]));
+          compare($sformatf("ICLASS[%0d] headroom", k), hdrm[k], 32'(value[31:16]));
+          compare($sformatf("XOFF[%0d]", k), xoff[k], 32'(eg.pfc_xoff[k]));
+        end
+      end
+      apb.read(REG_DESC_USED, value);
+      compare("DESC_USED", desc, value);
+      apb.read(REG_FREE_CELLS, value);
+      compare("FREE_CELLS", int'(free_expected), value);
+      apb.read(REG_LEN_ERR_CNT, value);
+      compare("LEN_ERR_CNT", len_err - int'(len_err_read), value);
+      len_err_read += value;
+      apb.read(REG_MCAST_DISCARD_CNT, value);
+      compare("MCAST_DISCARD_CNT", mcast - int'(mcast_read), value);
+      mcast_read += value;
+      apb.read(REG_QID_ERR, value);
+      compare("QID_ERR_CNT", qid_err - int'(qid_err_read), value);
+      qid_err_read += value;
+      apb.read(REG_LOSSLESS_DROP_CNT, value);
+      if (lossless_drop != UNKNOWN)
+        compare("LOSSLESS_DROP_CNT", lossless_drop - int'(lossless_drop_read), value);
+      lossless_drop_read += value;
+      sht_model_quiescent(cycle);
+      if (sht_model_stat(STAT_PENDING) != 0 || sht_model_counter(CNT_DESC, 0) != desc)
+        tb_error($sformatf("%s: traffic moved while the counters were read", where));
+      $display("counters cycle %0d: %s: %0d compared, %0d not settled", cycle, where,
+               compared - before_compared, skipped - before_skipped);
+    endtask
+  endclass
+
+endpackage

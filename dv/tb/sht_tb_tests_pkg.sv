@@ -1,0 +1,1312 @@
+// Class members are set and read through object handles, which the linter does
+// not follow, and the testbench widens sideband fields to int and cycle counts
+// to longint on purpose. Each file holds several classes of one package.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off VARHIDDEN */
+
+package sht_tb_tests_pkg;
+
+  import sht_pkg::*;
+  import sht_tb_pkg::*;
+
+  class sht_env;
+    virtual sht_ctl_if ctl;
+    virtual sht_in_if in_vif;
+    virtual sht_eg_if eg_vif;
+    sht_ledger ledger;
+    sht_ingress_driver ingress;
+    sht_apb_driver apb;
+    sht_firmware firmware;
+    sht_egress_env egress;
+    sht_dram_model dram;
+    sht_counter_checker counters;
+    longint reset_release_cycle;
+
+    function new(virtual sht_ctl_if ctl_bus, virtual sht_in_if in_bus, virtual sht_eg_if eg_bus,
+                 virtual sht_apb_if apb_vif, virtual sht_axi_if axi_vif);
+      ctl = ctl_bus;
+      in_vif = in_bus;
+      eg_vif = eg_bus;
+      ledger = new();
+      ingress = new(in_vif, ledger);
+      apb = new(apb_vif);
+      firmware = new(apb);
+      egress = new(eg_vif, ledger, firmware);
+      dram = new(axi_vif);
+      counters = new(apb, firmware, eg_vif);
+    endfunction
+
+    function void clear_state();
+      sht_model_reset();
+      ledger.clear();
+      firmware.reset_view();
+      egress.reset();
+      dram.reset();
+      counters.reset();
+      apb.idle();
+    endfunction
+
+    task automatic start();
+      clear_state();
+      ingress.idle();
+      ctl.rst_n = 1'b0;
+      fork
+        ingress.run();
+        egress.run();
+        dram.run();
+      join_none
+      repeat (16) @(negedge ctl.clk);
+      ctl.rst_n = 1'b1;
+      reset_release_cycle = cycle;
+    endtask
+
+    task automatic bring_up();
+      bit [31:0] value;
+      firmware.wait_init(reset_release_cycle);
+      apb.read(REG_ID, value);
+      tb_check(value == BLOCK_ID, $sformatf("ID reads 0x%08h", value));
+    endtask
+
+    task automatic wait_cycles(int n);
+      repeat (n) @(negedge ctl.clk);
+    endtask
+
+    task automatic wait_until(longint when);
+      while (cycle < when) @(negedge ctl.clk);
+    endtask
+
+    // no ingress pending and no egress beat for the given number of cycles
+    task automatic settle(int idle_cycles = DRAIN_IDLE_CYCLES, longint limit = 2_000_000);
+      longint begin_cycle = cycle;
+      while (ingress.pending() > 0 && cycle - begin_cycle < limit) @(negedge ctl.clk);
+      while (cycle - begin_cycle < limit) begin
+        longint quiet_from;
+        @(negedge ctl.clk);
+        quiet_from = begin_cycle;
+        if (egress.last_activity > quiet_from) quiet_from = egress.last_activity;
+        if (ingress.last_activity > quiet_from) quiet_from = ingress.last_activity;
+        if (egress.macs_busy() > 0) quiet_from = cycle;
+        if (cycle - quiet_from >= idle_cycles && ingress.pending() == 0) break;
+      end
+      tb_check(cycle - begin_cycle < limit, "traffic never settled");
+      sht_model_advance(cycle);
+    endtask
+
+    function sht_packet make(int port, int prio, int qid, int length, bit ecn = 0);
+      sht_packet p = new();
+      p.port = 3'(port);
+      p.prio = 3'(prio);
+      p.qid  = 10'(qid);
+      p.ecn  = ecn;
+      p.set_length(length);
+      ledger.stamp(p);
+      return p;
+    endfunction
+
+    task automatic send(sht_packet p);
+      ingress.queue.put(p);
+    endtask
+
+    function int sink_queue(int port);
+      return port * 64 + 63;
+    endfunction
+
+    // use up the port's credits with packets to its sink queue, so the
+    // port launches nothing more until the test returns credits
+    task automatic block_port(int port);
+      int beats = firmware.credit_init[port];
+      egress.mac[port].hold();
+      for (int i = 0; i < beats; i++) send(make(port, 0, sink_queue(port), 128));
+      settle(200);
+    endtask
+
+    task automatic unblock_port(int port);
+      egress.mac[port].resume();
+    endtask
+
+    function int queues_of_port(int port, ref int list[$]);
+      list.delete();
+      for (int q = 0; q < 1024; q++) if (firmware.queue_port[q] == port) list.push_back(q);
+      return list.size();
+    endfunction
+
+    function bit ports_free();
+      for (int p = 0; p < 6; p++)
+      if (!egress.mac[p].auto_credit || egress.mac[p].owed > 0) return 0;
+      return 1;
+    endfunction
+
+    // at a quiescent point with every port free, every admitted packet has left
+    task automatic check_counters(string where, int queues[$] = {});
+      int list[$];
+      if (ports_free()) sht_model_drained(cycle);
+      if (queues.size() == 0)
+        for (int q = 0; q < 1024; q++)
+          if (firmware.queue_port[q] >= 0) list.push_back(q);
+          else list = queues;
+      counters.check(where, list);
+    endtask
+
+    // end of a test: everything out, model told, last counter check
+    task automatic finish_traffic();
+      for (int p = 0; p < 6; p++) unblock_port(p);
+      egress.tready_low_percent = 0;
+      settle();
+      check_counters("end of test");
+    endtask
+  endclass
+
+  class sht_test;
+    string  name;
+    sht_env env;
+    longint timeout = 3_000_000;
+
+    function new(string test_name, sht_env environment);
+      name = test_name;
+      env  = environment;
+    endfunction
+
+    virtual task body();
+    endtask
+
+    task automatic setup_standard(int limit = 4000);
+      env.firmware.standard_setup(limit);
+      env.firmware.commit();
+    endtask
+
+    function int random_queue_of_port(int port);
+      return port * 64 + $urandom_range(7) * 8 + $urandom_range(7);
+    endfunction
+
+    function sht_packet random_packet(int port, int sizes[$], int min_length = 64,
+                                      int max_length = 9216);
+      sht_packet p = new();
+      p.size_choices = sizes;
+      p.min_length   = min_length;
+      p.max_length   = max_length;
+      p.queue_choices.delete();
+      for (int c = 0; c < 8; c++) p.queue_choices.push_back(port * 64 + c * 8 + $urandom_range(6));
+      if (!p.randomize()) tb_error("packet randomize failed");
+      env.ledger.stamp(p);
+      return p;
+    endfunction
+
+    // traffic towards each egress port at load x its line rate, wire overhead
+    // included; ports with load 0 get nothing
+    task automatic paced_traffic(longint cycles, real load[6], int sizes[$], int min_length = 64,
+                                 int max_length = 9216);
+      real tokens[6];
+      sht_packet next[6];
+      longint stop = cycle + cycles;
+      for (int p = 0; p < 6; p++) begin
+        tokens[p] = 0.0;
+        if (load[p] > 0.0) next[p] = random_packet(p, sizes, min_length, max_length);
+      end
+      while (cycle < stop) begin
+        @(negedge env.ctl.clk);
+        for (int p = 0; p < 6; p++) begin
+          if (load[p] <= 0.0) continue;
+          tokens[p] += load[p] * env.egress.mac[p].bytes_per_cycle;
+          if (tokens[p] >= real'(next[p].length + WIRE_OVERHEAD)) begin
+            tokens[p] -= real'(next[p].length + WIRE_OVERHEAD);
+            env.send(next[p]);
+            next[p] = random_packet(p, sizes, min_length, max_length);
+          end
+        end
+      end
+    endtask
+
+    function void expect_no_drops();
+      tb_check(sht_model_stat(STAT_DROPS) == 0, $sformatf(
+               "%0d packets dropped where no queue is oversubscribed", sht_model_stat(STAT_DROPS)));
+    endfunction
+
+    function void summary();
+      $display(
+          "model: %0d requests, %0d decided exactly, %0d either outcome, %0d admitted, %0d dropped, %0d marked",
+          sht_model_stat(STAT_REQUESTS), sht_model_stat(STAT_EXACT), sht_model_stat(STAT_EITHER),
+          sht_model_stat(STAT_ADMITS), sht_model_stat(STAT_DROPS), sht_model_stat(STAT_MARKS));
+      $display("XOFF edges timed against the model: %0d", sht_model_stat(STAT_XOFF_CHECKS));
+      $display("drop reasons: desc %0d pool %0d thresh %0d wred %0d headroom %0d", sht_model_stat(
+               STAT_DROP_REASON + 1), sht_model_stat(STAT_DROP_REASON + 2), sht_model_stat(
+               STAT_DROP_REASON + 3), sht_model_stat(STAT_DROP_REASON + 4), sht_model_stat(
+               STAT_DROP_REASON + 5));
+      $display("egress: %0d packets, counters compared %0d at %0d points, %0d not settled",
+               env.egress.packets_received, env.counters.compared, env.counters.points,
+               env.counters.skipped);
+      $display("coverage: ingress %0.1f%%, egress %0.1f%%",
+               env.ingress.coverage.get_inst_coverage(), env.egress.coverage.get_inst_coverage());
+    endfunction
+  endclass
+
+  class test_smoke extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    task automatic register_checks();
+      bit [31:0] value;
+      bit err;
+      env.apb.access(1'b0, REG_STATUS, 32'h0, 4'h0, value, err);
+      tb_check(!err && value[1:0] == 2'b11 && value[3:2] == 2'b00, $sformatf(
+               "STATUS after init 0x%08h", value));
+      env.apb.access(1'b1, REG_ID, 32'h1234_5678, 4'hF, value, err);
+      tb_check(err, "write to ID was not refused");
+      env.apb.access(1'b0, REG_ID, 32'h0, 4'h0, value, err);
+      tb_check(value == BLOCK_ID, $sformatf("ID changed to 0x%08h by a write", value));
+      env.apb.access(1'b0, 20'h064, 32'h0, 4'h0, value, err);
+      tb_check(err && value == 0, $sformatf("unmapped 0x064 read 0x%08h, PSLVERR %0b", value, err));
+      env.apb.access(1'b0, REG_ICLASS + 20'h10C, 32'h0, 4'h0, value, err);
+      tb_check(!err, "ICLASS_USAGE[16] read refused");
+      env.apb.access(1'b1, REG_ICLASS + 20'h10C, 32'h1, 4'hF, value, err);
+      tb_check(err, "write to ICLASS_USAGE was not refused");
+      env.apb.access(1'b0, REG_ECLASS + 20'h18, 32'h0, 4'h0, value, err);
+      tb_check(err, "read of an unmapped ECLASS word was not refused");
+      env.apb.write(REG_WRED, 32'h0000_1234);
+      env.apb.write(REG_WRED, 32'h0000_AB00, 4'b0010);
+      env.apb.read(REG_WRED, value);
+      tb_check(value == 32'h0000_AB34, $sformatf("WRED_MIN_TH after a byte write: 0x%08h", value));
+      env.apb.write(REG_WRED, 32'h0);
+      env.apb.read(REG_QCFG + 20'h3FF0, value);
+      tb_check(value == 0, $sformatf("QCFG_ADM[1023] after reset: 0x%08h", value));
+
+      // a second COMMIT while the first refreshes is refused, flop shadows
+      // stay writable and table accesses wait for the refresh
+      env.apb.write(REG_IRQ_STATUS, 32'h7FF);
+      env.apb.access(1'b1, REG_COMMIT, 32'h1, 4'hF, value, err);
+      tb_check(!err, "COMMIT refused after INIT_DONE");
+      env.apb.access(1'b0, REG_STATUS, 32'h0, 4'h0, value, err);
+      tb_check(value[3] && !value[1], $sformatf("STATUS 0x%08h right after COMMIT", value));
+      env.apb.access(1'b1, REG_COMMIT, 32'h1, 4'hF, value, err);
+      tb_check(err, "COMMIT accepted while COMMIT_BUSY was set");
+      env.apb.access(1'b1, REG_DESC_RESERVE, 32'd1000, 4'hF, value, err);
+      tb_check(!err, "flop shadow write refused while COMMIT_BUSY was set");
+      env.apb.tables_ready = 0;
+      env.apb.access(1'b0, REG_QCFG + 20'h10, 32'h0, 4'h0, value, err);
+      tb_check(!err && env.apb.last_wait > 0, $sformatf(
+               "table read during the refresh waited %0d cycles", env.apb.last_wait));
+      env.apb.access(1'b0, REG_STATUS, 32'h0, 4'h0, value, err);
+      tb_check(!value[3], $sformatf("STATUS 0x%08h after a table access waited", value));
+      env.apb.tables_ready = 1;
+      env.apb.read(REG_DESC_RESERVE, value);
+      tb_check(value == 32'd1000, $sformatf("DESC_RESERVE shadow reads 0x%08h", value));
+      env.apb.write(REG_DESC_RESERVE, 32'd1024);
+      do env.apb.read(REG_STATUS, value); while (!value[1]);
+      env.apb.read(REG_IRQ_STATUS, value);
+      tb_check(value[10], $sformatf("IRQ_STATUS 0x%08h lacks COMMIT_DONE", value));
+      env.apb.write(REG_IRQ_STATUS, 32'h400);
+    endtask
+
+    virtual task body();
+      int sizes[$];
+      register_checks();
+      setup_standard();
+      env.ingress.gap_percent = 50;
+      for (int i = 0; i < 200; i++) env.send(random_packet($urandom_range(5), sizes, 64, 1600));
+      env.settle();
+      env.check_counters("after first burst");
+
+      // packets held on port 2
+      env.block_port(2);
+      for (int i = 0; i < 60; i++) env.send(random_packet(2, sizes, 64, 600));
+      env.settle();
+      env.check_counters("port 2 held");
+      env.finish_traffic();
+      tb_check(
+          env.egress.packets_received == env.ingress.packets_sent, $sformatf(
+          "%0d packets sent, %0d received", env.ingress.packets_sent, env.egress.packets_received));
+    endtask
+  endclass
+
+  class test_line_rate extends sht_test;
+    int size;
+    function new(string test_name, sht_env environment, int bytes);
+      super.new(test_name, environment);
+      size = bytes;
+    endfunction
+
+    virtual task body();
+      int sizes[$];
+      real load[6] = '{1.0, 1.0, 1.0, 1.0, 1.0, 0.0};
+      longint warmup = 8000;
+      longint window = 60000;
+      longint start_bytes[6];
+      longint end_bytes[6];
+      longint t0, t1;
+      real total = 0.0;
+      if (size > 0) sizes.push_back(size);
+      if (size >= 1500) window = 120000;
+      void'($value$plusargs("CYCLES=%d", window));
+      setup_standard(8000);
+
+      fork
+        paced_traffic(warmup + window + 2000, load, sizes);
+      join_none
+      env.wait_cycles(int'(warmup));
+      t0 = cycle;
+      for (int p = 0; p < 6; p++) start_bytes[p] = env.egress.mac[p].drained_wire_bytes;
+      env.wait_cycles(int'(window));
+      t1 = cycle;
+      for (int p = 0; p < 6; p++) end_bytes[p] = env.egress.mac[p].drained_wire_bytes;
+      for (int p = 0; p < 5; p++) begin
+        real gbps = real'(end_bytes[p] - start_bytes[p]) * 8.0 / (real'(t1 - t0) / CLOCK_HZ) /
+            1.0e9;
+        total += gbps;
+        $display("throughput port %0d: %0.2f Gb/s on the wire (line rate %0.0f)", p, gbps,
+                 port_rate_gbps(p));
+      end
+      $display("throughput aggregate: %0.2f Gb/s over %0d cycles, ingress backlog %0d packets",
+               total, t1 - t0, env.ingress.pending());
+      tb_check(total >= 0.995 * 200.0, $sformatf(
+               "aggregate egress %0.2f Gb/s below 200 Gb/s (tolerance 0.5%%)", total));
+      wait fork;
+      env.finish_traffic();
+      expect_no_drops();
+    endtask
+  endclass
+
+  class test_egress_backpressure extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int  sizes[$];
+      real load [6] = '{0.6, 0.6, 0.6, 0.6, 0.6, 0.6};
+      setup_standard(8000);
+      env.ingress.garbage_sideband  = 1;
+      env.egress.tready_low_percent = 40;
+      paced_traffic(30000, load, sizes, 64, 3000);
+      env.settle();
+      env.check_counters("after backpressured traffic");
+      env.egress.tready_low_percent = 80;
+      paced_traffic(10000, load, sizes, 64, 9216);
+      env.finish_traffic();
+      expect_no_drops();
+    endtask
+  endclass
+
+  class test_credit_starve extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int  sizes[$];
+      real load [6] = '{0.5, 0.5, 0.5, 0.5, 0.5, 0.5};
+      setup_standard(60);
+      paced_traffic(5000, load, sizes, 64, 2000);
+      env.egress.mac[0].hold();
+      env.egress.mac[4].hold();
+      paced_traffic(15000, load, sizes, 64, 2000);
+      env.settle();
+      env.check_counters("ports 0 and 4 starved");
+      env.unblock_port(0);
+      paced_traffic(5000, load, sizes, 64, 2000);
+      env.settle();
+      env.check_counters("port 4 starved");
+      env.finish_traffic();
+    endtask
+  endclass
+
+  class test_static_threshold_drop extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int limits[8] = '{1, 2, 10, 17, 37, 64, 143, 144};
+      int queues[$];
+      bit [31:0] value;
+      setup_standard(4000);
+      for (int i = 0; i < 8; i++) begin
+        env.firmware.set_queue(64 + i, 0, limits[i]);
+        queues.push_back(64 + i);
+      end
+      env.firmware.commit();
+      env.block_port(1);
+      for (int round = 0; round < 3; round++) begin
+        for (int i = 0; i < 200; i++)
+        env.send(
+            env.make(
+            $urandom_range(5), $urandom_range(7), 64 + $urandom_range(7), $urandom_range(64, 2000)
+            ));
+        env.settle();
+        env.check_counters($sformatf("queues at their limits, round %0d", round), queues);
+        foreach (queues[i]) begin
+          env.apb.read(REG_QSTAT + 20'(16 * queues[i]), value);
+          tb_check(value <= limits[i], $sformatf(
+                   "queue %0d holds %0d cells over its limit %0d", queues[i], value, limits[i]));
+        end
+        env.egress.mac[1].release_credits(40);
+        env.settle();
+        env.check_counters($sformatf("after partial release, round %0d", round), queues);
+      end
+      env.finish_traffic();
+      tb_check(sht_model_stat(STAT_DROP_REASON + 3) > 0, "no threshold drop was exercised");
+    endtask
+  endclass
+
+  class test_guarantee_under_aggressor extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int sizes[$] = '{1500};
+      real load[6] = '{0.0, 3.0, 3.0, 3.0, 3.0, 0.0};
+      int guarded = 3;
+      int guarded_sent = 0;
+      int guarded_seen;
+      int queues[$];
+      env.firmware.set_global(1'b1, 1'b0);
+      env.firmware.standard_setup(0);
+      env.firmware.set_pool(0, 6000);
+      for (int p = 1; p < 5; p++)
+        for (int c = 0; c < 8; c++)
+          for (int i = 0; i < 8; i++) env.firmware.set_queue(p * 64 + c * 8 + i, 0, 0, 3);
+      env.firmware.set_queue(guarded, 300, 0, -6);
+      env.firmware.commit();
+      queues.push_back(guarded);
+      fork
+        paced_traffic(40000, load, sizes);
+        begin
+          longint stop = cycle + 40000;
+          while (cycle < stop) begin
+            // about 60% of port 0, so the guarded queue stays under its minimum
+            env.wait_cycles($urandom_range(60, 120));
+            env.send(env.make($urandom_range(5), $urandom_range(7), guarded, $urandom_range(64, 512)
+                     ));
+            guarded_sent++;
+          end
+        end
+      join
+      env.settle();
+      env.check_counters("after the flood", queues);
+      env.finish_traffic();
+      guarded_seen = int'(env.ledger.last_seq_seen[guarded]) + 1;
+      tb_check(env.ledger.seen_any[guarded] && guarded_seen == guarded_sent, $sformatf(
+               "guarded queue: %0d sent, last sequence seen %0d", guarded_sent, guarded_seen));
+      tb_check(sht_model_counter(CNT_STATS_DROPS, guarded) == 0, $sformatf(
+               "the model dropped %0d packets of the guarded queue",
+               sht_model_counter(
+                   CNT_STATS_DROPS, guarded
+               )
+               ));
+      tb_check(sht_model_stat(STAT_DROPS) > 0, "the aggressors never filled the pool");
+    endtask
+  endclass
+
+  class test_jumbo_exact_fit extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    task automatic fill_pool(int cells);
+      while (cells > 0) begin
+        int n = cells >= 8 ? 8 : cells;
+        env.send(env.make(0, 0, 2 * 64 + 1, 64 * n));
+        cells -= n;
+      end
+    endtask
+
+    virtual task body();
+      int pool_size = 1000;
+      sht_packet fits, short_by_one, exact_rest;
+      setup_standard(4000);
+      env.firmware.set_pool(0, pool_size);
+      env.firmware.commit();
+
+      env.block_port(2);
+      fill_pool(pool_size - 144);
+      fits = env.make(1, 3, 2 * 64 + 9, 9216);
+      env.send(fits);
+      env.settle();
+      env.check_counters("pool filled by an exact jumbo");
+      env.unblock_port(2);
+      env.settle();
+
+      env.block_port(2);
+      fill_pool(pool_size - 143);
+      short_by_one = env.make(1, 3, 2 * 64 + 9, 9216);
+      env.send(short_by_one);
+      exact_rest = env.make(1, 3, 2 * 64 + 10, 143 * 64);
+      env.send(exact_rest);
+      env.settle();
+      env.check_counters("jumbo one cell short");
+      env.finish_traffic();
+
+      tb_check(env.ledger.received.exists(fits.id),
+               "the jumbo frame with exactly enough cells was not delivered");
+      tb_check(!env.ledger.received.exists(short_by_one.id),
+               "the jumbo frame one cell short was delivered");
+      tb_check(env.ledger.received.exists(exact_rest.id),
+               "the 143-cell packet that fits exactly was not delivered");
+    endtask
+  endclass
+
+  class test_length_errors extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    task automatic send_with_beats(int length, int beats, int qid = 5 * 8 + 2);
+      sht_packet p = env.make($urandom_range(5), $urandom_range(7), qid, length);
+      p.beats = beats;
+      env.send(p);
+    endtask
+
+    virtual task body();
+      int bad[$] = '{0, 1, 63, 9217, 12000, 16383};
+      int sizes[$];
+      bit [31:0] value;
+      setup_standard(4000);
+      env.apb.write(REG_IRQ_ENABLE, 32'h2);
+      env.ingress.garbage_sideband = 1;
+      foreach (bad[i]) begin
+        send_with_beats(bad[i], bad[i] == 0 ? 1 : (bad[i] + 127) / 128);
+        env.send(random_packet(0, sizes, 64, 1500));
+      end
+      // multicast to a group with no valid entry is discarded without a decision
+      for (int i = 0; i < 3; i++) begin
+        sht_packet p = env.make($urandom_range(5), $urandom_range(7), 5 * 8 + 2, 256);
+        p.mcast = 1'b1;
+        p.group = 8'(17 * i + 3);
+        env.send(p);
+      end
+      for (int port = 6; port < 8; port++) begin
+        sht_packet p = env.make(port, 2, 5 * 8 + 2, 200);
+        env.send(p);
+      end
+      send_with_beats(1500, 5);
+      send_with_beats(9216, 1);
+      send_with_beats(129, 1);
+      send_with_beats(200, 4);
+      send_with_beats(64, 3);
+      send_with_beats(9216, 80);
+      for (int i = 0; i < 40; i++) begin
+        int length = $urandom_range(64, 4000);
+        int declared = (length + 127) / 128;
+        int beats = $urandom_range(1, declared + 3);
+        send_with_beats(length, beats, 64 + $urandom_range(15));
+        env.send(random_packet($urandom_range(5), sizes, 64, 600));
+      end
+      env.settle();
+      tb_check(env.apb.vif.irq === 1'b1, "length errors did not raise the interrupt");
+      env.apb.read(REG_IRQ_STATUS, value);
+      tb_check(value[IRQ_LEN_ERR], $sformatf("IRQ_STATUS 0x%08h lacks LEN_ERR", value));
+      env.check_counters("after length errors");
+      env.apb.write(REG_IRQ_STATUS, 32'h2);
+      env.wait_cycles(4);
+      tb_check(env.apb.vif.irq === 1'b0, "interrupt still high after LEN_ERR was cleared");
+      env.finish_traffic();
+    endtask
+  endclass
+
+  class test_reset_mid_traffic extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    // hold reset with transfers in flight, then start accesses in the first cycle after it
+    task automatic reset_in_traffic(bit table_first);
+      sht_packet pending;
+      bit [31:0] value;
+      bit err;
+      longint released;
+      longint init_seen;
+      env.ingress.manual = 1;
+      env.ctl.rst_n = 1'b0;
+      env.egress.in_reset = 1;
+      env.ingress.flush();
+      env.egress.abandon_open();
+      env.clear_state();
+      env.egress.tready_low_percent = 30;
+      pending = env.make(1, 1, 70, 300);
+      env.in_vif.tvalid = 1'b1;
+      env.in_vif.tdata = pending.beat_data(0);
+      env.in_vif.tkeep = '1;
+      env.in_vif.tlast = 1'b0;
+      env.in_vif.tuser = pending.sideband();
+      env.apb.vif.psel = 1'b1;
+      env.apb.vif.penable = 1'b1;
+      env.apb.vif.pwrite = 1'b0;
+      env.apb.vif.paddr = REG_QSTAT;
+      repeat (12) @(negedge env.ctl.clk);
+      env.ingress.idle();
+      env.apb.idle();
+      env.apb.tables_ready = 0;
+      env.ctl.rst_n = 1'b1;
+      env.egress.in_reset = 0;
+      env.egress.abandon_open();
+      released = cycle;
+      env.ingress.first_accept = -1;
+      env.send(pending);
+      env.ingress.manual = 0;
+      env.apb.timeout_cycles = 5000;
+      init_seen = released;
+      if (table_first) begin
+        env.apb.access(1'b0, REG_QCFG + 20'h40, 32'h0, 4'h0, value, err);
+        tb_check(!err && value == 32'h0, $sformatf(
+                 "QCFG read first after reset: 0x%08h, PSLVERR %0b", value, err));
+        tb_check(env.apb.last_wait > 0, "table read completed before INIT_DONE");
+      end else begin
+        env.apb.access(1'b0, REG_ID, 32'h0, 4'h0, value, err);
+        tb_check(!err && value == BLOCK_ID && env.apb.last_wait == 0, $sformatf(
+                 "ID read first after reset: 0x%08h after %0d wait cycles", value, env.apb.last_wait
+                 ));
+        env.apb.access(1'b0, REG_STATUS, 32'h0, 4'h0, value, err);
+        tb_check(!err && value == 32'h2, $sformatf("STATUS after reset: 0x%08h", value));
+        env.apb.access(1'b1, REG_COMMIT, 32'h1, 4'hF, value, err);
+        tb_check(err, "COMMIT before INIT_DONE was not refused");
+      end
+      env.apb.timeout_cycles = 20000;
+      do begin
+        env.apb.read(REG_STATUS, value);
+        if (!value[0]) init_seen = cycle;
+      end while (!value[0]);
+      tb_check(init_seen - released < INIT_DONE_MAX, $sformatf(
+               "INIT_DONE still low %0d cycles after reset", init_seen - released));
+      env.apb.tables_ready = 1;
+      if (!table_first) begin
+        env.apb.access(1'b0, REG_QCFG + 20'h40, 32'h0, 4'h0, value, err);
+        tb_check(!err && value == 32'h0, $sformatf("QCFG read after reset: 0x%08h", value));
+      end
+      env.settle(200);
+      // allow for STATUS being read a cycle before the access completes
+      tb_check(env.ingress.first_accept >= init_seen - 1, $sformatf(
+               "first ingress beat after reset taken at cycle %0d, INIT_DONE still low at %0d",
+               env.ingress.first_accept,
+               init_seen
+               ));
+      $display("reset released at %0d, INIT_DONE low until %0d, first beat taken at %0d", released,
+               init_seen, env.ingress.first_accept);
+    endtask
+
+    virtual task body();
+      int  sizes[$];
+      real load [6] = '{0.7, 0.7, 0.7, 0.7, 0.7, 0.7};
+      setup_standard(2000);
+      env.egress.tready_low_percent = 20;
+      traffic_until_reset(3000 + $urandom_range(2000), load, sizes);
+      reset_in_traffic(1'b0);
+      setup_standard(2000);
+      paced_traffic(4000, load, sizes, 64, 3000);
+      env.settle();
+      env.check_counters("traffic after the first reset");
+      traffic_until_reset(1000 + $urandom_range(1500), load, sizes);
+      reset_in_traffic(1'b1);
+      setup_standard(2000);
+      paced_traffic(4000, load, sizes, 64, 3000);
+      env.finish_traffic();
+    endtask
+
+    // run traffic, then stop in a cycle where an egress beat is offered
+    task automatic traffic_until_reset(int cycles, real load[6], int sizes[$]);
+      fork
+        begin
+          fork
+            paced_traffic(cycles + 4000, load, sizes, 64, 3000);
+          join_none
+          env.wait_cycles(cycles);
+          for (int i = 0; i < 4000 && env.eg_vif.tvalid !== 1'b1; i++) @(negedge env.ctl.clk);
+          tb_check(env.eg_vif.tvalid === 1'b1, "no egress beat in flight to reset");
+          disable fork;
+        end
+      join
+    endtask
+  endclass
+
+  class test_counters_64_65_66 extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int  sizes[$] = '{64, 65, 66};
+      real load [6] = '{1.0, 1.0, 1.0, 1.0, 1.0, 0.0};
+      setup_standard(16);
+      for (int phase = 0; phase < 4; phase++) begin
+        paced_traffic(6000, load, sizes);
+        env.settle();
+        env.check_counters($sformatf("phase %0d, queues drained", phase));
+        for (int p = 0; p < 5; p++) env.block_port(p);
+        paced_traffic(3000, load, sizes);
+        env.settle();
+        env.check_counters($sformatf("phase %0d, ports held", phase));
+        for (int p = 0; p < 5; p++) env.unblock_port(p);
+        env.settle();
+        env.check_counters($sformatf("phase %0d, released", phase));
+      end
+      env.finish_traffic();
+    endtask
+  endclass
+
+  class test_release_latency extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int target = 3 * 64 + 5;
+      int limit = 8;
+      int offsets[$] = '{7, 8, 12, 7, 6, 5, 4, 3, 2, 1, 7};
+      int queues[$];
+      sht_packet probe;
+      sht_packet extra;
+      sht_packet early;
+      sht_packet probes[$];
+      sht_packet extras[$];
+      sht_packet earlies[$];
+      longint launched;
+      setup_standard(4000);
+      env.firmware.set_queue(target, 0, limit);
+      env.firmware.commit();
+      queues.push_back(target);
+      env.block_port(3);
+      for (int i = 0; i < limit; i++) env.send(env.make(0, 0, target, 64));
+      env.settle(100);
+      foreach (offsets[i]) begin
+        early = env.make(0, 0, target, 64);
+        env.send(early);
+        env.settle(100);
+        env.check_counters($sformatf("queue at its limit, step %0d", i), queues);
+        env.egress.mac[3].release_credits(1);
+        @(env.egress.packet_started);
+        launched = env.egress.last_started_cycle;
+        probe = env.make(0, 0, target, 64);
+        probe.not_before = launched + offsets[i];
+        env.send(probe);
+        extra = env.make(0, 0, target, 64);
+        env.send(extra);
+        probes.push_back(probe);
+        extras.push_back(extra);
+        earlies.push_back(early);
+        env.settle(100);
+        $display("release step %0d: probe %0d sent %0d cycles after the first egress beat at %0d",
+                 i, probe.id, probe.first_cycle - launched, launched);
+
+        // empty the queue so that every outcome so far is seen, then fill it again
+        env.egress.mac[3].release_credits(limit);
+        env.settle(100);
+        env.check_counters($sformatf("queue emptied, step %0d", i), queues);
+        for (int j = 0; j < limit; j++) env.send(env.make(0, 0, target, 64));
+        env.settle(100);
+      end
+      env.finish_traffic();
+      foreach (probes[i]) begin
+        longint gap = probes[i].first_cycle - probes[i].not_before + offsets[i];
+        bit probe_in = env.ledger.received.exists(probes[i].id);
+        bit extra_in = env.ledger.received.exists(extras[i].id);
+        $display("release step %0d: probe %0d cycles after the first egress beat %s", i, gap,
+                 probe_in ? "admitted" : "dropped");
+        tb_check(!env.ledger.received.exists(earlies[i].id), $sformatf(
+                 "step %0d: packet sent to a full queue with no launch was admitted", i));
+        tb_check(probe_in != extra_in, $sformatf(
+                 "step %0d: probe %0d and next packet %0d both %s",
+                 i,
+                 probe_in,
+                 extra_in,
+                 probe_in ? "admitted" : "dropped"
+                 ));
+        if (gap >= 7)
+          tb_check(probe_in, $sformatf(
+                   "step %0d: probe %0d cycles after the freeing launch's first egress beat was dropped",
+                   i,
+                   gap
+                   ));
+      end
+    endtask
+  endclass
+
+  class test_wred_ecn extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{64, 65, 66, 67};
+      setup_standard(4000);
+      env.firmware.set_wred(0, 4, 60, 1500);
+      env.firmware.set_wred(1, 0, 20, 4000);
+      foreach (queues[i]) env.firmware.set_queue(queues[i], 0, 200, 0, i % 2, 1'b1);
+      env.firmware.set_class_mode(0, 8'h80);
+      env.firmware.commit();
+      for (int ecn_mode = 0; ecn_mode < 2; ecn_mode++) begin
+        if (ecn_mode == 1) begin
+          env.firmware.set_global(1'b0, 1'b1);
+          env.firmware.commit();
+        end
+        env.block_port(1);
+        for (int i = 0; i < 160; i++)
+        env.send(env.make(
+                 $urandom_range(
+                     5
+                 ),
+                 $urandom_range(
+                     7
+                 ),
+                 queues[$urandom_range(
+                     3
+                 )],
+                 $urandom_range(
+                     64, 400
+                 ),
+                 1'($urandom_range(
+                     1))
+                 ));
+        env.settle();
+        env.check_counters($sformatf("WRED queues filled, ECN mode %0d", ecn_mode), queues);
+        env.unblock_port(1);
+        env.settle();
+        env.check_counters($sformatf("WRED queues drained, ECN mode %0d", ecn_mode), queues);
+      end
+      env.finish_traffic();
+      tb_check(sht_model_stat(STAT_DROP_REASON + 4) > 0, "no WRED drop was exercised");
+      tb_check(sht_model_stat(STAT_MARKS) > 0, "no ECN mark was exercised");
+    endtask
+  endclass
+
+  class test_xoff_xon extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int port = 2;
+      int prio = 3;
+      int k = port * 8 + prio;
+      int xoff_cells = 40;
+      int xon_cells = 20;
+      int headroom = 100;
+      int held = (xoff_cells + headroom) / 2;
+      int crossing = xoff_cells / 2 - 1;
+      int clearing = headroom / 2 + (xoff_cells - xon_cells) / 2 + 1;
+      int queues[$] = '{64, 65};
+      longint firsts[$];
+      longint rise = -1;
+      bit [31:0] value;
+      setup_standard(4000);
+      env.firmware.set_prio_pool(prio, 1);
+      env.firmware.set_pool(1, 4000);
+      env.firmware.set_class_mode(port, 8'(1 << prio));
+      env.firmware.set_iclass(k, xoff_cells, xon_cells, headroom);
+      env.firmware.commit();
+      env.block_port(1);
+
+      // 2-cell lossless packets, 40 cycles apart, through XOFF, headroom and beyond
+      fork
+        begin
+          while (rise < 0) begin
+            @(posedge env.ctl.clk);
+            if (env.eg_vif.pfc_xoff[k] === 1'b1) rise = cycle;
+          end
+        end
+      join_none
+      for (int i = 0; i < held + 20; i++) begin
+        sht_packet p = env.make(port, prio, queues[i%2], 128);
+        env.send(p);
+        env.wait_cycles(40);
+        firsts.push_back(p.first_cycle);
+      end
+      env.settle();
+      tb_check(
+          rise >= firsts[crossing] && rise <= firsts[crossing] + 16, $sformatf(
+          "XOFF rose at %0d, the packet that reaches XOFF started at %0d", rise, firsts[crossing]));
+      env.check_counters("class in its headroom", queues);
+      env.apb.read(REG_IRQ_STATUS, value);
+      tb_check(value[IRQ_LOSSLESS_DROP], $sformatf("IRQ_STATUS 0x%08h lacks LOSSLESS_DROP", value));
+
+      // launch one packet at a time: headroom drains first, then XON
+      for (int i = 1; i <= held; i++) begin
+        env.egress.mac[1].release_credits(1);
+        @(env.egress.packet_started);
+        env.wait_cycles(24);
+        tb_check(env.eg_vif.pfc_xoff[k] === (i < clearing), $sformatf(
+                 "XOFF is %0b after %0d of %0d held packets left", env.eg_vif.pfc_xoff[k], i, held
+                 ));
+      end
+      env.settle();
+      env.check_counters("class drained", queues);
+      env.finish_traffic();
+    endtask
+  endclass
+
+  class test_commit_in_traffic extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{64, 65, 66, 67, 68, 69, 70, 71};
+      longint stop;
+      setup_standard(4000);
+      env.firmware.set_pool(1, 3000);
+      env.firmware.set_wred(2, 10, 70, 900);
+      env.firmware.commit();
+      env.block_port(1);
+      stop = cycle + 14000;
+      fork
+        while (cycle < stop) begin
+          env.send(env.make(
+                   $urandom_range(
+                       5
+                   ),
+                   $urandom_range(
+                       7
+                   ),
+                   queues[$urandom_range(
+                       7
+                   )],
+                   $urandom_range(
+                       64, 600
+                   ),
+                   1'($urandom_range(
+                       1))
+                   ));
+          env.wait_cycles($urandom_range(10, 40));
+        end
+        for (int round = 0; cycle < stop - 2000; round++) begin
+          env.wait_cycles($urandom_range(300, 900));
+          foreach (queues[i])
+          env.firmware.set_queue(queues[i], 0, round % 2 == 0 ? 90 : 30, 0, 2, 1'(round % 3 == 1));
+          env.firmware.set_prio_pool($urandom_range(7), round % 2);
+          env.firmware.set_global(1'b0, 1'(round % 2));
+          env.firmware.commit();
+        end
+      join
+      env.settle();
+      env.check_counters("port 1 held after commits in traffic", queues);
+      env.unblock_port(1);
+      env.settle();
+      env.check_counters("after commits in traffic", queues);
+      env.finish_traffic();
+      tb_check(sht_model_stat(STAT_DROPS) > 0 && sht_model_stat(STAT_ADMITS) > 0,
+               "commits in traffic exercised no drop or no admit");
+    endtask
+  endclass
+
+  class test_dwrr_shares extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int quanta[3] = '{1000, 2000, 4000};
+      longint window = 200000;
+      longint warmup = 20000;
+      longint t0;
+      longint bytes[3];
+      longint total = 0;
+      void'($value$plusargs("CYCLES=%d", window));
+      setup_standard(12000);
+      for (int i = 0; i < 3; i++) env.firmware.set_queue(i, 0, 12000, 0, 0, 1'b0, quanta[i]);
+      env.firmware.commit();
+
+      // each queue offered 60% of port 0, so all three stay backlogged
+      fork
+        begin
+          real tokens[3] = '{0.0, 0.0, 0.0};
+          longint stop = cycle + warmup + window;
+          sht_packet next[3];
+          for (int i = 0; i < 3; i++) next[i] = env.make(0, 0, i, $urandom_range(64, 1500));
+          while (cycle < stop) begin
+            @(negedge env.ctl.clk);
+            for (int i = 0; i < 3; i++) begin
+              tokens[i] += 0.6 * env.egress.mac[0].bytes_per_cycle;
+              if (tokens[i] >= real'(next[i].length + WIRE_OVERHEAD)) begin
+                tokens[i] -= real'(next[i].length + WIRE_OVERHEAD);
+                env.send(next[i]);
+                next[i] =
+                    env.make($urandom_range(5), $urandom_range(7), i, $urandom_range(64, 1500));
+              end
+            end
+          end
+        end
+      join_none
+      env.wait_cycles(int'(warmup));
+      t0 = cycle;
+      env.wait_cycles(int'(window));
+      wait fork;
+      env.settle();
+      for (int i = 0; i < 3; i++) begin
+        bytes[i] = sht_model_bytes(BYTES_QUEUE, i, t0, t0 + window);
+        total += bytes[i];
+      end
+      for (int i = 0; i < 3; i++) begin
+        real share = real'(bytes[i]) / real'(total);
+        real weight = real'(quanta[i]) / 7000.0;
+        $display("queue %0d: quantum %0d, %0d bytes, share %0.4f, weight %0.4f", i, quanta[i],
+                 bytes[i], share, weight);
+        tb_check(share >= 0.98 * weight && share <= 1.02 * weight, $sformatf(
+                 "queue %0d byte share %0.4f outside 2%% of its weight %0.4f over cycles %0d to %0d",
+                 i,
+                 share,
+                 weight,
+                 t0,
+                 t0 + window
+                 ));
+      end
+      env.check_counters("after the weighted run");
+      env.finish_traffic();
+    endtask
+  endclass
+
+  class test_stats_counters extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{64, 65, 66, 67, 128, 129, 256, 257};
+      bit [31:0] low;
+      bit [31:0] high;
+      setup_standard(4000);
+      env.firmware.set_wred(0, 2, 30, 3000);
+      for (int i = 0; i < 4; i++) env.firmware.set_queue(queues[i], 0, 24, 0, 0, 1'(i % 2));
+      env.firmware.set_global(1'b0, 1'b1);
+      env.firmware.commit();
+      env.block_port(1);
+      for (int i = 0; i < 300; i++)
+        env.send(env.make(
+                 $urandom_range(
+                     5
+                 ),
+                 $urandom_range(
+                     7
+                 ),
+                 queues[$urandom_range(
+                     7
+                 )],
+                 $urandom_range(
+                     64, 700
+                 ),
+                 1'($urandom_range(
+                     1))
+                 ));
+      env.settle();
+      env.finish_traffic();
+
+      // statistics against the egress record and the model's decisions
+      foreach (queues[i]) begin
+        int q = queues[i];
+        env.apb.read(REG_STATS + 20'(32 * q), low);
+        env.apb.read(REG_STATS + 20'(32 * q + 4), high);
+        tb_check(
+            {high, low} == 64'(env.egress.queue_packets[q]), $sformatf(
+            "STATS_PKTS[%0d] is %0d, %0d packets left", q, {high, low}, env.egress.queue_packets[q]
+            ));
+        env.apb.read(REG_STATS + 20'(32 * q + 8), low);
+        env.apb.read(REG_STATS + 20'(32 * q + 12), high);
+        tb_check(
+            {high, low} == 64'(env.egress.queue_bytes[q]), $sformatf(
+            "STATS_BYTES[%0d] is %0d, %0d bytes left", q, {high, low}, env.egress.queue_bytes[q]));
+        env.apb.read(REG_STATS + 20'(32 * q + 16), low);
+        tb_check(low == 32'(sht_model_counter(CNT_STATS_DROPS, q)), $sformatf(
+                 "STATS_DROPS[%0d] is %0d, model expects %0d",
+                 q,
+                 low,
+                 sht_model_counter(
+                     CNT_STATS_DROPS, q
+                 )
+                 ));
+        env.apb.read(REG_STATS + 20'(32 * q + 20), low);
+        tb_check(low == 32'(sht_model_counter(CNT_STATS_MARKS, q)), $sformatf(
+                 "STATS_MARKS[%0d] is %0d, model expects %0d",
+                 q,
+                 low,
+                 sht_model_counter(
+                     CNT_STATS_MARKS, q
+                 )
+                 ));
+      end
+      tb_check(sht_model_stat(STAT_DROPS) > 0 && sht_model_stat(STAT_MARKS) > 0,
+               "no drop or no mark to count");
+    endtask
+  endclass
+
+  class test_incast_lossless extends sht_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    // headroom formula of the specification, in cells
+    function int headroom_cells(real port_gbps, real pause_ns);
+      real bytes = port_gbps * 1.0e9 / 8.0 * (pause_ns + 27.8) * 1.0e-9;
+      return 2 * int'($ceil(bytes / 85.0)) + 2 * 144;
+    endfunction
+
+    virtual task body();
+      int prio = 3;
+      int xoff_cells = 200;
+      int xon_cells = 150;
+      int pause_cycles = 575;
+      real pause_ns = 1000.0;
+      int sizes[$] = '{64, 65, 65, 65, 66, 129, 1500};
+      bit [47:0] history[1024];
+      longint stop;
+      int queues[$] = '{0, 1, 2, 3};
+      void'($value$plusargs("PAUSE_CYCLES=%d", pause_cycles));
+      pause_ns = real'(pause_cycles) * 1.0e9 / CLOCK_HZ;
+      setup_standard(8000);
+      env.firmware.set_prio_pool(prio, 1);
+      env.firmware.set_pool(1, 5 * (xoff_cells + 144) + 200);
+      for (int port = 1; port < 6; port++) begin
+        env.firmware.set_class_mode(port, 8'(1 << prio));
+        env.firmware.set_iclass(port * 8 + prio, xoff_cells, xon_cells, headroom_cells(
+                                port_rate_gbps(port), pause_ns));
+      end
+      env.firmware.commit();
+
+      // the peers stop sending a class one pause delay after its XOFF
+      foreach (history[i]) history[i] = '0;
+      stop = cycle + 40000;
+      fork
+        while (cycle < stop + 2000) begin
+          @(negedge env.ctl.clk);
+          history[cycle%1024] = env.eg_vif.pfc_xoff;
+        end
+        begin
+          real tokens[6] = '{0.0, 0.0, 0.0, 0.0, 0.0, 0.0};
+          int next_length[6];
+          foreach (next_length[p]) next_length[p] = sizes[$urandom_range(sizes.size()-1)];
+          while (cycle < stop) begin
+            @(negedge env.ctl.clk);
+            for (int port = 1; port < 6; port++) begin
+              bit paused = history[(cycle-pause_cycles)%1024][port*8+prio];
+              tokens[port] += env.egress.mac[port].bytes_per_cycle;
+              if (paused) tokens[port] = 0.0;
+              else if (tokens[port] >= real'(next_length[port] + WIRE_OVERHEAD)) begin
+                tokens[port] -= real'(next_length[port] + WIRE_OVERHEAD);
+                env.send(env.make(port, prio, queues[$urandom_range(3)], next_length[port]));
+                next_length[port] = sizes[$urandom_range(sizes.size()-1)];
+              end
+            end
+          end
+        end
+      join
+      env.settle();
+      env.check_counters("after the incast", queues);
+      env.finish_traffic();
+      tb_check(
+          sht_model_stat(STAT_DROP_REASON + 5) == 0, $sformatf(
+          "%0d lossless copies dropped for lack of headroom", sht_model_stat(STAT_DROP_REASON + 5)
+          ));
+      tb_check(sht_model_stat(STAT_XOFF_CHECKS) > 0, "XOFF never crossed during the incast");
+      $display("incast: %0d packets, %0d XOFF edges timed", env.egress.packets_received,
+               sht_model_stat(STAT_XOFF_CHECKS));
+    endtask
+  endclass
+
+  function automatic sht_test create_test(string name, sht_env env);
+    test_smoke smoke;
+    test_line_rate line_rate;
+    test_egress_backpressure egress_backpressure;
+    test_credit_starve credit_starve;
+    test_static_threshold_drop static_threshold_drop;
+    test_guarantee_under_aggressor guarantee_under_aggressor;
+    test_jumbo_exact_fit jumbo_exact_fit;
+    test_length_errors length_errors;
+    test_reset_mid_traffic reset_mid_traffic;
+    test_counters_64_65_66 counters_64_65_66;
+    test_release_latency release_latency;
+    test_wred_ecn wred_ecn;
+    test_xoff_xon xoff_xon;
+    test_commit_in_traffic commit_in_traffic;
+    test_dwrr_shares dwrr_shares;
+    test_stats_counters stats_counters;
+    test_incast_lossless incast_lossless;
+    int size;
+    case (name)
+      "smoke": begin
+        smoke = new(name, env);
+        return smoke;
+      end
+      "egress_backpressure": begin
+        egress_backpressure = new(name, env);
+        return egress_backpressure;
+      end
+      "credit_starve": begin
+        credit_starve = new(name, env);
+        return credit_starve;
+      end
+      "static_threshold_drop": begin
+        static_threshold_drop = new(name, env);
+        return static_threshold_drop;
+      end
+      "guarantee_under_aggressor": begin
+        guarantee_under_aggressor = new(name, env);
+        return guarantee_under_aggressor;
+      end
+      "jumbo_exact_fit": begin
+        jumbo_exact_fit = new(name, env);
+        return jumbo_exact_fit;
+      end
+      "length_errors": begin
+        length_errors = new(name, env);
+        return length_errors;
+      end
+      "reset_mid_traffic": begin
+        reset_mid_traffic = new(name, env);
+        return reset_mid_traffic;
+      end
+      "counters_64_65_66": begin
+        counters_64_65_66 = new(name, env);
+        return counters_64_65_66;
+      end
+      "release_latency": begin
+        release_latency = new(name, env);
+        return release_latency;
+      end
+      "wred_ecn": begin
+        wred_ecn = new(name, env);
+        return wred_ecn;
+      end
+      "incast_lossless": begin
+        incast_lossless = new(name, env);
+        return incast_lossless;
+      end
+      "stats_counters": begin
+        stats_counters = new(name, env);
+        return stats_counters;
+      end
+      "dwrr_shares": begin
+        dwrr_shares = new(name, env);
+        return dwrr_shares;
+      end
+      "commit_in_traffic": begin
+        commit_in_traffic = new(name, env);
+        return commit_in_traffic;
+      end
+      "xoff_xon": begin
+        xoff_xon = new(name, env);
+        return xoff_xon;
+      end
+      "line_rate": begin
+        if (!$value$plusargs("SIZE=%d", size)) size = 0;
+        line_rate = new(name, env, size);
+        return line_rate;
+      end
+      "line_rate_mix": begin
+        line_rate = new(name, env, 0);
+        return line_rate;
+      end
+      default: begin
+        if (name.substr(0, 9) == "line_rate_" && name.len() > 10) begin
+          size = name.substr(10, name.len() - 1).atoi();
+          if (size >= 64 && size <= 9216) begin
+            line_rate = new(name, env, size);
+            return line_rate;
+          end
+        end
+        return null;
+      end
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,4 @@
+sht_tb_if.sv
+sht_tb_pkg.sv
+sht_tb_tests_pkg.sv
+tb_top.sv

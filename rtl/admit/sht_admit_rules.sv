@@ -62,11 +62,14 @@ module sht_admit_rules
   end
 
 `ifndef SYNTHESIS
+  // inputs are unknown before the first reset, so the checks wait for known values
   always_comb begin
-    a_admit_matches : assert (o_admit == (o_decision != DEC_DROP));
-    a_drop_has_reason : assert ((o_decision == DEC_DROP) == (o_reason != DROP_NONE));
-    a_lossless_not_thresholds :
-    assert (!i_lossless || !(o_reason inside {DROP_POOL, DROP_THRESH, DROP_WRED}));
+    if (!$isunknown({o_admit, o_decision, o_reason, i_lossless})) begin
+      a_admit_matches : assert (o_admit == (o_decision != DEC_DROP));
+      a_drop_has_reason : assert ((o_decision == DEC_DROP) == (o_reason != DROP_NONE));
+      a_lossless_not_thresholds :
+      assert (!i_lossless || !(o_reason inside {DROP_POOL, DROP_THRESH, DROP_WRED}));
+    end
   end
 `endif
 

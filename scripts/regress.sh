@@ -19,8 +19,10 @@ while read -r unit test seed args; do
   case "$unit" in ''|'#'*) continue ;; esac
   tag=${args:+_$(echo "$args" | tr -c 'A-Za-z0-9=\n' '_')}
   log="$build/sim/${unit}_${test}_${seed}${tag}.log"
+  four_state=
+  [[ " $args " == *" +FOUR_STATE "* ]] && four_state=1
   if make --no-print-directory test UNIT="$unit" TEST="$test" SEED="$seed" SIM_ARGS="$args" \
-      SIM_TAG="$tag" > "$log.run" 2>&1 \
+      SIM_TAG="$tag" FOUR_STATE="$four_state" > "$log.run" 2>&1 \
       && ! grep -q -E '^(FAIL|Error|%Error)' "$log.run"; then
     result=pass
   else

@@ -28,7 +28,7 @@ while read -r unit test seed args; do
   else
     result=fail
   fi
-  if grep -q -E "^$unit $test $seed( |$)" "$known" 2>/dev/null; then
+  if grep -q -E "^$unit $test $seed([ :]|$)" "$known" 2>/dev/null; then
     if [ $result = fail ]; then
       known_failed=$((known_failed + 1))
       echo "KNOWN-FAIL $unit $test seed $seed"

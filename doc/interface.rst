@@ -992,7 +992,9 @@ A request carries queue q, ingress class k = port x 8 + priority, n cells and
 the ``ecn_capable`` bit E. The configuration is the active one in the cycle of
 the decision. L is bit ``prio`` of ``CLASS_MODE[port]``, p is the pool that
 ``PRIO_POOL`` gives for ``prio``, and the queue's fields come from the active
-bank of the per-queue table. The first rule that applies decides.
+bank of the per-queue table. The cycle of the decision of a unicast packet is
+the cycle in which its first beat is accepted on the ingress stream. The first
+rule that applies decides.
 
 #. If D >= 65,536 - (L ? 0 : ``DESC_RESERVE``), drop with reason ``DESC``.
 #. If M_q < ``MIN``\ :sub:`q`, admit and charge ``MIN``.

@@ -296,20 +296,34 @@ Design review findings
      - spill and refill tests
      - not yet written
    * - S2
-     - xoff_xon
+     - xoff_xon; admission unit test xon_after_headroom
      - written, without the pause path
    * - S4
-     - jumbo_exact_fit, static_threshold_drop
+     - jumbo_exact_fit, static_threshold_drop; admission unit test
+       buffer_overcommit
      - written
    * - S5
-     - incast_lossless
+     - incast_lossless; admission unit test headroom_65b
      - written
+   * - D1, D2, D3
+     - line_rate_64 to 66; dequeue unit tests single, burst64, agg64, agg129;
+       scheduler unit test port_rate4
+     - written
+   * - M1, M2
+     - protocol models; queue manager unit test same_queue
+     - written for the queue manager. The spill part waits for spill
 
 Tests not yet written or not in the list
 ----------------------------------------
 
-The tests below are not yet written, or are written and kept out of
-``dv/tests/list.txt`` until their feature lands.
+The tests below are not yet written, or are written and listed in
+``dv/tests/known_failures.txt`` until their feature lands. The names of the
+tests for the review findings and the protocol model counterexamples are fixed
+now: close_with_staged_packet (R2), lossless_commit_in_flight (R3),
+mcast_lossless_incast (R4), header_read_error (R5), header_read_error_mid_spill
+(M1), incast_then_steady (R7), spill_100g_500ns and spill_25g_no_gap (R9),
+dram_pool_return (R12), refill_pool_deadlock (S1), partial_block_flush (S3) and
+bresp_stale_block (S6). They are written with spill and refill.
 
 .. list-table::
    :header-rows: 1
@@ -333,14 +347,15 @@ The tests below are not yet written, or are written and kept out of
      - the hierarchical scheduler and shapers are not built. The model already
        records bytes per queue, class and port for these windows
    * - dwrr_shares (queue level, written)
-     - kept out of the test list until the hierarchical scheduler lands. Three
+     - in the test list as a known failure until the hierarchical scheduler
+       lands. Three
        backlogged queues with quanta of 1,000, 2,000 and 4,000 bytes must get
        byte shares within 2% of 1/7, 2/7 and 4/7 over a 200,000-cycle window.
        The flat scheduler now gives each about one third
    * - dynamic-threshold settling within 1% of the formula
      - needs long runs with steady overload per pool
    * - stats_counters (written)
-     - kept out of the test list until the statistics land. It checks
+     - in the test list as a known failure until the statistics land. It checks
        ``STATS_PKTS`` and ``STATS_BYTES`` against the egress record and
        ``STATS_DROPS`` and ``STATS_MARKS`` against the model. The registers
        read 0 now

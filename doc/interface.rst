@@ -1542,7 +1542,9 @@ paused, its shaper is enabled, its PIR bucket is non-negative and its CIR bucket
 is negative. A class is paused when it is lossless and its bit of
 ``i_pfc_pause`` is set.
 
-Each port holds at most one selection. A port without one selects among its
+Each port holds at most one selection and one look-ahead, which becomes the
+selection when the selection is launched. A port never launches in two
+consecutive cycles. A port without a selection selects among its
 eight classes in the first pass, and when none is eligible there, in the second
 pass. In each pass strict classes (``ECLASS_CFG.STRICT``) come first, lowest
 index first, and weighted classes share by deficit round robin with
@@ -1552,7 +1554,8 @@ packet length. A held selection is dropped, with no deficit or bucket charged,
 when its class becomes paused or its PIR bucket becomes negative, and the port
 then selects again. A held selection or a candidate is not replaced when a
 child of higher precedence becomes eligible, so such a child waits for at most
-one packet at each level.
+one packet at each level. A look-ahead is dropped together with the held
+selection.
 
 Port level
 ~~~~~~~~~~

@@ -41,8 +41,8 @@ Units
    * - scheduler
      - ``sht_sched``
      - backlog bitmap, queue-to-port map rebuilt from the class ranges,
-       pipelined rotating find-first-set, one held selection and one look-ahead
-       per port, port credits, launch round robin
+       pipelined rotating find-first-set, a hold and a look-ahead per port,
+       port credits, launch round robin
    * - dequeue
      - ``sht_deq``
      - descriptor reservation queue, two walking slots, four-entry skid store,
@@ -190,12 +190,44 @@ Scheduler
 ---------
 
 Events from the queue manager set and clear the backlog bitmap and write the
-head bytes. Per port, a search over the queues mapped to that port runs in three
-stages (port round robin and block find-first-set, then the queue within the
-block and the head bytes, then the beats), and its result goes to the port's
-hold or look-ahead. A port is eligible when its hold fits its credits, the
-dequeue can take a launch, and the queue was not launched in the last two
-cycles. One launch per cycle is chosen over ports by round robin.
+head bytes, which are kept in two 1R1W tables (one written by enqueue events,
+one by dequeue events) with a bitmap that marks the newer copy. Each port keeps
+a hold, one look-ahead and the number of the last queue it selected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Stage
+     - Cycle
+     - Work
+   * - S1
+     - s
+     - round robin over ports that need a selection; candidates are the
+       backlogged queues of the port that are not held, not launched and
+       waiting for their event, and not in S3, with this cycle's events
+       included; first candidate per 32-queue block after the last selection
+   * - S2
+     - s+1
+     - first block, queue number, head-byte tables read
+   * - S3
+     - s+2
+     - head bytes with event bypass, beats, result into the hold or the
+       look-ahead
+   * - launch
+     - t
+     - a port is eligible when its hold fits its credits, the dequeue has
+       room, and the port did not launch in the previous cycle; one launch per
+       cycle by round robin over ports
+   * - charge
+     - t+1
+     - credits reduced by the launched beats
+
+A search of a port can start every other cycle, and the next search starts
+while the previous one is in S3, so a port with two or more backlogged queues
+can launch every other cycle. A lone queue that stays backlogged is put back
+into its port's hold by its own dequeue event, which keeps it at one launch
+every three cycles.
 
 Dequeue
 -------

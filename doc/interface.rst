@@ -1287,7 +1287,8 @@ on the active configuration.
      - ``SPILLING``
      - A lossy packet is enqueued, spill is enabled, O_q > ``SPILL_TH``\ :sub:`q`
        and four DRAM blocks can be allocated for a new segment. That packet is
-       the first packet of T.
+       the first packet of T. Spill enable and O_q are those of the packet's
+       admission decision, with O_q counted after its own charge.
    * - ``SPILLING``
      - ``CLOSING``
      - Any of these holds: O_q + DQ_q < ``SPILL_EXIT``\ :sub:`q`, spill is
@@ -1296,9 +1297,13 @@ on the active configuration.
        ingress class is lossless in the active configuration.
    * - ``CLOSING``
      - ``SPILLING``
-     - A lossy packet is enqueued, S has not drained, spill is enabled,
-       O_q > ``SPILL_TH``\ :sub:`q`, the DRAM pool is not empty and the head of
-       T is a lossy packet. The segment continues where it stopped.
+     - A lossy packet is enqueued, T has not been spliced, spill is enabled,
+       O_q > ``SPILL_TH``\ :sub:`q` (as for ``NORMAL``) and four DRAM blocks can
+       be allocated. The segment continues where it stopped. When the head of
+       T is lossless, the spill engine closes the queue again at its next pop.
+       A splice that the spill engine issued for a queue that has become
+       ``SPILLING`` again in the meantime is not carried out, and the queue stays
+       ``SPILLING`` with its segment.
    * - ``CLOSING``
      - ``NORMAL``
      - S has drained. The blocks allocated ahead are returned, T is spliced
@@ -1440,17 +1445,17 @@ the refill pool until it is launched and it is never lossless.
 
 The landing reserve prevents a deadlock in which partly landed jumbo packets of
 several queues fill the ordinary part of the refill pool and none can complete.
-R counts the ordinary cells and the lent cells L together. An ordinary
-reservation is made while R - L + r <= ``REFILL_POOL_SIZE`` -
+An ordinary reservation is made while R + r <= ``REFILL_POOL_SIZE`` -
 ``LANDING_RESERVE``. When it fails for a queue that has committed the first
-cells of a packet but not its last cell, that queue may reserve from the
-landing reserve instead, while L + r <= ``LANDING_RESERVE`` and no other queue
-holds lent cells. Lent cells return to the reserve when they are freed at
-commit, when their packet is launched, or when their segment is abandoned, and
-the queue holds the loan until L is back to zero. ``LANDING_RESERVE`` is 160
-cells, the slots of the 20 bursts that one 144-cell packet can touch, so the
-borrowing queue can always complete its packet. ``REFILL_POOL_SIZE`` must be
-at least 288 cells while any queue has spill enabled.
+cells of a packet but not its last cell, that queue may take the loan, provided
+no other queue holds it and R <= ``REFILL_POOL_SIZE`` - ``LANDING_RESERVE``.
+The loan holder reserves while R + r <= ``REFILL_POOL_SIZE``. It keeps the
+loan until the burst with the last cell of that packet commits, or until its
+segment is abandoned. ``LANDING_RESERVE`` is 160 cells, the slots of the 20
+bursts that one 144-cell packet can touch, so the holder can always complete
+its packet. The cells it used leave R when that packet is launched, after
+which the next queue can take the loan. ``REFILL_POOL_SIZE`` must be at least
+288 cells while any queue has spill enabled.
 
 DRAM blocks
 -----------

@@ -53,9 +53,10 @@ Units
        multicast tables with background refresh, status, interrupts and
        counters
 
-Spill, refill, the DRAM block manager, the spill arbiter, multicast
-replication, shapers and statistics are not built yet. Their ports on the cell
-buffer and queue manager exist and are tied off in ``sht_top``.
+The migration units are ``sht_spill`` (spill engine and segment owner),
+``sht_refill`` (refill engine), ``sht_dram_blk`` (DRAM block manager) and
+``sht_dram_arb`` (DRAM arbiter and AXI4 master). Their connections are given
+under Migration below.
 
 Latencies between units
 -----------------------
@@ -239,3 +240,88 @@ from the queue head or from a returned link, the two slots alternate, and a
 packet of a port whose earlier packet is still walking issues no read until that
 packet has issued its last. Read data returns in order into the skid store,
 which drives the egress stream.
+
+Migration
+---------
+
+The spill engine owns every segment. It starts one when the queue manager
+reports a queue entering ``SPILLING``, decides every later state change, and
+sends the queue manager a command for each: close, splice when S has drained,
+or abandon. The queue manager owns the state itself, because enqueues are
+routed by it, and reports each change and each append to T back as a
+migration event. Refill reads the blocks that the spill engine reports written
+and reports each block back when its last burst has committed. The arbiter
+picks which queue uses DRAM next and grants it to refill or to the spill
+engine, and it multiplexes the AXI channels of the three DRAM users.
+
+Every unit that needs per-queue configuration has its own read port of the
+active per-queue table in the registers (``NUM_QCFG_RD`` ports, one-cycle read
+latency), so no unit waits for another.
+
+.. list-table:: Connections between the migration units
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Net
+     - From, to
+     - Meaning
+   * - ``enq.spill``
+     - admission via ingress, queue manager
+     - the copy is lossy, spill is enabled for its queue and O_q after its
+       charge is above ``SPILL_TH``
+   * - ``mig_evt`` (``mig_evt_t``)
+     - queue manager, spill
+     - one per cycle at most: append to T (with the packet's cells), start,
+       re-spill, closed, spliced, splice refused
+   * - ``mig_cmd`` (``mig_cmd_t``), ready
+     - spill, queue manager
+     - close, splice (carried out only while ``CLOSING``), abandon (splice from
+       either state); the queue manager answers with an event
+   * - ``dram_room``
+     - block manager, queue manager
+     - at least four blocks can be allocated, used for start and re-spill
+   * - ``sp_req`` (``sp_req_t``), ready
+     - spill, queue manager
+     - peek or pop of the head of T on the dequeue side; the answer
+       ``sp_resp`` comes ``QM_LAUNCH_LAT`` cycles later, and a pop also sends
+       its release with ``spill`` set to admission
+   * - ``evt_enq``, ``evt_deq`` with ``h_cells``
+     - queue manager, scheduler and refill
+     - cells held in H after the operation
+   * - ``rfa`` (``qm_enq_t``), ready
+     - refill, queue manager
+     - append of a committed packet to H
+   * - ``seg_start`` (``seg_start_t``)
+     - spill, refill
+     - the first ``BLK_AHEAD`` blocks of a new segment
+   * - ``blk_written`` (qid)
+     - spill, refill
+     - the next block of the segment is written, with its own and every
+       earlier write response back
+   * - ``blk_done`` (qid)
+     - refill, spill
+     - the last burst of a block has committed, and refill has freed the block
+   * - ``abandon_req`` (qid), ``abandon`` (qid)
+     - refill to spill, spill to refill
+     - a header read failed twice; the spill engine abandons the segment and
+       tells refill to flush the queue
+   * - ``rf_work``, ``sp_work`` (bit per queue)
+     - refill, spill, arbiter
+     - the queue has a burst that can be issued, or may take a spill turn
+   * - grant, result
+     - arbiter, refill or spill
+     - a granted queue is served once; the result says whether a burst was
+       issued or a turn taken, so the arbiter charges the deficit only then
+   * - ``alloc`` request and answer, ``free``
+     - spill and refill, block manager
+     - one allocation outstanding; frees from spill (blocks ahead) and refill
+       (committed blocks)
+   * - ``rf_evt`` (``rf_evt_t``), ready
+     - refill and spill, admission
+     - reservation (answered the next cycle), commit, class DRAM release,
+       abandon
+   * - AXI sub-channels
+     - spill, refill, block manager, arbiter
+     - spill writes with IDs 0 to 31, refill reads with its tag as ID, ring
+       bursts with ID 64; the arbiter gives ring bursts priority and keeps W in
+       AW order

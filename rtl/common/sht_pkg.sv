@@ -191,15 +191,17 @@ package sht_pkg;
     logic last_copy;
   } adm_req_t;
 
+  // spill: lossy copy, spill enabled for the queue, occupancy after it above SPILL_TH
   typedef struct packed {
     decision_e decision;
     drop_reason_e reason;
     charge_e charge;
     pool_t pool;
     logic lossless;
+    logic spill;
   } adm_dec_t;
 
-  // release of one packet's charges, also used for discards
+  // release of one packet's charges, also used for discards; spill marks a spill pop
   typedef struct packed {
     qid_t qid;
     iclass_t iclass;
@@ -209,6 +211,7 @@ package sht_pkg;
     logic lossless;
     logic class_release;
     logic desc;
+    logic spill;
   } adm_rel_t;
 
   // beat held by ingress until its decision is known
@@ -227,17 +230,19 @@ package sht_pkg;
     iclass_t iclass;
   } ing_beat_t;
 
-  // enqueue into the queue manager
+  // enqueue into the queue manager; spill is the admission flag of the copy
   typedef struct packed {
     qid_t  qid;
+    logic  spill;
     desc_t desc;
   } qm_enq_t;
 
-  // queue state after an operation, towards the scheduler
+  // queue state after an operation, towards the scheduler and refill
   typedef struct packed {
     qid_t qid;
     logic backlog;
     pkt_bytes_t head_bytes;
+    cell_cnt_t h_cells;
   } qm_evt_t;
 
   // launched packet towards dequeue
@@ -246,6 +251,99 @@ package sht_pkg;
     port_t port;
     desc_t desc;
   } launch_t;
+
+  // migration between units
+  typedef logic [DRAM_BLK_W-1:0] dram_blk_t;
+  typedef logic [$clog2(MAX_READ_TAGS)-1:0] rd_tag_t;
+  typedef logic [$clog2(MAX_WRITE_BURSTS)-1:0] wr_slot_t;
+  typedef logic [$clog2(DRAM_BURST_BEATS+1)-1:0] burst_cells_t;
+
+  localparam int unsigned BLK_AHEAD = 4;
+  localparam int unsigned LANDING_RESERVE = 160;
+  localparam int unsigned REFILL_BURSTS_MAX = 16;
+  localparam logic [AXI_ID_W-1:0] AXI_RING_ID = AXI_ID_W'(64);
+
+  // queue manager to spill engine, one per migration change or T append
+  typedef enum logic [2:0] {
+    MEV_T_APPEND = 3'd0,
+    MEV_START = 3'd1,
+    MEV_RESPILL = 3'd2,
+    MEV_CLOSED = 3'd3,
+    MEV_SPLICED = 3'd4,
+    MEV_SPLICE_REFUSED = 3'd5
+  } mig_evt_e;
+
+  typedef struct packed {
+    mig_evt_e kind;
+    qid_t qid;
+    pkt_cells_t cells;
+    logic lossless;
+  } mig_evt_t;
+
+  // spill engine to queue manager, enqueue side
+  typedef enum logic [1:0] {
+    MCMD_CLOSE = 2'd0,
+    MCMD_SPLICE = 2'd1,
+    MCMD_ABANDON = 2'd2
+  } mig_cmd_e;
+
+  typedef struct packed {
+    mig_cmd_e kind;
+    qid_t qid;
+  } mig_cmd_t;
+
+  // spill engine to queue manager, dequeue side: peek or pop the head of T
+  typedef struct packed {
+    logic pop;
+    qid_t qid;
+  } sp_req_t;
+
+  typedef struct packed {
+    logic pop;
+    logic empty;
+    qid_t qid;
+    desc_t desc;
+  } sp_resp_t;
+
+  // spill engine to refill: the first blocks of a new segment
+  typedef struct packed {
+    qid_t qid;
+    dram_blk_t [BLK_AHEAD-1:0] blocks;
+  } seg_start_t;
+
+  // refill and spill to admission
+  typedef enum logic [1:0] {
+    RFE_RESERVE = 2'd0,
+    RFE_COMMIT = 2'd1,
+    RFE_CLASS = 2'd2,
+    RFE_ABANDON = 2'd3
+  } rf_evt_e;
+
+  // reserve: cells = r, loan; commit: cells = r - m, landed = m, pkts = a;
+  // class: iclass, landed = cells of that class; abandon: big = refill cells of q
+  typedef struct packed {
+    rf_evt_e kind;
+    qid_t qid;
+    iclass_t iclass;
+    burst_cells_t cells;
+    burst_cells_t landed;
+    burst_cells_t pkts;
+    logic loan;
+    cell_cnt_t big;
+  } rf_evt_t;
+
+  // read ports of the active per-queue configuration, one per client
+  localparam int unsigned NUM_QCFG_RD = 5;
+  localparam int unsigned QRD_ADMIT = 0;
+  localparam int unsigned QRD_SPILL = 1;
+  localparam int unsigned QRD_REFILL = 2;
+  localparam int unsigned QRD_ARB = 3;
+  localparam int unsigned QRD_SCHED = 4;
+
+  // queue chosen by the DRAM arbiter
+  typedef struct packed {
+    qid_t qid;
+  } dram_grant_t;
 
   // active configuration held in flops
   typedef struct packed {

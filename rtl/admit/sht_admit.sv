@@ -613,6 +613,7 @@ module sht_admit
       dec_out_r.charge <= s3_charge;
       dec_out_r.pool <= s3_pool_r;
       dec_out_r.lossless <= s3_lossless_r;
+      dec_out_r.spill <= 1'b0;
     end
     if (dec_r.valid && dec_r.admit) begin
       hist_qid_r <= dec_r.qid;

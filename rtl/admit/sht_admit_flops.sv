@@ -132,7 +132,7 @@ module sht_admit_flops
   end
 
   logic unused_rel;
-  assign unused_rel    = ^{i_rel.qid, i_rel.iclass, i_rel.class_release, i_rel.lossless};
+  assign unused_rel    = ^{i_rel.qid, i_rel.iclass, i_rel.class_release, i_rel.lossless, i_rel.spill};
 
   assign o_pool_used   = pool_r;
   assign o_refill_used = refill_r;

@@ -318,6 +318,7 @@ module sht_ingress
     if (writing && head.eop) begin
       eop_enq_nxt = '0;
       eop_enq_nxt.qid = head.qid;
+      eop_enq_nxt.spill = beat_dec.spill;
       eop_enq_nxt.desc.bytes = head.bytes;
       eop_enq_nxt.desc.cells = head.cells;
       eop_enq_nxt.desc.iclass = head.iclass;

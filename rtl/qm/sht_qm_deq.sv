@@ -256,6 +256,7 @@ module sht_qm_deq
     new_state.h_deq = ram_state.h_deq + PKT_CNT_W'(1);
 
     new_evt.qid = x_qid_r;
+    new_evt.h_cells = '0;
     new_evt.backlog = more || i_same_queue;
     if (more) begin
       new_evt.head_bytes = next.size.bytes;
@@ -360,6 +361,7 @@ module sht_qm_deq
   assign o_rel.lossless = out_desc_r.lossless;
   assign o_rel.class_release = 1'b1;
   assign o_rel.desc = 1'b1;
+  assign o_rel.spill = 1'b0;
 
 `ifndef SYNTHESIS
   a_launch_backlogged :

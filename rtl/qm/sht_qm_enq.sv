@@ -119,6 +119,9 @@ module sht_qm_enq
 
   // read ports, with the bypass sources picked a cycle early
   assign rd_qid = i_stat_rd ? i_stat_qid : i_enq.qid;
+
+  logic spill_unused;
+  assign spill_unused = i_enq.spill;
   assign hit_wr_nxt = x_valid_r && (x_qid_r == i_enq.qid);
   assign hit_last_nxt = wr_valid_r && (wr_qid_r == i_enq.qid);
   assign hit_deq_wr_nxt = i_deq_x_valid && (i_deq_x_qid == i_enq.qid);
@@ -237,6 +240,7 @@ module sht_qm_enq
     evt_r.qid <= x_qid_r;
     evt_r.backlog <= 1'b1;
     evt_r.head_bytes <= x_desc_r.bytes;
+    evt_r.h_cells <= '0;
 
     last_state_r <= wr_state;
     deq_last_h_deq_r <= i_deq_wr_count.h_deq;

@@ -154,6 +154,9 @@ module sht_sched
   qm_evt_t evt_enq_d1_data_r;
   logic evt_deq_d1_r;
   qm_evt_t evt_deq_d1_data_r;
+  logic h_cells_unused;
+
+  assign h_cells_unused = ^{evt_enq_d1_data_r.h_cells, evt_deq_d1_data_r.h_cells};
 
   // launch
   port_set_t eligible;

@@ -87,9 +87,9 @@ module sht_top
   logic adm_req_ready;
   logic adm_dec_valid;
   adm_dec_t adm_dec;
-  logic qcfg_rd_valid;
-  qid_t qcfg_rd_qid;
-  qcfg_t qcfg;
+  logic [NUM_QCFG_RD-1:0] qcfg_rd_valid;
+  qid_t qcfg_rd_qid[NUM_QCFG_RD];
+  qcfg_t qcfg[NUM_QCFG_RD];
   logic ing_rel_valid;
   adm_rel_t ing_rel;
   logic ing_rel_ready;
@@ -271,9 +271,9 @@ module sht_top
       .i_iclass_cfg       (iclass_cfg),
       .i_wred_cfg         (wred_cfg),
       .i_refill_pool_size (refill_pool_size),
-      .o_qcfg_rd_valid    (qcfg_rd_valid),
-      .o_qcfg_rd_qid      (qcfg_rd_qid),
-      .i_qcfg             (qcfg),
+      .o_qcfg_rd_valid    (qcfg_rd_valid[QRD_ADMIT]),
+      .o_qcfg_rd_qid      (qcfg_rd_qid[QRD_ADMIT]),
+      .i_qcfg             (qcfg[QRD_ADMIT]),
       .i_req_valid        (adm_req_valid),
       .i_req              (adm_req),
       .o_req_ready        (adm_req_ready),
@@ -420,6 +420,14 @@ module sht_top
   );
 
   assign o_pfc_xoff = xoff;
+
+  // per-queue configuration ports of the units not built yet
+  for (genvar r = 0; r < NUM_QCFG_RD; r++) begin : g_qcfg_idle
+    if (r != QRD_ADMIT) begin : g_idle
+      assign qcfg_rd_valid[r] = 1'b0;
+      assign qcfg_rd_qid[r] = '0;
+    end
+  end
 
   // dram master idle until spill and refill are built
   assign o_axi_awvalid = 1'b0;

@@ -28,9 +28,9 @@ module sht_regs
     output logic        o_commit,
 
     // per-queue table, active bank
-    input  logic  i_qcfg_rd_valid,
-    input  qid_t  i_qcfg_rd_qid,
-    output qcfg_t o_qcfg,
+    input  logic  [NUM_QCFG_RD-1:0] i_qcfg_rd_valid,
+    input  qid_t                    i_qcfg_rd_qid  [NUM_QCFG_RD],
+    output qcfg_t                   o_qcfg         [NUM_QCFG_RD],
 
     // multicast group table, active bank
     input  logic                  i_mcast_rd_valid,
@@ -121,12 +121,11 @@ module sht_regs
   qcfg_t qcfg_wdata;
   qcfg_t qcfg_wmask;
   qcfg_t qcfg_entry;
-  qcfg_t qcfg_active;
   logic qcfg_cleared;
   logic qcfg_busy;
   logic qcfg_done;
   logic [QCFG_W-1:0] qcfg_op_rdata;
-  logic [QCFG_W-1:0] qcfg_rd_data;
+  logic [QCFG_W-1:0] qcfg_rd_data[NUM_QCFG_RD];
 
   mcast_entry_t mcast_wdata;
   mcast_entry_t mcast_wmask;
@@ -136,7 +135,8 @@ module sht_regs
   logic mcast_busy;
   logic mcast_done;
   logic [MCAST_W-1:0] mcast_op_rdata;
-  logic [MCAST_W-1:0] mcast_rd_data;
+  logic [MCAST_W-1:0] mcast_rd_data[1];
+  logic [GROUP_W-1:0] mcast_rd_group[1];
 
   // register word to per-queue fields
   function automatic qcfg_t qcfg_place(logic [1:0] word, logic [APB_DATA_W-1:0] value);
@@ -334,7 +334,8 @@ module sht_regs
 
   sht_regs_table #(
       .DEPTH(NUM_QUEUES),
-      .WIDTH(QCFG_W)
+      .WIDTH(QCFG_W),
+      .NUM_RD(NUM_QCFG_RD)
   ) u_qcfg (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -370,7 +371,7 @@ module sht_regs
       .o_op_done (mcast_done),
       .o_op_rdata(mcast_op_rdata),
       .i_rd_valid(i_mcast_rd_valid),
-      .i_rd_index(i_mcast_rd_group),
+      .i_rd_index(mcast_rd_group),
       .o_rd_data (mcast_rd_data)
   );
 
@@ -385,9 +386,11 @@ module sht_regs
   );
 
   // read ports
-  assign qcfg_active = qcfg_t'(qcfg_rd_data);
-  assign o_qcfg = qcfg_active;
-  assign mcast_active = mcast_entry_t'(mcast_rd_data);
+  for (genvar r = 0; r < NUM_QCFG_RD; r++) begin : g_qcfg_rd
+    assign o_qcfg[r] = qcfg_t'(qcfg_rd_data[r]);
+  end
+  assign mcast_rd_group[0] = i_mcast_rd_group;
+  assign mcast_active = mcast_entry_t'(mcast_rd_data[0]);
 
   for (genvar c = 0; c < MAX_COPIES; c++) begin : g_copy
     assign o_mcast_copy_valid[c] = mcast_active[c][QID_W];

@@ -1,6 +1,7 @@
 module sht_regs_table #(
     parameter int unsigned DEPTH = 1024,
     parameter int unsigned WIDTH = 32,
+    parameter int unsigned NUM_RD = 1,
     localparam int unsigned AW = $clog2(DEPTH)
 ) (
     input logic i_clk,
@@ -19,10 +20,10 @@ module sht_regs_table #(
     output logic             o_op_done,
     output logic [WIDTH-1:0] o_op_rdata,
 
-    // active bank read port
-    input  logic             i_rd_valid,
-    input  logic [   AW-1:0] i_rd_index,
-    output logic [WIDTH-1:0] o_rd_data
+    // active bank read ports, each with its own copy of both banks
+    input  logic [NUM_RD-1:0] i_rd_valid,
+    input  logic [    AW-1:0] i_rd_index[NUM_RD],
+    output logic [ WIDTH-1:0] o_rd_data [NUM_RD]
 );
 
   localparam int unsigned NUM_BANKS = 2;
@@ -33,8 +34,8 @@ module sht_regs_table #(
   logic [AW-1:0] clear_index_nxt;
   logic active_bank_r;
   logic active_bank_nxt;
-  logic read_bank_r;
-  logic read_bank_nxt;
+  logic [NUM_RD-1:0] read_bank_r;
+  logic [NUM_RD-1:0] read_bank_nxt;
   logic refresh_read_r;
   logic refresh_read_nxt;
   logic [AW-1:0] refresh_index_r;
@@ -55,11 +56,11 @@ module sht_regs_table #(
   logic [WIDTH-1:0] copy_wdata;
   logic [WIDTH-1:0] copy_rdata;
 
-  logic [NUM_BANKS-1:0] bank_re;
+  logic [NUM_RD-1:0] bank_re[NUM_BANKS];
   logic [NUM_BANKS-1:0] bank_we;
   logic [AW-1:0] bank_waddr;
   logic [WIDTH-1:0] bank_wdata;
-  logic [WIDTH-1:0] bank_rdata[NUM_BANKS];
+  logic [WIDTH-1:0] bank_rdata[NUM_BANKS][NUM_RD];
 
   // sequencing
   always_comb begin
@@ -96,8 +97,10 @@ module sht_regs_table #(
       end
     end
 
-    if (i_rd_valid) begin
-      read_bank_nxt = active_bank_r;
+    for (int r = 0; r < NUM_RD; r++) begin
+      if (i_rd_valid[r]) begin
+        read_bank_nxt[r] = active_bank_r;
+      end
     end
   end
 
@@ -106,7 +109,7 @@ module sht_regs_table #(
       clearing_r <= 1'b1;
       clear_index_r <= '0;
       active_bank_r <= 1'b0;
-      read_bank_r <= 1'b0;
+      read_bank_r <= '0;
       refresh_read_r <= 1'b0;
       refresh_index_r <= '0;
       refresh_write_r <= 1'b0;
@@ -177,24 +180,29 @@ module sht_regs_table #(
     logic is_active;
 
     assign is_active  = (active_bank_r == 1'(b));
-    assign bank_re[b] = i_rd_valid && is_active;
     assign bank_we[b] = clearing_r || (!is_active && (op_write || refresh_write_r));
 
-    sht_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
-    ) u_bank (
-        .i_clk  (i_clk),
-        .i_re   (bank_re[b]),
-        .i_raddr(i_rd_index),
-        .o_rdata(bank_rdata[b]),
-        .i_we   (bank_we[b]),
-        .i_waddr(bank_waddr),
-        .i_wdata(bank_wdata)
-    );
+    for (genvar r = 0; r < NUM_RD; r++) begin : g_port
+      assign bank_re[b][r] = i_rd_valid[r] && is_active;
+
+      sht_ram_1r1w #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_bank (
+          .i_clk  (i_clk),
+          .i_re   (bank_re[b][r]),
+          .i_raddr(i_rd_index[r]),
+          .o_rdata(bank_rdata[b][r]),
+          .i_we   (bank_we[b]),
+          .i_waddr(bank_waddr),
+          .i_wdata(bank_wdata)
+      );
+    end
   end
 
-  assign o_rd_data = bank_rdata[read_bank_r];
+  for (genvar r = 0; r < NUM_RD; r++) begin : g_read
+    assign o_rd_data[r] = bank_rdata[read_bank_r[r]][r];
+  end
 
 `ifndef SYNTHESIS
   a_op_when_idle :
@@ -216,7 +224,8 @@ module sht_regs_table #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !o_busy && !op_phase_r)
   else $error("sht_regs_table: commit while a refresh or access runs");
   a_read_never_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> |bank_re);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rd_valid & ~(bank_re[0] | bank_re[1])) == '0);
   a_active_bank_read_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !clearing_r |-> !bank_we[active_bank_r]);
   a_refresh_length :

@@ -77,6 +77,14 @@ module tb_regs;
   logic qcfg_rd_valid;
   qid_t qcfg_rd_qid;
   qcfg_t qcfg;
+  qid_t qcfg_rd_qid_all[NUM_QCFG_RD];
+  qcfg_t qcfg_all[NUM_QCFG_RD];
+
+  // every read port reads the same entry and must return the same word
+  for (genvar r = 0; r < NUM_QCFG_RD; r++) begin : g_qcfg_port
+    assign qcfg_rd_qid_all[r] = qcfg_rd_qid;
+  end
+  assign qcfg = qcfg_all[0];
   logic mcast_rd_valid;
   logic [GROUP_W-1:0] mcast_rd_group;
   logic [MAX_COPIES-1:0] mcast_copy_valid;
@@ -135,9 +143,9 @@ module tb_regs;
       .o_wred_cfg         (wred_cfg),
       .o_refill_pool_size (refill_pool_size),
       .o_commit           (commit),
-      .i_qcfg_rd_valid    (qcfg_rd_valid),
-      .i_qcfg_rd_qid      (qcfg_rd_qid),
-      .o_qcfg             (qcfg),
+      .i_qcfg_rd_valid    ({NUM_QCFG_RD{qcfg_rd_valid}}),
+      .i_qcfg_rd_qid      (qcfg_rd_qid_all),
+      .o_qcfg             (qcfg_all),
       .i_mcast_rd_valid   (mcast_rd_valid),
       .i_mcast_rd_group   (mcast_rd_group),
       .o_mcast_copy_valid (mcast_copy_valid),
@@ -605,8 +613,10 @@ module tb_regs;
     if (init_done !== model_init_done()) fail("o_init_done");
     if (m_qcfg_check) begin
       checks++;
-      if (qcfg !== m_qcfg_expect) begin
-        fail($sformatf("o_qcfg %h expected %h", qcfg, m_qcfg_expect));
+      for (int r = 0; r < NUM_QCFG_RD; r++) begin
+        if (qcfg_all[r] !== m_qcfg_expect) begin
+          fail($sformatf("o_qcfg[%0d] %h expected %h", r, qcfg_all[r], m_qcfg_expect));
+        end
       end
     end
     if (m_mcast_check) begin

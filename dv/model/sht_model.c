@@ -29,6 +29,11 @@
 #define PROCESS_DELAY 1024
 #define XOFF_LAT_MAX 8
 #define MAX_PRINTED_ERRORS 25
+#define REFILL_BURSTS_MAX 16
+#define BURST_CELLS 8
+/* cells an abandoned segment may hold that never reached the bus: the block
+   being staged and the rest of the packet popped into it */
+#define UNSTAGED_MAX (31 + 144)
 
 enum { CHG_MIN = 0, CHG_POOL = 1, CHG_HDRM = 2, CHG_REFILL = 3 };
 enum {
@@ -64,6 +69,7 @@ typedef struct {
   int wred_profile[NUM_QUEUES];
   int wred_en[NUM_QUEUES];
   int qport[NUM_QUEUES];
+  int spill_en[NUM_QUEUES];
 } config_t;
 
 typedef struct {
@@ -106,6 +112,15 @@ typedef struct {
   int compared;
   int released;
   int corrected;
+
+  int spilled;
+  long long spill_bound;
+  int popped;
+  int landed;
+  int landing_applied;
+  int appended;
+  int dram_err;
+  int lost;
 } packet_t;
 
 typedef struct {
@@ -199,6 +214,17 @@ static long long len_err_count;
 static long long mcast_discard_count;
 static long long qid_err_count;
 static long long lossless_drop_count;
+
+static long long refill_used;
+static long long dram_cells[NUM_QUEUES];
+static long long dram_class[NUM_ICLASS];
+static vector_t spill_events;
+static int spill_ptr;
+static int spill_queue[NUM_QUEUES];
+static vector_t spill_list;
+static long long abandon_cycle[NUM_QUEUES];
+static int abandons[NUM_QUEUES];
+static int lost_unstaged[NUM_QUEUES];
 static vector_t scratch;
 
 static void push(vector_t *v, int x) {
@@ -283,6 +309,7 @@ static void decode(config_t *c) {
     c->wred_profile[i] = (int)((mode >> 4) & 3u);
     c->wred_en[i] = (int)((mode >> 6) & 1u);
     c->qport[i] = -1;
+    c->spill_en[i] = (int)((g >> 2) & 1u) && (int)((mode >> 7) & 1u);
   }
   for (i = 0; i < NUM_ECLASS; i++) {
     int q;
@@ -299,12 +326,18 @@ static const config_t *config_at(long long cycle) {
 }
 
 static void add_config(long long start) {
+  int i;
   if (config_count == config_size) {
     config_size = config_size ? 2 * config_size : 8;
     configs = (config_t *)realloc(configs, (size_t)config_size * sizeof(config_t));
   }
   decode(&configs[config_count]);
   configs[config_count].start = start;
+  for (i = 0; i < NUM_QUEUES; i++)
+    if (configs[config_count].spill_en[i] && !spill_queue[i]) {
+      spill_queue[i] = 1;
+      push(&spill_list, i);
+    }
   config_count++;
 }
 
@@ -328,6 +361,8 @@ void sht_model_reset(void) {
   configs = NULL;
   config_count = 0;
   config_size = 0;
+  memset(spill_queue, 0, sizeof(spill_queue));
+  clear_vector(&spill_list);
   add_config(0);
 
   free(packets);
@@ -381,6 +416,16 @@ void sht_model_reset(void) {
   mcast_discard_count = 0;
   qid_err_count = 0;
   lossless_drop_count = 0;
+  refill_used = 0;
+  memset(dram_cells, 0, sizeof(dram_cells));
+  memset(dram_class, 0, sizeof(dram_class));
+  clear_vector(&spill_events);
+  spill_ptr = 0;
+  for (i = 0; i < NUM_QUEUES; i++) {
+    abandon_cycle[i] = -1;
+    abandons[i] = 0;
+    lost_unstaged[i] = 0;
+  }
 }
 
 void sht_model_apb_write(int addr, int data, int strb) {
@@ -478,11 +523,62 @@ static void class_release(long long *shared, long long *hdrm, long long n) {
   *shared -= n - h;
 }
 
+/* spill pop: the charges are released as at a launch and the cells move to
+   the queue's and the class's DRAM counts */
+static void apply_pop(packet_t *p, long long now) {
+  const config_t *c = config_at(now);
+  int n = p->cells;
+  if (p->popped || p->released) return;
+  if (!p->processed || !p->admit) {
+    report(now, "a packet the model did not admit was written to DRAM", p);
+    p->popped = 1;
+    return;
+  }
+  p->popped = 1;
+  onchip[p->qid] -= n;
+  if (p->charge == CHG_MIN) min_used[p->qid] -= n;
+  if (p->charge == CHG_POOL) pool_used[p->pool] -= n;
+  class_release(&shared_used[p->iclass], &hdrm_used[p->iclass], n);
+  desc_used -= 1;
+  dram_cells[p->qid] += n;
+  dram_class[p->iclass] += n;
+  update_xoff(c, p->iclass, -1, -1, p->id);
+  if (onchip[p->qid] < 0 || pool_used[p->pool] < 0 || shared_used[p->iclass] < 0 ||
+      desc_used < 0)
+    report(now, "model counter below zero at a spill pop", p);
+}
+
+/* cells committed by refill, charged to the queue and the refill pool; the
+   packet is appended to H with its last cell */
+static void apply_landing(packet_t *p, int cells) {
+  int delta = cells - p->landing_applied;
+  if (!p->popped || delta <= 0) return;
+  p->landing_applied = cells;
+  onchip[p->qid] += delta;
+  refill_used += delta;
+  dram_cells[p->qid] -= delta;
+  dram_class[p->iclass] -= delta;
+  if (cells == p->cells && !p->appended) {
+    p->appended = 1;
+    desc_used += 1;
+  }
+}
+
 static void release_launch(packet_t *p, long long now) {
   const config_t *c = config_at(now);
   int n = p->cells;
   if (p->released) return;
   p->released = 1;
+  if (p->spilled) {
+    apply_pop(p, now);
+    apply_landing(p, n);
+    onchip[p->qid] -= n;
+    refill_used -= n;
+    desc_used -= 1;
+    if (onchip[p->qid] < 0 || refill_used < 0 || desc_used < 0)
+      report(now, "model counter below zero at the launch of a refilled packet", p);
+    return;
+  }
   onchip[p->qid] -= n;
   if (p->charge == CHG_MIN) min_used[p->qid] -= n;
   if (p->charge == CHG_POOL) pool_used[p->pool] -= n;
@@ -606,6 +702,11 @@ static void decide(const config_t *c, const packet_t *p, const view_t *v,
 
 static void release_view(view_t *v, const packet_t *p, const packet_t *r, int n,
                          int launch) {
+  if (r->spilled && r->popped && launch) {
+    if (r->qid == p->qid) v->onchip -= n;
+    v->desc -= 1;
+    return;
+  }
   if (r->qid == p->qid) {
     v->onchip -= n;
     if (r->charge == CHG_MIN) v->min -= n;
@@ -677,16 +778,69 @@ static void collect_uncertain(const packet_t *p, long long now) {
   (void)now;
 }
 
+/* Spill pops and refill landings are seen on the AXI bus late or not at all
+   by decision time. The loaded view takes every refilled cell of the queue
+   that may still be held, plus the reservations of a full set of bursts; the
+   light view takes every packet of a spilling queue as possibly popped. */
+static void migration_view(const packet_t *p, view_t *loaded, view_t *light) {
+  long long window = p->first + DECISION_WINDOW;
+  int s, i;
+  if (spill_queue[p->qid]) {
+    const vector_t *f = &queue_fifo[p->qid];
+    for (i = queue_fifo_head[p->qid]; i < f->count; i++) {
+      const packet_t *r = &packets[f->items[i]];
+      if (!r->spilled || r->released) continue;
+      loaded->onchip += r->cells - r->landing_applied;
+      if (!r->appended) loaded->desc += 1;
+    }
+    loaded->onchip += REFILL_BURSTS_MAX * BURST_CELLS;
+  }
+  for (s = 0; s < spill_list.count; s++) {
+    int q = spill_list.items[s];
+    const vector_t *f = &queue_fifo[q];
+    for (i = queue_fifo_head[q]; i < f->count; i++) {
+      const packet_t *r = &packets[f->items[i]];
+      if (r->last >= window) break;
+      if (r->released || r->popped) continue;
+      release_view(light, p, r, r->cells, 1);
+    }
+  }
+}
+
 static int same_decision(const decision_t *a, const decision_t *b) {
   if (a->admit != b->admit) return 0;
   if (!a->admit) return 1;
   return a->mark == b->mark && a->charge == b->charge;
 }
 
+/* a packet lost with an abandoned segment: its refill cells and DRAM cells
+   go, and a packet popped but never written is released as at its pop */
+static int take_lost(packet_t *p, long long now) {
+  int q = p->qid;
+  if (abandons[q] == 0) return 0;
+  if (!p->spilled) {
+    if (p->last >= abandon_cycle[q] || lost_unstaged[q] + p->cells > abandons[q] * UNSTAGED_MAX)
+      return 0;
+    lost_unstaged[q] += p->cells;
+    stats[SHT_STAT_LOST_UNSTAGED]++;
+  }
+  apply_pop(p, now);
+  onchip[q] -= p->landing_applied;
+  refill_used -= p->landing_applied;
+  dram_cells[q] -= p->cells - p->landing_applied;
+  dram_class[p->iclass] -= p->cells - p->landing_applied;
+  if (p->appended) desc_used -= 1;
+  p->released = 1;
+  p->lost = 1;
+  stats[SHT_STAT_LOST]++;
+  return 1;
+}
+
 static void compare(packet_t *p, long long now) {
   char text[160];
   if (p->compared || !p->processed || !(p->egressed || p->design_dropped)) return;
   p->compared = 1;
+  if (p->design_dropped && p->admit && take_lost(p, now)) return;
   if (p->egressed && !p->admit) {
     snprintf(text, sizeof(text), "expected drop (reason %d), seen admit", p->reason);
     report(now, text, p);
@@ -708,6 +862,12 @@ static void process_one(packet_t *p, long long now) {
   int i, j;
 
   /* releases certainly visible */
+  while (spill_ptr < spill_events.count) {
+    packet_t *r = &packets[spill_events.items[spill_ptr]];
+    if (r->spill_bound > p->first - (REL_LAT_MAX - 1)) break;
+    if (r->processed) apply_pop(r, r->spill_bound);
+    spill_ptr++;
+  }
   while (release_ptr < egress_all.count) {
     packet_t *r = &packets[egress_all.items[release_ptr]];
     int port = r->egress_port;
@@ -762,6 +922,7 @@ static void process_one(packet_t *p, long long now) {
     low.hdrm = hdrm_used[p->iclass];
     low.desc = desc_used;
     high = low;
+    if (spill_list.count > 0) migration_view(p, &low, &high);
     if (alt_count == 0) collect_uncertain(p, now);
     for (i = 0; i < scratch.count; i++) {
       packet_t *r = &packets[scratch.items[i]];
@@ -939,8 +1100,13 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
     snprintf(text, sizeof(text), "egress queue %d, expected %d", qid, p->qid);
     report(first, text, p);
   }
-  if (err != p->err) {
-    snprintf(text, sizeof(text), "egress error flag %d, expected %d", err, p->err);
+  if (err != (p->err | p->dram_err)) {
+    snprintf(text, sizeof(text), "egress error flag %d, expected %d", err, p->err | p->dram_err);
+    report(first, text, p);
+  }
+  if (p->spilled && p->landed < p->cells) {
+    snprintf(text, sizeof(text), "left with %d of its %d cells read back from DRAM", p->landed,
+             p->cells);
     report(first, text, p);
   }
   if (sht_model_egress_port(p->qid) != port) {
@@ -985,6 +1151,54 @@ void sht_model_egress_end(int id, long long last, int bytes) {
   }
 }
 
+static packet_t *packet_of(int id, long long cycle, const char *what) {
+  char text[160];
+  if (id < 0 || id >= index_of_id.count || index_of_id.items[id] < 0) {
+    snprintf(text, sizeof(text), "%s of unknown packet id %d", what, id);
+    report(cycle, text, NULL);
+    return NULL;
+  }
+  return &packets[index_of_id.items[id]];
+}
+
+void sht_model_spill(int id, long long bound) {
+  packet_t *p = packet_of(id, bound, "spill");
+  if (!p) return;
+  if (p->spilled) {
+    report(bound, "packet written to DRAM twice", p);
+    return;
+  }
+  if (p->kind != KIND_REQUEST) report(bound, "discarded packet written to DRAM", p);
+  if (p->egressed) report(bound, "packet written to DRAM after it left", p);
+  p->spilled = 1;
+  p->spill_bound = bound;
+  stats[SHT_STAT_SPILLED]++;
+  push(&spill_events, (int)(p - packets));
+}
+
+void sht_model_refill(int id, int cells, long long cycle) {
+  packet_t *p = packet_of(id, cycle, "refill");
+  if (!p) return;
+  if (!p->spilled) {
+    report(cycle, "cells read back for a packet never written to DRAM", p);
+    return;
+  }
+  p->landed += cells;
+  if (p->landed > p->cells) report(cycle, "more cells read back than the packet has", p);
+  if (p->landed == p->cells) stats[SHT_STAT_REFILLED]++;
+}
+
+void sht_model_dram_error(int id) {
+  packet_t *p = packet_of(id, -1, "read error");
+  if (p) p->dram_err = 1;
+}
+
+void sht_model_abandon(int qid, long long cycle) {
+  int q = qid & (NUM_QUEUES - 1);
+  abandons[q]++;
+  if (cycle > abandon_cycle[q]) abandon_cycle[q] = cycle;
+}
+
 void sht_model_credit(int port, long long cycle) {
   if (port >= 0 && port < NUM_PORTS) push_time(&credit_times[port], cycle);
 }
@@ -994,7 +1208,18 @@ void sht_model_advance(long long now) {
   check_xoff(now);
 }
 
+static void settle_migration(long long now) {
+  int i;
+  for (i = 0; i < spill_events.count; i++) {
+    packet_t *r = &packets[spill_events.items[i]];
+    if (r->spill_bound > now - REL_LAT_MAX || !r->processed) continue;
+    apply_pop(r, r->spill_bound);
+    if (!r->released) apply_landing(r, r->landed);
+  }
+}
+
 static void settle_releases(long long now) {
+  settle_migration(now);
   while (release_ptr < egress_all.count) {
     packet_t *r = &packets[egress_all.items[release_ptr]];
     int port = r->egress_port;
@@ -1106,6 +1331,14 @@ int sht_model_counter(int kind, int index) {
     }
     case SHT_CNT_LOSSLESS_DROP:
       return (int)lossless_drop_count;
+    case SHT_CNT_DRAM: {
+      long long d = dram_cells[index & (NUM_QUEUES - 1)];
+      return (int)(d > 0x1FFFF ? 0x1FFFF : d);
+    }
+    case SHT_CNT_REFILL:
+      return (int)(refill_used & 0x1FFFF);
+    case SHT_CNT_DRAM_CLASS:
+      return (int)dram_class[index % NUM_ICLASS];
     default:
       return SHT_UNKNOWN;
   }

@@ -22,7 +22,10 @@ enum {
   SHT_CNT_ICLASS_SUM = 10,
   SHT_CNT_QID_ERR = 11,
   SHT_CNT_STATS_DROPS = 12,
-  SHT_CNT_STATS_MARKS = 13
+  SHT_CNT_STATS_MARKS = 13,
+  SHT_CNT_DRAM = 14,
+  SHT_CNT_REFILL = 15,
+  SHT_CNT_DRAM_CLASS = 16
 };
 
 /* statistics kinds for sht_model_stat */
@@ -37,6 +40,10 @@ enum {
   SHT_STAT_EGRESS = 7,
   SHT_STAT_ERRORS = 8,
   SHT_STAT_XOFF_CHECKS = 9,
+  SHT_STAT_SPILLED = 10,
+  SHT_STAT_REFILLED = 11,
+  SHT_STAT_LOST = 12,
+  SHT_STAT_LOST_UNSTAGED = 13,
   SHT_STAT_DROP_REASON = 16 /* + drop_reason_e */
 };
 
@@ -59,6 +66,14 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
 void sht_model_egress_end(int id, long long last, int bytes);
 void sht_model_credit(int port, long long cycle);
 void sht_model_xoff_edge(int iclass, long long cycle, int value);
+
+/* migration, as seen on the AXI bus: the pop of a packet came at or before
+   bound, cells of it landed, a read beat of it failed, a segment of the queue
+   was abandoned */
+void sht_model_spill(int id, long long bound);
+void sht_model_refill(int id, int cells, long long cycle);
+void sht_model_dram_error(int id);
+void sht_model_abandon(int qid, long long cycle);
 
 void sht_model_advance(long long now);
 void sht_model_settle(long long now);

@@ -55,6 +55,20 @@ package sht_tb_pkg;
     longint cycle,
     int value
   );
+  import "DPI-C" function void sht_model_spill(
+    int id,
+    longint bound
+  );
+  import "DPI-C" function void sht_model_refill(
+    int id,
+    int cells,
+    longint cycle
+  );
+  import "DPI-C" function void sht_model_dram_error(int id);
+  import "DPI-C" function void sht_model_abandon(
+    int qid,
+    longint cycle
+  );
   import "DPI-C" function void sht_model_advance(longint now);
   import "DPI-C" function void sht_model_settle(longint now);
   import "DPI-C" function void sht_model_quiescent(longint now);
@@ -89,6 +103,9 @@ package sht_tb_pkg;
   localparam int CNT_QID_ERR = 11;
   localparam int CNT_STATS_DROPS = 12;
   localparam int CNT_STATS_MARKS = 13;
+  localparam int CNT_DRAM = 14;
+  localparam int CNT_REFILL = 15;
+  localparam int CNT_DRAM_CLASS = 16;
 
   localparam int STAT_REQUESTS = 0;
   localparam int STAT_EXACT = 1;
@@ -99,6 +116,10 @@ package sht_tb_pkg;
   localparam int STAT_PENDING = 6;
   localparam int STAT_EGRESS = 7;
   localparam int STAT_XOFF_CHECKS = 9;
+  localparam int STAT_SPILLED = 10;
+  localparam int STAT_REFILLED = 11;
+  localparam int STAT_LOST = 12;
+  localparam int STAT_LOST_UNSTAGED = 13;
   localparam int STAT_DROP_REASON = 16;
 
   localparam int UNKNOWN = -1;
@@ -112,6 +133,13 @@ package sht_tb_pkg;
   localparam bit [19:0] REG_GLOBAL_CFG = 20'h014;
   localparam bit [19:0] REG_DESC_RESERVE = 20'h018;
   localparam bit [19:0] REG_PRIO_POOL = 20'h01C;
+  localparam bit [19:0] REG_DRAM_BASE_LO = 20'h020;
+  localparam bit [19:0] REG_DRAM_BASE_HI = 20'h024;
+  localparam bit [19:0] REG_DRAM_BLOCKS = 20'h028;
+  localparam bit [19:0] REG_BRESP_ERR_CNT = 20'h050;
+  localparam bit [19:0] REG_RRESP_ERR_CNT = 20'h054;
+  localparam bit [19:0] REG_DRAM_LOST_BLOCKS = 20'h058;
+  localparam bit [19:0] REG_REFILL_POOL_USED = 20'h0B4;
   localparam bit [19:0] REG_LEN_ERR_CNT = 20'h040;
   localparam bit [19:0] REG_QID_ERR_CNT = 20'h044;
   localparam bit [19:0] REG_MCAST_DISCARD_CNT = 20'h048;
@@ -132,6 +160,11 @@ package sht_tb_pkg;
   localparam bit [19:0] REG_STATS = 20'h4_0000;
 
   localparam int IRQ_LEN_ERR = 1;
+  localparam int IRQ_BRESP_ERR = 4;
+  localparam int IRQ_RRESP_ERR = 5;
+  localparam int IRQ_DRAM_POOL_EMPTY = 6;
+  localparam int IRQ_DRAM_LOST = 7;
+  localparam int IRQ_COMMIT_DONE = 10;
   localparam int IRQ_LOSSLESS_DROP = 0;
 
   localparam real CLOCK_HZ = 575.0e6;
@@ -511,6 +544,10 @@ package sht_tb_pkg;
     bit [15:0] xon[48];
     int queue_port[1024];
     longint last_commit;
+    bit spill_global;
+    bit spill_queue[1024];
+    bit [47:0] lossless_active[$];
+    longint lossless_from[$];
 
     function new(sht_apb_driver driver);
       apb = driver;
@@ -525,6 +562,27 @@ package sht_tb_pkg;
         xon[k]  = 16'hFFFF;
       end
       foreach (queue_port[q]) queue_port[q] = -1;
+      spill_global = 0;
+      foreach (spill_queue[q]) spill_queue[q] = 0;
+      lossless_active = '{48'h0};
+      lossless_from = '{0};
+    endfunction
+
+    function bit [47:0] lossless_mask();
+      bit [47:0] mask;
+      for (int p = 0; p < 6; p++) mask[8*p+:8] = lossless[p];
+      return mask;
+    endfunction
+
+    // class k lossless in every active configuration from cycle from to cycle to
+    function bit lossless_throughout(int k, longint from, longint to);
+      int first = 0;
+      foreach (lossless_from[i]) if (lossless_from[i] <= from) first = i;
+      for (int i = first; i < lossless_from.size(); i++) begin
+        if (i > first && lossless_from[i] > to) break;
+        if (!lossless_active[i][k]) return 0;
+      end
+      return 1;
     endfunction
 
     // INIT_DONE must rise within INIT_DONE_MAX cycles of the end of reset
@@ -547,7 +605,7 @@ package sht_tb_pkg;
                              bit wred_en = 0, int quantum = 0);
       apb.write(REG_QCFG + 20'(16 * q), {16'(limit), 16'(min_cells)});
       apb.write(REG_QCFG + 20'(16 * q + 4), {
-                16'(quantum), 9'h0, wred_en, 2'(wred_profile), 4'(alpha)});
+                16'(quantum), 8'h0, spill_queue[q], wred_en, 2'(wred_profile), 4'(alpha)});
     endtask
 
     task automatic set_eclass(int port, int class_index, int base, int count);
@@ -586,7 +644,37 @@ package sht_tb_pkg;
     endtask
 
     task automatic set_global(bit dyn_thresh, bit ecn_mode);
-      apb.write(REG_GLOBAL_CFG, {30'h0, ecn_mode, dyn_thresh});
+      apb.write(REG_GLOBAL_CFG, {29'h0, spill_global, ecn_mode, dyn_thresh});
+    endtask
+
+    // spill keeps the other fields of GLOBAL_CFG and QCFG_MODE
+    task automatic set_spill_global(bit enable);
+      bit [31:0] value;
+      apb.read(REG_GLOBAL_CFG, value);
+      spill_global = enable;
+      value[2] = enable;
+      apb.write(REG_GLOBAL_CFG, value);
+    endtask
+
+    task automatic set_spill(int q, bit enable, int spill_th, int spill_exit, int refill_target,
+                             int weight = 1);
+      bit [31:0] value;
+      apb.read(REG_QCFG + 20'(16 * q + 4), value);
+      spill_queue[q] = enable;
+      value[7] = enable;
+      apb.write(REG_QCFG + 20'(16 * q + 4), value);
+      apb.write(REG_QCFG + 20'(16 * q + 8), {16'(spill_exit), 16'(spill_th)});
+      apb.write(REG_QCFG + 20'(16 * q + 12), {8'h0, 8'(weight), 16'(refill_target)});
+    endtask
+
+    task automatic set_dram(longint base, int blocks);
+      apb.write(REG_DRAM_BASE_LO, 32'(base) & 32'hFFFF_F800);
+      apb.write(REG_DRAM_BASE_HI, 32'(base >> 32) & 32'hFF);
+      apb.write(REG_DRAM_BLOCKS, 32'(blocks));
+    endtask
+
+    task automatic set_refill_pool(int cells);
+      apb.write(REG_REFILL_POOL_SIZE, 32'(cells));
     endtask
 
     task automatic set_wred(int w, int min_th, int max_th, int slope);
@@ -600,6 +688,8 @@ package sht_tb_pkg;
       int polls = 0;
       apb.write(REG_COMMIT, 32'h1);
       last_commit = cycle;
+      lossless_active.push_back(lossless_mask());
+      lossless_from.push_back(apb.last_commit_cycle);
       do begin
         apb.read(REG_STATUS, value);
         polls++;
@@ -946,52 +1036,153 @@ package sht_tb_pkg;
     endfunction
   endclass
 
-  // DRAM behind the AXI4 master: bandwidth limited, configurable latency,
-  // responses out of order across IDs, read beats of different IDs
-  // interleaved, error responses on chosen bursts
+  // DRAM behind the AXI4 master
   class sht_dram_model;
     virtual sht_axi_if vif;
+    virtual sht_ctl_if ctl;
+    sht_ledger ledger;
+    sht_firmware firmware;
+
     int latency = 288;
+    int latency_jitter = 0;
     real bytes_per_cycle = 44.5;
     real budget;
-    bit expect_idle = 1;
+    int ready_percent = 75;
     bit interleave = 1;
+    bit expect_idle = 1;
+    bit keep_on_write_error;
+    bit errors_expected;
+
+    // active region
+    longint base;
+    int blocks;
+    int data_blocks;
+
+    // error injection: by burst number, by burst address (remaining count),
+    // the next n bursts, the header beat of the next refilled block n times,
+    // one data beat of the next n refill bursts
     int error_write_bursts[$];
     int error_read_bursts[$];
+    int error_write_addr[longint];
+    int error_read_addr[longint];
+    int fail_next_writes;
+    int fail_next_reads;
+    int fail_header;
+    int fail_header_block = -1;
+    int fail_data_beats;
+
     logic [511:0] memory[longint];
 
     typedef struct {
       longint ready_at;
+      longint issued;
       bit [6:0] id;
       longint addr;
       int beats;
       int done;
       bit [1:0] resp;
+      int error_beat;
+      bit [7:0] beat_failed;
+      int block;
+      int part;
     } burst_t;
+
+    typedef struct {
+      int qid;
+      int count;
+      bit ahead_valid;
+      int ahead;
+      logic [511:0] data[32];
+      longint slot_cycle[32];
+      int slot_id[32];
+      int slot_cell[32];
+      int slot_class[32];
+      int parts_written;
+      int parts_answered;
+      int next_write;
+      int next_issue;
+      int parts_read;
+      bit failed;
+      bit decoded;
+      bit header_failed;
+      bit abandoned;
+    } block_t;
 
     burst_t aw_queue[$];
     burst_t b_queue[$];
     burst_t r_queue[$];
+    block_t block_of[int];
+    int partial_id[1024];
+    int partial_cell[1024];
+    int class_cells[48];
+    bit write_busy[128];
+    bit read_busy[128];
+    int spill_writes_out;
+    int ring_writes_out;
+    int refill_reads_out;
+    int ring_reads_out;
     int w_beat;
-    int write_bursts;
-    int read_bursts;
     int b_current;
     int r_current;
     int r_locked;
+    int r_previous;
+    bit reset_seen;
+
+    // statistics
     longint requests;
+    longint last_activity;
+    longint w_beats;
+    longint r_beats;
+    int write_bursts;
+    int read_bursts;
+    int ring_writes;
+    int ring_reads;
+    int blocks_written;
+    int blocks_read;
+    int blocks_in_use;
+    int max_blocks_in_use;
+    int packets_spilled;
+    int cells_spilled;
+    int write_errors;
+    int read_error_bursts;
+    int header_errors;
+    int abandoned_segments;
+    int out_of_order_reads;
+    int interleaved_beats;
+    int max_spill_writes_out;
+    int max_refill_reads_out;
 
     function new(virtual sht_axi_if bus);
       vif = bus;
     endfunction
 
-    function void reset();
+    function void clear_tracking();
       aw_queue.delete();
       b_queue.delete();
       r_queue.delete();
+      block_of.delete();
+      foreach (partial_id[q]) partial_id[q] = -1;
+      foreach (class_cells[k]) class_cells[k] = 0;
+      foreach (write_busy[i]) begin
+        write_busy[i] = 0;
+        read_busy[i] = 0;
+      end
+      spill_writes_out = 0;
+      ring_writes_out = 0;
+      refill_reads_out = 0;
+      ring_reads_out = 0;
+      blocks_in_use = 0;
       w_beat = 0;
       b_current = -1;
       r_current = -1;
       r_locked = -1;
+      r_previous = -1;
+      fail_header_block = -1;
+    endfunction
+
+    function void reset();
+      clear_tracking();
+      memory.delete();
       budget = 0.0;
       vif.awready = 1'b0;
       vif.wready = 1'b0;
@@ -1006,9 +1197,26 @@ package sht_tb_pkg;
       vif.rlast = 1'b0;
     endfunction
 
-    function bit [1:0] response(ref int list[$], input int index);
+    function void set_region(longint region_base, int region_blocks);
+      base = region_base;
+      blocks = region_blocks;
+      data_blocks = region_blocks - (region_blocks + 511) / 512;
+    endfunction
+
+    function int outstanding();
+      return spill_writes_out + ring_writes_out + refill_reads_out + ring_reads_out +
+          aw_queue.size();
+    endfunction
+
+    function bit [1:0] listed(ref int list[$], input int index);
       foreach (list[i]) if (list[i] == index) return 2'b10;
       return 2'b00;
+    endfunction
+
+    function bit [1:0] by_address(ref int table_of[longint], input longint addr);
+      if (!table_of.exists(addr) || table_of[addr] <= 0) return 2'b00;
+      table_of[addr]--;
+      return 2'b10;
     endfunction
 
     // a random ready burst that is the oldest of its ID, or -1
@@ -1023,15 +1231,418 @@ package sht_tb_pkg;
       return ready[$urandom_range(ready.size()-1)];
     endfunction
 
+    function int random_latency();
+      return latency + (latency_jitter > 0 ? $urandom_range(latency_jitter) : 0);
+    endfunction
+
+    // block index and burst within it, or -1 outside the data blocks
+    function int block_index(longint addr);
+      if (addr < base || addr >= base + 64'(data_blocks) * 2048) return -1;
+      return int'((addr - base) / 2048);
+    endfunction
+
+    function bit in_ring(longint addr);
+      longint ring = base + 64'(data_blocks) * 2048;
+      return addr >= ring && addr < base + 64'(blocks) * 2048 && (addr - ring) % 512 == 0;
+    endfunction
+
+    function logic [511:0] expected_cell(sht_packet p, int cell_number);
+      logic [511:0] data = p.beat_data(cell_number / 2) >> (512 * (cell_number % 2));
+      return data;
+    endfunction
+
+    function bit cell_matches(sht_packet p, int cell_number, logic [511:0] data);
+      int valid = p.length - 64 * cell_number;
+      logic [511:0] mask;
+      if (cell_number < 0 || valid <= 0) return 0;
+      mask = valid >= 64 ? '1 : ((512'h1 << (8 * valid)) - 512'h1);
+      return ((data ^ expected_cell(p, cell_number)) & mask) == '0;
+    endfunction
+
+    function int packet_cells(sht_packet p);
+      int bytes = p.length < 128 * p.beats ? p.length : 128 * p.beats;
+      return (bytes + 63) / 64;
+    endfunction
+
+    function void abandon(int b, string why);
+      int q = block_of[b].qid;
+      if (block_of[b].abandoned) return;
+      block_of[b].abandoned = 1;
+      abandoned_segments++;
+      if (!errors_expected) tb_error($sformatf("block %0d: %s, no error was injected", b, why));
+      if (q < 0) return;
+      foreach (block_of[i]) if (block_of[i].qid == q) block_of[i].abandoned = 1;
+      partial_id[q] = -1;
+      sht_model_abandon(q, cycle);
+      $display("dram cycle %0d: segment of queue %0d abandoned (%s)", cycle, q, why);
+    endfunction
+
+    // decode a block once its four bursts are written: header, slot entries,
+    // cell_number bytes, queue order and the lossless rule
+    function void decode(int b);
+      logic [511:0] header = block_of[b].data[0];
+      int count = header[4:0];
+      int id = -1;
+      int cell_number = 0;
+      int q = -1;
+      sht_packet p;
+      block_of[b].decoded = 1;
+      block_of[b].count = count;
+      block_of[b].ahead_valid = header[5];
+      block_of[b].ahead = header[25:6];
+      block_of[b].qid = -1;
+      blocks_written++;
+      blocks_in_use++;
+      if (blocks_in_use > max_blocks_in_use) max_blocks_in_use = blocks_in_use;
+      tb_check(count >= 1 && count <= 31, $sformatf("block %0d: COUNT %0d", b, count));
+      tb_check(header[31:26] == 0 && header[511:497] == 0, $sformatf(
+               "block %0d: reserved header bits set", b));
+      if (header[5])
+        tb_check(header[25:6] < data_blocks, $sformatf(
+                 "block %0d: AHEAD_BLOCK %0d outside the %0d data blocks", b, header[25:6],
+                 data_blocks));
+      for (int s = 1; s < 32; s++) begin
+        logic [14:0] entry = header[15*s+17+:15];
+        block_of[b].slot_id[s] = -1;
+        if (s > count) begin
+          tb_check(entry == 0 && block_of[b].data[s] == '0, $sformatf(
+                   "block %0d: slot %0d past COUNT %0d not zero", b, s, count));
+          continue;
+        end
+
+        // continuation of a packet staged in an earlier block, or a new packet
+        if (id < 0 && s == 1) begin
+          for (int k = 0; k < 1024; k++) begin
+            if (partial_id[k] < 0) continue;
+            if (cell_matches(ledger.sent[partial_id[k]], partial_cell[k], block_of[b].data[s]))
+            begin
+              id = partial_id[k];
+              cell_number = partial_cell[k];
+              q = k;
+            end
+          end
+        end
+        if (id < 0) begin
+          logic [511:0] d = block_of[b].data[s];
+          int unsigned candidate = d[63:32];
+          if (d[31:16] == 16'hC0DE && ledger.sent.exists(candidate) &&
+              cell_matches(ledger.sent[candidate], 0, d)) begin
+            id = int'(candidate);
+            cell_number = 0;
+            p = ledger.sent[candidate];
+            if (q >= 0 && q != p.qid)
+              tb_error($sformatf("block %0d holds packets of queues %0d and %0d", b, q, p.qid));
+            q = p.qid;
+            if (partial_id[q] >= 0)
+              tb_error($sformatf(
+                       "block %0d: packet %0d of queue %0d starts while packet %0d is unfinished",
+                       b, id, q, partial_id[q]));
+            partial_id[q] = -1;
+          end else begin
+            tb_error($sformatf("block %0d slot %0d holds a cell_number of no packet in flight", b, s));
+            return;
+          end
+        end else if (!cell_matches(ledger.sent[id], cell_number, block_of[b].data[s])) begin
+          tb_error($sformatf("block %0d slot %0d: cell_number %0d of packet %0d corrupted", b, s, cell_number, id
+                   ));
+        end
+
+        // slot entry against the packet
+        p = ledger.sent[id];
+        begin
+          int cells = packet_cells(p);
+          bit eop = cell_number == cells - 1;
+          int last_bytes = eop ? p.length % 64 : 0;
+          bit err = p.beats != p.declared_beats();
+          tb_check(entry[0] == eop && entry[6:1] == last_bytes && entry[8] == err &&
+                       entry[14:9] == p.port * 8 + p.prio, $sformatf(
+                   "block %0d slot %0d: entry 0x%04h for cell_number %0d of %0d of %s",
+                   b, s, entry, cell_number, cells, p.describe()));
+          block_of[b].slot_id[s] = id;
+          block_of[b].slot_cell[s] = cell_number;
+          block_of[b].slot_class[s] = p.port * 8 + p.prio;
+          class_cells[p.port*8+p.prio]++;
+          cells_spilled++;
+          if (cell_number == 0) begin
+            check_lossy(p, block_of[b].slot_cycle[s]);
+            sht_model_spill(int'(p.id), block_of[b].slot_cycle[s]);
+            packets_spilled++;
+          end
+          if (eop) id = -1;
+          else cell_number++;
+        end
+      end
+      block_of[b].qid = q;
+      if (q >= 0) begin
+        partial_id[q] = id;
+        partial_cell[q] = cell_number;
+      end
+      if (block_of[b].failed) abandon(b, "write response error");
+    endfunction
+
+    // a lossless packet, or one of a class lossless since before its pop, never reaches DRAM
+    function void check_lossy(sht_packet p, longint written);
+      int k = p.port * 8 + p.prio;
+      if (firmware == null) return;
+      tb_check(!firmware.lossless_throughout(k, p.first_cycle, p.first_cycle + ADM_LAT + 4),
+               $sformatf("lossless packet written to DRAM: %s", p.describe()));
+      tb_check(!firmware.lossless_throughout(k, p.last_cycle + 1, written), $sformatf(
+               "packet of class %0d written to DRAM at %0d, the class was lossless from before its pop: %s",
+               k, written, p.describe()));
+    endfunction
+
+    // refill burst complete: its cells land, or a failed header asks for a retry
+    function void land(burst_t r);
+      int b = r.block;
+      int first = r.part == 0 ? 1 : 8 * r.part;
+      int cells_of[int];
+      if (!block_of.exists(b)) return;
+      if (r.part == 0 && r.beat_failed[0]) begin
+        header_errors++;
+        if (block_of[b].header_failed) abandon(b, "header read failed twice");
+        block_of[b].header_failed = 1;
+        return;
+      end
+      for (int s = first; s < 8 * r.part + 8; s++) begin
+        int id = block_of[b].slot_id[s];
+        if (s > block_of[b].count || id < 0) continue;
+        cells_of[id] = cells_of.exists(id) ? cells_of[id] + 1 : 1;
+        class_cells[block_of[b].slot_class[s]]--;
+        if (r.beat_failed[s%8]) sht_model_dram_error(id);
+      end
+      foreach (cells_of[id]) sht_model_refill(id, cells_of[id], cycle);
+      block_of[b].parts_read++;
+      if (block_of[b].parts_read == 4) begin
+        blocks_read++;
+        blocks_in_use--;
+      end
+    endfunction
+
+    function void accept_aw();
+      burst_t w;
+      longint addr = vif.awaddr;
+      int id = vif.awid;
+      requests++;
+      last_activity = cycle;
+      if (expect_idle) tb_error("DRAM write request while spill is disabled");
+      tb_check(vif.awlen == 7 && vif.awsize == 6 && vif.awburst == 2'b01, $sformatf(
+               "AW len %0d size %0d burst %0d", vif.awlen, vif.awsize, vif.awburst));
+      tb_check(addr % 512 == 0 && addr % 4096 + 512 <= 4096, $sformatf(
+               "AW address 0x%010h not 512-byte aligned", addr));
+      w.id = 7'(id);
+      w.addr = addr;
+      w.beats = int'(vif.awlen) + 1;
+      w.done = 0;
+      w.issued = cycle;
+      w.ready_at = 0;
+      w.block = -1;
+      w.part = -1;
+      w.error_beat = -1;
+      w.resp = listed(error_write_bursts, write_bursts) | by_address(error_write_addr, addr);
+      if (fail_next_writes > 0 && id < 32) begin
+        fail_next_writes--;
+        w.resp = 2'b10;
+      end
+      write_bursts++;
+      if (id < 32) begin
+        tb_check(!write_busy[id], $sformatf("write ID %0d reused while outstanding", id));
+        write_busy[id] = 1;
+        spill_writes_out++;
+        if (spill_writes_out > max_spill_writes_out) max_spill_writes_out = spill_writes_out;
+        tb_check(spill_writes_out <= 32, $sformatf(
+                 "%0d spill write bursts outstanding", spill_writes_out));
+        w.block = block_index(addr);
+        w.part = int'((addr - base) % 2048 / 512);
+        if (w.block < 0) tb_error($sformatf("spill write to 0x%010h outside the data blocks", addr));
+        else if (w.part == 0) begin
+          block_t fresh;
+          if (block_of.exists(w.block) && block_of[w.block].decoded &&
+              block_of[w.block].parts_read < 4 && !block_of[w.block].abandoned)
+            tb_error($sformatf("block %0d written again before refill read it", w.block));
+          if (block_of.exists(w.block) && block_of[w.block].decoded &&
+              block_of[w.block].parts_read < 4)
+            blocks_in_use--;
+          fresh.qid = -1;
+          fresh.next_write = 1;
+          block_of[w.block] = fresh;
+        end else if (!block_of.exists(w.block) || block_of[w.block].next_write != w.part) begin
+          tb_error($sformatf("block %0d: burst at offset %0d out of order", w.block, 512 * w.part));
+          w.block = -1;
+        end else block_of[w.block].next_write++;
+      end else if (id == 64) begin
+        ring_writes++;
+        ring_writes_out++;
+        tb_check(ring_writes_out <= 1, "two free-list ring writes outstanding");
+        tb_check(in_ring(addr), $sformatf("ring write to 0x%010h outside the ring", addr));
+      end else begin
+        tb_error($sformatf("write ID %0d outside the ID plan", id));
+      end
+      aw_queue.push_back(w);
+    endfunction
+
+    function void accept_w();
+      burst_t w;
+      w_beats++;
+      last_activity = cycle;
+      budget -= 64.0;
+      if (aw_queue.size() == 0) begin
+        tb_error("W beat presented before its AW");
+        return;
+      end
+      w = aw_queue[0];
+      tb_check(vif.wstrb == '1, "WSTRB not all ones");
+      if (w.resp == 2'b00 || !keep_on_write_error) memory[(w.addr>>6)+w_beat] = vif.wdata;
+      if (w.block >= 0 && block_of.exists(w.block)) begin
+        int s = 8 * w.part + w_beat;
+        block_of[w.block].data[s] = vif.wdata;
+        block_of[w.block].slot_cycle[s] = cycle;
+      end
+      w_beat++;
+      if (vif.wlast !== (w_beat == w.beats)) tb_error("DRAM write burst with WLAST misplaced");
+      if (w_beat == w.beats) begin
+        w.ready_at = cycle + random_latency();
+        b_queue.push_back(w);
+        void'(aw_queue.pop_front());
+        w_beat = 0;
+        if (w.block >= 0 && block_of.exists(w.block)) begin
+          block_of[w.block].parts_written++;
+          if (w.part == 3) decode(w.block);
+        end
+      end
+    endfunction
+
+    function void accept_b();
+      burst_t w = b_queue[b_current];
+      b_queue.delete(b_current);
+      b_current = -1;
+      last_activity = cycle;
+      if (w.resp != 2'b00) write_errors++;
+      if (w.id < 32) begin
+        write_busy[w.id] = 0;
+        spill_writes_out--;
+        if (w.block >= 0 && block_of.exists(w.block)) begin
+          block_of[w.block].parts_answered++;
+          if (w.resp != 2'b00) begin
+            block_of[w.block].failed = 1;
+            if (block_of[w.block].decoded) abandon(w.block, "write response error");
+          end
+        end
+      end else ring_writes_out--;
+    endfunction
+
+    function void accept_ar();
+      burst_t r;
+      longint addr = vif.araddr;
+      int id = vif.arid;
+      requests++;
+      last_activity = cycle;
+      if (expect_idle) tb_error("DRAM read request while spill is disabled");
+      tb_check(vif.arlen == 7 && vif.arsize == 6 && vif.arburst == 2'b01, $sformatf(
+               "AR len %0d size %0d burst %0d", vif.arlen, vif.arsize, vif.arburst));
+      tb_check(addr % 512 == 0, $sformatf("AR address 0x%010h not 512-byte aligned", addr));
+      r.id = 7'(id);
+      r.addr = addr;
+      r.beats = int'(vif.arlen) + 1;
+      r.done = 0;
+      r.issued = cycle;
+      r.ready_at = cycle + random_latency();
+      r.block = -1;
+      r.part = -1;
+      r.beat_failed = '0;
+      r.error_beat = -1;
+      r.resp = listed(error_read_bursts, read_bursts) | by_address(error_read_addr, addr);
+      read_bursts++;
+      if (id < 64) begin
+        tb_check(!read_busy[id], $sformatf("read tag %0d reused while outstanding", id));
+        read_busy[id] = 1;
+        refill_reads_out++;
+        if (refill_reads_out > max_refill_reads_out) max_refill_reads_out = refill_reads_out;
+        tb_check(refill_reads_out <= 64, $sformatf(
+                 "%0d refill read bursts outstanding", refill_reads_out));
+        r.block = block_index(addr);
+        r.part = int'((addr - base) % 2048 / 512);
+        if (r.block < 0) tb_error($sformatf("refill read of 0x%010h outside the data blocks", addr));
+        else if (!block_of.exists(r.block) || !block_of[r.block].decoded) begin
+          tb_error($sformatf("refill read of block %0d, which was never written", r.block));
+          r.block = -1;
+        end else begin
+          block_t k = block_of[r.block];
+          if (k.failed)
+            tb_error($sformatf("refill read of block %0d, whose write failed", r.block));
+          else if (k.parts_answered < 4)
+            tb_error($sformatf(
+                     "refill read of block %0d with %0d of its write responses back", r.block,
+                     k.parts_answered));
+          if (k.parts_read == 4)
+            tb_error($sformatf("refill read of block %0d after it was read out", r.block));
+          else if (!(r.part == k.next_issue || (r.part == 0 && k.header_failed)))
+            tb_error($sformatf(
+                     "refill read of block %0d burst %0d, expected burst %0d", r.block, r.part,
+                     k.next_issue));
+          block_of[r.block].next_issue = r.part + 1;
+          if (fail_header > 0 && r.part == 0 && (fail_header_block < 0 ||
+                                                 fail_header_block == r.block)) begin
+            fail_header--;
+            fail_header_block = r.block;
+            r.error_beat = 0;
+          end else if (fail_data_beats > 0 && r.part > 0) begin
+            fail_data_beats--;
+            r.error_beat = $urandom_range(7);
+          end
+          if (fail_next_reads > 0) begin
+            fail_next_reads--;
+            r.resp = 2'b10;
+          end
+        end
+      end else if (id == 64) begin
+        ring_reads++;
+        ring_reads_out++;
+        tb_check(ring_reads_out <= 1, "two free-list ring reads outstanding");
+        tb_check(in_ring(addr), $sformatf("ring read of 0x%010h outside the ring", addr));
+      end else begin
+        tb_error($sformatf("read ID %0d outside the ID plan", id));
+      end
+      r_queue.push_back(r);
+    endfunction
+
+    function void accept_r();
+      burst_t r = r_queue[r_current];
+      r_beats++;
+      last_activity = cycle;
+      budget -= 64.0;
+      if (r_previous >= 0 && r_previous != r_current) interleaved_beats++;
+      if (vif.rresp != 2'b00) r_queue[r_current].beat_failed[r.done] = 1'b1;
+      r_queue[r_current].done++;
+      r_locked = r_current;
+      r_previous = r_current;
+      if (r_queue[r_current].done == r.beats) begin
+        r = r_queue[r_current];
+        foreach (r_queue[i])
+        if (i != r_current && r_queue[i].issued < r.issued && r_queue[i].id != r.id)
+          out_of_order_reads++;
+        if (r.beat_failed != 0) read_error_bursts++;
+        r_queue.delete(r_current);
+        r_locked = -1;
+        r_previous = -1;
+        if (r.id < 64) begin
+          read_busy[r.id] = 0;
+          refill_reads_out--;
+          if (r.block >= 0) land(r);
+        end else ring_reads_out--;
+      end
+      r_current = -1;
+    endfunction
+
     task automatic run();
       burst_t b;
+      bit was_out_of_reset;
       forever begin
         @(negedge vif.clk);
         budget += bytes_per_cycle;
         if (budget > 4 * 64.0) budget = 4 * 64.0;
-        vif.awready = ($urandom_range(3) != 0);
-        vif.arready = ($urandom_range(3) != 0);
-        vif.wready  = (aw_queue.size() > 0) && budget >= 64.0;
+        vif.awready = ($urandom_range(99) < ready_percent);
+        vif.arready = ($urandom_range(99) < ready_percent);
+        vif.wready  = budget >= 64.0;
 
         // a response stays offered until it is taken
         if (b_current < 0) b_current = pick(b_queue);
@@ -1047,63 +1658,33 @@ package sht_tb_pkg;
         if (r_current >= 0) begin
           b = r_queue[r_current];
           vif.rid = b.id;
-          vif.rresp = b.resp;
+          vif.rresp = (b.error_beat == b.done) ? 2'b10 : b.resp;
           vif.rlast = (b.done == b.beats - 1);
           vif.rdata = memory.exists((b.addr >> 6) + b.done) ? memory[(b.addr>>6)+b.done] : '0;
         end
 
         @(posedge vif.clk);
-        if (vif.awvalid === 1'b1 && vif.awready) begin
-          requests++;
-          if (expect_idle) tb_error("DRAM write request while spill is disabled");
-          b.id = vif.awid;
-          b.addr = vif.awaddr;
-          b.beats = int'(vif.awlen) + 1;
-          b.done = 0;
-          b.resp = response(error_write_bursts, write_bursts);
-          b.ready_at = 0;
-          write_bursts++;
-          aw_queue.push_back(b);
+        if (ctl != null && ctl.rst_n !== 1'b1) begin
+          // the controller is reset with the block, so nothing survives a reset
+          if (reset_seen == 0 || was_out_of_reset) clear_tracking();
+          reset_seen = 1;
+          was_out_of_reset = 0;
+          vif.bvalid = 1'b0;
+          vif.rvalid = 1'b0;
+          continue;
         end
-        if (vif.wvalid === 1'b1 && vif.wready) begin
-          budget -= 64.0;
-          b = aw_queue[0];
-          memory[(b.addr>>6)+w_beat] = vif.wdata;
-          w_beat++;
-          if (vif.wlast !== (w_beat == b.beats)) tb_error("DRAM write burst with WLAST misplaced");
-          if (w_beat == b.beats) begin
-            b.ready_at = cycle + latency;
-            b_queue.push_back(b);
-            void'(aw_queue.pop_front());
-            w_beat = 0;
-          end
-        end
-        if (vif.bvalid && vif.bready === 1'b1) begin
-          b_queue.delete(b_current);
-          b_current = -1;
-        end
-        if (vif.arvalid === 1'b1 && vif.arready) begin
-          requests++;
-          if (expect_idle) tb_error("DRAM read request while spill is disabled");
-          b.id = vif.arid;
-          b.addr = vif.araddr;
-          b.beats = int'(vif.arlen) + 1;
-          b.done = 0;
-          b.resp = response(error_read_bursts, read_bursts);
-          b.ready_at = cycle + latency;
-          read_bursts++;
-          r_queue.push_back(b);
-        end
-        if (vif.rvalid && vif.rready === 1'b1) begin
-          budget -= 64.0;
-          r_queue[r_current].done++;
-          r_locked = r_current;
-          if (r_queue[r_current].done == r_queue[r_current].beats) begin
-            r_queue.delete(r_current);
-            r_locked = -1;
-          end
-          r_current = -1;
-        end
+        if (was_out_of_reset && !expect_idle && vif.bready !== 1'b1)
+          tb_error("BREADY low out of reset");
+        was_out_of_reset = 1;
+        if (expect_idle && (vif.awvalid === 1'b1 || vif.wvalid === 1'b1 || vif.arvalid === 1'b1))
+          tb_error("AXI valid high while no queue can spill");
+        if (vif.awvalid === 1'b1 && vif.awready) accept_aw();
+        if (vif.wvalid === 1'b1 && aw_queue.size() == 0)
+          tb_error("W beat presented before its AW");
+        else if (vif.wvalid === 1'b1 && vif.wready) accept_w();
+        if (vif.bvalid && vif.bready === 1'b1) accept_b();
+        if (vif.arvalid === 1'b1 && vif.arready) accept_ar();
+        if (vif.rvalid && vif.rready === 1'b1) accept_r();
       end
     endtask
   endclass
@@ -1120,6 +1701,7 @@ package sht_tb_pkg;
     int compared;
     int skipped;
     int points;
+    bit migration;
 
     function new(sht_apb_driver driver, sht_firmware registers, virtual sht_eg_if bus);
       apb = driver;
@@ -1151,6 +1733,8 @@ package sht_tb_pkg;
       int before_skipped = skipped;
       int onchip[$];
       int min_used[$];
+      int in_dram[$];
+      int refill;
       int pool[4];
       int shared[48];
       int hdrm[48];
@@ -1175,7 +1759,9 @@ package sht_tb_pkg;
       foreach (queues[i]) begin
         onchip.push_back(sht_model_counter(CNT_ONCHIP, queues[i]));
         min_used.push_back(sht_model_counter(CNT_MIN, queues[i]));
+        in_dram.push_back(sht_model_counter(CNT_DRAM, queues[i]));
       end
+      refill = sht_model_counter(CNT_REFILL, 0);
       for (int p = 0; p < 4; p++) pool[p] = sht_model_counter(CNT_POOL, p);
       for (int k = 0; k < 48; k++) begin
         shared[k] = sht_model_counter(CNT_ICLASS_SHARED, k);
@@ -1195,6 +1781,14 @@ package sht_tb_pkg;
         compare($sformatf("QSTAT_ONCHIP[%0d]", q), onchip[i], value);
         apb.read(REG_QSTAT + 20'(16 * q + 4), value);
         compare($sformatf("QSTAT_MIN[%0d]", q), min_used[i], value);
+        if (migration) begin
+          apb.read(REG_QSTAT + 20'(16 * q + 8), value);
+          compare($sformatf("QSTAT_DRAM[%0d]", q), in_dram[i], value);
+        end
+      end
+      if (migration) begin
+        apb.read(REG_REFILL_POOL_USED, value);
+        compare("REFILL_POOL_USED", refill, value);
       end
       for (int p = 0; p < 4; p++) begin
         apb.read(REG_POOL_USED + 20'(4 * p), value);

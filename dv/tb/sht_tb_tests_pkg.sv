@@ -38,6 +38,9 @@ package sht_tb_tests_pkg;
       firmware = new(apb);
       egress = new(eg_vif, ledger, firmware);
       dram = new(axi_vif);
+      dram.ctl = ctl;
+      dram.ledger = ledger;
+      dram.firmware = firmware;
       counters = new(apb, firmware, eg_vif);
     endfunction
 
@@ -91,6 +94,8 @@ package sht_tb_tests_pkg;
         if (egress.last_activity > quiet_from) quiet_from = egress.last_activity;
         if (ingress.last_activity > quiet_from) quiet_from = ingress.last_activity;
         if (egress.macs_busy() > 0) quiet_from = cycle;
+        if (dram.last_activity > quiet_from) quiet_from = dram.last_activity;
+        if (dram.outstanding() > 0) quiet_from = cycle;
         if (cycle - quiet_from >= idle_cycles && ingress.pending() == 0) break;
       end
       tb_check(cycle - begin_cycle < limit, "traffic never settled");
@@ -145,10 +150,9 @@ package sht_tb_tests_pkg;
     task automatic check_counters(string where, int queues[$] = {});
       int list[$];
       if (ports_free()) sht_model_drained(cycle);
-      if (queues.size() == 0)
-        for (int q = 0; q < 1024; q++)
-          if (firmware.queue_port[q] >= 0) list.push_back(q);
-          else list = queues;
+      if (queues.size() == 0) begin
+        for (int q = 0; q < 1024; q++) if (firmware.queue_port[q] >= 0) list.push_back(q);
+      end else list = queues;
       counters.check(where, list);
     endtask
 

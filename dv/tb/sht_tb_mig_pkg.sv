@@ -1,0 +1,975 @@
+// Class members are set and read through object handles, which the linter does
+// not follow, and the testbench widens sideband fields to int and cycle counts
+// to longint on purpose. Each file holds several classes of one package.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off VARHIDDEN */
+
+package sht_tb_mig_pkg;
+
+  import sht_pkg::*;
+  import sht_tb_pkg::*;
+  import sht_tb_tests_pkg::*;
+
+  localparam longint DRAM_BASE = 40'h10_0000_0000;
+  localparam int DRAM_REGION_BLOCKS = 8192;
+  localparam int MIG_SETTLE_LIMIT = 400_000;
+
+  class sht_mig_test extends sht_test;
+    int spill_queues[$];
+    int lossy_prios[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    bit errors_injected;
+    int bresp_read;
+    int rresp_read;
+    int lost_blocks_read;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 1_500_000;
+    endfunction
+
+    function real bytes_per_cycle(real gbps);
+      return gbps * 1.0e9 / 8.0 / CLOCK_HZ;
+    endfunction
+
+    function real gbps_of(real bytes, longint cycles);
+      return bytes * 8.0 * CLOCK_HZ / real'(cycles) / 1.0e9;
+    endfunction
+
+    task automatic dram_latency_from_args(int default_latency);
+      int value = default_latency;
+      void'($value$plusargs("LATENCY=%d", value));
+      env.dram.latency = value;
+      $display("DRAM latency %0d cycles", value);
+    endtask
+
+    // standard queues, then the region, the refill pool and spill on the given queues
+    task automatic setup_spill(int queues[$], int spill_th, int spill_exit, int refill_target,
+                               int region_blocks = DRAM_REGION_BLOCKS, int refill_pool = 4096,
+                               int limit = 30000);
+      env.firmware.standard_setup(limit);
+      env.firmware.set_refill_pool(refill_pool);
+      env.firmware.set_dram(DRAM_BASE, region_blocks);
+      env.firmware.set_spill_global(1'b1);
+      foreach (queues[i])
+      env.firmware.set_spill(queues[i], 1'b1, spill_th, spill_exit, refill_target, 1 + i % 4);
+      env.dram.expect_idle = 0;
+      env.firmware.commit();
+      env.dram.set_region(DRAM_BASE, region_blocks);
+      env.counters.migration = 1;
+      spill_queues = queues;
+    endtask
+
+    task automatic spill_enable(int q, bit enable);
+      bit [31:0] value;
+      env.apb.read(REG_QCFG + 20'(16 * q + 4), value);
+      value[7] = enable;
+      env.firmware.spill_queue[q] = enable;
+      env.apb.write(REG_QCFG + 20'(16 * q + 4), value);
+    endtask
+
+    function sht_packet packet_to(int q, int min_length, int max_length);
+      int prio = lossy_prios[$urandom_range(lossy_prios.size()-1)];
+      return env.make($urandom_range(5), prio, q, $urandom_range(max_length, min_length));
+    endfunction
+
+    // paced traffic at gbps on the wire, spread over the queues
+    task automatic offer(int queues[$], real gbps, longint cycles, int min_length = 64,
+                         int max_length = 1500);
+      real tokens = 0.0;
+      longint stop = cycle + cycles;
+      sht_packet next = packet_to(queues[$urandom_range(queues.size()-1)], min_length, max_length);
+      while (cycle < stop) begin
+        @(negedge env.ctl.clk);
+        tokens += bytes_per_cycle(gbps);
+        if (tokens >= real'(next.length + WIRE_OVERHEAD)) begin
+          tokens -= real'(next.length + WIRE_OVERHEAD);
+          env.send(next);
+          next = packet_to(queues[$urandom_range(queues.size()-1)], min_length, max_length);
+        end
+      end
+    endtask
+
+    task automatic settle_migration(string where, int idle = DRAIN_IDLE_CYCLES);
+      env.settle(idle, MIG_SETTLE_LIMIT);
+      env.check_counters(where);
+    endtask
+
+    task automatic read_state(int q, output int state, output int in_dram);
+      bit [31:0] value;
+      env.apb.read(REG_QSTAT + 20'(16 * q + 12), value);
+      state = value[1:0];
+      env.apb.read(REG_QSTAT + 20'(16 * q + 8), value);
+      in_dram = value[16:0];
+    endtask
+
+    task automatic read_error_counters();
+      bit [31:0] value;
+      env.apb.read(REG_BRESP_ERR_CNT, value);
+      bresp_read += value;
+      env.apb.read(REG_RRESP_ERR_CNT, value);
+      rresp_read += value;
+      env.apb.read(REG_DRAM_LOST_BLOCKS, value);
+      lost_blocks_read += value;
+    endtask
+
+    function void expect_spill(string where);
+      tb_check(env.dram.packets_spilled > 0, $sformatf("%s: no packet was written to DRAM", where));
+      tb_check(env.dram.blocks_read > 0, $sformatf("%s: no block was read back from DRAM", where));
+    endfunction
+
+    // after the drain: every queue NORMAL with nothing in DRAM or the refill
+    // pool, the bus idle and, without injected errors, every block read back
+    task automatic check_migration_idle(string where);
+      bit [31:0] value;
+      int state;
+      int in_dram;
+      tb_check(env.dram.outstanding() == 0, $sformatf(
+               "%s: %0d AXI bursts still outstanding", where, env.dram.outstanding()));
+      foreach (spill_queues[i]) begin
+        read_state(spill_queues[i], state, in_dram);
+        tb_check(state == 0 && in_dram == 0, $sformatf(
+                 "%s: queue %0d in state %0d with %0d cells in DRAM", where, spill_queues[i], state,
+                 in_dram));
+      end
+      env.apb.read(REG_REFILL_POOL_USED, value);
+      tb_check(value == 0, $sformatf("%s: REFILL_POOL_USED is %0d", where, value));
+      env.apb.read(REG_FREE_CELLS, value);
+      tb_check(value == 65536, $sformatf("%s: FREE_CELLS is %0d", where, value));
+      env.apb.read(REG_STATUS, value);
+      tb_check(!value[2], $sformatf("%s: STATUS.DRAM_LOST still set", where));
+      if (!errors_injected) begin
+        tb_check(env.dram.blocks_in_use == 0, $sformatf(
+                 "%s: %0d written blocks never read back", where, env.dram.blocks_in_use));
+        tb_check(sht_model_stat(STAT_SPILLED) == sht_model_stat(STAT_REFILLED), $sformatf(
+                 "%s: %0d packets written to DRAM, %0d read back", where, sht_model_stat(
+                 STAT_SPILLED), sht_model_stat(STAT_REFILLED)));
+        tb_check(sht_model_stat(STAT_LOST) == 0, $sformatf(
+                 "%s: %0d packets lost with no DRAM error", where, sht_model_stat(STAT_LOST)));
+      end
+    endtask
+
+    task automatic finish_migration();
+      env.finish_traffic();
+      check_migration_idle("end of test");
+      mig_summary();
+    endtask
+
+    function void mig_summary();
+      $display(
+          "dram: %0d packets and %0d cells spilled, %0d blocks written, %0d read, %0d ring writes, %0d ring reads",
+          env.dram.packets_spilled, env.dram.cells_spilled, env.dram.blocks_written,
+          env.dram.blocks_read, env.dram.ring_writes, env.dram.ring_reads);
+      $display(
+          "dram: at most %0d spill writes and %0d refill reads outstanding, %0d blocks in use, %0d reads out of order, %0d interleaved beats",
+          env.dram.max_spill_writes_out, env.dram.max_refill_reads_out,
+          env.dram.max_blocks_in_use, env.dram.out_of_order_reads, env.dram.interleaved_beats);
+      $display("model: %0d spilled, %0d refilled, %0d lost (%0d never staged)", sht_model_stat(
+               STAT_SPILLED), sht_model_stat(STAT_REFILLED), sht_model_stat(STAT_LOST),
+               sht_model_stat(STAT_LOST_UNSTAGED));
+    endfunction
+  endclass
+
+  class test_spill_refill_mixed extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int port0[$] = '{0, 1, 8};
+      int port4[$] = '{256, 257, 264};
+      int all[$] = '{0, 1, 8, 256, 257, 264};
+      setup_spill(all, 64, 32, 96);
+      env.egress.tready_low_percent = 20;
+      for (int round = 0; round < 2; round++) begin
+        fork
+          offer(port0, 60.0, 12000, 64, round == 0 ? 1500 : 9216);
+          offer(port4, 140.0, 12000, 64, round == 0 ? 1500 : 9216);
+        join
+        settle_migration($sformatf("round %0d drained", round));
+      end
+
+      // port 4 held: H stops at its target and the rest stays in DRAM
+      env.block_port(4);
+      fork
+        offer(port4, 120.0, 6000, 64, 4000);
+        offer(port0, 40.0, 6000);
+      join
+      settle_migration("port 4 held");
+      env.unblock_port(4);
+      settle_migration("port 4 released");
+      finish_migration();
+      expect_spill("mixed traffic");
+    endtask
+  endclass
+
+  class test_spill_bandwidth extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int port4[$] = '{256, 257, 258, 259};
+      int others[$] = '{0, 64, 128, 192};
+      int all[$] = '{256, 257, 258, 259, 0, 64, 128, 192};
+      longint window = 30000;
+      longint warmup = 8000;
+      longint w0, r0, t0;
+      real used, spill_gbps, refill_gbps;
+      void'($value$plusargs("CYCLES=%d", window));
+      setup_spill(all, 32, 16, 64);
+      fork
+        offer(port4, 150.0, warmup + window + 1000, 256, 1500);
+        offer(others, 48.0, warmup + window + 1000, 64, 1500);
+      join_none
+      env.wait_cycles(int'(warmup));
+      t0 = cycle;
+      w0 = env.dram.w_beats;
+      r0 = env.dram.r_beats;
+      env.wait_cycles(int'(window));
+      spill_gbps = gbps_of(real'(env.dram.w_beats - w0) * 64.0, cycle - t0);
+      refill_gbps = gbps_of(real'(env.dram.r_beats - r0) * 64.0, cycle - t0);
+      used = real'(env.dram.w_beats - w0 + env.dram.r_beats - r0) * 64.0 / real'(cycle - t0);
+      $display(
+          "dram bandwidth: write %0.1f Gb/s, read %0.1f Gb/s, together %0.1f bytes per cycle, %0.1f%% of the %0.1f peak",
+          spill_gbps, refill_gbps, used, 100.0 * used / env.dram.bytes_per_cycle,
+          env.dram.bytes_per_cycle);
+      tb_check(used >= 0.6 * env.dram.bytes_per_cycle, $sformatf(
+               "spill and refill used %0.1f bytes per cycle, below 60%% of %0.1f", used,
+               env.dram.bytes_per_cycle));
+      tb_check(spill_gbps > 0.0 && refill_gbps > 0.0, "spill and refill were not both running");
+      wait fork;
+      finish_migration();
+    endtask
+  endclass
+
+  // egress of one queue from DRAM, with the MAC of its port never running dry
+  class sht_drain_test extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    task automatic drain_without_gap(int port, int q, int packets, int length, real line_gbps);
+      longint first_beat = -1;
+      longint last_beat;
+      longint gap_cycles = 0;
+      longint bytes0 = 0;
+      int state;
+      int in_dram;
+      int sent_seq;
+      env.block_port(port);
+      for (int i = 0; i < packets; i++) env.send(packet_to(q, length, length));
+      sent_seq = int'(env.ledger.next_seq[q]) - 1;
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+      read_state(q, state, in_dram);
+      $display("queue %0d held: state %0d, %0d cells in DRAM", q, state, in_dram);
+      tb_check(in_dram > 0, $sformatf("queue %0d has no cells in DRAM before the drain", q));
+      env.unblock_port(port);
+
+      // the MAC starts on the held beats; from its first beat on it must never be empty
+      // until the last packet of the queue has been received
+      while (env.egress.mac[port].fifo_bytes.size() == 0) @(negedge env.ctl.clk);
+      first_beat = cycle;
+      bytes0 = env.egress.mac[port].drained_wire_bytes;
+      while (!(env.ledger.seen_any[q] && int'(env.ledger.last_seq_seen[q]) >= sent_seq) &&
+             cycle - first_beat < MIG_SETTLE_LIMIT) begin
+        @(negedge env.ctl.clk);
+        if (env.egress.mac[port].fifo_bytes.size() == 0) gap_cycles++;
+      end
+      last_beat = cycle;
+      $display("port %0d drained %0.2f Gb/s on the wire over %0d cycles, MAC empty %0d cycles",
+               port, gbps_of(real'(env.egress.mac[port].drained_wire_bytes - bytes0),
+                             last_beat - first_beat), last_beat - first_beat, gap_cycles);
+      tb_check(gap_cycles == 0, $sformatf(
+               "port %0d ran dry for %0d cycles while queue %0d drained from DRAM", port,
+               gap_cycles, q));
+    endtask
+  endclass
+
+  class test_spill_25g_no_gap extends sht_drain_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{0};
+      dram_latency_from_args(288);
+      setup_spill(queues, 64, 32, 96);
+      drain_without_gap(0, 0, 240, 1000, 25.0);
+      finish_migration();
+      expect_spill("25 Gb/s drain");
+    endtask
+  endclass
+
+  class test_spill_100g_500ns extends sht_drain_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{256};
+      dram_latency_from_args(288);
+      setup_spill(queues, 1024, 512, 512);
+      drain_without_gap(4, 256, 400, 1500, 100.0);
+      finish_migration();
+      expect_spill("100 Gb/s drain");
+    endtask
+  endclass
+
+  class test_respill_during_refill extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{256};
+      int state;
+      int in_dram;
+      int respills = 0;
+      setup_spill(queues, 64, 32, 96);
+      for (int round = 0; round < 3; round++) begin
+        bit closing_seen = 0;
+        // spill with port 4 held, so the segment is long
+        env.block_port(4);
+        offer(queues, 150.0, 3000, 64, 1500);
+        env.settle(200, MIG_SETTLE_LIMIT);
+
+        // spill off: the queue closes while refill reads its segment
+        spill_enable(256, 1'b0);
+        env.firmware.commit();
+        env.unblock_port(4);
+        env.wait_cycles(200 + 300 * round);
+        read_state(256, state, in_dram);
+        closing_seen = state == 2;
+        $display("round %0d: spill off, state %0d, %0d cells in DRAM", round, state, in_dram);
+
+        // spill on again with a burst, before S has drained
+        spill_enable(256, 1'b1);
+        env.firmware.commit();
+        fork
+          offer(queues, 180.0, 2000, 64, 1500);
+          for (longint poll_end = cycle + 3000; cycle < poll_end;) begin
+            read_state(256, state, in_dram);
+            if (closing_seen && state == 1 && in_dram > 0) begin
+              respills++;
+              break;
+            end
+            closing_seen = closing_seen || state == 2;
+          end
+        join
+        settle_migration($sformatf("round %0d drained", round));
+      end
+      finish_migration();
+      expect_spill("re-spill");
+      tb_check(respills > 0, "no queue went from CLOSING back to SPILLING with cells in DRAM");
+    endtask
+  endclass
+
+  class test_axi_read_ooo extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{0, 8, 64, 72, 128, 136, 256, 264};
+      env.dram.latency = 60;
+      env.dram.latency_jitter = 500;
+      env.dram.ready_percent = 50;
+      setup_spill(queues, 48, 24, 200);
+      for (int p = 0; p < 5; p++) env.block_port(p);
+      offer(queues, 180.0, 10000, 64, 3000);
+      settle_migration("ports held");
+      for (int p = 0; p < 5; p++) env.unblock_port(p);
+      fork
+        offer(queues, 120.0, 10000, 64, 3000);
+      join
+      settle_migration("after out-of-order reads");
+      finish_migration();
+      expect_spill("out-of-order reads");
+      tb_check(env.dram.out_of_order_reads > 0, "no read burst returned out of order");
+      tb_check(env.dram.interleaved_beats > 0, "no read beats were interleaved");
+    endtask
+  endclass
+
+  class test_lossy_to_lossless_commit extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{8, 9};
+      int prio = 3;
+      int polls = 0;
+      int busy_polls = 0;
+      bit [31:0] value = 0;
+      longint stop;
+      setup_spill(queues, 48, 24, 64);
+      env.firmware.set_prio_pool(prio, 1);
+      env.firmware.set_pool(1, 8000);
+      env.firmware.commit();
+
+      // packets of prio 1 and 3 spill from queues 8 and 9 while port 0 is held
+      lossy_prios = '{1, 3};
+      env.block_port(0);
+      offer(queues, 100.0, 4000, 64, 1500);
+
+      // prio 3 becomes lossless with traffic running: its packets are in T,
+      // in the spill pipe and in DRAM
+      fork
+        offer(queues, 60.0, 3000, 64, 600);
+        begin
+          env.wait_cycles(500);
+          for (int p = 0; p < 6; p++) begin
+            env.firmware.set_iclass(p * 8 + prio, 1000, 800, 600);
+            env.firmware.set_class_mode(p, 8'(1 << prio));
+          end
+          env.apb.write(REG_COMMIT, 32'h1);
+          env.firmware.lossless_active.push_back(env.firmware.lossless_mask());
+          env.firmware.lossless_from.push_back(env.apb.last_commit_cycle);
+          env.apb.tables_ready = 0;
+        end
+      join
+      lossy_prios = '{1};
+
+      // COMMIT_DONE low while a class now lossless has cells in DRAM, first
+      // with port 0 held and then while it drains
+      stop = cycle + 20000;
+      while (cycle < stop && !value[1]) begin
+        int in_dram = 0;
+        for (int p = 0; p < 6; p++) in_dram += env.dram.class_cells[p*8+prio];
+        env.apb.read(REG_STATUS, value);
+        polls++;
+        if (in_dram > 0 && !value[2]) begin
+          busy_polls++;
+          tb_check(!value[1], $sformatf(
+                   "COMMIT_DONE set while %0d cells of lossless prio %0d are in DRAM", in_dram,
+                   prio));
+        end
+        if (polls == 500) env.unblock_port(0);
+      end
+      env.unblock_port(0);
+      env.apb.tables_ready = 1;
+      settle_migration("after the drain");
+      for (int i = 0; i < 5000 && !value[1]; i++) env.apb.read(REG_STATUS, value);
+      tb_check(value[1], "COMMIT_DONE never rose after the lossless classes left DRAM");
+      tb_check(busy_polls > 0, "no STATUS read found a lossless class with cells in DRAM");
+      $display("STATUS polled %0d times, %0d with lossless cells in DRAM", polls, busy_polls);
+      finish_migration();
+      expect_spill("lossy to lossless");
+    endtask
+  endclass
+
+  class test_refill_pool_deadlock extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{0, 64, 128, 192, 256, 257};
+      int pool = 288;
+      int highest = 0;
+      bit [31:0] value;
+      longint stop;
+      setup_spill(queues, 256, 128, 200, DRAM_REGION_BLOCKS, pool);
+      for (int p = 0; p < 5; p++) env.block_port(p);
+      for (int i = 0; i < 12; i++) foreach (queues[j]) env.send(packet_to(queues[j], 9216, 9216));
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+      env.check_counters("jumbo packets held");
+      for (int p = 0; p < 5; p++) env.unblock_port(p);
+      stop = cycle + 60000;
+      while (cycle < stop && env.egress.packets_received < env.ingress.packets_sent) begin
+        env.apb.read(REG_REFILL_POOL_USED, value);
+        if (value > highest) highest = value;
+        tb_check(value <= pool, $sformatf("REFILL_POOL_USED %0d above its size %0d", value, pool));
+      end
+      $display("refill pool: highest use %0d of %0d cells", highest, pool);
+      settle_migration("jumbo packets drained");
+      finish_migration();
+      expect_spill("refill pool");
+      tb_check(env.egress.packets_received == env.ingress.packets_sent, $sformatf(
+               "%0d of %0d packets left", env.egress.packets_received, env.ingress.packets_sent));
+    endtask
+  endclass
+
+  class test_partial_block_flush extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{0, 256};
+      int latency;
+      int state;
+      int in_dram;
+      dram_latency_from_args(288);
+      latency = env.dram.latency;
+      setup_spill(queues, 16, 8, 24);
+
+      // a queue that never closes must still write and read back its last block
+      env.firmware.set_spill(0, 1'b1, 16, 0, 24);
+      env.firmware.commit();
+      env.block_port(0);
+      for (int i = 0; i < 60; i++) env.send(packet_to(0, 64, 400));
+      env.settle(200, MIG_SETTLE_LIMIT);
+      env.unblock_port(0);
+      env.settle(200, MIG_SETTLE_LIMIT);
+      for (int i = 0; i < 6; i++) begin
+        sht_packet p = packet_to(0, 64, 300);
+        longint sent_at = cycle;
+        env.send(p);
+        while (!env.ledger.received.exists(p.id) && cycle - sent_at < 20 * latency + 5000)
+          @(negedge env.ctl.clk);
+        read_state(0, state, in_dram);
+        tb_check(env.ledger.received.exists(p.id), $sformatf(
+                 "packet %0d to spilling queue 0 (state %0d) not out %0d cycles after it came in",
+                 p.id, state, cycle - sent_at));
+      end
+      env.check_counters("trickle to a spilling queue");
+      env.firmware.set_spill(0, 1'b1, 16, 8, 24);
+      env.firmware.commit();
+
+      // spill turned off during a turn, with a packet staged and writes outstanding
+      for (int round = 0; round < 6; round++) begin
+        env.block_port(4);
+        fork
+          offer('{256}, 150.0, 3000, 64, 2000);
+          begin
+            env.wait_cycles(1500 + $urandom_range(1000));
+            spill_enable(256, 1'b0);
+            env.firmware.commit();
+          end
+        join
+        if (round % 2 == 0) env.unblock_port(4);
+        env.wait_cycles($urandom_range(latency));
+        env.unblock_port(4);
+        settle_migration($sformatf("closed mid-turn, round %0d", round));
+        spill_enable(256, 1'b1);
+        env.firmware.commit();
+      end
+      finish_migration();
+      expect_spill("partial blocks");
+    endtask
+  endclass
+
+  class test_bresp_stale_block extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{256, 0};
+      bit [31:0] value;
+      bit lost_seen = 0;
+      env.dram.keep_on_write_error = 1;
+      setup_spill(queues, 32, 16, 48, 64);
+
+      // the region is small, so the second pass reuses blocks that hold old headers
+      for (int round = 0; round < 2; round++) begin
+        env.block_port(4);
+        offer(queues, 150.0, 2500, 64, 1500);
+        env.unblock_port(4);
+        settle_migration($sformatf("clean pass %0d", round));
+      end
+      read_error_counters();
+
+      errors_injected = 1;
+      env.dram.errors_expected = 1;
+      env.block_port(4);
+      fork
+        offer(queues, 150.0, 2500, 64, 1500);
+        begin
+          env.wait_cycles(800);
+          env.dram.fail_next_writes = 1;
+        end
+        begin
+          for (int i = 0; i < 3000 && !lost_seen; i++) begin
+            env.apb.read(REG_STATUS, value);
+            lost_seen = value[2];
+          end
+        end
+      join
+      env.unblock_port(4);
+      settle_migration("after the failed write");
+      env.apb.read(REG_IRQ_STATUS, value);
+      tb_check(value[IRQ_BRESP_ERR] && value[IRQ_DRAM_LOST], $sformatf(
+               "IRQ_STATUS 0x%03h lacks BRESP_ERR or DRAM_LOST", value));
+      tb_check(lost_seen, "STATUS.DRAM_LOST never seen after the failed write");
+      read_error_counters();
+      tb_check(bresp_read == 1, $sformatf("BRESP_ERR_CNT counted %0d failed bursts, 1 failed",
+                                          bresp_read));
+      tb_check(lost_blocks_read >= 1, "DRAM_LOST_BLOCKS did not count the failed block");
+      tb_check(env.dram.abandoned_segments == 1, $sformatf(
+               "%0d segments abandoned after one failed write", env.dram.abandoned_segments));
+      env.apb.write(REG_IRQ_STATUS, 32'h7FF);
+      finish_migration();
+      $display("DRAM_LOST_BLOCKS %0d, %0d packets lost", lost_blocks_read, sht_model_stat(STAT_LOST
+               ));
+    endtask
+  endclass
+
+  class test_header_read_error extends sht_mig_test;
+    bit mid_spill;
+
+    function new(string test_name, sht_env environment, bit during_spill);
+      super.new(test_name, environment);
+      mid_spill = during_spill;
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{256};
+      bit [31:0] value;
+      bit lost_seen = 0;
+      errors_injected = 1;
+      env.dram.errors_expected = 1;
+      setup_spill(queues, 32, 16, 48);
+      env.firmware.set_prio_pool(5, 2);
+      env.firmware.commit();
+
+      // one failed header is read again and nothing is lost
+      env.dram.fail_header = 1;
+      env.block_port(4);
+      offer(queues, 150.0, 2500, 64, 1500);
+      env.unblock_port(4);
+      settle_migration("header read once more");
+      read_error_counters();
+      tb_check(rresp_read == 1, $sformatf("RRESP_ERR_CNT is %0d after one failed header",
+                                          rresp_read));
+      tb_check(sht_model_stat(STAT_LOST) == 0, "packets lost after a header read once more");
+      env.apb.read(REG_STATUS, value);
+      tb_check(!value[2], "DRAM_LOST set by a header that was read again");
+
+      // the header fails twice: the segment is abandoned
+      env.dram.fail_header = 2;
+      env.dram.fail_header_block = -1;
+      if (!mid_spill) env.block_port(4);
+      fork
+        offer(queues, mid_spill ? 140.0 : 150.0, mid_spill ? 12000 : 2500, 64, 1500);
+        begin
+          if (!mid_spill) begin
+            env.wait_cycles(2600);
+            env.unblock_port(4);
+          end
+          for (int i = 0; i < 6000 && !lost_seen; i++) begin
+            env.apb.read(REG_STATUS, value);
+            lost_seen = value[2];
+          end
+          // a commit is not held up by the untrusted class counts
+          if (lost_seen) begin
+            env.firmware.commit(4000);
+            env.apb.read(REG_STATUS, value);
+            $display("commit with DRAM_LOST set: STATUS 0x%08h", value);
+          end
+        end
+      join
+      settle_migration("after the abandoned segment");
+      tb_check(lost_seen, "STATUS.DRAM_LOST never set after a header failed twice");
+      env.apb.read(REG_IRQ_STATUS, value);
+      tb_check(value[IRQ_RRESP_ERR] && value[IRQ_DRAM_LOST], $sformatf(
+               "IRQ_STATUS 0x%03h lacks RRESP_ERR or DRAM_LOST", value));
+      read_error_counters();
+      tb_check(rresp_read == 3, $sformatf("RRESP_ERR_CNT counted %0d bursts, 3 failed", rresp_read));
+      tb_check(env.dram.abandoned_segments == 1, $sformatf(
+               "%0d segments abandoned", env.dram.abandoned_segments));
+      env.apb.write(REG_IRQ_STATUS, 32'h7FF);
+      finish_migration();
+
+      // classes that had cells in the lost segment can be made lossless
+      for (int p = 0; p < 6; p++) begin
+        env.firmware.set_iclass(p * 8 + 5, 1000, 800, 600);
+        env.firmware.set_class_mode(p, 8'h20);
+      end
+      env.firmware.commit(8000);
+    endtask
+  endclass
+
+  class test_dram_pool_empty extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{256, 0};
+      bit [31:0] value;
+      int spilled_before;
+      setup_spill(queues, 32, 16, 48, 24);
+      env.block_port(4);
+      env.block_port(0);
+      offer(queues, 150.0, 5000, 64, 1500);
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+      env.check_counters("pool empty, ports held");
+      env.apb.read(REG_IRQ_STATUS, value);
+      tb_check(value[IRQ_DRAM_POOL_EMPTY], $sformatf("IRQ_STATUS 0x%03h lacks DRAM_POOL_EMPTY",
+                                                     value));
+      tb_check(env.dram.max_blocks_in_use <= 23, $sformatf(
+               "%0d blocks in use in a region of 23 data blocks", env.dram.max_blocks_in_use));
+      env.unblock_port(4);
+      env.unblock_port(0);
+      settle_migration("pool empty, drained");
+      check_migration_idle("after the pool ran empty");
+
+      // the pool is whole again
+      env.apb.write(REG_IRQ_STATUS, 32'h7FF);
+      spilled_before = env.dram.packets_spilled;
+      env.block_port(4);
+      offer('{256}, 150.0, 1500, 64, 1500);
+      env.unblock_port(4);
+      settle_migration("second pass");
+      tb_check(env.dram.packets_spilled > spilled_before, "nothing spilled after the pool refilled");
+      finish_migration();
+      expect_spill("pool empty");
+    endtask
+  endclass
+
+  class test_dram_pool_return extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{256, 257};
+      bit [31:0] value;
+      setup_spill(queues, 32, 16, 48, 40);
+      for (int round = 0; round < 12; round++) begin
+        int spilled_before = env.dram.packets_spilled;
+        env.block_port(4);
+        offer(queues, 150.0, 1200, 64, 1500);
+        env.unblock_port(4);
+        settle_migration($sformatf("round %0d", round));
+        check_migration_idle($sformatf("round %0d", round));
+        tb_check(env.dram.packets_spilled > spilled_before, $sformatf("round %0d spilled nothing", round));
+        env.apb.read(REG_IRQ_STATUS, value);
+        tb_check(!value[IRQ_DRAM_POOL_EMPTY], $sformatf(
+                 "round %0d: DRAM pool ran empty, blocks leak", round));
+      end
+      finish_migration();
+    endtask
+  endclass
+
+  class test_jumbo_exact_fit_spill extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    task automatic fill_pool(int cells);
+      while (cells > 0) begin
+        int n = cells >= 8 ? 8 : cells;
+        env.send(env.make(0, 0, 2 * 64 + 1, 64 * n));
+        cells -= n;
+      end
+    endtask
+
+    virtual task body();
+      int pool_size = 1000;
+      int queues[$] = '{2 * 64 + 9, 2 * 64 + 10};
+      sht_packet fits, short_by_one, exact_rest;
+      setup_spill(queues, 64, 32, 100);
+      env.firmware.set_pool(0, pool_size);
+      env.firmware.commit();
+
+      env.block_port(2);
+      fill_pool(pool_size - 144);
+      fits = env.make(1, 3, 2 * 64 + 9, 9216);
+      env.send(fits);
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+      env.check_counters("pool filled by an exact jumbo");
+      env.unblock_port(2);
+      settle_migration("exact jumbo drained");
+
+      env.block_port(2);
+      fill_pool(pool_size - 143);
+      short_by_one = env.make(1, 3, 2 * 64 + 9, 9216);
+      env.send(short_by_one);
+      exact_rest = env.make(1, 3, 2 * 64 + 10, 143 * 64);
+      env.send(exact_rest);
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+      env.check_counters("jumbo one cell short");
+      finish_migration();
+
+      tb_check(env.ledger.received.exists(fits.id),
+               "the jumbo frame with exactly enough cells was not delivered");
+      tb_check(!env.ledger.received.exists(short_by_one.id),
+               "the jumbo frame one cell short was delivered");
+      tb_check(env.ledger.received.exists(exact_rest.id),
+               "the 143-cell packet that fits exactly was not delivered");
+      expect_spill("jumbo exact fit");
+    endtask
+  endclass
+
+  class test_reset_mid_spill extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{0, 256, 257};
+      test_reset_mid_traffic resetter = new(name, env);
+      bit both = 0;
+      setup_spill(queues, 32, 16, 48);
+      for (int round = 0; round < 2; round++) begin
+        fork
+          begin
+            fork
+              offer(queues, 180.0, 30000, 64, 3000);
+            join_none
+            for (int i = 0; i < 30000 && !both; i++) begin
+              @(negedge env.ctl.clk);
+              both = env.dram.spill_writes_out > 0 && env.dram.refill_reads_out > 0 && i > 3000;
+            end
+            tb_check(both, "never held spill writes and refill reads outstanding together");
+            disable fork;
+          end
+        join
+        $display("reset with %0d spill writes and %0d refill reads outstanding",
+                 env.dram.spill_writes_out, env.dram.refill_reads_out);
+        both = 0;
+        env.dram.expect_idle = 1;
+        resetter.reset_in_traffic(1'(round));
+        setup_spill(queues, 32, 16, 48);
+        offer(queues, 150.0, 6000, 64, 1500);
+        settle_migration($sformatf("traffic after reset %0d", round));
+      end
+      finish_migration();
+      expect_spill("after reset");
+    endtask
+  endclass
+
+  class test_incast_then_steady extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    task automatic incast_then(int q, longint steady);
+      int queues[$] = '{q};
+      offer(queues, 50.0, 3000, 64, 1500);
+      offer(queues, 23.0, steady, 64, 1500);
+    endtask
+
+    virtual task body();
+      int queues[$] = '{0, 64, 128, 192};
+      int bystander[$] = '{256};
+      int state;
+      int in_dram;
+      longint quiet_from;
+      longint steady = 90000;
+      setup_spill(queues, 128, 64, 96);
+
+      // incast at twice the 25 Gb/s ports, then each queue at 92% of its port
+      fork
+        incast_then(queues[0], steady);
+        incast_then(queues[1], steady);
+        incast_then(queues[2], steady);
+        incast_then(queues[3], steady);
+        offer(bystander, 50.0, 3000 + steady, 64, 1500);
+      join_none
+      env.wait_cycles(3000 + 60000);
+      quiet_from = env.dram.last_activity;
+      foreach (queues[i]) begin
+        read_state(queues[i], state, in_dram);
+        tb_check(state == 0, $sformatf(
+                 "queue %0d still in state %0d with %0d cells in DRAM 60000 cycles after the incast",
+                 queues[i], state, in_dram));
+      end
+      wait fork;
+      tb_check(env.dram.last_activity <= quiet_from + 1000, $sformatf(
+               "DRAM still in use at cycle %0d under steady load", env.dram.last_activity));
+      finish_migration();
+      expect_no_drops();
+      expect_spill("incast");
+    endtask
+  endclass
+
+  function automatic sht_test create_migration_test(string name, sht_env env);
+    test_spill_refill_mixed spill_refill_mixed;
+    test_spill_bandwidth spill_bandwidth;
+    test_spill_25g_no_gap spill_25g_no_gap;
+    test_spill_100g_500ns spill_100g_500ns;
+    test_respill_during_refill respill_during_refill;
+    test_axi_read_ooo axi_read_ooo;
+    test_lossy_to_lossless_commit lossy_to_lossless_commit;
+    test_refill_pool_deadlock refill_pool_deadlock;
+    test_partial_block_flush partial_block_flush;
+    test_bresp_stale_block bresp_stale_block;
+    test_header_read_error header_read_error;
+    test_dram_pool_empty dram_pool_empty;
+    test_dram_pool_return dram_pool_return;
+    test_jumbo_exact_fit_spill jumbo_exact_fit_spill;
+    test_reset_mid_spill reset_mid_spill;
+    test_incast_then_steady incast_then_steady;
+    case (name)
+      "spill_refill_mixed": begin
+        spill_refill_mixed = new(name, env);
+        return spill_refill_mixed;
+      end
+      "spill_bandwidth": begin
+        spill_bandwidth = new(name, env);
+        return spill_bandwidth;
+      end
+      "spill_25g_no_gap": begin
+        spill_25g_no_gap = new(name, env);
+        return spill_25g_no_gap;
+      end
+      "spill_100g_500ns": begin
+        spill_100g_500ns = new(name, env);
+        return spill_100g_500ns;
+      end
+      "respill_during_refill": begin
+        respill_during_refill = new(name, env);
+        return respill_during_refill;
+      end
+      "axi_read_ooo": begin
+        axi_read_ooo = new(name, env);
+        return axi_read_ooo;
+      end
+      "lossy_to_lossless_commit": begin
+        lossy_to_lossless_commit = new(name, env);
+        return lossy_to_lossless_commit;
+      end
+      "refill_pool_deadlock": begin
+        refill_pool_deadlock = new(name, env);
+        return refill_pool_deadlock;
+      end
+      "partial_block_flush": begin
+        partial_block_flush = new(name, env);
+        return partial_block_flush;
+      end
+      "bresp_stale_block": begin
+        bresp_stale_block = new(name, env);
+        return bresp_stale_block;
+      end
+      "header_read_error": begin
+        header_read_error = new(name, env, 1'b0);
+        return header_read_error;
+      end
+      "header_read_error_mid_spill": begin
+        header_read_error = new(name, env, 1'b1);
+        return header_read_error;
+      end
+      "dram_pool_empty": begin
+        dram_pool_empty = new(name, env);
+        return dram_pool_empty;
+      end
+      "dram_pool_return": begin
+        dram_pool_return = new(name, env);
+        return dram_pool_return;
+      end
+      "jumbo_exact_fit_spill": begin
+        jumbo_exact_fit_spill = new(name, env);
+        return jumbo_exact_fit_spill;
+      end
+      "reset_mid_spill": begin
+        reset_mid_spill = new(name, env);
+        return reset_mid_spill;
+      end
+      "incast_then_steady": begin
+        incast_then_steady = new(name, env);
+        return incast_then_steady;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

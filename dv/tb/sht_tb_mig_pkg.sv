@@ -56,7 +56,7 @@ package sht_tb_mig_pkg;
       env.firmware.set_dram(DRAM_BASE, region_blocks);
       env.firmware.set_spill_global(1'b1);
       foreach (queues[i])
-      env.firmware.set_spill(queues[i], 1'b1, spill_th, spill_exit, refill_target, 1 + i % 4);
+        env.firmware.set_spill(queues[i], 1'b1, spill_th, spill_exit, refill_target, 1 + i % 4);
       env.dram.expect_idle = 0;
       env.firmware.commit();
       env.dram.set_region(DRAM_BASE, region_blocks);
@@ -133,8 +133,12 @@ package sht_tb_mig_pkg;
       foreach (spill_queues[i]) begin
         read_state(spill_queues[i], state, in_dram);
         tb_check(state == 0 && in_dram == 0, $sformatf(
-                 "%s: queue %0d in state %0d with %0d cells in DRAM", where, spill_queues[i], state,
-                 in_dram));
+                 "%s: queue %0d in state %0d with %0d cells in DRAM",
+                 where,
+                 spill_queues[i],
+                 state,
+                 in_dram
+                 ));
       end
       env.apb.read(REG_REFILL_POOL_USED, value);
       tb_check(value == 0, $sformatf("%s: REFILL_POOL_USED is %0d", where, value));
@@ -146,8 +150,15 @@ package sht_tb_mig_pkg;
         tb_check(env.dram.blocks_in_use == 0, $sformatf(
                  "%s: %0d written blocks never read back", where, env.dram.blocks_in_use));
         tb_check(sht_model_stat(STAT_SPILLED) == sht_model_stat(STAT_REFILLED), $sformatf(
-                 "%s: %0d packets written to DRAM, %0d read back", where, sht_model_stat(
-                 STAT_SPILLED), sht_model_stat(STAT_REFILLED)));
+                 "%s: %0d packets written to DRAM, %0d read back",
+                 where,
+                 sht_model_stat(
+                     STAT_SPILLED
+                 ),
+                 sht_model_stat(
+                     STAT_REFILLED
+                 )
+                 ));
         tb_check(sht_model_stat(STAT_LOST) == 0, $sformatf(
                  "%s: %0d packets lost with no DRAM error", where, sht_model_stat(STAT_LOST)));
       end
@@ -166,8 +177,8 @@ package sht_tb_mig_pkg;
           env.dram.blocks_read, env.dram.ring_writes, env.dram.ring_reads);
       $display(
           "dram: at most %0d spill writes and %0d refill reads outstanding, %0d blocks in use, %0d reads out of order, %0d interleaved beats",
-          env.dram.max_spill_writes_out, env.dram.max_refill_reads_out,
-          env.dram.max_blocks_in_use, env.dram.out_of_order_reads, env.dram.interleaved_beats);
+          env.dram.max_spill_writes_out, env.dram.max_refill_reads_out, env.dram.max_blocks_in_use,
+          env.dram.out_of_order_reads, env.dram.interleaved_beats);
       $display("model: %0d spilled, %0d refilled, %0d lost (%0d never staged)", sht_model_stat(
                STAT_SPILLED), sht_model_stat(STAT_REFILLED), sht_model_stat(STAT_LOST),
                sht_model_stat(STAT_LOST_UNSTAGED));
@@ -182,7 +193,7 @@ package sht_tb_mig_pkg;
     virtual task body();
       int port0[$] = '{0, 1, 8};
       int port4[$] = '{256, 257, 264};
-      int all[$] = '{0, 1, 8, 256, 257, 264};
+      int all  [$] = '{0, 1, 8, 256, 257, 264};
       setup_spill(all, 64, 32, 96);
       env.egress.tready_low_percent = 20;
       for (int round = 0; round < 2; round++) begin
@@ -239,8 +250,10 @@ package sht_tb_mig_pkg;
           spill_gbps, refill_gbps, used, 100.0 * used / env.dram.bytes_per_cycle,
           env.dram.bytes_per_cycle);
       tb_check(used >= 0.6 * env.dram.bytes_per_cycle, $sformatf(
-               "spill and refill used %0.1f bytes per cycle, below 60%% of %0.1f", used,
-               env.dram.bytes_per_cycle));
+               "spill and refill used %0.1f bytes per cycle, below 60%% of %0.1f",
+               used,
+               env.dram.bytes_per_cycle
+               ));
       tb_check(spill_gbps > 0.0 && refill_gbps > 0.0, "spill and refill were not both running");
       wait fork;
       finish_migration();
@@ -284,9 +297,10 @@ package sht_tb_mig_pkg;
       $display("port %0d drained %0.2f Gb/s on the wire over %0d cycles, MAC empty %0d cycles",
                port, gbps_of(real'(env.egress.mac[port].drained_wire_bytes - bytes0),
                              last_beat - first_beat), last_beat - first_beat, gap_cycles);
-      tb_check(gap_cycles == 0, $sformatf(
-               "port %0d ran dry for %0d cycles while queue %0d drained from DRAM", port,
-               gap_cycles, q));
+      tb_check(
+          gap_cycles == 0, $sformatf(
+          "port %0d ran dry for %0d cycles while queue %0d drained from DRAM", port, gap_cycles, q
+          ));
     endtask
   endclass
 
@@ -446,8 +460,8 @@ package sht_tb_mig_pkg;
         if (in_dram > 0 && !value[2]) begin
           busy_polls++;
           tb_check(!value[1], $sformatf(
-                   "COMMIT_DONE set while %0d cells of lossless prio %0d are in DRAM", in_dram,
-                   prio));
+                   "COMMIT_DONE set while %0d cells of lossless prio %0d are in DRAM", in_dram, prio
+                   ));
         end
         if (polls == 500) env.unblock_port(0);
       end
@@ -501,7 +515,7 @@ package sht_tb_mig_pkg;
     endfunction
 
     virtual task body();
-      int queues[$] = '{0, 256};
+      int queues  [$] = '{0, 256};
       int latency;
       int state;
       int in_dram;
@@ -521,12 +535,17 @@ package sht_tb_mig_pkg;
         sht_packet p = packet_to(0, 64, 300);
         longint sent_at = cycle;
         env.send(p);
-        while (!env.ledger.received.exists(p.id) && cycle - sent_at < 20 * latency + 5000)
-          @(negedge env.ctl.clk);
+        while (!env.ledger.received.exists(
+            p.id
+        ) && cycle - sent_at < 20 * latency + 5000)
+        @(negedge env.ctl.clk);
         read_state(0, state, in_dram);
         tb_check(env.ledger.received.exists(p.id), $sformatf(
                  "packet %0d to spilling queue 0 (state %0d) not out %0d cycles after it came in",
-                 p.id, state, cycle - sent_at));
+                 p.id,
+                 state,
+                 cycle - sent_at
+                 ));
       end
       env.check_counters("trickle to a spilling queue");
       env.firmware.set_spill(0, 1'b1, 16, 8, 24);
@@ -599,8 +618,8 @@ package sht_tb_mig_pkg;
                "IRQ_STATUS 0x%03h lacks BRESP_ERR or DRAM_LOST", value));
       tb_check(lost_seen, "STATUS.DRAM_LOST never seen after the failed write");
       read_error_counters();
-      tb_check(bresp_read == 1, $sformatf("BRESP_ERR_CNT counted %0d failed bursts, 1 failed",
-                                          bresp_read));
+      tb_check(bresp_read == 1, $sformatf(
+               "BRESP_ERR_CNT counted %0d failed bursts, 1 failed", bresp_read));
       tb_check(lost_blocks_read >= 1, "DRAM_LOST_BLOCKS did not count the failed block");
       tb_check(env.dram.abandoned_segments == 1, $sformatf(
                "%0d segments abandoned after one failed write", env.dram.abandoned_segments));
@@ -636,8 +655,8 @@ package sht_tb_mig_pkg;
       env.unblock_port(4);
       settle_migration("header read once more");
       read_error_counters();
-      tb_check(rresp_read == 1, $sformatf("RRESP_ERR_CNT is %0d after one failed header",
-                                          rresp_read));
+      tb_check(rresp_read == 1, $sformatf("RRESP_ERR_CNT is %0d after one failed header", rresp_read
+               ));
       tb_check(sht_model_stat(STAT_LOST) == 0, "packets lost after a header read once more");
       env.apb.read(REG_STATUS, value);
       tb_check(!value[2], "DRAM_LOST set by a header that was read again");
@@ -671,7 +690,8 @@ package sht_tb_mig_pkg;
       tb_check(value[IRQ_RRESP_ERR] && value[IRQ_DRAM_LOST], $sformatf(
                "IRQ_STATUS 0x%03h lacks RRESP_ERR or DRAM_LOST", value));
       read_error_counters();
-      tb_check(rresp_read == 3, $sformatf("RRESP_ERR_CNT counted %0d bursts, 3 failed", rresp_read));
+      tb_check(rresp_read == 3, $sformatf("RRESP_ERR_CNT counted %0d bursts, 3 failed", rresp_read
+               ));
       tb_check(env.dram.abandoned_segments == 1, $sformatf(
                "%0d segments abandoned", env.dram.abandoned_segments));
       env.apb.write(REG_IRQ_STATUS, 32'h7FF);
@@ -702,8 +722,8 @@ package sht_tb_mig_pkg;
       env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
       env.check_counters("pool empty, ports held");
       env.apb.read(REG_IRQ_STATUS, value);
-      tb_check(value[IRQ_DRAM_POOL_EMPTY], $sformatf("IRQ_STATUS 0x%03h lacks DRAM_POOL_EMPTY",
-                                                     value));
+      tb_check(value[IRQ_DRAM_POOL_EMPTY], $sformatf(
+               "IRQ_STATUS 0x%03h lacks DRAM_POOL_EMPTY", value));
       tb_check(env.dram.max_blocks_in_use <= 23, $sformatf(
                "%0d blocks in use in a region of 23 data blocks", env.dram.max_blocks_in_use));
       env.unblock_port(4);
@@ -718,7 +738,8 @@ package sht_tb_mig_pkg;
       offer('{256}, 150.0, 1500, 64, 1500);
       env.unblock_port(4);
       settle_migration("second pass");
-      tb_check(env.dram.packets_spilled > spilled_before, "nothing spilled after the pool refilled");
+      tb_check(env.dram.packets_spilled > spilled_before,
+               "nothing spilled after the pool refilled");
       finish_migration();
       expect_spill("pool empty");
     endtask
@@ -740,7 +761,8 @@ package sht_tb_mig_pkg;
         env.unblock_port(4);
         settle_migration($sformatf("round %0d", round));
         check_migration_idle($sformatf("round %0d", round));
-        tb_check(env.dram.packets_spilled > spilled_before, $sformatf("round %0d spilled nothing", round));
+        tb_check(env.dram.packets_spilled > spilled_before, $sformatf(
+                 "round %0d spilled nothing", round));
         env.apb.read(REG_IRQ_STATUS, value);
         tb_check(!value[IRQ_DRAM_POOL_EMPTY], $sformatf(
                  "round %0d: DRAM pool ran empty, blocks leak", round));
@@ -871,7 +893,10 @@ package sht_tb_mig_pkg;
         read_state(queues[i], state, in_dram);
         tb_check(state == 0, $sformatf(
                  "queue %0d still in state %0d with %0d cells in DRAM 60000 cycles after the incast",
-                 queues[i], state, in_dram));
+                 queues[i],
+                 state,
+                 in_dram
+                 ));
       end
       wait fork;
       tb_check(env.dram.last_activity <= quiet_from + 1000, $sformatf(

@@ -565,7 +565,7 @@ package sht_tb_pkg;
       spill_global = 0;
       foreach (spill_queue[q]) spill_queue[q] = 0;
       lossless_active = '{48'h0};
-      lossless_from = '{0};
+      lossless_from   = '{0};
     endfunction
 
     function bit [47:0] lossless_mask();
@@ -1165,7 +1165,7 @@ package sht_tb_pkg;
       foreach (class_cells[k]) class_cells[k] = 0;
       foreach (write_busy[i]) begin
         write_busy[i] = 0;
-        read_busy[i] = 0;
+        read_busy[i]  = 0;
       end
       spill_writes_out = 0;
       ring_writes_out = 0;
@@ -1298,9 +1298,10 @@ package sht_tb_pkg;
       tb_check(header[31:26] == 0 && header[511:497] == 0, $sformatf(
                "block %0d: reserved header bits set", b));
       if (header[5])
-        tb_check(header[25:6] < data_blocks, $sformatf(
-                 "block %0d: AHEAD_BLOCK %0d outside the %0d data blocks", b, header[25:6],
-                 data_blocks));
+        tb_check(
+            header[25:6] < data_blocks, $sformatf(
+            "block %0d: AHEAD_BLOCK %0d outside the %0d data blocks", b, header[25:6], data_blocks
+            ));
       for (int s = 1; s < 32; s++) begin
         logic [14:0] entry = header[15*s+17+:15];
         block_of[b].slot_id[s] = -1;
@@ -1314,19 +1315,24 @@ package sht_tb_pkg;
         if (id < 0 && s == 1) begin
           for (int k = 0; k < 1024; k++) begin
             if (partial_id[k] < 0) continue;
-            if (cell_matches(ledger.sent[partial_id[k]], partial_cell[k], block_of[b].data[s]))
-            begin
+            if (cell_matches(
+                    ledger.sent[partial_id[k]], partial_cell[k], block_of[b].data[s]
+                )) begin
               id = partial_id[k];
               cell_number = partial_cell[k];
               q = k;
+              partial_id[k] = -1;
             end
           end
         end
         if (id < 0) begin
           logic [511:0] d = block_of[b].data[s];
           int unsigned candidate = d[63:32];
-          if (d[31:16] == 16'hC0DE && ledger.sent.exists(candidate) &&
-              cell_matches(ledger.sent[candidate], 0, d)) begin
+          if (d[31:16] == 16'hC0DE && ledger.sent.exists(
+                  candidate
+              ) && cell_matches(
+                  ledger.sent[candidate], 0, d
+              )) begin
             id = int'(candidate);
             cell_number = 0;
             p = ledger.sent[candidate];
@@ -1336,15 +1342,19 @@ package sht_tb_pkg;
             if (partial_id[q] >= 0)
               tb_error($sformatf(
                        "block %0d: packet %0d of queue %0d starts while packet %0d is unfinished",
-                       b, id, q, partial_id[q]));
+                       b,
+                       id,
+                       q,
+                       partial_id[q]
+                       ));
             partial_id[q] = -1;
           end else begin
-            tb_error($sformatf("block %0d slot %0d holds a cell_number of no packet in flight", b, s));
+            tb_error($sformatf("block %0d slot %0d holds a cell of no packet in flight", b, s));
             return;
           end
         end else if (!cell_matches(ledger.sent[id], cell_number, block_of[b].data[s])) begin
-          tb_error($sformatf("block %0d slot %0d: cell_number %0d of packet %0d corrupted", b, s, cell_number, id
-                   ));
+          tb_error($sformatf(
+                   "block %0d slot %0d: cell %0d of packet %0d corrupted", b, s, cell_number, id));
         end
 
         // slot entry against the packet
@@ -1354,10 +1364,18 @@ package sht_tb_pkg;
           bit eop = cell_number == cells - 1;
           int last_bytes = eop ? p.length % 64 : 0;
           bit err = p.beats != p.declared_beats();
-          tb_check(entry[0] == eop && entry[6:1] == last_bytes && entry[8] == err &&
-                       entry[14:9] == p.port * 8 + p.prio, $sformatf(
-                   "block %0d slot %0d: entry 0x%04h for cell_number %0d of %0d of %s",
-                   b, s, entry, cell_number, cells, p.describe()));
+          tb_check(
+              entry[0] == eop && entry[6:1] == last_bytes && entry[8] == err &&
+                       entry[14:9] == p.port * 8 + p.prio,
+              $sformatf(
+              "block %0d slot %0d: entry 0x%04h for cell %0d of %0d of %s",
+              b,
+              s,
+              entry,
+              cell_number,
+              cells,
+              p.describe()
+              ));
           block_of[b].slot_id[s] = id;
           block_of[b].slot_cell[s] = cell_number;
           block_of[b].slot_class[s] = p.port * 8 + p.prio;
@@ -1374,7 +1392,7 @@ package sht_tb_pkg;
       end
       block_of[b].qid = q;
       if (q >= 0) begin
-        partial_id[q] = id;
+        partial_id[q]   = id;
         partial_cell[q] = cell_number;
       end
       if (block_of[b].failed) abandon(b, "write response error");
@@ -1388,7 +1406,10 @@ package sht_tb_pkg;
                $sformatf("lossless packet written to DRAM: %s", p.describe()));
       tb_check(!firmware.lossless_throughout(k, p.last_cycle + 1, written), $sformatf(
                "packet of class %0d written to DRAM at %0d, the class was lossless from before its pop: %s",
-               k, written, p.describe()));
+               k,
+               written,
+               p.describe()
+               ));
     endfunction
 
     // refill burst complete: its cells land, or a failed header asks for a retry
@@ -1452,15 +1473,19 @@ package sht_tb_pkg;
         tb_check(spill_writes_out <= 32, $sformatf(
                  "%0d spill write bursts outstanding", spill_writes_out));
         w.block = block_index(addr);
-        w.part = int'((addr - base) % 2048 / 512);
-        if (w.block < 0) tb_error($sformatf("spill write to 0x%010h outside the data blocks", addr));
+        w.part  = int'((addr - base) % 2048 / 512);
+        if (w.block < 0)
+          tb_error($sformatf("spill write to 0x%010h outside the data blocks", addr));
         else if (w.part == 0) begin
           block_t fresh;
-          if (block_of.exists(w.block) && block_of[w.block].decoded &&
-              block_of[w.block].parts_read < 4 && !block_of[w.block].abandoned)
+          if (block_of.exists(
+                  w.block
+              ) && block_of[w.block].decoded && block_of[w.block].parts_read < 4 &&
+                  !block_of[w.block].abandoned)
             tb_error($sformatf("block %0d written again before refill read it", w.block));
-          if (block_of.exists(w.block) && block_of[w.block].decoded &&
-              block_of[w.block].parts_read < 4)
+          if (block_of.exists(
+                  w.block
+              ) && block_of[w.block].decoded && block_of[w.block].parts_read < 4)
             blocks_in_use--;
           fresh.qid = -1;
           fresh.next_write = 1;
@@ -1560,8 +1585,9 @@ package sht_tb_pkg;
         tb_check(refill_reads_out <= 64, $sformatf(
                  "%0d refill read bursts outstanding", refill_reads_out));
         r.block = block_index(addr);
-        r.part = int'((addr - base) % 2048 / 512);
-        if (r.block < 0) tb_error($sformatf("refill read of 0x%010h outside the data blocks", addr));
+        r.part  = int'((addr - base) % 2048 / 512);
+        if (r.block < 0)
+          tb_error($sformatf("refill read of 0x%010h outside the data blocks", addr));
         else if (!block_of.exists(r.block) || !block_of[r.block].decoded) begin
           tb_error($sformatf("refill read of block %0d, which was never written", r.block));
           r.block = -1;
@@ -1571,14 +1597,19 @@ package sht_tb_pkg;
             tb_error($sformatf("refill read of block %0d, whose write failed", r.block));
           else if (k.parts_answered < 4)
             tb_error($sformatf(
-                     "refill read of block %0d with %0d of its write responses back", r.block,
-                     k.parts_answered));
+                     "refill read of block %0d with %0d of its write responses back",
+                     r.block,
+                     k.parts_answered
+                     ));
           if (k.parts_read == 4)
             tb_error($sformatf("refill read of block %0d after it was read out", r.block));
           else if (!(r.part == k.next_issue || (r.part == 0 && k.header_failed)))
             tb_error($sformatf(
-                     "refill read of block %0d burst %0d, expected burst %0d", r.block, r.part,
-                     k.next_issue));
+                     "refill read of block %0d burst %0d, expected burst %0d",
+                     r.block,
+                     r.part,
+                     k.next_issue
+                     ));
           block_of[r.block].next_issue = r.part + 1;
           if (fail_header > 0 && r.part == 0 && (fail_header_block < 0 ||
                                                  fail_header_block == r.block)) begin
@@ -1613,7 +1644,7 @@ package sht_tb_pkg;
       if (r_previous >= 0 && r_previous != r_current) interleaved_beats++;
       if (vif.rresp != 2'b00) r_queue[r_current].beat_failed[r.done] = 1'b1;
       r_queue[r_current].done++;
-      r_locked = r_current;
+      r_locked   = r_current;
       r_previous = r_current;
       if (r_queue[r_current].done == r.beats) begin
         r = r_queue[r_current];
@@ -1622,7 +1653,7 @@ package sht_tb_pkg;
           out_of_order_reads++;
         if (r.beat_failed != 0) read_error_bursts++;
         r_queue.delete(r_current);
-        r_locked = -1;
+        r_locked   = -1;
         r_previous = -1;
         if (r.id < 64) begin
           read_busy[r.id] = 0;
@@ -1679,8 +1710,7 @@ package sht_tb_pkg;
         if (expect_idle && (vif.awvalid === 1'b1 || vif.wvalid === 1'b1 || vif.arvalid === 1'b1))
           tb_error("AXI valid high while no queue can spill");
         if (vif.awvalid === 1'b1 && vif.awready) accept_aw();
-        if (vif.wvalid === 1'b1 && aw_queue.size() == 0)
-          tb_error("W beat presented before its AW");
+        if (vif.wvalid === 1'b1 && aw_queue.size() == 0) tb_error("W beat presented before its AW");
         else if (vif.wvalid === 1'b1 && vif.wready) accept_w();
         if (vif.bvalid && vif.bready === 1'b1) accept_b();
         if (vif.arvalid === 1'b1 && vif.arready) accept_ar();

@@ -129,11 +129,37 @@ run() {
   [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ] && [ "$killed" -gt 0 ]
 }
 
+# moves each row to the line that now holds its old text: the same line when it still
+# does, else the only such line, else the nearest one; a row whose text is gone is reported
+relocate() {
+  [ -f "$table" ] || { echo "mutants: $table is missing" >&2; return 1; }
+  local out=$table.new status=0 id unit kind file line old new test found
+  : > "$out"
+  while IFS=$'\t' read -r id unit kind file line old new test; do
+    if [ "$id" != id ]; then
+      found=$(awk -v want="$old" -v at="$line" '
+        $0 == want { d = FNR - at; if (d < 0) d = -d; if (best == "" || d < dist) { best = FNR; dist = d } }
+        END { print best }' "$file" 2> /dev/null)
+      if [ -z "$found" ]; then
+        echo "MUTANT $id: old text of $file:$line is gone"
+        status=1
+      elif [ "$found" != "$line" ]; then
+        echo "MUTANT $id: $file line $line moved to $found"
+        line=$found
+      fi
+    fi
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" "$line" "$old" "$new" "$test" >> "$out"
+  done < "$table"
+  mv "$out" "$table"
+  return $status
+}
+
 case "${1:-}" in
+  relocate) relocate ;;
   draw)
     shift
     draw "$@"
     ;;
   run) run ;;
-  *) echo "usage: $0 draw|run" >&2; exit 2 ;;
+  *) echo "usage: $0 draw|run|relocate" >&2; exit 2 ;;
 esac

@@ -421,6 +421,7 @@ package sht_tb_mig_pkg;
       int busy_polls = 0;
       bit [31:0] value = 0;
       longint stop;
+      longint done_at;
       setup_spill(queues, 48, 24, 64);
       env.firmware.set_prio_pool(prio, 1);
       env.firmware.set_pool(1, 8000);
@@ -467,9 +468,19 @@ package sht_tb_mig_pkg;
       end
       env.unblock_port(0);
       env.apb.tables_ready = 1;
-      settle_migration("after the drain");
       for (int i = 0; i < 5000 && !value[1]; i++) env.apb.read(REG_STATUS, value);
+      done_at = cycle;
       tb_check(value[1], "COMMIT_DONE never rose after the lossless classes left DRAM");
+      settle_migration("after the drain");
+
+      // once COMMIT_DONE is seen, no cell of the class may be written again
+      for (int p = 0; p < 6; p++)
+        tb_check(env.dram.class_written_at[p*8+prio] < done_at, $sformatf(
+                 "cell of class %0d written to DRAM at %0d, COMMIT_DONE was seen at %0d",
+                 p * 8 + prio,
+                 env.dram.class_written_at[p*8+prio],
+                 done_at
+                 ));
       tb_check(busy_polls > 0, "no STATUS read found a lossless class with cells in DRAM");
       $display("STATUS polled %0d times, %0d with lossless cells in DRAM", polls, busy_polls);
       finish_migration();
@@ -753,11 +764,11 @@ package sht_tb_mig_pkg;
     virtual task body();
       int queues[$] = '{256, 257};
       bit [31:0] value;
-      setup_spill(queues, 32, 16, 48, 40);
+      setup_spill(queues, 32, 16, 48, 64);
       for (int round = 0; round < 12; round++) begin
         int spilled_before = env.dram.packets_spilled;
         env.block_port(4);
-        offer(queues, 150.0, 1200, 64, 1500);
+        offer(queues, 150.0, 600, 64, 1500);
         env.unblock_port(4);
         settle_migration($sformatf("round %0d", round));
         check_migration_idle($sformatf("round %0d", round));

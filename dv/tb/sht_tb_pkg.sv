@@ -1114,7 +1114,9 @@ package sht_tb_pkg;
     block_t block_of[int];
     int partial_id[1024];
     int partial_cell[1024];
+    bit partial_abandoned[1024];
     int class_cells[48];
+    longint class_written_at[48];
     bit write_busy[128];
     bit read_busy[128];
     int spill_writes_out;
@@ -1161,8 +1163,14 @@ package sht_tb_pkg;
       b_queue.delete();
       r_queue.delete();
       block_of.delete();
-      foreach (partial_id[q]) partial_id[q] = -1;
-      foreach (class_cells[k]) class_cells[k] = 0;
+      foreach (partial_id[q]) begin
+        partial_id[q] = -1;
+        partial_abandoned[q] = 0;
+      end
+      foreach (class_cells[k]) begin
+        class_cells[k] = 0;
+        class_written_at[k] = -1;
+      end
       foreach (write_busy[i]) begin
         write_busy[i] = 0;
         read_busy[i]  = 0;
@@ -1272,7 +1280,7 @@ package sht_tb_pkg;
       if (!errors_expected) tb_error($sformatf("block %0d: %s, no error was injected", b, why));
       if (q < 0) return;
       foreach (block_of[i]) if (block_of[i].qid == q) block_of[i].abandoned = 1;
-      partial_id[q] = -1;
+      partial_abandoned[q] = 1;
       sht_model_abandon(q, cycle);
       $display("dram cycle %0d: segment of queue %0d abandoned (%s)", cycle, q, why);
     endfunction
@@ -1339,7 +1347,7 @@ package sht_tb_pkg;
             if (q >= 0 && q != p.qid)
               tb_error($sformatf("block %0d holds packets of queues %0d and %0d", b, q, p.qid));
             q = p.qid;
-            if (partial_id[q] >= 0)
+            if (partial_id[q] >= 0 && !partial_abandoned[q])
               tb_error($sformatf(
                        "block %0d: packet %0d of queue %0d starts while packet %0d is unfinished",
                        b,
@@ -1348,6 +1356,7 @@ package sht_tb_pkg;
                        partial_id[q]
                        ));
             partial_id[q] = -1;
+            partial_abandoned[q] = 0;
           end else begin
             tb_error($sformatf("block %0d slot %0d holds a cell of no packet in flight", b, s));
             return;
@@ -1380,6 +1389,7 @@ package sht_tb_pkg;
           block_of[b].slot_cell[s] = cell_number;
           block_of[b].slot_class[s] = p.port * 8 + p.prio;
           class_cells[p.port*8+p.prio]++;
+          class_written_at[p.port*8+p.prio] = block_of[b].slot_cycle[s];
           cells_spilled++;
           if (cell_number == 0) begin
             check_lossy(p, block_of[b].slot_cycle[s]);

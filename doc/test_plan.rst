@@ -47,9 +47,11 @@ Testbench
        sideband checks, per-queue sequence check, credit bound per port
    * - DRAM slave
      - ``dv/tb/sht_tb_pkg.sv``
-     - AXI4 slave at 44.5 bytes per cycle, configurable latency, responses
-       out of order across IDs and read beats of different IDs interleaved
-       (AXI order within one ID), error responses on chosen bursts
+     - AXI4 slave with a sparse memory, 44.5 bytes per cycle shared by reads
+       and writes, configurable latency and jitter, responses out of order
+       across IDs and read beats of different IDs interleaved (AXI order
+       within one ID), injected errors, burst and ID checks, decode of every
+       written block
    * - counter checker
      - ``dv/tb/sht_tb_pkg.sv``
      - reads the counters over APB at quiescent points and compares them with
@@ -57,9 +59,13 @@ Testbench
    * - tests
      - ``dv/tb/sht_tb_tests_pkg.sv``
      - environment and one class per test
+   * - migration tests
+     - ``dv/tb/sht_tb_mig_pkg.sv``
+     - spill set up through the registers, paced traffic per queue, state
+       polls and the checks after a drain
    * - reference model
      - ``dv/model/sht_model.c``
-     - admission, accounting, queue order and byte bookkeeping
+     - admission, accounting, migration, queue order and byte bookkeeping
 
 Every packet carries its own identity in its first 16 bytes: a tag and the
 queue in word 0, a packet number in word 1, the per-queue sequence number in
@@ -116,6 +122,84 @@ and the packets not seen are taken as dropped. The test then reads
 ``ICLASS_USAGE``, ``DESC_USED``, ``FREE_CELLS``, the error counters and
 ``o_pfc_xoff``. Expected values are taken before the first read, and the check
 fails if traffic moves during the reads.
+
+DRAM slave and migration
+------------------------
+
+Migration is seen by the testbench on the AXI bus only. The DRAM slave keeps
+what each spill burst writes and decodes a block when its fourth burst has been
+written. The header and the 31 slot entries are checked against the block
+format, slots past ``COUNT`` must be zero, and every cell is matched against
+the packet pattern. A block that begins in the middle of a packet is matched to
+the unfinished packet of its queue by its cell bytes, so a block is assigned to
+its queue without knowing the segment chain. The slot entry of each cell must
+carry the packet's ``EOP``, ``LAST_BYTES``, ``ERR`` and ingress class.
+
+The first cell of a packet on the bus bounds its spill pop, which came at or
+before that write beat. The slave reports the pop to the model with that bound,
+and reports the cells of each refill burst to the model when its last beat has
+arrived. A packet that leaves the block before all its cells were read back is
+an error.
+
+The model applies the transition table to these events. A pop releases the
+packet's charges and adds its cells to DQ_q and DK_k, landed cells move from
+DQ_q and DK_k to O_q and R, a packet is counted in D again with its last cell,
+and the launch of a refilled packet releases O_q, R and D. A pop is certain for
+a decision whose first beat comes 7 cycles or more after the pop's bound, as
+for a launch. Landings are applied at quiescent points and at the refilled
+packet's launch. Because pops and reservations may fall anywhere before the
+bus shows them, a decision on a queue with spill enabled is also computed with
+every refilled cell that may still be held plus 128 reserved cells (16 bursts of
+8), and with every packet of every spilling queue taken as popped. Where the
+outcomes differ the decision is accepted either way.
+
+When a segment is abandoned (a failed spill write, or a header read that fails
+twice) the slave reports it to the model. A spilled packet of that queue that
+never leaves is then counted as lost instead of as a wrong drop, and so is a
+packet that came in before the abandon and never reached the bus, up to 175
+cells per abandon (the block being staged and one maximum packet). Lost
+packets release their refill and DRAM cells.
+
+At quiescent points of a migration test the block's bus must also be idle, and
+the counter check adds ``QSTAT_DRAM`` of every configured queue and
+``REFILL_POOL_USED``. After the final drain every spill queue must read
+``NORMAL`` with no cell in DRAM, ``REFILL_POOL_USED`` and ``STATUS.DRAM_LOST``
+must be 0, ``FREE_CELLS`` must be 65,536, no burst may be outstanding, and
+without injected errors every written block must have been read back and no
+packet lost.
+
+.. list-table:: DRAM slave settings
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Effect
+   * - ``latency``, ``latency_jitter``
+     - cycles from the last W beat to B and from AR to the first R beat, plus
+       a random 0 to ``latency_jitter`` per burst (``+LATENCY=N`` in tests
+       that read it)
+   * - ``bytes_per_cycle``
+     - 44.5, the 25.6 GB/s of the DRAM at 575 MHz, shared by W and R beats
+   * - ``ready_percent``
+     - chance of ``AWREADY`` and ``ARREADY`` in a cycle
+   * - ``interleave``
+     - read beats of different IDs interleaved beat by beat
+   * - ``error_write_bursts``, ``error_read_bursts``
+     - SLVERR on the bursts of these numbers, counted from reset
+   * - ``error_write_addr``, ``error_read_addr``
+     - SLVERR on bursts at an address, a given number of times
+   * - ``fail_next_writes``, ``fail_next_reads``
+     - SLVERR on the next n spill writes or refill reads
+   * - ``fail_header``
+     - SLVERR on the header beat of the next n refill reads of burst 0, all of
+       one block
+   * - ``fail_data_beats``
+     - SLVERR on one random beat of each of the next n refill reads of bursts 1
+       to 3
+   * - ``keep_on_write_error``
+     - a write answered with an error leaves the memory unchanged
+   * - ``errors_expected``
+     - an abandoned segment is expected, otherwise it is an error
 
 Running tests
 -------------
@@ -220,6 +304,113 @@ Features and tests
      - smoke, reset_mid_traffic
      - reset values, PSLVERR cases, byte strobes, refused COMMIT
 
+Migration tests
+---------------
+
+Every migration test configures the block as firmware would: the region in
+``DRAM_BASE_LO``, ``DRAM_BASE_HI`` and ``DRAM_BLOCKS``, ``REFILL_POOL_SIZE``
+(4,096 unless stated, never below 288), ``GLOBAL_CFG.SPILL_EN``,
+``QCFG_MODE.SPILL_EN``, ``QCFG_SPILL`` and ``QCFG_REFILL`` of each spill queue,
+with ``SPILL_EXIT`` at or below ``SPILL_TH`` and ``REFILL_TARGET`` below it
+where the test does not say otherwise. The region is 8,192 blocks unless
+stated. Every test checks delivery in order with unchanged bytes, the counters
+at its quiescent points and the state after its final drain (see DRAM slave and
+migration), and fails when no packet was written to DRAM or no block was read
+back. The DRAM latency is 288 cycles (500 ns) unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Checked
+   * - spill_refill_mixed
+     - three queues of port 0 at 60 Gb/s and three of port 4 at 140 Gb/s,
+       packets of 64 to 1,500 bytes and then up to 9,216 bytes, 20% egress
+       back-pressure, then port 4 held while it receives 120 Gb/s, so H stops
+       at its target and the rest waits in DRAM. Counters with ``QSTAT_DRAM``
+       and ``REFILL_POOL_USED`` at each drain and while the port is held
+   * - spill_bandwidth
+     - 150 Gb/s to four queues of port 4 and 48 Gb/s to one queue of each
+       25 Gb/s port. Over a 30,000-cycle window (``+CYCLES=N``) the payload
+       bytes of W and R beats together must reach 60% of the 44.5 bytes per
+       cycle of the DRAM, with both spill and refill running. The figure is
+       printed
+   * - spill_25g_no_gap
+     - a 25 Gb/s queue held with 240 packets of 1,000 bytes, most of them in
+       DRAM, is released at 500 ns latency. From the first beat the port's MAC
+       receives until the queue's last packet, the MAC is never empty
+   * - spill_100g_500ns
+     - the same for a 100 Gb/s queue with 400 packets of 1,500 bytes,
+       ``SPILL_TH`` 1,024 and ``REFILL_TARGET`` 512. The wire rate of the
+       drain is printed
+   * - respill_during_refill
+     - three rounds: port 4 held while a queue spills, spill turned off by a
+       commit so the queue closes while refill reads its segment, then spill
+       on again with a burst. A poll of ``QSTAT_STATE`` and ``QSTAT_DRAM`` must
+       see ``CLOSING`` and then ``SPILLING`` with cells still in DRAM
+   * - axi_read_ooo
+     - eight spill queues with DRAM latency 60 to 560 cycles, half the
+       ``AWREADY`` and ``ARREADY`` cycles, read bursts out of order and beats
+       interleaved. Fails unless both happened
+   * - lossy_to_lossless_commit
+     - priority 3 (its own pool) and priority 1 spill from two queues of port
+       0 while the port is held. With traffic running, a commit makes priority
+       3 lossless on every port, so its packets are in T, in the spill pipe and
+       in DRAM. ``COMMIT_DONE`` must stay low at every ``STATUS`` read while the
+       slave holds a cell of the class, must rise after the drain, and no cell
+       of the class may be written after ``COMMIT_DONE`` was read high
+   * - refill_pool_deadlock
+     - ``REFILL_POOL_SIZE`` 288, twelve 9,216-byte packets to each of six
+       queues on five held ports, then all ports released at once. Every
+       packet must leave, and ``REFILL_POOL_USED`` never exceeds 288
+   * - partial_block_flush
+     - runs at 40, 288 and 1,200 cycles of latency. A queue with
+       ``SPILL_EXIT`` 0 stays ``SPILLING`` and gets single packets, each of
+       which must leave within 20 latencies plus 5,000 cycles. Then six rounds
+       in which a commit turns spill off in the middle of a spilling burst,
+       with a packet staged and writes outstanding, and the port is released
+       at a random time
+   * - bresp_stale_block
+     - a region of 64 blocks, so blocks are reused and hold old headers. The
+       slave keeps the old contents of a failed write. One spill write fails:
+       the block must never be read, ``BRESP_ERR_CNT`` must count 1,
+       ``DRAM_LOST_BLOCKS`` at least 1, ``IRQ_STATUS.BRESP_ERR`` and
+       ``DRAM_LOST`` set, ``STATUS.DRAM_LOST`` seen set and clear after the
+       drain, exactly one segment abandoned and no packet delivered twice
+   * - header_read_error
+     - a header beat that fails once is read again, counts one burst in
+       ``RRESP_ERR_CNT`` and loses nothing. A header beat that fails twice
+       abandons the segment: ``RRESP_ERR_CNT`` 3 in all, ``RRESP_ERR`` and
+       ``DRAM_LOST`` in ``IRQ_STATUS``, ``STATUS.DRAM_LOST`` seen, a commit
+       completes while it is set, and after the drain priority 5 is made
+       lossless by a commit that must complete
+   * - header_read_error_mid_spill
+     - the double header failure while the queue keeps spilling at 140 Gb/s,
+       so the spill engine holds a popped packet of the queue
+   * - dram_pool_empty
+     - a region of 24 blocks (23 data blocks) filled by two held queues.
+       ``IRQ_STATUS.DRAM_POOL_EMPTY`` must be set, every packet must leave in
+       order, and a later spill must use DRAM again
+   * - dram_pool_return
+     - twelve rounds of spill and full drain on two queues in a region of 64
+       blocks. Every round must spill and end with both queues ``NORMAL``, and
+       ``DRAM_POOL_EMPTY`` must never be set, so the four blocks allocated
+       ahead for each segment come back
+   * - jumbo_exact_fit_spill
+     - jumbo_exact_fit with spill enabled on the queues of the 9,216-byte
+       packets, which go to DRAM and back
+   * - reset_mid_spill
+     - two resets, each with spill writes and refill reads outstanding, then an
+       APB access in the first cycle after reset (a flop register, then a table
+       window). The master must stay idle until spill is enabled again, and
+       the next traffic must spill and drain
+   * - incast_then_steady
+     - four 25 Gb/s queues at 50 Gb/s for 3,000 cycles, then at 92% of their
+       ports, with a 100 Gb/s queue at 50 Gb/s beside them. 60,000 cycles after
+       the incast every queue must be ``NORMAL``, DRAM must fall quiet, and no
+       packet may drop
+
 Port rules checked in every test
 --------------------------------
 
@@ -240,7 +431,28 @@ Port rules checked in every test
   and follows the model's crossings of XOFF and XON within the windows above.
 * Flop registers answer with no wait state, and table accesses within 16 cycles
   outside initialization and refresh.
-* The DRAM master stays idle while spill is disabled.
+* The DRAM master keeps every valid low while spill is disabled, which
+  includes the time before ``INIT_DONE``.
+* Every burst is INCR with eight beats of 64 bytes at a 512-byte aligned
+  address that does not cross 4 KB, and ``o_axi_wstrb`` is all ones.
+* W beats follow the AW order, none is presented before its AW (the same cycle
+  is allowed), and ``o_axi_wlast`` is on the eighth beat.
+* Write IDs are 0 to 31 for spill bursts and 64 for ring writes, read IDs 0 to
+  63 for refill and 64 for ring reads. No ID is reused while its burst is
+  outstanding, so at most 32 spill writes, one ring write, 64 refill reads and
+  one ring read are outstanding.
+* Spill bursts stay within the data blocks and ring bursts within the ring, at
+  a multiple of 512 bytes.
+* The four bursts of a block are written at offsets 0, 512, 1,024 and 1,536 in
+  that order, and a block is not written again before all four of its bursts
+  were read.
+* A block is read only after its four write responses have returned, never
+  after a failed write, and its bursts are read in order (burst 0 may be read
+  again after a failed header).
+* No lossless packet is written to DRAM, and no packet of a class that was
+  lossless in every configuration from its last ingress beat to its write.
+* In migration tests ``o_axi_bready`` is high in every cycle after the first
+  cycle out of reset.
 
 Cover points
 ------------
@@ -277,9 +489,24 @@ Design review findings
    * - R1
      - counters_64_65_66, release_latency, line_rate_64 to 66
      - written. The spill part waits for spill
-   * - R2, R3, R5, R7, R9, R12
-     - spill tests
-     - not yet written
+   * - R2
+     - partial_block_flush
+     - written, fails until migration is in the top
+   * - R3
+     - lossy_to_lossless_commit
+     - written, fails until migration is in the top
+   * - R5
+     - header_read_error
+     - written, fails until migration is in the top
+   * - R7
+     - incast_then_steady
+     - written, fails until migration is in the top
+   * - R9
+     - spill_100g_500ns, spill_25g_no_gap
+     - written, fail until migration is in the top
+   * - R12
+     - dram_pool_return, dram_pool_empty
+     - written, fail until migration is in the top
    * - R4
      - lossless multicast incast
      - not yet written (unicast incast is incast_lossless)
@@ -287,14 +514,20 @@ Design review findings
      - cell buffer unit test, synthesis timing
      - outside this testbench
    * - R8
-     - counters_64_65_66 and every quiescent point
-     - written for on-chip traffic. Refill transitions wait for refill
+     - counters_64_65_66 and every quiescent point; spill_refill_mixed
+     - written. The refill transitions fail until migration is in the top
    * - R11
      - reset_mid_traffic
      - written
-   * - S1, S3, S6
-     - spill and refill tests
-     - not yet written
+   * - S1
+     - refill_pool_deadlock
+     - written, fails until migration is in the top
+   * - S3
+     - partial_block_flush
+     - written, fails until migration is in the top
+   * - S6
+     - bresp_stale_block
+     - written, fails until migration is in the top
    * - S2
      - xoff_xon; admission unit test xon_after_headroom
      - written, without the pause path
@@ -309,21 +542,21 @@ Design review findings
      - line_rate_64 to 66; dequeue unit tests single, burst64, agg64, agg129;
        scheduler unit test port_rate4
      - written
-   * - M1, M2
-     - protocol models; queue manager unit test same_queue
-     - written for the queue manager. The spill part waits for spill
+   * - M1
+     - header_read_error_mid_spill
+     - written, fails until migration is in the top
+   * - M2
+     - queue manager unit test same_queue; line_rate_64 (on-chip enqueue);
+       spill_25g_no_gap and spill_100g_500ns (refill appends to an empty H)
+     - written. The refill part fails until migration is in the top
 
 Tests not yet written or not in the list
 ----------------------------------------
 
 The tests below are not yet written, or are written and listed in
-``dv/tests/known_failures.txt`` until their feature lands. The names of the
-tests for the review findings and the protocol model counterexamples are fixed
-now: close_with_staged_packet (R2), lossless_commit_in_flight (R3),
-mcast_lossless_incast (R4), header_read_error (R5), header_read_error_mid_spill
-(M1), incast_then_steady (R7), spill_100g_500ns and spill_25g_no_gap (R9),
-dram_pool_return (R12), refill_pool_deadlock (S1), partial_block_flush (S3) and
-bresp_stale_block (S6). They are written with spill and refill.
+``dv/tests/known_failures.txt`` until their feature lands. The review findings
+R2 and R3 are covered by partial_block_flush and lossy_to_lossless_commit, and
+the test for R4 will be mcast_lossless_incast.
 
 .. list-table::
    :header-rows: 1
@@ -334,15 +567,16 @@ bresp_stale_block (S6). They are written with spill and refill.
    * - multicast replication, copies to a lossless and a spilling class
      - multicast is not built. Until it is, multicast packets are discarded and
        only ``MCAST_DISCARD_CNT`` can be checked
-   * - spill and refill, re-spill with refill in flight, out-of-order read data,
-       DRAM errors, 60% of DRAM peak, 25 Gb/s queue with no gap at 500 ns
-     - spill, refill and the DRAM block manager are not built. The DRAM slave
-       model is written and in the tests only checks that the master stays
-       idle
+   * - every migration test (written)
+     - in the test list as known failures until spill, refill, the DRAM block
+       manager and the AXI master are in the top. Each fails at once because
+       no packet reaches DRAM
+   * - a failed ring write or ring read, ``DRAM_LOST_BLOCKS`` +128
+     - needs more than 1,024 freed blocks in the tail cache before the first
+       ring write, which no test reaches yet
    * - pause gating of egress classes by ``i_pfc_pause``, lossless multicast
-       incast, lossy-to-lossless commit with cells in DRAM
-     - the pause input and its scheduler gating, multicast and spill are not
-       built
+       incast
+     - the pause input and its scheduler gating and multicast are not built
    * - DWRR shares at class and port level, strict priority, shapers
      - the hierarchical scheduler and shapers are not built. The model already
        records bytes per queue, class and port for these windows

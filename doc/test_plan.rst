@@ -379,9 +379,11 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        ``DRAM_LOST`` set, ``STATUS.DRAM_LOST`` seen set and clear after the
        drain, exactly one segment abandoned and no packet delivered twice
    * - header_read_error
-     - a header beat that fails once is read again, counts one burst in
-       ``RRESP_ERR_CNT`` and loses nothing. A header beat that fails twice
-       abandons the segment: ``RRESP_ERR_CNT`` 3 in all, ``RRESP_ERR`` and
+     - three refill bursts with one failed data beat each count 3 in
+       ``RRESP_ERR_CNT``, and every packet with a cell in a failed beat leaves
+       with ``err`` set. A header beat that fails once is read again, counts
+       one burst and loses nothing. A header beat that fails twice abandons
+       the segment: ``RRESP_ERR_CNT`` 6 in all, ``RRESP_ERR`` and
        ``DRAM_LOST`` in ``IRQ_STATUS``, ``STATUS.DRAM_LOST`` seen, a commit
        completes while it is set, and after the drain priority 5 is made
        lossless by a commit that must complete

@@ -659,6 +659,17 @@ package sht_tb_mig_pkg;
       env.firmware.set_prio_pool(5, 2);
       env.firmware.commit();
 
+      // failed data beats land, and their packets leave with err set
+      env.dram.fail_data_beats = 3;
+      env.block_port(4);
+      offer(queues, 150.0, 2500, 64, 1500);
+      env.unblock_port(4);
+      settle_migration("data beats failed");
+      read_error_counters();
+      tb_check(rresp_read == 3, $sformatf(
+               "RRESP_ERR_CNT is %0d after three failed data beats", rresp_read));
+      tb_check(sht_model_stat(STAT_LOST) == 0, "packets lost after failed data beats");
+
       // one failed header is read again and nothing is lost
       env.dram.fail_header = 1;
       env.block_port(4);
@@ -666,8 +677,8 @@ package sht_tb_mig_pkg;
       env.unblock_port(4);
       settle_migration("header read once more");
       read_error_counters();
-      tb_check(rresp_read == 1, $sformatf("RRESP_ERR_CNT is %0d after one failed header", rresp_read
-               ));
+      tb_check(rresp_read == 4, $sformatf(
+               "RRESP_ERR_CNT is %0d after one more failed header", rresp_read));
       tb_check(sht_model_stat(STAT_LOST) == 0, "packets lost after a header read once more");
       env.apb.read(REG_STATUS, value);
       tb_check(!value[2], "DRAM_LOST set by a header that was read again");
@@ -701,7 +712,7 @@ package sht_tb_mig_pkg;
       tb_check(value[IRQ_RRESP_ERR] && value[IRQ_DRAM_LOST], $sformatf(
                "IRQ_STATUS 0x%03h lacks RRESP_ERR or DRAM_LOST", value));
       read_error_counters();
-      tb_check(rresp_read == 3, $sformatf("RRESP_ERR_CNT counted %0d bursts, 3 failed", rresp_read
+      tb_check(rresp_read == 6, $sformatf("RRESP_ERR_CNT counted %0d bursts, 6 failed", rresp_read
                ));
       tb_check(env.dram.abandoned_segments == 1, $sformatf(
                "%0d segments abandoned", env.dram.abandoned_segments));

@@ -408,10 +408,10 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        window). The master must stay idle until spill is enabled again, and
        the next traffic must spill and drain
    * - incast_then_steady
-     - four 25 Gb/s queues at 50 Gb/s for 3,000 cycles, then at 92% of their
-       ports, with a 100 Gb/s queue at 50 Gb/s beside them. 60,000 cycles after
-       the incast every queue must be ``NORMAL``, DRAM must fall quiet, and no
-       packet may drop
+     - four 25 Gb/s queues at 80 Gb/s for 3,000 cycles, then at 24 Gb/s (96%
+       of their ports), with a 100 Gb/s queue at 50 Gb/s beside them. 200,000
+       cycles after the incast every queue must be ``NORMAL``, DRAM must fall
+       quiet, and no packet may drop
 
 Port rules checked in every test
 --------------------------------
@@ -444,7 +444,8 @@ Port rules checked in every test
   outstanding, so at most 32 spill writes, one ring write, 64 refill reads and
   one ring read are outstanding.
 * Spill bursts stay within the data blocks and ring bursts within the ring, at
-  a multiple of 512 bytes.
+  a multiple of 512 bytes, and a ring write carries only indices of data
+  blocks.
 * The four bursts of a block are written at offsets 0, 512, 1,024 and 1,536 in
   that order, and a block is not written again before all four of its bursts
   were read.

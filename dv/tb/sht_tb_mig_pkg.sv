@@ -888,8 +888,8 @@ package sht_tb_mig_pkg;
 
     task automatic incast_then(int q, longint steady);
       int queues[$] = '{q};
-      offer(queues, 50.0, 3000, 64, 1500);
-      offer(queues, 23.0, steady, 64, 1500);
+      offer(queues, 80.0, 3000, 64, 1500);
+      offer(queues, 24.0, steady, 64, 1500);
     endtask
 
     virtual task body();
@@ -898,10 +898,10 @@ package sht_tb_mig_pkg;
       int state;
       int in_dram;
       longint quiet_from;
-      longint steady = 90000;
+      longint steady = 230000;
       setup_spill(queues, 128, 64, 96);
 
-      // incast at twice the 25 Gb/s ports, then each queue at 92% of its port
+      // incast at 80 Gb/s into each 25 Gb/s port, then each queue at 96% of its port
       fork
         incast_then(queues[0], steady);
         incast_then(queues[1], steady);
@@ -909,12 +909,12 @@ package sht_tb_mig_pkg;
         incast_then(queues[3], steady);
         offer(bystander, 50.0, 3000 + steady, 64, 1500);
       join_none
-      env.wait_cycles(3000 + 60000);
+      env.wait_cycles(3000 + 200000);
       quiet_from = env.dram.last_activity;
       foreach (queues[i]) begin
         read_state(queues[i], state, in_dram);
         tb_check(state == 0, $sformatf(
-                 "queue %0d still in state %0d with %0d cells in DRAM 60000 cycles after the incast",
+                 "queue %0d still in state %0d with %0d cells in DRAM 200000 cycles after the incast",
                  queues[i],
                  state,
                  in_dram

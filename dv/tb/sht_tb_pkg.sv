@@ -1527,6 +1527,13 @@ package sht_tb_pkg;
       w = aw_queue[0];
       tb_check(vif.wstrb == '1, "WSTRB not all ones");
       if (w.resp == 2'b00 || !keep_on_write_error) memory[(w.addr>>6)+w_beat] = vif.wdata;
+      if (w.id == 64)
+        for (int i = 0; i < 16; i++)
+        tb_check(vif.wdata[32*i+:32] < data_blocks, $sformatf(
+                 "ring write carries block index %0d of %0d data blocks",
+                 vif.wdata[32*i+:32],
+                 data_blocks
+                 ));
       if (w.block >= 0 && block_of.exists(w.block)) begin
         int s = 8 * w.part + w_beat;
         block_of[w.block].data[s] = vif.wdata;

@@ -721,7 +721,7 @@ package sht_tb_mig_pkg;
 
       // classes that had cells in the lost segment can be made lossless
       for (int p = 0; p < 6; p++) begin
-        env.firmware.set_iclass(p * 8 + 5, 1000, 800, 600);
+        env.firmware.set_iclass(p * 8 + 5, 400, 300, 600);
         env.firmware.set_class_mode(p, 8'h20);
       end
       env.firmware.commit(8000);

@@ -9,11 +9,14 @@ module sht_qm_enq
     input logic i_init_busy,
     input qid_t i_init_qid,
 
-    // accepted enqueue and its descriptor
-    input logic     i_enq_fire,
-    input enq_op_e  i_enq_op,
-    input qm_enq_t  i_enq,
-    input desc_id_t i_enq_id,
+    // accepted operation, with a descriptor for ingress and refill
+    input logic     i_op_valid,
+    input enq_op_e  i_op,
+    input qid_t     i_qid,
+    input desc_t    i_desc,
+    input logic     i_spill,
+    input logic     i_room,
+    input desc_id_t i_id,
 
     // status read, owns the read ports in its cycle
     input  logic       i_stat_rd,
@@ -22,25 +25,30 @@ module sht_qm_enq
     output pkt_cnt_t   o_stat_pkts,
     output mig_state_e o_stat_state,
 
-    // dequeue side
-    input logic       i_same_queue,
-    input logic       i_deq_x_valid,
-    input qid_t       i_deq_x_qid,
-    input logic       i_deq_wr_valid,
-    input qid_t       i_deq_wr_qid,
-    input deq_count_t i_deq_wr_count,
+    // dequeue side: operation of the same queue in this state stage, and writes
+    input logic      i_same_launch,
+    input logic      i_same_pop,
+    input logic      i_deq_x_valid,
+    input qid_t      i_deq_x_qid,
+    input logic      i_deq_wr_valid,
+    input qid_t      i_deq_wr_qid,
+    input deq_view_t i_deq_wr_view,
 
-    // operation in the state stage
+    // operation in the state stage, for a launch of the same queue
     output logic       o_x_valid,
     output qid_t       o_x_qid,
+    output logic       o_x_h_add,
+    output logic       o_x_splice,
     output pkt_bytes_t o_x_bytes,
+    output pkt_cells_t o_x_cells,
 
     // state written one cycle after the state stage
     output logic      o_wr_valid,
     output qid_t      o_wr_qid,
-    output pkt_cnt_t  o_wr_h_enq,
+    output enq_view_t o_wr_view,
     output logic      o_wr_first,
     output logic      o_wr_second,
+    output logic      o_wr_slot,
     output desc_ref_t o_wr_ref,
     output logic      o_link_we,
     output desc_id_t  o_link_addr,
@@ -50,64 +58,92 @@ module sht_qm_enq
     output desc_t     o_desc_data,
 
     output logic    o_evt_valid,
-    output qm_evt_t o_evt
+    output qm_evt_t o_evt,
+
+    output logic     o_mig_evt_valid,
+    output mig_evt_t o_mig_evt
 );
 
   localparam int unsigned ENQ_W = $bits(enq_state_t);
-  localparam int unsigned DCNT_W = $bits(deq_count_t);
+  localparam int unsigned DVIEW_W = $bits(deq_view_t);
 
   // read stage
   qid_t rd_qid;
-  logic hit_wr_nxt;
-  logic hit_last_nxt;
-  logic hit_deq_wr_nxt;
-  logic hit_deq_last_nxt;
+  logic rd_re;
 
   // state stage
   logic x_valid_r;
   logic x_stat_r;
   qid_t x_qid_r;
+  enq_op_e x_op_r;
   desc_t x_desc_r;
   desc_id_t x_id_r;
-  // refill append and splice have no path yet, so only the assertions read the opcode
-  /* verilator lint_off UNUSEDSIGNAL */
-  enq_op_e x_op_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic x_spill_r;
+  logic x_room_r;
   logic x_hit_wr_r;
   logic x_hit_last_r;
   logic x_hit_deq_wr_r;
   logic x_hit_deq_last_r;
 
   enq_state_t ram_state;
-  deq_count_t ram_count;
+  deq_view_t ram_view;
   enq_state_t cur_state;
-  pkt_cnt_t cur_h_deq;
-  pkt_cnt_t cur_h_deq_plus_one;
-  pkt_cnt_t cur_h_deq_plus_two;
-  logic was_empty;
-  logic was_one;
-  enq_state_t new_state;
+  deq_view_t cur_view;
+
+  logic h;
+  logic t;
+  logic [NUM_SLOTS-1:0] held_zero;
+  logic [NUM_SLOTS-1:0] held_one;
+  logic [NUM_SLOTS-1:0] held_two;
+  logic [NUM_SLOTS-1:0] same_deq;
+  logic [NUM_SLOTS-1:0] was_empty;
+  logic [NUM_SLOTS-1:0] was_one;
+
+  logic is_push;
+  logic spill_ok;
+  logic to_h;
+  logic push_slot;
+  logic do_splice;
+  logic flip;
+  logic t_busy;
+  desc_ref_t t_head;
   desc_ref_t new_ref;
+  mig_state_e new_mig;
+  logic mev_valid;
+  mig_evt_e mev_kind;
+  enq_state_t new_state;
+  logic link_we;
+  desc_id_t link_addr;
+  desc_ref_t link_data;
+  logic first_we;
+  logic second_we;
+  logic table_slot;
+  desc_ref_t table_ref;
+  logic evt_valid;
+  qm_evt_t new_evt;
 
   // write stage
   logic wr_valid_r;
   qid_t wr_qid_r;
   enq_state_t wr_state_r;
-  enq_state_t wr_state;
   logic wr_first_r;
   logic wr_second_r;
+  logic wr_slot_r;
   desc_ref_t wr_ref_r;
   logic wr_link_r;
   desc_id_t wr_link_addr_r;
-  desc_t wr_desc_r;
+  desc_ref_t wr_link_data_r;
+  logic wr_desc_r;
+  desc_t wr_desc_data_r;
+  desc_id_t wr_desc_addr_r;
   logic evt_valid_r;
   qm_evt_t evt_r;
+  logic mev_valid_r;
+  mig_evt_t mev_r;
 
-  // last write, kept for the bypass
+  // last writes, kept for the bypass
   enq_state_t last_state_r;
-  pkt_cnt_t deq_last_h_deq_r;
-  pkt_cnt_t deq_last_h_deq_plus_one_r;
-  pkt_cnt_t deq_last_h_deq_plus_two_r;
+  deq_view_t deq_last_view_r;
 
   logic stat_valid_r;
   pkt_cnt_t stat_pkts_r;
@@ -117,35 +153,31 @@ module sht_qm_enq
   qid_t tab_waddr;
   enq_state_t tab_wdata;
 
-  // read ports, with the bypass sources picked a cycle early
-  assign rd_qid = i_stat_rd ? i_stat_qid : i_enq.qid;
-
-  logic spill_unused;
-  assign spill_unused = i_enq.spill;
-  assign hit_wr_nxt = x_valid_r && (x_qid_r == i_enq.qid);
-  assign hit_last_nxt = wr_valid_r && (wr_qid_r == i_enq.qid);
-  assign hit_deq_wr_nxt = i_deq_x_valid && (i_deq_x_qid == i_enq.qid);
-  assign hit_deq_last_nxt = i_deq_wr_valid && (i_deq_wr_qid == i_enq.qid);
+  // read stage, with the bypass sources picked a cycle early
+  assign rd_qid = i_stat_rd ? i_stat_qid : i_qid;
+  assign rd_re  = i_op_valid || i_stat_rd;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       x_valid_r <= 1'b0;
       x_stat_r  <= 1'b0;
     end else begin
-      x_valid_r <= i_enq_fire;
+      x_valid_r <= i_op_valid;
       x_stat_r  <= i_stat_rd;
     end
   end
 
   always_ff @(posedge i_clk) begin
     x_qid_r <= rd_qid;
-    x_desc_r <= i_enq.desc;
-    x_id_r <= i_enq_id;
-    x_op_r <= i_enq_op;
-    x_hit_wr_r <= hit_wr_nxt;
-    x_hit_last_r <= hit_last_nxt;
-    x_hit_deq_wr_r <= hit_deq_wr_nxt;
-    x_hit_deq_last_r <= hit_deq_last_nxt;
+    x_op_r <= i_op;
+    x_desc_r <= i_desc;
+    x_id_r <= i_id;
+    x_spill_r <= i_spill;
+    x_room_r <= i_room;
+    x_hit_wr_r <= x_valid_r && (x_qid_r == i_qid);
+    x_hit_last_r <= wr_valid_r && (wr_qid_r == i_qid);
+    x_hit_deq_wr_r <= i_deq_x_valid && (i_deq_x_qid == i_qid);
+    x_hit_deq_last_r <= i_deq_wr_valid && (i_deq_wr_qid == i_qid);
   end
 
   sht_ram_1r1w #(
@@ -153,7 +185,7 @@ module sht_qm_enq
       .WIDTH(ENQ_W)
   ) u_state (
       .i_clk  (i_clk),
-      .i_re   (i_enq_fire || i_stat_rd),
+      .i_re   (rd_re),
       .i_raddr(rd_qid),
       .o_rdata(ram_state),
       .i_we   (tab_we),
@@ -163,21 +195,22 @@ module sht_qm_enq
 
   sht_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
-      .WIDTH(DCNT_W)
-  ) u_deq_count (
+      .WIDTH(DVIEW_W)
+  ) u_deq_view (
       .i_clk  (i_clk),
-      .i_re   (i_enq_fire || i_stat_rd),
+      .i_re   (rd_re),
       .i_raddr(rd_qid),
-      .o_rdata(ram_count),
+      .o_rdata(ram_view),
       .i_we   (i_init_busy || i_deq_wr_valid),
       .i_waddr(i_init_busy ? i_init_qid : i_deq_wr_qid),
-      .i_wdata(i_init_busy ? DEQ_COUNT_CLEAR : i_deq_wr_count)
+      .i_wdata(i_init_busy ? DEQ_VIEW_CLEAR : i_deq_wr_view)
   );
 
-  // state stage: a launch of the same queue in this cycle goes first
+  // state stage: an operation of the dequeue side on the same queue in this
+  // cycle is applied first
   always_comb begin
     if (x_hit_wr_r) begin
-      cur_state = wr_state;
+      cur_state = wr_state_r;
     end else if (x_hit_last_r) begin
       cur_state = last_state_r;
     end else begin
@@ -185,45 +218,160 @@ module sht_qm_enq
     end
 
     if (x_hit_deq_wr_r) begin
-      cur_h_deq = i_deq_wr_count.h_deq;
-      cur_h_deq_plus_one = i_deq_wr_count.h_deq_plus_one;
-      cur_h_deq_plus_two = i_deq_wr_count.h_deq_plus_two;
+      cur_view = i_deq_wr_view;
     end else if (x_hit_deq_last_r) begin
-      cur_h_deq = deq_last_h_deq_r;
-      cur_h_deq_plus_one = deq_last_h_deq_plus_one_r;
-      cur_h_deq_plus_two = deq_last_h_deq_plus_two_r;
+      cur_view = deq_last_view_r;
     end else begin
-      cur_h_deq = ram_count.h_deq;
-      cur_h_deq_plus_one = ram_count.h_deq_plus_one;
-      cur_h_deq_plus_two = ram_count.h_deq_plus_two;
+      cur_view = ram_view;
     end
 
-    // equality against precomputed counts keeps a subtraction off this path
-    if (i_same_queue) begin
-      was_empty = (cur_state.h_enq == cur_h_deq_plus_one);
-      was_one   = (cur_state.h_enq == cur_h_deq_plus_two);
-    end else begin
-      was_empty = (cur_state.h_enq == cur_h_deq);
-      was_one   = (cur_state.h_enq == cur_h_deq_plus_one);
+    h = cur_state.h_slot;
+    t = !cur_state.h_slot;
+
+    // occupancy of each slot as equalities, keeping a subtraction off this path
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      held_zero[s] = (cur_state.slot[s].enq == cur_view.slot[s].deq);
+      held_one[s]  = (cur_state.slot[s].enq == cur_view.slot[s].deq_plus_one);
+      held_two[s]  = (cur_state.slot[s].enq == cur_view.slot[s].deq_plus_two);
+      same_deq[s]  = (1'(s) == h) ? i_same_launch : (i_same_pop && !held_zero[s]);
+      was_empty[s] = same_deq[s] ? held_one[s] : held_zero[s];
+      was_one[s]   = same_deq[s] ? held_two[s] : held_one[s];
     end
+
+    // head of T: the dequeue side's while its epoch matches, else the first push
+    if (cur_view.slot[t].head_valid && (cur_view.slot[t].epoch == cur_state.slot[t].epoch)) begin
+      t_head = cur_view.slot[t].head;
+    end else begin
+      t_head = cur_state.slot[t].first;
+    end
+    t_busy = !held_zero[t];
+
+    // routing and migration state
+    is_push = (x_op_r == ENQ_INGRESS) || (x_op_r == ENQ_REFILL);
+    spill_ok = x_spill_r && x_room_r && !x_desc_r.lossless;
+    to_h = 1'b0;
+    do_splice = 1'b0;
+    new_mig = cur_state.mig;
+    mev_valid = 1'b0;
+    mev_kind = MEV_T_APPEND;
+    case (x_op_r)
+      ENQ_INGRESS: begin
+        mev_valid = 1'b1;
+        case (cur_state.mig)
+          MIG_NORMAL: begin
+            to_h = !spill_ok;
+            mev_valid = spill_ok;
+            mev_kind = MEV_START;
+            if (spill_ok) new_mig = MIG_SPILLING;
+          end
+          MIG_CLOSING: begin
+            if (spill_ok) begin
+              new_mig  = MIG_SPILLING;
+              mev_kind = MEV_RESPILL;
+            end
+          end
+          default: ;
+        endcase
+      end
+      ENQ_REFILL: begin
+        to_h = 1'b1;
+      end
+      ENQ_CLOSE: begin
+        mev_valid = 1'b1;
+        mev_kind  = MEV_CLOSED;
+        if (cur_state.mig == MIG_SPILLING) new_mig = MIG_CLOSING;
+      end
+      ENQ_SPLICE: begin
+        mev_valid = 1'b1;
+        if (cur_state.mig == MIG_CLOSING) begin
+          do_splice = 1'b1;
+          new_mig = MIG_NORMAL;
+          mev_kind = MEV_SPLICED;
+        end else begin
+          mev_kind = MEV_SPLICE_REFUSED;
+        end
+      end
+      default: begin
+        mev_valid = 1'b1;
+        mev_kind = MEV_SPLICED;
+        do_splice = (cur_state.mig != MIG_NORMAL);
+        new_mig = MIG_NORMAL;
+      end
+    endcase
+    push_slot = to_h ? h : t;
+    flip = do_splice && was_empty[h];
 
     new_ref.id = x_id_r;
     new_ref.size.bytes = x_desc_r.bytes;
     new_ref.size.cells = x_desc_r.cells;
 
+    // new state
     new_state = cur_state;
-    new_state.h_tail = x_id_r;
-    new_state.h_enq = cur_state.h_enq + PKT_CNT_W'(1);
+    new_state.mig = new_mig;
+    link_we = 1'b0;
+    link_addr = cur_state.slot[push_slot].tail;
+    link_data = new_ref;
+    first_we = 1'b0;
+    second_we = 1'b0;
+    table_slot = push_slot;
+    table_ref = new_ref;
+    if (is_push) begin
+      new_state.slot[push_slot].tail = x_id_r;
+      new_state.slot[push_slot].enq = cur_state.slot[push_slot].enq + PKT_CNT_W'(1);
+      new_state.slot[push_slot].cells_in = cur_state.slot[push_slot].cells_in +
+          CELL_CNT_W'(x_desc_r.cells);
+      if (was_empty[push_slot]) begin
+        new_state.slot[push_slot].first = new_ref;
+      end
+      link_we   = !was_empty[push_slot];
+      first_we  = was_empty[push_slot];
+      second_we = was_one[push_slot];
+    end else if (flip) begin
+      new_state.h_slot = t;
+    end else if (do_splice) begin
+      // T goes behind the tail of H and T is left empty under a new epoch
+      new_state.slot[h].enq = cur_state.slot[h].enq + cur_state.slot[t].enq -
+          cur_view.slot[t].deq;
+      new_state.slot[h].cells_in = cur_state.slot[h].cells_in + cur_state.slot[t].cells_in -
+          cur_view.slot[t].cells_out;
+      new_state.slot[t].enq = cur_view.slot[t].deq;
+      new_state.slot[t].cells_in = cur_view.slot[t].cells_out;
+      new_state.slot[t].epoch = !cur_state.slot[t].epoch;
+      if (t_busy) begin
+        new_state.slot[h].tail = cur_state.slot[t].tail;
+      end
+      link_we = t_busy;
+      link_addr = cur_state.slot[h].tail;
+      link_data = t_head;
+      second_we = t_busy && was_one[h];
+      table_slot = h;
+      table_ref = t_head;
+    end
+
+    // scheduler event when H gains a head, unless a launch of the queue reports it
+    evt_valid = !i_same_launch && ((is_push && to_h && was_empty[h]) || (flip && t_busy));
+    new_evt.qid = x_qid_r;
+    new_evt.backlog = 1'b1;
+    if (is_push) begin
+      new_evt.head_bytes = x_desc_r.bytes;
+      new_evt.h_cells = cur_state.slot[h].cells_in + CELL_CNT_W'(x_desc_r.cells) -
+          cur_view.slot[h].cells_out;
+    end else begin
+      new_evt.head_bytes = t_head.size.bytes;
+      new_evt.h_cells = cur_state.slot[t].cells_in - cur_view.slot[t].cells_out;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r   <= 1'b0;
       evt_valid_r  <= 1'b0;
+      mev_valid_r  <= 1'b0;
       stat_valid_r <= 1'b0;
     end else begin
       wr_valid_r   <= x_valid_r;
-      evt_valid_r  <= x_valid_r && was_empty && !i_same_queue;
+      evt_valid_r  <= x_valid_r && evt_valid;
+      mev_valid_r  <= x_valid_r && mev_valid;
       stat_valid_r <= x_stat_r;
     end
   end
@@ -231,88 +379,110 @@ module sht_qm_enq
   always_ff @(posedge i_clk) begin
     wr_qid_r <= x_qid_r;
     wr_state_r <= new_state;
-    wr_first_r <= was_empty;
-    wr_second_r <= was_one;
-    wr_ref_r <= new_ref;
-    wr_link_r <= !was_empty;
-    wr_link_addr_r <= cur_state.h_tail;
-    wr_desc_r <= x_desc_r;
-    evt_r.qid <= x_qid_r;
-    evt_r.backlog <= 1'b1;
-    evt_r.head_bytes <= x_desc_r.bytes;
-    evt_r.h_cells <= '0;
+    wr_first_r <= x_valid_r && first_we;
+    wr_second_r <= x_valid_r && second_we;
+    wr_slot_r <= table_slot;
+    wr_ref_r <= table_ref;
+    wr_link_r <= x_valid_r && link_we;
+    wr_link_addr_r <= link_addr;
+    wr_link_data_r <= link_data;
+    wr_desc_r <= x_valid_r && is_push;
+    wr_desc_addr_r <= x_id_r;
+    wr_desc_data_r <= x_desc_r;
+    evt_r <= new_evt;
+    mev_r.kind <= mev_kind;
+    mev_r.qid <= x_qid_r;
+    mev_r.cells <= (x_op_r == ENQ_INGRESS) ? x_desc_r.cells : '0;
+    mev_r.lossless <= (x_op_r == ENQ_INGRESS) && x_desc_r.lossless;
 
-    last_state_r <= wr_state;
-    deq_last_h_deq_r <= i_deq_wr_count.h_deq;
-    deq_last_h_deq_plus_one_r <= i_deq_wr_count.h_deq_plus_one;
-    deq_last_h_deq_plus_two_r <= i_deq_wr_count.h_deq_plus_two;
+    last_state_r <= wr_state_r;
+    deq_last_view_r <= i_deq_wr_view;
 
-    stat_pkts_r <= (ram_state.h_enq - ram_count.h_deq) + (ram_state.t_enq - ram_count.t_deq);
+    stat_pkts_r <= (ram_state.slot[0].enq - ram_view.slot[0].deq) +
+        (ram_state.slot[1].enq - ram_view.slot[1].deq);
     stat_state_r <= ram_state.mig;
   end
 
-  // write stage: totals added here, off the state stage
-  always_comb begin
-    wr_state = wr_state_r;
-    wr_state.cells_in = wr_state_r.cells_in + CELL_CNT_W'(wr_desc_r.cells);
-    wr_state.bytes_in = wr_state_r.bytes_in + QBYTES_W'(wr_desc_r.bytes);
-  end
-
+  // write stage
   assign tab_we = i_init_busy || wr_valid_r;
   assign tab_waddr = i_init_busy ? i_init_qid : wr_qid_r;
-  assign tab_wdata = i_init_busy ? ENQ_STATE_CLEAR : wr_state;
+  assign tab_wdata = i_init_busy ? ENQ_STATE_CLEAR : wr_state_r;
 
   assign o_x_valid = x_valid_r;
   assign o_x_qid = x_qid_r;
+  assign o_x_h_add = is_push && to_h;
+  assign o_x_splice = do_splice;
   assign o_x_bytes = x_desc_r.bytes;
+  assign o_x_cells = x_desc_r.cells;
 
   assign o_wr_valid = wr_valid_r;
   assign o_wr_qid = wr_qid_r;
-  assign o_wr_h_enq = wr_state_r.h_enq;
-  assign o_wr_first = wr_valid_r && wr_first_r;
-  assign o_wr_second = wr_valid_r && wr_second_r;
+  assign o_wr_view.h_slot = wr_state_r.h_slot;
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      o_wr_view.epoch[s] = wr_state_r.slot[s].epoch;
+      o_wr_view.enq[s] = wr_state_r.slot[s].enq;
+      o_wr_view.cells_in[s] = wr_state_r.slot[s].cells_in;
+    end
+  end
+  assign o_wr_first = wr_first_r;
+  assign o_wr_second = wr_second_r;
+  assign o_wr_slot = wr_slot_r;
   assign o_wr_ref = wr_ref_r;
-  assign o_link_we = wr_valid_r && wr_link_r;
+  assign o_link_we = wr_link_r;
   assign o_link_addr = wr_link_addr_r;
-  assign o_link_data = wr_ref_r;
-  assign o_desc_we = wr_valid_r;
-  assign o_desc_addr = wr_ref_r.id;
-  assign o_desc_data = wr_desc_r;
+  assign o_link_data = wr_link_data_r;
+  assign o_desc_we = wr_desc_r;
+  assign o_desc_addr = wr_desc_addr_r;
+  assign o_desc_data = wr_desc_data_r;
 
   assign o_evt_valid = evt_valid_r;
   assign o_evt = evt_r;
+  assign o_mig_evt_valid = mev_valid_r;
+  assign o_mig_evt = mev_r;
 
   assign o_stat_valid = stat_valid_r;
   assign o_stat_pkts = stat_pkts_r;
   assign o_stat_state = stat_state_r;
 
 `ifndef SYNTHESIS
-  pkt_cnt_t held;
-  assign held = cur_state.h_enq - cur_h_deq;
+  pkt_cnt_t held_h;
+  pkt_cnt_t held_t;
+  assign held_h = cur_state.slot[h].enq - cur_view.slot[h].deq;
+  assign held_t = cur_state.slot[t].enq - cur_view.slot[t].deq;
 
   a_enq_read_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_enq_fire && i_stat_rd))
-  else $error("sht_qm_enq: enqueue accepted in a status read cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_op_valid && i_stat_rd))
+  else $error("sht_qm_enq: operation accepted in a status read cycle");
   a_enq_not_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enq_fire |-> !i_init_busy);
-  a_enq_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid_r |-> (x_op_r == ENQ_INGRESS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !i_init_busy);
   a_list_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      x_valid_r |-> (held <= PKT_CNT_W'(NUM_DESC - 1)))
-  else $error("sht_qm_enq: queue %0d holds %0d packets before a push", x_qid_r, held);
-  a_same_queue_counted :
+      x_valid_r |-> (held_h < PKT_CNT_W'(NUM_DESC)) && (held_t < PKT_CNT_W'(NUM_DESC)))
+  else $error("sht_qm_enq: queue %0d holds %0d and %0d packets", x_qid_r, held_h, held_t);
+  a_same_launch_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (x_valid_r && i_same_queue) |-> (held != '0))
+      (x_valid_r && i_same_launch) |-> (held_h != '0))
   else $error("sht_qm_enq: launch of empty queue %0d seen by the enqueue side", x_qid_r);
+  a_t_empty_when_normal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (x_valid_r && (cur_state.mig == MIG_NORMAL)) |-> held_zero[t])
+  else $error("sht_qm_enq: queue %0d is NORMAL with %0d packets in T", x_qid_r, held_t);
+  a_splice_not_normal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (x_valid_r && (x_op_r == ENQ_SPLICE)) |-> (cur_state.mig != MIG_NORMAL))
+  else $error("sht_qm_enq: splice of NORMAL queue %0d", x_qid_r);
+  a_splice_no_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (x_valid_r && (x_op_r inside {ENQ_SPLICE, ENQ_ABANDON})) |-> !i_same_pop)
+  else $error("sht_qm_enq: splice and spill pop of queue %0d in one cycle", x_qid_r);
   a_count_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      x_valid_r |-> (cur_h_deq_plus_one == cur_h_deq + PKT_CNT_W'(1)) &&
-      (cur_h_deq_plus_two == cur_h_deq + PKT_CNT_W'(2)));
-  a_one_deq_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid_r |-> $onehot0(
-      {x_hit_deq_wr_r, x_hit_deq_last_r, i_same_queue}
-  ));
+      x_valid_r |-> (cur_view.slot[0].deq_plus_one == cur_view.slot[0].deq + PKT_CNT_W'(1)) &&
+      (cur_view.slot[1].deq_plus_two == cur_view.slot[1].deq + PKT_CNT_W'(2)));
+  a_refill_charge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (x_valid_r && (x_op_r == ENQ_REFILL)) |-> (x_desc_r.charge == CHG_REFILL));
 `endif
 
 endmodule

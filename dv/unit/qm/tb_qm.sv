@@ -27,6 +27,20 @@ module tb_qm;
   mig_state_e stat_state;
   logic [DESC_W:0] desc_free;
   logic init_done;
+  logic dram_room;
+  logic mig_evt_valid;
+  mig_evt_t mig_evt;
+  logic mig_cmd_valid;
+  logic mig_cmd_ready;
+  mig_cmd_t mig_cmd;
+  logic sp_req_valid;
+  logic sp_req_ready;
+  sp_req_t sp_req;
+  logic sp_resp_valid;
+  sp_resp_t sp_resp;
+  logic rfa_valid;
+  logic rfa_ready;
+  qm_enq_t rfa;
 
   sht_qm u_dut (
       .i_clk          (clk),
@@ -50,6 +64,20 @@ module tb_qm;
       .o_stat_rd_valid(stat_valid),
       .o_stat_rd_pkts (stat_pkts),
       .o_stat_rd_state(stat_state),
+      .i_dram_room    (dram_room),
+      .o_mig_evt_valid(mig_evt_valid),
+      .o_mig_evt      (mig_evt),
+      .i_mig_cmd_valid(mig_cmd_valid),
+      .o_mig_cmd_ready(mig_cmd_ready),
+      .i_mig_cmd      (mig_cmd),
+      .i_sp_req_valid (sp_req_valid),
+      .o_sp_req_ready (sp_req_ready),
+      .i_sp_req       (sp_req),
+      .o_sp_resp_valid(sp_resp_valid),
+      .o_sp_resp      (sp_resp),
+      .i_rfa_valid    (rfa_valid),
+      .o_rfa_ready    (rfa_ready),
+      .i_rfa          (rfa),
       .o_desc_free    (desc_free),
       .o_init_done    (init_done)
   );
@@ -67,9 +95,23 @@ module tb_qm;
   int unsigned seq;
   bit trace;
 
-  // enqueue held until it is accepted
+  // requests held until they are accepted
   bit pend_valid;
   qm_enq_t pend;
+  bit cmd_pend_valid;
+  mig_cmd_t cmd_pend;
+  bit rfa_pend_valid;
+  qm_enq_t rfa_pend;
+  bit sp_pend_valid;
+  sp_req_t sp_pend;
+  bit room;
+
+  // a command or refill append is carried out in the first cycle after its
+  // acceptance in which the enqueue side is free for it
+  bit cmd_hold_valid;
+  mig_cmd_t cmd_hold;
+  bit rfa_hold_valid;
+  qm_enq_t rfa_hold;
 
   // what the test asks for in the next cycle
   bit want_launch;
@@ -77,11 +119,9 @@ module tb_qm;
   bit want_stat;
   qid_t want_stat_qid;
 
-  // operations of the previous cycle, for the status expectation
-  bit last_launch;
-  qid_t last_launch_qid;
-  bit last_enq;
-  qid_t last_enq_qid;
+  // dequeue-side operations of the last two cycles
+  bit deq_hist_valid[2];
+  qid_t deq_hist_qid[2];
   bit stat_last;
 
   // random traffic
@@ -90,28 +130,51 @@ module tb_qm;
   int unsigned p_enq;
   int unsigned p_launch;
   int unsigned p_stat;
+  int unsigned p_spill;
+  int unsigned p_room;
+  int unsigned p_cmd;
+  int unsigned p_rfa;
+  int unsigned p_sp;
   int unsigned rr_qid;
+
+  function automatic desc_t new_desc();
+    desc_t d;
+    d.bytes = pkt_bytes_t'($urandom_range(MAX_PKT_BYTES, MIN_PKT_BYTES));
+    if ($urandom_range(3, 0) == 0) begin
+      d.bytes = pkt_bytes_t'(MIN_PKT_BYTES);
+    end
+    d.cells = cells_of(d.bytes);
+    d.head.two = 1'($urandom);
+    d.head.c0 = cell_id_t'(seq);
+    d.head.c1 = cell_id_t'($urandom);
+    d.iclass = iclass_t'($urandom_range(NUM_ICLASS - 1, 0));
+    d.pool = pool_t'($urandom);
+    d.charge = charge_e'($urandom);
+    d.lossless = 1'($urandom);
+    d.mark = 1'($urandom);
+    d.err = 1'($urandom);
+    d.mcast = 1'($urandom);
+    d.class_last = 1'($urandom);
+    seq++;
+    return d;
+  endfunction
 
   function automatic qm_enq_t new_enq(qid_t qid);
     qm_enq_t e;
     e.qid = qid;
-    e.desc.bytes = pkt_bytes_t'($urandom_range(MAX_PKT_BYTES, MIN_PKT_BYTES));
-    if ($urandom_range(3, 0) == 0) begin
-      e.desc.bytes = pkt_bytes_t'(MIN_PKT_BYTES);
-    end
-    e.desc.cells = cells_of(e.desc.bytes);
-    e.desc.head.two = 1'($urandom);
-    e.desc.head.c0 = cell_id_t'(seq);
-    e.desc.head.c1 = cell_id_t'($urandom);
-    e.desc.iclass = iclass_t'($urandom_range(NUM_ICLASS - 1, 0));
-    e.desc.pool = pool_t'($urandom);
-    e.desc.charge = charge_e'($urandom);
-    e.desc.lossless = 1'($urandom);
-    e.desc.mark = 1'($urandom);
-    e.desc.err = 1'($urandom);
-    e.desc.mcast = 1'($urandom);
-    e.desc.class_last = 1'($urandom);
-    seq++;
+    e.desc = new_desc();
+    e.spill = ($urandom_range(99, 0) < p_spill);
+    if (e.spill && ($urandom_range(3, 0) != 0)) e.desc.lossless = 1'b0;
+    return e;
+  endfunction
+
+  function automatic qm_enq_t new_rfa(qid_t qid);
+    qm_enq_t e;
+    e.qid = qid;
+    e.desc = new_desc();
+    e.desc.charge = CHG_REFILL;
+    e.desc.lossless = 1'b0;
+    e.spill = 1'($urandom);
     return e;
   endfunction
 
@@ -121,13 +184,16 @@ module tb_qm;
 
     if (reset_last) begin
       // the cycle after reset was asserted, nothing may be valid
-      if (out_launch_valid || rel_valid || evt_enq_valid || evt_deq_valid || stat_valid) begin
+      if (out_launch_valid || rel_valid || evt_enq_valid || evt_deq_valid || stat_valid ||
+          mig_evt_valid || sp_resp_valid) begin
         model.error(cycle, "output valid while in reset");
       end
     end else begin
-      model.check_launch(cycle, out_launch_valid, out_launch, rel_valid, rel);
+      model.check_out(cycle, out_launch_valid, out_launch, sp_resp_valid, sp_resp, rel_valid,
+                      rel);
       model.check_evt(cycle, "enqueue", evt_enq_valid, evt_enq, model.exp_enq);
       model.check_evt(cycle, "dequeue", evt_deq_valid, evt_deq, model.exp_deq);
+      model.check_mev(cycle, mig_evt_valid, mig_evt);
       model.check_stat(cycle, stat_valid, stat_pkts, stat_state);
     end
 
@@ -140,14 +206,30 @@ module tb_qm;
                     "o_desc_free %0d, expected %0d", desc_free, model.free_after(cycle, FREE_LAT)));
       end
     end
-    model.retire_launch_cycles(cycle);
+    model.retire_free_cycles(cycle);
+  endtask
+
+  task automatic check_ready(string name, logic seen, bit expected);
+    if (seen !== expected) begin
+      model.error(cycle, $sformatf("%s %b, expected %b", name, seen, expected));
+    end
   endtask
 
   // one clock cycle: check, drive, let the design take it, update the model
   task automatic run_cycle();
+    bit init_ok;
+    bit base;
+    bit must_alloc;
+    bit may_alloc;
+    bit cmd_go;
+    bit rfa_go;
+    bit sp_expected;
     bit enq_taken;
-    bit must_ready;
-    bit may_ready;
+    bit cmd_taken;
+    bit rfa_taken;
+    bit sp_taken;
+    enq_kind_e enq_kind;
+    qm_enq_t enq_op;
     @(negedge clk);
     cycle++;
     if (cycle > watchdog) begin
@@ -163,29 +245,73 @@ module tb_qm;
     launch_port = port_t'($urandom_range(NUM_PORTS - 1, 0));
     stat_rd_valid = want_stat && !reset_now;
     stat_rd_qid = want_stat_qid;
+    mig_cmd_valid = cmd_pend_valid;
+    mig_cmd = cmd_pend;
+    rfa_valid = rfa_pend_valid;
+    rfa = rfa_pend;
+    sp_req_valid = sp_pend_valid;
+    if (sp_pend_valid) begin
+      sp_req = sp_pend;
+    end else begin
+      sp_req.pop = 1'($urandom);
+      sp_req.qid = qid_t'($urandom_range(q_hi, q_lo));
+    end
+    dram_room = room;
     #0.2;
 
-    must_ready = !reset_now && (cycle >= release_cycle + longint'(INIT_CYCLES)) && !stat_last &&
-        (model.free_after(cycle, FREE_SETTLE) >= 1);
-    may_ready = !reset_now && (cycle >= release_cycle + longint'(INIT_CYCLES)) && !stat_last &&
-        (model.free_after(cycle, FREE_LAT) >= 1);
-    if (must_ready && (enq_ready !== 1'b1)) begin
+    // readies follow from earlier cycles and the launch only
+    init_ok = !reset_now && (cycle >= release_cycle + longint'(INIT_CYCLES));
+    base = init_ok && !stat_last;
+    must_alloc = (model.free_after(cycle, FREE_SETTLE) >= 1);
+    may_alloc = (model.free_after(cycle, FREE_LAT) >= 1);
+    cmd_go = cmd_hold_valid && base;
+    rfa_go = rfa_hold_valid && !cmd_hold_valid && base && must_alloc;
+    if (rfa_hold_valid && !cmd_hold_valid && base && (must_alloc != may_alloc)) begin
+      model.error(cycle, "refill append driven while the descriptor pool is nearly empty");
+    end
+    if (base && !cmd_hold_valid && !rfa_hold_valid && must_alloc && (enq_ready !== 1'b1)) begin
       model.error(cycle, "o_enq_ready low although a descriptor is free");
     end
-    if (!may_ready && (enq_ready !== 1'b0)) begin
+    if (!(base && !cmd_hold_valid && !rfa_hold_valid && may_alloc) && (enq_ready !== 1'b0)) begin
       model.error(cycle, "o_enq_ready high while the queue manager cannot take an enqueue");
     end
+    if (!reset_now) begin
+      check_ready("o_mig_cmd_ready", mig_cmd_ready, init_ok && (!cmd_hold_valid || cmd_go));
+      check_ready("o_rfa_ready", rfa_ready, init_ok && (!rfa_hold_valid || rfa_go));
+      sp_expected = init_ok && !launch_valid;
+      for (int i = 0; i < 2; i++) begin
+        if (deq_hist_valid[i] && (deq_hist_qid[i] == sp_req.qid)) sp_expected = 1'b0;
+      end
+      if (cmd_hold_valid && (cmd_hold.kind != MCMD_CLOSE) && (cmd_hold.qid == sp_req.qid)) begin
+        sp_expected = 1'b0;
+      end
+      check_ready("o_sp_req_ready", sp_req_ready, sp_expected);
+    end
     enq_taken = pend_valid && enq_ready;
+    cmd_taken = cmd_pend_valid && mig_cmd_ready;
+    rfa_taken = rfa_pend_valid && rfa_ready;
+    sp_taken = sp_pend_valid && sp_req_ready && !reset_now;
 
-    if (stat_rd_valid) begin
-      model.expect_stat(cycle, (CELL_CNT_W)'(model.count(stat_rd_qid
-                        ) + ((last_launch && last_launch_qid == stat_rd_qid) ? 1 : 0) -
-                            ((last_enq && last_enq_qid == stat_rd_qid) ? 1 : 0)));
+    enq_kind = ENQ_NONE;
+    enq_op = pend;
+    if (cmd_go) begin
+      enq_kind = ENQ_CMD;
+    end else if (rfa_go) begin
+      enq_kind = ENQ_REFILL;
+      enq_op = rfa_hold;
+    end else if (enq_taken) begin
+      enq_kind = ENQ_INGRESS;
     end
 
-    if (trace && (launch_valid || enq_taken)) begin
-      $display("cycle %0d: launch %b q%0d, enqueue %b q%0d seq %0d", cycle, launch_valid,
-               launch_qid, enq_taken, pend.qid, pend.desc.head.c0);
+    if (stat_rd_valid) begin
+      model.expect_stat(cycle, stat_rd_qid);
+    end
+
+    if (trace) begin
+      $display("cycle %0d: launch %b q%0d, spill %b q%0d pop %b, enq-side %s q%0d %s, room %b",
+               cycle, launch_valid, launch_qid, sp_taken, sp_req.qid, sp_req.pop, enq_kind.name(),
+               (enq_kind == ENQ_CMD) ? cmd_hold.qid : enq_op.qid,
+               (enq_kind == ENQ_CMD) ? cmd_hold.kind.name() : "", room);
     end
 
     @(posedge clk);
@@ -193,12 +319,34 @@ module tb_qm;
       model.reset();
     end
     if (!reset_now) begin
-      model.apply(cycle, launch_valid, launch_qid, launch_port, enq_taken, pend);
+      model.apply(cycle, launch_valid, launch_qid, launch_port, sp_taken, sp_req, enq_kind, enq_op,
+                  room, cmd_hold);
     end
-    last_launch = launch_valid;
-    last_launch_qid = launch_qid;
-    last_enq = enq_taken;
-    last_enq_qid = pend.qid;
+    if (reset_now) begin
+      cmd_pend_valid = 1'b0;
+      rfa_pend_valid = 1'b0;
+      sp_pend_valid = 1'b0;
+      cmd_hold_valid = 1'b0;
+      rfa_hold_valid = 1'b0;
+    end else begin
+      if (cmd_go) cmd_hold_valid = 1'b0;
+      if (cmd_taken) begin
+        cmd_hold_valid = 1'b1;
+        cmd_hold = cmd_pend;
+        cmd_pend_valid = 1'b0;
+      end
+      if (rfa_go) rfa_hold_valid = 1'b0;
+      if (rfa_taken) begin
+        rfa_hold_valid = 1'b1;
+        rfa_hold = rfa_pend;
+        rfa_pend_valid = 1'b0;
+      end
+      if (sp_taken) sp_pend_valid = 1'b0;
+    end
+    deq_hist_valid[1] = deq_hist_valid[0];
+    deq_hist_qid[1] = deq_hist_qid[0];
+    deq_hist_valid[0] = launch_valid || sp_taken;
+    deq_hist_qid[0] = launch_valid ? launch_qid : sp_req.qid;
     stat_last = stat_rd_valid;
     if (enq_taken) begin
       pend_valid = 1'b0;
@@ -266,6 +414,38 @@ module tb_qm;
     return 1'b0;
   endfunction
 
+  // a command the spill engine may send: never a splice of a queue that may be
+  // NORMAL when it is carried out, never a splice issued with a pop of its queue
+  task automatic pick_cmd(qid_t qid);
+    int unsigned pick;
+    cmd_pend_valid = 1'b1;
+    cmd_pend.qid = qid;
+    pick = $urandom_range(99, 0);
+    if (pick < 40) begin
+      cmd_pend.kind = MCMD_CLOSE;
+    end else if (pick < 85) begin
+      cmd_pend.kind = MCMD_SPLICE;
+    end else begin
+      cmd_pend.kind = MCMD_ABANDON;
+    end
+    if ((cmd_pend.kind == MCMD_SPLICE) &&
+        ((model.mig[qid] == MIG_NORMAL) || (cmd_hold_valid && (cmd_hold.qid == qid)))) begin
+      cmd_pend.kind = MCMD_CLOSE;
+    end
+    if (sp_pend_valid && sp_pend.pop && (sp_pend.qid == qid)) begin
+      cmd_pend.kind = MCMD_CLOSE;
+    end
+  endtask
+
+  task automatic pick_sp(qid_t qid, bit pop);
+    sp_pend_valid = 1'b1;
+    sp_pend.qid = qid;
+    sp_pend.pop = pop;
+    if (cmd_pend_valid && (cmd_pend.kind != MCMD_CLOSE) && (cmd_pend.qid == qid)) begin
+      sp_pend.pop = 1'b0;
+    end
+  endtask
+
   task automatic random_cycle();
     qid_t qid;
     if (!pend_valid && ($urandom_range(99, 0) < p_enq)) begin
@@ -280,6 +460,18 @@ module tb_qm;
       want_stat = 1'b1;
       want_stat_qid = qid_t'($urandom_range(q_hi, q_lo));
     end
+    if (!cmd_pend_valid && ($urandom_range(99, 0) < p_cmd)) begin
+      pick_cmd(qid_t'($urandom_range(q_hi, q_lo)));
+    end
+    if (!rfa_pend_valid && ($urandom_range(99, 0) < p_rfa) &&
+        (model.free_after(cycle, FREE_SETTLE) >= 16)) begin
+      rfa_pend_valid = 1'b1;
+      rfa_pend = new_rfa(qid_t'($urandom_range(q_hi, q_lo)));
+    end
+    if (!sp_pend_valid && ($urandom_range(99, 0) < p_sp)) begin
+      pick_sp(qid_t'($urandom_range(q_hi, q_lo)), $urandom_range(99, 0) < 75);
+    end
+    room = ($urandom_range(99, 0) < p_room);
     run_cycle();
   endtask
 
@@ -289,7 +481,22 @@ module tb_qm;
 
   task automatic drain();
     qid_t qid;
-    while (pend_valid) run_cycle();
+    while (pend_valid || cmd_pend_valid || rfa_pend_valid || sp_pend_valid || cmd_hold_valid ||
+           rfa_hold_valid) begin
+      run_cycle();
+    end
+
+    // T goes back into H
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (model.mig[q] != MIG_NORMAL) begin
+        cmd_pend_valid = 1'b1;
+        cmd_pend.kind = MCMD_ABANDON;
+        cmd_pend.qid = qid_t'(q);
+        while (cmd_pend_valid) run_cycle();
+      end
+    end
+    while (cmd_hold_valid) run_cycle();
+
     while (model.held != 0) begin
       if (pick_any(qid)) begin
         want_launch = 1'b1;
@@ -302,6 +509,57 @@ module tb_qm;
     if (desc_free !== (DESC_W + 1)'(NUM_DESC)) begin
       model.error(cycle, $sformatf("%0d descriptors free after draining", desc_free));
     end
+  endtask
+
+  // directed steps, each waiting for its acceptance
+  task automatic do_enq(qid_t qid, bit spill, bit lossless, bit with_room);
+    while (pend_valid) run_cycle();
+    pend_valid = 1'b1;
+    pend = new_enq(qid);
+    pend.spill = spill;
+    pend.desc.lossless = lossless;
+    room = with_room;
+    while (pend_valid) run_cycle();
+    room = 1'b0;
+  endtask
+
+  task automatic do_cmd(mig_cmd_e kind, qid_t qid);
+    cmd_pend_valid = 1'b1;
+    cmd_pend.kind = kind;
+    cmd_pend.qid = qid;
+    while (cmd_pend_valid) run_cycle();
+    while (cmd_hold_valid) run_cycle();
+  endtask
+
+  task automatic do_rfa(qid_t qid);
+    rfa_pend_valid = 1'b1;
+    rfa_pend = new_rfa(qid);
+    while (rfa_pend_valid) run_cycle();
+    while (rfa_hold_valid) run_cycle();
+  endtask
+
+  task automatic do_sp(qid_t qid, bit pop);
+    sp_pend_valid = 1'b1;
+    sp_pend.qid = qid;
+    sp_pend.pop = pop;
+    while (sp_pend_valid) run_cycle();
+  endtask
+
+  task automatic do_launch(qid_t qid);
+    while (!model.can_launch(qid, cycle + 1)) begin
+      if (model.h_list[qid].size() == 0) begin
+        model.error(cycle, $sformatf("directed launch of queue %0d with an empty H", qid));
+        return;
+      end
+      run_cycle();
+    end
+    want_launch = 1'b1;
+    want_launch_qid = qid;
+    run_cycle();
+  endtask
+
+  task automatic launch_all(qid_t qid);
+    while (model.h_list[qid].size() != 0) do_launch(qid);
   endtask
 
   // tests
@@ -497,17 +755,201 @@ module tb_qm;
     drain();
   endtask
 
+  task automatic mig_mix(int unsigned lo, int unsigned hi);
+    q_lo = lo;
+    q_hi = hi;
+    p_enq = 70;
+    p_launch = 70;
+    p_stat = 2;
+    p_spill = 60;
+    p_room = 70;
+    p_cmd = 20;
+    p_rfa = 20;
+    p_sp = 40;
+  endtask
+
+  task automatic test_mig_basic();
+    // spill start, growth, close, re-spill, refused splice and splice behind H
+    do_enq(10'd40, 1'b0, 1'b0, 1'b1);
+    do_enq(10'd40, 1'b1, 1'b1, 1'b1);
+    do_enq(10'd40, 1'b1, 1'b0, 1'b0);
+    do_enq(10'd40, 1'b1, 1'b0, 1'b1);
+    do_enq(10'd40, 1'b0, 1'b0, 1'b0);
+    do_enq(10'd40, 1'b1, 1'b1, 1'b1);
+    do_sp(10'd40, 1'b0);
+    do_sp(10'd40, 1'b1);
+    do_rfa(10'd40);
+    do_rfa(10'd40);
+    do_cmd(MCMD_CLOSE, 10'd40);
+    do_enq(10'd40, 1'b1, 1'b0, 1'b1);
+    do_cmd(MCMD_SPLICE, 10'd40);
+    do_cmd(MCMD_CLOSE, 10'd40);
+    do_enq(10'd40, 1'b1, 1'b0, 1'b0);
+    do_enq(10'd40, 1'b1, 1'b1, 1'b1);
+    do_cmd(MCMD_CLOSE, 10'd40);
+    do_cmd(MCMD_SPLICE, 10'd40);
+    do_enq(10'd40, 1'b0, 1'b0, 1'b0);
+    idle(4);
+    launch_all(10'd40);
+
+    // T spliced into an empty H
+    do_enq(10'd41, 1'b1, 1'b0, 1'b1);
+    for (int i = 0; i < 3; i++) do_enq(10'd41, 1'b0, 1'b0, 1'b0);
+    do_cmd(MCMD_CLOSE, 10'd41);
+    do_cmd(MCMD_SPLICE, 10'd41);
+    launch_all(10'd41);
+
+    // abandon from SPILLING, from CLOSING and of a NORMAL queue
+    do_enq(10'd42, 1'b1, 1'b0, 1'b1);
+    do_enq(10'd42, 1'b0, 1'b0, 1'b0);
+    do_cmd(MCMD_ABANDON, 10'd42);
+    launch_all(10'd42);
+    do_enq(10'd43, 1'b0, 1'b0, 1'b0);
+    do_enq(10'd43, 1'b0, 1'b0, 1'b0);
+    do_enq(10'd43, 1'b1, 1'b0, 1'b1);
+    do_enq(10'd43, 1'b1, 1'b0, 1'b1);
+    do_cmd(MCMD_CLOSE, 10'd43);
+    do_cmd(MCMD_ABANDON, 10'd43);
+    launch_all(10'd43);
+    do_cmd(MCMD_ABANDON, 10'd44);
+    do_cmd(MCMD_CLOSE, 10'd44);
+
+    // peek and pop of an empty T, then a splice with both lists empty
+    do_sp(10'd45, 1'b0);
+    do_sp(10'd45, 1'b1);
+    do_enq(10'd46, 1'b1, 1'b0, 1'b1);
+    do_enq(10'd46, 1'b1, 1'b0, 1'b1);
+    do_sp(10'd46, 1'b1);
+    do_sp(10'd46, 1'b0);
+    do_sp(10'd46, 1'b1);
+    do_sp(10'd46, 1'b1);
+    do_sp(10'd46, 1'b0);
+    do_cmd(MCMD_CLOSE, 10'd46);
+    do_cmd(MCMD_SPLICE, 10'd46);
+    do_enq(10'd46, 1'b0, 1'b0, 1'b0);
+    launch_all(10'd46);
+
+    // refill appends keep their place in H ahead of T
+    do_enq(10'd47, 1'b0, 1'b0, 1'b0);
+    do_enq(10'd47, 1'b0, 1'b0, 1'b0);
+    do_enq(10'd47, 1'b1, 1'b0, 1'b1);
+    do_enq(10'd47, 1'b0, 1'b0, 1'b0);
+    for (int i = 0; i < 3; i++) do_rfa(10'd47);
+    do_launch(10'd47);
+    do_rfa(10'd47);
+    do_cmd(MCMD_CLOSE, 10'd47);
+    do_cmd(MCMD_SPLICE, 10'd47);
+    launch_all(10'd47);
+
+    // a refill append to an empty H, then spill pops and launches taking turns
+    do_rfa(10'd48);
+    for (int i = 0; i < 3; i++) do_enq(10'd48, 1'b0, 1'b0, 1'b0);
+    do_enq(10'd48, 1'b1, 1'b0, 1'b1);
+    for (int i = 0; i < 4; i++) do_enq(10'd48, 1'b0, 1'b0, 1'b0);
+    for (int i = 0; i < 5; i++) begin
+      do_launch(10'd48);
+      do_sp(10'd48, 1'b1);
+    end
+    drain();
+
+    mig_mix(0, 7);
+    random_traffic(4000);
+    drain();
+  endtask
+
+  // one or two queues with every operation frequent, so that every pair of
+  // operations meets in equal and consecutive cycles
+  task automatic test_mig_same_queue();
+    for (int round = 0; round < 12; round++) begin
+      mig_mix(round % 4, (round % 4) + ((round < 6) ? 0 : 1));
+      p_launch = 90;
+      p_sp = 60;
+      p_cmd = 25 + 5 * (round % 3);
+      p_rfa = 30;
+      random_traffic(3000);
+      drain();
+    end
+  endtask
+
+  task automatic test_mig_random();
+    mig_mix(0, 3);
+    random_traffic(6000);
+    mig_mix(0, 63);
+    p_enq = 95;
+    p_launch = 90;
+    random_traffic(8000);
+    mig_mix(0, NUM_QUEUES - 1);
+    p_enq = 100;
+    p_launch = 100;
+    p_sp = 60;
+    random_traffic(12000);
+    mig_mix(0, 15);
+    p_rfa = 60;
+    p_cmd = 40;
+    random_traffic(6000);
+    drain();
+  endtask
+
+  task automatic test_mig_reset();
+    mig_mix(0, 7);
+    random_traffic(3000);
+
+    // reset under traffic, then every kind of operation in the first cycle after init
+    reset_for(3);
+    wait_init();
+    pend_valid = 1'b1;
+    pend = new_enq(10'd2);
+    pend.spill = 1'b1;
+    pend.desc.lossless = 1'b0;
+    room = 1'b1;
+    rfa_pend_valid = 1'b1;
+    rfa_pend = new_rfa(10'd2);
+    cmd_pend_valid = 1'b1;
+    cmd_pend.kind = MCMD_CLOSE;
+    cmd_pend.qid = 10'd3;
+    sp_pend_valid = 1'b1;
+    sp_pend.qid = 10'd2;
+    sp_pend.pop = 1'b1;
+    run_cycle();
+    if (pend_valid || cmd_pend_valid || rfa_pend_valid || sp_pend_valid) begin
+      model.error(cycle, "a request was not taken in the first cycle after init");
+    end
+    random_traffic(3000);
+
+    // a one-cycle reset with requests waiting
+    p_enq = 100;
+    p_launch = 100;
+    random_traffic(500);
+    reset_for(1);
+    wait_init();
+    random_traffic(2000);
+    drain();
+  endtask
+
   initial begin
     model = new();
     cycle = 0;
     seq = 0;
     rr_qid = 0;
     pend_valid = 1'b0;
+    cmd_pend_valid = 1'b0;
+    rfa_pend_valid = 1'b0;
+    sp_pend_valid = 1'b0;
+    cmd_hold_valid = 1'b0;
+    rfa_hold_valid = 1'b0;
+    room = 1'b0;
+    p_spill = 0;
+    p_room = 0;
+    p_cmd = 0;
+    p_rfa = 0;
+    p_sp = 0;
+    q_lo = 0;
+    q_hi = 0;
+    deq_hist_valid = '{default: 1'b0};
+    deq_hist_qid = '{default: '0};
     want_launch = 1'b0;
     want_stat = 1'b0;
     stat_last = 1'b0;
-    last_launch = 1'b0;
-    last_enq = 1'b0;
     reset_now = 1'b1;
     reset_last = 1'b0;
     release_cycle = 0;
@@ -519,11 +961,20 @@ module tb_qm;
     launch_port = '0;
     stat_rd_valid = 1'b0;
     stat_rd_qid = '0;
+    dram_room = 1'b0;
+    mig_cmd_valid = 1'b0;
+    mig_cmd = '0;
+    rfa_valid = 1'b0;
+    rfa = '0;
+    sp_req_valid = 1'b0;
+    sp_req = '0;
     trace = $test$plusargs("TRACE");
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     case (test_name)
       "exhaust": watchdog = 400000;
       "random":  watchdog = 200000;
+      "mig_same_queue": watchdog = 200000;
+      "mig_random": watchdog = 200000;
       default:   watchdog = 100000;
     endcase
 
@@ -538,13 +989,24 @@ module tb_qm;
       "stat": test_stat();
       "exhaust": test_exhaust();
       "reset_mid": test_reset_mid();
+      "mig_basic": test_mig_basic();
+      "mig_same_queue": test_mig_same_queue();
+      "mig_random": test_mig_random();
+      "mig_reset": test_mig_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(8);
 
-    $display("test %s: %0d cycles, %0d launches, %0d events, %0d status reads checked", test_name,
-             cycle, model.checked_launches, model.checked_events, model.checked_stats);
+    $display("test %s: %0d cycles, %0d launches, %0d spill answers, %0d events, %0d migration events, %0d status reads checked",
+             test_name, cycle, model.checked_launches, model.checked_answers, model.checked_events,
+             model.checked_mig_events, model.checked_stats);
     model.report_hits();
+    if ((test_name inside {"mig_basic", "mig_random"}) && !model.all_kinds_hit()) begin
+      model.error(cycle, "a migration operation was never driven");
+    end
+    if ((test_name == "mig_same_queue") && !model.all_meets_hit()) begin
+      model.error(cycle, "a meet of two operations on one queue was never driven");
+    end
     if ((test_name inside {"same_queue", "relaunch", "random", "full_rate"}) && !model.all_hit()) begin
       model.error(cycle, "a hazard case was never driven");
     end

@@ -6,16 +6,30 @@ package tb_qm_pkg;
   localparam int unsigned LAUNCH_LAT = 4;
   localparam int unsigned ENQ_EVT_LAT = 2;
   localparam int unsigned DEQ_EVT_LAT = QM_EVT_LAT;
+  localparam int unsigned MIG_EVT_LAT = 2;
   localparam int unsigned STAT_LAT = 3;
   localparam int unsigned INIT_CYCLES = NUM_QUEUES;
   localparam int unsigned FREE_LAT = 3;
   localparam int unsigned FREE_SETTLE = 5;
 
+  // enqueue-side operation carried out in a cycle
+  typedef enum {
+    ENQ_NONE,
+    ENQ_INGRESS,
+    ENQ_REFILL,
+    ENQ_CMD
+  } enq_kind_e;
+
+  // what the launch, spill answer and release outputs show in one cycle
   typedef struct {
     longint   cycle;
+    bit       launch_valid;
     launch_t  launch;
+    bit       sp_valid;
+    sp_resp_t sp;
+    bit       rel_valid;
     adm_rel_t rel;
-  } exp_launch_t;
+  } exp_out_t;
 
   typedef struct {
     longint  cycle;
@@ -23,15 +37,38 @@ package tb_qm_pkg;
   } exp_evt_t;
 
   typedef struct {
+    longint   cycle;
+    mig_evt_t evt;
+  } exp_mev_t;
+
+  typedef struct {
     longint cycle;
     logic [CELL_CNT_W-1:0] pkts;
+    mig_state_e state;
   } exp_stat_t;
+
+  // a queue's packets and state before the operations of one cycle
+  typedef struct {
+    qid_t qid;
+    int unsigned pkts;
+    mig_state_e state;
+  } snapshot_t;
 
   class qm_model;
 
-    desc_t queue[NUM_QUEUES][$];
+    desc_t h_list[NUM_QUEUES][$];
+    desc_t t_list[NUM_QUEUES][$];
+    mig_state_e mig[NUM_QUEUES];
     longint last_launch[NUM_QUEUES];
     longint last_enq[NUM_QUEUES];
+
+    // last operations of each side per queue, for the meet coverage
+    longint last_deq_cycle[NUM_QUEUES];
+    string last_deq_kind[NUM_QUEUES];
+    longint last_enq_cycle[NUM_QUEUES];
+    string last_enq_kind[NUM_QUEUES];
+    int unsigned meets[string];
+    int unsigned kinds[string];
 
     // hazard cases seen
     longint hit_same_cycle;
@@ -40,15 +77,20 @@ package tb_qm_pkg;
     longint hit_launch_before[3];
     longint hit_gap_exact;
     longint hit_empty_enq;
-    exp_launch_t exp_launch[$];
+
+    exp_out_t exp_out[$];
     exp_evt_t exp_enq[$];
     exp_evt_t exp_deq[$];
+    exp_mev_t exp_mev[$];
     exp_stat_t exp_stat[$];
-    longint launch_cycles[$];
+    snapshot_t prior[$];
+    longint free_cycles[$];
     longint held;
     int unsigned errors;
     longint checked_launches;
+    longint checked_answers;
     longint checked_events;
+    longint checked_mig_events;
     longint checked_stats;
 
     function new();
@@ -60,31 +102,41 @@ package tb_qm_pkg;
       hit_gap_exact = 0;
       hit_empty_enq = 0;
       checked_launches = 0;
+      checked_answers = 0;
       checked_events = 0;
+      checked_mig_events = 0;
       checked_stats = 0;
       reset();
     endfunction
 
     function void reset();
-      foreach (queue[q]) begin
-        queue[q].delete();
+      foreach (h_list[q]) begin
+        h_list[q].delete();
+        t_list[q].delete();
+        mig[q] = MIG_NORMAL;
         last_launch[q] = -1000;
         last_enq[q] = -1000;
+        last_deq_cycle[q] = -1000;
+        last_enq_cycle[q] = -1000;
+        last_deq_kind[q] = "";
+        last_enq_kind[q] = "";
       end
-      exp_launch.delete();
+      exp_out.delete();
       exp_enq.delete();
       exp_deq.delete();
+      exp_mev.delete();
       exp_stat.delete();
-      launch_cycles.delete();
+      prior.delete();
+      free_cycles.delete();
       held = 0;
     endfunction
 
     function int unsigned count(qid_t q);
-      return queue[q].size();
+      return h_list[q].size() + t_list[q].size();
     endfunction
 
     function bit can_launch(qid_t q, longint cycle);
-      return (queue[q].size() != 0) && (cycle - last_launch[q] >= longint'(RELAUNCH_GAP));
+      return (h_list[q].size() != 0) && (cycle - last_launch[q] >= longint'(RELAUNCH_GAP));
     endfunction
 
     function void error(longint cycle, string what);
@@ -92,132 +144,346 @@ package tb_qm_pkg;
       $error("cycle %0d: %s", cycle, what);
     endfunction
 
-    // one cycle of accepted operations: the launch goes ahead of the enqueue
+    function int unsigned h_cells(qid_t q);
+      int unsigned sum = 0;
+      for (int i = 0; i < h_list[q].size(); i++) sum += h_list[q][i].cells;
+      return sum;
+    endfunction
+
+    function void note(qid_t q);
+      snapshot_t s;
+      foreach (prior[i]) begin
+        if (prior[i].qid == q) return;
+      end
+      s.qid = q;
+      s.pkts = count(q);
+      s.state = mig[q];
+      prior.push_back(s);
+    endfunction
+
+    // same-queue meets: the deq and enq kinds and the enq cycle minus the deq cycle
+    function void meet_deq(longint cycle, qid_t q, string kind);
+      if ((kind == "launch") && (last_deq_kind[q] == "pop") && (cycle - last_deq_cycle[q] <= 2)) begin
+        meets[$sformatf("pop_then_launch/%0d", cycle - last_deq_cycle[q])]++;
+      end
+      for (int d = 0; d <= 2; d++) begin
+        if (last_enq_cycle[q] == cycle - d) begin
+          meets[$sformatf("%s/%s/%0d", kind, last_enq_kind[q], -d)]++;
+        end
+      end
+      last_deq_cycle[q] = cycle;
+      last_deq_kind[q]  = kind;
+    endfunction
+
+    function void meet_enq(longint cycle, qid_t q, string kind);
+      for (int d = 0; d <= 2; d++) begin
+        if (last_deq_cycle[q] == cycle - d) begin
+          meets[$sformatf("%s/%s/%0d", last_deq_kind[q], kind, d)]++;
+        end
+      end
+      last_enq_cycle[q] = cycle;
+      last_enq_kind[q]  = kind;
+    endfunction
+
+    function void expect_mev(longint cycle, mig_evt_e kind, qid_t q, pkt_cells_t cells,
+                             logic lossless);
+      exp_mev_t m;
+      m.cycle = cycle + longint'(MIG_EVT_LAT);
+      m.evt.kind = kind;
+      m.evt.qid = q;
+      m.evt.cells = cells;
+      m.evt.lossless = lossless;
+      exp_mev.push_back(m);
+      kinds[kind.name()]++;
+    endfunction
+
+    // one cycle of carried-out operations: the dequeue side goes first
     function void apply(longint cycle, bit launch_valid, qid_t launch_qid, port_t launch_port,
-                        bit enq_valid, qm_enq_t enq);
+                        bit sp_valid, sp_req_t sp, enq_kind_e enq_kind, qm_enq_t enq,
+                        bit room, mig_cmd_t cmd);
       bit same;
+      bit h_was_empty;
+      bit h_grows;
+      qid_t q;
       desc_t popped;
-      exp_launch_t el;
+      exp_out_t eo;
       exp_evt_t ev;
-      same = launch_valid && enq_valid && (launch_qid == enq.qid);
+      string enq_name;
+
+      prior.delete();
+      q = (enq_kind == ENQ_CMD) ? cmd.qid : enq.qid;
+      same = launch_valid && (enq_kind != ENQ_NONE) && (launch_qid == q);
 
       if (launch_valid) begin
         if (!can_launch(launch_qid, cycle)) begin
           error(cycle, $sformatf("stimulus launched queue %0d illegally", launch_qid));
           return;
         end
+        note(launch_qid);
         if (same) begin
           hit_same_cycle++;
-          if (queue[launch_qid].size() == 1) hit_same_cycle_last++;
+          if (h_list[launch_qid].size() == 1) hit_same_cycle_last++;
         end
         for (int d = 1; d <= 2; d++) begin
           if (cycle - last_enq[launch_qid] == longint'(d)) hit_enq_before[d]++;
         end
         if (cycle - last_launch[launch_qid] == longint'(RELAUNCH_GAP)) hit_gap_exact++;
-        popped = queue[launch_qid].pop_front();
+        meet_deq(cycle, launch_qid, "launch");
+        popped = h_list[launch_qid].pop_front();
         last_launch[launch_qid] = cycle;
-        el.cycle = cycle + longint'(LAUNCH_LAT);
-        el.launch.qid = launch_qid;
-        el.launch.port = launch_port;
-        el.launch.desc = popped;
-        el.rel.qid = launch_qid;
-        el.rel.iclass = popped.iclass;
-        el.rel.pool = popped.pool;
-        el.rel.charge = popped.charge;
-        el.rel.cells = popped.cells;
-        el.rel.lossless = popped.lossless;
-        el.rel.class_release = 1'b1;
-        el.rel.desc = 1'b1;
-        exp_launch.push_back(el);
-        launch_cycles.push_back(cycle);
+        eo = '{default: '0};
+        eo.cycle = cycle + longint'(LAUNCH_LAT);
+        eo.launch_valid = 1'b1;
+        eo.launch.qid = launch_qid;
+        eo.launch.port = launch_port;
+        eo.launch.desc = popped;
+        eo.rel_valid = 1'b1;
+        eo.rel.qid = launch_qid;
+        eo.rel.iclass = popped.iclass;
+        eo.rel.pool = popped.pool;
+        eo.rel.charge = popped.charge;
+        eo.rel.cells = popped.cells;
+        eo.rel.lossless = popped.lossless;
+        eo.rel.class_release = (popped.charge != CHG_REFILL);
+        eo.rel.desc = 1'b1;
+        eo.rel.spill = 1'b0;
+        exp_out.push_back(eo);
+        free_cycles.push_back(cycle);
         held--;
       end
 
-      if (enq_valid) begin
-        for (int d = 1; d <= 2; d++) begin
-          if (cycle - last_launch[enq.qid] == longint'(d)) hit_launch_before[d]++;
+      if (sp_valid) begin
+        note(sp.qid);
+        if ((t_list[sp.qid].size() <= 1) && sp.pop) meets["pop_small_t"]++;
+        meet_deq(cycle, sp.qid, sp.pop ? "pop" : "peek");
+        eo = '{default: '0};
+        eo.cycle = cycle + longint'(LAUNCH_LAT);
+        eo.sp_valid = 1'b1;
+        eo.sp.pop = sp.pop;
+        eo.sp.qid = sp.qid;
+        if (t_list[sp.qid].size() == 0) begin
+          eo.sp.empty = 1'b1;
+          kinds["sp_empty"]++;
+        end else if (!sp.pop) begin
+          eo.sp.desc = t_list[sp.qid][0];
+          kinds["peek"]++;
+        end else begin
+          popped = t_list[sp.qid].pop_front();
+          eo.sp.desc = popped;
+          eo.rel_valid = 1'b1;
+          eo.rel.qid = sp.qid;
+          eo.rel.iclass = popped.iclass;
+          eo.rel.pool = popped.pool;
+          eo.rel.charge = popped.charge;
+          eo.rel.cells = popped.cells;
+          eo.rel.lossless = popped.lossless;
+          eo.rel.class_release = 1'b1;
+          eo.rel.desc = 1'b1;
+          eo.rel.spill = 1'b1;
+          free_cycles.push_back(cycle);
+          held--;
+          kinds["pop"]++;
         end
-        if (queue[enq.qid].size() == 0) hit_empty_enq++;
-        last_enq[enq.qid] = cycle;
-        if ((queue[enq.qid].size() == 0) && !same) begin
+        exp_out.push_back(eo);
+      end
+
+      if (enq_kind != ENQ_NONE) begin
+        note(q);
+        h_was_empty = (h_list[q].size() == 0);
+        h_grows = 1'b0;
+        enq_name = "";
+        case (enq_kind)
+          ENQ_INGRESS: begin
+            bit spill_ok;
+            for (int d = 1; d <= 2; d++) begin
+              if (cycle - last_launch[q] == longint'(d)) hit_launch_before[d]++;
+            end
+            if (count(q) == 0) hit_empty_enq++;
+            last_enq[q] = cycle;
+            spill_ok = enq.spill && room && !enq.desc.lossless;
+            held++;
+            case (mig[q])
+              MIG_NORMAL: begin
+                if (spill_ok) begin
+                  mig[q] = MIG_SPILLING;
+                  t_list[q].push_back(enq.desc);
+                  expect_mev(cycle, MEV_START, q, enq.desc.cells, enq.desc.lossless);
+                  enq_name = "ingress_t";
+                end else begin
+                  h_list[q].push_back(enq.desc);
+                  h_grows  = 1'b1;
+                  enq_name = "ingress_h";
+                end
+              end
+              MIG_SPILLING: begin
+                t_list[q].push_back(enq.desc);
+                expect_mev(cycle, MEV_T_APPEND, q, enq.desc.cells, enq.desc.lossless);
+                enq_name = "ingress_t";
+              end
+              default: begin
+                t_list[q].push_back(enq.desc);
+                if (spill_ok) begin
+                  mig[q] = MIG_SPILLING;
+                  expect_mev(cycle, MEV_RESPILL, q, enq.desc.cells, enq.desc.lossless);
+                end else begin
+                  expect_mev(cycle, MEV_T_APPEND, q, enq.desc.cells, enq.desc.lossless);
+                end
+                enq_name = "ingress_t";
+              end
+            endcase
+          end
+          ENQ_REFILL: begin
+            last_enq[q] = cycle;
+            h_list[q].push_back(enq.desc);
+            h_grows = 1'b1;
+            held++;
+            enq_name = "refill";
+            kinds["refill"]++;
+          end
+          default: begin
+            bit do_splice;
+            do_splice = 1'b0;
+            case (cmd.kind)
+              MCMD_CLOSE: begin
+                if (mig[q] == MIG_SPILLING) mig[q] = MIG_CLOSING;
+                expect_mev(cycle, MEV_CLOSED, q, '0, 1'b0);
+                enq_name = "close";
+              end
+              MCMD_SPLICE: begin
+                if (mig[q] == MIG_NORMAL) begin
+                  error(cycle, $sformatf("stimulus spliced NORMAL queue %0d", q));
+                end
+                if (mig[q] == MIG_CLOSING) begin
+                  do_splice = 1'b1;
+                  expect_mev(cycle, MEV_SPLICED, q, '0, 1'b0);
+                end else begin
+                  expect_mev(cycle, MEV_SPLICE_REFUSED, q, '0, 1'b0);
+                end
+                enq_name = do_splice ? "splice" : "refused";
+              end
+              default: begin
+                do_splice = (mig[q] != MIG_NORMAL);
+                expect_mev(cycle, MEV_SPLICED, q, '0, 1'b0);
+                enq_name = "abandon";
+              end
+            endcase
+            if (do_splice) begin
+              if (sp_valid && sp.pop && (sp.qid == q)) begin
+                error(cycle, $sformatf("splice and spill pop of queue %0d in one cycle", q));
+              end
+              if (h_was_empty && (t_list[q].size() != 0)) enq_name = {enq_name, "_empty_h"};
+              while (t_list[q].size() != 0) h_list[q].push_back(t_list[q].pop_front());
+              mig[q] = MIG_NORMAL;
+              h_grows = 1'b1;
+            end
+          end
+        endcase
+        meet_enq(cycle, q, enq_name);
+
+        // an enqueue event when H gains a head, unless a launch of the queue reports it
+        if (h_grows && h_was_empty && (h_list[q].size() != 0) && !same) begin
           ev.cycle = cycle + longint'(ENQ_EVT_LAT);
-          ev.evt.qid = enq.qid;
+          ev.evt.qid = q;
           ev.evt.backlog = 1'b1;
-          ev.evt.head_bytes = enq.desc.bytes;
+          ev.evt.head_bytes = h_list[q][0].bytes;
+          ev.evt.h_cells = cell_cnt_t'(h_cells(q));
           exp_enq.push_back(ev);
         end
-        queue[enq.qid].push_back(enq.desc);
-        held++;
       end
 
       if (launch_valid) begin
         ev.cycle = cycle + longint'(DEQ_EVT_LAT);
         ev.evt.qid = launch_qid;
-        ev.evt.backlog = (queue[launch_qid].size() != 0);
-        ev.evt.head_bytes = ev.evt.backlog ? queue[launch_qid][0].bytes : '0;
+        ev.evt.backlog = (h_list[launch_qid].size() != 0);
+        ev.evt.head_bytes = ev.evt.backlog ? h_list[launch_qid][0].bytes : '0;
+        ev.evt.h_cells = cell_cnt_t'(h_cells(launch_qid));
         exp_deq.push_back(ev);
       end
     endfunction
 
-    function void expect_stat(longint cycle, logic [CELL_CNT_W-1:0] pkts);
+    // a status read sees the operations up to two cycles before it; called
+    // before the operations of its own cycle are applied
+    function void expect_stat(longint cycle, qid_t q);
       exp_stat_t es;
       es.cycle = cycle + longint'(STAT_LAT);
-      es.pkts  = pkts;
+      es.pkts = (CELL_CNT_W)'(count(q));
+      es.state = mig[q];
+      foreach (prior[i]) begin
+        if (prior[i].qid == q) begin
+          es.pkts  = (CELL_CNT_W)'(prior[i].pkts);
+          es.state = prior[i].state;
+        end
+      end
       exp_stat.push_back(es);
     endfunction
 
-    // free descriptors once every launch older than lat cycles has returned its own
+    // free descriptors once every release older than lat cycles has returned its own
     function longint free_after(longint cycle, int unsigned lat);
       longint pending = 0;
-      foreach (launch_cycles[i]) begin
-        if (launch_cycles[i] + longint'(lat) > cycle) pending++;
+      foreach (free_cycles[i]) begin
+        if (free_cycles[i] + longint'(lat) > cycle) pending++;
       end
       return longint'(NUM_DESC) - held - pending;
     endfunction
 
-    function void retire_launch_cycles(longint cycle);
-      while (launch_cycles.size() != 0) begin
-        if (launch_cycles[0] + longint'(FREE_SETTLE) >= cycle) break;
-        void'(launch_cycles.pop_front());
+    function void retire_free_cycles(longint cycle);
+      while (free_cycles.size() != 0) begin
+        if (free_cycles[0] + longint'(FREE_SETTLE) >= cycle) break;
+        void'(free_cycles.pop_front());
       end
     endfunction
 
-    function void check_launch(longint cycle, bit valid, launch_t launch, bit rel_valid,
-                               adm_rel_t rel);
-      if (valid != rel_valid) begin
-        error(cycle, "o_launch_valid and o_rel_valid differ");
+    function void check_out(longint cycle, bit launch_valid, launch_t launch, bit sp_valid,
+                            sp_resp_t sp, bit rel_valid, adm_rel_t rel);
+      if ((exp_out.size() != 0) && (exp_out[0].cycle < cycle)) begin
+        error(cycle, $sformatf("answer due in cycle %0d missing", exp_out[0].cycle));
+        void'(exp_out.pop_front());
       end
-      if ((exp_launch.size() != 0) && (exp_launch[0].cycle < cycle)) begin
+      if (!launch_valid && !sp_valid && !rel_valid) return;
+      if ((exp_out.size() == 0) || (exp_out[0].cycle != cycle)) begin
         error(cycle, $sformatf(
-              "launch of queue %0d due in cycle %0d missing",
-              exp_launch[0].launch.qid,
-              exp_launch[0].cycle
+              "unexpected output: launch %b q%0d, spill answer %b q%0d, release %b",
+              launch_valid,
+              launch.qid,
+              sp_valid,
+              sp.qid,
+              rel_valid
               ));
-        void'(exp_launch.pop_front());
-      end
-      if (!valid) return;
-      if ((exp_launch.size() == 0) || (exp_launch[0].cycle != cycle)) begin
-        error(cycle, $sformatf("unexpected launch of queue %0d", launch.qid));
         return;
       end
-      if (launch !== exp_launch[0].launch) begin
+      if ((launch_valid !== exp_out[0].launch_valid) || (sp_valid !== exp_out[0].sp_valid) ||
+          (rel_valid !== exp_out[0].rel_valid)) begin
+        error(cycle, $sformatf(
+              "valids: expected launch %b answer %b release %b, seen %b %b %b",
+              exp_out[0].launch_valid,
+              exp_out[0].sp_valid,
+              exp_out[0].rel_valid,
+              launch_valid,
+              sp_valid,
+              rel_valid
+              ));
+      end
+      if (launch_valid && (launch !== exp_out[0].launch)) begin
         error(cycle, $sformatf(
               "launch of queue %0d: expected %p, seen %p",
-              exp_launch[0].launch.qid,
-              exp_launch[0].launch,
+              exp_out[0].launch.qid,
+              exp_out[0].launch,
               launch
               ));
       end
-      if (rel !== exp_launch[0].rel) begin
+      if (sp_valid && (sp !== exp_out[0].sp)) begin
         error(cycle, $sformatf(
-              "release of queue %0d: expected %p, seen %p",
-              exp_launch[0].launch.qid,
-              exp_launch[0].rel,
-              rel
+              "spill answer of queue %0d: expected %p, seen %p", exp_out[0].sp.qid, exp_out[0].sp, sp
               ));
       end
-      checked_launches++;
-      void'(exp_launch.pop_front());
+      if (rel_valid && (rel !== exp_out[0].rel)) begin
+        error(cycle, $sformatf(
+              "release of queue %0d: expected %p, seen %p", exp_out[0].rel.qid, exp_out[0].rel, rel
+              ));
+      end
+      if (launch_valid) checked_launches++;
+      if (sp_valid) checked_answers++;
+      void'(exp_out.pop_front());
     endfunction
 
     function void check_evt(longint cycle, string side, bit valid, qm_evt_t evt,
@@ -241,6 +507,24 @@ package tb_qm_pkg;
       void'(exp_q.pop_front());
     endfunction
 
+    function void check_mev(longint cycle, bit valid, mig_evt_t evt);
+      if ((exp_mev.size() != 0) && (exp_mev[0].cycle < cycle)) begin
+        error(cycle, $sformatf(
+              "migration event %p due in cycle %0d missing", exp_mev[0].evt, exp_mev[0].cycle));
+        void'(exp_mev.pop_front());
+      end
+      if (!valid) return;
+      if ((exp_mev.size() == 0) || (exp_mev[0].cycle != cycle)) begin
+        error(cycle, $sformatf("unexpected migration event %p", evt));
+        return;
+      end
+      if (evt !== exp_mev[0].evt) begin
+        error(cycle, $sformatf("migration event: expected %p, seen %p", exp_mev[0].evt, evt));
+      end
+      checked_mig_events++;
+      void'(exp_mev.pop_front());
+    endfunction
+
     function void check_stat(longint cycle, bit valid, logic [CELL_CNT_W-1:0] pkts,
                              mig_state_e state);
       if ((exp_stat.size() != 0) && (exp_stat[0].cycle < cycle)) begin
@@ -252,10 +536,11 @@ package tb_qm_pkg;
         error(cycle, "unexpected status read answer");
         return;
       end
-      if ((pkts !== exp_stat[0].pkts) || (state !== MIG_NORMAL)) begin
+      if ((pkts !== exp_stat[0].pkts) || (state !== exp_stat[0].state)) begin
         error(cycle, $sformatf(
-              "status read: expected %0d packets NORMAL, seen %0d %s",
+              "status read: expected %0d packets %s, seen %0d %s",
               exp_stat[0].pkts,
+              exp_stat[0].state.name(),
               pkts,
               state.name()
               ));
@@ -273,6 +558,8 @@ package tb_qm_pkg;
                hit_launch_before[2]);
       $display("hazards: relaunch at the gap %0d, enqueue to an empty queue %0d", hit_gap_exact,
                hit_empty_enq);
+      foreach (kinds[k]) $display("operations: %s %0d", k, kinds[k]);
+      foreach (meets[k]) $display("meets: %s %0d", k, meets[k]);
     endfunction
 
     // every hazard case must have occurred at least once
@@ -282,9 +569,61 @@ package tb_qm_pkg;
           (hit_empty_enq != 0);
     endfunction
 
+    function bit all_kinds_hit();
+      string need[$];
+      bit ok = 1'b1;
+      need = '{
+          "MEV_T_APPEND",
+          "MEV_START",
+          "MEV_RESPILL",
+          "MEV_CLOSED",
+          "MEV_SPLICED",
+          "MEV_SPLICE_REFUSED",
+          "sp_empty",
+          "peek",
+          "pop",
+          "refill"
+      };
+      foreach (need[i]) begin
+        if (!kinds.exists(need[i])) begin
+          $display("operation never driven: %s", need[i]);
+          ok = 1'b0;
+        end
+      end
+      return ok;
+    endfunction
+
+    // the meets of one queue the pipeline must bypass, in equal and consecutive cycles
+    function bit all_meets_hit();
+      string need[$];
+      bit ok = 1'b1;
+      need = '{"pop_small_t", "pop_then_launch/1", "pop_then_launch/2"};
+      for (int d = -2; d <= 2; d++) begin
+        need.push_back($sformatf("launch/refill/%0d", d));
+        need.push_back($sformatf("launch/ingress_h/%0d", d));
+        need.push_back($sformatf("pop/ingress_t/%0d", d));
+        need.push_back($sformatf("launch/splice/%0d", d));
+        need.push_back($sformatf("launch/splice_empty_h/%0d", d));
+        need.push_back($sformatf("launch/abandon_empty_h/%0d", d));
+        // a pop and a splice issued together are excluded, and a command is
+        // carried out the cycle after it is taken
+        if ((d < 0) || (d == 2)) begin
+          need.push_back($sformatf("pop/splice/%0d", d));
+          need.push_back($sformatf("pop/abandon_empty_h/%0d", d));
+        end
+      end
+      foreach (need[i]) begin
+        if (!meets.exists(need[i])) begin
+          $display("meet never driven: %s", need[i]);
+          ok = 1'b0;
+        end
+      end
+      return ok;
+    endfunction
+
     function bit idle();
-      return (exp_launch.size() == 0) && (exp_enq.size() == 0) && (exp_deq.size() == 0) &&
-          (exp_stat.size() == 0);
+      return (exp_out.size() == 0) && (exp_enq.size() == 0) && (exp_deq.size() == 0) &&
+          (exp_mev.size() == 0) && (exp_stat.size() == 0);
     endfunction
 
   endclass

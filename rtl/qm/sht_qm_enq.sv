@@ -329,14 +329,16 @@ module sht_qm_enq
     end else if (flip) begin
       new_state.h_slot = t;
     end else if (do_splice) begin
-      // T goes behind the tail of H and T is left empty under a new epoch
+      // T goes behind the tail of H and is left empty. Its epoch is set against
+      // the dequeue side's, not toggled, because two splices with no dequeue
+      // between them would otherwise make a stale head look current again.
       new_state.slot[h].enq = cur_state.slot[h].enq + cur_state.slot[t].enq -
           cur_view.slot[t].deq;
       new_state.slot[h].cells_in = cur_state.slot[h].cells_in + cur_state.slot[t].cells_in -
           cur_view.slot[t].cells_out;
       new_state.slot[t].enq = cur_view.slot[t].deq;
       new_state.slot[t].cells_in = cur_view.slot[t].cells_out;
-      new_state.slot[t].epoch = !cur_state.slot[t].epoch;
+      new_state.slot[t].epoch = !cur_view.slot[t].epoch;
       if (t_busy) begin
         new_state.slot[h].tail = cur_state.slot[t].tail;
       end

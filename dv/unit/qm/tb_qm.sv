@@ -312,6 +312,10 @@ module tb_qm;
                cycle, launch_valid, launch_qid, sp_taken, sp_req.qid, sp_req.pop, enq_kind.name(),
                (enq_kind == ENQ_CMD) ? cmd_hold.qid : enq_op.qid,
                (enq_kind == ENQ_CMD) ? cmd_hold.kind.name() : "", room);
+      for (int q = q_lo; q <= q_hi; q++) begin
+        $display("  q%0d %s H %0d T %0d", q, model.mig[q].name(), model.h_list[q].size(),
+                 model.t_list[q].size());
+      end
     end
 
     @(posedge clk);
@@ -846,10 +850,11 @@ module tb_qm;
     for (int i = 0; i < 3; i++) do_enq(10'd48, 1'b0, 1'b0, 1'b0);
     do_enq(10'd48, 1'b1, 1'b0, 1'b1);
     for (int i = 0; i < 4; i++) do_enq(10'd48, 1'b0, 1'b0, 1'b0);
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < 4; i++) begin
       do_launch(10'd48);
       do_sp(10'd48, 1'b1);
     end
+    do_sp(10'd48, 1'b1);
     drain();
 
     mig_mix(0, 7);
@@ -857,11 +862,56 @@ module tb_qm;
     drain();
   endtask
 
+  // a spill pop of a closing queue |distance| cycles before or after its splice
+  task automatic pop_splice_meet(qid_t qid, mig_cmd_e kind, bit h_busy, int distance);
+    if (h_busy) do_enq(qid, 1'b0, 1'b0, 1'b0);
+    do_enq(qid, 1'b1, 1'b0, 1'b1);
+    do_enq(qid, 1'b0, 1'b0, 1'b0);
+    do_enq(qid, 1'b0, 1'b0, 1'b0);
+    do_cmd(MCMD_CLOSE, qid);
+    idle(3);
+    if (distance < 0) begin
+      cmd_pend_valid = 1'b1;
+      cmd_pend.kind = kind;
+      cmd_pend.qid = qid;
+      run_cycle();
+      repeat (-distance) run_cycle();
+      sp_pend_valid = 1'b1;
+      sp_pend.qid = qid;
+      sp_pend.pop = 1'b1;
+      run_cycle();
+    end else begin
+      sp_pend_valid = 1'b1;
+      sp_pend.qid = qid;
+      sp_pend.pop = 1'b1;
+      run_cycle();
+      repeat (distance - 1) run_cycle();
+      cmd_pend_valid = 1'b1;
+      cmd_pend.kind = kind;
+      cmd_pend.qid = qid;
+      run_cycle();
+      run_cycle();
+    end
+    if (cmd_pend_valid || sp_pend_valid || cmd_hold_valid) begin
+      model.error(cycle, "directed splice and pop not issued in their cycles");
+    end
+    drain();
+  endtask
+
   // one or two queues with every operation frequent, so that every pair of
   // operations meets in equal and consecutive cycles
   task automatic test_mig_same_queue();
+    int distances[3] = '{-2, -1, 2};
+    foreach (distances[i]) begin
+      int distance;
+      distance = distances[i];
+      pop_splice_meet(10'd9, MCMD_SPLICE, 1'b1, distance);
+      pop_splice_meet(10'd9, MCMD_ABANDON, 1'b0, distance);
+      pop_splice_meet(10'd9, MCMD_SPLICE, 1'b0, distance);
+    end
     for (int round = 0; round < 12; round++) begin
       mig_mix(round % 4, (round % 4) + ((round < 6) ? 0 : 1));
+      p_enq = (round % 2 == 0) ? 70 : 35;
       p_launch = 90;
       p_sp = 60;
       p_cmd = 25 + 5 * (round % 3);

@@ -54,6 +54,11 @@ package tb_qm_pkg;
     mig_state_e state;
   } snapshot_t;
 
+  typedef struct {
+    longint cycle;
+    string  kind;
+  } op_note_t;
+
   class qm_model;
 
     desc_t h_list[NUM_QUEUES][$];
@@ -65,8 +70,8 @@ package tb_qm_pkg;
     // last operations of each side per queue, for the meet coverage
     longint last_deq_cycle[NUM_QUEUES];
     string last_deq_kind[NUM_QUEUES];
-    longint last_enq_cycle[NUM_QUEUES];
-    string last_enq_kind[NUM_QUEUES];
+    op_note_t enq_hist[NUM_QUEUES][$];
+    op_note_t deq_hist[NUM_QUEUES][$];
     int unsigned meets[string];
     int unsigned kinds[string];
 
@@ -117,9 +122,9 @@ package tb_qm_pkg;
         last_launch[q] = -1000;
         last_enq[q] = -1000;
         last_deq_cycle[q] = -1000;
-        last_enq_cycle[q] = -1000;
+        enq_hist[q].delete();
+        deq_hist[q].delete();
         last_deq_kind[q] = "";
-        last_enq_kind[q] = "";
       end
       exp_out.delete();
       exp_enq.delete();
@@ -166,23 +171,25 @@ package tb_qm_pkg;
       if ((kind == "launch") && (last_deq_kind[q] == "pop") && (cycle - last_deq_cycle[q] <= 2)) begin
         meets[$sformatf("pop_then_launch/%0d", cycle - last_deq_cycle[q])]++;
       end
-      for (int d = 0; d <= 2; d++) begin
-        if (last_enq_cycle[q] == cycle - d) begin
-          meets[$sformatf("%s/%s/%0d", kind, last_enq_kind[q], -d)]++;
+      foreach (enq_hist[q][i]) begin
+        if (enq_hist[q][i].cycle >= cycle - 2) begin
+          meets[$sformatf("%s/%s/%0d", kind, enq_hist[q][i].kind, enq_hist[q][i].cycle - cycle)]++;
         end
       end
       last_deq_cycle[q] = cycle;
       last_deq_kind[q]  = kind;
+      deq_hist[q].push_back('{cycle, kind});
+      while (deq_hist[q][0].cycle < cycle - 2) void'(deq_hist[q].pop_front());
     endfunction
 
     function void meet_enq(longint cycle, qid_t q, string kind);
-      for (int d = 0; d <= 2; d++) begin
-        if (last_deq_cycle[q] == cycle - d) begin
-          meets[$sformatf("%s/%s/%0d", last_deq_kind[q], kind, d)]++;
+      foreach (deq_hist[q][i]) begin
+        if (deq_hist[q][i].cycle >= cycle - 2) begin
+          meets[$sformatf("%s/%s/%0d", deq_hist[q][i].kind, kind, cycle - deq_hist[q][i].cycle)]++;
         end
       end
-      last_enq_cycle[q] = cycle;
-      last_enq_kind[q]  = kind;
+      enq_hist[q].push_back('{cycle, kind});
+      while (enq_hist[q][0].cycle < cycle - 2) void'(enq_hist[q].pop_front());
     endfunction
 
     function void expect_mev(longint cycle, mig_evt_e kind, qid_t q, pkt_cells_t cells,

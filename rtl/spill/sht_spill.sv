@@ -1,0 +1,742 @@
+module sht_spill
+  import sht_pkg::*;
+  import sht_cellbuf_pkg::cell_link_t;
+  import sht_spill_pkg::*;
+(
+    input logic     i_clk,
+    input logic     i_rst_n,
+    // only the spill enable, the lossless modes and the base are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input glb_cfg_t i_glb_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     i_commit,
+
+    // per-queue configuration
+    output logic  o_qcfg_rd_valid,
+    output qid_t  o_qcfg_rd_qid,
+    input  qcfg_t i_qcfg,
+
+    // occupancy from admission
+    output logic      o_occ_rd_valid,
+    output qid_t      o_occ_rd_qid,
+    input  logic      i_occ_rd_ready,
+    input  logic      i_occ_resp_valid,
+    input  cell_cnt_t i_occ_onchip,
+    input  cell_cnt_t i_occ_dram,
+
+    // queue manager
+    input  logic     i_mig_evt_valid,
+    input  mig_evt_t i_mig_evt,
+    output logic     o_mig_cmd_valid,
+    input  logic     i_mig_cmd_ready,
+    output mig_cmd_t o_mig_cmd,
+    output logic     o_sp_req_valid,
+    input  logic     i_sp_req_ready,
+    output sp_req_t  o_sp_req,
+    input  logic     i_sp_resp_valid,
+    input  sp_resp_t i_sp_resp,
+
+    // cell buffer spill read
+    output logic                         o_spr_valid,
+    input  logic                         i_spr_ready,
+    output cell_id_t                     o_spr_cell,
+    input  logic                         i_spd_valid,
+    input  logic       [CELL_DATA_W-1:0] i_spd_data,
+    input  cell_link_t                   i_spd_meta,
+
+    // block manager
+    output logic      o_alloc_req,
+    input  logic      i_alloc_done,
+    input  logic      i_alloc_ok,
+    input  dram_blk_t i_alloc_blk,
+    output logic      o_free_valid,
+    input  logic      i_free_ready,
+    output dram_blk_t o_free_blk,
+
+    // refill
+    output logic       o_seg_start_valid,
+    output seg_start_t o_seg_start,
+    output logic       o_blk_written_valid,
+    output qid_t       o_blk_written_qid,
+    input  logic       i_blk_done_valid,
+    input  qid_t       i_blk_done_qid,
+    input  logic       i_abandon_req_valid,
+    input  qid_t       i_abandon_req_qid,
+    output logic       o_abandon_valid,
+    output qid_t       o_abandon_qid,
+
+    // dram arbiter
+    output logic [NUM_QUEUES-1:0] o_sp_work,
+    input  logic                  i_sp_grant_valid,
+    input  qid_t                  i_sp_grant_qid,
+    output logic                  o_sp_result_valid,
+    output logic                  o_sp_result_used,
+
+    // axi write
+    output logic                  o_aw_valid,
+    input  logic                  i_aw_ready,
+    output logic [  AXI_ID_W-1:0] o_aw_id,
+    output logic [AXI_ADDR_W-1:0] o_aw_addr,
+    output logic                  o_w_valid,
+    input  logic                  i_w_ready,
+    output logic [AXI_DATA_W-1:0] o_w_data,
+    output logic                  o_w_last,
+    input  logic                  i_b_valid,
+    input  logic [  AXI_ID_W-1:0] i_b_id,
+    input  logic [           1:0] i_b_resp,
+
+    // status
+    output logic            o_bresp_err,
+    output logic      [7:0] o_lost_blocks,
+    output logic            o_dram_lost,
+    output logic            o_seg_drop_valid,
+    output qid_t            o_seg_drop_qid,
+    output cell_cnt_t       o_seg_drop_pkts
+);
+
+  // queue flags
+  logic [NUM_QUEUES-1:0] spilling_r;
+  logic [NUM_QUEUES-1:0] closing_r;
+  logic [NUM_QUEUES-1:0] seg_ready_r;
+  logic [NUM_QUEUES-1:0] start_want_r;
+  logic [NUM_QUEUES-1:0] close_want_r;
+  logic [NUM_QUEUES-1:0] close_sent_r;
+  logic [NUM_QUEUES-1:0] splice_sent_r;
+  logic [NUM_QUEUES-1:0] abandon_want_r;
+  logic [NUM_QUEUES-1:0] abandoning_r;
+  logic [NUM_QUEUES-1:0] abandon_cmd_r;
+  logic cmd_lock_r;
+
+  logic [NUM_QUEUES-1:0] big;
+  logic [NUM_QUEUES-1:0] data;
+  logic [NUM_QUEUES-1:0] popped;
+  logic [NUM_QUEUES-1:0] refill_idle;
+  logic [NUM_QUEUES-1:0] held;
+
+  logic init_done;
+
+  // turn engine wiring
+  logic turn_busy;
+  logic active_valid;
+  qid_t active_qid;
+  logic turn_close;
+  logic abandon_pick_valid;
+  qid_t abandon_pick_qid;
+  logic abandon_take;
+  qid_t abandon_take_qid;
+  logic turn_op_valid;
+  logic turn_op_ready;
+  op_e turn_op_kind;
+  turn_store_t turn_op_store;
+  logic load_valid;
+  qstate_t load_entry;
+  logic turn_alloc_want;
+  logic stage_we;
+  logic [SLOT_W:0] stage_addr;
+  logic [CELL_DATA_W-1:0] stage_data;
+  logic [1:0] buffer_free;
+  logic job_valid;
+  logic job_ready;
+  blk_job_t job;
+  logic turn_free_valid;
+  logic turn_free_ready;
+  dram_blk_t [RING_SLOTS-1:0] turn_free_ring;
+  logic [RING_W-1:0] turn_free_ring_n;
+  logic abandoned;
+  cell_cnt_t abandoned_pkts;
+  logic may_pop;
+  logic abort;
+
+  // writer wiring
+  logic written_valid;
+  logic written_ready;
+  qid_t written_qid;
+  logic err_valid;
+  qid_t err_qid;
+  logic mark_valid;
+  qid_t mark_qid;
+
+  // state wiring
+  logic seg_op_valid;
+  logic seg_op_ready;
+  logic splice_free_valid;
+  dram_blk_t [RING_SLOTS-1:0] splice_free_ring;
+  logic [RING_W-1:0] splice_free_ring_n;
+
+  logic exit_close_valid;
+  qid_t exit_close_qid;
+
+  // segment start
+  typedef enum logic [1:0] {
+    G_IDLE,
+    G_ALLOC,
+    G_FREE,
+    G_INIT
+  } start_state_e;
+
+  start_state_e start_state_r;
+  qid_t start_qid_r;
+  logic [1:0] start_count_r;
+  logic start_ok_r;
+  dram_blk_t [BLK_AHEAD-1:0] start_blk_r;
+  logic start_pick_valid;
+  qid_t start_pick_qid;
+  logic start_take;
+  logic start_free_valid;
+  logic start_free_ready;
+  logic start_alloc_want;
+
+  // allocation, one outstanding
+  logic alloc_busy_r;
+  logic alloc_turn_r;
+  logic alloc_issue;
+
+  assign alloc_issue = !alloc_busy_r && (turn_alloc_want || start_alloc_want);
+  assign o_alloc_req = alloc_issue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_busy_r <= 1'b0;
+      alloc_turn_r <= 1'b0;
+    end else if (alloc_issue) begin
+      alloc_busy_r <= 1'b1;
+      alloc_turn_r <= turn_alloc_want;
+    end else if (i_alloc_done) begin
+      alloc_busy_r <= 1'b0;
+    end
+  end
+
+  // commands
+  logic [NUM_QUEUES-1:0] active_mask;
+  logic [NUM_QUEUES-1:0] splice_ok;
+  logic [NUM_QUEUES-1:0] close_ok;
+  logic [NUM_QUEUES-1:0] cmd_want;
+  logic cmd_pick_valid;
+  qid_t cmd_pick_qid;
+  logic cmd_take;
+  logic cmd_valid_r;
+  mig_cmd_t cmd_r;
+  mig_cmd_e cmd_kind;
+  logic rel_splice_busy;
+  logic [1:0] active_valid_d_r;
+  qid_t [1:0] active_qid_d_r;
+
+  // the flags of a stored turn land two cycles after the turn ends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_valid_d_r <= '0;
+    end else begin
+      active_valid_d_r <= {active_valid_d_r[0], active_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    active_qid_d_r <= {active_qid_d_r[0], active_qid};
+  end
+
+  always_comb begin
+    active_mask = '0;
+    if (active_valid) begin
+      active_mask[active_qid] = 1'b1;
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (active_valid_d_r[i]) begin
+        active_mask[active_qid_d_r[i]] = 1'b1;
+      end
+    end
+  end
+
+  assign splice_ok = closing_r & seg_ready_r & ~held & ~splice_sent_r & ~abandoning_r
+      & ~abandon_want_r & ~active_mask;
+  assign close_ok = close_want_r & spilling_r & ~close_sent_r & ~abandoning_r & ~abandon_want_r;
+  assign cmd_want = ((abandon_cmd_r | (splice_ok & {NUM_QUEUES{!rel_splice_busy}}))
+      & {NUM_QUEUES{!cmd_lock_r}}) | close_ok;
+
+  sht_spill_pick u_cmd_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_want (cmd_want),
+      .o_valid(cmd_pick_valid),
+      .o_qid  (cmd_pick_qid),
+      .i_take (cmd_take)
+  );
+
+  always_comb begin
+    cmd_kind = MCMD_CLOSE;
+    if (!cmd_lock_r && abandon_cmd_r[cmd_pick_qid]) begin
+      cmd_kind = MCMD_ABANDON;
+    end else if (!cmd_lock_r && !rel_splice_busy && splice_ok[cmd_pick_qid]) begin
+      cmd_kind = MCMD_SPLICE;
+    end
+  end
+
+  assign cmd_take = cmd_pick_valid && (!cmd_valid_r || i_mig_cmd_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_valid_r <= 1'b0;
+    end else if (cmd_take) begin
+      cmd_valid_r <= 1'b1;
+    end else if (i_mig_cmd_ready) begin
+      cmd_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cmd_take) begin
+      cmd_r <= '{kind: cmd_kind, qid: cmd_pick_qid};
+    end
+  end
+
+  assign o_mig_cmd_valid = cmd_valid_r;
+  assign o_mig_cmd = cmd_r;
+
+  // flag updates
+  logic close_from_turn;
+
+  assign close_from_turn = turn_close && spilling_r[active_qid];
+  assign may_pop = spilling_r[active_qid] && !close_want_r[active_qid]
+      && !close_sent_r[active_qid] && !abandon_want_r[active_qid] && !abandoning_r[active_qid];
+  assign abort = abandon_want_r[active_qid];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spilling_r <= '0;
+      closing_r <= '0;
+      seg_ready_r <= '0;
+      start_want_r <= '0;
+      close_want_r <= '0;
+      close_sent_r <= '0;
+      splice_sent_r <= '0;
+      abandon_want_r <= '0;
+      abandoning_r <= '0;
+      abandon_cmd_r <= '0;
+      cmd_lock_r <= 1'b0;
+    end else begin
+      if (close_from_turn) begin
+        close_want_r[active_qid] <= 1'b1;
+      end
+      if (exit_close_valid && spilling_r[exit_close_qid]) begin
+        close_want_r[exit_close_qid] <= 1'b1;
+      end
+      if (err_valid && (spilling_r[err_qid] || closing_r[err_qid]) && !abandoning_r[err_qid]) begin
+        abandon_want_r[err_qid] <= 1'b1;
+      end
+      if (i_abandon_req_valid && (spilling_r[i_abandon_req_qid] || closing_r[i_abandon_req_qid])
+          && seg_ready_r[i_abandon_req_qid] && !abandoning_r[i_abandon_req_qid]) begin
+        abandon_want_r[i_abandon_req_qid] <= 1'b1;
+      end
+      if (abandon_take) begin
+        abandon_want_r[abandon_take_qid] <= 1'b0;
+        abandoning_r[abandon_take_qid]   <= 1'b1;
+      end
+      if (abandoned) begin
+        abandon_cmd_r[active_qid] <= 1'b1;
+      end
+      if (start_take) begin
+        start_want_r[start_pick_qid] <= 1'b0;
+      end
+      if ((start_state_r == G_INIT) && seg_op_ready) begin
+        seg_ready_r[start_qid_r] <= 1'b1;
+        if (!start_ok_r && spilling_r[start_qid_r]) begin
+          close_want_r[start_qid_r] <= 1'b1;
+        end
+      end
+      if (cmd_take) begin
+        case (cmd_kind)
+          MCMD_CLOSE: begin
+            close_want_r[cmd_pick_qid] <= 1'b0;
+            close_sent_r[cmd_pick_qid] <= 1'b1;
+          end
+          MCMD_SPLICE: begin
+            splice_sent_r[cmd_pick_qid] <= 1'b1;
+            cmd_lock_r <= 1'b1;
+          end
+          default: begin
+            abandon_cmd_r[cmd_pick_qid] <= 1'b0;
+            cmd_lock_r <= 1'b1;
+          end
+        endcase
+      end
+      if (i_mig_evt_valid) begin
+        case (i_mig_evt.kind)
+          MEV_START: begin
+            spilling_r[i_mig_evt.qid] <= 1'b1;
+            closing_r[i_mig_evt.qid] <= 1'b0;
+            seg_ready_r[i_mig_evt.qid] <= 1'b0;
+            start_want_r[i_mig_evt.qid] <= 1'b1;
+            close_want_r[i_mig_evt.qid] <= 1'b0;
+            close_sent_r[i_mig_evt.qid] <= 1'b0;
+            splice_sent_r[i_mig_evt.qid] <= 1'b0;
+            abandon_want_r[i_mig_evt.qid] <= 1'b0;
+            abandoning_r[i_mig_evt.qid] <= 1'b0;
+          end
+          MEV_RESPILL: begin
+            spilling_r[i_mig_evt.qid] <= 1'b1;
+            closing_r[i_mig_evt.qid]  <= 1'b0;
+          end
+          MEV_CLOSED: begin
+            spilling_r[i_mig_evt.qid] <= 1'b0;
+            closing_r[i_mig_evt.qid] <= 1'b1;
+            close_want_r[i_mig_evt.qid] <= 1'b0;
+            close_sent_r[i_mig_evt.qid] <= 1'b0;
+          end
+          MEV_SPLICED: begin
+            spilling_r[i_mig_evt.qid] <= 1'b0;
+            closing_r[i_mig_evt.qid] <= 1'b0;
+            seg_ready_r[i_mig_evt.qid] <= 1'b0;
+            close_want_r[i_mig_evt.qid] <= 1'b0;
+            close_sent_r[i_mig_evt.qid] <= 1'b0;
+            splice_sent_r[i_mig_evt.qid] <= 1'b0;
+            abandon_want_r[i_mig_evt.qid] <= 1'b0;
+            abandoning_r[i_mig_evt.qid] <= 1'b0;
+            abandon_cmd_r[i_mig_evt.qid] <= 1'b0;
+            cmd_lock_r <= 1'b0;
+          end
+          MEV_SPLICE_REFUSED: begin
+            spilling_r[i_mig_evt.qid] <= 1'b1;
+            closing_r[i_mig_evt.qid] <= 1'b0;
+            splice_sent_r[i_mig_evt.qid] <= 1'b0;
+            cmd_lock_r <= 1'b0;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // arbiter work
+  logic [NUM_QUEUES-1:0] work;
+
+  assign work = seg_ready_r & ~abandoning_r & ~abandon_want_r & ~splice_sent_r
+      & ((spilling_r & ~close_want_r & ~close_sent_r & (big | (data & refill_idle)))
+      | ((spilling_r | closing_r) & popped));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sp_work <= '0;
+    end else begin
+      o_sp_work <= turn_busy ? '0 : work;
+    end
+  end
+
+  // abandon jobs
+  sht_spill_pick u_abandon_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_want (abandon_want_r & ~abandoning_r),
+      .o_valid(abandon_pick_valid),
+      .o_qid  (abandon_pick_qid),
+      .i_take (abandon_take && !turn_busy)
+  );
+
+  // segment start: four blocks, then refill learns them
+  sht_spill_pick u_start_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_want (start_want_r),
+      .o_valid(start_pick_valid),
+      .o_qid  (start_pick_qid),
+      .i_take (start_take)
+  );
+
+  assign start_take = (start_state_r == G_IDLE) && start_pick_valid && init_done;
+  assign start_alloc_want = (start_state_r == G_ALLOC) && !turn_alloc_want;
+  assign seg_op_valid = start_state_r == G_INIT;
+  assign start_free_valid = start_state_r == G_FREE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_state_r <= G_IDLE;
+    end else begin
+      case (start_state_r)
+        G_IDLE: begin
+          if (start_take) begin
+            start_state_r <= G_ALLOC;
+          end
+        end
+        G_ALLOC: begin
+          if (i_alloc_done && !alloc_turn_r) begin
+            if (!i_alloc_ok) begin
+              start_state_r <= (start_count_r != '0) ? G_FREE : G_INIT;
+            end else if (start_count_r == 2'(BLK_AHEAD - 1)) begin
+              start_state_r <= G_INIT;
+            end
+          end
+        end
+        G_FREE: begin
+          if (start_free_ready) begin
+            start_state_r <= G_INIT;
+          end
+        end
+        G_INIT: begin
+          if (seg_op_ready) begin
+            start_state_r <= G_IDLE;
+          end
+        end
+        default: start_state_r <= G_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_take) begin
+      start_qid_r   <= start_pick_qid;
+      start_count_r <= '0;
+      start_ok_r    <= 1'b1;
+    end
+    if ((start_state_r == G_ALLOC) && i_alloc_done && !alloc_turn_r) begin
+      if (i_alloc_ok) begin
+        start_blk_r[start_count_r] <= i_alloc_blk;
+        start_count_r <= start_count_r + 1'b1;
+      end else begin
+        start_ok_r <= 1'b0;
+      end
+    end
+  end
+
+  dram_blk_t [RING_SLOTS-1:0] start_ring;
+
+  always_comb begin
+    start_ring = '0;
+    for (int i = 0; i < BLK_AHEAD; i++) begin
+      start_ring[i] = start_blk_r[i];
+    end
+  end
+
+  assign o_seg_start_valid = (start_state_r == G_INIT) && seg_op_ready && start_ok_r;
+  assign o_seg_start = '{qid: start_qid_r, blocks: start_blk_r};
+
+  // block returns: blocks ahead of a spliced segment, of an abandoned one, of a failed start
+  dram_blk_t [RING_SLOTS-1:0] rel_splice_ring_r;
+  logic [RING_W-1:0] rel_splice_n_r;
+  logic [RING_W-1:0] rel_splice_idx_r;
+  dram_blk_t [RING_SLOTS-1:0] rel_job_ring_r;
+  logic [RING_W-1:0] rel_job_n_r;
+  logic [RING_W-1:0] rel_job_idx_r;
+  logic rel_job_busy;
+  logic rel_from_splice;
+
+  assign rel_splice_busy = rel_splice_idx_r != rel_splice_n_r;
+  assign rel_job_busy = rel_job_idx_r != rel_job_n_r;
+  assign rel_from_splice = rel_splice_busy;
+  assign o_free_valid = rel_splice_busy || rel_job_busy;
+  assign o_free_blk = rel_from_splice ? rel_splice_ring_r[rel_splice_idx_r]
+      : rel_job_ring_r[rel_job_idx_r];
+  assign turn_free_ready = !rel_job_busy;
+  assign start_free_ready = !rel_job_busy && !turn_free_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_splice_n_r <= '0;
+      rel_splice_idx_r <= '0;
+      rel_job_n_r <= '0;
+      rel_job_idx_r <= '0;
+    end else begin
+      if (splice_free_valid) begin
+        rel_splice_n_r   <= splice_free_ring_n;
+        rel_splice_idx_r <= '0;
+      end else if (i_free_ready && rel_from_splice) begin
+        rel_splice_idx_r <= rel_splice_idx_r + 1'b1;
+      end
+      if (turn_free_valid && turn_free_ready) begin
+        rel_job_n_r   <= turn_free_ring_n;
+        rel_job_idx_r <= '0;
+      end else if (start_free_valid && start_free_ready) begin
+        rel_job_n_r   <= RING_W'(start_count_r);
+        rel_job_idx_r <= '0;
+      end else if (i_free_ready && !rel_from_splice && rel_job_busy) begin
+        rel_job_idx_r <= rel_job_idx_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (splice_free_valid) begin
+      rel_splice_ring_r <= splice_free_ring;
+    end
+    if (turn_free_valid && turn_free_ready) begin
+      rel_job_ring_r <= turn_free_ring;
+    end else if (start_free_valid && start_free_ready) begin
+      rel_job_ring_r <= start_ring;
+    end
+  end
+
+  // exit scan
+  sht_spill_exit u_exit (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_spill_en      (i_glb_cfg.spill_en),
+      .i_cand          (spilling_r & ~close_want_r & ~close_sent_r & ~abandoning_r),
+      .o_qcfg_rd_valid (o_qcfg_rd_valid),
+      .o_qcfg_rd_qid   (o_qcfg_rd_qid),
+      .i_qcfg          (i_qcfg),
+      .o_occ_rd_valid  (o_occ_rd_valid),
+      .o_occ_rd_qid    (o_occ_rd_qid),
+      .i_occ_rd_ready  (i_occ_rd_ready),
+      .i_occ_resp_valid(i_occ_resp_valid),
+      .i_occ_onchip    (i_occ_onchip),
+      .i_occ_dram      (i_occ_dram),
+      .o_close_valid   (exit_close_valid),
+      .o_close_qid     (exit_close_qid)
+  );
+
+  // segment state
+  sht_spill_state u_state (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .o_init_done         (init_done),
+      .i_evt_valid         (i_mig_evt_valid),
+      .i_evt               (i_mig_evt),
+      .i_written_valid     (written_valid),
+      .o_written_ready     (written_ready),
+      .i_written_qid       (written_qid),
+      .i_done_valid        (i_blk_done_valid),
+      .i_done_qid          (i_blk_done_qid),
+      .i_turn_valid        (turn_op_valid),
+      .o_turn_ready        (turn_op_ready),
+      .i_turn_kind         (turn_op_kind),
+      .i_turn_qid          (active_qid),
+      .i_turn_store        (turn_op_store),
+      .i_active_valid      (active_valid),
+      .i_active_qid        (active_qid),
+      .i_seg_valid         (seg_op_valid),
+      .o_seg_ready         (seg_op_ready),
+      .i_seg_qid           (start_qid_r),
+      .i_seg_ring          (start_ring),
+      .i_seg_ring_n        (start_ok_r ? RING_W'(BLK_AHEAD) : '0),
+      .i_seg_broken        (!start_ok_r),
+      .o_load_valid        (load_valid),
+      .o_load_entry        (load_entry),
+      .o_abandon_mark_valid(mark_valid),
+      .o_abandon_mark_qid  (mark_qid),
+      .o_splice_free_valid (splice_free_valid),
+      .o_splice_ring       (splice_free_ring),
+      .o_splice_ring_n     (splice_free_ring_n),
+      .o_big               (big),
+      .o_data              (data),
+      .o_popped            (popped),
+      .o_refill_idle       (refill_idle),
+      .o_held              (held)
+  );
+
+  // turns and abandons
+  sht_spill_turn u_turn (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_lossless        (i_glb_cfg.lossless),
+      .i_commit          (i_commit),
+      .i_grant_valid     (i_sp_grant_valid),
+      .i_grant_qid       (i_sp_grant_qid),
+      .i_work            (o_sp_work),
+      .o_result_valid    (o_sp_result_valid),
+      .o_result_used     (o_sp_result_used),
+      .o_busy            (turn_busy),
+      .o_active_valid    (active_valid),
+      .o_active_qid      (active_qid),
+      .i_may_pop         (may_pop),
+      .i_abort           (abort),
+      .o_close_valid     (turn_close),
+      .i_abandon_valid   (abandon_pick_valid && init_done),
+      .i_abandon_qid     (abandon_pick_qid),
+      .o_abandon_take    (abandon_take),
+      .o_abandon_take_qid(abandon_take_qid),
+      .o_op_valid        (turn_op_valid),
+      .i_op_ready        (turn_op_ready),
+      .o_op_kind         (turn_op_kind),
+      .o_op_store        (turn_op_store),
+      .i_load_valid      (load_valid),
+      .i_load_entry      (load_entry),
+      .o_sp_req_valid    (o_sp_req_valid),
+      .i_sp_req_ready    (i_sp_req_ready),
+      .o_sp_req          (o_sp_req),
+      .i_sp_resp_valid   (i_sp_resp_valid),
+      .i_sp_resp         (i_sp_resp),
+      .o_spr_valid       (o_spr_valid),
+      .i_spr_ready       (i_spr_ready),
+      .o_spr_cell        (o_spr_cell),
+      .i_spd_valid       (i_spd_valid),
+      .i_spd_data        (i_spd_data),
+      .i_spd_meta        (i_spd_meta),
+      .o_alloc_want      (turn_alloc_want),
+      .i_alloc_done      (i_alloc_done && alloc_turn_r),
+      .i_alloc_ok        (i_alloc_ok),
+      .i_alloc_blk       (i_alloc_blk),
+      .o_stage_we        (stage_we),
+      .o_stage_addr      (stage_addr),
+      .o_stage_data      (stage_data),
+      .i_buffer_free     (buffer_free),
+      .o_job_valid       (job_valid),
+      .i_job_ready       (job_ready),
+      .o_job             (job),
+      .o_free_valid      (turn_free_valid),
+      .i_free_ready      (turn_free_ready),
+      .o_free_ring       (turn_free_ring),
+      .o_free_ring_n     (turn_free_ring_n),
+      .o_lost_blocks     (o_lost_blocks),
+      .o_abandoned       (abandoned),
+      .o_abandoned_pkts  (abandoned_pkts)
+  );
+
+  assign o_abandon_valid = abandoned;
+  assign o_abandon_qid = active_qid;
+  assign o_dram_lost = abandoned;
+  assign o_seg_drop_valid = abandoned;
+  assign o_seg_drop_qid = active_qid;
+  assign o_seg_drop_pkts = abandoned_pkts;
+
+  // block writes
+  sht_spill_write u_write (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_dram_base    (i_glb_cfg.dram_base),
+      .i_stage_we     (stage_we),
+      .i_stage_addr   (stage_addr),
+      .i_stage_data   (stage_data),
+      .o_buffer_free  (buffer_free),
+      .i_job_valid    (job_valid),
+      .o_job_ready    (job_ready),
+      .i_job          (job),
+      .i_mark_valid   (mark_valid),
+      .i_mark_qid     (mark_qid),
+      .o_written_valid(written_valid),
+      .i_written_ready(written_ready),
+      .o_written_qid  (written_qid),
+      .o_err_valid    (err_valid),
+      .o_err_qid      (err_qid),
+      .o_bresp_err    (o_bresp_err),
+      .o_aw_valid     (o_aw_valid),
+      .i_aw_ready     (i_aw_ready),
+      .o_aw_id        (o_aw_id),
+      .o_aw_addr      (o_aw_addr),
+      .o_w_valid      (o_w_valid),
+      .i_w_ready      (i_w_ready),
+      .o_w_data       (o_w_data),
+      .o_w_last       (o_w_last),
+      .i_b_valid      (i_b_valid),
+      .i_b_id         (i_b_id),
+      .i_b_resp       (i_b_resp)
+  );
+
+  assign o_blk_written_valid = written_valid && written_ready;
+  assign o_blk_written_qid   = written_qid;
+
+`ifndef SYNTHESIS
+  a_cmd_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_mig_cmd_valid && !i_mig_cmd_ready) |=> o_mig_cmd_valid && $stable(
+      o_mig_cmd
+  ));
+  a_no_splice_with_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_mig_cmd_valid && i_mig_cmd_ready && (o_mig_cmd.kind == MCMD_SPLICE)
+      && o_sp_req_valid && i_sp_req_ready && o_sp_req.pop) |-> (o_mig_cmd.qid != o_sp_req.qid))
+  else $error("sht_spill: splice and pop of one queue in one cycle");
+  a_splice_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) splice_free_valid |-> !rel_splice_busy)
+  else $error("sht_spill: blocks of two spliced segments pending");
+  a_alloc_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_req |-> !alloc_busy_r);
+`endif
+
+endmodule

@@ -1,0 +1,342 @@
+module sht_spill_state
+  import sht_pkg::*;
+  import sht_spill_pkg::*;
+(
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_init_done,
+
+    // migration events, never held off
+    input logic     i_evt_valid,
+    // the lossless flag of an appended packet is checked again at its pop
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mig_evt_t i_evt,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // block written, from the writer
+    input  logic i_written_valid,
+    output logic o_written_ready,
+    input  qid_t i_written_qid,
+
+    // block done, from refill
+    input logic i_done_valid,
+    input qid_t i_done_qid,
+
+    // turn engine
+    input  logic        i_turn_valid,
+    output logic        o_turn_ready,
+    input  op_e         i_turn_kind,
+    input  qid_t        i_turn_qid,
+    input  turn_store_t i_turn_store,
+    input  logic        i_active_valid,
+    input  qid_t        i_active_qid,
+
+    // segment start
+    input  logic                       i_seg_valid,
+    output logic                       o_seg_ready,
+    input  qid_t                       i_seg_qid,
+    input  dram_blk_t [RING_SLOTS-1:0] i_seg_ring,
+    input  logic      [    RING_W-1:0] i_seg_ring_n,
+    input  logic                       i_seg_broken,
+
+    // entry read by a load or an abandon, one cycle after the update
+    output logic    o_load_valid,
+    output qstate_t o_load_entry,
+
+    // an abandon reaches the writer in its grant cycle
+    output logic o_abandon_mark_valid,
+    output qid_t o_abandon_mark_qid,
+
+    // blocks ahead of a spliced segment
+    output logic                       o_splice_free_valid,
+    output dram_blk_t [RING_SLOTS-1:0] o_splice_ring,
+    output logic      [    RING_W-1:0] o_splice_ring_n,
+
+    // per-queue flags
+    output logic [NUM_QUEUES-1:0] o_big,
+    output logic [NUM_QUEUES-1:0] o_data,
+    output logic [NUM_QUEUES-1:0] o_popped,
+    output logic [NUM_QUEUES-1:0] o_refill_idle,
+    output logic [NUM_QUEUES-1:0] o_held
+);
+
+  // init sweep
+  logic init_busy_r;
+  qid_t init_qid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_qid_r  <= '0;
+    end else if (init_busy_r) begin
+      init_qid_r <= init_qid_r + 1'b1;
+      if (init_qid_r == QID_W'(NUM_QUEUES - 1)) begin
+        init_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_init_done = !init_busy_r;
+
+  // block done queue
+  logic done_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic done_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  qid_t done_qid;
+  logic done_take;
+
+  sht_fifo #(
+      .DEPTH(4),
+      .WIDTH(QID_W)
+  ) u_done_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_done_valid),
+      .i_data (i_done_qid),
+      .o_full (done_full),
+      .i_pop  (done_take),
+      .o_data (done_qid),
+      .o_empty(done_empty),
+      .o_count()
+  );
+
+  // op select: events first, then written, done, turn and segment start
+  logic s0_valid;
+  op_e  s0_kind;
+  qid_t s0_qid;
+
+  assign o_written_ready = !init_busy_r && !i_evt_valid;
+  assign done_take = o_written_ready && !i_written_valid && !done_empty;
+  assign o_turn_ready = o_written_ready && !i_written_valid && done_empty;
+  assign o_seg_ready = o_turn_ready && !i_turn_valid;
+
+  always_comb begin
+    s0_valid = 1'b1;
+    s0_kind  = OP_EVT;
+    s0_qid   = i_evt.qid;
+    if (init_busy_r) begin
+      s0_kind = OP_CLEAR;
+      s0_qid  = init_qid_r;
+    end else if (i_evt_valid) begin
+      s0_kind = OP_EVT;
+    end else if (i_written_valid) begin
+      s0_kind = OP_WRITTEN;
+      s0_qid  = i_written_qid;
+    end else if (!done_empty) begin
+      s0_kind = OP_DONE;
+      s0_qid  = done_qid;
+    end else if (i_turn_valid) begin
+      s0_kind = i_turn_kind;
+      s0_qid  = i_turn_qid;
+    end else if (i_seg_valid) begin
+      s0_kind = OP_SEG_INIT;
+      s0_qid  = i_seg_qid;
+    end else begin
+      s0_valid = 1'b0;
+    end
+  end
+
+  assign o_abandon_mark_valid = s0_valid && (s0_kind == OP_ABANDON) && !init_busy_r;
+  assign o_abandon_mark_qid   = s0_qid;
+
+  // state ram, read in s0 and written in s1
+  qstate_t rdata;
+  logic we;
+  qstate_t wdata;
+
+  logic s1_valid_r;
+  op_e s1_kind_r;
+  qid_t s1_qid_r;
+  mig_evt_e s1_evt_kind_r;
+  pkt_cells_t s1_evt_cells_r;
+  turn_store_t s1_store_r;
+  dram_blk_t [RING_SLOTS-1:0] s1_seg_ring_r;
+  logic [RING_W-1:0] s1_seg_ring_n_r;
+  logic s1_seg_broken_r;
+
+  sht_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(QSTATE_W)
+  ) u_state_ram (
+      .i_clk  (i_clk),
+      .i_re   (s0_valid),
+      .i_raddr(s0_qid),
+      .o_rdata(rdata),
+      .i_we   (we),
+      .i_waddr(s1_qid_r),
+      .i_wdata(wdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_kind_r <= s0_kind;
+    s1_qid_r <= s0_qid;
+    s1_evt_kind_r <= i_evt.kind;
+    s1_evt_cells_r <= i_evt.cells;
+    s1_store_r <= i_turn_store;
+    s1_seg_ring_r <= i_seg_ring;
+    s1_seg_ring_n_r <= i_seg_ring_n;
+    s1_seg_broken_r <= i_seg_broken;
+  end
+
+  // the ram returns old data for the address written in the read cycle
+  logic last_we_r;
+  qid_t last_qid_r;
+  qstate_t last_data_r;
+  qstate_t cur;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_we_r <= 1'b0;
+    end else begin
+      last_we_r <= we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_qid_r  <= s1_qid_r;
+    last_data_r <= wdata;
+  end
+
+  assign cur = (last_we_r && (last_qid_r == s1_qid_r)) ? last_data_r : rdata;
+
+  // update
+  logic in_turn;
+  logic may_reset_pkts;
+
+  assign in_turn = i_active_valid && (i_active_qid == s1_qid_r);
+
+  always_comb begin
+    wdata = cur;
+    may_reset_pkts = 1'b0;
+    case (s1_kind_r)
+      OP_EVT: begin
+        case (s1_evt_kind_r)
+          MEV_T_APPEND, MEV_RESPILL: begin
+            wdata.t_cells = cur.t_cells + CELL_CNT_W'(s1_evt_cells_r);
+          end
+          MEV_START: begin
+            wdata = '0;
+            wdata.t_cells = CELL_CNT_W'(s1_evt_cells_r);
+          end
+          MEV_SPLICED: begin
+            wdata = '0;
+          end
+          default: ;
+        endcase
+      end
+      OP_STORE: begin
+        wdata.unstaged = s1_store_r.unstaged;
+        wdata.chain = s1_store_r.chain;
+        wdata.info = s1_store_r.info;
+        wdata.ring = s1_store_r.ring;
+        wdata.ring_n = s1_store_r.ring_n;
+        wdata.broken = s1_store_r.broken;
+        wdata.t_cells = cur.t_cells - s1_store_r.t_popped;
+        wdata.pkts = cur.pkts + s1_store_r.pkts_popped;
+        wdata.inflight = cur.inflight + INFLIGHT_W'(s1_store_r.handed);
+        may_reset_pkts = 1'b1;
+      end
+      OP_ABANDON: begin
+        wdata.unstaged = '0;
+        wdata.ring_n = '0;
+        wdata.broken = 1'b1;
+        wdata.wd = '0;
+        wdata.inflight = '0;
+        wdata.pkts = '0;
+      end
+      OP_SEG_INIT: begin
+        wdata.ring   = s1_seg_ring_r;
+        wdata.ring_n = s1_seg_ring_n_r;
+        wdata.broken = s1_seg_broken_r;
+      end
+      OP_WRITTEN: begin
+        wdata.wd = cur.wd + 1'b1;
+        wdata.inflight = cur.inflight - 1'b1;
+        may_reset_pkts = !in_turn;
+      end
+      OP_DONE: begin
+        // a done that crosses an abandon finds the count cleared
+        if (cur.wd != '0) begin
+          wdata.wd = cur.wd - 1'b1;
+        end
+        may_reset_pkts = !in_turn;
+      end
+      OP_CLEAR: begin
+        wdata = '0;
+      end
+      default: ;
+    endcase
+    if (may_reset_pkts && (wdata.unstaged == '0) && (wdata.inflight == '0)
+        && (wdata.wd == '0)) begin
+      wdata.pkts = '0;
+    end
+  end
+
+  assign we = s1_valid_r;
+
+  // load answer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_load_valid <= 1'b0;
+    end else begin
+      o_load_valid <= s1_valid_r && ((s1_kind_r == OP_LOAD) || (s1_kind_r == OP_ABANDON));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_load_entry <= cur;
+  end
+
+  assign o_splice_free_valid = s1_valid_r && (s1_kind_r == OP_EVT)
+      && (s1_evt_kind_r == MEV_SPLICED) && (cur.ring_n != '0);
+  assign o_splice_ring = cur.ring;
+  assign o_splice_ring_n = cur.ring_n;
+
+  // flags
+  logic [CELL_CNT_W:0] t_total;
+
+  assign t_total = {1'b0, wdata.t_cells} + (CELL_CNT_W + 1)'(wdata.unstaged);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_big <= '0;
+      o_data <= '0;
+      o_popped <= '0;
+      o_refill_idle <= '0;
+      o_held <= '0;
+    end else if (s1_valid_r) begin
+      o_big[s1_qid_r] <= t_total >= (CELL_CNT_W + 1)'(BLOCK_CELLS);
+      o_data[s1_qid_r] <= t_total != '0;
+      o_popped[s1_qid_r] <= wdata.unstaged != '0;
+      o_refill_idle[s1_qid_r] <= wdata.wd == '0;
+      o_held[s1_qid_r] <= (wdata.unstaged != '0) || (wdata.inflight != '0) || (wdata.wd != '0);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_no_event_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !i_evt_valid)
+  else $error("sht_spill_state: migration event during init");
+  a_done_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> !done_full)
+  else $error("sht_spill_state: block done queue overflow");
+  a_inflight_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s1_valid_r && (s1_kind_r == OP_WRITTEN)) |-> (cur.inflight != '0))
+  else $error("sht_spill_state: block written with none in flight");
+  a_store_t_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s1_valid_r && (s1_kind_r == OP_STORE)) |-> (cur.t_cells >= s1_store_r.t_popped))
+  else $error("sht_spill_state: more cells popped than held in T");
+`endif
+
+endmodule

@@ -1,0 +1,646 @@
+module sht_spill_turn
+  import sht_pkg::*;
+  import sht_cellbuf_pkg::cell_link_t;
+  import sht_spill_pkg::*;
+(
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] i_lossless,
+    input logic                                i_commit,
+
+    // grant from the arbiter, answered in the next cycle
+    input  logic                  i_grant_valid,
+    input  qid_t                  i_grant_qid,
+    input  logic [NUM_QUEUES-1:0] i_work,
+    output logic                  o_result_valid,
+    output logic                  o_result_used,
+    output logic                  o_busy,
+
+    // queue in a turn or an abandon
+    output logic o_active_valid,
+    output qid_t o_active_qid,
+    input  logic i_may_pop,
+    input  logic i_abort,
+    output logic o_close_valid,
+
+    // abandon picked by the top
+    input  logic i_abandon_valid,
+    input  qid_t i_abandon_qid,
+    output logic o_abandon_take,
+    output qid_t o_abandon_take_qid,
+
+    // segment state
+    output logic        o_op_valid,
+    input  logic        i_op_ready,
+    output op_e         o_op_kind,
+    output turn_store_t o_op_store,
+    input  logic        i_load_valid,
+    // the counts shared with other ops stay in the state ram
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  qstate_t     i_load_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // head of T
+    output logic     o_sp_req_valid,
+    input  logic     i_sp_req_ready,
+    output sp_req_t  o_sp_req,
+    input  logic     i_sp_resp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sp_resp_t i_sp_resp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // spill read of the cell buffer
+    output logic                         o_spr_valid,
+    input  logic                         i_spr_ready,
+    output cell_id_t                     o_spr_cell,
+    input  logic                         i_spd_valid,
+    input  logic       [CELL_DATA_W-1:0] i_spd_data,
+    // the end of a packet is known from its cell count, the flag is only checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cell_link_t                   i_spd_meta,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // block allocation
+    output logic      o_alloc_want,
+    input  logic      i_alloc_done,
+    input  logic      i_alloc_ok,
+    input  dram_blk_t i_alloc_blk,
+
+    // staging and hand-off
+    output logic                       o_stage_we,
+    output logic     [       SLOT_W:0] o_stage_addr,
+    output logic     [CELL_DATA_W-1:0] o_stage_data,
+    input  logic     [            1:0] i_buffer_free,
+    output logic                       o_job_valid,
+    input  logic                       i_job_ready,
+    output blk_job_t                   o_job,
+
+    // abandon results
+    output logic                       o_free_valid,
+    input  logic                       i_free_ready,
+    output dram_blk_t [RING_SLOTS-1:0] o_free_ring,
+    output logic      [    RING_W-1:0] o_free_ring_n,
+    output logic      [           7:0] o_lost_blocks,
+    output logic                       o_abandoned,
+    output cell_cnt_t                  o_abandoned_pkts
+);
+
+  localparam int unsigned RD_MAX = 7;
+  localparam int unsigned RD_W = 3;
+
+  typedef enum logic [4:0] {
+    S_IDLE,
+    S_LOAD,
+    S_LOAD_WAIT,
+    S_OPEN,
+    S_STAGE,
+    S_DECIDE,
+    S_PEEK,
+    S_PEEK_WAIT,
+    S_FIT,
+    S_ALLOC_POP,
+    S_POP,
+    S_HDR,
+    S_ALLOC_HDR,
+    S_HAND,
+    S_STORE,
+    S_AB_START,
+    S_AB_DROP,
+    S_AB_FREE,
+    S_AB_LOST
+  } state_e;
+
+  // tag of each outstanding spill read
+  typedef struct packed {
+    logic first;
+    logic drop;
+    logic eop;
+    pkt_info_t info;
+  } rd_tag_t;
+
+  state_e state_r;
+  state_e state_nxt;
+  logic abandon_job_r;
+  logic abandon_job_nxt;
+  qid_t qid_r;
+  qid_t qid_nxt;
+  logic aborting_r;
+
+  // segment context of the queue
+  pkt_cells_t unstaged_r;
+  pkt_cells_t unstaged_nxt;
+  pair_t pair_r;
+  pair_t pair_nxt;
+  logic half_r;
+  logic half_nxt;
+  pair_t link_r;
+  pair_t link_nxt;
+  logic link_ok_r;
+  logic link_ok_nxt;
+  logic link_wait_r;
+  logic link_wait_nxt;
+  pkt_info_t info_r;
+  pkt_info_t info_nxt;
+  dram_blk_t [RING_SLOTS-1:0] ring_r;
+  dram_blk_t [RING_SLOTS-1:0] ring_nxt;
+  logic [RING_W-1:0] ring_n_r;
+  logic [RING_W-1:0] ring_n_nxt;
+  logic broken_r;
+  logic broken_nxt;
+  cell_cnt_t t_popped_r;
+  cell_cnt_t t_popped_nxt;
+  cell_cnt_t pkts_popped_r;
+  cell_cnt_t pkts_popped_nxt;
+  logic handed_r;
+  logic handed_nxt;
+
+  // open block
+  logic buffer_r;
+  logic buffer_nxt;
+  logic [SLOT_W-1:0] issued_r;
+  logic [SLOT_W-1:0] issued_nxt;
+  logic [SLOT_W-1:0] landed_r;
+  logic [SLOT_W-1:0] landed_nxt;
+  logic [BLOCK_CELLS-1:0][SLOT_ENTRY_W-1:0] entry_r;
+  logic [BLOCK_CELLS-1:0][SLOT_ENTRY_W-1:0] entry_nxt;
+
+  // head of T
+  desc_t desc_r;
+  desc_t desc_nxt;
+  logic commit_seen_r;
+  logic [WD_W:0] lost_r;
+  logic [WD_W:0] lost_nxt;
+  cell_cnt_t ab_pkts_r;
+
+  assign o_busy = state_r != S_IDLE;
+  assign o_active_valid = state_r != S_IDLE;
+  assign o_active_qid = qid_r;
+
+  // result of a grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_result_valid <= 1'b0;
+      o_result_used  <= 1'b0;
+    end else begin
+      o_result_valid <= i_grant_valid;
+      o_result_used  <= i_grant_valid && (state_r == S_IDLE) && i_work[i_grant_qid];
+    end
+  end
+
+  // spill reads
+  logic rd_load;
+  logic spr_valid_r;
+  cell_id_t spr_cell_r;
+  logic [RD_W:0] rd_out_r;
+  logic walk;
+  logic walk_drop;
+  // read only by the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tag_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rd_tag_t tag_head;
+  rd_tag_t tag_in;
+  logic last_cell;
+
+  assign walk = (state_r == S_STAGE) || (state_r == S_AB_DROP);
+  assign walk_drop = state_r == S_AB_DROP;
+  assign last_cell = unstaged_r == pkt_cells_t'(1);
+  assign rd_load = walk && (unstaged_r != '0) && !link_wait_r
+      && (rd_out_r < (RD_W + 1)'(RD_MAX)) && (!spr_valid_r || i_spr_ready)
+      && (walk_drop || ((issued_r != SLOT_W'(BLOCK_CELLS)) && !aborting_r));
+
+  assign tag_in = '{first: !half_r, drop: walk_drop, eop: last_cell, info: info_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spr_valid_r <= 1'b0;
+      rd_out_r <= '0;
+    end else begin
+      if (rd_load) begin
+        spr_valid_r <= 1'b1;
+      end else if (i_spr_ready) begin
+        spr_valid_r <= 1'b0;
+      end
+      rd_out_r <= rd_out_r + (RD_W + 1)'(rd_load) - (RD_W + 1)'(i_spd_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_load) begin
+      spr_cell_r <= half_r ? pair_r.c1 : pair_r.c0;
+    end
+  end
+
+  assign o_spr_valid = spr_valid_r;
+  assign o_spr_cell  = spr_cell_r;
+
+  sht_fifo #(
+      .DEPTH(RD_MAX + 1),
+      .WIDTH($bits(rd_tag_t))
+  ) u_tags (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (rd_load),
+      .i_data (tag_in),
+      .o_full (),
+      .i_pop  (i_spd_valid),
+      .o_data (tag_head),
+      .o_empty(tag_empty),
+      .o_count()
+  );
+
+  // landed cells
+  logic [SLOT_W-1:0] land_slot;
+
+  assign land_slot = landed_r + 1'b1;
+  assign o_stage_we = (i_spd_valid && !tag_head.drop) || (state_r == S_HAND);
+  assign o_stage_addr = (state_r == S_HAND) ? {buffer_r, SLOT_W'(0)} : {buffer_r, land_slot};
+
+  // header slot
+  logic [CELL_DATA_W-1:0] header;
+  logic ahead_valid;
+
+  assign ahead_valid = ring_n_r > RING_W'(BLK_AHEAD);
+
+  always_comb begin
+    header = '0;
+    header[4:0] = issued_r;
+    header[5] = ahead_valid;
+    header[25:6] = ahead_valid ? ring_r[BLK_AHEAD] : '0;
+    for (int i = 1; i <= BLOCK_CELLS; i++) begin
+      header[SLOT_ENTRY_W*i+17+:SLOT_ENTRY_W] = entry_r[i-1];
+    end
+  end
+
+  assign o_stage_data = (state_r == S_HAND) ? header : i_spd_data;
+
+  assign o_job_valid = state_r == S_HAND;
+  assign o_job = '{qid: qid_r, blk: ring_r[0], buffer: buffer_r, count: issued_r};
+
+  // room for a packet: the rest of the open block and the blocks after it
+  logic [RING_W-1:0] ring_after;
+  logic [7:0] room;
+  logic head_lossless;
+  port_t head_port;
+
+  assign ring_after = ring_n_r - 1'b1;
+  assign room = 8'(SLOT_W'(BLOCK_CELLS) - issued_r) + {ring_after, 5'd0} - 8'(ring_after);
+  assign head_port = desc_r.iclass[ICLASS_W-1-:PORT_W];
+  assign head_lossless = desc_r.lossless
+      || ((head_port < PORT_W'(NUM_PORTS)) && i_lossless[head_port][desc_r.iclass[PRIO_W-1:0]]);
+
+  // queue manager requests
+  assign o_sp_req_valid = (state_r == S_PEEK)
+      || ((state_r == S_POP) && !commit_seen_r && !i_commit && !head_lossless && !aborting_r);
+  assign o_sp_req = '{pop: state_r == S_POP, qid: qid_r};
+
+  assign o_alloc_want = (state_r == S_ALLOC_POP) || (state_r == S_ALLOC_HDR);
+
+  // segment state ops
+  assign o_op_valid = (state_r == S_LOAD) || (state_r == S_STORE);
+  assign o_op_kind = (state_r == S_STORE) ? OP_STORE : (abandon_job_r ? OP_ABANDON : OP_LOAD);
+  assign o_op_store = '{
+          unstaged: unstaged_r,
+          chain: '{pair: pair_r, half: half_r, link: link_r},
+          info: info_r,
+          ring: ring_r,
+          ring_n: ring_n_r,
+          broken: broken_r,
+          t_popped: t_popped_r,
+          pkts_popped: pkts_popped_r,
+          handed: handed_r
+      };
+
+  assign o_abandon_take = ((state_r == S_IDLE) && !(i_grant_valid && i_work[i_grant_qid])
+      && i_abandon_valid) || ((state_r == S_STORE) && i_op_ready && aborting_r);
+  assign o_abandon_take_qid = (state_r == S_IDLE) ? i_abandon_qid : qid_r;
+
+  assign o_free_valid = state_r == S_AB_FREE;
+  assign o_free_ring = ring_r;
+  assign o_free_ring_n = ring_n_r;
+  assign o_lost_blocks = (lost_r > (WD_W + 1)'(255)) ? 8'd255 : lost_r[7:0];
+  assign o_abandoned = state_r == S_AB_START;
+  assign o_abandoned_pkts = ab_pkts_r;
+
+  // next state
+  always_comb begin
+    state_nxt = state_r;
+    abandon_job_nxt = abandon_job_r;
+    qid_nxt = qid_r;
+    unstaged_nxt = unstaged_r;
+    pair_nxt = pair_r;
+    half_nxt = half_r;
+    link_nxt = link_r;
+    link_ok_nxt = link_ok_r;
+    link_wait_nxt = link_wait_r;
+    info_nxt = info_r;
+    ring_nxt = ring_r;
+    ring_n_nxt = ring_n_r;
+    broken_nxt = broken_r;
+    t_popped_nxt = t_popped_r;
+    pkts_popped_nxt = pkts_popped_r;
+    handed_nxt = handed_r;
+    buffer_nxt = buffer_r;
+    issued_nxt = issued_r;
+    landed_nxt = landed_r;
+    entry_nxt = entry_r;
+    desc_nxt = desc_r;
+    lost_nxt = lost_r;
+    o_close_valid = 1'b0;
+
+    // chain walk: the link of a pair comes with its first cell
+    if (i_spd_valid) begin
+      if (tag_head.first) begin
+        if (link_wait_r) begin
+          pair_nxt = i_spd_meta.next;
+          link_wait_nxt = 1'b0;
+        end else begin
+          link_nxt = i_spd_meta.next;
+          link_ok_nxt = 1'b1;
+        end
+      end
+      if (!tag_head.drop) begin
+        landed_nxt = land_slot;
+        entry_nxt[landed_r] = slot_entry(tag_head.eop, i_spd_meta.last_bytes[5:0], tag_head.info);
+      end
+    end
+    if (rd_load) begin
+      unstaged_nxt = unstaged_r - 1'b1;
+      if (!walk_drop) begin
+        issued_nxt = issued_r + 1'b1;
+      end
+      if (!half_r && pair_r.two && !last_cell) begin
+        half_nxt = 1'b1;
+      end else if (!last_cell) begin
+        half_nxt = 1'b0;
+        if (link_ok_nxt) begin
+          pair_nxt = link_nxt;
+          link_ok_nxt = 1'b0;
+        end else begin
+          link_wait_nxt = 1'b1;
+        end
+      end
+    end
+
+    case (state_r)
+      S_IDLE: begin
+        abandon_job_nxt = 1'b0;
+        if (i_grant_valid && i_work[i_grant_qid]) begin
+          qid_nxt   = i_grant_qid;
+          state_nxt = S_LOAD;
+        end else if (i_abandon_valid) begin
+          qid_nxt = i_abandon_qid;
+          abandon_job_nxt = 1'b1;
+          state_nxt = S_LOAD;
+        end
+      end
+      S_LOAD: begin
+        if (i_op_ready) begin
+          state_nxt = S_LOAD_WAIT;
+        end
+      end
+      S_LOAD_WAIT: begin
+        if (i_load_valid) begin
+          unstaged_nxt = i_load_entry.unstaged;
+          pair_nxt = i_load_entry.chain.pair;
+          half_nxt = i_load_entry.chain.half;
+          link_nxt = i_load_entry.chain.link;
+          link_ok_nxt = i_load_entry.chain.half;
+          link_wait_nxt = 1'b0;
+          info_nxt = i_load_entry.info;
+          ring_nxt = i_load_entry.ring;
+          ring_n_nxt = i_load_entry.ring_n;
+          broken_nxt = i_load_entry.broken;
+          t_popped_nxt = '0;
+          pkts_popped_nxt = '0;
+          handed_nxt = 1'b0;
+          lost_nxt = (WD_W + 1)'(i_load_entry.wd) + (WD_W + 1)'(i_load_entry.inflight);
+          state_nxt = abandon_job_r ? S_AB_START : S_OPEN;
+        end
+      end
+      S_OPEN: begin
+        issued_nxt = '0;
+        landed_nxt = '0;
+        entry_nxt  = '0;
+        if (ring_n_r == '0) begin
+          o_close_valid = 1'b1;
+          state_nxt = S_STORE;
+        end else if (i_buffer_free != 2'b00) begin
+          buffer_nxt = !i_buffer_free[0];
+          state_nxt  = S_STAGE;
+        end
+      end
+      S_STAGE: begin
+        if ((unstaged_r == '0 || issued_r == SLOT_W'(BLOCK_CELLS) || aborting_r)
+            && !rd_load && (rd_out_r == '0) && !spr_valid_r) begin
+          state_nxt = S_DECIDE;
+        end
+      end
+      S_DECIDE: begin
+        if (aborting_r) begin
+          state_nxt = S_STORE;
+        end else if (issued_r == SLOT_W'(BLOCK_CELLS)) begin
+          state_nxt = S_HDR;
+        end else if (i_may_pop) begin
+          state_nxt = S_PEEK;
+        end else begin
+          state_nxt = (issued_r != '0) ? S_HDR : S_STORE;
+        end
+      end
+      S_PEEK: begin
+        if (i_sp_req_ready) begin
+          state_nxt = S_PEEK_WAIT;
+        end
+      end
+      S_PEEK_WAIT: begin
+        if (i_sp_resp_valid && !i_sp_resp.pop) begin
+          desc_nxt = i_sp_resp.desc;
+          if (aborting_r) begin
+            state_nxt = S_STORE;
+          end else if (i_sp_resp.empty) begin
+            state_nxt = (issued_r != '0) ? S_HDR : S_STORE;
+          end else begin
+            state_nxt = S_FIT;
+          end
+        end
+      end
+      S_FIT: begin
+        if (aborting_r) begin
+          state_nxt = S_STORE;
+        end else if (head_lossless || !i_may_pop) begin
+          o_close_valid = head_lossless;
+          state_nxt = (issued_r != '0) ? S_HDR : S_STORE;
+        end else if (8'(desc_r.cells) <= room) begin
+          state_nxt = S_POP;
+        end else if (!broken_r && (ring_n_r != RING_W'(RING_SLOTS))) begin
+          state_nxt = S_ALLOC_POP;
+        end else begin
+          o_close_valid = 1'b1;
+          state_nxt = (issued_r != '0) ? S_HDR : S_STORE;
+        end
+      end
+      S_ALLOC_POP: begin
+        if (i_alloc_done) begin
+          if (i_alloc_ok) begin
+            ring_nxt[ring_n_r] = i_alloc_blk;
+            ring_n_nxt = ring_n_r + 1'b1;
+            state_nxt = S_FIT;
+          end else begin
+            o_close_valid = 1'b1;
+            state_nxt = (issued_r != '0) ? S_HDR : S_STORE;
+          end
+        end
+      end
+      S_POP: begin
+        // a commit between the peek and the pop may change the class mode
+        if (aborting_r) begin
+          state_nxt = S_STORE;
+        end else if (commit_seen_r || i_commit) begin
+          state_nxt = S_PEEK;
+        end else if (head_lossless) begin
+          state_nxt = S_FIT;
+        end else if (i_sp_req_ready) begin
+          unstaged_nxt = desc_r.cells;
+          pair_nxt = desc_r.head;
+          half_nxt = 1'b0;
+          link_ok_nxt = 1'b0;
+          link_wait_nxt = 1'b0;
+          info_nxt = '{mark: desc_r.mark, err: desc_r.err, iclass: desc_r.iclass};
+          t_popped_nxt = t_popped_r + CELL_CNT_W'(desc_r.cells);
+          pkts_popped_nxt = pkts_popped_r + 1'b1;
+          state_nxt = S_STAGE;
+        end
+      end
+      S_HDR: begin
+        if (!broken_r && (ring_n_r <= RING_W'(BLK_AHEAD))) begin
+          state_nxt = S_ALLOC_HDR;
+        end else begin
+          state_nxt = S_HAND;
+        end
+      end
+      S_ALLOC_HDR: begin
+        if (i_alloc_done) begin
+          if (i_alloc_ok) begin
+            ring_nxt[ring_n_r] = i_alloc_blk;
+            ring_n_nxt = ring_n_r + 1'b1;
+          end else begin
+            broken_nxt = 1'b1;
+            o_close_valid = 1'b1;
+          end
+          state_nxt = S_HAND;
+        end
+      end
+      S_HAND: begin
+        if (i_job_ready) begin
+          for (int i = 0; i < RING_SLOTS - 1; i++) begin
+            ring_nxt[i] = ring_r[i+1];
+          end
+          ring_nxt[RING_SLOTS-1] = '0;
+          ring_n_nxt = ring_n_r - 1'b1;
+          handed_nxt = 1'b1;
+          state_nxt = S_STORE;
+        end
+      end
+      S_STORE: begin
+        if (i_op_ready) begin
+          if (aborting_r) begin
+            abandon_job_nxt = 1'b1;
+            state_nxt = S_LOAD;
+          end else begin
+            state_nxt = S_IDLE;
+          end
+        end
+      end
+      S_AB_START: begin
+        state_nxt = S_AB_DROP;
+      end
+      S_AB_DROP: begin
+        if ((unstaged_r == '0) && !rd_load && (rd_out_r == '0) && !spr_valid_r) begin
+          state_nxt = (ring_n_r != '0) ? S_AB_FREE : S_AB_LOST;
+        end
+      end
+      S_AB_FREE: begin
+        if (i_free_ready) begin
+          state_nxt = S_AB_LOST;
+        end
+      end
+      S_AB_LOST: begin
+        lost_nxt = lost_r - (WD_W + 1)'(o_lost_blocks);
+        if (lost_r <= (WD_W + 1)'(255)) begin
+          state_nxt = S_IDLE;
+        end
+      end
+      default: state_nxt = S_IDLE;
+    endcase
+  end
+
+  // the abandoned queue also ends its turn
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= S_IDLE;
+      aborting_r <= 1'b0;
+      commit_seen_r <= 1'b0;
+      link_wait_r <= 1'b0;
+      link_ok_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      link_wait_r <= link_wait_nxt;
+      link_ok_r <= link_ok_nxt;
+      if (state_nxt == S_IDLE || abandon_job_nxt) begin
+        aborting_r <= 1'b0;
+      end else if (i_abort && !abandon_job_r) begin
+        aborting_r <= 1'b1;
+      end
+      if (state_r == S_PEEK && i_sp_req_ready) begin
+        commit_seen_r <= 1'b0;
+      end else if (i_commit) begin
+        commit_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    abandon_job_r <= abandon_job_nxt;
+    qid_r <= qid_nxt;
+    unstaged_r <= unstaged_nxt;
+    pair_r <= pair_nxt;
+    half_r <= half_nxt;
+    link_r <= link_nxt;
+    info_r <= info_nxt;
+    ring_r <= ring_nxt;
+    ring_n_r <= ring_n_nxt;
+    broken_r <= broken_nxt;
+    t_popped_r <= t_popped_nxt;
+    pkts_popped_r <= pkts_popped_nxt;
+    handed_r <= handed_nxt;
+    buffer_r <= buffer_nxt;
+    issued_r <= issued_nxt;
+    landed_r <= landed_nxt;
+    entry_r <= entry_nxt;
+    desc_r <= desc_nxt;
+    lost_r <= lost_nxt;
+    if (state_r == S_LOAD_WAIT && i_load_valid) begin
+      ab_pkts_r <= i_load_entry.pkts;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_spr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_spr_valid && !i_spr_ready) |=> o_spr_valid && $stable(
+      o_spr_cell
+  ));
+  a_read_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spd_valid |-> !tag_empty)
+  else $error("sht_spill_turn: spill data with no read outstanding");
+  a_eop_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_spd_valid |-> (i_spd_meta.eop == tag_head.eop))
+  else $error("sht_spill_turn: cell count and end of packet disagree");
+  a_pop_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_sp_resp_valid && i_sp_resp.pop) |-> !i_sp_resp.empty)
+  else $error("sht_spill_turn: pop of an empty T");
+`endif
+
+endmodule

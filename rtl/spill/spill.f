@@ -1,0 +1,7 @@
+sht_spill_pkg.sv
+sht_spill_pick.sv
+sht_spill_state.sv
+sht_spill_exit.sv
+sht_spill_write.sv
+sht_spill_turn.sv
+sht_spill.sv

@@ -318,7 +318,8 @@ module sht_spill_turn
   assign o_free_valid = state_r == S_AB_FREE;
   assign o_free_ring = ring_r;
   assign o_free_ring_n = ring_n_r;
-  assign o_lost_blocks = (lost_r > (WD_W + 1)'(255)) ? 8'd255 : lost_r[7:0];
+  assign o_lost_blocks = (state_r != S_AB_LOST) ? 8'd0
+      : (lost_r > (WD_W + 1)'(255)) ? 8'd255 : lost_r[7:0];
   assign o_abandoned = state_r == S_AB_START;
   assign o_abandoned_pkts = ab_pkts_r;
 

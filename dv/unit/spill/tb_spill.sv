@@ -1,0 +1,1205 @@
+module tb_spill;
+
+  import sht_pkg::*;
+  import sht_cellbuf_pkg::cell_link_t;
+
+  localparam int unsigned MAX_BLOCKS = 512;
+  localparam int unsigned BURST_SLOTS = DRAM_BURST_BEATS;
+
+  logic clk;
+  logic rst_n;
+
+  // design ports
+  glb_cfg_t glb_cfg;
+  logic commit;
+  logic qcfg_rd_valid;
+  qid_t qcfg_rd_qid;
+  qcfg_t qcfg;
+  logic occ_rd_valid;
+  qid_t occ_rd_qid;
+  logic occ_rd_ready;
+  logic occ_resp_valid;
+  cell_cnt_t occ_onchip;
+  cell_cnt_t occ_dram;
+  logic mig_evt_valid;
+  mig_evt_t mig_evt;
+  logic mig_cmd_valid;
+  logic mig_cmd_ready;
+  mig_cmd_t mig_cmd;
+  logic sp_req_valid;
+  logic sp_req_ready;
+  sp_req_t sp_req;
+  logic sp_resp_valid;
+  sp_resp_t sp_resp;
+  logic spr_valid;
+  logic spr_ready;
+  cell_id_t spr_cell;
+  logic spd_valid;
+  logic [CELL_DATA_W-1:0] spd_data;
+  cell_link_t spd_meta;
+  logic alloc_req;
+  logic alloc_done;
+  logic alloc_ok;
+  dram_blk_t alloc_blk;
+  logic free_valid;
+  logic free_ready;
+  dram_blk_t free_blk;
+  logic seg_start_valid;
+  seg_start_t seg_start;
+  logic blk_written_valid;
+  qid_t blk_written_qid;
+  logic blk_done_valid;
+  qid_t blk_done_qid;
+  logic abandon_req_valid;
+  qid_t abandon_req_qid;
+  logic abandon_valid;
+  qid_t abandon_qid;
+  logic [NUM_QUEUES-1:0] sp_work;
+  logic sp_grant_valid;
+  qid_t sp_grant_qid;
+  logic sp_result_valid;
+  logic sp_result_used;
+  logic aw_valid;
+  logic aw_ready;
+  logic [AXI_ID_W-1:0] aw_id;
+  logic [AXI_ADDR_W-1:0] aw_addr;
+  logic w_valid;
+  logic w_ready;
+  logic [AXI_DATA_W-1:0] w_data;
+  logic w_last;
+  logic b_valid;
+  logic [AXI_ID_W-1:0] b_id;
+  logic [1:0] b_resp;
+  logic bresp_err;
+  logic [7:0] lost_blocks;
+  logic dram_lost;
+  logic seg_drop_valid;
+  qid_t seg_drop_qid;
+  cell_cnt_t seg_drop_pkts;
+
+  sht_spill u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_glb_cfg          (glb_cfg),
+      .i_commit           (commit),
+      .o_qcfg_rd_valid    (qcfg_rd_valid),
+      .o_qcfg_rd_qid      (qcfg_rd_qid),
+      .i_qcfg             (qcfg),
+      .o_occ_rd_valid     (occ_rd_valid),
+      .o_occ_rd_qid       (occ_rd_qid),
+      .i_occ_rd_ready     (occ_rd_ready),
+      .i_occ_resp_valid   (occ_resp_valid),
+      .i_occ_onchip       (occ_onchip),
+      .i_occ_dram         (occ_dram),
+      .i_mig_evt_valid    (mig_evt_valid),
+      .i_mig_evt          (mig_evt),
+      .o_mig_cmd_valid    (mig_cmd_valid),
+      .i_mig_cmd_ready    (mig_cmd_ready),
+      .o_mig_cmd          (mig_cmd),
+      .o_sp_req_valid     (sp_req_valid),
+      .i_sp_req_ready     (sp_req_ready),
+      .o_sp_req           (sp_req),
+      .i_sp_resp_valid    (sp_resp_valid),
+      .i_sp_resp          (sp_resp),
+      .o_spr_valid        (spr_valid),
+      .i_spr_ready        (spr_ready),
+      .o_spr_cell         (spr_cell),
+      .i_spd_valid        (spd_valid),
+      .i_spd_data         (spd_data),
+      .i_spd_meta         (spd_meta),
+      .o_alloc_req        (alloc_req),
+      .i_alloc_done       (alloc_done),
+      .i_alloc_ok         (alloc_ok),
+      .i_alloc_blk        (alloc_blk),
+      .o_free_valid       (free_valid),
+      .i_free_ready       (free_ready),
+      .o_free_blk         (free_blk),
+      .o_seg_start_valid  (seg_start_valid),
+      .o_seg_start        (seg_start),
+      .o_blk_written_valid(blk_written_valid),
+      .o_blk_written_qid  (blk_written_qid),
+      .i_blk_done_valid   (blk_done_valid),
+      .i_blk_done_qid     (blk_done_qid),
+      .i_abandon_req_valid(abandon_req_valid),
+      .i_abandon_req_qid  (abandon_req_qid),
+      .o_abandon_valid    (abandon_valid),
+      .o_abandon_qid      (abandon_qid),
+      .o_sp_work          (sp_work),
+      .i_sp_grant_valid   (sp_grant_valid),
+      .i_sp_grant_qid     (sp_grant_qid),
+      .o_sp_result_valid  (sp_result_valid),
+      .o_sp_result_used   (sp_result_used),
+      .o_aw_valid         (aw_valid),
+      .i_aw_ready         (aw_ready),
+      .o_aw_id            (aw_id),
+      .o_aw_addr          (aw_addr),
+      .o_w_valid          (w_valid),
+      .i_w_ready          (w_ready),
+      .o_w_data           (w_data),
+      .o_w_last           (w_last),
+      .i_b_valid          (b_valid),
+      .i_b_id             (b_id),
+      .i_b_resp           (b_resp),
+      .o_bresp_err        (bresp_err),
+      .o_lost_blocks      (lost_blocks),
+      .o_dram_lost        (dram_lost),
+      .o_seg_drop_valid   (seg_drop_valid),
+      .o_seg_drop_qid     (seg_drop_qid),
+      .o_seg_drop_pkts    (seg_drop_pkts)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // test knobs
+  string test_name;
+  int unsigned seed;
+  int errors;
+  longint cycle;
+  int unsigned num_queues;
+  qid_t queues[$];
+  int unsigned p_arrive;
+  int unsigned p_ready;
+  int unsigned p_lossless;
+  int unsigned p_bresp_err;
+  int unsigned p_respill;
+  int unsigned p_abandon_req;
+  int unsigned pool_blocks;
+  int unsigned max_live_cells;
+  int unsigned traffic_cycles;
+  int unsigned commit_lossless;
+  bit small_packets;
+  bit drain;
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $display("FAIL cycle %0d: %s", cycle, msg);
+    if (errors > 20) begin
+      $fatal(1, "FAIL test %s stopped after %0d errors", test_name, errors);
+    end
+  endtask
+
+  // packets and cells
+  typedef struct {
+    qid_t q;
+    int unsigned cells;
+    cell_id_t cid[$];
+    bit lossless;
+    iclass_t iclass;
+    bit mark;
+    bit err;
+    logic [5:0] last_bytes;
+    int unsigned read_n;
+    bit popped;
+  } pkt_t;
+
+  pkt_t pkts[int];
+  int unsigned next_pkt;
+  logic [CELL_DATA_W-1:0] cell_data[cell_id_t];
+  int cell_owner[cell_id_t];
+  cell_id_t cell_free[$];
+  int unsigned live_cells;
+
+  function automatic desc_t desc_of(int id);
+    desc_t d;
+    d = '0;
+    d.head.c0 = pkts[id].cid[0];
+    d.head.two = pkts[id].cells > 1;
+    d.head.c1 = d.head.two ? pkts[id].cid[1] : cell_id_t'($urandom);
+    d.cells = pkt_cells_t'(pkts[id].cells);
+    d.bytes = pkt_bytes_t'(64 * (pkts[id].cells - 1) +
+                           (pkts[id].last_bytes == 0 ? 64 : pkts[id].last_bytes));
+    d.iclass = pkts[id].iclass;
+    d.lossless = pkts[id].lossless;
+    d.mark = pkts[id].mark;
+    d.err = pkts[id].err;
+    d.pool = pool_t'($urandom);
+    return d;
+  endfunction
+
+  function automatic int new_packet(qid_t q);
+    pkt_t p;
+    int id;
+    int unsigned n;
+    if (small_packets || chance(60)) begin
+      n = $urandom_range(8, 1);
+    end else if (chance(50)) begin
+      n = $urandom_range(40, 9);
+    end else begin
+      n = $urandom_range(MAX_PKT_CELLS, 41);
+    end
+    if (chance(5)) n = MAX_PKT_CELLS;
+    if (chance(5)) n = 31;
+    if (cell_free.size() < n || live_cells + n > max_live_cells) return -1;
+    id = next_pkt++;
+    p.q = q;
+    p.cells = n;
+    p.lossless = chance(p_lossless);
+    p.iclass = iclass_t'({3'($urandom_range(NUM_PORTS - 1, 0)), 3'($urandom)});
+    p.mark = 1'($urandom);
+    p.err = 1'($urandom);
+    p.last_bytes = 6'($urandom);
+    p.read_n = 0;
+    p.popped = 0;
+    for (int i = 0; i < n; i++) begin
+      cell_id_t c;
+      c = cell_free.pop_front();
+      p.cid.push_back(c);
+      cell_data[c] = {16{$urandom}};
+      cell_owner[c] = id;
+    end
+    live_cells += n;
+    pkts[id] = p;
+    return id;
+  endfunction
+
+  function automatic void retire_packet(int id);
+    foreach (pkts[id].cid[i]) begin
+      cell_owner.delete(pkts[id].cid[i]);
+      cell_data.delete(pkts[id].cid[i]);
+      cell_free.push_back(pkts[id].cid[i]);
+    end
+    live_cells -= pkts[id].cells;
+    pkts.delete(id);
+  endfunction
+
+  // queue manager model
+  mig_state_e qstate[NUM_QUEUES];
+  int tq[NUM_QUEUES][$];
+  int s_expect[NUM_QUEUES][$];
+  int unsigned seg_popped[NUM_QUEUES];
+  mig_evt_t evt_fifo[$];
+  int unsigned sp_gap;
+  sp_resp_t sp_pipe[$];
+  longint sp_due[$];
+  int unsigned closes;
+  int unsigned splices;
+  int unsigned refusals;
+  int unsigned abandons;
+  int unsigned pops;
+  int unsigned lossless_blocked;
+
+  function automatic bit lossless_now(int id);
+    iclass_t k;
+    k = pkts[id].iclass;
+    return pkts[id].lossless || glb_cfg.lossless[k[5:3]][k[2:0]];
+  endfunction
+
+  function automatic void push_evt(mig_evt_e kind, qid_t q, int id);
+    mig_evt_t e;
+    e.kind = kind;
+    e.qid = q;
+    e.cells = (id >= 0) ? pkt_cells_t'(pkts[id].cells) : '0;
+    e.lossless = (id >= 0) ? pkts[id].lossless : 1'b0;
+    evt_fifo.push_back(e);
+  endfunction
+
+  // block pool, dram and refill model
+  typedef enum {
+    B_FREE,
+    B_ALLOC
+  } blk_state_e;
+
+  blk_state_e blk_state[MAX_BLOCKS];
+  bit blk_aw_seen[MAX_BLOCKS];
+  int unsigned blk_next_burst[MAX_BLOCKS];
+  int unsigned blk_b_ok[MAX_BLOCKS];
+  int unsigned blk_b_all[MAX_BLOCKS];
+  qid_t blk_queue[MAX_BLOCKS];
+  logic [AXI_DATA_W-1:0] dram[MAX_BLOCKS][DRAM_BLOCK_SLOTS];
+  dram_blk_t pool[$];
+  int unsigned alloc_wait;
+  bit alloc_busy;
+  int unsigned allocated;
+  int unsigned freed_by_dut;
+  int unsigned freed_by_refill;
+  int unsigned lost_total;
+  int unsigned alloc_fails;
+
+  int seg_blocks[NUM_QUEUES][$];
+  bit seg_live[NUM_QUEUES];
+  bit seg_chain_end[NUM_QUEUES];
+  int unsigned seg_written[NUM_QUEUES];
+  int rf_pending[NUM_QUEUES][$];
+  longint rf_due[NUM_QUEUES][$];
+  int rf_partial[NUM_QUEUES];
+  int unsigned rf_partial_n[NUM_QUEUES];
+  int unsigned blocks_done;
+  int unsigned short_blocks;
+  int unsigned full_blocks;
+  int unsigned ahead_invalid;
+  int unsigned delivered;
+
+  // axi slave
+  typedef struct {
+    int unsigned id;
+    int blk;
+    int unsigned burst;
+    int unsigned beats;
+  } aw_t;
+
+  aw_t aw_fifo[$];
+  bit id_busy[MAX_WRITE_BURSTS];
+  int id_blk[MAX_WRITE_BURSTS];
+  int unsigned b_ids[$];
+  longint b_due[$];
+  int unsigned bresp_injected;
+  int unsigned bresp_seen;
+  int unsigned max_outstanding;
+  logic [AXI_ADDR_W-1:0] dram_base;
+
+  // occupancy and configuration
+  cell_cnt_t occ_o[NUM_QUEUES];
+  cell_cnt_t occ_dq[NUM_QUEUES];
+  logic q_spill_en[NUM_QUEUES];
+  logic [15:0] q_spill_exit[NUM_QUEUES];
+  qid_t occ_pipe[$];
+  longint occ_pipe_due[$];
+  longint closed_at[NUM_QUEUES];
+  bit exit_wanted[NUM_QUEUES];
+  longint exit_wanted_at[NUM_QUEUES];
+
+  // arbiter
+  bit grant_wait;
+  qid_t grant_q;
+  bit grant_expect_used;
+
+  // spill reads
+  cell_id_t rd_cell_q[$];
+  longint rd_due_q[$];
+  longint rd_last_due;
+
+  function automatic qid_t pick_queue();
+    return queues[$urandom_range(queues.size() - 1, 0)];
+  endfunction
+
+  // arrivals routed by the queue manager
+  task automatic arrive();
+    qid_t q;
+    int id;
+    q = pick_queue();
+    id = new_packet(q);
+    if (id < 0) return;
+    case (qstate[q])
+      MIG_NORMAL: begin
+        if (!drain && !pkts[id].lossless && (pool.size() >= BLK_AHEAD) && chance(30)) begin
+          qstate[q] = MIG_SPILLING;
+          tq[q].push_back(id);
+          seg_popped[q] = 0;
+          push_evt(MEV_START, q, id);
+        end else begin
+          retire_packet(id);
+        end
+      end
+      MIG_SPILLING: begin
+        tq[q].push_back(id);
+        push_evt(MEV_T_APPEND, q, id);
+      end
+      default: begin
+        tq[q].push_back(id);
+        if (!drain && !pkts[id].lossless && (pool.size() >= BLK_AHEAD) && chance(p_respill)) begin
+          qstate[q] = MIG_SPILLING;
+          push_evt(MEV_RESPILL, q, id);
+        end else begin
+          push_evt(MEV_T_APPEND, q, id);
+        end
+      end
+    endcase
+  endtask
+
+  // T spliced after H, its packets leave the model
+  task automatic splice(qid_t q);
+    while (tq[q].size() != 0) begin
+      retire_packet(tq[q].pop_front());
+    end
+    qstate[q] = MIG_NORMAL;
+  endtask
+
+  function automatic int unsigned q_writes_outstanding(qid_t q);
+    int unsigned n;
+    n = 0;
+    for (int i = 0; i < MAX_WRITE_BURSTS; i++) begin
+      if (id_busy[i] && blk_queue[id_blk[i]] == q) n++;
+    end
+    return n;
+  endfunction
+
+  // refill: one written block taken apart against the popped packets
+  task automatic refill_block(qid_t q, int b);
+    logic [AXI_DATA_W-1:0] hdr;
+    int unsigned count;
+    hdr = dram[b][0];
+    count = hdr[4:0];
+    if (count == 0 || count > 31) fail($sformatf("block %0d count %0d", b, count));
+    if (hdr[31:26] != 0 || hdr[511:497] != 0) fail($sformatf("block %0d reserved bits set", b));
+    if (count == 31) full_blocks++;
+    else short_blocks++;
+    for (int s = 1; s < DRAM_BLOCK_SLOTS; s++) begin
+      logic [14:0] entry;
+      entry = hdr[15*s+17+:15];
+      if (s > count) begin
+        if (entry != 0) fail($sformatf("block %0d entry %0d past count is %h", b, s, entry));
+        if (dram[b][s] != 0) fail($sformatf("block %0d slot %0d past count not zero", b, s));
+      end else begin
+        int id;
+        int unsigned idx;
+        bit eop;
+        if (rf_partial[q] < 0) begin
+          if (s_expect[q].size() == 0) begin
+            fail($sformatf("queue %0d: block %0d holds a cell of no popped packet", q, b));
+            return;
+          end
+          rf_partial[q]   = s_expect[q][0];
+          rf_partial_n[q] = 0;
+        end
+        id  = rf_partial[q];
+        idx = rf_partial_n[q];
+        eop = (idx + 1 == pkts[id].cells);
+        if (dram[b][s] !== cell_data[pkts[id].cid[idx]]) begin
+          fail($sformatf("queue %0d block %0d slot %0d: data of packet %0d cell %0d differs", q, b,
+                         s, id, idx));
+        end
+        if (entry[0] !== eop || entry[6:1] !== (eop ? pkts[id].last_bytes : 6'd0)
+            || entry[7] !== pkts[id].mark || entry[8] !== pkts[id].err
+            || entry[14:9] !== pkts[id].iclass) begin
+          fail($sformatf("queue %0d block %0d slot %0d: entry %h for packet %0d cell %0d", q, b, s,
+                         entry, id, idx));
+        end
+        rf_partial_n[q]++;
+        if (eop) begin
+          void'(s_expect[q].pop_front());
+          rf_partial[q] = -1;
+          delivered++;
+          if (pkts[id].read_n != pkts[id].cells) fail($sformatf("packet %0d delivered unread", id));
+          retire_packet(id);
+        end
+      end
+    end
+  endtask
+
+  // model check of a splice: S must be empty
+  task automatic check_drained(qid_t q);
+    if (s_expect[q].size() != 0) fail($sformatf("splice of queue %0d with %0d packets in S", q,
+                                                s_expect[q].size()));
+    if (rf_pending[q].size() != 0) fail($sformatf("splice of queue %0d with blocks unread", q));
+    if (q_writes_outstanding(q) != 0) fail($sformatf("splice of queue %0d with writes out", q));
+    foreach (pkts[id]) begin
+      if (pkts[id].q == q && pkts[id].popped && pkts[id].read_n != pkts[id].cells) begin
+        fail($sformatf("splice of queue %0d with packet %0d unstaged", q, id));
+      end
+    end
+  endtask
+
+  task automatic end_segment(qid_t q);
+    seg_live[q] = 0;
+    seg_blocks[q].delete();
+    rf_pending[q].delete();
+    rf_due[q].delete();
+    rf_partial[q] = -1;
+  endtask
+
+  // one cycle of every model, sampled on the rising edge
+  task automatic step();
+    // queue manager commands
+    if (mig_cmd_valid && mig_cmd_ready) begin
+      qid_t q;
+      q = mig_cmd.qid;
+      case (mig_cmd.kind)
+        MCMD_CLOSE: begin
+          if (qstate[q] != MIG_SPILLING) fail($sformatf("close of queue %0d in state %0d", q,
+                                                        qstate[q]));
+          else begin
+            qstate[q] = MIG_CLOSING;
+            closes++;
+            closed_at[q] = cycle;
+            push_evt(MEV_CLOSED, q, -1);
+          end
+        end
+        MCMD_SPLICE: begin
+          if (qstate[q] == MIG_CLOSING) begin
+            check_drained(q);
+            splice(q);
+            end_segment(q);
+            splices++;
+            push_evt(MEV_SPLICED, q, -1);
+          end else if (qstate[q] == MIG_SPILLING) begin
+            refusals++;
+            push_evt(MEV_SPLICE_REFUSED, q, -1);
+          end else begin
+            fail($sformatf("splice of queue %0d while normal", q));
+          end
+        end
+        default: begin
+          if (qstate[q] == MIG_NORMAL) fail($sformatf("abandon of normal queue %0d", q));
+          if (seg_live[q]) fail($sformatf("abandon command for queue %0d before o_abandon", q));
+          splice(q);
+          abandons++;
+          push_evt(MEV_SPLICED, q, -1);
+        end
+      endcase
+    end
+
+    // head of T: peek and pop
+    if (sp_resp_valid) sp_pipe.delete(0);
+    if (sp_req_valid && sp_req_ready) begin
+      sp_resp_t r;
+      qid_t q;
+      q = sp_req.qid;
+      r = '0;
+      r.qid = q;
+      r.pop = sp_req.pop;
+      if (tq[q].size() == 0) begin
+        r.empty = 1'b1;
+        if (sp_req.pop) fail($sformatf("pop of empty T of queue %0d", q));
+      end else begin
+        int id;
+        id = tq[q][0];
+        r.desc = desc_of(id);
+        if (sp_req.pop) begin
+          if (qstate[q] != MIG_SPILLING) fail($sformatf("pop of queue %0d while not spilling", q));
+          if (lossless_now(id)) fail($sformatf("pop of lossless packet %0d of queue %0d", id, q));
+          void'(tq[q].pop_front());
+          pkts[id].popped = 1;
+          s_expect[q].push_back(id);
+          seg_popped[q]++;
+          pops++;
+        end
+      end
+      sp_pipe.push_back(r);
+      sp_due.push_back(cycle + QM_LAUNCH_LAT);
+      sp_gap = 3;
+    end
+
+    // spill reads of the cell buffer
+    if (spd_valid) begin
+      void'(rd_cell_q.pop_front());
+      void'(rd_due_q.pop_front());
+    end
+    if (spr_valid && spr_ready) begin
+      cell_id_t c;
+      longint due;
+      c = spr_cell;
+      if (!cell_owner.exists(c)) begin
+        fail($sformatf("spill read of cell %h that is not held", c));
+      end else begin
+        int id;
+        id = cell_owner[c];
+        if (!pkts[id].popped) fail($sformatf("spill read of cell %h of unpopped packet %0d", c, id));
+        else if (pkts[id].cid[pkts[id].read_n] != c) begin
+          fail($sformatf("spill read of cell %h, packet %0d expects cell %0d", c, id, pkts[id].read_n));
+        end
+        pkts[id].read_n++;
+      end
+      due = cycle + 3 + $urandom_range(2, 0);
+      if (due <= rd_last_due) due = rd_last_due + 1;
+      rd_last_due = due;
+      rd_cell_q.push_back(c);
+      rd_due_q.push_back(due);
+    end
+
+    // block allocation
+    if (alloc_done) alloc_busy = 0;
+    if (alloc_req) begin
+      if (alloc_busy) fail("second allocation outstanding");
+      alloc_busy = 1;
+      alloc_wait = $urandom_range(3, 1);
+    end
+    if (free_valid && free_ready) begin
+      int b;
+      b = free_blk;
+      if (b >= MAX_BLOCKS || blk_state[b] != B_ALLOC) fail($sformatf("free of block %0d not held", b));
+      else if (blk_aw_seen[b]) fail($sformatf("free of written block %0d", b));
+      else begin
+        blk_state[b] = B_FREE;
+        pool.push_back(dram_blk_t'(b));
+        freed_by_dut++;
+      end
+    end
+
+    // refill side
+    if (seg_start_valid) begin
+      qid_t q;
+      q = seg_start.qid;
+      if (qstate[q] == MIG_NORMAL) fail($sformatf("segment start of normal queue %0d", q));
+      if (seg_live[q]) fail($sformatf("second segment start of queue %0d", q));
+      seg_live[q] = 1;
+      seg_chain_end[q] = 0;
+      seg_written[q] = 0;
+      seg_blocks[q].delete();
+      rf_partial[q] = -1;
+      for (int i = 0; i < BLK_AHEAD; i++) begin
+        int b;
+        b = seg_start.blocks[i];
+        if (b >= MAX_BLOCKS || blk_state[b] != B_ALLOC) fail($sformatf("segment block %0d not held", b));
+        seg_blocks[q].push_back(b);
+      end
+    end
+    if (blk_written_valid) begin
+      qid_t q;
+      q = blk_written_qid;
+      if (!seg_live[q]) begin
+        fail($sformatf("block written for queue %0d with no segment", q));
+      end else if (seg_written[q] >= seg_blocks[q].size()) begin
+        fail($sformatf("block %0d of queue %0d written past the end of its chain", seg_written[q], q));
+      end else begin
+        int b;
+        logic [AXI_DATA_W-1:0] hdr;
+        b = seg_blocks[q][seg_written[q]];
+        if (blk_b_ok[b] != 4) fail($sformatf("block %0d reported written with %0d responses", b,
+                                             blk_b_ok[b]));
+        // earlier blocks were checked when they were reported, in order
+        hdr = dram[b][0];
+        if (hdr[5]) begin
+          if (seg_chain_end[q]) fail($sformatf("queue %0d names a block after the chain ended", q));
+          if (seg_blocks[q].size() != seg_written[q] + BLK_AHEAD) begin
+            fail($sformatf("queue %0d header of block %0d names block %0d out of place", q, b,
+                           hdr[25:6]));
+          end
+          seg_blocks[q].push_back(int'(hdr[25:6]));
+        end else begin
+          seg_chain_end[q] = 1;
+          ahead_invalid++;
+        end
+        seg_written[q]++;
+        rf_pending[q].push_back(b);
+        rf_due[q].push_back(cycle + $urandom_range(60, 4));
+      end
+    end
+
+    // axi write slave
+    if (aw_valid && aw_ready) begin
+      aw_t a;
+      logic [AXI_ADDR_W-1:0] offset;
+      offset = aw_addr - dram_base;
+      a.id = aw_id;
+      a.blk = int'(offset >> 11);
+      a.burst = offset[10:9];
+      a.beats = 0;
+      if (aw_addr[8:0] != 0) fail($sformatf("burst address %h not aligned", aw_addr));
+      if (aw_id >= MAX_WRITE_BURSTS) fail($sformatf("write id %0d out of the spill range", aw_id));
+      else if (id_busy[aw_id]) fail($sformatf("write id %0d reused while outstanding", aw_id));
+      if (a.blk >= MAX_BLOCKS || blk_state[a.blk] != B_ALLOC) begin
+        fail($sformatf("write to block %0d not held", a.blk));
+      end else begin
+        if (a.burst != blk_next_burst[a.blk]) fail($sformatf("block %0d burst %0d out of order",
+                                                             a.blk, a.burst));
+        blk_next_burst[a.blk] = a.burst + 1;
+        blk_aw_seen[a.blk] = 1;
+        id_busy[a.id] = 1;
+        id_blk[a.id] = a.blk;
+        aw_fifo.push_back(a);
+      end
+    end
+    if (w_valid && w_ready) begin
+      if (aw_fifo.size() == 0) begin
+        fail("write data before its address");
+      end else begin
+        aw_t a;
+        a = aw_fifo[0];
+        dram[a.blk][a.burst*BURST_SLOTS+a.beats] = w_data;
+        aw_fifo[0].beats++;
+        if (w_last !== (aw_fifo[0].beats == BURST_SLOTS)) fail("wlast misplaced");
+        if (aw_fifo[0].beats == BURST_SLOTS) begin
+          b_ids.push_back(a.id);
+          b_due.push_back(cycle + $urandom_range(40, 3));
+          void'(aw_fifo.pop_front());
+        end
+      end
+    end
+    if (b_valid) begin
+      int b;
+      b = id_blk[b_id];
+      id_busy[b_id] = 0;
+      blk_b_all[b]++;
+      if (b_resp == 2'b00) blk_b_ok[b]++;
+    end
+    if (bresp_err) bresp_seen++;
+    begin
+      int unsigned n;
+      n = 0;
+      for (int i = 0; i < MAX_WRITE_BURSTS; i++) n += id_busy[i];
+      if (n > max_outstanding) max_outstanding = n;
+    end
+
+    // abandon and its counts
+    lost_total += lost_blocks;
+    if (abandon_valid) begin
+      qid_t q;
+      int unsigned undelivered;
+      q = abandon_qid;
+      if (!seg_live[q]) fail($sformatf("abandon of queue %0d with no segment", q));
+      if (!dram_lost || !seg_drop_valid || seg_drop_qid != q) fail("abandon without its status");
+      undelivered = s_expect[q].size();
+      if (seg_drop_pkts < undelivered || seg_drop_pkts > seg_popped[q]) begin
+        fail($sformatf("queue %0d drops %0d packets, %0d undelivered and %0d popped", q,
+                       seg_drop_pkts, undelivered, seg_popped[q]));
+      end
+      s_expect[q].delete();
+      end_segment(q);
+    end else if (dram_lost || seg_drop_valid) begin
+      fail("abandon status without o_abandon");
+    end
+
+    // arbiter result
+    if (grant_wait) begin
+      if (!sp_result_valid) fail("no result one cycle after the grant");
+      else if (sp_result_used && !grant_expect_used) fail("turn taken without work");
+      grant_wait = 0;
+    end else if (sp_result_valid) begin
+      fail("result without a grant");
+    end
+    if (sp_grant_valid) begin
+      grant_wait = 1;
+      grant_expect_used = sp_work[sp_grant_qid];
+    end
+
+    // occupancy reads answered two cycles after acceptance
+    if (occ_rd_valid && occ_rd_ready) begin
+      occ_pipe.push_back(occ_rd_qid);
+      occ_pipe_due.push_back(cycle + 2);
+    end
+  endtask
+
+  // inputs for the next cycle
+  task automatic drive();
+    // events, one a cycle
+    if (evt_fifo.size() != 0) begin
+      mig_evt_valid <= 1'b1;
+      mig_evt <= evt_fifo.pop_front();
+    end else begin
+      mig_evt_valid <= 1'b0;
+      mig_evt <= mig_evt_t'($urandom);
+    end
+    mig_cmd_ready <= chance(p_ready);
+
+    // queue manager answers
+    if (sp_gap != 0) sp_gap--;
+    sp_req_ready <= (sp_gap == 0) && chance(p_ready);
+    if (sp_due.size() != 0 && sp_due[0] == cycle + 1) begin
+      sp_resp_valid <= 1'b1;
+      sp_resp <= sp_pipe[0];
+      void'(sp_due.pop_front());
+    end else begin
+      sp_resp_valid <= 1'b0;
+    end
+
+    // cell buffer answers
+    spr_ready <= chance(p_ready);
+    if (rd_due_q.size() != 0 && rd_due_q[0] == cycle + 1) begin
+      cell_id_t c;
+      cell_link_t m;
+      c = rd_cell_q[0];
+      m = cell_link_t'({$urandom, $urandom});
+      spd_data <= {16{$urandom}};
+      if (cell_owner.exists(c)) begin
+        int id;
+        int unsigned idx;
+        id = cell_owner[c];
+        for (int i = 0; i < pkts[id].cells; i++) begin
+          if (pkts[id].cid[i] == c) idx = i;
+        end
+        spd_data <= cell_data[c];
+        m.eop = (idx + 1 == pkts[id].cells);
+        m.last_bytes = m.eop ? {1'b0, pkts[id].last_bytes} : '0;
+        if (idx % 2 == 0 && idx + 2 < pkts[id].cells) begin
+          m.next.c0 = pkts[id].cid[idx+2];
+          m.next.two = idx + 3 < pkts[id].cells;
+          m.next.c1 = m.next.two ? pkts[id].cid[idx+3] : cell_id_t'($urandom);
+        end
+      end
+      spd_valid <= 1'b1;
+      spd_meta  <= m;
+    end else begin
+      spd_valid <= 1'b0;
+    end
+
+    // block manager
+    alloc_done <= 1'b0;
+    if (alloc_busy && alloc_wait != 0) begin
+      alloc_wait--;
+      if (alloc_wait == 0) begin
+        alloc_done <= 1'b1;
+        if (pool.size() != 0) begin
+          int k;
+          dram_blk_t b;
+          k = $urandom_range(pool.size() - 1, 0);
+          b = pool[k];
+          pool.delete(k);
+          blk_state[b] = B_ALLOC;
+          blk_aw_seen[b] = 0;
+          blk_next_burst[b] = 0;
+          blk_b_ok[b] = 0;
+          blk_b_all[b] = 0;
+          allocated++;
+          alloc_ok  <= 1'b1;
+          alloc_blk <= b;
+        end else begin
+          alloc_fails++;
+          alloc_ok  <= 1'b0;
+          alloc_blk <= dram_blk_t'($urandom);
+        end
+      end
+    end
+    free_ready <= chance(p_ready);
+
+    // refill: one block done a cycle
+    blk_done_valid <= 1'b0;
+    abandon_req_valid <= 1'b0;
+    foreach (queues[i]) begin
+      qid_t q;
+      q = queues[i];
+      if (rf_pending[q].size() != 0 && rf_due[q][0] <= cycle) begin
+        int b;
+        if (p_abandon_req != 0 && chance(p_abandon_req)) begin
+          abandon_req_valid <= 1'b1;
+          abandon_req_qid <= q;
+          rf_due[q][0] = cycle + 1000000;
+          break;
+        end
+        b = rf_pending[q].pop_front();
+        void'(rf_due[q].pop_front());
+        refill_block(q, b);
+        blk_state[b] = B_FREE;
+        pool.push_back(dram_blk_t'(b));
+        freed_by_refill++;
+        blocks_done++;
+        blk_done_valid <= 1'b1;
+        blk_done_qid <= q;
+        break;
+      end
+    end
+
+    // axi slave
+    aw_ready <= chance(p_ready);
+    w_ready  <= chance(p_ready);
+    b_valid  <= 1'b0;
+    b_resp   <= 2'b00;
+    for (int i = 0; i < b_ids.size(); i++) begin
+      if (b_due[i] <= cycle && chance(50)) begin
+        b_valid <= 1'b1;
+        b_id <= AXI_ID_W'(b_ids[i]);
+        if (chance(p_bresp_err)) begin
+          b_resp <= 2'b10;
+          bresp_injected++;
+        end
+        b_ids.delete(i);
+        b_due.delete(i);
+        break;
+      end
+    end
+
+    // occupancy and per-queue configuration
+    occ_rd_ready <= chance(p_ready);
+    if (occ_pipe_due.size() != 0 && occ_pipe_due[0] == cycle + 1) begin
+      qid_t q;
+      q = occ_pipe.pop_front();
+      void'(occ_pipe_due.pop_front());
+      occ_resp_valid <= 1'b1;
+      occ_onchip <= occ_o[q];
+      occ_dram <= occ_dq[q];
+    end else begin
+      occ_resp_valid <= 1'b0;
+    end
+    qcfg <= qcfg_t'({4{$urandom}});
+    if (qcfg_rd_valid) begin
+      qcfg_t c;
+      c = qcfg_t'({4{$urandom}});
+      c.spill_en = q_spill_en[qcfg_rd_qid];
+      c.spill_exit = q_spill_exit[qcfg_rd_qid];
+      qcfg <= c;
+    end
+
+    // arbiter grants, now and then one without work
+    sp_grant_valid <= 1'b0;
+    if (!grant_wait && !sp_grant_valid && chance(40)) begin
+      qid_t q;
+      bit found;
+      found = 0;
+      q = pick_queue();
+      foreach (queues[i]) begin
+        if (!found && sp_work[queues[i]] && chance(50)) begin
+          q = queues[i];
+          found = 1;
+        end
+      end
+      if (found || chance(5)) begin
+        sp_grant_valid <= 1'b1;
+        sp_grant_qid   <= q;
+      end
+    end
+
+    // arrivals
+    if (!drain && chance(p_arrive)) arrive();
+  endtask
+
+  // a lossless mode flipped at a commit, right after a peek now and then
+  int unsigned commit_hold;
+  task automatic drive_commit();
+    commit <= 1'b0;
+    if (commit_lossless == 0) return;
+    if (commit_hold != 0) begin
+      commit_hold--;
+      return;
+    end
+    if (sp_resp_valid && !sp_resp.empty && !sp_resp.pop && chance(commit_lossless)) begin
+      iclass_t k;
+      k = sp_resp.desc.iclass;
+      glb_cfg.lossless[k[5:3]][k[2:0]] <= 1'b1;
+      commit <= 1'b1;
+      commit_hold = 2;
+    end else if (chance(2)) begin
+      glb_cfg.lossless <= '0;
+      commit <= 1'b1;
+      commit_hold = 2;
+    end
+  endtask
+
+  // exit scan: every wanted close must come within a bound
+  task automatic check_exit();
+    foreach (queues[i]) begin
+      qid_t q;
+      q = queues[i];
+      if (qstate[q] == MIG_SPILLING && exit_wanted[q]) begin
+        if (cycle - exit_wanted_at[q] > 3000) begin
+          fail($sformatf("queue %0d not closed %0d cycles after its exit condition", q,
+                         cycle - exit_wanted_at[q]));
+          exit_wanted_at[q] = cycle;
+        end
+      end
+    end
+  endtask
+
+  task automatic set_exit(qid_t q, bit low, bit disable_queue);
+    occ_o[q] = low ? 17'd10 : 17'd5000;
+    occ_dq[q] = low ? 17'd10 : 17'd100;
+    q_spill_en[q] = !disable_queue;
+    exit_wanted[q] = low || disable_queue;
+    exit_wanted_at[q] = cycle;
+  endtask
+
+  task automatic final_checks();
+    int unsigned held;
+    held = 0;
+    for (int b = 0; b < pool_blocks; b++) begin
+      if (blk_state[b] == B_ALLOC) held++;
+    end
+    if (held != lost_total) fail($sformatf("%0d blocks held at the end, %0d counted lost", held,
+                                           lost_total));
+    foreach (queues[i]) begin
+      qid_t q;
+      q = queues[i];
+      if (qstate[q] != MIG_NORMAL) fail($sformatf("queue %0d not normal at the end", q));
+      if (s_expect[q].size() != 0) fail($sformatf("queue %0d has packets left in S", q));
+    end
+    foreach (pkts[id]) begin
+      if (pkts[id].popped && pkts[id].read_n != pkts[id].cells) begin
+        fail($sformatf("packet %0d read %0d of %0d cells", id, pkts[id].read_n, pkts[id].cells));
+      end
+    end
+    if (bresp_seen != bresp_injected) fail($sformatf("%0d write errors signalled, %0d injected",
+                                                     bresp_seen, bresp_injected));
+    if (max_outstanding > MAX_WRITE_BURSTS) fail("too many bursts outstanding");
+  endtask
+
+  task automatic configure();
+    num_queues = 1;
+    p_arrive = 30;
+    p_ready = 80;
+    p_lossless = 0;
+    p_bresp_err = 0;
+    p_respill = 20;
+    p_abandon_req = 0;
+    pool_blocks = 256;
+    max_live_cells = 6000;
+    traffic_cycles = 20000;
+    commit_lossless = 0;
+    small_packets = 0;
+    case (test_name)
+      "basic": begin
+        num_queues = 1;
+        traffic_cycles = 15000;
+      end
+      "multi_queue": begin
+        num_queues = 12;
+        p_ready = 70;
+        traffic_cycles = 30000;
+      end
+      "lossless_head": begin
+        num_queues = 4;
+        p_lossless = 8;
+        commit_lossless = 30;
+        traffic_cycles = 20000;
+      end
+      "bresp_error": begin
+        num_queues = 6;
+        p_bresp_err = 2;
+        p_abandon_req = 1;
+        traffic_cycles = 25000;
+      end
+      "alloc_fail": begin
+        num_queues = 4;
+        pool_blocks = 14;
+        traffic_cycles = 25000;
+      end
+      "exit_scan": begin
+        num_queues = 8;
+        p_respill = 0;
+        small_packets = 1;
+        traffic_cycles = 20000;
+      end
+      default: $fatal(1, "FAIL unknown test %s", test_name);
+    endcase
+    while (queues.size() < num_queues) begin
+      qid_t q;
+      bit dup;
+      q = qid_t'($urandom_range(NUM_QUEUES - 1, 0));
+      dup = 0;
+      foreach (queues[i]) dup |= queues[i] == q;
+      if (!dup) queues.push_back(q);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    configure();
+
+    // inputs at rest
+    rst_n = 1'b0;
+    glb_cfg = '0;
+    glb_cfg.spill_en = 1'b1;
+    dram_base = {8'($urandom_range(255, 1)), 20'($urandom), 12'd0};
+    glb_cfg.dram_base = dram_base;
+    commit = 1'b0;
+    qcfg = '0;
+    occ_rd_ready = 1'b0;
+    occ_resp_valid = 1'b0;
+    occ_onchip = '0;
+    occ_dram = '0;
+    mig_evt_valid = 1'b0;
+    mig_evt = '0;
+    mig_cmd_ready = 1'b0;
+    sp_req_ready = 1'b0;
+    sp_resp_valid = 1'b0;
+    sp_resp = '0;
+    spr_ready = 1'b0;
+    spd_valid = 1'b0;
+    spd_data = '0;
+    spd_meta = '0;
+    alloc_done = 1'b0;
+    alloc_ok = 1'b0;
+    alloc_blk = '0;
+    free_ready = 1'b0;
+    blk_done_valid = 1'b0;
+    blk_done_qid = '0;
+    abandon_req_valid = 1'b0;
+    abandon_req_qid = '0;
+    sp_grant_valid = 1'b0;
+    sp_grant_qid = '0;
+    aw_ready = 1'b0;
+    w_ready = 1'b0;
+    b_valid = 1'b0;
+    b_id = '0;
+    b_resp = '0;
+    rd_last_due = 0;
+
+    for (int c = 0; c < NUM_CELLS; c++) cell_free.push_back(cell_id_t'(c));
+    cell_free.shuffle();
+    for (int b = 0; b < MAX_BLOCKS; b++) blk_state[b] = B_FREE;
+    for (int b = 0; b < pool_blocks; b++) pool.push_back(dram_blk_t'(b));
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      qstate[q] = MIG_NORMAL;
+      rf_partial[q] = -1;
+      q_spill_en[q] = 1'b1;
+      q_spill_exit[q] = 16'd200;
+      occ_o[q] = 17'd5000;
+      occ_dq[q] = 17'd100;
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (NUM_QUEUES + 10) @(posedge clk);
+
+    // traffic, then a drain that closes every queue
+    cycle = 0;
+    while (1) begin
+      @(posedge clk);
+      cycle++;
+      step();
+      drive();
+      drive_commit();
+      if (test_name != "exit_scan") begin
+        if (chance(1) && !drain) begin
+          qid_t q;
+          q = pick_queue();
+          set_exit(q, chance(50), 1'b0);
+        end
+      end
+      if (test_name == "exit_scan") begin
+        if (cycle % 2000 == 1000 && !drain) begin
+          qid_t q;
+          q = pick_queue();
+          case ($urandom_range(2, 0))
+            0: set_exit(q, 1'b1, 1'b0);
+            1: set_exit(q, 1'b0, 1'b1);
+            default: set_exit(q, 1'b1, 1'b1);
+          endcase
+        end
+        if (cycle % 2000 == 1500 && !drain) begin
+          foreach (queues[i]) set_exit(queues[i], 1'b0, 1'b0);
+        end
+        check_exit();
+        foreach (queues[i]) begin
+          if (closed_at[queues[i]] == cycle && !exit_wanted[queues[i]] && !drain) begin
+            fail($sformatf("queue %0d closed with no exit condition", queues[i]));
+          end
+        end
+      end
+      if (cycle == traffic_cycles) begin
+        drain = 1;
+        foreach (queues[i]) set_exit(queues[i], 1'b1, 1'b0);
+        if (test_name == "exit_scan") glb_cfg.spill_en <= 1'b0;
+      end
+      if (drain && cycle > traffic_cycles + 100) begin
+        bit idle;
+        idle = evt_fifo.size() == 0 && b_ids.size() == 0 && aw_fifo.size() == 0;
+        foreach (queues[i]) idle &= qstate[queues[i]] == MIG_NORMAL;
+        if (idle && cycle > traffic_cycles + 400) break;
+      end
+      if (cycle > traffic_cycles + 60000) begin
+        fail("drain did not finish");
+        foreach (queues[i]) begin
+          $display("  queue %0d state %0d T %0d S %0d work %b", queues[i], qstate[queues[i]],
+                   tq[queues[i]].size(), s_expect[queues[i]].size(), sp_work[queues[i]]);
+        end
+        break;
+      end
+    end
+    repeat (50) begin
+      @(posedge clk);
+      cycle++;
+      step();
+      drive();
+    end
+    final_checks();
+
+    $display("%s seed %0d: pops %0d delivered %0d blocks %0d (full %0d short %0d) closes %0d",
+             test_name, seed, pops, delivered, blocks_done, full_blocks, short_blocks, closes);
+    $display("  splices %0d refused %0d abandons %0d lost %0d alloc fails %0d no-ahead %0d",
+             splices, refusals, abandons, lost_total, alloc_fails, ahead_invalid);
+    $display("  write errors %0d, most bursts outstanding %0d", bresp_injected, max_outstanding);
+    if (pops == 0 || blocks_done == 0) fail("no traffic reached DRAM");
+    if (test_name == "lossless_head" && closes == 0) fail("no queue closed");
+    if (test_name == "bresp_error" && abandons == 0) fail("no segment abandoned");
+    if (test_name == "alloc_fail" && alloc_fails == 0) fail("no allocation failed");
+    if (errors != 0) $fatal(1, "FAIL test %s with %0d errors", test_name, errors);
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -218,6 +218,7 @@ module sht_spill
   mig_cmd_t cmd_r;
   mig_cmd_e cmd_kind;
   logic rel_splice_busy;
+  logic rel_splice_hold;
   logic [1:0] active_valid_d_r;
   qid_t [1:0] active_qid_d_r;
 
@@ -246,10 +247,25 @@ module sht_spill
     end
   end
 
+  // blocks of a spliced segment reach the release slot two cycles after the event
+  logic splice_evt;
+  logic [1:0] splice_evt_d_r;
+
+  assign splice_evt = i_mig_evt_valid && (i_mig_evt.kind == MEV_SPLICED);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      splice_evt_d_r <= '0;
+    end else begin
+      splice_evt_d_r <= {splice_evt_d_r[0], splice_evt};
+    end
+  end
+
   assign splice_ok = closing_r & seg_ready_r & ~held & ~splice_sent_r & ~abandoning_r
       & ~abandon_want_r & ~active_mask;
   assign close_ok = close_want_r & spilling_r & ~close_sent_r & ~abandoning_r & ~abandon_want_r;
-  assign cmd_want = ((abandon_cmd_r | (splice_ok & {NUM_QUEUES{!rel_splice_busy}}))
+  assign rel_splice_hold = rel_splice_busy || splice_evt || (splice_evt_d_r != '0);
+  assign cmd_want = ((abandon_cmd_r | (splice_ok & {NUM_QUEUES{!rel_splice_hold}}))
       & {NUM_QUEUES{!cmd_lock_r}}) | close_ok;
 
   sht_spill_pick u_cmd_pick (
@@ -265,7 +281,7 @@ module sht_spill
     cmd_kind = MCMD_CLOSE;
     if (!cmd_lock_r && abandon_cmd_r[cmd_pick_qid]) begin
       cmd_kind = MCMD_ABANDON;
-    end else if (!cmd_lock_r && !rel_splice_busy && splice_ok[cmd_pick_qid]) begin
+    end else if (!cmd_lock_r && !rel_splice_hold && splice_ok[cmd_pick_qid]) begin
       cmd_kind = MCMD_SPLICE;
     end
   end

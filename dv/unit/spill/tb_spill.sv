@@ -310,6 +310,7 @@ module tb_spill;
   int unsigned blk_b_ok[MAX_BLOCKS];
   int unsigned blk_b_all[MAX_BLOCKS];
   qid_t blk_queue[MAX_BLOCKS];
+  longint blk_alloc_at[MAX_BLOCKS];
   logic [AXI_DATA_W-1:0] dram[MAX_BLOCKS][DRAM_BLOCK_SLOTS];
   dram_blk_t pool[$];
   int unsigned alloc_wait;
@@ -636,6 +637,7 @@ module tb_spill;
         b = seg_start.blocks[i];
         if (b >= MAX_BLOCKS || blk_state[b] != B_ALLOC) fail($sformatf("segment block %0d not held", b));
         seg_blocks[q].push_back(b);
+        blk_queue[b] = q;
       end
     end
     if (blk_written_valid) begin
@@ -660,6 +662,7 @@ module tb_spill;
                            hdr[25:6]));
           end
           seg_blocks[q].push_back(int'(hdr[25:6]));
+          blk_queue[hdr[25:6]] = q;
         end else begin
           seg_chain_end[q] = 1;
           ahead_invalid++;
@@ -835,6 +838,8 @@ module tb_spill;
           blk_b_ok[b] = 0;
           blk_b_all[b] = 0;
           allocated++;
+          blk_alloc_at[b] = cycle;
+          blk_queue[b] = '1;
           alloc_ok  <= 1'b1;
           alloc_blk <= b;
         end else begin
@@ -985,7 +990,13 @@ module tb_spill;
     int unsigned held;
     held = 0;
     for (int b = 0; b < pool_blocks; b++) begin
-      if (blk_state[b] == B_ALLOC) held++;
+      if (blk_state[b] == B_ALLOC) begin
+        held++;
+        if (lost_total == 0) begin
+          $display("  block %0d held, allocated at %0d, queue %0d, written %0d", b, blk_alloc_at[b],
+                   blk_queue[b], blk_aw_seen[b]);
+        end
+      end
     end
     if (held != lost_total) fail($sformatf("%0d blocks held at the end, %0d counted lost", held,
                                            lost_total));

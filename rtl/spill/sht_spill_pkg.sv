@@ -1,3 +1,5 @@
+// constants are read only where the spill engine is instantiated
+/* verilator lint_off UNUSEDPARAM */
 package sht_spill_pkg;
 
   import sht_pkg::*;
@@ -82,3 +84,4 @@ package sht_spill_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

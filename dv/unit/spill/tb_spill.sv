@@ -168,6 +168,7 @@ module tb_spill;
   int unsigned max_live_cells;
   int unsigned traffic_cycles;
   int unsigned commit_lossless;
+  int unsigned b_latency;
   bit small_packets;
   bit drain;
 
@@ -249,7 +250,7 @@ module tb_spill;
       cell_id_t c;
       c = cell_free.pop_front();
       p.cid.push_back(c);
-      cell_data[c] = {16{$urandom}};
+      cell_data[c]  = {16{$urandom}};
       cell_owner[c] = id;
     end
     live_cells += n;
@@ -375,14 +376,14 @@ module tb_spill;
   longint rd_last_due;
 
   function automatic qid_t pick_queue();
-    return queues[$urandom_range(queues.size() - 1, 0)];
+    return queues[$urandom_range(queues.size()-1, 0)];
   endfunction
 
   // arrivals routed by the queue manager
   task automatic arrive();
     qid_t q;
-    int id;
-    q = pick_queue();
+    int   id;
+    q  = pick_queue();
     id = new_packet(q);
     if (id < 0) return;
     case (qstate[q])
@@ -433,7 +434,7 @@ module tb_spill;
   task automatic refill_block(qid_t q, int b);
     logic [AXI_DATA_W-1:0] hdr;
     int unsigned count;
-    hdr = dram[b][0];
+    hdr   = dram[b][0];
     count = hdr[4:0];
     if (count == 0 || count > 31) fail($sformatf("block %0d count %0d", b, count));
     if (hdr[31:26] != 0 || hdr[511:497] != 0) fail($sformatf("block %0d reserved bits set", b));
@@ -461,14 +462,22 @@ module tb_spill;
         idx = rf_partial_n[q];
         eop = (idx + 1 == pkts[id].cells);
         if (dram[b][s] !== cell_data[pkts[id].cid[idx]]) begin
-          fail($sformatf("queue %0d block %0d slot %0d: data of packet %0d cell %0d differs", q, b,
-                         s, id, idx));
+          fail($sformatf(
+               "queue %0d block %0d slot %0d: data of packet %0d cell %0d differs", q, b, s, id, idx
+               ));
         end
         if (entry[0] !== eop || entry[6:1] !== (eop ? pkts[id].last_bytes : 6'd0)
             || entry[7] !== pkts[id].mark || entry[8] !== pkts[id].err
             || entry[14:9] !== pkts[id].iclass) begin
-          fail($sformatf("queue %0d block %0d slot %0d: entry %h for packet %0d cell %0d", q, b, s,
-                         entry, id, idx));
+          fail($sformatf(
+               "queue %0d block %0d slot %0d: entry %h for packet %0d cell %0d",
+               q,
+               b,
+               s,
+               entry,
+               id,
+               idx
+               ));
         end
         rf_partial_n[q]++;
         if (eop) begin
@@ -484,8 +493,8 @@ module tb_spill;
 
   // model check of a splice: S must be empty
   task automatic check_drained(qid_t q);
-    if (s_expect[q].size() != 0) fail($sformatf("splice of queue %0d with %0d packets in S", q,
-                                                s_expect[q].size()));
+    if (s_expect[q].size() != 0)
+      fail($sformatf("splice of queue %0d with %0d packets in S", q, s_expect[q].size()));
     if (rf_pending[q].size() != 0) fail($sformatf("splice of queue %0d with blocks unread", q));
     if (q_writes_outstanding(q) != 0) fail($sformatf("splice of queue %0d with writes out", q));
     foreach (pkts[id]) begin
@@ -511,8 +520,8 @@ module tb_spill;
       q = mig_cmd.qid;
       case (mig_cmd.kind)
         MCMD_CLOSE: begin
-          if (qstate[q] != MIG_SPILLING) fail($sformatf("close of queue %0d in state %0d", q,
-                                                        qstate[q]));
+          if (qstate[q] != MIG_SPILLING)
+            fail($sformatf("close of queue %0d in state %0d", q, qstate[q]));
           else begin
             qstate[q] = MIG_CLOSING;
             closes++;
@@ -582,16 +591,18 @@ module tb_spill;
     end
     if (spr_valid && spr_ready) begin
       cell_id_t c;
-      longint due;
+      longint   due;
       c = spr_cell;
       if (!cell_owner.exists(c)) begin
         fail($sformatf("spill read of cell %h that is not held", c));
       end else begin
         int id;
         id = cell_owner[c];
-        if (!pkts[id].popped) fail($sformatf("spill read of cell %h of unpopped packet %0d", c, id));
+        if (!pkts[id].popped)
+          fail($sformatf("spill read of cell %h of unpopped packet %0d", c, id));
         else if (pkts[id].cid[pkts[id].read_n] != c) begin
-          fail($sformatf("spill read of cell %h, packet %0d expects cell %0d", c, id, pkts[id].read_n));
+          fail($sformatf(
+               "spill read of cell %h, packet %0d expects cell %0d", c, id, pkts[id].read_n));
         end
         pkts[id].read_n++;
       end
@@ -612,7 +623,8 @@ module tb_spill;
     if (free_valid && free_ready) begin
       int b;
       b = free_blk;
-      if (b >= MAX_BLOCKS || blk_state[b] != B_ALLOC) fail($sformatf("free of block %0d not held", b));
+      if (b >= MAX_BLOCKS || blk_state[b] != B_ALLOC)
+        fail($sformatf("free of block %0d not held", b));
       else if (blk_aw_seen[b]) fail($sformatf("free of written block %0d", b));
       else begin
         blk_state[b] = B_FREE;
@@ -635,7 +647,8 @@ module tb_spill;
       for (int i = 0; i < BLK_AHEAD; i++) begin
         int b;
         b = seg_start.blocks[i];
-        if (b >= MAX_BLOCKS || blk_state[b] != B_ALLOC) fail($sformatf("segment block %0d not held", b));
+        if (b >= MAX_BLOCKS || blk_state[b] != B_ALLOC)
+          fail($sformatf("segment block %0d not held", b));
         seg_blocks[q].push_back(b);
         blk_queue[b] = q;
       end
@@ -646,20 +659,21 @@ module tb_spill;
       if (!seg_live[q]) begin
         fail($sformatf("block written for queue %0d with no segment", q));
       end else if (seg_written[q] >= seg_blocks[q].size()) begin
-        fail($sformatf("block %0d of queue %0d written past the end of its chain", seg_written[q], q));
+        fail($sformatf("block %0d of queue %0d written past the end of its chain", seg_written[q], q
+             ));
       end else begin
         int b;
         logic [AXI_DATA_W-1:0] hdr;
         b = seg_blocks[q][seg_written[q]];
-        if (blk_b_ok[b] != 4) fail($sformatf("block %0d reported written with %0d responses", b,
-                                             blk_b_ok[b]));
+        if (blk_b_ok[b] != 4)
+          fail($sformatf("block %0d reported written with %0d responses", b, blk_b_ok[b]));
         // earlier blocks were checked when they were reported, in order
         hdr = dram[b][0];
         if (hdr[5]) begin
           if (seg_chain_end[q]) fail($sformatf("queue %0d names a block after the chain ended", q));
           if (seg_blocks[q].size() != seg_written[q] + BLK_AHEAD) begin
-            fail($sformatf("queue %0d header of block %0d names block %0d out of place", q, b,
-                           hdr[25:6]));
+            fail($sformatf(
+                 "queue %0d header of block %0d names block %0d out of place", q, b, hdr[25:6]));
           end
           seg_blocks[q].push_back(int'(hdr[25:6]));
           blk_queue[hdr[25:6]] = q;
@@ -688,8 +702,8 @@ module tb_spill;
       if (a.blk >= MAX_BLOCKS || blk_state[a.blk] != B_ALLOC) begin
         fail($sformatf("write to block %0d not held", a.blk));
       end else begin
-        if (a.burst != blk_next_burst[a.blk]) fail($sformatf("block %0d burst %0d out of order",
-                                                             a.blk, a.burst));
+        if (a.burst != blk_next_burst[a.blk])
+          fail($sformatf("block %0d burst %0d out of order", a.blk, a.burst));
         blk_next_burst[a.blk] = a.burst + 1;
         blk_aw_seen[a.blk] = 1;
         id_busy[a.id] = 1;
@@ -708,7 +722,7 @@ module tb_spill;
         if (w_last !== (aw_fifo[0].beats == BURST_SLOTS)) fail("wlast misplaced");
         if (aw_fifo[0].beats == BURST_SLOTS) begin
           b_ids.push_back(a.id);
-          b_due.push_back(cycle + $urandom_range(40, 3));
+          b_due.push_back(cycle + $urandom_range(b_latency, 3));
           void'(aw_fifo.pop_front());
         end
       end
@@ -738,8 +752,13 @@ module tb_spill;
       if (!dram_lost || !seg_drop_valid || seg_drop_qid != q) fail("abandon without its status");
       undelivered = s_expect[q].size();
       if (seg_drop_pkts < undelivered || seg_drop_pkts > seg_popped[q]) begin
-        fail($sformatf("queue %0d drops %0d packets, %0d undelivered and %0d popped", q,
-                       seg_drop_pkts, undelivered, seg_popped[q]));
+        fail($sformatf(
+             "queue %0d drops %0d packets, %0d undelivered and %0d popped",
+             q,
+             seg_drop_pkts,
+             undelivered,
+             seg_popped[q]
+             ));
       end
       s_expect[q].delete();
       end_segment(q);
@@ -765,6 +784,21 @@ module tb_spill;
       occ_pipe.push_back(occ_rd_qid);
       occ_pipe_due.push_back(cycle + 2);
     end
+  endtask
+
+  // internal events counted for the summary only
+  int unsigned cov_pop_alloc;
+  int unsigned cov_abort;
+  int unsigned cov_drop_reads;
+  int unsigned cov_resume;
+  bit cov_abort_last;
+
+  task automatic cover_internal();
+    if (u_dut.u_turn.state_r == 5'd9 && alloc_done) cov_pop_alloc++;
+    if (u_dut.u_turn.aborting_r && !cov_abort_last) cov_abort++;
+    cov_abort_last = u_dut.u_turn.aborting_r;
+    if (u_dut.u_turn.state_r == 5'd16 && u_dut.u_turn.rd_load) cov_drop_reads++;
+    if (u_dut.u_turn.state_r == 5'd3 && u_dut.u_turn.unstaged_r != 0) cov_resume++;
   endtask
 
   // inputs for the next cycle
@@ -793,7 +827,7 @@ module tb_spill;
     // cell buffer answers
     spr_ready <= chance(p_ready);
     if (rd_due_q.size() != 0 && rd_due_q[0] == cycle + 1) begin
-      cell_id_t c;
+      cell_id_t   c;
       cell_link_t m;
       c = rd_cell_q[0];
       m = cell_link_t'({$urandom, $urandom});
@@ -809,9 +843,9 @@ module tb_spill;
         m.eop = (idx + 1 == pkts[id].cells);
         m.last_bytes = m.eop ? {1'b0, pkts[id].last_bytes} : '0;
         if (idx % 2 == 0 && idx + 2 < pkts[id].cells) begin
-          m.next.c0 = pkts[id].cid[idx+2];
+          m.next.c0  = pkts[id].cid[idx+2];
           m.next.two = idx + 3 < pkts[id].cells;
-          m.next.c1 = m.next.two ? pkts[id].cid[idx+3] : cell_id_t'($urandom);
+          m.next.c1  = m.next.two ? pkts[id].cid[idx+3] : cell_id_t'($urandom);
         end
       end
       spd_valid <= 1'b1;
@@ -861,7 +895,7 @@ module tb_spill;
         int b;
         if (p_abandon_req != 0 && chance(p_abandon_req)) begin
           abandon_req_valid <= 1'b1;
-          abandon_req_qid <= q;
+          abandon_req_qid   <= q;
           rf_due[q][0] = cycle + 1000000;
           break;
         end
@@ -873,7 +907,7 @@ module tb_spill;
         freed_by_refill++;
         blocks_done++;
         blk_done_valid <= 1'b1;
-        blk_done_qid <= q;
+        blk_done_qid   <= q;
         break;
       end
     end
@@ -922,7 +956,7 @@ module tb_spill;
     sp_grant_valid <= 1'b0;
     if (!grant_wait && !sp_grant_valid && chance(40)) begin
       qid_t q;
-      bit found;
+      bit   found;
       found = 0;
       q = pick_queue();
       foreach (queues[i]) begin
@@ -943,6 +977,7 @@ module tb_spill;
 
   // a lossless mode flipped at a commit, right after a peek now and then
   int unsigned commit_hold;
+  int unsigned commit_windows;
   task automatic drive_commit();
     commit <= 1'b0;
     if (commit_lossless == 0) return;
@@ -950,7 +985,18 @@ module tb_spill;
       commit_hold--;
       return;
     end
-    if (sp_resp_valid && !sp_resp.empty && !sp_resp.pop && chance(commit_lossless)) begin
+    // a pop waiting for ready meets a commit that makes its class lossless
+    if (sp_req_valid && sp_req.pop && !sp_req_ready && tq[sp_req.qid].size() != 0 && chance(
+            commit_lossless
+        )) begin
+      iclass_t k;
+      k = pkts[tq[sp_req.qid][0]].iclass;
+      glb_cfg.lossless[k[5:3]][k[2:0]] <= 1'b1;
+      commit <= 1'b1;
+      commit_hold = 2;
+      sp_req_ready <= 1'b1;
+      commit_windows++;
+    end else if (sp_resp_valid && !sp_resp.empty && !sp_resp.pop && chance(commit_lossless)) begin
       iclass_t k;
       k = sp_resp.desc.iclass;
       glb_cfg.lossless[k[5:3]][k[2:0]] <= 1'b1;
@@ -970,8 +1016,11 @@ module tb_spill;
       q = queues[i];
       if (qstate[q] == MIG_SPILLING && exit_wanted[q]) begin
         if (cycle - exit_wanted_at[q] > 3000) begin
-          fail($sformatf("queue %0d not closed %0d cycles after its exit condition", q,
-                         cycle - exit_wanted_at[q]));
+          fail($sformatf(
+               "queue %0d not closed %0d cycles after its exit condition",
+               q,
+               cycle - exit_wanted_at[q]
+               ));
           exit_wanted_at[q] = cycle;
         end
       end
@@ -993,13 +1042,13 @@ module tb_spill;
       if (blk_state[b] == B_ALLOC) begin
         held++;
         if (lost_total == 0) begin
-          $display("  block %0d held, allocated at %0d, queue %0d, written %0d", b, blk_alloc_at[b],
-                   blk_queue[b], blk_aw_seen[b]);
+          $display("  block %0d held, allocated at %0d, queue %0d, written %0d", b,
+                   blk_alloc_at[b], blk_queue[b], blk_aw_seen[b]);
         end
       end
     end
-    if (held != lost_total) fail($sformatf("%0d blocks held at the end, %0d counted lost", held,
-                                           lost_total));
+    if (held != lost_total)
+      fail($sformatf("%0d blocks held at the end, %0d counted lost", held, lost_total));
     foreach (queues[i]) begin
       qid_t q;
       q = queues[i];
@@ -1011,8 +1060,8 @@ module tb_spill;
         fail($sformatf("packet %0d read %0d of %0d cells", id, pkts[id].read_n, pkts[id].cells));
       end
     end
-    if (bresp_seen != bresp_injected) fail($sformatf("%0d write errors signalled, %0d injected",
-                                                     bresp_seen, bresp_injected));
+    if (bresp_seen != bresp_injected)
+      fail($sformatf("%0d write errors signalled, %0d injected", bresp_seen, bresp_injected));
     if (max_outstanding > MAX_WRITE_BURSTS) fail("too many bursts outstanding");
   endtask
 
@@ -1029,6 +1078,7 @@ module tb_spill;
     traffic_cycles = 20000;
     commit_lossless = 0;
     small_packets = 0;
+    b_latency = 40;
     case (test_name)
       "basic": begin
         num_queues = 1;
@@ -1037,6 +1087,7 @@ module tb_spill;
       "multi_queue": begin
         num_queues = 12;
         p_ready = 70;
+        b_latency = 1500;
         traffic_cycles = 30000;
       end
       "lossless_head": begin
@@ -1066,8 +1117,8 @@ module tb_spill;
     endcase
     while (queues.size() < num_queues) begin
       qid_t q;
-      bit dup;
-      q = qid_t'($urandom_range(NUM_QUEUES - 1, 0));
+      bit   dup;
+      q   = qid_t'($urandom_range(NUM_QUEUES - 1, 0));
       dup = 0;
       foreach (queues[i]) dup |= queues[i] == q;
       if (!dup) queues.push_back(q);
@@ -1142,6 +1193,7 @@ module tb_spill;
       @(posedge clk);
       cycle++;
       step();
+      cover_internal();
       drive();
       drive_commit();
       if (test_name != "exit_scan") begin
@@ -1155,7 +1207,9 @@ module tb_spill;
         if (cycle % 2000 == 1000 && !drain) begin
           qid_t q;
           q = pick_queue();
-          case ($urandom_range(2, 0))
+          case ($urandom_range(
+              2, 0
+          ))
             0: set_exit(q, 1'b1, 1'b0);
             1: set_exit(q, 1'b0, 1'b1);
             default: set_exit(q, 1'b1, 1'b1);
@@ -1203,9 +1257,14 @@ module tb_spill;
              test_name, seed, pops, delivered, blocks_done, full_blocks, short_blocks, closes);
     $display("  splices %0d refused %0d abandons %0d lost %0d alloc fails %0d no-ahead %0d",
              splices, refusals, abandons, lost_total, alloc_fails, ahead_invalid);
-    $display("  write errors %0d, most bursts outstanding %0d", bresp_injected, max_outstanding);
+    $display("  write errors %0d, most bursts outstanding %0d, commits at a pop %0d",
+             bresp_injected, max_outstanding, commit_windows);
+    $display("  pop allocations %0d, resumed packets %0d, aborted turns %0d, dropped reads %0d",
+             cov_pop_alloc, cov_resume, cov_abort, cov_drop_reads);
     if (pops == 0 || blocks_done == 0) fail("no traffic reached DRAM");
-    if (test_name == "lossless_head" && closes == 0) fail("no queue closed");
+    if (test_name == "lossless_head" && (closes == 0 || commit_windows == 0)) begin
+      fail("no queue closed on a lossless head or no commit met a pop");
+    end
     if (test_name == "bresp_error" && abandons == 0) fail("no segment abandoned");
     if (test_name == "alloc_fail" && alloc_fails == 0) fail("no allocation failed");
     if (errors != 0) $fatal(1, "FAIL test %s with %0d errors", test_name, errors);

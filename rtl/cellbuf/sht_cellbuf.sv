@@ -56,6 +56,12 @@ module sht_cellbuf
     input  pair_t                         i_lnk_pair,
     /* verilator lint_on UNUSEDSIGNAL */
     input  pair_t                         i_lnk_next,
+    // free of a landed refill cell, returning the link it held
+    input  logic                          i_rff_valid,
+    output logic                          o_rff_ready,
+    input  cell_id_t                      i_rff_cell,
+    output logic                          o_rff_next_valid,
+    output pair_t                         o_rff_next,
     // status
     output cell_cnt_t                     o_free_cells,
     output logic                          o_init_done
@@ -138,6 +144,15 @@ module sht_cellbuf
   pair_t lnk_next_r;
   logic lnk_fire;
   logic lnk_accept;
+
+  // refill frees
+  logic rff_valid_r;
+  cell_id_t rff_cell_r;
+  logic rff_fire;
+  logic rff_accept;
+  logic rff_fire_r;
+  bank_t rff_bank_r;
+  logic [NUM_BANKS-1:0] push_busy;
 
   // bank memories
   logic [CELL_DATA_W-1:0] data_rdata[NUM_BANKS];
@@ -418,6 +433,35 @@ module sht_cellbuf
     end
   end
 
+  // a free waits for a cycle in which its bank has no link read and no count push
+  assign rff_fire = rff_valid_r && !push_busy[rff_cell_r.bank[BW-1:0]]
+      && !(rd_valid[RD_DQ0] && (rd_cell[RD_DQ0].bank == rff_cell_r.bank))
+      && !(rd_valid[RD_SPILL] && (rd_cell[RD_SPILL].bank == rff_cell_r.bank));
+  assign o_rff_ready = i_rst_n && (!rff_valid_r || rff_fire);
+  assign rff_accept = i_rff_valid && o_rff_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rff_valid_r <= 1'b0;
+      rff_fire_r  <= 1'b0;
+    end else begin
+      rff_valid_r <= rff_accept || (rff_valid_r && !rff_fire);
+      rff_fire_r  <= rff_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rff_accept) begin
+      rff_cell_r <= i_rff_cell;
+    end
+    if (rff_fire) begin
+      rff_bank_r <= rff_cell_r.bank;
+    end
+  end
+
+  assign o_rff_next_valid = rff_fire_r;
+  assign o_rff_next = link_rdata[rff_bank_r[BW-1:0]];
+
   // banks
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [NUM_RD_PORTS-1:0] rd_hit;
@@ -428,6 +472,7 @@ module sht_cellbuf
     row_t data_addr;
     logic [CELL_DATA_W-1:0] data_wdata;
     logic link_re;
+    logic rff_here;
     row_t link_raddr;
     logic link_wb_here;
     logic lnk_here;
@@ -475,8 +520,10 @@ module sht_cellbuf
     );
 
     // link of a pair, written a cycle after the next beat or at refill commit
-    assign link_re = rd_hit[RD_DQ0] || rd_hit[RD_SPILL];
-    assign link_raddr = rd_hit[RD_SPILL] ? rd_cell[RD_SPILL].row : rd_cell[RD_DQ0].row;
+    assign rff_here = rff_fire && (rff_cell_r.bank == bank_t'(b));
+    assign link_re = rd_hit[RD_DQ0] || rd_hit[RD_SPILL] || rff_here;
+    assign link_raddr = rd_hit[RD_SPILL] ? rd_cell[RD_SPILL].row
+        : rd_hit[RD_DQ0] ? rd_cell[RD_DQ0].row : rff_cell_r.row;
     assign link_wb_here = link_wb_r && (link_wb_cell_r.bank == bank_t'(b));
     assign lnk_here = lnk_fire && (lnk_cell_r.bank == bank_t'(b));
     assign link_we = link_wb_here || lnk_here;
@@ -522,7 +569,9 @@ module sht_cellbuf
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(link_wb_here && lnk_here))
     else $error("sht_cellbuf: bank %0d sees two link writes", b);
     a_one_link_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_hit[RD_DQ0] && rd_hit[RD_SPILL]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+        {rd_hit[RD_DQ0], rd_hit[RD_SPILL], rff_here}
+    ) <= 1);
 `endif
   end
 
@@ -546,6 +595,9 @@ module sht_cellbuf
       .i_rd_valid    (rd_valid),
       .i_rd_cell     (rd_cell),
       .o_rd_state    (rd_state),
+      .i_rel_valid   (rff_fire),
+      .i_rel_cell    (rff_cell_r),
+      .o_push_busy   (push_busy),
       .o_wb_next     (wb_next),
       .o_free_cells  (o_free_cells)
   );
@@ -662,6 +714,11 @@ module sht_cellbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_rst_n && i_lnk_valid && !o_lnk_ready) |=> i_lnk_valid && $stable(
       i_lnk_pair
+  ));
+  a_rff_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rst_n && i_rff_valid && !o_rff_ready) |=> i_rff_valid && $stable(
+      i_rff_cell
   ));
   a_spill_queue_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,6 +27,10 @@ module sht_cellfree
     input  logic        [NUM_RD_PORTS-1:0] i_rd_valid,
     input  cell_id_t                       i_rd_cell     [NUM_RD_PORTS],
     output cell_state_t                    o_rd_state    [NUM_RD_PORTS],
+    // refill cell freed without a read, kept off banks with a push this cycle
+    input  logic                           i_rel_valid,
+    input  cell_id_t                       i_rel_cell,
+    output logic        [   NUM_BANKS-1:0] o_push_busy,
     // banks whose count port a write-back takes in the next cycle
     output logic        [   NUM_BANKS-1:0] o_wb_next,
     output cell_cnt_t                      o_free_cells
@@ -57,7 +61,8 @@ module sht_cellfree
   row_t rd_row[NUM_BANKS];
 
   logic [1:0] alloc_cells_r;
-  logic [1:0] freed;
+  logic [2:0] freed;
+  logic [NUM_BANKS-1:0] read_push;
   cell_cnt_t free_cells_r;
 
   // per-bank read and write-back routing
@@ -86,8 +91,15 @@ module sht_cellfree
           end
         end
       end
+      read_push[b] = push[b];
+      if (i_rel_valid && (i_rel_cell.bank == bank_t'(b))) begin
+        push[b] = 1'b1;
+        push_row[b] = i_rel_cell.row;
+      end
     end
   end
+
+  assign o_push_busy = read_push;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic state_we;
@@ -182,9 +194,9 @@ module sht_cellfree
 
   // free cell count
   always_comb begin
-    freed = '0;
+    freed = {2'b00, i_rel_valid};
     for (int p = 0; p < NUM_RD_PORTS; p++) begin
-      freed = freed + 2'(s2_valid_r[p] && (s2_state_r[p].refcnt == '0));
+      freed = freed + 3'(s2_valid_r[p] && (s2_state_r[p].refcnt == '0));
     end
   end
 
@@ -224,6 +236,9 @@ module sht_cellfree
     end
   end
 
+  a_rel_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_valid |-> !read_push[i_rel_cell.bank[BW-1:0]]);
   a_free_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       free_cells_r <= cell_cnt_t'(NUM_BANKS * BANK_ROWS));

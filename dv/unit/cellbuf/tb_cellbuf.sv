@@ -55,6 +55,11 @@ module tb_cellbuf;
   logic lnk_ready;
   pair_t lnk_pair;
   pair_t lnk_next;
+  logic rff_valid;
+  logic rff_ready;
+  cell_id_t rff_cell;
+  logic rff_next_valid;
+  pair_t rff_next;
   cell_cnt_t free_cells;
   logic init_done;
 
@@ -98,6 +103,11 @@ module tb_cellbuf;
       .o_lnk_ready     (lnk_ready),
       .i_lnk_pair      (lnk_pair),
       .i_lnk_next      (lnk_next),
+      .i_rff_valid     (rff_valid),
+      .o_rff_ready     (rff_ready),
+      .i_rff_cell      (rff_cell),
+      .o_rff_next_valid(rff_next_valid),
+      .o_rff_next      (rff_next),
       .o_free_cells    (free_cells),
       .o_init_done     (init_done)
   );
@@ -141,6 +151,8 @@ module tb_cellbuf;
   int rf_rate;
   int rf_pairs_max;
   bit rf_wait_landed;
+  int rf_free_rate;
+  int rff_rate;
   int unsigned wr_expect_mask;
   bit wr_expect_split;
   bit wr_expect_one_bank;
@@ -208,6 +220,17 @@ module tb_cellbuf;
   cell_id_t rf_fired_mate;
   bit rf_fired_mate_valid;
   int lnk_order[$];
+
+  // refill packets freed through the free port once linked
+  bit rf_freeing;
+  int rff_slots[$];
+  int rff_slot_now;
+  bit rff_check[$];
+  pair_t rff_expect[$];
+  int rff_pending;
+  longint rff_oldest[$];
+  int refill_frees;
+  int refill_links_back;
 
   function automatic logic [CELL_DATA_W-1:0] random_cell();
     logic [CELL_DATA_W-1:0] value;
@@ -288,12 +311,19 @@ module tb_cellbuf;
     rf_pkt   = null;
     rf_fired = 0;
     lnk_order.delete();
+    rf_freeing = 0;
+    rff_slots.delete();
+    rff_check.delete();
+    rff_expect.delete();
+    rff_pending = 0;
+    rff_oldest.delete();
     expect_second = 0;
     inw_valid <= 1'b0;
     dqr_valid <= 1'b0;
     spr_valid <= 1'b0;
     rfw_valid <= 1'b0;
     lnk_valid <= 1'b0;
+    rff_valid <= 1'b0;
   endfunction
 
   function automatic void default_knobs();
@@ -314,6 +344,8 @@ module tb_cellbuf;
     rf_rate = 40;
     rf_pairs_max = 3;
     rf_wait_landed = 0;
+    rf_free_rate = 0;
+    rff_rate = 60;
     wr_expect_mask = ALL_BANKS;
     wr_expect_split = 0;
     wr_expect_one_bank = 0;
@@ -395,7 +427,7 @@ module tb_cellbuf;
   // what the design must have done in the cycle that just ended
   task automatic observe();
     if (rst_n !== 1'b1) begin
-      if (inw_ready || dqr_ready || spr_ready || rfw_ready || lnk_ready) begin
+      if (inw_ready || dqr_ready || spr_ready || rfw_ready || lnk_ready || rff_ready) begin
         fail("a port is ready during reset");
       end
       return;
@@ -419,9 +451,23 @@ module tb_cellbuf;
       exp_free += free_delta[cycle];
       free_delta.delete(cycle);
     end
+    // a free-port free shows within a few cycles, its cycle depends on bank traffic
+    if (rff_pending != 0 && int'(free_cells) > exp_free
+        && int'(free_cells) <= exp_free + rff_pending) begin
+      int seen;
+      seen = int'(free_cells) - exp_free;
+      rff_pending -= seen;
+      exp_free = int'(free_cells);
+      repeat (seen) void'(rff_oldest.pop_front());
+    end
     if (int'(free_cells) != exp_free) begin
       fail($sformatf("free cells %0d, expected %0d", free_cells, exp_free));
       exp_free = int'(free_cells);
+    end
+    if (rff_oldest.size() != 0 && cycle - rff_oldest[0] > 40) begin
+      fail("free-port free not seen in the free count");
+      void'(rff_oldest.pop_front());
+      rff_pending--;
     end
 
     // ingress pair report, one cycle after the accept
@@ -526,8 +572,46 @@ module tb_cellbuf;
       void'(lnk_order.pop_front());
       last_progress = cycle;
       if (lnk_order.size() == 0) begin
-        // a commit link lands within four cycles of its accept
-        publish(rf_pkt, cycle + 4);
+        finish_refill(cycle + 4);
+      end
+    end
+
+    // free port: the cell goes at once, the link of a pair head comes back
+    if (rff_next_valid) begin
+      if (rff_check.size() == 0) begin
+        fail("free link returned without a free");
+      end else begin
+        bit check;
+        pair_t next;
+        check = rff_check.pop_front();
+        next  = rff_expect.pop_front();
+        if (check) begin
+          refill_links_back++;
+          if (rff_next !== next) begin
+            fail($sformatf("free link %h, expected %h", rff_next, next));
+          end
+        end
+      end
+    end
+
+    if (rff_valid && rff_ready) begin
+      int slot;
+      int pair_index;
+      slot = rff_slots.pop_front();
+      pair_index = slot / 2;
+      void'(model.drop(rff_cell));
+      reads_left.delete(int'(rff_cell));
+      last_read.delete(int'(rff_cell));
+      rf_landed[slot] = 0;
+      rff_pending++;
+      rff_oldest.push_back(cycle);
+      refill_frees++;
+      rff_check.push_back((slot % 2 == 0) && (pair_index + 1 < rf_pkt.pairs.size()));
+      rff_expect.push_back(
+          (pair_index + 1 < rf_pkt.pairs.size()) ? rf_pkt.pairs[pair_index+1] : '0);
+      last_progress = cycle;
+      if (rff_slots.size() == 0) begin
+        rf_freeing = 0;
         rf_pkt = null;
       end
     end
@@ -705,7 +789,21 @@ module tb_cellbuf;
     end
     lnk_order.shuffle();
     if (lnk_order.size() == 0) begin
-      publish(rf_pkt, cycle + 1);
+      finish_refill(cycle + 1);
+    end
+  endfunction
+
+  // a linked refill packet is published, or now and then freed cell by cell
+  function automatic void finish_refill(longint ready);
+    if (chance(rf_free_rate)) begin
+      rf_freeing = 1;
+      rff_slots.delete();
+      for (int s = 0; s < rf_slots; s++) begin
+        rff_slots.push_back(s);
+      end
+      rff_slot_now = ready > cycle ? int'(ready - cycle) : 0;
+    end else begin
+      publish(rf_pkt, ready);
       rf_pkt = null;
     end
   endfunction
@@ -868,6 +966,17 @@ module tb_cellbuf;
       end
     end
 
+    // frees in slot order, once the links have landed
+    if (!(rff_valid && !rff_ready)) begin
+      rff_valid <= 1'b0;
+      if (rf_freeing && rff_slot_now > 0) begin
+        rff_slot_now--;
+      end else if (rf_freeing && rff_slots.size() != 0 && chance(rff_rate)) begin
+        rff_valid <= 1'b1;
+        rff_cell  <= rf_cell[rff_slots[0]];
+      end
+    end
+
     // commit links
     if (!(lnk_valid && !lnk_ready)) begin
       lnk_valid <= 1'b0;
@@ -950,7 +1059,8 @@ module tb_cellbuf;
 
   function automatic bit idle();
     return pend_pkt.size() == 0 && exp_due.size() == 0 && sp_exp_data.size() == 0
-        && !inw_valid && !dqr_valid && !spr_valid && !rfw_valid && !lnk_valid && !rf_fired;
+        && !inw_valid && !dqr_valid && !spr_valid && !rfw_valid && !lnk_valid && !rf_fired
+        && !rff_valid && rff_check.size() == 0 && rff_pending == 0;
   endfunction
 
   task automatic quiet();
@@ -1215,6 +1325,38 @@ module tb_cellbuf;
     end
   endtask
 
+  task automatic test_refill_free();
+    // half the refill packets are freed through the free port under full traffic
+    rf_on = 1;
+    rf_rate = 80;
+    rf_pairs_max = 4;
+    rf_free_rate = 50;
+    rff_rate = 70;
+    rd_on = 1;
+    wr_on = 1;
+    wr_rate = 60;
+    spill_rate = 20;
+    refill_frees = 0;
+    for (int round = 0; round < 4; round++) begin
+      run(3000);
+      pause_all();
+      check_state("refill free");
+      rf_on = 1;
+      rd_on = 1;
+      wr_on = 1;
+    end
+    // a full buffer: frees make room for ingress
+    rf_free_rate = 100;
+    wr_rate = 100;
+    fill_exact = 1;
+    run(3000);
+    fill_exact = 0;
+    drain("refill free end");
+    if (refill_frees == 0 || refill_links_back == 0) begin
+      fail($sformatf("%0d frees, %0d links back", refill_frees, refill_links_back));
+    end
+  endtask
+
   task automatic test_full_buffer();
     wr_on = 1;
     wr_rate = 100;
@@ -1305,6 +1447,10 @@ module tb_cellbuf;
     spr_valid = 1'b0;
     rfw_valid = 1'b0;
     lnk_valid = 1'b0;
+    rff_valid = 1'b0;
+    rff_cell = '0;
+    refill_frees = 0;
+    refill_links_back = 0;
     inw_data = '0;
     inw_two = 1'b0;
     inw_sop = 1'b0;
@@ -1340,6 +1486,7 @@ module tb_cellbuf;
       "refill_mate": test_refill_mate();
       "full_buffer": test_full_buffer();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "refill_free": test_refill_free();
       default: fail($sformatf("unknown test %s", name));
     endcase
     $display(
@@ -1347,6 +1494,8 @@ module tb_cellbuf;
         packets_done, one_bank_writes, one_bank_reads, same_cell_reads);
     $display("tb_cellbuf: %0d spill reads, %0d mate checks, %0d refilled one-bank pairs",
              spill_reads, refill_mate_checks, refill_one_bank);
+    $display("tb_cellbuf: %0d free-port frees, %0d links returned", refill_frees,
+             refill_links_back);
     if (errors != 0 || model.errors != 0) begin
       $error("tb_cellbuf: %0d errors", errors + model.errors);
       $fatal(1, "tb_cellbuf: FAIL");

@@ -1,0 +1,680 @@
+module sht_refill
+  import sht_pkg::*;
+  import sht_refill_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  glb_cfg_t                     i_glb_cfg,
+    input  cell_cnt_t                    i_refill_pool_size,
+    input  cell_cnt_t                    i_refill_used,
+    // active per-queue configuration
+    output logic                         o_qcfg_rd_valid,
+    output qid_t                         o_qcfg_rd_qid,
+    input  qcfg_t                        i_qcfg,
+    // queue manager
+    input  logic                         i_evt_enq_valid,
+    input  qm_evt_t                      i_evt_enq,
+    input  logic                         i_evt_deq_valid,
+    input  qm_evt_t                      i_evt_deq,
+    output logic                         o_rfa_valid,
+    input  logic                         i_rfa_ready,
+    output qm_enq_t                      o_rfa,
+    // cell buffer
+    output logic                         o_rfw_valid,
+    input  logic                         i_rfw_ready,
+    output logic       [CELL_DATA_W-1:0] o_rfw_data,
+    output cell_id_t                     o_rfw_mate,
+    output logic                         o_rfw_mate_valid,
+    input  cell_id_t                     i_rfw_cell,
+    output logic                         o_lnk_valid,
+    input  logic                         i_lnk_ready,
+    output pair_t                        o_lnk_pair,
+    output pair_t                        o_lnk_next,
+    output logic                         o_rff_valid,
+    input  logic                         i_rff_ready,
+    output cell_id_t                     o_rff_cell,
+    input  logic                         i_rff_next_valid,
+    input  pair_t                        i_rff_next,
+    // spill engine
+    input  logic                         i_seg_start_valid,
+    input  seg_start_t                   i_seg_start,
+    input  logic                         i_blk_written_valid,
+    input  qid_t                         i_blk_written_qid,
+    output logic                         o_blk_done_valid,
+    output qid_t                         o_blk_done_qid,
+    output logic                         o_abandon_req_valid,
+    output qid_t                         o_abandon_req_qid,
+    input  logic                         i_abandon_valid,
+    input  qid_t                         i_abandon_qid,
+    // dram block manager
+    output logic                         o_free_valid,
+    input  logic                         i_free_ready,
+    output dram_blk_t                    o_free_blk,
+    // dram arbiter
+    output logic       [ NUM_QUEUES-1:0] o_rf_work,
+    input  logic                         i_rf_grant_valid,
+    input  qid_t                         i_rf_grant_qid,
+    output logic                         o_rf_result_valid,
+    output logic                         o_rf_result_used,
+    // read channels
+    output logic                         o_ar_valid,
+    input  logic                         i_ar_ready,
+    output logic       [   AXI_ID_W-1:0] o_ar_id,
+    output logic       [ AXI_ADDR_W-1:0] o_ar_addr,
+    input  logic                         i_r_valid,
+    output logic                         o_r_ready,
+    input  logic       [   AXI_ID_W-1:0] i_r_id,
+    input  logic       [ AXI_DATA_W-1:0] i_r_data,
+    input  logic       [            1:0] i_r_resp,
+    input  logic                         i_r_last,
+    // admission
+    output logic                         o_rfe_valid,
+    input  logic                         i_rfe_ready,
+    output rf_evt_t                      o_rfe,
+    input  logic                         i_rsv_resp_valid,
+    input  logic                         i_rsv_ok,
+    // status
+    output logic                         o_rresp_err,
+    output logic       [            7:0] o_lost_blocks
+);
+
+  localparam int unsigned NT = MAX_READ_TAGS;
+  localparam int unsigned ABANDON_DEPTH = 4;
+  localparam int unsigned QUIET_CYCLES = 4;
+
+  typedef enum logic [3:0] {
+    A_IDLE,
+    A_WAIT,
+    A_FLUSH,
+    A_STATE,
+    A_LAND_RD,
+    A_LAND_FREE,
+    A_CHAIN_C0,
+    A_CHAIN_LINK,
+    A_CHAIN_C1,
+    A_PEND,
+    A_EVT
+  } abandon_state_e;
+
+  // tag table
+  logic [NT-1:0] busy_r;
+  qid_t tag_qid_r[NT];
+  logic [BURST_W-1:0] tag_burst_r[NT];
+  dram_blk_t tag_blk_r[NT];
+  rd_tag_t tag_hdr_r[NT];
+  rd_tag_t next_tag_r[NT];
+  logic [NT-1:0] next_valid_r;
+  logic [NT-1:0] is_head_r;
+  logic [3:0] beats_left_r[NT];
+  logic [DRAM_BURST_BEATS-1:0] landed_r[NT];
+  logic [NT-1:0] hdr_ok_r;
+  logic [NT-1:0] flushed_r;
+  logic [NT-1:0] committed_r;
+  logic [NT-1:0] commit_ready;
+  logic [NT-1:0] release_flushed;
+  logic [NT-1:0] walk_mask;
+  logic tag_free;
+  rd_tag_t tag_pick;
+  logic pick_valid;
+  rd_tag_t pick_tag;
+  logic walk_any;
+  rd_tag_t walk_tag;
+  logic [BEAT_W-1:0] walk_beat;
+
+  // unit links
+  logic issue_valid;
+  issue_t issue;
+  logic ar_room;
+  logic done_valid;
+  logic done_ready;
+  done_t done_data;
+  logic done_applied;
+  done_t done_applied_data;
+  logic rsv_valid;
+  logic rsv_ready;
+  rf_evt_t rsv_evt;
+  logic queue_idle;
+  logic [INFL_W-1:0] abandon_infl;
+  logic [NUM_QUEUES-1:0] open;
+  logic pop_done;
+  rd_tag_t pop_done_tag;
+  logic hdr_ok;
+  logic cell_done;
+  logic landed;
+  rd_tag_t landed_tag;
+  logic [BEAT_W-1:0] landed_beat;
+  logic retry;
+  rd_tag_t retry_tag;
+  logic [NT-1:0] retry_pend;
+  logic hdr_rd_valid;
+  rd_tag_t hdr_rd_tag;
+  logic [HDR_W-1:0] hdr_rdata;
+  logic commit_landed_rd_valid;
+  logic [TAG_W+BEAT_W-1:0] commit_landed_rd_addr;
+  logic landed_rd_valid;
+  logic [TAG_W+BEAT_W-1:0] landed_rd_addr;
+  landed_t landed_rdata;
+  logic drop_valid;
+  logic drop_ready;
+  cell_id_t drop_cell;
+  logic commit_idle;
+  logic commit_end;
+  rd_tag_t commit_end_tag;
+  logic commit_out_empty;
+  logic commit_rff_valid;
+  logic commit_rff_ready;
+  cell_id_t commit_rff_cell;
+  logic commit_rfe_valid;
+  logic commit_rfe_ready;
+  rf_evt_t commit_rfe;
+  cstate_t ab_state;
+
+  // abandon
+  abandon_state_e astate_r;
+  logic ab_empty;
+  logic ab_full;
+  qid_t ab_qid;
+  logic ab_pop;
+  logic lock;
+  logic [2:0] quiet_r;
+  logic ab_queue_op;
+  logic ab_commit_rd;
+  logic [CELL_CNT_W-1:0] ab_big_r;
+  cstate_t ab_cs_r;
+  pair_t ab_cur_r;
+  pair_t ab_link_r;
+  logic ab_rff_valid;
+  cell_id_t ab_rff_cell;
+  logic [2:0] rff_out_r;
+  logic rff_fire;
+  logic ab_evt_valid;
+  rf_evt_t ab_evt;
+
+  sht_refill_queue u_queue (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_refill_pool_size (i_refill_pool_size),
+      .i_refill_used      (i_refill_used),
+      .o_qcfg_rd_valid    (o_qcfg_rd_valid),
+      .o_qcfg_rd_qid      (o_qcfg_rd_qid),
+      .i_qcfg             (i_qcfg),
+      .i_evt_enq_valid    (i_evt_enq_valid),
+      .i_evt_enq          (i_evt_enq),
+      .i_evt_deq_valid    (i_evt_deq_valid),
+      .i_evt_deq          (i_evt_deq),
+      .i_seg_start_valid  (i_seg_start_valid),
+      .i_seg_start        (i_seg_start),
+      .i_blk_written_valid(i_blk_written_valid),
+      .i_blk_written_qid  (i_blk_written_qid),
+      .o_rf_work          (o_rf_work),
+      .i_rf_grant_valid   (i_rf_grant_valid),
+      .i_rf_grant_qid     (i_rf_grant_qid),
+      .o_rf_result_valid  (o_rf_result_valid),
+      .o_rf_result_used   (o_rf_result_used),
+      .o_rsv_valid        (rsv_valid),
+      .i_rsv_ready        (rsv_ready),
+      .o_rsv              (rsv_evt),
+      .i_rsv_resp_valid   (i_rsv_resp_valid),
+      .i_rsv_ok           (i_rsv_ok),
+      .i_tag_free         (tag_free),
+      .i_tag_pick         (tag_pick),
+      .i_ar_room          (ar_room),
+      .o_issue_valid      (issue_valid),
+      .o_issue            (issue),
+      .i_done_valid       (done_valid),
+      .o_done_ready       (done_ready),
+      .i_done             (done_data),
+      .o_done_applied     (done_applied),
+      .o_done_applied_data(done_applied_data),
+      .i_open             (open),
+      .i_lock             (lock),
+      .i_abandon_valid    (ab_queue_op),
+      .i_abandon_qid      (ab_qid),
+      .o_abandon_ack      (),
+      .o_abandon_infl     (abandon_infl),
+      .o_idle             (queue_idle),
+      .o_inputs_empty     ()
+  );
+
+  sht_refill_land u_land (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_dram_base        (i_glb_cfg.dram_base),
+      .i_issue_valid      (issue_valid),
+      .i_issue            (issue),
+      .i_tag_burst        (tag_burst_r),
+      .i_tag_blk          (tag_blk_r),
+      .i_tag_qid          (tag_qid_r),
+      .i_tag_flushed      (flushed_r),
+      .o_ar_valid         (o_ar_valid),
+      .i_ar_ready         (i_ar_ready),
+      .o_ar_id            (o_ar_id),
+      .o_ar_addr          (o_ar_addr),
+      .o_ar_room          (ar_room),
+      .i_r_valid          (i_r_valid),
+      .o_r_ready          (o_r_ready),
+      .i_r_id             (i_r_id),
+      .i_r_data           (i_r_data),
+      .i_r_resp           (i_r_resp),
+      .i_r_last           (i_r_last),
+      .o_rfw_valid        (o_rfw_valid),
+      .i_rfw_ready        (i_rfw_ready),
+      .o_rfw_data         (o_rfw_data),
+      .o_rfw_mate         (o_rfw_mate),
+      .o_rfw_mate_valid   (o_rfw_mate_valid),
+      .i_rfw_cell         (i_rfw_cell),
+      .o_drop_valid       (drop_valid),
+      .i_drop_ready       (drop_ready),
+      .o_drop_cell        (drop_cell),
+      .o_pop_done         (pop_done),
+      .o_pop_done_tag     (pop_done_tag),
+      .o_hdr_ok           (hdr_ok),
+      .o_cell_done        (cell_done),
+      .o_landed           (landed),
+      .o_landed_tag       (landed_tag),
+      .o_landed_beat      (landed_beat),
+      .o_retry            (retry),
+      .o_retry_tag        (retry_tag),
+      .o_retry_pend       (retry_pend),
+      .i_hdr_rd_valid     (hdr_rd_valid),
+      .i_hdr_rd_tag       (hdr_rd_tag),
+      .o_hdr_rdata        (hdr_rdata),
+      .i_landed_rd_valid  (landed_rd_valid),
+      .i_landed_rd_addr   (landed_rd_addr),
+      .o_landed_rdata     (landed_rdata),
+      .o_abandon_req_valid(o_abandon_req_valid),
+      .o_abandon_req_qid  (o_abandon_req_qid),
+      .o_rresp_err        (o_rresp_err)
+  );
+
+  sht_refill_commit u_commit (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_pick_valid     (pick_valid),
+      .i_pick_tag       (pick_tag),
+      .i_hold           (lock),
+      .o_idle           (commit_idle),
+      .o_end            (commit_end),
+      .o_end_tag        (commit_end_tag),
+      .i_tag_qid        (tag_qid_r),
+      .i_tag_burst      (tag_burst_r),
+      .i_tag_hdr        (tag_hdr_r),
+      .i_tag_blk        (tag_blk_r),
+      .o_hdr_rd_valid   (hdr_rd_valid),
+      .o_hdr_rd_tag     (hdr_rd_tag),
+      .i_hdr_rdata      (hdr_rdata),
+      .o_landed_rd_valid(commit_landed_rd_valid),
+      .o_landed_rd_addr (commit_landed_rd_addr),
+      .i_landed_rdata   (landed_rdata),
+      .o_lnk_valid      (o_lnk_valid),
+      .i_lnk_ready      (i_lnk_ready),
+      .o_lnk_pair       (o_lnk_pair),
+      .o_lnk_next       (o_lnk_next),
+      .o_lnk_empty      (commit_out_empty),
+      .o_rfa_valid      (o_rfa_valid),
+      .i_rfa_ready      (i_rfa_ready),
+      .o_rfa            (o_rfa),
+      .o_rff_valid      (commit_rff_valid),
+      .i_rff_ready      (commit_rff_ready),
+      .o_rff_cell       (commit_rff_cell),
+      .o_rfe_valid      (commit_rfe_valid),
+      .i_rfe_ready      (commit_rfe_ready),
+      .o_rfe            (commit_rfe),
+      .o_done_valid     (done_valid),
+      .i_done_ready     (done_ready),
+      .o_done           (done_data),
+      .o_free_valid     (o_free_valid),
+      .i_free_ready     (i_free_ready),
+      .o_free_blk       (o_free_blk),
+      .o_blk_done_valid (o_blk_done_valid),
+      .o_blk_done_qid   (o_blk_done_qid),
+      .o_open           (open),
+      .i_ab_valid       (ab_commit_rd),
+      .i_ab_qid         (ab_qid),
+      .o_ab_state       (ab_state)
+  );
+
+  // free tags, lowest first
+  always_comb begin
+    tag_free = !(&busy_r);
+    tag_pick = '0;
+    for (int t = NT - 1; t >= 0; t--) begin
+      if (!busy_r[t]) begin
+        tag_pick = rd_tag_t'(t);
+      end
+    end
+  end
+
+  // a burst commits when it heads its queue and every beat has landed
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      commit_ready[t] = busy_r[t] && is_head_r[t] && !flushed_r[t] && !committed_r[t]
+          && (beats_left_r[t] == '0) && !retry_pend[t] && ((tag_burst_r[t] != '0) || hdr_ok_r[t]);
+      release_flushed[t] = busy_r[t] && flushed_r[t] && (beats_left_r[t] == '0) && !retry_pend[t]
+          && (committed_r[t] || (landed_r[t] == '0));
+      walk_mask[t] = busy_r[t] && flushed_r[t] && !committed_r[t] && (landed_r[t] != '0);
+    end
+    pick_valid = |commit_ready;
+    pick_tag   = '0;
+    walk_any   = |walk_mask;
+    walk_tag   = '0;
+    for (int t = NT - 1; t >= 0; t--) begin
+      if (commit_ready[t]) begin
+        pick_tag = rd_tag_t'(t);
+      end
+      if (walk_mask[t]) begin
+        walk_tag = rd_tag_t'(t);
+      end
+    end
+    walk_beat = '0;
+    for (int b = DRAM_BURST_BEATS - 1; b >= 0; b--) begin
+      if (landed_r[walk_tag][b]) begin
+        walk_beat = BEAT_W'(b);
+      end
+    end
+  end
+
+  // tag table updates
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      next_valid_r <= '0;
+      is_head_r <= '0;
+      hdr_ok_r <= '0;
+      flushed_r <= '0;
+      committed_r <= '0;
+      for (int t = 0; t < NT; t++) begin
+        beats_left_r[t] <= '0;
+        landed_r[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < NT; t++) begin
+        logic [3:0] beats;
+        beats = beats_left_r[t];
+        if (retry && retry_tag == rd_tag_t'(t)) begin
+          beats = beats + 4'(DRAM_BURST_BEATS);
+        end
+        if (pop_done && pop_done_tag == rd_tag_t'(t)) begin
+          beats = beats - 1'b1;
+        end
+        if (cell_done && landed_tag == rd_tag_t'(t)) begin
+          beats = beats - 1'b1;
+        end
+        beats_left_r[t] <= beats;
+        if (release_flushed[t]) begin
+          busy_r[t] <= 1'b0;
+        end
+        if (astate_r == A_FLUSH && busy_r[t] && tag_qid_r[t] == ab_qid) begin
+          flushed_r[t] <= 1'b1;
+          is_head_r[t] <= 1'b0;
+        end
+      end
+      if (hdr_ok) begin
+        hdr_ok_r[pop_done_tag] <= 1'b1;
+      end
+      if (landed) begin
+        landed_r[landed_tag][landed_beat] <= 1'b1;
+      end
+      if (astate_r == A_LAND_RD && walk_any) begin
+        landed_r[walk_tag][walk_beat] <= 1'b0;
+      end
+      if (commit_end) begin
+        committed_r[commit_end_tag] <= 1'b1;
+      end
+      if (done_applied) begin
+        is_head_r[done_applied_data.tag] <= 1'b0;
+        if (next_valid_r[done_applied_data.tag]) begin
+          is_head_r[next_tag_r[done_applied_data.tag]] <= 1'b1;
+        end
+        if (done_applied_data.burst != '0) begin
+          busy_r[done_applied_data.tag] <= 1'b0;
+        end
+        if (done_applied_data.burst == 2'd3) begin
+          busy_r[tag_hdr_r[done_applied_data.tag]] <= 1'b0;
+        end
+      end
+      if (issue_valid) begin
+        busy_r[issue.tag] <= 1'b1;
+        beats_left_r[issue.tag] <= 4'(DRAM_BURST_BEATS);
+        landed_r[issue.tag] <= '0;
+        hdr_ok_r[issue.tag] <= 1'b0;
+        flushed_r[issue.tag] <= 1'b0;
+        committed_r[issue.tag] <= 1'b0;
+        is_head_r[issue.tag] <= issue.head;
+        next_valid_r[issue.tag] <= 1'b0;
+        if (!issue.head) begin
+          next_valid_r[issue.prev_tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_valid) begin
+      tag_qid_r[issue.tag]   <= issue.qid;
+      tag_burst_r[issue.tag] <= issue.burst;
+      tag_blk_r[issue.tag]   <= issue.blk;
+      tag_hdr_r[issue.tag]   <= issue.hdr_tag;
+      if (!issue.head) begin
+        next_tag_r[issue.prev_tag] <= issue.tag;
+      end
+    end
+  end
+
+  // abandon: wait for quiet, flush the tags, free every refill cell of the queue, report
+  sht_fifo #(
+      .DEPTH(ABANDON_DEPTH),
+      .WIDTH(QID_W)
+  ) u_abandon_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_abandon_valid),
+      .i_data (i_abandon_qid),
+      .o_full (ab_full),
+      .i_pop  (ab_pop),
+      .o_data (ab_qid),
+      .o_empty(ab_empty),
+      .o_count()
+  );
+
+  assign lock = !ab_empty;
+  assign ab_queue_op = (astate_r == A_FLUSH);
+  assign ab_commit_rd = (astate_r == A_FLUSH);
+  assign ab_pop = (astate_r == A_EVT) && ab_evt_valid && i_rfe_ready && !rsv_valid;
+  assign landed_rd_valid = (astate_r == A_LAND_RD) ? walk_any : commit_landed_rd_valid;
+  assign landed_rd_addr = (astate_r == A_LAND_RD) ? {walk_tag, walk_beat} : commit_landed_rd_addr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      astate_r <= A_IDLE;
+      quiet_r  <= '0;
+    end else begin
+      case (astate_r)
+        A_IDLE: begin
+          quiet_r <= '0;
+          if (!ab_empty) begin
+            astate_r <= A_WAIT;
+          end
+        end
+        A_WAIT: begin
+          if (queue_idle && commit_idle && commit_out_empty && !drop_valid && (rff_out_r == '0)) begin
+            quiet_r <= quiet_r + 1'b1;
+            if (quiet_r == 3'(QUIET_CYCLES)) begin
+              astate_r <= A_FLUSH;
+            end
+          end else begin
+            quiet_r <= '0;
+          end
+        end
+        A_FLUSH: astate_r <= A_STATE;
+        A_STATE: astate_r <= A_LAND_RD;
+        A_LAND_RD: begin
+          if (walk_any) begin
+            astate_r <= A_LAND_FREE;
+          end else if (ab_cs_r.open && ab_cs_r.prev_valid) begin
+            astate_r <= A_CHAIN_C0;
+          end else begin
+            astate_r <= A_PEND;
+          end
+        end
+        A_LAND_FREE: begin
+          if (i_rff_ready) begin
+            astate_r <= A_LAND_RD;
+          end
+        end
+        A_CHAIN_C0: begin
+          if (i_rff_ready && rff_out_r == '0) begin
+            astate_r <= (ab_cur_r == ab_cs_r.prev) ? A_CHAIN_C1 : A_CHAIN_LINK;
+          end
+        end
+        A_CHAIN_LINK: begin
+          if (rff_out_r == '0) begin
+            astate_r <= A_CHAIN_C1;
+          end
+        end
+        A_CHAIN_C1: begin
+          if (!ab_cur_r.two || i_rff_ready) begin
+            astate_r <= (ab_cur_r == ab_cs_r.prev) ? A_PEND : A_CHAIN_C0;
+          end
+        end
+        A_PEND: begin
+          if (!(ab_cs_r.open && ab_cs_r.pend_valid) || i_rff_ready) begin
+            astate_r <= A_EVT;
+          end
+        end
+        A_EVT: begin
+          if (ab_pop) begin
+            astate_r <= A_IDLE;
+          end
+        end
+        default: astate_r <= A_IDLE;
+      endcase
+    end
+  end
+
+  // the link of a freed pair head comes back once the frees before it have
+  always_ff @(posedge i_clk) begin
+    if (astate_r == A_STATE) begin
+      ab_cs_r  <= ab_state;
+      ab_cur_r <= ab_state.head;
+      ab_big_r <= CELL_CNT_W'(abandon_infl) + (ab_state.open ? CELL_CNT_W'(ab_state.cells) : '0);
+    end
+    if (astate_r == A_CHAIN_C1 && (!ab_cur_r.two || i_rff_ready) && ab_cur_r != ab_cs_r.prev) begin
+      ab_cur_r <= ab_link_r;
+    end
+  end
+
+  // only the chain free is out while the walk waits for its link
+  always_ff @(posedge i_clk) begin
+    if (astate_r == A_CHAIN_LINK && i_rff_next_valid) begin
+      ab_link_r <= i_rff_next;
+    end
+  end
+
+  always_comb begin
+    ab_rff_valid = 1'b0;
+    ab_rff_cell  = ab_cur_r.c0;
+    case (astate_r)
+      A_LAND_FREE: begin
+        ab_rff_valid = 1'b1;
+        ab_rff_cell  = landed_rdata.id;
+      end
+      A_CHAIN_C0: begin
+        ab_rff_valid = (rff_out_r == '0);
+        ab_rff_cell  = ab_cur_r.c0;
+      end
+      A_CHAIN_C1: begin
+        ab_rff_valid = ab_cur_r.two;
+        ab_rff_cell  = ab_cur_r.c1;
+      end
+      A_PEND: begin
+        ab_rff_valid = ab_cs_r.open && ab_cs_r.pend_valid;
+        ab_rff_cell  = ab_cs_r.pend;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // frees: abandon first, then flushed landings, then cells past COUNT
+  always_comb begin
+    o_rff_valid = 1'b0;
+    o_rff_cell = ab_rff_cell;
+    drop_ready = 1'b0;
+    commit_rff_ready = 1'b0;
+    if (ab_rff_valid) begin
+      o_rff_valid = 1'b1;
+    end else if (astate_r == A_CHAIN_LINK || astate_r == A_CHAIN_C0) begin
+      o_rff_valid = 1'b0;
+    end else if (drop_valid) begin
+      o_rff_valid = 1'b1;
+      o_rff_cell  = drop_cell;
+      drop_ready  = i_rff_ready;
+    end else if (commit_rff_valid) begin
+      o_rff_valid = 1'b1;
+      o_rff_cell = commit_rff_cell;
+      commit_rff_ready = i_rff_ready;
+    end
+  end
+
+  assign rff_fire = o_rff_valid && i_rff_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rff_out_r <= '0;
+    end else begin
+      rff_out_r <= rff_out_r + 3'(rff_fire) - 3'(i_rff_next_valid);
+    end
+  end
+
+  // admission events: the reservation goes first, it is answered the next cycle
+  assign ab_evt_valid = (astate_r == A_EVT);
+  assign ab_evt = '{
+          kind: RFE_ABANDON,
+          qid: ab_qid,
+          iclass: '0,
+          cells: '0,
+          landed: '0,
+          pkts: '0,
+          loan: 1'b0,
+          big: ab_big_r
+      };
+
+  always_comb begin
+    rsv_ready = 1'b0;
+    commit_rfe_ready = 1'b0;
+    if (rsv_valid) begin
+      o_rfe_valid = 1'b1;
+      o_rfe = rsv_evt;
+      rsv_ready = i_rfe_ready;
+    end else if (ab_evt_valid) begin
+      o_rfe_valid = 1'b1;
+      o_rfe = ab_evt;
+    end else begin
+      o_rfe_valid = commit_rfe_valid;
+      o_rfe = commit_rfe;
+      commit_rfe_ready = i_rfe_ready;
+    end
+  end
+
+  // blocks of an abandoned segment are counted by the spill engine
+  assign o_lost_blocks = '0;
+
+`ifndef SYNTHESIS
+  a_abandon_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abandon_valid |-> !ab_full)
+  else $error("sht_refill: abandon lost");
+  a_issue_free_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid |-> !busy_r[issue.tag])
+  else $error("sht_refill: issue on busy tag %0d", issue.tag);
+  a_beats_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop_done || cell_done) |-> (beats_left_r[pop_done ? pop_done_tag : landed_tag] != '0))
+  else $error("sht_refill: beat on a tag that expects none");
+  a_rff_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rff_next_valid |-> rff_out_r != '0);
+  a_rfe_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rfe_valid && !i_rfe_ready) |=> o_rfe_valid);
+`endif
+
+endmodule

@@ -1,0 +1,93 @@
+package sht_refill_pkg;
+
+  import sht_pkg::*;
+
+  localparam int unsigned TAG_W = $clog2(MAX_READ_TAGS);
+  localparam int unsigned BEAT_W = $clog2(DRAM_BURST_BEATS);
+  localparam int unsigned BURST_W = 2;
+  localparam int unsigned BLOCK_CNT_W = DRAM_BLK_W + 1;
+  localparam int unsigned INFL_W = 8;
+  localparam int unsigned NB_W = 5;
+  localparam int unsigned SLOT_ENTRY_W = 15;
+  localparam int unsigned HDR_W = 497;
+  localparam int unsigned BURST_ENTRIES_W = SLOT_ENTRY_W * DRAM_BURST_BEATS;
+
+  // per-queue issue state, one RAM word
+  typedef struct packed {
+    logic active;
+    logic [NB_W-1:0] bursts;
+    logic [INFL_W-1:0] infl;
+    rd_tag_t tail_tag;
+    dram_blk_t [BLK_AHEAD-1:0] ring;
+    logic [1:0] ring_head;
+    logic [2:0] ring_count;
+    dram_blk_t cur_blk;
+    rd_tag_t hdr_tag;
+    logic [BURST_W-1:0] burst;
+    logic [BLOCK_CNT_W-1:0] written;
+  } qstate_t;
+
+  // per-queue state of the packet being committed
+  typedef struct packed {
+    logic open;
+    pkt_cells_t cells;
+    pair_t head;
+    logic prev_valid;
+    pair_t prev;
+    logic pend_valid;
+    cell_id_t pend;
+    logic err;
+  } cstate_t;
+
+  typedef enum logic [2:0] {
+    QOP_SEG = 3'd0,
+    QOP_WRITTEN = 3'd1,
+    QOP_EVAL = 3'd2,
+    QOP_ISSUE = 3'd3,
+    QOP_DONE = 3'd4,
+    QOP_ABANDON = 3'd5
+  } qop_e;
+
+  // a committed burst handed back to the issue side
+  typedef struct packed {
+    qid_t qid;
+    rd_tag_t tag;
+    logic [BURST_W-1:0] burst;
+    logic [3:0] cells;
+    logic ahead_valid;
+    dram_blk_t ahead_blk;
+    logic eop_seen;
+  } done_t;
+
+  // burst handed to the tag table and the read address queue
+  typedef struct packed {
+    qid_t qid;
+    rd_tag_t tag;
+    logic [BURST_W-1:0] burst;
+    dram_blk_t blk;
+    rd_tag_t hdr_tag;
+    logic head;
+    rd_tag_t prev_tag;
+  } issue_t;
+
+  typedef enum logic [1:0] {
+    LAND_DROP = 2'd0,
+    LAND_HDR  = 2'd1,
+    LAND_CELL = 2'd2
+  } land_e;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    rd_tag_t tag;
+    logic [BEAT_W-1:0] beat;
+    land_e kind;
+    logic err;
+  } land_t;
+
+  // cell recorded for a tag and beat
+  typedef struct packed {
+    logic err;
+    cell_id_t id;
+  } landed_t;
+
+endpackage

@@ -123,14 +123,16 @@ module sht_refill_commit
   qid_t cs_waddr;
   cstate_t cs_wdata;
   logic lnk_empty;
+  logic init_r;
+  qid_t init_qid_r;
   logic rfa_empty;
   logic rff_empty;
   logic rfe_empty;
   logic done_empty;
   logic free_empty;
 
-  assign o_idle = (state_r == C_IDLE);
-  assign o_hdr_rd_valid = (state_r == C_IDLE) && i_pick_valid && !i_hold;
+  assign o_idle = (state_r == C_IDLE) && !init_r;
+  assign o_hdr_rd_valid = (state_r == C_IDLE) && i_pick_valid && !i_hold && !init_r;
   assign o_hdr_rd_tag = i_tag_hdr[i_pick_tag];
 
   sht_ram_1r1w #(
@@ -260,9 +262,20 @@ module sht_refill_commit
   end
 
   // the open packet of the queue is written back at the end of the burst or cleared on abandon
-  assign cs_we = done_push || i_ab_valid;
-  assign cs_waddr = i_ab_valid ? i_ab_qid : qid_r;
-  assign cs_wdata = i_ab_valid ? '0 : cs_r;
+  assign cs_we = init_r || done_push || i_ab_valid;
+  assign cs_waddr = init_r ? init_qid_r : i_ab_valid ? i_ab_qid : qid_r;
+  assign cs_wdata = (init_r || i_ab_valid) ? '0 : cs_r;
+
+  // clear of the open packets after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_r <= 1'b1;
+      init_qid_r <= '0;
+    end else if (init_r) begin
+      init_qid_r <= init_qid_r + 1'b1;
+      init_r <= (init_qid_r != qid_t'(NUM_QUEUES - 1));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,7 +284,7 @@ module sht_refill_commit
     end else begin
       case (state_r)
         C_IDLE: begin
-          if (i_pick_valid && !i_hold) begin
+          if (o_hdr_rd_valid) begin
             state_r <= C_LOAD;
           end
         end
@@ -303,7 +316,7 @@ module sht_refill_commit
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == C_IDLE && i_pick_valid && !i_hold) begin
+    if (o_hdr_rd_valid) begin
       tag_r   <= i_pick_tag;
       qid_r   <= i_tag_qid[i_pick_tag];
       burst_r <= i_tag_burst[i_pick_tag];
@@ -452,7 +465,8 @@ module sht_refill_commit
   );
 
   assign o_lnk_valid  = !lnk_empty;
-  assign o_rfa_valid  = !rfa_empty;
+  // an append waits for the links of its packet, which were queued before it
+  assign o_rfa_valid  = !rfa_empty && lnk_empty;
   assign o_rff_valid  = !rff_empty;
   assign o_rfe_valid  = !rfe_empty;
   assign o_done_valid = !done_empty;

@@ -126,6 +126,13 @@ module sht_refill_queue
   logic holder_valid_r;
   qid_t holder_qid_r;
 
+  // clear of the tables after reset
+  logic init_r;
+  qid_t init_qid_r;
+  logic state_we;
+  qid_t state_waddr;
+  qstate_t state_wdata;
+
   // grant sequence
   grant_state_e gstate_r;
   qid_t gqid_r;
@@ -174,7 +181,9 @@ module sht_refill_queue
     written_pop = 1'b0;
     o_done_ready = 1'b0;
     o_abandon_ack = 1'b0;
-    if (i_abandon_valid) begin
+    if (init_r) begin
+      op_valid = 1'b0;
+    end else if (i_abandon_valid) begin
       op_valid = 1'b1;
       op_kind = QOP_ABANDON;
       op_qid = i_abandon_qid;
@@ -216,10 +225,25 @@ module sht_refill_queue
       .i_re   (op_valid),
       .i_raddr(op_qid),
       .o_rdata(ram_rdata),
-      .i_we   (wb_valid_r),
-      .i_waddr(wb_qid_r),
-      .i_wdata(wb_data_r)
+      .i_we   (state_we),
+      .i_waddr(state_waddr),
+      .i_wdata(state_wdata)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_r <= 1'b1;
+      init_qid_r <= '0;
+    end else if (init_r) begin
+      init_qid_r <= init_qid_r + 1'b1;
+      init_r <= (init_qid_r != qid_t'(NUM_QUEUES - 1));
+    end
+  end
+
+  // written straight from stage 1, so a read in that cycle is covered by the bypass next cycle
+  assign state_we = init_r || (s1_valid_r && s1_kind_r != QOP_EVAL);
+  assign state_waddr = init_r ? init_qid_r : s1_qid_r;
+  assign state_wdata = init_r ? '0 : nxt;
 
   sht_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
@@ -229,9 +253,9 @@ module sht_refill_queue
       .i_re   (op_valid),
       .i_raddr(op_qid),
       .o_rdata(h_enq_rdata),
-      .i_we   (i_evt_enq_valid),
-      .i_waddr(i_evt_enq.qid),
-      .i_wdata(i_evt_enq.h_cells)
+      .i_we   (init_r || i_evt_enq_valid),
+      .i_waddr(init_r ? init_qid_r : i_evt_enq.qid),
+      .i_wdata(init_r ? '0 : i_evt_enq.h_cells)
   );
 
   sht_ram_1r1w #(
@@ -242,9 +266,9 @@ module sht_refill_queue
       .i_re   (op_valid),
       .i_raddr(op_qid),
       .o_rdata(h_deq_rdata),
-      .i_we   (i_evt_deq_valid),
-      .i_waddr(i_evt_deq.qid),
-      .i_wdata(i_evt_deq.h_cells)
+      .i_we   (init_r || i_evt_deq_valid),
+      .i_waddr(init_r ? init_qid_r : i_evt_deq.qid),
+      .i_wdata(init_r ? '0 : i_evt_deq.h_cells)
   );
 
   // an enqueue event of the same cycle is the later one
@@ -413,7 +437,7 @@ module sht_refill_queue
     end
   end
 
-  assign o_rf_work = (i_tag_free && i_ar_room && !i_lock && gstate_r == G_IDLE) ? (ready_r & below_r) : '0;
+  assign o_rf_work = (!init_r && i_tag_free && i_ar_room && !i_lock && gstate_r == G_IDLE) ? (ready_r & below_r) : '0;
 
   // loan holder
   always_ff @(posedge i_clk) begin
@@ -515,7 +539,7 @@ module sht_refill_queue
       };
   assign o_rf_result_valid = result_valid_r;
   assign o_rf_result_used = result_used_r;
-  assign o_idle = (gstate_r == G_IDLE) && !i_done_valid && !s1_valid_r;
+  assign o_idle = (gstate_r == G_IDLE) && !i_done_valid && !s1_valid_r && !init_r;
   assign o_inputs_empty = seg_empty && written_empty;
 
 `ifndef SYNTHESIS

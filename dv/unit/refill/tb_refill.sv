@@ -1,0 +1,1096 @@
+module tb_refill;
+
+  import sht_pkg::*;
+
+  localparam int unsigned NQ_MAX = 16;
+  localparam logic [AXI_ADDR_W-1:0] DRAM_BASE = 40'h12_3400_0000;
+
+  typedef logic [AXI_DATA_W-1:0] beat_t;
+
+  typedef struct {
+    int cells;
+    int last_bytes;
+    bit mark;
+    bit err;
+    int iclass;
+  } pkt_t;
+
+  typedef struct {
+    int qid;
+    int index;
+    int count;
+  } blk_info_t;
+
+  typedef struct {
+    int r;
+    int m;
+    int a;
+    int by_class[int];
+  } burst_exp_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    longint due;
+    int beat;
+  } rd_burst_t;
+
+  logic clk;
+  logic rst_n;
+
+  glb_cfg_t glb_cfg;
+  cell_cnt_t pool_size;
+  cell_cnt_t refill_used;
+  logic qcfg_rd_valid;
+  qid_t qcfg_rd_qid;
+  qcfg_t qcfg;
+  logic evt_enq_valid;
+  qm_evt_t evt_enq;
+  logic evt_deq_valid;
+  qm_evt_t evt_deq;
+  logic rfa_valid;
+  logic rfa_ready;
+  qm_enq_t rfa;
+  logic rfw_valid;
+  logic rfw_ready;
+  logic [CELL_DATA_W-1:0] rfw_data;
+  cell_id_t rfw_mate;
+  logic rfw_mate_valid;
+  cell_id_t rfw_cell;
+  logic lnk_valid;
+  logic lnk_ready;
+  pair_t lnk_pair;
+  pair_t lnk_next;
+  logic rff_valid;
+  logic rff_ready;
+  cell_id_t rff_cell;
+  logic rff_next_valid;
+  pair_t rff_next;
+  logic seg_start_valid;
+  seg_start_t seg_start;
+  logic blk_written_valid;
+  qid_t blk_written_qid;
+  logic blk_done_valid;
+  qid_t blk_done_qid;
+  logic abandon_req_valid;
+  qid_t abandon_req_qid;
+  logic abandon_valid;
+  qid_t abandon_qid;
+  logic free_valid;
+  logic free_ready;
+  dram_blk_t free_blk;
+  logic [NUM_QUEUES-1:0] rf_work;
+  logic grant_valid;
+  qid_t grant_qid;
+  logic result_valid;
+  logic result_used;
+  logic ar_valid;
+  logic ar_ready;
+  logic [AXI_ID_W-1:0] ar_id;
+  logic [AXI_ADDR_W-1:0] ar_addr;
+  logic r_valid;
+  logic r_ready;
+  logic [AXI_ID_W-1:0] r_id;
+  logic [AXI_DATA_W-1:0] r_data;
+  logic [1:0] r_resp;
+  logic r_last;
+  logic rfe_valid;
+  logic rfe_ready;
+  rf_evt_t rfe;
+  logic rsv_resp_valid;
+  logic rsv_ok;
+  logic rresp_err;
+  logic [7:0] lost_blocks;
+
+  sht_refill dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_glb_cfg          (glb_cfg),
+      .i_refill_pool_size (pool_size),
+      .i_refill_used      (refill_used),
+      .o_qcfg_rd_valid    (qcfg_rd_valid),
+      .o_qcfg_rd_qid      (qcfg_rd_qid),
+      .i_qcfg             (qcfg),
+      .i_evt_enq_valid    (evt_enq_valid),
+      .i_evt_enq          (evt_enq),
+      .i_evt_deq_valid    (evt_deq_valid),
+      .i_evt_deq          (evt_deq),
+      .o_rfa_valid        (rfa_valid),
+      .i_rfa_ready        (rfa_ready),
+      .o_rfa              (rfa),
+      .o_rfw_valid        (rfw_valid),
+      .i_rfw_ready        (rfw_ready),
+      .o_rfw_data         (rfw_data),
+      .o_rfw_mate         (rfw_mate),
+      .o_rfw_mate_valid   (rfw_mate_valid),
+      .i_rfw_cell         (rfw_cell),
+      .o_lnk_valid        (lnk_valid),
+      .i_lnk_ready        (lnk_ready),
+      .o_lnk_pair         (lnk_pair),
+      .o_lnk_next         (lnk_next),
+      .o_rff_valid        (rff_valid),
+      .i_rff_ready        (rff_ready),
+      .o_rff_cell         (rff_cell),
+      .i_rff_next_valid   (rff_next_valid),
+      .i_rff_next         (rff_next),
+      .i_seg_start_valid  (seg_start_valid),
+      .i_seg_start        (seg_start),
+      .i_blk_written_valid(blk_written_valid),
+      .i_blk_written_qid  (blk_written_qid),
+      .o_blk_done_valid   (blk_done_valid),
+      .o_blk_done_qid     (blk_done_qid),
+      .o_abandon_req_valid(abandon_req_valid),
+      .o_abandon_req_qid  (abandon_req_qid),
+      .i_abandon_valid    (abandon_valid),
+      .i_abandon_qid      (abandon_qid),
+      .o_free_valid       (free_valid),
+      .i_free_ready       (free_ready),
+      .o_free_blk         (free_blk),
+      .o_rf_work          (rf_work),
+      .i_rf_grant_valid   (grant_valid),
+      .i_rf_grant_qid     (grant_qid),
+      .o_rf_result_valid  (result_valid),
+      .o_rf_result_used   (result_used),
+      .o_ar_valid         (ar_valid),
+      .i_ar_ready         (ar_ready),
+      .o_ar_id            (ar_id),
+      .o_ar_addr          (ar_addr),
+      .i_r_valid          (r_valid),
+      .o_r_ready          (r_ready),
+      .i_r_id             (r_id),
+      .i_r_data           (r_data),
+      .i_r_resp           (r_resp),
+      .i_r_last           (r_last),
+      .o_rfe_valid        (rfe_valid),
+      .i_rfe_ready        (rfe_ready),
+      .o_rfe              (rfe),
+      .i_rsv_resp_valid   (rsv_resp_valid),
+      .i_rsv_ok           (rsv_ok),
+      .o_rresp_err        (rresp_err),
+      .o_lost_blocks      (lost_blocks)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // knobs
+  string test_name;
+  int nq;
+  int pkts_per_q;
+  int cells_min;
+  int cells_max;
+  bit short_blocks;
+  int lat_min;
+  int lat_max;
+  int ready_pct;
+  int launch_pct;
+  int refuse_pct;
+  int target;
+  int data_err_pct;
+  int hdr_err_blocks;
+  int hdr_err_times;
+  int abandon_at;
+  int abandon_q;
+
+  // scenario
+  pkt_t pkts[NQ_MAX][$];
+  logic [CELL_DATA_W-1:0] cell_data[NQ_MAX][$];
+  int cell_pkt[NQ_MAX][$];
+  int blocks[NQ_MAX][$];
+  burst_exp_t bursts_exp[NQ_MAX][$];
+  beat_t mem[longint];
+  blk_info_t blk_of[int];
+  int hdr_fail_left[int];
+  bit beat_err[longint];
+  bit pkt_forced_err[NQ_MAX][int];
+  int next_blk_index;
+
+  // progress per queue
+  int written_cnt[NQ_MAX];
+  int blk_done_cnt[NQ_MAX];
+  int append_cnt[NQ_MAX];
+  int burst_cnt[NQ_MAX];
+  int cls_acc[NQ_MAX][int];
+  bit abandoned[NQ_MAX];
+  bit abandon_sent[NQ_MAX];
+  longint written_at[NQ_MAX];
+  bit seg_sent[NQ_MAX];
+
+  // models of the neighbours
+  int errors;
+  longint cycle;
+  int r_pool;
+  int o_q[NQ_MAX];
+  bit reserve_pending;
+  bit reserve_answer;
+  int h_cells[NQ_MAX];
+  int h_pkts[NQ_MAX][$];
+  cell_id_t h_cells_list[NQ_MAX][$];
+  int h_pkt_cells[NQ_MAX][$];
+  logic [CELL_DATA_W-1:0] buf_data[int];
+  int cell_state[int];
+  pair_t links[int];
+  int free_ids[$];
+  bit rfw_pending;
+  cell_id_t rfw_pending_cell;
+  bit rff_link_pending;
+  pair_t rff_link_value;
+  bit grant_out;
+  longint grant_at;
+  rd_burst_t rd_q[int][$];
+  bit beat_held;
+  int enq_evt_q[$];
+  int enq_evt_h[$];
+  int freed_blocks[int];
+  int rresp_pulses;
+  int rresp_expected;
+  int grants;
+  int used_grants;
+  int appended;
+  int loans;
+
+  int abandon_pending[$];
+  longint start_cycle;
+  bit debug;
+  bit abandon_done[NQ_MAX];
+
+  localparam int CS_LANDED = 1;
+  localparam int CS_IN_H = 2;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("tb_refill: cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic logic [CELL_DATA_W-1:0] random_beat();
+    logic [CELL_DATA_W-1:0] v;
+    for (int i = 0; i < CELL_DATA_W / 32; i++) begin
+      v[i*32+:32] = $urandom();
+    end
+    return v;
+  endfunction
+
+  function automatic longint slot_addr(int blk, int slot);
+    return longint'(DRAM_BASE) + longint'(blk) * 2048 + slot * 64;
+  endfunction
+
+  // segment of queue q in the block format: packets, blocks and expected commits
+  function automatic void build_queue(int q);
+    int cell_total;
+    int pos;
+    int nblocks;
+    int counts[$];
+    pkts[q].delete();
+    cell_data[q].delete();
+    cell_pkt[q].delete();
+    blocks[q].delete();
+    bursts_exp[q].delete();
+    for (int p = 0; p < pkts_per_q; p++) begin
+      pkt_t pk;
+      pk.cells = $urandom_range(cells_max, cells_min);
+      pk.last_bytes = $urandom_range(64, 1) % 64;
+      if (pk.cells == 1 && pk.last_bytes == 0) begin
+        pk.last_bytes = 0;
+      end
+      pk.mark = chance(20);
+      pk.err = chance(5);
+      pk.iclass = $urandom_range(47);
+      pkts[q].push_back(pk);
+      for (int c = 0; c < pk.cells; c++) begin
+        cell_data[q].push_back(random_beat());
+        cell_pkt[q].push_back(p);
+      end
+    end
+    cell_total = cell_data[q].size();
+    pos = 0;
+    while (pos < cell_total) begin
+      int count;
+      count = short_blocks && chance(60) ? $urandom_range(30, 1) : 31;
+      if (count > cell_total - pos) begin
+        count = cell_total - pos;
+      end
+      counts.push_back(count);
+      pos += count;
+      blocks[q].push_back(next_blk_index);
+      next_blk_index += $urandom_range(3, 1);
+    end
+    nblocks = blocks[q].size();
+    pos = 0;
+    for (int k = 0; k < nblocks; k++) begin
+      beat_t hdr;
+      int blk;
+      blk = blocks[q][k];
+      blk_of[blk] = '{qid: q, index: k, count: counts[k]};
+      hdr = '0;
+      hdr[4:0] = counts[k];
+      if (k + 4 < nblocks) begin
+        hdr[5] = 1'b1;
+        hdr[25:6] = blocks[q][k+4];
+      end
+      for (int s = 1; s <= 31; s++) begin
+        mem[slot_addr(blk, s)] = '0;
+      end
+      for (int s = 1; s <= counts[k]; s++) begin
+        int p;
+        pkt_t pk;
+        bit eop;
+        logic [14:0] entry;
+        p = cell_pkt[q][pos];
+        pk = pkts[q][p];
+        eop = (pos + 1 == cell_total) || (cell_pkt[q][pos+1] != p);
+        entry = {6'(pk.iclass), pk.err, pk.mark, 6'(eop ? pk.last_bytes : 0), eop};
+        hdr[15*s+17+:15] = entry;
+        mem[slot_addr(blk, s)] = cell_data[q][pos];
+        if (data_err_pct > 0 && chance(data_err_pct)) begin
+          beat_err[slot_addr(blk, s)] = 1;
+          pkt_forced_err[q][p] = 1;
+        end
+        pos++;
+      end
+      mem[slot_addr(blk, 0)] = hdr;
+      for (int j = 0; j < 4; j++) begin
+        burst_exp_t be;
+        be.r = (j == 0) ? 7 : 8;
+        be.m = 0;
+        be.a = 0;
+        for (int b = (j == 0) ? 1 : 0; b < 8; b++) begin
+          int s;
+          s = 8 * j + b;
+          if (s <= counts[k]) begin
+            logic [14:0] e;
+            be.m++;
+            e = hdr[15*s+17+:15];
+            be.a += e[0];
+            be.by_class[int'(e[14:9])] = be.by_class.exists(int'(e[14:9])) ? be.by_class[int'(e[14:9])] + 1 : 1;
+          end
+        end
+        bursts_exp[q].push_back(be);
+      end
+    end
+  endfunction
+
+  function automatic void build_all();
+    mem.delete();
+    blk_of.delete();
+    beat_err.delete();
+    hdr_fail_left.delete();
+    next_blk_index = 5;
+    for (int q = 0; q < nq; q++) begin
+      pkt_forced_err[q].delete();
+      build_queue(q);
+      written_cnt[q] = 0;
+      blk_done_cnt[q] = 0;
+      append_cnt[q] = 0;
+      burst_cnt[q] = 0;
+      cls_acc[q].delete();
+      abandoned[q] = 0;
+      abandon_sent[q] = 0;
+      written_at[q] = 0;
+      seg_sent[q] = 0;
+      o_q[q] = 0;
+      h_cells[q] = 0;
+      h_pkts[q].delete();
+      h_cells_list[q].delete();
+      h_pkt_cells[q].delete();
+    end
+    for (int i = 0; i < hdr_err_blocks; i++) begin
+      int q;
+      int k;
+      q = $urandom_range(nq - 1);
+      k = $urandom_range(blocks[q].size() - 1);
+      hdr_fail_left[blocks[q][k]] = hdr_err_times;
+    end
+  endfunction
+
+  function automatic void reset_models();
+    r_pool = 0;
+    reserve_pending = 0;
+    buf_data.delete();
+    cell_state.delete();
+    links.delete();
+    free_ids.delete();
+    for (int i = 0; i < 4096; i++) begin
+      free_ids.push_back(i * 16 + $urandom_range(15));
+    end
+    free_ids.shuffle();
+    rfw_pending = 0;
+    rff_link_pending = 0;
+    grant_out = 0;
+    rd_q.delete();
+    beat_held = 0;
+    enq_evt_q.delete();
+    enq_evt_h.delete();
+    freed_blocks.delete();
+    rresp_pulses = 0;
+    rresp_expected = 0;
+  endfunction
+
+  // checks per cycle
+  task automatic observe();
+    if (!rst_n) begin
+      return;
+    end
+
+    // arbiter
+    if (result_valid) begin
+      if (!grant_out) begin
+        fail("grant result without a grant");
+      end
+      grant_out = 0;
+      if (result_used) begin
+        used_grants++;
+      end
+    end
+    for (int q = nq; q < NUM_QUEUES; q++) begin
+      if (rf_work[q]) begin
+        fail($sformatf("work bit of idle queue %0d", q));
+        break;
+      end
+    end
+
+    // read address: only written blocks of live queues
+    if (ar_valid && ar_ready) begin
+      longint off;
+      int blk;
+      int j;
+      rd_burst_t rb;
+      off = longint'(ar_addr) - longint'(DRAM_BASE);
+      blk = int'(off / 2048);
+      j = int'((off % 2048) / 512);
+      if (off % 512 != 0 || !blk_of.exists(blk)) begin
+        fail($sformatf("read of address %h outside the segments", ar_addr));
+      end else if (blk_of[blk].index >= written_cnt[blk_of[blk].qid]) begin
+        fail($sformatf("read of block %0d of queue %0d before it was written", blk, blk_of[blk].qid));
+      end
+      if (ar_id >= 64) begin
+        fail($sformatf("read ID %0d", ar_id));
+      end
+      if (debug) $display("%0d AR id %0d blk %0d burst %0d q %0d", cycle, ar_id, blk, j, blk_of.exists(blk) ? blk_of[blk].qid : -1);
+      rb.id = ar_id;
+      rb.addr = ar_addr;
+      rb.due = cycle + $urandom_range(lat_max, lat_min);
+      rb.beat = 0;
+      rd_q[int'(ar_id)].push_back(rb);
+    end
+
+    if (r_valid && r_ready) begin
+      rd_q[int'(r_id)][0].beat++;
+      if (rd_q[int'(r_id)][0].beat == 8) begin
+        void'(rd_q[int'(r_id)].pop_front());
+      end
+      beat_held = 0;
+    end
+
+    if (rresp_err) begin
+      rresp_pulses++;
+    end
+
+    // cell buffer: landing, links, frees
+    if (rfw_pending) begin
+      rfw_pending = 0;
+    end
+    if (rfw_valid && rfw_ready) begin
+      int id;
+      id = free_ids.pop_front();
+      if (rfw_mate_valid) begin
+        if (cell_id_t'(id).bank == rfw_mate.bank) begin
+          free_ids.push_back(id);
+          id = free_ids.pop_front();
+        end
+      end
+      buf_data[id] = rfw_data;
+      cell_state[id] = CS_LANDED;
+      rfw_pending = 1;
+      rfw_pending_cell = cell_id_t'(id);
+    end
+    if (lnk_valid && lnk_ready) begin
+      if (!cell_state.exists(int'(lnk_pair.c0))) begin
+        fail($sformatf("link written on cell %h not held", lnk_pair.c0));
+      end
+      links[int'(lnk_pair.c0)] = lnk_next;
+    end
+    rff_link_pending = 0;
+    if (rff_valid && rff_ready) begin
+      if (!cell_state.exists(int'(rff_cell))) begin
+        fail($sformatf("free of cell %h not held", rff_cell));
+      end else if (cell_state[int'(rff_cell)] != CS_LANDED) begin
+        fail($sformatf("free of cell %h queued in H", rff_cell));
+      end
+      rff_link_pending = 1;
+      rff_link_value = links.exists(int'(rff_cell)) ? links[int'(rff_cell)] : '0;
+      cell_state.delete(int'(rff_cell));
+      links.delete(int'(rff_cell));
+      buf_data.delete(int'(rff_cell));
+      free_ids.push_back(int'(rff_cell));
+    end
+
+    // appends in queue order, checked cell by cell through the links
+    if (rfa_valid && rfa_ready) begin
+      check_append();
+    end
+
+    // admission
+    if (rsv_resp_valid) begin
+      reserve_pending = 0;
+    end
+    if (rfe_valid && rfe_ready) begin
+      admission_event();
+    end
+
+    // blocks
+    if (blk_done_valid) begin
+      int q;
+      q = int'(blk_done_qid);
+      if (q >= nq || abandon_done[q]) begin
+        fail($sformatf("block done for queue %0d", q));
+      end else begin
+        if (blk_done_cnt[q] >= written_cnt[q]) begin
+          fail($sformatf("block done of queue %0d past the written blocks", q));
+        end
+        blk_done_cnt[q]++;
+      end
+    end
+    if (free_valid && free_ready) begin
+      int blk;
+      blk = int'(free_blk);
+      if (!blk_of.exists(blk) || freed_blocks.exists(blk)) begin
+        fail($sformatf("free of block %0d", blk));
+      end else if (blk_of[blk].index >= blk_done_cnt[blk_of[blk].qid]) begin
+        fail($sformatf("block %0d freed out of order", blk));
+      end
+      freed_blocks[blk] = 1;
+    end
+
+    if (abandon_req_valid) begin
+      int q;
+      q = int'(abandon_req_qid);
+      if (q >= nq || hdr_err_times < 2) begin
+        fail($sformatf("abandon request for queue %0d", q));
+      end else if (!abandon_sent[q]) begin
+        abandon_sent[q] = 1;
+        abandon_pending.push_back(q);
+      end
+    end
+  endtask
+
+  function automatic void check_append();
+    int q;
+    int p;
+    pkt_t pk;
+    int first_cell;
+    pair_t pair;
+    int got;
+    q = int'(rfa.qid);
+    if (q >= nq || append_cnt[q] >= pkts[q].size()) begin
+      fail($sformatf("append for queue %0d past its packets", q));
+      return;
+    end
+    if (abandon_done[q]) begin
+      fail($sformatf("append for queue %0d after its abandon", q));
+    end
+    p = append_cnt[q];
+    pk = pkts[q][p];
+    first_cell = 0;
+    for (int i = 0; i < p; i++) begin
+      first_cell += pkts[q][i].cells;
+    end
+    if (int'(rfa.desc.cells) != pk.cells
+        || int'(rfa.desc.bytes) != 64 * (pk.cells - 1) + ((pk.last_bytes == 0) ? 64 : pk.last_bytes)
+        || rfa.desc.mark != pk.mark || rfa.desc.err != (pk.err || pkt_forced_err[q].exists(p))
+        || int'(rfa.desc.iclass) != pk.iclass || rfa.desc.charge != CHG_REFILL
+        || rfa.desc.lossless || rfa.desc.mcast || rfa.desc.class_last || rfa.spill) begin
+      fail($sformatf(
+           "queue %0d packet %0d: cells %0d bytes %0d mark %0d err %0d class %0d, expected %0d cells %0d last bytes mark %0d err %0d class %0d",
+           q, p, rfa.desc.cells, rfa.desc.bytes, rfa.desc.mark, rfa.desc.err, rfa.desc.iclass, pk.cells,
+           pk.last_bytes, pk.mark, pk.err || pkt_forced_err[q].exists(p), pk.iclass));
+    end
+    // walk the chain
+    pair = rfa.desc.head;
+    got = 0;
+    h_pkt_cells[q].push_back(pk.cells);
+    while (got < pk.cells) begin
+      cell_id_t ids[2];
+      int n;
+      n = pair.two ? 2 : 1;
+      ids[0] = pair.c0;
+      ids[1] = pair.c1;
+      if (got + n > pk.cells || (got + n < pk.cells && !pair.two)) begin
+        fail($sformatf("queue %0d packet %0d: pair shape %h at cell %0d", q, p, pair, got));
+        break;
+      end
+      for (int i = 0; i < n; i++) begin
+        int id;
+        id = int'(ids[i]);
+        if (!cell_state.exists(id) || cell_state[id] != CS_LANDED) begin
+          fail($sformatf("queue %0d packet %0d cell %0d: cell %h not landed", q, p, got, ids[i]));
+        end else begin
+          if (buf_data[id] !== cell_data[q][first_cell+got]) begin
+            fail($sformatf("queue %0d packet %0d cell %0d: data differs", q, p, got));
+          end
+          cell_state[id] = CS_IN_H;
+        end
+        h_cells_list[q].push_back(ids[i]);
+        got++;
+      end
+      if (got < pk.cells) begin
+        if (!links.exists(int'(pair.c0))) begin
+          fail($sformatf("queue %0d packet %0d: no link after cell %0d", q, p, got));
+          break;
+        end
+        pair = links[int'(pair.c0)];
+      end
+    end
+    append_cnt[q]++;
+    appended++;
+    h_cells[q] += pk.cells;
+    enq_evt_q.push_back(q);
+    enq_evt_h.push_back(h_cells[q]);
+  endfunction
+
+  function automatic void admission_event();
+    int q;
+    q = int'(rfe.qid);
+    case (rfe.kind)
+      RFE_RESERVE: begin
+        int r;
+        int limit;
+        r = int'(rfe.cells);
+        if (reserve_pending) begin
+          fail("two reservations in flight");
+        end
+        if (q >= nq || (r != 7 && r != 8)) begin
+          fail($sformatf("reservation of %0d cells for queue %0d", r, q));
+        end
+        limit = rfe.loan ? int'(pool_size) : int'(pool_size) - int'(LANDING_RESERVE);
+        reserve_answer = (r_pool + r <= limit) && !chance(refuse_pct);
+        if (rfe.loan) begin
+          loans++;
+        end
+        if (reserve_answer) begin
+          r_pool += r;
+          o_q[q] += r;
+        end
+        reserve_pending = 1;
+        if (debug) $display("%0d RESERVE q %0d r %0d ok %0d", cycle, q, r, reserve_answer);
+      end
+      RFE_CLASS: begin
+        int k;
+        k = int'(rfe.iclass);
+        cls_acc[q][k] = cls_acc[q].exists(k) ? cls_acc[q][k] + int'(rfe.landed) : int'(rfe.landed);
+      end
+      RFE_COMMIT: begin
+        burst_exp_t be;
+        int freed;
+        if (burst_cnt[q] >= bursts_exp[q].size()) begin
+          fail($sformatf("commit for queue %0d past its bursts", q));
+          return;
+        end
+        be = bursts_exp[q][burst_cnt[q]];
+        if (debug) $display("%0d COMMIT q %0d burst %0d", cycle, q, burst_cnt[q]);
+        freed = int'(rfe.cells);
+        if (freed != be.r - be.m || int'(rfe.landed) != be.m || int'(rfe.pkts) != be.a) begin
+          fail($sformatf(
+               "queue %0d burst %0d commit: freed %0d landed %0d packets %0d, expected %0d %0d %0d",
+               q, burst_cnt[q], freed, rfe.landed, rfe.pkts, be.r - be.m, be.m, be.a));
+        end
+        foreach (be.by_class[k]) begin
+          if (!cls_acc[q].exists(k) || cls_acc[q][k] != be.by_class[k]) begin
+            fail($sformatf("queue %0d burst %0d: class %0d release %0d, expected %0d", q,
+                           burst_cnt[q], k, cls_acc[q].exists(k) ? cls_acc[q][k] : 0,
+                           be.by_class[k]));
+          end
+        end
+        if (cls_acc[q].size() != be.by_class.size()) begin
+          fail($sformatf("queue %0d burst %0d: class release of a class not in the burst", q,
+                         burst_cnt[q]));
+        end
+        cls_acc[q].delete();
+        burst_cnt[q]++;
+        r_pool -= freed;
+        o_q[q] -= freed;
+      end
+      RFE_ABANDON: begin
+        if (q >= nq || !abandoned[q]) begin
+          fail($sformatf("abandon event for queue %0d", q));
+        end
+        r_pool -= int'(rfe.big);
+        o_q[q] -= int'(rfe.big);
+        abandon_done[q] = 1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // stimulus
+  task automatic drive();
+    refill_used <= cell_cnt_t'(r_pool);
+    qcfg <= '0;
+    qcfg.refill_target <= 16'(target);
+
+    // spill engine: the segment start, then each block written with a gap
+    seg_start_valid <= 1'b0;
+    blk_written_valid <= 1'b0;
+    abandon_valid <= 1'b0;
+    if (abandon_pending.size() != 0 && chance(30)) begin
+      int q;
+      q = abandon_pending.pop_front();
+      abandon_valid <= 1'b1;
+      abandon_qid <= qid_t'(q);
+      abandoned[q] = 1;
+    end else if (abandon_at >= 0 && cycle == abandon_at && !abandoned[abandon_q]) begin
+      abandon_valid <= 1'b1;
+      abandon_qid <= qid_t'(abandon_q);
+      abandoned[abandon_q] = 1;
+      abandon_sent[abandon_q] = 1;
+    end else if (cycle >= start_cycle) begin
+      for (int q = 0; q < nq; q++) begin
+        if (abandoned[q]) begin
+          continue;
+        end
+        if (!seg_sent[q]) begin
+          seg_start_valid <= 1'b1;
+          seg_start.qid <= qid_t'(q);
+          for (int i = 0; i < BLK_AHEAD; i++) begin
+            seg_start.blocks[i] <= dram_blk_t'((i < blocks[q].size()) ? blocks[q][i] : 1000000 + i);
+          end
+          seg_sent[q] = 1;
+          written_at[q] = cycle + 8;
+          break;
+        end
+        if (written_cnt[q] < blocks[q].size() && cycle >= written_at[q]) begin
+          blk_written_valid <= 1'b1;
+          blk_written_qid <= qid_t'(q);
+          written_cnt[q]++;
+          written_at[q] = cycle + $urandom_range(40, 4);
+          break;
+        end
+      end
+    end
+
+    // arbiter
+    grant_valid <= 1'b0;
+    if (!grant_out && chance(70)) begin
+      int cand[$];
+      for (int q = 0; q < nq; q++) begin
+        if (rf_work[q]) begin
+          cand.push_back(q);
+        end
+      end
+      if (cand.size() != 0) begin
+        grant_valid <= 1'b1;
+        grant_qid <= qid_t'(cand[$urandom_range(cand.size()-1)]);
+        grant_out = 1;
+        grants++;
+      end
+    end
+
+    // admission
+    rsv_resp_valid <= 1'b0;
+    if (rfe_valid && rfe_ready && rfe.kind == RFE_RESERVE) begin
+      rsv_resp_valid <= 1'b1;
+      rsv_ok <= reserve_answer;
+    end
+    rfe_ready <= chance(ready_pct);
+
+    // read slave: a beat of any ID whose burst is due, beats of IDs interleaved
+    if (!(r_valid && !r_ready)) begin
+      int ids[$];
+      r_valid <= 1'b0;
+      foreach (rd_q[id]) begin
+        if (rd_q[id].size() != 0 && rd_q[id][0].due <= cycle) begin
+          ids.push_back(id);
+        end
+      end
+      if (ids.size() != 0 && chance(75)) begin
+        int id;
+        rd_burst_t rb;
+        longint addr;
+        bit bad;
+        id = ids[$urandom_range(ids.size()-1)];
+        rb = rd_q[id][0];
+        addr = longint'(rb.addr) + 64 * rb.beat;
+        bad = 0;
+        if ((addr - longint'(DRAM_BASE)) % 2048 == 0) begin
+          int blk;
+          blk = int'((addr - longint'(DRAM_BASE)) / 2048);
+          if (hdr_fail_left.exists(blk) && hdr_fail_left[blk] > 0) begin
+            hdr_fail_left[blk]--;
+            bad = 1;
+          end
+        end else if (beat_err.exists(addr)) begin
+          bad = 1;
+        end
+        r_valid <= 1'b1;
+        r_id <= AXI_ID_W'(id);
+        r_data <= mem.exists(addr) ? mem[addr] : '0;
+        r_resp <= bad ? 2'b10 : 2'b00;
+        r_last <= (rb.beat == 7);
+      end
+    end
+    ar_ready <= chance(ready_pct);
+
+    // cell buffer
+    rfw_cell <= rfw_pending ? rfw_pending_cell : cell_id_t'($urandom());
+    rfw_ready <= chance(ready_pct);
+    lnk_ready <= chance(ready_pct);
+    rff_ready <= chance(ready_pct);
+    rff_next_valid <= rff_link_pending;
+    rff_next <= rff_link_value;
+    free_ready <= chance(ready_pct);
+
+    // queue manager: appends, events and launches
+    rfa_ready <= chance(ready_pct);
+    evt_enq_valid <= 1'b0;
+    if (enq_evt_q.size() != 0) begin
+      evt_enq_valid <= 1'b1;
+      evt_enq <= '0;
+      evt_enq.qid <= qid_t'(enq_evt_q.pop_front());
+      evt_enq.h_cells <= cell_cnt_t'(enq_evt_h.pop_front());
+    end
+    evt_deq_valid <= 1'b0;
+    if (chance(launch_pct)) begin
+      int q;
+      q = $urandom_range(nq - 1);
+      if (h_pkt_cells[q].size() != 0) begin
+        int n;
+        n = h_pkt_cells[q].pop_front();
+        for (int i = 0; i < n; i++) begin
+          cell_id_t id;
+          id = h_cells_list[q].pop_front();
+          cell_state.delete(int'(id));
+          links.delete(int'(id));
+          buf_data.delete(int'(id));
+          free_ids.push_back(int'(id));
+        end
+        h_cells[q] -= n;
+        r_pool -= n;
+        o_q[q] -= n;
+        evt_deq_valid <= 1'b1;
+        evt_deq <= '0;
+        evt_deq.qid <= qid_t'(q);
+        evt_deq.h_cells <= cell_cnt_t'(h_cells[q]);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    observe();
+    drive();
+  end
+
+  function automatic bit all_done();
+    for (int q = 0; q < nq; q++) begin
+      if (abandoned[q]) begin
+        if (!abandon_done[q] || h_pkt_cells[q].size() != 0) begin
+          return 0;
+        end
+      end else if (append_cnt[q] != pkts[q].size() || blk_done_cnt[q] != blocks[q].size()
+                   || h_pkt_cells[q].size() != 0) begin
+        return 0;
+      end
+    end
+    return freed_blocks.size() == expected_frees();
+  endfunction
+
+  function automatic int expected_frees();
+    int n;
+    n = 0;
+    for (int q = 0; q < nq; q++) begin
+      n += abandoned[q] ? blk_done_cnt[q] : blocks[q].size();
+    end
+    return n;
+  endfunction
+
+  task automatic run_until_done(int limit);
+    int waited;
+    waited = 0;
+    while (!all_done() && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (50) @(posedge clk);
+    if (!all_done()) begin
+      for (int q = 0; q < nq; q++) begin
+        $display("queue %0d: written %0d/%0d done %0d appended %0d/%0d bursts %0d in H %0d abandoned %0d",
+                 q, written_cnt[q], blocks[q].size(), blk_done_cnt[q], append_cnt[q],
+                 pkts[q].size(), burst_cnt[q], h_pkt_cells[q].size(), abandoned[q]);
+      end
+      fail("traffic did not complete");
+    end
+  endtask
+
+  // every counter back to zero, every cell and block returned
+  task automatic final_checks();
+    if (r_pool != 0) begin
+      fail($sformatf("refill pool holds %0d cells at the end", r_pool));
+    end
+    for (int q = 0; q < nq; q++) begin
+      if (o_q[q] != 0) begin
+        fail($sformatf("queue %0d holds %0d cells at the end", q, o_q[q]));
+      end
+    end
+    if (cell_state.size() != 0) begin
+      fail($sformatf("%0d cells never freed", cell_state.size()));
+    end
+    if (rresp_pulses < rresp_expected) begin
+      fail($sformatf("%0d read error pulses, at least %0d expected", rresp_pulses, rresp_expected));
+    end
+  endtask
+
+  task automatic reset_dut(int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    reset_models();
+    for (int q = 0; q < NQ_MAX; q++) begin
+      abandon_done[q] = 0;
+    end
+    abandon_pending.delete();
+    rst_n <= 1'b1;
+    start_cycle = cycle + 1100;
+  endtask
+
+  function automatic void defaults();
+    nq = 4;
+    pkts_per_q = 40;
+    cells_min = 1;
+    cells_max = 20;
+    short_blocks = 0;
+    lat_min = 10;
+    lat_max = 40;
+    ready_pct = 80;
+    launch_pct = 30;
+    refuse_pct = 0;
+    target = 400;
+    data_err_pct = 0;
+    hdr_err_blocks = 0;
+    hdr_err_times = 0;
+    abandon_at = -1;
+    start_cycle = 1 << 30;
+    abandon_q = 0;
+    pool_size = 17'd4000;
+  endfunction
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    grants = 0;
+    used_grants = 0;
+    appended = 0;
+    loans = 0;
+    rst_n = 1'b0;
+    glb_cfg = '0;
+    glb_cfg.dram_base = DRAM_BASE;
+    seg_start_valid = 1'b0;
+    blk_written_valid = 1'b0;
+    abandon_valid = 1'b0;
+    grant_valid = 1'b0;
+    evt_enq_valid = 1'b0;
+    evt_deq_valid = 1'b0;
+    r_valid = 1'b0;
+    rsv_resp_valid = 1'b0;
+    rff_next_valid = 1'b0;
+    defaults();
+    debug = $test$plusargs("DEBUG");
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "basic";
+    end
+    case (test_name)
+      "basic": begin
+        nq = 2;
+        pkts_per_q = 30;
+        lat_min = 4;
+        lat_max = 8;
+      end
+      "ooo_random": begin
+        nq = 8;
+        pkts_per_q = 40;
+        cells_max = 40;
+        lat_min = 1;
+        lat_max = 120;
+        ready_pct = 60;
+        refuse_pct = 10;
+        target = 200;
+      end
+      "short_blocks": begin
+        short_blocks = 1;
+        cells_max = 60;
+        nq = 4;
+      end
+      "header_error": begin
+        nq = 4;
+        hdr_err_blocks = 3;
+        hdr_err_times = 1;
+      end
+      "header_abandon": begin
+        nq = 4;
+        hdr_err_blocks = 1;
+        hdr_err_times = 2;
+        cells_max = 60;
+      end
+      "data_error": begin
+        data_err_pct = 4;
+        nq = 4;
+      end
+      "loan": begin
+        nq = 6;
+        pkts_per_q = 6;
+        cells_min = 120;
+        cells_max = 144;
+        pool_size = 17'd288;
+        launch_pct = 20;
+        lat_min = 20;
+        lat_max = 200;
+        target = 2000;
+      end
+      "abandon_mid_flight": begin
+        nq = 4;
+        cells_max = 80;
+        abandon_at = 2600;
+        abandon_q = 1;
+        lat_min = 30;
+        lat_max = 150;
+      end
+      "reset_mid": begin
+        nq = 4;
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+      end
+    endcase
+    $display("tb_refill: test %s", test_name);
+    reset_models();
+    build_all();
+    for (int q = 0; q < NQ_MAX; q++) begin
+      abandon_done[q] = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    start_cycle = cycle + 1100;
+    if (test_name == "reset_mid") begin
+      repeat (2500) @(posedge clk);
+      reset_dut(3);
+      build_all();
+    end
+    if (hdr_err_times == 1) begin
+      rresp_expected = hdr_err_blocks;
+    end
+    run_until_done(400000);
+    final_checks();
+    $display("tb_refill: %0d packets appended, %0d grants, %0d used, %0d loan reservations, %0d read error pulses",
+             appended, grants, used_grants, loans, rresp_pulses);
+    if (errors != 0) begin
+      $error("tb_refill: %0d errors", errors);
+      $fatal(1, "tb_refill: FAIL");
+    end
+    $display("tb_refill: PASS %s at cycle %0d", test_name, cycle);
+    $finish;
+  end
+
+endmodule

@@ -105,7 +105,7 @@ module sht_refill
   rd_tag_t next_tag_r[NT];
   logic [NT-1:0] next_valid_r;
   logic [NT-1:0] is_head_r;
-  logic [3:0] beats_left_r[NT];
+  logic [4:0] beats_left_r[NT];
   logic [DRAM_BURST_BEATS-1:0] landed_r[NT];
   logic [NT-1:0] hdr_ok_r;
   logic [NT-1:0] flushed_r;
@@ -389,10 +389,10 @@ module sht_refill
       end
     end else begin
       for (int t = 0; t < NT; t++) begin
-        logic [3:0] beats;
+        logic [4:0] beats;
         beats = beats_left_r[t];
         if (retry && retry_tag == rd_tag_t'(t)) begin
-          beats = beats + 4'(DRAM_BURST_BEATS);
+          beats = beats + 5'(DRAM_BURST_BEATS);
         end
         if (pop_done && pop_done_tag == rd_tag_t'(t)) begin
           beats = beats - 1'b1;
@@ -435,7 +435,7 @@ module sht_refill
       end
       if (issue_valid) begin
         busy_r[issue.tag] <= 1'b1;
-        beats_left_r[issue.tag] <= 4'(DRAM_BURST_BEATS);
+        beats_left_r[issue.tag] <= 5'(DRAM_BURST_BEATS);
         landed_r[issue.tag] <= '0;
         hdr_ok_r[issue.tag] <= 1'b0;
         flushed_r[issue.tag] <= 1'b0;

@@ -431,7 +431,8 @@ module sht_refill_commit
           cells: (burst_r == '0) ? 4'd7 : 4'd8,
           ahead_valid: ahead_valid_r,
           ahead_blk: ahead_blk_r,
-          eop_seen: eop_seen_r
+          eop_seen: eop_seen_r,
+          open_after: cs_r.open
       };
 
   sht_fifo #(

@@ -57,6 +57,7 @@ package sht_refill_pkg;
     logic ahead_valid;
     dram_blk_t ahead_blk;
     logic eop_seen;
+    logic open_after;
   } done_t;
 
   // burst handed to the tag table and the read address queue

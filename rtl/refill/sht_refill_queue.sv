@@ -337,7 +337,7 @@ module sht_refill_queue
   assign want_loan = holder_here || (!fits_ordinary && may_borrow);
   assign can_issue = cur.active && (cur.bursts < NB_W'(REFILL_BURSTS_MAX)) && below && i_tag_free
       && i_ar_room && ((cur.burst != '0) || ((cur.ring_count != '0) && (cur.written != '0)))
-      && (holder_here || fits_ordinary || may_borrow);
+      && (holder_here ? (cur.bursts == '0) : (fits_ordinary || may_borrow));
 
   always_comb begin
     nxt = cur;
@@ -448,7 +448,8 @@ module sht_refill_queue
       holder_valid_r <= 1'b1;
       holder_qid_r   <= s1_qid_r;
     end else if (s1_valid_r && holder_here
-        && ((s1_kind_r == QOP_DONE && s1_done_r.eop_seen) || s1_kind_r == QOP_ABANDON)) begin
+        && ((s1_kind_r == QOP_DONE && s1_done_r.eop_seen && !s1_done_r.open_after)
+        || s1_kind_r == QOP_ABANDON)) begin
       holder_valid_r <= 1'b0;
     end
   end

@@ -33,6 +33,7 @@ module tb_refill;
     logic [AXI_ADDR_W-1:0] addr;
     longint due;
     int beat;
+    bit bad;
   } rd_burst_t;
 
   logic clk;
@@ -253,6 +254,7 @@ module tb_refill;
 
   int abandon_pending[$];
   longint start_cycle;
+  int abandon_big;
   bit debug;
   bit abandon_done[NQ_MAX];
 
@@ -367,7 +369,8 @@ module tb_refill;
             be.m++;
             e = hdr[15*s+17+:15];
             be.a += e[0];
-            be.by_class[int'(e[14:9])] = be.by_class.exists(int'(e[14:9])) ? be.by_class[int'(e[14:9])] + 1 : 1;
+            be.by_class[int'(e[14:9])] = be.by_class.exists(int'(e[14:9])) ?
+                be.by_class[int'(e[14:9])] + 1 : 1;
           end
         end
         bursts_exp[q].push_back(be);
@@ -427,7 +430,7 @@ module tb_refill;
     enq_evt_q.delete();
     enq_evt_h.delete();
     freed_blocks.delete();
-    rresp_pulses = 0;
+    rresp_pulses   = 0;
     rresp_expected = 0;
   endfunction
 
@@ -462,26 +465,44 @@ module tb_refill;
       rd_burst_t rb;
       off = longint'(ar_addr) - longint'(DRAM_BASE);
       blk = int'(off / 2048);
-      j = int'((off % 2048) / 512);
+      j   = int'((off % 2048) / 512);
       if (off % 512 != 0 || !blk_of.exists(blk)) begin
         fail($sformatf("read of address %h outside the segments", ar_addr));
       end else if (blk_of[blk].index >= written_cnt[blk_of[blk].qid]) begin
-        fail($sformatf("read of block %0d of queue %0d before it was written", blk, blk_of[blk].qid));
+        fail($sformatf("read of block %0d of queue %0d before it was written", blk, blk_of[blk].qid
+             ));
       end
       if (ar_id >= 64) begin
         fail($sformatf("read ID %0d", ar_id));
       end
-      if (debug) $display("%0d AR id %0d blk %0d burst %0d q %0d", cycle, ar_id, blk, j, blk_of.exists(blk) ? blk_of[blk].qid : -1);
-      rb.id = ar_id;
+      if (debug)
+        $display(
+            "%0d AR id %0d blk %0d burst %0d q %0d",
+            cycle,
+            ar_id,
+            blk,
+            j,
+            blk_of.exists(
+                blk
+            ) ? blk_of[blk].qid : -1
+        );
+      rb.id   = ar_id;
       rb.addr = ar_addr;
-      rb.due = cycle + $urandom_range(lat_max, lat_min);
+      rb.due  = cycle + $urandom_range(lat_max, lat_min);
       rb.beat = 0;
+      rb.bad = 0;
       rd_q[int'(ar_id)].push_back(rb);
     end
 
     if (r_valid && r_ready) begin
       rd_q[int'(r_id)][0].beat++;
+      if (r_resp != 2'b00) begin
+        rd_q[int'(r_id)][0].bad = 1;
+      end
       if (rd_q[int'(r_id)][0].beat == 8) begin
+        if (rd_q[int'(r_id)][0].bad) begin
+          rresp_expected++;
+        end
         void'(rd_q[int'(r_id)].pop_front());
       end
       beat_held = 0;
@@ -499,7 +520,7 @@ module tb_refill;
       int id;
       id = free_ids.pop_front();
       if (rfw_mate_valid) begin
-        if (cell_id_t'(id).bank == rfw_mate.bank) begin
+        if (id / BANK_ROWS == int'(rfw_mate.bank)) begin
           free_ids.push_back(id);
           id = free_ids.pop_front();
         end
@@ -523,7 +544,7 @@ module tb_refill;
         fail($sformatf("free of cell %h queued in H", rff_cell));
       end
       rff_link_pending = 1;
-      rff_link_value = links.exists(int'(rff_cell)) ? links[int'(rff_cell)] : '0;
+      rff_link_value   = links.exists(int'(rff_cell)) ? links[int'(rff_cell)] : '0;
       cell_state.delete(int'(rff_cell));
       links.delete(int'(rff_cell));
       buf_data.delete(int'(rff_cell));
@@ -602,17 +623,31 @@ module tb_refill;
     end
     if (int'(rfa.desc.cells) != pk.cells
         || int'(rfa.desc.bytes) != 64 * (pk.cells - 1) + ((pk.last_bytes == 0) ? 64 : pk.last_bytes)
-        || rfa.desc.mark != pk.mark || rfa.desc.err != (pk.err || pkt_forced_err[q].exists(p))
-        || int'(rfa.desc.iclass) != pk.iclass || rfa.desc.charge != CHG_REFILL
-        || rfa.desc.lossless || rfa.desc.mcast || rfa.desc.class_last || rfa.spill) begin
+        || rfa.desc.mark != pk.mark || rfa.desc.err != (pk.err || pkt_forced_err[q].exists(
+            p
+        )) || int'(rfa.desc.iclass) != pk.iclass || rfa.desc.charge != CHG_REFILL ||
+            rfa.desc.lossless || rfa.desc.mcast || rfa.desc.class_last || rfa.spill) begin
       fail($sformatf(
            "queue %0d packet %0d: cells %0d bytes %0d mark %0d err %0d class %0d, expected %0d cells %0d last bytes mark %0d err %0d class %0d",
-           q, p, rfa.desc.cells, rfa.desc.bytes, rfa.desc.mark, rfa.desc.err, rfa.desc.iclass, pk.cells,
-           pk.last_bytes, pk.mark, pk.err || pkt_forced_err[q].exists(p), pk.iclass));
+           q,
+           p,
+           rfa.desc.cells,
+           rfa.desc.bytes,
+           rfa.desc.mark,
+           rfa.desc.err,
+           rfa.desc.iclass,
+           pk.cells,
+           pk.last_bytes,
+           pk.mark,
+           pk.err || pkt_forced_err[q].exists(
+               p
+           ),
+           pk.iclass
+           ));
     end
     // walk the chain
     pair = rfa.desc.head;
-    got = 0;
+    got  = 0;
     h_pkt_cells[q].push_back(pk.cells);
     while (got < pk.cells) begin
       cell_id_t ids[2];
@@ -697,18 +732,33 @@ module tb_refill;
         if (freed != be.r - be.m || int'(rfe.landed) != be.m || int'(rfe.pkts) != be.a) begin
           fail($sformatf(
                "queue %0d burst %0d commit: freed %0d landed %0d packets %0d, expected %0d %0d %0d",
-               q, burst_cnt[q], freed, rfe.landed, rfe.pkts, be.r - be.m, be.m, be.a));
+               q,
+               burst_cnt[q],
+               freed,
+               rfe.landed,
+               rfe.pkts,
+               be.r - be.m,
+               be.m,
+               be.a
+               ));
         end
         foreach (be.by_class[k]) begin
           if (!cls_acc[q].exists(k) || cls_acc[q][k] != be.by_class[k]) begin
-            fail($sformatf("queue %0d burst %0d: class %0d release %0d, expected %0d", q,
-                           burst_cnt[q], k, cls_acc[q].exists(k) ? cls_acc[q][k] : 0,
-                           be.by_class[k]));
+            fail($sformatf(
+                 "queue %0d burst %0d: class %0d release %0d, expected %0d",
+                 q,
+                 burst_cnt[q],
+                 k,
+                 cls_acc[q].exists(
+                     k
+                 ) ? cls_acc[q][k] : 0,
+                 be.by_class[k]
+                 ));
           end
         end
         if (cls_acc[q].size() != be.by_class.size()) begin
-          fail($sformatf("queue %0d burst %0d: class release of a class not in the burst", q,
-                         burst_cnt[q]));
+          fail($sformatf(
+               "queue %0d burst %0d: class release of a class not in the burst", q, burst_cnt[q]));
         end
         cls_acc[q].delete();
         burst_cnt[q]++;
@@ -719,6 +769,12 @@ module tb_refill;
         if (q >= nq || !abandoned[q]) begin
           fail($sformatf("abandon event for queue %0d", q));
         end
+        // everything of the queue outside H is released
+        if (int'(rfe.big) != o_q[q] - h_cells[q]) begin
+          fail($sformatf("queue %0d abandon releases %0d cells, %0d held outside H", q, rfe.big,
+                         o_q[q] - h_cells[q]));
+        end
+        abandon_big += int'(rfe.big);
         r_pool -= int'(rfe.big);
         o_q[q] -= int'(rfe.big);
         abandon_done[q] = 1;
@@ -729,6 +785,19 @@ module tb_refill;
 
   // stimulus
   task automatic drive();
+    // the neighbours are reset with the unit
+    if (!rst_n) begin
+      seg_start_valid <= 1'b0;
+      blk_written_valid <= 1'b0;
+      abandon_valid <= 1'b0;
+      grant_valid <= 1'b0;
+      rsv_resp_valid <= 1'b0;
+      r_valid <= 1'b0;
+      rff_next_valid <= 1'b0;
+      evt_enq_valid <= 1'b0;
+      evt_deq_valid <= 1'b0;
+      return;
+    end
     refill_used <= cell_cnt_t'(r_pool);
     qcfg <= '0;
     qcfg.refill_target <= 16'(target);
@@ -741,11 +810,11 @@ module tb_refill;
       int q;
       q = abandon_pending.pop_front();
       abandon_valid <= 1'b1;
-      abandon_qid <= qid_t'(q);
+      abandon_qid   <= qid_t'(q);
       abandoned[q] = 1;
     end else if (abandon_at >= 0 && cycle == abandon_at && !abandoned[abandon_q]) begin
       abandon_valid <= 1'b1;
-      abandon_qid <= qid_t'(abandon_q);
+      abandon_qid   <= qid_t'(abandon_q);
       abandoned[abandon_q] = 1;
       abandon_sent[abandon_q] = 1;
     end else if (cycle >= start_cycle) begin
@@ -755,17 +824,17 @@ module tb_refill;
         end
         if (!seg_sent[q]) begin
           seg_start_valid <= 1'b1;
-          seg_start.qid <= qid_t'(q);
+          seg_start.qid   <= qid_t'(q);
           for (int i = 0; i < BLK_AHEAD; i++) begin
             seg_start.blocks[i] <= dram_blk_t'((i < blocks[q].size()) ? blocks[q][i] : 1000000 + i);
           end
-          seg_sent[q] = 1;
+          seg_sent[q]   = 1;
           written_at[q] = cycle + 8;
           break;
         end
         if (written_cnt[q] < blocks[q].size() && cycle >= written_at[q]) begin
           blk_written_valid <= 1'b1;
-          blk_written_qid <= qid_t'(q);
+          blk_written_qid   <= qid_t'(q);
           written_cnt[q]++;
           written_at[q] = cycle + $urandom_range(40, 4);
           break;
@@ -784,7 +853,7 @@ module tb_refill;
       end
       if (cand.size() != 0) begin
         grant_valid <= 1'b1;
-        grant_qid <= qid_t'(cand[$urandom_range(cand.size()-1)]);
+        grant_qid   <= qid_t'(cand[$urandom_range(cand.size()-1)]);
         grant_out = 1;
         grants++;
       end
@@ -812,10 +881,10 @@ module tb_refill;
         rd_burst_t rb;
         longint addr;
         bit bad;
-        id = ids[$urandom_range(ids.size()-1)];
-        rb = rd_q[id][0];
+        id   = ids[$urandom_range(ids.size()-1)];
+        rb   = rd_q[id][0];
         addr = longint'(rb.addr) + 64 * rb.beat;
-        bad = 0;
+        bad  = 0;
         if ((addr - longint'(DRAM_BASE)) % 2048 == 0) begin
           int blk;
           blk = int'((addr - longint'(DRAM_BASE)) / 2048);
@@ -918,9 +987,10 @@ module tb_refill;
     repeat (50) @(posedge clk);
     if (!all_done()) begin
       for (int q = 0; q < nq; q++) begin
-        $display("queue %0d: written %0d/%0d done %0d appended %0d/%0d bursts %0d in H %0d abandoned %0d",
-                 q, written_cnt[q], blocks[q].size(), blk_done_cnt[q], append_cnt[q],
-                 pkts[q].size(), burst_cnt[q], h_pkt_cells[q].size(), abandoned[q]);
+        $display(
+            "queue %0d: written %0d/%0d done %0d appended %0d/%0d bursts %0d in H %0d abandoned %0d",
+            q, written_cnt[q], blocks[q].size(), blk_done_cnt[q], append_cnt[q], pkts[q].size(),
+            burst_cnt[q], h_pkt_cells[q].size(), abandoned[q]);
       end
       fail("traffic did not complete");
     end
@@ -939,8 +1009,14 @@ module tb_refill;
     if (cell_state.size() != 0) begin
       fail($sformatf("%0d cells never freed", cell_state.size()));
     end
-    if (rresp_pulses < rresp_expected) begin
-      fail($sformatf("%0d read error pulses, at least %0d expected", rresp_pulses, rresp_expected));
+    if (rresp_pulses != rresp_expected) begin
+      fail($sformatf("%0d read error pulses, %0d bursts with an error", rresp_pulses, rresp_expected));
+    end
+    if (test_name == "loan" && loans == 0) begin
+      fail("no reservation was made under the loan");
+    end
+    if ((test_name == "abandon_mid_flight" || test_name == "header_abandon") && abandon_big == 0) begin
+      fail("the abandon released no cells, nothing was in flight");
     end
   endtask
 
@@ -984,6 +1060,7 @@ module tb_refill;
     used_grants = 0;
     appended = 0;
     loans = 0;
+    abandon_big = 0;
     rst_n = 1'b0;
     glb_cfg = '0;
     glb_cfg.dram_base = DRAM_BASE;
@@ -1078,13 +1155,11 @@ module tb_refill;
       reset_dut(3);
       build_all();
     end
-    if (hdr_err_times == 1) begin
-      rresp_expected = hdr_err_blocks;
-    end
     run_until_done(400000);
     final_checks();
-    $display("tb_refill: %0d packets appended, %0d grants, %0d used, %0d loan reservations, %0d read error pulses",
-             appended, grants, used_grants, loans, rresp_pulses);
+    $display(
+        "tb_refill: %0d packets appended, %0d grants, %0d used, %0d loan reservations, %0d read error pulses",
+        appended, grants, used_grants, loans, rresp_pulses);
     if (errors != 0) begin
       $error("tb_refill: %0d errors", errors);
       $fatal(1, "tb_refill: FAIL");

@@ -11,4 +11,5 @@ ram/sht_ram_1r1w.sv
 -F sched/sched.f
 -F deq/deq.f
 -F spill/spill.f
+-F refill/refill.f
 sht_top.sv

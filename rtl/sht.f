@@ -10,4 +10,5 @@ ram/sht_ram_1r1w.sv
 -F qm/qm.f
 -F sched/sched.f
 -F deq/deq.f
+-F dram/dram.f
 sht_top.sv

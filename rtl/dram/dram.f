@@ -1,0 +1,1 @@
+sht_dram_blk.sv

@@ -12,4 +12,5 @@ ram/sht_ram_1r1w.sv
 -F deq/deq.f
 -F spill/spill.f
 -F refill/refill.f
+-F dram/dram.f
 sht_top.sv

@@ -107,6 +107,10 @@ module sht_top
   logic cnt_rd_resp_valid;
   cell_cnt_t cnt_rd_onchip;
   cell_cnt_t cnt_rd_min;
+  cell_cnt_t cnt_rd_dram;
+  cell_cnt_t dram_cells_class[NUM_ICLASS];
+  logic dram_lost;
+  logic dram_lost_set;
   logic drop_valid;
   qid_t drop_qid;
   logic drop_lossless;
@@ -168,6 +172,25 @@ module sht_top
   qid_t pkt_qid;
   pkt_bytes_t pkt_bytes;
 
+  // migration nets, idle until spill, refill and the dram master are built
+  logic rfe_valid;
+  rf_evt_t rfe;
+  logic occ_rd_valid;
+  qid_t occ_rd_qid;
+  logic [1:0] bresp_err;
+  logic [1:0] rresp_err;
+  logic dram_pool_empty;
+  logic [8:0] dram_lost_blocks;
+
+  assign rfe_valid = 1'b0;
+  assign rfe = '0;
+  assign occ_rd_valid = 1'b0;
+  assign occ_rd_qid = '0;
+  assign bresp_err = '0;
+  assign rresp_err = '0;
+  assign dram_pool_empty = 1'b0;
+  assign dram_lost_blocks = '0;
+
   sht_regs u_regs (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -208,24 +231,27 @@ module sht_top
       .i_qid_err          (qid_err),
       .i_mcast_discard    (mcast_discard),
       .i_lossless_drop    (drop_valid && drop_lossless),
-      .i_bresp_err        (1'b0),
-      .i_rresp_err        (1'b0),
-      .i_dram_pool_empty  (1'b0),
-      .i_dram_lost        (1'b0),
-      .i_dram_lost_block  (1'b0),
+      .i_bresp_err        (bresp_err),
+      .i_rresp_err        (rresp_err),
+      .i_dram_pool_empty  (dram_pool_empty),
+      .i_dram_lost        (dram_lost),
+      .i_dram_lost_set    (dram_lost_set),
+      .i_dram_lost_blocks (dram_lost_blocks),
       .i_watermark        (1'b0),
+      .i_counter_wrap     (1'b0),
       .o_cnt_rd_valid     (cnt_rd_valid),
       .o_cnt_rd_qid       (cnt_rd_qid),
       .i_cnt_rd_ready     (cnt_rd_ready),
       .i_cnt_rd_resp_valid(cnt_rd_resp_valid),
       .i_cnt_rd_onchip    (cnt_rd_onchip),
       .i_cnt_rd_min       (cnt_rd_min),
+      .i_cnt_rd_dram      (cnt_rd_dram),
       .o_qstat_rd_valid   (qstat_rd_valid),
       .o_qstat_rd_qid     (qstat_rd_qid),
       .i_qstat_rd_valid   (qstat_resp_valid),
       .i_qstat_rd_pkts    (qstat_pkts),
       .i_qstat_rd_state   (qstat_state),
-      .i_dram_cells_class ('{default: '0})
+      .i_dram_cells_class (dram_cells_class)
   );
 
   sht_ingress u_ingress (
@@ -284,6 +310,20 @@ module sht_top
       .i_rel_misc_valid   (ing_rel_valid),
       .i_rel_misc         (ing_rel),
       .o_rel_misc_ready   (ing_rel_ready),
+      .i_rfe_valid        (rfe_valid),
+      .o_rfe_ready        (),
+      .i_rfe              (rfe),
+      .o_rsv_resp_valid   (),
+      .o_rsv_ok           (),
+      .i_occ_rd_valid     (occ_rd_valid),
+      .i_occ_rd_qid       (occ_rd_qid),
+      .o_occ_rd_ready     (),
+      .o_occ_resp_valid   (),
+      .o_occ_onchip       (),
+      .o_occ_dram         (),
+      .o_dram_cells_class (dram_cells_class),
+      .o_dram_lost        (dram_lost),
+      .o_dram_lost_set    (dram_lost_set),
       .o_xoff             (xoff),
       .o_pool_used        (pool_used),
       .o_refill_used      (refill_used),
@@ -296,6 +336,7 @@ module sht_top
       .o_cnt_rd_resp_valid(cnt_rd_resp_valid),
       .o_cnt_rd_onchip    (cnt_rd_onchip),
       .o_cnt_rd_min       (cnt_rd_min),
+      .o_cnt_rd_dram      (cnt_rd_dram),
       .o_drop_valid       (drop_valid),
       .o_drop_qid         (drop_qid),
       .o_drop_lossless    (drop_lossless),
@@ -425,7 +466,7 @@ module sht_top
   for (genvar r = 0; r < NUM_QCFG_RD; r++) begin : g_qcfg_idle
     if (r != QRD_ADMIT) begin : g_idle
       assign qcfg_rd_valid[r] = 1'b0;
-      assign qcfg_rd_qid[r] = '0;
+      assign qcfg_rd_qid[r]   = '0;
     end
   end
 

@@ -3,4 +3,5 @@ sht_admit_rules.sv
 sht_admit_qcnt.sv
 sht_admit_flops.sv
 sht_admit_wred.sv
+sht_admit_dram.sv
 sht_admit.sv

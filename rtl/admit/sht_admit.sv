@@ -21,6 +21,20 @@ module sht_admit
     input  logic                         i_rel_misc_valid,
     input  adm_rel_t                     i_rel_misc,
     output logic                         o_rel_misc_ready,
+    input  logic                         i_rfe_valid,
+    output logic                         o_rfe_ready,
+    input  rf_evt_t                      i_rfe,
+    output logic                         o_rsv_resp_valid,
+    output logic                         o_rsv_ok,
+    input  logic                         i_occ_rd_valid,
+    input  qid_t                         i_occ_rd_qid,
+    output logic                         o_occ_rd_ready,
+    output logic                         o_occ_resp_valid,
+    output cell_cnt_t                    o_occ_onchip,
+    output cell_cnt_t                    o_occ_dram,
+    output cell_cnt_t                    o_dram_cells_class [       NUM_ICLASS],
+    output logic                         o_dram_lost,
+    output logic                         o_dram_lost_set,
     output logic        [NUM_ICLASS-1:0] o_xoff,
     output cell_cnt_t                    o_pool_used        [        NUM_POOLS],
     output cell_cnt_t                    o_refill_used,
@@ -33,6 +47,7 @@ module sht_admit
     output logic                         o_cnt_rd_resp_valid,
     output cell_cnt_t                    o_cnt_rd_onchip,
     output cell_cnt_t                    o_cnt_rd_min,
+    output cell_cnt_t                    o_cnt_rd_dram,
     output logic                         o_drop_valid,
     output qid_t                         o_drop_qid,
     output logic                         o_drop_lossless,
@@ -47,7 +62,7 @@ module sht_admit
   // counters
   logic init_done;
   qcnt_t ram_charge;
-  qcnt_t ram_credit;
+  credit_t ram_credit;
   cell_cnt_t pool_used[NUM_POOLS];
   cell_cnt_t desc_used;
   cell_cnt_t shared_used[NUM_ICLASS];
@@ -85,6 +100,9 @@ module sht_admit
   thr_set_t s1_thr_xoff;
   thr_set_t s1_thr_hdrm;
   thr_set_t s1_thr_desc;
+  thr_set_t s1_thr_spill;
+  logic s1_spill_en;
+  cell_cnt_t s1_dram_view;
   logic s1_alpha_neg;
   logic [SHIFT_W-1:0] s1_shift;
   dyn_t s1_dyn_base[2*NUM_HYP];
@@ -113,6 +131,10 @@ module sht_admit
   thr_set_t s2_thr_xoff_r;
   thr_set_t s2_thr_hdrm_r;
   thr_set_t s2_thr_desc_r;
+  thr_set_t s2_thr_spill_r;
+  logic s2_spill_en_r;
+  cell_cnt_t s2_dram_view_r;
+  logic [NUM_HYP-1:0] s2_spill_over;
   logic s2_alpha_neg_r;
   logic [SHIFT_W-1:0] s2_shift_r;
   dyn_t s2_dyn_base_r[2*NUM_HYP];
@@ -168,6 +190,10 @@ module sht_admit
   logic [NUM_HYP-1:0] s3_below_xoff_r;
   logic [NUM_HYP-1:0] s3_hdrm_ok_r;
   logic [NUM_HYP-1:0] s3_desc_ok_r;
+  logic [NUM_HYP-1:0] s3_spill_over_r;
+  logic s3_spill_en_r;
+  cell_cnt_t s3_dram_view_r;
+  logic s3_spill;
   cell_cnt_t [NUM_HYP-1:0] s3_charge_o_r;
   cell_cnt_t [NUM_HYP-1:0] s3_charge_m_keep_r;
   cell_cnt_t [NUM_HYP-1:0] s3_charge_m_add_r;
@@ -211,14 +237,41 @@ module sht_admit
   logic resp_valid_r;
   cell_cnt_t resp_onchip_r;
   cell_cnt_t resp_min_r;
+  cell_cnt_t resp_dram_r;
 
-  // releases
+  // releases and refill events share one credit change per cycle
   logic rel_valid;
+  logic misc_take;
   adm_rel_t rel_pick;
-  logic rel_apply;
+  logic rel_apply_valid_r;
   adm_rel_t rel_apply_r;
   logic [NUM_ICLASS-1:0] rel_class_hit_r;
   logic [NUM_ICLASS-1:0] rel_class_hit_nxt;
+  logic rfe_take;
+  logic rfe_valid_r;
+  rf_evt_t rfe_r;
+  thr_t rsv_limit_r;
+  thr_t rsv_limit;
+  logic rsv_grant;
+  logic op_valid;
+  credit_op_t op;
+  logic op_apply;
+  dram_cnt_t op_dram_old;
+  logic refill_valid;
+  logic refill_grow;
+  cell_cnt_t refill_cells;
+  burst_cells_t commit_pkts;
+
+  // occupancy port
+  logic occ_take;
+  logic occ_valid_r;
+  logic occ_resp_valid_r;
+  cell_cnt_t occ_charge;
+  cell_cnt_t occ_credit;
+  dram_cnt_t occ_dram;
+  cell_cnt_t occ_onchip_r;
+  cell_cnt_t occ_dram_r;
+  dram_cnt_t dram_total;
 
   // accept
 
@@ -320,15 +373,20 @@ module sht_admit
     res = s1_lossless ? '0 : thr_t'(i_glb_cfg.desc_reserve);
     for (int h2 = 0; h2 < NUM_HYP; h2++) begin
       for (int h1 = 0; h1 < NUM_HYP; h1++) begin
-        s1_thr_min[h2][h1]  = thr_t'(i_qcfg.min_cells) - thr_t'(1) - thr_t'(s1_sum_x_r[h2][h1]);
-        s1_thr_lim[h2][h1]  = thr_t'(i_qcfg.limit_cells) - thr_t'(s1_sum_n_r[h2][h1]);
-        s1_thr_pool[h2][h1] = thr_t'(s1_pool_size) - thr_t'(s1_sum_n_r[h2][h1]);
-        s1_thr_xoff[h2][h1] = thr_t'(s1_icfg.xoff) - thr_t'(1) - thr_t'(s1_sum_x_r[h2][h1]);
-        s1_thr_hdrm[h2][h1] = thr_t'(s1_icfg.headroom) - thr_t'(s1_sum_n_r[h2][h1]);
-        s1_thr_desc[h2][h1] = thr_t'(NUM_DESC - 1 - h2 - h1) - res;
+        s1_thr_min[h2][h1]   = thr_t'(i_qcfg.min_cells) - thr_t'(1) - thr_t'(s1_sum_x_r[h2][h1]);
+        s1_thr_lim[h2][h1]   = thr_t'(i_qcfg.limit_cells) - thr_t'(s1_sum_n_r[h2][h1]);
+        s1_thr_pool[h2][h1]  = thr_t'(s1_pool_size) - thr_t'(s1_sum_n_r[h2][h1]);
+        s1_thr_xoff[h2][h1]  = thr_t'(s1_icfg.xoff) - thr_t'(1) - thr_t'(s1_sum_x_r[h2][h1]);
+        s1_thr_hdrm[h2][h1]  = thr_t'(s1_icfg.headroom) - thr_t'(s1_sum_n_r[h2][h1]);
+        s1_thr_desc[h2][h1]  = thr_t'(NUM_DESC - 1 - h2 - h1) - res;
+        s1_thr_spill[h2][h1] = thr_t'(i_qcfg.spill_th) - thr_t'(s1_sum_n_r[h2][h1]);
       end
     end
   end
+
+  assign s1_spill_en = i_glb_cfg.spill_en && i_qcfg.spill_en;
+  assign s1_dram_view = (ram_credit.dram[DRAM_CNT_W-1:CELL_CNT_W] != '0) ? '1 :
+      ram_credit.dram[CELL_CNT_W-1:0];
 
   // The dynamic threshold is tested as one linear compare, with no shift of
   // the occupancy sum: occ + n + (pool << alpha) <= size << alpha, or with
@@ -403,6 +461,9 @@ module sht_admit
       s2_thr_xoff_r <= s1_thr_xoff;
       s2_thr_hdrm_r <= s1_thr_hdrm;
       s2_thr_desc_r <= s1_thr_desc;
+      s2_thr_spill_r <= s1_thr_spill;
+      s2_spill_en_r <= s1_spill_en;
+      s2_dram_view_r <= s1_dram_view;
       s2_alpha_neg_r <= s1_alpha_neg;
       s2_shift_r <= s1_shift;
       s2_dyn_base_r <= s1_dyn_base;
@@ -441,6 +502,7 @@ module sht_admit
       s2_below_xoff[h1] = at_most(s2_shared_cnt, s2_thr_xoff_r[s2_hit_s][h1]);
       s2_hdrm_ok[h1] = at_most(s2_hdrm_cnt, s2_thr_hdrm_r[s2_hit_h][h1]);
       s2_desc_ok[h1] = at_most(desc_used, s2_thr_desc_r[s2_hit_d][h1]);
+      s2_spill_over[h1] = !at_most(s2_occ_onchip_r, s2_thr_spill_r[s2_hit_o][h1]);
     end
   end
 
@@ -489,6 +551,9 @@ module sht_admit
       s3_below_xoff_r <= s2_below_xoff;
       s3_hdrm_ok_r <= s2_hdrm_ok;
       s3_desc_ok_r <= s2_desc_ok;
+      s3_spill_over_r <= s2_spill_over;
+      s3_spill_en_r <= s2_spill_en_r;
+      s3_dram_view_r <= s2_dram_view_r;
       s3_charge_o_r <= s2_charge_o;
       s3_charge_m_keep_r <= s2_charge_m_keep;
       s3_charge_m_add_r <= s2_charge_m_add;
@@ -552,9 +617,12 @@ module sht_admit
       .o_charge     (s3_charge)
   );
 
+  // spill flag on the occupancy after this copy's own charge
+  assign s3_spill = s3_admit && !s3_lossless_r && s3_spill_en_r && s3_spill_over_r[s3_hit_o];
+
   // class counters are charged by the first admitted copy of a packet
   assign s3_class_charge = s3_admit && (s3_r.req.first_copy || !class_done_r);
-  assign class_done_nxt  = s3_r.req.first_copy ? s3_admit : (class_done_r || s3_admit);
+  assign class_done_nxt = s3_r.req.first_copy ? s3_admit : (class_done_r || s3_admit);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -613,7 +681,7 @@ module sht_admit
       dec_out_r.charge <= s3_charge;
       dec_out_r.pool <= s3_pool_r;
       dec_out_r.lossless <= s3_lossless_r;
-      dec_out_r.spill <= 1'b0;
+      dec_out_r.spill <= s3_spill;
     end
     if (dec_r.valid && dec_r.admit) begin
       hist_qid_r <= dec_r.qid;
@@ -622,6 +690,7 @@ module sht_admit
     if (s3_r.cnt_rd) begin
       resp_onchip_r <= s3_resp_o_r[s3_hit_o];
       resp_min_r <= s3_resp_m_r[s3_hit_m];
+      resp_dram_r <= s3_dram_view_r;
     end
   end
 
@@ -636,11 +705,14 @@ module sht_admit
   assign o_cnt_rd_resp_valid = resp_valid_r;
   assign o_cnt_rd_onchip = resp_onchip_r;
   assign o_cnt_rd_min = resp_min_r;
+  assign o_cnt_rd_dram = resp_dram_r;
 
-  // releases, launch first
-
-  assign o_rel_misc_ready = init_done && i_rst_n && !i_rel_launch_valid;
-  assign rel_valid = i_rel_launch_valid || (i_rel_misc_valid && o_rel_misc_ready);
+  // credit changes: launch releases first, then refill events, then corrections
+  assign o_rfe_ready = init_done && i_rst_n && !i_rel_launch_valid;
+  assign rfe_take = i_rfe_valid && o_rfe_ready;
+  assign o_rel_misc_ready = init_done && i_rst_n && !i_rel_launch_valid && !i_rfe_valid;
+  assign misc_take = i_rel_misc_valid && o_rel_misc_ready;
+  assign rel_valid = i_rel_launch_valid || misc_take;
   assign rel_pick = i_rel_launch_valid ? i_rel_launch : i_rel_misc;
 
   always_comb begin
@@ -649,34 +721,158 @@ module sht_admit
     end
   end
 
+  always_comb begin
+    op = '0;
+    if (rel_valid) begin
+      op.qid = rel_pick.qid;
+      op.cells = CELL_CNT_W'(rel_pick.cells);
+      op.min = rel_pick.charge == CHG_MIN;
+      op.dram_cells = rel_pick.spill ? CELL_CNT_W'(rel_pick.cells) : '0;
+    end else begin
+      op.qid   = i_rfe.qid;
+      op.cells = CELL_CNT_W'(i_rfe.cells);
+      unique case (i_rfe.kind)
+        RFE_RESERVE: op.reserve = 1'b1;
+        RFE_COMMIT: begin
+          op.dram_sub   = 1'b1;
+          op.dram_cells = CELL_CNT_W'(i_rfe.landed);
+        end
+        RFE_ABANDON: begin
+          op.cells = i_rfe.big;
+          op.dram_clear = 1'b1;
+        end
+        default: op.cells = '0;
+      endcase
+    end
+  end
+
+  assign op_valid = rel_valid || (rfe_take && i_rfe.kind != RFE_CLASS);
+
+  // reservation limit, ordinary or with the landing reserve lent
+  always_comb begin
+    thr_t cells;
+    cells = thr_t'(i_rfe.cells);
+    if (i_rfe.loan) begin
+      rsv_limit = thr_t'(i_refill_pool_size) - cells;
+    end else begin
+      rsv_limit = thr_t'(i_refill_pool_size) - (cells + thr_t'(LANDING_RESERVE));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      rel_apply_valid_r <= 1'b0;
       rel_class_hit_r <= '0;
+      rfe_valid_r <= 1'b0;
     end else begin
+      rel_apply_valid_r <= rel_valid;
       rel_class_hit_r <= rel_class_hit_nxt;
+      rfe_valid_r <= rfe_take;
     end
     if (rel_valid) begin
       rel_apply_r <= rel_pick;
     end
+    if (rfe_take) begin
+      rfe_r <= i_rfe;
+      rsv_limit_r <= rsv_limit;
+    end
+  end
+
+  // a reservation is answered in the cycle it is applied
+  assign rsv_grant = rfe_valid_r && rfe_r.kind == RFE_RESERVE && $signed(
+      {{(THR_W - CELL_CNT_W) {1'b0}}, o_refill_used}
+  ) <= rsv_limit_r;
+  assign o_rsv_resp_valid = rfe_valid_r && rfe_r.kind == RFE_RESERVE;
+  assign o_rsv_ok = rsv_grant;
+
+  // refill pool and descriptor changes of the applied event
+  always_comb begin
+    refill_valid = 1'b0;
+    refill_grow  = 1'b0;
+    refill_cells = CELL_CNT_W'(rfe_r.cells);
+    commit_pkts  = '0;
+    if (rfe_valid_r) begin
+      unique case (rfe_r.kind)
+        RFE_RESERVE: begin
+          refill_valid = rsv_grant;
+          refill_grow  = 1'b1;
+        end
+        RFE_COMMIT: begin
+          refill_valid = 1'b1;
+          commit_pkts  = rfe_r.pkts;
+        end
+        RFE_ABANDON: begin
+          refill_valid = 1'b1;
+          refill_cells = rfe_r.big;
+        end
+        default: refill_valid = 1'b0;
+      endcase
+    end
   end
 
   sht_admit_qcnt u_qcnt (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_init_done(init_done),
-      .i_rd_valid (slot_read),
-      .i_rd_qid   (slot_qid),
-      .o_rd_charge(ram_charge),
-      .o_rd_credit(ram_credit),
-      .i_chg_valid(dec_r.valid && dec_r.admit),
-      .i_chg_qid  (dec_r.qid),
-      .i_chg_value(dec_r.charge_new),
-      .i_rel_valid(rel_valid),
-      .i_rel_qid  (rel_pick.qid),
-      .i_rel_cells(rel_pick.cells),
-      .i_rel_min  (rel_pick.charge == CHG_MIN),
-      .o_rel_apply(rel_apply)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_init_done  (init_done),
+      .i_rd_valid   (slot_read),
+      .i_rd_qid     (slot_qid),
+      .o_rd_charge  (ram_charge),
+      .o_rd_credit  (ram_credit),
+      .i_occ_valid  (occ_take),
+      .i_occ_qid    (i_occ_rd_qid),
+      .o_occ_charge (occ_charge),
+      .o_occ_credit (occ_credit),
+      .o_occ_dram   (occ_dram),
+      .i_chg_valid  (dec_r.valid && dec_r.admit),
+      .i_chg_qid    (dec_r.qid),
+      .i_chg_value  (dec_r.charge_new),
+      .i_op_valid   (op_valid),
+      .i_op         (op),
+      .i_op_grant   (rsv_grant),
+      .o_op_apply   (op_apply),
+      .o_op_dram_old(op_dram_old)
   );
+
+  sht_admit_dram u_dram (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_pop_valid       (rel_apply_valid_r && rel_apply_r.spill),
+      .i_pop_iclass      (rel_apply_r.iclass),
+      .i_pop_cells       (CELL_CNT_W'(rel_apply_r.cells)),
+      .i_class_valid     (rfe_valid_r && rfe_r.kind == RFE_CLASS),
+      .i_class_iclass    (rfe_r.iclass),
+      .i_class_cells     (CELL_CNT_W'(rfe_r.landed)),
+      .i_commit_valid    (rfe_valid_r && rfe_r.kind == RFE_COMMIT),
+      .i_commit_cells    (CELL_CNT_W'(rfe_r.landed)),
+      .i_abandon_valid   (rfe_valid_r && rfe_r.kind == RFE_ABANDON),
+      .i_abandon_cells   (op_dram_old),
+      .o_dram_cells_class(o_dram_cells_class),
+      .o_dram_total      (dram_total),
+      .o_dram_lost       (o_dram_lost),
+      .o_dram_lost_set   (o_dram_lost_set)
+  );
+
+  // occupancy for the spill engine, no bypass of the newest changes
+  assign o_occ_rd_ready = init_done && i_rst_n;
+  assign occ_take = i_occ_rd_valid && o_occ_rd_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_valid_r <= 1'b0;
+      occ_resp_valid_r <= 1'b0;
+    end else begin
+      occ_valid_r <= occ_take;
+      occ_resp_valid_r <= occ_valid_r;
+    end
+    if (occ_valid_r) begin
+      occ_onchip_r <= occ_charge - occ_credit;
+      occ_dram_r   <= (occ_dram[DRAM_CNT_W-1:CELL_CNT_W] != '0) ? '1 : occ_dram[CELL_CNT_W-1:0];
+    end
+  end
+
+  assign o_occ_resp_valid = occ_resp_valid_r;
+  assign o_occ_onchip = occ_onchip_r;
+  assign o_occ_dram = occ_dram_r;
 
   sht_admit_flops u_flops (
       .i_clk          (i_clk),
@@ -688,9 +884,13 @@ module sht_admit
       .i_chg_class_hit(dec_class_hit_r),
       .i_chg_pool     (dec_r.pool),
       .i_chg_cells    (dec_r.cells),
-      .i_rel_valid    (rel_apply),
+      .i_rel_valid    (rel_apply_valid_r),
       .i_rel          (rel_apply_r),
       .i_rel_class_hit(rel_class_hit_r),
+      .i_refill_valid (refill_valid),
+      .i_refill_grow  (refill_grow),
+      .i_refill_cells (refill_cells),
+      .i_commit_pkts  (commit_pkts),
       .o_pool_used    (pool_used),
       .o_refill_used  (o_refill_used),
       .o_desc_used    (desc_used),
@@ -710,13 +910,12 @@ module sht_admit
     end
   end
 
-  // fields kept for other units, and the refill pool size, which only
-  // refill reservations will read
+  // fields kept for other units
   logic unused_inputs;
-  assign unused_inputs = ^{i_refill_pool_size, i_req.bytes, i_req.last_copy, i_qcfg.spill_en,
-      i_qcfg.strict, i_qcfg.quantum, i_qcfg.spill_th, i_qcfg.spill_exit, i_qcfg.refill_target,
-      i_qcfg.dram_weight, s1_icfg.xon, i_glb_cfg.spill_en, i_glb_cfg.dram_base, i_glb_cfg.dram_blocks,
-      i_rel_launch.lossless, i_rel_misc.lossless};
+  assign unused_inputs = ^{i_req.bytes, i_req.last_copy, i_qcfg.strict, i_qcfg.quantum,
+      i_qcfg.spill_exit, i_qcfg.refill_target, i_qcfg.dram_weight, s1_icfg.xon,
+      i_glb_cfg.dram_base, i_glb_cfg.dram_blocks, i_rel_launch.lossless, i_rel_misc.lossless,
+      op_apply, dram_total, rfe_r.qid, rfe_r.loan};
 
 `ifndef SYNTHESIS
   logic [ADM_LAT-1:0] accept_hist_r;
@@ -758,9 +957,39 @@ module sht_admit
   // i_rel_launch_valid, so every decision accepted two cycles after it sees it.
   a_release_visible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_launch_valid |=> rel_apply && rel_apply_r == $past(
+      i_rel_launch_valid |=> rel_apply_valid_r && rel_apply_r == $past(
       i_rel_launch
   ));
+  a_rfe_visible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rfe_take && i_rfe.kind != RFE_CLASS |=> op_apply);
+  a_rfe_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rfe_valid && !o_rfe_ready |=> i_rfe_valid && $stable(
+      i_rfe
+  ));
+  a_rfe_not_with_launch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rfe_take && i_rel_launch_valid));
+  a_one_credit_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rfe_take && misc_take));
+  a_rsv_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rfe_take && i_rfe.kind == RFE_RESERVE |=> o_rsv_resp_valid);
+  a_refill_within_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsv_grant |-> 18'(o_refill_used) + 18'(rfe_r.cells) <= 18'(i_refill_pool_size))
+  else $error("sht_admit: refill reservation takes R above the pool");
+  a_refill_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refill_valid && !refill_grow |-> o_refill_used >= refill_cells)
+  else $error("sht_admit: refill pool released below zero");
+  a_occ_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_take |-> ##2 o_occ_resp_valid);
+  a_occ_only_after_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_occ_resp_valid |-> $past(occ_take, 2));
+  a_spill_only_admitted_lossy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_valid && o_dec.spill |-> o_dec.decision != DEC_DROP && !o_dec.lossless);
 `endif
 
 endmodule

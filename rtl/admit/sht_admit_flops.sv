@@ -1,24 +1,28 @@
 module sht_admit_flops
   import sht_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic        [NUM_ICLASS-1:0] i_lossless,
-    input  iclass_cfg_t                  i_iclass_cfg   [NUM_ICLASS],
-    input  logic                         i_chg_valid,
-    input  charge_e                      i_chg_charge,
-    input  logic        [NUM_ICLASS-1:0] i_chg_class_hit,
-    input  pool_t                        i_chg_pool,
-    input  pkt_cells_t                   i_chg_cells,
-    input  logic                         i_rel_valid,
-    input  adm_rel_t                     i_rel,
-    input  logic        [NUM_ICLASS-1:0] i_rel_class_hit,
-    output cell_cnt_t                    o_pool_used    [ NUM_POOLS],
-    output cell_cnt_t                    o_refill_used,
-    output cell_cnt_t                    o_desc_used,
-    output cell_cnt_t                    o_shared_used  [NUM_ICLASS],
-    output cell_cnt_t                    o_hdrm_used    [NUM_ICLASS],
-    output logic        [NUM_ICLASS-1:0] o_xoff
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic         [NUM_ICLASS-1:0] i_lossless,
+    input  iclass_cfg_t                   i_iclass_cfg   [NUM_ICLASS],
+    input  logic                          i_chg_valid,
+    input  charge_e                       i_chg_charge,
+    input  logic         [NUM_ICLASS-1:0] i_chg_class_hit,
+    input  pool_t                         i_chg_pool,
+    input  pkt_cells_t                    i_chg_cells,
+    input  logic                          i_rel_valid,
+    input  adm_rel_t                      i_rel,
+    input  logic         [NUM_ICLASS-1:0] i_rel_class_hit,
+    input  logic                          i_refill_valid,
+    input  logic                          i_refill_grow,
+    input  cell_cnt_t                     i_refill_cells,
+    input  burst_cells_t                  i_commit_pkts,
+    output cell_cnt_t                     o_pool_used    [ NUM_POOLS],
+    output cell_cnt_t                     o_refill_used,
+    output cell_cnt_t                     o_desc_used,
+    output cell_cnt_t                     o_shared_used  [NUM_ICLASS],
+    output cell_cnt_t                     o_hdrm_used    [NUM_ICLASS],
+    output logic         [NUM_ICLASS-1:0] o_xoff
 );
 
   localparam int unsigned LOW_W = PKT_CELLS_W;
@@ -29,6 +33,7 @@ module sht_admit_flops
   cell_cnt_t refill_nxt;
   cell_cnt_t desc_r;
   cell_cnt_t desc_nxt;
+  cell_cnt_t desc_up;
   cell_cnt_t shared_r[NUM_ICLASS];
   cell_cnt_t shared_nxt[NUM_ICLASS];
   cell_cnt_t hdrm_r[NUM_ICLASS];
@@ -55,16 +60,21 @@ module sht_admit_flops
       end
     end
 
+    // a release and a refill event never apply in the same cycle
     refill_nxt = refill_r;
     if (i_rel_valid && i_rel.charge == CHG_REFILL) begin
       refill_nxt = refill_r - rel_cells;
+    end else if (i_refill_valid && i_refill_grow) begin
+      refill_nxt = refill_r + i_refill_cells;
+    end else if (i_refill_valid) begin
+      refill_nxt = refill_r - i_refill_cells;
     end
 
-    desc_nxt = desc_r;
-    if (i_chg_valid && !(i_rel_valid && i_rel.desc)) begin
-      desc_nxt = desc_r + 1'b1;
-    end else if (!i_chg_valid && i_rel_valid && i_rel.desc) begin
-      desc_nxt = desc_r - 1'b1;
+    // packets appended by a refill commit come with no release
+    desc_up  = CELL_CNT_W'(i_commit_pkts) + CELL_CNT_W'(i_chg_valid);
+    desc_nxt = desc_r + desc_up;
+    if (i_rel_valid && i_rel.desc) begin
+      desc_nxt = desc_r + desc_up - 1'b1;
     end
   end
 
@@ -132,14 +142,14 @@ module sht_admit_flops
   end
 
   logic unused_rel;
-  assign unused_rel    = ^{i_rel.qid, i_rel.iclass, i_rel.class_release, i_rel.lossless, i_rel.spill};
+  assign unused_rel = ^{i_rel.qid, i_rel.iclass, i_rel.class_release, i_rel.lossless, i_rel.spill};
 
-  assign o_pool_used   = pool_r;
+  assign o_pool_used = pool_r;
   assign o_refill_used = refill_r;
-  assign o_desc_used   = desc_r;
+  assign o_desc_used = desc_r;
   assign o_shared_used = shared_r;
-  assign o_hdrm_used   = hdrm_r;
-  assign o_xoff        = xoff_r;
+  assign o_hdrm_used = hdrm_r;
+  assign o_xoff = xoff_r;
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_POOLS; p++) begin : g_pool_check
@@ -178,6 +188,9 @@ module sht_admit_flops
   a_desc_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rel_valid && i_rel.desc && !i_chg_valid |-> desc_r != '0);
+  a_refill_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_rel_valid && i_refill_valid) && (i_commit_pkts == '0 || i_refill_valid));
   a_desc_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_r <= CELL_CNT_W'(NUM_DESC));
 `endif

@@ -27,6 +27,31 @@ package sht_admit_pkg;
 
   localparam int unsigned QCNT_W = $bits(qcnt_t);
 
+  // cells in dram: every data block holds at most 31 cells
+  localparam int unsigned DRAM_CNT_W = DRAM_BLK_W + 5;
+
+  typedef logic [DRAM_CNT_W-1:0] dram_cnt_t;
+
+  // credit word: released cells, and the queue's cells in dram
+  typedef struct packed {
+    dram_cnt_t dram;
+    cell_cnt_t onchip;
+    cell_cnt_t min;
+  } credit_t;
+
+  localparam int unsigned CREDIT_WORD_W = $bits(credit_t);
+
+  // one change of the credit word, applied the cycle after its read
+  typedef struct packed {
+    qid_t qid;
+    cell_cnt_t cells;
+    logic min;
+    logic reserve;
+    logic dram_clear;
+    logic dram_sub;
+    cell_cnt_t dram_cells;
+  } credit_op_t;
+
   // one slot of the decision pipeline
   typedef struct packed {
     logic valid;

@@ -8,15 +8,20 @@ module sht_admit_qcnt
     input  logic       i_rd_valid,
     input  qid_t       i_rd_qid,
     output qcnt_t      o_rd_charge,
-    output qcnt_t      o_rd_credit,
+    output credit_t    o_rd_credit,
+    input  logic       i_occ_valid,
+    input  qid_t       i_occ_qid,
+    output cell_cnt_t  o_occ_charge,
+    output cell_cnt_t  o_occ_credit,
+    output dram_cnt_t  o_occ_dram,
     input  logic       i_chg_valid,
     input  qid_t       i_chg_qid,
     input  qcnt_t      i_chg_value,
-    input  logic       i_rel_valid,
-    input  qid_t       i_rel_qid,
-    input  pkt_cells_t i_rel_cells,
-    input  logic       i_rel_min,
-    output logic       o_rel_apply
+    input  logic       i_op_valid,
+    input  credit_op_t i_op,
+    input  logic       i_op_grant,
+    output logic       o_op_apply,
+    output dram_cnt_t  o_op_dram_old
 );
 
   localparam int unsigned QID_CNT_W = QID_W + 1;
@@ -28,17 +33,19 @@ module sht_admit_qcnt
   logic init_done_nxt;
   qid_t init_qid;
 
-  // release read-modify-write
-  logic rel_valid_r;
-  qid_t rel_qid_r;
-  pkt_cells_t rel_cells_r;
-  logic rel_min_r;
-  qcnt_t credit_rd;
-  qcnt_t credit_base;
-  qcnt_t credit_new;
+  // credit read-modify-write
+  logic op_valid_r;
+  credit_op_t op_r;
+  credit_t credit_rd;
+  credit_t credit_base;
+  credit_t credit_new;
+  cell_cnt_t onchip_released;
+  cell_cnt_t onchip_reserved;
+  dram_cnt_t dram_added;
+  dram_cnt_t dram_removed;
   logic last_valid_r;
   qid_t last_qid_r;
-  qcnt_t last_value_r;
+  credit_t last_value_r;
 
   // ram write ports
   logic chg_we;
@@ -46,7 +53,7 @@ module sht_admit_qcnt
   qcnt_t chg_wdata;
   logic credit_we;
   qid_t credit_waddr;
-  qcnt_t credit_wdata;
+  credit_t credit_wdata;
 
   assign init_qid = init_count_r[QID_W-1:0];
   assign init_done_nxt = init_count_r[QID_W];
@@ -64,48 +71,64 @@ module sht_admit_qcnt
 
   assign o_init_done = init_done_r;
 
-  // release pipeline
+  // credit pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rel_valid_r  <= 1'b0;
+      op_valid_r   <= 1'b0;
       last_valid_r <= 1'b0;
     end else begin
-      rel_valid_r  <= i_rel_valid;
-      last_valid_r <= rel_valid_r;
+      op_valid_r   <= i_op_valid;
+      last_valid_r <= op_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rel_valid) begin
-      rel_qid_r   <= i_rel_qid;
-      rel_cells_r <= i_rel_cells;
-      rel_min_r   <= i_rel_min;
+    if (i_op_valid) begin
+      op_r <= i_op;
     end
-    if (rel_valid_r) begin
-      last_qid_r   <= rel_qid_r;
+    if (op_valid_r) begin
+      last_qid_r   <= op_r.qid;
       last_value_r <= credit_new;
     end
   end
 
-  // the previous release wrote this queue while it was being read
-  assign credit_base = (last_valid_r && last_qid_r == rel_qid_r) ? last_value_r : credit_rd;
+  // the previous change wrote this queue while it was being read
+  assign credit_base = (last_valid_r && last_qid_r == op_r.qid) ? last_value_r : credit_rd;
+
+  // both sums are formed and the grant only selects, so the compare stays off the adder
+  assign onchip_released = credit_base.onchip + op_r.cells;
+  assign onchip_reserved = credit_base.onchip - op_r.cells;
+  assign dram_added = credit_base.dram + DRAM_CNT_W'(op_r.dram_cells);
+  assign dram_removed = credit_base.dram - DRAM_CNT_W'(op_r.dram_cells);
 
   always_comb begin
     credit_new = credit_base;
-    credit_new.onchip = credit_base.onchip + CELL_CNT_W'(rel_cells_r);
-    if (rel_min_r) begin
-      credit_new.min = credit_base.min + CELL_CNT_W'(rel_cells_r);
+    if (!op_r.reserve) begin
+      credit_new.onchip = onchip_released;
+    end else if (i_op_grant) begin
+      credit_new.onchip = onchip_reserved;
+    end
+    if (op_r.min) begin
+      credit_new.min = credit_base.min + op_r.cells;
+    end
+    if (op_r.dram_clear) begin
+      credit_new.dram = '0;
+    end else if (op_r.dram_sub) begin
+      credit_new.dram = dram_removed;
+    end else begin
+      credit_new.dram = dram_added;
     end
   end
 
-  assign o_rel_apply = rel_valid_r;
+  assign o_op_apply = op_valid_r;
+  assign o_op_dram_old = credit_base.dram;
 
   // write ports
   assign chg_we = init_done_r ? i_chg_valid : 1'b1;
   assign chg_waddr = init_done_r ? i_chg_qid : init_qid;
   assign chg_wdata = init_done_r ? i_chg_value : '0;
-  assign credit_we = init_done_r ? rel_valid_r : 1'b1;
-  assign credit_waddr = init_done_r ? rel_qid_r : init_qid;
+  assign credit_we = init_done_r ? op_valid_r : 1'b1;
+  assign credit_waddr = init_done_r ? op_r.qid : init_qid;
   assign credit_wdata = init_done_r ? credit_new : '0;
 
   sht_ram_1r1w #(
@@ -123,11 +146,11 @@ module sht_admit_qcnt
 
   sht_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
-      .WIDTH(QCNT_W)
+      .WIDTH(CREDIT_WORD_W)
   ) u_credit (
       .i_clk  (i_clk),
-      .i_re   (i_rel_valid),
-      .i_raddr(i_rel_qid),
+      .i_re   (i_op_valid),
+      .i_raddr(i_op.qid),
       .o_rdata(credit_rd),
       .i_we   (credit_we),
       .i_waddr(credit_waddr),
@@ -137,7 +160,7 @@ module sht_admit_qcnt
   // copy of the credits for the decision read port
   sht_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
-      .WIDTH(QCNT_W)
+      .WIDTH(CREDIT_WORD_W)
   ) u_credit_copy (
       .i_clk  (i_clk),
       .i_re   (i_rd_valid),
@@ -148,10 +171,37 @@ module sht_admit_qcnt
       .i_wdata(credit_wdata)
   );
 
+  // copies for the occupancy port, which must not take a decision slot
+  sht_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(CELL_CNT_W)
+  ) u_charge_occ (
+      .i_clk  (i_clk),
+      .i_re   (i_occ_valid),
+      .i_raddr(i_occ_qid),
+      .o_rdata(o_occ_charge),
+      .i_we   (chg_we),
+      .i_waddr(chg_waddr),
+      .i_wdata(chg_wdata.onchip)
+  );
+
+  sht_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(CELL_CNT_W + DRAM_CNT_W)
+  ) u_credit_occ (
+      .i_clk  (i_clk),
+      .i_re   (i_occ_valid),
+      .i_raddr(i_occ_qid),
+      .o_rdata({o_occ_dram, o_occ_credit}),
+      .i_we   (credit_we),
+      .i_waddr(credit_waddr),
+      .i_wdata({credit_wdata.dram, credit_wdata.onchip})
+  );
+
 `ifndef SYNTHESIS
   a_no_access_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !init_done_r |-> !i_rd_valid && !i_chg_valid && !i_rel_valid)
+      !init_done_r |-> !i_rd_valid && !i_occ_valid && !i_chg_valid && !i_op_valid)
   else $error("sht_admit_qcnt: counter access before the rams are cleared");
   a_init_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
@@ -159,8 +209,12 @@ module sht_admit_qcnt
   ) |-> $past(
       init_count_r, 1
   ) == QID_CNT_W'(NUM_QUEUES));
-  a_release_applied_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid |=> credit_we);
+  a_change_applied_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |=> credit_we);
+  a_dram_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_valid_r && op_r.dram_sub && !op_r.dram_clear |-> credit_base.dram >= DRAM_CNT_W'(op_r.dram_cells))
+  else $error("sht_admit_qcnt: queue %0d dram count below zero", op_r.qid);
 `endif
 
 endmodule

@@ -50,16 +50,18 @@ module sht_regs
     input cell_cnt_t                  i_free_cells,
 
     // events
-    input logic i_len_err,
-    input logic i_qid_err,
-    input logic i_mcast_discard,
-    input logic i_lossless_drop,
-    input logic i_bresp_err,
-    input logic i_rresp_err,
-    input logic i_dram_pool_empty,
-    input logic i_dram_lost,
-    input logic i_dram_lost_block,
-    input logic i_watermark,
+    input logic       i_len_err,
+    input logic       i_qid_err,
+    input logic       i_mcast_discard,
+    input logic       i_lossless_drop,
+    input logic [1:0] i_bresp_err,
+    input logic [1:0] i_rresp_err,
+    input logic       i_dram_pool_empty,
+    input logic       i_dram_lost,
+    input logic       i_dram_lost_set,
+    input logic [8:0] i_dram_lost_blocks,
+    input logic       i_watermark,
+    input logic       i_counter_wrap,
 
     // queue counters and state
     output logic      o_cnt_rd_valid,
@@ -68,6 +70,7 @@ module sht_regs
     input  logic      i_cnt_rd_resp_valid,
     input  cell_cnt_t i_cnt_rd_onchip,
     input  cell_cnt_t i_cnt_rd_min,
+    input  cell_cnt_t i_cnt_rd_dram,
 
     output logic                        o_qstat_rd_valid,
     output qid_t                        o_qstat_rd_qid,
@@ -104,8 +107,6 @@ module sht_regs
   logic commit_busy;
   logic tables_cleared;
   logic init_done;
-  logic [NUM_ICLASS-1:0] shadow_lossless;
-  logic [NUM_ICLASS-1:0] newly_lossless;
 
   logic qcfg_op_valid;
   logic mcast_op_valid;
@@ -249,6 +250,7 @@ module sht_regs
       .i_cnt_rd_resp_valid (i_cnt_rd_resp_valid),
       .i_cnt_rd_onchip     (i_cnt_rd_onchip),
       .i_cnt_rd_min        (i_cnt_rd_min),
+      .i_cnt_rd_dram       (i_cnt_rd_dram),
       .o_qstat_rd_valid    (o_qstat_rd_valid),
       .o_qstat_rd_qid      (o_qstat_rd_qid),
       .i_qstat_rd_valid    (i_qstat_rd_valid),
@@ -274,9 +276,7 @@ module sht_regs
       .o_eclass_cfg      (o_eclass_cfg),
       .o_port_cfg        (o_port_cfg),
       .o_wred_cfg        (o_wred_cfg),
-      .o_refill_pool_size(o_refill_pool_size),
-      .o_shadow_lossless (shadow_lossless),
-      .o_newly_lossless  (newly_lossless)
+      .o_refill_pool_size(o_refill_pool_size)
   );
 
   sht_regs_status #(
@@ -295,8 +295,7 @@ module sht_regs
       .o_commit_copy     (commit_copy),
       .o_commit          (o_commit),
       .i_commit_busy     (commit_busy),
-      .i_shadow_lossless (shadow_lossless),
-      .i_newly_lossless  (newly_lossless),
+      .i_active_lossless (o_glb_cfg.lossless),
       .i_dram_cells_class(i_dram_cells_class),
       .i_init_done_units (i_init_done_units),
       .i_tables_cleared  (tables_cleared),
@@ -313,8 +312,10 @@ module sht_regs
       .i_rresp_err       (i_rresp_err),
       .i_dram_pool_empty (i_dram_pool_empty),
       .i_dram_lost       (i_dram_lost),
-      .i_dram_lost_block (i_dram_lost_block),
+      .i_dram_lost_set   (i_dram_lost_set),
+      .i_dram_lost_blocks(i_dram_lost_blocks),
       .i_watermark       (i_watermark),
+      .i_counter_wrap    (i_counter_wrap),
       .o_irq             (o_irq)
   );
 
@@ -333,8 +334,8 @@ module sht_regs
   assign mcast_wmask = mcast_place(table_word, {table_wmask[31], table_wmask[QID_W-1:0]});
 
   sht_regs_table #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(QCFG_W),
+      .DEPTH (NUM_QUEUES),
+      .WIDTH (QCFG_W),
       .NUM_RD(NUM_QCFG_RD)
   ) u_qcfg (
       .i_clk     (i_clk),

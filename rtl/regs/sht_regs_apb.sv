@@ -49,6 +49,7 @@ module sht_regs_apb
     input  logic      i_cnt_rd_resp_valid,
     input  cell_cnt_t i_cnt_rd_onchip,
     input  cell_cnt_t i_cnt_rd_min,
+    input  cell_cnt_t i_cnt_rd_dram,
 
     output logic       o_qstat_rd_valid,
     output qid_t       o_qstat_rd_qid,
@@ -186,8 +187,7 @@ module sht_regs_apb
         if (kind_r == KIND_QSTAT) begin
           if (i_init_done) begin
             unique case (word_r)
-              QSTAT_ONCHIP, QSTAT_MIN: state_nxt = ACC_CNT_REQ;
-              QSTAT_DRAM: state_nxt = ACC_RESP;
+              QSTAT_ONCHIP, QSTAT_MIN, QSTAT_DRAM: state_nxt = ACC_CNT_REQ;
               default: state_nxt = ACC_QSTAT_REQ;
             endcase
           end
@@ -215,8 +215,12 @@ module sht_regs_apb
 
       ACC_CNT_RESP: begin
         if (i_cnt_rd_resp_valid) begin
-          prdata_nxt = APB_DATA_W'((word_r == QSTAT_MIN) ? i_cnt_rd_min : i_cnt_rd_onchip);
-          state_nxt  = ACC_RESP;
+          unique case (word_r)
+            QSTAT_MIN: prdata_nxt = APB_DATA_W'(i_cnt_rd_min);
+            QSTAT_DRAM: prdata_nxt = APB_DATA_W'(i_cnt_rd_dram);
+            default: prdata_nxt = APB_DATA_W'(i_cnt_rd_onchip);
+          endcase
+          state_nxt = ACC_RESP;
         end
       end
 

@@ -21,14 +21,12 @@ module sht_regs_cfg
     input logic [15:0] i_iclass_shared[NUM_ICLASS],
     input logic [15:0] i_iclass_hdrm  [NUM_ICLASS],
 
-    output glb_cfg_t                     o_glb_cfg,
-    output iclass_cfg_t                  o_iclass_cfg      [       NUM_ICLASS],
-    output eclass_cfg_t                  o_eclass_cfg      [       NUM_ECLASS],
-    output port_cfg_t                    o_port_cfg        [        NUM_PORTS],
-    output wred_cfg_t                    o_wred_cfg        [NUM_WRED_PROFILES],
-    output cell_cnt_t                    o_refill_pool_size,
-    output logic        [NUM_ICLASS-1:0] o_shadow_lossless,
-    output logic        [NUM_ICLASS-1:0] o_newly_lossless
+    output glb_cfg_t    o_glb_cfg,
+    output iclass_cfg_t o_iclass_cfg      [       NUM_ICLASS],
+    output eclass_cfg_t o_eclass_cfg      [       NUM_ECLASS],
+    output port_cfg_t   o_port_cfg        [        NUM_PORTS],
+    output wred_cfg_t   o_wred_cfg        [NUM_WRED_PROFILES],
+    output cell_cnt_t   o_refill_pool_size
 );
 
   localparam int unsigned INDEX_W = 6;
@@ -551,8 +549,6 @@ module sht_regs_cfg
   assign o_port_cfg = port_active_r;
   assign o_wred_cfg = wred_active_r;
   assign o_refill_pool_size = refill_active_r;
-  assign o_shadow_lossless = glb_shadow_r.lossless;
-  assign o_newly_lossless = glb_shadow_r.lossless & ~glb_active_r.lossless;
 
 `ifndef SYNTHESIS
   a_commit_not_with_write :

@@ -22,8 +22,7 @@ module sht_regs_status
     output logic                       o_commit_copy,
     output logic                       o_commit,
     input  logic                       i_commit_busy,
-    input  logic      [NUM_ICLASS-1:0] i_shadow_lossless,
-    input  logic      [NUM_ICLASS-1:0] i_newly_lossless,
+    input  logic      [NUM_ICLASS-1:0] i_active_lossless,
     input  cell_cnt_t                  i_dram_cells_class[NUM_ICLASS],
 
     input  logic [NUM_INIT_UNITS-1:0] i_init_done_units,
@@ -35,16 +34,18 @@ module sht_regs_status
     input logic      [CELL_CNT_W-1:0] i_desc_used,
     input cell_cnt_t                  i_free_cells,
 
-    input logic i_lossless_drop,
-    input logic i_len_err,
-    input logic i_qid_err,
-    input logic i_mcast_discard,
-    input logic i_bresp_err,
-    input logic i_rresp_err,
-    input logic i_dram_pool_empty,
-    input logic i_dram_lost,
-    input logic i_dram_lost_block,
-    input logic i_watermark,
+    input logic       i_lossless_drop,
+    input logic       i_len_err,
+    input logic       i_qid_err,
+    input logic       i_mcast_discard,
+    input logic [1:0] i_bresp_err,
+    input logic [1:0] i_rresp_err,
+    input logic       i_dram_pool_empty,
+    input logic       i_dram_lost,
+    input logic       i_dram_lost_set,
+    input logic [8:0] i_dram_lost_blocks,
+    input logic       i_watermark,
+    input logic       i_counter_wrap,
 
     output logic o_irq
 );
@@ -52,6 +53,7 @@ module sht_regs_status
   localparam int unsigned NUM_IRQS = 11;
   localparam int unsigned NUM_ERR_COUNTERS = 7;
   localparam int unsigned ERR_COUNT_W = 32;
+  localparam int unsigned ERR_STEP_W = 9;
   localparam int unsigned WORD_W = OFFSET_W - 2;
 
   // word addresses
@@ -117,18 +119,14 @@ module sht_regs_status
   logic [NUM_IRQS-1:0] irq_clear;
   logic [ERR_COUNT_W-1:0] err_count_r[NUM_ERR_COUNTERS];
   logic [ERR_COUNT_W-1:0] err_count_nxt[NUM_ERR_COUNTERS];
-  logic [NUM_ERR_COUNTERS-1:0] err_event;
-  logic [NUM_ERR_COUNTERS-1:0] err_wrap;
+  logic [ERR_STEP_W-1:0] err_step[NUM_ERR_COUNTERS];
+  logic [ERR_COUNT_W:0] err_sum[NUM_ERR_COUNTERS];
   cell_cnt_t wmark_r[NUM_POOLS];
   cell_cnt_t wmark_nxt[NUM_POOLS];
   logic commit_done_r;
   logic commit_done_nxt;
   logic commit_copy_r;
   logic commit_r;
-  logic dram_lost_r;
-  logic dram_lost_nxt;
-  logic [NUM_ICLASS-1:0] pending_lossless_r;
-  logic [NUM_ICLASS-1:0] pending_lossless_nxt;
 
   // address decode
   assign word = i_offset[OFFSET_W-1:2];
@@ -203,7 +201,7 @@ module sht_regs_status
     o_rdata = '0;
     unique case (select)
       SEL_ID: o_rdata = BLOCK_ID;
-      SEL_STATUS: o_rdata = {28'd0, i_commit_busy, dram_lost_r, commit_done_r, init_done};
+      SEL_STATUS: o_rdata = {28'd0, i_commit_busy, i_dram_lost, commit_done_r, init_done};
       SEL_IRQ_STATUS: o_rdata = APB_DATA_W'(irq_status_r);
       SEL_IRQ_ENABLE: o_rdata = APB_DATA_W'(irq_enable_r);
       SEL_FREE_CELLS: o_rdata = APB_DATA_W'(i_free_cells);
@@ -220,24 +218,21 @@ module sht_regs_status
     end
   end
 
-  // error counters, cleared by a read
-  assign err_event = {
-    i_dram_lost_block,
-    i_rresp_err,
-    i_bresp_err,
-    i_lossless_drop,
-    i_mcast_discard,
-    i_qid_err,
-    i_len_err
-  };
+  // error counters, saturating, cleared by a read
+  assign err_step[0] = ERR_STEP_W'(i_len_err);
+  assign err_step[1] = ERR_STEP_W'(i_qid_err);
+  assign err_step[2] = ERR_STEP_W'(i_mcast_discard);
+  assign err_step[3] = ERR_STEP_W'(i_lossless_drop);
+  assign err_step[4] = ERR_STEP_W'(i_bresp_err);
+  assign err_step[5] = ERR_STEP_W'(i_rresp_err);
+  assign err_step[6] = i_dram_lost_blocks;
 
   always_comb begin
     for (int c = 0; c < NUM_ERR_COUNTERS; c++) begin
-      err_count_nxt[c] = err_count_r[c] + ERR_COUNT_W'(err_event[c]);
-      err_wrap[c] = err_event[c] && (&err_count_r[c]);
+      err_sum[c] = {1'b0, err_count_r[c]} + (ERR_COUNT_W + 1)'(err_step[c]);
+      err_count_nxt[c] = err_sum[c][ERR_COUNT_W] ? '1 : err_sum[c][ERR_COUNT_W-1:0];
       if (read_access && select == SEL_ERR_COUNT && counter_index == 3'(c)) begin
-        err_count_nxt[c] = ERR_COUNT_W'(err_event[c]);
-        err_wrap[c] = 1'b0;
+        err_count_nxt[c] = ERR_COUNT_W'(err_step[c]);
       end
     end
   end
@@ -252,23 +247,19 @@ module sht_regs_status
     end
   end
 
-  // commit done waits for the refresh and for dram cells of newly lossless classes
+  // commit done waits for the refresh and for dram cells of lossless classes
   for (genvar k = 0; k < NUM_ICLASS; k++) begin : g_dram
     assign dram_nonzero[k] = |i_dram_cells_class[k];
   end
 
-  assign dram_lost_nxt = dram_lost_r || i_dram_lost;
-  assign commit_settled = !i_commit_busy && (dram_lost_r || !(|(pending_lossless_r & dram_nonzero)));
+  assign commit_settled = !i_commit_busy && (i_dram_lost || !(|(i_active_lossless & dram_nonzero)));
 
   always_comb begin
     commit_done_nxt = commit_done_r;
-    pending_lossless_nxt = pending_lossless_r;
     if (commit_copy_r) begin
       commit_done_nxt = 1'b0;
-      pending_lossless_nxt = (pending_lossless_r | i_newly_lossless) & i_shadow_lossless;
     end else if (!commit_done_r && commit_settled) begin
       commit_done_nxt = 1'b1;
-      pending_lossless_nxt = '0;
     end
   end
 
@@ -279,12 +270,12 @@ module sht_regs_status
     irq_event[IRQ_LEN_ERR] = i_len_err;
     irq_event[IRQ_QID_ERR] = i_qid_err;
     irq_event[IRQ_MCAST_DISCARD] = i_mcast_discard;
-    irq_event[IRQ_BRESP_ERR] = i_bresp_err;
-    irq_event[IRQ_RRESP_ERR] = i_rresp_err;
+    irq_event[IRQ_BRESP_ERR] = i_bresp_err != '0;
+    irq_event[IRQ_RRESP_ERR] = i_rresp_err != '0;
     irq_event[IRQ_DRAM_POOL_EMPTY] = i_dram_pool_empty;
-    irq_event[IRQ_DRAM_LOST] = i_dram_lost && !dram_lost_r;
+    irq_event[IRQ_DRAM_LOST] = i_dram_lost_set;
     irq_event[IRQ_WATERMARK] = i_watermark;
-    irq_event[IRQ_COUNTER_WRAP] = |err_wrap;
+    irq_event[IRQ_COUNTER_WRAP] = i_counter_wrap;
     irq_event[IRQ_COMMIT_DONE] = commit_done_nxt && !commit_done_r;
   end
 
@@ -313,8 +304,6 @@ module sht_regs_status
       commit_done_r <= 1'b1;
       commit_copy_r <= 1'b0;
       commit_r <= 1'b0;
-      dram_lost_r <= 1'b0;
-      pending_lossless_r <= '0;
     end else begin
       irq_status_r <= irq_status_nxt;
       irq_enable_r <= irq_enable_nxt;
@@ -323,8 +312,6 @@ module sht_regs_status
       commit_done_r <= commit_done_nxt;
       commit_copy_r <= commit_start;
       commit_r <= commit_copy_r;
-      dram_lost_r <= dram_lost_nxt;
-      pending_lossless_r <= pending_lossless_nxt;
     end
   end
 

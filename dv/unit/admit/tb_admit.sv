@@ -38,6 +38,21 @@ module tb_admit;
   logic cnt_rd_resp_valid;
   cell_cnt_t cnt_rd_onchip;
   cell_cnt_t cnt_rd_min;
+  cell_cnt_t cnt_rd_dram;
+  logic rfe_valid;
+  logic rfe_ready;
+  rf_evt_t rfe;
+  logic rsv_resp_valid;
+  logic rsv_ok;
+  logic occ_rd_valid;
+  qid_t occ_rd_qid;
+  logic occ_rd_ready;
+  logic occ_resp_valid;
+  cell_cnt_t occ_onchip;
+  cell_cnt_t occ_dram;
+  cell_cnt_t dram_cells_class[NUM_ICLASS];
+  logic dram_lost;
+  logic dram_lost_set;
   logic drop_valid;
   qid_t drop_qid;
   logic drop_lossless;
@@ -65,6 +80,20 @@ module tb_admit;
       .i_rel_misc_valid   (rel_misc_valid),
       .i_rel_misc         (rel_misc),
       .o_rel_misc_ready   (rel_misc_ready),
+      .i_rfe_valid        (rfe_valid),
+      .o_rfe_ready        (rfe_ready),
+      .i_rfe              (rfe),
+      .o_rsv_resp_valid   (rsv_resp_valid),
+      .o_rsv_ok           (rsv_ok),
+      .i_occ_rd_valid     (occ_rd_valid),
+      .i_occ_rd_qid       (occ_rd_qid),
+      .o_occ_rd_ready     (occ_rd_ready),
+      .o_occ_resp_valid   (occ_resp_valid),
+      .o_occ_onchip       (occ_onchip),
+      .o_occ_dram         (occ_dram),
+      .o_dram_cells_class (dram_cells_class),
+      .o_dram_lost        (dram_lost),
+      .o_dram_lost_set    (dram_lost_set),
       .o_xoff             (xoff),
       .o_pool_used        (pool_used),
       .o_refill_used      (refill_used),
@@ -77,6 +106,7 @@ module tb_admit;
       .o_cnt_rd_resp_valid(cnt_rd_resp_valid),
       .o_cnt_rd_onchip    (cnt_rd_onchip),
       .o_cnt_rd_min       (cnt_rd_min),
+      .o_cnt_rd_dram      (cnt_rd_dram),
       .o_drop_valid       (drop_valid),
       .o_drop_qid         (drop_qid),
       .o_drop_lossless    (drop_lossless),
@@ -1835,6 +1865,10 @@ module tb_admit;
     rel_launch_valid = 0;
     rel_misc_valid = 0;
     cnt_rd_valid = 0;
+    rfe_valid = 0;
+    rfe = '0;
+    occ_rd_valid = 0;
+    occ_rd_qid = '0;
     req = '0;
     rel_launch = '0;
     rel_misc = '0;

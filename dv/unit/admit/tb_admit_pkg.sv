@@ -37,6 +37,7 @@ package tb_admit_pkg;
     charge_e charge;
     pool_t pool;
     bit lossless;
+    bit spill;
   } exp_dec_t;
 
   // what a decision reads
@@ -49,10 +50,16 @@ package tb_admit_pkg;
     longint desc;
   } view_t;
 
+  // a release, or with is_rfe a refill or spill event
   typedef struct {
     longint   cycle;
     adm_rel_t rel;
     longint   hdrm_part;
+    bit       is_rfe;
+    rf_evt_t  rfe;
+    int       seq;
+    bit       granted;
+    longint   dram_before;
   } rel_rec_t;
 
   // the admission rules and the counter transitions, as the contract gives them
@@ -83,8 +90,17 @@ package tb_admit_pkg;
     logic [15:0] lfsr;
     bit class_done;
 
+    // migration
+    bit spill_en;
+    longint refill_size;
+    longint dram_q[NUM_QUEUES];
+    longint dram_k[NUM_ICLASS];
+    longint dram_total;
+    bit dram_lost;
+
     function new();
       desc_reserve = 1024;
+      refill_size = 4096;
       for (int p = 0; p < NUM_POOLS; p++) pool_size[p] = 'h4000;
       for (int k = 0; k < NUM_ICLASS; k++) begin
         xoff_th[k] = 'hFFFF;
@@ -106,6 +122,10 @@ package tb_admit_pkg;
       end
       refill_used = 0;
       desc_used = 0;
+      foreach (dram_q[q]) dram_q[q] = 0;
+      foreach (dram_k[k]) dram_k[k] = 0;
+      dram_total = 0;
+      dram_lost = 0;
       lfsr = 16'hACE1;
       class_done = 0;
     endfunction
@@ -150,7 +170,30 @@ package tb_admit_pkg;
       if (r.rel.desc) v.desc += 1;
     endfunction
 
+    // the same for a refill or spill event
+    function void unsee_rfe(ref view_t v, input adm_req_t req, input rel_rec_t r,
+                            input bit queue_part, input bit rest_part);
+      if (r.rfe.qid == req.qid && queue_part) begin
+        case (r.rfe.kind)
+          RFE_RESERVE: if (r.granted) v.onchip -= r.rfe.cells;
+          RFE_COMMIT: v.onchip += r.rfe.cells;
+          RFE_ABANDON: v.onchip += r.rfe.big;
+          default: ;
+        endcase
+      end
+      if (rest_part && r.rfe.kind == RFE_COMMIT) v.desc -= r.rfe.pkts;
+    endfunction
+
+    // spill flag: admitted lossy copy, spill on, O_q after its charge above SPILL_TH
     function exp_dec_t decide(adm_req_t req, view_t v, logic [15:0] random, qcfg_t qcfg);
+      exp_dec_t d;
+      d = decide_rules(req, v, random, qcfg);
+      d.spill = d.admit && !d.lossless && spill_en && qcfg.spill_en &&
+          v.onchip + longint'(req.cells) > longint'(qcfg.spill_th);
+      return d;
+    endfunction
+
+    function exp_dec_t decide_rules(adm_req_t req, view_t v, logic [15:0] random, qcfg_t qcfg);
       exp_dec_t d;
       longint n;
       int k;
@@ -171,6 +214,7 @@ package tb_admit_pkg;
       d.charge = CHG_POOL;
       d.pool = pool_t'(p);
       d.lossless = ll;
+      d.spill = 0;
       mark = 0;
 
       if (v.desc >= NUM_DESC - (ll ? 0 : desc_reserve)) begin
@@ -274,7 +318,59 @@ package tb_admit_pkg;
         update_xoff(r.iclass);
       end
       if (r.desc) desc_used -= 1;
+      if (r.spill) begin
+        dram_q[r.qid] += n;
+        dram_k[r.iclass] += n;
+        dram_total += n;
+      end
+      settle_lost();
       return h;
+    endfunction
+
+    // the class counts restart once no queue has cells in dram
+    function void settle_lost();
+      if (dram_lost && dram_total == 0) begin
+        foreach (dram_k[k]) dram_k[k] = 0;
+        dram_lost = 0;
+      end
+    endfunction
+
+    // refill and spill events; returns the grant of a reservation
+    function bit rfe_apply(rf_evt_t e, output longint dram_before);
+      bit granted;
+      longint limit;
+      granted = 0;
+      dram_before = dram_q[e.qid];
+      case (e.kind)
+        RFE_RESERVE: begin
+          limit = refill_size - (e.loan ? 0 : LANDING_RESERVE);
+          granted = refill_used + e.cells <= limit;
+          if (granted) begin
+            onchip[e.qid] += e.cells;
+            refill_used += e.cells;
+          end
+        end
+        RFE_COMMIT: begin
+          onchip[e.qid] -= e.cells;
+          refill_used -= e.cells;
+          desc_used += e.pkts;
+          dram_q[e.qid] -= e.landed;
+          dram_total -= e.landed;
+        end
+        RFE_CLASS: begin
+          dram_k[e.iclass] -= e.landed;
+          if (dram_k[e.iclass] < 0) dram_k[e.iclass] = 0;
+        end
+        default: begin
+          onchip[e.qid] -= e.big;
+          refill_used -= e.big;
+          dram_total -= dram_q[e.qid];
+          dram_q[e.qid] = 0;
+          dram_lost = 1;
+        end
+      endcase
+      settle_lost();
+      return granted;
     endfunction
   endclass
 

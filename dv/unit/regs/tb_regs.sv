@@ -101,18 +101,21 @@ module tb_regs;
   logic qid_err;
   logic mcast_discard;
   logic lossless_drop;
-  logic bresp_err;
-  logic rresp_err;
+  logic [1:0] bresp_err;
+  logic [1:0] rresp_err;
   logic dram_pool_empty;
   logic dram_lost;
-  logic dram_lost_block;
+  logic dram_lost_set;
+  logic [8:0] dram_lost_blocks;
   logic watermark;
+  logic counter_wrap;
   logic cnt_rd_valid;
   qid_t cnt_rd_qid;
   logic cnt_rd_ready;
   logic cnt_rd_resp_valid;
   cell_cnt_t cnt_rd_onchip;
   cell_cnt_t cnt_rd_min;
+  cell_cnt_t cnt_rd_dram;
   logic qstat_rd_valid;
   qid_t qstat_rd_qid;
   logic qstat_resp_valid;
@@ -166,14 +169,17 @@ module tb_regs;
       .i_rresp_err        (rresp_err),
       .i_dram_pool_empty  (dram_pool_empty),
       .i_dram_lost        (dram_lost),
-      .i_dram_lost_block  (dram_lost_block),
+      .i_dram_lost_set    (dram_lost_set),
+      .i_dram_lost_blocks (dram_lost_blocks),
       .i_watermark        (watermark),
+      .i_counter_wrap     (counter_wrap),
       .o_cnt_rd_valid     (cnt_rd_valid),
       .o_cnt_rd_qid       (cnt_rd_qid),
       .i_cnt_rd_ready     (cnt_rd_ready),
       .i_cnt_rd_resp_valid(cnt_rd_resp_valid),
       .i_cnt_rd_onchip    (cnt_rd_onchip),
       .i_cnt_rd_min       (cnt_rd_min),
+      .i_cnt_rd_dram      (cnt_rd_dram),
       .o_qstat_rd_valid   (qstat_rd_valid),
       .o_qstat_rd_qid     (qstat_rd_qid),
       .i_qstat_rd_valid   (qstat_resp_valid),
@@ -214,7 +220,6 @@ module tb_regs;
   bit [16:0] m_wmark[NUM_POOLS];
   bit m_commit_done;
   bit m_dram_lost;
-  bit [NUM_ICLASS-1:0] m_pending;
   int m_busy_left;
   bit m_commit_pulse;
   bit m_commit_stage;
@@ -410,6 +415,12 @@ module tb_regs;
     return 17'((q * 37 + responder_salt * 3) ^ 'h0F0);
   endfunction
 
+  // dram counts of a queue, with some at the saturation value
+  function automatic bit [16:0] dram_of(int q);
+    if ((q + responder_salt) % 11 == 0) return 17'h1FFFF;
+    return 17'((q * 977 + responder_salt * 5) ^ 'h1234);
+  endfunction
+
   function automatic bit [1:0] state_of(int q);
     return 2'((q ^ responder_salt) % 3);
   endfunction
@@ -455,7 +466,6 @@ module tb_regs;
     for (int p = 0; p < NUM_POOLS; p++) m_wmark[p] = 0;
     m_commit_done = 1;
     m_dram_lost = 0;
-    m_pending = 0;
     m_busy_left = 0;
     m_commit_pulse = 0;
     m_commit_stage = 0;
@@ -556,7 +566,7 @@ module tb_regs;
           case (w)
             0: x.rdata = 32'(onchip_of(q));
             1: x.rdata = 32'(min_of(q));
-            2: x.rdata = 0;
+            2: x.rdata = 32'(dram_of(q));
             default: x.rdata = 32'(state_of(q));
           endcase
         end
@@ -574,14 +584,13 @@ module tb_regs;
     exp_q.push_back(x);
   endfunction
 
+  function automatic bit [NUM_ICLASS-1:0] active_lossless();
+    bit [NUM_ICLASS-1:0] mask;
+    for (int x = 0; x < NUM_PORTS; x++) mask[x*8+:8] = m_active[20'h100+20'(4*x)][7:0];
+    return mask;
+  endfunction
+
   function automatic void model_commit();
-    bit [NUM_ICLASS-1:0] new_lossless;
-    bit [NUM_ICLASS-1:0] old_lossless;
-    for (int x = 0; x < NUM_PORTS; x++) begin
-      new_lossless[x*8+:8] = m_shadow[20'h100+20'(4*x)][7:0];
-      old_lossless[x*8+:8] = m_active[20'h100+20'(4*x)][7:0];
-    end
-    m_pending = (m_pending | (new_lossless & ~old_lossless)) & new_lossless;
     foreach (m_shadow[a]) m_active[a] = m_shadow[a];
     m_qcfg_active = m_qcfg_shadow;
     m_mcast_active = m_mcast_shadow;
@@ -635,8 +644,7 @@ module tb_regs;
       model_reset();
     end else begin
       bit [10:0] irq_event;
-      bit [6:0] err_event;
-      bit [6:0] wrap;
+      bit [8:0] err_step[7];
       bit settled;
       bit [NUM_ICLASS-1:0] dram_nonzero;
 
@@ -650,25 +658,32 @@ module tb_regs;
         for (int c = 0; c < MAX_COPIES; c++) m_mcast_expect[c] = m_mcast_active[mcast_rd_group][c];
       end
 
-      cor_read   = 0;
+      // STATUS.DRAM_LOST is the live flag of admission
+      m_dram_lost = dram_lost;
+
+      cor_read = 0;
       wmark_read = 0;
-      irq_clear  = 0;
+      irq_clear = 0;
       commit_now = 0;
       if (psel && !penable) begin
         if (m_reset_cycles == 0) m_first_cycle_accesses++;
         model_access();
       end
 
-      err_event = {
-        dram_lost_block, rresp_err, bresp_err, lossless_drop, mcast_discard, qid_err, len_err
+      err_step = '{
+          9'(len_err),
+          9'(qid_err),
+          9'(mcast_discard),
+          9'(lossless_drop),
+          9'(bresp_err),
+          9'(rresp_err),
+          dram_lost_blocks
       };
       for (int c = 0; c < 7; c++) begin
-        wrap[c] = 0;
-        if (cor_read[c]) m_err_count[c] = 32'(err_event[c]);
-        else begin
-          wrap[c] = err_event[c] && (m_err_count[c] == '1);
-          m_err_count[c] += 32'(err_event[c]);
-        end
+        if (cor_read[c]) m_err_count[c] = 32'(err_step[c]);
+        else if (longint'(m_err_count[c]) + longint'(err_step[c]) > 64'hFFFF_FFFF)
+          m_err_count[c] = '1;
+        else m_err_count[c] += 32'(err_step[c]);
       end
       for (int p = 0; p < NUM_POOLS; p++) begin
         if (wmark_read[p]) m_wmark[p] = pool_used[p];
@@ -676,15 +691,15 @@ module tb_regs;
       end
 
       for (int k = 0; k < NUM_ICLASS; k++) dram_nonzero[k] = (dram_cells_class[k] != 0);
-      settled = !model_busy() && (m_dram_lost || ((m_pending & dram_nonzero) == 0));
+      settled = !model_busy() && (m_dram_lost || ((active_lossless() & dram_nonzero) == 0));
       irq_event = {
         1'b0,
-        |wrap,
+        counter_wrap,
         watermark,
-        dram_lost && !m_dram_lost,
+        dram_lost_set,
         dram_pool_empty,
-        rresp_err,
-        bresp_err,
+        rresp_err != 0,
+        bresp_err != 0,
         mcast_discard,
         qid_err,
         len_err,
@@ -698,10 +713,8 @@ module tb_regs;
         model_commit();
       end else if (!m_commit_done && settled) begin
         m_commit_done = 1;
-        m_pending = 0;
         irq_event[10] = 1;
       end
-      m_dram_lost  = m_dram_lost || dram_lost;
       m_irq_status = (m_irq_status & ~irq_clear) | irq_event;
       m_reset_cycles++;
     end
@@ -813,28 +826,49 @@ module tb_regs;
     at_falling = 1;
   endtask
 
-  // stimulus processes
+  // stimulus processes; the dram tests drive their own events
+  bit manual_events;
+
+  task automatic events_quiet();
+    len_err <= 1'b0;
+    qid_err <= 1'b0;
+    mcast_discard <= 1'b0;
+    lossless_drop <= 1'b0;
+    bresp_err <= 2'd0;
+    rresp_err <= 2'd0;
+    dram_pool_empty <= 1'b0;
+    dram_lost_set <= 1'b0;
+    dram_lost_blocks <= 9'd0;
+    watermark <= 1'b0;
+    counter_wrap <= 1'b0;
+  endtask
+
   always @(posedge clk) begin
-    if (events_on && rst_n) begin
+    if (manual_events) begin
+    end else if (events_on && rst_n) begin
       len_err <= ($urandom_range(0, 7) == 0);
       qid_err <= ($urandom_range(0, 11) == 0);
       mcast_discard <= ($urandom_range(0, 5) == 0);
       lossless_drop <= ($urandom_range(0, 19) == 0);
-      bresp_err <= ($urandom_range(0, 9) == 0);
-      rresp_err <= ($urandom_range(0, 13) == 0);
+      bresp_err <= ($urandom_range(0, 9) == 0) ? 2'($urandom_range(1, 2)) : 2'd0;
+      rresp_err <= ($urandom_range(0, 13) == 0) ? 2'($urandom_range(1, 2)) : 2'd0;
       dram_pool_empty <= ($urandom_range(0, 29) == 0);
-      dram_lost_block <= ($urandom_range(0, 3) == 0);
+      dram_lost_set <= ($urandom_range(0, 49) == 0);
+      dram_lost_blocks <= ($urandom_range(0, 3) == 0) ? 9'($urandom_range(1, 256)) : 9'd0;
       watermark <= ($urandom_range(0, 39) == 0);
+      counter_wrap <= ($urandom_range(0, 59) == 0);
     end else begin
       len_err <= 1'b0;
       qid_err <= 1'b0;
       mcast_discard <= 1'b0;
       lossless_drop <= 1'b0;
-      bresp_err <= 1'b0;
-      rresp_err <= 1'b0;
+      bresp_err <= 2'd0;
+      rresp_err <= 2'd0;
       dram_pool_empty <= 1'b0;
-      dram_lost_block <= 1'b0;
+      dram_lost_set <= 1'b0;
+      dram_lost_blocks <= 9'd0;
       watermark <= 1'b0;
+      counter_wrap <= 1'b0;
     end
     if (status_walk_on) begin
       for (int p = 0; p < NUM_POOLS; p++) pool_used[p] <= 17'($urandom);
@@ -890,6 +924,7 @@ module tb_regs;
           cnt_rd_resp_valid <= 1'b1;
           cnt_rd_onchip <= onchip_of(int'(cnt_qid));
           cnt_rd_min <= min_of(int'(cnt_qid));
+          cnt_rd_dram <= dram_of(int'(cnt_qid));
         end
       end
       if (qstat_rd_valid) begin
@@ -1047,6 +1082,8 @@ module tb_regs;
 
   task automatic test_commit_done();
     bit [31:0] data;
+    manual_events = 1;
+    events_quiet();
     wait_init();
     // port 2 priority 3 made lossless while it still has cells in dram
     dram_cells_class[2*8+3] <= 17'd5;
@@ -1061,23 +1098,94 @@ module tb_regs;
     wait_commit_done();
     apb_read(20'h00C, data);
     apb_write(20'h00C, 32'h400);
-    // a class already lossless does not hold the next commit
+
+    // a class lossless before and after the commit holds it just the same
     dram_cells_class[2*8+3] <= 17'd9;
     apb_write(20'h008, 32'h1, 4'h1);
+    idle(1200);
+    apb_read(20'h004, data);
+    if (data[1]) fail("COMMIT_DONE set while a lossless class has cells in dram");
+    dram_cells_class[2*8+3] <= 17'd0;
     wait_commit_done();
-    // dram lost releases the wait
+
+    // cells of a lossy class do not hold it
+    dram_cells_class[4*8+6] <= 17'h1FFFF;
+    apb_write(20'h008, 32'h1, 4'h1);
+    wait_commit_done();
+    dram_cells_class[4*8+6] <= 17'd0;
+
+    // dram lost releases the wait while it is set
     apb_write(20'h10C, 32'h01, 4'h1);
     dram_cells_class[3*8+0] <= 17'd1;
     apb_write(20'h008, 32'h1, 4'h1);
     idle(1200);
     apb_read(20'h004, data);
+    if (data[1]) fail("COMMIT_DONE set before dram lost");
     idle(0);
+    dram_lost_set <= 1'b1;
     dram_lost <= 1'b1;
     @(posedge clk);
-    dram_lost <= 1'b0;
+    at_falling = 0;
+    dram_lost_set <= 1'b0;
     wait_commit_done();
+    apb_read(20'h004, data);
+    if (!data[2]) fail("STATUS.DRAM_LOST clear while admission holds it");
     apb_read(20'h00C, data);
+    if (!data[7]) fail("IRQ_STATUS.DRAM_LOST not set by the abandon");
+
+    // the flag clears with the class counts, and the interrupt stays
     for (int k = 0; k < NUM_ICLASS; k++) dram_cells_class[k] <= '0;
+    dram_lost <= 1'b0;
+    idle(2);
+    apb_read(20'h004, data);
+    if (data[2]) fail("STATUS.DRAM_LOST still set after admission cleared it");
+    apb_read(20'h00C, data);
+    if (!data[7]) fail("IRQ_STATUS.DRAM_LOST cleared without a write");
+    apb_write(20'h00C, 32'h80);
+    apb_read(20'h00C, data);
+  endtask
+
+  // error counts from several sources in one cycle, and the dram interrupt causes
+  task automatic test_dram_errors();
+    bit [31:0] data;
+    manual_events = 1;
+    events_quiet();
+    wait_init();
+    apb_write(20'h010, 32'h0F0);
+    for (int round = 0; round < 40; round++) begin
+      int n;
+      n = $urandom_range(1, 12);
+      idle(0);
+      for (int i = 0; i < n; i++) begin
+        @(posedge clk);
+        bresp_err <= 2'($urandom_range(0, 2));
+        rresp_err <= 2'($urandom_range(0, 2));
+        dram_lost_blocks <= ($urandom_range(0, 2) == 0) ? 9'd128 : 9'($urandom_range(0, 256));
+        dram_pool_empty <= ($urandom_range(0, 5) == 0);
+        dram_lost_set <= ($urandom_range(0, 9) == 0);
+      end
+      @(posedge clk);
+      bresp_err <= 2'd0;
+      rresp_err <= 2'd0;
+      dram_lost_blocks <= 9'd0;
+      dram_pool_empty <= 1'b0;
+      dram_lost_set <= 1'b0;
+      at_falling = 0;
+      case ($urandom_range(
+          0, 4
+      ))
+        0: apb_read(20'h050, data);
+        1: apb_read(20'h054, data);
+        2: apb_read(20'h058, data);
+        3: apb_write(20'h00C, 32'(1 << $urandom_range(4, 7)));
+        default: apb_read(20'h00C, data);
+      endcase
+    end
+    for (int c = 4; c < 7; c++) apb_read(20'h040 + 20'(4 * c), data);
+    apb_read(20'h00C, data);
+    apb_write(20'h00C, 32'h0F0);
+    apb_read(20'h00C, data);
+    apb_read(20'h0B4, data);
   endtask
 
   task automatic test_qstat();
@@ -1191,6 +1299,9 @@ module tb_regs;
     qstat_pkts = '0;
     cnt_rd_onchip = '0;
     cnt_rd_min = '0;
+    cnt_rd_dram = '0;
+    dram_lost_set = 1'b0;
+    counter_wrap = 1'b0;
     at_falling = 0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1204,6 +1315,7 @@ module tb_regs;
       "irq_counters": test_irq_counters();
       "commit": test_commit();
       "commit_done": test_commit_done();
+      "dram_errors": test_dram_errors();
       "qstat": test_qstat();
       "reset_mid": test_reset_mid();
       "init_units": begin

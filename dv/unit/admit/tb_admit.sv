@@ -196,6 +196,55 @@ module tb_admit;
   int next_packet;
   longint last_rel_cycle;
 
+  // migration side: the testbench acts as spill engine and refill
+  typedef struct {
+    iclass_t iclass;
+    int cells;
+  } chunk_t;
+
+  typedef struct {
+    longint cycle;
+    qid_t qid;
+    bit exact;
+  } occ_rec_t;
+
+  int spill_flags;
+  int spill_pops;
+  int rsv_checked;
+  int rsv_grants;
+  int occ_checked;
+  int occ_reads;
+  int rfe_accepts[4];
+  int dram_lost_pulses;
+  int abandons_taken;
+  int rfe_seq;
+  int rsv_wait_seq;
+  longint rsv_expect_cycle;
+  bit rsv_answer[int];
+  bit rsv_pending;
+  bit agent_rsv;
+  qid_t agent_rsv_qid;
+  int agent_rsv_cells;
+  bit dram_drain;
+  int spill_percent;
+  int rfe_percent;
+  int occ_percent;
+  int abandon_percent;
+  chunk_t seg[NUM_QUEUES][$];
+  longint agent_dq[NUM_QUEUES];
+  int bursts[NUM_QUEUES][$];
+  int partial[NUM_QUEUES];
+  bit abandon_pending[NUM_QUEUES];
+  rf_evt_t agent_todo[$];
+  int commit_counts[$];
+  int commit_sizes[$];
+  rf_evt_t forced_rfe[$];
+  qid_t forced_occ[$];
+  occ_rec_t occ_inflight[$];
+  longint last_touch[NUM_QUEUES];
+  bit dut_last_spill;
+  bit last_rsv_ok;
+
   // traffic knobs
   bit traffic_on;
   int req_percent;
@@ -245,6 +294,7 @@ module tb_admit;
   qid_t cnt_read_qids[$];
   cell_cnt_t read_onchip[NUM_QUEUES];
   cell_cnt_t read_min[NUM_QUEUES];
+  cell_cnt_t read_dram[NUM_QUEUES];
 
   task automatic fail(string what);
     errors++;
@@ -268,11 +318,42 @@ module tb_admit;
     xoff_log[k].push_back(e);
   endfunction
 
+  function automatic void apply_rfe(rel_rec_t r_in);
+    rel_rec_t r;
+    r = r_in;
+    r.granted = model.rfe_apply(r.rfe, r.dram_before);
+    if (r.rfe.kind == RFE_RESERVE) begin
+      if (!rsv_answer.exists(r.seq)) begin
+        fail($sformatf("reservation of q %0d accepted at %0d has no answer", r.rfe.qid, r.cycle));
+      end else if (rsv_answer[r.seq] != r.granted) begin
+        fail($sformatf(
+             "reservation of %0d cells (loan %0b) of q %0d at %0d: expected %s, got %s, R %0d of %0d",
+             r.rfe.cells,
+             r.rfe.loan,
+             r.rfe.qid,
+             r.cycle,
+             r.granted ? "grant" : "refusal",
+             rsv_answer[r.seq] ? "grant" : "refusal",
+             model.refill_used - (r.granted ? r.rfe.cells : 0),
+             model.refill_size
+             ));
+      end
+      if (rsv_answer.exists(r.seq)) rsv_answer.delete(r.seq);
+      rsv_checked++;
+      if (r.granted) rsv_grants++;
+    end
+    recent_rel.push_back(r);
+  endfunction
+
   function automatic void apply_release(rel_rec_t r_in);
     rel_rec_t r;
     longint   h_model;
     longint   early;
     r = r_in;
+    if (r.is_rfe) begin
+      apply_rfe(r);
+      return;
+    end
     // a headroom split next to a headroom charge of the same class may be
     // taken before or after that charge
     early = 0;
@@ -314,12 +395,14 @@ module tb_admit;
     if (e.decision != d.decision || e.reason != d.reason) return 0;
     if (e.pool != d.pool || e.lossless != d.lossless) return 0;
     if (e.admit && e.charge != d.charge) return 0;
+    if (e.spill != d.spill) return 0;
     return 1;
   endfunction
 
   function automatic bit same_exp(exp_dec_t a, exp_dec_t b);
     if (a.decision != b.decision || a.reason != b.reason) return 0;
     if (a.admit && a.charge != b.charge) return 0;
+    if (a.spill != b.spill) return 0;
     return 1;
   endfunction
 
@@ -353,7 +436,11 @@ module tb_admit;
         if (whole == 0 && part == 0) continue;
         u = v;
         for (int i = 0; i < part; i++) begin
-          model.unsee(u, r.req, recent_rel[recent_rel.size()-1-i], 1, i < whole);
+          if (recent_rel[recent_rel.size()-1-i].is_rfe) begin
+            model.unsee_rfe(u, r.req, recent_rel[recent_rel.size()-1-i], 1, i < whole);
+          end else begin
+            model.unsee(u, r.req, recent_rel[recent_rel.size()-1-i], 1, i < whole);
+          end
         end
         cand = model.decide(r.req, u, model.lfsr, qcfg_table[r.req.qid]);
         if (!same_exp(cand, first)) all_same = 0;
@@ -374,11 +461,12 @@ module tb_admit;
       taken.charge = got.charge;
       taken.pool = got.pool;
       taken.lossless = got.lossless;
+      taken.spill = got.spill;
     end
 
     if (!matched) begin
       fail($sformatf(
-           "q %0d class %0d cells %0d accepted at %0d: expected %s, got %s (O %0d M %0d P %0d S %0d H %0d D %0d)",
+           "q %0d class %0d cells %0d accepted at %0d: expected %s spill %0b, got %s spill %0b (O %0d M %0d P %0d S %0d H %0d D %0d)",
            r.req.qid,
            r.req.iclass,
            r.req.cells,
@@ -386,9 +474,11 @@ module tb_admit;
            dec_str(
                first.decision, first.reason, first.charge
            ),
+           first.spill,
            dec_str(
                got.decision, got.reason, got.charge
            ),
+           got.spill,
            model.onchip[r.req.qid],
            model.min_used[r.req.qid],
            model.pool_used[first.pool],
@@ -401,6 +491,7 @@ module tb_admit;
       taken.decision = got.decision;
       taken.reason = got.reason;
       taken.charge = got.charge;
+      taken.spill = got.spill;
     end else if (all_same) begin
       checked_exact++;
     end else begin
@@ -435,6 +526,7 @@ module tb_admit;
       held_t h;
       admits++;
       if (taken.decision == DEC_MARK) marks++;
+      if (taken.spill) spill_flags++;
       h.req = r.req;
       h.dec = taken;
       h.packet = r.packet;
@@ -456,35 +548,51 @@ module tb_admit;
     packets[r.packet].decided++;
   endtask
 
-  task automatic check_count(cnt_rec_t c, cell_cnt_t onchip, cell_cnt_t min);
+  function automatic cell_cnt_t dram_view(longint cells);
+    return (cells > 'h1FFFF) ? cell_cnt_t'('h1FFFF) : cell_cnt_t'(cells);
+  endfunction
+
+  task automatic check_count(cnt_rec_t c, cell_cnt_t onchip, cell_cnt_t min, cell_cnt_t dram);
     longint o;
     longint m;
     bit ok;
-    adm_req_t probe;
+    bit dram_ok;
+    longint dq;
     apply_pending(c.cycle + 1);
     o = model.onchip[c.qid];
     m = model.min_used[c.qid];
     ok = (onchip == cell_cnt_t'(o)) && (min == cell_cnt_t'(m));
-    probe = '0;
-    probe.qid = c.qid;
-    for (int i = recent_rel.size() - 1; i >= 0 && !ok; i--) begin
-      if (recent_rel[i].cycle < c.cycle - window) break;
-      if (recent_rel[i].rel.qid == c.qid) begin
-        o += recent_rel[i].rel.cells;
-        if (recent_rel[i].rel.charge == CHG_MIN) m += recent_rel[i].rel.cells;
-        ok = (onchip == cell_cnt_t'(o)) && (min == cell_cnt_t'(m));
+    dq = model.dram_q[c.qid];
+    dram_ok = dram == dram_view(dq);
+    for (int i = recent_rel.size() - 1; i >= 0; i--) begin
+      rel_rec_t r;
+      r = recent_rel[i];
+      if (r.cycle < c.cycle - window) break;
+      if (r.is_rfe && r.rfe.qid == c.qid && r.rfe.kind != RFE_CLASS) begin
+        if (r.rfe.kind == RFE_RESERVE && r.granted) o -= r.rfe.cells;
+        if (r.rfe.kind == RFE_COMMIT) o += r.rfe.cells;
+        if (r.rfe.kind == RFE_ABANDON) o += r.rfe.big;
+        dq = r.dram_before;
+      end else if (!r.is_rfe && r.rel.qid == c.qid) begin
+        o += r.rel.cells;
+        if (r.rel.charge == CHG_MIN) m += r.rel.cells;
+        if (r.rel.spill) dq -= r.rel.cells;
       end
+      if (dram == dram_view(dq)) dram_ok = 1;
+      if ((onchip == cell_cnt_t'(o)) && (min == cell_cnt_t'(m))) ok = 1;
     end
     checked_counts++;
-    if (!ok) begin
+    if (!ok || !dram_ok) begin
       fail($sformatf(
-           "counter read q %0d at %0d: expected O %0d M %0d, got O %0d M %0d",
+           "counter read q %0d at %0d: expected O %0d M %0d DQ %0d, got O %0d M %0d DQ %0d",
            c.qid,
            c.cycle,
            model.onchip[c.qid],
            model.min_used[c.qid],
+           model.dram_q[c.qid],
            onchip,
-           min
+           min,
+           dram
            ));
     end
   endtask
@@ -503,6 +611,24 @@ module tb_admit;
     end
     if (refill_used != cell_cnt_t'(model.refill_used)) begin
       fail($sformatf("%s: refill pool %0d, expected %0d", where, refill_used, model.refill_used));
+    end
+    if (dram_lost != model.dram_lost) begin
+      fail($sformatf("%s: dram lost %0b, expected %0b", where, dram_lost, model.dram_lost));
+    end
+    if (dram_lost_pulses != abandons_taken) begin
+      fail($sformatf(
+           "%s: %0d dram lost pulses for %0d abandons", where, dram_lost_pulses, abandons_taken));
+    end
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      if (dram_cells_class[k] != dram_view(model.dram_k[k])) begin
+        fail($sformatf(
+             "%s: class %0d dram cells %0d, expected %0d",
+             where,
+             k,
+             dram_cells_class[k],
+             model.dram_k[k]
+             ));
+      end
     end
     for (int k = 0; k < NUM_ICLASS; k++) begin
       longint total;
@@ -549,19 +675,129 @@ module tb_admit;
   bit req_taken;
   bit misc_taken;
   bit cnt_taken;
+  bit rfe_taken;
+  bit occ_taken;
+
+  function automatic void add_refilled(qid_t q, int cells);
+    held_t h;
+    int id;
+    id = next_packet++;
+    packets[id] = '{copies: 1, decided: 1, held: 1, class_charged: 0};
+    h.req = '0;
+    h.req.qid = q;
+    h.req.cells = pkt_cells_t'(cells);
+    h.dec.admit = 1;
+    h.dec.decision = DEC_ADMIT;
+    h.dec.reason = DROP_NONE;
+    h.dec.charge = CHG_REFILL;
+    h.dec.pool = '0;
+    h.dec.lossless = 0;
+    h.dec.spill = 0;
+    h.packet = id;
+    h.cells_left = cells;
+    held.push_back(h);
+  endfunction
+
+  task automatic check_occ(occ_rec_t o);
+    occ_reads++;
+    if (last_touch[o.qid] >= o.cycle - (ADM_LAT + REL_LAT_MAX)) return;
+    apply_pending(o.cycle - 1);
+    occ_checked++;
+    if (occ_onchip != cell_cnt_t'(model.onchip[o.qid]) || occ_dram != dram_view(
+            model.dram_q[o.qid]
+        )) begin
+      fail($sformatf(
+           "occupancy read q %0d at %0d: expected O %0d DQ %0d, got O %0d DQ %0d",
+           o.qid,
+           o.cycle,
+           model.onchip[o.qid],
+           model.dram_q[o.qid],
+           occ_onchip,
+           occ_dram
+           ));
+    end
+  endtask
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     req_taken  = 0;
     misc_taken = 0;
     cnt_taken  = 0;
+    rfe_taken  = 0;
+    occ_taken  = 0;
     if (rst_n) begin
+      if (rfe_valid && rfe_ready) begin
+        rel_rec_t r;
+        r.cycle = cycle;
+        r.rel = '0;
+        r.hdrm_part = 0;
+        r.is_rfe = 1;
+        r.rfe = rfe;
+        r.seq = rfe_seq++;
+        r.granted = 0;
+        r.dram_before = 0;
+        pending_rel.push_back(r);
+        last_rel_cycle = cycle;
+        rfe_taken = 1;
+        rfe_accepts[rfe.kind]++;
+        if (rfe.kind != RFE_CLASS) last_touch[rfe.qid] = cycle;
+        if (rfe.kind == RFE_RESERVE) begin
+          rsv_wait_seq = r.seq;
+          rsv_expect_cycle = cycle + 1;
+        end
+        if (rfe.kind == RFE_ABANDON) begin
+          abandons_taken++;
+          abandon_pending[rfe.qid] = 0;
+        end
+        if (rfe.kind == RFE_COMMIT && commit_counts.size() > 0) begin
+          int n;
+          n = commit_counts.pop_front();
+          for (int i = 0; i < n; i++) add_refilled(rfe.qid, commit_sizes.pop_front());
+        end
+      end
+      if (rfe_valid && !rfe_ready && !rel_launch_valid && init_done) begin
+        fail("refill event refused in a cycle with no launch release");
+      end
+      if (rsv_resp_valid) begin
+        if (rsv_expect_cycle != cycle) fail("reservation answer not in the cycle after acceptance");
+        rsv_answer[rsv_wait_seq] = rsv_ok;
+        last_rsv_ok = rsv_ok;
+        rsv_pending = 0;
+        if (agent_rsv && rsv_ok) bursts[agent_rsv_qid].push_back(agent_rsv_cells);
+        agent_rsv = 0;
+      end else if (rsv_expect_cycle == cycle) begin
+        fail("reservation not answered in the cycle after acceptance");
+      end
+      if (dram_lost_set) dram_lost_pulses++;
+      if (occ_rd_valid && occ_rd_ready) begin
+        occ_rec_t o;
+        o.cycle = cycle;
+        o.qid   = occ_rd_qid;
+        o.exact = cycle - last_touch[occ_rd_qid] > ADM_LAT + REL_LAT_MAX;
+        occ_inflight.push_back(o);
+        occ_taken = 1;
+      end
+      if (occ_resp_valid) begin
+        if (occ_inflight.size() == 0) begin
+          fail("occupancy answer without a read");
+        end else begin
+          occ_rec_t o;
+          o = occ_inflight.pop_front();
+          if (o.cycle != cycle - 2) fail("occupancy answer not two cycles after its read");
+          check_occ(o);
+        end
+      end
+      if (occ_inflight.size() > 0 && occ_inflight[0].cycle < cycle - 2) begin
+        fail("occupancy read not answered");
+        void'(occ_inflight.pop_front());
+      end
       if (req_valid && req_ready) begin
         req_rec_t r;
         r = issued.pop_front();
         r.cycle = cycle;
         inflight.push_back(r);
         req_taken = 1;
+        last_touch[r.req.qid] = cycle;
         if (last_accept_cycle == cycle - 1 && last_accept_qid == r.req.qid) back_to_back++;
         last_accept_cycle = cycle;
         last_accept_qid   = r.req.qid;
@@ -580,6 +816,7 @@ module tb_admit;
         r.hdrm_part = 0;
         pending_rel.push_back(r);
         last_rel_cycle = cycle;
+        last_touch[rel_launch.qid] = cycle;
       end
       if (rel_misc_valid && rel_misc_ready) begin
         rel_rec_t r;
@@ -588,6 +825,7 @@ module tb_admit;
         r.hdrm_part = 0;
         pending_rel.push_back(r);
         last_rel_cycle = cycle;
+        last_touch[rel_misc.qid] = cycle;
         misc_taken = 1;
       end
       if (dec_valid) begin
@@ -610,7 +848,7 @@ module tb_admit;
       end
       if (cnt_rd_resp_valid) begin
         if (cnt_inflight.size() == 0) fail("counter answer without a read");
-        else check_count(cnt_inflight.pop_front(), cnt_rd_onchip, cnt_rd_min);
+        else check_count(cnt_inflight.pop_front(), cnt_rd_onchip, cnt_rd_min, cnt_rd_dram);
       end
       if (cycle > max_cycles) begin
         fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, max_cycles));
@@ -746,6 +984,7 @@ module tb_admit;
   // decisions and counter reads as the design gives them
   always @(posedge clk) begin
     if (rst_n) begin
+      if (dec_valid) dut_last_spill = dec.spill;
       if (dec_valid && dec.decision == DEC_DROP) begin
         dut_drop_reasons[dec.reason]++;
         dut_last_reason = dec.reason;
@@ -757,6 +996,7 @@ module tb_admit;
         q = cnt_read_qids.pop_front();
         read_onchip[q] = cnt_rd_onchip;
         read_min[q] = cnt_rd_min;
+        read_dram[q] = cnt_rd_dram;
       end
     end
   end
@@ -831,6 +1071,7 @@ module tb_admit;
       j = (start + i) % held.size();
       if (packets[held[j].packet].decided != packets[held[j].packet].copies) continue;
       if (unicast_only && packets[held[j].packet].copies != 1) continue;
+      if (unicast_only && held[j].dec.charge == CHG_REFILL) continue;
       if (held[j].cells_left < min_cells) continue;
       return j;
     end
@@ -852,6 +1093,129 @@ module tb_admit;
     // the class is released with the last copy to leave
     r.class_release = p.class_charged && (!whole || p.held == 1);
     return r;
+  endfunction
+
+  // spill engine and refill as the testbench plays them
+  function automatic void agent_spill(qid_t q, iclass_t k, int cells);
+    chunk_t c;
+    c.iclass = k;
+    c.cells  = cells;
+    seg[q].push_back(c);
+    agent_dq[q] += cells;
+    spill_pops++;
+  endfunction
+
+  function automatic rf_evt_t rfe_of(rf_evt_e kind, qid_t q);
+    rf_evt_t e;
+    e = '0;
+    e.kind = kind;
+    e.qid = q;
+    return e;
+  endfunction
+
+  // class releases of a burst are sent before its commit
+  function automatic void agent_commit(qid_t q);
+    int r;
+    int m;
+    int a;
+    int left;
+    rf_evt_t e;
+    r = bursts[q].pop_front();
+    m = (agent_dq[q] < r) ? int'(agent_dq[q]) : r;
+    if (m > 1 && rng.chance(20)) m = rng.range(1, m);
+    left = m;
+    while (left > 0) begin
+      int take;
+      take = (seg[q][0].cells < left) ? seg[q][0].cells : left;
+      e = rfe_of(RFE_CLASS, q);
+      e.iclass = seg[q][0].iclass;
+      e.landed = burst_cells_t'(take);
+      agent_todo.push_back(e);
+      seg[q][0].cells -= take;
+      if (seg[q][0].cells == 0) void'(seg[q].pop_front());
+      left -= take;
+    end
+    agent_dq[q] -= m;
+    partial[q] += m;
+    a = 0;
+    if (m > 0 && (agent_dq[q] == 0 || rng.chance(60))) begin
+      a = (partial[q] + MAX_PKT_CELLS - 1) / MAX_PKT_CELLS;
+      if (agent_dq[q] != 0) a = rng.range(1, a + 1);
+      if (a > m) a = m;
+      for (int i = 0; i < a; i++) begin
+        int size;
+        size = (partial[q] + (a - i) - 1) / (a - i);
+        if (size > MAX_PKT_CELLS) size = MAX_PKT_CELLS;
+        if (i < a - 1 && size > 1 && rng.chance(50)) size = rng.range(1, size);
+        if (size > partial[q] - (a - 1 - i)) size = partial[q] - (a - 1 - i);
+        commit_sizes.push_back(size);
+        partial[q] -= size;
+      end
+    end
+    commit_counts.push_back(a);
+    e = rfe_of(RFE_COMMIT, q);
+    e.cells = burst_cells_t'(r - m);
+    e.landed = burst_cells_t'(m);
+    e.pkts = burst_cells_t'(a);
+    agent_todo.push_back(e);
+  endfunction
+
+  function automatic void agent_abandon(qid_t q);
+    rf_evt_t e;
+    int big;
+    big = partial[q];
+    foreach (bursts[q][i]) big += bursts[q][i];
+    bursts[q].delete();
+    seg[q].delete();
+    agent_dq[q] = 0;
+    partial[q] = 0;
+    e = rfe_of(RFE_ABANDON, q);
+    e.big = cell_cnt_t'(big);
+    agent_todo.push_back(e);
+    abandon_pending[q] = 1;
+  endfunction
+
+  function automatic bit agent_busy();
+    if (agent_todo.size() > 0 || rsv_pending) return 1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (agent_dq[q] != 0 || bursts[q].size() != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  // one new event of the agent, or nothing
+  function automatic void agent_step();
+    int pick;
+    int start;
+    pick  = rng.range(0, 99);
+    start = rng.range(0, NUM_QUEUES - 1);
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      qid_t q;
+      q = qid_t'((start + i) % NUM_QUEUES);
+      if (agent_dq[q] == 0 && bursts[q].size() == 0) continue;
+      if (!dram_drain && pick < abandon_percent) begin
+        agent_abandon(q);
+        return;
+      end
+      if (bursts[q].size() > 0 && (pick < 50 || bursts[q].size() >= 4 ||
+                                   agent_dq[q] <= 8 * bursts[q].size())) begin
+        agent_commit(q);
+        return;
+      end
+      if (bursts[q].size() < 4 && agent_dq[q] > 8 * bursts[q].size()) begin
+        rf_evt_t e;
+        e = rfe_of(RFE_RESERVE, q);
+        e.cells = burst_cells_t'(rng.chance(25) ? 7 : 8);
+        e.loan = rng.chance(30);
+        rfe = e;
+        rfe_valid = 1;
+        rsv_pending = 1;
+        agent_rsv = 1;
+        agent_rsv_qid = q;
+        agent_rsv_cells = e.cells;
+        return;
+      end
+    end
   endfunction
 
   task automatic drive_step();
@@ -884,6 +1248,13 @@ module tb_admit;
       if (j >= 0) begin
         rel_launch = release_of(j, held[j].cells_left, 1);
         rel_launch_valid = 1;
+        if (!drain_mode && held[j].dec.charge != CHG_REFILL && !held[j].dec.lossless &&
+            !abandon_pending[held[j].req.qid] && rng.chance(
+                spill_percent
+            )) begin
+          rel_launch.spill = 1;
+          agent_spill(rel_launch.qid, rel_launch.iclass, held[j].cells_left);
+        end
         packets[held[j].packet].held--;
         held.delete(j);
       end
@@ -916,6 +1287,35 @@ module tb_admit;
       cnt_rd_qid   = random_queue();
       cnt_rd_valid = 1;
     end
+
+    // refill and spill events, one reservation answer at a time
+    if (rfe_valid && rfe_taken) begin
+      rfe_valid = 0;
+    end
+    if (!rfe_valid && !rsv_pending) begin
+      if (forced_rfe.size() > 0) begin
+        rfe = forced_rfe.pop_front();
+        rfe_valid = 1;
+        rsv_pending = rfe.kind == RFE_RESERVE;
+      end else if (agent_todo.size() > 0 && (dram_drain || rng.chance(70))) begin
+        rfe = agent_todo.pop_front();
+        rfe_valid = 1;
+      end else if ((traffic_on && rng.chance(rfe_percent)) || dram_drain) begin
+        agent_step();
+      end
+    end
+
+    // occupancy read
+    if (occ_rd_valid && occ_taken) begin
+      occ_rd_valid = 0;
+    end
+    if (!occ_rd_valid && forced_occ.size() > 0) begin
+      occ_rd_qid   = forced_occ.pop_front();
+      occ_rd_valid = 1;
+    end else if (!occ_rd_valid && traffic_on && rng.chance(occ_percent)) begin
+      occ_rd_qid   = random_queue();
+      occ_rd_valid = 1;
+    end
   endtask
 
   bit drive_on;
@@ -926,6 +1326,8 @@ module tb_admit;
       rel_launch_valid = 0;
       rel_misc_valid = 0;
       cnt_rd_valid = 0;
+      rfe_valid = 0;
+      occ_rd_valid = 0;
     end else begin
       drive_step();
     end
@@ -942,7 +1344,9 @@ module tb_admit;
     do begin
       @(posedge clk);
     end while (issued.size() != 0 || inflight.size() != 0 || cnt_inflight.size() != 0 ||
-               rel_misc_valid || cycle - last_rel_cycle < QUIET_GAP);
+               rel_misc_valid || rfe_valid || rsv_pending || forced_rfe.size() != 0 ||
+               occ_rd_valid || occ_inflight.size() != 0 || forced_occ.size() != 0 ||
+               cycle - last_rel_cycle < QUIET_GAP);
     wait_cycles(2);
   endtask
 
@@ -963,8 +1367,10 @@ module tb_admit;
     traffic_on = 0;
     wait_quiet();
     drain_mode = 1;
-    while (held.size() > 0) @(posedge clk);
+    dram_drain = 1;
+    while (held.size() > 0 || agent_busy()) @(posedge clk);
     drain_mode = 0;
+    dram_drain = 0;
     wait_quiet();
   endtask
 
@@ -994,6 +1400,27 @@ module tb_admit;
     packets.delete();
     hdrm_charges.delete();
     foreach (loose_class[k]) loose_class[k] = 0;
+    forced_rfe.delete();
+    forced_occ.delete();
+    occ_inflight.delete();
+    agent_todo.delete();
+    commit_counts.delete();
+    commit_sizes.delete();
+    rsv_answer.delete();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      seg[q].delete();
+      bursts[q].delete();
+      agent_dq[q] = 0;
+      partial[q] = 0;
+      abandon_pending[q] = 0;
+    end
+    rsv_pending = 0;
+    agent_rsv = 0;
+    rsv_expect_cycle = -1;
+    rfe_valid = 0;
+    occ_rd_valid = 0;
+    dram_lost_pulses = 0;
+    abandons_taken = 0;
     model.reset();
   endtask
 
@@ -1063,7 +1490,8 @@ module tb_admit;
       wred_cfg[w].max_th = 16'(model.wred_max[w]);
       wred_cfg[w].slope  = 16'(model.wred_slope[w]);
     end
-    refill_pool_size = CELL_CNT_W'(4096);
+    glb_cfg.spill_en = model.spill_en;
+    refill_pool_size = CELL_CNT_W'(model.refill_size);
   endfunction
 
   // everything lossy, large pools, no limits
@@ -1392,6 +1820,443 @@ module tb_admit;
         check_status($sformatf("gap %0d", gap));
         drain_all();
       end
+    end
+  endtask
+
+
+  // -------- migration cases
+
+  function automatic void set_spill(qid_t q, bit enable, int threshold);
+    qcfg_table[q].spill_en = enable;
+    qcfg_table[q].spill_th = 16'(threshold);
+  endfunction
+
+  task automatic send_spill(qid_t q, iclass_t k, int cells, int expect_admit, bit expect_spill,
+                            string where);
+    send(q, k, cells, expect_admit);
+    wait_quiet();
+    if (dut_last_spill != expect_spill) begin
+      fail($sformatf("%s: spill flag %0b, expected %0b", where, dut_last_spill, expect_spill));
+    end
+  endtask
+
+  task automatic send_rfe(rf_evt_t e);
+    forced_rfe.push_back(e);
+    if (e.kind == RFE_COMMIT) commit_counts.push_back(0);
+    do @(posedge clk); while (forced_rfe.size() != 0 || rfe_valid || rsv_pending);
+  endtask
+
+  task automatic reserve(qid_t q, int cells, bit loan, bit expect_ok, string where);
+    rf_evt_t e;
+    e = rfe_of(RFE_RESERVE, q);
+    e.cells = burst_cells_t'(cells);
+    e.loan = loan;
+    send_rfe(e);
+    if (last_rsv_ok != expect_ok) begin
+      fail($sformatf(
+           "%s: reservation of %0d cells (loan %0b) %s, expected %s",
+           where,
+           cells,
+           loan,
+           last_rsv_ok ? "granted" : "refused",
+           expect_ok ? "a grant" : "a refusal"
+           ));
+    end
+  endtask
+
+  task automatic commit_burst(qid_t q, int cells, int landed, int pkts);
+    rf_evt_t e;
+    e = rfe_of(RFE_COMMIT, q);
+    e.cells = burst_cells_t'(cells);
+    e.landed = burst_cells_t'(landed);
+    e.pkts = burst_cells_t'(pkts);
+    send_rfe(e);
+  endtask
+
+  task automatic class_release(iclass_t k, int landed);
+    rf_evt_t e;
+    e = rfe_of(RFE_CLASS, '0);
+    e.iclass = k;
+    e.landed = burst_cells_t'(landed);
+    send_rfe(e);
+  endtask
+
+  // pop every held copy of queue q to dram
+  task automatic spill_queue(qid_t q);
+    for (int j = held.size() - 1; j >= 0; j--) begin
+      adm_rel_t r;
+      if (held[j].req.qid != q || held[j].dec.charge == CHG_REFILL) continue;
+      r = release_of(j, held[j].cells_left, 1);
+      r.spill = 1;
+      forced_rel.push_back(r);
+      packets[held[j].packet].held--;
+      held.delete(j);
+    end
+    do @(posedge clk); while (forced_rel.size() != 0);
+    wait_quiet();
+  endtask
+
+  task automatic expect_dram(qid_t q, iclass_t k, longint queue_cells, longint class_cells,
+                             string where);
+    forced_occ.push_back(q);
+    read_counter(q);
+    wait_quiet();
+    check_status(where);
+    if (read_dram[q] != cell_cnt_t'(queue_cells)) begin
+      fail($sformatf(
+           "%s: q %0d reads %0d dram cells, expected %0d", where, q, read_dram[q], queue_cells));
+    end
+    if (dram_cells_class[k] != cell_cnt_t'(class_cells)) begin
+      fail($sformatf(
+           "%s: class %0d has %0d dram cells, expected %0d",
+           where,
+           k,
+           dram_cells_class[k],
+           class_cells
+           ));
+    end
+  endtask
+
+  task automatic test_spill_flag();
+    qid_t q;
+    iclass_t k;
+    iclass_t k_lossless;
+    q = 5;
+    k = 2;
+    k_lossless = 11;
+    for (int mode = 0; mode < 2; mode++) begin
+      model.dyn_thresh = mode;
+      model.spill_en = 1;
+      model.lossless[k_lossless] = 1;
+      model.hdrm_th[k_lossless] = 1000;
+      push_config();
+      set_queue(q, 0, 'hFFFF, 3, 0, 0);
+      set_spill(q, 1, 40);
+      send_spill(q, k, 30, 1, 0, "below the threshold");
+      send_spill(q, k, 10, 1, 0, "at the threshold");
+      send_spill(q, k, 1, 1, 1, "one above");
+      send_spill(q, k, 1, 1, 1, "two above");
+      send_spill(q, k_lossless, 4, 1, 0, "lossless copy above");
+      drain_all();
+
+      // back-to-back copies see each other's charge
+      queue_packet(q, k, 20, 1, 1);
+      queue_packet(q, k, 20, 1, 1);
+      queue_packet(q, k, 1, 1, 1);
+      do @(posedge clk); while (issued.size() != 0);
+      wait_quiet();
+      if (!dut_last_spill) fail("third of three back-to-back copies not flagged");
+      drain_all();
+
+      set_spill(q, 1, 0);
+      send_spill(q, k, 1, 1, 1, "threshold 0");
+      set_spill(q, 0, 0);
+      send_spill(q, k, 1, 1, 0, "queue spill off");
+      set_spill(q, 1, 0);
+      model.spill_en = 0;
+      push_config();
+      send_spill(q, k, 1, 1, 0, "global spill off");
+      model.spill_en = 1;
+      push_config();
+      drain_all();
+
+      // a copy charged to its minimum is flagged as well
+      set_queue(q, 100, 'hFFFF, 3, 0, 0);
+      set_spill(q, 1, 10);
+      send_spill(q, k, 10, 1, 0, "minimum at the threshold");
+      send_spill(q, k, 5, 1, 1, "minimum above");
+      drain_all();
+
+      // a dropped copy is never flagged
+      set_queue(q, 0, mode ? 'hFFFF : 20, 0, 0, 0);
+      if (mode) model.pool_size[model.pool_of(k)] = 64;
+      push_config();
+      set_spill(q, 1, 5);
+      send_spill(q, k, 8, 1, 1, "admitted above");
+      send_spill(q, k, 60, 0, 0, "dropped");
+      model.pool_size[model.pool_of(k)] = 16384;
+      push_config();
+      drain_all();
+      check_status($sformatf("mode %0d", mode));
+    end
+    if (spill_flags == 0) fail("no spill flag seen");
+  endtask
+
+  task automatic test_spill_pop();
+    qid_t q;
+    iclass_t k;
+    longint total;
+    longint left;
+    int extra;
+    q = 9;
+    k = 20;
+    model.spill_en = 1;
+    push_config();
+    set_queue(q, 16, 'hFFFF, 0, 0, 0);
+    set_spill(q, 1, 0);
+    total = 0;
+    for (int i = 0; i < 6; i++) begin
+      send(q, k, 3 + i, 1);
+      total += 3 + i;
+    end
+    // a multicast packet, class released by the last copy
+    queue_packet(q, k, 4, 2, 1);
+    do @(posedge clk); while (issued.size() != 0);
+    wait_quiet();
+    check_status("admitted");
+    total = 0;
+    foreach (held[j]) if (held[j].req.qid == q) total += held[j].cells_left;
+    spill_queue(q);
+    expect_dram(q, k, total, total, "popped");
+
+    // two bursts land, with their class releases first
+    reserve(q, 7, 0, 1, "first burst");
+    reserve(q, 8, 0, 1, "second burst");
+    class_release(k, 7);
+    commit_burst(q, 0, 7, 0);
+    class_release(k, 5);
+    commit_burst(q, 3, 5, 0);
+    expect_dram(q, k, total - 12, total - 12, "two bursts");
+    if (refill_used != 12)
+      fail($sformatf("refill pool %0d after two bursts, expected 12", refill_used));
+
+    // the rest lands, one refilled packet per burst, the first one with the 12 cells before it
+    left  = total - 12;
+    extra = 12;
+    while (left > 0) begin
+      int m;
+      m = (left > 8) ? 8 : int'(left);
+      reserve(q, 8, 0, 1, "drain burst");
+      class_release(k, m);
+      forced_rfe.push_back(rfe_of(RFE_COMMIT, q));
+      forced_rfe[0].cells  = burst_cells_t'(8 - m);
+      forced_rfe[0].landed = burst_cells_t'(m);
+      forced_rfe[0].pkts   = 1;
+      commit_counts.push_back(1);
+      commit_sizes.push_back(m + extra);
+      do @(posedge clk); while (forced_rfe.size() != 0 || rfe_valid);
+      left -= m;
+      extra = 0;
+    end
+    expect_dram(q, k, 0, 0, "landed");
+    drain_all();
+    check_status("refilled packets launched");
+    if (refill_used != 0) fail("refill pool not empty after the refilled launches");
+  endtask
+
+  task automatic test_refill_reserve();
+    qid_t q;
+    int   r_used;
+    q = 17;
+    model.refill_size = 400;
+    set_queue(q, 0, 100, 0, 0, 0);
+    push_config();
+    r_used = 0;
+
+    // reserved cells count against the queue threshold
+    send(q, 3, 90, 1);
+    reserve(q, 8, 0, 1, "first");
+    wait_cycles(REL_LAT_MAX);
+    send(q, 3, 4, 0);
+    send(q, 3, 2, 1);
+    commit_burst(q, 8, 0, 0);
+    wait_cycles(REL_LAT_MAX);
+    send(q, 3, 8, 1);
+    drain_all();
+    set_queue(q, 0, 'hFFFF, 0, 0, 0);
+    for (int i = 0; i < 30; i++) begin
+      reserve(q, 8, 0, 1, $sformatf("ordinary %0d", i));
+      r_used += 8;
+    end
+    reserve(q, 7, 0, 0, "ordinary at 240");
+    reserve(q, 8, 0, 0, "ordinary at 240");
+    for (int i = 0; i < 20; i++) begin
+      reserve(q, 8, 1, 1, $sformatf("loan %0d", i));
+      r_used += 8;
+    end
+    reserve(q, 7, 1, 0, "loan at 400");
+    reserve(q, 8, 0, 0, "ordinary at 400");
+    wait_quiet();
+    check_status("pool full");
+    if (refill_used != cell_cnt_t'(r_used)) fail("refill pool count wrong at 400");
+    forced_occ.push_back(q);
+    read_counter(q);
+    wait_quiet();
+    if (read_onchip[q] != cell_cnt_t'(r_used)) fail("reservations not in the queue occupancy");
+
+    // release to one cell below each limit
+    commit_burst(q, 8, 0, 0);
+    reserve(q, 8, 1, 1, "loan refills to 400");
+    commit_burst(q, 7, 0, 0);
+    reserve(q, 8, 1, 0, "loan one cell short");
+    reserve(q, 7, 1, 1, "loan exact");
+    while (r_used > 232) begin
+      int step;
+      step = (r_used - 232 >= 8) ? 8 : r_used - 232;
+      commit_burst(q, step, 0, 0);
+      r_used -= step;
+    end
+    reserve(q, 8, 0, 1, "ordinary exact at 240");
+    commit_burst(q, 8, 0, 0);
+    commit_burst(q, 1, 0, 0);
+    r_used = 231;
+    reserve(q, 8, 0, 1, "ordinary below 240");
+    reserve(q, 7, 0, 0, "ordinary one cell over");
+    r_used += 8;
+    while (r_used > 0) begin
+      int step;
+      step = (r_used >= 8) ? 8 : r_used;
+      commit_burst(q, step, 0, 0);
+      r_used -= step;
+    end
+    wait_quiet();
+    check_status("pool empty");
+
+    // a pool smaller than the landing reserve lends only
+    model.refill_size = 100;
+    push_config();
+    reserve(q, 7, 0, 0, "ordinary in a small pool");
+    reserve(q, 7, 1, 1, "loan in a small pool");
+    commit_burst(q, 7, 0, 0);
+    if (rsv_checked == 0) fail("no reservation checked");
+  endtask
+
+  task automatic test_dram_lost();
+    qid_t q0;
+    qid_t q1;
+    iclass_t k;
+    rf_evt_t e;
+    int held0;
+    int left;
+    q0 = 30;
+    q1 = 31;
+    k = 4;
+    model.spill_en = 1;
+    push_config();
+    for (int i = 0; i < 4; i++) begin
+      send(q0, k, 10, 1);
+      send(q1, k, 6, 1);
+    end
+    wait_quiet();
+    spill_queue(q0);
+    spill_queue(q1);
+    expect_dram(q0, k, 40, 64, "both spilled");
+
+    // abandon q0 with a burst reserved and a landed packet not yet appended
+    reserve(q0, 8, 0, 1, "before the abandon");
+    class_release(k, 5);
+    commit_burst(q0, 3, 5, 0);
+    held0 = dram_lost_pulses;
+    e = rfe_of(RFE_ABANDON, q0);
+    e.big = 5;
+    send_rfe(e);
+    wait_quiet();
+    if (dram_lost_pulses != held0 + 1) fail("no dram lost pulse at the abandon");
+    if (!dram_lost) fail("dram lost not set while q1 still has dram cells");
+    expect_dram(q0, k, 0, 59, "q0 abandoned");
+    expect_dram(q1, k, 24, 59, "q1 still in dram");
+
+    // q1 lands, and dram lost clears with the class counts
+    left = 24;
+    while (left > 0) begin
+      int m;
+      m = (left > 8) ? 8 : left;
+      reserve(q1, 8, 0, 1, "q1 burst");
+      class_release(k, m);
+      commit_burst(q1, 8 - m, m, 0);
+      left -= m;
+    end
+    wait_quiet();
+    if (dram_lost) fail("dram lost still set with no cells in dram");
+    expect_dram(q1, k, 0, 0, "all landed");
+
+    // an abandon of a queue with nothing left sets and clears at once
+    e = rfe_of(RFE_ABANDON, q1);
+    e.big = 24;
+    send_rfe(e);
+    wait_quiet();
+    check_status("empty abandon");
+    if (dram_lost) fail("dram lost still set after an abandon with nothing in dram");
+    if (dram_lost_pulses != held0 + 2) fail("no dram lost pulse at the second abandon");
+  endtask
+
+  // decisions just after a refill event on a queue at its limit
+  task automatic test_rfe_window();
+    qid_t q;
+    iclass_t k;
+    q = 40;
+    k = 9;
+    set_queue(q, 0, 100, 0, 0, 0);
+    push_config();
+    for (int gap = 0; gap <= 10; gap++) begin
+      longint rfe_cycle;
+      send(q, k, 92, 1);
+      wait_quiet();
+      forced_rfe.push_back(rfe_of(RFE_RESERVE, q));
+      forced_rfe[0].cells = 8;
+      do @(negedge clk); while (forced_rfe.size() != 0);
+      rfe_cycle = cycle;
+      repeat (gap) @(negedge clk);
+      queue_packet(q, k, 1, 1, gap >= REL_LAT_MAX ? 0 : -1);
+      do @(posedge clk); while (issued.size() != 0);
+      wait_quiet();
+      commit_burst(q, 8, 0, 0);
+      forced_rfe.push_back(rfe_of(RFE_COMMIT, q));
+      wait_quiet();
+      forced_rfe.delete();
+      send(q, k, 8, -1);
+      wait_quiet();
+      read_counter(q);
+      wait_quiet();
+      check_status($sformatf("gap %0d", gap));
+      drain_all();
+    end
+  endtask
+
+  task automatic migration_config();
+    model.spill_en = 1;
+    model.refill_size = rng.range(200, 1200);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      set_spill(qid_t'(q), rng.chance(70), rng.range(0, 400));
+    end
+    push_config();
+  endtask
+
+  task automatic test_migration(int rounds);
+    migration_config();
+    queue_span = 32;
+    req_percent = 80;
+    launch_percent = 45;
+    misc_percent = 3;
+    cnt_percent = 4;
+    mcast_percent = 10;
+    max_held = 400;
+    spill_percent = 35;
+    rfe_percent = 60;
+    occ_percent = 6;
+    abandon_percent = (test_name == "migration_errors") ? 4 : 0;
+    for (int round = 0; round < rounds; round++) begin
+      traffic_on = 1;
+      wait_cycles(rng.range(300, 1500));
+      wait_quiet();
+      check_status($sformatf("round %0d", round));
+      if (rng.chance(30)) begin
+        drain_all();
+        check_status($sformatf("round %0d drained", round));
+      end
+    end
+    spill_percent = 0;
+    rfe_percent   = 0;
+    occ_percent   = 0;
+    drain_all();
+    check_status("dram drained");
+    $display("tb_admit: spill flags %0d, spill pops %0d, refill events %0d/%0d/%0d/%0d",
+             spill_flags, spill_pops, rfe_accepts[RFE_RESERVE], rfe_accepts[RFE_COMMIT],
+             rfe_accepts[RFE_CLASS], rfe_accepts[RFE_ABANDON]);
+    $display("tb_admit: reservations %0d granted %0d, occupancy reads %0d checked %0d",
+             rsv_checked, rsv_grants, occ_reads, occ_checked);
+    if (spill_pops == 0 || rfe_accepts[RFE_COMMIT] == 0 || rsv_grants == 0 || occ_checked == 0) begin
+      fail("the mix did not exercise the migration events");
     end
   endtask
 
@@ -1898,6 +2763,12 @@ module tb_admit;
     max_held = 400;
     foreach (drop_reasons[i]) drop_reasons[i] = 0;
     foreach (loose_class[k]) loose_class[k] = 0;
+    rsv_expect_cycle = -1;
+    foreach (last_touch[q]) last_touch[q] = -1000;
+    spill_percent = 0;
+    rfe_percent = 0;
+    occ_percent = 0;
+    abandon_percent = 0;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", plus_seed)) plus_seed = longint'($urandom());
@@ -1915,7 +2786,9 @@ module tb_admit;
     endcase
 
     base_config();
-    if (test_name == "random" || test_name == "reset_mid_traffic") random_config();
+    if (test_name inside {"random", "reset_mid_traffic", "migration", "migration_errors"}) begin
+      random_config();
+    end
     push_config();
 
     repeat (4) @(negedge clk);
@@ -1933,6 +2806,13 @@ module tb_admit;
       "xon_after_headroom": test_xon_after_headroom();
       "buffer_overcommit": test_buffer_overcommit();
       "headroom_65b": test_headroom_65b();
+      "spill_flag": test_spill_flag();
+      "spill_pop": test_spill_pop();
+      "refill_reserve": test_refill_reserve();
+      "dram_lost": test_dram_lost();
+      "rfe_window": test_rfe_window();
+      "migration": test_migration(12);
+      "migration_errors": test_migration(12);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -100,7 +100,7 @@ package tb_admit_pkg;
 
     function new();
       desc_reserve = 1024;
-      refill_size = 4096;
+      refill_size  = 4096;
       for (int p = 0; p < NUM_POOLS; p++) pool_size[p] = 'h4000;
       for (int k = 0; k < NUM_ICLASS; k++) begin
         xoff_th[k] = 'hFFFF;
@@ -121,7 +121,7 @@ package tb_admit_pkg;
         xoff_state[k]  = 0;
       end
       refill_used = 0;
-      desc_used = 0;
+      desc_used   = 0;
       foreach (dram_q[q]) dram_q[q] = 0;
       foreach (dram_k[k]) dram_k[k] = 0;
       dram_total = 0;
@@ -343,8 +343,8 @@ package tb_admit_pkg;
       dram_before = dram_q[e.qid];
       case (e.kind)
         RFE_RESERVE: begin
-          limit = refill_size - (e.loan ? 0 : LANDING_RESERVE);
-          granted = refill_used + e.cells <= limit;
+          limit   = refill_size - (e.loan ? 0 : longint'(LANDING_RESERVE));
+          granted = refill_used + longint'(e.cells) <= limit;
           if (granted) begin
             onchip[e.qid] += e.cells;
             refill_used += e.cells;

@@ -2097,11 +2097,14 @@ module tb_admit;
       r_used -= step;
     end
     reserve(q, 8, 0, 1, "ordinary exact at 240");
+    commit_burst(q, 7, 0, 0);
+    reserve(q, 8, 0, 0, "ordinary one cell over");
+    reserve(q, 7, 0, 1, "ordinary exact again");
     commit_burst(q, 8, 0, 0);
     commit_burst(q, 1, 0, 0);
     r_used = 231;
     reserve(q, 8, 0, 1, "ordinary below 240");
-    reserve(q, 7, 0, 0, "ordinary one cell over");
+    reserve(q, 7, 0, 0, "ordinary over");
     r_used += 8;
     while (r_used > 0) begin
       int step;

@@ -144,6 +144,7 @@ module tb_ingress;
       verdict.charge = charge_e'($urandom_range(2));
       verdict.pool = pool_t'($urandom_range(3));
       verdict.lossless = 1'($urandom_range(1));
+      verdict.spill = verdict.decision != DEC_DROP && !verdict.lossless && $urandom_range(1) == 1;
       if (requested.size() == 0) fail("request without a packet");
       else begin
         expect_pkt = requested.pop_front();
@@ -238,6 +239,7 @@ module tb_ingress;
     end
   end
 
+  int spills_seen;
   pkt_t desc_expect[$];
   verdict_t desc_verdict[$];
   int write_count_at_head[$];
@@ -262,6 +264,8 @@ module tb_ingress;
         if (enq.desc.pool != v.dec.pool || enq.desc.charge != v.dec.charge)
           fail("descriptor charge");
         if (enq.desc.iclass != iclass_t'(p.iclass)) fail("descriptor class");
+        if (enq.spill != v.dec.spill) fail("spill flag of the decision not carried to the enqueue");
+        if (enq.spill) spills_seen++;
         if (enq.desc.head != write_pairs[first_write]) fail("descriptor head pair");
       end
     end
@@ -427,6 +431,7 @@ module tb_ingress;
       fail($sformatf("port errors %0d, expected %0d", qid_errs_seen, expected_qid_errs));
     if (mcast_seen != expected_mcast)
       fail($sformatf("multicast discards %0d, expected %0d", mcast_seen, expected_mcast));
+    if (descs_seen > 20 && spills_seen == 0) fail("no enqueue carried a spill flag");
     if (test_name == "back_to_back" && send_cycles > 300 + 2)
       fail($sformatf("300 one-beat packets took %0d cycles", send_cycles));
     if (errors == 0)

@@ -1133,6 +1133,18 @@ module tb_regs;
     apb_read(20'h00C, data);
     if (!data[7]) fail("IRQ_STATUS.DRAM_LOST not set by the abandon");
 
+    // the interrupt follows abandons, not the level of the flag
+    apb_write(20'h00C, 32'h80);
+    apb_read(20'h00C, data);
+    if (data[7]) fail("IRQ_STATUS.DRAM_LOST set again with no new abandon");
+    idle(0);
+    dram_lost_set <= 1'b1;
+    @(posedge clk);
+    at_falling = 0;
+    dram_lost_set <= 1'b0;
+    apb_read(20'h00C, data);
+    if (!data[7]) fail("IRQ_STATUS.DRAM_LOST not set by the second abandon");
+
     // the flag clears with the class counts, and the interrupt stays
     for (int k = 0; k < NUM_ICLASS; k++) dram_cells_class[k] <= '0;
     dram_lost <= 1'b0;

@@ -172,24 +172,155 @@ module sht_top
   qid_t pkt_qid;
   pkt_bytes_t pkt_bytes;
 
-  // migration nets, idle until spill, refill and the dram master are built
-  logic rfe_valid;
-  rf_evt_t rfe;
+  // migration
+  logic dram_room;
+  logic mig_evt_valid;
+  mig_evt_t mig_evt;
+  logic mig_cmd_valid;
+  logic mig_cmd_ready;
+  mig_cmd_t mig_cmd;
+  logic sp_req_valid;
+  logic sp_req_ready;
+  sp_req_t sp_req;
+  logic sp_resp_valid;
+  sp_resp_t sp_resp;
+  logic rfa_valid;
+  logic rfa_ready;
+  qm_enq_t rfa;
   logic occ_rd_valid;
   qid_t occ_rd_qid;
+  logic occ_rd_ready;
+  logic occ_resp_valid;
+  cell_cnt_t occ_onchip;
+  cell_cnt_t occ_dram;
+  logic rfe_valid;
+  logic rfe_ready;
+  rf_evt_t rfe;
+  logic rsv_resp_valid;
+  logic rsv_ok;
+
+  // cell buffer migration ports
+  logic spr_valid;
+  logic spr_ready;
+  cell_id_t spr_cell;
+  logic spd_valid;
+  logic [CELL_DATA_W-1:0] spd_data;
+  sht_cellbuf_pkg::cell_link_t spd_meta;
+  logic rfw_valid;
+  logic rfw_ready;
+  logic [CELL_DATA_W-1:0] rfw_data;
+  cell_id_t rfw_mate;
+  logic rfw_mate_valid;
+  cell_id_t rfw_cell;
+  logic lnk_valid;
+  logic lnk_ready;
+  pair_t lnk_pair;
+  pair_t lnk_next;
+  logic rff_valid;
+  logic rff_ready;
+  cell_id_t rff_cell;
+  logic rff_next_valid;
+  pair_t rff_next;
+
+  // spill and refill
+  logic seg_start_valid;
+  seg_start_t seg_start;
+  logic blk_written_valid;
+  qid_t blk_written_qid;
+  logic blk_done_valid;
+  qid_t blk_done_qid;
+  logic abandon_req_valid;
+  qid_t abandon_req_qid;
+  logic abandon_valid;
+  qid_t abandon_qid;
+
+  // block manager
+  logic alloc_req;
+  logic alloc_done;
+  logic alloc_ok;
+  dram_blk_t alloc_blk;
+  logic free_sp_valid;
+  logic free_sp_ready;
+  dram_blk_t free_sp_blk;
+  logic free_rf_valid;
+  logic free_rf_ready;
+  dram_blk_t free_rf_blk;
+
+  // arbiter
+  logic [NUM_QUEUES-1:0] rf_work;
+  logic [NUM_QUEUES-1:0] sp_work;
+  logic rf_grant_valid;
+  qid_t rf_grant_qid;
+  logic rf_result_valid;
+  logic rf_result_used;
+  logic sp_grant_valid;
+  qid_t sp_grant_qid;
+  logic sp_result_valid;
+  logic sp_result_used;
+
+  // dram sub-channels
+  logic sp_aw_valid;
+  logic sp_aw_ready;
+  logic [AXI_ID_W-1:0] sp_aw_id;
+  logic [AXI_ADDR_W-1:0] sp_aw_addr;
+  logic sp_w_valid;
+  logic sp_w_ready;
+  logic [AXI_DATA_W-1:0] sp_w_data;
+  logic sp_w_last;
+  logic sp_b_valid;
+  logic [AXI_ID_W-1:0] sp_b_id;
+  logic [1:0] sp_b_resp;
+  logic rf_ar_valid;
+  logic rf_ar_ready;
+  logic [AXI_ID_W-1:0] rf_ar_id;
+  logic [AXI_ADDR_W-1:0] rf_ar_addr;
+  logic rf_r_valid;
+  logic rf_r_ready;
+  logic [AXI_ID_W-1:0] rf_r_id;
+  logic [AXI_DATA_W-1:0] rf_r_data;
+  logic [1:0] rf_r_resp;
+  logic rf_r_last;
+  logic bk_aw_valid;
+  logic bk_aw_ready;
+  logic [AXI_ADDR_W-1:0] bk_aw_addr;
+  logic bk_w_valid;
+  logic bk_w_ready;
+  logic [AXI_DATA_W-1:0] bk_w_data;
+  logic bk_w_last;
+  logic bk_b_valid;
+  logic [1:0] bk_b_resp;
+  logic bk_ar_valid;
+  logic bk_ar_ready;
+  logic [AXI_ADDR_W-1:0] bk_ar_addr;
+  logic bk_r_valid;
+  logic [AXI_DATA_W-1:0] bk_r_data;
+  logic [1:0] bk_r_resp;
+  logic bk_r_last;
+
+  // dram status
+  logic sp_bresp_err;
+  logic [7:0] sp_lost_blocks;
+  logic sp_dram_lost;
+  logic seg_drop_valid;
+  qid_t seg_drop_qid;
+  cell_cnt_t seg_drop_pkts;
+  logic rf_rresp_err;
+  logic [7:0] rf_lost_blocks;
+  logic bk_pool_empty;
+  logic bk_bresp_err;
+  logic bk_rresp_err;
+  logic [7:0] bk_lost_blocks;
+
+  // dram error sources summed for the registers
   logic [1:0] bresp_err;
   logic [1:0] rresp_err;
   logic dram_pool_empty;
   logic [8:0] dram_lost_blocks;
 
-  assign rfe_valid = 1'b0;
-  assign rfe = '0;
-  assign occ_rd_valid = 1'b0;
-  assign occ_rd_qid = '0;
-  assign bresp_err = '0;
-  assign rresp_err = '0;
-  assign dram_pool_empty = 1'b0;
-  assign dram_lost_blocks = '0;
+  assign bresp_err = {1'b0, sp_bresp_err} + {1'b0, bk_bresp_err};
+  assign rresp_err = {1'b0, rf_rresp_err} + {1'b0, bk_rresp_err};
+  assign dram_pool_empty = bk_pool_empty;
+  assign dram_lost_blocks = 9'(sp_lost_blocks) + 9'(rf_lost_blocks) + 9'(bk_lost_blocks);
 
   sht_regs u_regs (
       .i_clk              (i_clk),
@@ -311,16 +442,16 @@ module sht_top
       .i_rel_misc         (ing_rel),
       .o_rel_misc_ready   (ing_rel_ready),
       .i_rfe_valid        (rfe_valid),
-      .o_rfe_ready        (),
+      .o_rfe_ready        (rfe_ready),
       .i_rfe              (rfe),
-      .o_rsv_resp_valid   (),
-      .o_rsv_ok           (),
+      .o_rsv_resp_valid   (rsv_resp_valid),
+      .o_rsv_ok           (rsv_ok),
       .i_occ_rd_valid     (occ_rd_valid),
       .i_occ_rd_qid       (occ_rd_qid),
-      .o_occ_rd_ready     (),
-      .o_occ_resp_valid   (),
-      .o_occ_onchip       (),
-      .o_occ_dram         (),
+      .o_occ_rd_ready     (occ_rd_ready),
+      .o_occ_resp_valid   (occ_resp_valid),
+      .o_occ_onchip       (occ_onchip),
+      .o_occ_dram         (occ_dram),
       .o_dram_cells_class (dram_cells_class),
       .o_dram_lost        (dram_lost),
       .o_dram_lost_set    (dram_lost_set),
@@ -366,22 +497,27 @@ module sht_top
       .o_dqd_data      (dqd_data),
       .o_dqd_next      (dqd_next),
       .o_dqd_tag       (dqd_tag),
-      .i_spr_valid     (1'b0),
-      .o_spr_ready     (),
-      .i_spr_cell      ('0),
-      .o_spd_valid     (),
-      .o_spd_data      (),
-      .o_spd_meta      (),
-      .i_rfw_valid     (1'b0),
-      .o_rfw_ready     (),
-      .i_rfw_data      ('0),
-      .i_rfw_mate      ('0),
-      .i_rfw_mate_valid(1'b0),
-      .o_rfw_cell      (),
-      .i_lnk_valid     (1'b0),
-      .o_lnk_ready     (),
-      .i_lnk_pair      ('0),
-      .i_lnk_next      ('0),
+      .i_spr_valid     (spr_valid),
+      .o_spr_ready     (spr_ready),
+      .i_spr_cell      (spr_cell),
+      .o_spd_valid     (spd_valid),
+      .o_spd_data      (spd_data),
+      .o_spd_meta      (spd_meta),
+      .i_rfw_valid     (rfw_valid),
+      .o_rfw_ready     (rfw_ready),
+      .i_rfw_data      (rfw_data),
+      .i_rfw_mate      (rfw_mate),
+      .i_rfw_mate_valid(rfw_mate_valid),
+      .o_rfw_cell      (rfw_cell),
+      .i_lnk_valid     (lnk_valid),
+      .o_lnk_ready     (lnk_ready),
+      .i_lnk_pair      (lnk_pair),
+      .i_lnk_next      (lnk_next),
+      .i_rff_valid     (rff_valid),
+      .o_rff_ready     (rff_ready),
+      .i_rff_cell      (rff_cell),
+      .o_rff_next_valid(rff_next_valid),
+      .o_rff_next      (rff_next),
       .o_free_cells    (free_cells),
       .o_init_done     (cellbuf_init_done)
   );
@@ -408,8 +544,285 @@ module sht_top
       .o_stat_rd_valid(qstat_resp_valid),
       .o_stat_rd_pkts (qstat_pkts),
       .o_stat_rd_state(qstat_state),
+      .i_dram_room    (dram_room),
+      .o_mig_evt_valid(mig_evt_valid),
+      .o_mig_evt      (mig_evt),
+      .i_mig_cmd_valid(mig_cmd_valid),
+      .o_mig_cmd_ready(mig_cmd_ready),
+      .i_mig_cmd      (mig_cmd),
+      .i_sp_req_valid (sp_req_valid),
+      .o_sp_req_ready (sp_req_ready),
+      .i_sp_req       (sp_req),
+      .o_sp_resp_valid(sp_resp_valid),
+      .o_sp_resp      (sp_resp),
+      .i_rfa_valid    (rfa_valid),
+      .o_rfa_ready    (rfa_ready),
+      .i_rfa          (rfa),
       .o_desc_free    (desc_free),
       .o_init_done    (qm_init_done)
+  );
+
+  sht_spill u_spill (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_glb_cfg          (glb_cfg),
+      .i_commit           (commit),
+      .o_qcfg_rd_valid    (qcfg_rd_valid[QRD_SPILL]),
+      .o_qcfg_rd_qid      (qcfg_rd_qid[QRD_SPILL]),
+      .i_qcfg             (qcfg[QRD_SPILL]),
+      .o_occ_rd_valid     (occ_rd_valid),
+      .o_occ_rd_qid       (occ_rd_qid),
+      .i_occ_rd_ready     (occ_rd_ready),
+      .i_occ_resp_valid   (occ_resp_valid),
+      .i_occ_onchip       (occ_onchip),
+      .i_occ_dram         (occ_dram),
+      .i_mig_evt_valid    (mig_evt_valid),
+      .i_mig_evt          (mig_evt),
+      .o_mig_cmd_valid    (mig_cmd_valid),
+      .i_mig_cmd_ready    (mig_cmd_ready),
+      .o_mig_cmd          (mig_cmd),
+      .o_sp_req_valid     (sp_req_valid),
+      .i_sp_req_ready     (sp_req_ready),
+      .o_sp_req           (sp_req),
+      .i_sp_resp_valid    (sp_resp_valid),
+      .i_sp_resp          (sp_resp),
+      .o_spr_valid        (spr_valid),
+      .i_spr_ready        (spr_ready),
+      .o_spr_cell         (spr_cell),
+      .i_spd_valid        (spd_valid),
+      .i_spd_data         (spd_data),
+      .i_spd_meta         (spd_meta),
+      .o_alloc_req        (alloc_req),
+      .i_alloc_done       (alloc_done),
+      .i_alloc_ok         (alloc_ok),
+      .i_alloc_blk        (alloc_blk),
+      .o_free_valid       (free_sp_valid),
+      .i_free_ready       (free_sp_ready),
+      .o_free_blk         (free_sp_blk),
+      .o_seg_start_valid  (seg_start_valid),
+      .o_seg_start        (seg_start),
+      .o_blk_written_valid(blk_written_valid),
+      .o_blk_written_qid  (blk_written_qid),
+      .i_blk_done_valid   (blk_done_valid),
+      .i_blk_done_qid     (blk_done_qid),
+      .i_abandon_req_valid(abandon_req_valid),
+      .i_abandon_req_qid  (abandon_req_qid),
+      .o_abandon_valid    (abandon_valid),
+      .o_abandon_qid      (abandon_qid),
+      .o_sp_work          (sp_work),
+      .i_sp_grant_valid   (sp_grant_valid),
+      .i_sp_grant_qid     (sp_grant_qid),
+      .o_sp_result_valid  (sp_result_valid),
+      .o_sp_result_used   (sp_result_used),
+      .o_aw_valid         (sp_aw_valid),
+      .i_aw_ready         (sp_aw_ready),
+      .o_aw_id            (sp_aw_id),
+      .o_aw_addr          (sp_aw_addr),
+      .o_w_valid          (sp_w_valid),
+      .i_w_ready          (sp_w_ready),
+      .o_w_data           (sp_w_data),
+      .o_w_last           (sp_w_last),
+      .i_b_valid          (sp_b_valid),
+      .i_b_id             (sp_b_id),
+      .i_b_resp           (sp_b_resp),
+      .o_bresp_err        (sp_bresp_err),
+      .o_lost_blocks      (sp_lost_blocks),
+      .o_dram_lost        (sp_dram_lost),
+      .o_seg_drop_valid   (seg_drop_valid),
+      .o_seg_drop_qid     (seg_drop_qid),
+      .o_seg_drop_pkts    (seg_drop_pkts)
+  );
+
+  sht_refill u_refill (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_glb_cfg          (glb_cfg),
+      .i_refill_pool_size (refill_pool_size),
+      .i_refill_used      (refill_used),
+      .o_qcfg_rd_valid    (qcfg_rd_valid[QRD_REFILL]),
+      .o_qcfg_rd_qid      (qcfg_rd_qid[QRD_REFILL]),
+      .i_qcfg             (qcfg[QRD_REFILL]),
+      .i_evt_enq_valid    (evt_enq_valid),
+      .i_evt_enq          (evt_enq),
+      .i_evt_deq_valid    (evt_deq_valid),
+      .i_evt_deq          (evt_deq),
+      .o_rfa_valid        (rfa_valid),
+      .i_rfa_ready        (rfa_ready),
+      .o_rfa              (rfa),
+      .o_rfw_valid        (rfw_valid),
+      .i_rfw_ready        (rfw_ready),
+      .o_rfw_data         (rfw_data),
+      .o_rfw_mate         (rfw_mate),
+      .o_rfw_mate_valid   (rfw_mate_valid),
+      .i_rfw_cell         (rfw_cell),
+      .o_lnk_valid        (lnk_valid),
+      .i_lnk_ready        (lnk_ready),
+      .o_lnk_pair         (lnk_pair),
+      .o_lnk_next         (lnk_next),
+      .o_rff_valid        (rff_valid),
+      .i_rff_ready        (rff_ready),
+      .o_rff_cell         (rff_cell),
+      .i_rff_next_valid   (rff_next_valid),
+      .i_rff_next         (rff_next),
+      .i_seg_start_valid  (seg_start_valid),
+      .i_seg_start        (seg_start),
+      .i_blk_written_valid(blk_written_valid),
+      .i_blk_written_qid  (blk_written_qid),
+      .o_blk_done_valid   (blk_done_valid),
+      .o_blk_done_qid     (blk_done_qid),
+      .o_abandon_req_valid(abandon_req_valid),
+      .o_abandon_req_qid  (abandon_req_qid),
+      .i_abandon_valid    (abandon_valid),
+      .i_abandon_qid      (abandon_qid),
+      .o_free_valid       (free_rf_valid),
+      .i_free_ready       (free_rf_ready),
+      .o_free_blk         (free_rf_blk),
+      .o_rf_work          (rf_work),
+      .i_rf_grant_valid   (rf_grant_valid),
+      .i_rf_grant_qid     (rf_grant_qid),
+      .o_rf_result_valid  (rf_result_valid),
+      .o_rf_result_used   (rf_result_used),
+      .o_ar_valid         (rf_ar_valid),
+      .i_ar_ready         (rf_ar_ready),
+      .o_ar_id            (rf_ar_id),
+      .o_ar_addr          (rf_ar_addr),
+      .i_r_valid          (rf_r_valid),
+      .o_r_ready          (rf_r_ready),
+      .i_r_id             (rf_r_id),
+      .i_r_data           (rf_r_data),
+      .i_r_resp           (rf_r_resp),
+      .i_r_last           (rf_r_last),
+      .o_rfe_valid        (rfe_valid),
+      .i_rfe_ready        (rfe_ready),
+      .o_rfe              (rfe),
+      .i_rsv_resp_valid   (rsv_resp_valid),
+      .i_rsv_ok           (rsv_ok),
+      .o_rresp_err        (rf_rresp_err),
+      .o_lost_blocks      (rf_lost_blocks)
+  );
+
+  sht_dram_blk u_dram_blk (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_glb_cfg      (glb_cfg),
+      .i_commit       (commit),
+      .i_init_done    (init_done),
+      .i_alloc_req    (alloc_req),
+      .o_alloc_done   (alloc_done),
+      .o_alloc_ok     (alloc_ok),
+      .o_alloc_blk    (alloc_blk),
+      .i_free_sp_valid(free_sp_valid),
+      .o_free_sp_ready(free_sp_ready),
+      .i_free_sp_blk  (free_sp_blk),
+      .i_free_rf_valid(free_rf_valid),
+      .o_free_rf_ready(free_rf_ready),
+      .i_free_rf_blk  (free_rf_blk),
+      .o_room         (dram_room),
+      .o_aw_valid     (bk_aw_valid),
+      .i_aw_ready     (bk_aw_ready),
+      .o_aw_addr      (bk_aw_addr),
+      .o_w_valid      (bk_w_valid),
+      .i_w_ready      (bk_w_ready),
+      .o_w_data       (bk_w_data),
+      .o_w_last       (bk_w_last),
+      .i_b_valid      (bk_b_valid),
+      .i_b_resp       (bk_b_resp),
+      .o_ar_valid     (bk_ar_valid),
+      .i_ar_ready     (bk_ar_ready),
+      .o_ar_addr      (bk_ar_addr),
+      .i_r_valid      (bk_r_valid),
+      .i_r_data       (bk_r_data),
+      .i_r_resp       (bk_r_resp),
+      .i_r_last       (bk_r_last),
+      .o_pool_empty   (bk_pool_empty),
+      .o_bresp_err    (bk_bresp_err),
+      .o_rresp_err    (bk_rresp_err),
+      .o_lost_blocks  (bk_lost_blocks)
+  );
+
+  sht_dram_arb u_dram_arb (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_done      (init_done),
+      .o_qcfg_rd_valid  (qcfg_rd_valid[QRD_ARB]),
+      .o_qcfg_rd_qid    (qcfg_rd_qid[QRD_ARB]),
+      .i_qcfg           (qcfg[QRD_ARB]),
+      .i_rf_work        (rf_work),
+      .i_sp_work        (sp_work),
+      .o_rf_grant_valid (rf_grant_valid),
+      .o_rf_grant_qid   (rf_grant_qid),
+      .i_rf_result_valid(rf_result_valid),
+      .i_rf_result_used (rf_result_used),
+      .o_sp_grant_valid (sp_grant_valid),
+      .o_sp_grant_qid   (sp_grant_qid),
+      .i_sp_result_valid(sp_result_valid),
+      .i_sp_result_used (sp_result_used),
+      .i_sp_aw_valid    (sp_aw_valid),
+      .o_sp_aw_ready    (sp_aw_ready),
+      .i_sp_aw_id       (sp_aw_id),
+      .i_sp_aw_addr     (sp_aw_addr),
+      .i_sp_w_valid     (sp_w_valid),
+      .o_sp_w_ready     (sp_w_ready),
+      .i_sp_w_data      (sp_w_data),
+      .i_sp_w_last      (sp_w_last),
+      .o_sp_b_valid     (sp_b_valid),
+      .o_sp_b_id        (sp_b_id),
+      .o_sp_b_resp      (sp_b_resp),
+      .i_rf_ar_valid    (rf_ar_valid),
+      .o_rf_ar_ready    (rf_ar_ready),
+      .i_rf_ar_id       (rf_ar_id),
+      .i_rf_ar_addr     (rf_ar_addr),
+      .o_rf_r_valid     (rf_r_valid),
+      .i_rf_r_ready     (rf_r_ready),
+      .o_rf_r_id        (rf_r_id),
+      .o_rf_r_data      (rf_r_data),
+      .o_rf_r_resp      (rf_r_resp),
+      .o_rf_r_last      (rf_r_last),
+      .i_bk_aw_valid    (bk_aw_valid),
+      .o_bk_aw_ready    (bk_aw_ready),
+      .i_bk_aw_addr     (bk_aw_addr),
+      .i_bk_w_valid     (bk_w_valid),
+      .o_bk_w_ready     (bk_w_ready),
+      .i_bk_w_data      (bk_w_data),
+      .i_bk_w_last      (bk_w_last),
+      .o_bk_b_valid     (bk_b_valid),
+      .o_bk_b_resp      (bk_b_resp),
+      .i_bk_ar_valid    (bk_ar_valid),
+      .o_bk_ar_ready    (bk_ar_ready),
+      .i_bk_ar_addr     (bk_ar_addr),
+      .o_bk_r_valid     (bk_r_valid),
+      .o_bk_r_data      (bk_r_data),
+      .o_bk_r_resp      (bk_r_resp),
+      .o_bk_r_last      (bk_r_last),
+      .o_axi_awvalid    (o_axi_awvalid),
+      .i_axi_awready    (i_axi_awready),
+      .o_axi_awid       (o_axi_awid),
+      .o_axi_awaddr     (o_axi_awaddr),
+      .o_axi_awlen      (o_axi_awlen),
+      .o_axi_awsize     (o_axi_awsize),
+      .o_axi_awburst    (o_axi_awburst),
+      .o_axi_wvalid     (o_axi_wvalid),
+      .i_axi_wready     (i_axi_wready),
+      .o_axi_wdata      (o_axi_wdata),
+      .o_axi_wstrb      (o_axi_wstrb),
+      .o_axi_wlast      (o_axi_wlast),
+      .i_axi_bvalid     (i_axi_bvalid),
+      .o_axi_bready     (o_axi_bready),
+      .i_axi_bid        (i_axi_bid),
+      .i_axi_bresp      (i_axi_bresp),
+      .o_axi_arvalid    (o_axi_arvalid),
+      .i_axi_arready    (i_axi_arready),
+      .o_axi_arid       (o_axi_arid),
+      .o_axi_araddr     (o_axi_araddr),
+      .o_axi_arlen      (o_axi_arlen),
+      .o_axi_arsize     (o_axi_arsize),
+      .o_axi_arburst    (o_axi_arburst),
+      .i_axi_rvalid     (i_axi_rvalid),
+      .o_axi_rready     (o_axi_rready),
+      .i_axi_rid        (i_axi_rid),
+      .i_axi_rdata      (i_axi_rdata),
+      .i_axi_rresp      (i_axi_rresp),
+      .i_axi_rlast      (i_axi_rlast)
   );
 
   sht_sched u_sched (
@@ -464,37 +877,18 @@ module sht_top
 
   // per-queue configuration ports of the units not built yet
   for (genvar r = 0; r < NUM_QCFG_RD; r++) begin : g_qcfg_idle
-    if (r != QRD_ADMIT) begin : g_idle
+    if (r == QRD_SCHED) begin : g_idle
       assign qcfg_rd_valid[r] = 1'b0;
       assign qcfg_rd_qid[r]   = '0;
     end
   end
 
-  // dram master idle until spill and refill are built
-  assign o_axi_awvalid = 1'b0;
-  assign o_axi_awid = '0;
-  assign o_axi_awaddr = '0;
-  assign o_axi_awlen = 8'd7;
-  assign o_axi_awsize = 3'd6;
-  assign o_axi_awburst = 2'b01;
-  assign o_axi_wvalid = 1'b0;
-  assign o_axi_wdata = '0;
-  assign o_axi_wstrb = '0;
-  assign o_axi_wlast = 1'b0;
-  assign o_axi_bready = i_rst_n && init_done;
-  assign o_axi_arvalid = 1'b0;
-  assign o_axi_arid = '0;
-  assign o_axi_araddr = '0;
-  assign o_axi_arlen = 8'd7;
-  assign o_axi_arsize = 3'd6;
-  assign o_axi_arburst = 2'b01;
-  assign o_axi_rready = i_rst_n && init_done;
-
 `ifndef SYNTHESIS
   a_no_ingress_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !o_in_tready);
-  a_axi_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_axi_awvalid && !o_axi_arvalid);
+  a_axi_idle_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !init_done |-> !o_axi_awvalid && !o_axi_wvalid && !o_axi_arvalid);
   a_axi_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_bready && !o_axi_rready && !o_in_tready);
 `endif

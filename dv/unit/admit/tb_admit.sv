@@ -1824,7 +1824,7 @@ module tb_admit;
   endtask
 
 
-  // -------- migration cases
+  // migration cases
 
   function automatic void set_spill(qid_t q, bit enable, int threshold);
     qcfg_table[q].spill_en = enable;
@@ -2173,7 +2173,7 @@ module tb_admit;
     if (dram_lost) fail("dram lost still set with no cells in dram");
     expect_dram(q1, k, 0, 0, "all landed");
 
-    // an abandon of a queue with nothing left sets and clears at once
+    // an abandon with nothing left in dram sets the flag and clears it at once
     e = rfe_of(RFE_ABANDON, q1);
     e.big = 24;
     send_rfe(e);

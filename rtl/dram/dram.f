@@ -1,1 +1,4 @@
 sht_dram_blk.sv
+sht_dram_arb_ffs.sv
+sht_dram_arb_dwrr.sv
+sht_dram_arb.sv

@@ -1,0 +1,403 @@
+module sht_dram_arb
+  import sht_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_init_done,
+    output logic                   o_qcfg_rd_valid,
+    output qid_t                   o_qcfg_rd_qid,
+    input  qcfg_t                  i_qcfg,
+    input  logic  [NUM_QUEUES-1:0] i_rf_work,
+    input  logic  [NUM_QUEUES-1:0] i_sp_work,
+    output logic                   o_rf_grant_valid,
+    output qid_t                   o_rf_grant_qid,
+    input  logic                   i_rf_result_valid,
+    input  logic                   i_rf_result_used,
+    output logic                   o_sp_grant_valid,
+    output qid_t                   o_sp_grant_qid,
+    input  logic                   i_sp_result_valid,
+    input  logic                   i_sp_result_used,
+    input  logic                   i_sp_aw_valid,
+    output logic                   o_sp_aw_ready,
+    input  logic  [  AXI_ID_W-1:0] i_sp_aw_id,
+    input  logic  [AXI_ADDR_W-1:0] i_sp_aw_addr,
+    input  logic                   i_sp_w_valid,
+    output logic                   o_sp_w_ready,
+    input  logic  [AXI_DATA_W-1:0] i_sp_w_data,
+    input  logic                   i_sp_w_last,
+    output logic                   o_sp_b_valid,
+    output logic  [  AXI_ID_W-1:0] o_sp_b_id,
+    output logic  [           1:0] o_sp_b_resp,
+    input  logic                   i_rf_ar_valid,
+    output logic                   o_rf_ar_ready,
+    input  logic  [  AXI_ID_W-1:0] i_rf_ar_id,
+    input  logic  [AXI_ADDR_W-1:0] i_rf_ar_addr,
+    output logic                   o_rf_r_valid,
+    input  logic                   i_rf_r_ready,
+    output logic  [  AXI_ID_W-1:0] o_rf_r_id,
+    output logic  [AXI_DATA_W-1:0] o_rf_r_data,
+    output logic  [           1:0] o_rf_r_resp,
+    output logic                   o_rf_r_last,
+    input  logic                   i_bk_aw_valid,
+    output logic                   o_bk_aw_ready,
+    input  logic  [AXI_ADDR_W-1:0] i_bk_aw_addr,
+    input  logic                   i_bk_w_valid,
+    output logic                   o_bk_w_ready,
+    input  logic  [AXI_DATA_W-1:0] i_bk_w_data,
+    input  logic                   i_bk_w_last,
+    output logic                   o_bk_b_valid,
+    output logic  [           1:0] o_bk_b_resp,
+    input  logic                   i_bk_ar_valid,
+    output logic                   o_bk_ar_ready,
+    input  logic  [AXI_ADDR_W-1:0] i_bk_ar_addr,
+    output logic                   o_bk_r_valid,
+    output logic  [AXI_DATA_W-1:0] o_bk_r_data,
+    output logic  [           1:0] o_bk_r_resp,
+    output logic                   o_bk_r_last,
+    output logic                   o_axi_awvalid,
+    input  logic                   i_axi_awready,
+    output logic  [  AXI_ID_W-1:0] o_axi_awid,
+    output logic  [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic  [           7:0] o_axi_awlen,
+    output logic  [           2:0] o_axi_awsize,
+    output logic  [           1:0] o_axi_awburst,
+    output logic                   o_axi_wvalid,
+    input  logic                   i_axi_wready,
+    output logic  [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic  [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                   o_axi_wlast,
+    input  logic                   i_axi_bvalid,
+    output logic                   o_axi_bready,
+    input  logic  [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic  [           1:0] i_axi_bresp,
+    output logic                   o_axi_arvalid,
+    input  logic                   i_axi_arready,
+    output logic  [  AXI_ID_W-1:0] o_axi_arid,
+    output logic  [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic  [           7:0] o_axi_arlen,
+    output logic  [           2:0] o_axi_arsize,
+    output logic  [           1:0] o_axi_arburst,
+    input  logic                   i_axi_rvalid,
+    output logic                   o_axi_rready,
+    input  logic  [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic  [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic  [           1:0] i_axi_rresp,
+    input  logic                   i_axi_rlast
+);
+
+  localparam int unsigned W_ORDER_DEPTH = 4;
+  localparam int unsigned W_ORDER_CNT_W = $clog2(W_ORDER_DEPTH + 1);
+  localparam int unsigned R_DEPTH = 2;
+  localparam logic [7:0] BURST_LEN = 8'(DRAM_BURST_BEATS - 1);
+  localparam logic [2:0] BURST_SIZE = 3'($clog2(AXI_DATA_W / 8));
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0] resp;
+    logic last;
+  } r_beat_t;
+
+  // queue scheduling
+  sht_dram_arb_dwrr u_dwrr (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_done      (i_init_done),
+      .o_qcfg_rd_valid  (o_qcfg_rd_valid),
+      .o_qcfg_rd_qid    (o_qcfg_rd_qid),
+      .i_qcfg           (i_qcfg),
+      .i_rf_work        (i_rf_work),
+      .i_sp_work        (i_sp_work),
+      .o_rf_grant_valid (o_rf_grant_valid),
+      .o_rf_grant_qid   (o_rf_grant_qid),
+      .i_rf_result_valid(i_rf_result_valid),
+      .i_rf_result_used (i_rf_result_used),
+      .o_sp_grant_valid (o_sp_grant_valid),
+      .o_sp_grant_qid   (o_sp_grant_qid),
+      .i_sp_result_valid(i_sp_result_valid),
+      .i_sp_result_used (i_sp_result_used)
+  );
+
+  // write address: ring first, then spill
+  logic aw_valid_r;
+  logic aw_ring_r;
+  logic [AXI_ID_W-1:0] aw_id_r;
+  logic [AXI_ADDR_W-1:0] aw_addr_r;
+  logic aw_free;
+  logic aw_room;
+  logic aw_take;
+  logic aw_sent;
+  logic w_order_push;
+  logic w_order_pop;
+  logic w_order_ring;
+  logic w_order_empty;
+  logic [W_ORDER_CNT_W-1:0] w_order_count;
+
+  assign aw_free = !aw_valid_r || i_axi_awready;
+  assign aw_room = (w_order_count + W_ORDER_CNT_W'(aw_valid_r)) < W_ORDER_CNT_W'(W_ORDER_DEPTH);
+  assign o_bk_aw_ready = i_init_done && aw_free && aw_room;
+  assign o_sp_aw_ready = i_init_done && aw_free && aw_room && !i_bk_aw_valid;
+  assign aw_take = (i_bk_aw_valid && o_bk_aw_ready) || (i_sp_aw_valid && o_sp_aw_ready);
+  assign aw_sent = aw_valid_r && i_axi_awready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+    end else if (aw_take) begin
+      aw_valid_r <= 1'b1;
+    end else if (aw_sent) begin
+      aw_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_take) begin
+      aw_ring_r <= i_bk_aw_valid;
+      aw_id_r   <= i_bk_aw_valid ? AXI_RING_ID : i_sp_aw_id;
+      aw_addr_r <= i_bk_aw_valid ? i_bk_aw_addr : i_sp_aw_addr;
+    end
+  end
+
+  // source of each burst on the bus, in address order, so W never leads its AW
+  assign w_order_push = aw_sent;
+
+  sht_fifo #(
+      .DEPTH(W_ORDER_DEPTH),
+      .WIDTH(1)
+  ) u_w_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (w_order_push),
+      .i_data (aw_ring_r),
+      .o_full (),
+      .i_pop  (w_order_pop),
+      .o_data (w_order_ring),
+      .o_empty(w_order_empty),
+      .o_count(w_order_count)
+  );
+
+  // write data: whole bursts in address order
+  logic w_valid_r;
+  logic [AXI_DATA_W-1:0] w_data_r;
+  logic w_last_r;
+  logic w_free;
+  logic w_take;
+  logic w_take_last;
+
+  assign w_free = !w_valid_r || i_axi_wready;
+  assign o_bk_w_ready = w_free && !w_order_empty && w_order_ring;
+  assign o_sp_w_ready = w_free && !w_order_empty && !w_order_ring;
+  assign w_take = (i_bk_w_valid && o_bk_w_ready) || (i_sp_w_valid && o_sp_w_ready);
+  assign w_take_last = w_order_ring ? i_bk_w_last : i_sp_w_last;
+  assign w_order_pop = w_take && w_take_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_valid_r <= 1'b0;
+    end else if (w_take) begin
+      w_valid_r <= 1'b1;
+    end else if (i_axi_wready) begin
+      w_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_take) begin
+      w_data_r <= w_order_ring ? i_bk_w_data : i_sp_w_data;
+      w_last_r <= w_take_last;
+    end
+  end
+
+  // write response by ID
+  logic b_valid_r;
+  logic [AXI_ID_W-1:0] b_id_r;
+  logic [1:0] b_resp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_axi_bvalid && o_axi_bready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_axi_bvalid) begin
+      b_id_r   <= i_axi_bid;
+      b_resp_r <= i_axi_bresp;
+    end
+  end
+
+  assign o_bk_b_valid = b_valid_r && (b_id_r == AXI_RING_ID);
+  assign o_bk_b_resp  = b_resp_r;
+  assign o_sp_b_valid = b_valid_r && (b_id_r != AXI_RING_ID);
+  assign o_sp_b_id    = b_id_r;
+  assign o_sp_b_resp  = b_resp_r;
+
+  // read address: ring first, then refill
+  logic ar_valid_r;
+  logic [AXI_ID_W-1:0] ar_id_r;
+  logic [AXI_ADDR_W-1:0] ar_addr_r;
+  logic ar_free;
+  logic ar_take;
+
+  assign ar_free = !ar_valid_r || i_axi_arready;
+  assign o_bk_ar_ready = i_init_done && ar_free;
+  assign o_rf_ar_ready = i_init_done && ar_free && !i_bk_ar_valid;
+  assign ar_take = (i_bk_ar_valid && o_bk_ar_ready) || (i_rf_ar_valid && o_rf_ar_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (ar_take) begin
+      ar_valid_r <= 1'b1;
+    end else if (i_axi_arready) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_take) begin
+      ar_id_r   <= i_bk_ar_valid ? AXI_RING_ID : i_rf_ar_id;
+      ar_addr_r <= i_bk_ar_valid ? i_bk_ar_addr : i_rf_ar_addr;
+    end
+  end
+
+  // read data through a two-beat buffer, so RREADY is a register
+  r_beat_t r_in;
+  r_beat_t r_head;
+  logic r_full;
+  logic r_empty;
+  logic r_push;
+  logic r_pop;
+  logic r_ring;
+
+  assign r_in   = '{id: i_axi_rid, data: i_axi_rdata, resp: i_axi_rresp, last: i_axi_rlast};
+  assign r_push = i_axi_rvalid && o_axi_rready;
+  assign r_ring = r_head.id == AXI_RING_ID;
+  assign r_pop  = !r_empty && (r_ring || i_rf_r_ready);
+
+  sht_fifo #(
+      .DEPTH(R_DEPTH),
+      .WIDTH($bits(r_beat_t))
+  ) u_r_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (r_push),
+      .i_data (r_in),
+      .o_full (r_full),
+      .i_pop  (r_pop),
+      .o_data (r_head),
+      .o_empty(r_empty),
+      .o_count()
+  );
+
+  assign o_bk_r_valid = !r_empty && r_ring;
+  assign o_bk_r_data  = r_head.data;
+  assign o_bk_r_resp  = r_head.resp;
+  assign o_bk_r_last  = r_head.last;
+  assign o_rf_r_valid = !r_empty && !r_ring;
+  assign o_rf_r_id    = r_head.id;
+  assign o_rf_r_data  = r_head.data;
+  assign o_rf_r_resp  = r_head.resp;
+  assign o_rf_r_last  = r_head.last;
+
+  // master ports, quiet in reset and before INIT_DONE
+  assign o_axi_awvalid = i_rst_n && aw_valid_r;
+  assign o_axi_awid    = aw_id_r;
+  assign o_axi_awaddr  = aw_addr_r;
+  assign o_axi_awlen   = BURST_LEN;
+  assign o_axi_awsize  = BURST_SIZE;
+  assign o_axi_awburst = BURST_INCR;
+  assign o_axi_wvalid  = i_rst_n && w_valid_r;
+  assign o_axi_wdata   = w_data_r;
+  assign o_axi_wstrb   = '1;
+  assign o_axi_wlast   = w_last_r;
+  assign o_axi_bready  = i_rst_n && i_init_done;
+  assign o_axi_arvalid = i_rst_n && ar_valid_r;
+  assign o_axi_arid    = ar_id_r;
+  assign o_axi_araddr  = ar_addr_r;
+  assign o_axi_arlen   = BURST_LEN;
+  assign o_axi_arsize  = BURST_SIZE;
+  assign o_axi_arburst = BURST_INCR;
+  assign o_axi_rready  = i_rst_n && i_init_done && !r_full;
+
+`ifndef SYNTHESIS
+  // outstanding bursts per user
+  int unsigned sp_writes;
+  int unsigned ring_writes;
+  int unsigned rf_reads;
+  int unsigned ring_reads;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sp_writes   <= 0;
+      ring_writes <= 0;
+      rf_reads    <= 0;
+      ring_reads  <= 0;
+    end else begin
+      sp_writes <= sp_writes + 32'(o_axi_awvalid && i_axi_awready && o_axi_awid != AXI_RING_ID)
+          - 32'(i_axi_bvalid && i_axi_bid != AXI_RING_ID);
+      ring_writes <= ring_writes + 32'(o_axi_awvalid && i_axi_awready && o_axi_awid == AXI_RING_ID)
+          - 32'(i_axi_bvalid && i_axi_bid == AXI_RING_ID);
+      rf_reads <= rf_reads + 32'(o_axi_arvalid && i_axi_arready && o_axi_arid != AXI_RING_ID)
+          - 32'(r_push && i_axi_rlast && i_axi_rid != AXI_RING_ID);
+      ring_reads <= ring_reads + 32'(o_axi_arvalid && i_axi_arready && o_axi_arid == AXI_RING_ID)
+          - 32'(r_push && i_axi_rlast && i_axi_rid == AXI_RING_ID);
+    end
+  end
+
+  a_sp_write_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sp_writes <= MAX_WRITE_BURSTS);
+  a_ring_write_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_writes <= 1);
+  a_rf_read_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rf_reads <= MAX_READ_TAGS);
+  a_ring_read_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_reads <= 1);
+  a_sp_aw_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sp_aw_valid |-> i_sp_aw_id < AXI_ID_W'(MAX_WRITE_BURSTS));
+  a_rf_ar_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rf_ar_valid |-> i_rf_ar_id < AXI_ID_W'(MAX_READ_TAGS));
+  a_b_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_bvalid |-> i_axi_bid == AXI_RING_ID || i_axi_bid < AXI_ID_W'(MAX_WRITE_BURSTS))
+  else $error("sht_dram_arb: write response with unused ID %0d", i_axi_bid);
+  a_r_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_rvalid |-> i_axi_rid <= AXI_RING_ID)
+  else $error("sht_dram_arb: read data with unused ID %0d", i_axi_rid);
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      o_axi_awaddr
+  ) && $stable(
+      o_axi_awid
+  ));
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      o_axi_araddr
+  ) && $stable(
+      o_axi_arid
+  ));
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+      o_axi_wdata
+  ) && $stable(
+      o_axi_wlast
+  ));
+  a_w_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_order_push |-> w_order_count < W_ORDER_CNT_W'(W_ORDER_DEPTH));
+  a_idle_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_init_done |-> !o_axi_awvalid && !o_axi_arvalid && !o_axi_wvalid && !o_axi_bready &&
+      !o_axi_rready);
+`endif
+
+endmodule

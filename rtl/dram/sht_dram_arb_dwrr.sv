@@ -87,6 +87,14 @@ module sht_dram_arb_dwrr
   // deficits: RAM words, valid only while the queue keeps DRAM work
   logic [NUM_QUEUES-1:0] def_kept_r;
   logic ram_we;
+  logic write_r;
+  qid_t write_q_r;
+  deficit_t write_def_r;
+  logic take_nxt;
+  logic rf_at_cur;
+  logic sp_at_cur;
+  logic rf_at_nxt;
+  logic sp_at_nxt;
 
   // only the DRAM weight is read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,9 +130,9 @@ module sht_dram_arb_dwrr
       .i_re   (look_valid && look_found),
       .i_raddr(look_qid),
       .o_rdata(ram_rdata),
-      .i_we   (ram_we),
-      .i_waddr(cur_q_r),
-      .i_wdata(def_leave)
+      .i_we   (write_r),
+      .i_waddr(write_q_r),
+      .i_wdata(write_def_r)
   );
 
   always_ff @(posedge i_clk) begin
@@ -179,11 +187,13 @@ module sht_dram_arb_dwrr
     sp_block_nxt = sp_blocked;
     epoch_step = 1'b0;
     ram_we = 1'b0;
+    take_nxt = 1'b0;
     if (leave) begin
       ram_we = (nxt_q_r != cur_q_r) || !nxt_fresh;
       epoch_step = 1'b1;
       rf_block_nxt = 1'b0;
       sp_block_nxt = 1'b0;
+      take_nxt = nxt_fresh;
       if (nxt_fresh && nxt_q_r == cur_q_r) begin
         cur_def_nxt = def_leave;
       end else if (nxt_fresh) begin
@@ -194,6 +204,7 @@ module sht_dram_arb_dwrr
         cur_valid_nxt = 1'b0;
       end
     end else if (!cur_valid_r && i_init_done && nxt_fresh) begin
+      take_nxt = 1'b1;
       epoch_step = 1'b1;
       cur_valid_nxt = 1'b1;
       cur_q_nxt = nxt_q_r;
@@ -235,15 +246,36 @@ module sht_dram_arb_dwrr
       end else if (result_now) begin
         wait_r <= 1'b0;
       end
-      cur_rf_r <= i_rf_work[cur_q_nxt];
-      cur_sp_r <= i_sp_work[cur_q_nxt];
+      cur_rf_r <= take_nxt ? rf_at_nxt : rf_at_cur;
+      cur_sp_r <= take_nxt ? sp_at_nxt : sp_at_cur;
     end
   end
+
+  // work bits of both candidates come from registered queue numbers
+  assign rf_at_cur = i_rf_work[cur_q_r];
+  assign sp_at_cur = i_sp_work[cur_q_r];
+  assign rf_at_nxt = i_rf_work[nxt_q_r];
+  assign sp_at_nxt = i_sp_work[nxt_q_r];
 
   always_ff @(posedge i_clk) begin
     if (grant_rf || grant_sp) begin
       grant_qid_r <= cur_q_r;
     end
+  end
+
+  // the deficit is written back a cycle after the queue is left; a look-ahead that
+  // could read it starts after the leave and reads three cycles later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= 1'b0;
+    end else begin
+      write_r <= ram_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_q_r   <= cur_q_r;
+    write_def_r <= def_leave;
   end
 
   // a queue with no DRAM work loses its deficit
@@ -252,8 +284,8 @@ module sht_dram_arb_dwrr
       def_kept_r <= '0;
     end else begin
       for (int q = 0; q < int'(NUM_QUEUES); q++) begin
-        if (ram_we && cur_q_r == QID_W'(q)) begin
-          def_kept_r[q] <= (def_leave != '0) && any_work[q];
+        if (write_r && write_q_r == QID_W'(q)) begin
+          def_kept_r[q] <= any_work[q];
         end else begin
           def_kept_r[q] <= def_kept_r[q] && any_work[q];
         end

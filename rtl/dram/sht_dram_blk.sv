@@ -133,6 +133,8 @@ module sht_dram_blk
   dram_blk_t [STAGE_ENTRIES-1:0] stage_nxt;
   logic [COL_W-1:0] stage_count_r;
   logic [COL_W-1:0] stage_count_nxt;
+  row_t stage_padded;
+  dram_blk_t stage_top;
   logic [ROW_PTR_W-1:0] tail_rd_row_r;
   logic [ROW_PTR_W-1:0] tail_rd_row_nxt;
   logic [ROW_PTR_W-1:0] tail_wr_row_r;
@@ -284,6 +286,10 @@ module sht_dram_blk
   assign wr_void = wr_stale_r || setup_busy || region_change;
   assign rd_void = rd_stale_r || setup_busy || region_change;
 
+  // padded to a full row so the index never leaves the array
+  assign stage_padded = {DRAM_BLK_W'(0), stage_r};
+  assign stage_top = stage_padded[stage_count_r-1'b1];
+
   // allocation sources in order: counter, head cache, ring, tail cache
   always_comb begin
     alloc_state_nxt = alloc_state_r;
@@ -315,7 +321,7 @@ module sht_dram_blk
           alloc_state_nxt = A_DECIDE;
         end else if (stage_count_r != '0) begin
           take_stage = 1'b1;
-          alloc_blk_nxt = stage_r[stage_count_r-1'b1];
+          alloc_blk_nxt = stage_top;
         end else if (tail_rows_r > (wr_live ? ROWS_CNT_W'(BURST_ROWS) : '0)) begin
           alloc_state_nxt = A_UNSTAGE;
         end else if (wr_live) begin

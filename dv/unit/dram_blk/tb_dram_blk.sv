@@ -272,6 +272,14 @@ module tb_dram_blk;
         mix_pct = 10;
         traffic_cycles = 40000;
       end
+      "reset_mid": begin
+        set_region(64'h5_0000_0000, 1500);
+        low_level = 100;
+        high_level = 1200;
+        traffic_cycles = 8000;
+        bresp_err_pct = 3;
+        rresp_err_pct = 3;
+      end
       "restart": begin
         set_region(64'h40_0000_0000, 1300);
         low_level = 100;
@@ -735,6 +743,41 @@ module tb_dram_blk;
     commit = 1'b0;
   endtask
 
+  // reset under traffic: the DRAM side is reset with the block, so its bursts vanish
+  task automatic reset_mid();
+    int unsigned waited;
+    waited = 0;
+    while ((lost_seen != lost_expected || bresp_seen != bresp_expected ||
+            rresp_seen != rresp_expected) && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    traffic_on = 1'b0;
+    alloc_req = 1'b0;
+    free_sp_valid = 1'b0;
+    free_rf_valid = 1'b0;
+    b_valid = 1'b0;
+    r_valid = 1'b0;
+    req_pending = 1'b0;
+    freeing.delete();
+    m_wr_out   = 1'b0;
+    m_rd_out   = 1'b0;
+    m_wr_stale = 1'b0;
+    m_rd_stale = 1'b0;
+    model_restart();
+    s_aw_open = 1'b0;
+    s_b_due = 1'b0;
+    s_r_active = 1'b0;
+    repeat ($urandom_range(4, 1)) @(negedge clk);
+    rst_n = 1'b1;
+    last_commit_cycle = cycle;
+    repeat ($urandom_range(20, 2)) @(negedge clk);
+    init_done = 1'b1;
+  endtask
+
   task automatic run_restart();
     run_traffic(traffic_cycles);
     while (req_pending || freeing.num() != 0) @(posedge clk);
@@ -798,6 +841,14 @@ module tb_dram_blk;
     case (test_name)
       "ring_wrap", "empty_pool": run_fill(traffic_cycles);
       "restart": run_restart();
+      "reset_mid": begin
+        repeat (4) begin
+          run_traffic(traffic_cycles);
+          traffic_on = 1'b1;
+          reset_mid();
+        end
+        run_traffic(traffic_cycles);
+      end
       default: run_traffic(traffic_cycles);
     endcase
     quiesce();

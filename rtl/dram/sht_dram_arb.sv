@@ -87,10 +87,27 @@ module sht_dram_arb
 
   localparam int unsigned W_ORDER_DEPTH = 4;
   localparam int unsigned W_ORDER_CNT_W = $clog2(W_ORDER_DEPTH + 1);
-  localparam int unsigned R_DEPTH = 2;
+  localparam int unsigned BUF_DEPTH = 2;
+  localparam int unsigned BUF_CNT_W = $clog2(BUF_DEPTH + 1);
   localparam logic [7:0] BURST_LEN = 8'(DRAM_BURST_BEATS - 1);
   localparam logic [2:0] BURST_SIZE = 3'($clog2(AXI_DATA_W / 8));
   localparam logic [1:0] BURST_INCR = 2'b01;
+
+  typedef struct packed {
+    logic ring;
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+  } addr_req_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+  } ar_req_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic last;
+  } w_beat_t;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -120,47 +137,49 @@ module sht_dram_arb
   );
 
   // write address: ring first, then spill
-  logic aw_valid_r;
-  logic aw_ring_r;
-  logic [AXI_ID_W-1:0] aw_id_r;
-  logic [AXI_ADDR_W-1:0] aw_addr_r;
-  logic aw_free;
+  addr_req_t aw_in;
+  addr_req_t aw_head;
+  logic aw_full;
+  logic aw_empty;
+  logic [BUF_CNT_W-1:0] aw_count;
   logic aw_room;
-  logic aw_take;
-  logic aw_sent;
+  logic aw_push;
+  logic aw_pop;
   logic w_order_push;
   logic w_order_pop;
   logic w_order_ring;
   logic w_order_empty;
   logic [W_ORDER_CNT_W-1:0] w_order_count;
 
-  assign aw_free = !aw_valid_r || i_axi_awready;
-  assign aw_room = (w_order_count + W_ORDER_CNT_W'(aw_valid_r)) < W_ORDER_CNT_W'(W_ORDER_DEPTH);
-  assign o_bk_aw_ready = i_init_done && aw_free && aw_room;
-  assign o_sp_aw_ready = i_init_done && aw_free && aw_room && !i_bk_aw_valid;
-  assign aw_take = (i_bk_aw_valid && o_bk_aw_ready) || (i_sp_aw_valid && o_sp_aw_ready);
-  assign aw_sent = aw_valid_r && i_axi_awready;
+  // every address in the buffer must find a place in the W order
+  assign aw_room = (w_order_count + W_ORDER_CNT_W'(aw_count)) < W_ORDER_CNT_W'(W_ORDER_DEPTH);
+  assign o_bk_aw_ready = i_init_done && !aw_full && aw_room;
+  assign o_sp_aw_ready = i_init_done && !aw_full && aw_room && !i_bk_aw_valid;
+  assign aw_push = (i_bk_aw_valid && o_bk_aw_ready) || (i_sp_aw_valid && o_sp_aw_ready);
+  assign aw_in = '{
+          ring: i_bk_aw_valid,
+          id: i_bk_aw_valid ? AXI_RING_ID : i_sp_aw_id,
+          addr: i_bk_aw_valid ? i_bk_aw_addr : i_sp_aw_addr
+      };
+  assign aw_pop = !aw_empty && i_axi_awready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_valid_r <= 1'b0;
-    end else if (aw_take) begin
-      aw_valid_r <= 1'b1;
-    end else if (aw_sent) begin
-      aw_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (aw_take) begin
-      aw_ring_r <= i_bk_aw_valid;
-      aw_id_r   <= i_bk_aw_valid ? AXI_RING_ID : i_sp_aw_id;
-      aw_addr_r <= i_bk_aw_valid ? i_bk_aw_addr : i_sp_aw_addr;
-    end
-  end
+  sht_fifo #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH($bits(addr_req_t))
+  ) u_aw_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (aw_push),
+      .i_data (aw_in),
+      .o_full (aw_full),
+      .i_pop  (aw_pop),
+      .o_data (aw_head),
+      .o_empty(aw_empty),
+      .o_count(aw_count)
+  );
 
   // source of each burst on the bus, in address order, so W never leads its AW
-  assign w_order_push = aw_sent;
+  assign w_order_push = aw_pop;
 
   sht_fifo #(
       .DEPTH(W_ORDER_DEPTH),
@@ -169,7 +188,7 @@ module sht_dram_arb
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (w_order_push),
-      .i_data (aw_ring_r),
+      .i_data (aw_head.ring),
       .o_full (),
       .i_pop  (w_order_pop),
       .o_data (w_order_ring),
@@ -178,36 +197,36 @@ module sht_dram_arb
   );
 
   // write data: whole bursts in address order
-  logic w_valid_r;
-  logic [AXI_DATA_W-1:0] w_data_r;
-  logic w_last_r;
-  logic w_free;
-  logic w_take;
-  logic w_take_last;
+  w_beat_t w_in;
+  w_beat_t w_head;
+  logic w_full;
+  logic w_empty;
+  logic w_push;
+  logic w_pop;
 
-  assign w_free = !w_valid_r || i_axi_wready;
-  assign o_bk_w_ready = w_free && !w_order_empty && w_order_ring;
-  assign o_sp_w_ready = w_free && !w_order_empty && !w_order_ring;
-  assign w_take = (i_bk_w_valid && o_bk_w_ready) || (i_sp_w_valid && o_sp_w_ready);
-  assign w_take_last = w_order_ring ? i_bk_w_last : i_sp_w_last;
-  assign w_order_pop = w_take && w_take_last;
+  assign o_bk_w_ready = !w_full && !w_order_empty && w_order_ring;
+  assign o_sp_w_ready = !w_full && !w_order_empty && !w_order_ring;
+  assign w_push = (i_bk_w_valid && o_bk_w_ready) || (i_sp_w_valid && o_sp_w_ready);
+  assign w_in = w_order_ring ?
+      '{data: i_bk_w_data, last: i_bk_w_last} :
+      '{data: i_sp_w_data, last: i_sp_w_last};
+  assign w_order_pop = w_push && w_in.last;
+  assign w_pop = !w_empty && i_axi_wready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w_valid_r <= 1'b0;
-    end else if (w_take) begin
-      w_valid_r <= 1'b1;
-    end else if (i_axi_wready) begin
-      w_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (w_take) begin
-      w_data_r <= w_order_ring ? i_bk_w_data : i_sp_w_data;
-      w_last_r <= w_take_last;
-    end
-  end
+  sht_fifo #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH($bits(w_beat_t))
+  ) u_w_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (w_push),
+      .i_data (w_in),
+      .o_full (w_full),
+      .i_pop  (w_pop),
+      .o_data (w_head),
+      .o_empty(w_empty),
+      .o_count()
+  );
 
   // write response by ID
   logic b_valid_r;
@@ -236,33 +255,34 @@ module sht_dram_arb
   assign o_sp_b_resp  = b_resp_r;
 
   // read address: ring first, then refill
-  logic ar_valid_r;
-  logic [AXI_ID_W-1:0] ar_id_r;
-  logic [AXI_ADDR_W-1:0] ar_addr_r;
-  logic ar_free;
-  logic ar_take;
+  ar_req_t ar_in;
+  ar_req_t ar_head;
+  logic ar_full;
+  logic ar_empty;
+  logic ar_push;
 
-  assign ar_free = !ar_valid_r || i_axi_arready;
-  assign o_bk_ar_ready = i_init_done && ar_free;
-  assign o_rf_ar_ready = i_init_done && ar_free && !i_bk_ar_valid;
-  assign ar_take = (i_bk_ar_valid && o_bk_ar_ready) || (i_rf_ar_valid && o_rf_ar_ready);
+  assign o_bk_ar_ready = i_init_done && !ar_full;
+  assign o_rf_ar_ready = i_init_done && !ar_full && !i_bk_ar_valid;
+  assign ar_push = (i_bk_ar_valid && o_bk_ar_ready) || (i_rf_ar_valid && o_rf_ar_ready);
+  assign ar_in = '{
+          id: i_bk_ar_valid ? AXI_RING_ID : i_rf_ar_id,
+          addr: i_bk_ar_valid ? i_bk_ar_addr : i_rf_ar_addr
+      };
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-    end else if (ar_take) begin
-      ar_valid_r <= 1'b1;
-    end else if (i_axi_arready) begin
-      ar_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ar_take) begin
-      ar_id_r   <= i_bk_ar_valid ? AXI_RING_ID : i_rf_ar_id;
-      ar_addr_r <= i_bk_ar_valid ? i_bk_ar_addr : i_rf_ar_addr;
-    end
-  end
+  sht_fifo #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH($bits(ar_req_t))
+  ) u_ar_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (ar_push),
+      .i_data (ar_in),
+      .o_full (ar_full),
+      .i_pop  (!ar_empty && i_axi_arready),
+      .o_data (ar_head),
+      .o_empty(ar_empty),
+      .o_count()
+  );
 
   // read data through a two-beat buffer, so RREADY is a register
   r_beat_t r_in;
@@ -279,7 +299,7 @@ module sht_dram_arb
   assign r_pop  = !r_empty && (r_ring || i_rf_r_ready);
 
   sht_fifo #(
-      .DEPTH(R_DEPTH),
+      .DEPTH(BUF_DEPTH),
       .WIDTH($bits(r_beat_t))
   ) u_r_buf (
       .i_clk  (i_clk),
@@ -303,21 +323,21 @@ module sht_dram_arb
   assign o_rf_r_resp  = r_head.resp;
   assign o_rf_r_last  = r_head.last;
 
-  // master ports, quiet in reset and before INIT_DONE
-  assign o_axi_awvalid = i_rst_n && aw_valid_r;
-  assign o_axi_awid    = aw_id_r;
-  assign o_axi_awaddr  = aw_addr_r;
+  // master ports from buffers, quiet in reset and before INIT_DONE
+  assign o_axi_awvalid = i_rst_n && !aw_empty;
+  assign o_axi_awid    = aw_head.id;
+  assign o_axi_awaddr  = aw_head.addr;
   assign o_axi_awlen   = BURST_LEN;
   assign o_axi_awsize  = BURST_SIZE;
   assign o_axi_awburst = BURST_INCR;
-  assign o_axi_wvalid  = i_rst_n && w_valid_r;
-  assign o_axi_wdata   = w_data_r;
+  assign o_axi_wvalid  = i_rst_n && !w_empty;
+  assign o_axi_wdata   = w_head.data;
   assign o_axi_wstrb   = '1;
-  assign o_axi_wlast   = w_last_r;
+  assign o_axi_wlast   = w_head.last;
   assign o_axi_bready  = i_rst_n && i_init_done;
-  assign o_axi_arvalid = i_rst_n && ar_valid_r;
-  assign o_axi_arid    = ar_id_r;
-  assign o_axi_araddr  = ar_addr_r;
+  assign o_axi_arvalid = i_rst_n && !ar_empty;
+  assign o_axi_arid    = ar_head.id;
+  assign o_axi_araddr  = ar_head.addr;
   assign o_axi_arlen   = BURST_LEN;
   assign o_axi_arsize  = BURST_SIZE;
   assign o_axi_arburst = BURST_INCR;

@@ -189,6 +189,7 @@ module tb_dram_arb;
   int unsigned result_lat_min;
   int unsigned result_lat_max;
   int unsigned ready_pct;
+  int unsigned aw_ready_pct;
   int unsigned source_pct;
   bit axi_on;
   bit dwrr_on;
@@ -423,7 +424,7 @@ module tb_dram_arb;
     axi_on = 1'b0;
     dwrr_on = 1'b1;
     case (test_name)
-      "shares", "refused", "rate", "axi", "random", "clear": ;
+      "shares", "refused", "rate", "axi", "random", "clear", "aw_stall": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (test_name == "refused") begin
@@ -433,9 +434,15 @@ module tb_dram_arb;
       result_lat_min = 3;
       result_lat_max = 3;
     end
-    if (test_name == "axi") begin
+    if (test_name == "axi" || test_name == "aw_stall") begin
       dwrr_on = 1'b0;
       axi_on  = 1'b1;
+    end
+    aw_ready_pct = ready_pct;
+    if (test_name == "aw_stall") begin
+      ready_pct = 100;
+      aw_ready_pct = 15;
+      source_pct = 10;
     end
     if (test_name == "random") begin
       used_pct   = 90;
@@ -718,7 +725,7 @@ module tb_dram_arb;
     qcfg.quantum <= 16'($urandom());
 
     // slave
-    awready <= $urandom_range(99) < ready_pct;
+    awready <= $urandom_range(99) < aw_ready_pct;
     wready <= $urandom_range(99) < ready_pct;
     arready <= $urandom_range(99) < ready_pct;
     bvalid <= 1'b0;
@@ -996,7 +1003,7 @@ module tb_dram_arb;
     if (bk_w_out || bk_r_out) begin
       fail("ring burst never completed");
     end
-    if (test_name inside {"axi", "random"} && (n_sp_bursts == 0 || n_rf_bursts == 0 ||
+    if (test_name inside {"axi", "random", "aw_stall"} && (n_sp_bursts == 0 || n_rf_bursts == 0 ||
                                                n_bk_writes == 0 || n_bk_reads == 0)) begin
       fail("a DRAM user saw no traffic");
     end

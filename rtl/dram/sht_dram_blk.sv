@@ -318,6 +318,7 @@ module sht_dram_blk
           take_head = 1'b1;
           alloc_head_nxt = 1'b1;
         end else if (rd_live || ring_count_r != '0) begin
+          // indices of a ring burst in flight are counted in the pool, so wait for them
           alloc_state_nxt = A_DECIDE;
         end else if (stage_count_r != '0) begin
           take_stage = 1'b1;
@@ -390,7 +391,8 @@ module sht_dram_blk
   assign o_alloc_blk = alloc_head_r ? head_rdata[alloc_col_r] : alloc_blk_r;
   assign o_pool_empty = pool_empty_r;
 
-  // ring write of the eight oldest tail rows
+  // ring write of the eight oldest tail rows; the slot of a read still in flight
+  // counts as used, so a write never overtakes the read of the same address
   assign ring_used = ring_count_r + SLOT_W'(rd_live);
   assign wr_start = !wr_busy_r && !setup_busy && i_init_done &&
       (tail_rows_r >= ROWS_CNT_W'(BURST_ROWS)) && (ring_used < ring_slots_r) &&

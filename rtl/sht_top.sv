@@ -366,7 +366,7 @@ module sht_top
       .i_rresp_err        (rresp_err),
       .i_dram_pool_empty  (dram_pool_empty),
       .i_dram_lost        (dram_lost),
-      .i_dram_lost_set    (dram_lost_set),
+      .i_dram_lost_set    (dram_lost_set || sp_dram_lost),
       .i_dram_lost_blocks (dram_lost_blocks),
       .i_watermark        (1'b0),
       .i_counter_wrap     (1'b0),

@@ -95,7 +95,6 @@ module sht_qm_deq
   desc_ref_t [NUM_SLOTS-1:0] cur_first;
   desc_ref_t [NUM_SLOTS-1:0] cur_second;
   desc_ref_t [NUM_SLOTS-1:0] cur_next;
-  logic next_now;
   logic h;
   logic t;
   logic slot;
@@ -280,8 +279,6 @@ module sht_qm_deq
       end
     end
 
-    // the link data of a spill pop two cycles back is still on the RAM output
-    next_now = rd_valid_r && rd_link_r && (rd_qid_r == x_qid_r);
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (x_hit_wr_r && i_enq_wr_first && (i_enq_wr_slot == 1'(s))) begin
         cur_first[s] = i_enq_wr_ref;
@@ -299,9 +296,7 @@ module sht_qm_deq
         cur_second[s] = ram_second[s];
       end
 
-      if (next_now && (rd_slot_r == 1'(s))) begin
-        cur_next[s] = link_rdata;
-      end else if (x_hit_next_r && (next_slot_r == 1'(s))) begin
+      if (x_hit_next_r && (next_slot_r == 1'(s))) begin
         cur_next[s] = next_bypass_r;
       end else begin
         cur_next[s] = ram_next[s];
@@ -495,6 +490,10 @@ module sht_qm_deq
   else $error("sht_qm_deq: spill request of queue %0d within two cycles of another", i_qid);
   a_op_not_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !i_init_busy);
+  a_next_not_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      x_valid_r |-> !(next_we && (rd_qid_r == x_qid_r) && (rd_slot_r == slot)))
+  else $error("sht_qm_deq: queue %0d reads a list whose next head is still in flight", x_qid_r);
   a_next_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (x_valid_r && cur_state.slot[slot].next_valid) |-> cur_state.slot[slot].head_valid);

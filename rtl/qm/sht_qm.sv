@@ -72,6 +72,9 @@ module sht_qm
   logic mig_take;
   logic rfa_take;
 
+  // a refill append goes to H whatever admission flagged
+  logic rfa_spill_unused;
+
   logic base_ready;
   logic mig_go;
   logic rfa_go;
@@ -165,7 +168,7 @@ module sht_qm
       mig_hold_r <= i_mig_cmd;
     end
     if (rfa_take) begin
-      rfa_hold_qid_r <= i_rfa.qid;
+      rfa_hold_qid_r  <= i_rfa.qid;
       rfa_hold_desc_r <= i_rfa.desc;
     end
   end
@@ -182,6 +185,7 @@ module sht_qm
   assign enq_fire = i_enq_valid && o_enq_ready;
   assign mig_take = i_mig_cmd_valid && o_mig_cmd_ready;
   assign rfa_take = i_rfa_valid && o_rfa_ready;
+  assign rfa_spill_unused = i_rfa.spill;
 
   always_comb begin
     enq_op_valid = mig_go || rfa_go || enq_fire;
@@ -361,9 +365,7 @@ module sht_qm
   a_one_stat_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_rd_valid |-> !stat_rd_r);
   a_one_enq_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {mig_go, rfa_go, enq_fire}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({mig_go, rfa_go, enq_fire}));
   a_one_deq_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_launch_valid && sp_fire));
   a_sp_req_rule :
@@ -389,8 +391,7 @@ module sht_qm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_launch_valid |-> ##QM_EVT_LAT o_evt_deq_valid);
   a_mig_event_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mig_go |-> ##QM_EVT_LAT o_mig_evt_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mig_go |-> ##QM_EVT_LAT o_mig_evt_valid);
   a_one_event_per_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_evt_enq_valid && o_evt_deq_valid) |-> (o_evt_enq.qid != o_evt_deq.qid));

@@ -470,8 +470,7 @@ module sht_qm_deq
 
 `ifndef SYNTHESIS
   a_launch_backlogged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (x_valid_r && is_launch) |-> !empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (x_valid_r && is_launch) |-> !empty)
   else $error("sht_qm_deq: launch of empty queue %0d", x_qid_r);
   a_held_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

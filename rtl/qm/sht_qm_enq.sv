@@ -285,17 +285,17 @@ module sht_qm_enq
         mev_valid = 1'b1;
         if (cur_state.mig == MIG_CLOSING) begin
           do_splice = 1'b1;
-          new_mig = MIG_NORMAL;
-          mev_kind = MEV_SPLICED;
+          new_mig   = MIG_NORMAL;
+          mev_kind  = MEV_SPLICED;
         end else begin
           mev_kind = MEV_SPLICE_REFUSED;
         end
       end
       default: begin
         mev_valid = 1'b1;
-        mev_kind = MEV_SPLICED;
+        mev_kind  = MEV_SPLICED;
         do_splice = (cur_state.mig != MIG_NORMAL);
-        new_mig = MIG_NORMAL;
+        new_mig   = MIG_NORMAL;
       end
     endcase
     push_slot = to_h ? h : t;
@@ -332,8 +332,7 @@ module sht_qm_enq
       // T goes behind the tail of H and is left empty. Its epoch is set against
       // the dequeue side's, not toggled, because two splices with no dequeue
       // between them would otherwise make a stale head look current again.
-      new_state.slot[h].enq = cur_state.slot[h].enq + cur_state.slot[t].enq -
-          cur_view.slot[t].deq;
+      new_state.slot[h].enq = cur_state.slot[h].enq + cur_state.slot[t].enq - cur_view.slot[t].deq;
       new_state.slot[h].cells_in = cur_state.slot[h].cells_in + cur_state.slot[t].cells_in -
           cur_view.slot[t].cells_out;
       new_state.slot[t].enq = cur_view.slot[t].deq;

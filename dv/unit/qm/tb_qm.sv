@@ -161,8 +161,8 @@ module tb_qm;
 
   function automatic qm_enq_t new_enq(qid_t qid);
     qm_enq_t e;
-    e.qid = qid;
-    e.desc = new_desc();
+    e.qid   = qid;
+    e.desc  = new_desc();
     e.spill = ($urandom_range(99, 0) < p_spill);
     if (e.spill && ($urandom_range(3, 0) != 0)) e.desc.lossless = 1'b0;
     return e;
@@ -189,8 +189,7 @@ module tb_qm;
         model.error(cycle, "output valid while in reset");
       end
     end else begin
-      model.check_out(cycle, out_launch_valid, out_launch, sp_resp_valid, sp_resp, rel_valid,
-                      rel);
+      model.check_out(cycle, out_launch_valid, out_launch, sp_resp_valid, sp_resp, rel_valid, rel);
       model.check_evt(cycle, "enqueue", evt_enq_valid, evt_enq, model.exp_enq);
       model.check_evt(cycle, "dequeue", evt_deq_valid, evt_deq, model.exp_deq);
       model.check_mev(cycle, mig_evt_valid, mig_evt);
@@ -298,7 +297,7 @@ module tb_qm;
       enq_kind = ENQ_CMD;
     end else if (rfa_go) begin
       enq_kind = ENQ_REFILL;
-      enq_op = rfa_hold;
+      enq_op   = rfa_hold;
     end else if (enq_taken) begin
       enq_kind = ENQ_INGRESS;
     end
@@ -329,7 +328,7 @@ module tb_qm;
     if (reset_now) begin
       cmd_pend_valid = 1'b0;
       rfa_pend_valid = 1'b0;
-      sp_pend_valid = 1'b0;
+      sp_pend_valid  = 1'b0;
       cmd_hold_valid = 1'b0;
       rfa_hold_valid = 1'b0;
     end else begin
@@ -443,8 +442,8 @@ module tb_qm;
 
   task automatic pick_sp(qid_t qid, bit pop);
     sp_pend_valid = 1'b1;
-    sp_pend.qid = qid;
-    sp_pend.pop = pop;
+    sp_pend.qid   = qid;
+    sp_pend.pop   = pop;
     if (cmd_pend_valid && (cmd_pend.kind != MCMD_CLOSE) && (cmd_pend.qid == qid)) begin
       sp_pend.pop = 1'b0;
     end
@@ -467,8 +466,11 @@ module tb_qm;
     if (!cmd_pend_valid && ($urandom_range(99, 0) < p_cmd)) begin
       pick_cmd(qid_t'($urandom_range(q_hi, q_lo)));
     end
-    if (!rfa_pend_valid && ($urandom_range(99, 0) < p_rfa) &&
-        (model.free_after(cycle, FREE_SETTLE) >= 16)) begin
+    if (!rfa_pend_valid && ($urandom_range(
+            99, 0
+        ) < p_rfa) && (model.free_after(
+            cycle, FREE_SETTLE
+        ) >= 16)) begin
       rfa_pend_valid = 1'b1;
       rfa_pend = new_rfa(qid_t'($urandom_range(q_hi, q_lo)));
     end
@@ -494,8 +496,8 @@ module tb_qm;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (model.mig[q] != MIG_NORMAL) begin
         cmd_pend_valid = 1'b1;
-        cmd_pend.kind = MCMD_ABANDON;
-        cmd_pend.qid = qid_t'(q);
+        cmd_pend.kind  = MCMD_ABANDON;
+        cmd_pend.qid   = qid_t'(q);
         while (cmd_pend_valid) run_cycle();
       end
     end
@@ -529,8 +531,8 @@ module tb_qm;
 
   task automatic do_cmd(mig_cmd_e kind, qid_t qid);
     cmd_pend_valid = 1'b1;
-    cmd_pend.kind = kind;
-    cmd_pend.qid = qid;
+    cmd_pend.kind  = kind;
+    cmd_pend.qid   = qid;
     while (cmd_pend_valid) run_cycle();
     while (cmd_hold_valid) run_cycle();
   endtask
@@ -544,13 +546,15 @@ module tb_qm;
 
   task automatic do_sp(qid_t qid, bit pop);
     sp_pend_valid = 1'b1;
-    sp_pend.qid = qid;
-    sp_pend.pop = pop;
+    sp_pend.qid   = qid;
+    sp_pend.pop   = pop;
     while (sp_pend_valid) run_cycle();
   endtask
 
   task automatic do_launch(qid_t qid);
-    while (!model.can_launch(qid, cycle + 1)) begin
+    while (!model.can_launch(
+        qid, cycle + 1
+    )) begin
       if (model.h_list[qid].size() == 0) begin
         model.error(cycle, $sformatf("directed launch of queue %0d with an empty H", qid));
         return;
@@ -872,23 +876,23 @@ module tb_qm;
     idle(3);
     if (distance < 0) begin
       cmd_pend_valid = 1'b1;
-      cmd_pend.kind = kind;
-      cmd_pend.qid = qid;
+      cmd_pend.kind  = kind;
+      cmd_pend.qid   = qid;
       run_cycle();
       repeat (-distance) run_cycle();
       sp_pend_valid = 1'b1;
-      sp_pend.qid = qid;
-      sp_pend.pop = 1'b1;
+      sp_pend.qid   = qid;
+      sp_pend.pop   = 1'b1;
       run_cycle();
     end else begin
       sp_pend_valid = 1'b1;
-      sp_pend.qid = qid;
-      sp_pend.pop = 1'b1;
+      sp_pend.qid   = qid;
+      sp_pend.pop   = 1'b1;
       run_cycle();
       repeat (distance - 1) run_cycle();
       cmd_pend_valid = 1'b1;
-      cmd_pend.kind = kind;
-      cmd_pend.qid = qid;
+      cmd_pend.kind  = kind;
+      cmd_pend.qid   = qid;
       run_cycle();
       run_cycle();
     end
@@ -1022,10 +1026,10 @@ module tb_qm;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
     case (test_name)
       "exhaust": watchdog = 400000;
-      "random":  watchdog = 200000;
+      "random": watchdog = 200000;
       "mig_same_queue": watchdog = 200000;
       "mig_random": watchdog = 200000;
-      default:   watchdog = 100000;
+      default: watchdog = 100000;
     endcase
 
     reset_for(5);
@@ -1047,9 +1051,10 @@ module tb_qm;
     endcase
     idle(8);
 
-    $display("test %s: %0d cycles, %0d launches, %0d spill answers, %0d events, %0d migration events, %0d status reads checked",
-             test_name, cycle, model.checked_launches, model.checked_answers, model.checked_events,
-             model.checked_mig_events, model.checked_stats);
+    $display(
+        "test %s: %0d cycles, %0d launches, %0d spill answers, %0d events, %0d migration events, %0d status reads checked",
+        test_name, cycle, model.checked_launches, model.checked_answers, model.checked_events,
+        model.checked_mig_events, model.checked_stats);
     model.report_hits();
     if ((test_name inside {"mig_basic", "mig_random"}) && !model.all_kinds_hit()) begin
       model.error(cycle, "a migration operation was never driven");

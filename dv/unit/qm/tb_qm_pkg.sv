@@ -160,8 +160,8 @@ package tb_qm_pkg;
       foreach (prior[i]) begin
         if (prior[i].qid == q) return;
       end
-      s.qid = q;
-      s.pkts = count(q);
+      s.qid   = q;
+      s.pkts  = count(q);
       s.state = mig[q];
       prior.push_back(s);
     endfunction
@@ -169,11 +169,11 @@ package tb_qm_pkg;
     // same-queue meets: the deq and enq kinds and the enq cycle minus the deq cycle
     function void meet_deq(longint cycle, qid_t q, string kind);
       if ((kind == "launch") && (last_deq_kind[q] == "pop") && (cycle - last_deq_cycle[q] <= 2)) begin
-        meets[$sformatf("pop_then_launch/%0d", cycle - last_deq_cycle[q])]++;
+        meets[$sformatf("pop_then_launch/%0d", cycle-last_deq_cycle[q])]++;
       end
       foreach (enq_hist[q][i]) begin
         if (enq_hist[q][i].cycle >= cycle - 2) begin
-          meets[$sformatf("%s/%s/%0d", kind, enq_hist[q][i].kind, enq_hist[q][i].cycle - cycle)]++;
+          meets[$sformatf("%s/%s/%0d", kind, enq_hist[q][i].kind, enq_hist[q][i].cycle-cycle)]++;
         end
       end
       last_deq_cycle[q] = cycle;
@@ -185,7 +185,7 @@ package tb_qm_pkg;
     function void meet_enq(longint cycle, qid_t q, string kind);
       foreach (deq_hist[q][i]) begin
         if (deq_hist[q][i].cycle >= cycle - 2) begin
-          meets[$sformatf("%s/%s/%0d", deq_hist[q][i].kind, kind, cycle - deq_hist[q][i].cycle)]++;
+          meets[$sformatf("%s/%s/%0d", deq_hist[q][i].kind, kind, cycle-deq_hist[q][i].cycle)]++;
         end
       end
       enq_hist[q].push_back('{cycle, kind});
@@ -206,8 +206,8 @@ package tb_qm_pkg;
 
     // one cycle of carried-out operations: the dequeue side goes first
     function void apply(longint cycle, bit launch_valid, qid_t launch_qid, port_t launch_port,
-                        bit sp_valid, sp_req_t sp, enq_kind_e enq_kind, qm_enq_t enq,
-                        bit room, mig_cmd_t cmd);
+                        bit sp_valid, sp_req_t sp, enq_kind_e enq_kind, qm_enq_t enq, bit room,
+                        mig_cmd_t cmd);
       bit same;
       bit h_was_empty;
       bit h_grows;
@@ -380,7 +380,7 @@ package tb_qm_pkg;
               end
               if (h_was_empty && (t_list[q].size() != 0)) enq_name = {enq_name, "_empty_h"};
               while (t_list[q].size() != 0) h_list[q].push_back(t_list[q].pop_front());
-              mig[q] = MIG_NORMAL;
+              mig[q]  = MIG_NORMAL;
               h_grows = 1'b1;
             end
           end
@@ -413,7 +413,7 @@ package tb_qm_pkg;
     function void expect_stat(longint cycle, qid_t q);
       exp_stat_t es;
       es.cycle = cycle + longint'(STAT_LAT);
-      es.pkts = (CELL_CNT_W)'(count(q));
+      es.pkts  = (CELL_CNT_W)'(count(q));
       es.state = mig[q];
       foreach (prior[i]) begin
         if (prior[i].qid == q) begin
@@ -479,9 +479,10 @@ package tb_qm_pkg;
               ));
       end
       if (sp_valid && (sp !== exp_out[0].sp)) begin
-        error(cycle, $sformatf(
-              "spill answer of queue %0d: expected %p, seen %p", exp_out[0].sp.qid, exp_out[0].sp, sp
-              ));
+        error(
+            cycle, $sformatf(
+            "spill answer of queue %0d: expected %p, seen %p", exp_out[0].sp.qid, exp_out[0].sp, sp
+            ));
       end
       if (rel_valid && (rel !== exp_out[0].rel)) begin
         error(cycle, $sformatf(

@@ -849,6 +849,23 @@ module tb_qm;
     do_cmd(MCMD_SPLICE, 10'd47);
     launch_all(10'd47);
 
+    // splices with no dequeue between them must not revive the head of an old T
+    do_enq(10'd49, 1'b0, 1'b0, 1'b0);
+    for (int round = 0; round < 3; round++) begin
+      do_enq(10'd49, 1'b1, 1'b0, 1'b1);
+      do_enq(10'd49, 1'b0, 1'b0, 1'b0);
+      do_enq(10'd49, 1'b0, 1'b0, 1'b0);
+      if (round == 0) do_sp(10'd49, 1'b1);
+      do_cmd(MCMD_CLOSE, 10'd49);
+      do_cmd(MCMD_SPLICE, 10'd49);
+    end
+    do_enq(10'd49, 1'b1, 1'b0, 1'b1);
+    do_enq(10'd49, 1'b0, 1'b0, 1'b0);
+    do_sp(10'd49, 1'b0);
+    do_sp(10'd49, 1'b1);
+    do_cmd(MCMD_ABANDON, 10'd49);
+    launch_all(10'd49);
+
     // a refill append to an empty H, then spill pops and launches taking turns
     do_rfa(10'd48);
     for (int i = 0; i < 3; i++) do_enq(10'd48, 1'b0, 1'b0, 1'b0);

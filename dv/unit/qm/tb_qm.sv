@@ -487,8 +487,13 @@ module tb_qm;
 
   task automatic drain();
     qid_t qid;
+    // launches go on meanwhile, because a waiting enqueue may need a descriptor back
     while (pend_valid || cmd_pend_valid || rfa_pend_valid || sp_pend_valid || cmd_hold_valid ||
            rfa_hold_valid) begin
+      if (pick_any(qid)) begin
+        want_launch = 1'b1;
+        want_launch_qid = qid;
+      end
       run_cycle();
     end
 

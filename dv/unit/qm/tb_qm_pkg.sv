@@ -171,7 +171,7 @@ package tb_qm_pkg;
       if ((kind == "launch") && (last_deq_kind[q] == "pop") && (cycle - last_deq_cycle[q] <= 2)) begin
         meets[$sformatf("pop_then_launch/%0d", cycle-last_deq_cycle[q])]++;
       end
-      foreach (enq_hist[q][i]) begin
+      for (int i = 0; i < enq_hist[q].size(); i++) begin
         if (enq_hist[q][i].cycle >= cycle - 2) begin
           meets[$sformatf("%s/%s/%0d", kind, enq_hist[q][i].kind, enq_hist[q][i].cycle-cycle)]++;
         end
@@ -183,7 +183,7 @@ package tb_qm_pkg;
     endfunction
 
     function void meet_enq(longint cycle, qid_t q, string kind);
-      foreach (deq_hist[q][i]) begin
+      for (int i = 0; i < deq_hist[q].size(); i++) begin
         if (deq_hist[q][i].cycle >= cycle - 2) begin
           meets[$sformatf("%s/%s/%0d", deq_hist[q][i].kind, kind, cycle-deq_hist[q][i].cycle)]++;
         end

@@ -537,8 +537,12 @@ module sht_spill
   assign rel_job_busy = rel_job_idx_r != rel_job_n_r;
   assign rel_from_splice = rel_splice_busy;
   assign o_free_valid = rel_splice_busy || rel_job_busy;
-  assign o_free_blk = rel_from_splice ? rel_splice_ring_r[rel_splice_idx_r]
-      : rel_job_ring_r[rel_job_idx_r];
+  logic [RING_W-1:0] rel_idx;
+  dram_blk_t [RING_SLOTS-1:0] rel_ring;
+
+  assign rel_idx = rel_from_splice ? rel_splice_idx_r : rel_job_idx_r;
+  assign rel_ring = rel_from_splice ? rel_splice_ring_r : rel_job_ring_r;
+  assign o_free_blk = (rel_idx < RING_W'(RING_SLOTS)) ? rel_ring[rel_idx] : '0;
   assign turn_free_ready = !rel_job_busy;
   assign start_free_ready = !rel_job_busy && !turn_free_valid;
 

@@ -285,9 +285,16 @@ module sht_spill_turn
 
   assign ring_after = ring_n_r - 1'b1;
   assign room = 8'(SLOT_W'(BLOCK_CELLS) - issued_r) + {ring_after, 5'd0} - 8'(ring_after);
-  assign head_port = desc_r.iclass[ICLASS_W-1-:PORT_W];
-  assign head_lossless = desc_r.lossless
-      || ((head_port < PORT_W'(NUM_PORTS)) && i_lossless[head_port][desc_r.iclass[PRIO_W-1:0]]);
+  // the mode is sampled a cycle early; a commit in between sends the engine back to the peek
+  logic head_lossless_r;
+
+  assign head_port = desc_nxt.iclass[ICLASS_W-1-:PORT_W];
+  assign head_lossless = head_lossless_r;
+
+  always_ff @(posedge i_clk) begin
+    head_lossless_r <= desc_nxt.lossless || ((head_port < PORT_W'(NUM_PORTS))
+        && i_lossless[head_port][desc_nxt.iclass[PRIO_W-1:0]]);
+  end
 
   // queue manager requests
   assign o_sp_req_valid = (state_r == S_PEEK)

@@ -93,13 +93,7 @@ module sht_spill_turn
     S_LOAD,
     S_LOAD_WAIT,
     S_OPEN,
-    S_STAGE,
-    S_DECIDE,
-    S_PEEK,
-    S_PEEK_WAIT,
-    S_FIT,
-    S_ALLOC_POP,
-    S_POP,
+    S_RUN,
     S_HDR,
     S_ALLOC_HDR,
     S_HAND,
@@ -109,6 +103,17 @@ module sht_spill_turn
     S_AB_FREE,
     S_AB_LOST
   } state_e;
+
+  // pops run ahead of the walk, one packet at most
+  typedef enum logic [2:0] {
+    H_IDLE,
+    H_PEEK,
+    H_PEEK_WAIT,
+    H_FIT,
+    H_ALLOC,
+    H_POP,
+    H_STOP
+  } head_state_e;
 
   // tag of each outstanding spill read
   typedef struct packed {
@@ -164,9 +169,14 @@ module sht_spill_turn
   logic [BLOCK_CELLS-1:0][SLOT_ENTRY_W-1:0] entry_r;
   logic [BLOCK_CELLS-1:0][SLOT_ENTRY_W-1:0] entry_nxt;
 
-  // head of T
+  // head of T and the packet popped ahead
+  head_state_e head_r;
+  head_state_e head_nxt;
   desc_t desc_r;
   desc_t desc_nxt;
+  logic next_valid_r;
+  logic next_valid_nxt;
+  logic take_next;
   logic commit_seen_r;
   logic [WD_W:0] lost_r;
   logic [WD_W:0] lost_nxt;
@@ -202,14 +212,20 @@ module sht_spill_turn
   rd_tag_t tag_in;
   logic last_cell;
 
-  assign walk = (state_r == S_STAGE) || (state_r == S_AB_DROP);
-  assign walk_drop = state_r == S_AB_DROP;
+  // an aborted turn reads the rest of its packets and drops them
+  assign walk = (state_r == S_RUN) || (state_r == S_AB_DROP);
+  assign walk_drop = (state_r == S_AB_DROP) || aborting_r;
   assign last_cell = unstaged_r == pkt_cells_t'(1);
   assign rd_load = walk && (unstaged_r != '0) && !link_wait_r
       && (rd_out_r < (RD_W + 1)'(RD_MAX)) && (!spr_valid_r || i_spr_ready)
-      && (walk_drop || ((issued_r != SLOT_W'(BLOCK_CELLS)) && !aborting_r));
+      && (walk_drop || (issued_r != SLOT_W'(BLOCK_CELLS)));
+  assign take_next = (state_r == S_RUN) && next_valid_r && (unstaged_r == '0);
 
-  assign tag_in = '{first: !half_r, drop: walk_drop, eop: last_cell, info: info_r};
+  // only the first cell of a pair with a successor in the packet brings a link
+  logic link_wanted;
+
+  assign link_wanted = !half_r && (unstaged_r > (pair_r.two ? pkt_cells_t'(2) : pkt_cells_t'(1)));
+  assign tag_in = '{first: link_wanted, drop: walk_drop, eop: last_cell, info: info_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -279,12 +295,16 @@ module sht_spill_turn
 
   // room for a packet: the rest of the open block and the blocks after it
   logic [RING_W-1:0] ring_after;
+  logic [SLOT_W-1:0] space;
+  logic block_taken;
   logic [7:0] room;
   logic head_lossless;
   port_t head_port;
 
   assign ring_after = ring_n_r - 1'b1;
-  assign room = 8'(SLOT_W'(BLOCK_CELLS) - issued_r) + {ring_after, 5'd0} - 8'(ring_after);
+  assign space = SLOT_W'(BLOCK_CELLS) - issued_r;
+  assign block_taken = 8'(unstaged_r) >= 8'(space);
+  assign room = 8'(space) - 8'(unstaged_r) + {ring_after, 5'd0} - 8'(ring_after);
   // the mode is sampled a cycle early; a commit in between sends the engine back to the peek
   logic head_lossless_r;
 
@@ -297,11 +317,11 @@ module sht_spill_turn
   end
 
   // queue manager requests
-  assign o_sp_req_valid = (state_r == S_PEEK)
-      || ((state_r == S_POP) && !commit_seen_r && !i_commit && !head_lossless && !aborting_r);
-  assign o_sp_req = '{pop: state_r == S_POP, qid: qid_r};
+  assign o_sp_req_valid = (head_r == H_PEEK) || ((head_r == H_POP) && !commit_seen_r && !i_commit
+      && !head_lossless && !aborting_r && i_may_pop);
+  assign o_sp_req = '{pop: head_r == H_POP, qid: qid_r};
 
-  assign o_alloc_want = (state_r == S_ALLOC_POP) || (state_r == S_ALLOC_HDR);
+  assign o_alloc_want = (head_r == H_ALLOC) || (state_r == S_ALLOC_HDR);
 
   // segment state ops
   assign o_op_valid = (state_r == S_LOAD) || (state_r == S_STORE);
@@ -353,6 +373,8 @@ module sht_spill_turn
     landed_nxt = landed_r;
     entry_nxt = entry_r;
     desc_nxt = desc_r;
+    head_nxt = head_r;
+    next_valid_nxt = next_valid_r;
     lost_nxt = lost_r;
     o_close_valid = 1'b0;
 
@@ -371,6 +393,15 @@ module sht_spill_turn
         landed_nxt = land_slot;
         entry_nxt[landed_r] = slot_entry(tag_head.eop, i_spd_meta.last_bytes[5:0], tag_head.info);
       end
+    end
+    if (take_next) begin
+      unstaged_nxt = desc_r.cells;
+      pair_nxt = desc_r.head;
+      half_nxt = 1'b0;
+      link_ok_nxt = 1'b0;
+      link_wait_nxt = 1'b0;
+      info_nxt = '{mark: desc_r.mark, err: desc_r.err, iclass: desc_r.iclass};
+      next_valid_nxt = 1'b0;
     end
     if (rd_load) begin
       unstaged_nxt = unstaged_r - 1'b1;
@@ -429,94 +460,21 @@ module sht_spill_turn
       S_OPEN: begin
         issued_nxt = '0;
         landed_nxt = '0;
-        entry_nxt  = '0;
+        entry_nxt = '0;
+        head_nxt = H_IDLE;
+        next_valid_nxt = 1'b0;
         if (ring_n_r == '0) begin
           o_close_valid = 1'b1;
           state_nxt = S_STORE;
         end else if (i_buffer_free != 2'b00) begin
           buffer_nxt = !i_buffer_free[0];
-          state_nxt  = S_STAGE;
+          state_nxt  = S_RUN;
         end
       end
-      S_STAGE: begin
-        if ((unstaged_r == '0 || issued_r == SLOT_W'(BLOCK_CELLS) || aborting_r)
-            && !rd_load && (rd_out_r == '0) && !spr_valid_r) begin
-          state_nxt = S_DECIDE;
-        end
-      end
-      S_DECIDE: begin
-        if (aborting_r) begin
-          state_nxt = S_STORE;
-        end else if (issued_r == SLOT_W'(BLOCK_CELLS)) begin
-          state_nxt = S_HDR;
-        end else if (i_may_pop) begin
-          state_nxt = S_PEEK;
-        end else begin
-          state_nxt = (issued_r != '0) ? S_HDR : S_STORE;
-        end
-      end
-      S_PEEK: begin
-        if (i_sp_req_ready) begin
-          state_nxt = S_PEEK_WAIT;
-        end
-      end
-      S_PEEK_WAIT: begin
-        if (i_sp_resp_valid && !i_sp_resp.pop) begin
-          desc_nxt = i_sp_resp.desc;
-          if (aborting_r) begin
-            state_nxt = S_STORE;
-          end else if (i_sp_resp.empty) begin
-            state_nxt = (issued_r != '0) ? S_HDR : S_STORE;
-          end else begin
-            state_nxt = S_FIT;
-          end
-        end
-      end
-      S_FIT: begin
-        if (aborting_r) begin
-          state_nxt = S_STORE;
-        end else if (head_lossless || !i_may_pop) begin
-          o_close_valid = head_lossless;
-          state_nxt = (issued_r != '0) ? S_HDR : S_STORE;
-        end else if (8'(desc_r.cells) <= room) begin
-          state_nxt = S_POP;
-        end else if (!broken_r && (ring_n_r != RING_W'(RING_SLOTS))) begin
-          state_nxt = S_ALLOC_POP;
-        end else begin
-          o_close_valid = 1'b1;
-          state_nxt = (issued_r != '0) ? S_HDR : S_STORE;
-        end
-      end
-      S_ALLOC_POP: begin
-        if (i_alloc_done) begin
-          if (i_alloc_ok) begin
-            ring_nxt[ring_n_r] = i_alloc_blk;
-            ring_n_nxt = ring_n_r + 1'b1;
-            state_nxt = S_FIT;
-          end else begin
-            o_close_valid = 1'b1;
-            state_nxt = (issued_r != '0) ? S_HDR : S_STORE;
-          end
-        end
-      end
-      S_POP: begin
-        // a commit between the peek and the pop may change the class mode
-        if (aborting_r) begin
-          state_nxt = S_STORE;
-        end else if (commit_seen_r || i_commit) begin
-          state_nxt = S_PEEK;
-        end else if (head_lossless) begin
-          state_nxt = S_FIT;
-        end else if (i_sp_req_ready) begin
-          unstaged_nxt = desc_r.cells;
-          pair_nxt = desc_r.head;
-          half_nxt = 1'b0;
-          link_ok_nxt = 1'b0;
-          link_wait_nxt = 1'b0;
-          info_nxt = '{mark: desc_r.mark, err: desc_r.err, iclass: desc_r.iclass};
-          t_popped_nxt = t_popped_r + CELL_CNT_W'(desc_r.cells);
-          pkts_popped_nxt = pkts_popped_r + 1'b1;
-          state_nxt = S_STAGE;
+      S_RUN: begin
+        if ((head_r == H_STOP) && !next_valid_r && (rd_out_r == '0) && !spr_valid_r
+            && ((unstaged_r == '0) || (!walk_drop && (issued_r == SLOT_W'(BLOCK_CELLS))))) begin
+          state_nxt = (!aborting_r && (issued_r != '0)) ? S_HDR : S_STORE;
         end
       end
       S_HDR: begin
@@ -580,6 +538,71 @@ module sht_spill_turn
       end
       default: state_nxt = S_IDLE;
     endcase
+
+    // head of T, during a turn
+    if (state_r == S_RUN) begin
+      case (head_r)
+        H_IDLE: begin
+          if (aborting_r || !i_may_pop) begin
+            head_nxt = H_STOP;
+          end else if (!next_valid_r) begin
+            head_nxt = block_taken ? H_STOP : H_PEEK;
+          end
+        end
+        H_PEEK: begin
+          if (i_sp_req_ready) begin
+            head_nxt = H_PEEK_WAIT;
+          end
+        end
+        H_PEEK_WAIT: begin
+          if (i_sp_resp_valid && !i_sp_resp.pop) begin
+            desc_nxt = i_sp_resp.desc;
+            head_nxt = i_sp_resp.empty ? H_STOP : H_FIT;
+          end
+        end
+        H_FIT: begin
+          if (aborting_r || head_lossless || !i_may_pop) begin
+            o_close_valid = head_lossless && !aborting_r;
+            head_nxt = H_STOP;
+          end else if (8'(desc_r.cells) <= room) begin
+            head_nxt = H_POP;
+          end else if (!broken_r && (ring_n_r != RING_W'(RING_SLOTS))) begin
+            head_nxt = H_ALLOC;
+          end else begin
+            o_close_valid = 1'b1;
+            head_nxt = H_STOP;
+          end
+        end
+        H_ALLOC: begin
+          if (i_alloc_done) begin
+            if (i_alloc_ok) begin
+              ring_nxt[ring_n_r] = i_alloc_blk;
+              ring_n_nxt = ring_n_r + 1'b1;
+              head_nxt = H_FIT;
+            end else begin
+              o_close_valid = 1'b1;
+              head_nxt = H_STOP;
+            end
+          end
+        end
+        H_POP: begin
+          // a commit between the peek and the pop may change the class mode
+          if (aborting_r || !i_may_pop) begin
+            head_nxt = H_STOP;
+          end else if (commit_seen_r || i_commit) begin
+            head_nxt = H_PEEK;
+          end else if (head_lossless) begin
+            head_nxt = H_FIT;
+          end else if (i_sp_req_ready) begin
+            next_valid_nxt = 1'b1;
+            t_popped_nxt = t_popped_r + CELL_CNT_W'(desc_r.cells);
+            pkts_popped_nxt = pkts_popped_r + 1'b1;
+            head_nxt = H_IDLE;
+          end
+        end
+        default: ;
+      endcase
+    end
   end
 
   // the abandoned queue also ends its turn
@@ -590,7 +613,11 @@ module sht_spill_turn
       commit_seen_r <= 1'b0;
       link_wait_r <= 1'b0;
       link_ok_r <= 1'b0;
+      next_valid_r <= 1'b0;
+      head_r <= H_IDLE;
     end else begin
+      head_r <= head_nxt;
+      next_valid_r <= next_valid_nxt;
       state_r <= state_nxt;
       link_wait_r <= link_wait_nxt;
       link_ok_r <= link_ok_nxt;
@@ -599,7 +626,7 @@ module sht_spill_turn
       end else if (i_abort && !abandon_job_r) begin
         aborting_r <= 1'b1;
       end
-      if (state_r == S_PEEK && i_sp_req_ready) begin
+      if (head_r == H_PEEK && i_sp_req_ready) begin
         commit_seen_r <= 1'b0;
       end else if (i_commit) begin
         commit_seen_r <= 1'b1;

@@ -170,6 +170,8 @@ module tb_spill;
   int unsigned commit_lossless;
   int unsigned b_latency;
   bit small_packets;
+  int unsigned fixed_cells;
+  bit keep_spilling;
   bit drain;
 
   function automatic bit chance(int unsigned percent);
@@ -226,15 +228,17 @@ module tb_spill;
     pkt_t p;
     int id;
     int unsigned n;
-    if (small_packets || chance(60)) begin
+    if (fixed_cells != 0) begin
+      n = fixed_cells;
+    end else if (small_packets || chance(60)) begin
       n = $urandom_range(8, 1);
     end else if (chance(50)) begin
       n = $urandom_range(40, 9);
     end else begin
       n = $urandom_range(MAX_PKT_CELLS, 41);
     end
-    if (chance(5)) n = MAX_PKT_CELLS;
-    if (chance(5)) n = 31;
+    if (fixed_cells == 0 && chance(5)) n = MAX_PKT_CELLS;
+    if (fixed_cells == 0 && chance(5)) n = 31;
     if (cell_free.size() < n || live_cells + n > max_live_cells) return -1;
     id = next_pkt++;
     p.q = q;
@@ -282,6 +286,8 @@ module tb_spill;
   int unsigned refusals;
   int unsigned abandons;
   int unsigned pops;
+  longint pop_cells;
+  longint pop_cells_mark;
   int unsigned lossless_blocked;
 
   function automatic bit lossless_now(int id);
@@ -388,7 +394,8 @@ module tb_spill;
     if (id < 0) return;
     case (qstate[q])
       MIG_NORMAL: begin
-        if (!drain && !pkts[id].lossless && (pool.size() >= BLK_AHEAD) && chance(30)) begin
+        if (!drain && !pkts[id].lossless && (pool.size() >= BLK_AHEAD)
+            && (keep_spilling || chance(30))) begin
           qstate[q] = MIG_SPILLING;
           tq[q].push_back(id);
           seg_popped[q] = 0;
@@ -577,6 +584,7 @@ module tb_spill;
           s_expect[q].push_back(id);
           seg_popped[q]++;
           pops++;
+          pop_cells += pkts[id].cells;
         end
       end
       sp_pipe.push_back(r);
@@ -794,10 +802,10 @@ module tb_spill;
   bit cov_abort_last;
 
   task automatic cover_internal();
-    if (u_dut.u_turn.state_r == 5'd9 && alloc_done) cov_pop_alloc++;
+    if (u_dut.u_turn.head_r == 3'd4 && alloc_done) cov_pop_alloc++;
     if (u_dut.u_turn.aborting_r && !cov_abort_last) cov_abort++;
     cov_abort_last = u_dut.u_turn.aborting_r;
-    if (u_dut.u_turn.state_r == 5'd16 && u_dut.u_turn.rd_load) cov_drop_reads++;
+    if (u_dut.u_turn.walk_drop && u_dut.u_turn.rd_load) cov_drop_reads++;
     if (u_dut.u_turn.state_r == 5'd3 && u_dut.u_turn.unstaged_r != 0) cov_resume++;
   endtask
 
@@ -1078,6 +1086,8 @@ module tb_spill;
     traffic_cycles = 20000;
     commit_lossless = 0;
     small_packets = 0;
+    fixed_cells = 0;
+    keep_spilling = 0;
     b_latency = 40;
     case (test_name)
       "basic": begin
@@ -1112,6 +1122,16 @@ module tb_spill;
         p_respill = 0;
         small_packets = 1;
         traffic_cycles = 20000;
+      end
+      "stream": begin
+        num_queues = 1;
+        p_arrive = 100;
+        p_ready = 100;
+        p_respill = 100;
+        keep_spilling = 1;
+        max_live_cells = 3000;
+        traffic_cycles = 20000;
+        if (!$value$plusargs("CELLS=%d", fixed_cells)) fixed_cells = 24;
       end
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
@@ -1196,7 +1216,7 @@ module tb_spill;
       cover_internal();
       drive();
       drive_commit();
-      if (test_name != "exit_scan") begin
+      if (test_name != "exit_scan" && !keep_spilling) begin
         if (chance(1) && !drain) begin
           qid_t q;
           q = pick_queue();
@@ -1224,6 +1244,12 @@ module tb_spill;
             fail($sformatf("queue %0d closed with no exit condition", queues[i]));
           end
         end
+      end
+      if (cycle == 5000) pop_cells_mark = pop_cells;
+      if (cycle == traffic_cycles && keep_spilling) begin
+        $display("  spill rate %0.3f cells per cycle over %0d cycles, packets of %0d cells",
+                 real'(pop_cells - pop_cells_mark) / real'(traffic_cycles - 5000),
+                 traffic_cycles - 5000, fixed_cells);
       end
       if (cycle == traffic_cycles) begin
         drain = 1;

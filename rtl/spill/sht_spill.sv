@@ -679,6 +679,7 @@ module sht_spill
       .i_spd_data        (i_spd_data),
       .i_spd_meta        (i_spd_meta),
       .o_alloc_want      (turn_alloc_want),
+      .i_alloc_busy      (alloc_busy_r),
       .i_alloc_done      (i_alloc_done && alloc_turn_r),
       .i_alloc_ok        (i_alloc_ok),
       .i_alloc_blk       (i_alloc_blk),

@@ -62,6 +62,7 @@ module sht_spill_turn
 
     // block allocation
     output logic      o_alloc_want,
+    input  logic      i_alloc_busy,
     input  logic      i_alloc_done,
     input  logic      i_alloc_ok,
     input  dram_blk_t i_alloc_blk,
@@ -109,7 +110,6 @@ module sht_spill_turn
     H_IDLE,
     H_PEEK,
     H_PEEK_WAIT,
-    H_FIT,
     H_ALLOC,
     H_POP,
     H_STOP
@@ -174,6 +174,8 @@ module sht_spill_turn
   head_state_e head_nxt;
   desc_t desc_r;
   desc_t desc_nxt;
+  desc_t next_desc_r;
+  desc_t next_desc_nxt;
   logic next_valid_r;
   logic next_valid_nxt;
   logic take_next;
@@ -216,7 +218,13 @@ module sht_spill_turn
   assign walk = (state_r == S_RUN) || (state_r == S_AB_DROP);
   assign walk_drop = (state_r == S_AB_DROP) || aborting_r;
   assign last_cell = unstaged_r == pkt_cells_t'(1);
-  assign rd_load = walk && (unstaged_r != '0) && !link_wait_r
+  // a link that arrives this cycle is used at once
+  logic  link_arrive;
+  pair_t cur_pair;
+
+  assign link_arrive = i_spd_valid && tag_head.first && link_wait_r;
+  assign cur_pair = link_wait_r ? i_spd_meta.next : pair_r;
+  assign rd_load = walk && (unstaged_r != '0) && (!link_wait_r || link_arrive)
       && (rd_out_r < (RD_W + 1)'(RD_MAX)) && (!spr_valid_r || i_spr_ready)
       && (walk_drop || (issued_r != SLOT_W'(BLOCK_CELLS)));
   assign take_next = (state_r == S_RUN) && next_valid_r && (unstaged_r == '0);
@@ -224,7 +232,7 @@ module sht_spill_turn
   // only the first cell of a pair with a successor in the packet brings a link
   logic link_wanted;
 
-  assign link_wanted = !half_r && (unstaged_r > (pair_r.two ? pkt_cells_t'(2) : pkt_cells_t'(1)));
+  assign link_wanted = !half_r && (unstaged_r > (cur_pair.two ? pkt_cells_t'(2) : pkt_cells_t'(1)));
   assign tag_in = '{first: link_wanted, drop: walk_drop, eop: last_cell, info: info_r};
 
   always_ff @(posedge i_clk) begin
@@ -243,7 +251,7 @@ module sht_spill_turn
 
   always_ff @(posedge i_clk) begin
     if (rd_load) begin
-      spr_cell_r <= half_r ? pair_r.c1 : pair_r.c0;
+      spr_cell_r <= half_r ? cur_pair.c1 : cur_pair.c0;
     end
   end
 
@@ -303,7 +311,7 @@ module sht_spill_turn
 
   assign ring_after = ring_n_r - 1'b1;
   assign space = SLOT_W'(BLOCK_CELLS) - issued_r;
-  assign block_taken = 8'(unstaged_r) >= 8'(space);
+  assign block_taken = (8'(unstaged_r) + (next_valid_r ? 8'(next_desc_r.cells) : 8'd0)) >= 8'(space);
   assign room = 8'(space) - 8'(unstaged_r) + {ring_after, 5'd0} - 8'(ring_after);
   // the mode is sampled a cycle early; a commit in between sends the engine back to the peek
   logic head_lossless_r;
@@ -317,11 +325,33 @@ module sht_spill_turn
   end
 
   // queue manager requests
+  logic fits;
+
+  assign fits = 8'(desc_r.cells) <= room;
   assign o_sp_req_valid = (head_r == H_PEEK) || ((head_r == H_POP) && !commit_seen_r && !i_commit
-      && !head_lossless && !aborting_r && i_may_pop);
+      && !head_lossless && !aborting_r && i_may_pop && !next_valid_r && fits);
   assign o_sp_req = '{pop: head_r == H_POP, qid: qid_r};
 
-  assign o_alloc_want = (head_r == H_ALLOC) || (state_r == S_ALLOC_HDR);
+  // the block four places ahead is taken early in the turn, off the path of the block write
+  logic run_end;
+  logic early_want;
+  logic alloc_pend_r;
+
+  assign run_end = (head_r == H_STOP) && !next_valid_r && (rd_out_r == '0) && !spr_valid_r
+      && ((unstaged_r == '0) || (!walk_drop && (issued_r == SLOT_W'(BLOCK_CELLS))));
+  assign early_want = (state_r == S_RUN) && !run_end && !aborting_r && !broken_r
+      && (ring_n_r <= RING_W'(BLK_AHEAD));
+  assign o_alloc_want = (head_r == H_ALLOC) || (state_r == S_ALLOC_HDR) || early_want;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_pend_r <= 1'b0;
+    end else if (o_alloc_want && !i_alloc_busy) begin
+      alloc_pend_r <= 1'b1;
+    end else if (i_alloc_done) begin
+      alloc_pend_r <= 1'b0;
+    end
+  end
 
   // segment state ops
   assign o_op_valid = (state_r == S_LOAD) || (state_r == S_STORE);
@@ -373,6 +403,7 @@ module sht_spill_turn
     landed_nxt = landed_r;
     entry_nxt = entry_r;
     desc_nxt = desc_r;
+    next_desc_nxt = next_desc_r;
     head_nxt = head_r;
     next_valid_nxt = next_valid_r;
     lost_nxt = lost_r;
@@ -395,12 +426,12 @@ module sht_spill_turn
       end
     end
     if (take_next) begin
-      unstaged_nxt = desc_r.cells;
-      pair_nxt = desc_r.head;
+      unstaged_nxt = next_desc_r.cells;
+      pair_nxt = next_desc_r.head;
       half_nxt = 1'b0;
       link_ok_nxt = 1'b0;
       link_wait_nxt = 1'b0;
-      info_nxt = '{mark: desc_r.mark, err: desc_r.err, iclass: desc_r.iclass};
+      info_nxt = '{mark: next_desc_r.mark, err: next_desc_r.err, iclass: next_desc_r.iclass};
       next_valid_nxt = 1'b0;
     end
     if (rd_load) begin
@@ -408,7 +439,7 @@ module sht_spill_turn
       if (!walk_drop) begin
         issued_nxt = issued_r + 1'b1;
       end
-      if (!half_r && pair_r.two && !last_cell) begin
+      if (!half_r && cur_pair.two && !last_cell) begin
         half_nxt = 1'b1;
       end else if (!last_cell) begin
         half_nxt = 1'b0;
@@ -472,8 +503,16 @@ module sht_spill_turn
         end
       end
       S_RUN: begin
-        if ((head_r == H_STOP) && !next_valid_r && (rd_out_r == '0) && !spr_valid_r
-            && ((unstaged_r == '0) || (!walk_drop && (issued_r == SLOT_W'(BLOCK_CELLS))))) begin
+        if (i_alloc_done && (head_r != H_ALLOC)) begin
+          if (i_alloc_ok) begin
+            ring_nxt[ring_n_r] = i_alloc_blk;
+            ring_n_nxt = ring_n_r + 1'b1;
+          end else begin
+            broken_nxt = 1'b1;
+            o_close_valid = 1'b1;
+          end
+        end
+        if (run_end && !alloc_pend_r) begin
           state_nxt = (!aborting_r && (issued_r != '0)) ? S_HDR : S_STORE;
         end
       end
@@ -543,10 +582,10 @@ module sht_spill_turn
     if (state_r == S_RUN) begin
       case (head_r)
         H_IDLE: begin
-          if (aborting_r || !i_may_pop) begin
+          if (aborting_r || !i_may_pop || block_taken) begin
             head_nxt = H_STOP;
-          end else if (!next_valid_r) begin
-            head_nxt = block_taken ? H_STOP : H_PEEK;
+          end else begin
+            head_nxt = H_PEEK;
           end
         end
         H_PEEK: begin
@@ -557,20 +596,7 @@ module sht_spill_turn
         H_PEEK_WAIT: begin
           if (i_sp_resp_valid && !i_sp_resp.pop) begin
             desc_nxt = i_sp_resp.desc;
-            head_nxt = i_sp_resp.empty ? H_STOP : H_FIT;
-          end
-        end
-        H_FIT: begin
-          if (aborting_r || head_lossless || !i_may_pop) begin
-            o_close_valid = head_lossless && !aborting_r;
-            head_nxt = H_STOP;
-          end else if (8'(desc_r.cells) <= room) begin
-            head_nxt = H_POP;
-          end else if (!broken_r && (ring_n_r != RING_W'(RING_SLOTS))) begin
-            head_nxt = H_ALLOC;
-          end else begin
-            o_close_valid = 1'b1;
-            head_nxt = H_STOP;
+            head_nxt = i_sp_resp.empty ? H_STOP : H_POP;
           end
         end
         H_ALLOC: begin
@@ -578,7 +604,7 @@ module sht_spill_turn
             if (i_alloc_ok) begin
               ring_nxt[ring_n_r] = i_alloc_blk;
               ring_n_nxt = ring_n_r + 1'b1;
-              head_nxt = H_FIT;
+              head_nxt = H_POP;
             end else begin
               o_close_valid = 1'b1;
               head_nxt = H_STOP;
@@ -592,9 +618,20 @@ module sht_spill_turn
           end else if (commit_seen_r || i_commit) begin
             head_nxt = H_PEEK;
           end else if (head_lossless) begin
-            head_nxt = H_FIT;
+            o_close_valid = 1'b1;
+            head_nxt = H_STOP;
+          end else if (next_valid_r) begin
+            head_nxt = H_POP;
+          end else if (!fits) begin
+            if (!broken_r && (ring_n_r != RING_W'(RING_SLOTS))) begin
+              head_nxt = H_ALLOC;
+            end else begin
+              o_close_valid = 1'b1;
+              head_nxt = H_STOP;
+            end
           end else if (i_sp_req_ready) begin
             next_valid_nxt = 1'b1;
+            next_desc_nxt = desc_r;
             t_popped_nxt = t_popped_r + CELL_CNT_W'(desc_r.cells);
             pkts_popped_nxt = pkts_popped_r + 1'b1;
             head_nxt = H_IDLE;
@@ -653,6 +690,7 @@ module sht_spill_turn
     landed_r <= landed_nxt;
     entry_r <= entry_nxt;
     desc_r <= desc_nxt;
+    next_desc_r <= next_desc_nxt;
     lost_r <= lost_nxt;
     if (state_r == S_LOAD_WAIT && i_load_valid) begin
       ab_pkts_r <= i_load_entry.pkts;

@@ -169,6 +169,7 @@ module tb_spill;
   int unsigned traffic_cycles;
   int unsigned commit_lossless;
   int unsigned b_latency;
+  int unsigned p_grant;
   bit small_packets;
   int unsigned fixed_cells;
   bit keep_spilling;
@@ -370,6 +371,7 @@ module tb_spill;
   longint closed_at[NUM_QUEUES];
   bit exit_wanted[NUM_QUEUES];
   longint exit_wanted_at[NUM_QUEUES];
+  longint exit_cleared_at[NUM_QUEUES];
 
   // arbiter
   bit grant_wait;
@@ -394,8 +396,9 @@ module tb_spill;
     if (id < 0) return;
     case (qstate[q])
       MIG_NORMAL: begin
-        if (!drain && !pkts[id].lossless && (pool.size() >= BLK_AHEAD)
-            && (keep_spilling || chance(30))) begin
+        if (!drain && !pkts[id].lossless && (pool.size() >= BLK_AHEAD) && (keep_spilling || chance(
+                30
+            ))) begin
           qstate[q] = MIG_SPILLING;
           tq[q].push_back(id);
           seg_popped[q] = 0;
@@ -802,7 +805,7 @@ module tb_spill;
   bit cov_abort_last;
 
   task automatic cover_internal();
-    if (u_dut.u_turn.head_r == 3'd4 && alloc_done) cov_pop_alloc++;
+    if (u_dut.u_turn.head_r == 3'd3 && alloc_done) cov_pop_alloc++;
     if (u_dut.u_turn.aborting_r && !cov_abort_last) cov_abort++;
     cov_abort_last = u_dut.u_turn.aborting_r;
     if (u_dut.u_turn.walk_drop && u_dut.u_turn.rd_load) cov_drop_reads++;
@@ -962,13 +965,13 @@ module tb_spill;
 
     // arbiter grants, now and then one without work
     sp_grant_valid <= 1'b0;
-    if (!grant_wait && !sp_grant_valid && chance(40)) begin
+    if (!grant_wait && !sp_grant_valid && chance(p_grant)) begin
       qid_t q;
       bit   found;
       found = 0;
       q = pick_queue();
       foreach (queues[i]) begin
-        if (!found && sp_work[queues[i]] && chance(50)) begin
+        if (!found && sp_work[queues[i]] && chance(p_grant > 50 ? 100 : 50)) begin
           q = queues[i];
           found = 1;
         end
@@ -1039,6 +1042,7 @@ module tb_spill;
     occ_o[q] = low ? 17'd10 : 17'd5000;
     occ_dq[q] = low ? 17'd10 : 17'd100;
     q_spill_en[q] = !disable_queue;
+    if (exit_wanted[q] && !(low || disable_queue)) exit_cleared_at[q] = cycle;
     exit_wanted[q] = low || disable_queue;
     exit_wanted_at[q] = cycle;
   endtask
@@ -1089,6 +1093,7 @@ module tb_spill;
     fixed_cells = 0;
     keep_spilling = 0;
     b_latency = 40;
+    p_grant = 40;
     case (test_name)
       "basic": begin
         num_queues = 1;
@@ -1129,6 +1134,7 @@ module tb_spill;
         p_ready = 100;
         p_respill = 100;
         keep_spilling = 1;
+        p_grant = 100;
         max_live_cells = 3000;
         traffic_cycles = 20000;
         if (!$value$plusargs("CELLS=%d", fixed_cells)) fixed_cells = 24;
@@ -1240,16 +1246,23 @@ module tb_spill;
         end
         check_exit();
         foreach (queues[i]) begin
-          if (closed_at[queues[i]] == cycle && !exit_wanted[queues[i]] && !drain) begin
+          // a scan read before the condition cleared may still close the queue
+          if (closed_at[queues[i]] == cycle && !exit_wanted[queues[i]] && !drain
+              && cycle - exit_cleared_at[queues[i]] > 50) begin
             fail($sformatf("queue %0d closed with no exit condition", queues[i]));
           end
         end
       end
       if (cycle == 5000) pop_cells_mark = pop_cells;
+      // one queue must keep up with a 100GbE port: 20 bytes of gap per packet on the wire
       if (cycle == traffic_cycles && keep_spilling) begin
-        $display("  spill rate %0.3f cells per cycle over %0d cycles, packets of %0d cells",
-                 real'(pop_cells - pop_cells_mark) / real'(traffic_cycles - 5000),
-                 traffic_cycles - 5000, fixed_cells);
+        real rate;
+        real needed;
+        rate   = real'(pop_cells - pop_cells_mark) / real'(traffic_cycles - 5000);
+        needed = 100.0e9 / 8.0 / real'(64 * fixed_cells + 20) * real'(fixed_cells) / 575.0e6;
+        $display("  spill rate %0.3f cells per cycle, 100GbE needs %0.3f, packets of %0d cells",
+                 rate, needed, fixed_cells);
+        if (rate < needed) fail("spill rate below the 100GbE port rate");
       end
       if (cycle == traffic_cycles) begin
         drain = 1;

@@ -311,9 +311,27 @@ module sht_spill
   logic close_from_turn;
 
   assign close_from_turn = turn_close && spilling_r[active_qid];
-  assign may_pop = spilling_r[active_qid] && !close_want_r[active_qid]
-      && !close_sent_r[active_qid] && !abandon_want_r[active_qid] && !abandoning_r[active_qid];
-  assign abort = abandon_want_r[active_qid];
+  // the flags of the queue in its turn are looked up a cycle early, and a
+  // close or abandon raised in that cycle is caught by comparing queue numbers
+  logic may_pop_r;
+  logic may_pop_kill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      may_pop_r <= 1'b0;
+      may_pop_kill_r <= 1'b0;
+    end else begin
+      may_pop_r <= spilling_r[active_qid] && !close_want_r[active_qid]
+          && !close_sent_r[active_qid] && !abandon_want_r[active_qid]
+          && !abandoning_r[active_qid];
+      may_pop_kill_r <= turn_close || (exit_close_valid && (exit_close_qid == active_qid))
+          || (err_valid && (err_qid == active_qid))
+          || (i_abandon_req_valid && (i_abandon_req_qid == active_qid));
+    end
+  end
+
+  assign may_pop = may_pop_r && !may_pop_kill_r;
+  assign abort   = abandon_want_r[active_qid];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -535,7 +553,21 @@ module sht_spill
 
   assign rel_splice_busy = rel_splice_idx_r != rel_splice_n_r;
   assign rel_job_busy = rel_job_idx_r != rel_job_n_r;
-  assign rel_from_splice = rel_splice_busy;
+  // a block offered and not yet taken stays on the port
+  logic rel_hold_r;
+  logic rel_from_splice_r;
+
+  assign rel_from_splice = rel_hold_r ? rel_from_splice_r : rel_splice_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_hold_r <= 1'b0;
+      rel_from_splice_r <= 1'b0;
+    end else begin
+      rel_hold_r <= o_free_valid && !i_free_ready;
+      rel_from_splice_r <= rel_from_splice;
+    end
+  end
   assign o_free_valid = rel_splice_busy || rel_job_busy;
   logic [RING_W-1:0] rel_idx;
   dram_blk_t [RING_SLOTS-1:0] rel_ring;
@@ -556,7 +588,7 @@ module sht_spill
       if (splice_free_valid) begin
         rel_splice_n_r   <= splice_free_ring_n;
         rel_splice_idx_r <= '0;
-      end else if (i_free_ready && rel_from_splice) begin
+      end else if (i_free_ready && rel_from_splice && rel_splice_busy) begin
         rel_splice_idx_r <= rel_splice_idx_r + 1'b1;
       end
       if (turn_free_valid && turn_free_ready) begin
@@ -756,6 +788,11 @@ module sht_spill
   a_splice_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) splice_free_valid |-> !rel_splice_busy)
   else $error("sht_spill: blocks of two spliced segments pending");
+  a_free_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_free_valid && !i_free_ready) |=> o_free_valid && $stable(
+      o_free_blk
+  ));
   a_alloc_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_req |-> !alloc_busy_r);
 `endif

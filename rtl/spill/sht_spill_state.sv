@@ -187,26 +187,25 @@ module sht_spill_state
     s1_seg_broken_r <= i_seg_broken;
   end
 
-  // the ram returns old data for the address written in the read cycle
-  logic last_we_r;
-  qid_t last_qid_r;
+  // the ram returns old data for the address written in the read cycle, so the
+  // write of that cycle is kept and the address compare is made a cycle early
+  logic bypass_r;
   qstate_t last_data_r;
   qstate_t cur;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_we_r <= 1'b0;
+      bypass_r <= 1'b0;
     end else begin
-      last_we_r <= we;
+      bypass_r <= we && s0_valid && (s0_qid == s1_qid_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    last_qid_r  <= s1_qid_r;
     last_data_r <= wdata;
   end
 
-  assign cur = (last_we_r && (last_qid_r == s1_qid_r)) ? last_data_r : rdata;
+  assign cur = bypass_r ? last_data_r : rdata;
 
   // update
   logic in_turn;

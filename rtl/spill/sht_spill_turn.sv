@@ -652,8 +652,10 @@ module sht_spill_turn
       link_ok_r <= 1'b0;
       next_valid_r <= 1'b0;
       head_r <= H_IDLE;
+      abandon_job_r <= 1'b0;
     end else begin
       head_r <= head_nxt;
+      abandon_job_r <= abandon_job_nxt;
       next_valid_r <= next_valid_nxt;
       state_r <= state_nxt;
       link_wait_r <= link_wait_nxt;
@@ -672,7 +674,6 @@ module sht_spill_turn
   end
 
   always_ff @(posedge i_clk) begin
-    abandon_job_r <= abandon_job_nxt;
     qid_r <= qid_nxt;
     unstaged_r <= unstaged_nxt;
     pair_r <= pair_nxt;

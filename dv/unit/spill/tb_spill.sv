@@ -1047,6 +1047,84 @@ module tb_spill;
     exit_wanted_at[q] = cycle;
   endtask
 
+  // every unit and the dram controller are reset together, so the models start again
+  task automatic reset_models();
+    pkts.delete();
+    cell_data.delete();
+    cell_owner.delete();
+    cell_free.delete();
+    for (int c = 0; c < NUM_CELLS; c++) cell_free.push_back(cell_id_t'(c));
+    cell_free.shuffle();
+    live_cells = 0;
+    pool.delete();
+    for (int b = 0; b < MAX_BLOCKS; b++) blk_state[b] = B_FREE;
+    for (int b = 0; b < pool_blocks; b++) pool.push_back(dram_blk_t'(b));
+    foreach (queues[i]) begin
+      qid_t q;
+      q = queues[i];
+      qstate[q] = MIG_NORMAL;
+      tq[q].delete();
+      s_expect[q].delete();
+      end_segment(q);
+    end
+    evt_fifo.delete();
+    sp_pipe.delete();
+    sp_due.delete();
+    sp_gap = 0;
+    rd_cell_q.delete();
+    rd_due_q.delete();
+    rd_last_due = 0;
+    aw_fifo.delete();
+    b_ids.delete();
+    b_due.delete();
+    for (int i = 0; i < MAX_WRITE_BURSTS; i++) id_busy[i] = 0;
+    occ_pipe.delete();
+    occ_pipe_due.delete();
+    alloc_busy = 0;
+    alloc_wait = 0;
+    grant_wait = 0;
+    lost_total = 0;
+    bresp_seen = 0;
+    bresp_injected = 0;
+    commit_hold = 0;
+  endtask
+
+  task automatic drive_idle();
+    mig_evt_valid <= 1'b0;
+    sp_resp_valid <= 1'b0;
+    spd_valid <= 1'b0;
+    alloc_done <= 1'b0;
+    blk_done_valid <= 1'b0;
+    abandon_req_valid <= 1'b0;
+    sp_grant_valid <= 1'b0;
+    b_valid <= 1'b0;
+    occ_resp_valid <= 1'b0;
+    commit <= 1'b0;
+  endtask
+
+  task automatic reset_under_traffic();
+    $display("reset at cycle %0d with %0d packets held", cycle, pkts.size());
+    rst_n <= 1'b0;
+    drive_idle();
+    @(posedge clk);
+    cycle++;
+    repeat (4) begin
+      @(posedge clk);
+      cycle++;
+      if (aw_valid || w_valid || mig_cmd_valid || sp_req_valid || spr_valid || alloc_req
+          || free_valid || seg_start_valid || blk_written_valid || abandon_valid
+          || sp_result_valid || (sp_work != '0) || occ_rd_valid) begin
+        fail("output valid in reset");
+      end
+    end
+    reset_models();
+    rst_n <= 1'b1;
+    repeat (NUM_QUEUES + 10) begin
+      @(posedge clk);
+      cycle++;
+    end
+  endtask
+
   task automatic final_checks();
     int unsigned held;
     held = 0;
@@ -1127,6 +1205,10 @@ module tb_spill;
         p_respill = 0;
         small_packets = 1;
         traffic_cycles = 20000;
+      end
+      "reset_mid": begin
+        num_queues = 6;
+        traffic_cycles = 24000;
       end
       "stream": begin
         num_queues = 1;
@@ -1254,6 +1336,7 @@ module tb_spill;
         end
       end
       if (cycle == 5000) pop_cells_mark = pop_cells;
+      if (test_name == "reset_mid" && (cycle == 8000 || cycle == 15000)) reset_under_traffic();
       // one queue must keep up with a 100GbE port: 20 bytes of gap per packet on the wire
       if (cycle == traffic_cycles && keep_spilling) begin
         real rate;

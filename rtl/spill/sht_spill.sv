@@ -94,6 +94,22 @@ module sht_spill
     output cell_cnt_t       o_seg_drop_pkts
 );
 
+  // migration events are taken a cycle after they arrive
+  logic evt_valid_r;
+  mig_evt_t evt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_valid_r <= 1'b0;
+    end else begin
+      evt_valid_r <= i_mig_evt_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    evt_r <= i_mig_evt;
+  end
+
   // queue flags
   logic [NUM_QUEUES-1:0] spilling_r;
   logic [NUM_QUEUES-1:0] closing_r;
@@ -251,7 +267,7 @@ module sht_spill
   logic splice_evt;
   logic [1:0] splice_evt_d_r;
 
-  assign splice_evt = i_mig_evt_valid && (i_mig_evt.kind == MEV_SPLICED);
+  assign splice_evt = evt_valid_r && (evt_r.kind == MEV_SPLICED);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -392,45 +408,45 @@ module sht_spill
           end
         endcase
       end
-      if (i_mig_evt_valid) begin
-        case (i_mig_evt.kind)
+      if (evt_valid_r) begin
+        case (evt_r.kind)
           MEV_START: begin
-            spilling_r[i_mig_evt.qid] <= 1'b1;
-            closing_r[i_mig_evt.qid] <= 1'b0;
-            seg_ready_r[i_mig_evt.qid] <= 1'b0;
-            start_want_r[i_mig_evt.qid] <= 1'b1;
-            close_want_r[i_mig_evt.qid] <= 1'b0;
-            close_sent_r[i_mig_evt.qid] <= 1'b0;
-            splice_sent_r[i_mig_evt.qid] <= 1'b0;
-            abandon_want_r[i_mig_evt.qid] <= 1'b0;
-            abandoning_r[i_mig_evt.qid] <= 1'b0;
+            spilling_r[evt_r.qid] <= 1'b1;
+            closing_r[evt_r.qid] <= 1'b0;
+            seg_ready_r[evt_r.qid] <= 1'b0;
+            start_want_r[evt_r.qid] <= 1'b1;
+            close_want_r[evt_r.qid] <= 1'b0;
+            close_sent_r[evt_r.qid] <= 1'b0;
+            splice_sent_r[evt_r.qid] <= 1'b0;
+            abandon_want_r[evt_r.qid] <= 1'b0;
+            abandoning_r[evt_r.qid] <= 1'b0;
           end
           MEV_RESPILL: begin
-            spilling_r[i_mig_evt.qid] <= 1'b1;
-            closing_r[i_mig_evt.qid]  <= 1'b0;
+            spilling_r[evt_r.qid] <= 1'b1;
+            closing_r[evt_r.qid]  <= 1'b0;
           end
           MEV_CLOSED: begin
-            spilling_r[i_mig_evt.qid] <= 1'b0;
-            closing_r[i_mig_evt.qid] <= 1'b1;
-            close_want_r[i_mig_evt.qid] <= 1'b0;
-            close_sent_r[i_mig_evt.qid] <= 1'b0;
+            spilling_r[evt_r.qid] <= 1'b0;
+            closing_r[evt_r.qid] <= 1'b1;
+            close_want_r[evt_r.qid] <= 1'b0;
+            close_sent_r[evt_r.qid] <= 1'b0;
           end
           MEV_SPLICED: begin
-            spilling_r[i_mig_evt.qid] <= 1'b0;
-            closing_r[i_mig_evt.qid] <= 1'b0;
-            seg_ready_r[i_mig_evt.qid] <= 1'b0;
-            close_want_r[i_mig_evt.qid] <= 1'b0;
-            close_sent_r[i_mig_evt.qid] <= 1'b0;
-            splice_sent_r[i_mig_evt.qid] <= 1'b0;
-            abandon_want_r[i_mig_evt.qid] <= 1'b0;
-            abandoning_r[i_mig_evt.qid] <= 1'b0;
-            abandon_cmd_r[i_mig_evt.qid] <= 1'b0;
+            spilling_r[evt_r.qid] <= 1'b0;
+            closing_r[evt_r.qid] <= 1'b0;
+            seg_ready_r[evt_r.qid] <= 1'b0;
+            close_want_r[evt_r.qid] <= 1'b0;
+            close_sent_r[evt_r.qid] <= 1'b0;
+            splice_sent_r[evt_r.qid] <= 1'b0;
+            abandon_want_r[evt_r.qid] <= 1'b0;
+            abandoning_r[evt_r.qid] <= 1'b0;
+            abandon_cmd_r[evt_r.qid] <= 1'b0;
             cmd_lock_r <= 1'b0;
           end
           MEV_SPLICE_REFUSED: begin
-            spilling_r[i_mig_evt.qid] <= 1'b1;
-            closing_r[i_mig_evt.qid] <= 1'b0;
-            splice_sent_r[i_mig_evt.qid] <= 1'b0;
+            spilling_r[evt_r.qid] <= 1'b1;
+            closing_r[evt_r.qid] <= 1'b0;
+            splice_sent_r[evt_r.qid] <= 1'b0;
             cmd_lock_r <= 1'b0;
           end
           default: ;
@@ -638,8 +654,8 @@ module sht_spill
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .o_init_done         (init_done),
-      .i_evt_valid         (i_mig_evt_valid),
-      .i_evt               (i_mig_evt),
+      .i_evt_valid         (evt_valid_r),
+      .i_evt               (evt_r),
       .i_written_valid     (written_valid),
       .o_written_ready     (written_ready),
       .i_written_qid       (written_qid),

@@ -218,6 +218,7 @@ module sht_spill_turn
   assign walk = (state_r == S_RUN) || (state_r == S_AB_DROP);
   assign walk_drop = (state_r == S_AB_DROP) || aborting_r;
   assign last_cell = unstaged_r == pkt_cells_t'(1);
+
   // a link that arrives this cycle is used at once
   logic  link_arrive;
   pair_t cur_pair;
@@ -313,6 +314,7 @@ module sht_spill_turn
   assign space = SLOT_W'(BLOCK_CELLS) - issued_r;
   assign block_taken = (8'(unstaged_r) + (next_valid_r ? 8'(next_desc_r.cells) : 8'd0)) >= 8'(space);
   assign room = 8'(space) - 8'(unstaged_r) + {ring_after, 5'd0} - 8'(ring_after);
+
   // the mode is sampled a cycle early; a commit in between sends the engine back to the peek
   logic head_lossless_r;
 

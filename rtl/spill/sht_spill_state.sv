@@ -242,7 +242,7 @@ module sht_spill_state
         wdata.t_cells = cur.t_cells - s1_store_r.t_popped;
         wdata.pkts = cur.pkts + s1_store_r.pkts_popped;
         wdata.inflight = cur.inflight + INFLIGHT_W'(s1_store_r.handed);
-        may_reset_pkts = 1'b1;
+        may_reset_pkts = !s1_store_r.aborted;
       end
       OP_ABANDON: begin
         wdata.unstaged = '0;

@@ -367,7 +367,8 @@ module sht_spill_turn
           broken: broken_r,
           t_popped: t_popped_r,
           pkts_popped: pkts_popped_r,
-          handed: handed_r
+          handed: handed_r,
+          aborted: aborting_r
       };
 
   assign o_abandon_take = ((state_r == S_IDLE) && !(i_grant_valid && i_work[i_grant_qid])

@@ -56,7 +56,7 @@ module sht_spill_exit
   assign o_qcfg_rd_qid = qid_r;
   assign occupancy = {1'b0, i_occ_onchip} + {1'b0, i_occ_dram};
 
-  // the queue may have closed while its read was in flight; the top filters
+  // a queue that closed while its read was in flight is filtered by the top
   assign o_close_valid = (state_r == X_WAIT) && i_occ_resp_valid
       && (!i_spill_en || !q_spill_en_r || (occupancy < (CELL_CNT_W + 1)'(spill_exit_r)));
   assign o_close_qid = qid_r;

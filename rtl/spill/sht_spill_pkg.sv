@@ -16,7 +16,7 @@ package sht_spill_pkg;
   localparam int unsigned GROUP_BITS = 32;
   localparam int unsigned NUM_GROUPS = NUM_QUEUES / GROUP_BITS;
 
-  // position in a popped packet's chain; link is valid while half is set
+  // chain position of a popped packet, with the link of its pair while half is set
   typedef struct packed {
     pair_t pair;
     logic  half;

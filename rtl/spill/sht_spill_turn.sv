@@ -315,7 +315,7 @@ module sht_spill_turn
   assign block_taken = (8'(unstaged_r) + (next_valid_r ? 8'(next_desc_r.cells) : 8'd0)) >= 8'(space);
   assign room = 8'(space) - 8'(unstaged_r) + {ring_after, 5'd0} - 8'(ring_after);
 
-  // the mode is sampled a cycle early; a commit in between sends the engine back to the peek
+  // the mode is sampled a cycle early, and a commit in between sends the engine back to the peek
   logic head_lossless_r;
 
   assign head_port = desc_nxt.iclass[ICLASS_W-1-:PORT_W];

@@ -169,7 +169,10 @@ module tb_spill;
   int unsigned traffic_cycles;
   int unsigned commit_lossless;
   int unsigned b_latency;
+  int unsigned p_grant;
   bit small_packets;
+  int unsigned fixed_cells;
+  bit keep_spilling;
   bit drain;
 
   function automatic bit chance(int unsigned percent);
@@ -226,15 +229,17 @@ module tb_spill;
     pkt_t p;
     int id;
     int unsigned n;
-    if (small_packets || chance(60)) begin
+    if (fixed_cells != 0) begin
+      n = fixed_cells;
+    end else if (small_packets || chance(60)) begin
       n = $urandom_range(8, 1);
     end else if (chance(50)) begin
       n = $urandom_range(40, 9);
     end else begin
       n = $urandom_range(MAX_PKT_CELLS, 41);
     end
-    if (chance(5)) n = MAX_PKT_CELLS;
-    if (chance(5)) n = 31;
+    if (fixed_cells == 0 && chance(5)) n = MAX_PKT_CELLS;
+    if (fixed_cells == 0 && chance(5)) n = 31;
     if (cell_free.size() < n || live_cells + n > max_live_cells) return -1;
     id = next_pkt++;
     p.q = q;
@@ -282,6 +287,8 @@ module tb_spill;
   int unsigned refusals;
   int unsigned abandons;
   int unsigned pops;
+  longint pop_cells;
+  longint pop_cells_mark;
   int unsigned lossless_blocked;
 
   function automatic bit lossless_now(int id);
@@ -364,6 +371,7 @@ module tb_spill;
   longint closed_at[NUM_QUEUES];
   bit exit_wanted[NUM_QUEUES];
   longint exit_wanted_at[NUM_QUEUES];
+  longint exit_cleared_at[NUM_QUEUES];
 
   // arbiter
   bit grant_wait;
@@ -388,7 +396,9 @@ module tb_spill;
     if (id < 0) return;
     case (qstate[q])
       MIG_NORMAL: begin
-        if (!drain && !pkts[id].lossless && (pool.size() >= BLK_AHEAD) && chance(30)) begin
+        if (!drain && !pkts[id].lossless && (pool.size() >= BLK_AHEAD) && (keep_spilling || chance(
+                30
+            ))) begin
           qstate[q] = MIG_SPILLING;
           tq[q].push_back(id);
           seg_popped[q] = 0;
@@ -577,6 +587,7 @@ module tb_spill;
           s_expect[q].push_back(id);
           seg_popped[q]++;
           pops++;
+          pop_cells += pkts[id].cells;
         end
       end
       sp_pipe.push_back(r);
@@ -794,10 +805,10 @@ module tb_spill;
   bit cov_abort_last;
 
   task automatic cover_internal();
-    if (u_dut.u_turn.state_r == 5'd9 && alloc_done) cov_pop_alloc++;
+    if (u_dut.u_turn.head_r == 3'd3 && alloc_done) cov_pop_alloc++;
     if (u_dut.u_turn.aborting_r && !cov_abort_last) cov_abort++;
     cov_abort_last = u_dut.u_turn.aborting_r;
-    if (u_dut.u_turn.state_r == 5'd16 && u_dut.u_turn.rd_load) cov_drop_reads++;
+    if (u_dut.u_turn.walk_drop && u_dut.u_turn.rd_load) cov_drop_reads++;
     if (u_dut.u_turn.state_r == 5'd3 && u_dut.u_turn.unstaged_r != 0) cov_resume++;
   endtask
 
@@ -954,13 +965,13 @@ module tb_spill;
 
     // arbiter grants, now and then one without work
     sp_grant_valid <= 1'b0;
-    if (!grant_wait && !sp_grant_valid && chance(40)) begin
+    if (!grant_wait && !sp_grant_valid && chance(p_grant)) begin
       qid_t q;
       bit   found;
       found = 0;
       q = pick_queue();
       foreach (queues[i]) begin
-        if (!found && sp_work[queues[i]] && chance(50)) begin
+        if (!found && sp_work[queues[i]] && chance(p_grant > 50 ? 100 : 50)) begin
           q = queues[i];
           found = 1;
         end
@@ -1031,8 +1042,87 @@ module tb_spill;
     occ_o[q] = low ? 17'd10 : 17'd5000;
     occ_dq[q] = low ? 17'd10 : 17'd100;
     q_spill_en[q] = !disable_queue;
+    if (exit_wanted[q] && !(low || disable_queue)) exit_cleared_at[q] = cycle;
     exit_wanted[q] = low || disable_queue;
     exit_wanted_at[q] = cycle;
+  endtask
+
+  // every unit and the dram controller are reset together, so the models start again
+  task automatic reset_models();
+    pkts.delete();
+    cell_data.delete();
+    cell_owner.delete();
+    cell_free.delete();
+    for (int c = 0; c < NUM_CELLS; c++) cell_free.push_back(cell_id_t'(c));
+    cell_free.shuffle();
+    live_cells = 0;
+    pool.delete();
+    for (int b = 0; b < MAX_BLOCKS; b++) blk_state[b] = B_FREE;
+    for (int b = 0; b < pool_blocks; b++) pool.push_back(dram_blk_t'(b));
+    foreach (queues[i]) begin
+      qid_t q;
+      q = queues[i];
+      qstate[q] = MIG_NORMAL;
+      tq[q].delete();
+      s_expect[q].delete();
+      end_segment(q);
+    end
+    evt_fifo.delete();
+    sp_pipe.delete();
+    sp_due.delete();
+    sp_gap = 0;
+    rd_cell_q.delete();
+    rd_due_q.delete();
+    rd_last_due = 0;
+    aw_fifo.delete();
+    b_ids.delete();
+    b_due.delete();
+    for (int i = 0; i < MAX_WRITE_BURSTS; i++) id_busy[i] = 0;
+    occ_pipe.delete();
+    occ_pipe_due.delete();
+    alloc_busy = 0;
+    alloc_wait = 0;
+    grant_wait = 0;
+    lost_total = 0;
+    bresp_seen = 0;
+    bresp_injected = 0;
+    commit_hold = 0;
+  endtask
+
+  task automatic drive_idle();
+    mig_evt_valid <= 1'b0;
+    sp_resp_valid <= 1'b0;
+    spd_valid <= 1'b0;
+    alloc_done <= 1'b0;
+    blk_done_valid <= 1'b0;
+    abandon_req_valid <= 1'b0;
+    sp_grant_valid <= 1'b0;
+    b_valid <= 1'b0;
+    occ_resp_valid <= 1'b0;
+    commit <= 1'b0;
+  endtask
+
+  task automatic reset_under_traffic();
+    $display("reset at cycle %0d with %0d packets held", cycle, pkts.size());
+    rst_n <= 1'b0;
+    drive_idle();
+    @(posedge clk);
+    cycle++;
+    repeat (4) begin
+      @(posedge clk);
+      cycle++;
+      if (aw_valid || w_valid || mig_cmd_valid || sp_req_valid || spr_valid || alloc_req
+          || free_valid || seg_start_valid || blk_written_valid || abandon_valid
+          || sp_result_valid || (sp_work != '0) || occ_rd_valid) begin
+        fail("output valid in reset");
+      end
+    end
+    reset_models();
+    rst_n <= 1'b1;
+    repeat (NUM_QUEUES + 10) begin
+      @(posedge clk);
+      cycle++;
+    end
   endtask
 
   task automatic final_checks();
@@ -1078,7 +1168,10 @@ module tb_spill;
     traffic_cycles = 20000;
     commit_lossless = 0;
     small_packets = 0;
+    fixed_cells = 0;
+    keep_spilling = 0;
     b_latency = 40;
+    p_grant = 40;
     case (test_name)
       "basic": begin
         num_queues = 1;
@@ -1112,6 +1205,21 @@ module tb_spill;
         p_respill = 0;
         small_packets = 1;
         traffic_cycles = 20000;
+      end
+      "reset_mid": begin
+        num_queues = 6;
+        traffic_cycles = 24000;
+      end
+      "stream": begin
+        num_queues = 1;
+        p_arrive = 100;
+        p_ready = 100;
+        p_respill = 100;
+        keep_spilling = 1;
+        p_grant = 100;
+        max_live_cells = 3000;
+        traffic_cycles = 20000;
+        if (!$value$plusargs("CELLS=%d", fixed_cells)) fixed_cells = 24;
       end
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
@@ -1196,7 +1304,7 @@ module tb_spill;
       cover_internal();
       drive();
       drive_commit();
-      if (test_name != "exit_scan") begin
+      if (test_name != "exit_scan" && !keep_spilling) begin
         if (chance(1) && !drain) begin
           qid_t q;
           q = pick_queue();
@@ -1220,10 +1328,24 @@ module tb_spill;
         end
         check_exit();
         foreach (queues[i]) begin
-          if (closed_at[queues[i]] == cycle && !exit_wanted[queues[i]] && !drain) begin
+          // a scan read before the condition cleared may still close the queue
+          if (closed_at[queues[i]] == cycle && !exit_wanted[queues[i]] && !drain
+              && cycle - exit_cleared_at[queues[i]] > 50) begin
             fail($sformatf("queue %0d closed with no exit condition", queues[i]));
           end
         end
+      end
+      if (cycle == 5000) pop_cells_mark = pop_cells;
+      if (test_name == "reset_mid" && (cycle == 8000 || cycle == 15000)) reset_under_traffic();
+      // one queue must keep up with a 100GbE port: 20 bytes of gap per packet on the wire
+      if (cycle == traffic_cycles && keep_spilling) begin
+        real rate;
+        real needed;
+        rate   = real'(pop_cells - pop_cells_mark) / real'(traffic_cycles - 5000);
+        needed = 100.0e9 / 8.0 / real'(64 * fixed_cells + 20) * real'(fixed_cells) / 575.0e6;
+        $display("  spill rate %0.3f cells per cycle, 100GbE needs %0.3f, packets of %0d cells",
+                 rate, needed, fixed_cells);
+        if (rate < needed) fail("spill rate below the 100GbE port rate");
       end
       if (cycle == traffic_cycles) begin
         drain = 1;

@@ -4,7 +4,10 @@ module sht_refill
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    // only the DRAM base is read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  glb_cfg_t                     i_glb_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  cell_cnt_t                    i_refill_pool_size,
     input  cell_cnt_t                    i_refill_used,
     // active per-queue configuration
@@ -129,7 +132,10 @@ module sht_refill
   logic done_ready;
   done_t done_data;
   logic done_applied;
+  // the tag table needs the tag and burst of a committed burst
+  /* verilator lint_off UNUSEDSIGNAL */
   done_t done_applied_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rsv_valid;
   logic rsv_ready;
   rf_evt_t rsv_evt;
@@ -172,7 +178,10 @@ module sht_refill
   // abandon
   abandon_state_e astate_r;
   logic ab_empty;
+  // room is given by one abandon per segment, so only an assertion reads it
+  /* verilator lint_off UNUSEDSIGNAL */
   logic ab_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   qid_t ab_qid;
   logic ab_pop;
   logic lock;
@@ -180,7 +189,10 @@ module sht_refill
   logic ab_queue_op;
   logic ab_commit_rd;
   logic [CELL_CNT_W-1:0] ab_big_r;
+  // the walk keeps its own copy of the head pair
+  /* verilator lint_off UNUSEDSIGNAL */
   cstate_t ab_cs_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   pair_t ab_cur_r;
   pair_t ab_link_r;
   logic ab_rff_valid;

@@ -7,7 +7,10 @@ module sht_refill_land
     input  logic      [   AXI_ADDR_W-1:0] i_dram_base,
     // bursts issued
     input  logic                          i_issue_valid,
+    // the tag, block and burst of an issued burst
+    /* verilator lint_off UNUSEDSIGNAL */
     input  issue_t                        i_issue,
+    /* verilator lint_on UNUSEDSIGNAL */
     // tag table
     input  logic      [      BURST_W-1:0] i_tag_burst        [MAX_READ_TAGS],
     input  dram_blk_t                     i_tag_blk          [MAX_READ_TAGS],
@@ -21,7 +24,10 @@ module sht_refill_land
     output logic                          o_ar_room,
     input  logic                          i_r_valid,
     output logic                          o_r_ready,
+    // IDs from 64 reach only the assertion on the ID range
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [     AXI_ID_W-1:0] i_r_id,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [   AXI_DATA_W-1:0] i_r_data,
     input  logic      [              1:0] i_r_resp,
     input  logic                          i_r_last,
@@ -71,10 +77,16 @@ module sht_refill_land
     logic [BURST_W-1:0] burst;
   } ar_req_t;
 
+  // room in these queues is kept by construction, so only assertions read the full flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ar_full;
+  logic land_full;
+  logic drop_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // read address queue and retries
   ar_req_t ar_head;
   logic ar_empty;
-  logic ar_full;
   logic [$clog2(AR_DEPTH+1)-1:0] ar_count;
   logic ar_pop;
   logic [MAX_READ_TAGS-1:0] retry_pend_r;
@@ -103,7 +115,6 @@ module sht_refill_land
   // landing queue
   land_t land_head;
   logic land_empty;
-  logic land_full;
   logic [$clog2(LAND_DEPTH+1)-1:0] land_count;
   logic land_pop;
   logic head_flushed;
@@ -119,7 +130,6 @@ module sht_refill_land
   cell_id_t mate_cell_r[MAX_READ_TAGS];
   logic [BEAT_W-1:0] mate_beat_r[MAX_READ_TAGS];
 
-  logic drop_full;
   logic drop_empty;
   logic [$clog2(DROP_DEPTH+1)-1:0] drop_count;
   logic drop_push;

@@ -2,15 +2,19 @@ package sht_refill_pkg;
 
   import sht_pkg::*;
 
-  localparam int unsigned TAG_W = $clog2(MAX_READ_TAGS);
   localparam int unsigned BEAT_W = $clog2(DRAM_BURST_BEATS);
   localparam int unsigned BURST_W = 2;
   localparam int unsigned BLOCK_CNT_W = DRAM_BLK_W + 1;
   localparam int unsigned INFL_W = 8;
   localparam int unsigned NB_W = 5;
   localparam int unsigned SLOT_ENTRY_W = 15;
+
+  // read by the refill modules only, so a build that leaves refill out has them unread
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned TAG_W = $clog2(MAX_READ_TAGS);
   localparam int unsigned HDR_W = 497;
   localparam int unsigned BURST_ENTRIES_W = SLOT_ENTRY_W * DRAM_BURST_BEATS;
+  /* verilator lint_on UNUSEDPARAM */
 
   // per-queue issue state, one RAM word
   typedef struct packed {

@@ -9,12 +9,20 @@ module sht_refill_queue
     // active per-queue configuration
     output logic                        o_qcfg_rd_valid,
     output qid_t                        o_qcfg_rd_qid,
+    // only REFILL_TARGET is read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qcfg_t                       i_qcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     // queue manager events
     input  logic                        i_evt_enq_valid,
+    // only the queue and the cells in H are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qm_evt_t                     i_evt_enq,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        i_evt_deq_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qm_evt_t                     i_evt_deq,
+    /* verilator lint_on UNUSEDSIGNAL */
     // spill engine
     input  logic                        i_seg_start_valid,
     input  seg_start_t                  i_seg_start,
@@ -70,13 +78,16 @@ module sht_refill_queue
 
   // input queues for the valid-only events
   logic seg_empty;
-  logic seg_full;
   seg_start_t seg_head;
   logic seg_pop;
   logic written_empty;
-  logic written_full;
   qid_t written_head;
   logic written_pop;
+  // these events come far apart, so only assertions read the full flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seg_full;
+  logic written_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // stage 0
   logic op_valid;
@@ -87,7 +98,7 @@ module sht_refill_queue
   logic s1_valid_r;
   qop_e s1_kind_r;
   qid_t s1_qid_r;
-  seg_start_t s1_seg_r;
+  dram_blk_t [BLK_AHEAD-1:0] s1_blocks_r;
   done_t s1_done_r;
   rd_tag_t s1_tag_r;
   logic s1_loan_r;
@@ -103,9 +114,11 @@ module sht_refill_queue
   cell_cnt_t h_deq_rdata;
   logic [NUM_QUEUES-1:0] deq_newer_r;
   logic enq_r;
-  qm_evt_t enq_evt_r;
+  qid_t enq_qid_r;
+  cell_cnt_t enq_cells_r;
   logic deq_r;
-  qm_evt_t deq_evt_r;
+  qid_t deq_qid_r;
+  cell_cnt_t deq_cells_r;
   cell_cnt_t h_cells;
 
   // issue decision
@@ -290,8 +303,10 @@ module sht_refill_queue
   end
 
   always_ff @(posedge i_clk) begin
-    enq_evt_r <= i_evt_enq;
-    deq_evt_r <= i_evt_deq;
+    enq_qid_r   <= i_evt_enq.qid;
+    enq_cells_r <= i_evt_enq.h_cells;
+    deq_qid_r   <= i_evt_deq.qid;
+    deq_cells_r <= i_evt_deq.h_cells;
   end
 
   always_ff @(posedge i_clk) begin
@@ -304,20 +319,20 @@ module sht_refill_queue
 
   always_ff @(posedge i_clk) begin
     s1_kind_r <= op_kind;
-    s1_qid_r  <= op_qid;
-    s1_seg_r  <= seg_head;
+    s1_qid_r <= op_qid;
+    s1_blocks_r <= seg_head.blocks;
     s1_done_r <= i_done;
-    s1_tag_r  <= i_tag_pick;
+    s1_tag_r <= i_tag_pick;
     s1_loan_r <= gloan_r;
   end
 
   // stage 1: state with the last write-back
   always_comb begin
     cur = (wb_valid_r && wb_qid_r == s1_qid_r) ? wb_data_r : ram_rdata;
-    if (enq_r && enq_evt_r.qid == s1_qid_r) begin
-      h_cells = enq_evt_r.h_cells;
-    end else if (deq_r && deq_evt_r.qid == s1_qid_r) begin
-      h_cells = deq_evt_r.h_cells;
+    if (enq_r && enq_qid_r == s1_qid_r) begin
+      h_cells = enq_cells_r;
+    end else if (deq_r && deq_qid_r == s1_qid_r) begin
+      h_cells = deq_cells_r;
     end else begin
       h_cells = deq_newer_r[s1_qid_r] ? h_deq_rdata : h_enq_rdata;
     end
@@ -349,7 +364,7 @@ module sht_refill_queue
       case (s1_kind_r)
         QOP_SEG: begin
           nxt.active = 1'b1;
-          nxt.ring = s1_seg_r.blocks;
+          nxt.ring = s1_blocks_r;
           nxt.ring_head = '0;
           nxt.ring_count = 3'(BLK_AHEAD);
           nxt.burst = '0;

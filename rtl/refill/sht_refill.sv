@@ -90,6 +90,7 @@ module sht_refill
     A_WAIT,
     A_FLUSH,
     A_STATE,
+    A_LAND_PICK,
     A_LAND_RD,
     A_LAND_FREE,
     A_CHAIN_C0,
@@ -123,6 +124,12 @@ module sht_refill
   logic walk_any;
   rd_tag_t walk_tag;
   logic [BEAT_W-1:0] walk_beat;
+  logic pick_valid_r;
+  rd_tag_t pick_tag_r;
+  logic walk_any_r;
+  rd_tag_t walk_tag_r;
+  rd_tag_t walk_cur_r;
+  logic [DRAM_BURST_BEATS-1:0] walk_bits_r;
 
   // unit links
   logic issue_valid;
@@ -166,6 +173,7 @@ module sht_refill
   logic commit_idle;
   logic commit_end;
   rd_tag_t commit_end_tag;
+  rd_tag_t commit_tag;
   logic commit_out_empty;
   logic commit_rff_valid;
   logic commit_rff_ready;
@@ -302,12 +310,13 @@ module sht_refill
   sht_refill_commit u_commit (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_pick_valid     (pick_valid),
-      .i_pick_tag       (pick_tag),
+      .i_pick_valid     (pick_valid_r),
+      .i_pick_tag       (pick_tag_r),
       .i_hold           (lock),
       .o_idle           (commit_idle),
       .o_end            (commit_end),
       .o_end_tag        (commit_end_tag),
+      .o_tag            (commit_tag),
       .i_tag_qid        (tag_qid_r),
       .i_tag_burst      (tag_burst_r),
       .i_tag_hdr        (tag_hdr_r),
@@ -361,6 +370,7 @@ module sht_refill
   always_comb begin
     for (int t = 0; t < NT; t++) begin
       commit_ready[t] = busy_r[t] && is_head_r[t] && !flushed_r[t] && !committed_r[t]
+          && !(!commit_idle && commit_tag == rd_tag_t'(t))
           && (beats_left_r[t] == '0) && !retry_pend[t] && ((tag_burst_r[t] != '0) || hdr_ok_r[t]);
       release_flushed[t] = busy_r[t] && flushed_r[t] && (beats_left_r[t] == '0) && !retry_pend[t]
           && (committed_r[t] || (landed_r[t] == '0));
@@ -380,9 +390,31 @@ module sht_refill
     end
     walk_beat = '0;
     for (int b = DRAM_BURST_BEATS - 1; b >= 0; b--) begin
-      if (landed_r[walk_tag][b]) begin
+      if (walk_bits_r[b]) begin
         walk_beat = BEAT_W'(b);
       end
+    end
+  end
+
+  // the picks are a cycle old; the burst in work is masked above, so a stale pick is still ready
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      walk_any_r   <= 1'b0;
+    end else begin
+      pick_valid_r <= pick_valid;
+      walk_any_r   <= walk_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_tag_r <= pick_tag;
+    walk_tag_r <= walk_tag;
+    if (astate_r == A_LAND_PICK) begin
+      walk_cur_r  <= walk_tag_r;
+      walk_bits_r <= landed_r[walk_tag_r];
+    end else if (astate_r == A_LAND_RD) begin
+      walk_bits_r[walk_beat] <= 1'b0;
     end
   end
 
@@ -427,11 +459,16 @@ module sht_refill
       if (landed) begin
         landed_r[landed_tag][landed_beat] <= 1'b1;
       end
-      if (astate_r == A_LAND_RD && walk_any) begin
-        landed_r[walk_tag][walk_beat] <= 1'b0;
+      if (astate_r == A_LAND_RD) begin
+        landed_r[walk_cur_r][walk_beat] <= 1'b0;
       end
+      // a successor already issued heads its queue at once; one issued later is handed the
+      // head when the issue side applies the commit
       if (commit_end) begin
         committed_r[commit_end_tag] <= 1'b1;
+        if (next_valid_r[commit_end_tag]) begin
+          is_head_r[next_tag_r[commit_end_tag]] <= 1'b1;
+        end
       end
       if (done_applied) begin
         is_head_r[done_applied_data.tag] <= 1'b0;
@@ -493,8 +530,8 @@ module sht_refill
   assign ab_queue_op = (astate_r == A_FLUSH);
   assign ab_commit_rd = (astate_r == A_FLUSH);
   assign ab_pop = (astate_r == A_EVT) && ab_evt_valid && i_rfe_ready && !rsv_valid;
-  assign landed_rd_valid = (astate_r == A_LAND_RD) ? walk_any : commit_landed_rd_valid;
-  assign landed_rd_addr = (astate_r == A_LAND_RD) ? {walk_tag, walk_beat} : commit_landed_rd_addr;
+  assign landed_rd_valid = (astate_r == A_LAND_RD) || commit_landed_rd_valid;
+  assign landed_rd_addr = (astate_r == A_LAND_RD) ? {walk_cur_r, walk_beat} : commit_landed_rd_addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -518,20 +555,21 @@ module sht_refill
             quiet_r <= '0;
           end
         end
-        A_FLUSH: astate_r <= A_STATE;
-        A_STATE: astate_r <= A_LAND_RD;
-        A_LAND_RD: begin
-          if (walk_any) begin
-            astate_r <= A_LAND_FREE;
+        A_FLUSH:   astate_r <= A_STATE;
+        A_STATE:   astate_r <= A_LAND_PICK;
+        A_LAND_PICK: begin
+          if (walk_any_r) begin
+            astate_r <= A_LAND_RD;
           end else if (ab_cs_r.open && ab_cs_r.prev_valid) begin
             astate_r <= A_CHAIN_C0;
           end else begin
             astate_r <= A_PEND;
           end
         end
+        A_LAND_RD: astate_r <= A_LAND_FREE;
         A_LAND_FREE: begin
           if (i_rff_ready) begin
-            astate_r <= A_LAND_RD;
+            astate_r <= (walk_bits_r != '0) ? A_LAND_RD : A_LAND_PICK;
           end
         end
         A_CHAIN_C0: begin
@@ -559,7 +597,7 @@ module sht_refill
             astate_r <= A_IDLE;
           end
         end
-        default: astate_r <= A_IDLE;
+        default:   astate_r <= A_IDLE;
       endcase
     end
   end

@@ -11,6 +11,7 @@ module sht_refill_commit
     output logic                         o_idle,
     output logic                         o_end,
     output rd_tag_t                      o_end_tag,
+    output rd_tag_t                      o_tag,
     input  qid_t                         i_tag_qid        [MAX_READ_TAGS],
     input  logic      [     BURST_W-1:0] i_tag_burst      [MAX_READ_TAGS],
     input  rd_tag_t                      i_tag_hdr        [MAX_READ_TAGS],
@@ -58,11 +59,11 @@ module sht_refill_commit
     C_IDLE,
     C_LOAD,
     C_SLOT,
-    C_CLASS,
     C_END
   } commit_state_e;
 
   commit_state_e state_r;
+  logic cs_bypass_r;
   rd_tag_t tag_r;
   qid_t qid_r;
   logic [BURST_W-1:0] burst_r;
@@ -111,6 +112,13 @@ module sht_refill_commit
   logic rff_push;
   logic rff_full;
   logic rfe_push;
+  logic cls_push;
+  logic cls_full;
+  logic cls_empty;
+  logic cls_pop;
+  rf_evt_t cls_head;
+  logic rfe_pop;
+  rf_evt_t rfe_head;
   logic rfe_full;
   rf_evt_t rfe_data;
   logic done_push;
@@ -132,7 +140,9 @@ module sht_refill_commit
   logic free_empty;
 
   assign o_idle = (state_r == C_IDLE) && !init_r;
-  assign o_hdr_rd_valid = (state_r == C_IDLE) && i_pick_valid && !i_hold && !init_r;
+  // the next burst starts in the last cycle of this one, never the burst being closed
+  assign o_hdr_rd_valid = i_pick_valid && !i_hold && !init_r && ((state_r == C_IDLE)
+      || ((state_r == C_END) && end_room && (i_pick_tag != tag_r)));
   assign o_hdr_rd_tag = i_tag_hdr[i_pick_tag];
 
   sht_ram_1r1w #(
@@ -217,7 +227,7 @@ module sht_refill_commit
     rfa_data.desc.class_last = 1'b0;
   end
 
-  assign stall = lnk_full || rfa_full || rff_full || rfe_full;
+  assign stall = lnk_full || rfa_full || rff_full || cls_full;
   assign slot_go = (state_r == C_SLOT) && !stall;
   assign class_push = slot_go && slot_valid && run_valid_r && (run_class_r != entry_iclass);
   assign class_evt = '{
@@ -235,30 +245,25 @@ module sht_refill_commit
   assign rfa_push = slot_go && slot_valid && entry_eop;
   assign rff_push = slot_go && !slot_valid;
 
-  assign end_room = !rfe_full && !done_full && !free_full;
+  assign end_room = !cls_full && !rfe_full && !done_full && !free_full;
   assign done_push = (state_r == C_END) && end_room;
   assign free_push = done_push && (burst_r == 2'd3);
 
+  // class releases queue apart from the commit, so the last one goes with the commit
+  assign cls_push = class_push || (done_push && run_valid_r);
+  assign rfe_push = done_push;
+
   always_comb begin
-    rfe_push = 1'b0;
-    rfe_data = class_evt;
-    if (class_push) begin
-      rfe_push = 1'b1;
-    end else if (state_r == C_CLASS && !rfe_full && run_valid_r) begin
-      rfe_push = 1'b1;
-    end else if (done_push) begin
-      rfe_push = 1'b1;
-      rfe_data = '{
-          kind: RFE_COMMIT,
-          qid: qid_r,
-          iclass: '0,
-          cells: burst_cells_t'(freed_cnt_r),
-          landed: burst_cells_t'(landed_cnt_r),
-          pkts: burst_cells_t'(pkts_r),
-          loan: 1'b0,
-          big: '0
-      };
-    end
+    rfe_data = '{
+        kind: RFE_COMMIT,
+        qid: qid_r,
+        iclass: '0,
+        cells: burst_cells_t'(freed_cnt_r),
+        landed: burst_cells_t'(landed_cnt_r),
+        pkts: burst_cells_t'(pkts_r),
+        loan: 1'b0,
+        big: '0
+    };
   end
 
   // the open packet of the queue is written back at the end of the burst or cleared on abandon
@@ -291,17 +296,12 @@ module sht_refill_commit
         C_LOAD:  state_r <= C_SLOT;
         C_SLOT: begin
           if (slot_go && beat_r == '1) begin
-            state_r <= C_CLASS;
-          end
-        end
-        C_CLASS: begin
-          if (!run_valid_r || !rfe_full) begin
             state_r <= C_END;
           end
         end
         C_END: begin
           if (end_room) begin
-            state_r <= C_IDLE;
+            state_r <= o_hdr_rd_valid ? C_LOAD : C_IDLE;
           end
         end
         default: state_r <= C_IDLE;
@@ -317,8 +317,9 @@ module sht_refill_commit
 
   always_ff @(posedge i_clk) begin
     if (o_hdr_rd_valid) begin
-      tag_r   <= i_pick_tag;
-      qid_r   <= i_tag_qid[i_pick_tag];
+      cs_bypass_r <= (state_r == C_END) && (i_tag_qid[i_pick_tag] == qid_r);
+      tag_r <= i_pick_tag;
+      qid_r <= i_tag_qid[i_pick_tag];
       burst_r <= i_tag_burst[i_pick_tag];
     end
     if (state_r == C_LOAD) begin
@@ -326,7 +327,7 @@ module sht_refill_commit
       ahead_valid_r <= i_hdr_rdata[5] && (burst_r == '0);
       ahead_blk_r <= i_hdr_rdata[25:6];
       entries_r <= hdr_ext[17+SLOT_ENTRY_W*DRAM_BURST_BEATS*burst_r+:BURST_ENTRIES_W];
-      cs_r <= cs_rdata;
+      cs_r <= cs_bypass_r ? cs_r : cs_rdata;
       beat_r <= (burst_r == '0) ? BEAT_W'(1) : '0;
       landed_cnt_r <= '0;
       freed_cnt_r <= '0;
@@ -360,6 +361,7 @@ module sht_refill_commit
 
   assign o_end = done_push;
   assign o_end_tag = tag_r;
+  assign o_tag = tag_r;
   assign o_blk_done_valid = free_push;
   assign o_blk_done_qid = qid_r;
   assign o_open = open_r;
@@ -412,14 +414,29 @@ module sht_refill_commit
   sht_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH($bits(rf_evt_t))
+  ) u_cls_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (cls_push),
+      .i_data (class_evt),
+      .o_full (cls_full),
+      .i_pop  (cls_pop),
+      .o_data (cls_head),
+      .o_empty(cls_empty),
+      .o_count()
+  );
+
+  sht_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(rf_evt_t))
   ) u_rfe_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (rfe_push),
       .i_data (rfe_data),
       .o_full (rfe_full),
-      .i_pop  (o_rfe_valid && i_rfe_ready),
-      .o_data (o_rfe),
+      .i_pop  (rfe_pop),
+      .o_data (rfe_head),
       .o_empty(rfe_empty),
       .o_count()
   );
@@ -465,14 +482,17 @@ module sht_refill_commit
       .o_count()
   );
 
-  assign o_lnk_valid  = !lnk_empty;
+  assign o_lnk_valid = !lnk_empty;
   // an append waits for the links of its packet, which were queued before it
-  assign o_rfa_valid  = !rfa_empty && lnk_empty;
-  assign o_rff_valid  = !rff_empty;
-  assign o_rfe_valid  = !rfe_empty;
+  assign o_rfa_valid = !rfa_empty && lnk_empty;
+  assign o_rff_valid = !rff_empty;
+  assign o_rfe_valid = !cls_empty || !rfe_empty;
+  assign o_rfe = cls_empty ? rfe_head : cls_head;
+  assign cls_pop = !cls_empty && i_rfe_ready;
+  assign rfe_pop = cls_empty && !rfe_empty && i_rfe_ready;
   assign o_done_valid = !done_empty;
   assign o_free_valid = !free_empty;
-  assign o_lnk_empty  = lnk_empty && rfa_empty && rff_empty && rfe_empty && done_empty;
+  assign o_lnk_empty = lnk_empty && rfa_empty && rff_empty && cls_empty && rfe_empty && done_empty;
 
 `ifndef SYNTHESIS
   a_ab_idle :
@@ -481,7 +501,7 @@ module sht_refill_commit
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == C_SLOT |-> count_r != '0)
   else $error("sht_refill_commit: block header with COUNT 0");
-  a_rfe_one_push :
+  a_one_class_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(class_push && done_push));
 `endif
 

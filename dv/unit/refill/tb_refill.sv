@@ -194,6 +194,11 @@ module tb_refill;
   int hdr_err_times;
   int abandon_at;
   int abandon_q;
+  int beat_pct;
+  int grant_pct;
+  longint first_commit;
+  longint last_commit;
+  int landed_total;
 
   // scenario
   pkt_t pkts[NQ_MAX][$];
@@ -214,6 +219,7 @@ module tb_refill;
   int append_cnt[NQ_MAX];
   int burst_cnt[NQ_MAX];
   int cls_acc[NQ_MAX][int];
+  int cls_exp[NQ_MAX][int];
   bit abandoned[NQ_MAX];
   bit abandon_sent[NQ_MAX];
   longint written_at[NQ_MAX];
@@ -392,6 +398,7 @@ module tb_refill;
       append_cnt[q] = 0;
       burst_cnt[q] = 0;
       cls_acc[q].delete();
+      cls_exp[q].delete();
       abandoned[q] = 0;
       abandon_sent[q] = 0;
       written_at[q] = 0;
@@ -490,7 +497,7 @@ module tb_refill;
       rb.addr = ar_addr;
       rb.due  = cycle + $urandom_range(lat_max, lat_min);
       rb.beat = 0;
-      rb.bad = 0;
+      rb.bad  = 0;
       rd_q[int'(ar_id)].push_back(rb);
     end
 
@@ -742,26 +749,16 @@ module tb_refill;
                be.a
                ));
         end
+        // class releases may trail their commit, so they are summed per queue and class
         foreach (be.by_class[k]) begin
-          if (!cls_acc[q].exists(k) || cls_acc[q][k] != be.by_class[k]) begin
-            fail($sformatf(
-                 "queue %0d burst %0d: class %0d release %0d, expected %0d",
-                 q,
-                 burst_cnt[q],
-                 k,
-                 cls_acc[q].exists(
-                     k
-                 ) ? cls_acc[q][k] : 0,
-                 be.by_class[k]
-                 ));
-          end
+          cls_exp[q][k] = cls_exp[q].exists(k) ? cls_exp[q][k] + be.by_class[k] : be.by_class[k];
         end
-        if (cls_acc[q].size() != be.by_class.size()) begin
-          fail($sformatf(
-               "queue %0d burst %0d: class release of a class not in the burst", q, burst_cnt[q]));
-        end
-        cls_acc[q].delete();
         burst_cnt[q]++;
+        if (landed_total == 0) begin
+          first_commit = cycle;
+        end
+        last_commit = cycle;
+        landed_total += int'(rfe.landed);
         r_pool -= freed;
         o_q[q] -= freed;
       end
@@ -771,8 +768,12 @@ module tb_refill;
         end
         // everything of the queue outside H is released
         if (int'(rfe.big) != o_q[q] - h_cells[q]) begin
-          fail($sformatf("queue %0d abandon releases %0d cells, %0d held outside H", q, rfe.big,
-                         o_q[q] - h_cells[q]));
+          fail($sformatf(
+               "queue %0d abandon releases %0d cells, %0d held outside H",
+               q,
+               rfe.big,
+               o_q[q] - h_cells[q]
+               ));
         end
         abandon_big += int'(rfe.big);
         r_pool -= int'(rfe.big);
@@ -844,7 +845,7 @@ module tb_refill;
 
     // arbiter
     grant_valid <= 1'b0;
-    if (!grant_out && chance(70)) begin
+    if (!grant_out && chance(grant_pct)) begin
       int cand[$];
       for (int q = 0; q < nq; q++) begin
         if (rf_work[q]) begin
@@ -876,7 +877,7 @@ module tb_refill;
           ids.push_back(id);
         end
       end
-      if (ids.size() != 0 && chance(75)) begin
+      if (ids.size() != 0 && chance(beat_pct)) begin
         int id;
         rd_burst_t rb;
         longint addr;
@@ -1006,11 +1007,42 @@ module tb_refill;
         fail($sformatf("queue %0d holds %0d cells at the end", q, o_q[q]));
       end
     end
+    for (int q = 0; q < nq; q++) begin
+      foreach (cls_exp[q][k]) begin
+        if (!cls_acc[q].exists(k) || cls_acc[q][k] != cls_exp[q][k]) begin
+          fail($sformatf(
+               "queue %0d class %0d: %0d cells released, %0d committed",
+               q,
+               k,
+               cls_acc[q].exists(
+                   k
+               ) ? cls_acc[q][k] : 0,
+               cls_exp[q][k]
+               ));
+        end
+      end
+      foreach (cls_acc[q][k]) begin
+        if (!cls_exp[q].exists(k)) begin
+          fail($sformatf("queue %0d class %0d: release of a class never committed", q, k));
+        end
+      end
+    end
     if (cell_state.size() != 0) begin
       fail($sformatf("%0d cells never freed", cell_state.size()));
     end
     if (rresp_pulses != rresp_expected) begin
-      fail($sformatf("%0d read error pulses, %0d bursts with an error", rresp_pulses, rresp_expected));
+      fail($sformatf("%0d read error pulses, %0d bursts with an error", rresp_pulses, rresp_expected
+           ));
+    end
+    // landing and commit keep up with the DRAM share of 44.5 bytes a cycle
+    if (test_name == "rate") begin
+      real rate;
+      rate = real'(landed_total) / real'(last_commit - first_commit + 1);
+      $display("tb_refill: %0d cells committed in %0d cycles, %0.3f a cycle", landed_total,
+               last_commit - first_commit + 1, rate);
+      if (rate < 44.5 / 64.0) begin
+        fail($sformatf("commit rate %0.3f cells a cycle, below 44.5 bytes a cycle", rate));
+      end
     end
     if (test_name == "loan" && loans == 0) begin
       fail("no reservation was made under the loan");
@@ -1050,6 +1082,8 @@ module tb_refill;
     abandon_at = -1;
     start_cycle = 1 << 30;
     abandon_q = 0;
+    beat_pct = 75;
+    grant_pct = 70;
     pool_size = 17'd4000;
   endfunction
 
@@ -1061,6 +1095,9 @@ module tb_refill;
     appended = 0;
     loans = 0;
     abandon_big = 0;
+    landed_total = 0;
+    first_commit = 0;
+    last_commit = 0;
     rst_n = 1'b0;
     glb_cfg = '0;
     glb_cfg.dram_base = DRAM_BASE;
@@ -1136,6 +1173,18 @@ module tb_refill;
       end
       "reset_mid": begin
         nq = 4;
+      end
+      "rate": begin
+        nq = 4;
+        pkts_per_q = 150;
+        cells_max = 20;
+        lat_min = 20;
+        lat_max = 40;
+        ready_pct = 100;
+        beat_pct = 100;
+        grant_pct = 100;
+        launch_pct = 100;
+        target = 2000;
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));

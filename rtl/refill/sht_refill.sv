@@ -126,6 +126,9 @@ module sht_refill
   logic [BEAT_W-1:0] walk_beat;
   logic pick_valid_r;
   rd_tag_t pick_tag_r;
+  qid_t pick_qid_r;
+  logic [BURST_W-1:0] pick_burst_r;
+  rd_tag_t pick_hdr_r;
   logic walk_any_r;
   rd_tag_t walk_tag_r;
   rd_tag_t walk_cur_r;
@@ -317,9 +320,9 @@ module sht_refill
       .o_end            (commit_end),
       .o_end_tag        (commit_end_tag),
       .o_tag            (commit_tag),
-      .i_tag_qid        (tag_qid_r),
-      .i_tag_burst      (tag_burst_r),
-      .i_tag_hdr        (tag_hdr_r),
+      .i_pick_qid       (pick_qid_r),
+      .i_pick_burst     (pick_burst_r),
+      .i_pick_hdr       (pick_hdr_r),
       .i_tag_blk        (tag_blk_r),
       .o_hdr_rd_valid   (hdr_rd_valid),
       .o_hdr_rd_tag     (hdr_rd_tag),
@@ -408,8 +411,11 @@ module sht_refill
   end
 
   always_ff @(posedge i_clk) begin
-    pick_tag_r <= pick_tag;
-    walk_tag_r <= walk_tag;
+    pick_tag_r   <= pick_tag;
+    pick_qid_r   <= tag_qid_r[pick_tag];
+    pick_burst_r <= tag_burst_r[pick_tag];
+    pick_hdr_r   <= tag_hdr_r[pick_tag];
+    walk_tag_r   <= walk_tag;
     if (astate_r == A_LAND_PICK) begin
       walk_cur_r  <= walk_tag_r;
       walk_bits_r <= landed_r[walk_tag_r];

@@ -12,9 +12,9 @@ module sht_refill_commit
     output logic                         o_end,
     output rd_tag_t                      o_end_tag,
     output rd_tag_t                      o_tag,
-    input  qid_t                         i_tag_qid        [MAX_READ_TAGS],
-    input  logic      [     BURST_W-1:0] i_tag_burst      [MAX_READ_TAGS],
-    input  rd_tag_t                      i_tag_hdr        [MAX_READ_TAGS],
+    input  qid_t                         i_pick_qid,
+    input  logic      [     BURST_W-1:0] i_pick_burst,
+    input  rd_tag_t                      i_pick_hdr,
     input  dram_blk_t                    i_tag_blk        [MAX_READ_TAGS],
     // stores
     output logic                         o_hdr_rd_valid,
@@ -143,7 +143,7 @@ module sht_refill_commit
   // the next burst starts in the last cycle of this one, never the burst being closed
   assign o_hdr_rd_valid = i_pick_valid && !i_hold && !init_r && ((state_r == C_IDLE)
       || ((state_r == C_END) && end_room && (i_pick_tag != tag_r)));
-  assign o_hdr_rd_tag = i_tag_hdr[i_pick_tag];
+  assign o_hdr_rd_tag = i_pick_hdr;
 
   sht_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
@@ -151,7 +151,7 @@ module sht_refill_commit
   ) u_cstate_ram (
       .i_clk  (i_clk),
       .i_re   (o_hdr_rd_valid || i_ab_valid),
-      .i_raddr(i_ab_valid ? i_ab_qid : i_tag_qid[i_pick_tag]),
+      .i_raddr(i_ab_valid ? i_ab_qid : i_pick_qid),
       .o_rdata(cs_rdata),
       .i_we   (cs_we),
       .i_waddr(cs_waddr),
@@ -317,10 +317,10 @@ module sht_refill_commit
 
   always_ff @(posedge i_clk) begin
     if (o_hdr_rd_valid) begin
-      cs_bypass_r <= (state_r == C_END) && (i_tag_qid[i_pick_tag] == qid_r);
+      cs_bypass_r <= (state_r == C_END) && (i_pick_qid == qid_r);
       tag_r <= i_pick_tag;
-      qid_r <= i_tag_qid[i_pick_tag];
-      burst_r <= i_tag_burst[i_pick_tag];
+      qid_r <= i_pick_qid;
+      burst_r <= i_pick_burst;
     end
     if (state_r == C_LOAD) begin
       count_r <= i_hdr_rdata[4:0];

@@ -196,6 +196,7 @@ module sht_refill
   qid_t ab_qid;
   logic ab_pop;
   logic lock;
+  logic [NUM_QUEUES-1:0] ab_pend_r;
   logic [2:0] quiet_r;
   logic ab_queue_op;
   logic ab_commit_rd;
@@ -251,6 +252,7 @@ module sht_refill
       .o_done_applied_data(done_applied_data),
       .i_open             (open),
       .i_lock             (lock),
+      .i_abandon_pend     (ab_pend_r),
       .i_abandon_valid    (ab_queue_op),
       .i_abandon_qid      (ab_qid),
       .o_abandon_ack      (),
@@ -533,6 +535,20 @@ module sht_refill
   );
 
   assign lock = !ab_empty;
+
+  // queues with an abandon queued, whose next segment start must wait for it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ab_pend_r <= '0;
+    end else begin
+      if (ab_pop) begin
+        ab_pend_r[ab_qid] <= 1'b0;
+      end
+      if (i_abandon_valid) begin
+        ab_pend_r[i_abandon_qid] <= 1'b1;
+      end
+    end
+  end
   assign ab_queue_op = (astate_r == A_FLUSH);
   assign ab_commit_rd = (astate_r == A_FLUSH);
   assign ab_pop = (astate_r == A_EVT) && ab_evt_valid && i_rfe_ready && !rsv_valid;

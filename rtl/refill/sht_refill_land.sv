@@ -123,7 +123,17 @@ module sht_refill_land
   rd_tag_t rfw_tag_r;
   logic [BEAT_W-1:0] rfw_beat_r;
   logic rfw_err_r;
-  logic rfw_wait_r;
+  logic rfw_load;
+  logic out_valid_r;
+  logic [CELL_DATA_W-1:0] out_data_r;
+  rd_tag_t out_tag_r;
+  logic [BEAT_W-1:0] out_beat_r;
+  logic out_err_r;
+  logic out_mate_valid_r;
+  cell_id_t out_mate_r;
+  logic out_mate_late;
+  logic load_mate_valid;
+  cell_id_t load_mate;
 
   // pair-mate guess: the cell before it in the same burst
   logic [MAX_READ_TAGS-1:0] mate_valid_r;
@@ -287,35 +297,65 @@ module sht_refill_land
 
   // landing: headers to their store, cells to the buffer, the rest dropped
   assign head_flushed = i_tag_flushed[land_head.tag];
-  // a cell offered stays offered; a new one waits while flushed cells queue up
-  assign o_rfw_valid = !land_empty && (land_head.kind == LAND_CELL)
-      && (rfw_wait_r || (drop_count < 2));
-  assign o_rfw_data = land_head.data;
-  assign rfw_fire = o_rfw_valid && i_rfw_ready;
-  assign land_pop = !land_empty && ((land_head.kind != LAND_CELL) || rfw_fire);
+  // cells wait in a register towards the buffer; a new one waits while flushed cells queue up
+  assign rfw_load = !land_empty && (land_head.kind == LAND_CELL) && (!out_valid_r || rfw_fire)
+      && (drop_count < 2);
+  assign land_pop = !land_empty && ((land_head.kind != LAND_CELL) || rfw_load);
+  assign o_rfw_valid = out_valid_r;
+  assign o_rfw_data = out_data_r;
+  assign rfw_fire = out_valid_r && i_rfw_ready;
 
   // a guessed pair starts on an odd slot, so an even beat follows its mate
   always_comb begin
-    o_rfw_mate_valid = 1'b0;
-    o_rfw_mate = mate_cell_r[land_head.tag];
+    load_mate_valid = 1'b0;
+    load_mate = mate_cell_r[land_head.tag];
     if (!land_head.beat[0] && (land_head.beat != '0)) begin
       if (rfw_fire_r && (rfw_tag_r == land_head.tag) && (rfw_beat_r + 1'b1 == land_head.beat)) begin
-        o_rfw_mate_valid = 1'b1;
-        o_rfw_mate = i_rfw_cell;
-      end else if (mate_valid_r[land_head.tag] && (mate_beat_r[land_head.tag] + 1'b1 == land_head.beat)) begin
-        o_rfw_mate_valid = 1'b1;
+        load_mate_valid = 1'b1;
+        load_mate = i_rfw_cell;
+      end else if (mate_valid_r[land_head.tag]
+          && (mate_beat_r[land_head.tag] + 1'b1 == land_head.beat)) begin
+        load_mate_valid = 1'b1;
       end
+    end
+  end
+
+  // the mate sent just before is known only once its cell comes back
+  assign out_mate_late = !out_beat_r[0] && (out_beat_r != '0) && rfw_fire_r
+      && (rfw_tag_r == out_tag_r) && (rfw_beat_r + 1'b1 == out_beat_r);
+  assign o_rfw_mate_valid = out_mate_valid_r || out_mate_late;
+  assign o_rfw_mate = out_mate_late ? i_rfw_cell : out_mate_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (rfw_load) begin
+      out_valid_r <= 1'b1;
+    end else if (rfw_fire) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rfw_load) begin
+      out_data_r <= land_head.data[CELL_DATA_W-1:0];
+      out_tag_r <= land_head.tag;
+      out_beat_r <= land_head.beat;
+      out_err_r <= land_head.err;
+      out_mate_valid_r <= load_mate_valid;
+      out_mate_r <= load_mate;
+    end else if (out_mate_late) begin
+      out_mate_valid_r <= 1'b1;
+      out_mate_r <= i_rfw_cell;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rfw_fire_r   <= 1'b0;
-      rfw_wait_r   <= 1'b0;
       mate_valid_r <= '0;
     end else begin
       rfw_fire_r <= rfw_fire;
-      rfw_wait_r <= o_rfw_valid && !i_rfw_ready;
       if (i_issue_valid) begin
         mate_valid_r[i_issue.tag] <= 1'b0;
       end
@@ -327,9 +367,9 @@ module sht_refill_land
 
   always_ff @(posedge i_clk) begin
     if (rfw_fire) begin
-      rfw_tag_r  <= land_head.tag;
-      rfw_beat_r <= land_head.beat;
-      rfw_err_r  <= land_head.err;
+      rfw_tag_r  <= out_tag_r;
+      rfw_beat_r <= out_beat_r;
+      rfw_err_r  <= out_err_r;
     end
     if (rfw_fire_r) begin
       mate_cell_r[rfw_tag_r] <= i_rfw_cell;

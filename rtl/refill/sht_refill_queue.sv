@@ -56,6 +56,7 @@ module sht_refill_queue
     input  logic       [NUM_QUEUES-1:0] i_open,
     // abandon: state cleared, cells in flight returned
     input  logic                        i_lock,
+    input  logic       [NUM_QUEUES-1:0] i_abandon_pend,
     input  logic                        i_abandon_valid,
     input  qid_t                        i_abandon_qid,
     output logic                        o_abandon_ack,
@@ -185,7 +186,8 @@ module sht_refill_queue
       .o_count()
   );
 
-  // one state operation per cycle, abandon first; segment events wait behind an abandon
+  // one state operation per cycle, abandon first; a new segment of a queue waits for its abandon,
+  // and a block written after an abandon only counts into a cleared state
   always_comb begin
     op_valid = 1'b0;
     op_kind = QOP_EVAL;
@@ -201,12 +203,12 @@ module sht_refill_queue
       op_kind = QOP_ABANDON;
       op_qid = i_abandon_qid;
       o_abandon_ack = 1'b1;
-    end else if (!seg_empty && !i_lock) begin
+    end else if (!seg_empty && !i_abandon_pend[seg_head.qid]) begin
       op_valid = 1'b1;
       op_kind  = QOP_SEG;
       op_qid   = seg_head.qid;
       seg_pop  = 1'b1;
-    end else if (!written_empty && !i_lock) begin
+    end else if (!written_empty) begin
       op_valid = 1'b1;
       op_kind = QOP_WRITTEN;
       op_qid = written_head;

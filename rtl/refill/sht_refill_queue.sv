@@ -66,7 +66,7 @@ module sht_refill_queue
 );
 
   localparam int unsigned EVT_FIFO_DEPTH = 4;
-  localparam int unsigned SEG_W = $bits(seg_start_t);
+  localparam int unsigned SEG_W = $bits(seg_start_t) + 1;
 
   typedef enum logic [2:0] {
     G_IDLE,
@@ -80,6 +80,8 @@ module sht_refill_queue
   // input queues for the valid-only events
   logic seg_empty;
   seg_start_t seg_head;
+  logic seg_after_abandon;
+  logic seg_in_after;
   logic seg_pop;
   logic written_empty;
   qid_t written_head;
@@ -155,6 +157,9 @@ module sht_refill_queue
   logic result_valid_r;
   logic result_used_r;
 
+  // a start that follows an abandon of its queue waits until no abandon is left
+  assign seg_in_after = i_abandon_pend[i_seg_start.qid];
+
   // valid-only inputs
   sht_fifo #(
       .DEPTH(EVT_FIFO_DEPTH),
@@ -163,10 +168,10 @@ module sht_refill_queue
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_seg_start_valid),
-      .i_data (i_seg_start),
+      .i_data ({seg_in_after, i_seg_start}),
       .o_full (seg_full),
       .i_pop  (seg_pop),
-      .o_data (seg_head),
+      .o_data ({seg_after_abandon, seg_head}),
       .o_empty(seg_empty),
       .o_count()
   );
@@ -203,7 +208,7 @@ module sht_refill_queue
       op_kind = QOP_ABANDON;
       op_qid = i_abandon_qid;
       o_abandon_ack = 1'b1;
-    end else if (!seg_empty && !i_abandon_pend[seg_head.qid]) begin
+    end else if (!seg_empty && !(seg_after_abandon && i_lock)) begin
       op_valid = 1'b1;
       op_kind  = QOP_SEG;
       op_qid   = seg_head.qid;
@@ -229,8 +234,9 @@ module sht_refill_queue
     end
   end
 
-  assign o_qcfg_rd_valid = op_valid && (op_kind == QOP_EVAL || op_kind == QOP_ISSUE);
-  assign o_qcfg_rd_qid   = op_qid;
+  // only the grant reads the configuration, and always for its own queue
+  assign o_qcfg_rd_valid = (gstate_r == G_EVAL) || (gstate_r == G_ISSUE);
+  assign o_qcfg_rd_qid   = gqid_r;
 
   sht_ram_1r1w #(
       .DEPTH(NUM_QUEUES),

@@ -220,6 +220,7 @@ module tb_refill;
   int burst_cnt[NQ_MAX];
   int cls_acc[NQ_MAX][int];
   int cls_exp[NQ_MAX][int];
+  int infl_q[NQ_MAX];
   bit abandoned[NQ_MAX];
   bit abandon_sent[NQ_MAX];
   longint written_at[NQ_MAX];
@@ -399,6 +400,7 @@ module tb_refill;
       burst_cnt[q] = 0;
       cls_acc[q].delete();
       cls_exp[q].delete();
+      infl_q[q] = 0;
       abandoned[q] = 0;
       abandon_sent[q] = 0;
       written_at[q] = 0;
@@ -717,6 +719,17 @@ module tb_refill;
         if (reserve_answer) begin
           r_pool += r;
           o_q[q] += r;
+          // issued only while the bursts in flight stay below the target; the commit event of
+          // a burst may trail the commit the unit already counted, so two bursts of slack
+          if (infl_q[q] >= target + 8 * q + 16) begin
+            fail($sformatf(
+                 "queue %0d reserves with %0d cells in flight, target %0d",
+                 q,
+                 infl_q[q],
+                 target + 8 * q
+                 ));
+          end
+          infl_q[q] += r;
         end
         reserve_pending = 1;
         if (debug) $display("%0d RESERVE q %0d r %0d ok %0d", cycle, q, r, reserve_answer);
@@ -754,6 +767,7 @@ module tb_refill;
           cls_exp[q][k] = cls_exp[q].exists(k) ? cls_exp[q][k] + be.by_class[k] : be.by_class[k];
         end
         burst_cnt[q]++;
+        infl_q[q] -= be.r;
         if (landed_total == 0) begin
           first_commit = cycle;
         end
@@ -763,6 +777,7 @@ module tb_refill;
         o_q[q] -= freed;
       end
       RFE_ABANDON: begin
+        infl_q[q] = 0;
         if (q >= nq || !abandoned[q]) begin
           fail($sformatf("abandon event for queue %0d", q));
         end
@@ -800,8 +815,9 @@ module tb_refill;
       return;
     end
     refill_used <= cell_cnt_t'(r_pool);
+    // configuration read port: a queue's own target the next cycle, noise without a read
     qcfg <= '0;
-    qcfg.refill_target <= 16'(target);
+    qcfg.refill_target <= qcfg_rd_valid ? 16'(target + 8 * int'(qcfg_rd_qid)) : 16'($urandom());
 
     // spill engine: the segment start, then each block written with a gap
     seg_start_valid <= 1'b0;
@@ -1134,6 +1150,7 @@ module tb_refill;
       end
       "short_blocks": begin
         short_blocks = 1;
+        target = 60;
         cells_max = 60;
         nq = 4;
       end

@@ -79,9 +79,9 @@ module sht_refill_commit
   logic [3:0] freed_cnt_r;
   logic [3:0] pkts_r;
   logic eop_seen_r;
-  logic run_valid_r;
-  iclass_t run_class_r;
-  logic [3:0] run_cnt_r;
+  logic [DRAM_BURST_BEATS-1:0] class_same;
+  logic class_later;
+  logic [3:0] class_cells;
   logic [NUM_QUEUES-1:0] open_r;
 
   logic [HDR_W+SLOT_ENTRY_W*DRAM_BURST_BEATS-1:0] hdr_ext;
@@ -227,15 +227,29 @@ module sht_refill_commit
     rfa_data.desc.class_last = 1'b0;
   end
 
-  assign stall = lnk_full || rfa_full || rff_full || cls_full;
+  assign stall   = lnk_full || rfa_full || rff_full || cls_full;
   assign slot_go = (state_r == C_SLOT) && !stall;
-  assign class_push = slot_go && slot_valid && run_valid_r && (run_class_r != entry_iclass);
+  // one release per class of the burst, sent at its last slot with the cells of all its slots
+  always_comb begin
+    class_later = 1'b0;
+    class_cells = '0;
+    for (int b = 0; b < DRAM_BURST_BEATS; b++) begin
+      class_same[b] = ((burst_r != '0) || (b != 0)) && ({burst_r, BEAT_W'(b)} <= count_r)
+          && (entries_r[b*SLOT_ENTRY_W+9+:ICLASS_W] == entry_iclass);
+      class_cells = class_cells + 4'(class_same[b]);
+      if (class_same[b] && (BEAT_W'(b) > beat_r)) begin
+        class_later = 1'b1;
+      end
+    end
+  end
+
+  assign class_push = slot_go && slot_valid && !class_later;
   assign class_evt = '{
           kind: RFE_CLASS,
           qid: qid_r,
-          iclass: run_class_r,
+          iclass: entry_iclass,
           cells: '0,
-          landed: burst_cells_t'(run_cnt_r),
+          landed: burst_cells_t'(class_cells),
           pkts: '0,
           loan: 1'b0,
           big: '0
@@ -249,8 +263,8 @@ module sht_refill_commit
   assign done_push = (state_r == C_END) && end_room;
   assign free_push = done_push && (burst_r == 2'd3);
 
-  // class releases queue apart from the commit, so the last one goes with the commit
-  assign cls_push = class_push || (done_push && run_valid_r);
+  // class releases queue apart from the commit events
+  assign cls_push = class_push;
   assign rfe_push = done_push;
 
   always_comb begin
@@ -333,8 +347,6 @@ module sht_refill_commit
       freed_cnt_r <= '0;
       pkts_r <= '0;
       eop_seen_r <= 1'b0;
-      run_valid_r <= 1'b0;
-      run_cnt_r <= '0;
     end
     if (slot_go) begin
       beat_r <= beat_r + 1'b1;
@@ -345,9 +357,6 @@ module sht_refill_commit
           pkts_r <= pkts_r + 1'b1;
           eop_seen_r <= 1'b1;
         end
-        run_valid_r <= 1'b1;
-        run_class_r <= entry_iclass;
-        run_cnt_r   <= class_push || !run_valid_r ? 4'd1 : run_cnt_r + 1'b1;
       end else begin
         freed_cnt_r <= freed_cnt_r + 1'b1;
       end
@@ -501,8 +510,8 @@ module sht_refill_commit
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == C_SLOT |-> count_r != '0)
   else $error("sht_refill_commit: block header with COUNT 0");
-  a_one_class_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(class_push && done_push));
+  a_class_in_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) class_push |-> class_cells != '0);
 `endif
 
 endmodule

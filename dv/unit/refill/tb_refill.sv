@@ -195,6 +195,7 @@ module tb_refill;
   int abandon_at;
   int abandon_q;
   int beat_pct;
+  int classes;
   int grant_pct;
   longint first_commit;
   longint last_commit;
@@ -221,6 +222,8 @@ module tb_refill;
   int cls_acc[NQ_MAX][int];
   int cls_exp[NQ_MAX][int];
   int infl_q[NQ_MAX];
+  int cls_events;
+  int cls_events_exp;
   bit abandoned[NQ_MAX];
   bit abandon_sent[NQ_MAX];
   longint written_at[NQ_MAX];
@@ -309,7 +312,7 @@ module tb_refill;
       end
       pk.mark = chance(20);
       pk.err = chance(5);
-      pk.iclass = $urandom_range(47);
+      pk.iclass = $urandom_range(classes - 1);
       pkts[q].push_back(pk);
       for (int c = 0; c < pk.cells; c++) begin
         cell_data[q].push_back(random_beat());
@@ -439,8 +442,10 @@ module tb_refill;
     enq_evt_q.delete();
     enq_evt_h.delete();
     freed_blocks.delete();
-    rresp_pulses   = 0;
+    rresp_pulses = 0;
     rresp_expected = 0;
+    cls_events = 0;
+    cls_events_exp = 0;
   endfunction
 
   // checks per cycle
@@ -738,6 +743,7 @@ module tb_refill;
         int k;
         k = int'(rfe.iclass);
         cls_acc[q][k] = cls_acc[q].exists(k) ? cls_acc[q][k] + int'(rfe.landed) : int'(rfe.landed);
+        cls_events++;
       end
       RFE_COMMIT: begin
         burst_exp_t be;
@@ -766,6 +772,7 @@ module tb_refill;
         foreach (be.by_class[k]) begin
           cls_exp[q][k] = cls_exp[q].exists(k) ? cls_exp[q][k] + be.by_class[k] : be.by_class[k];
         end
+        cls_events_exp += be.by_class.size();
         burst_cnt[q]++;
         infl_q[q] -= be.r;
         if (landed_total == 0) begin
@@ -1043,6 +1050,11 @@ module tb_refill;
         end
       end
     end
+    // one class release per class present in a committed burst
+    if (cls_events != cls_events_exp) begin
+      fail($sformatf(
+           "%0d class releases, %0d classes in the committed bursts", cls_events, cls_events_exp));
+    end
     if (cell_state.size() != 0) begin
       fail($sformatf("%0d cells never freed", cell_state.size()));
     end
@@ -1099,6 +1111,7 @@ module tb_refill;
     start_cycle = 1 << 30;
     abandon_q = 0;
     beat_pct = 75;
+    classes = 48;
     grant_pct = 70;
     pool_size = 17'd4000;
   endfunction
@@ -1139,6 +1152,7 @@ module tb_refill;
         lat_max = 8;
       end
       "ooo_random": begin
+        classes = 3;
         nq = 8;
         pkts_per_q = 40;
         cells_max = 40;

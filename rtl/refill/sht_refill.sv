@@ -101,38 +101,21 @@ module sht_refill
   } abandon_state_e;
 
   // tag table
-  logic [NT-1:0] busy_r;
-  qid_t tag_qid_r[NT];
-  logic [BURST_W-1:0] tag_burst_r[NT];
-  dram_blk_t tag_blk_r[NT];
-  rd_tag_t tag_hdr_r[NT];
-  rd_tag_t next_tag_r[NT];
-  logic [NT-1:0] next_valid_r;
-  logic [NT-1:0] is_head_r;
-  logic [4:0] beats_left_r[NT];
-  logic [DRAM_BURST_BEATS-1:0] landed_r[NT];
-  logic [NT-1:0] hdr_ok_r;
-  logic [NT-1:0] flushed_r;
-  logic [NT-1:0] committed_r;
-  logic [NT-1:0] commit_ready;
-  logic [NT-1:0] release_flushed;
-  logic [NT-1:0] walk_mask;
+  qid_t tag_qid[NT];
+  logic [BURST_W-1:0] tag_burst[NT];
+  dram_blk_t tag_blk[NT];
+  logic [NT-1:0] tag_flushed;
   logic tag_free;
   rd_tag_t tag_pick;
   logic pick_valid;
   rd_tag_t pick_tag;
+  qid_t pick_qid;
+  logic [BURST_W-1:0] pick_burst;
+  rd_tag_t pick_hdr;
   logic walk_any;
   rd_tag_t walk_tag;
   logic [BEAT_W-1:0] walk_beat;
-  logic pick_valid_r;
-  rd_tag_t pick_tag_r;
-  qid_t pick_qid_r;
-  logic [BURST_W-1:0] pick_burst_r;
-  rd_tag_t pick_hdr_r;
-  logic walk_any_r;
-  rd_tag_t walk_tag_r;
-  rd_tag_t walk_cur_r;
-  logic [DRAM_BURST_BEATS-1:0] walk_bits_r;
+  logic walk_more;
 
   // unit links
   logic issue_valid;
@@ -267,10 +250,10 @@ module sht_refill
       .i_dram_base        (i_glb_cfg.dram_base),
       .i_issue_valid      (issue_valid),
       .i_issue            (issue),
-      .i_tag_burst        (tag_burst_r),
-      .i_tag_blk          (tag_blk_r),
-      .i_tag_qid          (tag_qid_r),
-      .i_tag_flushed      (flushed_r),
+      .i_tag_burst        (tag_burst),
+      .i_tag_blk          (tag_blk),
+      .i_tag_qid          (tag_qid),
+      .i_tag_flushed      (tag_flushed),
       .o_ar_valid         (o_ar_valid),
       .i_ar_ready         (i_ar_ready),
       .o_ar_id            (o_ar_id),
@@ -315,17 +298,17 @@ module sht_refill
   sht_refill_commit u_commit (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_pick_valid     (pick_valid_r),
-      .i_pick_tag       (pick_tag_r),
+      .i_pick_valid     (pick_valid),
+      .i_pick_tag       (pick_tag),
       .i_hold           (lock),
       .o_idle           (commit_idle),
       .o_end            (commit_end),
       .o_end_tag        (commit_end_tag),
       .o_tag            (commit_tag),
-      .i_pick_qid       (pick_qid_r),
-      .i_pick_burst     (pick_burst_r),
-      .i_pick_hdr       (pick_hdr_r),
-      .i_tag_blk        (tag_blk_r),
+      .i_pick_qid       (pick_qid),
+      .i_pick_burst     (pick_burst),
+      .i_pick_hdr       (pick_hdr),
+      .i_tag_blk        (tag_blk),
       .o_hdr_rd_valid   (hdr_rd_valid),
       .o_hdr_rd_tag     (hdr_rd_tag),
       .i_hdr_rdata      (hdr_rdata),
@@ -360,163 +343,47 @@ module sht_refill
       .o_ab_state       (ab_state)
   );
 
-  // free tags, lowest first
-  always_comb begin
-    tag_free = !(&busy_r);
-    tag_pick = '0;
-    for (int t = NT - 1; t >= 0; t--) begin
-      if (!busy_r[t]) begin
-        tag_pick = rd_tag_t'(t);
-      end
-    end
-  end
-
-  // a burst commits when it heads its queue and every beat has landed
-  always_comb begin
-    for (int t = 0; t < NT; t++) begin
-      commit_ready[t] = busy_r[t] && is_head_r[t] && !flushed_r[t] && !committed_r[t]
-          && !(!commit_idle && commit_tag == rd_tag_t'(t))
-          && (beats_left_r[t] == '0) && !retry_pend[t] && ((tag_burst_r[t] != '0) || hdr_ok_r[t]);
-      release_flushed[t] = busy_r[t] && flushed_r[t] && (beats_left_r[t] == '0) && !retry_pend[t]
-          && (committed_r[t] || (landed_r[t] == '0));
-      walk_mask[t] = busy_r[t] && flushed_r[t] && !committed_r[t] && (landed_r[t] != '0);
-    end
-    pick_valid = |commit_ready;
-    pick_tag   = '0;
-    walk_any   = |walk_mask;
-    walk_tag   = '0;
-    for (int t = NT - 1; t >= 0; t--) begin
-      if (commit_ready[t]) begin
-        pick_tag = rd_tag_t'(t);
-      end
-      if (walk_mask[t]) begin
-        walk_tag = rd_tag_t'(t);
-      end
-    end
-    walk_beat = '0;
-    for (int b = DRAM_BURST_BEATS - 1; b >= 0; b--) begin
-      if (walk_bits_r[b]) begin
-        walk_beat = BEAT_W'(b);
-      end
-    end
-  end
-
-  // the picks are a cycle old; the burst in work is masked above, so a stale pick is still ready
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pick_valid_r <= 1'b0;
-      walk_any_r   <= 1'b0;
-    end else begin
-      pick_valid_r <= pick_valid;
-      walk_any_r   <= walk_any;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pick_tag_r   <= pick_tag;
-    pick_qid_r   <= tag_qid_r[pick_tag];
-    pick_burst_r <= tag_burst_r[pick_tag];
-    pick_hdr_r   <= tag_hdr_r[pick_tag];
-    walk_tag_r   <= walk_tag;
-    if (astate_r == A_LAND_PICK) begin
-      walk_cur_r  <= walk_tag_r;
-      walk_bits_r <= landed_r[walk_tag_r];
-    end else if (astate_r == A_LAND_RD) begin
-      walk_bits_r[walk_beat] <= 1'b0;
-    end
-  end
-
-  // tag table updates
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r <= '0;
-      next_valid_r <= '0;
-      is_head_r <= '0;
-      hdr_ok_r <= '0;
-      flushed_r <= '0;
-      committed_r <= '0;
-      for (int t = 0; t < NT; t++) begin
-        beats_left_r[t] <= '0;
-        landed_r[t] <= '0;
-      end
-    end else begin
-      for (int t = 0; t < NT; t++) begin
-        logic [4:0] beats;
-        beats = beats_left_r[t];
-        if (retry && retry_tag == rd_tag_t'(t)) begin
-          beats = beats + 5'(DRAM_BURST_BEATS);
-        end
-        if (pop_done && pop_done_tag == rd_tag_t'(t)) begin
-          beats = beats - 1'b1;
-        end
-        if (cell_done && landed_tag == rd_tag_t'(t)) begin
-          beats = beats - 1'b1;
-        end
-        beats_left_r[t] <= beats;
-        if (release_flushed[t]) begin
-          busy_r[t] <= 1'b0;
-        end
-        if (astate_r == A_FLUSH && busy_r[t] && tag_qid_r[t] == ab_qid) begin
-          flushed_r[t] <= 1'b1;
-          is_head_r[t] <= 1'b0;
-        end
-      end
-      if (hdr_ok) begin
-        hdr_ok_r[pop_done_tag] <= 1'b1;
-      end
-      if (landed) begin
-        landed_r[landed_tag][landed_beat] <= 1'b1;
-      end
-      if (astate_r == A_LAND_RD) begin
-        landed_r[walk_cur_r][walk_beat] <= 1'b0;
-      end
-      // a successor already issued heads its queue at once; one issued later is handed the
-      // head when the issue side applies the commit
-      if (commit_end) begin
-        committed_r[commit_end_tag] <= 1'b1;
-        if (next_valid_r[commit_end_tag]) begin
-          is_head_r[next_tag_r[commit_end_tag]] <= 1'b1;
-        end
-      end
-      if (done_applied) begin
-        is_head_r[done_applied_data.tag] <= 1'b0;
-        if (next_valid_r[done_applied_data.tag]) begin
-          is_head_r[next_tag_r[done_applied_data.tag]] <= 1'b1;
-        end
-        if (done_applied_data.burst != '0) begin
-          busy_r[done_applied_data.tag] <= 1'b0;
-        end
-        if (done_applied_data.burst == 2'd3) begin
-          busy_r[tag_hdr_r[done_applied_data.tag]] <= 1'b0;
-        end
-      end
-      if (issue_valid) begin
-        busy_r[issue.tag] <= 1'b1;
-        beats_left_r[issue.tag] <= 5'(DRAM_BURST_BEATS);
-        landed_r[issue.tag] <= '0;
-        hdr_ok_r[issue.tag] <= 1'b0;
-        flushed_r[issue.tag] <= 1'b0;
-        committed_r[issue.tag] <= 1'b0;
-        is_head_r[issue.tag] <= issue.head;
-        next_valid_r[issue.tag] <= 1'b0;
-        if (!issue.head) begin
-          next_valid_r[issue.prev_tag] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue_valid) begin
-      tag_qid_r[issue.tag]   <= issue.qid;
-      tag_burst_r[issue.tag] <= issue.burst;
-      tag_blk_r[issue.tag]   <= issue.blk;
-      tag_hdr_r[issue.tag]   <= issue.hdr_tag;
-      if (!issue.head) begin
-        next_tag_r[issue.prev_tag] <= issue.tag;
-      end
-    end
-  end
+  sht_refill_tags u_tags (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_issue_valid   (issue_valid),
+      .i_issue         (issue),
+      .i_commit_idle   (commit_idle),
+      .i_commit_tag    (commit_tag),
+      .i_commit_end    (commit_end),
+      .i_commit_end_tag(commit_end_tag),
+      .i_done_valid    (done_applied),
+      .i_done          (done_applied_data),
+      .i_retry         (retry),
+      .i_retry_tag     (retry_tag),
+      .i_retry_pend    (retry_pend),
+      .i_pop_done      (pop_done),
+      .i_pop_done_tag  (pop_done_tag),
+      .i_hdr_ok        (hdr_ok),
+      .i_cell_done     (cell_done),
+      .i_landed        (landed),
+      .i_landed_tag    (landed_tag),
+      .i_landed_beat   (landed_beat),
+      .i_flush         (astate_r == A_FLUSH),
+      .i_flush_qid     (ab_qid),
+      .i_walk_load     (astate_r == A_LAND_PICK),
+      .i_walk_clear    (astate_r == A_LAND_RD),
+      .o_walk_any      (walk_any),
+      .o_walk_tag      (walk_tag),
+      .o_walk_beat     (walk_beat),
+      .o_walk_more     (walk_more),
+      .o_tag_qid       (tag_qid),
+      .o_tag_burst     (tag_burst),
+      .o_tag_blk       (tag_blk),
+      .o_tag_flushed   (tag_flushed),
+      .o_tag_free      (tag_free),
+      .o_tag_pick      (tag_pick),
+      .o_pick_valid    (pick_valid),
+      .o_pick_tag      (pick_tag),
+      .o_pick_qid      (pick_qid),
+      .o_pick_burst    (pick_burst),
+      .o_pick_hdr      (pick_hdr)
+  );
 
   // abandon: wait for quiet, flush the tags, free every refill cell of the queue, report
   sht_fifo #(
@@ -553,7 +420,7 @@ module sht_refill
   assign ab_commit_rd = (astate_r == A_FLUSH);
   assign ab_pop = (astate_r == A_EVT) && ab_evt_valid && i_rfe_ready && !rsv_valid;
   assign landed_rd_valid = (astate_r == A_LAND_RD) || commit_landed_rd_valid;
-  assign landed_rd_addr = (astate_r == A_LAND_RD) ? {walk_cur_r, walk_beat} : commit_landed_rd_addr;
+  assign landed_rd_addr = (astate_r == A_LAND_RD) ? {walk_tag, walk_beat} : commit_landed_rd_addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -580,7 +447,7 @@ module sht_refill
         A_FLUSH:   astate_r <= A_STATE;
         A_STATE:   astate_r <= A_LAND_PICK;
         A_LAND_PICK: begin
-          if (walk_any_r) begin
+          if (walk_any) begin
             astate_r <= A_LAND_RD;
           end else if (ab_cs_r.open && ab_cs_r.prev_valid) begin
             astate_r <= A_CHAIN_C0;
@@ -591,7 +458,7 @@ module sht_refill
         A_LAND_RD: astate_r <= A_LAND_FREE;
         A_LAND_FREE: begin
           if (i_rff_ready) begin
-            astate_r <= (walk_bits_r != '0) ? A_LAND_RD : A_LAND_PICK;
+            astate_r <= walk_more ? A_LAND_RD : A_LAND_PICK;
           end
         end
         A_CHAIN_C0: begin
@@ -736,12 +603,6 @@ module sht_refill
   a_abandon_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abandon_valid |-> !ab_full)
   else $error("sht_refill: abandon lost");
-  a_issue_free_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid |-> !busy_r[issue.tag])
-  else $error("sht_refill: issue on busy tag %0d", issue.tag);
-  a_beats_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop_done || cell_done) |-> (beats_left_r[pop_done ? pop_done_tag : landed_tag] != '0))
-  else $error("sht_refill: beat on a tag that expects none");
   a_rff_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rff_next_valid |-> rff_out_r != '0);
   a_rfe_hold :

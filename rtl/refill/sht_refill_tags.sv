@@ -1,0 +1,281 @@
+module sht_refill_tags
+  import sht_pkg::*;
+  import sht_refill_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // bursts issued and committed
+    input  logic                          i_issue_valid,
+    input  issue_t                        i_issue,
+    input  logic                          i_commit_idle,
+    input  rd_tag_t                       i_commit_tag,
+    input  logic                          i_commit_end,
+    input  rd_tag_t                       i_commit_end_tag,
+    // the tag and burst of a commit applied on the issue side
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                          i_done_valid,
+    input  done_t                         i_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // landing
+    input  logic                          i_retry,
+    input  rd_tag_t                       i_retry_tag,
+    input  logic      [MAX_READ_TAGS-1:0] i_retry_pend,
+    input  logic                          i_pop_done,
+    input  rd_tag_t                       i_pop_done_tag,
+    input  logic                          i_hdr_ok,
+    input  logic                          i_cell_done,
+    input  logic                          i_landed,
+    input  rd_tag_t                       i_landed_tag,
+    input  logic      [       BEAT_W-1:0] i_landed_beat,
+    // abandon: flush the tags of a queue, then walk their landed cells
+    input  logic                          i_flush,
+    input  qid_t                          i_flush_qid,
+    input  logic                          i_walk_load,
+    input  logic                          i_walk_clear,
+    output logic                          o_walk_any,
+    output rd_tag_t                       o_walk_tag,
+    output logic      [       BEAT_W-1:0] o_walk_beat,
+    output logic                          o_walk_more,
+    // table
+    output qid_t                          o_tag_qid       [MAX_READ_TAGS],
+    output logic      [      BURST_W-1:0] o_tag_burst     [MAX_READ_TAGS],
+    output dram_blk_t                     o_tag_blk       [MAX_READ_TAGS],
+    output logic      [MAX_READ_TAGS-1:0] o_tag_flushed,
+    output logic                          o_tag_free,
+    output rd_tag_t                       o_tag_pick,
+    // next burst to commit
+    output logic                          o_pick_valid,
+    output rd_tag_t                       o_pick_tag,
+    output qid_t                          o_pick_qid,
+    output logic      [      BURST_W-1:0] o_pick_burst,
+    output rd_tag_t                       o_pick_hdr
+);
+
+  localparam int unsigned NT = MAX_READ_TAGS;
+
+  logic [NT-1:0] busy_r;
+  qid_t tag_qid_r[NT];
+  logic [BURST_W-1:0] tag_burst_r[NT];
+  dram_blk_t tag_blk_r[NT];
+  rd_tag_t tag_hdr_r[NT];
+  rd_tag_t next_tag_r[NT];
+  logic [NT-1:0] next_valid_r;
+  logic [NT-1:0] is_head_r;
+  logic [4:0] beats_left_r[NT];
+  logic [DRAM_BURST_BEATS-1:0] landed_r[NT];
+  logic [NT-1:0] hdr_ok_r;
+  logic [NT-1:0] flushed_r;
+  logic [NT-1:0] committed_r;
+  logic [NT-1:0] commit_ready;
+  logic [NT-1:0] release_flushed;
+  logic [NT-1:0] walk_mask;
+  logic tag_free;
+  rd_tag_t tag_pick;
+  logic pick_valid;
+  rd_tag_t pick_tag;
+  logic walk_any;
+  rd_tag_t walk_tag;
+  logic [BEAT_W-1:0] walk_beat;
+  logic pick_valid_r;
+  rd_tag_t pick_tag_r;
+  qid_t pick_qid_r;
+  logic [BURST_W-1:0] pick_burst_r;
+  rd_tag_t pick_hdr_r;
+  logic walk_any_r;
+  rd_tag_t walk_tag_r;
+  rd_tag_t walk_cur_r;
+  logic [DRAM_BURST_BEATS-1:0] walk_bits_r;
+
+  // free tags, lowest first
+  always_comb begin
+    tag_free = !(&busy_r);
+    tag_pick = '0;
+    for (int t = NT - 1; t >= 0; t--) begin
+      if (!busy_r[t]) begin
+        tag_pick = rd_tag_t'(t);
+      end
+    end
+  end
+
+  // a burst commits when it heads its queue and every beat has landed
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      commit_ready[t] = busy_r[t] && is_head_r[t] && !flushed_r[t] && !committed_r[t]
+          && !(!i_commit_idle && i_commit_tag == rd_tag_t'(t))
+          && (beats_left_r[t] == '0) && !i_retry_pend[t] && ((tag_burst_r[t] != '0) || hdr_ok_r[t]);
+      release_flushed[t] = busy_r[t] && flushed_r[t] && (beats_left_r[t] == '0) && !i_retry_pend[t]
+          && (committed_r[t] || (landed_r[t] == '0));
+      walk_mask[t] = busy_r[t] && flushed_r[t] && !committed_r[t] && (landed_r[t] != '0);
+    end
+    pick_valid = |commit_ready;
+    pick_tag   = '0;
+    walk_any   = |walk_mask;
+    walk_tag   = '0;
+    for (int t = NT - 1; t >= 0; t--) begin
+      if (commit_ready[t]) begin
+        pick_tag = rd_tag_t'(t);
+      end
+      if (walk_mask[t]) begin
+        walk_tag = rd_tag_t'(t);
+      end
+    end
+    walk_beat = '0;
+    for (int b = DRAM_BURST_BEATS - 1; b >= 0; b--) begin
+      if (walk_bits_r[b]) begin
+        walk_beat = BEAT_W'(b);
+      end
+    end
+  end
+
+  // the picks are a cycle old; the burst in work is masked above, so a stale pick is still ready
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      walk_any_r   <= 1'b0;
+    end else begin
+      pick_valid_r <= pick_valid;
+      walk_any_r   <= walk_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_tag_r   <= pick_tag;
+    pick_qid_r   <= tag_qid_r[pick_tag];
+    pick_burst_r <= tag_burst_r[pick_tag];
+    pick_hdr_r   <= tag_hdr_r[pick_tag];
+    walk_tag_r   <= walk_tag;
+    if (i_walk_load) begin
+      walk_cur_r  <= walk_tag_r;
+      walk_bits_r <= landed_r[walk_tag_r];
+    end else if (i_walk_clear) begin
+      walk_bits_r[walk_beat] <= 1'b0;
+    end
+  end
+
+  // tag table updates
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      next_valid_r <= '0;
+      is_head_r <= '0;
+      hdr_ok_r <= '0;
+      flushed_r <= '0;
+      committed_r <= '0;
+      for (int t = 0; t < NT; t++) begin
+        beats_left_r[t] <= '0;
+        landed_r[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < NT; t++) begin
+        logic [4:0] beats;
+        beats = beats_left_r[t];
+        if (i_retry && i_retry_tag == rd_tag_t'(t)) begin
+          beats = beats + 5'(DRAM_BURST_BEATS);
+        end
+        if (i_pop_done && i_pop_done_tag == rd_tag_t'(t)) begin
+          beats = beats - 1'b1;
+        end
+        if (i_cell_done && i_landed_tag == rd_tag_t'(t)) begin
+          beats = beats - 1'b1;
+        end
+        beats_left_r[t] <= beats;
+        if (release_flushed[t]) begin
+          busy_r[t] <= 1'b0;
+        end
+        if (i_flush && busy_r[t] && tag_qid_r[t] == i_flush_qid) begin
+          flushed_r[t] <= 1'b1;
+          is_head_r[t] <= 1'b0;
+        end
+      end
+      if (i_hdr_ok) begin
+        hdr_ok_r[i_pop_done_tag] <= 1'b1;
+      end
+      if (i_landed) begin
+        landed_r[i_landed_tag][i_landed_beat] <= 1'b1;
+      end
+      if (i_walk_clear) begin
+        landed_r[walk_cur_r][walk_beat] <= 1'b0;
+      end
+      // a successor already issued heads its queue at once; one issued later is handed the
+      // head when the issue side applies the commit
+      if (i_commit_end) begin
+        committed_r[i_commit_end_tag] <= 1'b1;
+        if (next_valid_r[i_commit_end_tag]) begin
+          is_head_r[next_tag_r[i_commit_end_tag]] <= 1'b1;
+        end
+      end
+      if (i_done_valid) begin
+        is_head_r[i_done.tag] <= 1'b0;
+        if (next_valid_r[i_done.tag]) begin
+          is_head_r[next_tag_r[i_done.tag]] <= 1'b1;
+        end
+        if (i_done.burst != '0) begin
+          busy_r[i_done.tag] <= 1'b0;
+        end
+        if (i_done.burst == 2'd3) begin
+          busy_r[tag_hdr_r[i_done.tag]] <= 1'b0;
+        end
+      end
+      if (i_issue_valid) begin
+        busy_r[i_issue.tag] <= 1'b1;
+        beats_left_r[i_issue.tag] <= 5'(DRAM_BURST_BEATS);
+        landed_r[i_issue.tag] <= '0;
+        hdr_ok_r[i_issue.tag] <= 1'b0;
+        flushed_r[i_issue.tag] <= 1'b0;
+        committed_r[i_issue.tag] <= 1'b0;
+        is_head_r[i_issue.tag] <= i_issue.head;
+        next_valid_r[i_issue.tag] <= 1'b0;
+        if (!i_issue.head) begin
+          next_valid_r[i_issue.prev_tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_issue_valid) begin
+      tag_qid_r[i_issue.tag]   <= i_issue.qid;
+      tag_burst_r[i_issue.tag] <= i_issue.burst;
+      tag_blk_r[i_issue.tag]   <= i_issue.blk;
+      tag_hdr_r[i_issue.tag]   <= i_issue.hdr_tag;
+      if (!i_issue.head) begin
+        next_tag_r[i_issue.prev_tag] <= i_issue.tag;
+      end
+    end
+  end
+
+  assign o_tag_qid = tag_qid_r;
+  assign o_tag_burst = tag_burst_r;
+  assign o_tag_blk = tag_blk_r;
+  assign o_tag_flushed = flushed_r;
+  assign o_tag_free = tag_free;
+  assign o_tag_pick = tag_pick;
+  assign o_pick_valid = pick_valid_r;
+  assign o_pick_tag = pick_tag_r;
+  assign o_pick_qid = pick_qid_r;
+  assign o_pick_burst = pick_burst_r;
+  assign o_pick_hdr = pick_hdr_r;
+  assign o_walk_any = walk_any_r;
+  assign o_walk_tag = walk_cur_r;
+  assign o_walk_beat = walk_beat;
+  assign o_walk_more = (walk_bits_r != '0);
+
+`ifndef SYNTHESIS
+  a_issue_free_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !busy_r[i_issue.tag])
+  else $error("sht_refill_tags: issue on busy tag %0d", i_issue.tag);
+  a_pop_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop_done |-> (beats_left_r[i_pop_done_tag] != '0))
+  else $error("sht_refill_tags: beat on tag %0d that expects none", i_pop_done_tag);
+  a_cell_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cell_done |-> (beats_left_r[i_landed_tag] != '0))
+  else $error("sht_refill_tags: cell on tag %0d that expects none", i_landed_tag);
+  a_commit_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit_end |-> busy_r[i_commit_end_tag] && is_head_r[i_commit_end_tag])
+  else $error("sht_refill_tags: commit of tag %0d out of order", i_commit_end_tag);
+`endif
+
+endmodule

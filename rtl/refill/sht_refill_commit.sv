@@ -11,7 +11,6 @@ module sht_refill_commit
     output logic                         o_idle,
     output logic                         o_end,
     output rd_tag_t                      o_end_tag,
-    output rd_tag_t                      o_tag,
     input  qid_t                         i_pick_qid,
     input  logic      [     BURST_W-1:0] i_pick_burst,
     input  rd_tag_t                      i_pick_hdr,
@@ -370,7 +369,6 @@ module sht_refill_commit
 
   assign o_end = done_push;
   assign o_end_tag = tag_r;
-  assign o_tag = tag_r;
   assign o_blk_done_valid = free_push;
   assign o_blk_done_qid = qid_r;
   assign o_open = open_r;

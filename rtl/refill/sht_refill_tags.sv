@@ -7,8 +7,8 @@ module sht_refill_tags
     // bursts issued and committed
     input  logic                          i_issue_valid,
     input  issue_t                        i_issue,
-    input  logic                          i_commit_idle,
-    input  rd_tag_t                       i_commit_tag,
+    input  logic                          i_commit_start,
+    input  rd_tag_t                       i_commit_start_tag,
     input  logic                          i_commit_end,
     input  rd_tag_t                       i_commit_end_tag,
     // the tag and burst of a commit applied on the issue side
@@ -37,9 +37,9 @@ module sht_refill_tags
     output logic      [       BEAT_W-1:0] o_walk_beat,
     output logic                          o_walk_more,
     // table
-    output qid_t                          o_tag_qid       [MAX_READ_TAGS],
-    output logic      [      BURST_W-1:0] o_tag_burst     [MAX_READ_TAGS],
-    output dram_blk_t                     o_tag_blk       [MAX_READ_TAGS],
+    output qid_t                          o_tag_qid         [MAX_READ_TAGS],
+    output logic      [      BURST_W-1:0] o_tag_burst       [MAX_READ_TAGS],
+    output dram_blk_t                     o_tag_blk         [MAX_READ_TAGS],
     output logic      [MAX_READ_TAGS-1:0] o_tag_flushed,
     output logic                          o_tag_free,
     output rd_tag_t                       o_tag_pick,
@@ -101,7 +101,6 @@ module sht_refill_tags
   always_comb begin
     for (int t = 0; t < NT; t++) begin
       commit_ready[t] = busy_r[t] && is_head_r[t] && !flushed_r[t] && !committed_r[t]
-          && !(!i_commit_idle && i_commit_tag == rd_tag_t'(t))
           && (beats_left_r[t] == '0) && !i_retry_pend[t] && ((tag_burst_r[t] != '0) || hdr_ok_r[t]);
       release_flushed[t] = busy_r[t] && flushed_r[t] && (beats_left_r[t] == '0) && !i_retry_pend[t]
           && (committed_r[t] || (landed_r[t] == '0));
@@ -127,7 +126,8 @@ module sht_refill_tags
     end
   end
 
-  // the picks are a cycle old; the burst in work is masked above, so a stale pick is still ready
+  // the picks are a cycle old; a burst is marked when its commit starts, and the engine takes
+  // no new pick in the cycle after a start, so a stale pick is never taken twice
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
@@ -198,8 +198,10 @@ module sht_refill_tags
       end
       // a successor already issued heads its queue at once; one issued later is handed the
       // head when the issue side applies the commit
+      if (i_commit_start) begin
+        committed_r[i_commit_start_tag] <= 1'b1;
+      end
       if (i_commit_end) begin
-        committed_r[i_commit_end_tag] <= 1'b1;
         if (next_valid_r[i_commit_end_tag]) begin
           is_head_r[next_tag_r[i_commit_end_tag]] <= 1'b1;
         end

@@ -11,9 +11,9 @@ module sht_refill_commit
     output logic                         o_idle,
     output logic                         o_end,
     output rd_tag_t                      o_end_tag,
-    input  qid_t                         i_tag_qid        [MAX_READ_TAGS],
-    input  logic      [     BURST_W-1:0] i_tag_burst      [MAX_READ_TAGS],
-    input  rd_tag_t                      i_tag_hdr        [MAX_READ_TAGS],
+    input  qid_t                         i_pick_qid,
+    input  logic      [     BURST_W-1:0] i_pick_burst,
+    input  rd_tag_t                      i_pick_hdr,
     input  dram_blk_t                    i_tag_blk        [MAX_READ_TAGS],
     // stores
     output logic                         o_hdr_rd_valid,
@@ -58,11 +58,11 @@ module sht_refill_commit
     C_IDLE,
     C_LOAD,
     C_SLOT,
-    C_CLASS,
     C_END
   } commit_state_e;
 
   commit_state_e state_r;
+  logic cs_bypass_r;
   rd_tag_t tag_r;
   qid_t qid_r;
   logic [BURST_W-1:0] burst_r;
@@ -78,9 +78,9 @@ module sht_refill_commit
   logic [3:0] freed_cnt_r;
   logic [3:0] pkts_r;
   logic eop_seen_r;
-  logic run_valid_r;
-  iclass_t run_class_r;
-  logic [3:0] run_cnt_r;
+  logic [DRAM_BURST_BEATS-1:0] class_same;
+  logic class_later;
+  logic [3:0] class_cells;
   logic [NUM_QUEUES-1:0] open_r;
 
   logic [HDR_W+SLOT_ENTRY_W*DRAM_BURST_BEATS-1:0] hdr_ext;
@@ -111,6 +111,13 @@ module sht_refill_commit
   logic rff_push;
   logic rff_full;
   logic rfe_push;
+  logic cls_push;
+  logic cls_full;
+  logic cls_empty;
+  logic cls_pop;
+  rf_evt_t cls_head;
+  logic rfe_pop;
+  rf_evt_t rfe_head;
   logic rfe_full;
   rf_evt_t rfe_data;
   logic done_push;
@@ -132,8 +139,10 @@ module sht_refill_commit
   logic free_empty;
 
   assign o_idle = (state_r == C_IDLE) && !init_r;
-  assign o_hdr_rd_valid = (state_r == C_IDLE) && i_pick_valid && !i_hold && !init_r;
-  assign o_hdr_rd_tag = i_tag_hdr[i_pick_tag];
+  // the next burst starts in the last cycle of this one, never the burst being closed
+  assign o_hdr_rd_valid = i_pick_valid && !i_hold && !init_r && ((state_r == C_IDLE)
+      || ((state_r == C_END) && end_room && (i_pick_tag != tag_r)));
+  assign o_hdr_rd_tag = i_pick_hdr;
 
   sht_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
@@ -141,7 +150,7 @@ module sht_refill_commit
   ) u_cstate_ram (
       .i_clk  (i_clk),
       .i_re   (o_hdr_rd_valid || i_ab_valid),
-      .i_raddr(i_ab_valid ? i_ab_qid : i_tag_qid[i_pick_tag]),
+      .i_raddr(i_ab_valid ? i_ab_qid : i_pick_qid),
       .o_rdata(cs_rdata),
       .i_we   (cs_we),
       .i_waddr(cs_waddr),
@@ -217,15 +226,29 @@ module sht_refill_commit
     rfa_data.desc.class_last = 1'b0;
   end
 
-  assign stall = lnk_full || rfa_full || rff_full || rfe_full;
+  assign stall   = lnk_full || rfa_full || rff_full || cls_full;
   assign slot_go = (state_r == C_SLOT) && !stall;
-  assign class_push = slot_go && slot_valid && run_valid_r && (run_class_r != entry_iclass);
+  // one release per class of the burst, sent at its last slot with the cells of all its slots
+  always_comb begin
+    class_later = 1'b0;
+    class_cells = '0;
+    for (int b = 0; b < DRAM_BURST_BEATS; b++) begin
+      class_same[b] = ((burst_r != '0) || (b != 0)) && ({burst_r, BEAT_W'(b)} <= count_r)
+          && (entries_r[b*SLOT_ENTRY_W+9+:ICLASS_W] == entry_iclass);
+      class_cells = class_cells + 4'(class_same[b]);
+      if (class_same[b] && (BEAT_W'(b) > beat_r)) begin
+        class_later = 1'b1;
+      end
+    end
+  end
+
+  assign class_push = slot_go && slot_valid && !class_later;
   assign class_evt = '{
           kind: RFE_CLASS,
           qid: qid_r,
-          iclass: run_class_r,
+          iclass: entry_iclass,
           cells: '0,
-          landed: burst_cells_t'(run_cnt_r),
+          landed: burst_cells_t'(class_cells),
           pkts: '0,
           loan: 1'b0,
           big: '0
@@ -235,30 +258,25 @@ module sht_refill_commit
   assign rfa_push = slot_go && slot_valid && entry_eop;
   assign rff_push = slot_go && !slot_valid;
 
-  assign end_room = !rfe_full && !done_full && !free_full;
+  assign end_room = !cls_full && !rfe_full && !done_full && !free_full;
   assign done_push = (state_r == C_END) && end_room;
   assign free_push = done_push && (burst_r == 2'd3);
 
+  // class releases queue apart from the commit events
+  assign cls_push = class_push;
+  assign rfe_push = done_push;
+
   always_comb begin
-    rfe_push = 1'b0;
-    rfe_data = class_evt;
-    if (class_push) begin
-      rfe_push = 1'b1;
-    end else if (state_r == C_CLASS && !rfe_full && run_valid_r) begin
-      rfe_push = 1'b1;
-    end else if (done_push) begin
-      rfe_push = 1'b1;
-      rfe_data = '{
-          kind: RFE_COMMIT,
-          qid: qid_r,
-          iclass: '0,
-          cells: burst_cells_t'(freed_cnt_r),
-          landed: burst_cells_t'(landed_cnt_r),
-          pkts: burst_cells_t'(pkts_r),
-          loan: 1'b0,
-          big: '0
-      };
-    end
+    rfe_data = '{
+        kind: RFE_COMMIT,
+        qid: qid_r,
+        iclass: '0,
+        cells: burst_cells_t'(freed_cnt_r),
+        landed: burst_cells_t'(landed_cnt_r),
+        pkts: burst_cells_t'(pkts_r),
+        loan: 1'b0,
+        big: '0
+    };
   end
 
   // the open packet of the queue is written back at the end of the burst or cleared on abandon
@@ -291,17 +309,12 @@ module sht_refill_commit
         C_LOAD:  state_r <= C_SLOT;
         C_SLOT: begin
           if (slot_go && beat_r == '1) begin
-            state_r <= C_CLASS;
-          end
-        end
-        C_CLASS: begin
-          if (!run_valid_r || !rfe_full) begin
             state_r <= C_END;
           end
         end
         C_END: begin
           if (end_room) begin
-            state_r <= C_IDLE;
+            state_r <= o_hdr_rd_valid ? C_LOAD : C_IDLE;
           end
         end
         default: state_r <= C_IDLE;
@@ -317,23 +330,22 @@ module sht_refill_commit
 
   always_ff @(posedge i_clk) begin
     if (o_hdr_rd_valid) begin
-      tag_r   <= i_pick_tag;
-      qid_r   <= i_tag_qid[i_pick_tag];
-      burst_r <= i_tag_burst[i_pick_tag];
+      cs_bypass_r <= (state_r == C_END) && (i_pick_qid == qid_r);
+      tag_r <= i_pick_tag;
+      qid_r <= i_pick_qid;
+      burst_r <= i_pick_burst;
     end
     if (state_r == C_LOAD) begin
       count_r <= i_hdr_rdata[4:0];
       ahead_valid_r <= i_hdr_rdata[5] && (burst_r == '0);
       ahead_blk_r <= i_hdr_rdata[25:6];
       entries_r <= hdr_ext[17+SLOT_ENTRY_W*DRAM_BURST_BEATS*burst_r+:BURST_ENTRIES_W];
-      cs_r <= cs_rdata;
+      cs_r <= cs_bypass_r ? cs_r : cs_rdata;
       beat_r <= (burst_r == '0) ? BEAT_W'(1) : '0;
       landed_cnt_r <= '0;
       freed_cnt_r <= '0;
       pkts_r <= '0;
       eop_seen_r <= 1'b0;
-      run_valid_r <= 1'b0;
-      run_cnt_r <= '0;
     end
     if (slot_go) begin
       beat_r <= beat_r + 1'b1;
@@ -344,9 +356,6 @@ module sht_refill_commit
           pkts_r <= pkts_r + 1'b1;
           eop_seen_r <= 1'b1;
         end
-        run_valid_r <= 1'b1;
-        run_class_r <= entry_iclass;
-        run_cnt_r   <= class_push || !run_valid_r ? 4'd1 : run_cnt_r + 1'b1;
       end else begin
         freed_cnt_r <= freed_cnt_r + 1'b1;
       end
@@ -412,14 +421,29 @@ module sht_refill_commit
   sht_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH($bits(rf_evt_t))
+  ) u_cls_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (cls_push),
+      .i_data (class_evt),
+      .o_full (cls_full),
+      .i_pop  (cls_pop),
+      .o_data (cls_head),
+      .o_empty(cls_empty),
+      .o_count()
+  );
+
+  sht_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(rf_evt_t))
   ) u_rfe_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (rfe_push),
       .i_data (rfe_data),
       .o_full (rfe_full),
-      .i_pop  (o_rfe_valid && i_rfe_ready),
-      .o_data (o_rfe),
+      .i_pop  (rfe_pop),
+      .o_data (rfe_head),
       .o_empty(rfe_empty),
       .o_count()
   );
@@ -465,14 +489,17 @@ module sht_refill_commit
       .o_count()
   );
 
-  assign o_lnk_valid  = !lnk_empty;
+  assign o_lnk_valid = !lnk_empty;
   // an append waits for the links of its packet, which were queued before it
-  assign o_rfa_valid  = !rfa_empty && lnk_empty;
-  assign o_rff_valid  = !rff_empty;
-  assign o_rfe_valid  = !rfe_empty;
+  assign o_rfa_valid = !rfa_empty && lnk_empty;
+  assign o_rff_valid = !rff_empty;
+  assign o_rfe_valid = !cls_empty || !rfe_empty;
+  assign o_rfe = cls_empty ? rfe_head : cls_head;
+  assign cls_pop = !cls_empty && i_rfe_ready;
+  assign rfe_pop = cls_empty && !rfe_empty && i_rfe_ready;
   assign o_done_valid = !done_empty;
   assign o_free_valid = !free_empty;
-  assign o_lnk_empty  = lnk_empty && rfa_empty && rff_empty && rfe_empty && done_empty;
+  assign o_lnk_empty = lnk_empty && rfa_empty && rff_empty && cls_empty && rfe_empty && done_empty;
 
 `ifndef SYNTHESIS
   a_ab_idle :
@@ -481,8 +508,8 @@ module sht_refill_commit
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == C_SLOT |-> count_r != '0)
   else $error("sht_refill_commit: block header with COUNT 0");
-  a_rfe_one_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(class_push && done_push));
+  a_class_in_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) class_push |-> class_cells != '0);
 `endif
 
 endmodule

@@ -9,12 +9,20 @@ module sht_refill_queue
     // active per-queue configuration
     output logic                        o_qcfg_rd_valid,
     output qid_t                        o_qcfg_rd_qid,
+    // only REFILL_TARGET is read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qcfg_t                       i_qcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     // queue manager events
     input  logic                        i_evt_enq_valid,
+    // only the queue and the cells in H are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qm_evt_t                     i_evt_enq,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        i_evt_deq_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qm_evt_t                     i_evt_deq,
+    /* verilator lint_on UNUSEDSIGNAL */
     // spill engine
     input  logic                        i_seg_start_valid,
     input  seg_start_t                  i_seg_start,
@@ -48,6 +56,7 @@ module sht_refill_queue
     input  logic       [NUM_QUEUES-1:0] i_open,
     // abandon: state cleared, cells in flight returned
     input  logic                        i_lock,
+    input  logic       [NUM_QUEUES-1:0] i_abandon_pend,
     input  logic                        i_abandon_valid,
     input  qid_t                        i_abandon_qid,
     output logic                        o_abandon_ack,
@@ -57,7 +66,7 @@ module sht_refill_queue
 );
 
   localparam int unsigned EVT_FIFO_DEPTH = 4;
-  localparam int unsigned SEG_W = $bits(seg_start_t);
+  localparam int unsigned SEG_W = $bits(seg_start_t) + 1;
 
   typedef enum logic [2:0] {
     G_IDLE,
@@ -70,13 +79,18 @@ module sht_refill_queue
 
   // input queues for the valid-only events
   logic seg_empty;
-  logic seg_full;
   seg_start_t seg_head;
+  logic seg_after_abandon;
+  logic seg_in_after;
   logic seg_pop;
   logic written_empty;
-  logic written_full;
   qid_t written_head;
   logic written_pop;
+  // these events come far apart, so only assertions read the full flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seg_full;
+  logic written_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // stage 0
   logic op_valid;
@@ -87,7 +101,7 @@ module sht_refill_queue
   logic s1_valid_r;
   qop_e s1_kind_r;
   qid_t s1_qid_r;
-  seg_start_t s1_seg_r;
+  dram_blk_t [BLK_AHEAD-1:0] s1_blocks_r;
   done_t s1_done_r;
   rd_tag_t s1_tag_r;
   logic s1_loan_r;
@@ -103,9 +117,11 @@ module sht_refill_queue
   cell_cnt_t h_deq_rdata;
   logic [NUM_QUEUES-1:0] deq_newer_r;
   logic enq_r;
-  qm_evt_t enq_evt_r;
+  qid_t enq_qid_r;
+  cell_cnt_t enq_cells_r;
   logic deq_r;
-  qm_evt_t deq_evt_r;
+  qid_t deq_qid_r;
+  cell_cnt_t deq_cells_r;
   cell_cnt_t h_cells;
 
   // issue decision
@@ -141,6 +157,9 @@ module sht_refill_queue
   logic result_valid_r;
   logic result_used_r;
 
+  // a start that follows an abandon of its queue waits until no abandon is left
+  assign seg_in_after = i_abandon_pend[i_seg_start.qid];
+
   // valid-only inputs
   sht_fifo #(
       .DEPTH(EVT_FIFO_DEPTH),
@@ -149,10 +168,10 @@ module sht_refill_queue
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_seg_start_valid),
-      .i_data (i_seg_start),
+      .i_data ({seg_in_after, i_seg_start}),
       .o_full (seg_full),
       .i_pop  (seg_pop),
-      .o_data (seg_head),
+      .o_data ({seg_after_abandon, seg_head}),
       .o_empty(seg_empty),
       .o_count()
   );
@@ -172,7 +191,8 @@ module sht_refill_queue
       .o_count()
   );
 
-  // one state operation per cycle, abandon first; segment events wait behind an abandon
+  // one state operation per cycle, abandon first; a new segment of a queue waits for its abandon,
+  // and a block written after an abandon only counts into a cleared state
   always_comb begin
     op_valid = 1'b0;
     op_kind = QOP_EVAL;
@@ -188,12 +208,12 @@ module sht_refill_queue
       op_kind = QOP_ABANDON;
       op_qid = i_abandon_qid;
       o_abandon_ack = 1'b1;
-    end else if (!seg_empty && !i_lock) begin
+    end else if (!seg_empty && !(seg_after_abandon && i_lock)) begin
       op_valid = 1'b1;
       op_kind  = QOP_SEG;
       op_qid   = seg_head.qid;
       seg_pop  = 1'b1;
-    end else if (!written_empty && !i_lock) begin
+    end else if (!written_empty) begin
       op_valid = 1'b1;
       op_kind = QOP_WRITTEN;
       op_qid = written_head;
@@ -214,8 +234,9 @@ module sht_refill_queue
     end
   end
 
-  assign o_qcfg_rd_valid = op_valid && (op_kind == QOP_EVAL || op_kind == QOP_ISSUE);
-  assign o_qcfg_rd_qid   = op_qid;
+  // only the grant reads the configuration, and always for its own queue
+  assign o_qcfg_rd_valid = (gstate_r == G_EVAL) || (gstate_r == G_ISSUE);
+  assign o_qcfg_rd_qid   = gqid_r;
 
   sht_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
@@ -290,8 +311,10 @@ module sht_refill_queue
   end
 
   always_ff @(posedge i_clk) begin
-    enq_evt_r <= i_evt_enq;
-    deq_evt_r <= i_evt_deq;
+    enq_qid_r   <= i_evt_enq.qid;
+    enq_cells_r <= i_evt_enq.h_cells;
+    deq_qid_r   <= i_evt_deq.qid;
+    deq_cells_r <= i_evt_deq.h_cells;
   end
 
   always_ff @(posedge i_clk) begin
@@ -304,20 +327,20 @@ module sht_refill_queue
 
   always_ff @(posedge i_clk) begin
     s1_kind_r <= op_kind;
-    s1_qid_r  <= op_qid;
-    s1_seg_r  <= seg_head;
+    s1_qid_r <= op_qid;
+    s1_blocks_r <= seg_head.blocks;
     s1_done_r <= i_done;
-    s1_tag_r  <= i_tag_pick;
+    s1_tag_r <= i_tag_pick;
     s1_loan_r <= gloan_r;
   end
 
   // stage 1: state with the last write-back
   always_comb begin
     cur = (wb_valid_r && wb_qid_r == s1_qid_r) ? wb_data_r : ram_rdata;
-    if (enq_r && enq_evt_r.qid == s1_qid_r) begin
-      h_cells = enq_evt_r.h_cells;
-    end else if (deq_r && deq_evt_r.qid == s1_qid_r) begin
-      h_cells = deq_evt_r.h_cells;
+    if (enq_r && enq_qid_r == s1_qid_r) begin
+      h_cells = enq_cells_r;
+    end else if (deq_r && deq_qid_r == s1_qid_r) begin
+      h_cells = deq_cells_r;
     end else begin
       h_cells = deq_newer_r[s1_qid_r] ? h_deq_rdata : h_enq_rdata;
     end
@@ -349,7 +372,7 @@ module sht_refill_queue
       case (s1_kind_r)
         QOP_SEG: begin
           nxt.active = 1'b1;
-          nxt.ring = s1_seg_r.blocks;
+          nxt.ring = s1_blocks_r;
           nxt.ring_head = '0;
           nxt.ring_count = 3'(BLK_AHEAD);
           nxt.burst = '0;

@@ -410,8 +410,8 @@ between bursts, and the W beats of a burst are never presented before its AW
 
 Write responses may return in any order across IDs. Read data may return in any
 order across IDs and beats of different IDs may be interleaved. Within one ID
-the AXI order holds. ``o_axi_bready`` is high whenever the block is out of
-reset. ``o_axi_rready`` may be low for a few cycles while landing cells wait
+the AXI order holds. ``o_axi_bready`` is high from ``INIT_DONE`` on while the
+block is out of reset. ``o_axi_rready`` may be low for a few cycles while landing cells wait
 for a bank. Any response other than OKAY is an error (see Errors).
 
 Before ``INIT_DONE``, and whenever no queue is spilling or refilling, the master
@@ -1483,6 +1483,16 @@ burst is at an offset that is a multiple of 512 bytes within the ring. The
 manager starts at reset and again at a commit that changes the region, with the
 counter at 0 and empty caches and ring.
 
+Indices of a ring read in flight count in the head cache, and indices of a ring
+write stay in the tail cache until its response, so an allocation that finds
+only such indices waits for the burst. Blocks taken directly from the tail cache
+are the most recently freed. A ring write is issued once 128 indices of the
+tail cache are not in a write, and never into the slot of a ring read in
+flight. At a restart, bursts in flight finish their handshakes at the old
+addresses. Their responses are ignored, except that an error still counts in
+``BRESP_ERR_CNT`` or ``RRESP_ERR_CNT``, and their indices are not counted in
+``DRAM_LOST_BLOCKS``.
+
 The DRAM pool is empty when the counter, the head cache, the ring and the tail
 cache are all empty. An
 allocation that finds the pool empty sets ``DRAM_POOL_EMPTY``, and the queue
@@ -1499,7 +1509,10 @@ burst costs one burst and a spill block costs four. The arbiter stays on a queue
 while its deficit covers the queue's next operation, serving refill bursts
 before spill blocks. When the deficit does not cover it, the deficit grows by
 the quantum and the arbiter moves on. A queue with no DRAM work has its deficit
-cleared.
+cleared. One grant is outstanding at a time, and the arbiter stays on a queue
+until the unit it granted answers. A grant answered as unused is not charged,
+that unit is not granted again in the same visit, and the arbiter moves on
+unless the queue's other operation is covered.
 
 Protocol rules from the models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1686,6 +1699,9 @@ outcome is as follows.
      - The segment continues and refill keeps reading it in order.
    * - block freed and block allocated in one cycle
      - Both take effect, the order of indices in the caches is free.
+   * - launch and an enqueue-side operation on one queue's H in one cycle
+     - Only the dequeue event is sent to the scheduler, and it describes H
+       after both operations.
 
 Errors
 ------
@@ -1765,7 +1781,8 @@ A segment that is abandoned ends at once, in the following steps.
 
 While ``STATUS.DRAM_LOST`` is set the class DRAM counters DK_k are not
 trusted, and ``COMMIT_DONE`` does not wait on them. In the first cycle in
-which every DQ_q is zero, every DK_k is cleared and ``STATUS.DRAM_LOST`` clears.
+which ``STATUS.DRAM_LOST`` is set and every DQ_q is zero, every DK_k is cleared
+and ``STATUS.DRAM_LOST`` clears. DK_k never falls below zero.
 ``IRQ_STATUS.DRAM_LOST`` stays set until software clears it.
 
 Reset and initialization

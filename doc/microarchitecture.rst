@@ -129,6 +129,9 @@ Admission
 
 A release reads the credit RAM in its first cycle and writes both credit RAMs
 and the flop counters in the next, which gives the release visibility above.
+The credit word also holds DQ_q, so launch releases, refill events and early
+TLAST corrections share its read-modify-write, one per cycle and in that order.
+Copies of the charge and credit RAMs serve the spill engine's occupancy reads.
 
 Cell buffer
 -----------
@@ -186,6 +189,15 @@ The enqueue side bypasses its own last two writes and the dequeue writes of the
 last two cycles, and the dequeue side bypasses the enqueue writes of the last
 two cycles. With three cycles between launches of one queue, the dequeue state
 written in L+2 is in the RAM before the next read.
+
+Each queue keeps H and T in two list slots, and a role bit names the slot that
+is H. A splice into an empty H flips the role bit. Otherwise T's head is linked
+behind H's tail and T is emptied, and T's epoch bit is set opposite to the
+dequeue side's copy so that the dequeue side drops the head it kept for the old
+T. Setting rather than toggling the bit matters, because two splices with no
+dequeue between them would otherwise make a stale head look current again. The
+dequeue side also bypasses its own writes of the two previous cycles, because a
+spill pop may be followed by a launch of its queue one or two cycles later.
 
 Scheduler
 ---------
@@ -276,7 +288,10 @@ latency), so no unit waits for another.
    * - ``mig_cmd`` (``mig_cmd_t``), ready
      - spill, queue manager
      - close, splice (carried out only while ``CLOSING``), abandon (splice from
-       either state); the queue manager answers with an event
+       either state); the queue manager answers with an event. A command or
+       refill append waits in a holding register for the first free
+       enqueue-side cycle, and its event follows it by ``QM_EVT_LAT``, normally
+       three cycles after acceptance
    * - ``dram_room``
      - block manager, queue manager
      - at least four blocks can be allocated, used for start and re-spill
@@ -284,7 +299,9 @@ latency), so no unit waits for another.
      - spill, queue manager
      - peek or pop of the head of T on the dequeue side; the answer
        ``sp_resp`` comes ``QM_LAUNCH_LAT`` cycles later, and a pop also sends
-       its release with ``spill`` set to admission
+       its release with ``spill`` set to admission. Ready is low in a cycle
+       with a launch, for two cycles after a launch or request of the same
+       queue, and while a splice or abandon of that queue waits
    * - ``evt_enq``, ``evt_deq`` with ``h_cells``
      - queue manager, scheduler and refill
      - cells held in H after the operation
@@ -314,12 +331,18 @@ latency), so no unit waits for another.
        issued or a turn taken, so the arbiter charges the deficit only then
    * - ``alloc`` request and answer, ``free``
      - spill and refill, block manager
-     - one allocation outstanding; frees from spill (blocks ahead) and refill
-       (committed blocks)
+     - one allocation outstanding, answered two cycles after the request (four
+       when a tail row is read back); frees from spill (blocks ahead) and
+       refill (committed blocks)
+   * - ``occ_rd``
+     - spill, admission
+     - O_q and DQ_q of one queue, two cycles after acceptance, from copies of
+       the counter RAMs without bypass
    * - ``rf_evt`` (``rf_evt_t``), ready
-     - refill and spill, admission
+     - refill, admission
      - reservation (answered the next cycle), commit, class DRAM release,
-       abandon
+       abandon. Ready is low in a cycle with a launch release. The class
+       releases of a burst are sent before its commit
    * - AXI sub-channels
      - spill, refill, block manager, arbiter
      - spill writes with IDs 0 to 31, refill reads with its tag as ID, ring

@@ -337,8 +337,10 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        cycle of the DRAM, with both spill and refill running. The figure is
        printed
    * - spill_25g_no_gap
-     - a 25 Gb/s queue held with 240 packets of 1,000 bytes, most of them in
-       DRAM, is released at 500 ns latency. From the first beat the port's MAC
+     - a 25 Gb/s queue held with 240 packets of 1,000 bytes is released at
+       500 ns latency. While the port is held, ``QSTAT_DRAM`` must show cells
+       in DRAM and ``REFILL_POOL_USED`` may exceed ``REFILL_TARGET`` (96) by at
+       most one burst and one partly landed packet. From the first beat the port's MAC
        receives until the queue's last packet, the MAC is never empty
    * - spill_100g_500ns
      - the same for a 100 Gb/s queue with 400 packets of 1,500 bytes,
@@ -376,16 +378,15 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        slave keeps the old contents of a failed write. One spill write fails:
        the block must never be read, ``BRESP_ERR_CNT`` must count 1,
        ``DRAM_LOST_BLOCKS`` at least 1, ``IRQ_STATUS.BRESP_ERR`` and
-       ``DRAM_LOST`` set, ``STATUS.DRAM_LOST`` seen set and clear after the
-       drain, exactly one segment abandoned and no packet delivered twice
+       ``DRAM_LOST`` set, ``STATUS.DRAM_LOST`` clear after the drain, exactly one segment abandoned and no packet delivered twice
    * - header_read_error
      - three refill bursts with one failed data beat each count 3 in
        ``RRESP_ERR_CNT``, and every packet with a cell in a failed beat leaves
        with ``err`` set. A header beat that fails once is read again, counts
        one burst and loses nothing. A header beat that fails twice abandons
        the segment: ``RRESP_ERR_CNT`` 6 in all, ``RRESP_ERR`` and
-       ``DRAM_LOST`` in ``IRQ_STATUS``, ``STATUS.DRAM_LOST`` seen, a commit
-       completes while it is set, and after the drain priority 5 is made
+       ``DRAM_LOST`` in ``IRQ_STATUS``, a commit completes after the abandon,
+       and after the drain priority 5 is made
        lossless by a commit that must complete
    * - header_read_error_mid_spill
      - the double header failure while the queue keeps spilling at 140 Gb/s,
@@ -408,10 +409,12 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        window). The master must stay idle until spill is enabled again, and
        the next traffic must spill and drain
    * - incast_then_steady
-     - four 25 Gb/s queues at 80 Gb/s for 3,000 cycles, then at 24 Gb/s (96%
-       of their ports), with a 100 Gb/s queue at 50 Gb/s beside them. 200,000
-       cycles after the incast every queue must be ``NORMAL``, DRAM must fall
-       quiet, and no packet may drop
+     - four 25 Gb/s queues at 100 Gb/s for 5,000 cycles, then at 24 Gb/s (96%
+       of their ports), with a 100 Gb/s queue at 50 Gb/s beside them.
+       ``SPILL_EXIT`` is 500 cells, above what a queue holds while its steady
+       traffic loops through DRAM (about 180 cells at 500 ns with a
+       ``REFILL_TARGET`` of 200). 300,000 cycles after the incast every queue
+       must be ``NORMAL``, DRAM must fall quiet, and no packet may drop
 
 Port rules checked in every test
 --------------------------------

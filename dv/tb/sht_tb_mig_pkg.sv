@@ -117,6 +117,17 @@ package sht_tb_mig_pkg;
       lost_blocks_read += value;
     endtask
 
+    task automatic print_queue(int q);
+      bit [31:0] onchip, refill;
+      int state, in_dram;
+      env.apb.read(REG_QSTAT + 20'(16 * q), onchip);
+      env.apb.read(REG_REFILL_POOL_USED, refill);
+      read_state(q, state, in_dram);
+      $display(
+          "cycle %0d queue %0d: state %0d, QSTAT_ONCHIP %0d, QSTAT_DRAM %0d, REFILL_POOL_USED %0d",
+          cycle, q, state, onchip, in_dram, refill);
+    endtask
+
     function void expect_spill(string where);
       tb_check(env.dram.packets_spilled > 0, $sformatf("%s: no packet was written to DRAM", where));
       tb_check(env.dram.blocks_read > 0, $sformatf("%s: no block was read back from DRAM", where));
@@ -266,7 +277,7 @@ package sht_tb_mig_pkg;
       super.new(test_name, environment);
     endfunction
 
-    task automatic drain_without_gap(int port, int q, int packets, int length, real line_gbps);
+    task automatic drain_without_gap(int port, int q, int packets, int length, int refill_target);
       longint first_beat = -1;
       longint last_beat;
       longint gap_cycles = 0;
@@ -274,12 +285,25 @@ package sht_tb_mig_pkg;
       int state;
       int in_dram;
       int sent_seq;
+      bit [31:0] value;
       env.block_port(port);
       for (int i = 0; i < packets; i++) env.send(packet_to(q, length, length));
       sent_seq = int'(env.ledger.next_seq[q]) - 1;
       env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+      env.check_counters("queue held");
+
+      // refill stops at REFILL_TARGET, a burst of 8 over it and one partly landed packet
+      env.apb.read(REG_REFILL_POOL_USED, value);
+      tb_check(value <= refill_target + 7 + 143, $sformatf(
+               "port %0d held: %0d refill cells on chip for queue %0d, REFILL_TARGET is %0d",
+               port,
+               value,
+               q,
+               refill_target
+               ));
       read_state(q, state, in_dram);
-      $display("queue %0d held: state %0d, %0d cells in DRAM", q, state, in_dram);
+      $display("queue %0d held: state %0d, %0d cells in DRAM, %0d blocks written, %0d read back",
+               q, state, in_dram, env.dram.blocks_written, env.dram.blocks_read);
       tb_check(in_dram > 0, $sformatf("queue %0d has no cells in DRAM before the drain", q));
       env.unblock_port(port);
 
@@ -313,7 +337,7 @@ package sht_tb_mig_pkg;
       int queues[$] = '{0};
       dram_latency_from_args(288);
       setup_spill(queues, 64, 32, 96);
-      drain_without_gap(0, 0, 240, 1000, 25.0);
+      drain_without_gap(0, 0, 240, 1000, 96);
       finish_migration();
       expect_spill("25 Gb/s drain");
     endtask
@@ -328,7 +352,7 @@ package sht_tb_mig_pkg;
       int queues[$] = '{256};
       dram_latency_from_args(288);
       setup_spill(queues, 1024, 512, 512);
-      drain_without_gap(4, 256, 400, 1500, 100.0);
+      drain_without_gap(4, 256, 400, 1500, 512);
       finish_migration();
       expect_spill("100 Gb/s drain");
     endtask
@@ -558,6 +582,7 @@ package sht_tb_mig_pkg;
                  cycle - sent_at
                  ));
       end
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
       env.check_counters("trickle to a spilling queue");
       env.firmware.set_spill(0, 1'b1, 16, 8, 24);
       env.firmware.commit();
@@ -617,8 +642,8 @@ package sht_tb_mig_pkg;
         end
         begin
           for (int i = 0; i < 3000 && !lost_seen; i++) begin
-            env.apb.read(REG_STATUS, value);
-            lost_seen = value[2];
+            env.apb.read(REG_IRQ_STATUS, value);
+            lost_seen = value[IRQ_DRAM_LOST];
           end
         end
       join
@@ -627,7 +652,7 @@ package sht_tb_mig_pkg;
       env.apb.read(REG_IRQ_STATUS, value);
       tb_check(value[IRQ_BRESP_ERR] && value[IRQ_DRAM_LOST], $sformatf(
                "IRQ_STATUS 0x%03h lacks BRESP_ERR or DRAM_LOST", value));
-      tb_check(lost_seen, "STATUS.DRAM_LOST never seen after the failed write");
+      tb_check(lost_seen, "IRQ_STATUS.DRAM_LOST not set while the failed write was handled");
       read_error_counters();
       tb_check(bresp_read == 1, $sformatf(
                "BRESP_ERR_CNT counted %0d failed bursts, 1 failed", bresp_read));
@@ -682,6 +707,8 @@ package sht_tb_mig_pkg;
       tb_check(sht_model_stat(STAT_LOST) == 0, "packets lost after a header read once more");
       env.apb.read(REG_STATUS, value);
       tb_check(!value[2], "DRAM_LOST set by a header that was read again");
+      env.apb.read(REG_IRQ_STATUS, value);
+      tb_check(!value[IRQ_DRAM_LOST], "IRQ_STATUS.DRAM_LOST set by a header that was read again");
 
       // the header fails twice: the segment is abandoned
       env.dram.fail_header = 2;
@@ -694,9 +721,11 @@ package sht_tb_mig_pkg;
             env.wait_cycles(2600);
             env.unblock_port(4);
           end
+          // STATUS.DRAM_LOST clears as soon as no queue has cells in DRAM, so
+          // the sticky interrupt bit is polled
           for (int i = 0; i < 6000 && !lost_seen; i++) begin
-            env.apb.read(REG_STATUS, value);
-            lost_seen = value[2];
+            env.apb.read(REG_IRQ_STATUS, value);
+            lost_seen = value[IRQ_DRAM_LOST];
           end
           // a commit is not held up by the untrusted class counts
           if (lost_seen) begin
@@ -707,7 +736,7 @@ package sht_tb_mig_pkg;
         end
       join
       settle_migration("after the abandoned segment");
-      tb_check(lost_seen, "STATUS.DRAM_LOST never set after a header failed twice");
+      tb_check(lost_seen, "IRQ_STATUS.DRAM_LOST not set after a header failed twice");
       env.apb.read(REG_IRQ_STATUS, value);
       tb_check(value[IRQ_RRESP_ERR] && value[IRQ_DRAM_LOST], $sformatf(
                "IRQ_STATUS 0x%03h lacks RRESP_ERR or DRAM_LOST", value));
@@ -888,7 +917,7 @@ package sht_tb_mig_pkg;
 
     task automatic incast_then(int q, longint steady);
       int queues[$] = '{q};
-      offer(queues, 80.0, 3000, 64, 1500);
+      offer(queues, 100.0, 5000, 64, 1500);
       offer(queues, 24.0, steady, 64, 1500);
     endtask
 
@@ -898,23 +927,25 @@ package sht_tb_mig_pkg;
       int state;
       int in_dram;
       longint quiet_from;
-      longint steady = 230000;
-      setup_spill(queues, 128, 64, 96);
+      longint steady = 330000;
+      // the exit threshold lies above what a queue holds while its steady
+      // traffic loops through DRAM, so only the backlog keeps it spilling
+      setup_spill(queues, 600, 500, 200);
 
-      // incast at 80 Gb/s into each 25 Gb/s port, then each queue at 96% of its port
+      // incast at 100 Gb/s into each 25 Gb/s port, then each queue at 96% of its port
       fork
         incast_then(queues[0], steady);
         incast_then(queues[1], steady);
         incast_then(queues[2], steady);
         incast_then(queues[3], steady);
-        offer(bystander, 50.0, 3000 + steady, 64, 1500);
+        offer(bystander, 50.0, 5000 + steady, 64, 1500);
       join_none
-      env.wait_cycles(3000 + 200000);
+      env.wait_cycles(5000 + 300000);
       quiet_from = env.dram.last_activity;
       foreach (queues[i]) begin
         read_state(queues[i], state, in_dram);
         tb_check(state == 0, $sformatf(
-                 "queue %0d still in state %0d with %0d cells in DRAM 200000 cycles after the incast",
+                 "queue %0d still in state %0d with %0d cells in DRAM 300000 cycles after the incast",
                  queues[i],
                  state,
                  in_dram

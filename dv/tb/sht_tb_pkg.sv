@@ -1105,6 +1105,7 @@ package sht_tb_pkg;
       bit failed;
       bit decoded;
       bit header_failed;
+      int header_failures;
       bit abandoned;
     } block_t;
 
@@ -1118,7 +1119,7 @@ package sht_tb_pkg;
     int class_cells[48];
     longint class_written_at[48];
     bit write_busy[128];
-    bit read_busy[128];
+    int read_busy[128];
     int spill_writes_out;
     int ring_writes_out;
     int refill_reads_out;
@@ -1430,8 +1431,8 @@ package sht_tb_pkg;
       if (!block_of.exists(b)) return;
       if (r.part == 0 && r.beat_failed[0]) begin
         header_errors++;
-        if (block_of[b].header_failed) abandon(b, "header read failed twice");
-        block_of[b].header_failed = 1;
+        block_of[b].header_failures++;
+        if (block_of[b].header_failures == 2) abandon(b, "header read failed twice");
         return;
       end
       for (int s = first; s < 8 * r.part + 8; s++) begin
@@ -1595,8 +1596,19 @@ package sht_tb_pkg;
       r.resp = listed(error_read_bursts, read_bursts) | by_address(error_read_addr, addr);
       read_bursts++;
       if (id < 64) begin
-        tb_check(!read_busy[id], $sformatf("read tag %0d reused while outstanding", id));
-        read_busy[id] = 1;
+        // a failed header may be read again under its tag before the rest of its burst is back
+        if (read_busy[id] > 0)
+          foreach (r_queue[i])
+          if (r_queue[i].id == id && !(r_queue[i].addr == addr && r_queue[i].part == 0 &&
+                                       r_queue[i].beat_failed[0]))
+            tb_error($sformatf(
+                     "read tag %0d reused with its burst at 0x%010h outstanding, %0d beats back",
+                     id,
+                     r_queue[i].addr,
+                     r_queue[i].done
+                     ));
+        check_count++;
+        read_busy[id]++;
         refill_reads_out++;
         if (refill_reads_out > max_refill_reads_out) max_refill_reads_out = refill_reads_out;
         tb_check(refill_reads_out <= 64, $sformatf(
@@ -1660,6 +1672,10 @@ package sht_tb_pkg;
       budget -= 64.0;
       if (r_previous >= 0 && r_previous != r_current) interleaved_beats++;
       if (vif.rresp != 2'b00) r_queue[r_current].beat_failed[r.done] = 1'b1;
+      if (vif.rresp != 2'b00 && r.done == 0 && r.part == 0 && r.block >= 0 && block_of.exists(
+              r.block
+          ))
+        block_of[r.block].header_failed = 1;
       r_queue[r_current].done++;
       r_locked   = r_current;
       r_previous = r_current;
@@ -1673,7 +1689,7 @@ package sht_tb_pkg;
         r_locked   = -1;
         r_previous = -1;
         if (r.id < 64) begin
-          read_busy[r.id] = 0;
+          read_busy[r.id]--;
           refill_reads_out--;
           if (r.block >= 0) land(r);
         end else ring_reads_out--;
@@ -1726,12 +1742,13 @@ package sht_tb_pkg;
         was_out_of_reset = 1;
         if (expect_idle && (vif.awvalid === 1'b1 || vif.wvalid === 1'b1 || vif.arvalid === 1'b1))
           tb_error("AXI valid high while no queue can spill");
+        // responses first, so an ID freed by the last beat may be issued again in its cycle
+        if (vif.bvalid && vif.bready === 1'b1) accept_b();
         if (vif.awvalid === 1'b1 && vif.awready) accept_aw();
         if (vif.wvalid === 1'b1 && aw_queue.size() == 0) tb_error("W beat presented before its AW");
         else if (vif.wvalid === 1'b1 && vif.wready) accept_w();
-        if (vif.bvalid && vif.bready === 1'b1) accept_b();
-        if (vif.arvalid === 1'b1 && vif.arready) accept_ar();
         if (vif.rvalid && vif.rready === 1'b1) accept_r();
+        if (vif.arvalid === 1'b1 && vif.arready) accept_ar();
       end
     endtask
   endclass

@@ -410,10 +410,12 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        the next traffic must spill and drain
    * - incast_then_steady
      - four 25 Gb/s queues at 100 Gb/s for 5,000 cycles, then at 24 Gb/s (96%
-       of their ports), with a 100 Gb/s queue at 50 Gb/s beside them.
-       ``SPILL_EXIT`` is 500 cells, above what a queue holds while its steady
-       traffic loops through DRAM (about 180 cells at 500 ns with a
-       ``REFILL_TARGET`` of 200). 300,000 cycles after the incast every queue
+       of their ports, seed 1) or 18 Gb/s (seed 2, ``+STEADY_GBPS=18``), with a
+       100 Gb/s queue at 50 Gb/s beside them. The four queues have equal
+       ``DRAM_WEIGHT``. At 24 Gb/s the four spilling queues need 192 Gb/s of
+       DRAM, 94% of its peak, and at 18 Gb/s 144 Gb/s. ``SPILL_EXIT`` is 500 cells, above
+       what a queue holds while its steady traffic loops through DRAM (about
+       180 cells at 500 ns with a ``REFILL_TARGET`` of 200). 300,000 cycles after the incast every queue
        must be ``NORMAL``, DRAM must fall quiet, and no packet may drop
 
 Port rules checked in every test

@@ -915,10 +915,12 @@ package sht_tb_mig_pkg;
       super.new(test_name, environment);
     endfunction
 
+    real steady_gbps = 24.0;
+
     task automatic incast_then(int q, longint steady);
       int queues[$] = '{q};
       offer(queues, 100.0, 5000, 64, 1500);
-      offer(queues, 24.0, steady, 64, 1500);
+      offer(queues, steady_gbps, steady, 64, 1500);
     endtask
 
     virtual task body();
@@ -928,11 +930,16 @@ package sht_tb_mig_pkg;
       int in_dram;
       longint quiet_from;
       longint steady = 330000;
+      int gbps = 24;
+      if ($value$plusargs("STEADY_GBPS=%d", gbps)) steady_gbps = real'(gbps);
       // the exit threshold lies above what a queue holds while its steady
       // traffic loops through DRAM, so only the backlog keeps it spilling
       setup_spill(queues, 600, 500, 200);
+      foreach (queues[i]) env.firmware.set_spill(queues[i], 1'b1, 600, 500, 200, 4);
+      env.firmware.commit();
 
-      // incast at 100 Gb/s into each 25 Gb/s port, then each queue at 96% of its port
+      // incast at 100 Gb/s into each 25 Gb/s port, then each queue at
+      // 24 Gb/s (+STEADY_GBPS=N)
       fork
         incast_then(queues[0], steady);
         incast_then(queues[1], steady);
@@ -943,7 +950,11 @@ package sht_tb_mig_pkg;
       env.wait_cycles(5000 + 300000);
       quiet_from = env.dram.last_activity;
       foreach (queues[i]) begin
+        bit [31:0] onchip;
+        env.apb.read(REG_QSTAT + 20'(16 * queues[i]), onchip);
         read_state(queues[i], state, in_dram);
+        $display("queue %0d: state %0d, %0d cells on chip, %0d in DRAM", queues[i], state, onchip,
+                 in_dram);
         tb_check(state == 0, $sformatf(
                  "queue %0d still in state %0d with %0d cells in DRAM 300000 cycles after the incast",
                  queues[i],

@@ -459,8 +459,8 @@ Port rules checked in every test
   again after a failed header).
 * No lossless packet is written to DRAM, and no packet of a class that was
   lossless in every configuration from its last ingress beat to its write.
-* In migration tests ``o_axi_bready`` is high in every cycle after the first
-  cycle out of reset.
+* ``o_axi_bready`` is high from the read of ``INIT_DONE`` on until the next
+  reset.
 
 Cover points
 ------------

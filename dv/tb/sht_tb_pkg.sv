@@ -1052,6 +1052,7 @@ package sht_tb_pkg;
     bit expect_idle = 1;
     bit keep_on_write_error;
     bit errors_expected;
+    bit init_done;
 
     // active region
     longint base;
@@ -1733,12 +1734,12 @@ package sht_tb_pkg;
           if (reset_seen == 0 || was_out_of_reset) clear_tracking();
           reset_seen = 1;
           was_out_of_reset = 0;
+          init_done = 0;
           vif.bvalid = 1'b0;
           vif.rvalid = 1'b0;
           continue;
         end
-        if (was_out_of_reset && !expect_idle && vif.bready !== 1'b1)
-          tb_error("BREADY low out of reset");
+        if (init_done && vif.bready !== 1'b1) tb_error("BREADY low after INIT_DONE");
         was_out_of_reset = 1;
         if (expect_idle && (vif.awvalid === 1'b1 || vif.wvalid === 1'b1 || vif.arvalid === 1'b1))
           tb_error("AXI valid high while no queue can spill");

@@ -71,6 +71,7 @@ package sht_tb_tests_pkg;
     task automatic bring_up();
       bit [31:0] value;
       firmware.wait_init(reset_release_cycle);
+      dram.init_done = 1;
       apb.read(REG_ID, value);
       tb_check(value == BLOCK_ID, $sformatf("ID reads 0x%08h", value));
     endtask
@@ -677,6 +678,7 @@ package sht_tb_tests_pkg;
       tb_check(init_seen - released < INIT_DONE_MAX, $sformatf(
                "INIT_DONE still low %0d cycles after reset", init_seen - released));
       env.apb.tables_ready = 1;
+      env.dram.init_done   = 1;
       if (!table_first) begin
         env.apb.access(1'b0, REG_QCFG + 20'h40, 32'h0, 4'h0, value, err);
         tb_check(!err && value == 32'h0, $sformatf("QCFG read after reset: 0x%08h", value));

@@ -293,6 +293,8 @@ package sht_tb_mig_pkg;
       env.check_counters("queue held");
 
       // refill stops at REFILL_TARGET, a burst of 8 over it and one partly landed packet
+      env.apb.read(REG_QCFG + 20'(16 * q + 12), value);
+      tb_check(value[15:0] == refill_target, $sformatf("QCFG_REFILL[%0d] reads 0x%08h", q, value));
       env.apb.read(REG_REFILL_POOL_USED, value);
       tb_check(value <= refill_target + 7 + 143, $sformatf(
                "port %0d held: %0d refill cells on chip for queue %0d, REFILL_TARGET is %0d",

@@ -347,7 +347,8 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        ``SPILL_TH`` 1,024 and ``REFILL_TARGET`` 512. The wire rate of the
        drain is printed
    * - respill_during_refill
-     - three rounds: port 4 held while a queue spills, spill turned off by a
+     - DRAM latency 1,500 cycles, three rounds: port 4 held while a queue
+       spills, spill turned off by a
        commit so the queue closes while refill reads its segment, then spill
        on again with a burst. A poll of ``QSTAT_STATE`` and ``QSTAT_DRAM`` must
        see ``CLOSING`` and then ``SPILLING`` with cells still in DRAM
@@ -356,7 +357,7 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        ``AWREADY`` and ``ARREADY`` cycles, read bursts out of order and beats
        interleaved. Fails unless both happened
    * - lossy_to_lossless_commit
-     - priority 3 (its own pool) and priority 1 spill from two queues of port
+     - DRAM latency 2,000 cycles. Priority 3 (its own pool) and priority 1 spill from two queues of port
        0 while the port is held. With traffic running, a commit makes priority
        3 lossless on every port, so its packets are in T, in the spill pipe and
        in DRAM. ``COMMIT_DONE`` must stay low at every ``STATUS`` read while the

@@ -370,13 +370,17 @@ package sht_tb_mig_pkg;
       int state;
       int in_dram;
       int respills = 0;
+
+      // a long latency keeps the segment in DRAM through the two commits,
+      // whatever the refill target
+      env.dram.latency = 1500;
       setup_spill(queues, 64, 32, 96);
       for (int round = 0; round < 3; round++) begin
         bit closing_seen = 0;
         // spill with port 4 held, so the segment is long
         env.block_port(4);
         offer(queues, 150.0, 3000, 64, 1500);
-        env.settle(200, MIG_SETTLE_LIMIT);
+        env.wait_cycles(300);
 
         // spill off: the queue closes while refill reads its segment
         spill_enable(256, 1'b0);
@@ -448,6 +452,9 @@ package sht_tb_mig_pkg;
       bit [31:0] value = 0;
       longint stop;
       longint done_at;
+
+      // a long latency keeps the class in DRAM for a while, whatever the refill target
+      env.dram.latency = 2000;
       setup_spill(queues, 48, 24, 64);
       env.firmware.set_prio_pool(prio, 1);
       env.firmware.set_pool(1, 8000);

@@ -77,6 +77,7 @@ module sht_refill_tags
   rd_tag_t walk_tag;
   logic [BEAT_W-1:0] walk_beat;
   logic pick_valid_r;
+  rd_tag_t last_start_r;
   rd_tag_t pick_tag_r;
   qid_t pick_qid_r;
   logic [BURST_W-1:0] pick_burst_r;
@@ -106,6 +107,7 @@ module sht_refill_tags
           && (committed_r[t] || (landed_r[t] == '0));
       walk_mask[t] = busy_r[t] && flushed_r[t] && !committed_r[t] && (landed_r[t] != '0);
     end
+    // round robin from the tag after the last start, so no ready burst waits for ever
     pick_valid = |commit_ready;
     pick_tag   = '0;
     walk_any   = |walk_mask;
@@ -114,6 +116,13 @@ module sht_refill_tags
       if (commit_ready[t]) begin
         pick_tag = rd_tag_t'(t);
       end
+    end
+    for (int t = NT - 1; t >= 0; t--) begin
+      if (commit_ready[t] && (rd_tag_t'(t) > last_start_r)) begin
+        pick_tag = rd_tag_t'(t);
+      end
+    end
+    for (int t = NT - 1; t >= 0; t--) begin
       if (walk_mask[t]) begin
         walk_tag = rd_tag_t'(t);
       end
@@ -161,6 +170,7 @@ module sht_refill_tags
       hdr_ok_r <= '0;
       flushed_r <= '0;
       committed_r <= '0;
+      last_start_r <= '0;
       for (int t = 0; t < NT; t++) begin
         beats_left_r[t] <= '0;
         landed_r[t] <= '0;
@@ -200,6 +210,7 @@ module sht_refill_tags
       // head when the issue side applies the commit
       if (i_commit_start) begin
         committed_r[i_commit_start_tag] <= 1'b1;
+        last_start_r <= i_commit_start_tag;
       end
       if (i_commit_end) begin
         if (next_valid_r[i_commit_end_tag]) begin

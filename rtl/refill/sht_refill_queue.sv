@@ -138,6 +138,11 @@ module sht_refill_queue
   // work bits and loan
   logic [NUM_QUEUES-1:0] ready_r;
   logic [NUM_QUEUES-1:0] below_r;
+  logic upd_valid_r;
+  logic upd_set_r;
+  logic upd_clear_r;
+  qid_t upd_qid_r;
+  logic upd_ready_r;
   qid_t sweep_r;
   logic holder_valid_r;
   qid_t holder_qid_r;
@@ -435,7 +440,26 @@ module sht_refill_queue
     wb_data_r <= nxt;
   end
 
-  // work bits: blocks ready and H below target, the latter refreshed by launches and a sweep
+  // work bits: blocks ready and H below target, the latter refreshed by launches and a sweep;
+  // stage 1 results reach the bits a cycle later, which at worst costs a grant with no burst
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= 1'b0;
+      upd_set_r   <= 1'b0;
+      upd_clear_r <= 1'b0;
+    end else begin
+      upd_valid_r <= s1_valid_r && (s1_kind_r != QOP_EVAL);
+      upd_set_r   <= s1_valid_r && (s1_kind_r == QOP_DONE);
+      upd_clear_r <= s1_valid_r && (s1_kind_r == QOP_EVAL) && !below;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    upd_qid_r <= s1_qid_r;
+    upd_ready_r <= nxt.active && (nxt.bursts < NB_W'(REFILL_BURSTS_MAX))
+        && ((nxt.burst != '0) || ((nxt.ring_count != '0) && (nxt.written != '0)));
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= '0;
@@ -447,15 +471,14 @@ module sht_refill_queue
       if (i_evt_deq_valid) begin
         below_r[i_evt_deq.qid] <= 1'b1;
       end
-      if (s1_valid_r && s1_kind_r != QOP_EVAL) begin
-        ready_r[s1_qid_r] <= nxt.active && (nxt.bursts < NB_W'(REFILL_BURSTS_MAX))
-            && ((nxt.burst != '0) || ((nxt.ring_count != '0) && (nxt.written != '0)));
+      if (upd_valid_r) begin
+        ready_r[upd_qid_r] <= upd_ready_r;
       end
-      if (s1_valid_r && s1_kind_r == QOP_DONE) begin
-        below_r[s1_qid_r] <= 1'b1;
+      if (upd_set_r) begin
+        below_r[upd_qid_r] <= 1'b1;
       end
-      if (s1_valid_r && s1_kind_r == QOP_EVAL && !below) begin
-        below_r[s1_qid_r] <= 1'b0;
+      if (upd_clear_r) begin
+        below_r[upd_qid_r] <= 1'b0;
       end
     end
   end

@@ -56,7 +56,7 @@ module sht_cellbuf
     input  pair_t                         i_lnk_pair,
     /* verilator lint_on UNUSEDSIGNAL */
     input  pair_t                         i_lnk_next,
-    // free of a landed refill cell, returning the link it held; idle when left open
+    // free of a landed refill cell, returning the link it held (idle when left open)
     input  logic                          i_rff_valid = 1'b0,
     output logic                          o_rff_ready,
     input  cell_id_t                      i_rff_cell = '0,

@@ -173,7 +173,7 @@ module sht_refill_commit
     cell_id = i_landed_rdata.id;
   end
 
-  // pairs are consecutive cells of a packet; a pair links to the next when that one is known
+  // pairs are consecutive cells of a packet, and a pair links to the next once that one is known
   always_comb begin
     cs_nxt = cs_r;
     complete = 1'b0;

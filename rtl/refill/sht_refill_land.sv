@@ -297,7 +297,7 @@ module sht_refill_land
 
   // landing: headers to their store, cells to the buffer, the rest dropped
   assign head_flushed = i_tag_flushed[land_head.tag];
-  // cells wait in a register towards the buffer; a new one waits while flushed cells queue up
+  // cells wait in a register towards the buffer, and a new one waits while flushed cells queue up
   assign rfw_load = !land_empty && (land_head.kind == LAND_CELL) && (!out_valid_r || rfw_fire)
       && (drop_count < 2);
   assign land_pop = !land_empty && ((land_head.kind != LAND_CELL) || rfw_load);

@@ -196,8 +196,8 @@ module sht_refill_queue
       .o_count()
   );
 
-  // one state operation per cycle, abandon first; a new segment of a queue waits for its abandon,
-  // and a block written after an abandon only counts into a cleared state
+  // one state operation per cycle, abandon first. A new segment of a queue waits for its abandon,
+  // and a block written after an abandon only counts into a cleared state.
   always_comb begin
     op_valid = 1'b0;
     op_kind = QOP_EVAL;
@@ -440,8 +440,8 @@ module sht_refill_queue
     wb_data_r <= nxt;
   end
 
-  // work bits: blocks ready and H below target, the latter refreshed by launches and a sweep;
-  // stage 1 results reach the bits a cycle later, which at worst costs a grant with no burst
+  // Work bits mark blocks ready and H below target, the latter refreshed by launches and a sweep.
+  // Stage 1 results reach the bits a cycle later, which at worst costs a grant with no burst.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upd_valid_r <= 1'b0;

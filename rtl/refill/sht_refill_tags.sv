@@ -135,8 +135,8 @@ module sht_refill_tags
     end
   end
 
-  // the picks are a cycle old; a burst is marked when its commit starts, and the engine takes
-  // no new pick in the cycle after a start, so a stale pick is never taken twice
+  // The picks are a cycle old. A burst is marked when its commit starts, and the engine takes
+  // no new pick in the cycle after a start, so a stale pick is never taken twice.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
@@ -206,8 +206,8 @@ module sht_refill_tags
       if (i_walk_clear) begin
         landed_r[walk_cur_r][walk_beat] <= 1'b0;
       end
-      // a successor already issued heads its queue at once; one issued later is handed the
-      // head when the issue side applies the commit
+      // A successor already issued heads its queue at once. One issued later is handed the
+      // head when the issue side applies the commit.
       if (i_commit_start) begin
         committed_r[i_commit_start_tag] <= 1'b1;
         last_start_r <= i_commit_start_tag;

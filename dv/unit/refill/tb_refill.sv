@@ -307,9 +307,6 @@ module tb_refill;
       pkt_t pk;
       pk.cells = $urandom_range(cells_max, cells_min);
       pk.last_bytes = $urandom_range(64, 1) % 64;
-      if (pk.cells == 1 && pk.last_bytes == 0) begin
-        pk.last_bytes = 0;
-      end
       pk.mark = chance(20);
       pk.err = chance(5);
       pk.iclass = $urandom_range(classes - 1);
@@ -724,8 +721,8 @@ module tb_refill;
         if (reserve_answer) begin
           r_pool += r;
           o_q[q] += r;
-          // issued only while the bursts in flight stay below the target; the commit event of
-          // a burst may trail the commit the unit already counted, so two bursts of slack
+          // Bursts are issued only while those in flight stay below the target. The commit event
+          // of a burst may trail the commit the unit already counted, so two bursts of slack.
           if (infl_q[q] >= target + 8 * q + 16) begin
             fail($sformatf(
                  "queue %0d reserves with %0d cells in flight, target %0d",

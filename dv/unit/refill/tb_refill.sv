@@ -1218,6 +1218,7 @@ module tb_refill;
         fail($sformatf("unknown test %s", test_name));
       end
     endcase
+    void'($value$plusargs("READY=%d", ready_pct));
     $display("tb_refill: test %s", test_name);
     reset_models();
     build_all();

@@ -265,6 +265,9 @@ module tb_refill;
   int abandon_pending[$];
   longint start_cycle;
   int abandon_big;
+  bit restart;
+  int restarts;
+  int freed_before[NQ_MAX];
   bit debug;
   bit abandon_done[NQ_MAX];
 
@@ -395,6 +398,7 @@ module tb_refill;
       pkt_forced_err[q].delete();
       build_queue(q);
       written_cnt[q] = 0;
+      freed_before[q] = 0;
       blk_done_cnt[q] = 0;
       append_cnt[q] = 0;
       burst_cnt[q] = 0;
@@ -443,6 +447,22 @@ module tb_refill;
     rresp_expected = 0;
     cls_events = 0;
     cls_events_exp = 0;
+  endfunction
+
+  // a queue abandoned in flight starts a new segment once the unit has released it
+  function automatic void restart_queue(int q);
+    restart = 0;
+    freed_before[q] += blk_done_cnt[q];
+    pkt_forced_err[q].delete();
+    build_queue(q);
+    written_cnt[q] = 0;
+    blk_done_cnt[q] = 0;
+    append_cnt[q] = 0;
+    burst_cnt[q] = 0;
+    abandoned[q] = 0;
+    abandon_done[q] = 0;
+    seg_sent[q] = 0;
+    restarts++;
   endfunction
 
   // checks per cycle
@@ -798,6 +818,9 @@ module tb_refill;
         r_pool -= int'(rfe.big);
         o_q[q] -= int'(rfe.big);
         abandon_done[q] = 1;
+        if (restart) begin
+          restart_queue(q);
+        end
       end
       default: ;
     endcase
@@ -993,7 +1016,7 @@ module tb_refill;
     int n;
     n = 0;
     for (int q = 0; q < nq; q++) begin
-      n += abandoned[q] ? blk_done_cnt[q] : blocks[q].size();
+      n += (abandoned[q] ? blk_done_cnt[q] : blocks[q].size()) + freed_before[q];
     end
     return n;
   endfunction
@@ -1069,6 +1092,9 @@ module tb_refill;
         fail($sformatf("commit rate %0.3f cells a cycle, below 44.5 bytes a cycle", rate));
       end
     end
+    if (test_name == "abandon_restart" && restarts == 0) begin
+      fail("the abandoned queue did not start again");
+    end
     if (test_name == "loan" && loans == 0) begin
       fail("no reservation was made under the loan");
     end
@@ -1121,6 +1147,8 @@ module tb_refill;
     appended = 0;
     loans = 0;
     abandon_big = 0;
+    restart = 0;
+    restarts = 0;
     landed_total = 0;
     first_commit = 0;
     last_commit = 0;
@@ -1198,6 +1226,15 @@ module tb_refill;
         abandon_q = 1;
         lat_min = 30;
         lat_max = 150;
+      end
+      "abandon_restart": begin
+        nq = 4;
+        cells_max = 80;
+        abandon_at = 2600;
+        abandon_q = 2;
+        lat_min = 30;
+        lat_max = 150;
+        restart = 1;
       end
       "reset_mid": begin
         nq = 4;

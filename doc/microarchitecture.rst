@@ -360,3 +360,14 @@ work, and it searches the work bitmaps with a two-stage rotating find-first-set
 that runs ahead of the current queue. Its AW, W and AR outputs pass through
 two-entry buffers and R through a two-beat buffer, so no ready at the AXI ports
 depends on a valid.
+
+Refill keeps its per-queue issue state and each queue's open packet in two
+1,024-entry RAMs and its 64 tags in flops. A grant is checked in two cycles,
+reserved, and written back with its read address queued. Header beats go to a
+64-entry store and other beats to the cell buffer through an output register,
+and the cell numbers returned are kept by tag and beat. Bursts commit one slot
+per cycle, round robin over the tags that head their queue with every beat
+landed. A refill free leaves the cell buffer in the first cycle in which its
+bank has no dequeue or spill link read and no returned row, and the freed
+cell's link comes back in the next cycle, which lets an abandon walk the cells
+of a packet that was not yet appended.

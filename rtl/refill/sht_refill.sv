@@ -165,6 +165,14 @@ module sht_refill
   cell_id_t commit_rff_cell;
   logic commit_rfe_valid;
   logic commit_rfe_ready;
+  typedef enum logic [1:0] {
+    RFE_SRC_NONE = 2'd0,
+    RFE_SRC_RSV = 2'd1,
+    RFE_SRC_ABANDON = 2'd2,
+    RFE_SRC_COMMIT = 2'd3
+  } rfe_source_e;
+  rfe_source_e rfe_source;
+  rfe_source_e rfe_lock_r;
   rf_evt_t commit_rfe;
   cstate_t ab_state;
 
@@ -416,7 +424,7 @@ module sht_refill
   end
   assign ab_queue_op = (astate_r == A_FLUSH);
   assign ab_commit_rd = (astate_r == A_FLUSH);
-  assign ab_pop = (astate_r == A_EVT) && ab_evt_valid && i_rfe_ready && !rsv_valid;
+  assign ab_pop = (astate_r == A_EVT) && (rfe_source == RFE_SRC_ABANDON) && i_rfe_ready;
   assign landed_rd_valid = (astate_r == A_LAND_RD) || commit_landed_rd_valid;
   assign landed_rd_addr = (astate_r == A_LAND_RD) ? {walk_tag, walk_beat} : commit_landed_rd_addr;
 
@@ -577,20 +585,48 @@ module sht_refill
           big: ab_big_r
       };
 
+  // an event shown to admission and not taken stays on the port until it is taken
+  always_comb begin
+    rfe_source = RFE_SRC_NONE;
+    if (rfe_lock_r != RFE_SRC_NONE) begin
+      rfe_source = rfe_lock_r;
+    end else if (rsv_valid) begin
+      rfe_source = RFE_SRC_RSV;
+    end else if (ab_evt_valid) begin
+      rfe_source = RFE_SRC_ABANDON;
+    end else if (commit_rfe_valid) begin
+      rfe_source = RFE_SRC_COMMIT;
+    end
+  end
+
   always_comb begin
     rsv_ready = 1'b0;
     commit_rfe_ready = 1'b0;
-    if (rsv_valid) begin
-      o_rfe_valid = 1'b1;
-      o_rfe = rsv_evt;
-      rsv_ready = i_rfe_ready;
-    end else if (ab_evt_valid) begin
-      o_rfe_valid = 1'b1;
-      o_rfe = ab_evt;
+    o_rfe_valid = 1'b0;
+    o_rfe = commit_rfe;
+    case (rfe_source)
+      RFE_SRC_RSV: begin
+        o_rfe_valid = 1'b1;
+        o_rfe = rsv_evt;
+        rsv_ready = i_rfe_ready;
+      end
+      RFE_SRC_ABANDON: begin
+        o_rfe_valid = 1'b1;
+        o_rfe = ab_evt;
+      end
+      RFE_SRC_COMMIT: begin
+        o_rfe_valid = 1'b1;
+        commit_rfe_ready = i_rfe_ready;
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rfe_lock_r <= RFE_SRC_NONE;
     end else begin
-      o_rfe_valid = commit_rfe_valid;
-      o_rfe = commit_rfe;
-      commit_rfe_ready = i_rfe_ready;
+      rfe_lock_r <= (o_rfe_valid && !i_rfe_ready) ? rfe_source : RFE_SRC_NONE;
     end
   end
 
@@ -605,7 +641,9 @@ module sht_refill
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rff_next_valid |-> rff_out_r != '0);
   a_rfe_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rfe_valid && !i_rfe_ready) |=> o_rfe_valid);
+      (o_rfe_valid && !i_rfe_ready) |=> o_rfe_valid && $stable(
+      o_rfe
+  ));
 `endif
 
 endmodule

@@ -52,6 +52,9 @@ module sht_refill_commit
     output cstate_t                      o_ab_state
 );
 
+  logic show_commit;
+  logic commit_lock_r;
+
   localparam int unsigned OUT_DEPTH = 4;
 
   typedef enum logic [2:0] {
@@ -493,10 +496,20 @@ module sht_refill_commit
   // an append waits for the links of its packet, which were queued before it
   assign o_rfa_valid = !rfa_empty && lnk_empty;
   assign o_rff_valid = !rff_empty;
+  // a commit event shown and not taken keeps the port ahead of later class events
+  assign show_commit = !rfe_empty && (cls_empty || commit_lock_r);
   assign o_rfe_valid = !cls_empty || !rfe_empty;
-  assign o_rfe = cls_empty ? rfe_head : cls_head;
-  assign cls_pop = !cls_empty && i_rfe_ready;
-  assign rfe_pop = cls_empty && !rfe_empty && i_rfe_ready;
+  assign o_rfe = show_commit ? rfe_head : cls_head;
+  assign cls_pop = !show_commit && !cls_empty && i_rfe_ready;
+  assign rfe_pop = show_commit && i_rfe_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_lock_r <= 1'b0;
+    end else begin
+      commit_lock_r <= show_commit && !i_rfe_ready;
+    end
+  end
   assign o_done_valid = !done_empty;
   assign o_free_valid = !free_empty;
   assign o_lnk_empty = lnk_empty && rfa_empty && rff_empty && cls_empty && rfe_empty && done_empty;

@@ -226,7 +226,8 @@ module sht_spill
   logic [NUM_QUEUES-1:0] active_mask;
   logic [NUM_QUEUES-1:0] splice_ok;
   logic [NUM_QUEUES-1:0] close_ok;
-  logic [NUM_QUEUES-1:0] cmd_want;
+  logic [2:0][NUM_QUEUES-1:0] cmd_want;
+  logic [1:0] cmd_pick_kind;
   logic cmd_pick_valid;
   qid_t cmd_pick_qid;
   logic cmd_take;
@@ -281,25 +282,28 @@ module sht_spill
       & ~abandon_want_r & ~active_mask;
   assign close_ok = close_want_r & spilling_r & ~close_sent_r & ~abandoning_r & ~abandon_want_r;
   assign rel_splice_hold = rel_splice_busy || splice_evt || (splice_evt_d_r != '0);
-  assign cmd_want = ((abandon_cmd_r | (splice_ok & {NUM_QUEUES{!rel_splice_hold}}))
-      & {NUM_QUEUES{!cmd_lock_r}}) | close_ok;
+  assign cmd_want[0] = abandon_cmd_r & {NUM_QUEUES{!cmd_lock_r}};
+  assign cmd_want[1] = splice_ok & {NUM_QUEUES{!cmd_lock_r && !rel_splice_hold}};
+  assign cmd_want[2] = close_ok;
 
-  sht_spill_pick u_cmd_pick (
+  sht_spill_pick #(
+      .KINDS(3)
+  ) u_cmd_pick (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_want (cmd_want),
       .o_valid(cmd_pick_valid),
       .o_qid  (cmd_pick_qid),
+      .o_kind (cmd_pick_kind),
       .i_take (cmd_take)
   );
 
   always_comb begin
-    cmd_kind = MCMD_CLOSE;
-    if (!cmd_lock_r && abandon_cmd_r[cmd_pick_qid]) begin
-      cmd_kind = MCMD_ABANDON;
-    end else if (!cmd_lock_r && !rel_splice_hold && splice_ok[cmd_pick_qid]) begin
-      cmd_kind = MCMD_SPLICE;
-    end
+    case (cmd_pick_kind)
+      2'd0: cmd_kind = MCMD_ABANDON;
+      2'd1: cmd_kind = MCMD_SPLICE;
+      default: cmd_kind = MCMD_CLOSE;
+    endcase
   end
 
   assign cmd_take = cmd_pick_valid && (!cmd_valid_r || i_mig_cmd_ready);
@@ -323,12 +327,39 @@ module sht_spill
   assign o_mig_cmd_valid = cmd_valid_r;
   assign o_mig_cmd = cmd_r;
 
-  // flag updates
-  logic close_from_turn;
+  // close and abandon requests are registered before they reach the flags
+  logic turn_close_r;
+  qid_t turn_close_qid_r;
+  logic exit_close_r;
+  qid_t exit_close_qid_r;
+  logic err_r;
+  qid_t err_qid_r;
+  logic abandon_req_r;
+  qid_t abandon_req_qid_r;
 
-  assign close_from_turn = turn_close && spilling_r[active_qid];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_close_r <= 1'b0;
+      exit_close_r <= 1'b0;
+      err_r <= 1'b0;
+      abandon_req_r <= 1'b0;
+    end else begin
+      turn_close_r <= turn_close;
+      exit_close_r <= exit_close_valid;
+      err_r <= err_valid;
+      abandon_req_r <= i_abandon_req_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    turn_close_qid_r <= active_qid;
+    exit_close_qid_r <= exit_close_qid;
+    err_qid_r <= err_qid;
+    abandon_req_qid_r <= i_abandon_req_qid;
+  end
+
   // the flags of the queue in its turn are looked up a cycle early, and a
-  // close or abandon raised in that cycle is caught by comparing queue numbers
+  // close or abandon raised since is caught by comparing queue numbers
   logic may_pop_r;
   logic may_pop_kill_r;
 
@@ -340,9 +371,12 @@ module sht_spill
       may_pop_r <= spilling_r[active_qid] && !close_want_r[active_qid]
           && !close_sent_r[active_qid] && !abandon_want_r[active_qid]
           && !abandoning_r[active_qid];
-      may_pop_kill_r <= turn_close || (exit_close_valid && (exit_close_qid == active_qid))
-          || (err_valid && (err_qid == active_qid))
-          || (i_abandon_req_valid && (i_abandon_req_qid == active_qid));
+      may_pop_kill_r <= turn_close || turn_close_r
+          || ((exit_close_valid && (exit_close_qid == active_qid))
+          || (exit_close_r && (exit_close_qid_r == active_qid)))
+          || ((err_valid && (err_qid == active_qid)) || (err_r && (err_qid_r == active_qid)))
+          || ((i_abandon_req_valid && (i_abandon_req_qid == active_qid))
+          || (abandon_req_r && (abandon_req_qid_r == active_qid)));
     end
   end
 
@@ -363,18 +397,18 @@ module sht_spill
       abandon_cmd_r <= '0;
       cmd_lock_r <= 1'b0;
     end else begin
-      if (close_from_turn) begin
-        close_want_r[active_qid] <= 1'b1;
+      if (turn_close_r && spilling_r[turn_close_qid_r]) begin
+        close_want_r[turn_close_qid_r] <= 1'b1;
       end
-      if (exit_close_valid && spilling_r[exit_close_qid]) begin
-        close_want_r[exit_close_qid] <= 1'b1;
+      if (exit_close_r && spilling_r[exit_close_qid_r]) begin
+        close_want_r[exit_close_qid_r] <= 1'b1;
       end
-      if (err_valid && (spilling_r[err_qid] || closing_r[err_qid]) && !abandoning_r[err_qid]) begin
-        abandon_want_r[err_qid] <= 1'b1;
+      if (err_r && (spilling_r[err_qid_r] || closing_r[err_qid_r]) && !abandoning_r[err_qid_r]) begin
+        abandon_want_r[err_qid_r] <= 1'b1;
       end
-      if (i_abandon_req_valid && (spilling_r[i_abandon_req_qid] || closing_r[i_abandon_req_qid])
-          && seg_ready_r[i_abandon_req_qid] && !abandoning_r[i_abandon_req_qid]) begin
-        abandon_want_r[i_abandon_req_qid] <= 1'b1;
+      if (abandon_req_r && (spilling_r[abandon_req_qid_r] || closing_r[abandon_req_qid_r])
+          && seg_ready_r[abandon_req_qid_r] && !abandoning_r[abandon_req_qid_r]) begin
+        abandon_want_r[abandon_req_qid_r] <= 1'b1;
       end
       if (abandon_take) begin
         abandon_want_r[abandon_take_qid] <= 1'b0;
@@ -477,6 +511,7 @@ module sht_spill
       .i_want (abandon_want_r & ~abandoning_r),
       .o_valid(abandon_pick_valid),
       .o_qid  (abandon_pick_qid),
+      .o_kind (),
       .i_take (abandon_take && !turn_busy)
   );
 
@@ -487,6 +522,7 @@ module sht_spill
       .i_want (start_want_r),
       .o_valid(start_pick_valid),
       .o_qid  (start_pick_qid),
+      .o_kind (),
       .i_take (start_take)
   );
 

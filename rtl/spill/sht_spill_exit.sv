@@ -46,6 +46,7 @@ module sht_spill_exit
       .i_want (i_cand),
       .o_valid(pick_valid),
       .o_qid  (pick_qid),
+      .o_kind (),
       .i_take (take)
   );
 

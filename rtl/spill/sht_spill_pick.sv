@@ -1,13 +1,17 @@
 module sht_spill_pick
   import sht_pkg::*;
   import sht_spill_pkg::*;
-(
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic [NUM_QUEUES-1:0] i_want,
-    output logic                  o_valid,
-    output qid_t                  o_qid,
-    input  logic                  i_take
+#(
+    parameter int unsigned KINDS = 1,
+    localparam int unsigned KW = (KINDS > 1) ? $clog2(KINDS) : 1
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic [KINDS-1:0][NUM_QUEUES-1:0] i_want,
+    output logic                             o_valid,
+    output qid_t                             o_qid,
+    output logic [   KW-1:0]                 o_kind,
+    input  logic                             i_take
 );
 
   localparam int unsigned GW = $clog2(NUM_GROUPS);
@@ -16,11 +20,19 @@ module sht_spill_pick
   // one group of 32 queues per cycle, round robin from the last queue taken
   logic [GW-1:0] group_r;
   logic [BW-1:0] first_r;
+  logic [KINDS-1:0][GROUP_BITS-1:0] slice;
   logic [GROUP_BITS-1:0] word;
   logic hit;
   logic [BW-1:0] bit_index;
 
-  assign word = i_want[group_r*GROUP_BITS+:GROUP_BITS] & ~((GROUP_BITS'(1) << first_r) - 1'b1);
+  always_comb begin
+    word = '0;
+    for (int k = 0; k < KINDS; k++) begin
+      slice[k] = i_want[k][group_r*GROUP_BITS+:GROUP_BITS];
+      word = word | slice[k];
+    end
+    word = word & ~((GROUP_BITS'(1) << first_r) - 1'b1);
+  end
 
   always_comb begin
     hit = 1'b0;
@@ -29,6 +41,16 @@ module sht_spill_pick
       if (word[i]) begin
         hit = 1'b1;
         bit_index = BW'(i);
+      end
+    end
+  end
+
+  // the lowest kind wins at the chosen queue
+  always_comb begin
+    o_kind = '0;
+    for (int k = KINDS - 1; k >= 0; k--) begin
+      if (slice[k][bit_index]) begin
+        o_kind = KW'(k);
       end
     end
   end

@@ -86,8 +86,9 @@ module sht_spill_state
   qid_t done_qid;
   logic done_take;
 
+  // events have the ram first, so dones wait here through a burst of appends
   sht_fifo #(
-      .DEPTH(4),
+      .DEPTH(16),
       .WIDTH(QID_W)
   ) u_done_fifo (
       .i_clk  (i_clk),

@@ -252,14 +252,29 @@ module sht_spill_write
     end
   end
 
-  // responses
+  // responses, taken a cycle after they arrive
+  logic b_valid_r;
   logic [ID_W-1:0] b_idx;
+  logic [1:0] b_resp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_b_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_idx <= i_b_id[ID_W-1:0];
+    b_resp_r <= i_b_resp;
+  end
+
   logic [TRACK_W-1:0] b_entry;
   logic b_bad;
 
-  assign b_idx = i_b_id[ID_W-1:0];
   assign b_entry = id_entry_r[b_idx];
-  assign b_bad = i_b_valid && (i_b_resp != 2'b00);
+  assign b_bad = b_valid_r && (b_resp_r != 2'b00);
 
   assign o_bresp_err = b_bad;
   assign o_err_valid = b_bad && !trk_stale_r[b_entry];
@@ -270,7 +285,7 @@ module sht_spill_write
     if (aw_load) begin
       id_busy_nxt[id_free] = 1'b1;
     end
-    if (i_b_valid) begin
+    if (b_valid_r) begin
       id_busy_nxt[b_idx] = 1'b0;
     end
   end
@@ -296,7 +311,7 @@ module sht_spill_write
         trk_stale_nxt[i] = 1'b1;
       end
     end
-    if (i_b_valid) begin
+    if (b_valid_r) begin
       trk_bcnt_nxt[b_entry] = trk_bcnt_r[b_entry] + 1'b1;
     end
     if (job_fire) begin
@@ -331,11 +346,11 @@ module sht_spill_write
 `ifndef SYNTHESIS
   a_b_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_b_valid |-> (i_b_id < AXI_ID_W'(ID_N)) && id_busy_r[b_idx])
+      i_b_valid |-> (i_b_id < AXI_ID_W'(ID_N)) && id_busy_r[i_b_id[ID_W-1:0]])
   else $error("sht_spill_write: write response with no burst outstanding");
   a_b_after_w :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_b_valid |-> (trk_bcnt_r[b_entry] < 3'd4))
+      b_valid_r |-> (trk_bcnt_r[b_entry] < 3'd4))
   else $error("sht_spill_write: fifth response for one block");
   a_wq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_push_r |-> !wq_full)

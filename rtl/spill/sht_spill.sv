@@ -182,45 +182,51 @@ module sht_spill
   logic exit_close_valid;
   qid_t exit_close_qid;
 
-  // segment start
-  typedef enum logic [1:0] {
-    G_IDLE,
-    G_ALLOC,
-    G_FREE,
-    G_INIT
-  } start_state_e;
-
-  start_state_e start_state_r;
-  qid_t start_qid_r;
-  logic [1:0] start_count_r;
-  logic start_ok_r;
-  dram_blk_t [BLK_AHEAD-1:0] start_blk_r;
-  logic start_pick_valid;
-  qid_t start_pick_qid;
+  // blocks: allocation, segment start and returns
   logic start_take;
-  logic start_free_valid;
-  logic start_free_ready;
-  logic start_alloc_want;
+  qid_t start_take_qid;
+  qid_t seg_qid;
+  dram_blk_t [RING_SLOTS-1:0] seg_ring;
+  logic [RING_W-1:0] seg_ring_n;
+  logic seg_ok;
+  logic alloc_busy;
+  logic turn_alloc_done;
+  logic rel_splice_busy;
 
-  // allocation, one outstanding
-  logic alloc_busy_r;
-  logic alloc_turn_r;
-  logic alloc_issue;
-
-  assign alloc_issue = !alloc_busy_r && (turn_alloc_want || start_alloc_want);
-  assign o_alloc_req = alloc_issue;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_busy_r <= 1'b0;
-      alloc_turn_r <= 1'b0;
-    end else if (alloc_issue) begin
-      alloc_busy_r <= 1'b1;
-      alloc_turn_r <= turn_alloc_want;
-    end else if (i_alloc_done) begin
-      alloc_busy_r <= 1'b0;
-    end
-  end
+  sht_spill_blocks u_blocks (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init_done        (init_done),
+      .i_start_want       (start_want_r),
+      .o_start_take       (start_take),
+      .o_start_take_qid   (start_take_qid),
+      .o_seg_valid        (seg_op_valid),
+      .i_seg_ready        (seg_op_ready),
+      .o_seg_qid          (seg_qid),
+      .o_seg_ring         (seg_ring),
+      .o_seg_ring_n       (seg_ring_n),
+      .o_seg_ok           (seg_ok),
+      .o_seg_start_valid  (o_seg_start_valid),
+      .o_seg_start        (o_seg_start),
+      .i_turn_alloc_want  (turn_alloc_want),
+      .o_alloc_busy       (alloc_busy),
+      .o_turn_alloc_done  (turn_alloc_done),
+      .o_alloc_req        (o_alloc_req),
+      .i_alloc_done       (i_alloc_done),
+      .i_alloc_ok         (i_alloc_ok),
+      .i_alloc_blk        (i_alloc_blk),
+      .o_free_valid       (o_free_valid),
+      .i_free_ready       (i_free_ready),
+      .o_free_blk         (o_free_blk),
+      .i_splice_free_valid(splice_free_valid),
+      .i_splice_ring      (splice_free_ring),
+      .i_splice_ring_n    (splice_free_ring_n),
+      .o_splice_busy      (rel_splice_busy),
+      .i_turn_free_valid  (turn_free_valid),
+      .o_turn_free_ready  (turn_free_ready),
+      .i_turn_free_ring   (turn_free_ring),
+      .i_turn_free_ring_n (turn_free_ring_n)
+  );
 
   // commands
   logic [NUM_QUEUES-1:0] active_mask;
@@ -234,7 +240,6 @@ module sht_spill
   logic cmd_valid_r;
   mig_cmd_t cmd_r;
   mig_cmd_e cmd_kind;
-  logic rel_splice_busy;
   logic rel_splice_hold;
   logic [1:0] active_valid_d_r;
   qid_t [1:0] active_qid_d_r;
@@ -418,12 +423,12 @@ module sht_spill
         abandon_cmd_r[active_qid] <= 1'b1;
       end
       if (start_take) begin
-        start_want_r[start_pick_qid] <= 1'b0;
+        start_want_r[start_take_qid] <= 1'b0;
       end
-      if ((start_state_r == G_INIT) && seg_op_ready) begin
-        seg_ready_r[start_qid_r] <= 1'b1;
-        if (!start_ok_r && spilling_r[start_qid_r]) begin
-          close_want_r[start_qid_r] <= 1'b1;
+      if (seg_op_valid && seg_op_ready) begin
+        seg_ready_r[seg_qid] <= 1'b1;
+        if (!seg_ok && spilling_r[seg_qid]) begin
+          close_want_r[seg_qid] <= 1'b1;
         end
       end
       if (cmd_take) begin
@@ -515,157 +520,6 @@ module sht_spill
       .i_take (abandon_take && !turn_busy)
   );
 
-  // segment start: four blocks, then refill learns them
-  sht_spill_pick u_start_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_want (start_want_r),
-      .o_valid(start_pick_valid),
-      .o_qid  (start_pick_qid),
-      .o_kind (),
-      .i_take (start_take)
-  );
-
-  assign start_take = (start_state_r == G_IDLE) && start_pick_valid && init_done;
-  assign start_alloc_want = (start_state_r == G_ALLOC) && !turn_alloc_want;
-  assign seg_op_valid = start_state_r == G_INIT;
-  assign start_free_valid = start_state_r == G_FREE;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_state_r <= G_IDLE;
-    end else begin
-      case (start_state_r)
-        G_IDLE: begin
-          if (start_take) begin
-            start_state_r <= G_ALLOC;
-          end
-        end
-        G_ALLOC: begin
-          if (i_alloc_done && !alloc_turn_r) begin
-            if (!i_alloc_ok) begin
-              start_state_r <= (start_count_r != '0) ? G_FREE : G_INIT;
-            end else if (start_count_r == 2'(BLK_AHEAD - 1)) begin
-              start_state_r <= G_INIT;
-            end
-          end
-        end
-        G_FREE: begin
-          if (start_free_ready) begin
-            start_state_r <= G_INIT;
-          end
-        end
-        G_INIT: begin
-          if (seg_op_ready) begin
-            start_state_r <= G_IDLE;
-          end
-        end
-        default: start_state_r <= G_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start_take) begin
-      start_qid_r   <= start_pick_qid;
-      start_count_r <= '0;
-      start_ok_r    <= 1'b1;
-    end
-    if ((start_state_r == G_ALLOC) && i_alloc_done && !alloc_turn_r) begin
-      if (i_alloc_ok) begin
-        start_blk_r[start_count_r] <= i_alloc_blk;
-        start_count_r <= start_count_r + 1'b1;
-      end else begin
-        start_ok_r <= 1'b0;
-      end
-    end
-  end
-
-  dram_blk_t [RING_SLOTS-1:0] start_ring;
-
-  always_comb begin
-    start_ring = '0;
-    for (int i = 0; i < BLK_AHEAD; i++) begin
-      start_ring[i] = start_blk_r[i];
-    end
-  end
-
-  assign o_seg_start_valid = (start_state_r == G_INIT) && seg_op_ready && start_ok_r;
-  assign o_seg_start = '{qid: start_qid_r, blocks: start_blk_r};
-
-  // block returns: blocks ahead of a spliced segment, of an abandoned one, of a failed start
-  dram_blk_t [RING_SLOTS-1:0] rel_splice_ring_r;
-  logic [RING_W-1:0] rel_splice_n_r;
-  logic [RING_W-1:0] rel_splice_idx_r;
-  dram_blk_t [RING_SLOTS-1:0] rel_job_ring_r;
-  logic [RING_W-1:0] rel_job_n_r;
-  logic [RING_W-1:0] rel_job_idx_r;
-  logic rel_job_busy;
-  logic rel_from_splice;
-
-  assign rel_splice_busy = rel_splice_idx_r != rel_splice_n_r;
-  assign rel_job_busy = rel_job_idx_r != rel_job_n_r;
-  // a block offered and not yet taken stays on the port
-  logic rel_hold_r;
-  logic rel_from_splice_r;
-
-  assign rel_from_splice = rel_hold_r ? rel_from_splice_r : rel_splice_busy;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_hold_r <= 1'b0;
-      rel_from_splice_r <= 1'b0;
-    end else begin
-      rel_hold_r <= o_free_valid && !i_free_ready;
-      rel_from_splice_r <= rel_from_splice;
-    end
-  end
-  assign o_free_valid = rel_splice_busy || rel_job_busy;
-  logic [RING_W-1:0] rel_idx;
-  dram_blk_t [RING_SLOTS-1:0] rel_ring;
-
-  assign rel_idx = rel_from_splice ? rel_splice_idx_r : rel_job_idx_r;
-  assign rel_ring = rel_from_splice ? rel_splice_ring_r : rel_job_ring_r;
-  assign o_free_blk = (rel_idx < RING_W'(RING_SLOTS)) ? rel_ring[rel_idx] : '0;
-  assign turn_free_ready = !rel_job_busy;
-  assign start_free_ready = !rel_job_busy && !turn_free_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_splice_n_r <= '0;
-      rel_splice_idx_r <= '0;
-      rel_job_n_r <= '0;
-      rel_job_idx_r <= '0;
-    end else begin
-      if (splice_free_valid) begin
-        rel_splice_n_r   <= splice_free_ring_n;
-        rel_splice_idx_r <= '0;
-      end else if (i_free_ready && rel_from_splice && rel_splice_busy) begin
-        rel_splice_idx_r <= rel_splice_idx_r + 1'b1;
-      end
-      if (turn_free_valid && turn_free_ready) begin
-        rel_job_n_r   <= turn_free_ring_n;
-        rel_job_idx_r <= '0;
-      end else if (start_free_valid && start_free_ready) begin
-        rel_job_n_r   <= RING_W'(start_count_r);
-        rel_job_idx_r <= '0;
-      end else if (i_free_ready && !rel_from_splice && rel_job_busy) begin
-        rel_job_idx_r <= rel_job_idx_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (splice_free_valid) begin
-      rel_splice_ring_r <= splice_free_ring;
-    end
-    if (turn_free_valid && turn_free_ready) begin
-      rel_job_ring_r <= turn_free_ring;
-    end else if (start_free_valid && start_free_ready) begin
-      rel_job_ring_r <= start_ring;
-    end
-  end
-
   // exit scan
   sht_spill_exit u_exit (
       .i_clk           (i_clk),
@@ -706,10 +560,10 @@ module sht_spill
       .i_active_qid        (active_qid),
       .i_seg_valid         (seg_op_valid),
       .o_seg_ready         (seg_op_ready),
-      .i_seg_qid           (start_qid_r),
-      .i_seg_ring          (start_ring),
-      .i_seg_ring_n        (start_ok_r ? RING_W'(BLK_AHEAD) : '0),
-      .i_seg_broken        (!start_ok_r),
+      .i_seg_qid           (seg_qid),
+      .i_seg_ring          (seg_ring),
+      .i_seg_ring_n        (seg_ring_n),
+      .i_seg_broken        (!seg_ok),
       .o_load_valid        (load_valid),
       .o_load_entry        (load_entry),
       .o_abandon_mark_valid(mark_valid),
@@ -763,8 +617,8 @@ module sht_spill
       .i_spd_data        (i_spd_data),
       .i_spd_meta        (i_spd_meta),
       .o_alloc_want      (turn_alloc_want),
-      .i_alloc_busy      (alloc_busy_r),
-      .i_alloc_done      (i_alloc_done && alloc_turn_r),
+      .i_alloc_busy      (alloc_busy),
+      .i_alloc_done      (turn_alloc_done),
       .i_alloc_ok        (i_alloc_ok),
       .i_alloc_blk       (i_alloc_blk),
       .o_stage_we        (stage_we),
@@ -837,16 +691,6 @@ module sht_spill
       (o_mig_cmd_valid && i_mig_cmd_ready && (o_mig_cmd.kind == MCMD_SPLICE)
       && o_sp_req_valid && i_sp_req_ready && o_sp_req.pop) |-> (o_mig_cmd.qid != o_sp_req.qid))
   else $error("sht_spill: splice and pop of one queue in one cycle");
-  a_splice_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) splice_free_valid |-> !rel_splice_busy)
-  else $error("sht_spill: blocks of two spliced segments pending");
-  a_free_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_free_valid && !i_free_ready) |=> o_free_valid && $stable(
-      o_free_blk
-  ));
-  a_alloc_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_req |-> !alloc_busy_r);
 `endif
 
 endmodule

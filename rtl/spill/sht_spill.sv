@@ -110,6 +110,20 @@ module sht_spill
     evt_r <= i_mig_evt;
   end
 
+  // the queue of an event is decoded as it is registered
+  logic [NUM_QUEUES-1:0] evt_hit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_hit_r <= '0;
+    end else begin
+      evt_hit_r <= '0;
+      if (i_mig_evt_valid) begin
+        evt_hit_r[i_mig_evt.qid] <= 1'b1;
+      end
+    end
+  end
+
   // queue flags
   logic [NUM_QUEUES-1:0] spilling_r;
   logic [NUM_QUEUES-1:0] closing_r;
@@ -244,7 +258,8 @@ module sht_spill
   logic [1:0] active_valid_d_r;
   qid_t [1:0] active_qid_d_r;
 
-  // the flags of a stored turn land two cycles after the turn ends
+  // the flags of a stored turn land two cycles after the turn ends, and the
+  // mask itself is registered, so it covers the queue for three cycles after
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_valid_d_r <= '0;
@@ -257,14 +272,18 @@ module sht_spill
     active_qid_d_r <= {active_qid_d_r[0], active_qid};
   end
 
-  always_comb begin
-    active_mask = '0;
-    if (active_valid) begin
-      active_mask[active_qid] = 1'b1;
-    end
-    for (int i = 0; i < 2; i++) begin
-      if (active_valid_d_r[i]) begin
-        active_mask[active_qid_d_r[i]] = 1'b1;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_mask <= '0;
+    end else begin
+      active_mask <= '0;
+      if (active_valid) begin
+        active_mask[active_qid] <= 1'b1;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (active_valid_d_r[i]) begin
+          active_mask[active_qid_d_r[i]] <= 1'b1;
+        end
       end
     end
   end
@@ -287,20 +306,21 @@ module sht_spill
       & ~abandon_want_r & ~active_mask;
   assign close_ok = close_want_r & spilling_r & ~close_sent_r & ~abandoning_r & ~abandon_want_r;
   assign rel_splice_hold = rel_splice_busy || splice_evt || (splice_evt_d_r != '0);
-  assign cmd_want[0] = abandon_cmd_r & {NUM_QUEUES{!cmd_lock_r}};
-  assign cmd_want[1] = splice_ok & {NUM_QUEUES{!cmd_lock_r && !rel_splice_hold}};
+  assign cmd_want[0] = abandon_cmd_r;
+  assign cmd_want[1] = splice_ok;
   assign cmd_want[2] = close_ok;
 
   sht_spill_pick #(
       .KINDS(3)
   ) u_cmd_pick (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_want (cmd_want),
+      .i_want(cmd_want),
+      .i_enable({1'b1, !cmd_lock_r && !rel_splice_hold, !cmd_lock_r}),
       .o_valid(cmd_pick_valid),
-      .o_qid  (cmd_pick_qid),
-      .o_kind (cmd_pick_kind),
-      .i_take (cmd_take)
+      .o_qid(cmd_pick_qid),
+      .o_kind(cmd_pick_kind),
+      .i_take(cmd_take)
   );
 
   always_comb begin
@@ -447,49 +467,52 @@ module sht_spill
           end
         endcase
       end
-      if (evt_valid_r) begin
-        case (evt_r.kind)
-          MEV_START: begin
-            spilling_r[evt_r.qid] <= 1'b1;
-            closing_r[evt_r.qid] <= 1'b0;
-            seg_ready_r[evt_r.qid] <= 1'b0;
-            start_want_r[evt_r.qid] <= 1'b1;
-            close_want_r[evt_r.qid] <= 1'b0;
-            close_sent_r[evt_r.qid] <= 1'b0;
-            splice_sent_r[evt_r.qid] <= 1'b0;
-            abandon_want_r[evt_r.qid] <= 1'b0;
-            abandoning_r[evt_r.qid] <= 1'b0;
-          end
-          MEV_RESPILL: begin
-            spilling_r[evt_r.qid] <= 1'b1;
-            closing_r[evt_r.qid]  <= 1'b0;
-          end
-          MEV_CLOSED: begin
-            spilling_r[evt_r.qid] <= 1'b0;
-            closing_r[evt_r.qid] <= 1'b1;
-            close_want_r[evt_r.qid] <= 1'b0;
-            close_sent_r[evt_r.qid] <= 1'b0;
-          end
-          MEV_SPLICED: begin
-            spilling_r[evt_r.qid] <= 1'b0;
-            closing_r[evt_r.qid] <= 1'b0;
-            seg_ready_r[evt_r.qid] <= 1'b0;
-            close_want_r[evt_r.qid] <= 1'b0;
-            close_sent_r[evt_r.qid] <= 1'b0;
-            splice_sent_r[evt_r.qid] <= 1'b0;
-            abandon_want_r[evt_r.qid] <= 1'b0;
-            abandoning_r[evt_r.qid] <= 1'b0;
-            abandon_cmd_r[evt_r.qid] <= 1'b0;
-            cmd_lock_r <= 1'b0;
-          end
-          MEV_SPLICE_REFUSED: begin
-            spilling_r[evt_r.qid] <= 1'b1;
-            closing_r[evt_r.qid] <= 1'b0;
-            splice_sent_r[evt_r.qid] <= 1'b0;
-            cmd_lock_r <= 1'b0;
-          end
-          default: ;
-        endcase
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (evt_hit_r[q]) begin
+          case (evt_r.kind)
+            MEV_START: begin
+              spilling_r[q] <= 1'b1;
+              closing_r[q] <= 1'b0;
+              seg_ready_r[q] <= 1'b0;
+              start_want_r[q] <= 1'b1;
+              close_want_r[q] <= 1'b0;
+              close_sent_r[q] <= 1'b0;
+              splice_sent_r[q] <= 1'b0;
+              abandon_want_r[q] <= 1'b0;
+              abandoning_r[q] <= 1'b0;
+            end
+            MEV_RESPILL: begin
+              spilling_r[q] <= 1'b1;
+              closing_r[q]  <= 1'b0;
+            end
+            MEV_CLOSED: begin
+              spilling_r[q] <= 1'b0;
+              closing_r[q] <= 1'b1;
+              close_want_r[q] <= 1'b0;
+              close_sent_r[q] <= 1'b0;
+            end
+            MEV_SPLICED: begin
+              spilling_r[q] <= 1'b0;
+              closing_r[q] <= 1'b0;
+              seg_ready_r[q] <= 1'b0;
+              close_want_r[q] <= 1'b0;
+              close_sent_r[q] <= 1'b0;
+              splice_sent_r[q] <= 1'b0;
+              abandon_want_r[q] <= 1'b0;
+              abandoning_r[q] <= 1'b0;
+              abandon_cmd_r[q] <= 1'b0;
+            end
+            MEV_SPLICE_REFUSED: begin
+              spilling_r[q] <= 1'b1;
+              closing_r[q] <= 1'b0;
+              splice_sent_r[q] <= 1'b0;
+            end
+            default: ;
+          endcase
+        end
+      end
+      if (evt_valid_r && ((evt_r.kind == MEV_SPLICED) || (evt_r.kind == MEV_SPLICE_REFUSED))) begin
+        cmd_lock_r <= 1'b0;
       end
     end
   end
@@ -511,13 +534,14 @@ module sht_spill
 
   // abandon jobs
   sht_spill_pick u_abandon_pick (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_want (abandon_want_r & ~abandoning_r),
+      .i_want(abandon_want_r & ~abandoning_r),
+      .i_enable(1'b1),
       .o_valid(abandon_pick_valid),
-      .o_qid  (abandon_pick_qid),
-      .o_kind (),
-      .i_take (abandon_take && !turn_busy)
+      .o_qid(abandon_pick_qid),
+      .o_kind(),
+      .i_take(abandon_take && !turn_busy)
   );
 
   // exit scan

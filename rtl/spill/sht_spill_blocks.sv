@@ -90,13 +90,14 @@ module sht_spill_blocks
 
   // segment start: four blocks, then refill learns them
   sht_spill_pick u_start_pick (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_want (i_start_want),
+      .i_want(i_start_want),
+      .i_enable(1'b1),
       .o_valid(start_pick_valid),
-      .o_qid  (start_pick_qid),
-      .o_kind (),
-      .i_take (start_take)
+      .o_qid(start_pick_qid),
+      .o_kind(),
+      .i_take(start_take)
   );
 
   assign start_take = (start_state_r == G_IDLE) && start_pick_valid && i_init_done;

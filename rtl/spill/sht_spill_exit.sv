@@ -41,13 +41,14 @@ module sht_spill_exit
   logic [CELL_CNT_W:0] occupancy;
 
   sht_spill_pick u_pick (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_want (i_cand),
+      .i_want(i_cand),
+      .i_enable(1'b1),
       .o_valid(pick_valid),
-      .o_qid  (pick_qid),
-      .o_kind (),
-      .i_take (take)
+      .o_qid(pick_qid),
+      .o_kind(),
+      .i_take(take)
   );
 
   assign take = (state_r == X_IDLE) && pick_valid;

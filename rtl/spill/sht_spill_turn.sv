@@ -302,18 +302,14 @@ module sht_spill_turn
   assign o_job_valid = state_r == S_HAND;
   assign o_job = '{qid: qid_r, blk: ring_r[0], buffer: buffer_r, count: issued_r};
 
-  // room for a packet: the rest of the open block and the blocks after it
-  logic [RING_W-1:0] ring_after;
+  // room in the open block after the packets already popped
   logic [SLOT_W-1:0] space;
   logic block_taken;
-  logic [7:0] room;
   logic head_lossless;
   port_t head_port;
 
-  assign ring_after = ring_n_r - 1'b1;
   assign space = SLOT_W'(BLOCK_CELLS) - issued_r;
   assign block_taken = (8'(unstaged_r) + (next_valid_r ? 8'(next_desc_r.cells) : 8'd0)) >= 8'(space);
-  assign room = 8'(space) - 8'(unstaged_r) + {ring_after, 5'd0} - 8'(ring_after);
 
   // the mode is sampled a cycle early, and a commit in between sends the engine back to the peek
   logic head_lossless_r;
@@ -326,12 +322,23 @@ module sht_spill_turn
         && i_lossless[head_port][desc_nxt.iclass[PRIO_W-1:0]]);
   end
 
-  // queue manager requests
-  logic fits;
+  // the fit of the head is compared on the next values and registered, off the request path
+  logic fits_r;
+  logic [SLOT_W-1:0] space_nxt;
+  logic [RING_W-1:0] ring_after_nxt;
+  logic [7:0] room_nxt;
 
-  assign fits = 8'(desc_r.cells) <= room;
+  assign space_nxt = SLOT_W'(BLOCK_CELLS) - issued_nxt;
+  assign ring_after_nxt = ring_n_nxt - 1'b1;
+  assign room_nxt = 8'(space_nxt) - 8'(unstaged_nxt) + {ring_after_nxt, 5'd0} - 8'(ring_after_nxt);
+
+  always_ff @(posedge i_clk) begin
+    fits_r <= 8'(desc_nxt.cells) <= room_nxt;
+  end
+
+  // queue manager requests
   assign o_sp_req_valid = (head_r == H_PEEK) || ((head_r == H_POP) && !commit_seen_r && !i_commit
-      && !head_lossless && !aborting_r && i_may_pop && !next_valid_r && fits);
+      && !head_lossless && !aborting_r && i_may_pop && !next_valid_r && fits_r);
   assign o_sp_req = '{pop: head_r == H_POP, qid: qid_r};
 
   // the block four places ahead is taken early in the turn, off the path of the block write
@@ -625,7 +632,7 @@ module sht_spill_turn
             head_nxt = H_STOP;
           end else if (next_valid_r) begin
             head_nxt = H_POP;
-          end else if (!fits) begin
+          end else if (!fits_r) begin
             if (!broken_r && (ring_n_r != RING_W'(RING_SLOTS))) begin
               head_nxt = H_ALLOC;
             end else begin

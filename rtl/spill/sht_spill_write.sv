@@ -4,7 +4,10 @@ module sht_spill_write
 (
     input logic                  i_clk,
     input logic                  i_rst_n,
+    // the region base is 2 KB aligned
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [AXI_ADDR_W-1:0] i_dram_base,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // staging buffers, two blocks of 32 slots
     input  logic                   i_stage_we,
@@ -85,9 +88,15 @@ module sht_spill_write
   assign job_fire = i_job_valid && o_job_ready;
   assign o_buffer_free = ~buf_busy_r;
 
+  // block address, formed at hand-off so the address channel only appends the burst
+  localparam int unsigned BLK_ADDR_W = AXI_ADDR_W - 11;
+
+  logic [TRACK_DEPTH-1:0][BLK_ADDR_W-1:0] trk_addr_r;
+
   always_ff @(posedge i_clk) begin
     if (job_fire) begin
-      trk_job_r[alloc_idx] <= i_job;
+      trk_job_r[alloc_idx]  <= i_job;
+      trk_addr_r[alloc_idx] <= i_dram_base[AXI_ADDR_W-1:11] + BLK_ADDR_W'(i_job.blk);
     end
   end
 
@@ -132,10 +141,7 @@ module sht_spill_write
   logic aw_valid_r;
   logic [AXI_ID_W-1:0] aw_id_r;
   logic [AXI_ADDR_W-1:0] aw_addr_r;
-  logic [AXI_ADDR_W-1:0] aw_offset;
-
-  assign aw_offset = AXI_ADDR_W'({trk_job_r[aw_idx].blk, aw_burst_r, 9'd0});
-  assign aw_load   = (aw_ptr_r != alloc_ptr_r) && id_found && (!aw_valid_r || i_aw_ready);
+  assign aw_load = (aw_ptr_r != alloc_ptr_r) && id_found && (!aw_valid_r || i_aw_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,7 +164,7 @@ module sht_spill_write
   always_ff @(posedge i_clk) begin
     if (aw_load) begin
       aw_id_r <= AXI_ID_W'(id_free);
-      aw_addr_r <= i_dram_base + aw_offset;
+      aw_addr_r <= {trk_addr_r[aw_idx], aw_burst_r, 9'd0};
       id_entry_r[id_free] <= aw_idx;
     end
   end

@@ -1353,8 +1353,11 @@ A segment is a chain of blocks. The spill engine allocates four blocks when the
 segment starts and allocates block i + 4 before it writes the header of block i,
 so every header can name the block four places later. When that allocation
 fails, block i is written with ``AHEAD_VALID`` clear and the queue goes to
-``CLOSING``. Every block, short or full, is written as four bursts at block
-offsets 0, 512, 1,024 and 1,536, in that order.
+``CLOSING``. After a header with ``AHEAD_VALID`` clear the segment takes no
+further block, so a re-spill fills only the blocks already allocated and the
+queue closes again at the first pop that they cannot hold. Every block, short
+or full, is written as four bursts at block offsets 0, 512, 1,024 and 1,536, in
+that order.
 
 Block format
 ~~~~~~~~~~~~
@@ -1771,8 +1774,9 @@ A segment that is abandoned ends at once, in the following steps.
 #. The refill cells of the queue (reservations, landed cells and cells of
    packets not yet appended) are freed and released from O_q and R.
 #. The blocks allocated ahead and not yet written are returned to the block
-   manager. Every block of the segment that was written, or is being written,
-   and not yet committed is counted in ``DRAM_LOST_BLOCKS``. Responses of its
+   manager, and so is the block being staged. Every block of the segment that
+   was written, or whose staging had ended, and not yet committed is counted in
+   ``DRAM_LOST_BLOCKS``. Responses of its
    outstanding writes are ignored apart from error counting.
 #. The packets of S are counted in ``STATS_DROPS`` of the queue, and DQ_q is
    cleared.

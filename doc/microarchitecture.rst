@@ -371,3 +371,15 @@ landed. A refill free leaves the cell buffer in the first cycle in which its
 bank has no dequeue or spill link read and no returned row, and the freed
 cell's link comes back in the next cycle, which lets an abandon walk the cells
 of a packet that was not yet appended.
+
+The spill engine keeps its per-queue state (T cells, the popped packet's place
+in its chain, the blocks allocated ahead, blocks written and not done, blocks
+in flight, packets popped) in one 1,024-entry RAM with one update per cycle,
+and its queue flags in 1,024-bit bitmaps. It serves one turn at a time and
+peeks and pops the next packet of a turn while the previous one is staged, so
+at most one popped packet is left unstaged when a turn ends. Blocks are staged
+in two 2 KB buffers, and up to eight blocks (32 bursts) are tracked in flight.
+A block is reported written in the order blocks were handed to the write side,
+which keeps each queue's order. Because a packet needs a peek and a pop of
+``QM_LAUNCH_LAT`` cycles each, the engine spills about one packet every nine
+cycles, which limits the spill rate of small packets.

@@ -13,4 +13,5 @@ ram/sht_ram_1r1w.sv
 -F spill/spill.f
 -F refill/refill.f
 -F dram/dram.f
+-F stats/stats.f
 sht_top.sv

@@ -1,0 +1,3 @@
+sht_stats_count.sv
+sht_stats_wmark.sv
+sht_stats.sv

@@ -116,7 +116,22 @@ module sht_top
   logic drop_lossless;
   logic mark_valid;
   qid_t mark_qid;
+  logic occ_evt_valid;
+  qid_t occ_evt_qid;
+  cell_cnt_t occ_evt_cells;
   logic admit_init_done;
+
+  // statistics
+  logic stats_rd_valid;
+  logic stats_rd_ready;
+  qid_t stats_rd_qid;
+  logic [2:0] stats_rd_word;
+  cell_cnt_t stats_rd_restart;
+  logic stats_rd_resp_valid;
+  logic [APB_DATA_W-1:0] stats_rd_data;
+  logic watermark;
+  logic counter_wrap;
+  logic stats_init_done;
 
   // ingress
   logic len_err;
@@ -322,67 +337,76 @@ module sht_top
   assign dram_pool_empty = bk_pool_empty;
   assign dram_lost_blocks = 9'(sp_lost_blocks) + 9'(rf_lost_blocks) + 9'(bk_lost_blocks);
 
-  sht_regs u_regs (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_apb_psel         (i_apb_psel),
-      .i_apb_penable      (i_apb_penable),
-      .i_apb_pwrite       (i_apb_pwrite),
-      .i_apb_paddr        (i_apb_paddr),
-      .i_apb_pwdata       (i_apb_pwdata),
-      .i_apb_pstrb        (i_apb_pstrb),
-      .i_apb_pprot        (i_apb_pprot),
-      .o_apb_prdata       (o_apb_prdata),
-      .o_apb_pready       (o_apb_pready),
-      .o_apb_pslverr      (o_apb_pslverr),
-      .o_irq              (o_irq),
-      .o_glb_cfg          (glb_cfg),
-      .o_iclass_cfg       (iclass_cfg),
-      .o_eclass_cfg       (eclass_cfg),
-      .o_port_cfg         (port_cfg),
-      .o_wred_cfg         (wred_cfg),
-      .o_refill_pool_size (refill_pool_size),
-      .o_commit           (commit),
-      .i_qcfg_rd_valid    (qcfg_rd_valid),
-      .i_qcfg_rd_qid      (qcfg_rd_qid),
-      .o_qcfg             (qcfg),
-      .i_mcast_rd_valid   (1'b0),
-      .i_mcast_rd_group   ('0),
-      .o_mcast_copy_valid (),
-      .o_mcast_copy_qid   (),
-      .i_init_done_units  ({admit_init_done, qm_init_done, cellbuf_init_done}),
-      .o_init_done        (init_done),
-      .i_pool_used        (pool_used),
-      .i_refill_used      (refill_used),
-      .i_iclass_shared    (iclass_shared),
-      .i_iclass_hdrm      (iclass_hdrm),
-      .i_desc_used        (desc_used),
-      .i_free_cells       (free_cells),
-      .i_len_err          (len_err),
-      .i_qid_err          (qid_err),
-      .i_mcast_discard    (mcast_discard),
-      .i_lossless_drop    (drop_valid && drop_lossless),
-      .i_bresp_err        (bresp_err),
-      .i_rresp_err        (rresp_err),
-      .i_dram_pool_empty  (dram_pool_empty),
-      .i_dram_lost        (dram_lost),
-      .i_dram_lost_set    (dram_lost_set),
-      .i_dram_lost_blocks (dram_lost_blocks),
-      .i_watermark        (1'b0),
-      .i_counter_wrap     (1'b0),
-      .o_cnt_rd_valid     (cnt_rd_valid),
-      .o_cnt_rd_qid       (cnt_rd_qid),
-      .i_cnt_rd_ready     (cnt_rd_ready),
-      .i_cnt_rd_resp_valid(cnt_rd_resp_valid),
-      .i_cnt_rd_onchip    (cnt_rd_onchip),
-      .i_cnt_rd_min       (cnt_rd_min),
-      .i_cnt_rd_dram      (cnt_rd_dram),
-      .o_qstat_rd_valid   (qstat_rd_valid),
-      .o_qstat_rd_qid     (qstat_rd_qid),
-      .i_qstat_rd_valid   (qstat_resp_valid),
-      .i_qstat_rd_pkts    (qstat_pkts),
-      .i_qstat_rd_state   (qstat_state),
-      .i_dram_cells_class (dram_cells_class)
+  sht_regs #(
+      .NUM_INIT_UNITS(4)
+  ) u_regs (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_apb_psel           (i_apb_psel),
+      .i_apb_penable        (i_apb_penable),
+      .i_apb_pwrite         (i_apb_pwrite),
+      .i_apb_paddr          (i_apb_paddr),
+      .i_apb_pwdata         (i_apb_pwdata),
+      .i_apb_pstrb          (i_apb_pstrb),
+      .i_apb_pprot          (i_apb_pprot),
+      .o_apb_prdata         (o_apb_prdata),
+      .o_apb_pready         (o_apb_pready),
+      .o_apb_pslverr        (o_apb_pslverr),
+      .o_irq                (o_irq),
+      .o_glb_cfg            (glb_cfg),
+      .o_iclass_cfg         (iclass_cfg),
+      .o_eclass_cfg         (eclass_cfg),
+      .o_port_cfg           (port_cfg),
+      .o_wred_cfg           (wred_cfg),
+      .o_refill_pool_size   (refill_pool_size),
+      .o_commit             (commit),
+      .i_qcfg_rd_valid      (qcfg_rd_valid),
+      .i_qcfg_rd_qid        (qcfg_rd_qid),
+      .o_qcfg               (qcfg),
+      .i_mcast_rd_valid     (1'b0),
+      .i_mcast_rd_group     ('0),
+      .o_mcast_copy_valid   (),
+      .o_mcast_copy_qid     (),
+      .i_init_done_units    ({stats_init_done, admit_init_done, qm_init_done, cellbuf_init_done}),
+      .o_init_done          (init_done),
+      .i_pool_used          (pool_used),
+      .i_refill_used        (refill_used),
+      .i_iclass_shared      (iclass_shared),
+      .i_iclass_hdrm        (iclass_hdrm),
+      .i_desc_used          (desc_used),
+      .i_free_cells         (free_cells),
+      .i_len_err            (len_err),
+      .i_qid_err            (qid_err),
+      .i_mcast_discard      (mcast_discard),
+      .i_lossless_drop      (drop_valid && drop_lossless),
+      .i_bresp_err          (bresp_err),
+      .i_rresp_err          (rresp_err),
+      .i_dram_pool_empty    (dram_pool_empty),
+      .i_dram_lost          (dram_lost),
+      .i_dram_lost_set      (dram_lost_set),
+      .i_dram_lost_blocks   (dram_lost_blocks),
+      .i_watermark          (watermark),
+      .i_counter_wrap       (counter_wrap),
+      .o_cnt_rd_valid       (cnt_rd_valid),
+      .o_cnt_rd_qid         (cnt_rd_qid),
+      .i_cnt_rd_ready       (cnt_rd_ready),
+      .i_cnt_rd_resp_valid  (cnt_rd_resp_valid),
+      .i_cnt_rd_onchip      (cnt_rd_onchip),
+      .i_cnt_rd_min         (cnt_rd_min),
+      .i_cnt_rd_dram        (cnt_rd_dram),
+      .o_qstat_rd_valid     (qstat_rd_valid),
+      .o_qstat_rd_qid       (qstat_rd_qid),
+      .i_qstat_rd_valid     (qstat_resp_valid),
+      .i_qstat_rd_pkts      (qstat_pkts),
+      .i_qstat_rd_state     (qstat_state),
+      .i_dram_cells_class   (dram_cells_class),
+      .o_stats_rd_valid     (stats_rd_valid),
+      .i_stats_rd_ready     (stats_rd_ready),
+      .o_stats_rd_qid       (stats_rd_qid),
+      .o_stats_rd_word      (stats_rd_word),
+      .o_stats_rd_restart   (stats_rd_restart),
+      .i_stats_rd_resp_valid(stats_rd_resp_valid),
+      .i_stats_rd_data      (stats_rd_data)
   );
 
   sht_ingress u_ingress (
@@ -473,6 +497,9 @@ module sht_top
       .o_drop_lossless    (drop_lossless),
       .o_mark_valid       (mark_valid),
       .o_mark_qid         (mark_qid),
+      .o_occ_evt_valid    (occ_evt_valid),
+      .o_occ_evt_qid      (occ_evt_qid),
+      .o_occ_evt_cells    (occ_evt_cells),
       .o_init_done        (admit_init_done)
   );
 
@@ -871,6 +898,36 @@ module sht_top
       .o_pkt_valid         (pkt_valid),
       .o_pkt_qid           (pkt_qid),
       .o_pkt_bytes         (pkt_bytes)
+  );
+
+  sht_stats u_stats (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_init_done     (stats_init_done),
+      .i_pkt_valid     (pkt_valid),
+      .i_pkt_qid       (pkt_qid),
+      .i_pkt_bytes     (pkt_bytes),
+      .i_drop_valid    (drop_valid),
+      .i_drop_qid      (drop_qid),
+      .i_mark_valid    (mark_valid),
+      .i_mark_qid      (mark_qid),
+      .i_occ_valid     (occ_evt_valid),
+      .i_occ_qid       (occ_evt_qid),
+      .i_occ_cells     (occ_evt_cells),
+      .i_seg_drop_valid(seg_drop_valid),
+      .i_seg_drop_qid  (seg_drop_qid),
+      .i_seg_drop_pkts (seg_drop_pkts),
+      .i_pool_used     (pool_used),
+      .i_pool_size     (glb_cfg.pool_size),
+      .i_rd_valid      (stats_rd_valid),
+      .o_rd_ready      (stats_rd_ready),
+      .i_rd_qid        (stats_rd_qid),
+      .i_rd_word       (stats_rd_word),
+      .i_rd_restart    (stats_rd_restart),
+      .o_rd_resp_valid (stats_rd_resp_valid),
+      .o_rd_data       (stats_rd_data),
+      .o_watermark     (watermark),
+      .o_counter_wrap  (counter_wrap)
   );
 
   assign o_pfc_xoff = xoff;

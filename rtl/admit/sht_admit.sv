@@ -53,6 +53,9 @@ module sht_admit
     output logic                         o_drop_lossless,
     output logic                         o_mark_valid,
     output qid_t                         o_mark_qid,
+    output logic                         o_occ_evt_valid,
+    output qid_t                         o_occ_evt_qid,
+    output cell_cnt_t                    o_occ_evt_cells,
     output logic                         o_init_done
 );
 
@@ -170,6 +173,7 @@ module sht_admit
   cell_cnt_t [NUM_HYP-1:0] s2_charge_m_add;
   cell_cnt_t [NUM_HYP-1:0] s2_resp_o;
   cell_cnt_t [NUM_HYP-1:0] s2_resp_m;
+  cell_cnt_t [NUM_HYP-1:0] s2_occ_after;
   dyn_t s2_dyn_occ;
   dyn_t s2_dyn_pool;
   dyn_t s2_dyn_y;
@@ -199,6 +203,7 @@ module sht_admit
   cell_cnt_t [NUM_HYP-1:0] s3_charge_m_add_r;
   cell_cnt_t [NUM_HYP-1:0] s3_resp_o_r;
   cell_cnt_t [NUM_HYP-1:0] s3_resp_m_r;
+  cell_cnt_t [NUM_HYP-1:0] s3_occ_after_r;
   dyn_t s3_dyn_y_r;
   dyn_t s3_dyn_thr_r[2*NUM_HYP];
   logic s3_hit_o;
@@ -235,6 +240,7 @@ module sht_admit
   qid_t hist_qid_r;
   qcnt_t hist_charge_r;
   logic resp_valid_r;
+  cell_cnt_t occ_after_r;
   cell_cnt_t resp_onchip_r;
   cell_cnt_t resp_min_r;
   cell_cnt_t resp_dram_r;
@@ -514,6 +520,7 @@ module sht_admit
       s2_charge_m_add[h1] = s2_charge_r.min + CELL_CNT_W'(s2_sum_n_r[s2_hit_m][h1]);
       s2_resp_o[h1] = s2_occ_onchip_r + CELL_CNT_W'(s2_sum_x_r[s2_hit_o][h1]);
       s2_resp_m[h1] = s2_occ_min_r + CELL_CNT_W'(s2_sum_x_r[s2_hit_m][h1]);
+      s2_occ_after[h1] = s2_occ_onchip_r + CELL_CNT_W'(s2_sum_n_r[s2_hit_o][h1]);
     end
   end
 
@@ -559,6 +566,7 @@ module sht_admit
       s3_charge_m_add_r <= s2_charge_m_add;
       s3_resp_o_r <= s2_resp_o;
       s3_resp_m_r <= s2_resp_m;
+      s3_occ_after_r <= s2_occ_after;
       s3_dyn_y_r <= s2_dyn_y;
       s3_dyn_thr_r <= s2_dyn_thr;
     end
@@ -682,6 +690,7 @@ module sht_admit
       dec_out_r.pool <= s3_pool_r;
       dec_out_r.lossless <= s3_lossless_r;
       dec_out_r.spill <= s3_spill;
+      occ_after_r <= s3_occ_after_r[s3_hit_o];
     end
     if (dec_r.valid && dec_r.admit) begin
       hist_qid_r <= dec_r.qid;
@@ -701,6 +710,11 @@ module sht_admit
   assign o_drop_lossless = dec_out_r.lossless;
   assign o_mark_valid = dec_valid_r && dec_out_r.decision == DEC_MARK;
   assign o_mark_qid = dec_r.qid;
+
+  // occupancy of the queue after the charge of an admitted copy
+  assign o_occ_evt_valid = dec_r.valid && dec_r.admit;
+  assign o_occ_evt_qid = dec_r.qid;
+  assign o_occ_evt_cells = occ_after_r;
 
   assign o_cnt_rd_resp_valid = resp_valid_r;
   assign o_cnt_rd_onchip = resp_onchip_r;
@@ -987,6 +1001,9 @@ module sht_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_take |-> ##2 o_occ_resp_valid);
   a_occ_only_after_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_occ_resp_valid |-> $past(occ_take, 2));
+  a_occ_evt_covers_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_occ_evt_valid |-> o_occ_evt_cells >= CELL_CNT_W'(dec_r.cells));
   a_spill_only_admitted_lossy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_valid && o_dec.spill |-> o_dec.decision != DEC_DROP && !o_dec.lossless);

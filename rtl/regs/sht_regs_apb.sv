@@ -54,7 +54,16 @@ module sht_regs_apb
     output logic       o_qstat_rd_valid,
     output qid_t       o_qstat_rd_qid,
     input  logic       i_qstat_rd_valid,
-    input  mig_state_e i_qstat_rd_state
+    input  mig_state_e i_qstat_rd_state,
+
+    // statistics
+    output logic                         o_stats_rd_valid,
+    input  logic                         i_stats_rd_ready,
+    output qid_t                         o_stats_rd_qid,
+    output logic      [TABLE_WORD_W-1:0] o_stats_rd_word,
+    output cell_cnt_t                    o_stats_rd_restart,
+    input  logic                         i_stats_rd_resp_valid,
+    input  logic      [  APB_DATA_W-1:0] i_stats_rd_data
 );
 
   localparam logic [3:0] WINDOW_FLOP = 4'h0;
@@ -67,6 +76,7 @@ module sht_regs_apb
   localparam logic [TABLE_WORD_W-1:0] QSTAT_ONCHIP = 3'd0;
   localparam logic [TABLE_WORD_W-1:0] QSTAT_MIN = 3'd1;
   localparam logic [TABLE_WORD_W-1:0] QSTAT_DRAM = 3'd2;
+  localparam logic [TABLE_WORD_W-1:0] STATS_WMARK = 3'd6;
 
   typedef enum logic [3:0] {
     ACC_IDLE,
@@ -77,13 +87,16 @@ module sht_regs_apb
     ACC_CNT_REQ,
     ACC_CNT_RESP,
     ACC_QSTAT_REQ,
-    ACC_QSTAT_RESP
+    ACC_QSTAT_RESP,
+    ACC_STATS_REQ,
+    ACC_STATS_RESP
   } acc_state_e;
 
   typedef enum logic [1:0] {
     KIND_QCFG,
     KIND_MCAST,
-    KIND_QSTAT
+    KIND_QSTAT,
+    KIND_STATS
   } kind_e;
 
   acc_state_e state_r;
@@ -115,6 +128,7 @@ module sht_regs_apb
   logic mcast_hit;
   logic stats_hit;
   logic table_ready;
+  logic stats_restart;
 
   // window decode
   assign window = i_paddr[APB_ADDR_W-1:16];
@@ -176,7 +190,14 @@ module sht_regs_apb
               state_nxt = ACC_TABLE_WAIT;
             end
           end else if (stats_hit) begin
-            pslverr_nxt = i_pwrite;
+            kind_nxt  = KIND_STATS;
+            index_nxt = i_paddr[14:5];
+            word_nxt  = i_paddr[4:2];
+            if (i_pwrite) begin
+              pslverr_nxt = 1'b1;
+            end else begin
+              state_nxt = ACC_TABLE_WAIT;
+            end
           end else begin
             pslverr_nxt = 1'b1;
           end
@@ -184,7 +205,11 @@ module sht_regs_apb
       end
 
       ACC_TABLE_WAIT: begin
-        if (kind_r == KIND_QSTAT) begin
+        if (kind_r == KIND_STATS) begin
+          if (table_ready) begin
+            state_nxt = (word_r == STATS_WMARK) ? ACC_CNT_REQ : ACC_STATS_REQ;
+          end
+        end else if (kind_r == KIND_QSTAT) begin
           if (i_init_done) begin
             unique case (word_r)
               QSTAT_ONCHIP, QSTAT_MIN, QSTAT_DRAM: state_nxt = ACC_CNT_REQ;
@@ -214,7 +239,9 @@ module sht_regs_apb
       end
 
       ACC_CNT_RESP: begin
-        if (i_cnt_rd_resp_valid) begin
+        if (stats_restart) begin
+          state_nxt = ACC_STATS_RESP;
+        end else if (i_cnt_rd_resp_valid) begin
           unique case (word_r)
             QSTAT_MIN: prdata_nxt = APB_DATA_W'(i_cnt_rd_min);
             QSTAT_DRAM: prdata_nxt = APB_DATA_W'(i_cnt_rd_dram);
@@ -231,6 +258,19 @@ module sht_regs_apb
       ACC_QSTAT_RESP: begin
         if (i_qstat_rd_valid) begin
           prdata_nxt = APB_DATA_W'(i_qstat_rd_state);
+          state_nxt  = ACC_RESP;
+        end
+      end
+
+      ACC_STATS_REQ: begin
+        if (i_stats_rd_ready) begin
+          state_nxt = ACC_STATS_RESP;
+        end
+      end
+
+      ACC_STATS_RESP: begin
+        if (i_stats_rd_resp_valid) begin
+          prdata_nxt = i_stats_rd_data;
           state_nxt  = ACC_RESP;
         end
       end
@@ -292,6 +332,15 @@ module sht_regs_apb
   assign o_qstat_rd_valid = (state_r == ACC_QSTAT_REQ);
   assign o_qstat_rd_qid = index_r;
 
+  // A watermark read restarts from the queue's occupancy, so it first reads the admission
+  // counters. Its request leaves in the cycle of their answer: admission has made no decision
+  // for that slot, so no occupancy change of the same cycle meets the read.
+  assign stats_restart = (state_r == ACC_CNT_RESP) && (kind_r == KIND_STATS) && i_cnt_rd_resp_valid;
+  assign o_stats_rd_valid = (state_r == ACC_STATS_REQ) || stats_restart;
+  assign o_stats_rd_qid = index_r;
+  assign o_stats_rd_word = word_r;
+  assign o_stats_rd_restart = i_cnt_rd_onchip;
+
 `ifndef SYNTHESIS
   // requester side of the bus
   a_setup_then_access :
@@ -329,6 +378,15 @@ module sht_regs_apb
   a_qstat_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_qstat_rd_valid |-> state_r == ACC_QSTAT_RESP);
+  a_stats_restart_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stats_restart |-> i_stats_rd_ready)
+  else $error("sht_regs_apb: watermark read not taken with its occupancy");
+  a_stats_response_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_stats_rd_resp_valid |-> state_r == ACC_STATS_RESP);
+  a_stats_waits_for_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stats_rd_valid |-> i_init_done && !i_commit_busy);
   a_table_waits_for_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_qcfg_op_valid || o_mcast_op_valid) |-> i_init_done && !i_commit_busy);

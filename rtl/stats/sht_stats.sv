@@ -473,10 +473,10 @@ module sht_stats
   ) == QID_CNT_W'(NUM_QUEUES));
 `endif
 
-  // the deferral depth is read by assertions only
+  // the deferral state is read by assertions only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^seg_count;
+  assign unused = ^{seg_count, seg_full};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

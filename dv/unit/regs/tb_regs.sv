@@ -122,70 +122,84 @@ module tb_regs;
   logic [CELL_CNT_W-1:0] qstat_pkts;
   mig_state_e qstat_state;
   cell_cnt_t dram_cells_class[NUM_ICLASS];
+  logic stats_rd_valid;
+  logic stats_rd_ready;
+  qid_t stats_rd_qid;
+  logic [2:0] stats_rd_word;
+  cell_cnt_t stats_rd_restart;
+  logic stats_resp_valid;
+  logic [31:0] stats_rd_data;
 
   sht_regs #(
       .NUM_INIT_UNITS(NUM_UNITS)
   ) dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_apb_psel         (psel),
-      .i_apb_penable      (penable),
-      .i_apb_pwrite       (pwrite),
-      .i_apb_paddr        (paddr),
-      .i_apb_pwdata       (pwdata),
-      .i_apb_pstrb        (pstrb),
-      .i_apb_pprot        (pprot),
-      .o_apb_prdata       (prdata),
-      .o_apb_pready       (pready),
-      .o_apb_pslverr      (pslverr),
-      .o_irq              (irq),
-      .o_glb_cfg          (glb_cfg),
-      .o_iclass_cfg       (iclass_cfg),
-      .o_eclass_cfg       (eclass_cfg),
-      .o_port_cfg         (port_cfg),
-      .o_wred_cfg         (wred_cfg),
-      .o_refill_pool_size (refill_pool_size),
-      .o_commit           (commit),
-      .i_qcfg_rd_valid    ({NUM_QCFG_RD{qcfg_rd_valid}}),
-      .i_qcfg_rd_qid      (qcfg_rd_qid_all),
-      .o_qcfg             (qcfg_all),
-      .i_mcast_rd_valid   (mcast_rd_valid),
-      .i_mcast_rd_group   (mcast_rd_group),
-      .o_mcast_copy_valid (mcast_copy_valid),
-      .o_mcast_copy_qid   (mcast_copy_qid),
-      .i_init_done_units  (init_done_units),
-      .o_init_done        (init_done),
-      .i_pool_used        (pool_used),
-      .i_refill_used      (refill_used),
-      .i_iclass_shared    (iclass_shared),
-      .i_iclass_hdrm      (iclass_hdrm),
-      .i_desc_used        (desc_used),
-      .i_free_cells       (free_cells),
-      .i_len_err          (len_err),
-      .i_qid_err          (qid_err),
-      .i_mcast_discard    (mcast_discard),
-      .i_lossless_drop    (lossless_drop),
-      .i_bresp_err        (bresp_err),
-      .i_rresp_err        (rresp_err),
-      .i_dram_pool_empty  (dram_pool_empty),
-      .i_dram_lost        (dram_lost),
-      .i_dram_lost_set    (dram_lost_set),
-      .i_dram_lost_blocks (dram_lost_blocks),
-      .i_watermark        (watermark),
-      .i_counter_wrap     (counter_wrap),
-      .o_cnt_rd_valid     (cnt_rd_valid),
-      .o_cnt_rd_qid       (cnt_rd_qid),
-      .i_cnt_rd_ready     (cnt_rd_ready),
-      .i_cnt_rd_resp_valid(cnt_rd_resp_valid),
-      .i_cnt_rd_onchip    (cnt_rd_onchip),
-      .i_cnt_rd_min       (cnt_rd_min),
-      .i_cnt_rd_dram      (cnt_rd_dram),
-      .o_qstat_rd_valid   (qstat_rd_valid),
-      .o_qstat_rd_qid     (qstat_rd_qid),
-      .i_qstat_rd_valid   (qstat_resp_valid),
-      .i_qstat_rd_pkts    (qstat_pkts),
-      .i_qstat_rd_state   (qstat_state),
-      .i_dram_cells_class (dram_cells_class)
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_apb_psel           (psel),
+      .i_apb_penable        (penable),
+      .i_apb_pwrite         (pwrite),
+      .i_apb_paddr          (paddr),
+      .i_apb_pwdata         (pwdata),
+      .i_apb_pstrb          (pstrb),
+      .i_apb_pprot          (pprot),
+      .o_apb_prdata         (prdata),
+      .o_apb_pready         (pready),
+      .o_apb_pslverr        (pslverr),
+      .o_irq                (irq),
+      .o_glb_cfg            (glb_cfg),
+      .o_iclass_cfg         (iclass_cfg),
+      .o_eclass_cfg         (eclass_cfg),
+      .o_port_cfg           (port_cfg),
+      .o_wred_cfg           (wred_cfg),
+      .o_refill_pool_size   (refill_pool_size),
+      .o_commit             (commit),
+      .i_qcfg_rd_valid      ({NUM_QCFG_RD{qcfg_rd_valid}}),
+      .i_qcfg_rd_qid        (qcfg_rd_qid_all),
+      .o_qcfg               (qcfg_all),
+      .i_mcast_rd_valid     (mcast_rd_valid),
+      .i_mcast_rd_group     (mcast_rd_group),
+      .o_mcast_copy_valid   (mcast_copy_valid),
+      .o_mcast_copy_qid     (mcast_copy_qid),
+      .i_init_done_units    (init_done_units),
+      .o_init_done          (init_done),
+      .i_pool_used          (pool_used),
+      .i_refill_used        (refill_used),
+      .i_iclass_shared      (iclass_shared),
+      .i_iclass_hdrm        (iclass_hdrm),
+      .i_desc_used          (desc_used),
+      .i_free_cells         (free_cells),
+      .i_len_err            (len_err),
+      .i_qid_err            (qid_err),
+      .i_mcast_discard      (mcast_discard),
+      .i_lossless_drop      (lossless_drop),
+      .i_bresp_err          (bresp_err),
+      .i_rresp_err          (rresp_err),
+      .i_dram_pool_empty    (dram_pool_empty),
+      .i_dram_lost          (dram_lost),
+      .i_dram_lost_set      (dram_lost_set),
+      .i_dram_lost_blocks   (dram_lost_blocks),
+      .i_watermark          (watermark),
+      .i_counter_wrap       (counter_wrap),
+      .o_cnt_rd_valid       (cnt_rd_valid),
+      .o_cnt_rd_qid         (cnt_rd_qid),
+      .i_cnt_rd_ready       (cnt_rd_ready),
+      .i_cnt_rd_resp_valid  (cnt_rd_resp_valid),
+      .i_cnt_rd_onchip      (cnt_rd_onchip),
+      .i_cnt_rd_min         (cnt_rd_min),
+      .i_cnt_rd_dram        (cnt_rd_dram),
+      .o_qstat_rd_valid     (qstat_rd_valid),
+      .o_qstat_rd_qid       (qstat_rd_qid),
+      .i_qstat_rd_valid     (qstat_resp_valid),
+      .i_qstat_rd_pkts      (qstat_pkts),
+      .i_qstat_rd_state     (qstat_state),
+      .i_dram_cells_class   (dram_cells_class),
+      .o_stats_rd_valid     (stats_rd_valid),
+      .i_stats_rd_ready     (stats_rd_ready),
+      .o_stats_rd_qid       (stats_rd_qid),
+      .o_stats_rd_word      (stats_rd_word),
+      .o_stats_rd_restart   (stats_rd_restart),
+      .i_stats_rd_resp_valid(stats_resp_valid),
+      .i_stats_rd_data      (stats_rd_data)
   );
 
   initial clk = 1'b0;
@@ -425,6 +439,10 @@ module tb_regs;
     return 2'((q ^ responder_salt) % 3);
   endfunction
 
+  function automatic bit [31:0] stats_of(int q, int word);
+    return {5'(word), 10'(q), 17'(q * 613 + word * 71 + responder_salt)};
+  endfunction
+
   function automatic bit model_busy();
     return m_busy_left > 0;
   endfunction
@@ -572,8 +590,13 @@ module tb_regs;
         end
       end
       WK_STATS: begin
-        x.rdata = 0;
-        x.err   = pwrite;
+        q = int'(a[14:5]);
+        w = int'(a[4:2]);
+        if (pwrite) x.err = 1;
+        else begin
+          x.is_table = 1;
+          x.rdata = stats_of(q, w);
+        end
       end
       default: begin
         x.err = 1;
@@ -766,7 +789,7 @@ module tb_regs;
            ));
     end
     if (x.check_rdata) check32($sformatf("read 0x%05h", addr), x.rdata, rdata);
-    if (x.is_table && x.window inside {WK_QCFG, WK_MCAST}) begin
+    if (x.is_table && x.window inside {WK_QCFG, WK_MCAST, WK_STATS}) begin
       if (!model_init_done() || model_busy())
         fail($sformatf("table access 0x%05h answered early", addr));
     end else if (x.window == WK_QSTAT && x.is_table) begin
@@ -936,6 +959,55 @@ module tb_regs;
           qstat_resp_valid <= 1'b1;
           qstat_state <= mig_state_e'(state_of(int'(qstat_qid)));
           qstat_pkts <= 17'($urandom);
+        end
+      end
+    end
+  end
+
+  // statistics responder: a watermark read must carry the occupancy the counter port gave, and
+  // it is taken in the cycle it is offered, while other reads may wait
+  int   stats_delay;
+  qid_t stats_qid;
+  int   stats_word;
+  int   stats_restarts;
+  logic stats_busy;
+  logic stats_coin;
+
+  assign stats_rd_ready = rst_n && !stats_busy && (stats_coin || stats_rd_word == 3'd6);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stats_busy <= 1'b0;
+      stats_coin <= 1'b0;
+      stats_resp_valid <= 1'b0;
+      stats_delay = 0;
+    end else begin
+      stats_coin <= ($urandom_range(0, 2) != 0);
+      stats_resp_valid <= 1'b0;
+      if (stats_rd_valid && stats_rd_ready) begin
+        stats_qid   = stats_rd_qid;
+        stats_word  = int'(stats_rd_word);
+        stats_delay = $urandom_range(1, 3);
+        stats_busy <= 1'b1;
+        if (stats_word == 6) begin
+          stats_restarts++;
+          if (stats_rd_restart !== onchip_of(int'(stats_rd_qid))) begin
+            fail($sformatf(
+                 "watermark of queue %0d restarts from %0d, occupancy %0d",
+                 stats_rd_qid,
+                 stats_rd_restart,
+                 onchip_of(
+                     int'(stats_rd_qid)
+                 )
+                 ));
+          end
+        end
+      end else if (stats_delay > 0) begin
+        stats_delay--;
+        if (stats_delay == 0) begin
+          stats_resp_valid <= 1'b1;
+          stats_rd_data <= stats_of(int'(stats_qid), stats_word);
+          stats_busy <= 1'b0;
         end
       end
     end
@@ -1215,6 +1287,29 @@ module tb_regs;
     end
   endtask
 
+  // every word of the statistics window, also while a commit refreshes the tables
+  task automatic test_stats();
+    bit [31:0] data;
+    bit err;
+    responder_salt = $urandom_range(0, 1000);
+    apb_read(20'h40018 + 20'(32 * $urandom_range(0, 1023)), data);
+    for (int i = 0; i < 300; i++) begin
+      int q;
+      q = $urandom_range(0, 1023);
+      for (int w = 0; w < 8; w++) begin
+        apb_xfer(20'h40000 + 20'(32 * q + 4 * w), $urandom_range(0, 5) == 0, $urandom, 4'hF, data,
+                 err);
+      end
+      if (i % 50 == 10) begin
+        apb_write(20'h008, 32'h1);
+        apb_read(20'h40018 + 20'(32 * q), data);
+        apb_read(20'h40000 + 20'(32 * q), data);
+      end
+    end
+    apb_read(20'h48000, data);
+    if (stats_restarts == 0) fail("no watermark read reached the statistics port");
+  endtask
+
   task automatic test_reset_mid();
     bit [31:0] data;
     wait_init();
@@ -1329,6 +1424,7 @@ module tb_regs;
       "commit_done": test_commit_done();
       "dram_errors": test_dram_errors();
       "qstat": test_qstat();
+      "stats": test_stats();
       "reset_mid": test_reset_mid();
       "init_units": begin
         init_done_units <= 3'b101;

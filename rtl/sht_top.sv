@@ -383,7 +383,7 @@ module sht_top
       .i_rresp_err          (rresp_err),
       .i_dram_pool_empty    (dram_pool_empty),
       .i_dram_lost          (dram_lost),
-      .i_dram_lost_set      (dram_lost_set),
+      .i_dram_lost_set      (dram_lost_set || sp_dram_lost),
       .i_dram_lost_blocks   (dram_lost_blocks),
       .i_watermark          (watermark),
       .i_counter_wrap       (counter_wrap),

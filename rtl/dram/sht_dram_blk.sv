@@ -133,6 +133,8 @@ module sht_dram_blk
   dram_blk_t [STAGE_ENTRIES-1:0] stage_nxt;
   logic [COL_W-1:0] stage_count_r;
   logic [COL_W-1:0] stage_count_nxt;
+  row_t stage_padded;
+  dram_blk_t stage_top;
   logic [ROW_PTR_W-1:0] tail_rd_row_r;
   logic [ROW_PTR_W-1:0] tail_rd_row_nxt;
   logic [ROW_PTR_W-1:0] tail_wr_row_r;
@@ -284,6 +286,10 @@ module sht_dram_blk
   assign wr_void = wr_stale_r || setup_busy || region_change;
   assign rd_void = rd_stale_r || setup_busy || region_change;
 
+  // padded to a full row so the index never leaves the array
+  assign stage_padded = {DRAM_BLK_W'(0), stage_r};
+  assign stage_top = stage_padded[stage_count_r-1'b1];
+
   // allocation sources in order: counter, head cache, ring, tail cache
   always_comb begin
     alloc_state_nxt = alloc_state_r;
@@ -312,10 +318,11 @@ module sht_dram_blk
           take_head = 1'b1;
           alloc_head_nxt = 1'b1;
         end else if (rd_live || ring_count_r != '0) begin
+          // indices of a ring burst in flight are counted in the pool, so wait for them
           alloc_state_nxt = A_DECIDE;
         end else if (stage_count_r != '0) begin
           take_stage = 1'b1;
-          alloc_blk_nxt = stage_r[stage_count_r-1'b1];
+          alloc_blk_nxt = stage_top;
         end else if (tail_rows_r > (wr_live ? ROWS_CNT_W'(BURST_ROWS) : '0)) begin
           alloc_state_nxt = A_UNSTAGE;
         end else if (wr_live) begin
@@ -384,7 +391,8 @@ module sht_dram_blk
   assign o_alloc_blk = alloc_head_r ? head_rdata[alloc_col_r] : alloc_blk_r;
   assign o_pool_empty = pool_empty_r;
 
-  // ring write of the eight oldest tail rows
+  // ring write of the eight oldest tail rows; the slot of a read still in flight
+  // counts as used, so a write never overtakes the read of the same address
   assign ring_used = ring_count_r + SLOT_W'(rd_live);
   assign wr_start = !wr_busy_r && !setup_busy && i_init_done &&
       (tail_rows_r >= ROWS_CNT_W'(BURST_ROWS)) && (ring_used < ring_slots_r) &&

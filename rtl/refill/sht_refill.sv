@@ -4,7 +4,10 @@ module sht_refill
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    // only the DRAM base is read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  glb_cfg_t                     i_glb_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  cell_cnt_t                    i_refill_pool_size,
     input  cell_cnt_t                    i_refill_used,
     // active per-queue configuration
@@ -87,6 +90,7 @@ module sht_refill
     A_WAIT,
     A_FLUSH,
     A_STATE,
+    A_LAND_PICK,
     A_LAND_RD,
     A_LAND_FREE,
     A_CHAIN_C0,
@@ -97,29 +101,21 @@ module sht_refill
   } abandon_state_e;
 
   // tag table
-  logic [NT-1:0] busy_r;
-  qid_t tag_qid_r[NT];
-  logic [BURST_W-1:0] tag_burst_r[NT];
-  dram_blk_t tag_blk_r[NT];
-  rd_tag_t tag_hdr_r[NT];
-  rd_tag_t next_tag_r[NT];
-  logic [NT-1:0] next_valid_r;
-  logic [NT-1:0] is_head_r;
-  logic [4:0] beats_left_r[NT];
-  logic [DRAM_BURST_BEATS-1:0] landed_r[NT];
-  logic [NT-1:0] hdr_ok_r;
-  logic [NT-1:0] flushed_r;
-  logic [NT-1:0] committed_r;
-  logic [NT-1:0] commit_ready;
-  logic [NT-1:0] release_flushed;
-  logic [NT-1:0] walk_mask;
+  qid_t tag_qid[NT];
+  logic [BURST_W-1:0] tag_burst[NT];
+  dram_blk_t tag_blk[NT];
+  logic [NT-1:0] tag_flushed;
   logic tag_free;
   rd_tag_t tag_pick;
   logic pick_valid;
   rd_tag_t pick_tag;
+  qid_t pick_qid;
+  logic [BURST_W-1:0] pick_burst;
+  rd_tag_t pick_hdr;
   logic walk_any;
   rd_tag_t walk_tag;
   logic [BEAT_W-1:0] walk_beat;
+  logic walk_more;
 
   // unit links
   logic issue_valid;
@@ -129,7 +125,10 @@ module sht_refill
   logic done_ready;
   done_t done_data;
   logic done_applied;
+  // the tag table needs the tag and burst of a committed burst
+  /* verilator lint_off UNUSEDSIGNAL */
   done_t done_applied_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rsv_valid;
   logic rsv_ready;
   rf_evt_t rsv_evt;
@@ -172,15 +171,22 @@ module sht_refill
   // abandon
   abandon_state_e astate_r;
   logic ab_empty;
+  // room is given by one abandon per segment, so only an assertion reads it
+  /* verilator lint_off UNUSEDSIGNAL */
   logic ab_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   qid_t ab_qid;
   logic ab_pop;
   logic lock;
+  logic [NUM_QUEUES-1:0] ab_pend_r;
   logic [2:0] quiet_r;
   logic ab_queue_op;
   logic ab_commit_rd;
   logic [CELL_CNT_W-1:0] ab_big_r;
+  // the walk keeps its own copy of the head pair
+  /* verilator lint_off UNUSEDSIGNAL */
   cstate_t ab_cs_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   pair_t ab_cur_r;
   pair_t ab_link_r;
   logic ab_rff_valid;
@@ -228,6 +234,7 @@ module sht_refill
       .o_done_applied_data(done_applied_data),
       .i_open             (open),
       .i_lock             (lock),
+      .i_abandon_pend     (ab_pend_r),
       .i_abandon_valid    (ab_queue_op),
       .i_abandon_qid      (ab_qid),
       .o_abandon_ack      (),
@@ -242,10 +249,10 @@ module sht_refill
       .i_dram_base        (i_glb_cfg.dram_base),
       .i_issue_valid      (issue_valid),
       .i_issue            (issue),
-      .i_tag_burst        (tag_burst_r),
-      .i_tag_blk          (tag_blk_r),
-      .i_tag_qid          (tag_qid_r),
-      .i_tag_flushed      (flushed_r),
+      .i_tag_burst        (tag_burst),
+      .i_tag_blk          (tag_blk),
+      .i_tag_qid          (tag_qid),
+      .i_tag_flushed      (tag_flushed),
       .o_ar_valid         (o_ar_valid),
       .i_ar_ready         (i_ar_ready),
       .o_ar_id            (o_ar_id),
@@ -296,10 +303,10 @@ module sht_refill
       .o_idle           (commit_idle),
       .o_end            (commit_end),
       .o_end_tag        (commit_end_tag),
-      .i_tag_qid        (tag_qid_r),
-      .i_tag_burst      (tag_burst_r),
-      .i_tag_hdr        (tag_hdr_r),
-      .i_tag_blk        (tag_blk_r),
+      .i_pick_qid       (pick_qid),
+      .i_pick_burst     (pick_burst),
+      .i_pick_hdr       (pick_hdr),
+      .i_tag_blk        (tag_blk),
       .o_hdr_rd_valid   (hdr_rd_valid),
       .o_hdr_rd_tag     (hdr_rd_tag),
       .i_hdr_rdata      (hdr_rdata),
@@ -334,132 +341,47 @@ module sht_refill
       .o_ab_state       (ab_state)
   );
 
-  // free tags, lowest first
-  always_comb begin
-    tag_free = !(&busy_r);
-    tag_pick = '0;
-    for (int t = NT - 1; t >= 0; t--) begin
-      if (!busy_r[t]) begin
-        tag_pick = rd_tag_t'(t);
-      end
-    end
-  end
-
-  // a burst commits when it heads its queue and every beat has landed
-  always_comb begin
-    for (int t = 0; t < NT; t++) begin
-      commit_ready[t] = busy_r[t] && is_head_r[t] && !flushed_r[t] && !committed_r[t]
-          && (beats_left_r[t] == '0) && !retry_pend[t] && ((tag_burst_r[t] != '0) || hdr_ok_r[t]);
-      release_flushed[t] = busy_r[t] && flushed_r[t] && (beats_left_r[t] == '0) && !retry_pend[t]
-          && (committed_r[t] || (landed_r[t] == '0));
-      walk_mask[t] = busy_r[t] && flushed_r[t] && !committed_r[t] && (landed_r[t] != '0);
-    end
-    pick_valid = |commit_ready;
-    pick_tag   = '0;
-    walk_any   = |walk_mask;
-    walk_tag   = '0;
-    for (int t = NT - 1; t >= 0; t--) begin
-      if (commit_ready[t]) begin
-        pick_tag = rd_tag_t'(t);
-      end
-      if (walk_mask[t]) begin
-        walk_tag = rd_tag_t'(t);
-      end
-    end
-    walk_beat = '0;
-    for (int b = DRAM_BURST_BEATS - 1; b >= 0; b--) begin
-      if (landed_r[walk_tag][b]) begin
-        walk_beat = BEAT_W'(b);
-      end
-    end
-  end
-
-  // tag table updates
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r <= '0;
-      next_valid_r <= '0;
-      is_head_r <= '0;
-      hdr_ok_r <= '0;
-      flushed_r <= '0;
-      committed_r <= '0;
-      for (int t = 0; t < NT; t++) begin
-        beats_left_r[t] <= '0;
-        landed_r[t] <= '0;
-      end
-    end else begin
-      for (int t = 0; t < NT; t++) begin
-        logic [4:0] beats;
-        beats = beats_left_r[t];
-        if (retry && retry_tag == rd_tag_t'(t)) begin
-          beats = beats + 5'(DRAM_BURST_BEATS);
-        end
-        if (pop_done && pop_done_tag == rd_tag_t'(t)) begin
-          beats = beats - 1'b1;
-        end
-        if (cell_done && landed_tag == rd_tag_t'(t)) begin
-          beats = beats - 1'b1;
-        end
-        beats_left_r[t] <= beats;
-        if (release_flushed[t]) begin
-          busy_r[t] <= 1'b0;
-        end
-        if (astate_r == A_FLUSH && busy_r[t] && tag_qid_r[t] == ab_qid) begin
-          flushed_r[t] <= 1'b1;
-          is_head_r[t] <= 1'b0;
-        end
-      end
-      if (hdr_ok) begin
-        hdr_ok_r[pop_done_tag] <= 1'b1;
-      end
-      if (landed) begin
-        landed_r[landed_tag][landed_beat] <= 1'b1;
-      end
-      if (astate_r == A_LAND_RD && walk_any) begin
-        landed_r[walk_tag][walk_beat] <= 1'b0;
-      end
-      if (commit_end) begin
-        committed_r[commit_end_tag] <= 1'b1;
-      end
-      if (done_applied) begin
-        is_head_r[done_applied_data.tag] <= 1'b0;
-        if (next_valid_r[done_applied_data.tag]) begin
-          is_head_r[next_tag_r[done_applied_data.tag]] <= 1'b1;
-        end
-        if (done_applied_data.burst != '0) begin
-          busy_r[done_applied_data.tag] <= 1'b0;
-        end
-        if (done_applied_data.burst == 2'd3) begin
-          busy_r[tag_hdr_r[done_applied_data.tag]] <= 1'b0;
-        end
-      end
-      if (issue_valid) begin
-        busy_r[issue.tag] <= 1'b1;
-        beats_left_r[issue.tag] <= 5'(DRAM_BURST_BEATS);
-        landed_r[issue.tag] <= '0;
-        hdr_ok_r[issue.tag] <= 1'b0;
-        flushed_r[issue.tag] <= 1'b0;
-        committed_r[issue.tag] <= 1'b0;
-        is_head_r[issue.tag] <= issue.head;
-        next_valid_r[issue.tag] <= 1'b0;
-        if (!issue.head) begin
-          next_valid_r[issue.prev_tag] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue_valid) begin
-      tag_qid_r[issue.tag]   <= issue.qid;
-      tag_burst_r[issue.tag] <= issue.burst;
-      tag_blk_r[issue.tag]   <= issue.blk;
-      tag_hdr_r[issue.tag]   <= issue.hdr_tag;
-      if (!issue.head) begin
-        next_tag_r[issue.prev_tag] <= issue.tag;
-      end
-    end
-  end
+  sht_refill_tags u_tags (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_issue_valid     (issue_valid),
+      .i_issue           (issue),
+      .i_commit_start    (hdr_rd_valid),
+      .i_commit_start_tag(pick_tag),
+      .i_commit_end      (commit_end),
+      .i_commit_end_tag  (commit_end_tag),
+      .i_done_valid      (done_applied),
+      .i_done            (done_applied_data),
+      .i_retry           (retry),
+      .i_retry_tag       (retry_tag),
+      .i_retry_pend      (retry_pend),
+      .i_pop_done        (pop_done),
+      .i_pop_done_tag    (pop_done_tag),
+      .i_hdr_ok          (hdr_ok),
+      .i_cell_done       (cell_done),
+      .i_landed          (landed),
+      .i_landed_tag      (landed_tag),
+      .i_landed_beat     (landed_beat),
+      .i_flush           (astate_r == A_FLUSH),
+      .i_flush_qid       (ab_qid),
+      .i_walk_load       (astate_r == A_LAND_PICK),
+      .i_walk_clear      (astate_r == A_LAND_RD),
+      .o_walk_any        (walk_any),
+      .o_walk_tag        (walk_tag),
+      .o_walk_beat       (walk_beat),
+      .o_walk_more       (walk_more),
+      .o_tag_qid         (tag_qid),
+      .o_tag_burst       (tag_burst),
+      .o_tag_blk         (tag_blk),
+      .o_tag_flushed     (tag_flushed),
+      .o_tag_free        (tag_free),
+      .o_tag_pick        (tag_pick),
+      .o_pick_valid      (pick_valid),
+      .o_pick_tag        (pick_tag),
+      .o_pick_qid        (pick_qid),
+      .o_pick_burst      (pick_burst),
+      .o_pick_hdr        (pick_hdr)
+  );
 
   // abandon: wait for quiet, flush the tags, free every refill cell of the queue, report
   sht_fifo #(
@@ -478,10 +400,24 @@ module sht_refill
   );
 
   assign lock = !ab_empty;
+
+  // queues with an abandon queued, whose next segment start must wait for it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ab_pend_r <= '0;
+    end else begin
+      if (ab_pop) begin
+        ab_pend_r[ab_qid] <= 1'b0;
+      end
+      if (i_abandon_valid) begin
+        ab_pend_r[i_abandon_qid] <= 1'b1;
+      end
+    end
+  end
   assign ab_queue_op = (astate_r == A_FLUSH);
   assign ab_commit_rd = (astate_r == A_FLUSH);
   assign ab_pop = (astate_r == A_EVT) && ab_evt_valid && i_rfe_ready && !rsv_valid;
-  assign landed_rd_valid = (astate_r == A_LAND_RD) ? walk_any : commit_landed_rd_valid;
+  assign landed_rd_valid = (astate_r == A_LAND_RD) || commit_landed_rd_valid;
   assign landed_rd_addr = (astate_r == A_LAND_RD) ? {walk_tag, walk_beat} : commit_landed_rd_addr;
 
   always_ff @(posedge i_clk) begin
@@ -506,20 +442,21 @@ module sht_refill
             quiet_r <= '0;
           end
         end
-        A_FLUSH: astate_r <= A_STATE;
-        A_STATE: astate_r <= A_LAND_RD;
-        A_LAND_RD: begin
+        A_FLUSH:   astate_r <= A_STATE;
+        A_STATE:   astate_r <= A_LAND_PICK;
+        A_LAND_PICK: begin
           if (walk_any) begin
-            astate_r <= A_LAND_FREE;
+            astate_r <= A_LAND_RD;
           end else if (ab_cs_r.open && ab_cs_r.prev_valid) begin
             astate_r <= A_CHAIN_C0;
           end else begin
             astate_r <= A_PEND;
           end
         end
+        A_LAND_RD: astate_r <= A_LAND_FREE;
         A_LAND_FREE: begin
           if (i_rff_ready) begin
-            astate_r <= A_LAND_RD;
+            astate_r <= walk_more ? A_LAND_RD : A_LAND_PICK;
           end
         end
         A_CHAIN_C0: begin
@@ -547,7 +484,7 @@ module sht_refill
             astate_r <= A_IDLE;
           end
         end
-        default: astate_r <= A_IDLE;
+        default:   astate_r <= A_IDLE;
       endcase
     end
   end
@@ -664,12 +601,6 @@ module sht_refill
   a_abandon_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abandon_valid |-> !ab_full)
   else $error("sht_refill: abandon lost");
-  a_issue_free_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid |-> !busy_r[issue.tag])
-  else $error("sht_refill: issue on busy tag %0d", issue.tag);
-  a_beats_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop_done || cell_done) |-> (beats_left_r[pop_done ? pop_done_tag : landed_tag] != '0))
-  else $error("sht_refill: beat on a tag that expects none");
   a_rff_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rff_next_valid |-> rff_out_r != '0);
   a_rfe_hold :

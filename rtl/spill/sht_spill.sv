@@ -94,6 +94,22 @@ module sht_spill
     output cell_cnt_t       o_seg_drop_pkts
 );
 
+  // migration events are taken a cycle after they arrive
+  logic evt_valid_r;
+  mig_evt_t evt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_valid_r <= 1'b0;
+    end else begin
+      evt_valid_r <= i_mig_evt_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    evt_r <= i_mig_evt;
+  end
+
   // queue flags
   logic [NUM_QUEUES-1:0] spilling_r;
   logic [NUM_QUEUES-1:0] closing_r;
@@ -251,7 +267,7 @@ module sht_spill
   logic splice_evt;
   logic [1:0] splice_evt_d_r;
 
-  assign splice_evt = i_mig_evt_valid && (i_mig_evt.kind == MEV_SPLICED);
+  assign splice_evt = evt_valid_r && (evt_r.kind == MEV_SPLICED);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -311,9 +327,27 @@ module sht_spill
   logic close_from_turn;
 
   assign close_from_turn = turn_close && spilling_r[active_qid];
-  assign may_pop = spilling_r[active_qid] && !close_want_r[active_qid]
-      && !close_sent_r[active_qid] && !abandon_want_r[active_qid] && !abandoning_r[active_qid];
-  assign abort = abandon_want_r[active_qid];
+  // the flags of the queue in its turn are looked up a cycle early, and a
+  // close or abandon raised in that cycle is caught by comparing queue numbers
+  logic may_pop_r;
+  logic may_pop_kill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      may_pop_r <= 1'b0;
+      may_pop_kill_r <= 1'b0;
+    end else begin
+      may_pop_r <= spilling_r[active_qid] && !close_want_r[active_qid]
+          && !close_sent_r[active_qid] && !abandon_want_r[active_qid]
+          && !abandoning_r[active_qid];
+      may_pop_kill_r <= turn_close || (exit_close_valid && (exit_close_qid == active_qid))
+          || (err_valid && (err_qid == active_qid))
+          || (i_abandon_req_valid && (i_abandon_req_qid == active_qid));
+    end
+  end
+
+  assign may_pop = may_pop_r && !may_pop_kill_r;
+  assign abort   = abandon_want_r[active_qid];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -374,45 +408,45 @@ module sht_spill
           end
         endcase
       end
-      if (i_mig_evt_valid) begin
-        case (i_mig_evt.kind)
+      if (evt_valid_r) begin
+        case (evt_r.kind)
           MEV_START: begin
-            spilling_r[i_mig_evt.qid] <= 1'b1;
-            closing_r[i_mig_evt.qid] <= 1'b0;
-            seg_ready_r[i_mig_evt.qid] <= 1'b0;
-            start_want_r[i_mig_evt.qid] <= 1'b1;
-            close_want_r[i_mig_evt.qid] <= 1'b0;
-            close_sent_r[i_mig_evt.qid] <= 1'b0;
-            splice_sent_r[i_mig_evt.qid] <= 1'b0;
-            abandon_want_r[i_mig_evt.qid] <= 1'b0;
-            abandoning_r[i_mig_evt.qid] <= 1'b0;
+            spilling_r[evt_r.qid] <= 1'b1;
+            closing_r[evt_r.qid] <= 1'b0;
+            seg_ready_r[evt_r.qid] <= 1'b0;
+            start_want_r[evt_r.qid] <= 1'b1;
+            close_want_r[evt_r.qid] <= 1'b0;
+            close_sent_r[evt_r.qid] <= 1'b0;
+            splice_sent_r[evt_r.qid] <= 1'b0;
+            abandon_want_r[evt_r.qid] <= 1'b0;
+            abandoning_r[evt_r.qid] <= 1'b0;
           end
           MEV_RESPILL: begin
-            spilling_r[i_mig_evt.qid] <= 1'b1;
-            closing_r[i_mig_evt.qid]  <= 1'b0;
+            spilling_r[evt_r.qid] <= 1'b1;
+            closing_r[evt_r.qid]  <= 1'b0;
           end
           MEV_CLOSED: begin
-            spilling_r[i_mig_evt.qid] <= 1'b0;
-            closing_r[i_mig_evt.qid] <= 1'b1;
-            close_want_r[i_mig_evt.qid] <= 1'b0;
-            close_sent_r[i_mig_evt.qid] <= 1'b0;
+            spilling_r[evt_r.qid] <= 1'b0;
+            closing_r[evt_r.qid] <= 1'b1;
+            close_want_r[evt_r.qid] <= 1'b0;
+            close_sent_r[evt_r.qid] <= 1'b0;
           end
           MEV_SPLICED: begin
-            spilling_r[i_mig_evt.qid] <= 1'b0;
-            closing_r[i_mig_evt.qid] <= 1'b0;
-            seg_ready_r[i_mig_evt.qid] <= 1'b0;
-            close_want_r[i_mig_evt.qid] <= 1'b0;
-            close_sent_r[i_mig_evt.qid] <= 1'b0;
-            splice_sent_r[i_mig_evt.qid] <= 1'b0;
-            abandon_want_r[i_mig_evt.qid] <= 1'b0;
-            abandoning_r[i_mig_evt.qid] <= 1'b0;
-            abandon_cmd_r[i_mig_evt.qid] <= 1'b0;
+            spilling_r[evt_r.qid] <= 1'b0;
+            closing_r[evt_r.qid] <= 1'b0;
+            seg_ready_r[evt_r.qid] <= 1'b0;
+            close_want_r[evt_r.qid] <= 1'b0;
+            close_sent_r[evt_r.qid] <= 1'b0;
+            splice_sent_r[evt_r.qid] <= 1'b0;
+            abandon_want_r[evt_r.qid] <= 1'b0;
+            abandoning_r[evt_r.qid] <= 1'b0;
+            abandon_cmd_r[evt_r.qid] <= 1'b0;
             cmd_lock_r <= 1'b0;
           end
           MEV_SPLICE_REFUSED: begin
-            spilling_r[i_mig_evt.qid] <= 1'b1;
-            closing_r[i_mig_evt.qid] <= 1'b0;
-            splice_sent_r[i_mig_evt.qid] <= 1'b0;
+            spilling_r[evt_r.qid] <= 1'b1;
+            closing_r[evt_r.qid] <= 1'b0;
+            splice_sent_r[evt_r.qid] <= 1'b0;
             cmd_lock_r <= 1'b0;
           end
           default: ;
@@ -535,10 +569,28 @@ module sht_spill
 
   assign rel_splice_busy = rel_splice_idx_r != rel_splice_n_r;
   assign rel_job_busy = rel_job_idx_r != rel_job_n_r;
-  assign rel_from_splice = rel_splice_busy;
+  // a block offered and not yet taken stays on the port
+  logic rel_hold_r;
+  logic rel_from_splice_r;
+
+  assign rel_from_splice = rel_hold_r ? rel_from_splice_r : rel_splice_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_hold_r <= 1'b0;
+      rel_from_splice_r <= 1'b0;
+    end else begin
+      rel_hold_r <= o_free_valid && !i_free_ready;
+      rel_from_splice_r <= rel_from_splice;
+    end
+  end
   assign o_free_valid = rel_splice_busy || rel_job_busy;
-  assign o_free_blk = rel_from_splice ? rel_splice_ring_r[rel_splice_idx_r]
-      : rel_job_ring_r[rel_job_idx_r];
+  logic [RING_W-1:0] rel_idx;
+  dram_blk_t [RING_SLOTS-1:0] rel_ring;
+
+  assign rel_idx = rel_from_splice ? rel_splice_idx_r : rel_job_idx_r;
+  assign rel_ring = rel_from_splice ? rel_splice_ring_r : rel_job_ring_r;
+  assign o_free_blk = (rel_idx < RING_W'(RING_SLOTS)) ? rel_ring[rel_idx] : '0;
   assign turn_free_ready = !rel_job_busy;
   assign start_free_ready = !rel_job_busy && !turn_free_valid;
 
@@ -552,7 +604,7 @@ module sht_spill
       if (splice_free_valid) begin
         rel_splice_n_r   <= splice_free_ring_n;
         rel_splice_idx_r <= '0;
-      end else if (i_free_ready && rel_from_splice) begin
+      end else if (i_free_ready && rel_from_splice && rel_splice_busy) begin
         rel_splice_idx_r <= rel_splice_idx_r + 1'b1;
       end
       if (turn_free_valid && turn_free_ready) begin
@@ -602,8 +654,8 @@ module sht_spill
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .o_init_done         (init_done),
-      .i_evt_valid         (i_mig_evt_valid),
-      .i_evt               (i_mig_evt),
+      .i_evt_valid         (evt_valid_r),
+      .i_evt               (evt_r),
       .i_written_valid     (written_valid),
       .o_written_ready     (written_ready),
       .i_written_qid       (written_qid),
@@ -675,6 +727,7 @@ module sht_spill
       .i_spd_data        (i_spd_data),
       .i_spd_meta        (i_spd_meta),
       .o_alloc_want      (turn_alloc_want),
+      .i_alloc_busy      (alloc_busy_r),
       .i_alloc_done      (i_alloc_done && alloc_turn_r),
       .i_alloc_ok        (i_alloc_ok),
       .i_alloc_blk       (i_alloc_blk),
@@ -751,6 +804,11 @@ module sht_spill
   a_splice_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) splice_free_valid |-> !rel_splice_busy)
   else $error("sht_spill: blocks of two spliced segments pending");
+  a_free_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_free_valid && !i_free_ready) |=> o_free_valid && $stable(
+      o_free_blk
+  ));
   a_alloc_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_req |-> !alloc_busy_r);
 `endif

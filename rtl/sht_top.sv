@@ -119,6 +119,9 @@ module sht_top
   logic occ_evt_valid;
   qid_t occ_evt_qid;
   cell_cnt_t occ_evt_cells;
+  logic occ_rsv_valid;
+  qid_t occ_rsv_qid;
+  cell_cnt_t occ_rsv_cells;
   logic admit_init_done;
 
   // statistics
@@ -500,6 +503,9 @@ module sht_top
       .o_occ_evt_valid    (occ_evt_valid),
       .o_occ_evt_qid      (occ_evt_qid),
       .o_occ_evt_cells    (occ_evt_cells),
+      .o_occ_rsv_valid    (occ_rsv_valid),
+      .o_occ_rsv_qid      (occ_rsv_qid),
+      .o_occ_rsv_cells    (occ_rsv_cells),
       .o_init_done        (admit_init_done)
   );
 
@@ -914,6 +920,9 @@ module sht_top
       .i_occ_valid     (occ_evt_valid),
       .i_occ_qid       (occ_evt_qid),
       .i_occ_cells     (occ_evt_cells),
+      .i_rsv_valid     (occ_rsv_valid),
+      .i_rsv_qid       (occ_rsv_qid),
+      .i_rsv_cells     (occ_rsv_cells),
       .i_seg_drop_valid(seg_drop_valid),
       .i_seg_drop_qid  (seg_drop_qid),
       .i_seg_drop_pkts (seg_drop_pkts),

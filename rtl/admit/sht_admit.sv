@@ -56,6 +56,9 @@ module sht_admit
     output logic                         o_occ_evt_valid,
     output qid_t                         o_occ_evt_qid,
     output cell_cnt_t                    o_occ_evt_cells,
+    output logic                         o_occ_rsv_valid,
+    output qid_t                         o_occ_rsv_qid,
+    output cell_cnt_t                    o_occ_rsv_cells,
     output logic                         o_init_done
 );
 
@@ -825,26 +828,29 @@ module sht_admit
   end
 
   sht_admit_qcnt u_qcnt (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .o_init_done  (init_done),
-      .i_rd_valid   (slot_read),
-      .i_rd_qid     (slot_qid),
-      .o_rd_charge  (ram_charge),
-      .o_rd_credit  (ram_credit),
-      .i_occ_valid  (occ_take),
-      .i_occ_qid    (i_occ_rd_qid),
-      .o_occ_charge (occ_charge),
-      .o_occ_credit (occ_credit),
-      .o_occ_dram   (occ_dram),
-      .i_chg_valid  (dec_r.valid && dec_r.admit),
-      .i_chg_qid    (dec_r.qid),
-      .i_chg_value  (dec_r.charge_new),
-      .i_op_valid   (op_valid),
-      .i_op         (op),
-      .i_op_grant   (rsv_grant),
-      .o_op_apply   (op_apply),
-      .o_op_dram_old(op_dram_old)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_init_done    (init_done),
+      .i_rd_valid     (slot_read),
+      .i_rd_qid       (slot_qid),
+      .o_rd_charge    (ram_charge),
+      .o_rd_credit    (ram_credit),
+      .i_occ_valid    (occ_take),
+      .i_occ_qid      (i_occ_rd_qid),
+      .o_occ_charge   (occ_charge),
+      .o_occ_credit   (occ_credit),
+      .o_occ_dram     (occ_dram),
+      .i_chg_valid    (dec_r.valid && dec_r.admit),
+      .i_chg_qid      (dec_r.qid),
+      .i_chg_value    (dec_r.charge_new),
+      .i_op_valid     (op_valid),
+      .i_op           (op),
+      .i_op_grant     (rsv_grant),
+      .o_op_apply     (op_apply),
+      .o_op_dram_old  (op_dram_old),
+      .o_rsv_occ_valid(o_occ_rsv_valid),
+      .o_rsv_occ_qid  (o_occ_rsv_qid),
+      .o_rsv_occ_cells(o_occ_rsv_cells)
   );
 
   sht_admit_dram u_dram (

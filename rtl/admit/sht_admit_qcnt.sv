@@ -21,7 +21,10 @@ module sht_admit_qcnt
     input  credit_op_t i_op,
     input  logic       i_op_grant,
     output logic       o_op_apply,
-    output dram_cnt_t  o_op_dram_old
+    output dram_cnt_t  o_op_dram_old,
+    output logic       o_rsv_occ_valid,
+    output qid_t       o_rsv_occ_qid,
+    output cell_cnt_t  o_rsv_occ_cells
 );
 
   localparam int unsigned QID_CNT_W = QID_W + 1;
@@ -46,6 +49,20 @@ module sht_admit_qcnt
   logic last_valid_r;
   qid_t last_qid_r;
   credit_t last_value_r;
+
+  // occupancy after a granted reservation
+  cell_cnt_t rsv_charge_rd;
+  cell_cnt_t rsv_charge;
+  logic chg_last_valid_r;
+  qid_t chg_last_qid_r;
+  cell_cnt_t chg_last_onchip_r;
+  logic rsv_valid_r;
+  qid_t rsv_qid_r;
+  cell_cnt_t rsv_charge_r;
+  cell_cnt_t rsv_credit_r;
+  logic rsv_occ_valid_r;
+  qid_t rsv_occ_qid_r;
+  cell_cnt_t rsv_occ_cells_r;
 
   // ram write ports
   logic chg_we;
@@ -123,6 +140,51 @@ module sht_admit_qcnt
   assign o_op_apply = op_valid_r;
   assign o_op_dram_old = credit_base.dram;
 
+  // The charge copy was read with the credit, so the charge writes of the read cycle and of
+  // this cycle are taken from the write port instead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chg_last_valid_r <= 1'b0;
+    end else begin
+      chg_last_valid_r <= init_done_r && i_chg_valid;
+    end
+    chg_last_qid_r <= i_chg_qid;
+    chg_last_onchip_r <= i_chg_value.onchip;
+  end
+
+  always_comb begin
+    if (i_chg_valid && i_chg_qid == op_r.qid) begin
+      rsv_charge = i_chg_value.onchip;
+    end else if (chg_last_valid_r && chg_last_qid_r == op_r.qid) begin
+      rsv_charge = chg_last_onchip_r;
+    end else begin
+      rsv_charge = rsv_charge_rd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsv_valid_r <= 1'b0;
+      rsv_occ_valid_r <= 1'b0;
+    end else begin
+      rsv_valid_r <= op_valid_r && op_r.reserve && i_op_grant;
+      rsv_occ_valid_r <= rsv_valid_r;
+    end
+    if (op_valid_r) begin
+      rsv_qid_r <= op_r.qid;
+      rsv_charge_r <= rsv_charge;
+      rsv_credit_r <= credit_new.onchip;
+    end
+    if (rsv_valid_r) begin
+      rsv_occ_qid_r   <= rsv_qid_r;
+      rsv_occ_cells_r <= rsv_charge_r - rsv_credit_r;
+    end
+  end
+
+  assign o_rsv_occ_valid = rsv_occ_valid_r;
+  assign o_rsv_occ_qid = rsv_occ_qid_r;
+  assign o_rsv_occ_cells = rsv_occ_cells_r;
+
   // write ports
   assign chg_we = init_done_r ? i_chg_valid : 1'b1;
   assign chg_waddr = init_done_r ? i_chg_qid : init_qid;
@@ -171,6 +233,20 @@ module sht_admit_qcnt
       .i_wdata(credit_wdata)
   );
 
+  // copy for the occupancy after a reservation
+  sht_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(CELL_CNT_W)
+  ) u_charge_rsv (
+      .i_clk  (i_clk),
+      .i_re   (i_op_valid && i_op.reserve),
+      .i_raddr(i_op.qid),
+      .o_rdata(rsv_charge_rd),
+      .i_we   (chg_we),
+      .i_waddr(chg_waddr),
+      .i_wdata(chg_wdata.onchip)
+  );
+
   // copies for the occupancy port, which must not take a decision slot
   sht_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
@@ -211,6 +287,10 @@ module sht_admit_qcnt
   ) == QID_CNT_W'(NUM_QUEUES));
   a_change_applied_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |=> credit_we);
+  a_reserved_occupancy_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsv_valid_r |-> rsv_charge_r >= rsv_credit_r)
+  else $error("sht_admit_qcnt: queue %0d occupancy below zero after a reservation", rsv_qid_r);
   a_dram_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       op_valid_r && op_r.dram_sub && !op_r.dram_clear |-> credit_base.dram >= DRAM_CNT_W'(op_r.dram_cells))

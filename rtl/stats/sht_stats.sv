@@ -20,6 +20,9 @@ module sht_stats
     input logic      i_occ_valid,
     input qid_t      i_occ_qid,
     input cell_cnt_t i_occ_cells,
+    input logic      i_rsv_valid,
+    input qid_t      i_rsv_qid,
+    input cell_cnt_t i_rsv_cells,
 
     // packets lost with an abandoned dram segment
     input logic      i_seg_drop_valid,
@@ -77,6 +80,8 @@ module sht_stats
   qid_t mark_qid_r;
   logic occ_valid_r;
   qcells_t occ_r;
+  logic rsv_valid_r;
+  qcells_t rsv_r;
   logic seg_valid_r;
   qcells_t seg_r;
 
@@ -96,16 +101,10 @@ module sht_stats
   qid_t drops_qid_r;
   logic [DROP_STEP_W-1:0] drops_step_r;
 
-  // watermark updates, register reads first and occupancy in their gaps
-  logic occ_meet;
-  logic occ_hold;
-  logic skid_valid_r;
-  qcells_t skid_r;
-  cell_cnt_t restart;
-  logic wmark_valid;
-  logic wmark_read;
-  qid_t wmark_qid;
-  cell_cnt_t wmark_value;
+  // watermarks, one ram for decisions and one for reservations
+  logic [1:0] wmark_busy;
+  logic [1:0] wmark_rd_valid;
+  cell_cnt_t wmark_rd_value[2];
 
   // register reads
   logic rq_valid_r;
@@ -130,8 +129,7 @@ module sht_stats
   logic [HALF_W-1:0] rs_data;
   logic resp_valid_r;
   logic [HALF_W-1:0] resp_data_r;
-  logic wmark_rd_valid;
-  cell_cnt_t wmark_rd_value;
+  cell_cnt_t wmark_high;
 
   // interrupt causes
   logic [3:0] wrap;
@@ -165,12 +163,14 @@ module sht_stats
       drop_valid_r <= 1'b0;
       mark_valid_r <= 1'b0;
       occ_valid_r  <= 1'b0;
+      rsv_valid_r  <= 1'b0;
       seg_valid_r  <= 1'b0;
     end else begin
       pkt_valid_r  <= i_pkt_valid && init_done_r;
       drop_valid_r <= i_drop_valid && init_done_r;
       mark_valid_r <= i_mark_valid && init_done_r;
       occ_valid_r  <= i_occ_valid && init_done_r;
+      rsv_valid_r  <= i_rsv_valid && init_done_r;
       seg_valid_r  <= i_seg_drop_valid && i_seg_drop_pkts != '0 && init_done_r;
     end
     pkt_qid_r   <= i_pkt_qid;
@@ -179,6 +179,8 @@ module sht_stats
     mark_qid_r  <= i_mark_qid;
     occ_r.qid   <= i_occ_qid;
     occ_r.cells <= i_occ_cells;
+    rsv_r.qid   <= i_rsv_qid;
+    rsv_r.cells <= i_rsv_cells;
     seg_r.qid   <= i_seg_drop_qid;
     seg_r.cells <= i_seg_drop_pkts;
   end
@@ -296,55 +298,41 @@ module sht_stats
       .o_rd_value (marks_value)
   );
 
-  // A clear-on-read takes the slot. An occupancy of the same queue in that cycle is folded into
-  // the restart value, and one of another queue waits in the skid. Reads are held while the skid
-  // is full, so a waiting occupancy never crosses a later read of its own queue.
-  assign occ_meet = rq_wmark && occ_valid_r && occ_r.qid == rq_qid_r;
-  assign occ_hold = rq_wmark && occ_valid_r && !occ_meet;
-  assign restart  = (occ_meet && occ_r.cells > rq_restart_r) ? occ_r.cells : rq_restart_r;
+  // both are read and restarted together, so the register sees the higher one
+  sht_stats_wmark u_wmark_dec (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (clearing),
+      .i_clear_qid (clear_qid),
+      .i_occ_valid (occ_valid_r),
+      .i_occ_qid   (occ_r.qid),
+      .i_occ_cells (occ_r.cells),
+      .i_rd_valid  (rq_wmark),
+      .i_rd_qid    (rq_qid_r),
+      .i_rd_restart(rq_restart_r),
+      .o_busy      (wmark_busy[0]),
+      .o_rd_valid  (wmark_rd_valid[0]),
+      .o_rd_value  (wmark_rd_value[0])
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      skid_valid_r <= 1'b0;
-    end else if (occ_hold) begin
-      skid_valid_r <= 1'b1;
-    end else if (!rq_wmark && !occ_valid_r) begin
-      skid_valid_r <= 1'b0;
-    end
-    if (occ_hold) begin
-      skid_r <= occ_r;
-    end
-  end
-
-  always_comb begin
-    wmark_valid = rq_wmark || occ_valid_r || skid_valid_r;
-    wmark_read  = rq_wmark;
-    wmark_qid   = occ_r.qid;
-    wmark_value = occ_r.cells;
-    if (rq_wmark) begin
-      wmark_qid   = rq_qid_r;
-      wmark_value = restart;
-    end else if (!occ_valid_r) begin
-      wmark_qid   = skid_r.qid;
-      wmark_value = skid_r.cells;
-    end
-  end
-
-  sht_stats_wmark u_wmark (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (clearing),
-      .i_clear_qid(clear_qid),
-      .i_valid    (wmark_valid),
-      .i_read     (wmark_read),
-      .i_qid      (wmark_qid),
-      .i_value    (wmark_value),
-      .o_rd_valid (wmark_rd_valid),
-      .o_rd_value (wmark_rd_value)
+  sht_stats_wmark u_wmark_rsv (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (clearing),
+      .i_clear_qid (clear_qid),
+      .i_occ_valid (rsv_valid_r),
+      .i_occ_qid   (rsv_r.qid),
+      .i_occ_cells (rsv_r.cells),
+      .i_rd_valid  (rq_wmark),
+      .i_rd_qid    (rq_qid_r),
+      .i_rd_restart(rq_restart_r),
+      .o_busy      (wmark_busy[1]),
+      .o_rd_valid  (wmark_rd_valid[1]),
+      .o_rd_value  (wmark_rd_value[1])
   );
 
   // register reads: request, ram read, answer
-  assign o_rd_ready = init_done_r && !skid_valid_r && !rq_wmark;
+  assign o_rd_ready = init_done_r && !(|wmark_busy) && !rq_wmark;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -422,8 +410,10 @@ module sht_stats
     end
   end
 
-  assign o_rd_resp_valid = resp_valid_r || wmark_rd_valid;
-  assign o_rd_data = wmark_rd_valid ? APB_DATA_W'(wmark_rd_value) : resp_data_r;
+  assign wmark_high = (wmark_rd_value[1] > wmark_rd_value[0]) ? wmark_rd_value[1] :
+      wmark_rd_value[0];
+  assign o_rd_resp_valid = resp_valid_r || wmark_rd_valid[0];
+  assign o_rd_data = wmark_rd_valid[0] ? APB_DATA_W'(wmark_high) : resp_data_r;
 
   // interrupt causes
   for (genvar p = 0; p < NUM_POOLS; p++) begin : g_pool
@@ -452,16 +442,15 @@ module sht_stats
   a_no_event_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !init_done_r |-> !i_pkt_valid && !i_drop_valid && !i_mark_valid && !i_occ_valid
-      && !i_seg_drop_valid)
+      && !i_rsv_valid && !i_seg_drop_valid)
   else $error("sht_stats: event before the counters are cleared");
   a_seg_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_push |-> !seg_full)
   else $error("sht_stats: segment drops deferred past the queue depth");
-  a_skid_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_hold |-> !skid_valid_r)
-  else $error("sht_stats: second occupancy held back");
   a_one_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(resp_valid_r && wmark_rd_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(resp_valid_r && wmark_rd_valid[0]));
+  a_watermarks_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wmark_rd_valid[0] == wmark_rd_valid[1]);
   a_answer_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid && o_rd_ready |-> ##3 o_rd_resp_valid);
@@ -473,10 +462,10 @@ module sht_stats
   ) == QID_CNT_W'(NUM_QUEUES));
 `endif
 
-  // the deferral state is read by assertions only
+  // the deferral state and the second answer flag are read by assertions only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{seg_count, seg_full};
+  assign unused = ^{seg_count, seg_full, wmark_rd_valid[1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -54,6 +54,9 @@ module tb_stats;
   logic occ_valid;
   qid_t occ_qid;
   cell_cnt_t occ_cells;
+  logic rsv_valid;
+  qid_t rsv_qid;
+  cell_cnt_t rsv_cells;
   logic seg_valid;
   qid_t seg_qid;
   cell_cnt_t seg_pkts;
@@ -83,6 +86,9 @@ module tb_stats;
       .i_occ_valid     (occ_valid),
       .i_occ_qid       (occ_qid),
       .i_occ_cells     (occ_cells),
+      .i_rsv_valid     (rsv_valid),
+      .i_rsv_qid       (rsv_qid),
+      .i_rsv_cells     (rsv_cells),
       .i_seg_drop_valid(seg_valid),
       .i_seg_drop_qid  (seg_qid),
       .i_seg_drop_pkts (seg_pkts),
@@ -124,6 +130,7 @@ module tb_stats;
   int rate_pkt;
   int rate_dec;
   int rate_occ;
+  int rate_rsv;
   int rate_seg;
   int rate_read;
   bit traffic_on;
@@ -310,6 +317,9 @@ module tb_stats;
   bit e_occ;
   int e_occ_q;
   int e_occ_cells;
+  bit e_rsv;
+  int e_rsv_q;
+  int e_rsv_cells;
   bit e_seg;
   int e_seg_q;
   int e_seg_pkts;
@@ -333,6 +343,9 @@ module tb_stats;
     e_occ = occ_valid === 1'b1;
     e_occ_q = int'(occ_qid);
     e_occ_cells = int'(occ_cells);
+    e_rsv = rsv_valid === 1'b1;
+    e_rsv_q = int'(rsv_qid);
+    e_rsv_cells = int'(rsv_cells);
     e_seg = seg_valid === 1'b1;
     e_seg_q = int'(seg_qid);
     e_seg_pkts = int'(seg_pkts);
@@ -366,8 +379,8 @@ module tb_stats;
       r.expected = 32'(m_wmark[e_rd_q]);
       if (r.exact) begin
         m_wmark[e_rd_q] = e_restart;
-        if (e_occ && e_occ_q == e_rd_q) cov_wmark_meet++;
-        if (e_occ) cov_same_cycle_read++;
+        if (e_occ && e_occ_q == e_rd_q || e_rsv && e_rsv_q == e_rd_q) cov_wmark_meet++;
+        if (e_occ || e_rsv) cov_same_cycle_read++;
       end
       m_reads.push_back(r);
     end
@@ -386,6 +399,7 @@ module tb_stats;
     end
     if (e_mark) model_add(K_MARKS, e_mark_q, 1);
     if (e_occ && e_occ_cells > m_wmark[e_occ_q]) m_wmark[e_occ_q] = e_occ_cells;
+    if (e_rsv && e_rsv_cells > m_wmark[e_rsv_q]) m_wmark[e_rsv_q] = e_rsv_cells;
 
     // pool cause, one cycle after the inputs
     rise = 0;
@@ -480,6 +494,9 @@ module tb_stats;
     ) : $urandom_range(
         0, 600
     ));
+    rsv_valid <= on && $urandom_range(0, 99) < rate_rsv;
+    rsv_qid <= qid_t'(pick_queue());
+    rsv_cells <= cell_cnt_t'($urandom_range(0, 700));
     seg_valid <= on && $urandom_range(0, 999) < rate_seg;
     seg_qid <= qid_t'(pick_queue());
     seg_pkts <= cell_cnt_t'($urandom_range(0, 9) == 0 ? 0 : $urandom_range(1, 300));
@@ -668,6 +685,66 @@ module tb_stats;
     end
     drop_valid <= 1'b0;
     mark_valid <= 1'b0;
+
+    // a carry between a low read and its high read leaves the captured word
+    for (int i = 0; i < 4; i++) begin
+      preload(K_PKTS, 10, 64'hFFFF_FFFF);
+      preload(K_BYTES, 10, 64'hFFFF_FFF0);
+      run(4);
+      issue_read(10, 2 * (i % 2), 0);
+      pkt_valid <= 1'b1;
+      pkt_qid   <= 10'd10;
+      pkt_bytes <= 14'd64;
+      @(negedge clk);
+      cycle++;
+      model_edge();
+      check_outputs();
+      pkt_valid <= 1'b0;
+      run(12);
+      if (i >= 2) issue_read(10, 1 - (i % 2), 0);
+      issue_read(10, 2 * (i % 2) + 1, 0);
+      run(4);
+    end
+
+    // one packet carries into the high words and the next follows one to four cycles later;
+    // a third packet would read the first from the ram and hide a stale high word
+    for (int gap = 0; gap < 4; gap++) begin
+      preload(K_PKTS, 11, 64'hFFFF_FFFF);
+      preload(K_BYTES, 11, 64'hFFFF_FFC0);
+      run(4);
+      for (int i = 0; i < 2; i++) begin
+        pkt_valid <= 1'b1;
+        pkt_qid   <= 10'd11;
+        pkt_bytes <= 14'd64;
+        @(negedge clk);
+        cycle++;
+        model_edge();
+        check_outputs();
+        pkt_valid <= 1'b0;
+        run(gap);
+      end
+      run(2 * WRAP_WINDOW);
+      read_all(11);
+    end
+
+    // back-to-back packets across the carry into the high words, and across the 64-bit wrap
+    for (int round = 0; round < 2; round++) begin
+      preload(K_PKTS, 9, round == 0 ? 64'hFFFF_FFFD : 64'hFFFF_FFFF_FFFF_FFFD);
+      preload(K_BYTES, 9, round == 0 ? 64'hFFFF_FE80 : 64'h0000_0007_FFFF_FF80);
+      run(4);
+      for (int i = 0; i < 8; i++) begin
+        pkt_valid <= 1'b1;
+        pkt_qid   <= 10'd9;
+        pkt_bytes <= pkt_bytes_t'($urandom_range(64, 200));
+        @(negedge clk);
+        cycle++;
+        model_edge();
+        check_outputs();
+      end
+      pkt_valid <= 1'b0;
+      run(2 * WRAP_WINDOW);
+      read_all(9);
+    end
     run(2 * WRAP_WINDOW);
     read_all(7);
     read_all(8);
@@ -704,6 +781,7 @@ module tb_stats;
     rate_pkt = 40;
     rate_dec = 50;
     rate_occ = 50;
+    rate_rsv = 10;
     rate_seg = 10;
     rate_read = 30;
     traffic_on = 0;
@@ -723,6 +801,7 @@ module tb_stats;
     drop_valid = 1'b0;
     mark_valid = 1'b0;
     occ_valid = 1'b0;
+    rsv_valid = 1'b0;
     seg_valid = 1'b0;
     model_reset();
     do_reset(3);
@@ -735,6 +814,7 @@ module tb_stats;
         rate_pkt = 90;
         rate_dec = 95;
         rate_occ = 90;
+        rate_rsv = 40;
         rate_seg = 40;
         rate_read = 60;
         test_traffic(20000);

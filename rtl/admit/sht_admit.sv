@@ -1007,6 +1007,24 @@ module sht_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_take |-> ##2 o_occ_resp_valid);
   a_occ_only_after_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_occ_resp_valid |-> $past(occ_take, 2));
+  // credit seen by each decision, carried to its charge to check the occupancy it reports
+  cell_cnt_t credit_seen_r[3];
+
+  always_ff @(posedge i_clk) begin
+    if (s1_r.valid) begin
+      credit_seen_r[0] <= ram_credit.onchip;
+    end
+    if (s2_r.valid) begin
+      credit_seen_r[1] <= credit_seen_r[0];
+    end
+    if (s3_r.valid) begin
+      credit_seen_r[2] <= credit_seen_r[1];
+    end
+  end
+
+  a_occ_evt_matches_charge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_occ_evt_valid |-> o_occ_evt_cells == dec_r.charge_new.onchip - credit_seen_r[2]);
   a_occ_evt_covers_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_occ_evt_valid |-> o_occ_evt_cells >= CELL_CNT_W'(dec_r.cells));

@@ -287,10 +287,23 @@ module sht_admit_qcnt
   ) == QID_CNT_W'(NUM_QUEUES));
   a_change_applied_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |=> credit_we);
+  // charge words as written, to check the copy read with a reservation and its bypass
+  cell_cnt_t charge_shadow[NUM_QUEUES];
+
+  always_ff @(posedge i_clk) begin
+    if (chg_we) begin
+      charge_shadow[chg_waddr] <= chg_wdata.onchip;
+    end
+  end
+
+  a_reserved_charge_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsv_valid_r |-> rsv_charge_r == charge_shadow[rsv_qid_r])
+  else $error("sht_admit_qcnt: queue %0d stale charge with a reservation", rsv_qid_r);
   a_reserved_occupancy_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsv_valid_r |-> rsv_charge_r >= rsv_credit_r)
-  else $error("sht_admit_qcnt: queue %0d occupancy below zero after a reservation", rsv_qid_r);
+      rsv_valid_r |-> CELL_CNT_W'(rsv_charge_r - rsv_credit_r) <= CELL_CNT_W'(NUM_CELLS))
+  else $error("sht_admit_qcnt: queue %0d occupancy out of range after a reservation", rsv_qid_r);
   a_dram_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       op_valid_r && op_r.dram_sub && !op_r.dram_clear |-> credit_base.dram >= DRAM_CNT_W'(op_r.dram_cells))

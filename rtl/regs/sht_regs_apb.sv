@@ -333,8 +333,8 @@ module sht_regs_apb
   assign o_qstat_rd_qid = index_r;
 
   // A watermark read restarts from the queue's occupancy, so it first reads the admission
-  // counters. Its request leaves in the cycle of their answer: admission has made no decision
-  // for that slot, so no occupancy change of the same cycle meets the read.
+  // counters. Its request leaves in the cycle of their answer. Admission made no decision in that
+  // slot, so no occupancy change meets the read in that cycle.
   assign stats_restart = (state_r == ACC_CNT_RESP) && (kind_r == KIND_STATS) && i_cnt_rd_resp_valid;
   assign o_stats_rd_valid = (state_r == ACC_STATS_REQ) || stats_restart;
   assign o_stats_rd_qid = index_r;

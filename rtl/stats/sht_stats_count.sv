@@ -44,7 +44,7 @@ module sht_stats_count
   logic c_wrap;
   logic [VALUE_W-1:0] c_value;
 
-  // stage w: ram write, then two cycles of history
+  // stage w: ram write, then the history kept for forwarding
   logic w_valid_r;
   qid_t w_qid_r;
   logic [VALUE_W-1:0] w_value_r;

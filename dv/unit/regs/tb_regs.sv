@@ -1334,8 +1334,11 @@ module tb_regs;
         apb_write(20'h014, $urandom);
         apb_read(20'h014, data);
         apb_read(20'h10000 + 20'(16 * $urandom_range(0, 1023)), data);
-      end else begin
+      end else if (round % 4 == 1) begin
         apb_read(20'h10000 + 20'(16 * $urandom_range(0, 1023)), data);
+        apb_read(20'h014, data);
+      end else begin
+        apb_read(20'h40000 + 20'(32 * $urandom_range(0, 1023) + 4 * $urandom_range(0, 6)), data);
         apb_read(20'h014, data);
       end
       apb_read(20'h004, data);

@@ -13,14 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/sht_ingress.sv" -match "*i_in_tk
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/sht_ingress.sv" -match "*'user'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/sht_ingress.sv" -match "*'beat_dec'*"
 
-// the dram master's inputs are read once spill and refill are built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sht_top.sv" -match "*'i_axi_*"
-
-// drop, mark and packet events and the free descriptor count feed the statistics unit, not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sht_top.sv" -match "*'drop_qid'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sht_top.sv" -match "*'mark_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sht_top.sv" -match "*'pkt_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sht_top.sv" -match "*'desc_free'*"
 
 // FIFO full flags whose room is guaranteed by construction are read only by assertions
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/sht_ingress.sv" -match "*'dec_full'*"

@@ -178,7 +178,6 @@ module sht_top
   logic qstat_resp_valid;
   logic [CELL_CNT_W-1:0] qstat_pkts;
   mig_state_e qstat_state;
-  logic [CELL_CNT_W-1:0] desc_free;
   logic qm_init_done;
 
   // scheduler and dequeue
@@ -591,7 +590,7 @@ module sht_top
       .i_rfa_valid    (rfa_valid),
       .o_rfa_ready    (rfa_ready),
       .i_rfa          (rfa),
-      .o_desc_free    (desc_free),
+      .o_desc_free    (),
       .o_init_done    (qm_init_done)
   );
 

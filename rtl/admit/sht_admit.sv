@@ -53,6 +53,12 @@ module sht_admit
     output logic                         o_drop_lossless,
     output logic                         o_mark_valid,
     output qid_t                         o_mark_qid,
+    output logic                         o_occ_evt_valid,
+    output qid_t                         o_occ_evt_qid,
+    output cell_cnt_t                    o_occ_evt_cells,
+    output logic                         o_occ_rsv_valid,
+    output qid_t                         o_occ_rsv_qid,
+    output cell_cnt_t                    o_occ_rsv_cells,
     output logic                         o_init_done
 );
 
@@ -170,6 +176,7 @@ module sht_admit
   cell_cnt_t [NUM_HYP-1:0] s2_charge_m_add;
   cell_cnt_t [NUM_HYP-1:0] s2_resp_o;
   cell_cnt_t [NUM_HYP-1:0] s2_resp_m;
+  cell_cnt_t [NUM_HYP-1:0] s2_occ_after;
   dyn_t s2_dyn_occ;
   dyn_t s2_dyn_pool;
   dyn_t s2_dyn_y;
@@ -199,6 +206,7 @@ module sht_admit
   cell_cnt_t [NUM_HYP-1:0] s3_charge_m_add_r;
   cell_cnt_t [NUM_HYP-1:0] s3_resp_o_r;
   cell_cnt_t [NUM_HYP-1:0] s3_resp_m_r;
+  cell_cnt_t [NUM_HYP-1:0] s3_occ_after_r;
   dyn_t s3_dyn_y_r;
   dyn_t s3_dyn_thr_r[2*NUM_HYP];
   logic s3_hit_o;
@@ -235,6 +243,7 @@ module sht_admit
   qid_t hist_qid_r;
   qcnt_t hist_charge_r;
   logic resp_valid_r;
+  cell_cnt_t occ_after_r;
   cell_cnt_t resp_onchip_r;
   cell_cnt_t resp_min_r;
   cell_cnt_t resp_dram_r;
@@ -514,6 +523,7 @@ module sht_admit
       s2_charge_m_add[h1] = s2_charge_r.min + CELL_CNT_W'(s2_sum_n_r[s2_hit_m][h1]);
       s2_resp_o[h1] = s2_occ_onchip_r + CELL_CNT_W'(s2_sum_x_r[s2_hit_o][h1]);
       s2_resp_m[h1] = s2_occ_min_r + CELL_CNT_W'(s2_sum_x_r[s2_hit_m][h1]);
+      s2_occ_after[h1] = s2_occ_onchip_r + CELL_CNT_W'(s2_sum_n_r[s2_hit_o][h1]);
     end
   end
 
@@ -559,6 +569,7 @@ module sht_admit
       s3_charge_m_add_r <= s2_charge_m_add;
       s3_resp_o_r <= s2_resp_o;
       s3_resp_m_r <= s2_resp_m;
+      s3_occ_after_r <= s2_occ_after;
       s3_dyn_y_r <= s2_dyn_y;
       s3_dyn_thr_r <= s2_dyn_thr;
     end
@@ -682,6 +693,7 @@ module sht_admit
       dec_out_r.pool <= s3_pool_r;
       dec_out_r.lossless <= s3_lossless_r;
       dec_out_r.spill <= s3_spill;
+      occ_after_r <= s3_occ_after_r[s3_hit_o];
     end
     if (dec_r.valid && dec_r.admit) begin
       hist_qid_r <= dec_r.qid;
@@ -701,6 +713,11 @@ module sht_admit
   assign o_drop_lossless = dec_out_r.lossless;
   assign o_mark_valid = dec_valid_r && dec_out_r.decision == DEC_MARK;
   assign o_mark_qid = dec_r.qid;
+
+  // occupancy of the queue after the charge of an admitted copy
+  assign o_occ_evt_valid = dec_r.valid && dec_r.admit;
+  assign o_occ_evt_qid = dec_r.qid;
+  assign o_occ_evt_cells = occ_after_r;
 
   assign o_cnt_rd_resp_valid = resp_valid_r;
   assign o_cnt_rd_onchip = resp_onchip_r;
@@ -811,26 +828,29 @@ module sht_admit
   end
 
   sht_admit_qcnt u_qcnt (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .o_init_done  (init_done),
-      .i_rd_valid   (slot_read),
-      .i_rd_qid     (slot_qid),
-      .o_rd_charge  (ram_charge),
-      .o_rd_credit  (ram_credit),
-      .i_occ_valid  (occ_take),
-      .i_occ_qid    (i_occ_rd_qid),
-      .o_occ_charge (occ_charge),
-      .o_occ_credit (occ_credit),
-      .o_occ_dram   (occ_dram),
-      .i_chg_valid  (dec_r.valid && dec_r.admit),
-      .i_chg_qid    (dec_r.qid),
-      .i_chg_value  (dec_r.charge_new),
-      .i_op_valid   (op_valid),
-      .i_op         (op),
-      .i_op_grant   (rsv_grant),
-      .o_op_apply   (op_apply),
-      .o_op_dram_old(op_dram_old)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_init_done    (init_done),
+      .i_rd_valid     (slot_read),
+      .i_rd_qid       (slot_qid),
+      .o_rd_charge    (ram_charge),
+      .o_rd_credit    (ram_credit),
+      .i_occ_valid    (occ_take),
+      .i_occ_qid      (i_occ_rd_qid),
+      .o_occ_charge   (occ_charge),
+      .o_occ_credit   (occ_credit),
+      .o_occ_dram     (occ_dram),
+      .i_chg_valid    (dec_r.valid && dec_r.admit),
+      .i_chg_qid      (dec_r.qid),
+      .i_chg_value    (dec_r.charge_new),
+      .i_op_valid     (op_valid),
+      .i_op           (op),
+      .i_op_grant     (rsv_grant),
+      .o_op_apply     (op_apply),
+      .o_op_dram_old  (op_dram_old),
+      .o_rsv_occ_valid(o_occ_rsv_valid),
+      .o_rsv_occ_qid  (o_occ_rsv_qid),
+      .o_rsv_occ_cells(o_occ_rsv_cells)
   );
 
   sht_admit_dram u_dram (
@@ -987,6 +1007,27 @@ module sht_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_take |-> ##2 o_occ_resp_valid);
   a_occ_only_after_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_occ_resp_valid |-> $past(occ_take, 2));
+  // credit seen by each decision, carried to its charge to check the occupancy it reports
+  cell_cnt_t credit_seen_r[3];
+
+  always_ff @(posedge i_clk) begin
+    if (s1_r.valid) begin
+      credit_seen_r[0] <= ram_credit.onchip;
+    end
+    if (s2_r.valid) begin
+      credit_seen_r[1] <= credit_seen_r[0];
+    end
+    if (s3_r.valid) begin
+      credit_seen_r[2] <= credit_seen_r[1];
+    end
+  end
+
+  a_occ_evt_matches_charge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_occ_evt_valid |-> o_occ_evt_cells == dec_r.charge_new.onchip - credit_seen_r[2]);
+  a_occ_evt_covers_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_occ_evt_valid |-> o_occ_evt_cells >= CELL_CNT_W'(dec_r.cells));
   a_spill_only_admitted_lossy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_valid && o_dec.spill |-> o_dec.decision != DEC_DROP && !o_dec.lossless);

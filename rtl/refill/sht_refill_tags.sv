@@ -77,6 +77,7 @@ module sht_refill_tags
   rd_tag_t walk_tag;
   logic [BEAT_W-1:0] walk_beat;
   logic pick_valid_r;
+  rd_tag_t last_start_r;
   rd_tag_t pick_tag_r;
   qid_t pick_qid_r;
   logic [BURST_W-1:0] pick_burst_r;
@@ -106,6 +107,7 @@ module sht_refill_tags
           && (committed_r[t] || (landed_r[t] == '0));
       walk_mask[t] = busy_r[t] && flushed_r[t] && !committed_r[t] && (landed_r[t] != '0);
     end
+    // round robin from the tag after the last start, so no ready burst waits for ever
     pick_valid = |commit_ready;
     pick_tag   = '0;
     walk_any   = |walk_mask;
@@ -114,6 +116,13 @@ module sht_refill_tags
       if (commit_ready[t]) begin
         pick_tag = rd_tag_t'(t);
       end
+    end
+    for (int t = NT - 1; t >= 0; t--) begin
+      if (commit_ready[t] && (rd_tag_t'(t) > last_start_r)) begin
+        pick_tag = rd_tag_t'(t);
+      end
+    end
+    for (int t = NT - 1; t >= 0; t--) begin
       if (walk_mask[t]) begin
         walk_tag = rd_tag_t'(t);
       end
@@ -126,8 +135,8 @@ module sht_refill_tags
     end
   end
 
-  // the picks are a cycle old; a burst is marked when its commit starts, and the engine takes
-  // no new pick in the cycle after a start, so a stale pick is never taken twice
+  // The picks are a cycle old. A burst is marked when its commit starts, and the engine takes
+  // no new pick in the cycle after a start, so a stale pick is never taken twice.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
@@ -161,6 +170,7 @@ module sht_refill_tags
       hdr_ok_r <= '0;
       flushed_r <= '0;
       committed_r <= '0;
+      last_start_r <= '0;
       for (int t = 0; t < NT; t++) begin
         beats_left_r[t] <= '0;
         landed_r[t] <= '0;
@@ -196,10 +206,11 @@ module sht_refill_tags
       if (i_walk_clear) begin
         landed_r[walk_cur_r][walk_beat] <= 1'b0;
       end
-      // a successor already issued heads its queue at once; one issued later is handed the
-      // head when the issue side applies the commit
+      // A successor already issued heads its queue at once. One issued later is handed the
+      // head when the issue side applies the commit.
       if (i_commit_start) begin
         committed_r[i_commit_start_tag] <= 1'b1;
+        last_start_r <= i_commit_start_tag;
       end
       if (i_commit_end) begin
         if (next_valid_r[i_commit_end_tag]) begin

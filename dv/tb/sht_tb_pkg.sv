@@ -1108,6 +1108,7 @@ package sht_tb_pkg;
       bit header_failed;
       int header_failures;
       bit abandoned;
+      longint started;
     } block_t;
 
     burst_t aw_queue[$];
@@ -1117,6 +1118,7 @@ package sht_tb_pkg;
     int partial_id[1024];
     int partial_cell[1024];
     bit partial_abandoned[1024];
+    longint abandoned_at[1024];
     int class_cells[48];
     longint class_written_at[48];
     bit write_busy[128];
@@ -1168,6 +1170,7 @@ package sht_tb_pkg;
       foreach (partial_id[q]) begin
         partial_id[q] = -1;
         partial_abandoned[q] = 0;
+        abandoned_at[q] = -1;
       end
       foreach (class_cells[k]) begin
         class_cells[k] = 0;
@@ -1283,6 +1286,7 @@ package sht_tb_pkg;
       if (q < 0) return;
       foreach (block_of[i]) if (block_of[i].qid == q) block_of[i].abandoned = 1;
       partial_abandoned[q] = 1;
+      abandoned_at[q] = cycle;
       sht_model_abandon(q, cycle);
       $display("dram cycle %0d: segment of queue %0d abandoned (%s)", cycle, q, why);
     endfunction
@@ -1358,7 +1362,6 @@ package sht_tb_pkg;
                        partial_id[q]
                        ));
             partial_id[q] = -1;
-            partial_abandoned[q] = 0;
           end else begin
             tb_error($sformatf("block %0d slot %0d holds a cell of no packet in flight", b, s));
             return;
@@ -1403,9 +1406,13 @@ package sht_tb_pkg;
         end
       end
       block_of[b].qid = q;
+
+      // blocks of an abandoned segment still finish their writes
       if (q >= 0) begin
-        partial_id[q]   = id;
+        partial_id[q] = id;
         partial_cell[q] = cell_number;
+        partial_abandoned[q] = block_of[b].started < abandoned_at[q];
+        if (partial_abandoned[q]) block_of[b].abandoned = 1;
       end
       if (block_of[b].failed) abandon(b, "write response error");
     endfunction
@@ -1501,6 +1508,7 @@ package sht_tb_pkg;
             blocks_in_use--;
           fresh.qid = -1;
           fresh.next_write = 1;
+          fresh.started = cycle;
           block_of[w.block] = fresh;
         end else if (!block_of.exists(w.block) || block_of[w.block].next_write != w.part) begin
           tb_error($sformatf("block %0d: burst at offset %0d out of order", w.block, 512 * w.part));

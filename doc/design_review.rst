@@ -45,7 +45,8 @@ Architecture
        the queue leaves ``SPILLING``, and S has drained only when nothing is
        unstaged, written or read (Queues and migration).
      - migration protocol model (``make model``, passed);
-       partial_block_flush (written, fails: migration is not in the top)
+       partial_block_flush (passed at DRAM latencies of 40, 288 and 1,200
+       cycles)
    * - R3
      - A class is made lossless while one of its lossy packets waits in T of
        another class's spilling queue. Its DRAM count is zero, so
@@ -54,8 +55,7 @@ Architecture
      - The spill pop checks the active mode of the packet's class and closes
        the queue when it is lossless. DRAM counts are charged at the pop (Spill,
        Commit).
-     - lossy_to_lossless_commit (written, fails: migration is not in the
-       top)
+     - lossy_to_lossless_commit (passed)
    * - R4
      - A lossless multicast packet with two copies charges headroom twice per
        physical cell, so at 100GbE the pause delay needs 590 cells against 486
@@ -72,7 +72,7 @@ Architecture
      - After one retry the segment is abandoned and its resources are
        returned. ``DRAM_LOST`` stops ``COMMIT_DONE`` waiting on class DRAM
        counts until every queue's DRAM count is zero (Errors).
-     - header_read_error (written, fails: migration is not in the top)
+     - header_read_error (passed)
    * - R6
      - Refill writes each cell with its own bank choice, so both cells of a
        refilled pair can land in one single-port bank, and the dequeue then
@@ -91,7 +91,10 @@ Architecture
      - A spill-exit threshold on total occupancy closes the queue, and a
        re-spill before S drains continues the same segment (Migration
        transitions).
-     - incast_then_steady (written, fails: migration is not in the top)
+     - incast_then_steady at 18 Gb/s (passed); at 24 Gb/s (fails: the four
+       spilling queues need 192 Gb/s of DRAM, the block sustains about
+       168 Gb/s, so their occupancy grows and never falls below
+       ``SPILL_EXIT``, and the fix does not close them)
    * - R8
      - Refill counted a block at its reservation, again at landing and again
        when DRAM counts moved on chip at commit, so an empty queue could sit at
@@ -101,8 +104,7 @@ Architecture
        reference model. Refilled packets stay on the refill pool until they
        leave (Counter transitions).
      - counters_64_65_66 (passed, without refill); migration protocol model
-       (passed); spill_refill_mixed (written, fails: migration is not in the
-       top)
+       (passed); spill_refill_mixed (passed, with refill)
    * - R9
      - With headers pointing two blocks ahead one queue refills at about
        62 Gb/s at 500 ns DRAM latency, below the 100GbE port's rate.
@@ -110,8 +112,9 @@ Architecture
      - Headers point four blocks ahead, about 124 Gb/s at 500 ns. A queue
        whose DRAM share is too small grows T on chip under its thresholds
        (Block format).
-     - spill_100g_500ns, spill_25g_no_gap (written, fail: migration is not
-       in the top)
+     - spill_100g_500ns, spill_25g_no_gap (fail: refill reads a held
+       queue's whole segment back past ``REFILL_TARGET``, so nothing is in DRAM
+       when the drain starts and the rate from DRAM is not measured)
    * - R10
      - The dequeue banks of a cycle are known only one cycle ahead, and a full
        three-of-32 write bank pick after that takes 2.2 to 2.6 ns against a
@@ -133,8 +136,7 @@ Architecture
      - The blocks allocated ahead for a segment leak when it drains.
      - medium
      - They are returned when S drains or is abandoned (DRAM blocks).
-     - dram_pool_return, dram_pool_empty (written, fail: migration is not in
-       the top)
+     - dram_pool_return, dram_pool_empty (passed)
 
 Interface specification
 -----------------------
@@ -157,7 +159,7 @@ Interface specification
        out of ordinary reservations and lent to one queue at a time when the
        pool is full (Refill).
      - migration protocol model (passed; the rule removed gives a deadlock);
-       refill_pool_deadlock (written, fails: migration is not in the top)
+       refill_pool_deadlock (passed)
    * - S2
      - A lossless class drains its shared cells while its headroom is still
        occupied, XON is sent, and the arrivals after it overflow the headroom.
@@ -173,7 +175,7 @@ Interface specification
      - Every spill turn ends by writing its block, with a short header when it
        is not full, and a turn starts as soon as refill has no written block
        left (Spill).
-     - partial_block_flush (written, fails: migration is not in the top)
+     - partial_block_flush (passed)
    * - S4
      - In static mode admission checked only the queue limit, so the queues
        together could be admitted more cells than the buffer holds.
@@ -197,7 +199,7 @@ Interface specification
      - A BRESP error on a spilled block abandons its segment like an
        unrecoverable header. A failed ring write discards its indices and
        counts those blocks as lost (Errors).
-     - bresp_stale_block (written, fails: migration is not in the top)
+     - bresp_stale_block (passed)
 
 Implementation
 --------------
@@ -250,7 +252,7 @@ way before the change was made.
      - Ending a segment also ends the queue's spill turn and drops its popped
        packet, counted with the segment (Protocol rules from the models).
      - migration protocol model (passed); header_read_error_mid_spill
-       (written, fails: migration is not in the top)
+       (fails: the abandon drives DQ_q and DK_k below zero)
    * - M2
      - An enqueue to an empty queue and a launch of that queue two cycles
        later: the launch reads the state RAM in the cycle the enqueue writes
@@ -258,6 +260,5 @@ way before the change was made.
      - high
      - Every state read sees the writes of the two cycles before it.
      - queue manager pipeline model (passed); queue manager unit test
-       same_queue (passed); line_rate_64 (passed); spill_25g_no_gap and
-       spill_100g_500ns for refill appends (written, fail: migration is not in
-       the top)
+       same_queue (passed); line_rate_64 (passed); spill_refill_mixed and
+       respill_during_refill for refill appends into an empty H (passed)

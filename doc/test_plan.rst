@@ -500,22 +500,22 @@ Design review findings
      - written. The spill part waits for spill
    * - R2
      - partial_block_flush
-     - written, fails until migration is in the top
+     - passes
    * - R3
      - lossy_to_lossless_commit
-     - written, fails until migration is in the top
+     - passes
    * - R5
      - header_read_error
-     - written, fails until migration is in the top
+     - passes
    * - R7
      - incast_then_steady
-     - written, fails until migration is in the top
+     - passes at 18 Gb/s, fails at 24 Gb/s
    * - R9
      - spill_100g_500ns, spill_25g_no_gap
-     - written, fail until migration is in the top
+     - fail, the held queue is not kept in DRAM
    * - R12
      - dram_pool_return, dram_pool_empty
-     - written, fail until migration is in the top
+     - pass
    * - R4
      - lossless multicast incast
      - not yet written (unicast incast is incast_lossless)
@@ -524,19 +524,19 @@ Design review findings
      - outside this testbench
    * - R8
      - counters_64_65_66 and every quiescent point; spill_refill_mixed
-     - written. The refill transitions fail until migration is in the top
+     - passes, with the refill transitions
    * - R11
      - reset_mid_traffic
      - written
    * - S1
      - refill_pool_deadlock
-     - written, fails until migration is in the top
+     - passes
    * - S3
      - partial_block_flush
-     - written, fails until migration is in the top
+     - passes
    * - S6
      - bresp_stale_block
-     - written, fails until migration is in the top
+     - passes
    * - S2
      - xoff_xon; admission unit test xon_after_headroom
      - written, without the pause path
@@ -553,11 +553,12 @@ Design review findings
      - written
    * - M1
      - header_read_error_mid_spill
-     - written, fails until migration is in the top
+     - fails, DQ_q and DK_k fall below zero after the abandon
    * - M2
      - queue manager unit test same_queue; line_rate_64 (on-chip enqueue);
-       spill_25g_no_gap and spill_100g_500ns (refill appends to an empty H)
-     - written. The refill part fails until migration is in the top
+       spill_refill_mixed and respill_during_refill (refill appends to an
+       empty H)
+     - pass
 
 Tests not yet written or not in the list
 ----------------------------------------
@@ -576,10 +577,10 @@ the test for R4 will be mcast_lossless_incast.
    * - multicast replication, copies to a lossless and a spilling class
      - multicast is not built. Until it is, multicast packets are discarded and
        only ``MCAST_DISCARD_CNT`` can be checked
-   * - every migration test (written)
-     - in the test list as known failures until spill, refill, the DRAM block
-       manager and the AXI master are in the top. Each fails at once because
-       no packet reaches DRAM
+   * - spill_25g_no_gap, spill_100g_500ns, header_read_error_mid_spill,
+       incast_then_steady at 24 Gb/s (written)
+     - in the test list as known failures, with the reasons given in
+       ``dv/tests/known_failures.txt``
    * - a failed ring write or ring read, ``DRAM_LOST_BLOCKS`` +128
      - needs more than 1,024 freed blocks in the tail cache before the first
        ring write, which no test reaches yet

@@ -199,7 +199,8 @@ Interface specification
      - A BRESP error on a spilled block abandons its segment like an
        unrecoverable header. A failed ring write discards its indices and
        counts those blocks as lost (Errors).
-     - bresp_stale_block (passed)
+     - bresp_stale_block (passed); ring_errors for the ring write and read
+       (passed)
 
 Implementation
 --------------

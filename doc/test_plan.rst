@@ -193,6 +193,10 @@ packet lost.
    * - ``fail_header``
      - SLVERR on the header beat of the next n refill reads of burst 0, all of
        one block
+   * - ``fail_ring_writes``, ``fail_ring_reads``
+     - SLVERR on the next n ring writes, or on every beat of the next n ring
+       reads. The indices they carry are recorded, and a later spill write to
+       one of those blocks is an error
    * - ``fail_data_beats``
      - SLVERR on one random beat of each of the next n refill reads of bursts 1
        to 3
@@ -401,6 +405,14 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        blocks. Every round must spill and end with both queues ``NORMAL``, and
        ``DRAM_POOL_EMPTY`` must never be set, so the four blocks allocated
        ahead for each segment come back
+   * - ring_errors
+     - a region of 512 blocks, spill and drain rounds until the first ring
+       write and the first ring read have failed, then two more rounds.
+       ``BRESP_ERR_CNT`` and ``RRESP_ERR_CNT`` count 1 each,
+       ``DRAM_LOST_BLOCKS`` 256, ``IRQ_STATUS`` has ``BRESP_ERR`` and
+       ``RRESP_ERR`` but not ``DRAM_LOST``, no segment is abandoned, no packet
+       is lost, and no block whose index the failed bursts carried is handed
+       out again
    * - jumbo_exact_fit_spill
      - jumbo_exact_fit with spill enabled on the queues of the 9,216-byte
        packets, which go to DRAM and back
@@ -581,9 +593,6 @@ the test for R4 will be mcast_lossless_incast.
        incast_then_steady at 24 Gb/s (written)
      - in the test list as known failures, with the reasons given in
        ``dv/tests/known_failures.txt``
-   * - a failed ring write or ring read, ``DRAM_LOST_BLOCKS`` +128
-     - needs more than 1,024 freed blocks in the tail cache before the first
-       ring write, which no test reaches yet
    * - pause gating of egress classes by ``i_pfc_pause``, lossless multicast
        incast
      - the pause input and its scheduler gating and multicast are not built

@@ -831,6 +831,57 @@ package sht_tb_mig_pkg;
     endtask
   endclass
 
+  class test_ring_errors extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{256, 257, 0};
+      bit [31:0] value;
+      int round = 0;
+      setup_spill(queues, 32, 16, 48, 512);
+      env.dram.fail_ring_writes = 1;
+      env.dram.fail_ring_reads  = 1;
+
+      // spill and drain until a ring write and a ring read have failed, then twice more
+      for (int extra = 0; round < 16 && extra < 2; round++) begin
+        if (env.dram.ring_write_errors > 0 && env.dram.ring_read_errors > 0) extra++;
+        env.block_port(4);
+        env.block_port(0);
+        offer(queues, 150.0, 2000, 64, 1500);
+        env.unblock_port(4);
+        env.unblock_port(0);
+        settle_migration($sformatf("round %0d", round));
+      end
+      $display("%0d rounds, %0d ring writes, %0d ring reads, %0d block indices discarded", round,
+               env.dram.ring_writes, env.dram.ring_reads, env.dram.discarded.size());
+      tb_check(env.dram.ring_write_errors == 1, "no ring write was failed");
+      tb_check(env.dram.ring_read_errors == 1, "no ring read was failed");
+      read_error_counters();
+      tb_check(bresp_read == env.dram.ring_write_errors && rresp_read == env.dram.ring_read_errors,
+               $sformatf(
+               "BRESP_ERR_CNT %0d and RRESP_ERR_CNT %0d after %0d and %0d failed ring bursts",
+               bresp_read,
+               rresp_read,
+               env.dram.ring_write_errors,
+               env.dram.ring_read_errors
+               ));
+      tb_check(lost_blocks_read == 128 * (env.dram.ring_write_errors + env.dram.ring_read_errors),
+               $sformatf(
+               "DRAM_LOST_BLOCKS is %0d after %0d failed ring bursts",
+               lost_blocks_read,
+               env.dram.ring_write_errors + env.dram.ring_read_errors
+               ));
+      env.apb.read(REG_IRQ_STATUS, value);
+      tb_check(value[IRQ_BRESP_ERR] && value[IRQ_RRESP_ERR] && !value[IRQ_DRAM_LOST], $sformatf(
+               "IRQ_STATUS 0x%03h after failed ring bursts", value));
+      tb_check(env.dram.abandoned_segments == 0, "a failed ring burst abandoned a segment");
+      env.apb.write(REG_IRQ_STATUS, 32'h7FF);
+      finish_migration();
+    endtask
+  endclass
+
   class test_jumbo_exact_fit_spill extends sht_mig_test;
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
@@ -995,6 +1046,7 @@ package sht_tb_mig_pkg;
     test_dram_pool_empty dram_pool_empty;
     test_dram_pool_return dram_pool_return;
     test_jumbo_exact_fit_spill jumbo_exact_fit_spill;
+    test_ring_errors ring_errors;
     test_reset_mid_spill reset_mid_spill;
     test_incast_then_steady incast_then_steady;
     case (name)
@@ -1053,6 +1105,10 @@ package sht_tb_mig_pkg;
       "dram_pool_return": begin
         dram_pool_return = new(name, env);
         return dram_pool_return;
+      end
+      "ring_errors": begin
+        ring_errors = new(name, env);
+        return ring_errors;
       end
       "jumbo_exact_fit_spill": begin
         jumbo_exact_fit_spill = new(name, env);

@@ -1071,6 +1071,8 @@ package sht_tb_pkg;
     int fail_header;
     int fail_header_block = -1;
     int fail_data_beats;
+    int fail_ring_writes;
+    int fail_ring_reads;
 
     logic [511:0] memory[longint];
 
@@ -1115,6 +1117,8 @@ package sht_tb_pkg;
     burst_t b_queue[$];
     burst_t r_queue[$];
     block_t block_of[int];
+    bit discarded[int];
+    int ring_write_indices[$];
     int partial_id[1024];
     int partial_cell[1024];
     bit partial_abandoned[1024];
@@ -1152,6 +1156,8 @@ package sht_tb_pkg;
     int write_errors;
     int read_error_bursts;
     int header_errors;
+    int ring_write_errors;
+    int ring_read_errors;
     int abandoned_segments;
     int out_of_order_reads;
     int interleaved_beats;
@@ -1181,9 +1187,11 @@ package sht_tb_pkg;
         read_busy[i]  = 0;
       end
       spill_writes_out = 0;
-      ring_writes_out = 0;
+      ring_writes_out  = 0;
       refill_reads_out = 0;
-      ring_reads_out = 0;
+      ring_reads_out   = 0;
+      ring_write_indices.delete();
+      discarded.delete();
       blocks_in_use = 0;
       w_beat = 0;
       b_current = -1;
@@ -1497,6 +1505,10 @@ package sht_tb_pkg;
           tb_error($sformatf("spill write to 0x%010h outside the data blocks", addr));
         else if (w.part == 0) begin
           block_t fresh;
+          if (discarded.exists(w.block))
+            tb_error($sformatf(
+                     "block %0d handed out after a failed ring burst discarded its index", w.block
+                     ));
           if (block_of.exists(
                   w.block
               ) && block_of[w.block].decoded && block_of[w.block].parts_read < 4 &&
@@ -1517,6 +1529,11 @@ package sht_tb_pkg;
       end else if (id == 64) begin
         ring_writes++;
         ring_writes_out++;
+        ring_write_indices.delete();
+        if (fail_ring_writes > 0) begin
+          fail_ring_writes--;
+          w.resp = 2'b10;
+        end
         tb_check(ring_writes_out <= 1, "two free-list ring writes outstanding");
         tb_check(in_ring(addr), $sformatf("ring write to 0x%010h outside the ring", addr));
       end else begin
@@ -1537,6 +1554,8 @@ package sht_tb_pkg;
       w = aw_queue[0];
       tb_check(vif.wstrb == '1, "WSTRB not all ones");
       if (w.resp == 2'b00 || !keep_on_write_error) memory[(w.addr>>6)+w_beat] = vif.wdata;
+      if (w.id == 64)
+        for (int i = 0; i < 16; i++) ring_write_indices.push_back(int'(vif.wdata[32*i+:32]));
       if (w.id == 64)
         for (int i = 0; i < 16; i++)
         tb_check(vif.wdata[32*i+:32] < data_blocks, $sformatf(
@@ -1579,7 +1598,13 @@ package sht_tb_pkg;
             if (block_of[w.block].decoded) abandon(w.block, "write response error");
           end
         end
-      end else ring_writes_out--;
+      end else begin
+        ring_writes_out--;
+        if (w.resp != 2'b00) begin
+          ring_write_errors++;
+          foreach (ring_write_indices[i]) discarded[ring_write_indices[i]] = 1;
+        end
+      end
     endfunction
 
     function void accept_ar();
@@ -1666,6 +1691,10 @@ package sht_tb_pkg;
       end else if (id == 64) begin
         ring_reads++;
         ring_reads_out++;
+        if (fail_ring_reads > 0) begin
+          fail_ring_reads--;
+          r.resp = 2'b10;
+        end
         tb_check(ring_reads_out <= 1, "two free-list ring reads outstanding");
         tb_check(in_ring(addr), $sformatf("ring read of 0x%010h outside the ring", addr));
       end else begin
@@ -1681,6 +1710,8 @@ package sht_tb_pkg;
       budget -= 64.0;
       if (r_previous >= 0 && r_previous != r_current) interleaved_beats++;
       if (vif.rresp != 2'b00) r_queue[r_current].beat_failed[r.done] = 1'b1;
+      if (vif.rresp != 2'b00 && r.id == 64)
+        for (int i = 0; i < 16; i++) discarded[int'(vif.rdata[32*i+:32])] = 1;
       if (vif.rresp != 2'b00 && r.done == 0 && r.part == 0 && r.block >= 0 && block_of.exists(
               r.block
           ))
@@ -1701,7 +1732,10 @@ package sht_tb_pkg;
           read_busy[r.id]--;
           refill_reads_out--;
           if (r.block >= 0) land(r);
-        end else ring_reads_out--;
+        end else begin
+          ring_reads_out--;
+          if (r.beat_failed != 0) ring_read_errors++;
+        end
       end
       r_current = -1;
     endfunction

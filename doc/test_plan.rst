@@ -158,7 +158,11 @@ twice) the slave reports it to the model. A spilled packet of that queue that
 never leaves is then counted as lost instead of as a wrong drop, and so is a
 packet that came in before the abandon and never reached the bus, up to 175
 cells per abandon (the block being staged and one maximum packet). Lost
-packets release their refill and DRAM cells.
+packets release their refill and DRAM cells. Blocks of the abandoned segment
+whose first burst was issued before the abandon may still be written after it,
+and their packets count as lost too. A header that failed may be read again
+under the same tag before the other beats of the failed burst have arrived,
+because AXI keeps the order within one ID.
 
 At quiescent points of a migration test the block's bus must also be idle, and
 the counter check adds ``QSTAT_DRAM`` of every configured queue and
@@ -185,7 +189,8 @@ packet lost.
    * - ``interleave``
      - read beats of different IDs interleaved beat by beat
    * - ``error_write_bursts``, ``error_read_bursts``
-     - SLVERR on the bursts of these numbers, counted from reset
+     - SLVERR on the bursts of these numbers, counted from the start of the
+       test
    * - ``error_write_addr``, ``error_read_addr``
      - SLVERR on bursts at an address, a given number of times
    * - ``fail_next_writes``, ``fail_next_reads``

@@ -117,17 +117,6 @@ package sht_tb_mig_pkg;
       lost_blocks_read += value;
     endtask
 
-    task automatic print_queue(int q);
-      bit [31:0] onchip, refill;
-      int state, in_dram;
-      env.apb.read(REG_QSTAT + 20'(16 * q), onchip);
-      env.apb.read(REG_REFILL_POOL_USED, refill);
-      read_state(q, state, in_dram);
-      $display(
-          "cycle %0d queue %0d: state %0d, QSTAT_ONCHIP %0d, QSTAT_DRAM %0d, REFILL_POOL_USED %0d",
-          cycle, q, state, onchip, in_dram, refill);
-    endtask
-
     function void expect_spill(string where);
       tb_check(env.dram.packets_spilled > 0, $sformatf("%s: no packet was written to DRAM", where));
       tb_check(env.dram.blocks_read > 0, $sformatf("%s: no block was read back from DRAM", where));

@@ -303,8 +303,15 @@ latency), so no unit waits for another.
        with a launch, for two cycles after a launch or request of the same
        queue, and while a splice or abandon of that queue waits
    * - ``evt_enq``, ``evt_deq`` with ``h_cells``
-     - queue manager, scheduler and refill
-     - cells held in H after the operation
+     - queue manager, scheduler
+     - cells held in H after the operation. ``evt_enq`` is sent only when H
+       gains a head, and ``evt_deq`` after every launch
+   * - ``hcnt`` (qid, cells), ``evt_deq``
+     - queue manager, refill
+     - cells held in H after every enqueue-side change of H (ingress or refill
+       append to H, splice, abandon), sent with ``evt_enq`` timing. When a
+       launch of the queue meets the change, only ``evt_deq`` is sent and it
+       covers both
    * - ``rfa`` (``qm_enq_t``), ready
      - refill, queue manager
      - append of a committed packet to H

@@ -153,6 +153,9 @@ module sht_top
   qm_evt_t evt_enq;
   logic evt_deq_valid;
   qm_evt_t evt_deq;
+  logic hcnt_valid;
+  qid_t hcnt_qid;
+  cell_cnt_t hcnt_cells;
   logic qm_launch_valid;
   launch_t qm_launch;
   logic qstat_rd_valid;
@@ -539,6 +542,9 @@ module sht_top
       .o_evt_enq      (evt_enq),
       .o_evt_deq_valid(evt_deq_valid),
       .o_evt_deq      (evt_deq),
+      .o_hcnt_valid   (hcnt_valid),
+      .o_hcnt_qid     (hcnt_qid),
+      .o_hcnt_cells   (hcnt_cells),
       .i_stat_rd_valid(qstat_rd_valid),
       .i_stat_rd_qid  (qstat_rd_qid),
       .o_stat_rd_valid(qstat_resp_valid),
@@ -642,8 +648,9 @@ module sht_top
       .o_qcfg_rd_valid    (qcfg_rd_valid[QRD_REFILL]),
       .o_qcfg_rd_qid      (qcfg_rd_qid[QRD_REFILL]),
       .i_qcfg             (qcfg[QRD_REFILL]),
-      .i_evt_enq_valid    (evt_enq_valid),
-      .i_evt_enq          (evt_enq),
+      .i_hcnt_valid       (hcnt_valid),
+      .i_hcnt_qid         (hcnt_qid),
+      .i_hcnt_cells       (hcnt_cells),
       .i_evt_deq_valid    (evt_deq_valid),
       .i_evt_deq          (evt_deq),
       .o_rfa_valid        (rfa_valid),

@@ -27,6 +27,11 @@ module sht_qm
     output logic    o_evt_deq_valid,
     output qm_evt_t o_evt_deq,
 
+    // cells of H after an enqueue-side change, for refill
+    output logic      o_hcnt_valid,
+    output qid_t      o_hcnt_qid,
+    output cell_cnt_t o_hcnt_cells,
+
     // status reads
     input  logic                        i_stat_rd_valid,
     input  qid_t                        i_stat_rd_qid,
@@ -282,6 +287,9 @@ module sht_qm
       .o_desc_data    (desc_data),
       .o_evt_valid    (o_evt_enq_valid),
       .o_evt          (o_evt_enq),
+      .o_hcnt_valid   (o_hcnt_valid),
+      .o_hcnt_qid     (o_hcnt_qid),
+      .o_hcnt_cells   (o_hcnt_cells),
       .o_mig_evt_valid(o_mig_evt_valid),
       .o_mig_evt      (o_mig_evt)
   );
@@ -395,6 +403,9 @@ module sht_qm
   a_one_event_per_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_evt_enq_valid && o_evt_deq_valid) |-> (o_evt_enq.qid != o_evt_deq.qid));
+  a_one_count_per_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_hcnt_valid && o_evt_deq_valid) |-> (o_hcnt_qid != o_evt_deq.qid));
   a_init_done_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r |=> init_done_r);
 `endif

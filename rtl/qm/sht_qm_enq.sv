@@ -60,6 +60,11 @@ module sht_qm_enq
     output logic    o_evt_valid,
     output qm_evt_t o_evt,
 
+    // cells of H after each enqueue-side change of H
+    output logic      o_hcnt_valid,
+    output qid_t      o_hcnt_qid,
+    output cell_cnt_t o_hcnt_cells,
+
     output logic     o_mig_evt_valid,
     output mig_evt_t o_mig_evt
 );
@@ -121,6 +126,9 @@ module sht_qm_enq
   desc_ref_t table_ref;
   logic evt_valid;
   qm_evt_t new_evt;
+  cell_cnt_t [NUM_SLOTS-1:0] held_cells;
+  logic hcnt_valid;
+  cell_cnt_t hcnt_cells;
 
   // write stage
   logic wr_valid_r;
@@ -140,6 +148,9 @@ module sht_qm_enq
   qm_evt_t evt_r;
   logic mev_valid_r;
   mig_evt_t mev_r;
+  logic hcnt_valid_r;
+  qid_t hcnt_qid_r;
+  cell_cnt_t hcnt_cells_r;
 
   // last writes, kept for the bypass
   enq_state_t last_state_r;
@@ -361,6 +372,18 @@ module sht_qm_enq
       new_evt.head_bytes = t_head.size.bytes;
       new_evt.h_cells = cur_state.slot[t].cells_in - cur_view.slot[t].cells_out;
     end
+
+    // cells of H for refill after every change of H, left to the dequeue event when a launch
+    // of the queue is in this cycle
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      held_cells[s] = cur_state.slot[s].cells_in - cur_view.slot[s].cells_out;
+    end
+    hcnt_valid = !i_same_launch && ((is_push && to_h) || do_splice);
+    if (is_push) begin
+      hcnt_cells = held_cells[h] + CELL_CNT_W'(x_desc_r.cells);
+    end else begin
+      hcnt_cells = held_cells[h] + held_cells[t];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -368,11 +391,13 @@ module sht_qm_enq
       wr_valid_r   <= 1'b0;
       evt_valid_r  <= 1'b0;
       mev_valid_r  <= 1'b0;
+      hcnt_valid_r <= 1'b0;
       stat_valid_r <= 1'b0;
     end else begin
       wr_valid_r   <= x_valid_r;
       evt_valid_r  <= x_valid_r && evt_valid;
       mev_valid_r  <= x_valid_r && mev_valid;
+      hcnt_valid_r <= x_valid_r && hcnt_valid;
       stat_valid_r <= x_stat_r;
     end
   end
@@ -395,6 +420,8 @@ module sht_qm_enq
     mev_r.qid <= x_qid_r;
     mev_r.cells <= (x_op_r == ENQ_INGRESS) ? x_desc_r.cells : '0;
     mev_r.lossless <= (x_op_r == ENQ_INGRESS) && x_desc_r.lossless;
+    hcnt_qid_r <= x_qid_r;
+    hcnt_cells_r <= hcnt_cells;
 
     last_state_r <= wr_state_r;
     deq_last_view_r <= i_deq_wr_view;
@@ -441,6 +468,9 @@ module sht_qm_enq
   assign o_evt = evt_r;
   assign o_mig_evt_valid = mev_valid_r;
   assign o_mig_evt = mev_r;
+  assign o_hcnt_valid = hcnt_valid_r;
+  assign o_hcnt_qid = hcnt_qid_r;
+  assign o_hcnt_cells = hcnt_cells_r;
 
   assign o_stat_valid = stat_valid_r;
   assign o_stat_pkts = stat_pkts_r;

@@ -13,13 +13,12 @@ module sht_refill_queue
     /* verilator lint_off UNUSEDSIGNAL */
     input  qcfg_t                       i_qcfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    // queue manager events
-    input  logic                        i_evt_enq_valid,
-    // only the queue and the cells in H are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  qm_evt_t                     i_evt_enq,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // cells of H after enqueue-side changes and after launches
+    input  logic                        i_hcnt_valid,
+    input  qid_t                        i_hcnt_qid,
+    input  cell_cnt_t                   i_hcnt_cells,
     input  logic                        i_evt_deq_valid,
+    // only the queue and the cells in H are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  qm_evt_t                     i_evt_deq,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -279,9 +278,9 @@ module sht_refill_queue
       .i_re   (op_valid),
       .i_raddr(op_qid),
       .o_rdata(h_enq_rdata),
-      .i_we   (init_r || i_evt_enq_valid),
-      .i_waddr(init_r ? init_qid_r : i_evt_enq.qid),
-      .i_wdata(init_r ? '0 : i_evt_enq.h_cells)
+      .i_we   (init_r || i_hcnt_valid),
+      .i_waddr(init_r ? init_qid_r : i_hcnt_qid),
+      .i_wdata(init_r ? '0 : i_hcnt_cells)
   );
 
   sht_ram_1r1w #(
@@ -297,7 +296,7 @@ module sht_refill_queue
       .i_wdata(init_r ? '0 : i_evt_deq.h_cells)
   );
 
-  // an enqueue event of the same cycle is the later one
+  // the queue manager never sends both sides for one queue in a cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       deq_newer_r <= '0;
@@ -307,17 +306,17 @@ module sht_refill_queue
       if (i_evt_deq_valid) begin
         deq_newer_r[i_evt_deq.qid] <= 1'b1;
       end
-      if (i_evt_enq_valid) begin
-        deq_newer_r[i_evt_enq.qid] <= 1'b0;
+      if (i_hcnt_valid) begin
+        deq_newer_r[i_hcnt_qid] <= 1'b0;
       end
-      enq_r <= i_evt_enq_valid;
+      enq_r <= i_hcnt_valid;
       deq_r <= i_evt_deq_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    enq_qid_r   <= i_evt_enq.qid;
-    enq_cells_r <= i_evt_enq.h_cells;
+    enq_qid_r   <= i_hcnt_qid;
+    enq_cells_r <= i_hcnt_cells;
     deq_qid_r   <= i_evt_deq.qid;
     deq_cells_r <= i_evt_deq.h_cells;
   end

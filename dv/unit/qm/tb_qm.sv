@@ -20,6 +20,10 @@ module tb_qm;
   qm_evt_t evt_enq;
   logic evt_deq_valid;
   qm_evt_t evt_deq;
+  logic hcnt_valid;
+  qid_t hcnt_qid;
+  cell_cnt_t hcnt_cells;
+  qm_evt_t hcnt_evt;
   logic stat_rd_valid;
   qid_t stat_rd_qid;
   logic stat_valid;
@@ -59,6 +63,9 @@ module tb_qm;
       .o_evt_enq      (evt_enq),
       .o_evt_deq_valid(evt_deq_valid),
       .o_evt_deq      (evt_deq),
+      .o_hcnt_valid   (hcnt_valid),
+      .o_hcnt_qid     (hcnt_qid),
+      .o_hcnt_cells   (hcnt_cells),
       .i_stat_rd_valid(stat_rd_valid),
       .i_stat_rd_qid  (stat_rd_qid),
       .o_stat_rd_valid(stat_valid),
@@ -184,7 +191,8 @@ module tb_qm;
 
     if (reset_last) begin
       // the cycle after reset was asserted, nothing may be valid
-      if (out_launch_valid || rel_valid || evt_enq_valid || evt_deq_valid || stat_valid ||
+      if (out_launch_valid || rel_valid || evt_enq_valid || evt_deq_valid || hcnt_valid ||
+          stat_valid ||
           mig_evt_valid || sp_resp_valid) begin
         model.error(cycle, "output valid while in reset");
       end
@@ -192,6 +200,10 @@ module tb_qm;
       model.check_out(cycle, out_launch_valid, out_launch, sp_resp_valid, sp_resp, rel_valid, rel);
       model.check_evt(cycle, "enqueue", evt_enq_valid, evt_enq, model.exp_enq);
       model.check_evt(cycle, "dequeue", evt_deq_valid, evt_deq, model.exp_deq);
+      hcnt_evt = '0;
+      hcnt_evt.qid = hcnt_qid;
+      hcnt_evt.h_cells = hcnt_cells;
+      model.check_evt(cycle, "H count", hcnt_valid, hcnt_evt, model.exp_hcnt);
       model.check_mev(cycle, mig_evt_valid, mig_evt);
       model.check_stat(cycle, stat_valid, stat_pkts, stat_state);
     end

@@ -86,6 +86,7 @@ package tb_qm_pkg;
     exp_out_t exp_out[$];
     exp_evt_t exp_enq[$];
     exp_evt_t exp_deq[$];
+    exp_evt_t exp_hcnt[$];
     exp_mev_t exp_mev[$];
     exp_stat_t exp_stat[$];
     snapshot_t prior[$];
@@ -129,6 +130,7 @@ package tb_qm_pkg;
       exp_out.delete();
       exp_enq.delete();
       exp_deq.delete();
+      exp_hcnt.delete();
       exp_mev.delete();
       exp_stat.delete();
       prior.delete();
@@ -396,6 +398,15 @@ package tb_qm_pkg;
           ev.evt.h_cells = cell_cnt_t'(h_cells(q));
           exp_enq.push_back(ev);
         end
+
+        // cells of H for refill after every enqueue-side change of H
+        if (h_grows && !same) begin
+          ev.cycle = cycle + longint'(ENQ_EVT_LAT);
+          ev.evt = '0;
+          ev.evt.qid = q;
+          ev.evt.h_cells = cell_cnt_t'(h_cells(q));
+          exp_hcnt.push_back(ev);
+        end
       end
 
       if (launch_valid) begin
@@ -631,6 +642,7 @@ package tb_qm_pkg;
 
     function bit idle();
       return (exp_out.size() == 0) && (exp_enq.size() == 0) && (exp_deq.size() == 0) &&
+          (exp_hcnt.size() == 0) &&
           (exp_mev.size() == 0) && (exp_stat.size() == 0);
     endfunction
 

@@ -45,8 +45,9 @@ module tb_refill;
   logic qcfg_rd_valid;
   qid_t qcfg_rd_qid;
   qcfg_t qcfg;
-  logic evt_enq_valid;
-  qm_evt_t evt_enq;
+  logic hcnt_valid;
+  qid_t hcnt_qid;
+  cell_cnt_t hcnt_cells;
   logic evt_deq_valid;
   qm_evt_t evt_deq;
   logic rfa_valid;
@@ -112,8 +113,9 @@ module tb_refill;
       .o_qcfg_rd_valid    (qcfg_rd_valid),
       .o_qcfg_rd_qid      (qcfg_rd_qid),
       .i_qcfg             (qcfg),
-      .i_evt_enq_valid    (evt_enq_valid),
-      .i_evt_enq          (evt_enq),
+      .i_hcnt_valid       (hcnt_valid),
+      .i_hcnt_qid         (hcnt_qid),
+      .i_hcnt_cells       (hcnt_cells),
       .i_evt_deq_valid    (evt_deq_valid),
       .i_evt_deq          (evt_deq),
       .o_rfa_valid        (rfa_valid),
@@ -837,7 +839,7 @@ module tb_refill;
       rsv_resp_valid <= 1'b0;
       r_valid <= 1'b0;
       rff_next_valid <= 1'b0;
-      evt_enq_valid <= 1'b0;
+      hcnt_valid <= 1'b0;
       evt_deq_valid <= 1'b0;
       return;
     end
@@ -959,12 +961,11 @@ module tb_refill;
 
     // queue manager: appends, events and launches
     rfa_ready <= chance(ready_pct);
-    evt_enq_valid <= 1'b0;
+    hcnt_valid <= 1'b0;
     if (enq_evt_q.size() != 0) begin
-      evt_enq_valid <= 1'b1;
-      evt_enq <= '0;
-      evt_enq.qid <= qid_t'(enq_evt_q.pop_front());
-      evt_enq.h_cells <= cell_cnt_t'(enq_evt_h.pop_front());
+      hcnt_valid <= 1'b1;
+      hcnt_qid   <= qid_t'(enq_evt_q.pop_front());
+      hcnt_cells <= cell_cnt_t'(enq_evt_h.pop_front());
     end
     evt_deq_valid <= 1'b0;
     if (chance(launch_pct)) begin
@@ -1159,7 +1160,7 @@ module tb_refill;
     blk_written_valid = 1'b0;
     abandon_valid = 1'b0;
     grant_valid = 1'b0;
-    evt_enq_valid = 1'b0;
+    hcnt_valid = 1'b0;
     evt_deq_valid = 1'b0;
     r_valid = 1'b0;
     rsv_resp_valid = 1'b0;

@@ -236,6 +236,7 @@ module sht_top
   qid_t abandon_req_qid;
   logic abandon_valid;
   qid_t abandon_qid;
+  logic [NUM_QUEUES-1:0] abandon_pend;
 
   // block manager
   logic alloc_req;
@@ -615,6 +616,7 @@ module sht_top
       .i_abandon_req_qid  (abandon_req_qid),
       .o_abandon_valid    (abandon_valid),
       .o_abandon_qid      (abandon_qid),
+      .i_abandon_pend     (abandon_pend),
       .o_sp_work          (sp_work),
       .i_sp_grant_valid   (sp_grant_valid),
       .i_sp_grant_qid     (sp_grant_qid),
@@ -681,6 +683,7 @@ module sht_top
       .o_abandon_req_qid  (abandon_req_qid),
       .i_abandon_valid    (abandon_valid),
       .i_abandon_qid      (abandon_qid),
+      .o_abandon_pend     (abandon_pend),
       .o_free_valid       (free_rf_valid),
       .i_free_ready       (free_rf_ready),
       .o_free_blk         (free_rf_blk),

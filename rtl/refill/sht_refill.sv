@@ -50,6 +50,7 @@ module sht_refill
     output qid_t                         o_abandon_req_qid,
     input  logic                         i_abandon_valid,
     input  qid_t                         i_abandon_qid,
+    output logic       [ NUM_QUEUES-1:0] o_abandon_pend,
     // dram block manager
     output logic                         o_free_valid,
     input  logic                         i_free_ready,
@@ -410,6 +411,7 @@ module sht_refill
   );
 
   assign lock = !ab_empty;
+  assign o_abandon_pend = ab_pend_r;
 
   // queues with an abandon queued, whose next segment start must wait for it
   always_ff @(posedge i_clk) begin

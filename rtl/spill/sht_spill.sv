@@ -54,16 +54,17 @@ module sht_spill
     output dram_blk_t o_free_blk,
 
     // refill
-    output logic       o_seg_start_valid,
-    output seg_start_t o_seg_start,
-    output logic       o_blk_written_valid,
-    output qid_t       o_blk_written_qid,
-    input  logic       i_blk_done_valid,
-    input  qid_t       i_blk_done_qid,
-    input  logic       i_abandon_req_valid,
-    input  qid_t       i_abandon_req_qid,
-    output logic       o_abandon_valid,
-    output qid_t       o_abandon_qid,
+    output logic                        o_seg_start_valid,
+    output seg_start_t                  o_seg_start,
+    output logic                        o_blk_written_valid,
+    output qid_t                        o_blk_written_qid,
+    input  logic                        i_blk_done_valid,
+    input  qid_t                        i_blk_done_qid,
+    input  logic                        i_abandon_req_valid,
+    input  qid_t                        i_abandon_req_qid,
+    output logic                        o_abandon_valid,
+    output qid_t                        o_abandon_qid,
+    input  logic       [NUM_QUEUES-1:0] i_abandon_pend,
 
     // dram arbiter
     output logic [NUM_QUEUES-1:0] o_sp_work,
@@ -520,7 +521,9 @@ module sht_spill
   // arbiter work
   logic [NUM_QUEUES-1:0] work;
 
-  assign work = seg_ready_r & ~abandoning_r & ~abandon_want_r & ~splice_sent_r
+  // A new segment pops nothing until refill has reported the abandon of the old one to
+  // admission, because that report clears DQ_q and would take the new cells with it.
+  assign work = seg_ready_r & ~abandoning_r & ~abandon_want_r & ~splice_sent_r & ~i_abandon_pend
       & ((spilling_r & ~close_want_r & ~close_sent_r & (big | (data & refill_idle)))
       | ((spilling_r | closing_r) & popped));
 

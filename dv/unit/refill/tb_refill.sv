@@ -45,6 +45,8 @@ module tb_refill;
   logic qcfg_rd_valid;
   qid_t qcfg_rd_qid;
   qcfg_t qcfg;
+  logic [NUM_QUEUES-1:0] abandon_pend;
+  logic [NUM_QUEUES-1:0] abandon_pend_exp;
   logic hcnt_valid;
   qid_t hcnt_qid;
   cell_cnt_t hcnt_cells;
@@ -146,6 +148,7 @@ module tb_refill;
       .o_abandon_req_qid  (abandon_req_qid),
       .i_abandon_valid    (abandon_valid),
       .i_abandon_qid      (abandon_qid),
+      .o_abandon_pend     (abandon_pend),
       .o_free_valid       (free_valid),
       .i_free_ready       (free_ready),
       .o_free_blk         (free_blk),
@@ -470,7 +473,21 @@ module tb_refill;
   // checks per cycle
   task automatic observe();
     if (!rst_n) begin
+      abandon_pend_exp = '0;
       return;
+    end
+
+    // a queue is pending from its abandon until admission takes the abandon event
+    if (abandon_pend !== abandon_pend_exp) begin
+      fail($sformatf("abandon pending bits %0h, expected %0h", abandon_pend, abandon_pend_exp));
+    end
+    if (rfe_valid && rfe_ready && rfe.kind == RFE_ABANDON) begin
+      if (!abandon_pend_exp[rfe.qid])
+        fail($sformatf("abandon event of queue %0d not pending", rfe.qid));
+      abandon_pend_exp[rfe.qid] = 1'b0;
+    end
+    if (abandon_valid) begin
+      abandon_pend_exp[abandon_qid] = 1'b1;
     end
 
     // arbiter

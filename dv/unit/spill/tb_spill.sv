@@ -55,6 +55,8 @@ module tb_spill;
   logic abandon_valid;
   qid_t abandon_qid;
   logic [NUM_QUEUES-1:0] sp_work;
+  logic [NUM_QUEUES-1:0] abandon_pend;
+  int unsigned abandon_left[int];
   logic sp_grant_valid;
   qid_t sp_grant_qid;
   logic sp_result_valid;
@@ -124,6 +126,7 @@ module tb_spill;
       .i_abandon_req_qid  (abandon_req_qid),
       .o_abandon_valid    (abandon_valid),
       .o_abandon_qid      (abandon_qid),
+      .i_abandon_pend     (abandon_pend),
       .o_sp_work          (sp_work),
       .i_sp_grant_valid   (sp_grant_valid),
       .i_sp_grant_qid     (sp_grant_qid),
@@ -569,6 +572,9 @@ module tb_spill;
       sp_resp_t r;
       qid_t q;
       q = sp_req.qid;
+      if (sp_req.pop && abandon_pend[q]) begin
+        fail($sformatf("pop of queue %0d before refill finished its abandon", q));
+      end
       r = '0;
       r.qid = q;
       r.pop = sp_req.pop;
@@ -773,6 +779,7 @@ module tb_spill;
       end
       s_expect[q].delete();
       end_segment(q);
+      abandon_left[int'(q)] = $urandom_range(200, 1);
     end else if (dram_lost || seg_drop_valid) begin
       fail("abandon status without o_abandon");
     end
@@ -823,6 +830,17 @@ module tb_spill;
       mig_evt <= mig_evt_t'($urandom);
     end
     mig_cmd_ready <= chance(p_ready);
+
+    // refill reports each abandon to admission some cycles later
+    foreach (abandon_left[q]) begin
+      abandon_pend[q] <= 1'b1;
+      if (abandon_left[q] <= 1) begin
+        abandon_pend[q] <= 1'b0;
+        abandon_left.delete(q);
+      end else begin
+        abandon_left[q]--;
+      end
+    end
 
     // queue manager answers
     if (sp_gap != 0) sp_gap--;
@@ -1050,6 +1068,7 @@ module tb_spill;
   // every unit and the dram controller are reset together, so the models start again
   task automatic reset_models();
     pkts.delete();
+    abandon_left.delete();
     cell_data.delete();
     cell_owner.delete();
     cell_free.delete();
@@ -1100,6 +1119,7 @@ module tb_spill;
     b_valid <= 1'b0;
     occ_resp_valid <= 1'b0;
     commit <= 1'b0;
+    abandon_pend <= '0;
   endtask
 
   task automatic reset_under_traffic();
@@ -1241,6 +1261,7 @@ module tb_spill;
 
     // inputs at rest
     rst_n = 1'b0;
+    abandon_pend = '0;
     glb_cfg = '0;
     glb_cfg.spill_en = 1'b1;
     dram_base = {8'($urandom_range(255, 1)), 20'($urandom), 12'd0};

@@ -331,7 +331,17 @@ latency), so no unit waits for another.
        tells refill to flush the queue
    * - ``rf_work``, ``sp_work`` (bit per queue)
      - refill, spill, arbiter
-     - the queue has a burst that can be issued, or may take a spill turn
+     - the queue has a burst that can be issued, or may take a spill turn.
+       Both vectors are cleared while their engine cannot take a grant
+   * - ``rf_pend``, ``sp_pend`` (bit per queue)
+     - refill, spill, arbiter
+     - the same work bits without the engine's busy mask. The arbiter keeps a
+       deficit while either bit is set
+   * - ``abandon_pend`` (bit per queue)
+     - refill, spill
+     - an abandon of the queue is waiting to be reported to admission. The
+       spill engine takes no turn of the queue meanwhile, because the report
+       clears DQ_q and a pop of the new segment must come after it
    * - grant, result
      - arbiter, refill or spill
      - a granted queue is served once; the result says whether a burst was

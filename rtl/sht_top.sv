@@ -253,6 +253,8 @@ module sht_top
   // arbiter
   logic [NUM_QUEUES-1:0] rf_work;
   logic [NUM_QUEUES-1:0] sp_work;
+  logic [NUM_QUEUES-1:0] rf_pend;
+  logic [NUM_QUEUES-1:0] sp_pend;
   logic rf_grant_valid;
   qid_t rf_grant_qid;
   logic rf_result_valid;
@@ -618,6 +620,7 @@ module sht_top
       .o_abandon_qid      (abandon_qid),
       .i_abandon_pend     (abandon_pend),
       .o_sp_work          (sp_work),
+      .o_sp_pend          (sp_pend),
       .i_sp_grant_valid   (sp_grant_valid),
       .i_sp_grant_qid     (sp_grant_qid),
       .o_sp_result_valid  (sp_result_valid),
@@ -688,6 +691,7 @@ module sht_top
       .i_free_ready       (free_rf_ready),
       .o_free_blk         (free_rf_blk),
       .o_rf_work          (rf_work),
+      .o_rf_pend          (rf_pend),
       .i_rf_grant_valid   (rf_grant_valid),
       .i_rf_grant_qid     (rf_grant_qid),
       .o_rf_result_valid  (rf_result_valid),
@@ -759,6 +763,8 @@ module sht_top
       .i_qcfg           (qcfg[QRD_ARB]),
       .i_rf_work        (rf_work),
       .i_sp_work        (sp_work),
+      .i_rf_pend        (rf_pend),
+      .i_sp_pend        (sp_pend),
       .o_rf_grant_valid (rf_grant_valid),
       .o_rf_grant_qid   (rf_grant_qid),
       .i_rf_result_valid(rf_result_valid),

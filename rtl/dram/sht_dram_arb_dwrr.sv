@@ -9,6 +9,8 @@ module sht_dram_arb_dwrr
     input  qcfg_t                  i_qcfg,
     input  logic  [NUM_QUEUES-1:0] i_rf_work,
     input  logic  [NUM_QUEUES-1:0] i_sp_work,
+    input  logic  [NUM_QUEUES-1:0] i_rf_pend,
+    input  logic  [NUM_QUEUES-1:0] i_sp_pend,
     output logic                   o_rf_grant_valid,
     output qid_t                   o_rf_grant_qid,
     input  logic                   i_rf_result_valid,
@@ -42,6 +44,7 @@ module sht_dram_arb_dwrr
   deficit_t cur_quantum_nxt;
   logic cur_rf_r;
   logic cur_sp_r;
+  logic cur_pend_r;
   logic rf_block_r;
   logic rf_block_nxt;
   logic sp_block_r;
@@ -72,6 +75,7 @@ module sht_dram_arb_dwrr
 
   // look-ahead: next queue with work after the current one
   logic [NUM_QUEUES-1:0] any_work;
+  logic [NUM_QUEUES-1:0] any_pend;
   logic look_valid;
   logic [EPOCH_W-1:0] look_tag;
   logic look_found;
@@ -102,7 +106,10 @@ module sht_dram_arb_dwrr
   /* verilator lint_on UNUSEDSIGNAL */
   assign qcfg_unused = i_qcfg;
 
+  // Work bits drop while an engine is busy, so deficits follow the pending bits instead,
+  // which only drop when the queue has no DRAM work at all.
   assign any_work = i_rf_work | i_sp_work;
+  assign any_pend = i_rf_pend | i_sp_pend;
 
   sht_dram_arb_ffs #(
       .TAG_W(EPOCH_W)
@@ -169,7 +176,7 @@ module sht_dram_arb_dwrr
 
   // a queue the engines refused this visit keeps its deficit and is left
   always_comb begin
-    if (!cur_rf_r && !cur_sp_r) begin
+    if (!cur_pend_r) begin
       def_leave = '0;
     end else if (rf_ok || sp_ok) begin
       def_leave = def_eff + cur_quantum_r;
@@ -230,6 +237,7 @@ module sht_dram_arb_dwrr
       sp_grant_r <= 1'b0;
       cur_rf_r <= 1'b0;
       cur_sp_r <= 1'b0;
+      cur_pend_r <= 1'b0;
     end else begin
       cur_valid_r <= cur_valid_nxt;
       cur_q_r <= cur_q_nxt;
@@ -246,8 +254,9 @@ module sht_dram_arb_dwrr
       end else if (result_now) begin
         wait_r <= 1'b0;
       end
-      cur_rf_r <= take_nxt ? rf_at_nxt : rf_at_cur;
-      cur_sp_r <= take_nxt ? sp_at_nxt : sp_at_cur;
+      cur_rf_r   <= take_nxt ? rf_at_nxt : rf_at_cur;
+      cur_sp_r   <= take_nxt ? sp_at_nxt : sp_at_cur;
+      cur_pend_r <= take_nxt ? any_pend[nxt_q_r] : any_pend[cur_q_r];
     end
   end
 
@@ -285,9 +294,9 @@ module sht_dram_arb_dwrr
     end else begin
       for (int q = 0; q < int'(NUM_QUEUES); q++) begin
         if (write_r && write_q_r == QID_W'(q)) begin
-          def_kept_r[q] <= any_work[q];
+          def_kept_r[q] <= any_pend[q];
         end else begin
-          def_kept_r[q] <= def_kept_r[q] && any_work[q];
+          def_kept_r[q] <= def_kept_r[q] && any_pend[q];
         end
       end
     end

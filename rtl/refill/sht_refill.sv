@@ -57,6 +57,7 @@ module sht_refill
     output dram_blk_t                    o_free_blk,
     // dram arbiter
     output logic       [ NUM_QUEUES-1:0] o_rf_work,
+    output logic       [ NUM_QUEUES-1:0] o_rf_pend,
     input  logic                         i_rf_grant_valid,
     input  qid_t                         i_rf_grant_qid,
     output logic                         o_rf_result_valid,
@@ -224,6 +225,7 @@ module sht_refill
       .i_blk_written_valid(i_blk_written_valid),
       .i_blk_written_qid  (i_blk_written_qid),
       .o_rf_work          (o_rf_work),
+      .o_rf_pend          (o_rf_pend),
       .i_rf_grant_valid   (i_rf_grant_valid),
       .i_rf_grant_qid     (i_rf_grant_qid),
       .o_rf_result_valid  (o_rf_result_valid),

@@ -29,6 +29,7 @@ module sht_refill_queue
     input  qid_t                        i_blk_written_qid,
     // dram arbiter
     output logic       [NUM_QUEUES-1:0] o_rf_work,
+    output logic       [NUM_QUEUES-1:0] o_rf_pend,
     input  logic                        i_rf_grant_valid,
     input  qid_t                        i_rf_grant_qid,
     output logic                        o_rf_result_valid,
@@ -482,6 +483,7 @@ module sht_refill_queue
     end
   end
 
+  assign o_rf_pend = init_r ? '0 : (ready_r & below_r);
   assign o_rf_work = (!init_r && i_tag_free && i_ar_room && !i_lock && gstate_r == G_IDLE) ? (ready_r & below_r) : '0;
 
   // loan holder

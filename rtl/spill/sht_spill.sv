@@ -68,6 +68,7 @@ module sht_spill
 
     // dram arbiter
     output logic [NUM_QUEUES-1:0] o_sp_work,
+    output logic [NUM_QUEUES-1:0] o_sp_pend,
     input  logic                  i_sp_grant_valid,
     input  qid_t                  i_sp_grant_qid,
     output logic                  o_sp_result_valid,
@@ -530,8 +531,10 @@ module sht_spill
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_sp_work <= '0;
+      o_sp_pend <= '0;
     end else begin
       o_sp_work <= turn_busy ? '0 : work;
+      o_sp_pend <= work;
     end
   end
 

@@ -107,6 +107,8 @@ module tb_dram_arb;
       .i_qcfg           (qcfg),
       .i_rf_work        (rf_work),
       .i_sp_work        (sp_work),
+      .i_rf_pend        (rf_work),
+      .i_sp_pend        (sp_work),
       .o_rf_grant_valid (rf_grant_valid),
       .o_rf_grant_qid   (rf_grant_qid),
       .i_rf_result_valid(rf_result_valid),

@@ -45,6 +45,7 @@ module tb_refill;
   logic qcfg_rd_valid;
   qid_t qcfg_rd_qid;
   qcfg_t qcfg;
+  logic [NUM_QUEUES-1:0] rf_pend;
   logic [NUM_QUEUES-1:0] abandon_pend;
   logic [NUM_QUEUES-1:0] abandon_pend_exp;
   logic hcnt_valid;
@@ -153,6 +154,7 @@ module tb_refill;
       .i_free_ready       (free_ready),
       .o_free_blk         (free_blk),
       .o_rf_work          (rf_work),
+      .o_rf_pend          (rf_pend),
       .i_rf_grant_valid   (grant_valid),
       .i_rf_grant_qid     (grant_qid),
       .o_rf_result_valid  (result_valid),
@@ -476,6 +478,8 @@ module tb_refill;
       abandon_pend_exp = '0;
       return;
     end
+
+    if ((rf_work & ~rf_pend) != '0) fail("work bit of a queue with nothing pending");
 
     // a queue is pending from its abandon until admission takes the abandon event
     if (abandon_pend !== abandon_pend_exp) begin

@@ -55,6 +55,7 @@ module tb_spill;
   logic abandon_valid;
   qid_t abandon_qid;
   logic [NUM_QUEUES-1:0] sp_work;
+  logic [NUM_QUEUES-1:0] sp_pend;
   logic [NUM_QUEUES-1:0] abandon_pend;
   int unsigned abandon_left[int];
   logic sp_grant_valid;
@@ -128,6 +129,7 @@ module tb_spill;
       .o_abandon_qid      (abandon_qid),
       .i_abandon_pend     (abandon_pend),
       .o_sp_work          (sp_work),
+      .o_sp_pend          (sp_pend),
       .i_sp_grant_valid   (sp_grant_valid),
       .i_sp_grant_qid     (sp_grant_qid),
       .o_sp_result_valid  (sp_result_valid),
@@ -785,6 +787,7 @@ module tb_spill;
     end
 
     // arbiter result
+    if ((sp_work & ~sp_pend) != '0) fail("work bit of a queue with nothing pending");
     if (grant_wait) begin
       if (!sp_result_valid) fail("no result one cycle after the grant");
       else if (sp_result_used && !grant_expect_used) fail("turn taken without work");

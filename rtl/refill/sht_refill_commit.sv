@@ -56,6 +56,9 @@ module sht_refill_commit
   logic commit_lock_r;
 
   localparam int unsigned OUT_DEPTH = 4;
+  // appends wait for the commit of their burst, so a whole burst of them must fit
+  localparam int unsigned RFA_DEPTH = DRAM_BURST_BEATS;
+  localparam int unsigned RFA_CNT_W = $clog2(RFA_DEPTH + 1) + 1;
 
   typedef enum logic [2:0] {
     C_IDLE,
@@ -136,6 +139,7 @@ module sht_refill_commit
   logic init_r;
   qid_t init_qid_r;
   logic rfa_empty;
+  logic [RFA_CNT_W-1:0] rfa_allowed_r;
   logic rff_empty;
   logic rfe_empty;
   logic done_empty;
@@ -392,7 +396,7 @@ module sht_refill_commit
   );
 
   sht_fifo #(
-      .DEPTH(OUT_DEPTH),
+      .DEPTH(RFA_DEPTH),
       .WIDTH($bits(qm_enq_t))
   ) u_rfa_fifo (
       .i_clk  (i_clk),
@@ -494,7 +498,8 @@ module sht_refill_commit
 
   assign o_lnk_valid = !lnk_empty;
   // an append waits for the links of its packet, which were queued before it
-  assign o_rfa_valid = !rfa_empty && lnk_empty;
+  // and for admission to take its commit, whose descriptor count must be in before the launch
+  assign o_rfa_valid = !rfa_empty && lnk_empty && (rfa_allowed_r != '0);
   assign o_rff_valid = !rff_empty;
   // a commit event shown and not taken keeps the port ahead of later class events
   assign show_commit = !rfe_empty && (cls_empty || commit_lock_r);
@@ -510,9 +515,19 @@ module sht_refill_commit
       commit_lock_r <= show_commit && !i_rfe_ready;
     end
   end
+
+  // appends whose commit admission has taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rfa_allowed_r <= '0;
+    end else begin
+      rfa_allowed_r <= rfa_allowed_r + (rfe_pop ? RFA_CNT_W'(rfe_head.pkts) : '0)
+          - RFA_CNT_W'(o_rfa_valid && i_rfa_ready);
+    end
+  end
   assign o_done_valid = !done_empty;
   assign o_free_valid = !free_empty;
-  assign o_lnk_empty = lnk_empty && rfa_empty && rff_empty && cls_empty && rfe_empty && done_empty;
+  assign o_lnk_empty  = lnk_empty && rfa_empty && rff_empty && cls_empty && rfe_empty && done_empty;
 
 `ifndef SYNTHESIS
   a_ab_idle :
@@ -521,6 +536,9 @@ module sht_refill_commit
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == C_SLOT |-> count_r != '0)
   else $error("sht_refill_commit: block header with COUNT 0");
+  a_append_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rfa_allowed_r <= RFA_CNT_W'(RFA_DEPTH))
+  else $error("sht_refill_commit: more appends released than queued");
   a_class_in_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) class_push |-> class_cells != '0);
 `endif

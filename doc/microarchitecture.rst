@@ -314,7 +314,9 @@ latency), so no unit waits for another.
        covers both
    * - ``rfa`` (``qm_enq_t``), ready
      - refill, queue manager
-     - append of a committed packet to H
+     - append of a committed packet to H, sent only after admission has taken
+       the commit event of the burst that holds its last cell, so the
+       descriptor is counted in D before the packet can be launched
    * - ``seg_start`` (``seg_start_t``)
      - spill, refill
      - the first ``BLK_AHEAD`` blocks of a new segment
@@ -399,4 +401,7 @@ in two 2 KB buffers, and up to eight blocks (32 bursts) are tracked in flight.
 A block is reported written in the order blocks were handed to the write side,
 which keeps each queue's order. Because a packet needs a peek and a pop of
 ``QM_LAUNCH_LAT`` cycles each, the engine spills about one packet every nine
-cycles, which limits the spill rate of small packets.
+cycles, which limits the spill rate of small packets. A spill read leaves in the cycle
+the walk forms it and is held in a register only while the cell buffer is not
+ready. The link of a pair comes back with its first cell, so the walk of a
+packet takes one cell buffer round trip, about four cycles, per pair of cells.

@@ -236,28 +236,36 @@ module sht_spill_turn
   assign link_wanted = !half_r && (unstaged_r > (cur_pair.two ? pkt_cells_t'(2) : pkt_cells_t'(1)));
   assign tag_in = '{first: link_wanted, drop: walk_drop, eop: last_cell, info: info_r};
 
+  // A read goes out in the cycle it is loaded and waits in the register only while the
+  // cell buffer is not ready. This saves a cycle on every link, which bounds the walk.
+  cell_id_t rd_cell;
+
+  assign rd_cell = half_r ? cur_pair.c1 : cur_pair.c0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       spr_valid_r <= 1'b0;
       rd_out_r <= '0;
     end else begin
-      if (rd_load) begin
-        spr_valid_r <= 1'b1;
-      end else if (i_spr_ready) begin
-        spr_valid_r <= 1'b0;
+      if (spr_valid_r) begin
+        if (i_spr_ready) begin
+          spr_valid_r <= rd_load;
+        end
+      end else begin
+        spr_valid_r <= rd_load && !i_spr_ready;
       end
       rd_out_r <= rd_out_r + (RD_W + 1)'(rd_load) - (RD_W + 1)'(i_spd_valid);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_load) begin
-      spr_cell_r <= half_r ? cur_pair.c1 : cur_pair.c0;
+    if (spr_valid_r ? i_spr_ready : !i_spr_ready) begin
+      spr_cell_r <= rd_cell;
     end
   end
 
-  assign o_spr_valid = spr_valid_r;
-  assign o_spr_cell  = spr_cell_r;
+  assign o_spr_valid = spr_valid_r || rd_load;
+  assign o_spr_cell  = spr_valid_r ? spr_cell_r : rd_cell;
 
   sht_fifo #(
       .DEPTH(RD_MAX + 1),

@@ -303,11 +303,20 @@ latency), so no unit waits for another.
        with a launch, for two cycles after a launch or request of the same
        queue, and while a splice or abandon of that queue waits
    * - ``evt_enq``, ``evt_deq`` with ``h_cells``
-     - queue manager, scheduler and refill
-     - cells held in H after the operation
+     - queue manager, scheduler
+     - cells held in H after the operation. ``evt_enq`` is sent only when H
+       gains a head, and ``evt_deq`` after every launch
+   * - ``hcnt`` (qid, cells), ``evt_deq``
+     - queue manager, refill
+     - cells held in H after every enqueue-side change of H (ingress or refill
+       append to H, splice, abandon), sent with ``evt_enq`` timing. When a
+       launch of the queue meets the change, only ``evt_deq`` is sent and it
+       covers both
    * - ``rfa`` (``qm_enq_t``), ready
      - refill, queue manager
-     - append of a committed packet to H
+     - append of a committed packet to H, sent only after admission has taken
+       the commit event of the burst that holds its last cell, so the
+       descriptor is counted in D before the packet can be launched
    * - ``seg_start`` (``seg_start_t``)
      - spill, refill
      - the first ``BLK_AHEAD`` blocks of a new segment
@@ -324,7 +333,17 @@ latency), so no unit waits for another.
        tells refill to flush the queue
    * - ``rf_work``, ``sp_work`` (bit per queue)
      - refill, spill, arbiter
-     - the queue has a burst that can be issued, or may take a spill turn
+     - the queue has a burst that can be issued, or may take a spill turn.
+       Both vectors are cleared while their engine cannot take a grant
+   * - ``rf_pend``, ``sp_pend`` (bit per queue)
+     - refill, spill, arbiter
+     - the same work bits without the engine's busy mask. The arbiter keeps a
+       deficit while either bit is set
+   * - ``abandon_pend`` (bit per queue)
+     - refill, spill
+     - an abandon of the queue is waiting to be reported to admission. The
+       spill engine takes no turn of the queue meanwhile, because the report
+       clears DQ_q and a pop of the new segment must come after it
    * - grant, result
      - arbiter, refill or spill
      - a granted queue is served once; the result says whether a burst was
@@ -382,4 +401,7 @@ in two 2 KB buffers, and up to eight blocks (32 bursts) are tracked in flight.
 A block is reported written in the order blocks were handed to the write side,
 which keeps each queue's order. Because a packet needs a peek and a pop of
 ``QM_LAUNCH_LAT`` cycles each, the engine spills about one packet every nine
-cycles, which limits the spill rate of small packets.
+cycles, which limits the spill rate of small packets. A spill read leaves in the cycle
+the walk forms it and is held in a register only while the cell buffer is not
+ready. The link of a pair comes back with its first cell, so the walk of a
+packet takes one cell buffer round trip, about four cycles, per pair of cells.

@@ -171,6 +171,9 @@ module sht_top
   qm_evt_t evt_enq;
   logic evt_deq_valid;
   qm_evt_t evt_deq;
+  logic hcnt_valid;
+  qid_t hcnt_qid;
+  cell_cnt_t hcnt_cells;
   logic qm_launch_valid;
   launch_t qm_launch;
   logic qstat_rd_valid;
@@ -250,6 +253,7 @@ module sht_top
   qid_t abandon_req_qid;
   logic abandon_valid;
   qid_t abandon_qid;
+  logic [NUM_QUEUES-1:0] abandon_pend;
 
   // block manager
   logic alloc_req;
@@ -266,6 +270,8 @@ module sht_top
   // arbiter
   logic [NUM_QUEUES-1:0] rf_work;
   logic [NUM_QUEUES-1:0] sp_work;
+  logic [NUM_QUEUES-1:0] rf_pend;
+  logic [NUM_QUEUES-1:0] sp_pend;
   logic rf_grant_valid;
   qid_t rf_grant_qid;
   logic rf_result_valid;
@@ -571,6 +577,9 @@ module sht_top
       .o_evt_enq      (evt_enq),
       .o_evt_deq_valid(evt_deq_valid),
       .o_evt_deq      (evt_deq),
+      .o_hcnt_valid   (hcnt_valid),
+      .o_hcnt_qid     (hcnt_qid),
+      .o_hcnt_cells   (hcnt_cells),
       .i_stat_rd_valid(qstat_rd_valid),
       .i_stat_rd_qid  (qstat_rd_qid),
       .o_stat_rd_valid(qstat_resp_valid),
@@ -641,7 +650,9 @@ module sht_top
       .i_abandon_req_qid  (abandon_req_qid),
       .o_abandon_valid    (abandon_valid),
       .o_abandon_qid      (abandon_qid),
+      .i_abandon_pend     (abandon_pend),
       .o_sp_work          (sp_work),
+      .o_sp_pend          (sp_pend),
       .i_sp_grant_valid   (sp_grant_valid),
       .i_sp_grant_qid     (sp_grant_qid),
       .o_sp_result_valid  (sp_result_valid),
@@ -674,8 +685,9 @@ module sht_top
       .o_qcfg_rd_valid    (qcfg_rd_valid[QRD_REFILL]),
       .o_qcfg_rd_qid      (qcfg_rd_qid[QRD_REFILL]),
       .i_qcfg             (qcfg[QRD_REFILL]),
-      .i_evt_enq_valid    (evt_enq_valid),
-      .i_evt_enq          (evt_enq),
+      .i_hcnt_valid       (hcnt_valid),
+      .i_hcnt_qid         (hcnt_qid),
+      .i_hcnt_cells       (hcnt_cells),
       .i_evt_deq_valid    (evt_deq_valid),
       .i_evt_deq          (evt_deq),
       .o_rfa_valid        (rfa_valid),
@@ -706,10 +718,12 @@ module sht_top
       .o_abandon_req_qid  (abandon_req_qid),
       .i_abandon_valid    (abandon_valid),
       .i_abandon_qid      (abandon_qid),
+      .o_abandon_pend     (abandon_pend),
       .o_free_valid       (free_rf_valid),
       .i_free_ready       (free_rf_ready),
       .o_free_blk         (free_rf_blk),
       .o_rf_work          (rf_work),
+      .o_rf_pend          (rf_pend),
       .i_rf_grant_valid   (rf_grant_valid),
       .i_rf_grant_qid     (rf_grant_qid),
       .o_rf_result_valid  (rf_result_valid),
@@ -781,6 +795,8 @@ module sht_top
       .i_qcfg           (qcfg[QRD_ARB]),
       .i_rf_work        (rf_work),
       .i_sp_work        (sp_work),
+      .i_rf_pend        (rf_pend),
+      .i_sp_pend        (sp_pend),
       .o_rf_grant_valid (rf_grant_valid),
       .o_rf_grant_qid   (rf_grant_qid),
       .i_rf_result_valid(rf_result_valid),

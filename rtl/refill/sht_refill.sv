@@ -15,8 +15,9 @@ module sht_refill
     output qid_t                         o_qcfg_rd_qid,
     input  qcfg_t                        i_qcfg,
     // queue manager
-    input  logic                         i_evt_enq_valid,
-    input  qm_evt_t                      i_evt_enq,
+    input  logic                         i_hcnt_valid,
+    input  qid_t                         i_hcnt_qid,
+    input  cell_cnt_t                    i_hcnt_cells,
     input  logic                         i_evt_deq_valid,
     input  qm_evt_t                      i_evt_deq,
     output logic                         o_rfa_valid,
@@ -49,12 +50,14 @@ module sht_refill
     output qid_t                         o_abandon_req_qid,
     input  logic                         i_abandon_valid,
     input  qid_t                         i_abandon_qid,
+    output logic       [ NUM_QUEUES-1:0] o_abandon_pend,
     // dram block manager
     output logic                         o_free_valid,
     input  logic                         i_free_ready,
     output dram_blk_t                    o_free_blk,
     // dram arbiter
     output logic       [ NUM_QUEUES-1:0] o_rf_work,
+    output logic       [ NUM_QUEUES-1:0] o_rf_pend,
     input  logic                         i_rf_grant_valid,
     input  qid_t                         i_rf_grant_qid,
     output logic                         o_rf_result_valid,
@@ -212,8 +215,9 @@ module sht_refill
       .o_qcfg_rd_valid    (o_qcfg_rd_valid),
       .o_qcfg_rd_qid      (o_qcfg_rd_qid),
       .i_qcfg             (i_qcfg),
-      .i_evt_enq_valid    (i_evt_enq_valid),
-      .i_evt_enq          (i_evt_enq),
+      .i_hcnt_valid       (i_hcnt_valid),
+      .i_hcnt_qid         (i_hcnt_qid),
+      .i_hcnt_cells       (i_hcnt_cells),
       .i_evt_deq_valid    (i_evt_deq_valid),
       .i_evt_deq          (i_evt_deq),
       .i_seg_start_valid  (i_seg_start_valid),
@@ -221,6 +225,7 @@ module sht_refill
       .i_blk_written_valid(i_blk_written_valid),
       .i_blk_written_qid  (i_blk_written_qid),
       .o_rf_work          (o_rf_work),
+      .o_rf_pend          (o_rf_pend),
       .i_rf_grant_valid   (i_rf_grant_valid),
       .i_rf_grant_qid     (i_rf_grant_qid),
       .o_rf_result_valid  (o_rf_result_valid),
@@ -408,6 +413,7 @@ module sht_refill
   );
 
   assign lock = !ab_empty;
+  assign o_abandon_pend = ab_pend_r;
 
   // queues with an abandon queued, whose next segment start must wait for it
   always_ff @(posedge i_clk) begin

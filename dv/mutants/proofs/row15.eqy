@@ -1,11 +1,10 @@
-# the link ram reads more often in the gate, but its data is used only in the
-# cycle after a read that both designs make (next_we and the next bypass), so
-# the link read register, the next bypass and the registers that carry the read
-# timing are unmatched and proved together. the rams are read without the
-# synthesis define (the simulated flop arrays): u_link and u_next keep their
-# array, which eqy cuts at its asynchronous read, and the other rams are black
-# boxes whose inputs are proved equal. u_next gets zero write data while its
-# write enable is low, which stores the same values in both designs.
+# the gate also reads u_link when its data is not wanted, and the data is used
+# only in the cycle after a read that both designs make, so the link read
+# register, the next bypass and the registers that time the read are unmatched
+# and proved together. the rams keep their simulated flop arrays: eqy cuts
+# u_link and u_next at the array, the other rams are black boxes with proved
+# inputs, and u_next gets zero write data while its write enable is low, which
+# stores the same values
 
 [gold]
 read_slang --no-synthesis-define --ignore-assertions --keep-hierarchy gold/rtl/common/sht_pkg.sv gold/rtl/qm/sht_qm_pkg.sv gold/rtl/ram/sht_ram_1r1w.sv gold/rtl/qm/sht_qm_deq.sv --top sht_qm_deq

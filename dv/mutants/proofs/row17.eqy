@@ -1,12 +1,10 @@
-# same_queue_r differs only in a cycle after reset, where it reaches nothing but
-# the dequeue event payload, whose valid is low two cycles after any reset. the
-# payload is compared only while o_evt_deq_valid is high, as its consumers use
-# it: both designs drive it to zero otherwise. same_queue_r, the event path and
-# the valid pipeline are unmatched and proved together with that output.
-# the rams are read without the synthesis define, so eqy cuts each flop array at
-# its asynchronous read and the read registers stay in the logic (a black box
-# would cut wr_valid_r at u_desc.i_re). the free list is a black box whose
-# inputs are proved equal, and it stops its simulation-only ownership check.
+# same_queue_r differs only in the cycle after a reset, where it reaches nothing
+# but the dequeue event payload while o_evt_deq_valid is low. that payload is
+# compared only under its valid (zero otherwise in both designs), and
+# same_queue_r, the event path and the valid pipeline are unmatched. the rams
+# keep their simulated flop arrays, which eqy cuts at the array, because a black
+# box would cut wr_valid_r at u_desc.i_re. the free list is a black box with
+# proved inputs and is not elaborated, which drops its simulation-only check
 
 [gold]
 read_slang --no-synthesis-define --ignore-assertions --blackboxed-module sht_qm_desc_free --keep-hierarchy gold/rtl/common/sht_pkg.sv gold/rtl/qm/sht_qm_pkg.sv gold/rtl/ram/sht_ram_1r1w.sv gold/rtl/qm/sht_qm_desc_free.sv gold/rtl/qm/sht_qm_enq.sv gold/rtl/qm/sht_qm_deq.sv gold/rtl/qm/sht_qm.sv --top sht_qm

@@ -58,6 +58,10 @@ The migration units are ``sht_spill`` (spill engine and segment owner),
 ``sht_dram_arb`` (DRAM arbiter and AXI4 master). Their connections are given
 under Migration below.
 
+The payload of an event, launch, request or response between units is defined
+only in a cycle in which its valid is high, and every consumer ignores it
+otherwise.
+
 Latencies between units
 -----------------------
 

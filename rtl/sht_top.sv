@@ -376,11 +376,15 @@ module sht_top
       .i_rst_n        (i_rst_n),
       .i_eclass_cfg   (eclass_cfg),
       .i_port_cfg     (port_cfg),
+      .i_lossless     (glb_cfg.lossless),
       .i_commit       (commit),
       .i_evt_enq_valid(evt_enq_valid),
       .i_evt_enq      (evt_enq),
       .i_evt_deq_valid(evt_deq_valid),
       .i_evt_deq      (evt_deq),
+      .o_qcfg_rd_valid(qcfg_rd_valid[QRD_SCHED]),
+      .o_qcfg_rd_qid  (qcfg_rd_qid[QRD_SCHED]),
+      .i_qcfg         (qcfg[QRD_SCHED]),
       .o_launch_valid (sched_launch_valid),
       .o_launch_qid   (sched_launch_qid),
       .o_launch_port  (sched_launch_port),
@@ -423,7 +427,7 @@ module sht_top
 
   // per-queue configuration ports of the units not built yet
   for (genvar r = 0; r < NUM_QCFG_RD; r++) begin : g_qcfg_idle
-    if (r != QRD_ADMIT) begin : g_idle
+    if (r != QRD_ADMIT && r != QRD_SCHED) begin : g_idle
       assign qcfg_rd_valid[r] = 1'b0;
       assign qcfg_rd_qid[r] = '0;
     end

@@ -1,451 +1,472 @@
 module sht_sched
   import sht_pkg::*;
+  import sht_sched_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  eclass_cfg_t                  i_eclass_cfg   [NUM_ECLASS],
-    input  port_cfg_t                    i_port_cfg     [ NUM_PORTS],
-    input  logic                         i_commit,
-    input  logic                         i_evt_enq_valid,
-    input  qm_evt_t                      i_evt_enq,
-    input  logic                         i_evt_deq_valid,
-    input  qm_evt_t                      i_evt_deq,
-    output logic                         o_launch_valid,
-    output qid_t                         o_launch_qid,
-    output port_t                        o_launch_port,
-    input  logic        [ NUM_PORTS-1:0] i_deq_ready,
-    input  logic        [ NUM_PORTS-1:0] i_credit_return,
-    input  logic        [NUM_ECLASS-1:0] i_pause
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  eclass_cfg_t                                 i_eclass_cfg   [NUM_ECLASS],
+    input  port_cfg_t                                   i_port_cfg     [ NUM_PORTS],
+    input  logic        [ NUM_PORTS-1:0][NUM_PRIOS-1:0] i_lossless,
+    input  logic                                        i_commit,
+    input  logic                                        i_evt_enq_valid,
+    input  qm_evt_t                                     i_evt_enq,
+    input  logic                                        i_evt_deq_valid,
+    input  qm_evt_t                                     i_evt_deq,
+    output logic                                        o_qcfg_rd_valid,
+    output qid_t                                        o_qcfg_rd_qid,
+    input  qcfg_t                                       i_qcfg,
+    output logic                                        o_launch_valid,
+    output qid_t                                        o_launch_qid,
+    output port_t                                       o_launch_port,
+    input  logic        [ NUM_PORTS-1:0]                i_deq_ready,
+    input  logic        [ NUM_PORTS-1:0]                i_credit_return,
+    input  logic        [NUM_ECLASS-1:0]                i_pause
 );
 
   localparam int unsigned CREDIT_S_W = CREDIT_W + 2;
-  localparam int unsigned HISTORY = RELAUNCH_GAP - 1;
-  localparam int unsigned SLOT_W = 2;
-  localparam int unsigned PORT_SLOTS = 2;
-  localparam int unsigned LOW_W = QID_W / 2;
-  localparam int unsigned LOW_SIZE = 1 << LOW_W;
-  localparam int unsigned HIGH_SIZE = NUM_QUEUES / LOW_SIZE;
 
   typedef logic signed [CREDIT_S_W-1:0] credit_t;
   typedef logic [NUM_PORTS-1:0] port_set_t;
-  typedef logic [SLOT_W-1:0] slot_cnt_t;
+  typedef logic [NUM_ECLASS-1:0] class_set_t;
 
-  // pause gating and class fields join with the class level
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_ECLASS-1:0] pause_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign pause_unused = i_pause;
+  // queue level
+  class_set_t cand_valid;
+  qid_t cand_qid[NUM_ECLASS];
+  pkt_bytes_t cand_bytes[NUM_ECLASS];
+  class_set_t catch_ready;
+  class_set_t catch_hit;
+  deficit_t cache_deficit[NUM_ECLASS];
+  class_set_t class_live;
+  class_set_t class_empty;
+  logic catch_valid;
+  eclass_t catch_class;
 
-  // round robin: first request above the last grant, else the lowest request
-  function automatic port_set_t rr_grant(port_set_t request, port_set_t above_last);
-    port_set_t masked;
-    port_set_t pick;
-    port_set_t grant;
-    masked = request & above_last;
-    pick   = (|masked) ? masked : request;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      grant[p] = pick[p] && (pick & port_set_t'((1 << p) - 1)) == '0;
-    end
-    return grant;
-  endfunction
+  // class level
+  class_set_t paused_r;
+  class_set_t held_r;
+  class_set_t held_nxt;
+  class_set_t class_cir_ok;
+  class_set_t class_pir_ok;
+  class_set_t class_pass1;
+  class_set_t class_pass2;
+  class_set_t class_ready;
+  class_set_t class_cover;
+  class_set_t catch_class_set;
+  deficit_t class_def_r[NUM_ECLASS];
+  deficit_t class_def_nxt[NUM_ECLASS];
+  prio_t class_pointer_r[NUM_PORTS];
+  prio_t class_pointer_nxt[NUM_PORTS];
+  port_set_t select_need;
+  port_set_t select_valid;
+  prio_t select_index[NUM_PORTS];
+  port_set_t select_changed;
+  prio_t select_pointer[NUM_PORTS];
+  deficit_t select_deficit[NUM_PORTS][NUM_PRIOS];
+  port_set_t caught;
+  prio_t caught_index[NUM_PORTS];
 
-  function automatic port_set_t rr_above(port_set_t grant);
-    port_set_t above;
-    above[0] = 1'b0;
-    for (int p = 1; p < NUM_PORTS; p++) begin
-      above[p] = above[p-1] | grant[p-1];
-    end
-    return above;
-  endfunction
-
-  function automatic port_t port_of(port_set_t grant);
-    port_t index;
-    index = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (grant[p]) begin
-        index = index | port_t'(p);
-      end
-    end
-    return index;
-  endfunction
-
-  // queue to port map
-  logic [NUM_QUEUES-1:0] map_valid;
-  port_t map_port[NUM_QUEUES];
-  logic map_sweeping;
-  logic commit_d1_r;
-  logic commit_d2_r;
-
-  sht_sched_map u_map (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_eclass_cfg(i_eclass_cfg),
-      .i_restart   (commit_d2_r),
-      .o_valid     (map_valid),
-      .o_port      (map_port),
-      .o_sweeping  (map_sweeping)
-  );
-
-  // queue state
-  logic [NUM_QUEUES-1:0] backlog_r;
-  logic [NUM_QUEUES-1:0] backlog_nxt;
-  logic [NUM_QUEUES-1:0] busy_r;
-  logic [NUM_QUEUES-1:0] busy_nxt;
-  logic [NUM_QUEUES-1:0] newest_deq_r;
-  logic [NUM_QUEUES-1:0] newest_deq_nxt;
-
-  // per-port hold, lookahead and search state
+  // held selection and look-ahead per port
   port_set_t hold_valid_r;
   port_set_t hold_valid_nxt;
-  port_set_t hold_young_r;
-  port_set_t hold_young_nxt;
+  prio_t hold_class_r[NUM_PORTS];
+  prio_t hold_class_nxt[NUM_PORTS];
   qid_t hold_qid_r[NUM_PORTS];
   qid_t hold_qid_nxt[NUM_PORTS];
-  pkt_beats_t hold_beats_r[NUM_PORTS];
-  pkt_beats_t hold_beats_nxt[NUM_PORTS];
-  port_set_t next_valid_r;
-  port_set_t next_valid_nxt;
-  qid_t next_qid_r[NUM_PORTS];
-  qid_t next_qid_nxt[NUM_PORTS];
-  pkt_beats_t next_beats_r[NUM_PORTS];
-  pkt_beats_t next_beats_nxt[NUM_PORTS];
-  qid_t last_r[NUM_PORTS];
-  qid_t last_nxt[NUM_PORTS];
-  port_set_t idle_r;
-  port_set_t idle_nxt;
-  port_set_t dirty_r;
-  port_set_t dirty_nxt;
-  port_set_t quiet;
-  port_set_t asleep;
-  port_set_t search_above_r;
+  pkt_bytes_t hold_bytes_r[NUM_PORTS];
+  pkt_bytes_t hold_bytes_nxt[NUM_PORTS];
+  port_set_t look_valid_r;
+  port_set_t look_valid_nxt;
+  prio_t look_class_r[NUM_PORTS];
+  prio_t look_class_nxt[NUM_PORTS];
+  qid_t look_qid_r[NUM_PORTS];
+  qid_t look_qid_nxt[NUM_PORTS];
+  pkt_bytes_t look_bytes_r[NUM_PORTS];
+  pkt_bytes_t look_bytes_nxt[NUM_PORTS];
+  port_set_t drop;
 
-  // search pipeline
-  port_set_t s2_here;
-  port_set_t s3_here;
-  port_set_t search_request;
-  port_set_t search_grant;
-  logic search_start;
-  port_t search_port;
-  qid_t search_last;
-  logic s3_follow;
-  logic [NUM_QUEUES-1:0] candidate;
-  logic enq_joins;
-  logic deq_joins;
-  logic s2_valid;
-  port_t s2_port;
-  logic s2_found;
-  qid_t s2_qid;
-
-  logic s3_valid_r;
-  port_t s3_port_r;
-  logic s3_found_r;
-  qid_t s3_qid_r;
-  logic s3_hit;
-  logic [HIGH_SIZE-1:0] s3_high_hot;
-  logic [LOW_SIZE-1:0] s3_low_hot;
-  pkt_bytes_t enq_bytes_rd;
-  pkt_bytes_t deq_bytes_rd;
-  pkt_bytes_t s3_bytes;
-  logic s3_backlog;
-  logic s3_take;
-  pkt_beats_t s3_beats;
-
-  logic evt_enq_d1_r;
-  qm_evt_t evt_enq_d1_data_r;
-  logic evt_deq_d1_r;
-  qm_evt_t evt_deq_d1_data_r;
-  logic h_cells_unused;
-
-  assign h_cells_unused = ^{evt_enq_d1_data_r.h_cells, evt_deq_d1_data_r.h_cells};
-
-  // launch
-  port_set_t eligible;
-  port_set_t fits;
-  port_set_t launch_grant;
+  // port level
+  port_set_t port_cir_ok;
+  port_set_t port_pir_ok;
+  port_set_t current_valid;
+  prio_t current_class[NUM_PORTS];
+  qid_t current_qid[NUM_PORTS];
+  pkt_bytes_t current_bytes[NUM_PORTS];
+  pkt_beats_t current_beats[NUM_PORTS];
+  port_set_t port_ready;
+  port_set_t port_pass1;
+  port_set_t port_pass2;
+  port_set_t port_eligible;
+  port_set_t port_strict;
+  deficit_t port_def_r[NUM_PORTS];
+  deficit_t port_def_nxt[NUM_PORTS];
+  qbytes_t port_quantum[NUM_PORTS];
+  port_t port_pointer_r;
   logic launch;
   port_t launch_port;
-  qid_t launch_qid;
-  port_set_t launch_above_r;
-  logic [HISTORY-1:0] hist_valid_r;
-  qid_t hist_qid_r[HISTORY];
-  port_t hist_port_r[HISTORY];
+  logic port_changed;
+  port_t port_pointer_nxt;
+  deficit_t port_deficit[NUM_PORTS];
+  port_set_t launch_grant;
+  port_set_t port_empty;
 
-  // events per port
-  port_set_t deq_hist_port;
-  logic deq_recent;
-  port_set_t catch_deq;
-  pkt_beats_t deq_beats;
-  port_set_t enq_for_port;
-  port_set_t deq_for_port;
-  port_set_t event_for_port;
+  // launch registers; the output copies drive only the queue manager and the dequeue
+  logic out_valid_r;
+  qid_t out_qid_r;
+  port_t out_port_r;
+  logic launch_valid_r;
+  qid_t launch_qid_r;
+  port_t launch_port_r;
+  eclass_t launch_class_r;
+  pkt_bytes_t launch_bytes_r;
+  pkt_beats_t launch_beats_r;
+  logic launch_class_weighted_r;
+  logic launch_port_weighted_r;
+  logic history_valid_r;
+  qid_t history_qid_r;
+  port_set_t spent;
 
   // credits
   credit_t credit_r[NUM_PORTS];
   credit_t credit_nxt[NUM_PORTS];
-  port_set_t spent_r;
-  pkt_beats_t spent_beats_r[NUM_PORTS];
   logic [CREDIT_W-1:0] credit_init_r[NUM_PORTS];
+  logic commit_d1_r;
 
-  // head bytes, one table per event source, newest_deq_r picks the live copy
-  sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(PKT_BYTES_W)
-  ) u_enq_bytes (
-      .i_clk  (i_clk),
-      .i_re   (s2_valid && s2_found),
-      .i_raddr(s2_qid),
-      .o_rdata(enq_bytes_rd),
-      .i_we   (i_evt_enq_valid),
-      .i_waddr(i_evt_enq.qid),
-      .i_wdata(i_evt_enq.head_bytes)
+  sht_sched_queue u_queue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_eclass_cfg   (i_eclass_cfg),
+      .i_commit       (i_commit),
+      .i_evt_enq_valid(i_evt_enq_valid),
+      .i_evt_enq      (i_evt_enq),
+      .i_evt_deq_valid(i_evt_deq_valid),
+      .i_evt_deq      (i_evt_deq),
+      .o_qcfg_rd_valid(o_qcfg_rd_valid),
+      .o_qcfg_rd_qid  (o_qcfg_rd_qid),
+      .i_qcfg         (i_qcfg),
+      .i_launch_valid (launch_valid_r),
+      .i_launch_class (launch_class_r),
+      .i_launch_qid   (launch_qid_r),
+      .i_launch_bytes (launch_bytes_r),
+      .i_catch_valid  (catch_valid),
+      .i_catch_class  (catch_class),
+      .o_cand_valid   (cand_valid),
+      .o_cand_qid     (cand_qid),
+      .o_cand_bytes   (cand_bytes),
+      .o_catch_ready  (catch_ready),
+      .o_catch_hit    (catch_hit),
+      .o_cache_deficit(cache_deficit),
+      .o_live         (class_live),
+      .o_empty        (class_empty)
   );
 
-  sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(PKT_BYTES_W)
-  ) u_deq_bytes (
-      .i_clk  (i_clk),
-      .i_re   (s2_valid && s2_found),
-      .i_raddr(s2_qid),
-      .o_rdata(deq_bytes_rd),
-      .i_we   (i_evt_deq_valid),
-      .i_waddr(i_evt_deq.qid),
-      .i_wdata(i_evt_deq.head_bytes)
-  );
+  // shapers
+  for (genvar e = 0; e < NUM_ECLASS; e++) begin : g_class_shaper
+    sht_shaper u_shaper (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_enable      (i_eclass_cfg[e].shaper_en),
+        .i_cir         (i_eclass_cfg[e].cir),
+        .i_pir         (i_eclass_cfg[e].pir),
+        .i_cbs         (i_eclass_cfg[e].cbs),
+        .i_pbs         (i_eclass_cfg[e].pbs),
+        .i_charge_valid(launch_valid_r && launch_class_r == eclass_t'(e)),
+        .i_charge_bytes(launch_bytes_r),
+        .o_cir_ok      (class_cir_ok[e]),
+        .o_pir_ok      (class_pir_ok[e])
+    );
+  end
 
-  // launch arbitration
-  // The relaunch gap is kept by hold_young_r, set when a queue is caught back one cycle after its
-  // launch, so no queue compare sits in front of the grant and the queue manager's RAM address.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_shaper
+    sht_shaper u_shaper (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_enable      (i_port_cfg[p].shaper_en),
+        .i_cir         (i_port_cfg[p].cir),
+        .i_pir         (i_port_cfg[p].pir),
+        .i_cbs         (i_port_cfg[p].cbs),
+        .i_pbs         (i_port_cfg[p].pbs),
+        .i_charge_valid(launch_valid_r && launch_port_r == port_t'(p)),
+        .i_charge_bytes(launch_bytes_r),
+        .o_cir_ok      (port_cir_ok[p]),
+        .o_pir_ok      (port_pir_ok[p])
+    );
+  end
+
+  // class eligibility
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      fits[p] = credit_r[p] >= credit_t'(hold_beats_r[p]);
-      eligible[p] = hold_valid_r[p] && !hold_young_r[p] && !spent_r[p] && fits[p] && i_deq_ready[p];
-    end
-    launch_grant = rr_grant(eligible, launch_above_r);
-    launch = |eligible;
-    launch_port = port_of(launch_grant);
-    launch_qid = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      launch_qid = launch_qid | (hold_qid_r[p] & {QID_W{launch_grant[p]}});
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      class_pass1[e] = !i_eclass_cfg[e].shaper_en || (class_cir_ok[e] && class_pir_ok[e]);
+      class_pass2[e] = i_eclass_cfg[e].shaper_en && class_pir_ok[e] && !class_cir_ok[e];
+      class_ready[e] = cand_valid[e] && !held_r[e] && !paused_r[e];
     end
   end
 
-  assign o_launch_valid = launch;
-  assign o_launch_qid   = launch_qid;
-  assign o_launch_port  = launch_port;
-
-  // events: the deq port comes from the launch history, the enq port from the map
+  // a held selection goes when its class is paused or out of peak rate
   always_comb begin
-    deq_beats  = beats_of(i_evt_deq.head_bytes);
-    deq_recent = hist_valid_r[0] && hist_qid_r[0] == i_evt_deq.qid;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      deq_hist_port[p] = 1'b0;
-      for (int h = 0; h < HISTORY; h++) begin
-        if (hist_valid_r[h] && hist_port_r[h] == port_t'(p) && hist_qid_r[h] == i_evt_deq.qid) begin
-          deq_hist_port[p] = 1'b1;
+      eclass_t held_class;
+      held_class = eclass_t'({port_t'(p), hold_class_r[p]});
+      drop[p] = hold_valid_r[p] && (paused_r[held_class]
+          || (i_eclass_cfg[held_class].shaper_en && !class_pir_ok[held_class]));
+      select_need[p] = !(hold_valid_r[p] && look_valid_r[p]) && !drop[p] && !i_commit;
+    end
+  end
+
+  // class selection per port, first pass ahead of the second
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_class_select
+    logic [NUM_PRIOS-1:0] first;
+    logic [NUM_PRIOS-1:0] second;
+    logic [NUM_PRIOS-1:0] eligible;
+    logic [NUM_PRIOS-1:0] strict;
+    deficit_t deficit[NUM_PRIOS];
+    qbytes_t quantum[NUM_PRIOS];
+    pkt_bytes_t size[NUM_PRIOS];
+
+    always_comb begin
+      for (int c = 0; c < NUM_PRIOS; c++) begin
+        first[c]   = class_ready[p*NUM_PRIOS+c] && class_pass1[p*NUM_PRIOS+c];
+        second[c]  = class_ready[p*NUM_PRIOS+c] && class_pass2[p*NUM_PRIOS+c];
+        strict[c]  = i_eclass_cfg[p*NUM_PRIOS+c].strict;
+        deficit[c] = class_def_r[p*NUM_PRIOS+c];
+        quantum[c] = quantum_bytes(i_eclass_cfg[p*NUM_PRIOS+c].quantum);
+        size[c]    = cand_bytes[p*NUM_PRIOS+c];
+      end
+      eligible = (first != '0) ? first : second;
+      if (!select_need[p]) begin
+        eligible = '0;
+      end
+    end
+
+    sht_sched_drr #(
+        .CHILDREN(NUM_PRIOS)
+    ) u_drr (
+        .i_eligible(eligible),
+        .i_strict  (strict),
+        .i_deficit (deficit),
+        .i_quantum (quantum),
+        .i_size    (size),
+        .i_pointer (class_pointer_r[p]),
+        .o_select  (select_valid[p]),
+        .o_index   (select_index[p]),
+        .o_strict  (),
+        .o_changed (select_changed[p]),
+        .o_deficit (select_deficit[p]),
+        .o_pointer (select_pointer[p])
+    );
+  end
+
+  // A class whose launched queue comes back with a packet is selected from the event itself when
+  // its port has nothing else to send, so a lone queue keeps one launch every RELAUNCH_GAP cycles.
+  always_comb begin
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      deficit_t next_round;
+      next_round = class_def_r[e] + DEFICIT_W'(quantum_bytes(i_eclass_cfg[e].quantum));
+      class_cover[e] = i_eclass_cfg[e].strict
+          || class_def_r[e] >= DEFICIT_W'(i_evt_deq.head_bytes)
+          || next_round >= DEFICIT_W'(i_evt_deq.head_bytes);
+      catch_class_set[e] = catch_ready[e] && catch_hit[e] && class_cover[e]
+          && cache_deficit[e] >= DEFICIT_W'(i_evt_deq.head_bytes)
+          && !paused_r[e] && (class_pass1[e] || class_pass2[e]);
+    end
+    catch_valid = 1'b0;
+    catch_class = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic port_quiet;
+      port_quiet = !hold_valid_r[p] && !look_valid_r[p] && !i_commit
+          && (class_ready[p*NUM_PRIOS+:NUM_PRIOS] == '0);
+      caught[p] = port_quiet && (catch_class_set[p*NUM_PRIOS+:NUM_PRIOS] != '0);
+      caught_index[p] = '0;
+      for (int c = 0; c < NUM_PRIOS; c++) begin
+        if (catch_class_set[p*NUM_PRIOS+c]) begin
+          caught_index[p] = caught_index[p] | prio_t'(c);
         end
       end
-
-      // a port that knows no other candidate takes its launched queue straight back
-      quiet[p] = s3_valid_r && s3_port_r == port_t'(p) && !s3_found_r && !dirty_r[p];
-      asleep[p] = idle_r[p] || quiet[p];
-      catch_deq[p] = i_evt_deq_valid && i_evt_deq.backlog && deq_hist_port[p] && asleep[p]
-          && !hold_valid_r[p] && !next_valid_r[p];
-
-      // only events that bring a candidate wake a port
-      enq_for_port[p] = i_evt_enq_valid && i_evt_enq.backlog && map_valid[i_evt_enq.qid]
-          && map_port[i_evt_enq.qid] == port_t'(p);
-      deq_for_port[p] = i_evt_deq_valid && i_evt_deq.backlog && !catch_deq[p]
-          && map_valid[i_evt_deq.qid] && map_port[i_evt_deq.qid] == port_t'(p);
-      event_for_port[p] = enq_for_port[p] || deq_for_port[p] || map_sweeping;
+      if (caught[p]) begin
+        catch_valid = 1'b1;
+        catch_class = eclass_t'({port_t'(p), caught_index[p]});
+      end
     end
   end
 
-  // search stage 1: port, starting point and candidates
-  // A port may start a search while its previous one is in stage 3. The new search starts after
-  // the queue in stage 3 and leaves it out, because that queue is not marked busy yet.
+  // port eligibility: the held selection, or a class caught in this cycle
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      slot_cnt_t used;
-      logic found_here;
-      s2_here[p] = s2_valid && s2_port == port_t'(p);
-      s3_here[p] = s3_valid_r && s3_port_r == port_t'(p);
-      found_here = s3_here[p] && s3_found_r;
-      used = slot_cnt_t'(hold_valid_r[p]) + slot_cnt_t'(next_valid_r[p]) + slot_cnt_t'(found_here);
-      search_request[p] = !asleep[p] && !s2_here[p] && used < slot_cnt_t'(PORT_SLOTS);
+      logic fits;
+      logic apart;
+      spent[p] = launch_valid_r && launch_port_r == port_t'(p);
+      current_valid[p] = hold_valid_r[p] || caught[p];
+      current_class[p] = hold_valid_r[p] ? hold_class_r[p] : caught_index[p];
+      current_qid[p] = hold_valid_r[p] ? hold_qid_r[p] : i_evt_deq.qid;
+      current_bytes[p] = hold_valid_r[p] ? hold_bytes_r[p] : i_evt_deq.head_bytes;
+      current_beats[p] = beats_of(current_bytes[p]);
+      fits = credit_r[p] >= credit_t'(current_beats[p]);
+      apart = !(launch_valid_r && launch_qid_r == current_qid[p])
+          && !(history_valid_r && history_qid_r == current_qid[p]);
+      port_ready[p] = current_valid[p] && !spent[p] && fits && i_deq_ready[p] && apart && !drop[p]
+          && !i_commit;
+      port_pass1[p] = !i_port_cfg[p].shaper_en || (port_cir_ok[p] && port_pir_ok[p]);
+      port_pass2[p] = i_port_cfg[p].shaper_en && port_pir_ok[p] && !port_cir_ok[p];
+      port_strict[p] = i_port_cfg[p].strict;
+      port_quantum[p] = quantum_bytes(i_port_cfg[p].quantum);
     end
-    search_grant = rr_grant(search_request, search_above_r);
-    search_start = |search_request;
-    search_port = port_of(search_grant);
-    s3_hit = s3_valid_r && s3_found_r;
-    s3_follow = s3_hit && |(search_grant & s3_here);
-    search_last = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      search_last = search_last | (last_r[p] & {QID_W{search_grant[p]}});
-    end
-    if (s3_follow) begin
-      search_last = s3_qid_r;
-    end
-  end
-
-  // the queue in stage 3, decoded in two halves
-  always_comb begin
-    for (int h = 0; h < HIGH_SIZE; h++) begin
-      s3_high_hot[h] = s3_qid_r[QID_W-1:LOW_W] == (QID_W - LOW_W)'(h);
-    end
-    for (int l = 0; l < LOW_SIZE; l++) begin
-      s3_low_hot[l] = s3_qid_r[LOW_W-1:0] == LOW_W'(l);
+    if ((port_ready & port_pass1) != '0) begin
+      port_eligible = port_ready & port_pass1;
+    end else begin
+      port_eligible = port_ready & port_pass2;
     end
   end
 
-  // events of this cycle join the candidates at once, to save a cycle on every relaunch
-  always_comb begin
-    enq_joins = i_evt_enq_valid && i_evt_enq.backlog;
-    deq_joins = i_evt_deq_valid && i_evt_deq.backlog && !(|catch_deq);
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      candidate[q] = ((backlog_r[q] && !busy_r[q])
-          || (enq_joins && i_evt_enq.qid == qid_t'(q))
-          || (deq_joins && i_evt_deq.qid == qid_t'(q)))
-          && map_valid[q] && map_port[q] == search_port
-          && !(s3_hit && s3_high_hot[q/LOW_SIZE] && s3_low_hot[q%LOW_SIZE]);
-    end
-  end
-
-  // search stages 1 and 2: rotating find-first-set after the last queue selected
-  sht_sched_ffs u_ffs (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (search_start),
-      .i_port     (search_port),
-      .i_last     (search_last),
-      .i_candidate(candidate),
-      .o_valid    (s2_valid),
-      .o_port     (s2_port),
-      .o_found    (s2_found),
-      .o_qid      (s2_qid)
+  sht_sched_drr #(
+      .CHILDREN(NUM_PORTS)
+  ) u_port_drr (
+      .i_eligible(port_eligible),
+      .i_strict  (port_strict),
+      .i_deficit (port_def_r),
+      .i_quantum (port_quantum),
+      .i_size    (current_bytes),
+      .i_pointer (port_pointer_r),
+      .o_select  (launch),
+      .o_index   (launch_port),
+      .o_strict  (),
+      .o_changed (port_changed),
+      .o_deficit (port_deficit),
+      .o_pointer (port_pointer_nxt)
   );
 
-  // search stage 3: head bytes with bypass of the last two cycles of events
   always_comb begin
-    s3_bytes   = newest_deq_r[s3_qid_r] ? deq_bytes_rd : enq_bytes_rd;
-    s3_backlog = backlog_r[s3_qid_r];
-    if (evt_enq_d1_r && evt_enq_d1_data_r.qid == s3_qid_r) begin
-      s3_bytes   = evt_enq_d1_data_r.head_bytes;
-      s3_backlog = evt_enq_d1_data_r.backlog;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      launch_grant[p] = launch && launch_port == port_t'(p);
     end
-    if (evt_deq_d1_r && evt_deq_d1_data_r.qid == s3_qid_r) begin
-      s3_bytes   = evt_deq_d1_data_r.head_bytes;
-      s3_backlog = evt_deq_d1_data_r.backlog;
-    end
-    if (i_evt_enq_valid && i_evt_enq.qid == s3_qid_r) begin
-      s3_bytes   = i_evt_enq.head_bytes;
-      s3_backlog = i_evt_enq.backlog;
-    end
-    if (i_evt_deq_valid && i_evt_deq.qid == s3_qid_r) begin
-      s3_bytes   = i_evt_deq.head_bytes;
-      s3_backlog = i_evt_deq.backlog;
-    end
-    s3_beats = beats_of(s3_bytes);
-    s3_take  = s3_hit && s3_backlog && !busy_r[s3_qid_r];
   end
 
-  // per-port hold and lookahead
+  // held selection and look-ahead: pop on launch, push a selection or an unlaunched catch
   always_comb begin
     hold_valid_nxt = hold_valid_r;
-    hold_young_nxt = '0;
+    hold_class_nxt = hold_class_r;
     hold_qid_nxt   = hold_qid_r;
-    hold_beats_nxt = hold_beats_r;
-    next_valid_nxt = next_valid_r;
-    next_qid_nxt   = next_qid_r;
-    next_beats_nxt = next_beats_r;
-    last_nxt       = last_r;
-    idle_nxt       = idle_r;
-    dirty_nxt      = dirty_r;
+    hold_bytes_nxt = hold_bytes_r;
+    look_valid_nxt = look_valid_r;
+    look_class_nxt = look_class_r;
+    look_qid_nxt   = look_qid_r;
+    look_bytes_nxt = look_bytes_r;
+    held_nxt       = held_r;
+
+    if (launch_valid_r) begin
+      held_nxt[launch_class_r] = 1'b0;
+    end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic hold_free;
-      logic result_take;
+      logic push;
+      prio_t push_class;
+      qid_t push_qid;
+      pkt_bytes_t push_bytes;
 
-      hold_free   = !hold_valid_r[p] || launch_grant[p];
-      result_take = s3_take && s3_here[p];
+      if (launch_grant[p] && hold_valid_r[p]) begin
+        hold_valid_nxt[p] = look_valid_r[p];
+        hold_class_nxt[p] = look_class_r[p];
+        hold_qid_nxt[p]   = look_qid_r[p];
+        hold_bytes_nxt[p] = look_bytes_r[p];
+        look_valid_nxt[p] = 1'b0;
+      end
 
-      // hold refills from the lookahead, then a search result, then a caught queue
-      if (hold_free) begin
-        hold_valid_nxt[p] = 1'b0;
-        if (next_valid_r[p]) begin
+      push = 1'b0;
+      push_class = select_index[p];
+      push_qid = cand_qid[{port_t'(p), select_index[p]}];
+      push_bytes = cand_bytes[{port_t'(p), select_index[p]}];
+      if (select_valid[p]) begin
+        push = 1'b1;
+        held_nxt[{port_t'(p), select_index[p]}] = 1'b1;
+      end
+      if (caught[p]) begin
+        held_nxt[{port_t'(p), caught_index[p]}] = 1'b1;
+        push = !launch_grant[p];
+        push_class = caught_index[p];
+        push_qid = i_evt_deq.qid;
+        push_bytes = i_evt_deq.head_bytes;
+      end
+      if (push) begin
+        if (!hold_valid_nxt[p]) begin
           hold_valid_nxt[p] = 1'b1;
-          hold_qid_nxt[p]   = next_qid_r[p];
-          hold_beats_nxt[p] = next_beats_r[p];
-          next_valid_nxt[p] = 1'b0;
-        end else if (result_take) begin
-          hold_valid_nxt[p] = 1'b1;
-          hold_qid_nxt[p]   = s3_qid_r;
-          hold_beats_nxt[p] = s3_beats;
-        end else if (catch_deq[p]) begin
-          hold_valid_nxt[p] = 1'b1;
-          hold_young_nxt[p] = deq_recent;
-          hold_qid_nxt[p]   = i_evt_deq.qid;
-          hold_beats_nxt[p] = deq_beats;
+          hold_class_nxt[p] = push_class;
+          hold_qid_nxt[p]   = push_qid;
+          hold_bytes_nxt[p] = push_bytes;
+        end else begin
+          look_valid_nxt[p] = 1'b1;
+          look_class_nxt[p] = push_class;
+          look_qid_nxt[p]   = push_qid;
+          look_bytes_nxt[p] = push_bytes;
         end
       end
-      if (result_take && !(hold_free && !next_valid_r[p])) begin
-        next_valid_nxt[p] = 1'b1;
-        next_qid_nxt[p]   = s3_qid_r;
-        next_beats_nxt[p] = s3_beats;
-      end
 
-      // round robin restarts after every queue found
-      if (s3_here[p] && s3_found_r) begin
-        last_nxt[p] = s3_qid_r;
+      if (drop[p]) begin
+        hold_valid_nxt[p] = 1'b0;
+        look_valid_nxt[p] = 1'b0;
+        held_nxt[{port_t'(p), hold_class_r[p]}] = 1'b0;
+        if (look_valid_r[p]) begin
+          held_nxt[{port_t'(p), look_class_r[p]}] = 1'b0;
+        end
       end
-      if (catch_deq[p]) begin
-        last_nxt[p] = i_evt_deq.qid;
-      end
+    end
 
-      // a port that found nothing sleeps until an event brings a candidate
-      if (quiet[p]) begin
-        idle_nxt[p] = 1'b1;
-      end
-      if (search_grant[p]) begin
-        dirty_nxt[p] = 1'b0;
-        idle_nxt[p]  = 1'b0;
-      end
-      if (event_for_port[p]) begin
-        dirty_nxt[p] = 1'b1;
-        idle_nxt[p]  = 1'b0;
-      end
+    if (i_commit) begin
+      hold_valid_nxt = '0;
+      look_valid_nxt = '0;
+      held_nxt = '0;
     end
   end
 
-  // queue bitmaps
+  // class deficits and pointers
   always_comb begin
-    backlog_nxt = backlog_r;
-    busy_nxt = busy_r;
-    newest_deq_nxt = newest_deq_r;
-    if (i_evt_enq_valid) begin
-      backlog_nxt[i_evt_enq.qid] = i_evt_enq.backlog;
-      newest_deq_nxt[i_evt_enq.qid] = 1'b0;
-    end
-    if (i_evt_deq_valid) begin
-      backlog_nxt[i_evt_deq.qid] = i_evt_deq.backlog;
-      newest_deq_nxt[i_evt_deq.qid] = 1'b1;
-      if (!(|catch_deq)) begin
-        busy_nxt[i_evt_deq.qid] = 1'b0;
+    eclass_t e;
+    e = '0;
+    class_def_nxt = class_def_r;
+    class_pointer_nxt = class_pointer_r;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      e = eclass_t'({port_t'(p), caught_index[p]});
+      if (select_changed[p]) begin
+        for (int c = 0; c < NUM_PRIOS; c++) begin
+          class_def_nxt[p*NUM_PRIOS+c] = select_deficit[p][c];
+        end
+        class_pointer_nxt[p] = select_pointer[p];
+      end
+      if (caught[p] && !i_eclass_cfg[e].strict) begin
+        class_pointer_nxt[p] = caught_index[p];
+        if (class_def_r[e] < DEFICIT_W'(i_evt_deq.head_bytes)) begin
+          class_def_nxt[e] = class_def_r[e] + DEFICIT_W'(quantum_bytes(i_eclass_cfg[e].quantum));
+        end
       end
     end
-    if (s3_take) begin
-      busy_nxt[s3_qid_r] = 1'b1;
+    if (launch_valid_r && launch_class_weighted_r) begin
+      class_def_nxt[launch_class_r] = class_def_nxt[launch_class_r] - DEFICIT_W'(launch_bytes_r);
+    end
+    for (int c = 0; c < NUM_ECLASS; c++) begin
+      if (class_empty[c]) begin
+        class_def_nxt[c] = '0;
+      end
     end
   end
 
-  // credits
-  // A launch is charged in the next cycle, from registers, to keep the grant out of the adders.
-  // The port may not launch in that cycle, so its check never sees the stale count.
+  // port deficits; a port with nothing left loses its deficit
+  always_comb begin
+    port_def_nxt = port_changed ? port_deficit : port_def_r;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_empty[p] = !hold_valid_r[p] && !look_valid_r[p] && !caught[p]
+          && class_live[p*NUM_PRIOS+:NUM_PRIOS] == '0;
+      if (spent[p] && launch_port_weighted_r) begin
+        port_def_nxt[p] = port_def_nxt[p] - DEFICIT_W'(launch_bytes_r);
+      end
+      if (port_empty[p]) begin
+        port_def_nxt[p] = '0;
+      end
+    end
+  end
+
+  // credits, charged one cycle after the grant from the launch registers
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit_nxt[p] = credit_r[p];
-      if (spent_r[p]) begin
-        credit_nxt[p] = credit_nxt[p] - credit_t'(spent_beats_r[p]);
+      if (spent[p]) begin
+        credit_nxt[p] = credit_nxt[p] - credit_t'(launch_beats_r);
       end
       if (i_credit_return[p]) begin
         credit_nxt[p] = credit_nxt[p] + credit_t'(1);
@@ -459,52 +480,40 @@ module sht_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      backlog_r <= '0;
-      busy_r <= '0;
-      newest_deq_r <= '0;
+      paused_r <= '0;
+      held_r <= '0;
       hold_valid_r <= '0;
-      hold_young_r <= '0;
-      spent_r <= '0;
-      next_valid_r <= '0;
-      idle_r <= '0;
-      dirty_r <= '1;
-      search_above_r <= '1;
-      launch_above_r <= '1;
-      s3_valid_r <= 1'b0;
-      evt_enq_d1_r <= 1'b0;
-      evt_deq_d1_r <= 1'b0;
-      hist_valid_r <= '0;
+      look_valid_r <= '0;
+      port_pointer_r <= '0;
+      out_valid_r <= 1'b0;
+      launch_valid_r <= 1'b0;
+      history_valid_r <= 1'b0;
       commit_d1_r <= 1'b0;
-      commit_d2_r <= 1'b0;
+      for (int e = 0; e < NUM_ECLASS; e++) begin
+        class_def_r[e] <= '0;
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        last_r[p] <= '1;
+        class_pointer_r[p] <= '0;
+        port_def_r[p] <= '0;
         credit_r[p] <= credit_t'(i_port_cfg[p].credit_init);
         credit_init_r[p] <= i_port_cfg[p].credit_init;
       end
     end else begin
-      backlog_r <= backlog_nxt;
-      busy_r <= busy_nxt;
-      newest_deq_r <= newest_deq_nxt;
+      paused_r <= i_pause & i_lossless;
+      held_r <= held_nxt;
       hold_valid_r <= hold_valid_nxt;
-      hold_young_r <= hold_young_nxt;
-      spent_r <= launch_grant;
-      next_valid_r <= next_valid_nxt;
-      idle_r <= idle_nxt;
-      dirty_r <= dirty_nxt;
-      if (search_start) begin
-        search_above_r <= rr_above(search_grant);
+      look_valid_r <= look_valid_nxt;
+      if (port_changed) begin
+        port_pointer_r <= port_pointer_nxt;
       end
-      if (launch) begin
-        launch_above_r <= rr_above(launch_grant);
-      end
-      s3_valid_r   <= s2_valid;
-      evt_enq_d1_r <= i_evt_enq_valid;
-      evt_deq_d1_r <= i_evt_deq_valid;
-      hist_valid_r <= {hist_valid_r[HISTORY-2:0], launch};
-      commit_d1_r  <= i_commit;
-      commit_d2_r  <= commit_d1_r;
+      out_valid_r <= launch;
+      launch_valid_r <= launch;
+      history_valid_r <= launch_valid_r;
+      commit_d1_r <= i_commit;
+      class_def_r <= class_def_nxt;
+      class_pointer_r <= class_pointer_nxt;
+      port_def_r <= port_def_nxt;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        last_r[p]   <= last_nxt[p];
         credit_r[p] <= credit_nxt[p];
         if (commit_d1_r) begin
           credit_init_r[p] <= i_port_cfg[p].credit_init;
@@ -515,32 +524,38 @@ module sht_sched
 
   // datapath registers
   always_ff @(posedge i_clk) begin
+    hold_class_r <= hold_class_nxt;
     hold_qid_r <= hold_qid_nxt;
-    hold_beats_r <= hold_beats_nxt;
-    spent_beats_r <= hold_beats_r;
-    next_qid_r <= next_qid_nxt;
-    next_beats_r <= next_beats_nxt;
-    s3_port_r <= s2_port;
-    s3_found_r <= s2_found;
-    s3_qid_r <= s2_qid;
-    evt_enq_d1_data_r <= i_evt_enq;
-    evt_deq_d1_data_r <= i_evt_deq;
-    hist_qid_r[0] <= launch_qid;
-    hist_port_r[0] <= launch_port;
-    for (int h = 1; h < HISTORY; h++) begin
-      hist_qid_r[h]  <= hist_qid_r[h-1];
-      hist_port_r[h] <= hist_port_r[h-1];
-    end
+    hold_bytes_r <= hold_bytes_nxt;
+    look_class_r <= look_class_nxt;
+    look_qid_r <= look_qid_nxt;
+    look_bytes_r <= look_bytes_nxt;
+    out_qid_r <= current_qid[launch_port];
+    out_port_r <= launch_port;
+    launch_qid_r <= current_qid[launch_port];
+    launch_port_r <= launch_port;
+    launch_class_r <= eclass_t'({launch_port, current_class[launch_port]});
+    launch_bytes_r <= current_bytes[launch_port];
+    launch_beats_r <= current_beats[launch_port];
+    launch_class_weighted_r <= !i_eclass_cfg[{launch_port, current_class[launch_port]}].strict;
+    launch_port_weighted_r <= !i_port_cfg[launch_port].strict;
+    history_qid_r <= launch_qid_r;
   end
 
-`ifndef SYNTHESIS
-  port_set_t lowered_r;
+  assign o_launch_valid = out_valid_r;
+  assign o_launch_qid   = out_qid_r;
+  assign o_launch_port  = out_port_r;
 
-  // a commit that lowers credit_init may leave credits below zero until returns catch up
+`ifndef SYNTHESIS
+  class_set_t paused_d1_r;
+  port_set_t  lowered_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lowered_r <= '0;
+      paused_d1_r <= '0;
+      lowered_r   <= '0;
     end else begin
+      paused_d1_r <= paused_r;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (commit_d1_r && i_port_cfg[p].credit_init < credit_init_r[p]) begin
           lowered_r[p] <= 1'b1;
@@ -551,108 +566,83 @@ module sht_sched
     end
   end
 
-  a_launch_backlog :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> backlog_r[launch_qid])
-  else $error("sht_sched: launch of an empty queue %0d", launch_qid);
+  // a lossless class paused in cycle t launches nothing from t + 2 on
+  a_pause_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_valid_r && $past(
+      i_rst_n, 2
+  ) |-> !paused_d1_r[launch_class_r])
+  else $error("sht_sched: launch of paused class %0d", launch_class_r);
 
   a_launch_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (launch_grant & spent_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (launch_grant & spent) == '0)
   else $error("sht_sched: port %0d launched in two consecutive cycles", launch_port);
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_launch_checks
-    a_launch_credit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        launch_grant[p] |-> credit_r[p] >= credit_t'(hold_beats_r[p]))
-    else $error("sht_sched: launch over credits on port %0d", p);
-  end
+  a_relaunch_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      launch |-> !(launch_valid_r && launch_qid_r == current_qid[launch_port])
+      && !(history_valid_r && history_qid_r == current_qid[launch_port]))
+  else $error("sht_sched: queue %0d launched within the relaunch gap", current_qid[launch_port]);
 
   a_launch_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (launch_grant & ~i_deq_ready) == '0)
   else $error("sht_sched: launch to a port the dequeue cannot take");
 
-  a_launch_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> launch_port < port_t'(NUM_PORTS))
-  else $error("sht_sched: launch port out of range");
-
-  a_one_launch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      launch_grant
-  ) && (launch == |launch_grant))
-  else $error("sht_sched: launch grant is not one port");
-
-  a_one_search :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      search_grant
-  ) && (search_start == |search_grant))
-  else $error("sht_sched: search grant is not one port");
-
-  a_relaunch_gap :
+  a_launch_from_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      launch |-> !((hist_valid_r[0] && hist_qid_r[0] == launch_qid)
-      || (hist_valid_r[HISTORY-1] && hist_qid_r[HISTORY-1] == launch_qid)))
-  else $error("sht_sched: queue %0d launched within the relaunch gap", launch_qid);
-
-  a_deq_event_after_launch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_deq_valid |-> busy_r[i_evt_deq.qid])
-  else $error("sht_sched: deq event for queue %0d that was not launched", i_evt_deq.qid);
+      launch |-> hold_valid_r[launch_port] || caught[launch_port])
+  else $error("sht_sched: launch on port %0d without a selection", launch_port);
 
   a_one_catch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(catch_deq))
-  else $error("sht_sched: deq event caught by two ports");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(caught))
+  else $error("sht_sched: one event caught by two ports");
 
-  a_take_new :
+  a_catch_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (caught & select_valid) == '0)
+  else $error("sht_sched: catch and selection on one port");
+
+  a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_hit && s3_backlog |-> !busy_r[s3_qid_r])
-  else $error("sht_sched: search found queue %0d already held or in flight", s3_qid_r);
+      (select_valid & hold_valid_r & look_valid_r) == '0)
+  else $error("sht_sched: selection with no free slot");
+
+  a_launch_class_covered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      launch_valid_r && launch_class_weighted_r |-> class_def_r[launch_class_r] >= DEFICIT_W'(
+      launch_bytes_r))
+  else $error("sht_sched: class %0d launched beyond its deficit", launch_class_r);
+
+  a_launch_port_covered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      launch_valid_r && launch_port_weighted_r |-> port_def_r[launch_port_r] >= DEFICIT_W'(
+      launch_bytes_r))
+  else $error("sht_sched: port %0d launched beyond its deficit", launch_port_r);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
+    a_launch_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        launch_grant[p] |-> credit_r[p] >= credit_t'(current_beats[p]))
+    else $error("sht_sched: launch over credits on port %0d", p);
+
     a_credit_not_negative :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[p] >= 0 || lowered_r[p])
     else $error("sht_sched: credits of port %0d below zero", p);
 
-    a_credit_bound :
+    a_look_needs_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) look_valid_r[p] |-> hold_valid_r[p])
+    else $error("sht_sched: port %0d look-ahead without a selection", p);
+
+    a_hold_is_candidate :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        credit_r[p] <= credit_t'(credit_init_r[p]) || commit_d1_r)
-    else $error("sht_sched: credits of port %0d above credit_init", p);
+        hold_valid_r[p] |-> cand_valid[{port_t'(p), hold_class_r[p]}]
+        && held_r[{port_t'(p), hold_class_r[p]}]
+        && cand_qid[{port_t'(p), hold_class_r[p]}] == hold_qid_r[p]
+        && cand_bytes[{port_t'(p), hold_class_r[p]}] == hold_bytes_r[p])
+    else $error("sht_sched: port %0d holds a selection that is not its class's candidate", p);
 
-    a_held_queue_busy :
+    a_look_other_class :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        hold_valid_r[p] |-> busy_r[hold_qid_r[p]] && backlog_r[hold_qid_r[p]])
-    else $error("sht_sched: port %0d holds queue %0d without its state", p, hold_qid_r[p]);
-
-    a_next_queue_busy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        next_valid_r[p] |-> busy_r[next_qid_r[p]] && backlog_r[next_qid_r[p]])
-    else $error("sht_sched: port %0d lookahead queue %0d without its state", p, next_qid_r[p]);
-
-    a_next_needs_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid_r[p] |-> hold_valid_r[p])
-    else $error("sht_sched: port %0d lookahead without a hold", p);
-
-    a_no_event_for_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(hold_valid_r[p] && i_evt_enq_valid && i_evt_enq.qid == hold_qid_r[p])
-        && !(next_valid_r[p] && i_evt_enq_valid && i_evt_enq.qid == next_qid_r[p]))
-    else $error("sht_sched: enq event for queue held by port %0d", p);
-
-    a_one_search_per_stage :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s2_here[p] && s3_here[p]))
-    else $error("sht_sched: port %0d has searches in stages 2 and 3", p);
-
-    a_idle_quiet :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        idle_r[p] |-> !s2_here[p] && !s3_here[p])
-    else $error("sht_sched: idle port %0d with a search in flight", p);
-
-    a_result_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s3_take && s3_here[p] |-> !next_valid_r[p] || !hold_valid_r[p] || launch_grant[p])
-    else $error("sht_sched: port %0d search result with no free slot", p);
-
-    a_young_one_cycle :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        hold_young_r[p] |-> hold_valid_r[p] && !launch_grant[p] ##1 !hold_young_r[p])
-    else $error("sht_sched: port %0d hold blocked past the relaunch gap", p);
+        look_valid_r[p] |-> look_class_r[p] != hold_class_r[p])
+    else $error("sht_sched: port %0d holds one class twice", p);
   end
 `endif
 

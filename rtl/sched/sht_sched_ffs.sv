@@ -1,16 +1,14 @@
 module sht_sched_ffs
   import sht_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_valid,
-    input  port_t                  i_port,
-    input  qid_t                   i_last,
-    input  logic  [NUM_QUEUES-1:0] i_candidate,
-    output logic                   o_valid,
-    output port_t                  o_port,
-    output logic                   o_found,
-    output qid_t                   o_qid
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_valid,
+    input  qid_t                  i_last,
+    input  logic [NUM_QUEUES-1:0] i_candidate,
+    output logic                  o_valid,
+    output logic                  o_found,
+    output qid_t                  o_qid
 );
 
   localparam int unsigned BLOCK_SIZE = 32;
@@ -45,7 +43,6 @@ module sht_sched_ffs
   logic [MEMBER_W-1:0] upper_member[BLOCKS];
   logic [MEMBER_W-1:0] all_member[BLOCKS];
   logic valid_r;
-  port_t port_r;
   logic [BLOCKS-1:0] upper_any_r;
   logic [BLOCKS-1:0] all_any_r;
   logic [MEMBER_W-1:0] upper_member_r[BLOCKS];
@@ -79,7 +76,6 @@ module sht_sched_ffs
   end
 
   always_ff @(posedge i_clk) begin
-    port_r <= i_port;
     upper_any_r <= upper_any;
     all_any_r <= all_any;
     upper_member_r <= upper_member;
@@ -99,7 +95,6 @@ module sht_sched_ffs
   end
 
   assign o_valid = valid_r;
-  assign o_port  = port_r;
 
 `ifndef SYNTHESIS
   a_upper_within_all :

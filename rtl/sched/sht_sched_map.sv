@@ -1,5 +1,6 @@
 module sht_sched_map
   import sht_pkg::*;
+  import sht_sched_pkg::*;
 #(
     parameter int unsigned LANES = 8
 ) (
@@ -8,7 +9,7 @@ module sht_sched_map
     input  eclass_cfg_t                  i_eclass_cfg[NUM_ECLASS],
     input  logic                         i_restart,
     output logic        [NUM_QUEUES-1:0] o_valid,
-    output port_t                        o_port      [NUM_QUEUES],
+    output eclass_t                      o_class     [NUM_QUEUES],
     output logic                         o_sweeping
 );
 
@@ -25,9 +26,9 @@ module sht_sched_map
   logic [STEP_W-1:0] step_nxt;
   logic [NUM_QUEUES-1:0] valid_r;
   logic [NUM_QUEUES-1:0] valid_nxt;
-  port_t port_r[NUM_QUEUES];
+  eclass_t class_r[NUM_QUEUES];
   logic [LANES-1:0] lane_hit;
-  port_t lane_port[LANES];
+  eclass_t lane_class[LANES];
 
   // range bounds, registered so the compare starts from flops
   always_ff @(posedge i_clk) begin
@@ -58,11 +59,11 @@ module sht_sched_map
       logic [LIMIT_W-1:0] queue;
       queue = LIMIT_W'({step_r, LANE_W'(l)});
       lane_hit[l] = 1'b0;
-      lane_port[l] = '0;
+      lane_class[l] = '0;
       for (int e = NUM_ECLASS - 1; e >= 0; e--) begin
         if (queue >= base_r[e] && queue < limit_r[e]) begin
-          lane_hit[l]  = 1'b1;
-          lane_port[l] = port_t'(e / NUM_PRIOS);
+          lane_hit[l]   = 1'b1;
+          lane_class[l] = eclass_t'(e);
         end
       end
     end
@@ -92,13 +93,13 @@ module sht_sched_map
   always_ff @(posedge i_clk) begin
     if (active_r && !i_restart) begin
       for (int l = 0; l < LANES; l++) begin
-        port_r[{step_r, LANE_W'(l)}] <= lane_port[l];
+        class_r[{step_r, LANE_W'(l)}] <= lane_class[l];
       end
     end
   end
 
   assign o_valid = valid_r;
-  assign o_port = port_r;
+  assign o_class = class_r;
   assign o_sweeping = active_r;
 
 `ifndef SYNTHESIS

@@ -1,0 +1,128 @@
+module sht_sched_drr
+  import sht_pkg::*;
+  import sht_sched_pkg::*;
+#(
+    parameter  int unsigned CHILDREN = 8,
+    localparam int unsigned INDEX_W  = $clog2(CHILDREN)
+) (
+    input  logic       [CHILDREN-1:0] i_eligible,
+    input  logic       [CHILDREN-1:0] i_strict,
+    input  deficit_t                  i_deficit [CHILDREN],
+    input  qbytes_t                   i_quantum [CHILDREN],
+    input  pkt_bytes_t                i_size    [CHILDREN],
+    input  logic       [ INDEX_W-1:0] i_pointer,
+    output logic                      o_select,
+    output logic       [ INDEX_W-1:0] o_index,
+    output logic                      o_strict,
+    output logic                      o_changed,
+    output deficit_t                  o_deficit [CHILDREN],
+    output logic       [ INDEX_W-1:0] o_pointer
+);
+
+  logic [CHILDREN-1:0] strict_set;
+  logic [CHILDREN-1:0] weighted;
+  logic [CHILDREN-1:0] cover_now;
+  logic [CHILDREN-1:0] cover_next;
+  logic [CHILDREN-1:0] from_pointer;
+  logic [CHILDREN-1:0] ahead[CHILDREN];
+  logic [CHILDREN-1:0] first_now;
+  logic [CHILDREN-1:0] first_next;
+  logic [CHILDREN-1:0] last_weighted;
+  deficit_t plus_one[CHILDREN];
+  deficit_t plus_two[CHILDREN];
+
+  // round-robin order starts at the pointer and wraps
+  always_comb begin
+    for (int c = 0; c < CHILDREN; c++) begin
+      from_pointer[c] = INDEX_W'(c) >= i_pointer;
+    end
+    for (int c = 0; c < CHILDREN; c++) begin
+      for (int b = 0; b < CHILDREN; b++) begin
+        ahead[c][b] = (from_pointer[b] && !from_pointer[c])
+            || (from_pointer[b] == from_pointer[c] && b < c);
+      end
+    end
+  end
+
+  // children whose deficit covers now, or after one more quantum
+  always_comb begin
+    strict_set = i_eligible & i_strict;
+    weighted   = i_eligible & ~i_strict;
+    for (int c = 0; c < CHILDREN; c++) begin
+      plus_one[c]   = i_deficit[c] + DEFICIT_W'(i_quantum[c]);
+      plus_two[c]   = plus_one[c] + DEFICIT_W'(i_quantum[c]);
+      cover_now[c]  = weighted[c] && i_deficit[c] >= DEFICIT_W'(i_size[c]);
+      cover_next[c] = weighted[c] && plus_one[c] >= DEFICIT_W'(i_size[c]);
+    end
+    for (int c = 0; c < CHILDREN; c++) begin
+      first_now[c] = cover_now[c] && (cover_now & ahead[c]) == '0;
+      first_next[c] = cover_next[c] && (cover_next & ahead[c]) == '0;
+      last_weighted[c] = weighted[c];
+      for (int b = 0; b < CHILDREN; b++) begin
+        if (weighted[b] && ahead[b][c]) begin
+          last_weighted[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The repeat loop is resolved in one step when some child covers within one added quantum:
+  // children passed over in the first round get one quantum and those passed over twice get two.
+  // Otherwise one full round is added and the search goes on in the next cycle.
+  always_comb begin
+    o_select  = 1'b0;
+    o_index   = '0;
+    o_strict  = 1'b0;
+    o_changed = 1'b0;
+    o_pointer = i_pointer;
+    o_deficit = i_deficit;
+    if (strict_set != '0) begin
+      o_select = 1'b1;
+      o_strict = 1'b1;
+      for (int c = CHILDREN - 1; c >= 0; c--) begin
+        if (strict_set[c]) begin
+          o_index = INDEX_W'(c);
+        end
+      end
+    end else if (cover_now != '0) begin
+      o_select  = 1'b1;
+      o_changed = 1'b1;
+      for (int c = 0; c < CHILDREN; c++) begin
+        if (first_now[c]) begin
+          o_index   = INDEX_W'(c);
+          o_pointer = INDEX_W'(c);
+          for (int b = 0; b < CHILDREN; b++) begin
+            if (weighted[b] && ahead[c][b]) begin
+              o_deficit[b] = plus_one[b];
+            end
+          end
+        end
+      end
+    end else if (cover_next != '0) begin
+      o_select  = 1'b1;
+      o_changed = 1'b1;
+      for (int c = 0; c < CHILDREN; c++) begin
+        if (first_next[c]) begin
+          o_index   = INDEX_W'(c);
+          o_pointer = INDEX_W'(c);
+          for (int b = 0; b < CHILDREN; b++) begin
+            if (weighted[b]) begin
+              o_deficit[b] = ahead[c][b] ? plus_two[b] : plus_one[b];
+            end
+          end
+        end
+      end
+    end else if (weighted != '0) begin
+      o_changed = 1'b1;
+      for (int c = 0; c < CHILDREN; c++) begin
+        if (weighted[c]) begin
+          o_deficit[c] = plus_one[c];
+        end
+        if (last_weighted[c]) begin
+          o_pointer = (c == CHILDREN - 1) ? '0 : INDEX_W'(c + 1);
+        end
+      end
+    end
+  end
+
+endmodule

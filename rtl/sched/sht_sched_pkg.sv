@@ -1,0 +1,26 @@
+package sht_sched_pkg;
+  import sht_pkg::*;
+
+  localparam int unsigned ECLASS_W = $clog2(NUM_ECLASS);
+  localparam int unsigned DEFICIT_W = 18;
+  localparam int unsigned QBYTES_W = QUANTUM_W + 1;
+  localparam int unsigned RATE_W = 24;
+  localparam int unsigned BUCKET_W = 42;
+  localparam int unsigned FRACTION_W = 16;
+
+  typedef logic [ECLASS_W-1:0] eclass_t;
+  typedef logic [DEFICIT_W-1:0] deficit_t;
+  typedef logic [QBYTES_W-1:0] qbytes_t;
+  typedef logic signed [BUCKET_W-1:0] bucket_t;
+
+  // a quantum of 0 stands for 65,536 bytes
+  function automatic qbytes_t quantum_bytes(logic [QUANTUM_W-1:0] quantum);
+    return (quantum == '0) ? qbytes_t'(1 << QUANTUM_W) : qbytes_t'(quantum);
+  endfunction
+
+  // covers every packet after one quantum, from a deficit of zero
+  function automatic logic quantum_big(logic [QUANTUM_W-1:0] quantum);
+    return quantum == '0 || quantum >= QUANTUM_W'(MAX_PKT_BYTES);
+  endfunction
+
+endpackage

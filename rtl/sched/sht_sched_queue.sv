@@ -298,7 +298,8 @@ module sht_sched_queue
     for (int e = 0; e < NUM_ECLASS; e++) begin
       request[e] = !cand_valid_r[e] && !wait_valid_r[e] && !idle_r[e] && !visiting_r[e];
     end
-    if (sweep_reset_r || map_sweeping || map_restart_r || i_commit) begin
+    // the map may be rebuilt under a search, which then sees each queue in its old or its new class
+    if (sweep_reset_r || map_restart_r || i_commit) begin
       request = '0;
     end
     grant = rr_grant(request, above_r);
@@ -460,6 +461,12 @@ module sht_sched_queue
       end
     end
 
+    // visit start; an event in the same cycle is not in the search, so it marks the class again
+    if (v0_valid) begin
+      visiting_nxt[v0_class] = 1'b1;
+      dirty_nxt[v0_class] = 1'b0;
+    end
+
     // launch: the candidate leaves, the class waits for the queue's event
     if (i_launch_valid) begin
       cand_valid_nxt[i_launch_class] = 1'b0;
@@ -514,12 +521,6 @@ module sht_sched_queue
       cand_qid_nxt[i_catch_class]    = wait_qid_r[i_catch_class];
       cand_bytes_nxt[i_catch_class]  = i_evt_deq.head_bytes;
       cand_strict_nxt[i_catch_class] = 1'b0;
-    end
-
-    // visit start
-    if (v0_valid) begin
-      visiting_nxt[v0_class] = 1'b1;
-      dirty_nxt[v0_class] = 1'b0;
     end
 
     // visit result

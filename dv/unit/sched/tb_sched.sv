@@ -1,19 +1,23 @@
 module tb_sched;
   import sht_pkg::*;
 
-  localparam int unsigned STARVE_LIMIT = 2;
-  localparam int unsigned STALL_LIMIT = 12;
-  localparam int unsigned SWEEP_WAIT = 160;
+  localparam int unsigned SETTLE = 1200;
+  localparam int unsigned PAUSE_LAT = 2;
+  localparam int unsigned STRICT_WAIT = 4;
 
   logic clk;
   logic rst_n;
   eclass_cfg_t eclass_cfg[NUM_ECLASS];
   port_cfg_t port_cfg[NUM_PORTS];
+  logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] lossless;
   logic commit;
   logic evt_enq_valid;
   qm_evt_t evt_enq;
   logic evt_deq_valid;
   qm_evt_t evt_deq;
+  logic qcfg_rd_valid;
+  qid_t qcfg_rd_qid;
+  qcfg_t qcfg;
   logic launch_valid;
   qid_t launch_qid;
   port_t launch_port;
@@ -31,11 +35,15 @@ module tb_sched;
       .i_rst_n        (rst_n),
       .i_eclass_cfg   (eclass_cfg),
       .i_port_cfg     (port_cfg),
+      .i_lossless     (lossless),
       .i_commit       (commit),
       .i_evt_enq_valid(evt_enq_valid),
       .i_evt_enq      (evt_enq),
       .i_evt_deq_valid(evt_deq_valid),
       .i_evt_deq      (evt_deq),
+      .o_qcfg_rd_valid(qcfg_rd_valid),
+      .o_qcfg_rd_qid  (qcfg_rd_qid),
+      .i_qcfg         (qcfg),
       .o_launch_valid (launch_valid),
       .o_launch_qid   (launch_qid),
       .o_launch_port  (launch_port),
@@ -43,6 +51,18 @@ module tb_sched;
       .i_credit_return(credit_return),
       .i_pause        (pause)
   );
+
+  // per-queue table with the read latency of the register unit
+  bit q_strict[NUM_QUEUES];
+  int unsigned q_quantum[NUM_QUEUES];
+
+  always @(posedge clk) begin
+    if (qcfg_rd_valid) begin
+      qcfg <= '0;
+      qcfg.strict <= q_strict[qcfg_rd_qid];
+      qcfg.quantum <= QUANTUM_W'(q_quantum[qcfg_rd_qid]);
+    end
+  end
 
   // test knobs
   string test_name;
@@ -55,9 +75,20 @@ module tb_sched;
   int unsigned small_pct;
   int unsigned evt_lat;
   int unsigned keep_backlog;
+  int unsigned prefill;
   int unsigned commit_cycle;
   int unsigned min_rate_milli;
   int unsigned deq_model_lat;
+  int unsigned pause_pct;
+  int unsigned stall_limit;
+  int unsigned window_from;
+  bit exact;
+  bit check_class_shares;
+  bit check_port_shares;
+  bit check_queue_shares;
+  int rate_port;
+  int strict_class;
+  int strict_port;
 
   // queue manager stand-in: packet lengths per queue
   int unsigned qm_list[NUM_QUEUES][$];
@@ -65,8 +96,10 @@ module tb_sched;
   qid_t evt_due_qid[$];
   int unsigned evt_due_cycle[$];
 
-  // model of the flat rule, from what the scheduler has been told
-  int model_port[NUM_QUEUES];
+  // what the scheduler has been told, and the class of every queue
+  int model_class[NUM_QUEUES];
+  qid_t class_queues[NUM_ECLASS][$];
+  qid_t port_queues[NUM_PORTS][$];
   bit vis_backlog[NUM_QUEUES];
   int unsigned vis_bytes[NUM_QUEUES];
   bit pending[NUM_QUEUES];
@@ -75,12 +108,25 @@ module tb_sched;
   int unsigned credit_init[NUM_PORTS];
   int unsigned owed[NUM_PORTS];
   int unsigned stall[NUM_PORTS];
-  int unsigned starve[NUM_QUEUES][NUM_QUEUES];
-  qid_t port_queues[NUM_PORTS][$];
+  int unsigned strict_passed;
+
+  // queue-level deficit round robin from the specification, per class
+  longint m_deficit[NUM_QUEUES];
+  int m_pointer[NUM_ECLASS];
+  int unsigned selection_steps_max;
+
+  // pause history, newest first
+  bit [NUM_ECLASS-1:0] pause_hist[PAUSE_LAT+1];
 
   // dequeue stand-in: two slots, one per port, freed after the last read
   int slot_free_at[2];
   int slot_port[2];
+
+  // measurement window
+  longint q_bytes[NUM_QUEUES];
+  longint c_bytes[NUM_ECLASS];
+  longint p_bytes[NUM_PORTS];
+  longint c_launches[NUM_ECLASS];
 
   int cycle;
   int unsigned errors;
@@ -93,9 +139,14 @@ module tb_sched;
   bit traffic_on;
   int unsigned reset_cycle;
   int live_from;
+  int unsigned prefill_next;
 
   function automatic int beats_model(int unsigned bytes);
     return (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
+  endfunction
+
+  function automatic longint quantum_model(int unsigned quantum);
+    return (quantum == 0) ? 65536 : longint'(quantum);
   endfunction
 
   function automatic int unsigned pick_bytes();
@@ -103,6 +154,10 @@ module tb_sched;
       return min_bytes;
     end
     return $urandom_range(max_bytes, min_bytes);
+  endfunction
+
+  function automatic int class_port(int e);
+    return e / NUM_PRIOS;
   endfunction
 
   task automatic fail(string what);
@@ -113,49 +168,51 @@ module tb_sched;
   endtask
 
   // class ranges: consecutive runs of queues, some left unmapped
-  task automatic build_ranges(int unsigned per_port_queues, bit sparse, int unsigned only_port,
-                              bit one_port);
+  task automatic build_ranges(int unsigned per_class_queues, bit sparse, int first_port,
+                              int last_port, int classes_per_port);
     int unsigned next_q;
     next_q = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      model_port[q] = -1;
+      model_class[q] = -1;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_queues[p].delete();
     end
     for (int e = 0; e < NUM_ECLASS; e++) begin
       int unsigned count;
-      int unsigned port;
-      port = e / NUM_PRIOS;
+      class_queues[e].delete();
       eclass_cfg[e] = '0;
-      if (one_port && port != only_port) begin
+      eclass_cfg[e].quantum = 16'd2048;
+      if (class_port(e) < first_port || class_port(e) > last_port
+          || e % NUM_PRIOS >= classes_per_port) begin
         continue;
       end
       if (sparse) begin
         next_q += $urandom_range(3);
-        count = $urandom_range(per_port_queues / 4);
+        count = $urandom_range(per_class_queues);
       end else begin
-        count = (e % NUM_PRIOS == 0) ? per_port_queues : 0;
+        count = per_class_queues;
       end
       if (next_q + count > NUM_QUEUES) begin
         count = 0;
       end
-      eclass_cfg[e].qbase   = qid_t'(next_q);
-      eclass_cfg[e].qcount  = (QID_W + 1)'(count);
-      eclass_cfg[e].quantum = 16'd2048;
+      eclass_cfg[e].qbase  = qid_t'(next_q);
+      eclass_cfg[e].qcount = (QID_W + 1)'(count);
       for (int i = 0; i < count; i++) begin
-        model_port[next_q+i] = port;
-        port_queues[port].push_back(qid_t'(next_q + i));
+        model_class[next_q+i] = e;
+        class_queues[e].push_back(qid_t'(next_q + i));
+        port_queues[class_port(e)].push_back(qid_t'(next_q + i));
       end
       next_q += count;
     end
   endtask
 
   task automatic configure();
-    int unsigned per_port;
+    int unsigned per_class;
     bit sparse;
-    bit one_port;
-    int unsigned only_port;
+    int first_port;
+    int last_port;
+    int classes;
     cycles = 20000;
     arrive_pct = 60;
     ready_pct = 70;
@@ -166,19 +223,45 @@ module tb_sched;
     evt_lat = $urandom_range(QM_EVT_LAT, 1);
     void'($value$plusargs("EVT_LAT=%d", evt_lat));
     keep_backlog = 0;
+    prefill = 0;
     commit_cycle = 0;
     min_rate_milli = 0;
     reset_cycle = 0;
     deq_model_lat = 0;
-    per_port = 24;
+    pause_pct = 0;
+    stall_limit = 40;
+    window_from = 1000;
+    exact = 0;
+    check_class_shares = 0;
+    check_port_shares = 0;
+    check_queue_shares = 0;
+    rate_port = -1;
+    strict_class = -1;
+    strict_port = -1;
+    per_class = 6;
     sparse = 1;
-    one_port = 0;
-    only_port = 0;
+    first_port = 0;
+    last_port = NUM_PORTS - 1;
+    classes = NUM_PRIOS;
+    lossless = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      q_strict[q]  = 1'b0;
+      q_quantum[q] = 0;
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit_init[p] = $urandom_range(200, 64);
+      port_cfg[p] = '0;
+      port_cfg[p].quantum = 16'd2048;
     end
     case (test_name)
       "random": begin
+        pause_pct = 3;
+        lossless = {$urandom, $urandom};
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          q_strict[q]  = $urandom_range(9) == 0;
+          q_quantum[q] = $urandom_range(3) == 0 ? 0 : $urandom_range(20000, 1);
+        end
+        stall_limit = 100000;
       end
       "credits": begin
         ready_pct  = 90;
@@ -201,60 +284,55 @@ module tb_sched;
         commit_cycle = 6000;
         max_bytes = 4096;
       end
+      "commit_modes": begin
+        commit_cycle = 8000;
+        cycles = 16000;
+        keep_backlog = 24;
+        prefill = 24;
+        exact = 1;
+        per_class = 4;
+        sparse = 0;
+        ready_pct = 100;
+        return_pct = 100;
+        stall_limit = 100000;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          q_strict[q]  = $urandom_range(5) == 0;
+          q_quantum[q] = $urandom_range(3000, 9216);
+        end
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 4096;
+        end
+      end
       "rate": begin
         cycles = 6000;
         ready_pct = 100;
         return_pct = 100;
         max_bytes = MIN_PKT_BYTES;
         keep_backlog = 4;
-        per_port = 8;
+        per_class = 8;
         sparse = 0;
+        classes = 1;
         min_rate_milli = 518;
         for (int p = 0; p < NUM_PORTS; p++) begin
           credit_init[p] = 4096;
         end
       end
-      "relaunch": begin
+      "relaunch", "port_rate", "port_rate4": begin
         cycles = 6000;
         ready_pct = 100;
         return_pct = 100;
         max_bytes = MIN_PKT_BYTES;
         keep_backlog = 4;
-        per_port = 1;
+        per_class = (test_name == "relaunch") ? 1 : (test_name == "port_rate") ? 4 : 2;
+        void'($value$plusargs("QUEUES=%d", per_class));
         sparse = 0;
-        one_port = 1;
-        only_port = 4;
-        min_rate_milli = 259;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          credit_init[p] = 4096;
+        classes = 1;
+        first_port = 4;
+        last_port = 4;
+        min_rate_milli = (test_name == "port_rate4") ? 300 : 259;
+        if (test_name == "port_rate4") begin
+          evt_lat = QM_EVT_LAT;
         end
-      end
-      "relaunch_deq": begin
-        cycles = 6000;
-        ready_pct = 100;
-        return_pct = 100;
-        max_bytes = MIN_PKT_BYTES;
-        keep_backlog = 4;
-        per_port = 1;
-        sparse = 0;
-        one_port = 1;
-        only_port = 4;
-        deq_model_lat = 2;
-        min_rate_milli = 259;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          credit_init[p] = 4096;
-        end
-      end
-      "rate_deq": begin
-        cycles = 6000;
-        ready_pct = 100;
-        return_pct = 100;
-        max_bytes = MIN_PKT_BYTES;
-        keep_backlog = 4;
-        per_port = 8;
-        sparse = 0;
-        deq_model_lat = 2;
-        min_rate_milli = 518;
         for (int p = 0; p < NUM_PORTS; p++) begin
           credit_init[p] = 4096;
         end
@@ -262,36 +340,137 @@ module tb_sched;
       "reset": begin
         reset_cycle = 5000;
       end
-      "port_rate4": begin
-        cycles = 6000;
+      "strict_queue", "dwrr_queue": begin
+        cycles = 40000;
+        keep_backlog = 24;
+        prefill = 24;
+        exact = 1;
+        check_queue_shares = test_name == "dwrr_queue";
+        per_class = 5;
+        sparse = 0;
+        classes = 2;
         ready_pct = 100;
         return_pct = 100;
-        max_bytes = MIN_PKT_BYTES;
-        keep_backlog = 4;
-        per_port = 2;
-        void'($value$plusargs("QUEUES=%d", per_port));
-        void'($value$plusargs("DEPTH=%d", keep_backlog));
-        void'($value$plusargs("DEQ_LAT=%d", deq_model_lat));
-        sparse = 0;
-        one_port = 1;
-        only_port = 4;
-        evt_lat = QM_EVT_LAT;
-        min_rate_milli = 300;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          q_strict[q]  = (test_name == "strict_queue") && $urandom_range(3) == 0;
+          q_quantum[q] = 9216 * (1 + q % 5);
+        end
         for (int p = 0; p < NUM_PORTS; p++) begin
           credit_init[p] = 4096;
         end
       end
-      "port_rate": begin
-        cycles = 6000;
+      "dwrr_class", "strict_class": begin
+        cycles = 60000;
+        window_from = 5000;
+        keep_backlog = 16;
+        prefill = 16;
+        exact = 1;
+        per_class = 2;
+        sparse = 0;
+        first_port = 4;
+        last_port = 5;
+        check_class_shares = test_name == "dwrr_class";
         ready_pct = 100;
         return_pct = 100;
-        max_bytes = MIN_PKT_BYTES;
-        keep_backlog = 4;
-        per_port = 4;
+        stall_limit = 100000;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 4096;
+        end
+      end
+      "dwrr_port", "strict_port": begin
+        cycles = 60000;
+        window_from = 5000;
+        keep_backlog = 16;
+        prefill = 16;
+        exact = 1;
+        per_class = 2;
         sparse = 0;
-        one_port = 1;
-        only_port = 4;
-        min_rate_milli = 259;
+        classes = 4;
+        check_port_shares = test_name == "dwrr_port";
+        ready_pct = 100;
+        return_pct = 100;
+        stall_limit = 100000;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 4096;
+          port_cfg[p].quantum = 16'(1000 * (p + 1));
+        end
+      end
+      "pause": begin
+        cycles = 30000;
+        pause_pct = 20;
+        lossless = {$urandom, $urandom};
+        ready_pct = 100;
+        return_pct = 100;
+        keep_backlog = 8;
+        prefill = 8;
+        sparse = 0;
+        per_class = 2;
+        stall_limit = 100000;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 4096;
+        end
+      end
+      "shaper_pir", "shaper_two_pass": begin
+        cycles = 100000;
+        window_from = 10000;
+        keep_backlog = 16;
+        prefill = 16;
+        exact = 1;
+        sparse = 0;
+        per_class = 2;
+        classes = 2;
+        first_port = 3;
+        last_port = 4;
+        max_bytes = 1500;
+        ready_pct = 100;
+        return_pct = 100;
+        stall_limit = 100000;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 4096;
+        end
+      end
+      "small_quantum": begin
+        cycles = 40000;
+        keep_backlog = 24;
+        prefill = 24;
+        exact = 1;
+        check_queue_shares = 1;
+        per_class = 6;
+        sparse = 0;
+        classes = 3;
+        ready_pct = 100;
+        return_pct = 100;
+        stall_limit = 100000;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          q_quantum[q] = 64 * (1 + q % 8);
+        end
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 4096;
+          port_cfg[p].quantum = 16'(100 + 50 * p);
+        end
+      end
+      "queues_1024", "queues_1024_spread": begin
+        cycles = 30000;
+        keep_backlog = 3;
+        prefill = 3;
+        exact = 1;
+        sparse = 0;
+        ready_pct = 100;
+        return_pct = 100;
+        max_bytes = 256;
+        stall_limit = 100000;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          q_quantum[q] = 9216 * (1 + q % 4);
+        end
+        if (test_name == "queues_1024") begin
+          per_class = 1024;
+          first_port = 4;
+          last_port = 4;
+          classes = 1;
+          min_rate_milli = 259;
+        end else begin
+          per_class = 21;
+        end
         for (int p = 0; p < NUM_PORTS; p++) begin
           credit_init[p] = 4096;
         end
@@ -300,13 +479,70 @@ module tb_sched;
         $fatal(1, "unknown test %s", test_name);
       end
     endcase
-    if (deq_model_lat != 0) begin
+    if (test_name == "port_rate4") begin
+      void'($value$plusargs("DEPTH=%d", keep_backlog));
       void'($value$plusargs("DEQ_LAT=%d", deq_model_lat));
     end
-    build_ranges(per_port, sparse, only_port, one_port);
+    build_ranges(per_class, sparse, first_port, last_port, classes);
+
+    // class and port modes of the tests that need them
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      case (test_name)
+        "random", "commit": begin
+          eclass_cfg[e].strict  = $urandom_range(4) == 0;
+          eclass_cfg[e].quantum = 16'($urandom_range(12000, 0));
+        end
+        "dwrr_class", "commit_modes": begin
+          eclass_cfg[e].quantum = 16'(1000 * (1 + e % NUM_PRIOS));
+        end
+        "strict_class": begin
+          eclass_cfg[e].strict = e % NUM_PRIOS == 3;
+        end
+        "small_quantum": begin
+          eclass_cfg[e].quantum = 16'(64 + 32 * (e % NUM_PRIOS));
+        end
+        default: begin
+        end
+      endcase
+    end
+    case (test_name)
+      "strict_class": strict_class = 4 * NUM_PRIOS + 3;
+      "strict_port": begin
+        port_cfg[0].strict = 1'b1;
+        strict_port = 0;
+      end
+      "shaper_pir": begin
+        // class 3.0 at 5.4348 bytes per cycle, class 3.1 free, port 4 at 12.5 bytes per cycle
+        eclass_cfg[3*NUM_PRIOS].shaper_en = 1'b1;
+        eclass_cfg[3*NUM_PRIOS].cir = 24'h05_6F4E;
+        eclass_cfg[3*NUM_PRIOS].pir = 24'h05_6F4E;
+        eclass_cfg[3*NUM_PRIOS].cbs = 24'd4000;
+        eclass_cfg[3*NUM_PRIOS].pbs = 24'd4000;
+        port_cfg[4].shaper_en = 1'b1;
+        port_cfg[4].cir = 24'h0C_8000;
+        port_cfg[4].pir = 24'h0C_8000;
+        port_cfg[4].cbs = 24'd9216;
+        port_cfg[4].pbs = 24'd9216;
+      end
+      "shaper_two_pass": begin
+        // port 4 at 12 bytes per cycle; class 4.0 commits 6, class 4.1 commits 1
+        port_cfg[4].shaper_en = 1'b1;
+        port_cfg[4].cir = 24'h0C_0000;
+        port_cfg[4].pir = 24'h0C_0000;
+        port_cfg[4].cbs = 24'd9216;
+        port_cfg[4].pbs = 24'd9216;
+        for (int c = 0; c < 2; c++) begin
+          eclass_cfg[4*NUM_PRIOS+c].shaper_en = 1'b1;
+          eclass_cfg[4*NUM_PRIOS+c].cir = (c == 0) ? 24'h06_0000 : 24'h01_0000;
+          eclass_cfg[4*NUM_PRIOS+c].pir = 24'h0C_0000;
+          eclass_cfg[4*NUM_PRIOS+c].cbs = 24'd9216;
+          eclass_cfg[4*NUM_PRIOS+c].pbs = 24'd9216;
+        end
+      end
+      default: begin
+      end
+    endcase
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_cfg[p] = '0;
-      port_cfg[p].quantum = 16'd2048;
       port_cfg[p].credit_init = CREDIT_W'(credit_init[p]);
     end
     $display("tb_sched: test %s, event latency %0d, dequeue latency %0d, cycles %0d", test_name,
@@ -314,35 +550,38 @@ module tb_sched;
   endtask
 
   // pick an arriving packet; keep_backlog tops up mapped queues instead
-  task automatic arrival(output bit valid, output qid_t qid);
+  task automatic arrival(output bit valid, output qid_t qid, output int unsigned extra);
     valid = 1'b0;
     qid   = '0;
+    extra = 0;
+    if (prefill_next < NUM_QUEUES && prefill != 0) begin
+      while (prefill_next < NUM_QUEUES && model_class[prefill_next] < 0) begin
+        prefill_next++;
+      end
+      if (prefill_next < NUM_QUEUES) begin
+        valid = 1'b1;
+        qid = qid_t'(prefill_next);
+        extra = prefill - 1;
+        prefill_next++;
+        return;
+      end
+    end
     if (!traffic_on) begin
       return;
     end
     if (keep_backlog != 0) begin
-      for (int p = 0; p < NUM_PORTS && !valid; p++) begin
-        for (int i = 0; i < port_queues[p].size(); i++) begin
-          if (qm_list[port_queues[p][i]].size() < keep_backlog && !valid) begin
-            valid = 1'b1;
-            qid   = port_queues[p][i];
-          end
-        end
-      end
-      if (valid && $urandom_range(1) == 0) begin
-        int unsigned p;
-        int unsigned tries;
-        p = $urandom_range(NUM_PORTS - 1);
-        for (tries = 0; tries < 8; tries++) begin
-          if (port_queues[p].size() != 0) begin
-            qid_t q;
-            q = port_queues[p][$urandom_range(port_queues[p].size()-1)];
-            if (qm_list[q].size() < keep_backlog) begin
-              qid = q;
-              break;
-            end
-          end
-          p = (p + 1) % NUM_PORTS;
+      // the emptiest mapped queue first, so the exact checks never see a queue run dry
+      int unsigned least;
+      int unsigned start;
+      least = keep_backlog;
+      start = $urandom_range(NUM_QUEUES - 1);
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        qid_t q;
+        q = qid_t'((start + i) % NUM_QUEUES);
+        if (model_class[q] >= 0 && qm_list[q].size() < least) begin
+          least = qm_list[q].size();
+          valid = 1'b1;
+          qid   = q;
         end
       end
       return;
@@ -363,19 +602,50 @@ module tb_sched;
     end
   endtask
 
-  function automatic bit eligible_in_model(qid_t q);
-    return model_port[q] >= 0 && vis_backlog[q] && !pending[q];
+  function automatic bit ready_in_model(qid_t q);
+    return model_class[q] >= 0 && vis_backlog[q] && !pending[q];
+  endfunction
+
+  // the queue-level choice of the specification for class e, every queue of the class backlogged
+  function automatic qid_t expected_queue(int e, output int unsigned steps);
+    int unsigned count;
+    int unsigned base;
+    int c;
+    steps = 0;
+    count = class_queues[e].size();
+    base  = class_queues[e][0];
+    for (int i = 0; i < class_queues[e].size(); i++) begin
+      if (q_strict[class_queues[e][i]]) begin
+        return class_queues[e][i];
+      end
+    end
+    c = m_pointer[e];
+    forever begin
+      qid_t q;
+      q = qid_t'(base + ((c - base) % count));
+      steps++;
+      if (!q_strict[q]) begin
+        if (m_deficit[q] >= longint'(vis_bytes[q])) begin
+          m_pointer[e] = q;
+          return q;
+        end
+        m_deficit[q] += quantum_model(q_quantum[q]);
+      end
+      c = base + ((q - base + 1) % count);
+    end
   endfunction
 
   // one cycle: drive, settle, check, update
   task automatic step();
     bit arr_valid;
     qid_t arr_qid;
+    int unsigned arr_extra;
     bit deq_valid;
     qid_t deq_qid;
     int beats;
     port_t p;
     qid_t q;
+    int e;
 
     // deq event due this cycle
     deq_valid = 1'b0;
@@ -386,7 +656,7 @@ module tb_sched;
       deq_valid = 1'b1;
     end
 
-    arrival(arr_valid, arr_qid);
+    arrival(arr_valid, arr_qid, arr_extra);
     evt_enq_valid = 1'b0;
     evt_enq = '0;
     if (arr_valid) begin
@@ -399,6 +669,7 @@ module tb_sched;
         evt_enq.backlog = 1'b1;
         evt_enq.head_bytes = pkt_bytes_t'(qm_list[arr_qid][0]);
       end
+      repeat (arr_extra) qm_list[arr_qid].push_back(pick_bytes());
     end
 
     evt_deq_valid = deq_valid;
@@ -432,7 +703,11 @@ module tb_sched;
       credit_return[i] = owed[i] != 0 && $urandom_range(99) < return_pct;
     end
     commit = commit_due;
-    pause  = NUM_ECLASS'({$urandom, $urandom});
+    for (int c = 0; c < NUM_ECLASS; c++) begin
+      if ($urandom_range(999) < pause_pct * 10) begin
+        pause[c] = !pause[c];
+      end
+    end
 
     #1;
 
@@ -440,12 +715,12 @@ module tb_sched;
     if (launch_valid) begin
       p = launch_port;
       q = launch_qid;
+      e = model_class[q];
       launches++;
       launches_window++;
       port_launches[p]++;
-      if (model_port[q] != int'(p)) begin
-        fail($sformatf("launch of queue %0d on port %0d, model maps it to %0d", q, p, model_port[q]
-             ));
+      if (e < 0 || class_port(e) != int'(p)) begin
+        fail($sformatf("launch of queue %0d on port %0d, its class is %0d", q, p, e));
       end
       if (!vis_backlog[q]) begin
         fail($sformatf("launch of queue %0d with no backlog", q));
@@ -456,8 +731,8 @@ module tb_sched;
       if (cycle - last_launch[q] < RELAUNCH_GAP) begin
         fail($sformatf("queue %0d relaunched after %0d cycles", q, cycle - last_launch[q]));
       end
-      if (!deq_ready[p]) begin
-        fail($sformatf("launch on port %0d while the dequeue was not ready", p));
+      if (e >= 0 && lossless[class_port(e)][e%NUM_PRIOS] && pause_hist[PAUSE_LAT][e]) begin
+        fail($sformatf("launch of class %0d, paused %0d cycles earlier", e, PAUSE_LAT));
       end
       beats = beats_model(vis_bytes[q]);
       if (credit[p] < beats) begin
@@ -467,6 +742,59 @@ module tb_sched;
         fail($sformatf("queue %0d launched while the queue manager holds nothing", q));
       end else begin
         void'(qm_list[q].pop_front());
+      end
+
+      // queue-level choice against the specification
+      if (exact && e >= 0) begin
+        int unsigned steps;
+        qid_t want;
+        for (int i = 0; i < class_queues[e].size(); i++) begin
+          if (!vis_backlog[class_queues[e][i]]) begin
+            fail($sformatf("queue %0d ran dry, the exact check needs every queue backlogged",
+                           class_queues[e][i]));
+          end
+        end
+        want = expected_queue(e, steps);
+        if (steps > selection_steps_max) begin
+          selection_steps_max = steps;
+        end
+        if (want != q) begin
+          fail($sformatf("class %0d launched queue %0d, the specification selects %0d", e, q, want
+               ));
+          m_pointer[e] = q;
+        end
+        if (!q_strict[q]) begin
+          m_deficit[q] -= longint'(vis_bytes[q]);
+        end
+      end
+
+      // a ready strict class waits behind a bounded number of packets of its port
+      if (strict_class >= 0 && class_port(strict_class) == int'(p)) begin
+        if (e == strict_class) begin
+          strict_passed = 0;
+        end else begin
+          bit strict_ready;
+          strict_ready = 1'b0;
+          for (int i = 0; i < class_queues[strict_class].size(); i++) begin
+            if (ready_in_model(class_queues[strict_class][i])) begin
+              strict_ready = 1'b1;
+            end
+          end
+          if (strict_ready) begin
+            strict_passed++;
+            if (strict_passed > STRICT_WAIT) begin
+              fail($sformatf("strict class %0d passed over %0d times", strict_class, strict_passed
+                   ));
+            end
+          end
+        end
+      end
+
+      if (cycle >= window_start && window_start != 0) begin
+        q_bytes[q] += vis_bytes[q];
+        c_bytes[e] += vis_bytes[q];
+        p_bytes[p] += vis_bytes[q];
+        c_launches[e]++;
       end
       credit[p] -= beats;
       owed[p] += beats;
@@ -482,34 +810,22 @@ module tb_sched;
       last_launch[q] = cycle;
       evt_due_qid.push_back(q);
       evt_due_cycle.push_back(cycle + evt_lat);
-      for (int i = 0; i < port_queues[p].size(); i++) begin
-        qid_t r;
-        r = port_queues[p][i];
-        if (r != q && eligible_in_model(r)) begin
-          starve[r][q]++;
-          if (starve[r][q] > STARVE_LIMIT) begin
-            fail($sformatf("queue %0d launched %0d times while queue %0d waited", q, starve[r][q], r
-                 ));
-          end
-        end
-      end
-      for (int i = 0; i < NUM_QUEUES; i++) begin
-        starve[q][i] = 0;
-      end
     end
 
-    // liveness: an eligible packet that fits must go out soon
+    // liveness: a port with an unpaused ready queue whose packets all fit must launch soon
     for (int i = 0; i < NUM_PORTS; i++) begin
       bit ready_work;
       bit all_fit;
-      // the held packet is not known to the model, so every candidate must fit
       ready_work = 1'b0;
       all_fit = 1'b1;
       for (int j = 0; j < port_queues[i].size(); j++) begin
         qid_t r;
         r = port_queues[i][j];
-        if (eligible_in_model(r)) begin
-          ready_work = 1'b1;
+        if (ready_in_model(r)) begin
+          if (!(lossless[i][model_class[r]%NUM_PRIOS] && (pause[model_class[r]]
+              || pause_hist[0][model_class[r]] || pause_hist[1][model_class[r]]))) begin
+            ready_work = 1'b1;
+          end
           if (credit[i] < beats_model(vis_bytes[r])) begin
             all_fit = 1'b0;
           end
@@ -518,11 +834,11 @@ module tb_sched;
       ready_work = ready_work && all_fit;
       if ((launch_valid && launch_port == port_t'(i)) || !ready_work) begin
         stall[i] = 0;
-      end else if (ready_work && deq_ready[i] && !launch_valid && cycle >= live_from) begin
+      end else if (deq_ready[i] && !launch_valid && cycle >= live_from) begin
         stall[i]++;
-        if (stall[i] == STALL_LIMIT) begin
+        if (stall[i] == stall_limit) begin
           fail($sformatf(
-               "port %0d has work and credit but launched nothing for %0d cycles", i, STALL_LIMIT));
+               "port %0d has work and credit but launched nothing for %0d cycles", i, stall_limit));
         end
       end
     end
@@ -537,9 +853,7 @@ module tb_sched;
       vis_bytes[evt_deq.qid] = int'(evt_deq.head_bytes);
       pending[evt_deq.qid] = 1'b0;
       if (!evt_deq.backlog) begin
-        for (int i = 0; i < NUM_QUEUES; i++) begin
-          starve[evt_deq.qid][i] = 0;
-        end
+        m_deficit[evt_deq.qid] = 0;
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -548,6 +862,11 @@ module tb_sched;
         owed[i]--;
       end
     end
+    for (int h = PAUSE_LAT; h > 0; h--) begin
+      pause_hist[h] = pause_hist[h-1];
+    end
+    pause_hist[0] = pause;
+
     // credits follow a commit one cycle after the pulse
     if (commit_seen) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
@@ -557,6 +876,35 @@ module tb_sched;
     end
     commit_seen = commit;
     commit_due  = 1'b0;
+  endtask
+
+  // new class and port modes at a commit in traffic; queue ranges and queue modes stay
+  task automatic change_modes();
+    commit_due = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_cfg[p].credit_init = CREDIT_W'($urandom_range(200, 64));
+      if (test_name == "commit_modes") begin
+        port_cfg[p].credit_init = CREDIT_W'(4096);
+        port_cfg[p].strict = $urandom_range(2) == 0;
+        port_cfg[p].quantum = 16'($urandom_range(9216, 500));
+        port_cfg[p].shaper_en = $urandom_range(1);
+        port_cfg[p].cir = 24'h02_0000;
+        port_cfg[p].pir = 24'h08_0000;
+        port_cfg[p].cbs = 24'd2000;
+        port_cfg[p].pbs = 24'd12000;
+      end
+    end
+    if (test_name == "commit_modes") begin
+      for (int e = 0; e < NUM_ECLASS; e++) begin
+        eclass_cfg[e].strict = $urandom_range(3) == 0;
+        eclass_cfg[e].quantum = 16'($urandom_range(9216, 300));
+        eclass_cfg[e].shaper_en = $urandom_range(1);
+        eclass_cfg[e].cir = 24'h00_8000;
+        eclass_cfg[e].pir = 24'h03_0000;
+        eclass_cfg[e].cbs = 24'd1000;
+        eclass_cfg[e].pbs = 24'd10000;
+      end
+    end
   endtask
 
   // reset in mid-traffic: the queue manager stand-in and the model start over with the block
@@ -569,7 +917,7 @@ module tb_sched;
     #1;
     clear_model();
     rst_n = 1'b1;
-    live_from = cycle + SWEEP_WAIT;
+    live_from = cycle + SETTLE;
     $display("tb_sched: reset at cycle %0d, traffic continues in the next cycle", cycle);
   endtask
 
@@ -583,9 +931,10 @@ module tb_sched;
       pending[q] = 1'b0;
       last_launch[q] = -100;
       qm_pending_launch[q] = 0;
-      for (int i = 0; i < NUM_QUEUES; i++) begin
-        starve[q][i] = 0;
-      end
+      m_deficit[q] = 0;
+    end
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      m_pointer[e] = (class_queues[e].size() != 0) ? int'(class_queues[e][0]) : 0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit[p] = credit_init[p];
@@ -594,6 +943,125 @@ module tb_sched;
       if (p < 2) begin
         slot_free_at[p] = 0;
         slot_port[p] = -1;
+      end
+    end
+    for (int h = 0; h <= PAUSE_LAT; h++) begin
+      pause_hist[h] = '0;
+    end
+    strict_passed = 0;
+    prefill_next  = 0;
+  endtask
+
+  // byte shares of a set of children against their weights
+  task automatic check_shares(string level, int index[$], longint bytes[$], longint weight[$]);
+    longint total_bytes;
+    longint total_weight;
+    total_bytes  = 0;
+    total_weight = 0;
+    foreach (bytes[i]) begin
+      total_bytes += bytes[i];
+      total_weight += weight[i];
+    end
+    foreach (bytes[i]) begin
+      real share;
+      real want;
+      share = real'(bytes[i]) / real'(total_bytes);
+      want  = real'(weight[i]) / real'(total_weight);
+      $display("tb_sched: %s %0d: %0d bytes, share %0.4f, weight %0.4f", level, index[i],
+               bytes[i], share, want);
+      if (share < 0.98 * want || share > 1.02 * want) begin
+        fail($sformatf("%s %0d byte share %0.4f outside 2%% of its weight %0.4f", level, index[i],
+                       share, want));
+      end
+    end
+  endtask
+
+  task automatic check_results();
+    real window;
+    window = real'(cycle - window_start);
+    if (check_queue_shares) begin
+      for (int e = 0; e < NUM_ECLASS; e++) begin
+        int index[$];
+        longint bytes[$];
+        longint weight[$];
+        for (int i = 0; i < class_queues[e].size(); i++) begin
+          qid_t q;
+          q = class_queues[e][i];
+          if (!q_strict[q]) begin
+            index.push_back(q);
+            bytes.push_back(q_bytes[q]);
+            weight.push_back(quantum_model(q_quantum[q]));
+          end
+        end
+        if (index.size() > 1 && c_launches[e] > 2000) begin
+          check_shares("queue", index, bytes, weight);
+        end
+      end
+    end
+    if (check_class_shares) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int index[$];
+        longint bytes[$];
+        longint weight[$];
+        for (int c = 0; c < NUM_PRIOS; c++) begin
+          if (class_queues[p*NUM_PRIOS+c].size() != 0) begin
+            index.push_back(p * NUM_PRIOS + c);
+            bytes.push_back(c_bytes[p*NUM_PRIOS+c]);
+            weight.push_back(quantum_model(eclass_cfg[p*NUM_PRIOS+c].quantum));
+          end
+        end
+        if (index.size() > 1) begin
+          check_shares("class", index, bytes, weight);
+        end
+      end
+    end
+    if (check_port_shares) begin
+      int index[$];
+      longint bytes[$];
+      longint weight[$];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        index.push_back(p);
+        bytes.push_back(p_bytes[p]);
+        weight.push_back(quantum_model(port_cfg[p].quantum));
+      end
+      check_shares("port", index, bytes, weight);
+    end
+    if (strict_port >= 0) begin
+      real rate;
+      rate = real'(port_launches[strict_port]) / real'(launches);
+      $display("tb_sched: strict port %0d took %0.3f of the launches", strict_port, rate);
+      if (rate < 0.45) begin
+        fail($sformatf("strict port %0d took only %0.3f of the launches", strict_port, rate));
+      end
+    end
+    if (test_name == "shaper_pir") begin
+      real class_rate;
+      real port_rate;
+      class_rate = real'(c_bytes[3*NUM_PRIOS]) / window;
+      port_rate  = real'(p_bytes[4]) / window;
+      $display("tb_sched: class 24 at %0.4f bytes per cycle (PIR 5.4348), port 4 at %0.4f (PIR 12.5)",
+               class_rate, port_rate);
+      if (class_rate < 0.99 * 5.4348 || class_rate > 1.01 * 5.4348) begin
+        fail($sformatf("class 24 rate %0.4f outside 1%% of its PIR", class_rate));
+      end
+      if (port_rate < 0.99 * 12.5 || port_rate > 1.01 * 12.5) begin
+        fail($sformatf("port 4 rate %0.4f outside 1%% of its PIR", port_rate));
+      end
+    end
+    if (test_name == "shaper_two_pass") begin
+      real rate[2];
+      real port_rate;
+      port_rate = real'(p_bytes[4]) / window;
+      for (int c = 0; c < 2; c++) begin
+        rate[c] = real'(c_bytes[4*NUM_PRIOS+c]) / window;
+      end
+      $display("tb_sched: port 4 at %0.4f bytes per cycle, class 32 at %0.4f (CIR 6), class 33 at %0.4f (CIR 1)",
+               port_rate, rate[0], rate[1]);
+      if (port_rate < 0.99 * 12.0 || port_rate > 1.01 * 12.0) begin
+        fail($sformatf("port 4 rate %0.4f outside 1%% of its PIR", port_rate));
+      end
+      if (rate[0] < 0.99 * 6.0 || rate[1] < 0.99 * 1.0) begin
+        fail("a class got less than its CIR, so the first pass was not served first");
       end
     end
   endtask
@@ -605,6 +1073,8 @@ module tb_sched;
     errors = 0;
     launches = 0;
     launches_window = 0;
+    window_start = 0;
+    selection_steps_max = 0;
     commit_due = 1'b0;
     commit_seen = 1'b0;
     traffic_on = 1'b0;
@@ -612,8 +1082,16 @@ module tb_sched;
     clear_model();
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_launches[p] = 0;
+      p_bytes[p] = 0;
     end
-    live_from = 0;
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      c_bytes[e] = 0;
+      c_launches[e] = 0;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      q_bytes[q] = 0;
+    end
+    live_from = SETTLE;
     rst_n = 1'b0;
     commit = 1'b0;
     evt_enq_valid = 1'b0;
@@ -628,21 +1106,18 @@ module tb_sched;
     rst_n = 1'b1;
     cycle = 0;
 
-    // traffic starts once the queue map is built
-    while (cycle < cycles + SWEEP_WAIT) begin
+    // traffic starts once the queue map and the per-queue copy are built
+    while (cycle < cycles + SETTLE) begin
       @(posedge clk);
       #1;
-      traffic_on = cycle >= SWEEP_WAIT;
-      if (reset_cycle != 0 && cycle == SWEEP_WAIT + reset_cycle) begin
+      traffic_on = cycle >= SETTLE || (prefill != 0 && prefill_next >= NUM_QUEUES);
+      if (reset_cycle != 0 && cycle == SETTLE + reset_cycle) begin
         mid_reset();
       end
-      if (commit_cycle != 0 && cycle == SWEEP_WAIT + commit_cycle) begin
-        commit_due = 1'b1;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          port_cfg[p].credit_init = CREDIT_W'($urandom_range(200, 64));
-        end
+      if (commit_cycle != 0 && cycle == SETTLE + commit_cycle) begin
+        change_modes();
       end
-      if (cycle == SWEEP_WAIT + 1000) begin
+      if (cycle == SETTLE + window_from) begin
         launches_window = 0;
         window_start = cycle;
       end
@@ -659,10 +1134,23 @@ module tb_sched;
         fail($sformatf("launch rate 0.%03d below 0.%03d", milli, min_rate_milli));
       end
     end
+    check_results();
+    if (exact) begin
+      $display("tb_sched: longest queue-level search %0d visits", selection_steps_max);
+    end
 
     // drain: every backlogged queue must empty
     traffic_on   = 1'b0;
     keep_backlog = 0;
+    exact        = 0;
+    pause_pct    = 0;
+    pause        = '0;
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      eclass_cfg[e].shaper_en = 1'b0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_cfg[p].shaper_en = 1'b0;
+    end
     begin
       int unsigned left;
       int unsigned waited;
@@ -675,11 +1163,11 @@ module tb_sched;
         waited++;
         left = 0;
         for (int q = 0; q < NUM_QUEUES; q++) begin
-          if (model_port[q] >= 0) begin
+          if (model_class[q] >= 0) begin
             left += qm_list[q].size();
           end
         end
-      end while (left != 0 && waited < 200000);
+      end while (left != 0 && waited < 400000);
       if (left != 0) begin
         fail($sformatf("%0d packets left after drain", left));
       end

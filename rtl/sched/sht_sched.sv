@@ -96,6 +96,8 @@ module sht_sched
   port_set_t port_pass1;
   port_set_t port_pass2;
   port_set_t port_eligible;
+  port_set_t port_blocked;
+  port_set_t port_waiting;
   port_set_t port_strict;
   deficit_t port_def_r[NUM_PORTS];
   deficit_t port_def_nxt[NUM_PORTS];
@@ -120,7 +122,6 @@ module sht_sched
   pkt_bytes_t launch_bytes_r;
   pkt_beats_t launch_beats_r;
   logic launch_class_weighted_r;
-  logic launch_port_weighted_r;
   logic history_valid_r;
   qid_t history_qid_r;
   port_set_t spent;
@@ -217,7 +218,9 @@ module sht_sched
     logic [NUM_PRIOS-1:0] first;
     logic [NUM_PRIOS-1:0] second;
     logic [NUM_PRIOS-1:0] eligible;
+    logic [NUM_PRIOS-1:0] blocked;
     logic [NUM_PRIOS-1:0] strict;
+    eclass_t held_class;
     deficit_t deficit[NUM_PRIOS];
     qbytes_t quantum[NUM_PRIOS];
     pkt_bytes_t size[NUM_PRIOS];
@@ -232,23 +235,47 @@ module sht_sched
         size[c]    = cand_bytes[p*NUM_PRIOS+c];
       end
       eligible = (first != '0) ? first : second;
+
+      // The held class stays in the round with its next packet still unknown. It is counted as at
+      // least 64 bytes beyond the held one, so it is passed over only when that packet cannot fit.
+      // Classes between a launch and their next candidate stay in the round the same way. In the
+      // cycle after its launch a class is not charged yet, so its packet is counted in its size.
+      for (int c = 0; c < NUM_PRIOS; c++) begin
+        blocked[c] = class_live[p*NUM_PRIOS+c] && !class_ready[p*NUM_PRIOS+c]
+            && !paused_r[p*NUM_PRIOS+c]
+            && ((first != '0) ? class_pass1[p*NUM_PRIOS+c] : class_pass2[p*NUM_PRIOS+c]);
+        if (blocked[c]) begin
+          size[c] = pkt_bytes_t'(MIN_PKT_BYTES);
+        end
+        if (blocked[c] && launch_valid_r && launch_class_r == eclass_t'(p * NUM_PRIOS + c)) begin
+          size[c] = launch_bytes_r + pkt_bytes_t'(MIN_PKT_BYTES);
+        end
+      end
+      held_class = eclass_t'({port_t'(p), hold_class_r[p]});
+      if (hold_valid_r[p]) begin
+        blocked[hold_class_r[p]] = (first != '0) ? class_pass1[held_class] : class_pass2[held_class];
+        size[hold_class_r[p]] = hold_bytes_r[p] + pkt_bytes_t'(MIN_PKT_BYTES);
+      end
       if (!select_need[p]) begin
         eligible = '0;
+        blocked  = '0;
       end
     end
 
-    sht_sched_drr #(
+    sht_sched_pick #(
         .CHILDREN(NUM_PRIOS)
-    ) u_drr (
+    ) u_pick (
         .i_eligible(eligible),
+        .i_blocked (blocked),
         .i_strict  (strict),
+        .i_charge  (1'b0),
+        .i_may_wait(1'b1),
         .i_deficit (deficit),
         .i_quantum (quantum),
         .i_size    (size),
         .i_pointer (class_pointer_r[p]),
         .o_select  (select_valid[p]),
         .o_index   (select_index[p]),
-        .o_strict  (),
         .o_changed (select_changed[p]),
         .o_deficit (select_deficit[p]),
         .o_pointer (select_pointer[p])
@@ -302,32 +329,42 @@ module sht_sched
       fits = credit_r[p] >= credit_t'(current_beats[p]);
       apart = !(launch_valid_r && launch_qid_r == current_qid[p])
           && !(history_valid_r && history_qid_r == current_qid[p]);
-      port_ready[p] = current_valid[p] && !spent[p] && fits && i_deq_ready[p] && apart && !drop[p]
-          && !i_commit;
+      port_ready[p] = current_valid[p] && fits && i_deq_ready[p] && apart && !drop[p] && !i_commit;
       port_pass1[p] = !i_port_cfg[p].shaper_en || (port_cir_ok[p] && port_pir_ok[p]);
       port_pass2[p] = i_port_cfg[p].shaper_en && port_pir_ok[p] && !port_cir_ok[p];
       port_strict[p] = i_port_cfg[p].strict;
       port_quantum[p] = quantum_bytes(i_port_cfg[p].quantum);
     end
-    if ((port_ready & port_pass1) != '0) begin
-      port_eligible = port_ready & port_pass1;
+    // a port waiting for its next selection keeps its place like one that launched last cycle
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_waiting[p] = !current_valid[p] && class_live[p*NUM_PRIOS+:NUM_PRIOS] != '0;
+      if (port_waiting[p]) begin
+        current_bytes[p] = pkt_bytes_t'(MIN_PKT_BYTES);
+      end
+    end
+    if ((port_ready & ~spent & port_pass1) != '0) begin
+      port_eligible = port_ready & ~spent & port_pass1;
+      port_blocked  = ((port_ready & spent) | port_waiting) & port_pass1;
     end else begin
-      port_eligible = port_ready & port_pass2;
+      port_eligible = port_ready & ~spent & port_pass2;
+      port_blocked  = ((port_ready & spent) | port_waiting) & port_pass2;
     end
   end
 
-  sht_sched_drr #(
+  sht_sched_pick #(
       .CHILDREN(NUM_PORTS)
-  ) u_port_drr (
+  ) u_port_pick (
       .i_eligible(port_eligible),
+      .i_blocked (port_blocked),
       .i_strict  (port_strict),
+      .i_charge  (1'b1),
+      .i_may_wait(1'b0),
       .i_deficit (port_def_r),
       .i_quantum (port_quantum),
       .i_size    (current_bytes),
       .i_pointer (port_pointer_r),
       .o_select  (launch),
       .o_index   (launch_port),
-      .o_strict  (),
       .o_changed (port_changed),
       .o_deficit (port_deficit),
       .o_pointer (port_pointer_nxt)
@@ -446,15 +483,12 @@ module sht_sched
     end
   end
 
-  // port deficits; a port with nothing left loses its deficit
+  // port deficits, charged by the selection itself; a port with nothing left loses its deficit
   always_comb begin
     port_def_nxt = port_changed ? port_deficit : port_def_r;
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_empty[p] = !hold_valid_r[p] && !look_valid_r[p] && !caught[p]
           && class_live[p*NUM_PRIOS+:NUM_PRIOS] == '0;
-      if (spent[p] && launch_port_weighted_r) begin
-        port_def_nxt[p] = port_def_nxt[p] - DEFICIT_W'(launch_bytes_r);
-      end
       if (port_empty[p]) begin
         port_def_nxt[p] = '0;
       end
@@ -538,7 +572,6 @@ module sht_sched
     launch_bytes_r <= current_bytes[launch_port];
     launch_beats_r <= current_beats[launch_port];
     launch_class_weighted_r <= !i_eclass_cfg[{launch_port, current_class[launch_port]}].strict;
-    launch_port_weighted_r <= !i_port_cfg[launch_port].strict;
     history_qid_r <= launch_qid_r;
   end
 
@@ -613,9 +646,9 @@ module sht_sched
 
   a_launch_port_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      launch_valid_r && launch_port_weighted_r |-> port_def_r[launch_port_r] >= DEFICIT_W'(
-      launch_bytes_r))
-  else $error("sht_sched: port %0d launched beyond its deficit", launch_port_r);
+      launch && !port_strict[launch_port] |-> port_deficit[launch_port] < port_def_r[launch_port]
+      + DEFICIT_W'(2 * (1 << QUANTUM_W)))
+  else $error("sht_sched: port %0d launched beyond its deficit", launch_port);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
     a_launch_credit :

@@ -6,7 +6,9 @@ module sht_sched_drr
     localparam int unsigned INDEX_W  = $clog2(CHILDREN)
 ) (
     input  logic       [CHILDREN-1:0] i_eligible,
+    input  logic       [CHILDREN-1:0] i_blocked,
     input  logic       [CHILDREN-1:0] i_strict,
+    input  logic                      i_charge,
     input  deficit_t                  i_deficit [CHILDREN],
     input  qbytes_t                   i_quantum [CHILDREN],
     input  pkt_bytes_t                i_size    [CHILDREN],
@@ -15,12 +17,17 @@ module sht_sched_drr
     output logic       [ INDEX_W-1:0] o_index,
     output logic                      o_strict,
     output logic                      o_changed,
+    output logic                      o_stalled,
     output deficit_t                  o_deficit [CHILDREN],
     output logic       [ INDEX_W-1:0] o_pointer
 );
 
   logic [CHILDREN-1:0] strict_set;
   logic [CHILDREN-1:0] weighted;
+  logic [CHILDREN-1:0] available;
+  logic [CHILDREN-1:0] fill_now;
+  logic [CHILDREN-1:0] first_fill;
+  logic chosen_blocked;
   logic [CHILDREN-1:0] cover_now;
   logic [CHILDREN-1:0] cover_next;
   logic [CHILDREN-1:0] from_pointer;
@@ -47,7 +54,8 @@ module sht_sched_drr
   // children whose deficit covers now, or after one more quantum
   always_comb begin
     strict_set = i_eligible & i_strict;
-    weighted   = i_eligible & ~i_strict;
+    weighted   = (i_eligible | i_blocked) & ~i_strict;
+    available  = i_eligible & ~i_strict;
     for (int c = 0; c < CHILDREN; c++) begin
       plus_one[c]   = i_deficit[c] + DEFICIT_W'(i_quantum[c]);
       plus_two[c]   = plus_one[c] + DEFICIT_W'(i_quantum[c]);
@@ -55,8 +63,12 @@ module sht_sched_drr
       cover_next[c] = weighted[c] && plus_one[c] >= DEFICIT_W'(i_size[c]);
     end
     for (int c = 0; c < CHILDREN; c++) begin
-      first_now[c] = cover_now[c] && (cover_now & ahead[c]) == '0;
+      first_now[c]  = cover_now[c] && (cover_now & ahead[c]) == '0;
       first_next[c] = cover_next[c] && (cover_next & ahead[c]) == '0;
+      fill_now[c]   = cover_now[c] && available[c];
+    end
+    for (int c = 0; c < CHILDREN; c++) begin
+      first_fill[c] = fill_now[c] && (fill_now & ahead[c]) == '0;
       last_weighted[c] = weighted[c];
       for (int b = 0; b < CHILDREN; b++) begin
         if (weighted[b] && ahead[b][c]) begin
@@ -68,14 +80,18 @@ module sht_sched_drr
 
   // The repeat loop is resolved in one step when some child covers within one added quantum:
   // children passed over in the first round get one quantum and those passed over twice get two.
-  // Otherwise one full round is added and the search goes on in the next cycle.
+  // Otherwise one full round is added and the search goes on in the next cycle. A blocked child
+  // (held, or launched in the last cycle) keeps its place in the round; when the loop would
+  // choose it, the first available child that already covers is taken instead and nothing else
+  // changes, so the blocked child is chosen again once it is free.
   always_comb begin
-    o_select  = 1'b0;
-    o_index   = '0;
-    o_strict  = 1'b0;
+    o_select = 1'b0;
+    o_index = '0;
+    o_strict = 1'b0;
     o_changed = 1'b0;
     o_pointer = i_pointer;
     o_deficit = i_deficit;
+    chosen_blocked = 1'b0;
     if (strict_set != '0) begin
       o_select = 1'b1;
       o_strict = 1'b1;
@@ -85,11 +101,10 @@ module sht_sched_drr
         end
       end
     end else if (cover_now != '0) begin
-      o_select  = 1'b1;
-      o_changed = 1'b1;
       for (int c = 0; c < CHILDREN; c++) begin
         if (first_now[c]) begin
-          o_index   = INDEX_W'(c);
+          o_index = INDEX_W'(c);
+          chosen_blocked = !available[c];
           o_pointer = INDEX_W'(c);
           for (int b = 0; b < CHILDREN; b++) begin
             if (weighted[b] && ahead[c][b]) begin
@@ -98,12 +113,13 @@ module sht_sched_drr
           end
         end
       end
+      o_select  = !chosen_blocked;
+      o_changed = !chosen_blocked;
     end else if (cover_next != '0) begin
-      o_select  = 1'b1;
-      o_changed = 1'b1;
       for (int c = 0; c < CHILDREN; c++) begin
         if (first_next[c]) begin
-          o_index   = INDEX_W'(c);
+          o_index = INDEX_W'(c);
+          chosen_blocked = !available[c];
           o_pointer = INDEX_W'(c);
           for (int b = 0; b < CHILDREN; b++) begin
             if (weighted[b]) begin
@@ -112,6 +128,8 @@ module sht_sched_drr
           end
         end
       end
+      o_select  = !chosen_blocked;
+      o_changed = !chosen_blocked;
     end else if (weighted != '0) begin
       o_changed = 1'b1;
       for (int c = 0; c < CHILDREN; c++) begin
@@ -122,6 +140,26 @@ module sht_sched_drr
           o_pointer = (c == CHILDREN - 1) ? '0 : INDEX_W'(c + 1);
         end
       end
+    end
+
+    // fill the place of a blocked child
+    o_stalled = chosen_blocked && fill_now == '0;
+    if (chosen_blocked) begin
+      o_pointer = i_pointer;
+      o_deficit = i_deficit;
+      for (int c = 0; c < CHILDREN; c++) begin
+        if (first_fill[c]) begin
+          o_select  = 1'b1;
+          o_changed = 1'b1;
+          o_index   = INDEX_W'(c);
+        end
+      end
+    end
+
+    // a launch charges the chosen weighted child at once
+    if (i_charge && o_select && !o_strict) begin
+      o_changed = 1'b1;
+      o_deficit[o_index] = o_deficit[o_index] - DEFICIT_W'(i_size[o_index]);
     end
   end
 

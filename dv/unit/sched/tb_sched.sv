@@ -183,8 +183,11 @@ module tb_sched;
       class_queues[e].delete();
       eclass_cfg[e] = '0;
       eclass_cfg[e].quantum = 16'd2048;
-      if (class_port(e) < first_port || class_port(e) > last_port
-          || e % NUM_PRIOS >= classes_per_port) begin
+      if (class_port(
+              e
+          ) < first_port || class_port(
+              e
+          ) > last_port || e % NUM_PRIOS >= classes_per_port) begin
         continue;
       end
       if (sparse) begin
@@ -256,7 +259,7 @@ module tb_sched;
     case (test_name)
       "random": begin
         pause_pct = 3;
-        lossless = {$urandom, $urandom};
+        lossless  = {$urandom, $urandom};
         for (int q = 0; q < NUM_QUEUES; q++) begin
           q_strict[q]  = $urandom_range(9) == 0;
           q_quantum[q] = $urandom_range(3) == 0 ? 0 : $urandom_range(20000, 1);
@@ -385,7 +388,8 @@ module tb_sched;
         exact = 1;
         per_class = 2;
         sparse = 0;
-        classes = 4;
+        classes = (test_name == "dwrr_port") ? 4 : NUM_PRIOS;
+        max_bytes = 256;
         check_port_shares = test_name == "dwrr_port";
         ready_pct = 100;
         return_pct = 100;
@@ -483,6 +487,8 @@ module tb_sched;
       void'($value$plusargs("DEPTH=%d", keep_backlog));
       void'($value$plusargs("DEQ_LAT=%d", deq_model_lat));
     end
+    void'($value$plusargs("MIN_BYTES=%d", min_bytes));
+    void'($value$plusargs("MAX_BYTES=%d", max_bytes));
     build_ranges(per_class, sparse, first_port, last_port, classes);
 
     // class and port modes of the tests that need them
@@ -560,7 +566,7 @@ module tb_sched;
       end
       if (prefill_next < NUM_QUEUES) begin
         valid = 1'b1;
-        qid = qid_t'(prefill_next);
+        qid   = qid_t'(prefill_next);
         extra = prefill - 1;
         prefill_next++;
         return;
@@ -750,8 +756,10 @@ module tb_sched;
         qid_t want;
         for (int i = 0; i < class_queues[e].size(); i++) begin
           if (!vis_backlog[class_queues[e][i]]) begin
-            fail($sformatf("queue %0d ran dry, the exact check needs every queue backlogged",
-                           class_queues[e][i]));
+            fail($sformatf(
+                 "queue %0d ran dry, the exact check needs every queue backlogged",
+                 class_queues[e][i]
+                 ));
           end
         end
         want = expected_queue(e, steps);
@@ -967,11 +975,12 @@ module tb_sched;
       real want;
       share = real'(bytes[i]) / real'(total_bytes);
       want  = real'(weight[i]) / real'(total_weight);
-      $display("tb_sched: %s %0d: %0d bytes, share %0.4f, weight %0.4f", level, index[i],
-               bytes[i], share, want);
+      $display("tb_sched: %s %0d: %0d bytes, share %0.4f, weight %0.4f", level, index[i], bytes[i],
+               share, want);
       if (share < 0.98 * want || share > 1.02 * want) begin
-        fail($sformatf("%s %0d byte share %0.4f outside 2%% of its weight %0.4f", level, index[i],
-                       share, want));
+        fail($sformatf(
+             "%s %0d byte share %0.4f outside 2%% of its weight %0.4f", level, index[i], share, want
+             ));
       end
     end
   endtask
@@ -1039,8 +1048,9 @@ module tb_sched;
       real port_rate;
       class_rate = real'(c_bytes[3*NUM_PRIOS]) / window;
       port_rate  = real'(p_bytes[4]) / window;
-      $display("tb_sched: class 24 at %0.4f bytes per cycle (PIR 5.4348), port 4 at %0.4f (PIR 12.5)",
-               class_rate, port_rate);
+      $display(
+          "tb_sched: class 24 at %0.4f bytes per cycle (PIR 5.4348), port 4 at %0.4f (PIR 12.5)",
+          class_rate, port_rate);
       if (class_rate < 0.99 * 5.4348 || class_rate > 1.01 * 5.4348) begin
         fail($sformatf("class 24 rate %0.4f outside 1%% of its PIR", class_rate));
       end
@@ -1055,8 +1065,9 @@ module tb_sched;
       for (int c = 0; c < 2; c++) begin
         rate[c] = real'(c_bytes[4*NUM_PRIOS+c]) / window;
       end
-      $display("tb_sched: port 4 at %0.4f bytes per cycle, class 32 at %0.4f (CIR 6), class 33 at %0.4f (CIR 1)",
-               port_rate, rate[0], rate[1]);
+      $display(
+          "tb_sched: port 4 at %0.4f bytes per cycle, class 32 at %0.4f (CIR 6), class 33 at %0.4f (CIR 1)",
+          port_rate, rate[0], rate[1]);
       if (port_rate < 0.99 * 12.0 || port_rate > 1.01 * 12.0) begin
         fail($sformatf("port 4 rate %0.4f outside 1%% of its PIR", port_rate));
       end

@@ -718,11 +718,9 @@ module sht_sched_queue
     v2_weighted_r <= v1_weighted_r;
     evt_enq_d1_data_r <= i_evt_enq;
     evt_deq_d1_data_r <= i_evt_deq;
-    if (i_commit) begin
-      for (int e = 0; e < NUM_ECLASS; e++) begin
-        base_r[e]  <= i_eclass_cfg[e].qbase;
-        count_r[e] <= i_eclass_cfg[e].qcount;
-      end
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      base_r[e]  <= i_eclass_cfg[e].qbase;
+      count_r[e] <= i_eclass_cfg[e].qcount;
     end
   end
 

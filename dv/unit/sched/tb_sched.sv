@@ -777,7 +777,7 @@ module tb_sched;
       end
 
       // a ready strict class waits behind a bounded number of packets of its port
-      if (strict_class >= 0 && class_port(strict_class) == int'(p)) begin
+      if (strict_class >= 0 && class_port(strict_class) == int'(p) && cycle >= live_from) begin
         if (e == strict_class) begin
           strict_passed = 0;
         end else begin

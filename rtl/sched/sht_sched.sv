@@ -219,8 +219,10 @@ module sht_sched
     logic [NUM_PRIOS-1:0] second;
     logic [NUM_PRIOS-1:0] eligible;
     logic [NUM_PRIOS-1:0] blocked;
+    logic [NUM_PRIOS-1:0] waiting;
+    logic [NUM_PRIOS-1:0] pass1;
+    logic [NUM_PRIOS-1:0] pass2;
     logic [NUM_PRIOS-1:0] strict;
-    eclass_t held_class;
     deficit_t deficit[NUM_PRIOS];
     qbytes_t quantum[NUM_PRIOS];
     pkt_bytes_t size[NUM_PRIOS];
@@ -232,29 +234,31 @@ module sht_sched
         strict[c]  = i_eclass_cfg[p*NUM_PRIOS+c].strict;
         deficit[c] = class_def_r[p*NUM_PRIOS+c];
         quantum[c] = quantum_bytes(i_eclass_cfg[p*NUM_PRIOS+c].quantum);
-        size[c]    = cand_bytes[p*NUM_PRIOS+c];
       end
-      eligible = (first != '0) ? first : second;
-
       // The held class stays in the round with its next packet still unknown. It is counted as at
       // least 64 bytes beyond the held one, so it is passed over only when that packet cannot fit.
       // Classes between a launch and their next candidate stay in the round the same way. In the
       // cycle after its launch a class is not charged yet, so its packet is counted in its size.
+      // Such classes also hold their port in their pass.
       for (int c = 0; c < NUM_PRIOS; c++) begin
-        blocked[c] = class_live[p*NUM_PRIOS+c] && !class_ready[p*NUM_PRIOS+c]
-            && !paused_r[p*NUM_PRIOS+c]
-            && ((first != '0) ? class_pass1[p*NUM_PRIOS+c] : class_pass2[p*NUM_PRIOS+c]);
-        if (blocked[c]) begin
-          size[c] = pkt_bytes_t'(MIN_PKT_BYTES);
-        end
-        if (blocked[c] && launch_valid_r && launch_class_r == eclass_t'(p * NUM_PRIOS + c)) begin
+        waiting[c] = class_live[p*NUM_PRIOS+c] && !class_ready[p*NUM_PRIOS+c]
+            && !paused_r[p*NUM_PRIOS+c];
+        size[c] = waiting[c] ? pkt_bytes_t'(MIN_PKT_BYTES) : cand_bytes[p*NUM_PRIOS+c];
+        if (waiting[c] && launch_valid_r && launch_class_r == eclass_t'(p * NUM_PRIOS + c)) begin
           size[c] = launch_bytes_r + pkt_bytes_t'(MIN_PKT_BYTES);
         end
+        if (hold_valid_r[p] && hold_class_r[p] == prio_t'(c)) begin
+          size[c] = hold_bytes_r[p] + pkt_bytes_t'(MIN_PKT_BYTES);
+        end
+        pass1[c] = class_pass1[p*NUM_PRIOS+c];
+        pass2[c] = class_pass2[p*NUM_PRIOS+c];
       end
-      held_class = eclass_t'({port_t'(p), hold_class_r[p]});
-      if (hold_valid_r[p]) begin
-        blocked[hold_class_r[p]] = (first != '0) ? class_pass1[held_class] : class_pass2[held_class];
-        size[hold_class_r[p]] = hold_bytes_r[p] + pkt_bytes_t'(MIN_PKT_BYTES);
+      if ((first | (waiting & pass1)) != '0) begin
+        eligible = first;
+        blocked  = waiting & pass1;
+      end else begin
+        eligible = second;
+        blocked  = waiting & pass2;
       end
       if (!select_need[p]) begin
         eligible = '0;

@@ -64,6 +64,40 @@ module tb_sched;
     end
   end
 
+  // selection time, read from the design for the measurement only
+  int search_from[NUM_ECLASS];
+  int unsigned search_max;
+  int unsigned round_run[NUM_PORTS];
+  int unsigned round_max;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < NUM_ECLASS; e++) begin
+        if (u_dut.u_queue.request[e] && search_from[e] < 0) begin
+          search_from[e] = cycle;
+        end
+        if (u_dut.u_queue.cand_valid_r[e] || !u_dut.u_queue.request[e]
+            && !u_dut.u_queue.visiting_r[e]) begin
+          if (search_from[e] >= 0 && u_dut.u_queue.cand_valid_r[e]
+              && cycle - search_from[e] > int'(search_max)) begin
+            search_max = cycle - search_from[e];
+          end
+          search_from[e] = -1;
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (u_dut.select_changed[p] && !u_dut.select_valid[p]) begin
+          round_run[p]++;
+          if (round_run[p] > round_max) begin
+            round_max = round_run[p];
+          end
+        end else begin
+          round_run[p] = 0;
+        end
+      end
+    end
+  end
+
   // test knobs
   string test_name;
   int unsigned cycles;
@@ -1086,9 +1120,17 @@ module tb_sched;
     launches_window = 0;
     window_start = 0;
     selection_steps_max = 0;
-    commit_due = 1'b0;
+    search_max = 0;
+    round_max = 0;
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      search_from[e] = -1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      round_run[p] = 0;
+    end
+    commit_due  = 1'b0;
     commit_seen = 1'b0;
-    traffic_on = 1'b0;
+    traffic_on  = 1'b0;
     configure();
     clear_model();
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1147,8 +1189,12 @@ module tb_sched;
     end
     check_results();
     if (exact) begin
-      $display("tb_sched: longest queue-level search %0d visits", selection_steps_max);
+      $display("tb_sched: longest queue-level search of the specification %0d visits",
+               selection_steps_max);
     end
+    $display(
+        "tb_sched: longest queue-level selection %0d cycles, longest class-level run of rounds %0d cycles",
+        search_max, round_max);
 
     // drain: every backlogged queue must empty
     traffic_on   = 1'b0;

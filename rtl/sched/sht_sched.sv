@@ -109,6 +109,11 @@ module sht_sched
   port_t port_pointer_nxt;
   deficit_t port_deficit[NUM_PORTS];
   port_set_t launch_grant;
+  qid_t launch_qid;
+  eclass_t launch_class;
+  pkt_bytes_t launch_bytes;
+  pkt_beats_t launch_beats;
+  logic launch_class_weighted;
   port_set_t port_empty;
 
   // launch registers; the output copies drive only the queue manager and the dequeue
@@ -374,9 +379,23 @@ module sht_sched
       .o_pointer (port_pointer_nxt)
   );
 
+  // launched packet, one-hot over the ports
   always_comb begin
+    launch_qid = '0;
+    launch_class = '0;
+    launch_bytes = '0;
+    launch_beats = '0;
+    launch_class_weighted = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       launch_grant[p] = launch && launch_port == port_t'(p);
+      if (launch_port == port_t'(p)) begin
+        launch_qid = launch_qid | current_qid[p];
+        launch_class = launch_class | eclass_t'({port_t'(p), current_class[p]});
+        launch_bytes = launch_bytes | current_bytes[p];
+        launch_beats = launch_beats | current_beats[p];
+        launch_class_weighted = launch_class_weighted
+            | !i_eclass_cfg[{port_t'(p), current_class[p]}].strict;
+      end
     end
   end
 
@@ -477,10 +496,10 @@ module sht_sched
         end
       end
     end
-    if (launch_valid_r && launch_class_weighted_r) begin
-      class_def_nxt[launch_class_r] = class_def_nxt[launch_class_r] - DEFICIT_W'(launch_bytes_r);
-    end
     for (int c = 0; c < NUM_ECLASS; c++) begin
+      if (launch_valid_r && launch_class_weighted_r && launch_class_r == eclass_t'(c)) begin
+        class_def_nxt[c] = class_def_nxt[c] - DEFICIT_W'(launch_bytes_r);
+      end
       if (class_empty[c]) begin
         class_def_nxt[c] = '0;
       end
@@ -568,14 +587,14 @@ module sht_sched
     look_class_r <= look_class_nxt;
     look_qid_r <= look_qid_nxt;
     look_bytes_r <= look_bytes_nxt;
-    out_qid_r <= current_qid[launch_port];
+    out_qid_r <= launch_qid;
     out_port_r <= launch_port;
-    launch_qid_r <= current_qid[launch_port];
+    launch_qid_r <= launch_qid;
     launch_port_r <= launch_port;
-    launch_class_r <= eclass_t'({launch_port, current_class[launch_port]});
-    launch_bytes_r <= current_bytes[launch_port];
-    launch_beats_r <= current_beats[launch_port];
-    launch_class_weighted_r <= !i_eclass_cfg[{launch_port, current_class[launch_port]}].strict;
+    launch_class_r <= launch_class;
+    launch_bytes_r <= launch_bytes;
+    launch_beats_r <= launch_beats;
+    launch_class_weighted_r <= launch_class_weighted;
     history_qid_r <= launch_qid_r;
   end
 

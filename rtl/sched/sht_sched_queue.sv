@@ -192,6 +192,9 @@ module sht_sched_queue
   qm_evt_t evt_deq_d1_data_r;
   logic strict_backlog_r;
   class_set_t deq_hit;
+  class_set_t cache_hit;
+  logic hit_covers;
+  logic catch_off;
   /* verilator lint_off UNUSEDSIGNAL */
   logic h_cells_unused;
   logic qcfg_unused;
@@ -499,6 +502,10 @@ module sht_sched_queue
       if (!i_evt_deq.backlog) begin
         cover_nxt[i_evt_deq.qid] = 1'b0;
         owed_nxt[i_evt_deq.qid]  = 1'b0;
+      end else if (map_valid[i_evt_deq.qid]) begin
+        // after a commit the queue may have moved to a class that is not waiting for it
+        dirty_nxt[map_class[i_evt_deq.qid]] = 1'b1;
+        idle_nxt[map_class[i_evt_deq.qid]]  = 1'b0;
       end
     end
     for (int e = 0; e < NUM_ECLASS; e++) begin
@@ -506,15 +513,14 @@ module sht_sched_queue
         wait_valid_nxt[e] = 1'b0;
         dirty_nxt[e] = 1'b1;
         idle_nxt[e] = 1'b0;
-        if (cache_valid_r[e] && cache_qid_r[e] == i_evt_deq.qid) begin
-          if (i_evt_deq.backlog) begin
-            cover_nxt[i_evt_deq.qid] = cache_def_r[e] >= DEFICIT_W'(i_evt_deq.head_bytes);
-            known_nxt[i_evt_deq.qid] = !strict_r[i_evt_deq.qid];
-          end else begin
-            cache_def_nxt[e] = '0;
-          end
+        if (cache_hit[e] && !i_evt_deq.backlog) begin
+          cache_def_nxt[e] = '0;
         end
       end
+    end
+    if ((deq_hit & cache_hit) != '0 && i_evt_deq.backlog) begin
+      cover_nxt[i_evt_deq.qid] = hit_covers;
+      known_nxt[i_evt_deq.qid] = !strict_r[i_evt_deq.qid];
     end
     if (i_catch_valid) begin
       cand_valid_nxt[i_catch_class]  = 1'b1;
@@ -619,10 +625,15 @@ module sht_sched_queue
     end
   end
 
-  // class waiting for this event
+  // class waiting for this event, and whether its cached deficit covers the new head
   always_comb begin
+    hit_covers = 1'b0;
     for (int e = 0; e < NUM_ECLASS; e++) begin
-      deq_hit[e] = i_evt_deq_valid && wait_valid_r[e] && wait_qid_r[e] == i_evt_deq.qid;
+      deq_hit[e]   = i_evt_deq_valid && wait_valid_r[e] && wait_qid_r[e] == i_evt_deq.qid;
+      cache_hit[e] = cache_valid_r[e] && cache_qid_r[e] == i_evt_deq.qid;
+      if (deq_hit[e] && cache_hit[e] && cache_def_r[e] >= DEFICIT_W'(i_evt_deq.head_bytes)) begin
+        hit_covers = 1'b1;
+      end
     end
   end
 
@@ -630,11 +641,11 @@ module sht_sched_queue
   // next candidate, so it can be taken straight from its event. Strict queues anywhere turn
   // this off, because the class would have to look for them first.
   always_comb begin
+    catch_off = strict_backlog_r || (i_evt_enq_valid && i_evt_enq.backlog
+        && strict_r[i_evt_enq.qid]) || sweeping || map_sweeping || map_restart_r;
     for (int e = 0; e < NUM_ECLASS; e++) begin
       o_catch_ready[e] = wait_valid_r[e] && !cand_strict_r[e] && pointer_r[e] == wait_qid_r[e]
-          && cache_valid_r[e] && cache_qid_r[e] == wait_qid_r[e] && !strict_backlog_r
-          && !(i_evt_enq_valid && i_evt_enq.backlog && strict_r[i_evt_enq.qid])
-          && !sweeping && !map_sweeping && !map_restart_r;
+          && cache_valid_r[e] && cache_qid_r[e] == wait_qid_r[e] && !catch_off;
     end
   end
 

@@ -53,6 +53,7 @@ module sht_sched
   class_set_t class_cover;
   class_set_t catch_class_set;
   deficit_t class_def_r[NUM_ECLASS];
+  deficit_t class_reach_r[NUM_ECLASS];
   deficit_t class_def_nxt[NUM_ECLASS];
   prio_t class_pointer_r[NUM_PORTS];
   prio_t class_pointer_nxt[NUM_PORTS];
@@ -295,11 +296,7 @@ module sht_sched
   // its port has nothing else to send, so a lone queue keeps one launch every RELAUNCH_GAP cycles.
   always_comb begin
     for (int e = 0; e < NUM_ECLASS; e++) begin
-      deficit_t next_round;
-      next_round = class_def_r[e] + DEFICIT_W'(quantum_bytes(i_eclass_cfg[e].quantum));
-      class_cover[e] = i_eclass_cfg[e].strict
-          || class_def_r[e] >= DEFICIT_W'(i_evt_deq.head_bytes)
-          || next_round >= DEFICIT_W'(i_evt_deq.head_bytes);
+      class_cover[e] = class_reach_r[e] >= DEFICIT_W'(i_evt_deq.head_bytes);
       catch_class_set[e] = catch_ready[e] && catch_hit[e] && class_cover[e]
           && cache_deficit[e] >= DEFICIT_W'(i_evt_deq.head_bytes)
           && !paused_r[e] && (class_pass1[e] || class_pass2[e]);
@@ -502,6 +499,16 @@ module sht_sched
       end
       if (class_empty[c]) begin
         class_def_nxt[c] = '0;
+      end
+    end
+  end
+
+  // largest packet each class can take within one more quantum, for the catch
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      class_reach_r[e] <= class_def_nxt[e] + DEFICIT_W'(quantum_bytes(i_eclass_cfg[e].quantum));
+      if (i_eclass_cfg[e].strict) begin
+        class_reach_r[e] <= '1;
       end
     end
   end

@@ -37,6 +37,8 @@ module sht_sched_drr
   logic [CHILDREN-1:0] last_weighted;
   deficit_t plus_one[CHILDREN];
   deficit_t plus_two[CHILDREN];
+  deficit_t less_now[CHILDREN];
+  deficit_t less_next[CHILDREN];
 
   // round-robin order starts at the pointer and wraps
   always_comb begin
@@ -59,6 +61,8 @@ module sht_sched_drr
     for (int c = 0; c < CHILDREN; c++) begin
       plus_one[c]   = i_deficit[c] + DEFICIT_W'(i_quantum[c]);
       plus_two[c]   = plus_one[c] + DEFICIT_W'(i_quantum[c]);
+      less_now[c]   = i_deficit[c] - DEFICIT_W'(i_size[c]);
+      less_next[c]  = plus_one[c] - DEFICIT_W'(i_size[c]);
       cover_now[c]  = weighted[c] && i_deficit[c] >= DEFICIT_W'(i_size[c]);
       cover_next[c] = weighted[c] && plus_one[c] >= DEFICIT_W'(i_size[c]);
     end
@@ -156,10 +160,14 @@ module sht_sched_drr
       end
     end
 
-    // a launch charges the chosen weighted child at once
+    // a launch charges the chosen weighted child at once, from differences formed beside the search
     if (i_charge && o_select && !o_strict) begin
       o_changed = 1'b1;
-      o_deficit[o_index] = o_deficit[o_index] - DEFICIT_W'(i_size[o_index]);
+      for (int c = 0; c < CHILDREN; c++) begin
+        if (o_index == INDEX_W'(c)) begin
+          o_deficit[c] = (cover_now != '0 || chosen_blocked) ? less_now[c] : less_next[c];
+        end
+      end
     end
   end
 

@@ -639,10 +639,10 @@ module sht_sched_queue
 
   // A launched queue that stays at the pointer and still covers its next packet is the class's
   // next candidate, so it can be taken straight from its event. Strict queues anywhere turn
-  // this off, because the class would have to look for them first.
+  // this off, because the class would have to look for them first. Like a search, the catch
+  // sees enqueue events from the next cycle on.
   always_comb begin
-    catch_off = strict_backlog_r || (i_evt_enq_valid && i_evt_enq.backlog
-        && strict_r[i_evt_enq.qid]) || sweeping || map_sweeping || map_restart_r;
+    catch_off = strict_backlog_r || sweeping || map_sweeping || map_restart_r;
     for (int e = 0; e < NUM_ECLASS; e++) begin
       o_catch_ready[e] = wait_valid_r[e] && !cand_strict_r[e] && pointer_r[e] == wait_qid_r[e]
           && cache_valid_r[e] && cache_qid_r[e] == wait_qid_r[e] && !catch_off;

@@ -55,6 +55,7 @@ module sht_sched
   deficit_t class_def_r[NUM_ECLASS];
   deficit_t class_reach_r[NUM_ECLASS];
   deficit_t class_def_nxt[NUM_ECLASS];
+  deficit_t class_spend[NUM_ECLASS];
   prio_t class_pointer_r[NUM_PORTS];
   prio_t class_pointer_nxt[NUM_PORTS];
   port_set_t select_need;
@@ -494,19 +495,25 @@ module sht_sched
       end
     end
     for (int c = 0; c < NUM_ECLASS; c++) begin
+      class_spend[c] = '0;
       if (launch_valid_r && launch_class_weighted_r && launch_class_r == eclass_t'(c)) begin
-        class_def_nxt[c] = class_def_nxt[c] - DEFICIT_W'(launch_bytes_r);
+        class_spend[c] = DEFICIT_W'(launch_bytes_r);
       end
+      class_def_nxt[c] = class_def_nxt[c] - class_spend[c];
       if (class_empty[c]) begin
         class_def_nxt[c] = '0;
       end
     end
   end
 
-  // largest packet each class can take within one more quantum, for the catch
+  // Largest packet each class can take within one more quantum, for the catch. It is formed from
+  // registers and so misses the quanta added by a search in the same cycle. That only makes a
+  // catch less likely for a cycle, and keeps the search out of this path.
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < NUM_ECLASS; e++) begin
-      class_reach_r[e] <= class_def_nxt[e] + DEFICIT_W'(quantum_bytes(i_eclass_cfg[e].quantum));
+      class_reach_r[e] <= class_def_r[e] - class_spend[e] + DEFICIT_W'(quantum_bytes(
+          i_eclass_cfg[e].quantum
+      ));
       if (i_eclass_cfg[e].strict) begin
         class_reach_r[e] <= '1;
       end
@@ -662,6 +669,14 @@ module sht_sched
   a_catch_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (caught & select_valid) == '0)
   else $error("sht_sched: catch and selection on one port");
+
+  a_catch_class_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      catch_valid && !i_eclass_cfg[catch_class].strict |-> class_def_r[catch_class]
+      + DEFICIT_W'(quantum_bytes(
+      i_eclass_cfg[catch_class].quantum
+  )) >= DEFICIT_W'(i_evt_deq.head_bytes))
+  else $error("sht_sched: class %0d caught without the deficit for its packet", catch_class);
 
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

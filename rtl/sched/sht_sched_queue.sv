@@ -133,6 +133,9 @@ module sht_sched_queue
   logic sweep_active_r;
   logic sweep_reset_r;
   logic [QID_W:0] sweep_index_r;
+  logic [QID_W:0] sweep_index_nxt;
+  logic sweep_active_nxt;
+  qid_t sweep_address_r;
   logic sweep_data_r;
   qid_t sweep_qid_r;
   logic sweeping;
@@ -263,29 +266,40 @@ module sht_sched_queue
   );
 
   // configuration sweep after reset and after every commit
+  // The read address is a copy of the counter, so the table's address fan-out stays off the
+  // counter's own carry path.
   assign o_qcfg_rd_valid = sweep_active_r;
-  assign o_qcfg_rd_qid   = qid_t'(sweep_index_r);
+  assign o_qcfg_rd_qid   = sweep_address_r;
   assign sweeping        = sweep_active_r || sweep_data_r;
+
+  always_comb begin
+    sweep_active_nxt = sweep_active_r;
+    sweep_index_nxt  = sweep_index_r;
+    if (i_commit) begin
+      sweep_active_nxt = 1'b1;
+      sweep_index_nxt  = '0;
+    end else if (sweep_active_r) begin
+      sweep_index_nxt = sweep_index_r + 1'b1;
+      if (sweep_index_r == (QID_W + 1)'(NUM_QUEUES - 1)) begin
+        sweep_active_nxt = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_active_r <= 1'b1;
-      sweep_reset_r  <= 1'b1;
-      sweep_index_r  <= '0;
-      sweep_data_r   <= 1'b0;
-      map_restart_r  <= 1'b0;
+      sweep_active_r  <= 1'b1;
+      sweep_reset_r   <= 1'b1;
+      sweep_index_r   <= '0;
+      sweep_address_r <= '0;
+      sweep_data_r    <= 1'b0;
+      map_restart_r   <= 1'b0;
     end else begin
-      sweep_data_r  <= sweep_active_r;
-      map_restart_r <= i_commit;
-      if (i_commit) begin
-        sweep_active_r <= 1'b1;
-        sweep_index_r  <= '0;
-      end else if (sweep_active_r) begin
-        sweep_index_r <= sweep_index_r + 1'b1;
-        if (sweep_index_r == (QID_W + 1)'(NUM_QUEUES - 1)) begin
-          sweep_active_r <= 1'b0;
-        end
-      end
+      sweep_data_r    <= sweep_active_r;
+      map_restart_r   <= i_commit;
+      sweep_active_r  <= sweep_active_nxt;
+      sweep_index_r   <= sweep_index_nxt;
+      sweep_address_r <= qid_t'(sweep_index_nxt);
       if (sweep_data_r && !sweep_active_r) begin
         sweep_reset_r <= 1'b0;
       end

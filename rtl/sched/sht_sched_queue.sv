@@ -180,6 +180,10 @@ module sht_sched_queue
   pkt_bytes_t v2_bytes;
   qbytes_t v2_quantum;
   logic v2_cached;
+  logic v2_cache_valid;
+  qid_t v2_cache_qid;
+  deficit_t v2_cache_def;
+  qbytes_t v2_cache_quantum;
   deficit_t v2_deficit;
   deficit_t v2_failed;
   logic v2_covers;
@@ -409,10 +413,22 @@ module sht_sched_queue
       v2_bytes = i_evt_deq.head_bytes;
     end
     v2_quantum = quantum_bytes(quantum_rd);
-    v2_cached  = cache_valid_r[v2_class_r] && cache_qid_r[v2_class_r] == v2_qid_r;
+    v2_cache_valid = 1'b0;
+    v2_cache_qid = '0;
+    v2_cache_def = '0;
+    v2_cache_quantum = '0;
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      if (v2_class_r == eclass_t'(e)) begin
+        v2_cache_valid = cache_valid_r[e];
+        v2_cache_qid = cache_qid_r[e];
+        v2_cache_def = cache_def_r[e];
+        v2_cache_quantum = cache_quantum_r[e];
+      end
+    end
+    v2_cached  = v2_cache_valid && v2_cache_qid == v2_qid_r;
     v2_deficit = deficit_rd + (owed_r[v2_qid_r] ? DEFICIT_W'(v2_quantum) : '0);
     if (v2_cached) begin
-      v2_deficit = cache_def_r[v2_class_r];
+      v2_deficit = v2_cache_def;
     end
     v2_failed = v2_deficit + DEFICIT_W'(v2_quantum);
     v2_covers = v2_deficit >= DEFICIT_W'(v2_bytes);
@@ -431,7 +447,7 @@ module sht_sched_queue
         v2_passed[q] = v2_weighted_r[q] && (after_pointer || before_chosen);
       end
     end
-    cache_passed = cache_valid_r[v2_class_r] && v2_passed[cache_qid_r[v2_class_r]];
+    cache_passed = v2_cache_valid && v2_passed[v2_cache_qid];
   end
 
   // per-queue bitmaps, the deficit RAM write and per-class state
@@ -490,9 +506,11 @@ module sht_sched_queue
       wait_valid_nxt[i_launch_class] = 1'b1;
       wait_qid_nxt[i_launch_class] = i_launch_qid;
       busy_nxt[i_launch_qid] = 1'b1;
-      if (!cand_strict_r[i_launch_class] && cache_valid_r[i_launch_class]
-          && cache_qid_r[i_launch_class] == i_launch_qid) begin
-        cache_def_nxt[i_launch_class] = cache_def_r[i_launch_class] - DEFICIT_W'(i_launch_bytes);
+      for (int e = 0; e < NUM_ECLASS; e++) begin
+        if (i_launch_class == eclass_t'(e) && !cand_strict_r[e] && cache_valid_r[e]
+            && cache_qid_r[e] == i_launch_qid) begin
+          cache_def_nxt[e] = cache_def_r[e] - DEFICIT_W'(i_launch_bytes);
+        end
       end
     end
 
@@ -537,8 +555,12 @@ module sht_sched_queue
       known_nxt[i_evt_deq.qid] = !strict_r[i_evt_deq.qid];
     end
     if (i_catch_valid) begin
-      cand_valid_nxt[i_catch_class]  = 1'b1;
-      cand_qid_nxt[i_catch_class]    = wait_qid_r[i_catch_class];
+      cand_valid_nxt[i_catch_class] = 1'b1;
+      for (int e = 0; e < NUM_ECLASS; e++) begin
+        if (i_catch_class == eclass_t'(e)) begin
+          cand_qid_nxt[e] = wait_qid_r[e];
+        end
+      end
       cand_bytes_nxt[i_catch_class]  = i_evt_deq.head_bytes;
       cand_strict_nxt[i_catch_class] = 1'b0;
     end
@@ -548,8 +570,10 @@ module sht_sched_queue
       visiting_nxt[v2_class_r] = 1'b0;
       case (v2_kind_r)
         VISIT_NONE: begin
-          if (!dirty_nxt[v2_class_r]) begin
-            idle_nxt[v2_class_r] = 1'b1;
+          for (int e = 0; e < NUM_ECLASS; e++) begin
+            if (v2_class_r == eclass_t'(e) && !dirty_nxt[e]) begin
+              idle_nxt[e] = 1'b1;
+            end
           end
           empty_nxt[v2_class_r] = 1'b1;
         end
@@ -570,9 +594,9 @@ module sht_sched_queue
             pointer_nxt[v2_class_r] = v2_qid_r;
             cover_nxt[v2_qid_r] = 1'b1;
             if (!v2_cached) begin
-              def_we = cache_valid_r[v2_class_r];
-              def_waddr = cache_qid_r[v2_class_r];
-              def_wdata = cache_def_r[v2_class_r];
+              def_we = v2_cache_valid;
+              def_waddr = v2_cache_qid;
+              def_wdata = v2_cache_def;
               cache_valid_nxt[v2_class_r] = 1'b1;
               cache_qid_nxt[v2_class_r] = v2_qid_r;
               cache_def_nxt[v2_class_r] = v2_deficit;
@@ -595,7 +619,7 @@ module sht_sched_queue
           for (int q = 0; q < NUM_QUEUES; q++) begin
             if (v2_passed[q]) begin
               cover_nxt[q] = 1'b1;
-              if (!cache_valid_r[v2_class_r] || qid_t'(q) != cache_qid_r[v2_class_r]) begin
+              if (!v2_cache_valid || qid_t'(q) != v2_cache_qid) begin
                 owed_nxt[q] = 1'b1;
               end
             end
@@ -610,10 +634,9 @@ module sht_sched_queue
           if (v2_cached) begin
             cache_def_nxt[v2_class_r] = (v2_kind_r == VISIT_ROUND) ? v2_failed : v2_deficit;
           end else begin
-            def_we = cache_valid_r[v2_class_r];
-            def_waddr = cache_qid_r[v2_class_r];
-            def_wdata = cache_def_r[v2_class_r]
-                + (cache_passed ? DEFICIT_W'(cache_quantum_r[v2_class_r]) : '0);
+            def_we = v2_cache_valid;
+            def_waddr = v2_cache_qid;
+            def_wdata = v2_cache_def + (cache_passed ? DEFICIT_W'(v2_cache_quantum) : '0);
             cache_valid_nxt[v2_class_r] = 1'b1;
             cache_qid_nxt[v2_class_r] = v2_qid_r;
             cache_def_nxt[v2_class_r] = (v2_kind_r == VISIT_ROUND) ? v2_failed : v2_deficit;

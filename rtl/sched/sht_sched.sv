@@ -119,7 +119,6 @@ module sht_sched
   port_set_t port_empty;
 
   // launch registers; the output copies drive only the queue manager and the dequeue
-  logic out_valid_r;
   qid_t out_qid_r;
   port_t out_port_r;
   logic launch_valid_r;
@@ -129,6 +128,13 @@ module sht_sched
   pkt_bytes_t launch_bytes_r;
   pkt_beats_t launch_beats_r;
   logic launch_class_weighted_r;
+  logic launch_port_weighted_r;
+  logic launch_ready;
+  logic launch_paused;
+  logic launch_fire;
+  logic launch_cancel;
+  logic launch_stall;
+  class_set_t paused_prev_r;
   logic history_valid_r;
   qid_t history_qid_r;
   port_set_t spent;
@@ -151,7 +157,7 @@ module sht_sched
       .o_qcfg_rd_valid(o_qcfg_rd_valid),
       .o_qcfg_rd_qid  (o_qcfg_rd_qid),
       .i_qcfg         (i_qcfg),
-      .i_launch_valid (launch_valid_r),
+      .i_launch_valid (launch_fire),
       .i_launch_class (launch_class_r),
       .i_launch_qid   (launch_qid_r),
       .i_launch_bytes (launch_bytes_r),
@@ -177,7 +183,7 @@ module sht_sched
         .i_pir         (i_eclass_cfg[e].pir),
         .i_cbs         (i_eclass_cfg[e].cbs),
         .i_pbs         (i_eclass_cfg[e].pbs),
-        .i_charge_valid(launch_valid_r && launch_class_r == eclass_t'(e)),
+        .i_charge_valid(launch_fire && launch_class_r == eclass_t'(e)),
         .i_charge_bytes(launch_bytes_r),
         .o_cir_ok      (class_cir_ok[e]),
         .o_pir_ok      (class_pir_ok[e])
@@ -193,7 +199,7 @@ module sht_sched
         .i_pir         (i_port_cfg[p].pir),
         .i_cbs         (i_port_cfg[p].cbs),
         .i_pbs         (i_port_cfg[p].pbs),
-        .i_charge_valid(launch_valid_r && launch_port_r == port_t'(p)),
+        .i_charge_valid(launch_fire && launch_port_r == port_t'(p)),
         .i_charge_bytes(launch_bytes_r),
         .o_cir_ok      (port_cir_ok[p]),
         .o_pir_ok      (port_pir_ok[p])
@@ -356,6 +362,31 @@ module sht_sched
       port_eligible = port_ready & ~spent & port_pass2;
       port_blocked  = ((port_ready & spent) | port_waiting) & port_pass2;
     end
+    if (launch_stall) begin
+      port_eligible = '0;
+      port_blocked  = '0;
+    end
+  end
+
+  // The launch register waits while the dequeue has no room for its port, because the ready flag
+  // only covers a reservation in the cycle it is read. A waiting launch whose class is paused, or
+  // that meets a commit, is dropped like a held selection and its port deficit is refunded.
+  always_comb begin
+    launch_ready  = 1'b0;
+    launch_paused = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (launch_port_r == port_t'(p)) begin
+        launch_ready = i_deq_ready[p];
+      end
+    end
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      if (launch_class_r == eclass_t'(e)) begin
+        launch_paused = paused_r[e] || paused_prev_r[e];
+      end
+    end
+    launch_fire   = launch_valid_r && launch_ready && !launch_paused;
+    launch_cancel = launch_valid_r && !launch_fire && (launch_paused || i_commit);
+    launch_stall  = launch_valid_r && !launch_fire && !launch_cancel;
   end
 
   sht_sched_pick #(
@@ -409,7 +440,7 @@ module sht_sched
     look_bytes_nxt = look_bytes_r;
     held_nxt       = held_r;
 
-    if (launch_valid_r) begin
+    if (launch_fire || launch_cancel) begin
       held_nxt[launch_class_r] = 1'b0;
     end
 
@@ -496,7 +527,7 @@ module sht_sched
     end
     for (int c = 0; c < NUM_ECLASS; c++) begin
       class_spend[c] = '0;
-      if (launch_valid_r && launch_class_weighted_r && launch_class_r == eclass_t'(c)) begin
+      if (launch_fire && launch_class_weighted_r && launch_class_r == eclass_t'(c)) begin
         class_spend[c] = DEFICIT_W'(launch_bytes_r);
       end
       class_def_nxt[c] = class_def_nxt[c] - class_spend[c];
@@ -526,6 +557,9 @@ module sht_sched
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_empty[p] = !hold_valid_r[p] && !look_valid_r[p] && !caught[p]
           && class_live[p*NUM_PRIOS+:NUM_PRIOS] == '0;
+      if (launch_cancel && launch_port_weighted_r && launch_port_r == port_t'(p)) begin
+        port_def_nxt[p] = port_def_nxt[p] + DEFICIT_W'(launch_bytes_r);
+      end
       if (port_empty[p]) begin
         port_def_nxt[p] = '0;
       end
@@ -536,7 +570,7 @@ module sht_sched
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit_nxt[p] = credit_r[p];
-      if (spent[p]) begin
+      if (launch_fire && launch_port_r == port_t'(p)) begin
         credit_nxt[p] = credit_nxt[p] - credit_t'(launch_beats_r);
       end
       if (i_credit_return[p]) begin
@@ -556,7 +590,7 @@ module sht_sched
       hold_valid_r <= '0;
       look_valid_r <= '0;
       port_pointer_r <= '0;
-      out_valid_r <= 1'b0;
+      paused_prev_r <= '0;
       launch_valid_r <= 1'b0;
       history_valid_r <= 1'b0;
       commit_d1_r <= 1'b0;
@@ -577,9 +611,9 @@ module sht_sched
       if (port_changed) begin
         port_pointer_r <= port_pointer_nxt;
       end
-      out_valid_r <= launch;
-      launch_valid_r <= launch;
-      history_valid_r <= launch_valid_r;
+      paused_prev_r <= paused_r;
+      launch_valid_r <= launch || launch_stall;
+      history_valid_r <= launch_fire;
       commit_d1_r <= i_commit;
       class_def_r <= class_def_nxt;
       class_pointer_r <= class_pointer_nxt;
@@ -596,36 +630,36 @@ module sht_sched
   // datapath registers
   always_ff @(posedge i_clk) begin
     hold_class_r <= hold_class_nxt;
-    hold_qid_r <= hold_qid_nxt;
+    hold_qid_r   <= hold_qid_nxt;
     hold_bytes_r <= hold_bytes_nxt;
     look_class_r <= look_class_nxt;
-    look_qid_r <= look_qid_nxt;
+    look_qid_r   <= look_qid_nxt;
     look_bytes_r <= look_bytes_nxt;
-    out_qid_r <= launch_qid;
-    out_port_r <= launch_port;
-    launch_qid_r <= launch_qid;
-    launch_port_r <= launch_port;
-    launch_class_r <= launch_class;
-    launch_bytes_r <= launch_bytes;
-    launch_beats_r <= launch_beats;
-    launch_class_weighted_r <= launch_class_weighted;
+    if (launch) begin
+      out_qid_r <= launch_qid;
+      out_port_r <= launch_port;
+      launch_qid_r <= launch_qid;
+      launch_port_r <= launch_port;
+      launch_class_r <= launch_class;
+      launch_bytes_r <= launch_bytes;
+      launch_beats_r <= launch_beats;
+      launch_class_weighted_r <= launch_class_weighted;
+      launch_port_weighted_r <= !port_strict[launch_port];
+    end
     history_qid_r <= launch_qid_r;
   end
 
-  assign o_launch_valid = out_valid_r;
+  assign o_launch_valid = launch_fire;
   assign o_launch_qid   = out_qid_r;
   assign o_launch_port  = out_port_r;
 
 `ifndef SYNTHESIS
-  class_set_t paused_d1_r;
-  port_set_t  lowered_r;
+  port_set_t lowered_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      paused_d1_r <= '0;
-      lowered_r   <= '0;
+      lowered_r <= '0;
     end else begin
-      paused_d1_r <= paused_r;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (commit_d1_r && i_port_cfg[p].credit_init < credit_init_r[p]) begin
           lowered_r[p] <= 1'b1;
@@ -638,9 +672,9 @@ module sht_sched
 
   // a lossless class paused in cycle t launches nothing from t + 2 on
   a_pause_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_valid_r && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_fire && $past(
       i_rst_n, 2
-  ) |-> !paused_d1_r[launch_class_r])
+  ) |-> !paused_prev_r[launch_class_r])
   else $error("sht_sched: launch of paused class %0d", launch_class_r);
 
   a_launch_apart :
@@ -685,7 +719,7 @@ module sht_sched
 
   a_launch_class_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      launch_valid_r && launch_class_weighted_r |-> class_def_r[launch_class_r] >= DEFICIT_W'(
+      launch_fire && launch_class_weighted_r |-> class_def_r[launch_class_r] >= DEFICIT_W'(
       launch_bytes_r))
   else $error("sht_sched: class %0d launched beyond its deficit", launch_class_r);
 

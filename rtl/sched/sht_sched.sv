@@ -100,6 +100,11 @@ module sht_sched
   port_set_t port_eligible;
   port_set_t port_blocked;
   port_set_t port_waiting;
+  port_set_t port_touched;
+  port_set_t refund_r;
+  port_set_t refund_nxt;
+  deficit_t refund_bytes_r[NUM_PORTS];
+  deficit_t refund_bytes_nxt[NUM_PORTS];
   port_set_t port_strict;
   deficit_t port_def_r[NUM_PORTS];
   deficit_t port_def_nxt[NUM_PORTS];
@@ -295,6 +300,7 @@ module sht_sched
         .o_index   (select_index[p]),
         .o_changed (select_changed[p]),
         .o_deficit (select_deficit[p]),
+        .o_touched (),
         .o_pointer (select_pointer[p])
     );
   end
@@ -405,6 +411,7 @@ module sht_sched
       .o_index   (launch_port),
       .o_changed (port_changed),
       .o_deficit (port_deficit),
+      .o_touched (port_touched),
       .o_pointer (port_pointer_nxt)
   );
 
@@ -552,16 +559,28 @@ module sht_sched
   end
 
   // port deficits, charged by the selection itself; a port with nothing left loses its deficit
+  // A dropped launch gives its bytes back in a cycle in which the search leaves that port's
+  // deficit alone, so the refund adder stays off the search path.
   always_comb begin
-    port_def_nxt = port_changed ? port_deficit : port_def_r;
+    refund_nxt = refund_r;
+    refund_bytes_nxt = refund_bytes_r;
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_empty[p] = !hold_valid_r[p] && !look_valid_r[p] && !caught[p]
           && class_live[p*NUM_PRIOS+:NUM_PRIOS] == '0;
-      if (launch_cancel && launch_port_weighted_r && launch_port_r == port_t'(p)) begin
-        port_def_nxt[p] = port_def_nxt[p] + DEFICIT_W'(launch_bytes_r);
+      if (port_touched[p]) begin
+        port_def_nxt[p] = port_deficit[p];
+      end else begin
+        port_def_nxt[p] = port_def_r[p] + (refund_r[p] ? refund_bytes_r[p] : '0);
+        refund_nxt[p]   = 1'b0;
       end
       if (port_empty[p]) begin
         port_def_nxt[p] = '0;
+        refund_nxt[p]   = 1'b0;
+      end
+      if (launch_cancel && launch_port_weighted_r && launch_port_r == port_t'(p)) begin
+        refund_nxt[p] = 1'b1;
+        refund_bytes_nxt[p] = (refund_r[p] && port_touched[p] ? refund_bytes_r[p] : '0)
+            + DEFICIT_W'(launch_bytes_r);
       end
     end
   end
@@ -591,6 +610,7 @@ module sht_sched
       look_valid_r <= '0;
       port_pointer_r <= '0;
       paused_prev_r <= '0;
+      refund_r <= '0;
       launch_valid_r <= 1'b0;
       history_valid_r <= 1'b0;
       commit_d1_r <= 1'b0;
@@ -612,6 +632,7 @@ module sht_sched
         port_pointer_r <= port_pointer_nxt;
       end
       paused_prev_r <= paused_r;
+      refund_r <= refund_nxt;
       launch_valid_r <= launch || launch_stall;
       history_valid_r <= launch_fire;
       commit_d1_r <= i_commit;
@@ -646,7 +667,8 @@ module sht_sched
       launch_class_weighted_r <= launch_class_weighted;
       launch_port_weighted_r <= !port_strict[launch_port];
     end
-    history_qid_r <= launch_qid_r;
+    history_qid_r  <= launch_qid_r;
+    refund_bytes_r <= refund_bytes_nxt;
   end
 
   assign o_launch_valid = launch_fire;

@@ -19,6 +19,7 @@ module sht_sched_drr
     output logic                      o_changed,
     output logic                      o_stalled,
     output deficit_t                  o_deficit [CHILDREN],
+    output logic       [CHILDREN-1:0] o_touched,
     output logic       [ INDEX_W-1:0] o_pointer
 );
 
@@ -160,12 +161,22 @@ module sht_sched_drr
       end
     end
 
+    // children whose deficit this step writes
+    o_touched = '0;
+    if (o_changed) begin
+      o_touched = weighted;
+      if (chosen_blocked) begin
+        o_touched = '0;
+      end
+    end
+
     // a launch charges the chosen weighted child at once, from differences formed beside the search
     if (i_charge && o_select && !o_strict) begin
       o_changed = 1'b1;
       for (int c = 0; c < CHILDREN; c++) begin
         if (o_index == INDEX_W'(c)) begin
           o_deficit[c] = (cover_now != '0 || chosen_blocked) ? less_now[c] : less_next[c];
+          o_touched[c] = 1'b1;
         end
       end
     end

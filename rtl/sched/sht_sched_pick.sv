@@ -18,6 +18,7 @@ module sht_sched_pick
     output logic       [ INDEX_W-1:0] o_index,
     output logic                      o_changed,
     output deficit_t                  o_deficit [CHILDREN],
+    output logic       [CHILDREN-1:0] o_touched,
     output logic       [ INDEX_W-1:0] o_pointer
 );
 
@@ -26,11 +27,13 @@ module sht_sched_pick
   logic held_changed;
   logic held_stalled;
   deficit_t held_deficit[CHILDREN];
+  logic [CHILDREN-1:0] held_touched;
   logic [INDEX_W-1:0] held_pointer;
   logic free_select;
   logic [INDEX_W-1:0] free_index;
   logic free_changed;
   deficit_t free_deficit[CHILDREN];
+  logic [CHILDREN-1:0] free_touched;
   logic [INDEX_W-1:0] free_pointer;
 
   // blocked children keep their place in the round
@@ -51,6 +54,7 @@ module sht_sched_pick
       .o_changed (held_changed),
       .o_stalled (held_stalled),
       .o_deficit (held_deficit),
+      .o_touched (held_touched),
       .o_pointer (held_pointer)
   );
 
@@ -73,6 +77,7 @@ module sht_sched_pick
       .o_changed (free_changed),
       .o_stalled (),
       .o_deficit (free_deficit),
+      .o_touched (free_touched),
       .o_pointer (free_pointer)
   );
 
@@ -82,12 +87,14 @@ module sht_sched_pick
       o_index   = free_index;
       o_changed = free_changed;
       o_deficit = free_deficit;
+      o_touched = free_touched;
       o_pointer = free_pointer;
     end else begin
       o_select  = held_select;
       o_index   = held_index;
       o_changed = held_changed;
       o_deficit = held_deficit;
+      o_touched = held_touched;
       o_pointer = held_pointer;
     end
   end

@@ -101,6 +101,7 @@ module sht_sched
   port_set_t port_blocked;
   port_set_t port_waiting;
   port_set_t port_touched;
+  deficit_t port_refunded[NUM_PORTS];
   port_set_t refund_r;
   port_set_t refund_nxt;
   deficit_t refund_bytes_r[NUM_PORTS];
@@ -565,22 +566,30 @@ module sht_sched
     refund_nxt = refund_r;
     refund_bytes_nxt = refund_bytes_r;
     for (int p = 0; p < NUM_PORTS; p++) begin
+      logic cancel_here;
+      logic apply;
+      cancel_here = launch_cancel && launch_port_weighted_r && launch_port_r == port_t'(p);
+      apply = refund_r[p] && !port_touched[p] && !cancel_here;
       port_empty[p] = !hold_valid_r[p] && !look_valid_r[p] && !caught[p]
           && class_live[p*NUM_PRIOS+:NUM_PRIOS] == '0;
+      port_refunded[p] = port_def_r[p] + refund_bytes_r[p];
       if (port_touched[p]) begin
         port_def_nxt[p] = port_deficit[p];
+      end else if (apply) begin
+        port_def_nxt[p] = port_refunded[p];
       end else begin
-        port_def_nxt[p] = port_def_r[p] + (refund_r[p] ? refund_bytes_r[p] : '0);
-        refund_nxt[p]   = 1'b0;
+        port_def_nxt[p] = port_def_r[p];
+      end
+      if (apply) begin
+        refund_nxt[p] = 1'b0;
+      end
+      if (cancel_here) begin
+        refund_nxt[p] = 1'b1;
+        refund_bytes_nxt[p] = (refund_r[p] ? refund_bytes_r[p] : '0) + DEFICIT_W'(launch_bytes_r);
       end
       if (port_empty[p]) begin
         port_def_nxt[p] = '0;
         refund_nxt[p]   = 1'b0;
-      end
-      if (launch_cancel && launch_port_weighted_r && launch_port_r == port_t'(p)) begin
-        refund_nxt[p] = 1'b1;
-        refund_bytes_nxt[p] = (refund_r[p] && port_touched[p] ? refund_bytes_r[p] : '0)
-            + DEFICIT_W'(launch_bytes_r);
       end
     end
   end

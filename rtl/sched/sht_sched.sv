@@ -346,7 +346,9 @@ module sht_sched
       current_qid[p] = hold_valid_r[p] ? hold_qid_r[p] : i_evt_deq.qid;
       current_bytes[p] = hold_valid_r[p] ? hold_bytes_r[p] : i_evt_deq.head_bytes;
       current_beats[p] = beats_of(current_bytes[p]);
-      fits = credit_r[p] >= credit_t'(current_beats[p]);
+      // bytes against credits times 128 is the beat compare without the rounding adder
+      fits = !credit_r[p][CREDIT_S_W-1]
+          && (CREDIT_S_W + 7)'(current_bytes[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
       apart = !(launch_valid_r && launch_qid_r == current_qid[p])
           && !(history_valid_r && history_qid_r == current_qid[p]);
       port_ready[p] = current_valid[p] && fits && i_deq_ready[p] && apart && !drop[p] && !i_commit;

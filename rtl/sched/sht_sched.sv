@@ -122,6 +122,7 @@ module sht_sched
   pkt_bytes_t launch_bytes;
   pkt_beats_t launch_beats;
   logic launch_class_weighted;
+  logic launch_port_weighted;
   port_set_t port_empty;
 
   // launch registers; the output copies drive only the queue manager and the dequeue
@@ -425,6 +426,7 @@ module sht_sched
     launch_bytes = '0;
     launch_beats = '0;
     launch_class_weighted = 1'b0;
+    launch_port_weighted = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       launch_grant[p] = launch && launch_port == port_t'(p);
       if (launch_port == port_t'(p)) begin
@@ -434,6 +436,7 @@ module sht_sched
         launch_beats = launch_beats | current_beats[p];
         launch_class_weighted = launch_class_weighted
             | !i_eclass_cfg[{port_t'(p), current_class[p]}].strict;
+        launch_port_weighted = !port_strict[p];
       end
     end
   end
@@ -676,7 +679,7 @@ module sht_sched
       launch_bytes_r <= launch_bytes;
       launch_beats_r <= launch_beats;
       launch_class_weighted_r <= launch_class_weighted;
-      launch_port_weighted_r <= !port_strict[launch_port];
+      launch_port_weighted_r <= launch_port_weighted;
     end
     history_qid_r  <= launch_qid_r;
     refund_bytes_r <= refund_bytes_nxt;

@@ -1088,6 +1088,7 @@ package sht_tb_pkg;
       bit [7:0] beat_failed;
       int block;
       int part;
+      bit reread;
     } burst_t;
 
     typedef struct {
@@ -1106,8 +1107,11 @@ package sht_tb_pkg;
       int next_issue;
       int parts_read;
       bit failed;
+      longint failed_at;
       bit decoded;
       bit header_failed;
+      bit header_reread;
+      int header_tag;
       int header_failures;
       bit abandoned;
       longint started;
@@ -1136,6 +1140,8 @@ package sht_tb_pkg;
     int r_current;
     int r_locked;
     int r_previous;
+    longint aw_presented;
+    longint ar_presented;
     bit reset_seen;
 
     // statistics
@@ -1198,6 +1204,8 @@ package sht_tb_pkg;
       r_current = -1;
       r_locked = -1;
       r_previous = -1;
+      aw_presented = -1;
+      ar_presented = -1;
       fail_header_block = -1;
     endfunction
 
@@ -1285,7 +1293,9 @@ package sht_tb_pkg;
       return (bytes + 63) / 64;
     endfunction
 
-    function void abandon(int b, string why);
+    // the abandon takes effect at the failing response, which may come before
+    // the block is decoded and its queue known
+    function void abandon(int b, string why, longint when);
       int q = block_of[b].qid;
       if (block_of[b].abandoned) return;
       block_of[b].abandoned = 1;
@@ -1294,9 +1304,9 @@ package sht_tb_pkg;
       if (q < 0) return;
       foreach (block_of[i]) if (block_of[i].qid == q) block_of[i].abandoned = 1;
       partial_abandoned[q] = 1;
-      abandoned_at[q] = cycle;
-      sht_model_abandon(q, cycle);
-      $display("dram cycle %0d: segment of queue %0d abandoned (%s)", cycle, q, why);
+      abandoned_at[q] = when;
+      sht_model_abandon(q, when);
+      $display("dram cycle %0d: segment of queue %0d abandoned (%s)", when, q, why);
     endfunction
 
     // decode a block once its four bursts are written: header, slot entries,
@@ -1415,14 +1425,15 @@ package sht_tb_pkg;
       end
       block_of[b].qid = q;
 
-      // blocks of an abandoned segment still finish their writes
+      // a block whose first burst was presented by the abandon belongs to the
+      // old segment even when its writes finish after it
       if (q >= 0) begin
         partial_id[q] = id;
         partial_cell[q] = cell_number;
-        partial_abandoned[q] = block_of[b].started < abandoned_at[q];
+        partial_abandoned[q] = block_of[b].started <= abandoned_at[q];
         if (partial_abandoned[q]) block_of[b].abandoned = 1;
       end
-      if (block_of[b].failed) abandon(b, "write response error");
+      if (block_of[b].failed) abandon(b, "write response error", block_of[b].failed_at);
     endfunction
 
     // a lossless packet, or one of a class lossless since before its pop, never reaches DRAM
@@ -1448,7 +1459,6 @@ package sht_tb_pkg;
       if (r.part == 0 && r.beat_failed[0]) begin
         header_errors++;
         block_of[b].header_failures++;
-        if (block_of[b].header_failures == 2) abandon(b, "header read failed twice");
         return;
       end
       for (int s = first; s < 8 * r.part + 8; s++) begin
@@ -1520,7 +1530,7 @@ package sht_tb_pkg;
             blocks_in_use--;
           fresh.qid = -1;
           fresh.next_write = 1;
-          fresh.started = cycle;
+          fresh.started = aw_presented;
           block_of[w.block] = fresh;
         end else if (!block_of.exists(w.block) || block_of[w.block].next_write != w.part) begin
           tb_error($sformatf("block %0d: burst at offset %0d out of order", w.block, 512 * w.part));
@@ -1593,9 +1603,10 @@ package sht_tb_pkg;
         spill_writes_out--;
         if (w.block >= 0 && block_of.exists(w.block)) begin
           block_of[w.block].parts_answered++;
-          if (w.resp != 2'b00) begin
+          if (w.resp != 2'b00 && !block_of[w.block].failed) begin
             block_of[w.block].failed = 1;
-            if (block_of[w.block].decoded) abandon(w.block, "write response error");
+            block_of[w.block].failed_at = cycle;
+            if (block_of[w.block].decoded) abandon(w.block, "write response error", cycle);
           end
         end
       end else begin
@@ -1627,6 +1638,7 @@ package sht_tb_pkg;
       r.part = -1;
       r.beat_failed = '0;
       r.error_beat = -1;
+      r.reread = 0;
       r.resp = listed(error_read_bursts, read_bursts) | by_address(error_read_addr, addr);
       read_bursts++;
       if (id < 64) begin
@@ -1664,16 +1676,36 @@ package sht_tb_pkg;
                      r.block,
                      k.parts_answered
                      ));
+          if (k.abandoned && k.qid >= 0 && ar_presented > abandoned_at[k.qid])
+            tb_error($sformatf(
+                     "refill read of block %0d presented at cycle %0d, after its segment was abandoned at cycle %0d",
+                     r.block,
+                     ar_presented,
+                     abandoned_at[k.qid]
+                     ));
+
+          // a failed header is read once more under its tag, and the bursts
+          // after it already issued are not read again
+          r.reread = r.part == 0 && k.header_failed && !k.header_reread;
           if (k.parts_read == 4)
             tb_error($sformatf("refill read of block %0d after it was read out", r.block));
-          else if (!(r.part == k.next_issue || (r.part == 0 && k.header_failed)))
+          else if (r.reread) begin
+            block_of[r.block].header_reread = 1;
+            tb_check(id == k.header_tag, $sformatf(
+                     "block %0d: header read again under tag %0d, first read under tag %0d",
+                     r.block,
+                     id,
+                     k.header_tag
+                     ));
+          end else if (r.part != k.next_issue)
             tb_error($sformatf(
                      "refill read of block %0d burst %0d, expected burst %0d",
                      r.block,
                      r.part,
                      k.next_issue
                      ));
-          block_of[r.block].next_issue = r.part + 1;
+          if (!r.reread) block_of[r.block].next_issue = r.part + 1;
+          if (r.part == 0 && !r.reread) block_of[r.block].header_tag = id;
           if (fail_header > 0 && r.part == 0 && (fail_header_block < 0 ||
                                                  fail_header_block == r.block)) begin
             fail_header--;
@@ -1714,8 +1746,10 @@ package sht_tb_pkg;
         for (int i = 0; i < 16; i++) discarded[int'(vif.rdata[32*i+:32])] = 1;
       if (vif.rresp != 2'b00 && r.done == 0 && r.part == 0 && r.block >= 0 && block_of.exists(
               r.block
-          ))
+          )) begin
         block_of[r.block].header_failed = 1;
+        if (r.reread) abandon(r.block, "header read failed twice", cycle);
+      end
       r_queue[r_current].done++;
       r_locked   = r_current;
       r_previous = r_current;
@@ -1787,11 +1821,21 @@ package sht_tb_pkg;
           tb_error("AXI valid high while no queue can spill");
         // responses first, so an ID freed by the last beat may be issued again in its cycle
         if (vif.bvalid && vif.bready === 1'b1) accept_b();
-        if (vif.awvalid === 1'b1 && vif.awready) accept_aw();
+        if (vif.awvalid !== 1'b1) aw_presented = -1;
+        else if (aw_presented < 0) aw_presented = cycle;
+        if (vif.awvalid === 1'b1 && vif.awready) begin
+          accept_aw();
+          aw_presented = -1;
+        end
         if (vif.wvalid === 1'b1 && aw_queue.size() == 0) tb_error("W beat presented before its AW");
         else if (vif.wvalid === 1'b1 && vif.wready) accept_w();
         if (vif.rvalid && vif.rready === 1'b1) accept_r();
-        if (vif.arvalid === 1'b1 && vif.arready) accept_ar();
+        if (vif.arvalid !== 1'b1) ar_presented = -1;
+        else if (ar_presented < 0) ar_presented = cycle;
+        if (vif.arvalid === 1'b1 && vif.arready) begin
+          accept_ar();
+          ar_presented = -1;
+        end
       end
     endtask
   endclass

@@ -91,10 +91,10 @@ Architecture
      - A spill-exit threshold on total occupancy closes the queue, and a
        re-spill before S drains continues the same segment (Migration
        transitions).
-     - incast_then_steady at 18 Gb/s (passed); at 24 Gb/s (fails: the four
-       spilling queues need 192 Gb/s of DRAM, the block sustains about
-       168 Gb/s, so their occupancy grows and never falls below
-       ``SPILL_EXIT``, and the fix does not close them)
+     - incast_then_steady at 18 Gb/s (passed); at 24 Gb/s (fails: three
+       queues return to ``NORMAL``, but 300,000 cycles after the incast queue
+       0 still holds 596 cells, 375 of them in DRAM, above its ``SPILL_EXIT``
+       of 500, so it stays ``SPILLING``)
    * - R8
      - Refill counted a block at its reservation, again at landing and again
        when DRAM counts moved on chip at commit, so an empty queue could sit at
@@ -112,9 +112,7 @@ Architecture
      - Headers point four blocks ahead, about 124 Gb/s at 500 ns. A queue
        whose DRAM share is too small grows T on chip under its thresholds
        (Block format).
-     - spill_100g_500ns, spill_25g_no_gap (fail: refill reads a held
-       queue's whole segment back past ``REFILL_TARGET``, so nothing is in DRAM
-       when the drain starts and the rate from DRAM is not measured)
+     - spill_100g_500ns, spill_25g_no_gap (passed)
    * - R10
      - The dequeue banks of a cycle are known only one cycle ahead, and a full
        three-of-32 write bank pick after that takes 2.2 to 2.6 ns against a
@@ -253,7 +251,7 @@ way before the change was made.
      - Ending a segment also ends the queue's spill turn and drops its popped
        packet, counted with the segment (Protocol rules from the models).
      - migration protocol model (passed); header_read_error_mid_spill
-       (fails: the abandon drives DQ_q and DK_k below zero)
+       (passed)
    * - M2
      - An enqueue to an empty queue and a launch of that queue two cycles
        later: the launch reads the state RAM in the cycle the enqueue writes

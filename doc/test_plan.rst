@@ -153,16 +153,28 @@ every refilled cell that may still be held plus 128 reserved cells (16 bursts of
 8), and with every packet of every spilling queue taken as popped. Where the
 outcomes differ the decision is accepted either way.
 
-When a segment is abandoned (a failed spill write, or a header read that fails
-twice) the slave reports it to the model. A spilled packet of that queue that
-never leaves is then counted as lost instead of as a wrong drop, and so is a
-packet that came in before the abandon and never reached the bus, up to 175
-cells per abandon (the block being staged and one maximum packet). Lost
-packets release their refill and DRAM cells. Blocks of the abandoned segment
-whose first burst was issued before the abandon may still be written after it,
-and their packets count as lost too. A header that failed may be read again
-under the same tag before the other beats of the failed burst have arrived,
-because AXI keeps the order within one ID.
+A segment is abandoned in the cycle of its failing response, which is either
+the write response with the error or the failed header beat of the second
+read of a block. The slave reports the abandon to the model with that cycle. A
+spilled packet of that queue that never leaves is then counted as lost instead
+of as a wrong drop, and so is a packet that came in before the abandon and
+never reached the bus, up to 175 cells per abandon (the block being staged and
+one maximum packet). Lost packets release their refill and DRAM cells.
+
+A block whose staging had ended may finish its writes after the abandon. The
+slave cannot see staging, so a block belongs to the abandoned segment when
+the AW of its first burst was presented in or before the cycle of the abandon.
+Its packets count as lost, and its last packet may be left unfinished without
+error. A refill read of a block of the abandoned segment that is presented
+after the abandon is an error, because such a block is lost and its contents
+must never reach H.
+
+A failed header is read once more under the tag of its first read. The read
+again may be issued before the other beats of the failed burst have arrived,
+because AXI keeps the order within one ID. It does not restart the block's
+burst order, so bursts issued before it are not read again and the next new
+burst of the block must follow the last one issued. A third read of a header,
+or a read again under another tag, is an error.
 
 At quiescent points of a migration test the block's bus must also be idle, and
 the counter check adds ``QSTAT_DRAM`` of every configured queue and
@@ -473,8 +485,9 @@ Port rules checked in every test
   that order, and a block is not written again before all four of its bursts
   were read.
 * A block is read only after its four write responses have returned, never
-  after a failed write, and its bursts are read in order (burst 0 may be read
-  again after a failed header).
+  after a failed write, and never after its segment was abandoned. Its bursts
+  are read in order, and burst 0 may be read once more, under the same tag,
+  after a failed header.
 * No lossless packet is written to DRAM, and no packet of a class that was
   lossless in every configuration from its last ingress beat to its write.
 * ``o_axi_bready`` is high from the read of ``INIT_DONE`` on until the next
@@ -529,7 +542,7 @@ Design review findings
      - passes at 18 Gb/s, fails at 24 Gb/s
    * - R9
      - spill_100g_500ns, spill_25g_no_gap
-     - fail, the held queue is not kept in DRAM
+     - pass
    * - R12
      - dram_pool_return, dram_pool_empty
      - pass
@@ -570,7 +583,7 @@ Design review findings
      - written
    * - M1
      - header_read_error_mid_spill
-     - fails, DQ_q and DK_k fall below zero after the abandon
+     - passes
    * - M2
      - queue manager unit test same_queue; line_rate_64 (on-chip enqueue);
        spill_refill_mixed and respill_during_refill (refill appends to an
@@ -594,9 +607,8 @@ the test for R4 will be mcast_lossless_incast.
    * - multicast replication, copies to a lossless and a spilling class
      - multicast is not built. Until it is, multicast packets are discarded and
        only ``MCAST_DISCARD_CNT`` can be checked
-   * - spill_25g_no_gap, spill_100g_500ns, header_read_error_mid_spill,
-       incast_then_steady at 24 Gb/s (written)
-     - in the test list as known failures, with the reasons given in
+   * - incast_then_steady at 24 Gb/s (written)
+     - in the test list as a known failure, with the reason given in
        ``dv/tests/known_failures.txt``
    * - pause gating of egress classes by ``i_pfc_pause``, lossless multicast
        incast

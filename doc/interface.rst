@@ -1441,7 +1441,9 @@ freed, the packets whose ``EOP`` is in the burst are appended to H in slot
 order, and the counters change as the transition table says. A packet whose
 cells span bursts is appended at the commit of the burst that holds its last
 cell. When the last burst of a block commits, the block is returned to the free
-list.
+list. A header read again after a failure keeps the place of its first read in
+the block's burst order and in the commit order, and bursts issued after the
+first read are not read again.
 
 A refilled packet keeps its bytes, queue, mark and error flag. It is charged to
 the refill pool until it is launched and it is never lossless.
@@ -1512,7 +1514,7 @@ burst costs one burst and a spill block costs four. The arbiter stays on a queue
 while its deficit covers the queue's next operation, serving refill bursts
 before spill blocks. When the deficit does not cover it, the deficit grows by
 the quantum and the arbiter moves on. A queue with no DRAM work has its deficit
-cleared. One grant is outstanding at a time, and the arbiter stays on a queue
+cleared, and a queue whose work only waits for a busy engine keeps its deficit. One grant is outstanding at a time, and the arbiter stays on a queue
 until the unit it granted answers. A grant answered as unused is not charged,
 that unit is not granted again in the same visit, and the arbiter moves on
 unless the queue's other operation is covered.
@@ -1626,6 +1628,11 @@ backlogged class), deficit[c] is cleared. Deficits added while searching are
 kept even when the selection is later dropped. The pointer of a class's queue
 set stays within its range, and a commit that moves the range restarts it at
 ``QBASE``.
+
+A child whose next packet is not yet known, because it is held, was launched in
+the previous cycle or waits for its next candidate, keeps its place in the
+round. When the loop reaches it, the first eligible child that already covers
+its packet is selected, no quantum is added and the pointer stays.
 
 Shapers
 ~~~~~~~
@@ -1776,7 +1783,10 @@ A segment that is abandoned ends at once, in the following steps.
 #. The blocks allocated ahead and not yet written are returned to the block
    manager, and so is the block being staged. Every block of the segment that
    was written, or whose staging had ended, and not yet committed is counted in
-   ``DRAM_LOST_BLOCKS``. Responses of its
+   ``DRAM_LOST_BLOCKS``. Writes of these blocks that were issued before the
+   abandon are completed with all four bursts, no burst of a block whose first
+   burst was not issued is issued after it, and no refill read of the queue is
+   presented after the cycle of the failing response. Responses of its
    outstanding writes are ignored apart from error counting.
 #. The packets of S are counted in ``STATS_DROPS`` of the queue, and DQ_q is
    cleared.

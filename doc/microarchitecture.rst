@@ -206,45 +206,40 @@ spill pop may be followed by a launch of its queue one or two cycles later.
 Scheduler
 ---------
 
-Events from the queue manager set and clear the backlog bitmap and write the
-head bytes, which are kept in two 1R1W tables (one written by enqueue events,
-one by dequeue events) with a bitmap that marks the newer copy. Each port keeps
-a hold, one look-ahead and the number of the last queue it selected.
+The scheduler has three levels. The queue level (``sht_sched_queue``) keeps one
+candidate per egress class, the class level keeps a held selection and a
+look-ahead per port, and the port level launches at most one packet per cycle
+from a register. Token buckets are kept by ``sht_shaper`` in 8.16 fixed point.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 78
+   :widths: 12 88
 
    * - Stage
-     - Cycle
      - Work
-   * - S1
-     - s
-     - round robin over ports that need a selection; candidates are the
-       backlogged queues of the port that are not held, not launched and
-       waiting for their event, and not in S3, with this cycle's events
-       included; first candidate per 32-queue block after the last selection
-   * - S2
-     - s+1
-     - first block, queue number, head-byte tables read
-   * - S3
-     - s+2
-     - head bytes with event bypass, beats, result into the hold or the
-       look-ahead
-   * - launch
-     - t
-     - a port is eligible when its hold fits its credits, the dequeue has
-       room, and the port did not launch in the previous cycle; one launch per
-       cycle by round robin over ports
-   * - charge
-     - t+1
-     - credits reduced by the launched beats
+   * - V0
+     - choose the class to search (round robin over the 48 classes, one start
+       per cycle), build its strict and weighted queue sets, start three
+       find-first-set searches
+   * - V1
+     - read the head-byte, deficit and quantum RAMs of the found queues
+   * - V2
+     - bypass queue events and decide the candidate
 
-A search of a port can start every other cycle, and the next search starts
-while the previous one is in S3, so a port with two or more backlogged queues
-can launch every other cycle. A lone queue that stays backlogged is put back
-into its port's hold by its own dequeue event, which keeps it at one launch
-every three cycles.
+Queue deficits are held in a 1R1W RAM, except for the pointer queue of each
+class, which is cached in flops. The per-queue ``STRICT`` and ``QUANTUM`` fields
+are copied into the scheduler by a sweep of its per-queue configuration read
+port, which takes 1,025 cycles after reset and after each commit. A class whose
+candidate was launched waits for that queue's dequeue event, which can make the
+next selection directly, so a lone queue is launched every three cycles. When
+every backlogged weighted queue's quantum is 0 or at least 9,216 bytes, one
+search step settles the whole deficit loop of the specification. With smaller
+quanta each loop pass is one step of about three cycles, and a class waits up
+to 47 cycles for its turn. The class and port levels run the loop in one cycle
+when a child covers within one quantum, and otherwise add one quantum per
+cycle. The port deficit is charged when the port is selected, and the class and
+queue deficits and the buckets when the launch leaves the register. The launch
+register waits while the dequeue datapath has no room for the port.
 
 Dequeue
 -------

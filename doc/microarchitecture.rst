@@ -39,10 +39,10 @@ Units
      - descriptor pool of 65,536 with its free ring, per-queue state tables for
        the H and T lists, enqueue and dequeue pipelines with same-queue bypass
    * - scheduler
-     - ``sht_sched``
-     - backlog bitmap, queue-to-port map rebuilt from the class ranges,
-       pipelined rotating find-first-set, a hold and a look-ahead per port,
-       port credits, launch round robin
+     - ``sht_sched``, ``sht_sched_queue``, ``sht_shaper``
+     - queue level with one candidate per class, class and port levels with
+       strict priority and deficit round robin, pause gating, port credits,
+       CIR and PIR token buckets for 48 classes and 6 ports, launch register
    * - dequeue
      - ``sht_deq``
      - descriptor reservation queue, two walking slots, four-entry skid store,
@@ -50,13 +50,31 @@ Units
    * - registers
      - ``sht_regs``
      - APB slave, flop shadow and active registers, banked per-queue and
-       multicast tables with background refresh, status, interrupts and
-       counters
+       multicast tables with background refresh and one read port per client,
+       status, interrupts and counters
+   * - statistics
+     - ``sht_stats``
+     - per-queue packet, byte, drop and mark counter RAMs with update pipelines
+       and read copies, watermark RAMs for decision and reservation occupancy,
+       pool ``WATERMARK`` and ``COUNTER_WRAP`` causes
+   * - spill engine
+     - ``sht_spill``
+     - segment owner, per-queue segment state, turns, block staging, write
+       bursts, close, splice and abandon
+   * - refill engine
+     - ``sht_refill``
+     - per-queue read state, landing reservations, 64 read tags, reorder in the
+       cell buffer, in-order commit, header parse, appends to H
+   * - DRAM block manager
+     - ``sht_dram_blk``
+     - never-used counter, head and tail caches, free-list ring in DRAM
+   * - DRAM arbiter
+     - ``sht_dram_arb``
+     - deficit round robin over queues with DRAM work, AXI4 master channel
+       multiplexing and ID routing
 
-The migration units are ``sht_spill`` (spill engine and segment owner),
-``sht_refill`` (refill engine), ``sht_dram_blk`` (DRAM block manager) and
-``sht_dram_arb`` (DRAM arbiter and AXI4 master). Their connections are given
-under Migration below.
+Multicast replication is not built. The connections of the migration units
+are given under Migration below.
 
 The payload of an event, launch, request or response between units is defined
 only in a cycle in which its valid is high, and every consumer ignores it

@@ -6,8 +6,8 @@ table=dv/mutants/table.tsv
 enabled=dv/mutants/enabled.txt
 waived=dv/mutants/waived.txt
 build=${BUILD:-build}/mutants
-units=(ingress admit cellbuf qm sched deq regs)
-shares=(4 5 5 4 4 4 4)
+units=(ingress admit cellbuf qm sched deq regs spill refill dram stats)
+shares=(4 5 5 4 4 4 4 3 3 3 2)
 
 # fixed operator list, first match wins
 operators=('==|!=' '!=|==' '&&|||' '|||&&' ' + | - ' ' - | + ' ' < | <= ' ' > | >= ' ' >= | > ' "1'b1|1'b0" "1'b0|1'b1" ' & | | ' ' | | & ')
@@ -48,7 +48,7 @@ draw() {
   mkdir -p dv/mutants
   [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
   local next index unit share files kind count pick file line old new
-  next=$(($(wc -l < "$table")))
+  next=$(awk -F'\t' 'NR > 1 && $1 > max { max = $1 } END { print max + 1 }' "$table")
   for index in "${!units[@]}"; do
     unit=${units[$index]}
     share=${shares[$index]}
@@ -64,7 +64,7 @@ draw() {
         old=$(sed -n "${line}p" "$file")
         new=$(mutate "$old") || continue
         printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$kind" "$file" "$line" \
-          "$old" "$new" "$(default_test "$unit")" >> "$table"
+          "$old" "$new" "$(default_test "$unit" "$file")" >> "$table"
         next=$((next + 1))
       done < <(candidates "$kind" "${files[@]}" | shuf --random-source=<(yes "$unit") -n "$count")
     done
@@ -76,57 +76,69 @@ default_test() {
   case "$1" in
     ingress) echo "ingress:length_errors:1" ;;
     qm) echo "qm:random:1" ;;
+    spill) echo "spill:multi_queue:1" ;;
+    refill) echo "refill:ooo_random:1" ;;
+    dram) [[ "$2" == *arb* ]] && echo "dram_arb:random:1" || echo "dram_blk:random:1" ;;
     *) echo "$1:random:1" ;;
   esac
 }
 
+# one row: applies its fault to a copy, runs its test, and prints one result line
+run_row() {
+  local id=$1 unit=$2 kind=$3 file=$4 line=$5 old=$6 new=$7 test=$8
+  local copy=$build/$id current tunit ttest tseed
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -c --exclude=./build --exclude=./.git . | tar -x -C "$copy"
+  current=$(sed -n "${line}p" "$copy/$file")
+  if [ "$current" != "$old" ]; then
+    echo "error MUTANT $id: line $file:$line no longer holds its old text"
+    return
+  fi
+  NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
+    "$copy/$file" > "$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
+  IFS=: read -r tunit ttest tseed <<< "$test"
+  if ! make -s -C "$copy" sim-elab UNIT="$tunit" BUILD=build > /dev/null 2>&1; then
+    echo "error MUTANT $id: does not build ($file:$line)"
+    return
+  fi
+  if make -s -C "$copy" test UNIT="$tunit" TEST="$ttest" SEED="$tseed" BUILD=build \
+      > "$copy/test.log" 2>&1 && ! grep -q -E '^(FAIL|Error|%Error)' "$copy/test.log"; then
+    if [ -f "dv/mutants/proofs/row$id.eqy" ] && dv/mutants/proofs/prove.sh "$id" > "$copy/prove.log" 2>&1; then
+      echo "proved MUTANT $id: survived, proved equivalent (dv/mutants/proofs/row$id.eqy)"
+    elif grep -q -x "$id" <(cut -f1 "$waived" 2> /dev/null); then
+      echo "waived MUTANT $id: survived, waived ($(grep -P "^$id\t" "$waived" | cut -f2))"
+    else
+      echo "survived MUTANT $id: SURVIVED $file:$line against $test"
+    fi
+  else
+    echo "killed MUTANT $id: killed by $test"
+  fi
+}
+
+# rows of enabled units run JOBS at a time, proofs one at a time after them
 run() {
   [ -f "$table" ] || { echo "mutants: $table is missing" >&2; return 1; }
   [ -f "$enabled" ] || { echo "mutants: $enabled is missing" >&2; return 1; }
-  local killed=0 survived=0 errors=0 skipped=0 proved=0
-  local id unit kind file line old new test copy current tunit ttest tseed
-  while IFS=$'\t' read -r id unit kind file line old new test; do
-    [ "$id" = id ] && continue
-    if ! grep -q -x "$unit" "$enabled"; then
-      skipped=$((skipped + 1))
-      continue
-    fi
-    copy=$build/$id
-    rm -rf "$copy"
-    mkdir -p "$copy"
-    tar -c --exclude=./build --exclude=./.git . | tar -x -C "$copy"
-    current=$(sed -n "${line}p" "$copy/$file")
-    if [ "$current" != "$old" ]; then
-      echo "MUTANT $id: line $file:$line no longer holds its old text"
-      errors=$((errors + 1))
-      continue
-    fi
-    NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
-      "$copy/$file" > "$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
-    IFS=: read -r tunit ttest tseed <<< "$test"
-    if ! make -s -C "$copy" sim-elab UNIT="$tunit" BUILD=build > /dev/null 2>&1; then
-      echo "MUTANT $id: does not build ($file:$line)"
-      errors=$((errors + 1))
-      continue
-    fi
-    if make -s -C "$copy" test UNIT="$tunit" TEST="$ttest" SEED="$tseed" BUILD=build \
-        > "$copy/test.log" 2>&1 && ! grep -q -E '^(FAIL|Error|%Error)' "$copy/test.log"; then
-      if [ -f "dv/mutants/proofs/row$id.eqy" ] && dv/mutants/proofs/prove.sh "$id" > "$copy/prove.log" 2>&1; then
-        echo "MUTANT $id: survived, proved equivalent (dv/mutants/proofs/row$id.eqy)"
-        proved=$((proved + 1))
-      elif grep -q -x "$id" <(cut -f1 "$waived" 2> /dev/null); then
-        echo "MUTANT $id: survived, waived ($(grep -P "^$id\t" "$waived" | cut -f2))"
-      else
-        echo "MUTANT $id: SURVIVED $file:$line against $test"
-        survived=$((survived + 1))
-      fi
-    else
-      echo "MUTANT $id: killed by $test"
-      killed=$((killed + 1))
-    fi
-  done < "$table"
+  local jobs=${JOBS:-$(nproc)} rows=$build/rows.tsv results=$build/results.txt
+  mkdir -p "$build"
+  awk -F'\t' 'NR == FNR { on[$1] = 1; next } FNR > 1 && on[$2]' "$enabled" "$table" > "$rows"
+  export -f run_row
+  export build waived
+  # a proof runs eqy on every core, so rows with a proof run after the others
+  grep -v -P "^($(ls dv/mutants/proofs/ | sed -n 's/^row\([0-9]*\)\.eqy$/\1/p' | paste -sd'|'))\t" "$rows" \
+    | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r -a f <<< "$1"; run_row "${f[@]}"' _ {} > "$results"
+  grep -P "^($(ls dv/mutants/proofs/ | sed -n 's/^row\([0-9]*\)\.eqy$/\1/p' | paste -sd'|'))\t" "$rows" \
+    | while IFS=$'\t' read -r -a f; do run_row "${f[@]}"; done >> "$results"
+  sort -k3 -n "$results" | cut -d' ' -f2-
+  local killed survived errors proved skipped
+  killed=$(grep -c '^killed' "$results")
+  survived=$(grep -c '^survived' "$results")
+  errors=$(grep -c '^error' "$results")
+  proved=$(grep -c '^proved' "$results")
+  skipped=$(($(tail -n +2 "$table" | wc -l) - $(wc -l < "$rows")))
   echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $errors errors, $skipped not enabled"
-  [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ] && [ "$killed" -gt 0 ]
+  [ "$(wc -l < "$results")" -eq "$(wc -l < "$rows")" ] && [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ] && [ "$killed" -gt 0 ]
 }
 
 # moves each row to the line that now holds its old text: the same line when it still

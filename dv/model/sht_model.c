@@ -1,4 +1,5 @@
 #include "sht_model.h"
+#include "sht_model_sched.h"
 
 #include <stdio.h>
 #include <stdlib.h>
@@ -381,6 +382,7 @@ void sht_model_reset(void) {
   mcast_discard_count = 0;
   qid_err_count = 0;
   lossless_drop_count = 0;
+  sht_sched_reset();
 }
 
 void sht_model_apb_write(int addr, int data, int strb) {
@@ -395,9 +397,13 @@ void sht_model_apb_write(int addr, int data, int strb) {
   else if (a >= 0x10000u && a < 0x10000u + 16u * NUM_QUEUES)
     word = &raw_queue[(a - 0x10000u) / 16][((a - 0x10000u) % 16) / 4];
   if (word) *word = (*word & ~mask) | ((uint32_t)data & mask);
+  sht_sched_apb_write(addr, data, strb);
 }
 
-void sht_model_commit(long long cycle) { add_config(cycle + 1); }
+void sht_model_commit(long long cycle) {
+  add_config(cycle + 1);
+  sht_sched_commit(cycle);
+}
 
 int sht_model_egress_port(int qid) {
   if (qid < 0 || qid >= NUM_QUEUES) return -1;
@@ -934,6 +940,7 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
   p->egress_err = err;
   push(&egress_all, (int)(p - packets));
   push(&egress_port[port], (int)(p - packets));
+  sht_sched_egress_start(id, p->last, first, port, qid, p->bytes);
 
   if (qid != p->qid) {
     snprintf(text, sizeof(text), "egress queue %d, expected %d", qid, p->qid);
@@ -979,6 +986,7 @@ void sht_model_egress_end(int id, long long last, int bytes) {
   }
   p->egress_last = last;
   p->egress_bytes = bytes;
+  sht_sched_egress_end(id, last);
   if (bytes != p->bytes) {
     snprintf(text, sizeof(text), "egress bytes %d, expected %d", bytes, p->bytes);
     report(last, text, p);
@@ -987,6 +995,7 @@ void sht_model_egress_end(int id, long long last, int bytes) {
 
 void sht_model_credit(int port, long long cycle) {
   if (port >= 0 && port < NUM_PORTS) push_time(&credit_times[port], cycle);
+  sht_sched_credit(port, cycle);
 }
 
 void sht_model_advance(long long now) {

@@ -991,72 +991,6 @@ package sht_tb_tests_pkg;
     endtask
   endclass
 
-  class test_dwrr_shares extends sht_test;
-    function new(string test_name, sht_env environment);
-      super.new(test_name, environment);
-    endfunction
-
-    virtual task body();
-      int quanta[3] = '{1000, 2000, 4000};
-      longint window = 200000;
-      longint warmup = 20000;
-      longint t0;
-      longint bytes[3];
-      longint total = 0;
-      void'($value$plusargs("CYCLES=%d", window));
-      setup_standard(12000);
-      for (int i = 0; i < 3; i++) env.firmware.set_queue(i, 0, 12000, 0, 0, 1'b0, quanta[i]);
-      env.firmware.commit();
-
-      // each queue offered 60% of port 0, so all three stay backlogged
-      fork
-        begin
-          real tokens[3] = '{0.0, 0.0, 0.0};
-          longint stop = cycle + warmup + window;
-          sht_packet next[3];
-          for (int i = 0; i < 3; i++) next[i] = env.make(0, 0, i, $urandom_range(64, 1500));
-          while (cycle < stop) begin
-            @(negedge env.ctl.clk);
-            for (int i = 0; i < 3; i++) begin
-              tokens[i] += 0.6 * env.egress.mac[0].bytes_per_cycle;
-              if (tokens[i] >= real'(next[i].length + WIRE_OVERHEAD)) begin
-                tokens[i] -= real'(next[i].length + WIRE_OVERHEAD);
-                env.send(next[i]);
-                next[i] =
-                    env.make($urandom_range(5), $urandom_range(7), i, $urandom_range(64, 1500));
-              end
-            end
-          end
-        end
-      join_none
-      env.wait_cycles(int'(warmup));
-      t0 = cycle;
-      env.wait_cycles(int'(window));
-      wait fork;
-      env.settle();
-      for (int i = 0; i < 3; i++) begin
-        bytes[i] = sht_model_bytes(BYTES_QUEUE, i, t0, t0 + window);
-        total += bytes[i];
-      end
-      for (int i = 0; i < 3; i++) begin
-        real share = real'(bytes[i]) / real'(total);
-        real weight = real'(quanta[i]) / 7000.0;
-        $display("queue %0d: quantum %0d, %0d bytes, share %0.4f, weight %0.4f", i, quanta[i],
-                 bytes[i], share, weight);
-        tb_check(share >= 0.98 * weight && share <= 1.02 * weight, $sformatf(
-                 "queue %0d byte share %0.4f outside 2%% of its weight %0.4f over cycles %0d to %0d",
-                 i,
-                 share,
-                 weight,
-                 t0,
-                 t0 + window
-                 ));
-      end
-      env.check_counters("after the weighted run");
-      env.finish_traffic();
-    endtask
-  endclass
-
   class test_stats_counters extends sht_test;
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
@@ -1218,7 +1152,6 @@ package sht_tb_tests_pkg;
     test_wred_ecn wred_ecn;
     test_xoff_xon xoff_xon;
     test_commit_in_traffic commit_in_traffic;
-    test_dwrr_shares dwrr_shares;
     test_stats_counters stats_counters;
     test_incast_lossless incast_lossless;
     int size;
@@ -1274,10 +1207,6 @@ package sht_tb_tests_pkg;
       "stats_counters": begin
         stats_counters = new(name, env);
         return stats_counters;
-      end
-      "dwrr_shares": begin
-        dwrr_shares = new(name, env);
-        return dwrr_shares;
       end
       "commit_in_traffic": begin
         commit_in_traffic = new(name, env);

@@ -3,6 +3,7 @@ module tb_top;
   import sht_pkg::*;
   import sht_tb_pkg::*;
   import sht_tb_tests_pkg::*;
+  import sht_tb_sched_pkg::*;
 
   logic clk;
 
@@ -185,7 +186,8 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     env  = new(ctl, in_bus, eg_bus, apb_bus, axi_bus);
-    test = create_test(name, env);
+    test = create_sched_test(name, env);
+    if (test == null) test = create_test(name, env);
     if (test == null) begin
       $display("FAIL %s: no such test", name);
       $error("unknown test %s", name);

@@ -1,0 +1,697 @@
+#include "sht_model_sched.h"
+
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define NUM_QUEUES 1024
+#define NUM_ECLASS 48
+#define NUM_PORTS 6
+#define QUANTUM_ZERO 65536
+
+/* A packet is certainly in H from ENQUEUE_SPAN cycles after its last ingress
+   beat. Its launch comes before its first egress beat and not before the
+   port's returned credits, less PORT_CREDIT_INIT, cover the beats of the port's
+   packets up to and including it. Where credits are set so high that they
+   bound nothing, LAUNCH_SPAN cycles before the first egress beat is taken as
+   the earliest launch instead. */
+#define ENQUEUE_SPAN 64
+#define LAUNCH_SPAN 4096
+#define CREDIT_SLACK 2
+#define PAUSE_LAT 2
+#define MAX_PRINTED 12
+
+typedef struct {
+  long long start;
+  int lossless[NUM_PORTS];
+  int port_strict[NUM_PORTS];
+  int port_shaper[NUM_PORTS];
+  long long port_quantum[NUM_PORTS];
+  long long port_rate[NUM_PORTS][2];
+  long long credit_init[NUM_PORTS];
+  int qbase[NUM_ECLASS];
+  int qcount[NUM_ECLASS];
+  int class_strict[NUM_ECLASS];
+  int class_shaper[NUM_ECLASS];
+  long long class_quantum[NUM_ECLASS];
+  long long class_rate[NUM_ECLASS][2];
+  int queue_strict[NUM_QUEUES];
+  long long queue_quantum[NUM_QUEUES];
+  int queue_class[NUM_QUEUES];
+} sched_config_t;
+
+typedef struct {
+  int id;
+  long long enqueued;
+  long long first;
+  long long last;
+  int port;
+  int qid;
+  int eclass;
+  int bytes;
+  long long launch_floor;
+} sched_packet_t;
+
+typedef struct {
+  long long from;
+  long long to;
+} span_t;
+
+typedef struct {
+  span_t *items;
+  int count;
+  int size;
+} span_list_t;
+
+static uint32_t raw_flop[0x1000 / 4];
+static uint32_t raw_mode[NUM_QUEUES];
+
+static sched_config_t *configs;
+static int config_count;
+static int config_size;
+
+static sched_packet_t *packets;
+static int packet_count;
+static int packet_size;
+static int *index_of_id;
+static int index_size;
+
+static long long *credit_times[NUM_PORTS];
+static long long credit_count[NUM_PORTS];
+static long long credit_size[NUM_PORTS];
+static long long port_beats[NUM_PORTS];
+
+static long long quantum_of(uint32_t field) { return field ? (long long)field : QUANTUM_ZERO; }
+
+static void decode(sched_config_t *c) {
+  int i, q;
+  for (i = 0; i < NUM_PORTS; i++) {
+    uint32_t cfg = raw_flop[(0x120 + 4 * i) / 4];
+    c->lossless[i] = (int)(raw_flop[(0x100 + 4 * i) / 4] & 0xFFu);
+    c->port_strict[i] = (int)(cfg & 1u);
+    c->port_shaper[i] = (int)((cfg >> 1) & 1u);
+    c->port_quantum[i] = quantum_of(cfg >> 16);
+    c->port_rate[i][SHT_RATE_CIR] = raw_flop[(0x160 + 4 * i) / 4] & 0xFFFFFFu;
+    c->port_rate[i][SHT_RATE_PIR] = raw_flop[(0x180 + 4 * i) / 4] & 0xFFFFFFu;
+    c->credit_init[i] = raw_flop[(0x140 + 4 * i) / 4] & 0xFFFFu;
+  }
+  for (i = 0; i < NUM_ECLASS; i++) {
+    uint32_t range = raw_flop[(0x600 + 32 * i) / 4];
+    uint32_t cfg = raw_flop[(0x604 + 32 * i) / 4];
+    c->qbase[i] = (int)(range & 0x3FFu);
+    c->qcount[i] = (int)((range >> 16) & 0x7FFu);
+    c->class_strict[i] = (int)(cfg & 1u);
+    c->class_shaper[i] = (int)((cfg >> 1) & 1u);
+    c->class_quantum[i] = quantum_of(cfg >> 16);
+    c->class_rate[i][SHT_RATE_CIR] = raw_flop[(0x608 + 32 * i) / 4] & 0xFFFFFFu;
+    c->class_rate[i][SHT_RATE_PIR] = raw_flop[(0x60C + 32 * i) / 4] & 0xFFFFFFu;
+  }
+  for (q = 0; q < NUM_QUEUES; q++) {
+    c->queue_strict[q] = (int)((raw_mode[q] >> 8) & 1u);
+    c->queue_quantum[q] = quantum_of(raw_mode[q] >> 16);
+    c->queue_class[q] = -1;
+  }
+  for (i = 0; i < NUM_ECLASS; i++)
+    for (q = c->qbase[i]; q < c->qbase[i] + c->qcount[i] && q < NUM_QUEUES; q++)
+      if (c->queue_class[q] < 0) c->queue_class[q] = i;
+}
+
+static void add_config(long long start) {
+  if (config_count == config_size) {
+    config_size = config_size ? 2 * config_size : 8;
+    configs = (sched_config_t *)realloc(configs, (size_t)config_size * sizeof(sched_config_t));
+  }
+  decode(&configs[config_count]);
+  configs[config_count].start = start;
+  config_count++;
+}
+
+static int config_index(long long cycle) {
+  int i;
+  for (i = config_count - 1; i > 0; i--)
+    if (configs[i].start <= cycle) return i;
+  return 0;
+}
+
+void sht_sched_reset(void) {
+  int i;
+  memset(raw_flop, 0, sizeof(raw_flop));
+  memset(raw_mode, 0, sizeof(raw_mode));
+  for (i = 0; i < NUM_PORTS; i++) {
+    raw_flop[(0x120 + 4 * i) / 4] = 0x08000000u;
+    raw_flop[(0x140 + 4 * i) / 4] = 128;
+    credit_count[i] = 0;
+    port_beats[i] = 0;
+  }
+  for (i = 0; i < NUM_ECLASS; i++) raw_flop[(0x604 + 32 * i) / 4] = 0x08000000u;
+  config_count = 0;
+  add_config(0);
+  packet_count = 0;
+  for (i = 0; i < index_size; i++) index_of_id[i] = -1;
+}
+
+void sht_sched_apb_write(int addr, int data, int strb) {
+  uint32_t a = (uint32_t)addr & 0xFFFFCu;
+  uint32_t mask = 0;
+  uint32_t *word = NULL;
+  int b;
+  for (b = 0; b < 4; b++)
+    if ((strb >> b) & 1) mask |= 0xFFu << (8 * b);
+  if (a < 0x1000u)
+    word = &raw_flop[a / 4];
+  else if (a >= 0x10000u && a < 0x10000u + 16u * NUM_QUEUES && (a & 0xFu) == 4u)
+    word = &raw_mode[(a - 0x10000u) / 16];
+  if (word) *word = (*word & ~mask) | ((uint32_t)data & mask);
+}
+
+void sht_sched_commit(long long cycle) { add_config(cycle + 1); }
+
+void sht_sched_credit(int port, long long cycle) {
+  if (port < 0 || port >= NUM_PORTS) return;
+  if (credit_count[port] == credit_size[port]) {
+    credit_size[port] = credit_size[port] ? 2 * credit_size[port] : 4096;
+    credit_times[port] =
+        (long long *)realloc(credit_times[port], (size_t)credit_size[port] * sizeof(long long));
+  }
+  credit_times[port][credit_count[port]++] = cycle;
+}
+
+void sht_sched_egress_start(int id, long long enqueued, long long first, int port,
+                            int qid, int bytes) {
+  sched_packet_t *p;
+  const sched_config_t *c = &configs[config_index(first)];
+  if (id < 0) return;
+  if (packet_count == packet_size) {
+    packet_size = packet_size ? 2 * packet_size : 4096;
+    packets = (sched_packet_t *)realloc(packets, (size_t)packet_size * sizeof(sched_packet_t));
+  }
+  if (id >= index_size) {
+    int old = index_size;
+    int i;
+    index_size = 2 * id + 1024;
+    index_of_id = (int *)realloc(index_of_id, (size_t)index_size * sizeof(int));
+    for (i = old; i < index_size; i++) index_of_id[i] = -1;
+  }
+  p = &packets[packet_count];
+  p->id = id;
+  p->enqueued = enqueued;
+  p->first = first;
+  p->last = first;
+  p->port = port;
+  p->qid = qid & (NUM_QUEUES - 1);
+  p->eclass = c->queue_class[p->qid];
+  p->bytes = bytes;
+  p->launch_floor = first - LAUNCH_SPAN;
+  if (enqueued + 1 > p->launch_floor) p->launch_floor = enqueued + 1;
+  if (port >= 0 && port < NUM_PORTS) {
+    long long needed;
+    port_beats[port] += (bytes + 127) / 128;
+    needed = port_beats[port] - c->credit_init[port];
+    if (needed > 0 && needed <= credit_count[port] &&
+        credit_times[port][needed - 1] - CREDIT_SLACK > p->launch_floor)
+      p->launch_floor = credit_times[port][needed - 1] - CREDIT_SLACK;
+  }
+  index_of_id[id] = packet_count;
+  packet_count++;
+}
+
+void sht_sched_egress_end(int id, long long last) {
+  if (id >= 0 && id < index_size && index_of_id[id] >= 0) packets[index_of_id[id]].last = last;
+}
+
+int sht_sched_class_of(int qid, long long cycle) {
+  return configs[config_index(cycle)].queue_class[qid & (NUM_QUEUES - 1)];
+}
+
+/* children */
+
+static int child_of(const sched_packet_t *p, int level) {
+  if (level == SHT_LEVEL_QUEUE) return p->qid;
+  if (level == SHT_LEVEL_CLASS) return p->eclass;
+  return p->port;
+}
+
+static int parent_of(const sched_packet_t *p, int level) {
+  if (level == SHT_LEVEL_QUEUE) return p->eclass;
+  if (level == SHT_LEVEL_CLASS) return p->port;
+  return 0;
+}
+
+/* children of a parent under one configuration, in index order */
+static int children(const sched_config_t *c, int level, int parent, int *list) {
+  int n = 0;
+  int i;
+  if (level == SHT_LEVEL_QUEUE) {
+    if (parent < 0 || parent >= NUM_ECLASS) return 0;
+    for (i = c->qbase[parent]; i < c->qbase[parent] + c->qcount[parent] && i < NUM_QUEUES; i++)
+      if (c->queue_class[i] == parent) list[n++] = i;
+  } else if (level == SHT_LEVEL_CLASS) {
+    for (i = 8 * parent; i < 8 * parent + 8 && i < NUM_ECLASS; i++)
+      if (c->qcount[i] > 0) list[n++] = i;
+  } else {
+    for (i = 0; i < NUM_PORTS; i++) list[n++] = i;
+  }
+  return n;
+}
+
+static int is_strict(const sched_config_t *c, int level, int child) {
+  if (level == SHT_LEVEL_QUEUE) return c->queue_strict[child];
+  if (level == SHT_LEVEL_CLASS) return c->class_strict[child];
+  return c->port_strict[child];
+}
+
+static long long weight_of(const sched_config_t *c, int level, int child) {
+  if (level == SHT_LEVEL_QUEUE) return c->queue_quantum[child];
+  if (level == SHT_LEVEL_CLASS) return c->class_quantum[child];
+  return c->port_quantum[child];
+}
+
+/* certain backlog */
+
+static void push_span(span_list_t *l, long long from, long long to) {
+  if (l->count == l->size) {
+    l->size = l->size ? 2 * l->size : 64;
+    l->items = (span_t *)realloc(l->items, (size_t)l->size * sizeof(span_t));
+  }
+  l->items[l->count].from = from;
+  l->items[l->count].to = to;
+  l->count++;
+}
+
+static int compare_time(const void *a, const void *b) {
+  long long x = *(const long long *)a;
+  long long y = *(const long long *)b;
+  return x < y ? -1 : (x > y ? 1 : 0);
+}
+
+static int compare_span(const void *a, const void *b) {
+  return compare_time(&((const span_t *)a)->from, &((const span_t *)b)->from);
+}
+
+/* intervals in which one queue's H certainly holds a packet, appended to out */
+static void queue_spans(int qid, span_list_t *out) {
+  long long *in_times;
+  long long *out_times;
+  int n = 0;
+  int i, a, b;
+  long long depth = 0;
+  long long open_at = 0;
+  for (i = 0; i < packet_count; i++)
+    if (packets[i].qid == qid) n++;
+  if (n == 0) return;
+  in_times = (long long *)malloc((size_t)n * sizeof(long long));
+  out_times = (long long *)malloc((size_t)n * sizeof(long long));
+  n = 0;
+  for (i = 0; i < packet_count; i++)
+    if (packets[i].qid == qid) {
+      in_times[n] = packets[i].enqueued + ENQUEUE_SPAN;
+      out_times[n] = packets[i].launch_floor;
+      n++;
+    }
+  qsort(in_times, (size_t)n, sizeof(long long), compare_time);
+  qsort(out_times, (size_t)n, sizeof(long long), compare_time);
+
+  /* depth at t counts arrivals at or before t less launches that may have
+     happened at or before t */
+  a = 0;
+  b = 0;
+  while (a < n || b < n) {
+    long long t = (a < n && (b >= n || in_times[a] <= out_times[b])) ? in_times[a] : out_times[b];
+    long long before = depth;
+    while (a < n && in_times[a] == t) {
+      depth++;
+      a++;
+    }
+    while (b < n && out_times[b] == t) {
+      depth--;
+      b++;
+    }
+    if (before < 1 && depth >= 1) open_at = t;
+    if (before >= 1 && depth < 1) push_span(out, open_at, t);
+  }
+  free(in_times);
+  free(out_times);
+}
+
+/* union of the certain-backlog intervals of the child's queues */
+static void child_spans(int level, int index, span_list_t *out) {
+  static char seen[NUM_QUEUES];
+  span_list_t raw = {NULL, 0, 0};
+  int i, q;
+  memset(seen, 0, sizeof(seen));
+  for (i = 0; i < packet_count; i++)
+    if (child_of(&packets[i], level) == index) seen[packets[i].qid] = 1;
+  for (q = 0; q < NUM_QUEUES; q++)
+    if (seen[q]) queue_spans(q, &raw);
+  out->count = 0;
+  if (raw.count == 0) return;
+  qsort(raw.items, (size_t)raw.count, sizeof(span_t), compare_span);
+  for (i = 0; i < raw.count; i++) {
+    if (out->count > 0 && raw.items[i].from <= out->items[out->count - 1].to) {
+      if (raw.items[i].to > out->items[out->count - 1].to)
+        out->items[out->count - 1].to = raw.items[i].to;
+    } else {
+      push_span(out, raw.items[i].from, raw.items[i].to);
+    }
+  }
+  free(raw.items);
+}
+
+static int covered(const span_list_t *l, long long from, long long to) {
+  int lo = 0;
+  int hi = l->count - 1;
+  while (lo <= hi) {
+    int mid = (lo + hi) / 2;
+    if (l->items[mid].from > from)
+      hi = mid - 1;
+    else if (l->items[mid].to < to)
+      lo = mid + 1;
+    else
+      return 1;
+  }
+  return 0;
+}
+
+int sht_sched_backlogged(int level, int index, long long from, long long to) {
+  span_list_t spans = {NULL, 0, 0};
+  int result;
+  child_spans(level, index, &spans);
+  result = covered(&spans, from, to);
+  free(spans.items);
+  return result;
+}
+
+/* byte series of one child, in egress order */
+
+typedef struct {
+  long long *times;
+  long long *sums;
+  int count;
+} series_t;
+
+static void build_series(int level, int index, series_t *s) {
+  int i, n = 0;
+  long long sum = 0;
+  for (i = 0; i < packet_count; i++)
+    if (child_of(&packets[i], level) == index) n++;
+  s->times = (long long *)malloc((size_t)(n + 1) * sizeof(long long));
+  s->sums = (long long *)malloc((size_t)(n + 1) * sizeof(long long));
+  s->count = n;
+  s->sums[0] = 0;
+  n = 0;
+  for (i = 0; i < packet_count; i++)
+    if (child_of(&packets[i], level) == index) {
+      s->times[n] = packets[i].first;
+      sum += packets[i].bytes;
+      s->sums[++n] = sum;
+    }
+}
+
+static void free_series(series_t *s) {
+  free(s->times);
+  free(s->sums);
+}
+
+static int first_at_or_after(const series_t *s, long long t) {
+  int lo = 0;
+  int hi = s->count;
+  while (lo < hi) {
+    int mid = (lo + hi) / 2;
+    if (s->times[mid] < t)
+      lo = mid + 1;
+    else
+      hi = mid;
+  }
+  return lo;
+}
+
+static long long series_bytes(const series_t *s, long long from, long long to) {
+  return s->sums[first_at_or_after(s, to)] - s->sums[first_at_or_after(s, from)];
+}
+
+/* every distinct window of the given length inside [from, to) */
+static long long *window_starts(const series_t *list, int lists, long long from, long long to,
+                                long long window, int *count) {
+  long long *starts;
+  int n = 2;
+  int i, j, k;
+  for (i = 0; i < lists; i++) n += 2 * list[i].count;
+  starts = (long long *)malloc((size_t)n * sizeof(long long));
+  k = 0;
+  starts[k++] = from;
+  starts[k++] = to - window;
+  for (i = 0; i < lists; i++)
+    for (j = 0; j < list[i].count; j++) {
+      long long a = list[i].times[j];
+      long long b = list[i].times[j] - window + 1;
+      if (a >= from && a <= to - window) starts[k++] = a;
+      if (b >= from && b <= to - window) starts[k++] = b;
+    }
+  qsort(starts, (size_t)k, sizeof(long long), compare_time);
+  n = 0;
+  for (i = 0; i < k; i++)
+    if (n == 0 || starts[i] != starts[n - 1]) starts[n++] = starts[i];
+  *count = to - window >= from ? n : 0;
+  return starts;
+}
+
+static const char *level_name(int level) {
+  if (level == SHT_LEVEL_QUEUE) return "queue";
+  if (level == SHT_LEVEL_CLASS) return "class";
+  return "port";
+}
+
+int sht_sched_check_shares(int level, int parent, long long from, long long to,
+                           long long window, int *windows, int *unsteady) {
+  int list[NUM_QUEUES];
+  int config = config_index(from);
+  const sched_config_t *c = &configs[config];
+  int n = children(c, level, parent, list);
+  series_t *series = (series_t *)calloc((size_t)(n > 0 ? n : 1), sizeof(series_t));
+  span_list_t *spans = (span_list_t *)calloc((size_t)(n > 0 ? n : 1), sizeof(span_list_t));
+  double *low = (double *)malloc((size_t)(n > 0 ? n : 1) * sizeof(double));
+  double *high = (double *)malloc((size_t)(n > 0 ? n : 1) * sizeof(double));
+  long long *starts;
+  int start_count;
+  int failed = 0;
+  int i, w;
+
+  *windows = 0;
+  *unsteady = 0;
+  for (i = 0; i < n; i++) {
+    build_series(level, list[i], &series[i]);
+    child_spans(level, list[i], &spans[i]);
+    low[i] = 2.0;
+    high[i] = -1.0;
+  }
+  starts = window_starts(series, n, from, to, window, &start_count);
+
+  for (w = 0; w < start_count; w++) {
+    long long s = starts[w];
+    long long e = s + window;
+    long long bytes[NUM_QUEUES];
+    int in_set[NUM_QUEUES];
+    long long total = 0;
+    long long weights = 0;
+    int members = 0;
+    int steady = config_index(e - 1) == config;
+    for (i = 0; i < n; i++) {
+      bytes[i] = series_bytes(&series[i], s, e);
+      in_set[i] = !is_strict(c, level, list[i]) && covered(&spans[i], s, e);
+      if (in_set[i]) {
+        members++;
+        total += bytes[i];
+        weights += weight_of(c, level, list[i]);
+      } else if (bytes[i] > 0) {
+        steady = 0;
+      }
+    }
+    if (!steady || members < 2 || total == 0) {
+      (*unsteady)++;
+      continue;
+    }
+    (*windows)++;
+    for (i = 0; i < n; i++) {
+      double share, weight;
+      if (!in_set[i]) continue;
+      share = (double)bytes[i] / (double)total;
+      weight = (double)weight_of(c, level, list[i]) / (double)weights;
+      if (share / weight < low[i]) low[i] = share / weight;
+      if (share / weight > high[i]) high[i] = share / weight;
+      if (fabs(share - weight) > 0.02 * weight) {
+        failed++;
+        if (failed <= MAX_PRINTED)
+          printf("SCHED-ERROR %s %d of parent %d: byte share %.4f outside 2%% of weight %.4f "
+                 "over cycles %lld to %lld (%lld of %lld bytes)\n",
+                 level_name(level), list[i], parent, share, weight, s, e, bytes[i], total);
+      }
+    }
+  }
+  for (i = 0; i < n; i++) {
+    if (high[i] >= 0.0)
+      printf("shares: %s %d of parent %d, quantum %lld, share over weight %.4f to %.4f in %d "
+             "windows of %lld cycles\n",
+             level_name(level), list[i], parent, weight_of(c, level, list[i]), low[i], high[i],
+             *windows, window);
+    free_series(&series[i]);
+    free(spans[i].items);
+  }
+  fflush(stdout);
+  free(starts);
+  free(series);
+  free(spans);
+  free(low);
+  free(high);
+  return failed;
+}
+
+int sht_sched_check_strict(int level, int parent, long long from, long long to,
+                           int allowance, int *checked) {
+  int list[NUM_QUEUES];
+  int config = config_index(from);
+  const sched_config_t *c = &configs[config];
+  int n = children(c, level, parent, list);
+  int failed = 0;
+  int i, h;
+  *checked = 0;
+  for (h = 0; h < n; h++) {
+    span_list_t spans = {NULL, 0, 0};
+    int *used;
+    if (!is_strict(c, level, list[h])) continue;
+    child_spans(level, list[h], &spans);
+    used = (int *)calloc((size_t)(spans.count > 0 ? spans.count : 1), sizeof(int));
+
+    /* a launch of a lower child while h was backlogged across every cycle the
+       launch may have taken */
+    for (i = 0; i < packet_count; i++) {
+      const sched_packet_t *p = &packets[i];
+      int child = child_of(p, level);
+      int rank_lower;
+      int lo = 0;
+      int hi = spans.count - 1;
+      int hit = -1;
+      if (p->first < from || p->first >= to || parent_of(p, level) != parent) continue;
+      if (config_index(p->launch_floor) != config) continue;
+      if (child == list[h]) continue;
+      rank_lower = !is_strict(c, level, child) || child > list[h];
+      while (lo <= hi) {
+        int mid = (lo + hi) / 2;
+        if (spans.items[mid].from > p->launch_floor)
+          hi = mid - 1;
+        else if (spans.items[mid].to < p->first)
+          lo = mid + 1;
+        else {
+          hit = mid;
+          break;
+        }
+      }
+      if (hit < 0) continue;
+      (*checked)++;
+      if (!rank_lower) continue;
+      used[hit]++;
+      if (used[hit] > allowance) {
+        failed++;
+        if (failed <= MAX_PRINTED)
+          printf("SCHED-ERROR strict %s %d of parent %d backlogged since cycle %lld, yet %s %d "
+                 "launched packet %d (%d bytes, first egress beat at cycle %lld)\n",
+                 level_name(level), list[h], parent, spans.items[hit].from, level_name(level),
+                 child, p->id, p->bytes, p->first);
+      }
+    }
+    free(used);
+    free(spans.items);
+  }
+  fflush(stdout);
+  return failed;
+}
+
+int sht_sched_check_rate(int level, int index, int bucket, long long from,
+                         long long to, long long window, int *windows,
+                         int *unsteady) {
+  int config = config_index(from);
+  const sched_config_t *c = &configs[config];
+  long long raw = level == SHT_LEVEL_PORT ? c->port_rate[index][bucket & 1]
+                                          : c->class_rate[index][bucket & 1];
+  double rate = (double)raw / 65536.0;
+  series_t series;
+  span_list_t spans = {NULL, 0, 0};
+  long long *starts;
+  int start_count;
+  int failed = 0;
+  double low = 1e30;
+  double high = -1.0;
+  int w;
+  *windows = 0;
+  *unsteady = 0;
+  build_series(level, index, &series);
+  child_spans(level, index, &spans);
+  starts = window_starts(&series, 1, from, to, window, &start_count);
+  for (w = 0; w < start_count; w++) {
+    long long s = starts[w];
+    long long e = s + window;
+    double expected = rate * (double)window;
+    double seen;
+    if (config_index(e - 1) != config || !covered(&spans, s, e)) {
+      (*unsteady)++;
+      continue;
+    }
+    (*windows)++;
+    seen = (double)series_bytes(&series, s, e);
+    if (seen / expected < low) low = seen / expected;
+    if (seen / expected > high) high = seen / expected;
+    if (fabs(seen - expected) > 0.01 * expected) {
+      failed++;
+      if (failed <= MAX_PRINTED)
+        printf("SCHED-ERROR %s %d: %.0f bytes over cycles %lld to %lld, %s of %.4f bytes per "
+               "cycle gives %.0f (1%% tolerance)\n",
+               level_name(level), index, seen, s, e, bucket == SHT_RATE_CIR ? "CIR" : "PIR", rate,
+               expected);
+    }
+  }
+  if (*windows > 0)
+    printf("rate: %s %d, %s %.4f bytes per cycle, measured over expected %.4f to %.4f in %d "
+           "windows of %lld cycles\n",
+           level_name(level), index, bucket == SHT_RATE_CIR ? "CIR" : "PIR", rate, low, high,
+           *windows, window);
+  fflush(stdout);
+  free(starts);
+  free(spans.items);
+  free_series(&series);
+  return failed;
+}
+
+long long sht_sched_bytes(int level, int index, long long from, long long to) {
+  long long sum = 0;
+  int i;
+  for (i = 0; i < packet_count; i++)
+    if (packets[i].first >= from && packets[i].first < to && child_of(&packets[i], level) == index)
+      sum += packets[i].bytes;
+  return sum;
+}
+
+/* Pause high from cycle rise to fall - 1 forbids launches of the class from
+   rise + PAUSE_LAT to fall + PAUSE_LAT - 1. Returns the packets whose launch
+   certainly fell in that span, and counts in launched the packets seen after
+   the rise that may have been launched before it took effect. */
+int sht_sched_check_pause(int eclass, long long rise, long long fall, int *launched) {
+  int failed = 0;
+  int i;
+  *launched = 0;
+  for (i = 0; i < packet_count; i++) {
+    const sched_packet_t *p = &packets[i];
+    if (p->eclass != eclass || p->first < rise || p->first > fall + PAUSE_LAT) continue;
+    if (p->launch_floor < rise + PAUSE_LAT) {
+      (*launched)++;
+      continue;
+    }
+    failed++;
+    if (failed <= MAX_PRINTED)
+      printf("SCHED-ERROR class %d paused from cycle %lld to %lld, yet packet %d (queue %d) was "
+             "launched at or after cycle %lld (first egress beat at %lld)\n",
+             eclass, rise, fall - 1, p->id, p->qid, p->launch_floor, p->first);
+  }
+  fflush(stdout);
+  return failed;
+}

@@ -1,0 +1,897 @@
+// Class members are set and read through object handles, which the linter does
+// not follow, and the testbench widens fields to int and cycle counts to longint
+// on purpose. The file holds several classes of one package.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off DECLFILENAME */
+
+package sht_tb_sched_pkg;
+
+  import sht_pkg::*;
+  import sht_tb_pkg::*;
+  import sht_tb_tests_pkg::*;
+
+  import "DPI-C" function int sht_sched_backlogged(
+    int level,
+    int index,
+    longint from,
+    longint to
+  );
+  import "DPI-C" function int sht_sched_check_shares(
+    int level,
+    int parent,
+    longint from,
+    longint to,
+    longint window,
+    output int windows,
+    output int unsteady
+  );
+  import "DPI-C" function int sht_sched_check_strict(
+    int level,
+    int parent,
+    longint from,
+    longint to,
+    int allowance,
+    output int checked
+  );
+  import "DPI-C" function int sht_sched_check_rate(
+    int level,
+    int index,
+    int bucket,
+    longint from,
+    longint to,
+    longint window,
+    output int windows,
+    output int unsteady
+  );
+  import "DPI-C" function int sht_sched_check_pause(
+    int eclass,
+    longint rise,
+    longint fall,
+    output int launched
+  );
+  import "DPI-C" function longint sht_sched_bytes(
+    int level,
+    int index,
+    longint from,
+    longint to
+  );
+
+  localparam int LEVEL_QUEUE = 0;
+  localparam int LEVEL_CLASS = 1;
+  localparam int LEVEL_PORT = 2;
+  localparam int RATE_CIR = 0;
+  localparam int RATE_PIR = 1;
+
+  localparam bit [19:0] REG_PORT_CFG = 20'h120;
+  localparam bit [19:0] REG_PORT_CIR = 20'h160;
+  localparam bit [19:0] REG_PORT_PIR = 20'h180;
+  localparam bit [19:0] REG_PORT_CBS = 20'h1A0;
+  localparam bit [19:0] REG_PORT_PBS = 20'h1C0;
+
+  localparam longint SHARE_WINDOW = 200_000;
+  localparam longint WARMUP = 20_000;
+  localparam int PAUSE_LAT = 2;
+  localparam int CREDIT_UNLIMITED = 65535;
+
+  // the launch of a held selection and of the look-ahead behind it
+  localparam int CLASS_ALLOWANCE = 2;
+  localparam int QUEUE_ALLOWANCE = 1;
+
+  // rate in bytes per cycle, 8.16 fixed point
+  function automatic int rate_field(real gbps);
+    return int'(gbps * 1.0e9 / 8.0 / CLOCK_HZ * 65536.0);
+  endfunction
+
+  class sht_sched_test extends sht_test;
+    int depth[1024];
+    int min_length[1024];
+    int max_length[1024];
+    int feed_queues[$];
+    int sent[1024];
+    longint seen_base[1024];
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 4_000_000;
+    endfunction
+
+    // registers
+
+    task automatic set_queue_mode(int q, bit strict, int quantum);
+      env.apb.write(REG_QCFG + 20'(16 * q + 4), {16'(quantum), 7'h0, strict, 8'h0});
+    endtask
+
+    task automatic set_class(int e, bit strict, bit shaper, int quantum);
+      env.apb.write(REG_ECLASS + 20'(32 * e + 4), {16'(quantum), 14'h0, shaper, strict});
+    endtask
+
+    task automatic set_class_shaper(int e, int cir, int pir, int cbs, int pbs);
+      env.apb.write(REG_ECLASS + 20'(32 * e + 8), 32'(cir));
+      env.apb.write(REG_ECLASS + 20'(32 * e + 12), 32'(pir));
+      env.apb.write(REG_ECLASS + 20'(32 * e + 16), 32'(cbs));
+      env.apb.write(REG_ECLASS + 20'(32 * e + 20), 32'(pbs));
+    endtask
+
+    task automatic set_port(int port, bit strict, bit shaper, int quantum);
+      env.apb.write(REG_PORT_CFG + 20'(4 * port), {16'(quantum), 14'h0, shaper, strict});
+    endtask
+
+    task automatic set_port_shaper(int port, int cir, int pir, int cbs, int pbs);
+      env.apb.write(REG_PORT_CIR + 20'(4 * port), 32'(cir));
+      env.apb.write(REG_PORT_PIR + 20'(4 * port), 32'(pir));
+      env.apb.write(REG_PORT_CBS + 20'(4 * port), 32'(cbs));
+      env.apb.write(REG_PORT_PBS + 20'(4 * port), 32'(pbs));
+    endtask
+
+    function int first_queue(int e);
+      return (e / 8) * 64 + (e % 8) * 8;
+    endfunction
+
+    // traffic
+
+    task automatic feed(int q, int packets, int shortest = 64, int longest = 1500);
+      if (depth[q] == 0 && packets > 0) feed_queues.push_back(q);
+      depth[q] = packets;
+      min_length[q] = shortest;
+      max_length[q] = longest;
+    endtask
+
+    task automatic feed_class(int e, int queues, int packets, int shortest = 64,
+                              int longest = 1500);
+      for (int i = 0; i < queues; i++) feed(first_queue(e) + i, packets, shortest, longest);
+    endtask
+
+    task automatic stop_feeding();
+      foreach (feed_queues[i]) depth[feed_queues[i]] = 0;
+    endtask
+
+    // packets lost to a reset never reach egress, so count afresh
+    function void rebase();
+      for (int q = 0; q < 1024; q++) begin
+        sent[q] = 0;
+        seen_base[q] = env.egress.queue_packets[q];
+      end
+    endfunction
+
+    // Each fed queue is topped up to its depth in packets sent and not yet
+    // seen at egress, so it stays backlogged whatever share it gets.
+    task automatic feeder();
+      int next = 0;
+      rebase();
+      forever begin
+        @(negedge env.ctl.clk);
+        for (int n = 0; n < 64 && feed_queues.size() > 0; n++) begin
+          int q;
+          longint in_flight;
+          next = (next + 1) % feed_queues.size();
+          q = feed_queues[next];
+          in_flight = longint'(sent[q]) - (env.egress.queue_packets[q] - seen_base[q]);
+          if (in_flight < depth[q]) begin
+            env.send(env.make($urandom_range(5), 1, q, $urandom_range(max_length[q], min_length[q])
+                     ));
+            sent[q]++;
+          end
+        end
+      end
+    endtask
+
+    task automatic start_feeder();
+      fork
+        feeder();
+      join_none
+    endtask
+
+    // checks
+
+    task automatic check_shares(string what, int level, int parent, longint from, longint to,
+                                longint window = SHARE_WINDOW);
+      int windows;
+      int unsteady;
+      int failed = sht_sched_check_shares(level, parent, from, to, window, windows, unsteady);
+      $display("%s: %0d windows of %0d cycles from %0d to %0d, %0d failed, %0d not steady", what,
+               windows, window, from, to, failed, unsteady);
+      tb_check(windows > 0, $sformatf("%s: no window to check from %0d to %0d", what, from, to));
+      tb_check(unsteady == 0, $sformatf(
+               "%s: %0d windows in which a child was not certainly backlogged", what, unsteady));
+      tb_check(failed == 0, $sformatf(
+               "%s: %0d byte shares outside 2%% of their weights", what, failed));
+    endtask
+
+    task automatic check_strict(string what, int level, int parent, longint from, longint to,
+                                int allowance);
+      int checked;
+      int failed = sht_sched_check_strict(level, parent, from, to, allowance, checked);
+      $display("%s: %0d launches checked from %0d to %0d, %0d broke strict precedence", what,
+               checked, from, to, failed);
+      tb_check(checked > 0, $sformatf("%s: no strict child was backlogged", what));
+      tb_check(failed == 0, $sformatf(
+               "%s: %0d launches of a lower child while a strict child was backlogged", what, failed
+               ));
+    endtask
+
+    task automatic check_rate(string what, int level, int index, int bucket, longint from,
+                              longint to, longint window = SHARE_WINDOW);
+      int windows;
+      int unsteady;
+      int failed = sht_sched_check_rate(level, index, bucket, from, to, window, windows, unsteady);
+      $display("%s: %0d windows from %0d to %0d, %0d failed, %0d not steady", what, windows, from,
+               to, failed, unsteady);
+      tb_check(windows > 0, $sformatf("%s: no window to check from %0d to %0d", what, from, to));
+      tb_check(unsteady == 0, $sformatf(
+               "%s: %0d windows in which the child was not certainly backlogged", what, unsteady));
+      tb_check(failed == 0, $sformatf("%s: %0d windows outside 1%% of the rate", what, failed));
+    endtask
+
+    task automatic finish();
+      stop_feeding();
+      env.finish_traffic();
+      expect_no_drops();
+    endtask
+  endclass
+
+  // queue level: three weighted queues of class 0 on port 0
+  class test_dwrr_shares extends sht_sched_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int quanta[3] = '{1000, 2000, 4000};
+      longint window = SHARE_WINDOW;
+      longint t0;
+      void'($value$plusargs("CYCLES=%d", window));
+      setup_standard(12000);
+      for (int i = 0; i < 3; i++) set_queue_mode(i, 1'b0, quanta[i]);
+      env.firmware.commit();
+      for (int i = 0; i < 3; i++) feed(i, 40);
+      start_feeder();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(window + window / 5));
+      check_shares("queue shares, class 0", LEVEL_QUEUE, 0, t0, cycle, window);
+      stop_feeding();
+      env.settle();
+      env.check_counters("after the weighted run");
+      finish();
+    endtask
+  endclass
+
+  // class level: four weighted classes of port 4, two queues each
+  class test_dwrr_shares_class extends sht_sched_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int quanta[4] = '{1500, 3000, 4500, 6000};
+      longint t0;
+      setup_standard(12000);
+      for (int c = 0; c < 4; c++) set_class(32 + c, 1'b0, 1'b0, quanta[c]);
+      env.firmware.commit();
+      for (int c = 0; c < 4; c++) feed_class(32 + c, 2, 40);
+      start_feeder();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(SHARE_WINDOW + SHARE_WINDOW / 5));
+      check_shares("class shares, port 4", LEVEL_CLASS, 4, t0, cycle);
+      finish();
+    endtask
+  endclass
+
+  // port level: the egress stream is throttled below the sum of the ports'
+  // demand and credits bound nothing, so the ports share launches by weight
+  class test_dwrr_shares_port extends sht_sched_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int quanta[5] = '{2000, 2000, 3000, 3000, 4000};
+      longint t0;
+      setup_standard(12000);
+      for (int p = 0; p < 5; p++) begin
+        set_port(p, 1'b0, 1'b0, quanta[p]);
+        env.firmware.set_credit_init(p, CREDIT_UNLIMITED);
+      end
+      env.firmware.commit();
+      env.egress.tready_low_percent = 75;
+      for (int p = 0; p < 5; p++) feed_class(8 * p, 2, 60, 512, 1500);
+      start_feeder();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(SHARE_WINDOW + SHARE_WINDOW / 5));
+      check_shares("port shares", LEVEL_PORT, 0, t0, cycle);
+      finish();
+    endtask
+  endclass
+
+  // strict queues on port 0 and strict classes on port 1; the highest
+  // strict child stops being fed in each phase so the next one takes over
+  class test_strict_priority extends sht_sched_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      longint phase_start;
+      longint phase_cycles = 30000;
+      setup_standard(12000);
+      set_queue_mode(0, 1'b1, 0);
+      set_queue_mode(1, 1'b1, 0);
+      set_queue_mode(2, 1'b0, 1500);
+      set_queue_mode(3, 1'b0, 3000);
+      set_class(8, 1'b1, 1'b0, 0);
+      set_class(9, 1'b1, 1'b0, 0);
+      set_class(10, 1'b0, 1'b0, 1500);
+      set_class(11, 1'b0, 1'b0, 3000);
+      env.firmware.commit();
+      for (int i = 0; i < 4; i++) begin
+        feed(i, 30);
+        feed_class(8 + i, 2, 30);
+      end
+      start_feeder();
+      for (int phase = 0; phase < 3; phase++) begin
+        if (phase > 0) begin
+          feed(phase - 1, 0);
+          feed_class(8 + phase - 1, 2, 0);
+        end
+        phase_start = cycle;
+        env.wait_cycles(int'(phase_cycles));
+        check_strict($sformatf("strict queues, class 0, phase %0d", phase), LEVEL_QUEUE, 0,
+                     phase_start, cycle, QUEUE_ALLOWANCE);
+        check_strict($sformatf("strict classes, port 1, phase %0d", phase), LEVEL_CLASS, 1,
+                     phase_start, cycle, CLASS_ALLOWANCE);
+      end
+      for (int i = 2; i < 4; i++) begin
+        tb_check(sht_sched_bytes(LEVEL_QUEUE, i, phase_start, cycle) > 0, $sformatf(
+                 "weighted queue %0d sent nothing once the strict queues were empty", i));
+        tb_check(sht_sched_bytes(LEVEL_CLASS, 8 + i, phase_start, cycle) > 0, $sformatf(
+                 "weighted class %0d sent nothing once the strict classes were empty", 8 + i));
+      end
+      finish();
+    endtask
+  endclass
+
+  // Port 4 is strict and the egress stream is the bottleneck. While port 4 is
+  // backlogged, a launch for another port can only be made into the slot that
+  // port 4 does not hold, so two packets of lower ports are never in progress
+  // together. A packet still has more than SKID_BEATS beats to send while
+  // it is in progress.
+  class test_strict_priority_port extends sht_sched_test;
+    localparam int SKID_BEATS = 8;
+    longint overlaps[$];
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    task automatic watch(int strict_port, longint from, longint to);
+      int open_id[6];
+      int left[6];
+      for (int p = 0; p < 6; p++) open_id[p] = -1;
+      while (cycle < to) begin
+        @(posedge env.ctl.clk);
+        if (env.eg_vif.tvalid !== 1'b1 || env.eg_vif.tready !== 1'b1) continue;
+        begin
+          int port = env.eg_vif.tdest;
+          if (open_id[port] < 0) begin
+            int unsigned id = env.eg_vif.tdata[63:32];
+            open_id[port] = id;
+            left[port] = env.ledger.sent.exists(id) ? env.ledger.sent[id].beats : 1;
+            if (port != strict_port && cycle >= from)
+              for (int other = 0; other < 6; other++)
+              if (other != port && other != strict_port && open_id[other] >= 0 &&
+                    left[other] > SKID_BEATS)
+                overlaps.push_back(cycle);
+          end
+          left[port]--;
+          if (env.eg_vif.tlast) open_id[port] = -1;
+        end
+      end
+    endtask
+
+    virtual task body();
+      longint t0;
+      longint stop;
+      int violations = 0;
+      setup_standard(12000);
+      for (int p = 0; p < 5; p++) begin
+        set_port(p, p == 4, 1'b0, 2000);
+        env.firmware.set_credit_init(p, CREDIT_UNLIMITED);
+      end
+      env.firmware.commit();
+      env.egress.tready_low_percent = 75;
+      for (int p = 0; p < 5; p++) feed_class(8 * p, 2, 60, 512, 1500);
+      start_feeder();
+      env.wait_cycles(int'(WARMUP));
+      t0   = cycle;
+      stop = cycle + 60000;
+      watch(4, t0, stop);
+
+      // a launch comes within 4,096 cycles before its first beat here
+      foreach (overlaps[i])
+        if (sht_sched_backlogged(LEVEL_PORT, 4, overlaps[i] - 4096, overlaps[i])) begin
+          violations++;
+          if (violations <= 10)
+            $display(
+                "note cycle %0d: two lower ports in progress while port 4 was backlogged",
+                overlaps[i]
+            );
+        end
+      $display(
+          "strict port 4: %0d starts of a lower port beside another, %0d while port 4 was backlogged",
+          overlaps.size(), violations);
+      tb_check(sht_sched_backlogged(LEVEL_PORT, 4, t0, stop), "port 4 was not kept backlogged");
+      tb_check(violations <= 1, $sformatf(
+               "%0d launches of a lower port while strict port 4 was backlogged and had no packet in progress",
+               violations
+               ));
+      finish();
+    endtask
+  endclass
+
+  // Class 2 of port 0 is lossless and paused again and again. Class 3 is lossy
+  // and its pause bit toggles too, which it must ignore. Port 0's credit is
+  // kept at 80 beats so that launches are bounded by the credits returned.
+  class test_pause_gating extends sht_sched_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int lossless_class = 2;
+      int lossy_class = 3;
+      int edges = 0;
+      setup_standard(12000);
+      env.firmware.set_class_mode(0, 8'(1 << lossless_class));
+      env.firmware.set_credit_init(0, 80);
+      env.firmware.commit();
+      for (int c = 0; c < 4; c++) feed_class(c, 2, 30);
+      start_feeder();
+      env.wait_cycles(int'(WARMUP));
+      for (int round = 0; round < 8; round++) begin
+        longint rise, fall, resumed;
+        longint drained_before, drained_after;
+        int launched;
+        int late;
+        longint lossy_bytes;
+        env.egress.pause_vector[lossless_class] = 1'b1;
+        env.egress.pause_vector[lossy_class] = 1'b1;
+        do @(posedge env.ctl.clk); while (env.eg_vif.pfc_pause[lossless_class] !== 1'b1);
+        rise = cycle;
+        env.wait_cycles(1000);
+        drained_before = env.egress.mac[0].drained_wire_bytes;
+        env.wait_cycles($urandom_range(3000, 6000));
+        drained_after = env.egress.mac[0].drained_wire_bytes;
+        env.egress.pause_vector[lossless_class] = 1'b0;
+        env.egress.pause_vector[lossy_class] = 1'b0;
+        do @(posedge env.ctl.clk); while (env.eg_vif.pfc_pause[lossless_class] !== 1'b0);
+        fall = cycle;
+        env.wait_cycles($urandom_range(3000, 6000));
+        edges += 2;
+
+        // no launch of the paused class from rise + PAUSE_LAT to the fall
+        late = sht_sched_check_pause(lossless_class, rise, fall, launched);
+        tb_check(late == 0, $sformatf(
+                 "%0d packets of paused class %0d launched from cycle %0d (pause rose at %0d, fell at %0d)",
+                 late,
+                 lossless_class,
+                 rise + PAUSE_LAT,
+                 rise,
+                 fall
+                 ));
+
+        // the other classes keep the port at its line rate
+        tb_check(
+            real'(drained_after - drained_before) >= 0.99 * env.egress.mac[0].bytes_per_cycle *
+                 real'(fall - rise - 1000) - 9236.0,
+            $sformatf(
+            "port 0 drained %0d bytes in %0d cycles while class %0d was paused",
+            drained_after - drained_before,
+            fall - rise - 1000,
+            lossless_class
+            ));
+        lossy_bytes = sht_sched_bytes(LEVEL_CLASS, lossy_class, rise + 1000, fall);
+        tb_check(lossy_bytes > 0, $sformatf(
+                 "lossy class %0d sent nothing while its pause bit was set", lossy_class));
+        resumed = sht_sched_bytes(LEVEL_CLASS, lossless_class, fall, fall + 3000);
+        tb_check(resumed > 0, $sformatf(
+                 "class %0d sent nothing in the 3000 cycles after its pause fell at %0d",
+                 lossless_class,
+                 fall
+                 ));
+        $display(
+            "pause round %0d: rose %0d, fell %0d, %0d packets of class %0d launched before the pause took effect",
+            round, rise, fall, launched, lossless_class);
+      end
+      tb_check(edges == 16, "pause edges missing");
+      finish();
+    endtask
+  endclass
+
+  // class and port CIR and PIR, each measured over full windows
+  class test_shaper_rates extends sht_sched_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int shaped_class = 32;
+      int shaped_port = 2;
+      longint t0;
+      longint phase = SHARE_WINDOW + SHARE_WINDOW / 10;
+      setup_standard(12000);
+      set_class(shaped_class, 1'b0, 1'b1, 3000);
+      set_class_shaper(shaped_class, rate_field(20.0), rate_field(50.0), 16000, 16000);
+      set_port(shaped_port, 1'b0, 1'b1, 3000);
+      set_port_shaper(shaped_port, rate_field(8.0), rate_field(15.0), 16000, 16000);
+      env.firmware.commit();
+
+      // class 33 takes all it can, so the shaped class gets its CIR only;
+      // port 2 meets no contention at launch and gets its PIR
+      feed_class(shaped_class, 2, 40);
+      feed_class(shaped_class + 1, 2, 40);
+      feed_class(16, 2, 40);
+      feed_class(17, 2, 40);
+      start_feeder();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(phase));
+      check_rate("class 32 at CIR beside a backlogged class", LEVEL_CLASS, shaped_class, RATE_CIR,
+                 t0, cycle);
+      check_rate("port 2 at PIR", LEVEL_PORT, shaped_port, RATE_PIR, t0, cycle);
+
+      // alone, the shaped class uses the second pass up to its PIR
+      feed_class(shaped_class + 1, 2, 0);
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(phase));
+      check_rate("class 32 at PIR alone", LEVEL_CLASS, shaped_class, RATE_PIR, t0, cycle);
+
+      // with the egress stream the bottleneck, unshaped ports are always
+      // eligible in the first pass and port 2 gets its CIR only
+      for (int p = 0; p < 5; p++)
+        if (p != shaped_port) env.firmware.set_credit_init(p, CREDIT_UNLIMITED);
+      env.firmware.commit();
+      env.egress.tready_low_percent = 75;
+      for (int p = 0; p < 5; p++) if (p != shaped_port) feed_class(8 * p, 2, 60, 512, 1500);
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(phase));
+      check_rate("port 2 at CIR beside ports in the first pass", LEVEL_PORT, shaped_port, RATE_CIR,
+                 t0, cycle);
+      env.egress.tready_low_percent = 0;
+      finish();
+    endtask
+  endclass
+
+  // shaper turned on, given a new rate and turned off by commits in traffic
+  class test_shaper_commit extends sht_sched_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int e = 32;
+      longint t0;
+      longint phase = SHARE_WINDOW + SHARE_WINDOW / 10;
+      longint bytes;
+      real line = 100.0e9 / 8.0 / CLOCK_HZ;
+      setup_standard(12000);
+      feed_class(e, 2, 40);
+      start_feeder();
+      env.wait_cycles(5000);
+
+      set_class(e, 1'b0, 1'b1, 3000);
+      set_class_shaper(e, rate_field(10.0), rate_field(30.0), 12000, 12000);
+      env.firmware.commit();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(phase));
+      check_rate("shaper turned on at PIR 30 Gb/s", LEVEL_CLASS, e, RATE_PIR, t0, cycle);
+
+      set_class_shaper(e, rate_field(20.0), rate_field(45.0), 12000, 12000);
+      env.firmware.commit();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(phase));
+      check_rate("new PIR of 45 Gb/s", LEVEL_CLASS, e, RATE_PIR, t0, cycle);
+
+      // unshaped and alone, the class takes the port's line rate less the
+      // wire overhead of its packets
+      set_class(e, 1'b0, 1'b0, 3000);
+      env.firmware.commit();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(50000);
+      bytes = sht_sched_bytes(LEVEL_CLASS, e, t0, cycle);
+      $display("shaper off: class %0d sent %0.3f bytes per cycle, port line rate %0.3f", e,
+               real'(bytes) / real'(cycle - t0), line);
+      tb_check(real'(bytes) / real'(cycle - t0) > 0.95 * line, $sformatf(
+               "class %0d sent %0.3f bytes per cycle with its shaper off",
+               e,
+               real'(bytes) / real'(cycle - t0)
+               ));
+
+      set_class(e, 1'b0, 1'b1, 3000);
+      set_class_shaper(e, rate_field(5.0), rate_field(12.5), 12000, 12000);
+      env.firmware.commit();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(phase));
+      check_rate("shaper on again at PIR 12.5 Gb/s", LEVEL_CLASS, e, RATE_PIR, t0, cycle);
+      finish();
+    endtask
+  endclass
+
+  // strict and weighted modes switched by commits in traffic
+  class test_sched_mode_commit extends sht_sched_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    task automatic weights(int quanta[4]);
+      for (int i = 0; i < 4; i++) begin
+        set_queue_mode(i, 1'b0, quanta[i]);
+        set_class(8 + i, 1'b0, 1'b0, quanta[i]);
+      end
+    endtask
+
+    virtual task body();
+      int rising[4] = '{1000, 2000, 3000, 4000};
+      int falling[4] = '{4000, 3000, 2000, 1000};
+      longint t0;
+      longint phase = SHARE_WINDOW + SHARE_WINDOW / 10;
+      setup_standard(12000);
+      weights(rising);
+      env.firmware.commit();
+      for (int i = 0; i < 4; i++) begin
+        feed(i, 30);
+        feed_class(8 + i, 2, 30);
+      end
+      start_feeder();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(phase));
+      check_shares("weighted queues before the switch", LEVEL_QUEUE, 0, t0, cycle);
+      check_shares("weighted classes before the switch", LEVEL_CLASS, 1, t0, cycle);
+
+      set_queue_mode(3, 1'b1, 0);
+      set_class(11, 1'b1, 1'b0, 0);
+      env.firmware.commit();
+      t0 = cycle;
+      env.wait_cycles(30000);
+      check_strict("queue 3 made strict", LEVEL_QUEUE, 0, t0, cycle, QUEUE_ALLOWANCE);
+      check_strict("class 11 made strict", LEVEL_CLASS, 1, t0, cycle, CLASS_ALLOWANCE);
+
+      weights(falling);
+      env.firmware.commit();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(phase));
+      check_shares("weighted queues after the switch", LEVEL_QUEUE, 0, t0, cycle);
+      check_shares("weighted classes after the switch", LEVEL_CLASS, 1, t0, cycle);
+      finish();
+    endtask
+  endclass
+
+  // quanta far below the packet sizes, at queue level on port 0 and at
+  // class level on port 4
+  class test_sched_small_quantum extends sht_sched_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queue_quanta[3] = '{64, 128, 256};
+      int class_quanta[3] = '{100, 200, 300};
+      longint t0;
+      setup_standard(12000);
+      for (int i = 0; i < 3; i++) begin
+        set_queue_mode(i, 1'b0, queue_quanta[i]);
+        set_class(32 + i, 1'b0, 1'b0, class_quanta[i]);
+      end
+      env.firmware.commit();
+      for (int i = 0; i < 3; i++) begin
+        feed(i, 40, 64, 1500);
+        feed_class(32 + i, 2, 40, 64, 1500);
+      end
+      start_feeder();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(SHARE_WINDOW + SHARE_WINDOW / 5));
+      check_shares("queue shares with quanta below the packet size", LEVEL_QUEUE, 0, t0, cycle);
+      check_shares("class shares with quanta below the packet size", LEVEL_CLASS, 4, t0, cycle);
+      finish();
+    endtask
+  endclass
+
+  // every queue of the block in a class and backlogged, every port at line rate
+  class test_sched_1024_queues extends sht_sched_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int base = 0;
+      longint t0, t1;
+      longint start_bytes[6];
+      int idle_queues = 0;
+      int thin_queues = 0;
+      env.firmware.set_pool(0, 40000);
+      for (int pool = 1; pool < 4; pool++) env.firmware.set_pool(pool, 4000);
+      for (int e = 0; e < 48; e++) begin
+        int count = e < 16 ? 22 : 21;
+        env.firmware.set_eclass(e / 8, e % 8, base, count);
+        base += count;
+      end
+      for (int q = 0; q < 1024; q++) env.firmware.set_queue(q, 0, 200);
+      env.firmware.commit();
+      tb_check(base == 1024, $sformatf("class ranges cover %0d queues", base));
+      for (int q = 0; q < 1024; q++) feed(q, 5, 64, 256);
+      start_feeder();
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      for (int p = 0; p < 6; p++) start_bytes[p] = env.egress.mac[p].drained_wire_bytes;
+      env.wait_cycles(60000);
+      t1 = cycle;
+      for (int p = 0; p < 6; p++) begin
+        real gbps = real'(env.egress.mac[p].drained_wire_bytes - start_bytes[p]) * 8.0 /
+            (real'(t1 - t0) / CLOCK_HZ) / 1.0e9;
+        $display("port %0d: %0.2f Gb/s on the wire, line rate %0.0f", p, gbps, port_rate_gbps(p));
+        tb_check(gbps >= 0.995 * port_rate_gbps(p), $sformatf(
+                 "port %0d at %0.2f Gb/s with 1,024 queues backlogged, line rate %0.0f",
+                 p,
+                 gbps,
+                 port_rate_gbps(
+                     p
+                 )
+                 ));
+      end
+      for (int q = 0; q < 1024; q++) begin
+        if (sht_sched_bytes(LEVEL_QUEUE, q, t0, t1) == 0) idle_queues++;
+        if (!sht_sched_backlogged(LEVEL_QUEUE, q, t0 + 5000, t1)) thin_queues++;
+      end
+      $display("1,024 queues: %0d sent nothing in the window, %0d not certainly backlogged",
+               idle_queues, thin_queues);
+      tb_check(idle_queues == 0, $sformatf("%0d backlogged queues were never launched", idle_queues
+               ));
+      tb_check(thin_queues < 16, $sformatf(
+               "%0d queues not certainly backlogged, the load did not hold", thin_queues));
+      finish();
+    endtask
+  endclass
+
+  // reset in traffic with shapers, strict and weighted classes configured
+  class test_sched_reset extends test_reset_mid_traffic;
+    sht_sched_test helper;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      helper  = new(test_name, environment);
+      timeout = 4_000_000;
+    endfunction
+
+    task automatic configure();
+      setup_standard(12000);
+      helper.set_class(8, 1'b1, 1'b0, 0);
+      helper.set_class(9, 1'b0, 1'b0, 2000);
+      helper.set_class(10, 1'b0, 1'b0, 2000);
+      helper.set_class(32, 1'b0, 1'b1, 3000);
+      helper.set_class_shaper(32, rate_field(5.0), rate_field(10.0), 4_000_000, 4_000_000);
+      env.firmware.commit();
+    endtask
+
+    virtual task body();
+      longint commit_cycle;
+      longint t0;
+      int sizes[$];
+      real load[6] = '{0.7, 0.7, 0.7, 0.7, 0.7, 0.7};
+      real rate = 10.0e9 / 8.0 / CLOCK_HZ;
+
+      // the shaped class idles long enough to fill its PIR bucket
+      configure();
+      env.wait_cycles(100000);
+      helper.feed_class(8, 2, 20);
+      helper.feed_class(9, 2, 20);
+      helper.feed_class(32, 2, 20);
+      helper.start_feeder();
+      traffic_until_reset(3000, load, sizes);
+      helper.stop_feeding();
+      reset_in_traffic(1'b0);
+
+      // after reset every bucket starts at 0 and the class gets only its rate
+      helper.rebase();
+      configure();
+      commit_cycle = env.apb.last_commit_cycle;
+      helper.feed_class(8, 2, 20);
+      helper.feed_class(9, 2, 20);
+      helper.feed_class(10, 2, 20);
+      helper.feed_class(32, 2, 40);
+      t0 = cycle;
+      env.wait_cycles(30000);
+      for (longint t = commit_cycle + 500; t <= cycle; t += 500) begin
+        longint bytes = sht_sched_bytes(LEVEL_CLASS, 32, commit_cycle, t);
+        tb_check(real'(bytes) <= rate * real'(t - commit_cycle) + 9216.0, $sformatf(
+                 "class 32 sent %0d bytes in the %0d cycles after the commit that followed reset, PIR allows %0.0f",
+                 bytes,
+                 t - commit_cycle,
+                 rate * real'(t - commit_cycle)
+                 ));
+      end
+      helper.check_strict("strict class 8 after reset", LEVEL_CLASS, 1, t0, cycle, CLASS_ALLOWANCE);
+      helper.stop_feeding();
+      env.finish_traffic();
+    endtask
+  endclass
+
+  function automatic sht_test create_sched_test(string name, sht_env env);
+    test_dwrr_shares dwrr_shares;
+    test_dwrr_shares_class dwrr_shares_class;
+    test_dwrr_shares_port dwrr_shares_port;
+    test_strict_priority strict_priority;
+    test_strict_priority_port strict_priority_port;
+    test_pause_gating pause_gating;
+    test_shaper_rates shaper_rates;
+    test_shaper_commit shaper_commit;
+    test_sched_mode_commit sched_mode_commit;
+    test_sched_small_quantum sched_small_quantum;
+    test_sched_1024_queues sched_1024_queues;
+    test_sched_reset sched_reset;
+    case (name)
+      "dwrr_shares": begin
+        dwrr_shares = new(name, env);
+        return dwrr_shares;
+      end
+      "dwrr_shares_class": begin
+        dwrr_shares_class = new(name, env);
+        return dwrr_shares_class;
+      end
+      "dwrr_shares_port": begin
+        dwrr_shares_port = new(name, env);
+        return dwrr_shares_port;
+      end
+      "strict_priority": begin
+        strict_priority = new(name, env);
+        return strict_priority;
+      end
+      "strict_priority_port": begin
+        strict_priority_port = new(name, env);
+        return strict_priority_port;
+      end
+      "pause_gating": begin
+        pause_gating = new(name, env);
+        return pause_gating;
+      end
+      "shaper_rates": begin
+        shaper_rates = new(name, env);
+        return shaper_rates;
+      end
+      "shaper_commit": begin
+        shaper_commit = new(name, env);
+        return shaper_commit;
+      end
+      "sched_mode_commit": begin
+        sched_mode_commit = new(name, env);
+        return sched_mode_commit;
+      end
+      "sched_small_quantum": begin
+        sched_small_quantum = new(name, env);
+        return sched_small_quantum;
+      end
+      "sched_1024_queues": begin
+        sched_1024_queues = new(name, env);
+        return sched_1024_queues;
+      end
+      "sched_reset": begin
+        sched_reset = new(name, env);
+        return sched_reset;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

@@ -73,6 +73,8 @@ package sht_tb_sched_pkg;
 
   localparam longint SHARE_WINDOW = 200_000;
   localparam longint WARMUP = 20_000;
+  localparam longint PHASE = SHARE_WINDOW + SHARE_WINDOW / 10;
+  localparam longint TAIL = 20_000;
   localparam int PAUSE_LAT = 2;
   localparam int CREDIT_UNLIMITED = 65535;
 
@@ -184,6 +186,15 @@ package sht_tb_sched_pkg;
       join_none
     endtask
 
+    // The model knows a packet once it leaves, so a check of a span waits until
+    // the packets that were queued at its end have left.
+    task automatic measure(output longint from, output longint to, input longint length = PHASE);
+      from = cycle;
+      env.wait_cycles(int'(length));
+      to = cycle;
+      env.wait_cycles(int'(TAIL));
+    endtask
+
     // checks
 
     task automatic check_shares(string what, int level, int parent, longint from, longint to,
@@ -242,6 +253,7 @@ package sht_tb_sched_pkg;
       int quanta[3] = '{1000, 2000, 4000};
       longint window = SHARE_WINDOW;
       longint t0;
+      longint t1;
       void'($value$plusargs("CYCLES=%d", window));
       setup_standard(12000);
       for (int i = 0; i < 3; i++) set_queue_mode(i, 1'b0, quanta[i]);
@@ -249,9 +261,8 @@ package sht_tb_sched_pkg;
       for (int i = 0; i < 3; i++) feed(i, 40);
       start_feeder();
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(window + window / 5));
-      check_shares("queue shares, class 0", LEVEL_QUEUE, 0, t0, cycle, window);
+      measure(t0, t1, window + window / 5);
+      check_shares("queue shares, class 0", LEVEL_QUEUE, 0, t0, t1, window);
       stop_feeding();
       env.settle();
       env.check_counters("after the weighted run");
@@ -268,15 +279,15 @@ package sht_tb_sched_pkg;
     virtual task body();
       int quanta[4] = '{1500, 3000, 4500, 6000};
       longint t0;
+      longint t1;
       setup_standard(12000);
       for (int c = 0; c < 4; c++) set_class(32 + c, 1'b0, 1'b0, quanta[c]);
       env.firmware.commit();
       for (int c = 0; c < 4; c++) feed_class(32 + c, 2, 40);
       start_feeder();
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(SHARE_WINDOW + SHARE_WINDOW / 5));
-      check_shares("class shares, port 4", LEVEL_CLASS, 4, t0, cycle);
+      measure(t0, t1, SHARE_WINDOW + SHARE_WINDOW / 5);
+      check_shares("class shares, port 4", LEVEL_CLASS, 4, t0, t1);
       finish();
     endtask
   endclass
@@ -291,6 +302,7 @@ package sht_tb_sched_pkg;
     virtual task body();
       int quanta[5] = '{2000, 2000, 3000, 3000, 4000};
       longint t0;
+      longint t1;
       setup_standard(12000);
       for (int p = 0; p < 5; p++) begin
         set_port(p, 1'b0, 1'b0, quanta[p]);
@@ -301,9 +313,8 @@ package sht_tb_sched_pkg;
       for (int p = 0; p < 5; p++) feed_class(8 * p, 2, 60, 512, 1500);
       start_feeder();
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(SHARE_WINDOW + SHARE_WINDOW / 5));
-      check_shares("port shares", LEVEL_PORT, 0, t0, cycle);
+      measure(t0, t1, SHARE_WINDOW + SHARE_WINDOW / 5);
+      check_shares("port shares", LEVEL_PORT, 0, t0, t1);
       finish();
     endtask
   endclass
@@ -333,18 +344,20 @@ package sht_tb_sched_pkg;
         feed_class(8 + i, 2, 30);
       end
       start_feeder();
+      phase_start = cycle;
       for (int phase = 0; phase < 3; phase++) begin
         if (phase > 0) begin
           feed(phase - 1, 0);
           feed_class(8 + phase - 1, 2, 0);
         end
-        phase_start = cycle;
         env.wait_cycles(int'(phase_cycles));
-        check_strict($sformatf("strict queues, class 0, phase %0d", phase), LEVEL_QUEUE, 0,
-                     phase_start, cycle, QUEUE_ALLOWANCE);
-        check_strict($sformatf("strict classes, port 1, phase %0d", phase), LEVEL_CLASS, 1,
-                     phase_start, cycle, CLASS_ALLOWANCE);
       end
+      env.wait_cycles(int'(TAIL));
+      check_strict("strict queues, class 0", LEVEL_QUEUE, 0, phase_start, cycle - TAIL,
+                   QUEUE_ALLOWANCE);
+      check_strict("strict classes, port 1", LEVEL_CLASS, 1, phase_start, cycle - TAIL,
+                   CLASS_ALLOWANCE);
+      phase_start = cycle - TAIL - phase_cycles;
       for (int i = 2; i < 4; i++) begin
         tb_check(sht_sched_bytes(LEVEL_QUEUE, i, phase_start, cycle) > 0, $sformatf(
                  "weighted queue %0d sent nothing once the strict queues were empty", i));
@@ -395,6 +408,7 @@ package sht_tb_sched_pkg;
 
     virtual task body();
       longint t0;
+      longint t1;
       longint stop;
       int violations = 0;
       setup_standard(12000);
@@ -410,6 +424,7 @@ package sht_tb_sched_pkg;
       t0   = cycle;
       stop = cycle + 60000;
       watch(4, t0, stop);
+      env.wait_cycles(int'(TAIL));
 
       // a launch comes within 4,096 cycles before its first beat here
       foreach (overlaps[i])
@@ -522,7 +537,7 @@ package sht_tb_sched_pkg;
       int shaped_class = 32;
       int shaped_port = 2;
       longint t0;
-      longint phase = SHARE_WINDOW + SHARE_WINDOW / 10;
+      longint t1;
       setup_standard(12000);
       set_class(shaped_class, 1'b0, 1'b1, 3000);
       set_class_shaper(shaped_class, rate_field(20.0), rate_field(50.0), 16000, 16000);
@@ -538,18 +553,16 @@ package sht_tb_sched_pkg;
       feed_class(17, 2, 40);
       start_feeder();
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(phase));
+      measure(t0, t1);
       check_rate("class 32 at CIR beside a backlogged class", LEVEL_CLASS, shaped_class, RATE_CIR,
-                 t0, cycle);
-      check_rate("port 2 at PIR", LEVEL_PORT, shaped_port, RATE_PIR, t0, cycle);
+                 t0, t1);
+      check_rate("port 2 at PIR", LEVEL_PORT, shaped_port, RATE_PIR, t0, t1);
 
       // alone, the shaped class uses the second pass up to its PIR
       feed_class(shaped_class + 1, 2, 0);
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(phase));
-      check_rate("class 32 at PIR alone", LEVEL_CLASS, shaped_class, RATE_PIR, t0, cycle);
+      measure(t0, t1);
+      check_rate("class 32 at PIR alone", LEVEL_CLASS, shaped_class, RATE_PIR, t0, t1);
 
       // with the egress stream the bottleneck, unshaped ports are always
       // eligible in the first pass and port 2 gets its CIR only
@@ -559,10 +572,9 @@ package sht_tb_sched_pkg;
       env.egress.tready_low_percent = 75;
       for (int p = 0; p < 5; p++) if (p != shaped_port) feed_class(8 * p, 2, 60, 512, 1500);
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(phase));
+      measure(t0, t1);
       check_rate("port 2 at CIR beside ports in the first pass", LEVEL_PORT, shaped_port, RATE_CIR,
-                 t0, cycle);
+                 t0, t1);
       env.egress.tready_low_percent = 0;
       finish();
     endtask
@@ -577,7 +589,7 @@ package sht_tb_sched_pkg;
     virtual task body();
       int e = 32;
       longint t0;
-      longint phase = SHARE_WINDOW + SHARE_WINDOW / 10;
+      longint t1;
       longint bytes;
       real line = 100.0e9 / 8.0 / CLOCK_HZ;
       setup_standard(12000);
@@ -589,40 +601,36 @@ package sht_tb_sched_pkg;
       set_class_shaper(e, rate_field(10.0), rate_field(30.0), 12000, 12000);
       env.firmware.commit();
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(phase));
-      check_rate("shaper turned on at PIR 30 Gb/s", LEVEL_CLASS, e, RATE_PIR, t0, cycle);
+      measure(t0, t1);
+      check_rate("shaper turned on at PIR 30 Gb/s", LEVEL_CLASS, e, RATE_PIR, t0, t1);
 
       set_class_shaper(e, rate_field(20.0), rate_field(45.0), 12000, 12000);
       env.firmware.commit();
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(phase));
-      check_rate("new PIR of 45 Gb/s", LEVEL_CLASS, e, RATE_PIR, t0, cycle);
+      measure(t0, t1);
+      check_rate("new PIR of 45 Gb/s", LEVEL_CLASS, e, RATE_PIR, t0, t1);
 
       // unshaped and alone, the class takes the port's line rate less the
       // wire overhead of its packets
       set_class(e, 1'b0, 1'b0, 3000);
       env.firmware.commit();
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(50000);
-      bytes = sht_sched_bytes(LEVEL_CLASS, e, t0, cycle);
+      measure(t0, t1, 50000);
+      bytes = sht_sched_bytes(LEVEL_CLASS, e, t0, t1);
       $display("shaper off: class %0d sent %0.3f bytes per cycle, port line rate %0.3f", e,
-               real'(bytes) / real'(cycle - t0), line);
-      tb_check(real'(bytes) / real'(cycle - t0) > 0.95 * line, $sformatf(
+               real'(bytes) / real'(t1 - t0), line);
+      tb_check(real'(bytes) / real'(t1 - t0) > 0.95 * line, $sformatf(
                "class %0d sent %0.3f bytes per cycle with its shaper off",
                e,
-               real'(bytes) / real'(cycle - t0)
+               real'(bytes) / real'(t1 - t0)
                ));
 
       set_class(e, 1'b0, 1'b1, 3000);
       set_class_shaper(e, rate_field(5.0), rate_field(12.5), 12000, 12000);
       env.firmware.commit();
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(phase));
-      check_rate("shaper on again at PIR 12.5 Gb/s", LEVEL_CLASS, e, RATE_PIR, t0, cycle);
+      measure(t0, t1);
+      check_rate("shaper on again at PIR 12.5 Gb/s", LEVEL_CLASS, e, RATE_PIR, t0, t1);
       finish();
     endtask
   endclass
@@ -644,7 +652,7 @@ package sht_tb_sched_pkg;
       int rising[4] = '{1000, 2000, 3000, 4000};
       int falling[4] = '{4000, 3000, 2000, 1000};
       longint t0;
-      longint phase = SHARE_WINDOW + SHARE_WINDOW / 10;
+      longint t1;
       setup_standard(12000);
       weights(rising);
       env.firmware.commit();
@@ -654,26 +662,23 @@ package sht_tb_sched_pkg;
       end
       start_feeder();
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(phase));
-      check_shares("weighted queues before the switch", LEVEL_QUEUE, 0, t0, cycle);
-      check_shares("weighted classes before the switch", LEVEL_CLASS, 1, t0, cycle);
+      measure(t0, t1);
+      check_shares("weighted queues before the switch", LEVEL_QUEUE, 0, t0, t1);
+      check_shares("weighted classes before the switch", LEVEL_CLASS, 1, t0, t1);
 
       set_queue_mode(3, 1'b1, 0);
       set_class(11, 1'b1, 1'b0, 0);
       env.firmware.commit();
-      t0 = cycle;
-      env.wait_cycles(30000);
-      check_strict("queue 3 made strict", LEVEL_QUEUE, 0, t0, cycle, QUEUE_ALLOWANCE);
-      check_strict("class 11 made strict", LEVEL_CLASS, 1, t0, cycle, CLASS_ALLOWANCE);
+      measure(t0, t1, 30000);
+      check_strict("queue 3 made strict", LEVEL_QUEUE, 0, t0, t1, QUEUE_ALLOWANCE);
+      check_strict("class 11 made strict", LEVEL_CLASS, 1, t0, t1, CLASS_ALLOWANCE);
 
       weights(falling);
       env.firmware.commit();
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(phase));
-      check_shares("weighted queues after the switch", LEVEL_QUEUE, 0, t0, cycle);
-      check_shares("weighted classes after the switch", LEVEL_CLASS, 1, t0, cycle);
+      measure(t0, t1);
+      check_shares("weighted queues after the switch", LEVEL_QUEUE, 0, t0, t1);
+      check_shares("weighted classes after the switch", LEVEL_CLASS, 1, t0, t1);
       finish();
     endtask
   endclass
@@ -689,6 +694,7 @@ package sht_tb_sched_pkg;
       int queue_quanta[3] = '{64, 128, 256};
       int class_quanta[3] = '{100, 200, 300};
       longint t0;
+      longint t1;
       setup_standard(12000);
       for (int i = 0; i < 3; i++) begin
         set_queue_mode(i, 1'b0, queue_quanta[i]);
@@ -701,10 +707,9 @@ package sht_tb_sched_pkg;
       end
       start_feeder();
       env.wait_cycles(int'(WARMUP));
-      t0 = cycle;
-      env.wait_cycles(int'(SHARE_WINDOW + SHARE_WINDOW / 5));
-      check_shares("queue shares with quanta below the packet size", LEVEL_QUEUE, 0, t0, cycle);
-      check_shares("class shares with quanta below the packet size", LEVEL_CLASS, 4, t0, cycle);
+      measure(t0, t1, SHARE_WINDOW + SHARE_WINDOW / 5);
+      check_shares("queue shares with quanta below the packet size", LEVEL_QUEUE, 0, t0, t1);
+      check_shares("class shares with quanta below the packet size", LEVEL_CLASS, 4, t0, t1);
       finish();
     endtask
   endclass
@@ -738,6 +743,7 @@ package sht_tb_sched_pkg;
       for (int p = 0; p < 6; p++) start_bytes[p] = env.egress.mac[p].drained_wire_bytes;
       env.wait_cycles(60000);
       t1 = cycle;
+      env.wait_cycles(int'(TAIL));
       for (int p = 0; p < 6; p++) begin
         real gbps = real'(env.egress.mac[p].drained_wire_bytes - start_bytes[p]) * 8.0 /
             (real'(t1 - t0) / CLOCK_HZ) / 1.0e9;
@@ -788,6 +794,7 @@ package sht_tb_sched_pkg;
     virtual task body();
       longint commit_cycle;
       longint t0;
+      longint t1;
       int sizes[$];
       real load[6] = '{0.7, 0.7, 0.7, 0.7, 0.7, 0.7};
       real rate = 10.0e9 / 8.0 / CLOCK_HZ;
@@ -811,9 +818,8 @@ package sht_tb_sched_pkg;
       helper.feed_class(9, 2, 20);
       helper.feed_class(10, 2, 20);
       helper.feed_class(32, 2, 40);
-      t0 = cycle;
-      env.wait_cycles(30000);
-      for (longint t = commit_cycle + 500; t <= cycle; t += 500) begin
+      helper.measure(t0, t1, 30000);
+      for (longint t = commit_cycle + 500; t <= t1; t += 500) begin
         longint bytes = sht_sched_bytes(LEVEL_CLASS, 32, commit_cycle, t);
         tb_check(real'(bytes) <= rate * real'(t - commit_cycle) + 9216.0, $sformatf(
                  "class 32 sent %0d bytes in the %0d cycles after the commit that followed reset, PIR allows %0.0f",
@@ -822,7 +828,7 @@ package sht_tb_sched_pkg;
                  rate * real'(t - commit_cycle)
                  ));
       end
-      helper.check_strict("strict class 8 after reset", LEVEL_CLASS, 1, t0, cycle, CLASS_ALLOWANCE);
+      helper.check_strict("strict class 8 after reset", LEVEL_CLASS, 1, t0, t1, CLASS_ALLOWANCE);
       helper.stop_feeding();
       env.finish_traffic();
     endtask

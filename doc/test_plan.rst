@@ -57,9 +57,18 @@ Testbench
    * - tests
      - ``dv/tb/sht_tb_tests_pkg.sv``
      - environment and one class per test
+   * - scheduler tests
+     - ``dv/tb/sht_tb_sched_pkg.sv``
+     - backlog-keeping traffic source, one class per scheduler test, share,
+       strict, rate and pause checks
    * - reference model
      - ``dv/model/sht_model.c``
      - admission, accounting, queue order and byte bookkeeping
+   * - scheduler model
+     - ``dv/model/sht_model_sched.c``
+     - scheduler configuration per commit, certain backlog of every queue,
+       class and port, byte shares, strict precedence, shaper rates and pause
+       gating over time spans
 
 Every packet carries its own identity in its first 16 bytes: a tag and the
 queue in word 0, a packet number in word 1, the per-queue sequence number in
@@ -106,6 +115,64 @@ be high at some cycle from f to f + 16 (the decision window of 8 cycles and
 some cycle from the released packet's last ingress beat to 15 cycles after its
 first egress beat (``REL_LAT_MAX`` and ``XOFF_LAT_MAX`` after a launch that
 comes before that beat).
+
+Scheduler bookkeeping
+~~~~~~~~~~~~~~~~~~~~~
+
+The launch order cannot be predicted packet by packet from the ports, because
+the cycle of each selection is the design's own. The scheduler model therefore
+judges spans of time. It keeps the active scheduler configuration of every
+commit (class ranges, ``STRICT`` and ``QUANTUM`` at the three levels, rates,
+``CLASS_MODE`` and ``PORT_CREDIT_INIT``) and, for every packet that leaves,
+the cycle of its last ingress beat, its first and last egress beats and its
+bytes.
+
+A packet is taken as enqueued 64 cycles after its last ingress beat. Its
+launch comes before its first egress beat and no earlier than its launch floor.
+The floor is the cycle in which the port's returned credits, plus
+``PORT_CREDIT_INIT``, first cover the beats of the port's packets up to and
+including this one, less two cycles. It is never earlier than 4,096 cycles
+before the first egress beat, which matters only where a test sets the credits
+so high that they bound nothing. A queue is certainly backlogged in a cycle
+when its packets enqueued by then outnumber those whose floor has passed. A
+class or port is certainly backlogged when one of its queues is. The model
+learns a packet only when it leaves, so every check waits 20,000 cycles after
+the end of its span.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - byte shares
+     - For every distinct 200,000-cycle window inside the span, the weighted
+       children of one parent that are certainly backlogged through the whole
+       window must each get a byte share within 2% of its quantum over the sum
+       of their quanta (a quantum of 0 counts as 65,536). The window fails as
+       not steady when another child sends in it, a strict child sends in it,
+       fewer than two children qualify or a commit falls in it
+   * - strict precedence
+     - A packet of a lower child (a weighted child, or a strict child of higher
+       index) fails when a strict child of the same parent was certainly
+       backlogged from its launch floor to its first egress beat. One such
+       packet is allowed at the queue level (the candidate) and two at the
+       class level (the held selection and the look-ahead) per backlog span of
+       the strict child
+   * - strict ports
+     - With the egress stream the bottleneck, a packet of a lower port must not
+       start while another lower port's packet still has more than 8 beats to
+       send and the strict port is certainly backlogged. Both lower packets were
+       then in progress at the later launch, so the strict port held no packet
+       in progress and was eligible
+   * - shaper rate
+     - For every distinct 200,000-cycle window, the bytes of a certainly
+       backlogged class or port must be within 1% of its ``CIR`` or ``PIR``
+       times the window. The test states which pass applies
+   * - pause
+     - With ``i_pfc_pause[e]`` high from cycle r to cycle f - 1, no packet of
+       lossless class e may have its launch floor at or after r + 2 and its
+       first egress beat by f + 2
 
 Counters are compared at quiescent points, where no beat has moved on ingress
 or egress for at least 100 cycles and every MAC is empty. Every launched packet

@@ -724,6 +724,7 @@ package sht_tb_sched_pkg;
       int base = 0;
       longint t0, t1;
       longint start_bytes[6];
+      longint end_bytes[6];
       int idle_queues = 0;
       int thin_queues = 0;
       env.firmware.set_pool(0, 40000);
@@ -743,9 +744,10 @@ package sht_tb_sched_pkg;
       for (int p = 0; p < 6; p++) start_bytes[p] = env.egress.mac[p].drained_wire_bytes;
       env.wait_cycles(60000);
       t1 = cycle;
+      for (int p = 0; p < 6; p++) end_bytes[p] = env.egress.mac[p].drained_wire_bytes;
       env.wait_cycles(int'(TAIL));
       for (int p = 0; p < 6; p++) begin
-        real gbps = real'(env.egress.mac[p].drained_wire_bytes - start_bytes[p]) * 8.0 /
+        real gbps = real'(end_bytes[p] - start_bytes[p]) * 8.0 /
             (real'(t1 - t0) / CLOCK_HZ) / 1.0e9;
         $display("port %0d: %0.2f Gb/s on the wire, line rate %0.0f", p, gbps, port_rate_gbps(p));
         tb_check(gbps >= 0.995 * port_rate_gbps(p), $sformatf(
@@ -793,6 +795,8 @@ package sht_tb_sched_pkg;
 
     virtual task body();
       longint commit_cycle;
+      longint over_from = -1;
+      longint over_bytes;
       longint t0;
       longint t1;
       int sizes[$];
@@ -821,13 +825,17 @@ package sht_tb_sched_pkg;
       helper.measure(t0, t1, 30000);
       for (longint t = commit_cycle + 500; t <= t1; t += 500) begin
         longint bytes = sht_sched_bytes(LEVEL_CLASS, 32, commit_cycle, t);
-        tb_check(real'(bytes) <= rate * real'(t - commit_cycle) + 9216.0, $sformatf(
-                 "class 32 sent %0d bytes in the %0d cycles after the commit that followed reset, PIR allows %0.0f",
-                 bytes,
-                 t - commit_cycle,
-                 rate * real'(t - commit_cycle)
-                 ));
+        if (real'(bytes) > rate * real'(t - commit_cycle) + 9216.0 && over_from < 0) begin
+          over_from  = t;
+          over_bytes = bytes;
+        end
       end
+      tb_check(over_from < 0, $sformatf(
+               "class 32 sent %0d bytes in the %0d cycles after the commit that followed reset, PIR allows %0.0f",
+               over_bytes,
+               over_from - commit_cycle,
+               rate * real'(over_from - commit_cycle)
+               ));
       helper.check_strict("strict class 8 after reset", LEVEL_CLASS, 1, t0, t1, CLASS_ALLOWANCE);
       helper.stop_feeding();
       env.finish_traffic();

@@ -286,6 +286,114 @@ Features and tests
    * - registers
      - smoke, reset_mid_traffic
      - reset values, PSLVERR cases, byte strobes, refused COMMIT
+   * - DWRR at the three levels
+     - dwrr_shares, dwrr_shares_class, dwrr_shares_port, sched_small_quantum
+     - byte shares of backlogged weighted children within 2% of their quanta
+       in every 200,000-cycle window
+   * - strict priority
+     - strict_priority, strict_priority_port, sched_mode_commit
+     - no launch of a lower child while a strict child is backlogged, beyond
+       the held selections
+   * - pause gating
+     - pause_gating
+     - no launch of a paused lossless class from ``PAUSE_LAT`` after the pause,
+       port kept at line rate, lossy class unaffected, resume
+   * - shapers
+     - shaper_rates, shaper_commit, sched_reset
+     - class and port rates within 1% of ``CIR`` or ``PIR`` in every
+       200,000-cycle window, new rates and enables at a commit, buckets
+       restarted by reset
+   * - scheduler scale
+     - sched_1024_queues
+     - line rate on every port with all 1,024 queues backlogged, every queue
+       served
+
+Scheduler tests
+---------------
+
+Every scheduler test keeps its queues backlogged by topping each one up to a
+fixed number of packets sent and not yet seen at egress, so a child's share
+never depends on the offered load. Packets carry ingress priority 1, which no
+test makes lossless. Unless a test says otherwise, the queue ranges and limits
+are those of the standard setup (eight queues per class), the egress stream is
+always ready and every port has its reset credit of 128 beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Setup and checks
+     - Result, seed 1
+   * - dwrr_shares
+     - Queues 0, 1 and 2 of class 0 (port 0) with quanta of 1,000, 2,000 and
+       4,000 bytes and packets of 64 to 1,500 bytes. Queue shares in every
+       window of the 240,000 cycles after a warm-up of 20,000
+     - RESULT_dwrr_shares
+   * - dwrr_shares_class
+     - Classes 0 to 3 of port 4, two queues each, with quanta of 1,500, 3,000,
+       4,500 and 6,000 bytes. Class shares in every window
+     - RESULT_dwrr_shares_class
+   * - dwrr_shares_port
+     - Ports 0 to 4 with quanta of 500, 500, 750, 750 and 1,000 bytes, packets
+       of 64 to 512 bytes, credits of 65,535 beats and ``i_eg_tready`` low 75% of the time, so the
+       egress stream is the bottleneck. Port shares in every window
+     - RESULT_dwrr_shares_port
+   * - strict_priority
+     - Queues 0 and 1 of class 0 strict, queues 2 and 3 weighted. Classes 8
+       and 9 of port 1 strict, classes 10 and 11 weighted. Three phases of
+       30,000 cycles, each ending the feed of the highest strict child. Strict
+       precedence over all phases, and the weighted children served in the last
+     - RESULT_strict_priority
+   * - strict_priority_port
+     - Port 4 strict, ports 0 to 3 weighted, credits and ``i_eg_tready`` as in
+       dwrr_shares_port. The strict-port rule over 60,000 cycles
+     - RESULT_strict_priority_port
+   * - pause_gating
+     - Class 2 of port 0 lossless, class 3 lossy, both paused together in
+       eight rounds of 4,000 to 7,000 cycles, with port 0's credit at 80 beats.
+       On every pause edge: no launch of class 2 from the rise plus
+       ``PAUSE_LAT`` to the fall, port 0 drains at least 99% of its line rate
+       while paused, class 3 keeps sending, class 2 sends again within 3,000
+       cycles of the fall
+     - RESULT_pause_gating
+   * - shaper_rates
+     - Class 32 shaped at ``CIR`` 20 Gb/s and ``PIR`` 50 Gb/s beside the
+       unshaped class 33 (expects ``CIR``), then alone (expects ``PIR``). Port
+       2 shaped at 8 and 15 Gb/s with the stream always ready (expects
+       ``PIR``), then with the other ports at 65,535 credits and
+       ``i_eg_tready`` low 75% of the time (expects ``CIR``)
+     - RESULT_shaper_rates
+   * - shaper_commit
+     - Class 32 alone on port 4. Shaper turned on at ``PIR`` 30 Gb/s, given
+       45 Gb/s, turned off (at least 95% of the line rate in bytes), and turned
+       on at 12.5 Gb/s, each by a commit in traffic and each rate checked in
+       every window after a warm-up
+     - RESULT_shaper_commit
+   * - sched_mode_commit
+     - Queues 0 to 3 of class 0 and classes 8 to 11 with quanta of 250, 500,
+       750 and 1,000 bytes and packets of 64 to 512 bytes, then queue 3 and
+       class 11 made strict, then the quanta reversed, each by a commit in
+       traffic. Shares before and after, strict precedence between
+     - RESULT_sched_mode_commit
+   * - sched_small_quantum
+     - Queue quanta of 64, 128 and 256 bytes on port 0 and class quanta of 100,
+       200 and 300 bytes on port 4, with packets of 64 to 1,500 bytes. Queue
+       and class shares in every window
+     - RESULT_sched_small_quantum
+   * - sched_1024_queues
+     - All 1,024 queues in the 48 classes (22 or 21 each), five packets of 64
+       to 256 bytes each. Every port at 99.5% of its line rate or more over
+       60,000 cycles, every queue served, fewer than 16 queues ever without a
+       certain backlog
+     - RESULT_sched_1024_queues
+   * - sched_reset
+     - Class 8 strict, classes 9 and 10 weighted, class 32 shaped at ``PIR``
+       10 Gb/s with a burst of 4,000,000 bytes and idle for 100,000 cycles
+       before reset in traffic, with accesses in the first cycle after reset.
+       After the new commit, class 32 sends no more than its rate allows from
+       the commit on, plus one packet, and class 8 keeps strict precedence
+     - RESULT_sched_reset
 
 Port rules checked in every test
 --------------------------------
@@ -406,19 +514,8 @@ bresp_stale_block (S6). They are written with spill and refill.
      - spill, refill and the DRAM block manager are not built. The DRAM slave
        model is written and in the tests only checks that the master stays
        idle
-   * - pause gating of egress classes by ``i_pfc_pause``, lossless multicast
-       incast, lossy-to-lossless commit with cells in DRAM
-     - the pause input and its scheduler gating, multicast and spill are not
-       built
-   * - DWRR shares at class and port level, strict priority, shapers
-     - the hierarchical scheduler and shapers are not built. The model already
-       records bytes per queue, class and port for these windows
-   * - dwrr_shares (queue level, written)
-     - in the test list as a known failure until the hierarchical scheduler
-       lands. Three
-       backlogged queues with quanta of 1,000, 2,000 and 4,000 bytes must get
-       byte shares within 2% of 1/7, 2/7 and 4/7 over a 200,000-cycle window.
-       The flat scheduler now gives each about one third
+   * - lossless multicast incast, lossy-to-lossless commit with cells in DRAM
+     - multicast and spill are not built
    * - dynamic-threshold settling within 1% of the formula
      - needs long runs with steady overload per pool
    * - stats_counters (written)

@@ -300,7 +300,7 @@ package sht_tb_sched_pkg;
     endfunction
 
     virtual task body();
-      int quanta[5] = '{2000, 2000, 3000, 3000, 4000};
+      int quanta[5] = '{500, 500, 750, 750, 1000};
       longint t0;
       longint t1;
       setup_standard(12000);
@@ -310,7 +310,7 @@ package sht_tb_sched_pkg;
       end
       env.firmware.commit();
       env.egress.tready_low_percent = 75;
-      for (int p = 0; p < 5; p++) feed_class(8 * p, 2, 60, 512, 1500);
+      for (int p = 0; p < 5; p++) feed_class(8 * p, 2, 60, 64, 512);
       start_feeder();
       env.wait_cycles(int'(WARMUP));
       measure(t0, t1, SHARE_WINDOW + SHARE_WINDOW / 5);
@@ -649,16 +649,16 @@ package sht_tb_sched_pkg;
     endtask
 
     virtual task body();
-      int rising[4] = '{1000, 2000, 3000, 4000};
-      int falling[4] = '{4000, 3000, 2000, 1000};
+      int rising[4] = '{250, 500, 750, 1000};
+      int falling[4] = '{1000, 750, 500, 250};
       longint t0;
       longint t1;
       setup_standard(12000);
       weights(rising);
       env.firmware.commit();
       for (int i = 0; i < 4; i++) begin
-        feed(i, 30);
-        feed_class(8 + i, 2, 30);
+        feed(i, 40, 64, 512);
+        feed_class(8 + i, 2, 40, 64, 512);
       end
       start_feeder();
       env.wait_cycles(int'(WARMUP));

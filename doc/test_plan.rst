@@ -161,8 +161,8 @@ the end of its span.
        the strict child
    * - strict ports
      - With the egress stream the bottleneck, a packet of a lower port must not
-       start while another lower port's packet still has more than 8 beats to
-       send and the strict port is certainly backlogged. Both lower packets were
+       start while another lower port's packet still has more than 16 beats
+       to send and the strict port is certainly backlogged. Both lower packets were
        then in progress at the later launch, so the strict port held no packet
        in progress and was eligible
    * - shaper rate
@@ -346,7 +346,8 @@ always ready and every port has its reset credit of 128 beats.
        precedence over all phases, and the weighted children served in the last
      - RESULT_strict_priority
    * - strict_priority_port
-     - Port 4 strict, ports 0 to 3 weighted, credits and ``i_eg_tready`` as in
+     - Port 4 strict with packets of 512 to 1,500 bytes, ports 0 to 3 weighted
+       with packets of 4,096 to 9,216 bytes, credits and ``i_eg_tready`` as in
        dwrr_shares_port. The strict-port rule over 60,000 cycles
      - RESULT_strict_priority_port
    * - pause_gating

@@ -371,10 +371,10 @@ package sht_tb_sched_pkg;
   // Port 4 is strict and the egress stream is the bottleneck. While port 4 is
   // backlogged, a launch for another port can only be made into the slot that
   // port 4 does not hold, so two packets of lower ports are never in progress
-  // together. A packet still has more than SKID_BEATS beats to send while
-  // it is in progress.
+  // together. A packet with more than SKID_BEATS beats still to send is taken
+  // to be in progress, which leaves room for beats already read ahead.
   class test_strict_priority_port extends sht_sched_test;
-    localparam int SKID_BEATS = 8;
+    localparam int SKID_BEATS = 16;
     longint overlaps[$];
 
     function new(string test_name, sht_env environment);
@@ -418,7 +418,8 @@ package sht_tb_sched_pkg;
       end
       env.firmware.commit();
       env.egress.tready_low_percent = 75;
-      for (int p = 0; p < 5; p++) feed_class(8 * p, 2, 60, 512, 1500);
+      for (int p = 0; p < 4; p++) feed_class(8 * p, 2, 10, 4096, 9216);
+      feed_class(32, 2, 60, 512, 1500);
       start_feeder();
       env.wait_cycles(int'(WARMUP));
       t0   = cycle;

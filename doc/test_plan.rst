@@ -383,8 +383,8 @@ always ready and every port has its reset credit of 128 beats.
        and class shares in every window
      - fails on the flat scheduler
    * - sched_1024_queues
-     - All 1,024 queues in the 48 classes (22 or 21 each), five packets of 64
-       to 256 bytes each. Every port at 99.5% of its line rate or more over
+     - All 1,024 queues in the 48 classes (22 or 21 each) with a quantum of 256
+       bytes, five packets of 64 to 256 bytes each. Every port at 99.5% of its line rate or more over
        60,000 cycles, every queue served, fewer than 16 queues ever without a
        certain backlog
      - passes

@@ -735,7 +735,7 @@ package sht_tb_sched_pkg;
         env.firmware.set_eclass(e / 8, e % 8, base, count);
         base += count;
       end
-      for (int q = 0; q < 1024; q++) env.firmware.set_queue(q, 0, 200);
+      for (int q = 0; q < 1024; q++) env.firmware.set_queue(q, 0, 200, 0, 0, 1'b0, 256);
       env.firmware.commit();
       tb_check(base == 1024, $sformatf("class ranges cover %0d queues", base));
       for (int q = 0; q < 1024; q++) feed(q, 5, 64, 256);

@@ -10,4 +10,7 @@ ram/sht_ram_1r1w.sv
 -F qm/qm.f
 -F sched/sched.f
 -F deq/deq.f
+-F spill/spill.f
+-F refill/refill.f
+-F dram/dram.f
 sht_top.sv

@@ -4,6 +4,7 @@ module tb_top;
   import sht_tb_pkg::*;
   import sht_tb_tests_pkg::*;
   import sht_tb_sched_pkg::*;
+  import sht_tb_mig_pkg::*;
 
   logic clk;
 
@@ -188,6 +189,7 @@ module tb_top;
     env  = new(ctl, in_bus, eg_bus, apb_bus, axi_bus);
     test = create_sched_test(name, env);
     if (test == null) test = create_test(name, env);
+    if (test == null) test = create_migration_test(name, env);
     if (test == null) begin
       $display("FAIL %s: no such test", name);
       $error("unknown test %s", name);

@@ -1353,8 +1353,11 @@ A segment is a chain of blocks. The spill engine allocates four blocks when the
 segment starts and allocates block i + 4 before it writes the header of block i,
 so every header can name the block four places later. When that allocation
 fails, block i is written with ``AHEAD_VALID`` clear and the queue goes to
-``CLOSING``. Every block, short or full, is written as four bursts at block
-offsets 0, 512, 1,024 and 1,536, in that order.
+``CLOSING``. After a header with ``AHEAD_VALID`` clear the segment takes no
+further block, so a re-spill fills only the blocks already allocated and the
+queue closes again at the first pop that they cannot hold. Every block, short
+or full, is written as four bursts at block offsets 0, 512, 1,024 and 1,536, in
+that order.
 
 Block format
 ~~~~~~~~~~~~
@@ -1449,9 +1452,9 @@ An ordinary reservation is made while R + r <= ``REFILL_POOL_SIZE`` -
 ``LANDING_RESERVE``. When it fails for a queue that has committed the first
 cells of a packet but not its last cell, that queue may take the loan, provided
 no other queue holds it and R <= ``REFILL_POOL_SIZE`` - ``LANDING_RESERVE``.
-The loan holder reserves while R + r <= ``REFILL_POOL_SIZE``. It keeps the
-loan until the burst with the last cell of that packet commits, or until its
-segment is abandoned. ``LANDING_RESERVE`` is 160 cells, the slots of the 20
+The loan holder reserves while R + r <= ``REFILL_POOL_SIZE`` and has at most
+one burst issued and not committed. It keeps the loan until a commit leaves it
+with no packet partly committed, or until its segment is abandoned. ``LANDING_RESERVE`` is 160 cells, the slots of the 20
 bursts that one 144-cell packet can touch, so the holder can always complete
 its packet. The cells it used leave R when that packet is launched, after
 which the next queue can take the loan. ``REFILL_POOL_SIZE`` must be at least
@@ -1771,8 +1774,9 @@ A segment that is abandoned ends at once, in the following steps.
 #. The refill cells of the queue (reservations, landed cells and cells of
    packets not yet appended) are freed and released from O_q and R.
 #. The blocks allocated ahead and not yet written are returned to the block
-   manager. Every block of the segment that was written, or is being written,
-   and not yet committed is counted in ``DRAM_LOST_BLOCKS``. Responses of its
+   manager, and so is the block being staged. Every block of the segment that
+   was written, or whose staging had ended, and not yet committed is counted in
+   ``DRAM_LOST_BLOCKS``. Responses of its
    outstanding writes are ignored apart from error counting.
 #. The packets of S are counted in ``STATS_DROPS`` of the queue, and DQ_q is
    cleared.

@@ -110,6 +110,20 @@ module sht_spill
     evt_r <= i_mig_evt;
   end
 
+  // the queue of an event is decoded as it is registered
+  logic [NUM_QUEUES-1:0] evt_hit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_hit_r <= '0;
+    end else begin
+      evt_hit_r <= '0;
+      if (i_mig_evt_valid) begin
+        evt_hit_r[i_mig_evt.qid] <= 1'b1;
+      end
+    end
+  end
+
   // queue flags
   logic [NUM_QUEUES-1:0] spilling_r;
   logic [NUM_QUEUES-1:0] closing_r;
@@ -182,63 +196,70 @@ module sht_spill
   logic exit_close_valid;
   qid_t exit_close_qid;
 
-  // segment start
-  typedef enum logic [1:0] {
-    G_IDLE,
-    G_ALLOC,
-    G_FREE,
-    G_INIT
-  } start_state_e;
-
-  start_state_e start_state_r;
-  qid_t start_qid_r;
-  logic [1:0] start_count_r;
-  logic start_ok_r;
-  dram_blk_t [BLK_AHEAD-1:0] start_blk_r;
-  logic start_pick_valid;
-  qid_t start_pick_qid;
+  // blocks: allocation, segment start and returns
   logic start_take;
-  logic start_free_valid;
-  logic start_free_ready;
-  logic start_alloc_want;
+  qid_t start_take_qid;
+  qid_t seg_qid;
+  dram_blk_t [RING_SLOTS-1:0] seg_ring;
+  logic [RING_W-1:0] seg_ring_n;
+  logic seg_ok;
+  logic alloc_busy;
+  logic turn_alloc_done;
+  logic rel_splice_busy;
 
-  // allocation, one outstanding
-  logic alloc_busy_r;
-  logic alloc_turn_r;
-  logic alloc_issue;
-
-  assign alloc_issue = !alloc_busy_r && (turn_alloc_want || start_alloc_want);
-  assign o_alloc_req = alloc_issue;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_busy_r <= 1'b0;
-      alloc_turn_r <= 1'b0;
-    end else if (alloc_issue) begin
-      alloc_busy_r <= 1'b1;
-      alloc_turn_r <= turn_alloc_want;
-    end else if (i_alloc_done) begin
-      alloc_busy_r <= 1'b0;
-    end
-  end
+  sht_spill_blocks u_blocks (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init_done        (init_done),
+      .i_start_want       (start_want_r),
+      .o_start_take       (start_take),
+      .o_start_take_qid   (start_take_qid),
+      .o_seg_valid        (seg_op_valid),
+      .i_seg_ready        (seg_op_ready),
+      .o_seg_qid          (seg_qid),
+      .o_seg_ring         (seg_ring),
+      .o_seg_ring_n       (seg_ring_n),
+      .o_seg_ok           (seg_ok),
+      .o_seg_start_valid  (o_seg_start_valid),
+      .o_seg_start        (o_seg_start),
+      .i_turn_alloc_want  (turn_alloc_want),
+      .o_alloc_busy       (alloc_busy),
+      .o_turn_alloc_done  (turn_alloc_done),
+      .o_alloc_req        (o_alloc_req),
+      .i_alloc_done       (i_alloc_done),
+      .i_alloc_ok         (i_alloc_ok),
+      .i_alloc_blk        (i_alloc_blk),
+      .o_free_valid       (o_free_valid),
+      .i_free_ready       (i_free_ready),
+      .o_free_blk         (o_free_blk),
+      .i_splice_free_valid(splice_free_valid),
+      .i_splice_ring      (splice_free_ring),
+      .i_splice_ring_n    (splice_free_ring_n),
+      .o_splice_busy      (rel_splice_busy),
+      .i_turn_free_valid  (turn_free_valid),
+      .o_turn_free_ready  (turn_free_ready),
+      .i_turn_free_ring   (turn_free_ring),
+      .i_turn_free_ring_n (turn_free_ring_n)
+  );
 
   // commands
   logic [NUM_QUEUES-1:0] active_mask;
   logic [NUM_QUEUES-1:0] splice_ok;
   logic [NUM_QUEUES-1:0] close_ok;
-  logic [NUM_QUEUES-1:0] cmd_want;
+  logic [2:0][NUM_QUEUES-1:0] cmd_want;
+  logic [1:0] cmd_pick_kind;
   logic cmd_pick_valid;
   qid_t cmd_pick_qid;
   logic cmd_take;
   logic cmd_valid_r;
   mig_cmd_t cmd_r;
   mig_cmd_e cmd_kind;
-  logic rel_splice_busy;
   logic rel_splice_hold;
   logic [1:0] active_valid_d_r;
   qid_t [1:0] active_qid_d_r;
 
-  // the flags of a stored turn land two cycles after the turn ends
+  // the flags of a stored turn land two cycles after the turn ends, and the
+  // mask itself is registered, so it covers the queue for three cycles after
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_valid_d_r <= '0;
@@ -251,14 +272,18 @@ module sht_spill
     active_qid_d_r <= {active_qid_d_r[0], active_qid};
   end
 
-  always_comb begin
-    active_mask = '0;
-    if (active_valid) begin
-      active_mask[active_qid] = 1'b1;
-    end
-    for (int i = 0; i < 2; i++) begin
-      if (active_valid_d_r[i]) begin
-        active_mask[active_qid_d_r[i]] = 1'b1;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_mask <= '0;
+    end else begin
+      active_mask <= '0;
+      if (active_valid) begin
+        active_mask[active_qid] <= 1'b1;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (active_valid_d_r[i]) begin
+          active_mask[active_qid_d_r[i]] <= 1'b1;
+        end
       end
     end
   end
@@ -281,25 +306,29 @@ module sht_spill
       & ~abandon_want_r & ~active_mask;
   assign close_ok = close_want_r & spilling_r & ~close_sent_r & ~abandoning_r & ~abandon_want_r;
   assign rel_splice_hold = rel_splice_busy || splice_evt || (splice_evt_d_r != '0);
-  assign cmd_want = ((abandon_cmd_r | (splice_ok & {NUM_QUEUES{!rel_splice_hold}}))
-      & {NUM_QUEUES{!cmd_lock_r}}) | close_ok;
+  assign cmd_want[0] = abandon_cmd_r;
+  assign cmd_want[1] = splice_ok;
+  assign cmd_want[2] = close_ok;
 
-  sht_spill_pick u_cmd_pick (
-      .i_clk  (i_clk),
+  sht_spill_pick #(
+      .KINDS(3)
+  ) u_cmd_pick (
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_want (cmd_want),
+      .i_want(cmd_want),
+      .i_enable({1'b1, !cmd_lock_r && !rel_splice_hold, !cmd_lock_r}),
       .o_valid(cmd_pick_valid),
-      .o_qid  (cmd_pick_qid),
-      .i_take (cmd_take)
+      .o_qid(cmd_pick_qid),
+      .o_kind(cmd_pick_kind),
+      .i_take(cmd_take)
   );
 
   always_comb begin
-    cmd_kind = MCMD_CLOSE;
-    if (!cmd_lock_r && abandon_cmd_r[cmd_pick_qid]) begin
-      cmd_kind = MCMD_ABANDON;
-    end else if (!cmd_lock_r && !rel_splice_hold && splice_ok[cmd_pick_qid]) begin
-      cmd_kind = MCMD_SPLICE;
-    end
+    case (cmd_pick_kind)
+      2'd0: cmd_kind = MCMD_ABANDON;
+      2'd1: cmd_kind = MCMD_SPLICE;
+      default: cmd_kind = MCMD_CLOSE;
+    endcase
   end
 
   assign cmd_take = cmd_pick_valid && (!cmd_valid_r || i_mig_cmd_ready);
@@ -323,12 +352,39 @@ module sht_spill
   assign o_mig_cmd_valid = cmd_valid_r;
   assign o_mig_cmd = cmd_r;
 
-  // flag updates
-  logic close_from_turn;
+  // close and abandon requests are registered before they reach the flags
+  logic turn_close_r;
+  qid_t turn_close_qid_r;
+  logic exit_close_r;
+  qid_t exit_close_qid_r;
+  logic err_r;
+  qid_t err_qid_r;
+  logic abandon_req_r;
+  qid_t abandon_req_qid_r;
 
-  assign close_from_turn = turn_close && spilling_r[active_qid];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_close_r <= 1'b0;
+      exit_close_r <= 1'b0;
+      err_r <= 1'b0;
+      abandon_req_r <= 1'b0;
+    end else begin
+      turn_close_r <= turn_close;
+      exit_close_r <= exit_close_valid;
+      err_r <= err_valid;
+      abandon_req_r <= i_abandon_req_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    turn_close_qid_r <= active_qid;
+    exit_close_qid_r <= exit_close_qid;
+    err_qid_r <= err_qid;
+    abandon_req_qid_r <= i_abandon_req_qid;
+  end
+
   // the flags of the queue in its turn are looked up a cycle early, and a
-  // close or abandon raised in that cycle is caught by comparing queue numbers
+  // close or abandon raised since is caught by comparing queue numbers
   logic may_pop_r;
   logic may_pop_kill_r;
 
@@ -340,9 +396,12 @@ module sht_spill
       may_pop_r <= spilling_r[active_qid] && !close_want_r[active_qid]
           && !close_sent_r[active_qid] && !abandon_want_r[active_qid]
           && !abandoning_r[active_qid];
-      may_pop_kill_r <= turn_close || (exit_close_valid && (exit_close_qid == active_qid))
-          || (err_valid && (err_qid == active_qid))
-          || (i_abandon_req_valid && (i_abandon_req_qid == active_qid));
+      may_pop_kill_r <= turn_close || turn_close_r
+          || ((exit_close_valid && (exit_close_qid == active_qid))
+          || (exit_close_r && (exit_close_qid_r == active_qid)))
+          || ((err_valid && (err_qid == active_qid)) || (err_r && (err_qid_r == active_qid)))
+          || ((i_abandon_req_valid && (i_abandon_req_qid == active_qid))
+          || (abandon_req_r && (abandon_req_qid_r == active_qid)));
     end
   end
 
@@ -363,18 +422,18 @@ module sht_spill
       abandon_cmd_r <= '0;
       cmd_lock_r <= 1'b0;
     end else begin
-      if (close_from_turn) begin
-        close_want_r[active_qid] <= 1'b1;
+      if (turn_close_r && spilling_r[turn_close_qid_r]) begin
+        close_want_r[turn_close_qid_r] <= 1'b1;
       end
-      if (exit_close_valid && spilling_r[exit_close_qid]) begin
-        close_want_r[exit_close_qid] <= 1'b1;
+      if (exit_close_r && spilling_r[exit_close_qid_r]) begin
+        close_want_r[exit_close_qid_r] <= 1'b1;
       end
-      if (err_valid && (spilling_r[err_qid] || closing_r[err_qid]) && !abandoning_r[err_qid]) begin
-        abandon_want_r[err_qid] <= 1'b1;
+      if (err_r && (spilling_r[err_qid_r] || closing_r[err_qid_r]) && !abandoning_r[err_qid_r]) begin
+        abandon_want_r[err_qid_r] <= 1'b1;
       end
-      if (i_abandon_req_valid && (spilling_r[i_abandon_req_qid] || closing_r[i_abandon_req_qid])
-          && seg_ready_r[i_abandon_req_qid] && !abandoning_r[i_abandon_req_qid]) begin
-        abandon_want_r[i_abandon_req_qid] <= 1'b1;
+      if (abandon_req_r && (spilling_r[abandon_req_qid_r] || closing_r[abandon_req_qid_r])
+          && seg_ready_r[abandon_req_qid_r] && !abandoning_r[abandon_req_qid_r]) begin
+        abandon_want_r[abandon_req_qid_r] <= 1'b1;
       end
       if (abandon_take) begin
         abandon_want_r[abandon_take_qid] <= 1'b0;
@@ -384,12 +443,12 @@ module sht_spill
         abandon_cmd_r[active_qid] <= 1'b1;
       end
       if (start_take) begin
-        start_want_r[start_pick_qid] <= 1'b0;
+        start_want_r[start_take_qid] <= 1'b0;
       end
-      if ((start_state_r == G_INIT) && seg_op_ready) begin
-        seg_ready_r[start_qid_r] <= 1'b1;
-        if (!start_ok_r && spilling_r[start_qid_r]) begin
-          close_want_r[start_qid_r] <= 1'b1;
+      if (seg_op_valid && seg_op_ready) begin
+        seg_ready_r[seg_qid] <= 1'b1;
+        if (!seg_ok && spilling_r[seg_qid]) begin
+          close_want_r[seg_qid] <= 1'b1;
         end
       end
       if (cmd_take) begin
@@ -408,49 +467,52 @@ module sht_spill
           end
         endcase
       end
-      if (evt_valid_r) begin
-        case (evt_r.kind)
-          MEV_START: begin
-            spilling_r[evt_r.qid] <= 1'b1;
-            closing_r[evt_r.qid] <= 1'b0;
-            seg_ready_r[evt_r.qid] <= 1'b0;
-            start_want_r[evt_r.qid] <= 1'b1;
-            close_want_r[evt_r.qid] <= 1'b0;
-            close_sent_r[evt_r.qid] <= 1'b0;
-            splice_sent_r[evt_r.qid] <= 1'b0;
-            abandon_want_r[evt_r.qid] <= 1'b0;
-            abandoning_r[evt_r.qid] <= 1'b0;
-          end
-          MEV_RESPILL: begin
-            spilling_r[evt_r.qid] <= 1'b1;
-            closing_r[evt_r.qid]  <= 1'b0;
-          end
-          MEV_CLOSED: begin
-            spilling_r[evt_r.qid] <= 1'b0;
-            closing_r[evt_r.qid] <= 1'b1;
-            close_want_r[evt_r.qid] <= 1'b0;
-            close_sent_r[evt_r.qid] <= 1'b0;
-          end
-          MEV_SPLICED: begin
-            spilling_r[evt_r.qid] <= 1'b0;
-            closing_r[evt_r.qid] <= 1'b0;
-            seg_ready_r[evt_r.qid] <= 1'b0;
-            close_want_r[evt_r.qid] <= 1'b0;
-            close_sent_r[evt_r.qid] <= 1'b0;
-            splice_sent_r[evt_r.qid] <= 1'b0;
-            abandon_want_r[evt_r.qid] <= 1'b0;
-            abandoning_r[evt_r.qid] <= 1'b0;
-            abandon_cmd_r[evt_r.qid] <= 1'b0;
-            cmd_lock_r <= 1'b0;
-          end
-          MEV_SPLICE_REFUSED: begin
-            spilling_r[evt_r.qid] <= 1'b1;
-            closing_r[evt_r.qid] <= 1'b0;
-            splice_sent_r[evt_r.qid] <= 1'b0;
-            cmd_lock_r <= 1'b0;
-          end
-          default: ;
-        endcase
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (evt_hit_r[q]) begin
+          case (evt_r.kind)
+            MEV_START: begin
+              spilling_r[q] <= 1'b1;
+              closing_r[q] <= 1'b0;
+              seg_ready_r[q] <= 1'b0;
+              start_want_r[q] <= 1'b1;
+              close_want_r[q] <= 1'b0;
+              close_sent_r[q] <= 1'b0;
+              splice_sent_r[q] <= 1'b0;
+              abandon_want_r[q] <= 1'b0;
+              abandoning_r[q] <= 1'b0;
+            end
+            MEV_RESPILL: begin
+              spilling_r[q] <= 1'b1;
+              closing_r[q]  <= 1'b0;
+            end
+            MEV_CLOSED: begin
+              spilling_r[q] <= 1'b0;
+              closing_r[q] <= 1'b1;
+              close_want_r[q] <= 1'b0;
+              close_sent_r[q] <= 1'b0;
+            end
+            MEV_SPLICED: begin
+              spilling_r[q] <= 1'b0;
+              closing_r[q] <= 1'b0;
+              seg_ready_r[q] <= 1'b0;
+              close_want_r[q] <= 1'b0;
+              close_sent_r[q] <= 1'b0;
+              splice_sent_r[q] <= 1'b0;
+              abandon_want_r[q] <= 1'b0;
+              abandoning_r[q] <= 1'b0;
+              abandon_cmd_r[q] <= 1'b0;
+            end
+            MEV_SPLICE_REFUSED: begin
+              spilling_r[q] <= 1'b1;
+              closing_r[q] <= 1'b0;
+              splice_sent_r[q] <= 1'b0;
+            end
+            default: ;
+          endcase
+        end
+      end
+      if (evt_valid_r && ((evt_r.kind == MEV_SPLICED) || (evt_r.kind == MEV_SPLICE_REFUSED))) begin
+        cmd_lock_r <= 1'b0;
       end
     end
   end
@@ -472,163 +534,15 @@ module sht_spill
 
   // abandon jobs
   sht_spill_pick u_abandon_pick (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_want (abandon_want_r & ~abandoning_r),
+      .i_want(abandon_want_r & ~abandoning_r),
+      .i_enable(1'b1),
       .o_valid(abandon_pick_valid),
-      .o_qid  (abandon_pick_qid),
-      .i_take (abandon_take && !turn_busy)
+      .o_qid(abandon_pick_qid),
+      .o_kind(),
+      .i_take(abandon_take && !turn_busy)
   );
-
-  // segment start: four blocks, then refill learns them
-  sht_spill_pick u_start_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_want (start_want_r),
-      .o_valid(start_pick_valid),
-      .o_qid  (start_pick_qid),
-      .i_take (start_take)
-  );
-
-  assign start_take = (start_state_r == G_IDLE) && start_pick_valid && init_done;
-  assign start_alloc_want = (start_state_r == G_ALLOC) && !turn_alloc_want;
-  assign seg_op_valid = start_state_r == G_INIT;
-  assign start_free_valid = start_state_r == G_FREE;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_state_r <= G_IDLE;
-    end else begin
-      case (start_state_r)
-        G_IDLE: begin
-          if (start_take) begin
-            start_state_r <= G_ALLOC;
-          end
-        end
-        G_ALLOC: begin
-          if (i_alloc_done && !alloc_turn_r) begin
-            if (!i_alloc_ok) begin
-              start_state_r <= (start_count_r != '0) ? G_FREE : G_INIT;
-            end else if (start_count_r == 2'(BLK_AHEAD - 1)) begin
-              start_state_r <= G_INIT;
-            end
-          end
-        end
-        G_FREE: begin
-          if (start_free_ready) begin
-            start_state_r <= G_INIT;
-          end
-        end
-        G_INIT: begin
-          if (seg_op_ready) begin
-            start_state_r <= G_IDLE;
-          end
-        end
-        default: start_state_r <= G_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start_take) begin
-      start_qid_r   <= start_pick_qid;
-      start_count_r <= '0;
-      start_ok_r    <= 1'b1;
-    end
-    if ((start_state_r == G_ALLOC) && i_alloc_done && !alloc_turn_r) begin
-      if (i_alloc_ok) begin
-        start_blk_r[start_count_r] <= i_alloc_blk;
-        start_count_r <= start_count_r + 1'b1;
-      end else begin
-        start_ok_r <= 1'b0;
-      end
-    end
-  end
-
-  dram_blk_t [RING_SLOTS-1:0] start_ring;
-
-  always_comb begin
-    start_ring = '0;
-    for (int i = 0; i < BLK_AHEAD; i++) begin
-      start_ring[i] = start_blk_r[i];
-    end
-  end
-
-  assign o_seg_start_valid = (start_state_r == G_INIT) && seg_op_ready && start_ok_r;
-  assign o_seg_start = '{qid: start_qid_r, blocks: start_blk_r};
-
-  // block returns: blocks ahead of a spliced segment, of an abandoned one, of a failed start
-  dram_blk_t [RING_SLOTS-1:0] rel_splice_ring_r;
-  logic [RING_W-1:0] rel_splice_n_r;
-  logic [RING_W-1:0] rel_splice_idx_r;
-  dram_blk_t [RING_SLOTS-1:0] rel_job_ring_r;
-  logic [RING_W-1:0] rel_job_n_r;
-  logic [RING_W-1:0] rel_job_idx_r;
-  logic rel_job_busy;
-  logic rel_from_splice;
-
-  assign rel_splice_busy = rel_splice_idx_r != rel_splice_n_r;
-  assign rel_job_busy = rel_job_idx_r != rel_job_n_r;
-  // a block offered and not yet taken stays on the port
-  logic rel_hold_r;
-  logic rel_from_splice_r;
-
-  assign rel_from_splice = rel_hold_r ? rel_from_splice_r : rel_splice_busy;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_hold_r <= 1'b0;
-      rel_from_splice_r <= 1'b0;
-    end else begin
-      rel_hold_r <= o_free_valid && !i_free_ready;
-      rel_from_splice_r <= rel_from_splice;
-    end
-  end
-  assign o_free_valid = rel_splice_busy || rel_job_busy;
-  logic [RING_W-1:0] rel_idx;
-  dram_blk_t [RING_SLOTS-1:0] rel_ring;
-
-  assign rel_idx = rel_from_splice ? rel_splice_idx_r : rel_job_idx_r;
-  assign rel_ring = rel_from_splice ? rel_splice_ring_r : rel_job_ring_r;
-  assign o_free_blk = (rel_idx < RING_W'(RING_SLOTS)) ? rel_ring[rel_idx] : '0;
-  assign turn_free_ready = !rel_job_busy;
-  assign start_free_ready = !rel_job_busy && !turn_free_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_splice_n_r <= '0;
-      rel_splice_idx_r <= '0;
-      rel_job_n_r <= '0;
-      rel_job_idx_r <= '0;
-    end else begin
-      if (splice_free_valid) begin
-        rel_splice_n_r   <= splice_free_ring_n;
-        rel_splice_idx_r <= '0;
-      end else if (i_free_ready && rel_from_splice && rel_splice_busy) begin
-        rel_splice_idx_r <= rel_splice_idx_r + 1'b1;
-      end
-      if (turn_free_valid && turn_free_ready) begin
-        rel_job_n_r   <= turn_free_ring_n;
-        rel_job_idx_r <= '0;
-      end else if (start_free_valid && start_free_ready) begin
-        rel_job_n_r   <= RING_W'(start_count_r);
-        rel_job_idx_r <= '0;
-      end else if (i_free_ready && !rel_from_splice && rel_job_busy) begin
-        rel_job_idx_r <= rel_job_idx_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (splice_free_valid) begin
-      rel_splice_ring_r <= splice_free_ring;
-    end
-    if (turn_free_valid && turn_free_ready) begin
-      rel_job_ring_r <= turn_free_ring;
-    end else if (start_free_valid && start_free_ready) begin
-      rel_job_ring_r <= start_ring;
-    end
-  end
 
   // exit scan
   sht_spill_exit u_exit (
@@ -670,10 +584,10 @@ module sht_spill
       .i_active_qid        (active_qid),
       .i_seg_valid         (seg_op_valid),
       .o_seg_ready         (seg_op_ready),
-      .i_seg_qid           (start_qid_r),
-      .i_seg_ring          (start_ring),
-      .i_seg_ring_n        (start_ok_r ? RING_W'(BLK_AHEAD) : '0),
-      .i_seg_broken        (!start_ok_r),
+      .i_seg_qid           (seg_qid),
+      .i_seg_ring          (seg_ring),
+      .i_seg_ring_n        (seg_ring_n),
+      .i_seg_broken        (!seg_ok),
       .o_load_valid        (load_valid),
       .o_load_entry        (load_entry),
       .o_abandon_mark_valid(mark_valid),
@@ -727,8 +641,8 @@ module sht_spill
       .i_spd_data        (i_spd_data),
       .i_spd_meta        (i_spd_meta),
       .o_alloc_want      (turn_alloc_want),
-      .i_alloc_busy      (alloc_busy_r),
-      .i_alloc_done      (i_alloc_done && alloc_turn_r),
+      .i_alloc_busy      (alloc_busy),
+      .i_alloc_done      (turn_alloc_done),
       .i_alloc_ok        (i_alloc_ok),
       .i_alloc_blk       (i_alloc_blk),
       .o_stage_we        (stage_we),
@@ -801,16 +715,6 @@ module sht_spill
       (o_mig_cmd_valid && i_mig_cmd_ready && (o_mig_cmd.kind == MCMD_SPLICE)
       && o_sp_req_valid && i_sp_req_ready && o_sp_req.pop) |-> (o_mig_cmd.qid != o_sp_req.qid))
   else $error("sht_spill: splice and pop of one queue in one cycle");
-  a_splice_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) splice_free_valid |-> !rel_splice_busy)
-  else $error("sht_spill: blocks of two spliced segments pending");
-  a_free_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_free_valid && !i_free_ready) |=> o_free_valid && $stable(
-      o_free_blk
-  ));
-  a_alloc_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_req |-> !alloc_busy_r);
 `endif
 
 endmodule

@@ -4,7 +4,10 @@ module sht_spill_write
 (
     input logic                  i_clk,
     input logic                  i_rst_n,
+    // the region base is 2 KB aligned
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [AXI_ADDR_W-1:0] i_dram_base,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // staging buffers, two blocks of 32 slots
     input  logic                   i_stage_we,
@@ -85,9 +88,15 @@ module sht_spill_write
   assign job_fire = i_job_valid && o_job_ready;
   assign o_buffer_free = ~buf_busy_r;
 
+  // block address, formed at hand-off so the address channel only appends the burst
+  localparam int unsigned BLK_ADDR_W = AXI_ADDR_W - 11;
+
+  logic [TRACK_DEPTH-1:0][BLK_ADDR_W-1:0] trk_addr_r;
+
   always_ff @(posedge i_clk) begin
     if (job_fire) begin
-      trk_job_r[alloc_idx] <= i_job;
+      trk_job_r[alloc_idx]  <= i_job;
+      trk_addr_r[alloc_idx] <= i_dram_base[AXI_ADDR_W-1:11] + BLK_ADDR_W'(i_job.blk);
     end
   end
 
@@ -132,10 +141,7 @@ module sht_spill_write
   logic aw_valid_r;
   logic [AXI_ID_W-1:0] aw_id_r;
   logic [AXI_ADDR_W-1:0] aw_addr_r;
-  logic [AXI_ADDR_W-1:0] aw_offset;
-
-  assign aw_offset = AXI_ADDR_W'({trk_job_r[aw_idx].blk, aw_burst_r, 9'd0});
-  assign aw_load   = (aw_ptr_r != alloc_ptr_r) && id_found && (!aw_valid_r || i_aw_ready);
+  assign aw_load = (aw_ptr_r != alloc_ptr_r) && id_found && (!aw_valid_r || i_aw_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,7 +164,7 @@ module sht_spill_write
   always_ff @(posedge i_clk) begin
     if (aw_load) begin
       aw_id_r <= AXI_ID_W'(id_free);
-      aw_addr_r <= i_dram_base + aw_offset;
+      aw_addr_r <= {trk_addr_r[aw_idx], aw_burst_r, 9'd0};
       id_entry_r[id_free] <= aw_idx;
     end
   end
@@ -252,14 +258,29 @@ module sht_spill_write
     end
   end
 
-  // responses
+  // responses, taken a cycle after they arrive
+  logic b_valid_r;
   logic [ID_W-1:0] b_idx;
+  logic [1:0] b_resp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_b_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_idx <= i_b_id[ID_W-1:0];
+    b_resp_r <= i_b_resp;
+  end
+
   logic [TRACK_W-1:0] b_entry;
   logic b_bad;
 
-  assign b_idx = i_b_id[ID_W-1:0];
   assign b_entry = id_entry_r[b_idx];
-  assign b_bad = i_b_valid && (i_b_resp != 2'b00);
+  assign b_bad = b_valid_r && (b_resp_r != 2'b00);
 
   assign o_bresp_err = b_bad;
   assign o_err_valid = b_bad && !trk_stale_r[b_entry];
@@ -270,7 +291,7 @@ module sht_spill_write
     if (aw_load) begin
       id_busy_nxt[id_free] = 1'b1;
     end
-    if (i_b_valid) begin
+    if (b_valid_r) begin
       id_busy_nxt[b_idx] = 1'b0;
     end
   end
@@ -296,7 +317,7 @@ module sht_spill_write
         trk_stale_nxt[i] = 1'b1;
       end
     end
-    if (i_b_valid) begin
+    if (b_valid_r) begin
       trk_bcnt_nxt[b_entry] = trk_bcnt_r[b_entry] + 1'b1;
     end
     if (job_fire) begin
@@ -331,11 +352,11 @@ module sht_spill_write
 `ifndef SYNTHESIS
   a_b_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_b_valid |-> (i_b_id < AXI_ID_W'(ID_N)) && id_busy_r[b_idx])
+      i_b_valid |-> (i_b_id < AXI_ID_W'(ID_N)) && id_busy_r[i_b_id[ID_W-1:0]])
   else $error("sht_spill_write: write response with no burst outstanding");
   a_b_after_w :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_b_valid |-> (trk_bcnt_r[b_entry] < 3'd4))
+      b_valid_r |-> (trk_bcnt_r[b_entry] < 3'd4))
   else $error("sht_spill_write: fifth response for one block");
   a_wq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_push_r |-> !wq_full)

@@ -225,7 +225,11 @@ twice) the slave reports it to the model. A spilled packet of that queue that
 never leaves is then counted as lost instead of as a wrong drop, and so is a
 packet that came in before the abandon and never reached the bus, up to 175
 cells per abandon (the block being staged and one maximum packet). Lost
-packets release their refill and DRAM cells.
+packets release their refill and DRAM cells. Blocks of the abandoned segment
+whose first burst was issued before the abandon may still be written after it,
+and their packets count as lost too. A header that failed may be read again
+under the same tag before the other beats of the failed burst have arrived,
+because AXI keeps the order within one ID.
 
 At quiescent points of a migration test the block's bus must also be idle, and
 the counter check adds ``QSTAT_DRAM`` of every configured queue and
@@ -252,7 +256,8 @@ packet lost.
    * - ``interleave``
      - read beats of different IDs interleaved beat by beat
    * - ``error_write_bursts``, ``error_read_bursts``
-     - SLVERR on the bursts of these numbers, counted from reset
+     - SLVERR on the bursts of these numbers, counted from the start of the
+       test
    * - ``error_write_addr``, ``error_read_addr``
      - SLVERR on bursts at an address, a given number of times
    * - ``fail_next_writes``, ``fail_next_reads``
@@ -260,6 +265,10 @@ packet lost.
    * - ``fail_header``
      - SLVERR on the header beat of the next n refill reads of burst 0, all of
        one block
+   * - ``fail_ring_writes``, ``fail_ring_reads``
+     - SLVERR on the next n ring writes, or on every beat of the next n ring
+       reads. The indices they carry are recorded, and a later spill write to
+       one of those blocks is an error
    * - ``fail_data_beats``
      - SLVERR on one random beat of each of the next n refill reads of bursts 1
        to 3
@@ -523,7 +532,8 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        ``SPILL_TH`` 1,024 and ``REFILL_TARGET`` 512. The wire rate of the
        drain is printed
    * - respill_during_refill
-     - three rounds: port 4 held while a queue spills, spill turned off by a
+     - DRAM latency 1,500 cycles, three rounds: port 4 held while a queue
+       spills, spill turned off by a
        commit so the queue closes while refill reads its segment, then spill
        on again with a burst. A poll of ``QSTAT_STATE`` and ``QSTAT_DRAM`` must
        see ``CLOSING`` and then ``SPILLING`` with cells still in DRAM
@@ -532,7 +542,7 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        ``AWREADY`` and ``ARREADY`` cycles, read bursts out of order and beats
        interleaved. Fails unless both happened
    * - lossy_to_lossless_commit
-     - priority 3 (its own pool) and priority 1 spill from two queues of port
+     - DRAM latency 2,000 cycles. Priority 3 (its own pool) and priority 1 spill from two queues of port
        0 while the port is held. With traffic running, a commit makes priority
        3 lossless on every port, so its packets are in T, in the spill pipe and
        in DRAM. ``COMMIT_DONE`` must stay low at every ``STATUS`` read while the
@@ -576,6 +586,14 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        blocks. Every round must spill and end with both queues ``NORMAL``, and
        ``DRAM_POOL_EMPTY`` must never be set, so the four blocks allocated
        ahead for each segment come back
+   * - ring_errors
+     - a region of 512 blocks, spill and drain rounds until the first ring
+       write and the first ring read have failed, then two more rounds.
+       ``BRESP_ERR_CNT`` and ``RRESP_ERR_CNT`` count 1 each,
+       ``DRAM_LOST_BLOCKS`` 256, ``IRQ_STATUS`` has ``BRESP_ERR`` and
+       ``RRESP_ERR`` but not ``DRAM_LOST``, no segment is abandoned, no packet
+       is lost, and no block whose index the failed bursts carried is handed
+       out again
    * - jumbo_exact_fit_spill
      - jumbo_exact_fit with spill enabled on the queues of the 9,216-byte
        packets, which go to DRAM and back
@@ -586,10 +604,12 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        the next traffic must spill and drain
    * - incast_then_steady
      - four 25 Gb/s queues at 100 Gb/s for 5,000 cycles, then at 24 Gb/s (96%
-       of their ports), with a 100 Gb/s queue at 50 Gb/s beside them.
-       ``SPILL_EXIT`` is 500 cells, above what a queue holds while its steady
-       traffic loops through DRAM (about 180 cells at 500 ns with a
-       ``REFILL_TARGET`` of 200). 300,000 cycles after the incast every queue
+       of their ports, seed 1) or 18 Gb/s (seed 2, ``+STEADY_GBPS=18``), with a
+       100 Gb/s queue at 50 Gb/s beside them. The four queues have equal
+       ``DRAM_WEIGHT``. At 24 Gb/s the four spilling queues need 192 Gb/s of
+       DRAM, 94% of its peak, and at 18 Gb/s 144 Gb/s. ``SPILL_EXIT`` is 500 cells, above
+       what a queue holds while its steady traffic loops through DRAM (about
+       180 cells at 500 ns with a ``REFILL_TARGET`` of 200). 300,000 cycles after the incast every queue
        must be ``NORMAL``, DRAM must fall quiet, and no packet may drop
 
 Port rules checked in every test
@@ -633,8 +653,8 @@ Port rules checked in every test
   again after a failed header).
 * No lossless packet is written to DRAM, and no packet of a class that was
   lossless in every configuration from its last ingress beat to its write.
-* In migration tests ``o_axi_bready`` is high in every cycle after the first
-  cycle out of reset.
+* ``o_axi_bready`` is high from the read of ``INIT_DONE`` on until the next
+  reset.
 
 Cover points
 ------------
@@ -673,22 +693,22 @@ Design review findings
      - written. The spill part waits for spill
    * - R2
      - partial_block_flush
-     - written, fails until migration is in the top
+     - passes
    * - R3
      - lossy_to_lossless_commit
-     - written, fails until migration is in the top
+     - passes
    * - R5
      - header_read_error
-     - written, fails until migration is in the top
+     - passes
    * - R7
      - incast_then_steady
-     - written, fails until migration is in the top
+     - passes at 18 Gb/s, fails at 24 Gb/s
    * - R9
      - spill_100g_500ns, spill_25g_no_gap
-     - written, fail until migration is in the top
+     - fail, the held queue is not kept in DRAM
    * - R12
      - dram_pool_return, dram_pool_empty
-     - written, fail until migration is in the top
+     - pass
    * - R4
      - lossless multicast incast
      - not yet written (unicast incast is incast_lossless)
@@ -697,19 +717,19 @@ Design review findings
      - outside this testbench
    * - R8
      - counters_64_65_66 and every quiescent point; spill_refill_mixed
-     - written. The refill transitions fail until migration is in the top
+     - passes, with the refill transitions
    * - R11
      - reset_mid_traffic
      - written
    * - S1
      - refill_pool_deadlock
-     - written, fails until migration is in the top
+     - passes
    * - S3
      - partial_block_flush
-     - written, fails until migration is in the top
+     - passes
    * - S6
      - bresp_stale_block
-     - written, fails until migration is in the top
+     - passes
    * - S2
      - xoff_xon; admission unit test xon_after_headroom
      - written, without the pause path
@@ -726,11 +746,12 @@ Design review findings
      - written
    * - M1
      - header_read_error_mid_spill
-     - written, fails until migration is in the top
+     - fails, DQ_q and DK_k fall below zero after the abandon
    * - M2
      - queue manager unit test same_queue; line_rate_64 (on-chip enqueue);
-       spill_25g_no_gap and spill_100g_500ns (refill appends to an empty H)
-     - written. The refill part fails until migration is in the top
+       spill_refill_mixed and respill_during_refill (refill appends to an
+       empty H)
+     - pass
 
 Tests not yet written or not in the list
 ----------------------------------------
@@ -749,13 +770,10 @@ the test for R4 will be mcast_lossless_incast.
    * - multicast replication, copies to a lossless and a spilling class
      - multicast is not built. Until it is, multicast packets are discarded and
        only ``MCAST_DISCARD_CNT`` can be checked
-   * - every migration test (written)
-     - in the test list as known failures until spill, refill, the DRAM block
-       manager and the AXI master are in the top. Each fails at once because
-       no packet reaches DRAM
-   * - a failed ring write or ring read, ``DRAM_LOST_BLOCKS`` +128
-     - needs more than 1,024 freed blocks in the tail cache before the first
-       ring write, which no test reaches yet
+   * - spill_25g_no_gap, spill_100g_500ns, header_read_error_mid_spill,
+       incast_then_steady at 24 Gb/s (written)
+     - in the test list as known failures, with the reasons given in
+       ``dv/tests/known_failures.txt``
    * - lossless multicast incast
      - multicast is not built
    * - dynamic-threshold settling within 1% of the formula

@@ -117,17 +117,6 @@ package sht_tb_mig_pkg;
       lost_blocks_read += value;
     endtask
 
-    task automatic print_queue(int q);
-      bit [31:0] onchip, refill;
-      int state, in_dram;
-      env.apb.read(REG_QSTAT + 20'(16 * q), onchip);
-      env.apb.read(REG_REFILL_POOL_USED, refill);
-      read_state(q, state, in_dram);
-      $display(
-          "cycle %0d queue %0d: state %0d, QSTAT_ONCHIP %0d, QSTAT_DRAM %0d, REFILL_POOL_USED %0d",
-          cycle, q, state, onchip, in_dram, refill);
-    endtask
-
     function void expect_spill(string where);
       tb_check(env.dram.packets_spilled > 0, $sformatf("%s: no packet was written to DRAM", where));
       tb_check(env.dram.blocks_read > 0, $sformatf("%s: no block was read back from DRAM", where));
@@ -293,6 +282,8 @@ package sht_tb_mig_pkg;
       env.check_counters("queue held");
 
       // refill stops at REFILL_TARGET, a burst of 8 over it and one partly landed packet
+      env.apb.read(REG_QCFG + 20'(16 * q + 12), value);
+      tb_check(value[15:0] == refill_target, $sformatf("QCFG_REFILL[%0d] reads 0x%08h", q, value));
       env.apb.read(REG_REFILL_POOL_USED, value);
       tb_check(value <= refill_target + 7 + 143, $sformatf(
                "port %0d held: %0d refill cells on chip for queue %0d, REFILL_TARGET is %0d",
@@ -368,13 +359,17 @@ package sht_tb_mig_pkg;
       int state;
       int in_dram;
       int respills = 0;
+
+      // a long latency keeps the segment in DRAM through the two commits,
+      // whatever the refill target
+      env.dram.latency = 1500;
       setup_spill(queues, 64, 32, 96);
       for (int round = 0; round < 3; round++) begin
         bit closing_seen = 0;
         // spill with port 4 held, so the segment is long
         env.block_port(4);
         offer(queues, 150.0, 3000, 64, 1500);
-        env.settle(200, MIG_SETTLE_LIMIT);
+        env.wait_cycles(300);
 
         // spill off: the queue closes while refill reads its segment
         spill_enable(256, 1'b0);
@@ -446,6 +441,9 @@ package sht_tb_mig_pkg;
       bit [31:0] value = 0;
       longint stop;
       longint done_at;
+
+      // a long latency keeps the class in DRAM for a while, whatever the refill target
+      env.dram.latency = 2000;
       setup_spill(queues, 48, 24, 64);
       env.firmware.set_prio_pool(prio, 1);
       env.firmware.set_pool(1, 8000);
@@ -822,6 +820,57 @@ package sht_tb_mig_pkg;
     endtask
   endclass
 
+  class test_ring_errors extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{256, 257, 0};
+      bit [31:0] value;
+      int round = 0;
+      setup_spill(queues, 32, 16, 48, 512);
+      env.dram.fail_ring_writes = 1;
+      env.dram.fail_ring_reads  = 1;
+
+      // spill and drain until a ring write and a ring read have failed, then twice more
+      for (int extra = 0; round < 16 && extra < 2; round++) begin
+        if (env.dram.ring_write_errors > 0 && env.dram.ring_read_errors > 0) extra++;
+        env.block_port(4);
+        env.block_port(0);
+        offer(queues, 150.0, 2000, 64, 1500);
+        env.unblock_port(4);
+        env.unblock_port(0);
+        settle_migration($sformatf("round %0d", round));
+      end
+      $display("%0d rounds, %0d ring writes, %0d ring reads, %0d block indices discarded", round,
+               env.dram.ring_writes, env.dram.ring_reads, env.dram.discarded.size());
+      tb_check(env.dram.ring_write_errors == 1, "no ring write was failed");
+      tb_check(env.dram.ring_read_errors == 1, "no ring read was failed");
+      read_error_counters();
+      tb_check(bresp_read == env.dram.ring_write_errors && rresp_read == env.dram.ring_read_errors,
+               $sformatf(
+               "BRESP_ERR_CNT %0d and RRESP_ERR_CNT %0d after %0d and %0d failed ring bursts",
+               bresp_read,
+               rresp_read,
+               env.dram.ring_write_errors,
+               env.dram.ring_read_errors
+               ));
+      tb_check(lost_blocks_read == 128 * (env.dram.ring_write_errors + env.dram.ring_read_errors),
+               $sformatf(
+               "DRAM_LOST_BLOCKS is %0d after %0d failed ring bursts",
+               lost_blocks_read,
+               env.dram.ring_write_errors + env.dram.ring_read_errors
+               ));
+      env.apb.read(REG_IRQ_STATUS, value);
+      tb_check(value[IRQ_BRESP_ERR] && value[IRQ_RRESP_ERR] && !value[IRQ_DRAM_LOST], $sformatf(
+               "IRQ_STATUS 0x%03h after failed ring bursts", value));
+      tb_check(env.dram.abandoned_segments == 0, "a failed ring burst abandoned a segment");
+      env.apb.write(REG_IRQ_STATUS, 32'h7FF);
+      finish_migration();
+    endtask
+  endclass
+
   class test_jumbo_exact_fit_spill extends sht_mig_test;
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
@@ -915,10 +964,12 @@ package sht_tb_mig_pkg;
       super.new(test_name, environment);
     endfunction
 
+    real steady_gbps = 24.0;
+
     task automatic incast_then(int q, longint steady);
       int queues[$] = '{q};
       offer(queues, 100.0, 5000, 64, 1500);
-      offer(queues, 24.0, steady, 64, 1500);
+      offer(queues, steady_gbps, steady, 64, 1500);
     endtask
 
     virtual task body();
@@ -928,11 +979,16 @@ package sht_tb_mig_pkg;
       int in_dram;
       longint quiet_from;
       longint steady = 330000;
+      int gbps = 24;
+      if ($value$plusargs("STEADY_GBPS=%d", gbps)) steady_gbps = real'(gbps);
       // the exit threshold lies above what a queue holds while its steady
       // traffic loops through DRAM, so only the backlog keeps it spilling
       setup_spill(queues, 600, 500, 200);
+      foreach (queues[i]) env.firmware.set_spill(queues[i], 1'b1, 600, 500, 200, 4);
+      env.firmware.commit();
 
-      // incast at 100 Gb/s into each 25 Gb/s port, then each queue at 96% of its port
+      // incast at 100 Gb/s into each 25 Gb/s port, then each queue at
+      // 24 Gb/s (+STEADY_GBPS=N)
       fork
         incast_then(queues[0], steady);
         incast_then(queues[1], steady);
@@ -943,7 +999,11 @@ package sht_tb_mig_pkg;
       env.wait_cycles(5000 + 300000);
       quiet_from = env.dram.last_activity;
       foreach (queues[i]) begin
+        bit [31:0] onchip;
+        env.apb.read(REG_QSTAT + 20'(16 * queues[i]), onchip);
         read_state(queues[i], state, in_dram);
+        $display("queue %0d: state %0d, %0d cells on chip, %0d in DRAM", queues[i], state, onchip,
+                 in_dram);
         tb_check(state == 0, $sformatf(
                  "queue %0d still in state %0d with %0d cells in DRAM 300000 cycles after the incast",
                  queues[i],
@@ -975,6 +1035,7 @@ package sht_tb_mig_pkg;
     test_dram_pool_empty dram_pool_empty;
     test_dram_pool_return dram_pool_return;
     test_jumbo_exact_fit_spill jumbo_exact_fit_spill;
+    test_ring_errors ring_errors;
     test_reset_mid_spill reset_mid_spill;
     test_incast_then_steady incast_then_steady;
     case (name)
@@ -1033,6 +1094,10 @@ package sht_tb_mig_pkg;
       "dram_pool_return": begin
         dram_pool_return = new(name, env);
         return dram_pool_return;
+      end
+      "ring_errors": begin
+        ring_errors = new(name, env);
+        return ring_errors;
       end
       "jumbo_exact_fit_spill": begin
         jumbo_exact_fit_spill = new(name, env);

@@ -1052,6 +1052,7 @@ package sht_tb_pkg;
     bit expect_idle = 1;
     bit keep_on_write_error;
     bit errors_expected;
+    bit init_done;
 
     // active region
     longint base;
@@ -1070,6 +1071,8 @@ package sht_tb_pkg;
     int fail_header;
     int fail_header_block = -1;
     int fail_data_beats;
+    int fail_ring_writes;
+    int fail_ring_reads;
 
     logic [511:0] memory[longint];
 
@@ -1107,15 +1110,19 @@ package sht_tb_pkg;
       bit header_failed;
       int header_failures;
       bit abandoned;
+      longint started;
     } block_t;
 
     burst_t aw_queue[$];
     burst_t b_queue[$];
     burst_t r_queue[$];
     block_t block_of[int];
+    bit discarded[int];
+    int ring_write_indices[$];
     int partial_id[1024];
     int partial_cell[1024];
     bit partial_abandoned[1024];
+    longint abandoned_at[1024];
     int class_cells[48];
     longint class_written_at[48];
     bit write_busy[128];
@@ -1149,6 +1156,8 @@ package sht_tb_pkg;
     int write_errors;
     int read_error_bursts;
     int header_errors;
+    int ring_write_errors;
+    int ring_read_errors;
     int abandoned_segments;
     int out_of_order_reads;
     int interleaved_beats;
@@ -1167,6 +1176,7 @@ package sht_tb_pkg;
       foreach (partial_id[q]) begin
         partial_id[q] = -1;
         partial_abandoned[q] = 0;
+        abandoned_at[q] = -1;
       end
       foreach (class_cells[k]) begin
         class_cells[k] = 0;
@@ -1177,9 +1187,11 @@ package sht_tb_pkg;
         read_busy[i]  = 0;
       end
       spill_writes_out = 0;
-      ring_writes_out = 0;
+      ring_writes_out  = 0;
       refill_reads_out = 0;
-      ring_reads_out = 0;
+      ring_reads_out   = 0;
+      ring_write_indices.delete();
+      discarded.delete();
       blocks_in_use = 0;
       w_beat = 0;
       b_current = -1;
@@ -1282,6 +1294,7 @@ package sht_tb_pkg;
       if (q < 0) return;
       foreach (block_of[i]) if (block_of[i].qid == q) block_of[i].abandoned = 1;
       partial_abandoned[q] = 1;
+      abandoned_at[q] = cycle;
       sht_model_abandon(q, cycle);
       $display("dram cycle %0d: segment of queue %0d abandoned (%s)", cycle, q, why);
     endfunction
@@ -1357,7 +1370,6 @@ package sht_tb_pkg;
                        partial_id[q]
                        ));
             partial_id[q] = -1;
-            partial_abandoned[q] = 0;
           end else begin
             tb_error($sformatf("block %0d slot %0d holds a cell of no packet in flight", b, s));
             return;
@@ -1402,9 +1414,13 @@ package sht_tb_pkg;
         end
       end
       block_of[b].qid = q;
+
+      // blocks of an abandoned segment still finish their writes
       if (q >= 0) begin
-        partial_id[q]   = id;
+        partial_id[q] = id;
         partial_cell[q] = cell_number;
+        partial_abandoned[q] = block_of[b].started < abandoned_at[q];
+        if (partial_abandoned[q]) block_of[b].abandoned = 1;
       end
       if (block_of[b].failed) abandon(b, "write response error");
     endfunction
@@ -1489,6 +1505,10 @@ package sht_tb_pkg;
           tb_error($sformatf("spill write to 0x%010h outside the data blocks", addr));
         else if (w.part == 0) begin
           block_t fresh;
+          if (discarded.exists(w.block))
+            tb_error($sformatf(
+                     "block %0d handed out after a failed ring burst discarded its index", w.block
+                     ));
           if (block_of.exists(
                   w.block
               ) && block_of[w.block].decoded && block_of[w.block].parts_read < 4 &&
@@ -1500,6 +1520,7 @@ package sht_tb_pkg;
             blocks_in_use--;
           fresh.qid = -1;
           fresh.next_write = 1;
+          fresh.started = cycle;
           block_of[w.block] = fresh;
         end else if (!block_of.exists(w.block) || block_of[w.block].next_write != w.part) begin
           tb_error($sformatf("block %0d: burst at offset %0d out of order", w.block, 512 * w.part));
@@ -1508,6 +1529,11 @@ package sht_tb_pkg;
       end else if (id == 64) begin
         ring_writes++;
         ring_writes_out++;
+        ring_write_indices.delete();
+        if (fail_ring_writes > 0) begin
+          fail_ring_writes--;
+          w.resp = 2'b10;
+        end
         tb_check(ring_writes_out <= 1, "two free-list ring writes outstanding");
         tb_check(in_ring(addr), $sformatf("ring write to 0x%010h outside the ring", addr));
       end else begin
@@ -1528,6 +1554,8 @@ package sht_tb_pkg;
       w = aw_queue[0];
       tb_check(vif.wstrb == '1, "WSTRB not all ones");
       if (w.resp == 2'b00 || !keep_on_write_error) memory[(w.addr>>6)+w_beat] = vif.wdata;
+      if (w.id == 64)
+        for (int i = 0; i < 16; i++) ring_write_indices.push_back(int'(vif.wdata[32*i+:32]));
       if (w.id == 64)
         for (int i = 0; i < 16; i++)
         tb_check(vif.wdata[32*i+:32] < data_blocks, $sformatf(
@@ -1570,7 +1598,13 @@ package sht_tb_pkg;
             if (block_of[w.block].decoded) abandon(w.block, "write response error");
           end
         end
-      end else ring_writes_out--;
+      end else begin
+        ring_writes_out--;
+        if (w.resp != 2'b00) begin
+          ring_write_errors++;
+          foreach (ring_write_indices[i]) discarded[ring_write_indices[i]] = 1;
+        end
+      end
     endfunction
 
     function void accept_ar();
@@ -1657,6 +1691,10 @@ package sht_tb_pkg;
       end else if (id == 64) begin
         ring_reads++;
         ring_reads_out++;
+        if (fail_ring_reads > 0) begin
+          fail_ring_reads--;
+          r.resp = 2'b10;
+        end
         tb_check(ring_reads_out <= 1, "two free-list ring reads outstanding");
         tb_check(in_ring(addr), $sformatf("ring read of 0x%010h outside the ring", addr));
       end else begin
@@ -1672,6 +1710,8 @@ package sht_tb_pkg;
       budget -= 64.0;
       if (r_previous >= 0 && r_previous != r_current) interleaved_beats++;
       if (vif.rresp != 2'b00) r_queue[r_current].beat_failed[r.done] = 1'b1;
+      if (vif.rresp != 2'b00 && r.id == 64)
+        for (int i = 0; i < 16; i++) discarded[int'(vif.rdata[32*i+:32])] = 1;
       if (vif.rresp != 2'b00 && r.done == 0 && r.part == 0 && r.block >= 0 && block_of.exists(
               r.block
           ))
@@ -1692,7 +1732,10 @@ package sht_tb_pkg;
           read_busy[r.id]--;
           refill_reads_out--;
           if (r.block >= 0) land(r);
-        end else ring_reads_out--;
+        end else begin
+          ring_reads_out--;
+          if (r.beat_failed != 0) ring_read_errors++;
+        end
       end
       r_current = -1;
     endfunction
@@ -1733,12 +1776,12 @@ package sht_tb_pkg;
           if (reset_seen == 0 || was_out_of_reset) clear_tracking();
           reset_seen = 1;
           was_out_of_reset = 0;
+          init_done = 0;
           vif.bvalid = 1'b0;
           vif.rvalid = 1'b0;
           continue;
         end
-        if (was_out_of_reset && !expect_idle && vif.bready !== 1'b1)
-          tb_error("BREADY low out of reset");
+        if (init_done && vif.bready !== 1'b1) tb_error("BREADY low after INIT_DONE");
         was_out_of_reset = 1;
         if (expect_idle && (vif.awvalid === 1'b1 || vif.wvalid === 1'b1 || vif.arvalid === 1'b1))
           tb_error("AXI valid high while no queue can spill");

@@ -45,8 +45,12 @@ module tb_refill;
   logic qcfg_rd_valid;
   qid_t qcfg_rd_qid;
   qcfg_t qcfg;
-  logic evt_enq_valid;
-  qm_evt_t evt_enq;
+  logic [NUM_QUEUES-1:0] rf_pend;
+  logic [NUM_QUEUES-1:0] abandon_pend;
+  logic [NUM_QUEUES-1:0] abandon_pend_exp;
+  logic hcnt_valid;
+  qid_t hcnt_qid;
+  cell_cnt_t hcnt_cells;
   logic evt_deq_valid;
   qm_evt_t evt_deq;
   logic rfa_valid;
@@ -112,8 +116,9 @@ module tb_refill;
       .o_qcfg_rd_valid    (qcfg_rd_valid),
       .o_qcfg_rd_qid      (qcfg_rd_qid),
       .i_qcfg             (qcfg),
-      .i_evt_enq_valid    (evt_enq_valid),
-      .i_evt_enq          (evt_enq),
+      .i_hcnt_valid       (hcnt_valid),
+      .i_hcnt_qid         (hcnt_qid),
+      .i_hcnt_cells       (hcnt_cells),
       .i_evt_deq_valid    (evt_deq_valid),
       .i_evt_deq          (evt_deq),
       .o_rfa_valid        (rfa_valid),
@@ -144,10 +149,12 @@ module tb_refill;
       .o_abandon_req_qid  (abandon_req_qid),
       .i_abandon_valid    (abandon_valid),
       .i_abandon_qid      (abandon_qid),
+      .o_abandon_pend     (abandon_pend),
       .o_free_valid       (free_valid),
       .i_free_ready       (free_ready),
       .o_free_blk         (free_blk),
       .o_rf_work          (rf_work),
+      .o_rf_pend          (rf_pend),
       .i_rf_grant_valid   (grant_valid),
       .i_rf_grant_qid     (grant_qid),
       .o_rf_result_valid  (result_valid),
@@ -468,7 +475,23 @@ module tb_refill;
   // checks per cycle
   task automatic observe();
     if (!rst_n) begin
+      abandon_pend_exp = '0;
       return;
+    end
+
+    if ((rf_work & ~rf_pend) != '0) fail("work bit of a queue with nothing pending");
+
+    // a queue is pending from its abandon until admission takes the abandon event
+    if (abandon_pend !== abandon_pend_exp) begin
+      fail($sformatf("abandon pending bits %0h, expected %0h", abandon_pend, abandon_pend_exp));
+    end
+    if (rfe_valid && rfe_ready && rfe.kind == RFE_ABANDON) begin
+      if (!abandon_pend_exp[rfe.qid])
+        fail($sformatf("abandon event of queue %0d not pending", rfe.qid));
+      abandon_pend_exp[rfe.qid] = 1'b0;
+    end
+    if (abandon_valid) begin
+      abandon_pend_exp[abandon_qid] = 1'b1;
     end
 
     // arbiter
@@ -837,7 +860,7 @@ module tb_refill;
       rsv_resp_valid <= 1'b0;
       r_valid <= 1'b0;
       rff_next_valid <= 1'b0;
-      evt_enq_valid <= 1'b0;
+      hcnt_valid <= 1'b0;
       evt_deq_valid <= 1'b0;
       return;
     end
@@ -959,12 +982,11 @@ module tb_refill;
 
     // queue manager: appends, events and launches
     rfa_ready <= chance(ready_pct);
-    evt_enq_valid <= 1'b0;
+    hcnt_valid <= 1'b0;
     if (enq_evt_q.size() != 0) begin
-      evt_enq_valid <= 1'b1;
-      evt_enq <= '0;
-      evt_enq.qid <= qid_t'(enq_evt_q.pop_front());
-      evt_enq.h_cells <= cell_cnt_t'(enq_evt_h.pop_front());
+      hcnt_valid <= 1'b1;
+      hcnt_qid   <= qid_t'(enq_evt_q.pop_front());
+      hcnt_cells <= cell_cnt_t'(enq_evt_h.pop_front());
     end
     evt_deq_valid <= 1'b0;
     if (chance(launch_pct)) begin
@@ -1159,7 +1181,7 @@ module tb_refill;
     blk_written_valid = 1'b0;
     abandon_valid = 1'b0;
     grant_valid = 1'b0;
-    evt_enq_valid = 1'b0;
+    hcnt_valid = 1'b0;
     evt_deq_valid = 1'b0;
     r_valid = 1'b0;
     rsv_resp_valid = 1'b0;

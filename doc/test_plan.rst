@@ -422,6 +422,7 @@ never depends on the offered load. Packets carry ingress priority 1, which no
 test makes lossless. Unless a test says otherwise, the queue ranges and limits
 are those of the standard setup (eight queues per class), the egress stream is
 always ready and every port has its reset credit of 128 beats.
+The results below are from the first design with the three-level scheduler.
 
 .. list-table::
    :header-rows: 1
@@ -434,27 +435,27 @@ always ready and every port has its reset credit of 128 beats.
      - Queues 0, 1 and 2 of class 0 (port 0) with quanta of 1,000, 2,000 and
        4,000 bytes and packets of 64 to 1,500 bytes. Queue shares in every
        window of the 240,000 cycles after a warm-up of 20,000
-     - fails on the flat scheduler, shares about equal
+     - passes, shares 0.991 to 1.008 of their weights in 532 windows
    * - dwrr_shares_class
      - Classes 0 to 3 of port 4, two queues each, with quanta of 1,500, 3,000,
        4,500 and 6,000 bytes. Class shares in every window
-     - fails on the flat scheduler, shares about equal
+     - passes, 0.995 to 1.004 in 2,114 windows
    * - dwrr_shares_port
      - Ports 0 to 4 with quanta of 500, 500, 750, 750 and 1,000 bytes, packets
        of 64 to 512 bytes, credits of 65,535 beats and ``i_eg_tready`` low 75% of the time, so the
        egress stream is the bottleneck. Port shares in every window
-     - fails on the flat scheduler, shares about equal
+     - fails, no window in which every port is shown backlogged
    * - strict_priority
      - Queues 0 and 1 of class 0 strict, queues 2 and 3 weighted. Classes 8
        and 9 of port 1 strict, classes 10 and 11 weighted. Three phases of
        30,000 cycles, each ending the feed of the highest strict child. Strict
        precedence over all phases, and the weighted children served in the last
-     - fails on the flat scheduler
+     - fails, queue level passes, strict classes get no precedence
    * - strict_priority_port
      - Port 4 strict with packets of 512 to 1,500 bytes, ports 0 to 3 weighted
        with packets of 4,096 to 9,216 bytes, credits and ``i_eg_tready`` as in
        dwrr_shares_port. The strict-port rule over 60,000 cycles
-     - fails on the flat scheduler
+     - fails, 148 starts of a lower port beside another
    * - pause_gating
      - Class 2 of port 0 lossless, class 3 lossy, both paused together in
        eight rounds of 4,000 to 7,000 cycles, with port 0's credit at 80 beats.
@@ -462,44 +463,48 @@ always ready and every port has its reset credit of 128 beats.
        ``PAUSE_LAT`` to the fall, port 0 drains at least 99% of its line rate
        while paused, class 3 keeps sending, class 2 sends again within 3,000
        cycles of the fall
-     - fails, the paused class keeps launching
+     - passes, all 16 edges
    * - shaper_rates
      - Class 32 shaped at ``CIR`` 20 Gb/s and ``PIR`` 50 Gb/s beside the
        unshaped class 33 (expects ``CIR``), then alone (expects ``PIR``). Port
        2 shaped at 8 and 15 Gb/s with the stream always ready (expects
        ``PIR``), then with the other ports at 65,535 credits and
        ``i_eg_tready`` low 75% of the time (expects ``CIR``)
-     - fails, no shaper is built
+     - fails, class ``CIR`` and ``PIR`` and port ``PIR`` within 1%, no steady
+       window in the port ``CIR`` phase
    * - shaper_commit
      - Class 32 alone on port 4. Shaper turned on at ``PIR`` 30 Gb/s, given
        45 Gb/s, turned off (at least 95% of the line rate in bytes), and turned
        on at 12.5 Gb/s, each by a commit in traffic and each rate checked in
        every window after a warm-up
-     - fails, no shaper is built
+     - passes
    * - sched_mode_commit
      - Queues 0 to 3 of class 0 and classes 8 to 11 with quanta of 250, 500,
        750 and 1,000 bytes and packets of 64 to 512 bytes, then queue 3 and
        class 11 made strict, then the quanta reversed, each by a commit in
        traffic. Shares before and after, strict precedence between
-     - fails on the flat scheduler
+     - fails, shares and the strict queue pass, the class made strict gets no
+       precedence
    * - sched_small_quantum
      - Queue quanta of 64, 128 and 256 bytes on port 0 and class quanta of 100,
        200 and 300 bytes on port 4, with packets of 64 to 1,500 bytes. Queue
        and class shares in every window
-     - fails on the flat scheduler
+     - passes
    * - sched_1024_queues
      - All 1,024 queues in the 48 classes (22 or 21 each) with a quantum of 256
-       bytes, five packets of 64 to 256 bytes each. Every port at 99.5% of its line rate or more over
-       60,000 cycles, every queue served, fewer than 16 queues ever without a
+       bytes, eight packets of 64 to 256 bytes each. Every port at 99.5% of its
+       line rate or more over 60,000 cycles, every queue served, fewer than 16 queues ever without a
        certain backlog
-     - passes
+     - fails the load check (18 queues not shown backlogged), line rate and
+       service pass
    * - sched_reset
      - Class 8 strict, classes 9 and 10 weighted, class 32 shaped at ``PIR``
        10 Gb/s with a burst of 4,000,000 bytes and idle for 100,000 cycles
        before reset in traffic, with accesses in the first cycle after reset.
        After the new commit, class 32 sends no more than its rate allows from
        the commit on, plus one packet, and class 8 keeps strict precedence
-     - fails, no shaper or strict class is built
+     - fails, the shaper bound after reset passes, the strict class gets no
+       precedence
 
 Migration tests
 ---------------

@@ -574,7 +574,6 @@ int sht_sched_check_strict(int level, int parent, long long from, long long to,
       int hit = -1;
       if (p->first < from || p->first >= to || parent_of(p, level) != parent) continue;
       if (config_index(p->launch_floor) != config) continue;
-      if (child == list[h]) continue;
       rank_lower = !is_strict(c, level, child) || child > list[h];
       while (lo <= hi) {
         int mid = (lo + hi) / 2;
@@ -589,7 +588,7 @@ int sht_sched_check_strict(int level, int parent, long long from, long long to,
       }
       if (hit < 0) continue;
       (*checked)++;
-      if (!rank_lower) continue;
+      if (!rank_lower || child == list[h]) continue;
       used[hit]++;
       if (used[hit] > allowance) {
         failed++;

@@ -577,6 +577,11 @@ package sht_tb_sched_pkg;
       check_rate("port 2 at CIR beside ports in the first pass", LEVEL_PORT, shaped_port, RATE_CIR,
                  t0, t1);
       env.egress.tready_low_percent = 0;
+
+      // unshaped again, so the backlog drains before the end-of-test checks
+      set_class(shaped_class, 1'b0, 1'b0, 3000);
+      set_port(shaped_port, 1'b0, 1'b0, 3000);
+      env.firmware.commit();
       finish();
     endtask
   endclass
@@ -632,6 +637,8 @@ package sht_tb_sched_pkg;
       env.wait_cycles(int'(WARMUP));
       measure(t0, t1);
       check_rate("shaper on again at PIR 12.5 Gb/s", LEVEL_CLASS, e, RATE_PIR, t0, t1);
+      set_class(e, 1'b0, 1'b0, 3000);
+      env.firmware.commit();
       finish();
     endtask
   endclass
@@ -738,7 +745,7 @@ package sht_tb_sched_pkg;
       for (int q = 0; q < 1024; q++) env.firmware.set_queue(q, 0, 200, 0, 0, 1'b0, 256);
       env.firmware.commit();
       tb_check(base == 1024, $sformatf("class ranges cover %0d queues", base));
-      for (int q = 0; q < 1024; q++) feed(q, 5, 64, 256);
+      for (int q = 0; q < 1024; q++) feed(q, 8, 64, 256);
       start_feeder();
       env.wait_cycles(int'(WARMUP));
       t0 = cycle;
@@ -839,6 +846,8 @@ package sht_tb_sched_pkg;
                ));
       helper.check_strict("strict class 8 after reset", LEVEL_CLASS, 1, t0, t1, CLASS_ALLOWANCE);
       helper.stop_feeding();
+      helper.set_class(32, 1'b0, 1'b0, 3000);
+      env.firmware.commit();
       env.finish_traffic();
     endtask
   endclass

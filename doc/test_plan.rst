@@ -63,9 +63,18 @@ Testbench
      - ``dv/tb/sht_tb_mig_pkg.sv``
      - spill set up through the registers, paced traffic per queue, state
        polls and the checks after a drain
+   * - scheduler tests
+     - ``dv/tb/sht_tb_sched_pkg.sv``
+     - backlog-keeping traffic source, one class per scheduler test, share,
+       strict, rate and pause checks
    * - reference model
      - ``dv/model/sht_model.c``
      - admission, accounting, migration, queue order and byte bookkeeping
+   * - scheduler model
+     - ``dv/model/sht_model_sched.c``
+     - scheduler configuration per commit, certain backlog of every queue,
+       class and port, byte shares, strict precedence, shaper rates and pause
+       gating over time spans
 
 Every packet carries its own identity in its first 16 bytes: a tag and the
 queue in word 0, a packet number in word 1, the per-queue sequence number in
@@ -112,6 +121,64 @@ be high at some cycle from f to f + 16 (the decision window of 8 cycles and
 some cycle from the released packet's last ingress beat to 15 cycles after its
 first egress beat (``REL_LAT_MAX`` and ``XOFF_LAT_MAX`` after a launch that
 comes before that beat).
+
+Scheduler bookkeeping
+~~~~~~~~~~~~~~~~~~~~~
+
+The launch order cannot be predicted packet by packet from the ports, because
+the cycle of each selection is the design's own. The scheduler model therefore
+judges spans of time. It keeps the active scheduler configuration of every
+commit (class ranges, ``STRICT`` and ``QUANTUM`` at the three levels, rates,
+``CLASS_MODE`` and ``PORT_CREDIT_INIT``) and, for every packet that leaves,
+the cycle of its last ingress beat, its first and last egress beats and its
+bytes.
+
+A packet is taken as enqueued 64 cycles after its last ingress beat. Its
+launch comes before its first egress beat and no earlier than its launch floor.
+The floor is the cycle in which the port's returned credits, plus
+``PORT_CREDIT_INIT``, first cover the beats of the port's packets up to and
+including this one, less two cycles. It is never earlier than 4,096 cycles
+before the first egress beat, which matters only where a test sets the credits
+so high that they bound nothing. A queue is certainly backlogged in a cycle
+when its packets enqueued by then outnumber those whose floor has passed. A
+class or port is certainly backlogged when one of its queues is. The model
+learns a packet only when it leaves, so every check waits 20,000 cycles after
+the end of its span.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - byte shares
+     - For every distinct 200,000-cycle window inside the span, the weighted
+       children of one parent that are certainly backlogged through the whole
+       window must each get a byte share within 2% of its quantum over the sum
+       of their quanta (a quantum of 0 counts as 65,536). The window fails as
+       not steady when another child sends in it, a strict child sends in it,
+       fewer than two children qualify or a commit falls in it
+   * - strict precedence
+     - A packet of a lower child (a weighted child, or a strict child of higher
+       index) fails when a strict child of the same parent was certainly
+       backlogged from its launch floor to its first egress beat. One such
+       packet is allowed at the queue level (the candidate) and two at the
+       class level (the held selection and the look-ahead) per backlog span of
+       the strict child
+   * - strict ports
+     - With the egress stream the bottleneck, a packet of a lower port must not
+       start while another lower port's packet still has more than 16 beats
+       to send and the strict port is certainly backlogged. Both lower packets were
+       then in progress at the later launch, so the strict port held no packet
+       in progress and was eligible
+   * - shaper rate
+     - For every distinct 200,000-cycle window, the bytes of a certainly
+       backlogged class or port must be within 1% of its ``CIR`` or ``PIR``
+       times the window. The test states which pass applies
+   * - pause
+     - With ``i_pfc_pause[e]`` high from cycle r to cycle f - 1, no packet of
+       lossless class e may have its launch floor at or after r + 2 and its
+       first egress beat by f + 2
 
 Counters are compared at quiescent points, where no beat has moved on ingress
 or egress for at least 100 cycles and every MAC is empty. Every launched packet
@@ -324,6 +391,120 @@ Features and tests
    * - registers
      - smoke, reset_mid_traffic
      - reset values, PSLVERR cases, byte strobes, refused COMMIT
+   * - DWRR at the three levels
+     - dwrr_shares, dwrr_shares_class, dwrr_shares_port, sched_small_quantum
+     - byte shares of backlogged weighted children within 2% of their quanta
+       in every 200,000-cycle window
+   * - strict priority
+     - strict_priority, strict_priority_port, sched_mode_commit
+     - no launch of a lower child while a strict child is backlogged, beyond
+       the held selections
+   * - pause gating
+     - pause_gating
+     - no launch of a paused lossless class from ``PAUSE_LAT`` after the pause,
+       port kept at line rate, lossy class unaffected, resume
+   * - shapers
+     - shaper_rates, shaper_commit, sched_reset
+     - class and port rates within 1% of ``CIR`` or ``PIR`` in every
+       200,000-cycle window, new rates and enables at a commit, buckets
+       restarted by reset
+   * - scheduler scale
+     - sched_1024_queues
+     - line rate on every port with all 1,024 queues backlogged, every queue
+       served
+
+Scheduler tests
+---------------
+
+Every scheduler test keeps its queues backlogged by topping each one up to a
+fixed number of packets sent and not yet seen at egress, so a child's share
+never depends on the offered load. Packets carry ingress priority 1, which no
+test makes lossless. Unless a test says otherwise, the queue ranges and limits
+are those of the standard setup (eight queues per class), the egress stream is
+always ready and every port has its reset credit of 128 beats.
+The results below are from the first design with the three-level scheduler.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Setup and checks
+     - Result, seed 1
+   * - dwrr_shares
+     - Queues 0, 1 and 2 of class 0 (port 0) with quanta of 1,000, 2,000 and
+       4,000 bytes and packets of 64 to 1,500 bytes. Queue shares in every
+       window of the 240,000 cycles after a warm-up of 20,000
+     - passes, shares 0.991 to 1.008 of their weights in 532 windows
+   * - dwrr_shares_class
+     - Classes 0 to 3 of port 4, two queues each, with quanta of 1,500, 3,000,
+       4,500 and 6,000 bytes. Class shares in every window
+     - passes, 0.995 to 1.004 in 2,114 windows
+   * - dwrr_shares_port
+     - Ports 0 to 4 with quanta of 500, 500, 750, 750 and 1,000 bytes, packets
+       of 64 to 512 bytes, credits of 65,535 beats and ``i_eg_tready`` low 75% of the time, so the
+       egress stream is the bottleneck. Port shares in every window
+     - fails, no window in which every port is shown backlogged
+   * - strict_priority
+     - Queues 0 and 1 of class 0 strict, queues 2 and 3 weighted. Classes 8
+       and 9 of port 1 strict, classes 10 and 11 weighted. Three phases of
+       30,000 cycles, each ending the feed of the highest strict child. Strict
+       precedence over all phases, and the weighted children served in the last
+     - fails, queue level passes, strict classes get no precedence
+   * - strict_priority_port
+     - Port 4 strict with packets of 512 to 1,500 bytes, ports 0 to 3 weighted
+       with packets of 4,096 to 9,216 bytes, credits and ``i_eg_tready`` as in
+       dwrr_shares_port. The strict-port rule over 60,000 cycles
+     - fails, 148 starts of a lower port beside another
+   * - pause_gating
+     - Class 2 of port 0 lossless, class 3 lossy, both paused together in
+       eight rounds of 4,000 to 7,000 cycles, with port 0's credit at 80 beats.
+       On every pause edge: no launch of class 2 from the rise plus
+       ``PAUSE_LAT`` to the fall, port 0 drains at least 99% of its line rate
+       while paused, class 3 keeps sending, class 2 sends again within 3,000
+       cycles of the fall
+     - passes, all 16 edges
+   * - shaper_rates
+     - Class 32 shaped at ``CIR`` 20 Gb/s and ``PIR`` 50 Gb/s beside the
+       unshaped class 33 (expects ``CIR``), then alone (expects ``PIR``). Port
+       2 shaped at 8 and 15 Gb/s with the stream always ready (expects
+       ``PIR``), then with the other ports at 65,535 credits and
+       ``i_eg_tready`` low 75% of the time (expects ``CIR``)
+     - fails, class ``CIR`` and ``PIR`` and port ``PIR`` within 1%, no steady
+       window in the port ``CIR`` phase
+   * - shaper_commit
+     - Class 32 alone on port 4. Shaper turned on at ``PIR`` 30 Gb/s, given
+       45 Gb/s, turned off (at least 95% of the line rate in bytes), and turned
+       on at 12.5 Gb/s, each by a commit in traffic and each rate checked in
+       every window after a warm-up
+     - passes
+   * - sched_mode_commit
+     - Queues 0 to 3 of class 0 and classes 8 to 11 with quanta of 250, 500,
+       750 and 1,000 bytes and packets of 64 to 512 bytes, then queue 3 and
+       class 11 made strict, then the quanta reversed, each by a commit in
+       traffic. Shares before and after, strict precedence between
+     - fails, shares and the strict queue pass, the class made strict gets no
+       precedence
+   * - sched_small_quantum
+     - Queue quanta of 64, 128 and 256 bytes on port 0 and class quanta of 100,
+       200 and 300 bytes on port 4, with packets of 64 to 1,500 bytes. Queue
+       and class shares in every window
+     - passes
+   * - sched_1024_queues
+     - All 1,024 queues in the 48 classes (22 or 21 each) with a quantum of 256
+       bytes, eight packets of 64 to 256 bytes each. Every port at 99.5% of its
+       line rate or more over 60,000 cycles, every queue served, fewer than 16 queues ever without a
+       certain backlog
+     - fails the load check (18 queues not shown backlogged), line rate and
+       service pass
+   * - sched_reset
+     - Class 8 strict, classes 9 and 10 weighted, class 32 shaped at ``PIR``
+       10 Gb/s with a burst of 4,000,000 bytes and idle for 100,000 cycles
+       before reset in traffic, with accesses in the first cycle after reset.
+       After the new commit, class 32 sends no more than its rate allows from
+       the commit on, plus one packet, and class 8 keeps strict precedence
+     - fails, the shaper bound after reset passes, the strict class gets no
+       precedence
 
 Migration tests
 ---------------
@@ -610,18 +791,8 @@ the test for R4 will be mcast_lossless_incast.
    * - incast_then_steady at 24 Gb/s (written)
      - in the test list as a known failure, with the reason given in
        ``dv/tests/known_failures.txt``
-   * - pause gating of egress classes by ``i_pfc_pause``, lossless multicast
-       incast
-     - the pause input and its scheduler gating and multicast are not built
-   * - DWRR shares at class and port level, strict priority, shapers
-     - the hierarchical scheduler and shapers are not built. The model already
-       records bytes per queue, class and port for these windows
-   * - dwrr_shares (queue level, written)
-     - in the test list as a known failure until the hierarchical scheduler
-       lands. Three
-       backlogged queues with quanta of 1,000, 2,000 and 4,000 bytes must get
-       byte shares within 2% of 1/7, 2/7 and 4/7 over a 200,000-cycle window.
-       The flat scheduler now gives each about one third
+   * - lossless multicast incast
+     - multicast is not built
    * - dynamic-threshold settling within 1% of the formula
      - needs long runs with steady overload per pool
    * - stats_counters (written)

@@ -341,8 +341,8 @@ of a packet. The block does not change packet bytes.
 Up to two packets are in progress at once, and they are always for different
 ports. Their beats may be interleaved beat by beat in any pattern, so a receiver
 must demultiplex by ``o_eg_tdest``. The beats of one port always form whole
-packets in order, and the packets of one queue appear in the order they were
-enqueued. A single packet is sent at up to one beat every two cycles, so
+packets in order, the packets of one port leave in the order they were
+launched, and the packets of one queue appear in the order they were enqueued. A single packet is sent at up to one beat every two cycles, so
 ``o_eg_tvalid`` may drop between two beats of a packet.
 
 Credits
@@ -1577,7 +1577,8 @@ packet length. A held selection is dropped, with no deficit or bucket charged,
 when its class becomes paused or its PIR bucket becomes negative, and the port
 then selects again. A held selection or a candidate is not replaced when a
 child of higher precedence becomes eligible, so such a child waits for at most
-one packet at each level. A look-ahead is dropped together with the held
+one packet at the queue level and two at the class level (the held selection
+and the look-ahead). A look-ahead is dropped together with the held
 selection.
 
 Port level

@@ -113,18 +113,17 @@ module sht_spill
   end
 
   // the queue of an event is decoded as it is registered
-  logic [NUM_QUEUES-1:0] evt_hit_r;
+  logic [NUM_QUEUES-1:0] evt_hit;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      evt_hit_r <= '0;
-    end else begin
-      evt_hit_r <= '0;
-      if (i_mig_evt_valid) begin
-        evt_hit_r[i_mig_evt.qid] <= 1'b1;
-      end
-    end
-  end
+  sht_spill_qhit u_evt_hit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_mig_evt_valid),
+      .i_qid  (i_mig_evt.qid),
+      .i_data (1'b0),
+      .o_hit  (evt_hit),
+      .o_data ()
+  );
 
   // queue flags
   logic [NUM_QUEUES-1:0] spilling_r;
@@ -149,6 +148,8 @@ module sht_spill
 
   // turn engine wiring
   logic turn_busy;
+  logic pend_valid;
+  qid_t pend_qid;
   logic active_valid;
   qid_t active_qid;
   logic turn_close;
@@ -246,6 +247,7 @@ module sht_spill
 
   // commands
   logic [NUM_QUEUES-1:0] active_mask;
+  logic [NUM_QUEUES-1:0] work_mask;
   logic [NUM_QUEUES-1:0] splice_ok;
   logic [NUM_QUEUES-1:0] close_ok;
   logic [2:0][NUM_QUEUES-1:0] cmd_want;
@@ -260,8 +262,8 @@ module sht_spill
   logic [1:0] active_valid_d_r;
   qid_t [1:0] active_qid_d_r;
 
-  // the flags of a stored turn land two cycles after the turn ends, and the
-  // mask itself is registered, so it covers the queue for three cycles after
+  // The flags of a stored turn land three cycles after its store. The work bits are
+  // masked for the two cycles in between, and splices for one more.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_valid_d_r <= '0;
@@ -274,21 +276,43 @@ module sht_spill
     active_qid_d_r <= {active_qid_d_r[0], active_qid};
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_mask <= '0;
-    end else begin
-      active_mask <= '0;
-      if (active_valid) begin
-        active_mask[active_qid] <= 1'b1;
-      end
-      for (int i = 0; i < 2; i++) begin
-        if (active_valid_d_r[i]) begin
-          active_mask[active_qid_d_r[i]] <= 1'b1;
-        end
-      end
-    end
+  logic [3:0][NUM_QUEUES-1:0] active_hit;
+
+  sht_spill_qhit u_active_hit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(active_valid),
+      .i_qid  (active_qid),
+      .i_data (1'b0),
+      .o_hit  (active_hit[0]),
+      .o_data ()
+  );
+
+  for (genvar i = 0; i < 2; i++) begin : g_active_hit
+    sht_spill_qhit u_hit (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(active_valid_d_r[i]),
+        .i_qid  (active_qid_d_r[i]),
+        .i_data (1'b0),
+        .o_hit  (active_hit[i+1]),
+        .o_data ()
+    );
   end
+
+  // a granted queue waiting for its turn is held off the same way
+  sht_spill_qhit u_pend_hit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pend_valid),
+      .i_qid  (pend_qid),
+      .i_data (1'b0),
+      .o_hit  (active_hit[3]),
+      .o_data ()
+  );
+
+  assign work_mask   = active_hit[0] | active_hit[1] | active_hit[3];
+  assign active_mask = work_mask | active_hit[2];
 
   // blocks of a spliced segment reach the release slot two cycles after the event
   logic splice_evt;
@@ -356,7 +380,6 @@ module sht_spill
 
   // close and abandon requests are registered before they reach the flags
   logic turn_close_r;
-  qid_t turn_close_qid_r;
   logic exit_close_r;
   qid_t exit_close_qid_r;
   logic err_r;
@@ -379,11 +402,56 @@ module sht_spill
   end
 
   always_ff @(posedge i_clk) begin
-    turn_close_qid_r <= active_qid;
     exit_close_qid_r <= exit_close_qid;
     err_qid_r <= err_qid;
     abandon_req_qid_r <= i_abandon_req_qid;
   end
+
+  // the same requests decoded per group for the flag updates
+  logic [NUM_QUEUES-1:0] turn_close_hit;
+  logic [NUM_QUEUES-1:0] exit_close_hit;
+  logic [NUM_QUEUES-1:0] err_hit;
+  logic [NUM_QUEUES-1:0] abandon_req_hit;
+
+  sht_spill_qhit u_turn_close_hit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(turn_close),
+      .i_qid  (active_qid),
+      .i_data (1'b0),
+      .o_hit  (turn_close_hit),
+      .o_data ()
+  );
+
+  sht_spill_qhit u_exit_close_hit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(exit_close_valid),
+      .i_qid  (exit_close_qid),
+      .i_data (1'b0),
+      .o_hit  (exit_close_hit),
+      .o_data ()
+  );
+
+  sht_spill_qhit u_err_hit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(err_valid),
+      .i_qid  (err_qid),
+      .i_data (1'b0),
+      .o_hit  (err_hit),
+      .o_data ()
+  );
+
+  sht_spill_qhit u_abandon_req_hit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_abandon_req_valid),
+      .i_qid  (i_abandon_req_qid),
+      .i_data (1'b0),
+      .o_hit  (abandon_req_hit),
+      .o_data ()
+  );
 
   // the flags of the queue in its turn are looked up a cycle early, and a
   // close or abandon raised since is caught by comparing queue numbers
@@ -424,25 +492,29 @@ module sht_spill
       abandon_cmd_r <= '0;
       cmd_lock_r <= 1'b0;
     end else begin
-      if (turn_close_r && spilling_r[turn_close_qid_r]) begin
-        close_want_r[turn_close_qid_r] <= 1'b1;
-      end
-      if (exit_close_r && spilling_r[exit_close_qid_r]) begin
-        close_want_r[exit_close_qid_r] <= 1'b1;
-      end
-      if (err_r && (spilling_r[err_qid_r] || closing_r[err_qid_r]) && !abandoning_r[err_qid_r]) begin
-        abandon_want_r[err_qid_r] <= 1'b1;
-      end
-      if (abandon_req_r && (spilling_r[abandon_req_qid_r] || closing_r[abandon_req_qid_r])
-          && seg_ready_r[abandon_req_qid_r] && !abandoning_r[abandon_req_qid_r]) begin
-        abandon_want_r[abandon_req_qid_r] <= 1'b1;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if ((turn_close_hit[q] || exit_close_hit[q]) && spilling_r[q]) begin
+          close_want_r[q] <= 1'b1;
+        end
+        if (err_hit[q] && (spilling_r[q] || closing_r[q]) && !abandoning_r[q]) begin
+          abandon_want_r[q] <= 1'b1;
+        end
+        if (abandon_req_hit[q] && (spilling_r[q] || closing_r[q]) && seg_ready_r[q]
+            && !abandoning_r[q]) begin
+          abandon_want_r[q] <= 1'b1;
+        end
       end
       if (abandon_take) begin
         abandon_want_r[abandon_take_qid] <= 1'b0;
         abandoning_r[abandon_take_qid]   <= 1'b1;
       end
+      // the queue of an abandon has been active since its load
       if (abandoned) begin
-        abandon_cmd_r[active_qid] <= 1'b1;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (active_hit[0][q]) begin
+            abandon_cmd_r[q] <= 1'b1;
+          end
+        end
       end
       if (start_take) begin
         start_want_r[start_take_qid] <= 1'b0;
@@ -470,7 +542,7 @@ module sht_spill
         endcase
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (evt_hit_r[q]) begin
+        if (evt_hit[q]) begin
           case (evt_r.kind)
             MEV_START: begin
               spilling_r[q] <= 1'b1;
@@ -533,7 +605,7 @@ module sht_spill
       o_sp_work <= '0;
       o_sp_pend <= '0;
     end else begin
-      o_sp_work <= turn_busy ? '0 : work;
+      o_sp_work <= pend_valid ? '0 : (work & ~work_mask);
       o_sp_pend <= work;
     end
   end
@@ -620,6 +692,8 @@ module sht_spill
       .o_result_valid    (o_sp_result_valid),
       .o_result_used     (o_sp_result_used),
       .o_busy            (turn_busy),
+      .o_pend_valid      (pend_valid),
+      .o_pend_qid        (pend_qid),
       .o_active_valid    (active_valid),
       .o_active_qid      (active_qid),
       .i_may_pop         (may_pop),

@@ -301,10 +301,40 @@ module sht_spill_state
   assign o_splice_ring = cur.ring;
   assign o_splice_ring_n = cur.ring_n;
 
-  // flags
+  // flags, written a cycle after the update through per-group copies
+  typedef struct packed {
+    logic big;
+    logic data;
+    logic popped;
+    logic refill_idle;
+    logic held;
+  } flags_t;
+
   logic [CELL_CNT_W:0] t_total;
+  flags_t flags;
+  logic [NUM_QUEUES-1:0] flag_hit;
+  flags_t [NUM_GROUPS-1:0] flag_copy;
 
   assign t_total = {1'b0, wdata.t_cells} + (CELL_CNT_W + 1)'(wdata.unstaged);
+  assign flags = '{
+          big: t_total >= (CELL_CNT_W + 1)'(BLOCK_CELLS),
+          data: t_total != '0,
+          popped: wdata.unstaged != '0,
+          refill_idle: wdata.wd == '0,
+          held: (wdata.unstaged != '0) || (wdata.inflight != '0) || (wdata.wd != '0)
+      };
+
+  sht_spill_qhit #(
+      .DATA_W($bits(flags_t))
+  ) u_flag_hit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s1_valid_r),
+      .i_qid  (s1_qid_r),
+      .i_data (flags),
+      .o_hit  (flag_hit),
+      .o_data (flag_copy)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -313,12 +343,16 @@ module sht_spill_state
       o_popped <= '0;
       o_refill_idle <= '0;
       o_held <= '0;
-    end else if (s1_valid_r) begin
-      o_big[s1_qid_r] <= t_total >= (CELL_CNT_W + 1)'(BLOCK_CELLS);
-      o_data[s1_qid_r] <= t_total != '0;
-      o_popped[s1_qid_r] <= wdata.unstaged != '0;
-      o_refill_idle[s1_qid_r] <= wdata.wd == '0;
-      o_held[s1_qid_r] <= (wdata.unstaged != '0) || (wdata.inflight != '0) || (wdata.wd != '0);
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (flag_hit[q]) begin
+          o_big[q] <= flag_copy[q/GROUP_BITS].big;
+          o_data[q] <= flag_copy[q/GROUP_BITS].data;
+          o_popped[q] <= flag_copy[q/GROUP_BITS].popped;
+          o_refill_idle[q] <= flag_copy[q/GROUP_BITS].refill_idle;
+          o_held[q] <= flag_copy[q/GROUP_BITS].held;
+        end
+      end
     end
   end
 

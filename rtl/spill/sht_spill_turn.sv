@@ -15,6 +15,8 @@ module sht_spill_turn
     output logic                  o_result_valid,
     output logic                  o_result_used,
     output logic                  o_busy,
+    output logic                  o_pend_valid,
+    output qid_t                  o_pend_qid,
 
     // queue in a turn or an abandon
     output logic o_active_valid,
@@ -188,6 +190,36 @@ module sht_spill_turn
   assign o_active_valid = state_r != S_IDLE;
   assign o_active_qid = qid_r;
 
+  // A grant that arrives during a turn is kept for the next turn, which then starts
+  // straight after the store instead of waiting for the arbiter to come round again.
+  logic pend_valid_r;
+  qid_t pend_qid_r;
+  logic grant_take;
+  logic pend_start;
+
+  assign grant_take = i_grant_valid && i_work[i_grant_qid] && !pend_valid_r
+      && ((state_r == S_IDLE) || (i_grant_qid != qid_r));
+  assign pend_start = ((state_r == S_IDLE) || ((state_r == S_STORE) && i_op_ready && !aborting_r))
+      && pend_valid_r;
+  assign o_pend_valid = pend_valid_r;
+  assign o_pend_qid = pend_qid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+    end else if (grant_take && (state_r != S_IDLE)) begin
+      pend_valid_r <= 1'b1;
+    end else if (pend_start) begin
+      pend_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant_take && (state_r != S_IDLE)) begin
+      pend_qid_r <= i_grant_qid;
+    end
+  end
+
   // result of a grant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,7 +227,7 @@ module sht_spill_turn
       o_result_used  <= 1'b0;
     end else begin
       o_result_valid <= i_grant_valid;
-      o_result_used  <= i_grant_valid && (state_r == S_IDLE) && i_work[i_grant_qid];
+      o_result_used  <= grant_take;
     end
   end
 
@@ -386,8 +418,8 @@ module sht_spill_turn
           aborted: aborting_r
       };
 
-  assign o_abandon_take = ((state_r == S_IDLE) && !(i_grant_valid && i_work[i_grant_qid])
-      && i_abandon_valid) || ((state_r == S_STORE) && i_op_ready && aborting_r);
+  assign o_abandon_take = ((state_r == S_IDLE) && !pend_valid_r && !grant_take && i_abandon_valid)
+      || ((state_r == S_STORE) && i_op_ready && aborting_r);
   assign o_abandon_take_qid = (state_r == S_IDLE) ? i_abandon_qid : qid_r;
 
   assign o_free_valid = state_r == S_AB_FREE;
@@ -473,7 +505,10 @@ module sht_spill_turn
     case (state_r)
       S_IDLE: begin
         abandon_job_nxt = 1'b0;
-        if (i_grant_valid && i_work[i_grant_qid]) begin
+        if (pend_valid_r) begin
+          qid_nxt   = pend_qid_r;
+          state_nxt = S_LOAD;
+        end else if (grant_take) begin
           qid_nxt   = i_grant_qid;
           state_nxt = S_LOAD;
         end else if (i_abandon_valid) begin
@@ -568,6 +603,9 @@ module sht_spill_turn
         if (i_op_ready) begin
           if (aborting_r) begin
             abandon_job_nxt = 1'b1;
+            state_nxt = S_LOAD;
+          end else if (pend_valid_r) begin
+            qid_nxt   = pend_qid_r;
             state_nxt = S_LOAD;
           end else begin
             state_nxt = S_IDLE;
@@ -678,7 +716,7 @@ module sht_spill_turn
       state_r <= state_nxt;
       link_wait_r <= link_wait_nxt;
       link_ok_r <= link_ok_nxt;
-      if (state_nxt == S_IDLE || abandon_job_nxt) begin
+      if (state_nxt == S_IDLE || abandon_job_nxt || pend_start) begin
         aborting_r <= 1'b0;
       end else if (i_abort && !abandon_job_r) begin
         aborting_r <= 1'b1;

@@ -1,5 +1,6 @@
 sht_spill_pkg.sv
 sht_spill_pick.sv
+sht_spill_qhit.sv
 sht_spill_state.sv
 sht_spill_exit.sv
 sht_spill_write.sv

@@ -97,7 +97,6 @@ module sht_spill_turn
     S_LOAD_WAIT,
     S_OPEN,
     S_RUN,
-    S_HDR,
     S_ALLOC_HDR,
     S_HAND,
     S_STORE,
@@ -430,6 +429,14 @@ module sht_spill_turn
   assign o_abandoned = state_r == S_AB_START;
   assign o_abandoned_pkts = ab_pkts_r;
 
+  // a block opens as soon as the segment is loaded and a buffer is free
+  logic open_block;
+  logic [RING_W-1:0] open_ring_n;
+
+  assign open_block = ((state_r == S_LOAD_WAIT) && i_load_valid && !abandon_job_r)
+      || (state_r == S_OPEN);
+  assign open_ring_n = (state_r == S_OPEN) ? ring_n_r : i_load_entry.ring_n;
+
   // next state
   always_comb begin
     state_nxt = state_r;
@@ -541,20 +548,7 @@ module sht_spill_turn
           state_nxt = abandon_job_r ? S_AB_START : S_OPEN;
         end
       end
-      S_OPEN: begin
-        issued_nxt = '0;
-        landed_nxt = '0;
-        entry_nxt = '0;
-        head_nxt = H_IDLE;
-        next_valid_nxt = 1'b0;
-        if (ring_n_r == '0) begin
-          o_close_valid = 1'b1;
-          state_nxt = S_STORE;
-        end else if (i_buffer_free != 2'b00) begin
-          buffer_nxt = !i_buffer_free[0];
-          state_nxt  = S_RUN;
-        end
-      end
+      S_OPEN:  ;
       S_RUN: begin
         if (i_alloc_done && (head_r != H_ALLOC)) begin
           if (i_alloc_ok) begin
@@ -566,14 +560,14 @@ module sht_spill_turn
           end
         end
         if (run_end && !alloc_pend_r) begin
-          state_nxt = (!aborting_r && (issued_r != '0)) ? S_HDR : S_STORE;
-        end
-      end
-      S_HDR: begin
-        if (!broken_r && (ring_n_r <= RING_W'(BLK_AHEAD))) begin
-          state_nxt = S_ALLOC_HDR;
-        end else begin
-          state_nxt = S_HAND;
+          // no allocation is pending here, so the ring is settled
+          if (aborting_r || (issued_r == '0)) begin
+            state_nxt = S_STORE;
+          end else if (!broken_r && (ring_n_r <= RING_W'(BLK_AHEAD))) begin
+            state_nxt = S_ALLOC_HDR;
+          end else begin
+            state_nxt = S_HAND;
+          end
         end
       end
       S_ALLOC_HDR: begin
@@ -633,6 +627,21 @@ module sht_spill_turn
       end
       default: state_nxt = S_IDLE;
     endcase
+
+    if (open_block) begin
+      issued_nxt = '0;
+      landed_nxt = '0;
+      entry_nxt = '0;
+      head_nxt = H_IDLE;
+      next_valid_nxt = 1'b0;
+      if (open_ring_n == '0) begin
+        o_close_valid = 1'b1;
+        state_nxt = S_STORE;
+      end else if (i_buffer_free != 2'b00) begin
+        buffer_nxt = !i_buffer_free[0];
+        state_nxt  = S_RUN;
+      end
+    end
 
     // head of T, during a turn
     if (state_r == S_RUN) begin

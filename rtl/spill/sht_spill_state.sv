@@ -149,6 +149,7 @@ module sht_spill_state
   logic s1_valid_r;
   op_e s1_kind_r;
   qid_t s1_qid_r;
+  qid_t s1_waddr_r;
   mig_evt_e s1_evt_kind_r;
   pkt_cells_t s1_evt_cells_r;
   turn_store_t s1_store_r;
@@ -165,7 +166,7 @@ module sht_spill_state
       .i_raddr(s0_qid),
       .o_rdata(rdata),
       .i_we   (we),
-      .i_waddr(s1_qid_r),
+      .i_waddr(s1_waddr_r),
       .i_wdata(wdata)
   );
 
@@ -174,6 +175,14 @@ module sht_spill_state
       s1_valid_r <= 1'b0;
     end else begin
       s1_valid_r <= s0_valid;
+    end
+  end
+
+  // the write address has its own register, which loads only with an op, so the
+  // heavy load of the ram pins stays off the flag decode
+  always_ff @(posedge i_clk) begin
+    if (s0_valid) begin
+      s1_waddr_r <= s0_qid;
     end
   end
 

@@ -1234,7 +1234,7 @@ module tb_spill;
         traffic_cycles = 24000;
       end
       "stream": begin
-        num_queues = 1;
+        if (!$value$plusargs("QUEUES=%d", num_queues)) num_queues = 1;
         p_arrive = 100;
         p_ready = 100;
         p_respill = 100;
@@ -1361,7 +1361,8 @@ module tb_spill;
       end
       if (cycle == 5000) pop_cells_mark = pop_cells;
       if (test_name == "reset_mid" && (cycle == 8000 || cycle == 15000)) reset_under_traffic();
-      // one queue must keep up with a 100GbE port: 20 bytes of gap per packet on the wire
+      // the queues together must keep up with a 100GbE port: 20 bytes of gap per packet on
+      // the wire
       if (cycle == traffic_cycles && keep_spilling) begin
         real rate;
         real needed;

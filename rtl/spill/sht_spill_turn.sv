@@ -15,6 +15,8 @@ module sht_spill_turn
     output logic                  o_result_valid,
     output logic                  o_result_used,
     output logic                  o_busy,
+    output logic                  o_pend_valid,
+    output qid_t                  o_pend_qid,
 
     // queue in a turn or an abandon
     output logic o_active_valid,
@@ -95,7 +97,6 @@ module sht_spill_turn
     S_LOAD_WAIT,
     S_OPEN,
     S_RUN,
-    S_HDR,
     S_ALLOC_HDR,
     S_HAND,
     S_STORE,
@@ -188,6 +189,36 @@ module sht_spill_turn
   assign o_active_valid = state_r != S_IDLE;
   assign o_active_qid = qid_r;
 
+  // A grant that arrives during a turn is kept for the next turn, which then starts
+  // straight after the store instead of waiting for the arbiter to come round again.
+  logic pend_valid_r;
+  qid_t pend_qid_r;
+  logic grant_take;
+  logic pend_start;
+
+  assign grant_take = i_grant_valid && i_work[i_grant_qid] && !pend_valid_r
+      && ((state_r == S_IDLE) || (i_grant_qid != qid_r));
+  assign pend_start = ((state_r == S_IDLE) || ((state_r == S_STORE) && i_op_ready && !aborting_r))
+      && pend_valid_r;
+  assign o_pend_valid = pend_valid_r;
+  assign o_pend_qid = pend_qid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+    end else if (grant_take && (state_r != S_IDLE)) begin
+      pend_valid_r <= 1'b1;
+    end else if (pend_start) begin
+      pend_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant_take && (state_r != S_IDLE)) begin
+      pend_qid_r <= i_grant_qid;
+    end
+  end
+
   // result of a grant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,7 +226,7 @@ module sht_spill_turn
       o_result_used  <= 1'b0;
     end else begin
       o_result_valid <= i_grant_valid;
-      o_result_used  <= i_grant_valid && (state_r == S_IDLE) && i_work[i_grant_qid];
+      o_result_used  <= grant_take;
     end
   end
 
@@ -386,8 +417,8 @@ module sht_spill_turn
           aborted: aborting_r
       };
 
-  assign o_abandon_take = ((state_r == S_IDLE) && !(i_grant_valid && i_work[i_grant_qid])
-      && i_abandon_valid) || ((state_r == S_STORE) && i_op_ready && aborting_r);
+  assign o_abandon_take = ((state_r == S_IDLE) && !pend_valid_r && !grant_take && i_abandon_valid)
+      || ((state_r == S_STORE) && i_op_ready && aborting_r);
   assign o_abandon_take_qid = (state_r == S_IDLE) ? i_abandon_qid : qid_r;
 
   assign o_free_valid = state_r == S_AB_FREE;
@@ -397,6 +428,14 @@ module sht_spill_turn
       : (lost_r > (WD_W + 1)'(255)) ? 8'd255 : lost_r[7:0];
   assign o_abandoned = state_r == S_AB_START;
   assign o_abandoned_pkts = ab_pkts_r;
+
+  // a block opens as soon as the segment is loaded and a buffer is free
+  logic open_block;
+  logic [RING_W-1:0] open_ring_n;
+
+  assign open_block = ((state_r == S_LOAD_WAIT) && i_load_valid && !abandon_job_r)
+      || (state_r == S_OPEN);
+  assign open_ring_n = (state_r == S_OPEN) ? ring_n_r : i_load_entry.ring_n;
 
   // next state
   always_comb begin
@@ -473,7 +512,10 @@ module sht_spill_turn
     case (state_r)
       S_IDLE: begin
         abandon_job_nxt = 1'b0;
-        if (i_grant_valid && i_work[i_grant_qid]) begin
+        if (pend_valid_r) begin
+          qid_nxt   = pend_qid_r;
+          state_nxt = S_LOAD;
+        end else if (grant_take) begin
           qid_nxt   = i_grant_qid;
           state_nxt = S_LOAD;
         end else if (i_abandon_valid) begin
@@ -506,20 +548,7 @@ module sht_spill_turn
           state_nxt = abandon_job_r ? S_AB_START : S_OPEN;
         end
       end
-      S_OPEN: begin
-        issued_nxt = '0;
-        landed_nxt = '0;
-        entry_nxt = '0;
-        head_nxt = H_IDLE;
-        next_valid_nxt = 1'b0;
-        if (ring_n_r == '0) begin
-          o_close_valid = 1'b1;
-          state_nxt = S_STORE;
-        end else if (i_buffer_free != 2'b00) begin
-          buffer_nxt = !i_buffer_free[0];
-          state_nxt  = S_RUN;
-        end
-      end
+      S_OPEN:  ;
       S_RUN: begin
         if (i_alloc_done && (head_r != H_ALLOC)) begin
           if (i_alloc_ok) begin
@@ -531,14 +560,14 @@ module sht_spill_turn
           end
         end
         if (run_end && !alloc_pend_r) begin
-          state_nxt = (!aborting_r && (issued_r != '0)) ? S_HDR : S_STORE;
-        end
-      end
-      S_HDR: begin
-        if (!broken_r && (ring_n_r <= RING_W'(BLK_AHEAD))) begin
-          state_nxt = S_ALLOC_HDR;
-        end else begin
-          state_nxt = S_HAND;
+          // no allocation is pending here, so the ring is settled
+          if (aborting_r || (issued_r == '0)) begin
+            state_nxt = S_STORE;
+          end else if (!broken_r && (ring_n_r <= RING_W'(BLK_AHEAD))) begin
+            state_nxt = S_ALLOC_HDR;
+          end else begin
+            state_nxt = S_HAND;
+          end
         end
       end
       S_ALLOC_HDR: begin
@@ -569,6 +598,9 @@ module sht_spill_turn
           if (aborting_r) begin
             abandon_job_nxt = 1'b1;
             state_nxt = S_LOAD;
+          end else if (pend_valid_r) begin
+            qid_nxt   = pend_qid_r;
+            state_nxt = S_LOAD;
           end else begin
             state_nxt = S_IDLE;
           end
@@ -595,6 +627,21 @@ module sht_spill_turn
       end
       default: state_nxt = S_IDLE;
     endcase
+
+    if (open_block) begin
+      issued_nxt = '0;
+      landed_nxt = '0;
+      entry_nxt = '0;
+      head_nxt = H_IDLE;
+      next_valid_nxt = 1'b0;
+      if (open_ring_n == '0) begin
+        o_close_valid = 1'b1;
+        state_nxt = S_STORE;
+      end else if (i_buffer_free != 2'b00) begin
+        buffer_nxt = !i_buffer_free[0];
+        state_nxt  = S_RUN;
+      end
+    end
 
     // head of T, during a turn
     if (state_r == S_RUN) begin
@@ -678,7 +725,7 @@ module sht_spill_turn
       state_r <= state_nxt;
       link_wait_r <= link_wait_nxt;
       link_ok_r <= link_ok_nxt;
-      if (state_nxt == S_IDLE || abandon_job_nxt) begin
+      if (state_nxt == S_IDLE || abandon_job_nxt || pend_start) begin
         aborting_r <= 1'b0;
       end else if (i_abort && !abandon_job_r) begin
         aborting_r <= 1'b1;

@@ -416,9 +416,14 @@ peeks and pops the next packet of a turn while the previous one is staged, so
 at most one popped packet is left unstaged when a turn ends. Blocks are staged
 in two 2 KB buffers, and up to eight blocks (32 bursts) are tracked in flight.
 A block is reported written in the order blocks were handed to the write side,
-which keeps each queue's order. Because a packet needs a peek and a pop of
-``QM_LAUNCH_LAT`` cycles each, the engine spills about one packet every nine
-cycles, which limits the spill rate of small packets. A spill read leaves in the cycle
+which keeps each queue's order. A grant for another queue that arrives during
+a turn is accepted and kept, and that queue's turn starts as soon as the
+current turn is stored. The queue flags are written through per-group copies
+of the queue number and flag values, so they land three cycles after a store,
+and the stored queue's work bit is held off until then. Because a packet needs
+a peek and a pop of ``QM_LAUNCH_LAT`` cycles each and the queue manager's
+same-queue request gap, the engine spills about one packet every eight cycles,
+which limits the spill rate of small packets. A spill read leaves in the cycle
 the walk forms it and is held in a register only while the cell buffer is not
 ready. The link of a pair comes back with its first cell, so the walk of a
 packet takes one cell buffer round trip, about four cycles, per pair of cells.

@@ -5,6 +5,7 @@ cd "$(dirname "$0")/.."
 table=dv/mutants/table.tsv
 enabled=dv/mutants/enabled.txt
 waived=dv/mutants/waived.txt
+removed=dv/mutants/removed.tsv
 build=${BUILD:-build}/mutants
 units=(ingress admit cellbuf qm sched deq regs spill refill dram stats)
 shares=(4 5 5 4 4 4 4 3 3 3 2)
@@ -48,7 +49,7 @@ draw() {
   mkdir -p dv/mutants
   [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
   local next index unit share files kind count pick file line old new
-  next=$(awk -F'\t' 'NR > 1 && $1 > max { max = $1 } END { print max + 1 }' "$table")
+  next=$(awk -F'\t' 'FNR > 1 && $1 > max { max = $1 } END { print max + 1 }' "$table" "$removed" 2> /dev/null)
   for index in "${!units[@]}"; do
     unit=${units[$index]}
     share=${shares[$index]}

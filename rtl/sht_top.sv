@@ -187,6 +187,8 @@ module sht_top
   logic sched_launch_valid;
   qid_t sched_launch_qid;
   port_t sched_launch_port;
+  logic [sht_qm_pkg::LAUNCH_COPIES-1:0] sched_launch_copy_valid;
+  qid_t [sht_qm_pkg::LAUNCH_COPIES-1:0] sched_launch_copy_qid;
   logic [NUM_PORTS-1:0] deq_port_ready;
   logic pkt_valid;
   qid_t pkt_qid;
@@ -561,46 +563,48 @@ module sht_top
   );
 
   sht_qm u_qm (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_enq_valid    (enq_valid),
-      .o_enq_ready    (enq_ready),
-      .i_enq          (enq),
-      .i_launch_valid (sched_launch_valid),
-      .i_launch_qid   (sched_launch_qid),
-      .i_launch_port  (sched_launch_port),
-      .o_launch_valid (qm_launch_valid),
-      .o_launch       (qm_launch),
-      .o_rel_valid    (qm_rel_valid),
-      .o_rel          (qm_rel),
-      .o_evt_enq_valid(evt_enq_valid),
-      .o_evt_enq      (evt_enq),
-      .o_evt_deq_valid(evt_deq_valid),
-      .o_evt_deq      (evt_deq),
-      .o_hcnt_valid   (hcnt_valid),
-      .o_hcnt_qid     (hcnt_qid),
-      .o_hcnt_cells   (hcnt_cells),
-      .i_stat_rd_valid(qstat_rd_valid),
-      .i_stat_rd_qid  (qstat_rd_qid),
-      .o_stat_rd_valid(qstat_resp_valid),
-      .o_stat_rd_pkts (qstat_pkts),
-      .o_stat_rd_state(qstat_state),
-      .i_dram_room    (dram_room),
-      .o_mig_evt_valid(mig_evt_valid),
-      .o_mig_evt      (mig_evt),
-      .i_mig_cmd_valid(mig_cmd_valid),
-      .o_mig_cmd_ready(mig_cmd_ready),
-      .i_mig_cmd      (mig_cmd),
-      .i_sp_req_valid (sp_req_valid),
-      .o_sp_req_ready (sp_req_ready),
-      .i_sp_req       (sp_req),
-      .o_sp_resp_valid(sp_resp_valid),
-      .o_sp_resp      (sp_resp),
-      .i_rfa_valid    (rfa_valid),
-      .o_rfa_ready    (rfa_ready),
-      .i_rfa          (rfa),
-      .o_desc_free    (),
-      .o_init_done    (qm_init_done)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_enq_valid        (enq_valid),
+      .o_enq_ready        (enq_ready),
+      .i_enq              (enq),
+      .i_launch_valid     (sched_launch_valid),
+      .i_launch_qid       (sched_launch_qid),
+      .i_launch_port      (sched_launch_port),
+      .i_launch_copy_valid(sched_launch_copy_valid),
+      .i_launch_copy_qid  (sched_launch_copy_qid),
+      .o_launch_valid     (qm_launch_valid),
+      .o_launch           (qm_launch),
+      .o_rel_valid        (qm_rel_valid),
+      .o_rel              (qm_rel),
+      .o_evt_enq_valid    (evt_enq_valid),
+      .o_evt_enq          (evt_enq),
+      .o_evt_deq_valid    (evt_deq_valid),
+      .o_evt_deq          (evt_deq),
+      .o_hcnt_valid       (hcnt_valid),
+      .o_hcnt_qid         (hcnt_qid),
+      .o_hcnt_cells       (hcnt_cells),
+      .i_stat_rd_valid    (qstat_rd_valid),
+      .i_stat_rd_qid      (qstat_rd_qid),
+      .o_stat_rd_valid    (qstat_resp_valid),
+      .o_stat_rd_pkts     (qstat_pkts),
+      .o_stat_rd_state    (qstat_state),
+      .i_dram_room        (dram_room),
+      .o_mig_evt_valid    (mig_evt_valid),
+      .o_mig_evt          (mig_evt),
+      .i_mig_cmd_valid    (mig_cmd_valid),
+      .o_mig_cmd_ready    (mig_cmd_ready),
+      .i_mig_cmd          (mig_cmd),
+      .i_sp_req_valid     (sp_req_valid),
+      .o_sp_req_ready     (sp_req_ready),
+      .i_sp_req           (sp_req),
+      .o_sp_resp_valid    (sp_resp_valid),
+      .o_sp_resp          (sp_resp),
+      .i_rfa_valid        (rfa_valid),
+      .o_rfa_ready        (rfa_ready),
+      .i_rfa              (rfa),
+      .o_desc_free        (),
+      .o_init_done        (qm_init_done)
   );
 
   sht_spill u_spill (
@@ -873,26 +877,30 @@ module sht_top
       .i_axi_rlast      (i_axi_rlast)
   );
 
-  sht_sched u_sched (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_eclass_cfg   (eclass_cfg),
-      .i_port_cfg     (port_cfg),
-      .i_lossless     (glb_cfg.lossless),
-      .i_commit       (commit),
-      .i_evt_enq_valid(evt_enq_valid),
-      .i_evt_enq      (evt_enq),
-      .i_evt_deq_valid(evt_deq_valid),
-      .i_evt_deq      (evt_deq),
-      .o_qcfg_rd_valid(qcfg_rd_valid[QRD_SCHED]),
-      .o_qcfg_rd_qid  (qcfg_rd_qid[QRD_SCHED]),
-      .i_qcfg         (qcfg[QRD_SCHED]),
-      .o_launch_valid (sched_launch_valid),
-      .o_launch_qid   (sched_launch_qid),
-      .o_launch_port  (sched_launch_port),
-      .i_deq_ready    (deq_port_ready),
-      .i_credit_return(i_credit_return),
-      .i_pause        (i_pfc_pause)
+  sht_sched #(
+      .LAUNCH_COPIES(sht_qm_pkg::LAUNCH_COPIES)
+  ) u_sched (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_eclass_cfg       (eclass_cfg),
+      .i_port_cfg         (port_cfg),
+      .i_lossless         (glb_cfg.lossless),
+      .i_commit           (commit),
+      .i_evt_enq_valid    (evt_enq_valid),
+      .i_evt_enq          (evt_enq),
+      .i_evt_deq_valid    (evt_deq_valid),
+      .i_evt_deq          (evt_deq),
+      .o_qcfg_rd_valid    (qcfg_rd_valid[QRD_SCHED]),
+      .o_qcfg_rd_qid      (qcfg_rd_qid[QRD_SCHED]),
+      .i_qcfg             (qcfg[QRD_SCHED]),
+      .o_launch_valid     (sched_launch_valid),
+      .o_launch_qid       (sched_launch_qid),
+      .o_launch_port      (sched_launch_port),
+      .o_launch_copy_valid(sched_launch_copy_valid),
+      .o_launch_copy_qid  (sched_launch_copy_qid),
+      .i_deq_ready        (deq_port_ready),
+      .i_credit_return    (i_credit_return),
+      .i_pause            (i_pfc_pause)
   );
 
   sht_deq #(

@@ -355,6 +355,12 @@ module sht_deq
   assign o_pkt_bytes = pkt_bytes_r;
 
 `ifndef SYNTHESIS
+  logic [NUM_PORTS-1:0] port_ready_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    port_ready_prev_r <= o_port_ready;
+  end
+
   logic [SLOTS-1:0] started;
   logic issue_first;
   logic [NUM_PORTS-1:0] open_r;
@@ -410,9 +416,10 @@ module sht_deq
       i_dqd_valid |-> i_dqd_tag == flight_tag_r[CB_RD_LAT-1])
   else $error("sht_deq: read returned tag %0h, expected %0h", i_dqd_tag, flight_tag_r[CB_RD_LAT-1]);
 
+  // a launch follows the ready of the cycle before it
   a_launch_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sched_launch_valid |-> o_port_ready[i_sched_launch_port])
+      i_sched_launch_valid |-> port_ready_prev_r[i_sched_launch_port])
   else $error("sht_deq: launch for port %0d that was not ready", i_sched_launch_port);
 
   a_descriptor_length :

@@ -95,7 +95,7 @@ module sht_deq_resv
       take_ptr_r <= take_ptr_nxt;
       used_r <= used_nxt;
       filled_r <= filled_nxt;
-      full_r <= used_nxt == COUNT_W'(RES_DEPTH);
+      full_r <= used_nxt >= COUNT_W'(RES_DEPTH - 1);
       head_valid_r <= filled_nxt != '0;
     end
   end
@@ -114,6 +114,8 @@ module sht_deq_resv
     end
   end
 
+  // Ready leaves room for one reservation beyond the one that may arrive in this cycle, because
+  // the scheduler's launch follows the ready it saw by one cycle.
   assign o_ready = !full_r;
   assign o_head_valid = head_valid_r;
   assign o_head_port = head_port_r;
@@ -124,8 +126,13 @@ module sht_deq_resv
 
 `ifndef SYNTHESIS
   a_reserve_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve_valid |-> !full_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reserve_valid |-> used_r < COUNT_W'(RES_DEPTH))
   else $error("sht_deq_resv: reservation while all %0d entries are held", RES_DEPTH);
+
+  a_reserve_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve_valid |-> $past(o_ready))
+  else $error("sht_deq_resv: reservation that did not follow a ready cycle");
 
   a_used_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -133,7 +140,8 @@ module sht_deq_resv
   else $error("sht_deq_resv: %0d entries held, %0d filled", used_r, filled_r);
 
   a_full_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r == (used_r == COUNT_W'(RES_DEPTH)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      full_r == (used_r >= COUNT_W'(RES_DEPTH - 1)))
   else $error("sht_deq_resv: full flag out of step with the count");
 
   a_fill_reserved :

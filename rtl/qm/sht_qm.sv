@@ -11,9 +11,11 @@ module sht_qm
     input  qm_enq_t i_enq,
 
     // launch from the scheduler
-    input logic  i_launch_valid,
-    input qid_t  i_launch_qid,
-    input port_t i_launch_port,
+    input logic                      i_launch_valid,
+    input qid_t                      i_launch_qid,
+    input port_t                     i_launch_port,
+    input logic  [LAUNCH_COPIES-1:0] i_launch_copy_valid,
+    input qid_t  [LAUNCH_COPIES-1:0] i_launch_copy_qid,
 
     // popped descriptor and its release
     output logic     o_launch_valid,
@@ -94,6 +96,8 @@ module sht_qm
   logic deq_op_valid;
   deq_op_e deq_op;
   qid_t deq_qid;
+  logic [LAUNCH_COPIES-1:0] ram_re;
+  qid_t [LAUNCH_COPIES-1:0] ram_qid;
   logic same_launch_r;
   logic same_pop_r;
   logic same_queue_r;
@@ -231,6 +235,15 @@ module sht_qm
     end
   end
 
+  // The RAM read ports take their address from their own copy of the launch register, so that
+  // no launch net fans out to every macro of the dequeue side.
+  always_comb begin
+    for (int k = 0; k < LAUNCH_COPIES; k++) begin
+      ram_re[k]  = i_launch_copy_valid[k] || sp_fire;
+      ram_qid[k] = i_launch_copy_valid[k] ? i_launch_copy_qid[k] : i_sp_req.qid;
+    end
+  end
+
   sht_qm_desc_free u_desc_free (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -303,6 +316,8 @@ module sht_qm
       .i_op           (deq_op),
       .i_qid          (deq_qid),
       .i_port         (i_launch_port),
+      .i_ram_re       (ram_re),
+      .i_ram_qid      (ram_qid),
       .i_same_queue   (same_queue_r),
       .i_enq_x_h_add  (enq_x_h_add),
       .i_enq_x_splice (enq_x_splice),
@@ -367,6 +382,12 @@ module sht_qm
       i_sp_req
   )))
   else $error("sht_qm: spill request dropped or changed while waiting");
+  a_launch_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_launch_copy_valid == {LAUNCH_COPIES{i_launch_valid}}
+      && (!i_launch_valid || i_launch_copy_qid == {LAUNCH_COPIES{i_launch_qid}}))
+  else $error("sht_qm: launch copies differ from the launch");
+
   a_no_launch_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_launch_valid |-> init_done_r)
   else $error("sht_qm: launch before the tables are cleared");

@@ -15,6 +15,10 @@ module sht_qm_deq
     input qid_t    i_qid,
     input port_t   i_port,
 
+    // the same operation for each group of read ports
+    input logic [LAUNCH_COPIES-1:0] i_ram_re,
+    input qid_t [LAUNCH_COPIES-1:0] i_ram_qid,
+
     // enqueue-side operation of the same queue in the state stage
     input logic       i_same_queue,
     input logic       i_enq_x_h_add,
@@ -187,8 +191,8 @@ module sht_qm_deq
       .WIDTH(DEQ_W)
   ) u_state (
       .i_clk  (i_clk),
-      .i_re   (i_op_valid),
-      .i_raddr(i_qid),
+      .i_re   (i_ram_re[COPY_STATE]),
+      .i_raddr(i_ram_qid[COPY_STATE]),
       .o_rdata(ram_state),
       .i_we   (i_init_busy || wr_valid_r),
       .i_waddr(i_init_busy ? i_init_qid : wr_qid_r),
@@ -200,8 +204,8 @@ module sht_qm_deq
       .WIDTH(EVIEW_W)
   ) u_enq_view (
       .i_clk  (i_clk),
-      .i_re   (i_op_valid),
-      .i_raddr(i_qid),
+      .i_re   (i_ram_re[COPY_VIEW]),
+      .i_raddr(i_ram_qid[COPY_VIEW]),
       .o_rdata(ram_view),
       .i_we   (i_init_busy || i_enq_wr_valid),
       .i_waddr(i_init_busy ? i_init_qid : i_enq_wr_qid),
@@ -216,8 +220,8 @@ module sht_qm_deq
         .WIDTH(REF_W)
     ) u_first (
         .i_clk  (i_clk),
-        .i_re   (i_op_valid),
-        .i_raddr(i_qid),
+        .i_re   (i_ram_re[COPY_FIRST]),
+        .i_raddr(i_ram_qid[COPY_FIRST]),
         .o_rdata(ram_first[s]),
         .i_we   (i_enq_wr_first && (i_enq_wr_slot == 1'(s))),
         .i_waddr(i_enq_wr_qid),
@@ -229,8 +233,8 @@ module sht_qm_deq
         .WIDTH(REF_W)
     ) u_second (
         .i_clk  (i_clk),
-        .i_re   (i_op_valid),
-        .i_raddr(i_qid),
+        .i_re   (i_ram_re[COPY_SECOND]),
+        .i_raddr(i_ram_qid[COPY_SECOND]),
         .o_rdata(ram_second[s]),
         .i_we   (i_enq_wr_second && (i_enq_wr_slot == 1'(s))),
         .i_waddr(i_enq_wr_qid),
@@ -242,8 +246,8 @@ module sht_qm_deq
         .WIDTH(REF_W)
     ) u_next (
         .i_clk  (i_clk),
-        .i_re   (i_op_valid),
-        .i_raddr(i_qid),
+        .i_re   (i_ram_re[COPY_NEXT]),
+        .i_raddr(i_ram_qid[COPY_NEXT]),
         .o_rdata(ram_next[s]),
         .i_we   (next_we && (rd_slot_r == 1'(s))),
         .i_waddr(rd_qid_r),
@@ -487,6 +491,11 @@ module sht_qm_deq
       (i_op_valid && (i_op != DEQ_LAUNCH)) |->
       !(x_valid_r && (x_qid_r == i_qid)) && !(wr_valid_r && (wr_qid_r == i_qid)))
   else $error("sht_qm_deq: spill request of queue %0d within two cycles of another", i_qid);
+  a_ram_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ram_re == {LAUNCH_COPIES{i_op_valid}}
+      && (!i_op_valid || i_ram_qid == {LAUNCH_COPIES{i_qid}}))
+  else $error("sht_qm_deq: read port copies differ from the operation");
   a_op_not_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !i_init_busy);
   a_next_not_in_flight :

@@ -5,6 +5,14 @@ package sht_qm_pkg;
   localparam int unsigned PKT_CNT_W = 17;
   localparam int unsigned NUM_SLOTS = 2;
 
+  // copies of the launch per group of read ports of the dequeue side
+  localparam int unsigned LAUNCH_COPIES = 5;
+  localparam int unsigned COPY_STATE = 0;
+  localparam int unsigned COPY_VIEW = 1;
+  localparam int unsigned COPY_FIRST = 2;
+  localparam int unsigned COPY_SECOND = 3;
+  localparam int unsigned COPY_NEXT = 4;
+
   typedef logic [PKT_CNT_W-1:0] pkt_cnt_t;
 
   // enqueue-side and dequeue-side operations

@@ -1,26 +1,30 @@
 module sht_sched
   import sht_pkg::*;
   import sht_sched_pkg::*;
-(
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  eclass_cfg_t                                 i_eclass_cfg   [NUM_ECLASS],
-    input  port_cfg_t                                   i_port_cfg     [ NUM_PORTS],
-    input  logic        [ NUM_PORTS-1:0][NUM_PRIOS-1:0] i_lossless,
-    input  logic                                        i_commit,
-    input  logic                                        i_evt_enq_valid,
-    input  qm_evt_t                                     i_evt_enq,
-    input  logic                                        i_evt_deq_valid,
-    input  qm_evt_t                                     i_evt_deq,
-    output logic                                        o_qcfg_rd_valid,
-    output qid_t                                        o_qcfg_rd_qid,
-    input  qcfg_t                                       i_qcfg,
-    output logic                                        o_launch_valid,
-    output qid_t                                        o_launch_qid,
-    output port_t                                       o_launch_port,
-    input  logic        [ NUM_PORTS-1:0]                i_deq_ready,
-    input  logic        [ NUM_PORTS-1:0]                i_credit_return,
-    input  logic        [NUM_ECLASS-1:0]                i_pause
+#(
+    parameter int unsigned LAUNCH_COPIES = 5
+) (
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  eclass_cfg_t                                    i_eclass_cfg       [NUM_ECLASS],
+    input  port_cfg_t                                      i_port_cfg         [ NUM_PORTS],
+    input  logic        [    NUM_PORTS-1:0][NUM_PRIOS-1:0] i_lossless,
+    input  logic                                           i_commit,
+    input  logic                                           i_evt_enq_valid,
+    input  qm_evt_t                                        i_evt_enq,
+    input  logic                                           i_evt_deq_valid,
+    input  qm_evt_t                                        i_evt_deq,
+    output logic                                           o_qcfg_rd_valid,
+    output qid_t                                           o_qcfg_rd_qid,
+    input  qcfg_t                                          i_qcfg,
+    output logic                                           o_launch_valid,
+    output qid_t                                           o_launch_qid,
+    output port_t                                          o_launch_port,
+    output logic        [LAUNCH_COPIES-1:0]                o_launch_copy_valid,
+    output qid_t        [LAUNCH_COPIES-1:0]                o_launch_copy_qid,
+    input  logic        [    NUM_PORTS-1:0]                i_deq_ready,
+    input  logic        [    NUM_PORTS-1:0]                i_credit_return,
+    input  logic        [   NUM_ECLASS-1:0]                i_pause
 );
 
   localparam int unsigned CREDIT_S_W = CREDIT_W + 2;
@@ -101,11 +105,6 @@ module sht_sched
   port_set_t port_blocked;
   port_set_t port_waiting;
   port_set_t port_touched;
-  deficit_t port_refunded[NUM_PORTS];
-  port_set_t refund_r;
-  port_set_t refund_nxt;
-  deficit_t refund_bytes_r[NUM_PORTS];
-  deficit_t refund_bytes_nxt[NUM_PORTS];
   port_set_t port_strict;
   deficit_t port_def_r[NUM_PORTS];
   deficit_t port_def_nxt[NUM_PORTS];
@@ -122,12 +121,16 @@ module sht_sched
   pkt_bytes_t launch_bytes;
   pkt_beats_t launch_beats;
   logic launch_class_weighted;
-  logic launch_port_weighted;
   port_set_t port_empty;
 
-  // launch registers; the output copies drive only the queue manager and the dequeue
-  qid_t out_qid_r;
+  // Launch registers. The output copies drive only the queue manager and the dequeue, and each
+  // read port group of the queue manager has its own copy. They are kept apart from the equal
+  // internal registers so that synthesis does not join them back into one wide fan-out.
+  (* keep *) logic out_valid_r;
+  (* keep *) qid_t out_qid_r;
   port_t out_port_r;
+  (* keep *) logic [LAUNCH_COPIES-1:0] copy_valid_r;
+  (* keep *) qid_t [LAUNCH_COPIES-1:0] copy_qid_r;
   logic launch_valid_r;
   qid_t launch_qid_r;
   port_t launch_port_r;
@@ -135,13 +138,7 @@ module sht_sched
   pkt_bytes_t launch_bytes_r;
   pkt_beats_t launch_beats_r;
   logic launch_class_weighted_r;
-  logic launch_port_weighted_r;
-  logic launch_ready;
-  logic launch_paused;
   logic launch_fire;
-  logic launch_cancel;
-  logic launch_stall;
-  class_set_t paused_prev_r;
   logic history_valid_r;
   qid_t history_qid_r;
   port_set_t spent;
@@ -372,32 +369,12 @@ module sht_sched
       port_eligible = port_ready & ~spent & port_pass2;
       port_blocked  = ((port_ready & spent) | port_waiting) & port_pass2;
     end
-    if (launch_stall) begin
-      port_eligible = '0;
-      port_blocked  = '0;
-    end
   end
 
-  // The launch register waits while the dequeue has no room for its port, because the ready flag
-  // only covers a reservation in the cycle it is read. A waiting launch whose class is paused, or
-  // that meets a commit, is dropped like a held selection and its port deficit is refunded.
-  always_comb begin
-    launch_ready  = 1'b0;
-    launch_paused = 1'b0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (launch_port_r == port_t'(p)) begin
-        launch_ready = i_deq_ready[p];
-      end
-    end
-    for (int e = 0; e < NUM_ECLASS; e++) begin
-      if (launch_class_r == eclass_t'(e)) begin
-        launch_paused = paused_r[e] || paused_prev_r[e];
-      end
-    end
-    launch_fire   = launch_valid_r && launch_ready && !launch_paused;
-    launch_cancel = launch_valid_r && !launch_fire && (launch_paused || i_commit);
-    launch_stall  = launch_valid_r && !launch_fire && !launch_cancel;
-  end
+  // The launch register goes out unconditionally in the cycle after the grant. The dequeue's
+  // ready flag already leaves room for a launch in flight, and a class paused in the grant cycle
+  // was excluded there, which keeps the pause bound.
+  assign launch_fire = launch_valid_r;
 
   sht_sched_pick #(
       .CHILDREN(NUM_PORTS)
@@ -426,7 +403,6 @@ module sht_sched
     launch_bytes = '0;
     launch_beats = '0;
     launch_class_weighted = 1'b0;
-    launch_port_weighted = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       launch_grant[p] = launch && launch_port == port_t'(p);
       if (launch_port == port_t'(p)) begin
@@ -436,7 +412,6 @@ module sht_sched
         launch_beats = launch_beats | current_beats[p];
         launch_class_weighted = launch_class_weighted
             | !i_eclass_cfg[{port_t'(p), current_class[p]}].strict;
-        launch_port_weighted = !port_strict[p];
       end
     end
   end
@@ -453,7 +428,7 @@ module sht_sched
     look_bytes_nxt = look_bytes_r;
     held_nxt       = held_r;
 
-    if (launch_fire || launch_cancel) begin
+    if (launch_fire) begin
       held_nxt[launch_class_r] = 1'b0;
     end
 
@@ -565,36 +540,13 @@ module sht_sched
   end
 
   // port deficits, charged by the selection itself; a port with nothing left loses its deficit
-  // A dropped launch gives its bytes back in a cycle in which the search leaves that port's
-  // deficit alone, so the refund adder stays off the search path.
   always_comb begin
-    refund_nxt = refund_r;
-    refund_bytes_nxt = refund_bytes_r;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic cancel_here;
-      logic apply;
-      cancel_here = launch_cancel && launch_port_weighted_r && launch_port_r == port_t'(p);
-      apply = refund_r[p] && !port_touched[p] && !cancel_here;
       port_empty[p] = !hold_valid_r[p] && !look_valid_r[p] && !caught[p]
           && class_live[p*NUM_PRIOS+:NUM_PRIOS] == '0;
-      port_refunded[p] = port_def_r[p] + refund_bytes_r[p];
-      if (port_touched[p]) begin
-        port_def_nxt[p] = port_deficit[p];
-      end else if (apply) begin
-        port_def_nxt[p] = port_refunded[p];
-      end else begin
-        port_def_nxt[p] = port_def_r[p];
-      end
-      if (apply) begin
-        refund_nxt[p] = 1'b0;
-      end
-      if (cancel_here) begin
-        refund_nxt[p] = 1'b1;
-        refund_bytes_nxt[p] = (refund_r[p] ? refund_bytes_r[p] : '0) + DEFICIT_W'(launch_bytes_r);
-      end
+      port_def_nxt[p] = port_touched[p] ? port_deficit[p] : port_def_r[p];
       if (port_empty[p]) begin
         port_def_nxt[p] = '0;
-        refund_nxt[p]   = 1'b0;
       end
     end
   end
@@ -623,8 +575,8 @@ module sht_sched
       hold_valid_r <= '0;
       look_valid_r <= '0;
       port_pointer_r <= '0;
-      paused_prev_r <= '0;
-      refund_r <= '0;
+      out_valid_r <= 1'b0;
+      copy_valid_r <= '0;
       launch_valid_r <= 1'b0;
       history_valid_r <= 1'b0;
       commit_d1_r <= 1'b0;
@@ -645,9 +597,9 @@ module sht_sched
       if (port_changed) begin
         port_pointer_r <= port_pointer_nxt;
       end
-      paused_prev_r <= paused_r;
-      refund_r <= refund_nxt;
-      launch_valid_r <= launch || launch_stall;
+      out_valid_r <= launch;
+      copy_valid_r <= {LAUNCH_COPIES{launch}};
+      launch_valid_r <= launch;
       history_valid_r <= launch_fire;
       commit_d1_r <= i_commit;
       class_def_r <= class_def_nxt;
@@ -679,23 +631,27 @@ module sht_sched
       launch_bytes_r <= launch_bytes;
       launch_beats_r <= launch_beats;
       launch_class_weighted_r <= launch_class_weighted;
-      launch_port_weighted_r <= launch_port_weighted;
     end
-    history_qid_r  <= launch_qid_r;
-    refund_bytes_r <= refund_bytes_nxt;
+    history_qid_r <= launch_qid_r;
+    copy_qid_r    <= {LAUNCH_COPIES{launch_qid}};
   end
 
-  assign o_launch_valid = launch_fire;
-  assign o_launch_qid   = out_qid_r;
-  assign o_launch_port  = out_port_r;
+  assign o_launch_valid = out_valid_r;
+  assign o_launch_qid = out_qid_r;
+  assign o_launch_port = out_port_r;
+  assign o_launch_copy_valid = copy_valid_r;
+  assign o_launch_copy_qid = copy_qid_r;
 
 `ifndef SYNTHESIS
-  port_set_t lowered_r;
+  port_set_t  lowered_r;
+  class_set_t paused_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lowered_r <= '0;
+      paused_prev_r <= '0;
     end else begin
+      paused_prev_r <= paused_r;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (commit_d1_r && i_port_cfg[p].credit_init < credit_init_r[p]) begin
           lowered_r[p] <= 1'b1;
@@ -726,6 +682,12 @@ module sht_sched
   a_launch_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (launch_grant & ~i_deq_ready) == '0)
   else $error("sht_sched: launch to a port the dequeue cannot take");
+
+  a_launch_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      copy_valid_r == {LAUNCH_COPIES{out_valid_r}}
+      && (!out_valid_r || copy_qid_r == {LAUNCH_COPIES{out_qid_r}}))
+  else $error("sht_sched: launch copies differ from the launch register");
 
   a_launch_from_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

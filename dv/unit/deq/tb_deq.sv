@@ -20,6 +20,7 @@ module tb_deq #(
   logic sched_launch_valid;
   port_t sched_launch_port;
   logic [NUM_PORTS-1:0] port_ready;
+  logic [NUM_PORTS-1:0] port_ready_prev;
   logic launch_valid;
   launch_t launch;
   logic dqr_valid;
@@ -406,12 +407,13 @@ module tb_deq #(
 
     // port readiness
     // an entry is freed when a slot takes its packet, at or before the first read, and each of the
-    // two slots holds at most one packet that has not read yet
+    // two slots holds at most one packet that has not read yet; ready keeps one entry for the
+    // launch that may follow the previous ready cycle
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit room;
       bit full;
-      room = unstarted < RES_DEPTH;
-      full = unstarted >= RES_DEPTH + SLOTS;
+      room = unstarted < RES_DEPTH - 1;
+      full = unstarted >= RES_DEPTH - 1 + SLOTS;
       if ((room && port_ready[p] !== 1'b1) || (full && port_ready[p] !== 1'b0)) begin
         fail($sformatf("port %0d ready %b, %0d packets not started", p, port_ready[p], unstarted));
       end
@@ -427,7 +429,7 @@ module tb_deq #(
       for (int i = 0; i < NUM_PORTS && !launching; i++) begin
         int unsigned p;
         p = (start + i) % NUM_PORTS;
-        if (port_ready[p] && port_mask[p]) begin
+        if (port_ready_prev[p] && port_mask[p]) begin
           launching = 1'b1;
           port = port_t'(p);
         end
@@ -449,6 +451,7 @@ module tb_deq #(
     end
 
     eg_tready = $urandom_range(99) < ready_pct;
+    port_ready_prev = port_ready;
 
     #1;
 
@@ -578,6 +581,7 @@ module tb_deq #(
   task automatic mid_reset();
     rst_n = 1'b0;
     sched_launch_valid = 1'b0;
+    port_ready_prev = '0;
     launch_valid = 1'b0;
     dqd_valid = 1'b0;
     repeat (3) @(posedge clk);
@@ -635,6 +639,7 @@ module tb_deq #(
     rst_n = 1'b0;
     sched_launch_valid = 1'b0;
     sched_launch_port = '0;
+    port_ready_prev = '0;
     launch_valid = 1'b0;
     launch = '0;
     dqr_ready = 1'b1;

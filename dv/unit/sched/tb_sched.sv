@@ -4,6 +4,7 @@ module tb_sched;
   localparam int unsigned SETTLE = 1200;
   localparam int unsigned PAUSE_LAT = 2;
   localparam int unsigned STRICT_WAIT = 4;
+  localparam int unsigned LAUNCH_COPIES = 3;
 
   logic clk;
   logic rst_n;
@@ -21,7 +22,10 @@ module tb_sched;
   logic launch_valid;
   qid_t launch_qid;
   port_t launch_port;
+  logic [LAUNCH_COPIES-1:0] launch_copy_valid;
+  qid_t [LAUNCH_COPIES-1:0] launch_copy_qid;
   logic [NUM_PORTS-1:0] deq_ready;
+  logic [NUM_PORTS-1:0] deq_ready_prev;
   logic [NUM_PORTS-1:0] credit_return;
   logic [NUM_ECLASS-1:0] pause;
 
@@ -30,26 +34,30 @@ module tb_sched;
     forever #5 clk = !clk;
   end
 
-  sht_sched u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_eclass_cfg   (eclass_cfg),
-      .i_port_cfg     (port_cfg),
-      .i_lossless     (lossless),
-      .i_commit       (commit),
-      .i_evt_enq_valid(evt_enq_valid),
-      .i_evt_enq      (evt_enq),
-      .i_evt_deq_valid(evt_deq_valid),
-      .i_evt_deq      (evt_deq),
-      .o_qcfg_rd_valid(qcfg_rd_valid),
-      .o_qcfg_rd_qid  (qcfg_rd_qid),
-      .i_qcfg         (qcfg),
-      .o_launch_valid (launch_valid),
-      .o_launch_qid   (launch_qid),
-      .o_launch_port  (launch_port),
-      .i_deq_ready    (deq_ready),
-      .i_credit_return(credit_return),
-      .i_pause        (pause)
+  sht_sched #(
+      .LAUNCH_COPIES(LAUNCH_COPIES)
+  ) u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_eclass_cfg       (eclass_cfg),
+      .i_port_cfg         (port_cfg),
+      .i_lossless         (lossless),
+      .i_commit           (commit),
+      .i_evt_enq_valid    (evt_enq_valid),
+      .i_evt_enq          (evt_enq),
+      .i_evt_deq_valid    (evt_deq_valid),
+      .i_evt_deq          (evt_deq),
+      .o_qcfg_rd_valid    (qcfg_rd_valid),
+      .o_qcfg_rd_qid      (qcfg_rd_qid),
+      .i_qcfg             (qcfg),
+      .o_launch_valid     (launch_valid),
+      .o_launch_qid       (launch_qid),
+      .o_launch_port      (launch_port),
+      .o_launch_copy_valid(launch_copy_valid),
+      .o_launch_copy_qid  (launch_copy_qid),
+      .i_deq_ready        (deq_ready),
+      .i_credit_return    (credit_return),
+      .i_pause            (pause)
   );
 
   // per-queue table with the read latency of the register unit
@@ -751,12 +759,30 @@ module tb_sched;
 
     #1;
 
+    // every copy of the launch carries the launch
+    for (int k = 0; k < LAUNCH_COPIES; k++) begin
+      if (launch_copy_valid[k] !== launch_valid
+          || (launch_valid && launch_copy_qid[k] !== launch_qid)) begin
+        fail($sformatf(
+             "launch copy %0d is %b/%0d, the launch %b/%0d",
+             k,
+             launch_copy_valid[k],
+             launch_copy_qid[k],
+             launch_valid,
+             launch_qid
+             ));
+      end
+    end
+
     // launch against the model
     if (launch_valid) begin
       p = launch_port;
       q = launch_qid;
       e = model_class[q];
       launches++;
+      if (!deq_ready_prev[p]) begin
+        fail($sformatf("launch on port %0d after a cycle in which the dequeue was not ready", p));
+      end
       launches_window++;
       port_launches[p]++;
       if (e < 0 || class_port(e) != int'(p)) begin
@@ -771,7 +797,7 @@ module tb_sched;
       if (cycle - last_launch[q] < RELAUNCH_GAP) begin
         fail($sformatf("queue %0d relaunched after %0d cycles", q, cycle - last_launch[q]));
       end
-      if (e >= 0 && lossless[class_port(e)][e%NUM_PRIOS] && pause_hist[PAUSE_LAT][e]) begin
+      if (e >= 0 && lossless[class_port(e)][e%NUM_PRIOS] && pause_hist[PAUSE_LAT-1][e]) begin
         fail($sformatf("launch of class %0d, paused %0d cycles earlier", e, PAUSE_LAT));
       end
       beats = beats_model(vis_bytes[q]);
@@ -907,7 +933,8 @@ module tb_sched;
     for (int h = PAUSE_LAT; h > 0; h--) begin
       pause_hist[h] = pause_hist[h-1];
     end
-    pause_hist[0] = pause;
+    pause_hist[0]  = pause;
+    deq_ready_prev = deq_ready;
 
     // credits follow a commit one cycle after the pulse
     if (commit_seen) begin
@@ -1152,6 +1179,7 @@ module tb_sched;
     evt_deq_valid = 1'b0;
     evt_deq = '0;
     deq_ready = '0;
+    deq_ready_prev = '0;
     credit_return = '0;
     pause = '0;
     repeat (4) @(posedge clk);

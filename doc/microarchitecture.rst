@@ -257,13 +257,17 @@ to 47 cycles for its turn. The class and port levels run the loop in one cycle
 when a child covers within one quantum, and otherwise add one quantum per
 cycle. The port deficit is charged when the port is selected, and the class and
 queue deficits and the buckets when the launch leaves the register. The launch
-register waits while the dequeue datapath has no room for the port.
+register leaves in the cycle after the grant, with one copy of the queue number
+for each group of read ports of the queue manager, so no net of the launch
+drives more than a few tens of RAM pins.
 
 Dequeue
 -------
 
 The launch pulse reserves an entry of an eight-entry descriptor queue, and the
-descriptor arrives in that entry ``QM_LAUNCH_LAT`` cycles later. Two walking
+descriptor arrives in that entry ``QM_LAUNCH_LAT`` cycles later. The queue's
+ready output is low once seven entries are held, so a launch granted on it
+still finds an entry while the launch of the previous cycle is in flight. Two walking
 slots take descriptors in launch order. A slot issues one pair read per cycle
 from the queue head or from a returned link, the two slots alternate, and a
 packet of a port whose earlier packet is still walking issues no read until that

@@ -52,6 +52,7 @@ module sht_sched
   class_set_t class_ready;
   class_set_t class_cover;
   class_set_t catch_class_set;
+  class_set_t class_stop;
   deficit_t class_def_r[NUM_ECLASS];
   deficit_t class_reach_r[NUM_ECLASS];
   deficit_t class_def_nxt[NUM_ECLASS];
@@ -107,6 +108,11 @@ module sht_sched
   deficit_t refund_bytes_r[NUM_PORTS];
   deficit_t refund_bytes_nxt[NUM_PORTS];
   port_set_t port_strict;
+  port_set_t strict_pending;
+  port_set_t strict_hold;
+  port_set_t in_progress;
+  port_set_t strict_passed_r;
+  port_set_t strict_passed_nxt;
   deficit_t port_def_r[NUM_PORTS];
   deficit_t port_def_nxt[NUM_PORTS];
   qbytes_t port_quantum[NUM_PORTS];
@@ -243,6 +249,9 @@ module sht_sched
     logic [NUM_PRIOS-1:0] pass1;
     logic [NUM_PRIOS-1:0] pass2;
     logic [NUM_PRIOS-1:0] strict;
+    logic [NUM_PRIOS-1:0] strict_first;
+    logic [NUM_PRIOS-1:0] above;
+    logic [NUM_PRIOS-1:0] stop;
     deficit_t deficit[NUM_PRIOS];
     qbytes_t quantum[NUM_PRIOS];
     pkt_bytes_t size[NUM_PRIOS];
@@ -280,11 +289,30 @@ module sht_sched
         eligible = second;
         blocked  = waiting & pass2;
       end
+
+      // A strict class that is held or waits for its next candidate still comes first, so the
+      // port selects nothing below it rather than filling the look-ahead with a lower class.
+      strict_first = '0;
+      for (int c = NUM_PRIOS - 1; c >= 0; c--) begin
+        if (blocked[c] && strict[c]) begin
+          strict_first = '0;
+          strict_first[c] = 1'b1;
+        end
+      end
+      above = strict_first - NUM_PRIOS'(1);
+      stop  = '0;
+      if (strict_first != '0) begin
+        eligible = eligible & strict & above;
+        blocked  = '0;
+        stop     = ~(strict & (above | strict_first));
+      end
       if (!select_need[p]) begin
         eligible = '0;
         blocked  = '0;
       end
     end
+
+    assign class_stop[p*NUM_PRIOS+:NUM_PRIOS] = stop;
 
     sht_sched_pick #(
         .CHILDREN(NUM_PRIOS)
@@ -314,14 +342,14 @@ module sht_sched
       class_cover[e] = class_reach_r[e] >= DEFICIT_W'(i_evt_deq.head_bytes);
       catch_class_set[e] = catch_ready[e] && catch_hit[e] && class_cover[e]
           && cache_deficit[e] >= DEFICIT_W'(i_evt_deq.head_bytes)
-          && !paused_r[e] && (class_pass1[e] || class_pass2[e]);
+          && !paused_r[e] && (class_pass1[e] || class_pass2[e]) && !class_stop[e];
     end
     catch_valid = 1'b0;
     catch_class = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic port_quiet;
       port_quiet = !hold_valid_r[p] && !look_valid_r[p] && !i_commit
-          && (class_ready[p*NUM_PRIOS+:NUM_PRIOS] == '0);
+          && (class_ready[p*NUM_PRIOS+:NUM_PRIOS] & ~class_stop[p*NUM_PRIOS+:NUM_PRIOS]) == '0;
       caught[p] = port_quiet && (catch_class_set[p*NUM_PRIOS+:NUM_PRIOS] != '0);
       caught_index[p] = '0;
       for (int c = 0; c < NUM_PRIOS; c++) begin
@@ -358,6 +386,12 @@ module sht_sched
       port_strict[p] = i_port_cfg[p].strict;
       port_quantum[p] = quantum_bytes(i_port_cfg[p].quantum);
     end
+    // The ready flags do not yet show the slot that a launch leaving the register takes in this
+    // cycle. Unless every port is ready, that launch fills the second slot, so no other port is.
+    if (launch_fire && !(&i_deq_ready)) begin
+      port_ready = port_ready & spent;
+    end
+
     // a port waiting for its next selection keeps its place like one that launched last cycle
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_waiting[p] = !current_valid[p] && class_live[p*NUM_PRIOS+:NUM_PRIOS] != '0;
@@ -372,9 +406,77 @@ module sht_sched
       port_eligible = port_ready & ~spent & port_pass2;
       port_blocked  = ((port_ready & spent) | port_waiting) & port_pass2;
     end
+
+    // A strict port that has work and credits but cannot launch now (it launched in the last
+    // cycle, its packet is in progress or it waits for a selection) lets one packet of a lower
+    // port go, and then holds the lower ports until its own next launch. Lower ports are also
+    // held while one of them is in progress, so they never take both egress slots from it.
+    // A port that is not ready while another is holds a slot.
+    in_progress = '0;
+    if (i_deq_ready != '0) begin
+      in_progress = ~i_deq_ready;
+    end
+    if (launch_fire) begin
+      in_progress = in_progress | spent;
+    end
+    strict_hold = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      logic pass_ok;
+      logic lower_busy;
+      pass_ok = port_pass1[p] || (port_pass2[p] && (port_ready & ~spent & port_pass1) == '0);
+      lower_busy = 1'b0;
+      for (int l = 0; l < NUM_PORTS; l++) begin
+        if (in_progress[l] && l != p && !(port_strict[l] && l < p)) begin
+          lower_busy = 1'b1;
+        end
+      end
+      if (strict_pending[p] && (strict_passed_r[p] || lower_busy) && pass_ok) begin
+        strict_hold = '0;
+        strict_hold[p] = 1'b1;
+      end
+    end
+    if (strict_hold != '0) begin
+      port_eligible = port_eligible & port_strict & ((strict_hold - NUM_PORTS'(1)) | strict_hold);
+      port_blocked  = '0;
+    end
+
     if (launch_stall) begin
       port_eligible = '0;
       port_blocked  = '0;
+    end
+  end
+
+  // strict ports with work that a lower port has passed since their last launch
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic work;
+      logic covered;
+      work = 1'b0;
+      for (int c = 0; c < NUM_PRIOS; c++) begin
+        if (class_live[p*NUM_PRIOS+c] && !paused_r[p*NUM_PRIOS+c]
+            && (class_pass1[p*NUM_PRIOS+c] || class_pass2[p*NUM_PRIOS+c])) begin
+          work = 1'b1;
+        end
+      end
+      covered = !credit_r[p][CREDIT_S_W-1] && credit_r[p] != '0;
+      if (hold_valid_r[p]) begin
+        covered = !credit_r[p][CREDIT_S_W-1]
+            && (CREDIT_S_W + 7)'(hold_bytes_r[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
+      end
+      strict_pending[p] = i_port_cfg[p].strict && (hold_valid_r[p] || work) && covered && !i_commit;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      strict_passed_nxt[p] = strict_passed_r[p];
+      if (launch && launch_port != port_t'(p)
+          && (!i_port_cfg[launch_port].strict || launch_port > port_t'(p))) begin
+        strict_passed_nxt[p] = 1'b1;
+      end
+      if ((launch && launch_port == port_t'(p)) || !strict_pending[p]) begin
+        strict_passed_nxt[p] = 1'b0;
+      end
     end
   end
 
@@ -625,6 +727,7 @@ module sht_sched
       port_pointer_r <= '0;
       paused_prev_r <= '0;
       refund_r <= '0;
+      strict_passed_r <= '0;
       launch_valid_r <= 1'b0;
       history_valid_r <= 1'b0;
       commit_d1_r <= 1'b0;
@@ -647,6 +750,7 @@ module sht_sched
       end
       paused_prev_r <= paused_r;
       refund_r <= refund_nxt;
+      strict_passed_r <= strict_passed_nxt;
       launch_valid_r <= launch || launch_stall;
       history_valid_r <= launch_fire;
       commit_d1_r <= i_commit;

@@ -4,6 +4,9 @@ module tb_sched;
   localparam int unsigned SETTLE = 1200;
   localparam int unsigned PAUSE_LAT = 2;
   localparam int unsigned STRICT_WAIT = 4;
+  // packets of other classes allowed in one backlog span of the strict class: the launch
+  // register, the held selection and the look-ahead
+  localparam int unsigned STRICT_SPAN_WAIT = 3;
 
   logic clk;
   logic rst_n;
@@ -123,6 +126,8 @@ module tb_sched;
   int rate_port;
   int strict_class;
   int strict_port;
+  bit check_span;
+  bit check_slots;
 
   // queue manager stand-in: packet lengths per queue
   int unsigned qm_list[NUM_QUEUES][$];
@@ -143,6 +148,7 @@ module tb_sched;
   int unsigned owed[NUM_PORTS];
   int unsigned stall[NUM_PORTS];
   int unsigned strict_passed;
+  int unsigned span_passed;
 
   // queue-level deficit round robin from the specification, per class
   longint m_deficit[NUM_QUEUES];
@@ -275,6 +281,8 @@ module tb_sched;
     rate_port = -1;
     strict_class = -1;
     strict_port = -1;
+    check_span = 0;
+    check_slots = 0;
     per_class = 6;
     sparse = 1;
     first_port = 0;
@@ -396,7 +404,7 @@ module tb_sched;
           credit_init[p] = 4096;
         end
       end
-      "dwrr_class", "strict_class": begin
+      "dwrr_class", "strict_class", "strict_class_many": begin
         cycles = 60000;
         window_from = 5000;
         keep_backlog = 16;
@@ -414,7 +422,7 @@ module tb_sched;
           credit_init[p] = 4096;
         end
       end
-      "dwrr_port", "strict_port": begin
+      "dwrr_port", "strict_port", "strict_port_busy": begin
         cycles = 60000;
         window_from = 5000;
         keep_backlog = 16;
@@ -538,6 +546,10 @@ module tb_sched;
         "strict_class": begin
           eclass_cfg[e].strict = e % NUM_PRIOS == 3;
         end
+        "strict_class_many": begin
+          eclass_cfg[e].strict  = e == 4 * NUM_PRIOS + 5;
+          eclass_cfg[e].quantum = 16'(600 * (1 + e % NUM_PRIOS));
+        end
         "small_quantum": begin
           eclass_cfg[e].quantum = 16'(64 + 32 * (e % NUM_PRIOS));
         end
@@ -547,6 +559,18 @@ module tb_sched;
     end
     case (test_name)
       "strict_class": strict_class = 4 * NUM_PRIOS + 3;
+      "strict_class_many": begin
+        strict_class = 4 * NUM_PRIOS + 5;
+        check_span   = 1'b1;
+      end
+      "strict_port_busy": begin
+        // long packets on the lower ports, so that a lower packet can outlast a strict one
+        port_cfg[0].strict = 1'b1;
+        strict_port = 0;
+        check_slots = 1'b1;
+        deq_model_lat = 4;
+        max_bytes = 2048;
+      end
       "strict_port": begin
         port_cfg[0].strict = 1'b1;
         strict_port = 0;
@@ -641,6 +665,24 @@ module tb_sched;
       end
     end
   endtask
+
+  function automatic bit class_backlogged(int e);
+    for (int i = 0; i < class_queues[e].size(); i++) begin
+      if (vis_backlog[class_queues[e][i]]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit port_backlogged(int p);
+    for (int i = 0; i < port_queues[p].size(); i++) begin
+      if (vis_backlog[port_queues[p][i]]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   function automatic bit ready_in_model(qid_t q);
     return model_class[q] >= 0 && vis_backlog[q] && !pending[q];
@@ -832,6 +874,41 @@ module tb_sched;
         end
       end
 
+      // in one backlog span of the strict class, at most a few packets of other classes
+      if (check_span && class_port(strict_class) == int'(p) && cycle >= live_from) begin
+        if (e == strict_class) begin
+          span_passed = 0;
+        end else if (class_backlogged(strict_class)) begin
+          span_passed++;
+          if (span_passed > STRICT_SPAN_WAIT) begin
+            fail($sformatf(
+                 "class %0d launched, strict class %0d backlogged (%0d in the span)",
+                 e,
+                 strict_class,
+                 span_passed
+                 ));
+          end
+        end
+      end
+
+      // a lower port never takes the second slot beside another lower port while the strict
+      // port is backlogged
+      if (check_slots && int'(p) != strict_port && cycle >= live_from) begin
+        bit strict_busy;
+        strict_busy = port_backlogged(strict_port);
+        for (int j = 0; j < 2; j++) begin
+          if (strict_busy && slot_free_at[j] > cycle && slot_port[j] != strict_port
+              && slot_port[j] != int'(p)) begin
+            fail($sformatf(
+                 "port %0d launched beside port %0d, strict port %0d backlogged",
+                 p,
+                 slot_port[j],
+                 strict_port
+                 ));
+          end
+        end
+      end
+
       if (cycle >= window_start && window_start != 0) begin
         q_bytes[q] += vis_bytes[q];
         c_bytes[e] += vis_bytes[q];
@@ -991,6 +1068,7 @@ module tb_sched;
       pause_hist[h] = '0;
     end
     strict_passed = 0;
+    span_passed = 0;
     prefill_next  = 0;
   endtask
 

@@ -869,7 +869,17 @@ module sht_sched
       + DEFICIT_W'(2 * (1 << QUANTUM_W)))
   else $error("sht_sched: port %0d launched beyond its deficit", launch_port);
 
+  a_strict_port_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      launch && strict_hold != '0 |-> port_strict[launch_port] && (strict_hold >> launch_port) != '0)
+  else $error("sht_sched: port %0d launched below a waiting strict port", launch_port);
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
+    a_strict_class_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        select_valid[p] |-> !class_stop[p*NUM_PRIOS+int'(select_index[p])])
+    else $error("sht_sched: port %0d selected a class below a waiting strict class", p);
+
     a_launch_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         launch_grant[p] |-> credit_r[p] >= credit_t'(current_beats[p]))

@@ -172,6 +172,7 @@ module tb_dram_blk;
   int unsigned n_ring_wr;
   int unsigned n_ring_rd;
   int unsigned n_wraps;
+  int unsigned room_checks;
 
   task automatic fail(string what);
     errors++;
@@ -279,6 +280,9 @@ module tb_dram_blk;
         traffic_cycles = 8000;
         bresp_err_pct = 3;
         rresp_err_pct = 3;
+      end
+      "room_small": begin
+        set_region(64'h2_0000_0000, 141);
       end
       "restart": begin
         set_region(64'h40_0000_0000, 1300);
@@ -817,6 +821,92 @@ module tb_dram_blk;
     run_traffic(traffic_cycles);
   endtask
 
+  task automatic alloc_one();
+    @(negedge clk);
+    alloc_req = 1'b1;
+    req_pending = 1'b1;
+    req_cycle = cycle;
+    upper_empty_seen = 1'b0;
+    pool_empty_seen = 1'b0;
+    @(negedge clk);
+    alloc_req = 1'b0;
+    while (req_pending) @(posedge clk);
+  endtask
+
+  task automatic free_one();
+    dram_blk_t blk;
+    @(negedge clk);
+    pick_free(blk);
+    free_rf_valid = 1'b1;
+    free_rf_blk   = blk;
+    while (freeing.num() != 0) @(posedge clk);
+  endtask
+
+  // once nothing is in flight, room must say exactly whether BLK_AHEAD blocks are free
+  task automatic check_room_settled();
+    int unsigned waited;
+    waited = 0;
+    while ((req_pending || freeing.num() != 0 || m_wr_out || m_rd_out) && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    if (room != (available() >= BLK_AHEAD)) begin
+      fail($sformatf("room %0d with %0d blocks available, nothing in flight", room, available()));
+    end
+    room_checks++;
+  endtask
+
+  // counts of a few blocks in the never-used counter, the head cache and the staging row
+  task automatic run_room_small();
+    for (int i = 0; i < 136; i++) begin
+      alloc_one();
+    end
+    for (int i = 0; i < 4; i++) begin
+      alloc_one();
+      check_room_settled();
+    end
+
+    // eight tail rows go to the ring and come back into the head cache
+    for (int i = 0; i < 128; i++) begin
+      free_one();
+    end
+    check_room_settled();
+    while (available() > 6) begin
+      alloc_one();
+    end
+    while (available() > 2) begin
+      alloc_one();
+      check_room_settled();
+    end
+
+    // frees into the staging row while the head cache still holds two
+    for (int i = 0; i < 3; i++) begin
+      free_one();
+      check_room_settled();
+    end
+    while (available() > 0) begin
+      alloc_one();
+      check_room_settled();
+    end
+
+    // the staging row alone
+    for (int i = 0; i < 40; i++) begin
+      bit low;
+      low = available() < 7 && $urandom_range(1) == 1;
+      if (alloc_list.size() != 0 && (available() == 0 || low)) begin
+        free_one();
+      end else begin
+        alloc_one();
+      end
+      check_room_settled();
+    end
+    if (n_head == 0 || room_checks < 50) begin
+      fail($sformatf("%0d allocations from the head cache, %0d room checks", n_head, room_checks));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "basic";
@@ -835,12 +925,14 @@ module tb_dram_blk;
     s_b_due = 1'b0;
     s_r_active = 1'b0;
     avail_hist = '{default: 0};
+    room_checks = 0;
     model_restart();
     reset_dut();
 
     case (test_name)
       "ring_wrap", "empty_pool": run_fill(traffic_cycles);
       "restart": run_restart();
+      "room_small": run_room_small();
       "reset_mid": begin
         repeat (4) begin
           run_traffic(traffic_cycles);

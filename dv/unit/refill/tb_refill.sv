@@ -235,6 +235,7 @@ module tb_refill;
   bit abandon_sent[NQ_MAX];
   longint written_at[NQ_MAX];
   bit seg_sent[NQ_MAX];
+  bit started[NQ_MAX];
 
   // models of the neighbours
   int errors;
@@ -433,6 +434,9 @@ module tb_refill;
 
   function automatic void reset_models();
     r_pool = 0;
+    for (int q = 0; q < NQ_MAX; q++) begin
+      started[q] = 0;
+    end
     reserve_pending = 0;
     buf_data.delete();
     cell_state.delete();
@@ -480,6 +484,14 @@ module tb_refill;
     end
 
     if ((rf_work & ~rf_pend) != '0) fail("work bit of a queue with nothing pending");
+
+    // a queue with no segment since reset has nothing to read
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (rf_pend[q] && (q >= NQ_MAX || !started[q])) begin
+        fail($sformatf("pending bit of queue %0d, which has had no segment since reset", q));
+        break;
+      end
+    end
 
     // a queue is pending from its abandon until admission takes the abandon event
     if (abandon_pend !== abandon_pend_exp) begin
@@ -896,6 +908,7 @@ module tb_refill;
             seg_start.blocks[i] <= dram_blk_t'((i < blocks[q].size()) ? blocks[q][i] : 1000000 + i);
           end
           seg_sent[q]   = 1;
+          started[q]    = 1;
           written_at[q] = cycle + 8;
           break;
         end
@@ -1261,6 +1274,12 @@ module tb_refill;
       "reset_mid": begin
         nq = 4;
       end
+      "reset_repeat": begin
+        nq = 4;
+        pkts_per_q = 60;
+        lat_min = 4;
+        lat_max = 60;
+      end
       "rate": begin
         nq = 4;
         pkts_per_q = 150;
@@ -1291,6 +1310,13 @@ module tb_refill;
       repeat (2500) @(posedge clk);
       reset_dut(3);
       build_all();
+    end
+    if (test_name == "reset_repeat") begin
+      for (int k = 0; k < 6; k++) begin
+        repeat ($urandom_range(4000, 1200)) @(posedge clk);
+        reset_dut($urandom_range(4, 1));
+        build_all();
+      end
     end
     run_until_done(400000);
     final_checks();

@@ -1571,7 +1571,9 @@ consecutive cycles. A port without a selection selects among its
 eight classes in the first pass, and when none is eligible there, in the second
 pass. In each pass strict classes (``ECLASS_CFG.STRICT``) come first, lowest
 index first, and weighted classes share by deficit round robin with
-``ECLASS_CFG.QUANTUM``. The held selection names the class, its candidate queue
+``ECLASS_CFG.QUANTUM``. A strict class that holds the port's selection or waits
+for its next candidate keeps its precedence, so no class below it is selected,
+as a look-ahead or otherwise, until it is selected again. The held selection names the class, its candidate queue
 and the bytes of that queue's head packet, so the credit check uses the exact
 packet length. A held selection is dropped, with no deficit or bucket charged,
 when its class becomes paused or its PIR bucket becomes negative, and the port
@@ -1591,7 +1593,12 @@ different ports), and its shaper allows it. The port shaper passes are the same
 as the class passes, with ``PORT_CFG.SHAPER_EN`` and the port buckets. Among
 eligible ports, the first pass is served before the second. In each pass strict
 ports (``PORT_CFG.STRICT``) come first, lowest index first, and weighted ports
-share by deficit round robin with ``PORT_CFG.QUANTUM``.
+share by deficit round robin with ``PORT_CFG.QUANTUM``. A strict port with a
+backlogged class that is not paused and is within its shapers, and with credits
+for its packet, keeps its precedence while it is ineligible only because it
+launched in the previous cycle, has a packet in progress or waits for its next
+selection. In that state at most one packet of a lower port is launched between
+two of its own, and none while another packet of a lower port is in progress.
 
 A launch charges the packet's bytes to the deficits of its queue, class and
 port, and to the CIR and PIR buckets of its class and of its port where their

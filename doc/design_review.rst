@@ -35,7 +35,10 @@ Architecture
        ``REL_LAT_MAX`` (Release visibility).
      - line_rate_64, line_rate_65, line_rate_66, line_rate_129,
        line_rate_1500, line_rate_9216, line_rate_mix, counters_64_65_66,
-       release_latency (passed; spill is not built, so they run without it)
+       release_latency (passed, without spill); spill_refill_mixed and
+       spill_bandwidth compare the counters with the model while spill runs
+       (passed); a line-rate run at 64, 65 and 66 bytes with spill enabled on
+       other queues is not written
    * - R2
      - A spilling queue closes while the spill engine holds a popped packet in
        a partly filled block and refill has committed every written block. T is

@@ -88,7 +88,8 @@ DRAM model serves 44.5 bytes per cycle. The figures are from seed 1.
 | Full-size synthesis, slow corner | 1.739 ns | missed by 36 ps by the layout estimate, 980,334 cells, 136,292 registers | `make synth` |
 
 The synthesis figure is the tool's estimate with wires, clock tree and port buffers, and its latest path
-runs from the queue manager's dequeue event into the scheduler's port deficit. Its ideal-wire report
+runs from the queue manager's dequeue event into the scheduler's port deficit. It was measured before the
+last change to the scheduler's strict-precedence logic, which was not synthesized again. Its ideal-wire report
 before any buffering is worst at -9.0 ns, in the spill engine's exit-scan queue decode, so the figure is
 not sign-off. No layout was run.
 

@@ -94,6 +94,15 @@ copies.
    * - ``INIT_CYCLES``
      - 1,024 cycles
      - clear of the per-queue tables after reset
+   * - ``LAUNCH_EG_MIN``
+     - 8 cycles
+     - launch to the first beat of the packet on the egress stream, at least
+   * - ``LAUNCH_EG_MAX``
+     - 12 cycles
+     - launch to the first beat on an idle egress stream, at most
+   * - ``MCAST_DEC_OFFSET``
+     - 2 cycles
+     - first beat of a multicast packet to the decision of its first copy
 
 Ports
 -----
@@ -301,8 +310,9 @@ are don't care. A packet with a declared length of L bytes must end at beat
 ceil(L / 128). Packets that end early or late are handled as errors (see
 Errors).
 
-The block decides a packet's admission at its first beat. Beats of dropped
-packets are accepted and discarded. ``o_in_tready`` may be low in any cycle, for
+The block decides a unicast packet's admission at its first beat, and the
+copies of a multicast packet in the cycles after it (see Multicast). Beats of
+dropped packets are accepted and discarded. ``o_in_tready`` may be low in any cycle, for
 example while a multicast packet is being replicated (one decision per copy per
 cycle) or while the cell buffer has no free cell. It is low while ``i_rst_n`` is
 low and until ``INIT_DONE`` is set.
@@ -993,8 +1003,9 @@ the ``ecn_capable`` bit E. The configuration is the active one in the cycle of
 the decision. L is bit ``prio`` of ``CLASS_MODE[port]``, p is the pool that
 ``PRIO_POOL`` gives for ``prio``, and the queue's fields come from the active
 bank of the per-queue table. The cycle of the decision of a unicast packet is
-the cycle in which its first beat is accepted on the ingress stream. The first
-rule that applies decides.
+the cycle in which its first beat is accepted on the ingress stream, and the
+cycles of multicast copies are given in Multicast. The first rule that applies
+decides.
 
 #. If D >= 65,536 - (L ? 0 : ``DESC_RESERVE``), drop with reason ``DESC``.
 #. If M_q < ``MIN``\ :sub:`q`, admit and charge ``MIN``.
@@ -1169,11 +1180,28 @@ its launch to the queue manager, which always accepts it. A decision made in
 cycle t sees the charges of every earlier decision exactly, and sees every
 release of a packet launched in cycle t - ``REL_LAT_MAX`` or earlier. Releases
 of packets launched in the last ``REL_LAT_MAX`` - 1 cycles before t may or may
-not be seen. Every other counter event (spill pop, refill reserve and commit,
-early TLAST correction, abandoned segment) is seen by the decisions made
-``REL_LAT_MAX`` cycles or more after it. A reference model checks
+not be seen. This holds for the class release of a multicast packet too, which
+is made by the launch or spill pop of its last copy. Every other counter event
+(spill pop, refill reserve and commit, abandoned segment) is seen by the
+decisions made ``REL_LAT_MAX`` cycles or more after it. A reference model checks
 every decision that does not depend on a release inside this window and, where
 it does, accepts either outcome and follows the design.
+
+The launch cycle is not seen at the ports, so it is bounded from the egress
+stream. The first beat of a packet is sent no earlier than ``LAUNCH_EG_MIN``
+cycles after its launch. When ``i_eg_tready`` stays high from the launch on,
+the first beat is sent no later than ``LAUNCH_EG_MAX`` cycles after the later
+of the launch and the last beat of every packet launched before it. Packets
+start on the egress stream in launch order, so a packet sent on the egress
+stream more than ``LAUNCH_EG_MAX`` cycles after the last beat of every packet
+that started before it, with ``i_eg_tready`` high throughout, was launched no
+earlier than ``LAUNCH_EG_MAX`` cycles before its first beat.
+
+The early TLAST correction of a packet is made before any of its copies is
+queued. It may be seen by decisions from the cycle after its TLAST beat is
+accepted, and it is seen by every decision made in or after the cycle in which
+the first beat of any of its copies is sent on the egress stream or the first
+DRAM write data beat carrying one of its cells is accepted.
 
 XOFF and XON
 ~~~~~~~~~~~~
@@ -1238,6 +1266,43 @@ cell finds a free cell. Note that the reset values of ``POOL_SIZE`` and
 ``REFILL_POOL_SIZE`` do not meet this rule, so firmware must program them before
 traffic starts. When the rule is broken and the buffer runs out of cells,
 ``o_in_tready`` stays low until cells are freed and no data is lost.
+
+Multicast
+---------
+
+A packet with ``mcast`` set is replicated to the queues named by the ``VALID``
+entries of ``MCAST[group]`` in the active configuration of the cycle in which
+its first beat is accepted. Entries are taken in index order, and two entries
+may name one queue, which then receives two copies.
+
+Every copy is decided by the decision rules with its own queue. When the first
+beat is accepted in cycle t, the copy of the i-th ``VALID`` entry (i counted
+from 0) is decided in cycle t + ``MCAST_DEC_OFFSET`` + i. A read of the
+``QSTAT`` window takes a decision slot and delays that copy and the copies after
+it by one cycle. The decisions of two packets never interleave, and the first
+beat of the next packet is accepted in the cycle after the last copy is decided
+at the earliest. A group with no ``VALID`` entry is discarded with no decision
+(see Errors) and holds the first beat of the next packet for
+``MCAST_DEC_OFFSET`` cycles.
+
+The admitted copies share the packet's cells. Each cell is written with a
+reference count equal to the number of admitted copies and is freed when the
+last of them reads it, by the dequeue or by the spill engine. Every admitted
+copy is queued as a separate packet on its own queue, in entry order, after the
+packet's last beat has been written. A copy whose queue is ``SPILLING`` goes to
+T like any arrival and can be written to DRAM, which reads its shared cells
+once and frees them by the reference count. A copy of a lossless class stays on
+chip like any lossless packet. On the egress stream every copy carries its own
+queue in ``tuser`` and its own ECN mark.
+
+A decision slot serves one unicast packet or one copy per cycle, so a
+multicast packet of c copies and b beats takes max(c + ``MCAST_DEC_OFFSET``, b)
+cycles of the ingress stream at least. Multicast packets of 64 bytes with seven
+copies are accepted at one every nine cycles, 63.9 Mpps or 447 million copies
+per second, which is more than the egress ports can send. The ingress buffer
+holds 16 beats, so beats keep being accepted at one per cycle while the copies
+of one multicast packet are decided, and unicast packets behind it lose only
+the decision slots that its copies take.
 
 Queues and migration
 --------------------

@@ -77,6 +77,10 @@ package sht_pkg;
   localparam int unsigned QM_LAUNCH_LAT = 4;
   localparam int unsigned RELAUNCH_GAP = 3;
   localparam int unsigned XOFF_LAT_MAX = 8;
+  localparam int unsigned MCAST_TABLE_LAT = 1;
+  localparam int unsigned MCAST_DEC_OFFSET = 2;
+  localparam int unsigned LAUNCH_EG_MIN = 8;
+  localparam int unsigned LAUNCH_EG_MAX = 12;
 
   // apb windows
   localparam logic [APB_ADDR_W-1:0] APB_QCFG_BASE = 20'h1_0000;
@@ -214,6 +218,40 @@ package sht_pkg;
     logic spill;
   } adm_rel_t;
 
+  // one request per packet from ingress to replication
+  typedef struct packed {
+    logic mcast;
+    logic [GROUP_W-1:0] group;
+    qid_t qid;
+    iclass_t iclass;
+    pkt_cells_t cells;
+    pkt_bytes_t bytes;
+    logic ecn_capable;
+  } pkt_req_t;
+
+  // outcome of a packet once every copy is decided; copies is the reference count
+  typedef struct packed {
+    logic admit;
+    refcnt_t copies;
+  } pkt_dec_t;
+
+  // written packet, expanded by replication into one enqueue per admitted copy
+  typedef struct packed {
+    pair_t head;
+    pkt_bytes_t bytes;
+    pkt_cells_t cells;
+    pkt_cells_t unused_cells;
+    iclass_t iclass;
+    logic err;
+    refcnt_t copies;
+  } pkt_end_t;
+
+  // class release of a multicast packet, sent when its last copy leaves
+  typedef struct packed {
+    iclass_t iclass;
+    pkt_cells_t cells;
+  } cls_rel_t;
+
   // beat held by ingress until its decision is known
   typedef struct packed {
     logic [BEAT_DATA_W-1:0] data;
@@ -282,8 +320,8 @@ package sht_pkg;
 
   // spill engine to queue manager, enqueue side
   typedef enum logic [1:0] {
-    MCMD_CLOSE = 2'd0,
-    MCMD_SPLICE = 2'd1,
+    MCMD_CLOSE   = 2'd0,
+    MCMD_SPLICE  = 2'd1,
     MCMD_ABANDON = 2'd2
   } mig_cmd_e;
 
@@ -299,9 +337,9 @@ package sht_pkg;
   } sp_req_t;
 
   typedef struct packed {
-    logic pop;
-    logic empty;
-    qid_t qid;
+    logic  pop;
+    logic  empty;
+    qid_t  qid;
     desc_t desc;
   } sp_resp_t;
 
@@ -314,8 +352,8 @@ package sht_pkg;
   // refill and spill to admission
   typedef enum logic [1:0] {
     RFE_RESERVE = 2'd0,
-    RFE_COMMIT = 2'd1,
-    RFE_CLASS = 2'd2,
+    RFE_COMMIT  = 2'd1,
+    RFE_CLASS   = 2'd2,
     RFE_ABANDON = 2'd3
   } rf_evt_e;
 
@@ -341,9 +379,7 @@ package sht_pkg;
   localparam int unsigned QRD_SCHED = 4;
 
   // queue chosen by the DRAM arbiter
-  typedef struct packed {
-    qid_t qid;
-  } dram_grant_t;
+  typedef struct packed {qid_t qid;} dram_grant_t;
 
   // active configuration held in flops
   typedef struct packed {

@@ -1,0 +1,933 @@
+// Class members are set and read through object handles, which the linter does
+// not follow, and the testbench widens sideband fields to int and cycle counts
+// to longint on purpose. Each file holds several classes of one package.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off VARHIDDEN */
+
+package sht_tb_adm_pkg;
+
+  import sht_pkg::*;
+  import sht_tb_pkg::*;
+  import sht_tb_tests_pkg::*;
+  import sht_tb_mig_pkg::*;
+
+  // timing figures of the specification, kept apart from the design's package
+  localparam int SPEC_ADM_LAT = 4;
+  localparam int SPEC_XOFF_LAT_MAX = 8;
+  localparam int SPEC_REL_LAT_MAX = 8;
+  localparam int SPEC_LAUNCH_EG_MIN = 8;
+  localparam int SPEC_MCAST_DEC_OFFSET = 2;
+  localparam int SPEC_INTERNAL_RESPONSE = 16;
+  localparam int CREDIT_MARGIN = 2;
+  localparam int NEVER = 1 << 30;
+
+  localparam bit [19:0] REG_MCAST = 20'h3_0000;
+  localparam bit [19:0] REG_ICLASS_USAGE = 20'h20C;
+
+  // headroom in cells for a port rate and a MAC pause delay in cycles
+  function automatic int spec_headroom(real port_gbps, int pause_cycles);
+    real seconds = real'(pause_cycles + SPEC_INTERNAL_RESPONSE) / CLOCK_HZ;
+    real bytes = port_gbps * 1.0e9 / 8.0 * seconds;
+    return 2 * int'($ceil(bytes / 85.0)) + 2 * 144;
+  endfunction
+
+  // dynamic threshold with the shift semantics of the decision rules
+  function automatic longint spec_threshold(longint pool_size, longint pool_used, int alpha);
+    longint free_cells = pool_size - pool_used;
+    if (free_cells < 0) free_cells = 0;
+    if (alpha > 3) alpha = 3;
+    if (alpha < -6) alpha = -6;
+    return alpha >= 0 ? free_cells << alpha : free_cells >> -alpha;
+  endfunction
+
+  // Steady level of queues congested together in one pool with packets of
+  // cells_per_packet cells: the highest level L, a whole number of packets,
+  // that a queue regains after one of its packets leaves while the others
+  // hold L, under rules 4 and 5.
+  function automatic int steady_level(int pool_size, int queues, int alpha, int cells_per_packet);
+    int level = 0;
+    for (int next = cells_per_packet; next <= pool_size; next += cells_per_packet) begin
+      longint used_before = longint'(queues) * next - cells_per_packet;
+      if (used_before + cells_per_packet > pool_size) break;
+      if (next > spec_threshold(pool_size, used_before, alpha)) break;
+      level = next;
+    end
+    return level;
+  endfunction
+
+  // lower and upper bounds of a counter over a span of cycles, built from
+  // changes each known to fall somewhere in a window of cycles
+  class sht_adm_bounds;
+    longint origin;
+    int span;
+    int high_delta[];
+    int low_delta[];
+    int high[];
+    int low[];
+
+    function new(longint from, longint to);
+      origin = from;
+      span = int'(to - from) + 1;
+      high_delta = new[span + 1];
+      low_delta = new[span + 1];
+    endfunction
+
+    function int slot(longint when);
+      if (when < origin) return 0;
+      if (when - origin > span) return span;
+      return int'(when - origin);
+    endfunction
+
+    function void add(longint early, longint late, int amount);
+      if (late < early) late = early;
+      if (amount >= 0) begin
+        high_delta[slot(early)] += amount;
+        low_delta[slot(late)] += amount;
+      end else begin
+        high_delta[slot(late)] += amount;
+        low_delta[slot(early)] += amount;
+      end
+    endfunction
+
+    function void finish();
+      int running_high = 0;
+      int running_low = 0;
+      high = new[span];
+      low  = new[span];
+      for (int i = 0; i < span; i++) begin
+        running_high += high_delta[i];
+        running_low += low_delta[i];
+        high[i] = running_high;
+        low[i]  = running_low;
+      end
+    endfunction
+
+    function int highest(longint from, longint to);
+      int best = -NEVER;
+      for (longint t = from; t <= to; t++) begin
+        int i = slot(t);
+        if (i < span && high[i] > best) best = high[i];
+      end
+      return best;
+    endfunction
+  endclass
+
+  // egress starts, credit pulses and XOFF edges as seen at the ports
+  class sht_adm_monitor;
+    virtual sht_eg_if vif;
+    sht_ledger ledger;
+    sht_firmware firmware;
+    bit running;
+    bit open[6];
+    longint pulses[6][$];
+    int started_id[6][$];
+    int started_queue[6][$];
+    longint started_cycle[6][$];
+    longint egress_first[longint];
+    longint launch_floor[longint];
+    longint edges[48][$];
+    bit [47:0] previous_xoff;
+
+    function new(virtual sht_eg_if bus, sht_ledger packets, sht_firmware registers);
+      vif = bus;
+      ledger = packets;
+      firmware = registers;
+    endfunction
+
+    static function longint key(int unsigned id, int queue);
+      return longint'(id) * 1024 + queue;
+    endfunction
+
+    task automatic run();
+      previous_xoff = vif.pfc_xoff;
+      running = 1;
+      forever begin
+        @(posedge vif.clk);
+        for (int p = 0; p < 6; p++) if (vif.credit_return[p] === 1'b1) pulses[p].push_back(cycle);
+        for (int k = 0; k < 48; k++)
+        if (vif.pfc_xoff[k] !== previous_xoff[k])
+          edges[k].push_back(cycle * 2 + longint'(vif.pfc_xoff[k] === 1'b1));
+        previous_xoff = vif.pfc_xoff;
+        if (vif.tvalid === 1'b1 && vif.tready === 1'b1 && vif.tdest < 6) begin
+          int port = vif.tdest;
+          if (!open[port]) begin
+            int unsigned id = vif.tdata[63:32];
+            int queue = vif.tuser[9:0];
+            started_id[port].push_back(id);
+            started_queue[port].push_back(queue);
+            started_cycle[port].push_back(cycle);
+            if (!egress_first.exists(key(id, queue))) egress_first[key(id, queue)] = cycle;
+            open[port] = 1;
+          end
+          if (vif.tlast) open[port] = 0;
+        end
+      end
+    endtask
+
+    // A launch needs the port's credit to cover the beats of every packet
+    // launched to the port up to it, so it comes no earlier than the credit
+    // pulse that completes that sum.
+    function void finish();
+      for (int p = 0; p < 6; p++) begin
+        longint beats = 0;
+        for (int j = 0; j < started_id[p].size(); j++) begin
+          longint need;
+          longint floor_cycle = 0;
+          int unsigned id = started_id[p][j];
+          if (ledger.sent.exists(id)) beats += ledger.sent[id].beats;
+          need = beats - firmware.credit_init[p];
+          if (need > 0 && need <= pulses[p].size()) floor_cycle = pulses[p][need-1] - CREDIT_MARGIN;
+          launch_floor[key(id, started_queue[p][j])] = floor_cycle;
+        end
+      end
+    endfunction
+  endclass
+
+  // a packet as sent, with the queue of each copy
+  class sht_adm_record;
+    sht_packet packet;
+    int queues[$];
+    int decision_slack;
+
+    function int cells();
+      return (packet.length + 63) / 64;
+    endfunction
+
+    function longint decision(int copy);
+      if (!packet.mcast) return packet.first_cycle;
+      return packet.first_cycle + SPEC_MCAST_DEC_OFFSET + copy;
+    endfunction
+
+    function longint decision_latest(int copy);
+      return decision(copy) + (packet.mcast ? decision_slack : 0);
+    endfunction
+  endclass
+
+  class sht_adm_test extends sht_mig_test;
+    sht_adm_monitor monitor;
+    sht_adm_record records[$];
+    int group_queues[256][$];
+    bit multicast = 1;
+    int decision_slack;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout   = 3_000_000;
+      multicast = !$test$plusargs("NO_MCAST");
+    endfunction
+
+    task automatic start_monitor();
+      monitor = new(env.eg_vif, env.ledger, env.firmware);
+      fork
+        monitor.run();
+      join_none
+    endtask
+
+    task automatic write_group(int group, int queues[$]);
+      for (int i = 0; i < 7; i++)
+        env.apb.write(REG_MCAST + 20'(32 * group + 4 * i),
+                      i < queues.size() ? {1'b1, 21'h0, 10'(queues[i])} : 32'h0);
+      group_queues[group] = queues;
+    endtask
+
+    function sht_adm_record note(sht_packet p, int queues[$]);
+      sht_adm_record r = new();
+      r.packet = p;
+      r.queues = queues;
+      r.decision_slack = decision_slack;
+      records.push_back(r);
+      return r;
+    endfunction
+
+    task automatic send_unicast(int port, int prio, int queue, int length);
+      sht_packet p = env.make(port, prio, queue, length);
+      int queues[$] = '{queue};
+      void'(note(p, queues));
+      env.send(p);
+    endtask
+
+    // the sideband queue is the group's first member; with +NO_MCAST nothing is sent
+    task automatic send_multicast(int port, int prio, int group, int length);
+      sht_packet p;
+      if (!multicast) return;
+      p = env.make(port, prio, group_queues[group][0], length);
+      p.mcast = 1'b1;
+      p.group = 8'(group);
+      void'(note(p, group_queues[group]));
+      env.send(p);
+    endtask
+
+    function bit seen(sht_adm_record r, int copy);
+      return monitor.egress_first.exists(sht_adm_monitor::key(r.packet.id, r.queues[copy]));
+    endfunction
+
+    function longint egress_of(sht_adm_record r, int copy);
+      return monitor.egress_first[sht_adm_monitor::key(r.packet.id, r.queues[copy])];
+    endfunction
+
+    // window of the release made by the launch of one copy
+    function void copy_release(sht_adm_record r, int copy, output longint early,
+                               output longint late);
+      longint k = sht_adm_monitor::key(r.packet.id, r.queues[copy]);
+      early = r.packet.last_cycle + 1;
+      if (monitor.launch_floor.exists(k) && monitor.launch_floor[k] > early)
+        early = monitor.launch_floor[k];
+      late = monitor.egress_first[k] - SPEC_LAUNCH_EG_MIN + SPEC_REL_LAT_MAX;
+      if (early > late) early = late;
+    endfunction
+
+    // class usage S + H: one charge per packet at its first admitted copy,
+    // one release at the launch of its last copy
+    function void add_class_usage(sht_adm_bounds usage, sht_adm_record r);
+      int first = -1;
+      longint early = 0;
+      longint late = 0;
+      foreach (r.queues[i]) begin
+        longint copy_early, copy_late;
+        if (!seen(r, i)) continue;
+        if (first < 0) first = i;
+        copy_release(r, i, copy_early, copy_late);
+        if (copy_early > early) early = copy_early;
+        if (copy_late > late) late = copy_late;
+      end
+      if (first < 0) return;
+      usage.add(r.decision(first), r.decision_latest(first) + SPEC_ADM_LAT, r.cells());
+      usage.add(early, late, -r.cells());
+    endfunction
+
+    // per-copy charge of a queue or pool counter, whatever the copy was charged to
+    function void add_copy_usage(sht_adm_bounds usage, sht_adm_record r, int copy);
+      longint early, late;
+      if (!seen(r, copy)) return;
+      copy_release(r, copy, early, late);
+      usage.add(r.decision(copy), r.decision_latest(copy) + SPEC_ADM_LAT, r.cells());
+      usage.add(early, late, -r.cells());
+    endfunction
+
+    // XOFF follows S_k >= XOFF and S_k < XON. With the pool never full,
+    // headroom is charged only while S_k >= XOFF and S_k cannot fall while
+    // headroom is held, so S_k >= XOFF exactly when S_k + H_k >= XOFF, and
+    // S_k < XON exactly when S_k + H_k < XON.
+    function void check_xoff(int k, sht_adm_bounds usage, int xoff, int xon, ref int rises,
+                             ref int falls, ref int worst_rise, ref int worst_fall);
+      int span = usage.span;
+      bit level[] = new[span];
+      int next_high[] = new[span + 1];
+      int next_low[] = new[span + 1];
+      int next_edge = 0;
+      bit current = 0;
+      bit in_rise = 0;
+      bit in_fall = 0;
+      int rise_from = 0;
+      int rise_failed = -1;
+      int fall_from = 0;
+      int fall_failed = -1;
+
+      for (int i = 0; i < span; i++) begin
+        while (next_edge < monitor.edges[k].size() && (monitor.edges[k][next_edge] >> 1) <= usage.origin + i)
+        begin
+          current = monitor.edges[k][next_edge][0];
+          next_edge++;
+        end
+        level[i] = current;
+      end
+      next_high[span] = NEVER;
+      next_low[span]  = NEVER;
+      for (int i = span - 1; i >= 0; i--) begin
+        next_high[i] = level[i] ? i : next_high[i+1];
+        next_low[i]  = level[i] ? next_low[i+1] : i;
+      end
+
+      // every certain crossing is followed within XOFF_LAT_MAX
+      for (int i = 0; i + SPEC_XOFF_LAT_MAX < span; i++) begin
+        bit must_rise = usage.low[i] >= xoff;
+        bit must_fall = usage.high[i] < xon;
+        if (must_rise && !in_rise) begin
+          in_rise = 1;
+          rise_from = i;
+          rise_failed = -1;
+          rises++;
+          if (next_high[i] - i > worst_rise) worst_rise = next_high[i] - i;
+        end
+        if (must_rise && next_high[i] > i + SPEC_XOFF_LAT_MAX && rise_failed < 0) rise_failed = i;
+        if ((!must_rise || i + SPEC_XOFF_LAT_MAX + 1 == span) && in_rise) begin
+          in_rise = 0;
+          tb_check(rise_failed < 0, $sformatf(
+                   "class %0d: usage at least XOFF %0d from cycle %0d, o_pfc_xoff low at %0d",
+                   k,
+                   xoff,
+                   usage.origin + rise_from,
+                   usage.origin + rise_failed + SPEC_XOFF_LAT_MAX
+                   ));
+        end
+        if (must_fall && !in_fall && i > 0 && usage.high[i-1] >= xon) begin
+          in_fall = 1;
+          fall_from = i;
+          fall_failed = -1;
+          falls++;
+          if (next_low[i] - i > worst_fall) worst_fall = next_low[i] - i;
+        end
+        if (in_fall && must_fall && next_low[i] > i + SPEC_XOFF_LAT_MAX && fall_failed < 0)
+          fall_failed = i;
+        if ((!must_fall || i + SPEC_XOFF_LAT_MAX + 1 == span) && in_fall) begin
+          in_fall = 0;
+          tb_check(fall_failed < 0, $sformatf(
+                   "class %0d: usage below XON %0d from cycle %0d, o_pfc_xoff high at %0d",
+                   k,
+                   xon,
+                   usage.origin + fall_from,
+                   usage.origin + fall_failed + SPEC_XOFF_LAT_MAX
+                   ));
+        end
+      end
+
+      // every edge has a crossing within XOFF_LAT_MAX before it
+      for (int i = 1; i < span; i++) begin
+        if (level[i] == level[i-1]) continue;
+        begin
+          bit cause = 0;
+          for (int s = i - SPEC_XOFF_LAT_MAX - 1; s <= i; s++) begin
+            if (s < 0) continue;
+            if (level[i] && usage.high[s] >= xoff) cause = 1;
+            if (!level[i] && usage.low[s] < xon) cause = 1;
+          end
+          tb_check(cause, $sformatf(
+                   "class %0d: o_pfc_xoff %s at cycle %0d with usage between %0d and %0d",
+                   k,
+                   level[i] ? "rose" : "fell",
+                   usage.origin + i,
+                   usage.low[i],
+                   usage.high[i]
+                   ));
+        end
+      end
+    endfunction
+
+    // packets of a paced stream at gbps on the wire
+    task automatic paced(int port, int prio, int queues[$], real gbps, longint cycles,
+                         int min_length, int max_length);
+      real tokens = 0.0;
+      longint stop = cycle + cycles;
+      int length = $urandom_range(max_length, min_length);
+      while (cycle < stop) begin
+        @(negedge env.ctl.clk);
+        tokens += bytes_per_cycle(gbps);
+        if (tokens >= real'(length + WIRE_OVERHEAD)) begin
+          tokens -= real'(length + WIRE_OVERHEAD);
+          send_unicast(port < 0 ? $urandom_range(5) : port, prio < 0 ? $urandom_range(5) : prio,
+                       queues[$urandom_range(queues.size()-1)], length);
+          length = $urandom_range(max_length, min_length);
+        end
+      end
+    endtask
+  endclass
+
+  class test_dt_settle extends sht_test;
+    int pool_size = 2000;
+    int length = 256;
+    int samples = 48;
+    bit feeding = 1;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    task automatic read_onchip(int q, output int cells);
+      bit [31:0] value;
+      env.apb.read(REG_QSTAT + 20'(16 * q), value);
+      cells = value[16:0];
+    endtask
+
+    // each queue's own port, fed at four times its line rate
+    task automatic feed(int queue, int port);
+      real tokens = 0.0;
+      real rate = 4.0 * env.egress.mac[port].bytes_per_cycle;
+      while (feeding) begin
+        @(negedge env.ctl.clk);
+        tokens += rate;
+        if (tokens >= real'(length + WIRE_OVERHEAD)) begin
+          tokens -= real'(length + WIRE_OVERHEAD);
+          env.send(env.make(port, 0, queue, length));
+        end
+      end
+    endtask
+
+    // settled when no queue has moved by more than 1% of the pool over eight samples
+    task automatic wait_settled(int queues[$], int alpha);
+      int history[4][$];
+      longint begin_cycle = cycle;
+      bit settled = 0;
+      while (!settled && cycle - begin_cycle < 200_000) begin
+        env.wait_cycles(256);
+        settled = cycle - begin_cycle >= 3000;
+        foreach (queues[i]) begin
+          int cells;
+          int low = NEVER;
+          int high = -NEVER;
+          read_onchip(queues[i], cells);
+          history[i].push_back(cells);
+          if (history[i].size() > 8) void'(history[i].pop_front());
+          if (history[i].size() < 8) settled = 0;
+          for (int j = 0; j < history[i].size(); j++) begin
+            if (history[i][j] < low) low = history[i][j];
+            if (history[i][j] > high) high = history[i][j];
+          end
+          if (100 * (high - low) > pool_size) settled = 0;
+        end
+      end
+      tb_check(settled, $sformatf(
+               "alpha %0d, %0d queues: occupancy still moving %0d cycles after the commit",
+               alpha,
+               queues.size(),
+               cycle - begin_cycle
+               ));
+      $display("dt_settle alpha %0d, %0d queues: settled %0d cycles after the commit", alpha,
+               queues.size(), cycle - begin_cycle);
+    endtask
+
+    task automatic measure(int queues[$], int alpha);
+      int cells_per_packet = (length + 63) / 64;
+      int expected = steady_level(pool_size, queues.size(), alpha, cells_per_packet);
+      real a = alpha >= 0 ? real'(1 << alpha) : 1.0 / real'(1 << -alpha);
+      real formula = a * pool_size / (1.0 + queues.size() * a);
+      int tolerance = pool_size / 100;
+      int low[$];
+      int high[$];
+      longint sum[$];
+      longint pool_sum = 0;
+      int pool_low = NEVER;
+      int pool_high = -NEVER;
+      foreach (queues[i]) begin
+        low.push_back(NEVER);
+        high.push_back(-NEVER);
+        sum.push_back(0);
+      end
+      for (int s = 0; s < samples; s++) begin
+        bit [31:0] value;
+        int used;
+        env.wait_cycles($urandom_range(20, 80));
+        foreach (queues[i]) begin
+          int cells;
+          read_onchip(queues[i], cells);
+          sum[i] += cells;
+          if (cells < low[i]) low[i] = cells;
+          if (cells > high[i]) high[i] = cells;
+          tb_check(cells >= expected - tolerance && cells <= expected + tolerance, $sformatf(
+                   "alpha %0d, %0d queues: queue %0d holds %0d cells, steady state %0d +- %0d",
+                   alpha,
+                   queues.size(),
+                   queues[i],
+                   cells,
+                   expected,
+                   tolerance
+                   ));
+        end
+        env.apb.read(REG_POOL_USED, value);
+        used = int'(value[16:0]);
+        pool_sum += used;
+        if (used < pool_low) pool_low = used;
+        if (used > pool_high) pool_high = used;
+        tb_check(
+            used >= queues.size() * (expected - tolerance) &&
+                used <= queues.size() * (expected + tolerance),
+            $sformatf(
+            "alpha %0d, %0d queues: POOL_USED %0d, steady state %0d",
+            alpha,
+            queues.size(),
+            used,
+            queues.size() * expected
+            ));
+      end
+      foreach (queues[i])
+        $display(
+            "dt_settle alpha %0d, %0d queues: queue %0d min %0d mean %0.1f max %0d, expected %0d (formula %0.1f, tolerance %0d)",
+            alpha,
+            queues.size(),
+            queues[i],
+            low[i],
+            real'(sum[i]) / samples,
+            high[i],
+            expected,
+            formula,
+            tolerance
+        );
+      $display(
+          "dt_settle alpha %0d, %0d queues: POOL_USED min %0d mean %0.1f max %0d, expected %0d",
+          alpha, queues.size(), pool_low, real'(pool_sum) / samples, pool_high,
+          queues.size() * expected);
+    endtask
+
+    virtual task body();
+      int counts[3] = '{1, 2, 4};
+      int alphas[4] = '{-2, 0, 2, 3};
+      int queues[$];
+      env.firmware.standard_setup(4000);
+      env.firmware.set_global(1'b1, 1'b0);
+      env.firmware.set_pool(0, pool_size);
+      env.firmware.commit();
+
+      // queues added one port at a time; alpha runs up, then down, then up
+      // again, so queues drain little between the points
+      foreach (counts[c]) begin
+        while (queues.size() < counts[c]) begin
+          automatic int port = queues.size();
+          queues.push_back(port * 64);
+          fork
+            feed(port * 64, port);
+          join_none
+        end
+        for (int j = 0; j < 4; j++) begin
+          int alpha = alphas[c%2==0?j : 3-j];
+          foreach (queues[i]) env.firmware.set_queue(queues[i], 0, 0, alpha);
+          env.firmware.commit();
+          wait_settled(queues, alpha);
+          measure(queues, alpha);
+        end
+      end
+      feeding = 0;
+      env.wait_cycles(10);
+      env.finish_traffic();
+      tb_check(sht_model_stat(STAT_DROP_REASON + 3) > 0, "no threshold drop was exercised");
+    endtask
+  endclass
+
+  class test_guarantee_under_aggressor_mcast_spill extends sht_adm_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    // 1,500-byte packets at three times the port's line rate to one queue per class
+    task automatic flood(int port);
+      int queues[$];
+      for (int c = 0; c < 8; c++) queues.push_back(port * 64 + c * 8 + $urandom_range(6));
+      paced(-1, -1, queues, 3.0 * port_rate_gbps(port), 40000, 1500, 1500);
+    endtask
+
+    virtual task body();
+      int guarded = 3;
+      int guarantee = 300;
+      int spill_set[$] = '{320, 321};
+      int spilling_seen = 0;
+      int guarded_copies = 0;
+      int guarded_drops = 0;
+      int ambiguous_drops = 0;
+      int worst_guarded = 0;
+      longint traffic_start;
+      longint stop;
+      sht_adm_bounds minimum;
+
+      // spill on two queues of port 5, fed from priority 6 in pool 2
+      setup_spill(spill_set, 64, 32, 96);
+      env.firmware.set_global(1'b1, 1'b0);
+      env.firmware.set_pool(0, 6000);
+      env.firmware.set_prio_pool(6, 2);
+      for (int p = 1; p < 5; p++)
+        for (int c = 0; c < 8; c++)
+          for (int i = 0; i < 8; i++) env.firmware.set_queue(p * 64 + c * 8 + i, 0, 0, 3);
+      env.firmware.set_queue(guarded, guarantee, 0, -6);
+
+      // groups with aggressor queues, the guarded queue and a spilling queue
+      write_group(1, '{64, 128, guarded});
+      write_group(2, '{192, 321, 256});
+      write_group(3, '{72, guarded});
+      env.firmware.commit();
+      start_monitor();
+
+      // a QSTAT poll may hold a copy's decision slot for a cycle
+      decision_slack = 4;
+      traffic_start = cycle;
+      stop = cycle + 40000;
+      fork
+        flood(1);
+        flood(2);
+        flood(3);
+        flood(4);
+        paced(-1, 6, spill_set, 20.0, 40000, 64, 1500);
+        // bursts of about 200 cells keep the guarded queue well into its minimum
+        while (cycle < stop - 8000) begin
+          env.wait_cycles(8000);
+          for (int i = 0; i < 25; i++)
+          send_unicast($urandom_range(5), $urandom_range(5), guarded, 512);
+        end
+        while (cycle < stop) begin
+          // about 60% of port 0 for the guarded queue, copies included
+          env.wait_cycles($urandom_range(60, 120));
+          send_unicast($urandom_range(5), $urandom_range(5), guarded, $urandom_range(64, 512));
+          if ($urandom_range(9) == 0)
+            send_multicast($urandom_range(5), $urandom_range(5), $urandom_range(1, 3),
+                           $urandom_range(64, 512));
+        end
+        while (cycle < stop) begin
+          int state;
+          int in_dram;
+          env.wait_cycles(500);
+          foreach (spill_set[i]) begin
+            read_state(spill_set[i], state, in_dram);
+            if (state == 1) spilling_seen++;
+          end
+        end
+      join
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+      env.check_counters("after the flood");
+      finish_migration();
+      monitor.finish();
+
+      // M_q of the guarded queue, counting every admitted copy as charged to it
+      minimum = new(traffic_start, cycle);
+      foreach (records[r])
+        foreach (records[r].queues[i])
+          if (records[r].queues[i] == guarded) add_copy_usage(minimum, records[r], i);
+      minimum.finish();
+      foreach (records[r])
+        foreach (records[r].queues[i]) begin
+          sht_adm_record rec = records[r];
+          int bound;
+          if (rec.queues[i] != guarded) continue;
+          guarded_copies++;
+          bound = minimum.highest(rec.decision(i) - 1, rec.decision_latest(i) - 1);
+          if (seen(rec, i)) begin
+            if (bound > worst_guarded) worst_guarded = bound;
+            continue;
+          end
+          guarded_drops++;
+          if (bound >= guarantee) ambiguous_drops++;
+          tb_check(bound >= guarantee, $sformatf(
+                   "guarded queue dropped copy %0d of packet %0d at cycle %0d with M_q at most %0d of %0d",
+                   i,
+                   rec.packet.id,
+                   rec.decision(
+                       i
+                   ),
+                   bound,
+                   guarantee
+                   ));
+        end
+      $display(
+          "guarantee: %0d copies to queue %0d, %0d dropped (%0d with M_q possibly at its minimum), M_q at most %0d of %0d at an admission",
+          guarded_copies, guarded, guarded_drops, ambiguous_drops, worst_guarded, guarantee);
+      tb_check(guarded_drops == 0, $sformatf("guarded queue lost %0d copies", guarded_drops));
+      tb_check(sht_model_counter(CNT_STATS_DROPS, guarded) == 0, $sformatf(
+               "the model dropped %0d copies of the guarded queue",
+               sht_model_counter(
+                   CNT_STATS_DROPS, guarded
+               )
+               ));
+      tb_check(sht_model_stat(STAT_DROP_REASON + 2) > 0, "the aggressors never filled the pool");
+      tb_check(spilling_seen > 0, "no spill queue was seen SPILLING during the flood");
+      expect_spill("flood");
+      $display("spill: %0d polls found a queue SPILLING, %0d packets written to DRAM",
+               spilling_seen, env.dram.packets_spilled);
+    endtask
+  endclass
+
+  class test_incast_lossless_mcast_spill extends sht_adm_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    int prio = 3;
+    int xoff_cells = 200;
+    int xon_cells = 150;
+    int pause_cycles = 575;
+    int lossless_pool = 16000;
+
+    // port 0 held: lossless copies charge the class once per packet and the
+    // pool once per copy, and copies sent on other ports release nothing
+    task automatic charge_once();
+      int k = 1 * 8 + prio;
+      int class_cells = 0;
+      int pool_cells = 0;
+      int queues[$] = '{0, 1, 3};
+      bit [31:0] value;
+      env.block_port(0);
+      for (int i = 0; i < 6; i++) begin
+        int length = $urandom_range(64, 700);
+        int cells = (length + 63) / 64;
+        int group = i % 2 == 0 ? 1 : 3;
+        class_cells += cells;
+        if (multicast) begin
+          send_multicast(1, prio, group, length);
+          pool_cells += group == 1 ? 2 * cells : cells;
+        end else begin
+          send_unicast(1, prio, group == 1 ? 0 : 3, length);
+          pool_cells += cells;
+        end
+      end
+      env.settle(200);
+      env.apb.read(REG_ICLASS + 20'(16 * k + 12), value);
+      tb_check(32'(value[15:0]) + 32'(value[31:16]) == class_cells && value[31:16] == 0, $sformatf(
+               "class %0d with its copies held: shared %0d, headroom %0d, sent %0d cells",
+               k,
+               value[15:0],
+               value[31:16],
+               class_cells
+               ));
+      env.apb.read(REG_POOL_USED + 20'(4 * 1), value);
+      tb_check(
+          value == pool_cells, $sformatf(
+          "pool 1 with the copies held: POOL_USED %0d, %0d cells of copies held", value, pool_cells
+          ));
+      $display("charge once: class %0d holds %0d cells, pool 1 holds %0d for the copies", k,
+               class_cells, pool_cells);
+      env.check_counters("lossless copies held", queues);
+      env.unblock_port(0);
+      env.settle();
+    endtask
+
+    virtual task body();
+      int spill_set[$] = '{320, 321};
+      int incast_queues[$] = '{0, 1, 2, 3};
+      bit [47:0] history[1024];
+      longint traffic_start;
+      longint stop;
+      longint spilled_before;
+      int rises = 0;
+      int falls = 0;
+      int worst_rise = 0;
+      int worst_fall = 0;
+      int lost = 0;
+      int copies = 0;
+      sht_adm_bounds pool_bound;
+      void'($value$plusargs("PAUSE_CYCLES=%d", pause_cycles));
+
+      // lossy spill on port 5 from ingress port 0, priority 0
+      setup_spill(spill_set, 32, 16, 64);
+      env.firmware.set_pool(0, 20000);
+      env.firmware.set_prio_pool(prio, 1);
+      env.firmware.set_pool(1, lossless_pool);
+      for (int port = 1; port < 6; port++) begin
+        env.firmware.set_class_mode(port, 8'(1 << prio));
+        env.firmware.set_iclass(port * 8 + prio, xoff_cells, xon_cells, spec_headroom(
+                                port_rate_gbps(port), pause_cycles));
+      end
+      write_group(1, '{0, 1});
+      write_group(3, '{3, 136, 200});
+      env.firmware.commit();
+      start_monitor();
+      charge_once();
+
+      // the peers stop sending a class one pause delay after its XOFF
+      foreach (history[i]) history[i] = '0;
+      traffic_start = cycle;
+      spilled_before = env.dram.packets_spilled;
+      stop = cycle + 40000;
+      fork
+        while (cycle < stop + 2000) begin
+          @(negedge env.ctl.clk);
+          history[cycle%1024] = env.eg_vif.pfc_xoff;
+        end
+        paced(0, 0, spill_set, 20.0, 40000, 64, 1500);
+        begin
+          int sizes[$] = '{64, 65, 65, 65, 66, 129, 1500};
+          real tokens[6] = '{0.0, 0.0, 0.0, 0.0, 0.0, 0.0};
+          int next_length[6];
+          foreach (next_length[p]) next_length[p] = sizes[$urandom_range(sizes.size()-1)];
+          while (cycle < stop) begin
+            @(negedge env.ctl.clk);
+            for (int port = 1; port < 6; port++) begin
+              bit paused = history[(cycle-pause_cycles)%1024][port*8+prio];
+              tokens[port] += env.egress.mac[port].bytes_per_cycle;
+              if (paused) tokens[port] = 0.0;
+              else if (tokens[port] >= real'(next_length[port] + WIRE_OVERHEAD)) begin
+                tokens[port] -= real'(next_length[port] + WIRE_OVERHEAD);
+                if (multicast && $urandom_range(3) == 0)
+                  send_multicast(port, prio, $urandom_range(1) ? 1 : 3, next_length[port]);
+                else send_unicast(port, prio, incast_queues[$urandom_range(3)], next_length[port]);
+                next_length[port] = sizes[$urandom_range(sizes.size()-1)];
+              end
+            end
+          end
+        end
+      join
+      tb_check(env.dram.packets_spilled > spilled_before,
+               "no lossy packet was written to DRAM during the incast");
+      $display("incast: %0d lossy packets written to DRAM during the incast",
+               env.dram.packets_spilled - spilled_before);
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+      env.check_counters("after the incast", incast_queues);
+      finish_migration();
+      monitor.finish();
+
+      // every lossless copy left
+      foreach (records[r])
+        if (records[r].packet.prio == prio && records[r].packet.port > 0)
+          foreach (records[r].queues[i]) begin
+            copies++;
+            if (!seen(records[r], i)) begin
+              lost++;
+              tb_error($sformatf(
+                       "lossless copy to queue %0d of packet %0d never left",
+                       records[r].queues[i],
+                       records[r].packet.id
+                       ));
+            end
+          end
+      tb_check(lost == 0, $sformatf("%0d of %0d lossless copies lost", lost, copies));
+      tb_check(
+          sht_model_stat(STAT_DROP_REASON + 5) == 0, $sformatf(
+          "%0d lossless copies dropped for lack of headroom", sht_model_stat(STAT_DROP_REASON + 5)
+          ));
+      tb_check(env.counters.lossless_drop_read == 0, $sformatf(
+               "LOSSLESS_DROP_CNT counted %0d", env.counters.lossless_drop_read));
+
+      // pool 1 never near full, so the class usage decides XOFF
+      pool_bound = new(traffic_start, cycle);
+      foreach (records[r])
+        if (records[r].packet.prio == prio)
+          foreach (records[r].queues[i]) add_copy_usage(pool_bound, records[r], i);
+      pool_bound.finish();
+      begin
+        int most = pool_bound.highest(traffic_start, cycle);
+        tb_check(most + 144 <= lossless_pool, $sformatf(
+                 "pool 1 may have held %0d cells of %0d, so XOFF is not judged by usage",
+                 most,
+                 lossless_pool
+                 ));
+        $display("incast: pool 1 held at most %0d cells of %0d", most, lossless_pool);
+      end
+
+      // XOFF on every crossing of every sending class
+      for (int port = 1; port < 6; port++) begin
+        int k = port * 8 + prio;
+        sht_adm_bounds usage = new(traffic_start, cycle);
+        foreach (records[r])
+        if (records[r].packet.port == port && records[r].packet.prio == prio)
+          add_class_usage(usage, records[r]);
+        usage.finish();
+        check_xoff(k, usage, xoff_cells, xon_cells, rises, falls, worst_rise, worst_fall);
+      end
+      $display(
+          "incast: %0d lossless copies, %0d certain XOFF crossings and %0d XON crossings checked, XOFF at most %0d and XON at most %0d cycles after the latest counter update",
+          copies, rises, falls, worst_rise, worst_fall);
+      tb_check(rises > 0 && falls > 0, "the incast never crossed XOFF and XON");
+      tb_check(sht_model_stat(STAT_XOFF_CHECKS) > 0, "the model timed no XOFF edge");
+    endtask
+  endclass
+
+  function automatic sht_test create_adm_test(string name, sht_env env);
+    test_dt_settle dt_settle;
+    test_guarantee_under_aggressor_mcast_spill guarantee_mcast_spill;
+    test_incast_lossless_mcast_spill incast_mcast_spill;
+    case (name)
+      "dt_settle": begin
+        dt_settle = new(name, env);
+        return dt_settle;
+      end
+      "guarantee_under_aggressor_mcast_spill": begin
+        guarantee_mcast_spill = new(name, env);
+        return guarantee_mcast_spill;
+      end
+      "incast_lossless_mcast_spill": begin
+        incast_mcast_spill = new(name, env);
+        return incast_mcast_spill;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

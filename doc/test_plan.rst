@@ -412,6 +412,172 @@ Features and tests
      - sched_1024_queues
      - line rate on every port with all 1,024 queues backlogged, every queue
        served
+   * - dynamic-threshold settling
+     - dt_settle
+     - one, two and four congested queues in one pool settle within 1% of the
+       pool of the level that rules 4 and 5 give (see Admission tests)
+   * - guarantees with multicast and spill
+     - guarantee_under_aggressor_mcast_spill
+     - as guarantee_under_aggressor, with multicast groups over aggressor
+       queues, the guarded queue and a spilling queue, and two queues of port
+       5 spilling. Every drop of the guarded queue is judged against a bound of
+       its M_q at the decision
+   * - lossless incast with multicast and spill
+     - incast_lossless_mcast_spill
+     - as incast_lossless, with a quarter of the packets sent as lossless
+       multicast and two lossy queues of port 5 spilling. Class usage charged
+       once per packet, no lossless copy lost, ``o_pfc_xoff`` on every
+       crossing
+
+Admission tests
+---------------
+
+The three admission tests below take their expected values from their own
+reading of the specification, in addition to the model's checks of every
+decision. With ``+NO_MCAST`` the two multicast tests send no multicast packet.
+That run is not in the list, and it passes on a design that discards multicast
+packets.
+
+dt_settle congests queue 0 of ports 0 to 3, one queue per 25 Gb/s port, in
+pool 0 of 2,000 cells with ``DYN_THRESH`` set. Each queue is fed 256-byte
+packets (4 cells) at four times its port's line rate. One, then two, then four
+queues are congested, and for each count ``ALPHA`` takes the values -2, 0, 2
+and 3, set by a commit while traffic runs. After each commit ``QSTAT_ONCHIP``
+is polled every 256 cycles until no queue has moved by more than 20 cells (1%
+of the pool) over eight polls, and at least 3,000 cycles have passed. Then 48
+samples of every congested queue's ``QSTAT_ONCHIP`` and of ``POOL_USED[0]`` are
+read 20 to 80 cycles apart. Every queue sample must lie within 20 cells of the
+expected level L, and every ``POOL_USED`` sample within N x 20 cells of N x L
+for N congested queues.
+
+L is computed with the threshold's shifts and the packet size. A queue holds
+whole packets of n cells, so L is the largest multiple of n for which a queue
+that has just sent a packet, while the other queues hold L, is admitted back to
+L by rules 4 and 5. With P = N x L - n, that is P + n <= ``POOL_SIZE`` and
+L <= T, where T is max(0, ``POOL_SIZE`` - P) shifted left by ``ALPHA`` or right
+by -``ALPHA``. The continuous form T = aB / (1 + Na), with a = 2^``ALPHA`` and
+B the pool size, is printed beside it.
+
+.. list-table:: dt_settle, seed 1 (queue occupancy over 48 samples, in cells)
+   :header-rows: 1
+   :widths: 12 12 16 16 44
+
+   * - ``ALPHA``
+     - Queues
+     - L
+     - aB / (1 + Na)
+     - Measured, lowest to highest of all queues
+   * - -2
+     - 1
+     - 400
+     - 400.0
+     - 396 to 400
+   * - 0
+     - 1
+     - 1,000
+     - 1,000.0
+     - 996 to 1,000
+   * - 2
+     - 1
+     - 1,600
+     - 1,600.0
+     - 1,596 to 1,600
+   * - 3
+     - 1
+     - 1,780
+     - 1,777.8
+     - 1,776 to 1,780
+   * - 3
+     - 2
+     - 940
+     - 941.2
+     - 924 to 956
+   * - 2
+     - 2
+     - 888
+     - 888.9
+     - 880 to 896
+   * - 0
+     - 2
+     - 668
+     - 666.7
+     - 664 to 668
+   * - -2
+     - 2
+     - 332
+     - 333.3
+     - 328 to 332
+   * - -2
+     - 4
+     - 248
+     - 250.0
+     - 244 to 252
+   * - 0
+     - 4
+     - 400
+     - 400.0
+     - 396 to 404
+   * - 2
+     - 4
+     - 468
+     - 470.6
+     - 460 to 476
+   * - 3
+     - 4
+     - 484
+     - 484.8
+     - 476 to 488
+
+At ``ALPHA`` 2 and 3 with several queues, the pool total stays within a few
+cells of N x L, but the queues do not share it evenly. Queue 0 holds up to 16
+cells more than L and queue 64 up to 16 cells less, because every free cell
+goes to whichever queue's packet arrives first and the threshold changes by 4
+or 8 cells for every cell of the pool.
+
+guarantee_under_aggressor_mcast_spill uses the setup of
+guarantee_under_aggressor (pool 0 of 6,000 cells, ``ALPHA`` 3 on the queues of
+ports 1 to 4, queue 3 with a ``MIN`` of 300 and ``ALPHA`` -6), with spill on
+queues 320 and 321 of port 5, fed at 20 Gb/s from priority 6 in pool 2. Groups
+1 to 3 are {64, 128, 3}, {192, 321, 256} and {72, 3}. Queue 3 receives unicast
+packets at about 60% of port 0, bursts of 25 packets of 512 bytes every 8,000
+cycles, and copies of groups 1 and 3. ``QSTAT_STATE`` of the spill queues is
+polled every 500 cycles and must show ``SPILLING``. The test bounds M_q of
+queue 3 from above in every cycle by taking every copy that left as charged to
+the minimum, from its decision to its release (bounded as below). A copy of
+queue 3 that never left was dropped, and the drop is an error when this bound
+is below ``MIN`` at its decision. A multicast copy's decision may be held by a
+``QSTAT`` poll, so it is given four cycles of slack.
+
+incast_lossless_mcast_spill uses the setup of incast_lossless, with pool 1 of
+16,000 cells and a quarter of the packets of each sender sent as multicast to
+group 1 ({0, 1}, two copies on port 0) or group 3 ({3, 136, 200}). Queues 320
+and 321 of port 5 spill with 20 Gb/s of lossy traffic from ingress port 0, and
+DRAM must see packets written during the incast. Before the incast, port 0 is
+held while six lossless packets of class 11 arrive. ``ICLASS_USAGE[11]`` must
+then hold their cells once per packet with no headroom, and ``POOL_USED[1]``
+once per copy held on port 0, since the copies sent on other ports release the
+pool but not the class.
+
+The XOFF timing of incast_lossless_mcast_spill is checked on every crossing by
+the test, since the model times only the edges caused by exact decisions. Rule
+3 never finds pool 1 full, which the test confirms with an upper bound of its
+usage. Headroom is therefore charged only while S_k >= ``ICLASS_XOFF``, and
+S_k does not fall while headroom is held, so S_k >= ``ICLASS_XOFF`` exactly
+when S_k + H_k >= ``ICLASS_XOFF``, and S_k < ``ICLASS_XON`` exactly when
+S_k + H_k < ``ICLASS_XON``. The test bounds S_k + H_k in every cycle from the
+packets sent. A packet adds its cells once, between its first copy's decision
+and ``ADM_LAT`` cycles later, and removes them when the launch of its last copy
+is seen by admission. That launch comes after the packet's last ingress beat,
+no earlier than two cycles before the credit pulse that lets the port cover the
+beats of every packet sent to it up to this copy, and at least
+``LAUNCH_EG_MIN`` cycles before the copy's first egress beat. Its release is
+seen within ``REL_LAT_MAX``. Wherever the lower bound is at least
+``ICLASS_XOFF``, ``o_pfc_xoff`` must be high within ``XOFF_LAT_MAX`` cycles,
+and wherever the upper bound falls below ``ICLASS_XON`` it must be low within
+``XOFF_LAT_MAX`` cycles. Every edge of ``o_pfc_xoff`` must come within
+``XOFF_LAT_MAX`` + 1 cycles of a cycle in which the bounds allow it. On seed 1
+with ``+NO_MCAST`` the test checked 29 XOFF and 28 XON crossings, and the
+output followed the latest possible counter update within 2 cycles.
 
 Scheduler tests
 ---------------
@@ -728,8 +894,8 @@ Design review findings
      - dram_pool_return, dram_pool_empty
      - pass
    * - R4
-     - lossless multicast incast
-     - not yet written (unicast incast is incast_lossless)
+     - incast_lossless_mcast_spill
+     - written, fails until multicast is built (passes with ``+NO_MCAST``)
    * - R6, R10
      - cell buffer unit test, synthesis timing
      - outside this testbench
@@ -777,7 +943,7 @@ Tests not yet written or not in the list
 The tests below are not yet written, or are written and listed in
 ``dv/tests/known_failures.txt`` until their feature lands. The review findings
 R2 and R3 are covered by partial_block_flush and lossy_to_lossless_commit, and
-the test for R4 will be mcast_lossless_incast.
+R4 by incast_lossless_mcast_spill.
 
 .. list-table::
    :header-rows: 1
@@ -791,10 +957,10 @@ the test for R4 will be mcast_lossless_incast.
    * - incast_then_steady at 24 Gb/s (written)
      - in the test list as a known failure, with the reason given in
        ``dv/tests/known_failures.txt``
-   * - lossless multicast incast
-     - multicast is not built
-   * - dynamic-threshold settling within 1% of the formula
-     - needs long runs with steady overload per pool
+   * - incast_lossless_mcast_spill and guarantee_under_aggressor_mcast_spill
+       (written)
+     - in the test list. They fail until multicast is built, because the
+       design discards their multicast packets
    * - stats_counters (written)
      - in the test list as a known failure until the statistics land. It checks
        ``STATS_PKTS`` and ``STATS_BYTES`` against the egress record and

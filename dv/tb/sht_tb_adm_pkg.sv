@@ -139,8 +139,8 @@ package sht_tb_adm_pkg;
       firmware = registers;
     endfunction
 
-    static function longint key(int unsigned id, int queue);
-      return longint'(id) * 1024 + queue;
+    static function longint key(int unsigned id, int qid);
+      return longint'(id) * 1024 + qid;
     endfunction
 
     task automatic run();
@@ -157,11 +157,11 @@ package sht_tb_adm_pkg;
           int port = vif.tdest;
           if (!open[port]) begin
             int unsigned id = vif.tdata[63:32];
-            int queue = vif.tuser[9:0];
+            int qid = vif.tuser[9:0];
             started_id[port].push_back(id);
-            started_queue[port].push_back(queue);
+            started_queue[port].push_back(qid);
             started_cycle[port].push_back(cycle);
-            if (!egress_first.exists(key(id, queue))) egress_first[key(id, queue)] = cycle;
+            if (!egress_first.exists(key(id, qid))) egress_first[key(id, qid)] = cycle;
             open[port] = 1;
           end
           if (vif.tlast) open[port] = 0;
@@ -244,9 +244,9 @@ package sht_tb_adm_pkg;
       return r;
     endfunction
 
-    task automatic send_unicast(int port, int prio, int queue, int length);
-      sht_packet p = env.make(port, prio, queue, length);
-      int queues[$] = '{queue};
+    task automatic send_unicast(int port, int prio, int qid, int length);
+      sht_packet p = env.make(port, prio, qid, length);
+      int queues[$] = '{qid};
       void'(note(p, queues));
       env.send(p);
     endtask
@@ -444,7 +444,7 @@ package sht_tb_adm_pkg;
     endtask
 
     // each queue's own port, fed at four times its line rate
-    task automatic feed(int queue, int port);
+    task automatic feed(int qid, int port);
       real tokens = 0.0;
       real rate = 4.0 * env.egress.mac[port].bytes_per_cycle;
       while (feeding) begin
@@ -452,7 +452,7 @@ package sht_tb_adm_pkg;
         tokens += rate;
         if (tokens >= real'(length + WIRE_OVERHEAD)) begin
           tokens -= real'(length + WIRE_OVERHEAD);
-          env.send(env.make(port, 0, queue, length));
+          env.send(env.make(port, 0, qid, length));
         end
       end
     endtask

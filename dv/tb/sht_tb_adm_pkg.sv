@@ -27,7 +27,6 @@ package sht_tb_adm_pkg;
   localparam int NEVER = 1 << 30;
 
   localparam bit [19:0] REG_MCAST = 20'h3_0000;
-  localparam bit [19:0] REG_ICLASS_USAGE = 20'h20C;
 
   // headroom in cells for a port rate and a MAC pause delay in cycles
   function automatic int spec_headroom(real port_gbps, int pause_cycles);
@@ -45,10 +44,9 @@ package sht_tb_adm_pkg;
     return alpha >= 0 ? free_cells << alpha : free_cells >> -alpha;
   endfunction
 
-  // Steady level of queues congested together in one pool with packets of
-  // cells_per_packet cells: the highest level L, a whole number of packets,
-  // that a queue regains after one of its packets leaves while the others
-  // hold L, under rules 4 and 5.
+  // steady level of queues congested together in one pool: the highest whole
+  // number of packets that a queue regains under rules 4 and 5 after one of
+  // its packets leaves while the others hold that level
   function automatic int steady_level(int pool_size, int queues, int alpha, int cells_per_packet);
     int level = 0;
     for (int next = cells_per_packet; next <= pool_size; next += cells_per_packet) begin
@@ -122,12 +120,10 @@ package sht_tb_adm_pkg;
     virtual sht_eg_if vif;
     sht_ledger ledger;
     sht_firmware firmware;
-    bit running;
     bit open[6];
     longint pulses[6][$];
     int started_id[6][$];
     int started_queue[6][$];
-    longint started_cycle[6][$];
     longint egress_first[longint];
     longint launch_floor[longint];
     longint edges[48][$];
@@ -145,7 +141,6 @@ package sht_tb_adm_pkg;
 
     task automatic run();
       previous_xoff = vif.pfc_xoff;
-      running = 1;
       forever begin
         @(posedge vif.clk);
         for (int p = 0; p < 6; p++) if (vif.credit_return[p] === 1'b1) pulses[p].push_back(cycle);
@@ -160,7 +155,6 @@ package sht_tb_adm_pkg;
             int qid = vif.tuser[9:0];
             started_id[port].push_back(id);
             started_queue[port].push_back(qid);
-            started_cycle[port].push_back(cycle);
             if (!egress_first.exists(key(id, qid))) egress_first[key(id, qid)] = cycle;
             open[port] = 1;
           end
@@ -169,9 +163,9 @@ package sht_tb_adm_pkg;
       end
     endtask
 
-    // A launch needs the port's credit to cover the beats of every packet
+    // a launch needs the port's credit to cover the beats of every packet
     // launched to the port up to it, so it comes no earlier than the credit
-    // pulse that completes that sum.
+    // pulse that completes that sum
     function void finish();
       for (int p = 0; p < 6; p++) begin
         longint beats = 0;
@@ -235,19 +229,18 @@ package sht_tb_adm_pkg;
       group_queues[group] = queues;
     endtask
 
-    function sht_adm_record note(sht_packet p, int queues[$]);
+    function void note(sht_packet p, int queues[$]);
       sht_adm_record r = new();
       r.packet = p;
       r.queues = queues;
       r.decision_slack = decision_slack;
       records.push_back(r);
-      return r;
     endfunction
 
     task automatic send_unicast(int port, int prio, int qid, int length);
       sht_packet p = env.make(port, prio, qid, length);
       int queues[$] = '{qid};
-      void'(note(p, queues));
+      note(p, queues);
       env.send(p);
     endtask
 
@@ -258,16 +251,12 @@ package sht_tb_adm_pkg;
       p = env.make(port, prio, group_queues[group][0], length);
       p.mcast = 1'b1;
       p.group = 8'(group);
-      void'(note(p, group_queues[group]));
+      note(p, group_queues[group]);
       env.send(p);
     endtask
 
     function bit seen(sht_adm_record r, int copy);
       return monitor.egress_first.exists(sht_adm_monitor::key(r.packet.id, r.queues[copy]));
-    endfunction
-
-    function longint egress_of(sht_adm_record r, int copy);
-      return monitor.egress_first[sht_adm_monitor::key(r.packet.id, r.queues[copy])];
     endfunction
 
     // window of the release made by the launch of one copy

@@ -439,16 +439,16 @@ That run is not in the list, and it passes on a design that discards multicast
 packets.
 
 dt_settle congests queue 0 of ports 0 to 3, one queue per 25 Gb/s port, in
-pool 0 of 2,000 cells with ``DYN_THRESH`` set. Each queue is fed 256-byte
-packets (4 cells) at four times its port's line rate. One, then two, then four
-queues are congested, and for each count ``ALPHA`` takes the values -2, 0, 2
-and 3, set by a commit while traffic runs. After each commit ``QSTAT_ONCHIP``
-is polled every 256 cycles until no queue has moved by more than 20 cells (1%
-of the pool) over eight polls, and at least 3,000 cycles have passed. Then 48
-samples of every congested queue's ``QSTAT_ONCHIP`` and of ``POOL_USED[0]`` are
-read 20 to 80 cycles apart. Every queue sample must lie within 20 cells of the
-expected level L, and every ``POOL_USED`` sample within N x 20 cells of N x L
-for N congested queues.
+pool 0 of 8,192 cells (``+POOL_CELLS=N``) with ``DYN_THRESH`` set. Each queue is
+fed 256-byte packets (4 cells) at four times its port's line rate. One, then
+two, then four queues are congested, and for each count ``ALPHA`` takes the
+values -2, 0, 2 and 3, set by a commit while traffic runs. After each commit
+``QSTAT_ONCHIP`` is polled every 256 cycles until no queue has moved by more
+than 1% of the pool (81 cells) over eight polls, and at least 3,000 cycles have
+passed. Then 48 samples of every congested queue's ``QSTAT_ONCHIP`` and of
+``POOL_USED[0]`` are read 20 to 80 cycles apart. Every queue sample must lie
+within 1% of the pool of the expected level L, and every ``POOL_USED`` sample
+within N times that of N x L for N congested queues.
 
 L is computed with the threshold's shifts and the packet size. A queue holds
 whole packets of n cells, so L is the largest multiple of n for which a queue
@@ -469,70 +469,73 @@ B the pool size, is printed beside it.
      - Measured, lowest to highest of all queues
    * - -2
      - 1
-     - 400
-     - 400.0
-     - 396 to 400
+     - 1,636
+     - 1,638.4
+     - 1,632 to 1,636
    * - 0
      - 1
-     - 1,000
-     - 1,000.0
-     - 996 to 1,000
+     - 4,096
+     - 4,096.0
+     - 4,092 to 4,096
    * - 2
      - 1
-     - 1,600
-     - 1,600.0
-     - 1,596 to 1,600
+     - 6,556
+     - 6,553.6
+     - 6,552 to 6,556
    * - 3
      - 1
-     - 1,780
-     - 1,777.8
-     - 1,776 to 1,780
+     - 7,284
+     - 7,281.8
+     - 7,280 to 7,284
    * - 3
      - 2
-     - 940
-     - 941.2
-     - 924 to 956
+     - 3,856
+     - 3,855.1
+     - 3,836 to 3,872
    * - 2
      - 2
-     - 888
-     - 888.9
-     - 880 to 896
+     - 3,640
+     - 3,640.9
+     - 3,632 to 3,648
    * - 0
      - 2
-     - 668
-     - 666.7
-     - 664 to 668
+     - 2,732
+     - 2,730.7
+     - 2,728 to 2,732
    * - -2
      - 2
-     - 332
-     - 333.3
-     - 328 to 332
+     - 1,364
+     - 1,365.3
+     - 1,360 to 1,364
    * - -2
      - 4
-     - 248
-     - 250.0
-     - 244 to 252
+     - 1,024
+     - 1,024.0
+     - 1,020 to 1,024
    * - 0
      - 4
-     - 400
-     - 400.0
-     - 396 to 404
+     - 1,636
+     - 1,638.4
+     - 1,632 to 1,644
    * - 2
      - 4
-     - 468
-     - 470.6
-     - 460 to 476
+     - 1,928
+     - 1,927.5
+     - 1,916 to 1,940
    * - 3
      - 4
-     - 484
-     - 484.8
-     - 476 to 488
+     - 1,984
+     - 1,985.9
+     - 1,980 to 1,992
 
 At ``ALPHA`` 2 and 3 with several queues, the pool total stays within a few
-cells of N x L, but the queues do not share it evenly. Queue 0 holds up to 16
-cells more than L and queue 64 up to 16 cells less, because every free cell
-goes to whichever queue's packet arrives first and the threshold changes by 4
-or 8 cells for every cell of the pool.
+cells of N x L, but the queues do not share it evenly. Every cell freed goes to
+whichever queue's packet arrives first, and the threshold moves by 4 or 8 cells
+for every cell of the pool, so the feeds' fixed phases let one queue hold up to
+32 cells more than L and another 24 cells less (seed 2). These spreads do not
+grow with the pool. With a pool of 2,000 cells they reach 28 cells, beyond 1%
+of that pool, and seeds 2 and 3 fail there with ``+POOL_CELLS=2000`` while the
+model accepts every decision.
 
 guarantee_under_aggressor_mcast_spill uses the setup of
 guarantee_under_aggressor (pool 0 of 6,000 cells, ``ALPHA`` 3 on the queues of

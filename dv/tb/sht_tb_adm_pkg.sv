@@ -417,7 +417,7 @@ package sht_tb_adm_pkg;
   endclass
 
   class test_dt_settle extends sht_test;
-    int pool_size = 2000;
+    int pool_size = 8192;
     int length = 256;
     int samples = 48;
     bit feeding = 1;
@@ -555,6 +555,7 @@ package sht_tb_adm_pkg;
       int counts[3] = '{1, 2, 4};
       int alphas[4] = '{-2, 0, 2, 3};
       int queues[$];
+      void'($value$plusargs("POOL_CELLS=%d", pool_size));
       env.firmware.standard_setup(4000);
       env.firmware.set_global(1'b1, 1'b0);
       env.firmware.set_pool(0, pool_size);

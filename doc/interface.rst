@@ -1034,6 +1034,11 @@ F = max(0, ``POOL_SIZE``\ :sub:`p` - P_p) is the free space of the pool. The
 shift is done without overflow. ``ALPHA`` values below -6 are taken as -6 and
 values above 3 as 3.
 
+With N queues of one ``ALPHA`` congested in one pool of B cells, their total
+settles at N x aB / (1 + Na), where a = 2^``ALPHA``, within a few packets. The
+split of that total between the queues depends on the order of arrivals and is
+not bounded by the rule.
+
 The WRED test uses profile w = ``WRED_PROFILE``\ :sub:`q` and the occupancy O_q
 before this copy. The probability is 0 when O_q <= ``WRED_MIN_TH``\ :sub:`w`,
 65,536 when O_q >= ``WRED_MAX_TH``\ :sub:`w`, and otherwise
@@ -1209,7 +1214,9 @@ XOFF and XON
 For a lossless ingress class k, ``o_pfc_xoff[k]`` is set when
 S_k >= ``ICLASS_XOFF``\ :sub:`k`, cleared when S_k < ``ICLASS_XON``\ :sub:`k`,
 and otherwise keeps its state. It changes within ``XOFF_LAT_MAX`` cycles of the
-counter update that crosses the threshold. For a lossy class it is 0. A class
+counter update that crosses the threshold. A charge made by a decision in cycle t
+updates the class counter in cycle t + ``ADM_LAT``, so ``o_pfc_xoff`` shows a
+crossing that the charge causes by cycle t + ``ADM_LAT`` + ``XOFF_LAT_MAX``. For a lossy class it is 0. A class
 made lossy by a commit clears its XOFF within ``XOFF_LAT_MAX`` cycles of the
 commit, and a class made lossless starts from its current S_k. ``ICLASS_XON``
 must not exceed ``ICLASS_XOFF``. Because releases take headroom first, S_k does

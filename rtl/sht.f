@@ -6,6 +6,7 @@ ram/sht_ram_1r1w.sv
 -F regs/regs.f
 -F ingress/ingress.f
 -F admit/admit.f
+-F mcast/mcast_count.f
 -F cellbuf/cellbuf.f
 -F qm/qm.f
 -F sched/sched.f

@@ -18,6 +18,8 @@ module sht_admit
     output adm_dec_t                     o_dec,
     input  logic                         i_rel_launch_valid,
     input  adm_rel_t                     i_rel_launch,
+    input  logic                         i_cls_rel_valid,
+    input  cls_rel_t                     i_cls_rel,
     input  logic                         i_rel_misc_valid,
     input  adm_rel_t                     i_rel_misc,
     output logic                         o_rel_misc_ready,
@@ -256,6 +258,10 @@ module sht_admit
   adm_rel_t rel_apply_r;
   logic [NUM_ICLASS-1:0] rel_class_hit_r;
   logic [NUM_ICLASS-1:0] rel_class_hit_nxt;
+  logic [NUM_ICLASS-1:0] cls_class_hit_r;
+  logic [NUM_ICLASS-1:0] cls_class_hit_nxt;
+  pkt_cells_t cls_cells_r;
+  logic [PKT_CELLS_W:0] pair_cells_r;
   logic rfe_take;
   logic rfe_valid_r;
   rf_evt_t rfe_r;
@@ -735,6 +741,7 @@ module sht_admit
   always_comb begin
     for (int k = 0; k < NUM_ICLASS; k++) begin
       rel_class_hit_nxt[k] = rel_valid && rel_pick.class_release && rel_pick.iclass == iclass_t'(k);
+      cls_class_hit_nxt[k] = i_cls_rel_valid && i_cls_rel.iclass == iclass_t'(k);
     end
   end
 
@@ -780,14 +787,22 @@ module sht_admit
     if (!i_rst_n) begin
       rel_apply_valid_r <= 1'b0;
       rel_class_hit_r <= '0;
+      cls_class_hit_r <= '0;
       rfe_valid_r <= 1'b0;
     end else begin
       rel_apply_valid_r <= rel_valid;
       rel_class_hit_r <= rel_class_hit_nxt;
+      cls_class_hit_r <= cls_class_hit_nxt;
       rfe_valid_r <= rfe_take;
     end
     if (rel_valid) begin
       rel_apply_r <= rel_pick;
+    end
+
+    // two releases of one class are summed here, ahead of the headroom split
+    if (i_cls_rel_valid) begin
+      cls_cells_r  <= i_cls_rel.cells;
+      pair_cells_r <= (PKT_CELLS_W + 1)'(rel_pick.cells) + (PKT_CELLS_W + 1)'(i_cls_rel.cells);
     end
     if (rfe_take) begin
       rfe_r <= i_rfe;
@@ -907,6 +922,9 @@ module sht_admit
       .i_rel_valid    (rel_apply_valid_r),
       .i_rel          (rel_apply_r),
       .i_rel_class_hit(rel_class_hit_r),
+      .i_cls_class_hit(cls_class_hit_r),
+      .i_cls_cells    (cls_cells_r),
+      .i_pair_cells   (pair_cells_r),
       .i_refill_valid (refill_valid),
       .i_refill_grow  (refill_grow),
       .i_refill_cells (refill_cells),
@@ -955,6 +973,8 @@ module sht_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !o_req_ready && !o_rel_misc_ready);
   a_no_launch_release_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !i_rel_launch_valid);
+  a_no_class_release_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !i_cls_rel_valid);
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid && !o_req_ready |=> i_req_valid && $stable(
@@ -979,6 +999,13 @@ module sht_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rel_launch_valid |=> rel_apply_valid_r && rel_apply_r == $past(
       i_rel_launch
+  ));
+  a_class_release_visible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cls_rel_valid |=> cls_class_hit_r == (NUM_ICLASS'(1) << $past(
+      i_cls_rel.iclass
+  )) && cls_cells_r == $past(
+      i_cls_rel.cells
   ));
   a_rfe_visible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

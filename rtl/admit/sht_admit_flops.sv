@@ -13,6 +13,9 @@ module sht_admit_flops
     input  logic                          i_rel_valid,
     input  adm_rel_t                      i_rel,
     input  logic         [NUM_ICLASS-1:0] i_rel_class_hit,
+    input  logic         [NUM_ICLASS-1:0] i_cls_class_hit,
+    input  pkt_cells_t                    i_cls_cells,
+    input  logic         [ PKT_CELLS_W:0] i_pair_cells,
     input  logic                          i_refill_valid,
     input  logic                          i_refill_grow,
     input  cell_cnt_t                     i_refill_cells,
@@ -25,7 +28,8 @@ module sht_admit_flops
     output logic         [NUM_ICLASS-1:0] o_xoff
 );
 
-  localparam int unsigned LOW_W = PKT_CELLS_W;
+  // a class can release two packets in one cycle
+  localparam int unsigned LOW_W = PKT_CELLS_W + 1;
 
   cell_cnt_t pool_r[NUM_POOLS];
   cell_cnt_t pool_nxt[NUM_POOLS];
@@ -43,6 +47,8 @@ module sht_admit_flops
   logic [NUM_ICLASS-1:0] lossless;
   cell_cnt_t chg_cells;
   cell_cnt_t rel_cells;
+  logic [NUM_ICLASS-1:0] class_release;
+  logic [LOW_W-1:0] class_cells[NUM_ICLASS];
 
   assign chg_cells = CELL_CNT_W'(i_chg_cells);
   assign rel_cells = CELL_CNT_W'(i_rel.cells);
@@ -78,6 +84,20 @@ module sht_admit_flops
     end
   end
 
+  // cells released per class, from either source or both
+  always_comb begin
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      class_release[k] = i_rel_class_hit[k] || i_cls_class_hit[k];
+      if (i_rel_class_hit[k] && i_cls_class_hit[k]) begin
+        class_cells[k] = i_pair_cells;
+      end else if (i_rel_class_hit[k]) begin
+        class_cells[k] = LOW_W'(i_rel.cells);
+      end else begin
+        class_cells[k] = LOW_W'(i_cls_cells);
+      end
+    end
+  end
+
   // ingress classes, released headroom first
   always_comb begin
     for (int k = 0; k < NUM_ICLASS; k++) begin
@@ -88,10 +108,11 @@ module sht_admit_flops
       logic [LOW_W-1:0] shared_part;
 
       charge_here = i_chg_class_hit[k];
-      release_here = i_rel_class_hit[k];
-      hdrm_covers = (hdrm_r[k][CELL_CNT_W-1:LOW_W] != '0) || (hdrm_r[k][LOW_W-1:0] >= i_rel.cells);
-      hdrm_part = hdrm_covers ? i_rel.cells : hdrm_r[k][LOW_W-1:0];
-      shared_part = hdrm_covers ? '0 : i_rel.cells - hdrm_r[k][LOW_W-1:0];
+      release_here = class_release[k];
+      hdrm_covers = (hdrm_r[k][CELL_CNT_W-1:LOW_W] != '0) ||
+          (hdrm_r[k][LOW_W-1:0] >= class_cells[k]);
+      hdrm_part = hdrm_covers ? class_cells[k] : hdrm_r[k][LOW_W-1:0];
+      shared_part = hdrm_covers ? '0 : class_cells[k] - hdrm_r[k][LOW_W-1:0];
 
       hdrm_nxt[k] = hdrm_r[k];
       shared_nxt[k] = shared_r[k];
@@ -163,8 +184,13 @@ module sht_admit_flops
   for (genvar k = 0; k < NUM_ICLASS; k++) begin : g_class_check
     a_class_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rel_class_hit[k] |-> CELL_CNT_W'(shared_r[k]) + hdrm_r[k] >= rel_cells)
+        class_release[k] |-> CELL_CNT_W'(shared_r[k]) + hdrm_r[k] >= CELL_CNT_W'(class_cells[k]))
     else $error("sht_admit_flops: class %0d released below zero", k);
+    a_class_pair_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rel_class_hit[k] && i_cls_class_hit[k] |->
+        i_pair_cells == LOW_W'(i_rel.cells) + LOW_W'(i_cls_cells))
+    else $error("sht_admit_flops: class %0d released a wrong sum", k);
     a_xoff_in_time :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         lossless[k] && shared_r[k] >= CELL_CNT_W'(i_iclass_cfg[k].xoff) && $stable(
@@ -181,7 +207,9 @@ module sht_admit_flops
   a_one_class_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       i_rel_class_hit
-  ) && (i_rel_class_hit == '0 || i_rel_valid));
+  ) && (i_rel_class_hit == '0 || i_rel_valid) && $onehot0(
+      i_cls_class_hit
+  ));
   a_refill_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rel_valid && i_rel.charge == CHG_REFILL |-> refill_r >= rel_cells);

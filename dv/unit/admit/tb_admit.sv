@@ -23,6 +23,8 @@ module tb_admit;
   adm_dec_t dec;
   logic rel_launch_valid;
   adm_rel_t rel_launch;
+  logic cls_rel_valid;
+  cls_rel_t cls_rel;
   logic rel_misc_valid;
   adm_rel_t rel_misc;
   logic rel_misc_ready;
@@ -77,6 +79,8 @@ module tb_admit;
       .o_dec              (dec),
       .i_rel_launch_valid (rel_launch_valid),
       .i_rel_launch       (rel_launch),
+      .i_cls_rel_valid    (cls_rel_valid),
+      .i_cls_rel          (cls_rel),
       .i_rel_misc_valid   (rel_misc_valid),
       .i_rel_misc         (rel_misc),
       .o_rel_misc_ready   (rel_misc_ready),
@@ -252,6 +256,8 @@ module tb_admit;
   int misc_percent;
   int cnt_percent;
   int mcast_percent;
+  int cls_percent;
+  iclass_t class_list[$];
   int queue_span;
   qid_t queue_list[$];
   bit lossless_list_only;
@@ -289,6 +295,18 @@ module tb_admit;
   longint watch_shared_last;
   longint watch_hdrm_peak;
   int dut_drop_reasons[8];
+
+  // class releases of multicast packets on their own input
+  typedef struct {
+    longint   due;
+    cls_rel_t cls;
+  } cls_todo_t;
+
+  cls_todo_t forced_cls[$];
+  int cls_sent;
+  int cls_meets_launch;
+  int cls_meets_misc;
+  int cls_beside_launch;
   int dut_lossless_drops;
   drop_reason_e dut_last_reason;
   qid_t cnt_read_qids[$];
@@ -363,7 +381,8 @@ module tb_admit;
         early += hdrm_charges[i].cells;
       end
     end
-    h_model = model.credit(r.rel);
+    if (r.is_cls) h_model = model.credit_class(r.rel.iclass, r.rel.cells);
+    else h_model = model.credit(r.rel);
     if (r.rel.class_release) begin
       log_xoff_event(r.rel.iclass, r.cycle, r.cycle + REL_LAT_MAX + XOFF_LAT_MAX);
     end
@@ -573,7 +592,7 @@ module tb_admit;
         if (r.rfe.kind == RFE_COMMIT) o += r.rfe.cells;
         if (r.rfe.kind == RFE_ABANDON) o += r.rfe.big;
         dq = r.dram_before;
-      end else if (!r.is_rfe && r.rel.qid == c.qid) begin
+      end else if (!r.is_rfe && !r.is_cls && r.rel.qid == c.qid) begin
         o += r.rel.cells;
         if (r.rel.charge == CHG_MIN) m += r.rel.cells;
         if (r.rel.spill) dq -= r.rel.cells;
@@ -818,6 +837,27 @@ module tb_admit;
         last_rel_cycle = cycle;
         last_touch[rel_launch.qid] = cycle;
       end
+      if (cls_rel_valid) begin
+        rel_rec_t r;
+        r.cycle = cycle;
+        r.rel = '0;
+        r.rel.iclass = cls_rel.iclass;
+        r.rel.cells = cls_rel.cells;
+        r.rel.class_release = 1'b1;
+        r.hdrm_part = 0;
+        r.is_cls = 1;
+        pending_rel.push_back(r);
+        last_rel_cycle = cycle;
+        cls_sent++;
+        if (rel_launch_valid && rel_launch.class_release && rel_launch.iclass == cls_rel.iclass) begin
+          cls_meets_launch++;
+        end else if (rel_misc_valid && rel_misc_ready && rel_misc.class_release &&
+                     rel_misc.iclass == cls_rel.iclass) begin
+          cls_meets_misc++;
+        end else if (rel_launch_valid && rel_launch.class_release) begin
+          cls_beside_launch++;
+        end
+      end
       if (rel_misc_valid && rel_misc_ready) begin
         rel_rec_t r;
         r.cycle = cycle;
@@ -1033,6 +1073,7 @@ module tb_admit;
 
   function automatic iclass_t random_class();
     iclass_t k;
+    if (class_list.size() > 0) return class_list[rng.range(0, class_list.size()-1)];
     for (int tries = 0; tries < 64; tries++) begin
       k = iclass_t'(rng.range(0, NUM_ICLASS - 1));
       if (!lossless_list_only || model.lossless[k]) return k;
@@ -1255,9 +1296,27 @@ module tb_admit;
           rel_launch.spill = 1;
           agent_spill(rel_launch.qid, rel_launch.iclass, held[j].cells_left);
         end
+        // the last copy of a multicast packet may hand its class to the class release input
+        if (packets[held[j].packet].copies > 1 && rel_launch.class_release && rng.chance(
+                cls_percent
+            )) begin
+          cls_todo_t c;
+          c.due = cycle + rng.range(0, 3);
+          c.cls.iclass = rel_launch.iclass;
+          c.cls.cells = rel_launch.cells;
+          forced_cls.push_back(c);
+          rel_launch.class_release = 1'b0;
+        end
         packets[held[j].packet].held--;
         held.delete(j);
       end
+    end
+
+    // class release, always taken
+    cls_rel_valid = 0;
+    if (forced_cls.size() > 0 && forced_cls[0].due <= cycle) begin
+      cls_rel = forced_cls.pop_front().cls;
+      cls_rel_valid = 1;
     end
 
     // correction release, held until taken
@@ -1324,6 +1383,7 @@ module tb_admit;
     if (!rst_n || !drive_on) begin
       req_valid = 0;
       rel_launch_valid = 0;
+      cls_rel_valid = 0;
       rel_misc_valid = 0;
       cnt_rd_valid = 0;
       rfe_valid = 0;
@@ -1345,8 +1405,8 @@ module tb_admit;
       @(posedge clk);
     end while (issued.size() != 0 || inflight.size() != 0 || cnt_inflight.size() != 0 ||
                rel_misc_valid || rfe_valid || rsv_pending || forced_rfe.size() != 0 ||
-               occ_rd_valid || occ_inflight.size() != 0 || forced_occ.size() != 0 ||
-               cycle - last_rel_cycle < QUIET_GAP);
+               forced_cls.size() != 0 || cls_rel_valid || occ_rd_valid || occ_inflight.size() !=
+               0 || forced_occ.size() != 0 || cycle - last_rel_cycle < QUIET_GAP);
     wait_cycles(2);
   endtask
 
@@ -1385,10 +1445,12 @@ module tb_admit;
     drive_on = 0;
     req_valid = 0;
     rel_launch_valid = 0;
+    cls_rel_valid = 0;
     rel_misc_valid = 0;
     cnt_rd_valid = 0;
     repeat (cycles) @(negedge clk);
     issued.delete();
+    forced_cls.delete();
     forced_rel.delete();
     forced_cnt.delete();
     inflight.delete();
@@ -2287,6 +2349,46 @@ module tb_admit;
     end
   endtask
 
+  // class releases of multicast packets beside launch releases of a few classes, two lossless
+  // with headroom in use, each required to be seen two cycles after it; xoff is checked against
+  // the shared count every cycle, because the model timeline cannot follow a loose headroom split
+  task automatic test_class_release(int rounds);
+    queue_span = 16;
+    req_percent = 80;
+    launch_percent = 50;
+    misc_percent = 4;
+    cnt_percent = 2;
+    mcast_percent = 60;
+    cls_percent = 100;
+    max_held = 200;
+    window = 1;
+    class_list.delete();
+    while (class_list.size() < 3) begin
+      iclass_t k;
+      k = iclass_t'(rng.range(0, NUM_ICLASS - 1));
+      if (!(k inside {class_list})) class_list.push_back(k);
+    end
+    foreach (class_list[i]) begin
+      iclass_t k;
+      k = class_list[i];
+      model.lossless[k] = i != 2;
+      model.xoff_th[k] = rng.range(100, 300);
+      model.xon_th[k] = model.xoff_th[k] - rng.range(0, 40);
+      model.hdrm_th[k] = rng.range(150, 400);
+      model.pool_size[model.pool_of(k)] = model.xoff_th[k] + MAX_PKT_CELLS;
+    end
+    push_config();
+    settle();
+    for (int round = 0; round < rounds; round++) begin
+      traffic_on = 1;
+      wait_cycles(rng.range(300, 1500));
+      wait_quiet();
+      check_status($sformatf("round %0d", round));
+      drain_all();
+      check_status($sformatf("round %0d drained", round));
+    end
+  endtask
+
   // review cases
 
   qid_t review_queues[$];
@@ -2740,6 +2842,13 @@ module tb_admit;
     req = '0;
     rel_launch = '0;
     rel_misc = '0;
+    cls_rel_valid = 0;
+    cls_rel = '0;
+    cls_percent = 50;
+    cls_sent = 0;
+    cls_meets_launch = 0;
+    cls_meets_misc = 0;
+    cls_beside_launch = 0;
     cnt_rd_qid = '0;
     cycle = 0;
     last_rel_cycle = 0;
@@ -2814,6 +2923,7 @@ module tb_admit;
       "refill_reserve": test_refill_reserve();
       "dram_lost": test_dram_lost();
       "rfe_window": test_rfe_window();
+      "class_release": test_class_release(10);
       "migration": test_migration(12);
       "migration_errors": test_migration(12);
       default: $fatal(1, "unknown test %s", test_name);
@@ -2836,6 +2946,12 @@ module tb_admit;
     $display("tb_admit: decisions taken from the design after a headroom split %0d", checked_loose);
     $display("tb_admit: back-to-back accepts on one queue %0d, xoff assertions %0d", back_to_back,
              xoff_edges);
+    $display(
+        "tb_admit: class releases %0d, with a launch release of the class %0d, of a correction %0d, of another class %0d",
+        cls_sent, cls_meets_launch, cls_meets_misc, cls_beside_launch);
+    if (test_name == "class_release" && (cls_meets_launch == 0 || cls_beside_launch == 0)) begin
+      fail("class releases never met a launch release");
+    end
     if (test_name == "same_queue_burst" && back_to_back == 0) begin
       fail("no back-to-back requests on one queue");
     end

@@ -50,11 +50,13 @@ package tb_admit_pkg;
     longint desc;
   } view_t;
 
-  // a release, or with is_rfe a refill or spill event
+  // a release, with is_cls the class release of a multicast packet only, or with is_rfe a
+  // refill or spill event
   typedef struct {
     longint   cycle;
     adm_rel_t rel;
     longint   hdrm_part;
+    bit       is_cls;
     bit       is_rfe;
     rf_evt_t  rfe;
     int       seq;
@@ -157,6 +159,13 @@ package tb_admit_pkg;
                         input bit rest_part);
       longint n;
       n = r.rel.cells;
+      if (r.is_cls) begin
+        if (rest_part && r.rel.iclass == req.iclass) begin
+          v.hdrm += r.hdrm_part;
+          v.shared += n - r.hdrm_part;
+        end
+        return;
+      end
       if (r.rel.qid == req.qid && queue_part) begin
         v.onchip += n;
         if (r.rel.charge == CHG_MIN) v.minimum += n;
@@ -301,6 +310,16 @@ package tb_admit_pkg;
       return class_charge;
     endfunction
 
+    // class release alone, headroom first; returns the headroom part
+    function longint credit_class(iclass_t k, longint n);
+      longint h;
+      h = (hdrm_used[k] < n) ? hdrm_used[k] : n;
+      hdrm_used[k] -= h;
+      shared_used[k] -= n - h;
+      update_xoff(k);
+      return h;
+    endfunction
+
     // releases, headroom first; returns the headroom part
     function longint credit(adm_rel_t r);
       longint n;
@@ -311,12 +330,7 @@ package tb_admit_pkg;
       if (r.charge == CHG_MIN) min_used[r.qid] -= n;
       if (r.charge == CHG_POOL) pool_used[r.pool] -= n;
       if (r.charge == CHG_REFILL) refill_used -= n;
-      if (r.class_release) begin
-        h = (hdrm_used[r.iclass] < n) ? hdrm_used[r.iclass] : n;
-        hdrm_used[r.iclass] -= h;
-        shared_used[r.iclass] -= n - h;
-        update_xoff(r.iclass);
-      end
+      if (r.class_release) h = credit_class(r.iclass, n);
       if (r.desc) desc_used -= 1;
       if (r.spill) begin
         dram_q[r.qid] += n;

@@ -95,6 +95,18 @@ module sht_top
   logic ing_rel_ready;
   logic qm_rel_valid;
   adm_rel_t qm_rel;
+  logic qm_rel_mcast;
+  cell_id_t qm_rel_head;
+  logic launch_rel_valid;
+  adm_rel_t launch_rel;
+  logic cls_rel_valid;
+  cls_rel_t cls_rel;
+  logic mcast_cnt_set_valid;
+  cell_id_t mcast_cnt_set_cell;
+  refcnt_t mcast_cnt_set_copies;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mcast_cnt_set_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_ICLASS-1:0] xoff;
   cell_cnt_t pool_used[NUM_POOLS];
   cell_cnt_t refill_used;
@@ -470,8 +482,10 @@ module sht_top
       .o_req_ready        (adm_req_ready),
       .o_dec_valid        (adm_dec_valid),
       .o_dec              (adm_dec),
-      .i_rel_launch_valid (qm_rel_valid),
-      .i_rel_launch       (qm_rel),
+      .i_rel_launch_valid (launch_rel_valid),
+      .i_rel_launch       (launch_rel),
+      .i_cls_rel_valid    (cls_rel_valid),
+      .i_cls_rel          (cls_rel),
       .i_rel_misc_valid   (ing_rel_valid),
       .i_rel_misc         (ing_rel),
       .o_rel_misc_ready   (ing_rel_ready),
@@ -577,6 +591,8 @@ module sht_top
       .o_launch           (qm_launch),
       .o_rel_valid        (qm_rel_valid),
       .o_rel              (qm_rel),
+      .o_rel_mcast        (qm_rel_mcast),
+      .o_rel_head         (qm_rel_head),
       .o_evt_enq_valid    (evt_enq_valid),
       .o_evt_enq          (evt_enq),
       .o_evt_deq_valid    (evt_deq_valid),
@@ -605,6 +621,28 @@ module sht_top
       .i_rfa              (rfa),
       .o_desc_free        (),
       .o_init_done        (qm_init_done)
+  );
+
+  // replication joins here
+  assign mcast_cnt_set_valid  = '0;
+  assign mcast_cnt_set_cell   = '0;
+  assign mcast_cnt_set_copies = '0;
+
+  sht_mcast_count u_mcast_count (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_set_valid (mcast_cnt_set_valid),
+      .i_set_cell  (mcast_cnt_set_cell),
+      .i_set_copies(mcast_cnt_set_copies),
+      .o_set_ready (mcast_cnt_set_ready),
+      .i_rel_valid (qm_rel_valid),
+      .i_rel       (qm_rel),
+      .i_rel_mcast (qm_rel_mcast),
+      .i_rel_head  (qm_rel_head),
+      .o_rel_valid (launch_rel_valid),
+      .o_rel       (launch_rel),
+      .o_cls_valid (cls_rel_valid),
+      .o_cls       (cls_rel)
   );
 
   sht_spill u_spill (

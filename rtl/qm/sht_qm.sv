@@ -22,6 +22,8 @@ module sht_qm
     output launch_t  o_launch,
     output logic     o_rel_valid,
     output adm_rel_t o_rel,
+    output logic     o_rel_mcast,
+    output cell_id_t o_rel_head,
 
     // scheduler events
     output logic    o_evt_enq_valid,
@@ -351,6 +353,8 @@ module sht_qm
       .o_launch       (o_launch),
       .o_rel_valid    (o_rel_valid),
       .o_rel          (o_rel),
+      .o_rel_mcast    (o_rel_mcast),
+      .o_rel_head     (o_rel_head),
       .o_sp_resp_valid(o_sp_resp_valid),
       .o_sp_resp      (o_sp_resp)
   );

@@ -60,6 +60,8 @@ module sht_qm_deq
     output launch_t  o_launch,
     output logic     o_rel_valid,
     output adm_rel_t o_rel,
+    output logic     o_rel_mcast,
+    output cell_id_t o_rel_head,
     output logic     o_sp_resp_valid,
     output sp_resp_t o_sp_resp
 );
@@ -471,6 +473,10 @@ module sht_qm_deq
   assign o_rel.class_release = (out_op_r != DEQ_LAUNCH) || (out_desc_r.charge != CHG_REFILL);
   assign o_rel.desc = 1'b1;
   assign o_rel.spill = (out_op_r != DEQ_LAUNCH);
+
+  // copies of a multicast packet are counted by its first cell
+  assign o_rel_mcast = out_desc_r.mcast;
+  assign o_rel_head = out_desc_r.head.c0;
 
 `ifndef SYNTHESIS
   a_launch_backlogged :

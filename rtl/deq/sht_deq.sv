@@ -483,6 +483,108 @@ module sht_deq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[s] |-> left_r[s] != '0)
     else $error("sht_deq: walking slot %0d with no beats left", s);
   end
+
+  // launch to first beat, from the descriptor's arrival here
+  localparam int unsigned TRACK_DEPTH = 32;
+  localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
+  localparam int EG_MIN_SHARE = int'(LAUNCH_EG_MIN) - int'(LAUNCH_LAT);
+  localparam int EG_MAX = int'(LAUNCH_EG_MAX);
+
+  int now_r;
+  int fill_cycle_r[TRACK_DEPTH];
+  qid_t fill_qid_r[TRACK_DEPTH];
+  port_t fill_port_r[TRACK_DEPTH];
+  pkt_bytes_t fill_bytes_r[TRACK_DEPTH];
+  logic [TRACK_W-1:0] fill_ptr_r;
+  logic [TRACK_W-1:0] start_ptr_r;
+  logic [TRACK_W:0] waiting_r;
+  logic [NUM_PORTS-1:0] eg_open_r;
+  int last_end_r;
+  int tready_low_r;
+  logic eg_fire;
+  logic eg_first;
+  int oldest_launch;
+  int oldest_from;
+
+  assign eg_fire = o_eg_tvalid && i_eg_tready;
+  assign eg_first = eg_fire && !eg_open_r[o_eg_tdest];
+  assign oldest_launch = fill_cycle_r[start_ptr_r] - int'(LAUNCH_LAT);
+  assign oldest_from = (last_end_r > oldest_launch) ? last_end_r : oldest_launch;
+
+  // the clock count starts high enough that a launch before reset ends is never below zero
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= 2 * EG_MAX;
+      fill_ptr_r <= '0;
+      start_ptr_r <= '0;
+      waiting_r <= '0;
+      eg_open_r <= '0;
+      last_end_r <= 0;
+      tready_low_r <= 0;
+    end else begin
+      now_r <= now_r + 1;
+      if (i_launch_valid) begin
+        fill_ptr_r <= fill_ptr_r + 1'b1;
+      end
+      if (eg_first) begin
+        start_ptr_r <= start_ptr_r + 1'b1;
+      end
+      waiting_r <= waiting_r + (TRACK_W + 1)'(i_launch_valid) - (TRACK_W + 1)'(eg_first);
+      if (eg_fire) begin
+        eg_open_r[o_eg_tdest] <= !o_eg_tlast;
+      end
+      if (eg_fire && o_eg_tlast) begin
+        last_end_r <= now_r;
+      end
+      if (!i_eg_tready) begin
+        tready_low_r <= now_r;
+      end
+    end
+    if (i_launch_valid) begin
+      fill_cycle_r[fill_ptr_r] <= now_r;
+      fill_qid_r[fill_ptr_r]   <= i_launch.qid;
+      fill_port_r[fill_ptr_r]  <= i_launch.port;
+      fill_bytes_r[fill_ptr_r] <= i_launch.desc.bytes;
+    end
+  end
+
+  a_launch_track_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_launch_valid |-> waiting_r < (TRACK_W + 1)'(TRACK_DEPTH))
+  else $error("sht_deq: more than %0d packets between launch and egress", TRACK_DEPTH);
+
+  a_start_in_launch_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eg_first |-> waiting_r != '0 && o_eg_tuser.qid == fill_qid_r[start_ptr_r]
+      && o_eg_tdest == fill_port_r[start_ptr_r] && head_meta.bytes == fill_bytes_r[start_ptr_r])
+  else
+    $error(
+        "sht_deq: packet of queue %0d port %0d started out of launch order",
+        o_eg_tuser.qid,
+        o_eg_tdest
+    );
+
+  a_launch_eg_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eg_first |-> now_r >= fill_cycle_r[start_ptr_r] + EG_MIN_SHARE)
+  else
+    $error(
+        "sht_deq: first beat %0d cycles after the descriptor, below the minimum",
+        now_r - fill_cycle_r[start_ptr_r]
+    );
+
+  // The oldest packet not started is due once every packet ahead of it has ended, with TREADY
+  // high from the later of its launch and the last of those ends.
+  a_launch_eg_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      waiting_r != '0 && eg_open_r == '0 && i_eg_tready && tready_low_r < oldest_from
+      |-> now_r <= oldest_from + EG_MAX)
+  else
+    $error(
+        "sht_deq: queue %0d not started %0d cycles after its launch and the packets ahead",
+        fill_qid_r[start_ptr_r],
+        EG_MAX
+    );
 `endif
 
 endmodule

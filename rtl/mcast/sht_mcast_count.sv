@@ -17,8 +17,6 @@ module sht_mcast_count
     output cls_rel_t o_cls
 );
 
-  localparam int unsigned CLS_LAT = 2;
-
   // release of a copy that counts down its packet
   logic count_down;
 
@@ -112,6 +110,8 @@ module sht_mcast_count
   assign o_cls = cls_r;
 
 `ifndef SYNTHESIS
+  localparam int unsigned CLS_LAT = 2;
+
   // release at launch + QM_LAUNCH_LAT, class applied one cycle after o_cls and seen one later
   if (QM_LAUNCH_LAT + CLS_LAT + 2 > REL_LAT_MAX) begin : g_budget
     $error("sht_mcast_count: class release misses REL_LAT_MAX");

@@ -560,8 +560,12 @@ module sht_deq
   else
     $error(
         "sht_deq: packet of queue %0d port %0d started out of launch order",
-        o_eg_tuser.qid,
-        o_eg_tdest
+        $sampled(
+            o_eg_tuser.qid
+        ),
+        $sampled(
+            o_eg_tdest
+        )
     );
 
   a_launch_eg_min :
@@ -570,7 +574,9 @@ module sht_deq
   else
     $error(
         "sht_deq: first beat %0d cycles after the descriptor, below the minimum",
-        now_r - fill_cycle_r[start_ptr_r]
+        $sampled(
+            now_r - fill_cycle_r[start_ptr_r]
+        )
     );
 
   // The oldest packet not started is due once every packet ahead of it has ended, with TREADY
@@ -582,7 +588,9 @@ module sht_deq
   else
     $error(
         "sht_deq: queue %0d not started %0d cycles after its launch and the packets ahead",
-        fill_qid_r[start_ptr_r],
+        $sampled(
+            fill_qid_r[start_ptr_r]
+        ),
         EG_MAX
     );
 `endif

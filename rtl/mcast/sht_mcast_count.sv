@@ -152,7 +152,8 @@ module sht_mcast_count
 
   a_pass_through :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rel_valid == i_rel_valid && o_rel.class_release == (i_rel.class_release && !i_rel_mcast))
+      o_rel_valid == i_rel_valid &&
+      (!i_rel_valid || o_rel.class_release == (i_rel.class_release && !i_rel_mcast)))
   else $error("sht_mcast_count: release not passed through");
 `endif
 

@@ -1194,13 +1194,14 @@ it does, accepts either outcome and follows the design.
 
 The launch cycle is not seen at the ports, so it is bounded from the egress
 stream. The first beat of a packet is sent no earlier than ``LAUNCH_EG_MIN``
-cycles after its launch. When ``i_eg_tready`` stays high from the launch on,
-the first beat is sent no later than ``LAUNCH_EG_MAX`` cycles after the later
-of the launch and the last beat of every packet launched before it. Packets
-start on the egress stream in launch order, so a packet sent on the egress
-stream more than ``LAUNCH_EG_MAX`` cycles after the last beat of every packet
-that started before it, with ``i_eg_tready`` high throughout, was launched no
-earlier than ``LAUNCH_EG_MAX`` cycles before its first beat.
+cycles after its launch. When ``i_eg_tready`` is high in every cycle from the
+later of the launch and the last beat of every packet launched before it, the
+first beat is sent no later than ``LAUNCH_EG_MAX`` cycles after that later
+cycle. Packets start on the egress stream in launch order, so a packet sent on
+the egress stream more than ``LAUNCH_EG_MAX`` cycles after the last beat of
+every packet that started before it, with ``i_eg_tready`` high from that last
+beat to its own first beat, was launched no earlier than ``LAUNCH_EG_MAX``
+cycles before its first beat.
 
 The early TLAST correction of a packet is made before any of its copies is
 queued. It may be seen by decisions from the cycle after its TLAST beat is

@@ -1303,14 +1303,20 @@ once and frees them by the reference count. A copy of a lossless class stays on
 chip like any lossless packet. On the egress stream every copy carries its own
 queue in ``tuser`` and its own ECN mark.
 
-A decision slot serves one unicast packet or one copy per cycle, so a
-multicast packet of c copies and b beats takes max(c + ``MCAST_DEC_OFFSET``, b)
-cycles of the ingress stream at least. Multicast packets of 64 bytes with seven
-copies are accepted at one every nine cycles, 63.9 Mpps or 447 million copies
-per second, which is more than the egress ports can send. The ingress buffer
-holds 16 beats, so beats keep being accepted at one per cycle while the copies
-of one multicast packet are decided, and unicast packets behind it lose only
-the decision slots that its copies take.
+A decision slot serves one unicast packet or one copy per cycle. A multicast
+packet of c copies holds the slot for c + ``MCAST_DEC_OFFSET`` cycles, because
+the group table is read in the cycle of its first beat and registered, and a
+packet of b beats holds the ingress stream for max(c + ``MCAST_DEC_OFFSET``, b)
+cycles at least. A traffic mix is sustained when, per cycle, its unicast
+packets plus c + ``MCAST_DEC_OFFSET`` for each multicast packet stay at or
+below one. Multicast packets of 64 bytes with seven copies are accepted at one
+every nine cycles, 63.9 Mpps or 447 million copies per second, which is more
+than the egress ports can send. With one copy the rate is one every three
+cycles, 191.7 Mpps, so 64-byte multicast to groups of one or two queues does
+not reach 200 Gb/s at the egress. The ingress buffer holds 16 beats, so the
+beats of a multicast packet and of the packets behind it keep being accepted at
+one per cycle while its copies are decided, and the first beat of the next
+packet waits for c + ``MCAST_DEC_OFFSET`` cycles.
 
 Queues and migration
 --------------------
@@ -1869,6 +1875,10 @@ A segment that is abandoned ends at once, in the following steps.
    burst was not issued is issued after it, and no refill read of the queue is
    presented after the cycle of the failing response. Responses of its
    outstanding writes are ignored apart from error counting.
+#. The packet that the spill engine has popped is dropped with the segment.
+   Its cells that were not yet staged are still read by the spill engine and
+   discarded, so each drops one reference as a spill read does, and a cell
+   shared with another multicast copy stays with that copy.
 #. The packets of S are counted in ``STATS_DROPS`` of the queue, and DQ_q is
    cleared.
 #. T is spliced after H, and the queue is ``NORMAL``.
@@ -1918,9 +1928,16 @@ guarantees of this specification no longer hold.
 * ``ICLASS_XON`` <= ``ICLASS_XOFF`` for every class, and ``HEADROOM`` follows
   the headroom formula for every lossless class.
 * A service pool that carries a lossless class carries no lossy class, and the
-  sum over its lossless classes of (``ICLASS_XOFF`` + 144) does not exceed its
-  ``POOL_SIZE``. Otherwise the pool can fill before a class reaches XOFF, and
-  that class then uses its headroom while its XOFF is still low.
+  sum over its lossless classes of (``ICLASS_XOFF`` + 144) x c does not exceed
+  its ``POOL_SIZE``, where c is the largest number of ``VALID`` entries of a
+  group that carries traffic of those classes (1 without multicast, 7 when not
+  known). Otherwise the pool can fill before a class reaches XOFF, because the
+  pool is charged per copy while S_k counts physical cells, and that class then
+  uses its headroom while its XOFF is still low.
+* When lossless classes carry multicast, the buffer budget also holds with
+  each ``HEADROOM`` counted c times. Every copy takes a descriptor while H_k
+  counts physical cells, so without this the descriptors can run out while
+  headroom remains, and lossless copies are dropped by rule 1.
 * ``SPILL_EXIT`` <= ``SPILL_TH`` for every queue with spill enabled.
 * ``REFILL_POOL_SIZE`` >= 288 while any queue has spill enabled.
 * Egress class queue ranges do not overlap and end at or below queue 1,023.

@@ -1314,9 +1314,10 @@ every nine cycles, 63.9 Mpps or 447 million copies per second, which is more
 than the egress ports can send. With one copy the rate is one every three
 cycles, 191.7 Mpps, so 64-byte multicast to groups of one or two queues does
 not reach 200 Gb/s at the egress. The ingress buffer holds 16 beats, so the
-beats of a multicast packet and of the packets behind it keep being accepted at
-one per cycle while its copies are decided, and the first beat of the next
-packet waits for c + ``MCAST_DEC_OFFSET`` cycles.
+beats of a multicast packet keep being accepted at one per cycle while its
+copies are decided, and the first beat of the next packet is accepted
+c + ``MCAST_DEC_OFFSET`` cycles after the multicast packet's first beat at the
+earliest.
 
 Queues and migration
 --------------------

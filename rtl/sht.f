@@ -4,6 +4,7 @@ common/sht_lfsr.sv
 ram/sht_ram_sp.sv
 ram/sht_ram_1r1w.sv
 -F regs/regs.f
+-F mcast/mcast.f
 -F ingress/ingress.f
 -F admit/admit.f
 -F cellbuf/cellbuf.f

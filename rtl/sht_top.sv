@@ -90,9 +90,9 @@ module sht_top
   logic [NUM_QCFG_RD-1:0] qcfg_rd_valid;
   qid_t qcfg_rd_qid[NUM_QCFG_RD];
   qcfg_t qcfg[NUM_QCFG_RD];
-  logic ing_rel_valid;
-  adm_rel_t ing_rel;
-  logic ing_rel_ready;
+  logic mcast_rel_valid;
+  adm_rel_t mcast_rel;
+  logic mcast_rel_ready;
   logic qm_rel_valid;
   adm_rel_t qm_rel;
   logic [NUM_ICLASS-1:0] xoff;
@@ -136,10 +136,26 @@ module sht_top
   logic counter_wrap;
   logic stats_init_done;
 
-  // ingress
+  // ingress and replication
   logic len_err;
   logic qid_err;
+  logic pkt_req_valid;
+  pkt_req_t pkt_req;
+  logic pkt_req_ready;
+  logic pkt_dec_valid;
+  pkt_dec_t pkt_dec;
+  logic pkt_end_valid;
+  pkt_end_t pkt_end;
+  logic pkt_end_ready;
+  logic mcast_rd_valid;
+  logic [GROUP_W-1:0] mcast_rd_group;
+  logic [MAX_COPIES-1:0] mcast_copy_valid;
+  qid_t mcast_copy_qid[MAX_COPIES];
   logic mcast_discard;
+  logic mcast_cnt_set_valid;
+  cell_id_t mcast_cnt_set_cell;
+  refcnt_t mcast_cnt_set_copies;
+  logic mcast_cnt_set_ready;
 
   // cell buffer
   logic cbw_valid;
@@ -373,10 +389,10 @@ module sht_top
       .i_qcfg_rd_valid      (qcfg_rd_valid),
       .i_qcfg_rd_qid        (qcfg_rd_qid),
       .o_qcfg               (qcfg),
-      .i_mcast_rd_valid     (1'b0),
-      .i_mcast_rd_group     ('0),
-      .o_mcast_copy_valid   (),
-      .o_mcast_copy_qid     (),
+      .i_mcast_rd_valid     (mcast_rd_valid),
+      .i_mcast_rd_group     (mcast_rd_group),
+      .o_mcast_copy_valid   (mcast_copy_valid),
+      .o_mcast_copy_qid     (mcast_copy_qid),
       .i_init_done_units    ({stats_init_done, admit_init_done, qm_init_done, cellbuf_init_done}),
       .o_init_done          (init_done),
       .i_pool_used          (pool_used),
@@ -429,11 +445,11 @@ module sht_top
       .i_in_tkeep      (i_in_tkeep),
       .i_in_tlast      (i_in_tlast),
       .i_in_tuser      (i_in_tuser),
-      .o_adm_req_valid (adm_req_valid),
-      .o_adm_req       (adm_req),
-      .i_adm_req_ready (adm_req_ready),
-      .i_adm_dec_valid (adm_dec_valid),
-      .i_adm_dec       (adm_dec),
+      .o_pkt_req_valid (pkt_req_valid),
+      .o_pkt_req       (pkt_req),
+      .i_pkt_req_ready (pkt_req_ready),
+      .i_pkt_dec_valid (pkt_dec_valid),
+      .i_pkt_dec       (pkt_dec),
       .o_cbw_valid     (cbw_valid),
       .i_cbw_ready     (cbw_ready),
       .o_cbw_data      (cbw_data),
@@ -444,16 +460,50 @@ module sht_top
       .o_cbw_last_bytes(cbw_last_bytes),
       .i_cbw_pair_valid(cbw_pair_valid),
       .i_cbw_pair      (cbw_pair),
-      .o_enq_valid     (enq_valid),
-      .o_enq           (enq),
-      .i_enq_ready     (enq_ready),
-      .o_rel_valid     (ing_rel_valid),
-      .o_rel           (ing_rel),
-      .i_rel_ready     (ing_rel_ready),
+      .o_end_valid     (pkt_end_valid),
+      .o_end           (pkt_end),
+      .i_end_ready     (pkt_end_ready),
       .o_len_err       (len_err),
-      .o_qid_err       (qid_err),
-      .o_mcast_discard (mcast_discard)
+      .o_qid_err       (qid_err)
   );
+
+  sht_mcast u_mcast (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_pkt_req_valid   (pkt_req_valid),
+      .i_pkt_req         (pkt_req),
+      .o_pkt_req_ready   (pkt_req_ready),
+      .o_pkt_dec_valid   (pkt_dec_valid),
+      .o_pkt_dec         (pkt_dec),
+      .i_end_valid       (pkt_end_valid),
+      .i_end             (pkt_end),
+      .o_end_ready       (pkt_end_ready),
+      .o_mcast_rd_valid  (mcast_rd_valid),
+      .o_mcast_rd_group  (mcast_rd_group),
+      .i_mcast_copy_valid(mcast_copy_valid),
+      .i_mcast_copy_qid  (mcast_copy_qid),
+      .o_adm_req_valid   (adm_req_valid),
+      .o_adm_req         (adm_req),
+      .i_adm_req_ready   (adm_req_ready),
+      .i_adm_dec_valid   (adm_dec_valid),
+      .i_adm_dec         (adm_dec),
+      .o_rel_valid       (mcast_rel_valid),
+      .o_rel             (mcast_rel),
+      .i_rel_ready       (mcast_rel_ready),
+      .o_cnt_set_valid   (mcast_cnt_set_valid),
+      .o_cnt_set_cell    (mcast_cnt_set_cell),
+      .o_cnt_set_copies  (mcast_cnt_set_copies),
+      .i_cnt_set_ready   (mcast_cnt_set_ready),
+      .o_enq_valid       (enq_valid),
+      .o_enq             (enq),
+      .i_enq_ready       (enq_ready),
+      .o_mcast_discard   (mcast_discard)
+  );
+
+  // copies-left table joins here
+  assign mcast_cnt_set_ready = 1'b1;
+  logic unused_cnt_set;
+  assign unused_cnt_set = ^{mcast_cnt_set_valid, mcast_cnt_set_cell, mcast_cnt_set_copies};
 
   sht_admit u_admit (
       .i_clk              (i_clk),
@@ -472,9 +522,9 @@ module sht_top
       .o_dec              (adm_dec),
       .i_rel_launch_valid (qm_rel_valid),
       .i_rel_launch       (qm_rel),
-      .i_rel_misc_valid   (ing_rel_valid),
-      .i_rel_misc         (ing_rel),
-      .o_rel_misc_ready   (ing_rel_ready),
+      .i_rel_misc_valid   (mcast_rel_valid),
+      .i_rel_misc         (mcast_rel),
+      .o_rel_misc_ready   (mcast_rel_ready),
       .i_rfe_valid        (rfe_valid),
       .o_rfe_ready        (rfe_ready),
       .i_rfe              (rfe),

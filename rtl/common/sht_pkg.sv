@@ -264,7 +264,6 @@ package sht_pkg;
     pkt_bytes_t bytes;
     pkt_cells_t cells;
     pkt_cells_t unused_cells;
-    qid_t qid;
     iclass_t iclass;
   } ing_beat_t;
 

@@ -1,7 +1,7 @@
 module sht_ingress
   import sht_pkg::*;
 #(
-    parameter int unsigned BEAT_DEPTH = 8,
+    parameter int unsigned BEAT_DEPTH = 16,
     parameter int unsigned DESC_DEPTH = 4
 ) (
     input logic i_clk,
@@ -16,12 +16,12 @@ module sht_ingress
     input  logic                   i_in_tlast,
     input  logic [  IN_USER_W-1:0] i_in_tuser,
 
-    // admission
-    output logic     o_adm_req_valid,
-    output adm_req_t o_adm_req,
-    input  logic     i_adm_req_ready,
-    input  logic     i_adm_dec_valid,
-    input  adm_dec_t i_adm_dec,
+    // replication
+    output logic     o_pkt_req_valid,
+    output pkt_req_t o_pkt_req,
+    input  logic     i_pkt_req_ready,
+    input  logic     i_pkt_dec_valid,
+    input  pkt_dec_t i_pkt_dec,
 
     // cell buffer writes
     output logic                       o_cbw_valid,
@@ -35,24 +35,18 @@ module sht_ingress
     input  logic                       i_cbw_pair_valid,
     input  pair_t                      i_cbw_pair,
 
-    // queue manager
-    output logic    o_enq_valid,
-    output qm_enq_t o_enq,
-    input  logic    i_enq_ready,
-
-    // unreceived cells of a short packet
-    output logic     o_rel_valid,
-    output adm_rel_t o_rel,
-    input  logic     i_rel_ready,
+    // written packets
+    output logic     o_end_valid,
+    output pkt_end_t o_end,
+    input  logic     i_end_ready,
 
     output logic o_len_err,
-    output logic o_qid_err,
-    output logic o_mcast_discard
+    output logic o_qid_err
 );
 
   localparam int unsigned BEAT_W = $bits(ing_beat_t);
-  localparam int unsigned DEC_W = $bits(adm_dec_t);
-  localparam int unsigned ENQ_W = $bits(qm_enq_t);
+  localparam int unsigned DEC_W = $bits(pkt_dec_t);
+  localparam int unsigned END_W = $bits(pkt_end_t);
   localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH + 1);
 
   typedef enum logic [1:0] {
@@ -80,8 +74,6 @@ module sht_ingress
   pkt_bytes_t seen_nxt;
   pkt_bytes_t length_r;
   pkt_bytes_t length_nxt;
-  qid_t qid_r;
-  qid_t qid_nxt;
   iclass_t iclass_r;
   iclass_t iclass_nxt;
 
@@ -99,7 +91,7 @@ module sht_ingress
   ing_beat_t head;
   logic head_empty;
   logic beat_pop;
-  adm_dec_t dec_head;
+  pkt_dec_t dec_head;
   logic dec_empty;
   logic dec_full;
   logic dec_pop;
@@ -107,41 +99,35 @@ module sht_ingress
   logic can_go;
   logic writing;
   logic desc_space;
-  logic rel_needed;
   logic [DESC_CNT_W-1:0] desc_count;
   logic desc_full;
   logic desc_empty;
-  qm_enq_t desc_out;
 
   logic cur_admit_r;
   logic cur_admit_nxt;
-  adm_dec_t cur_dec_r;
-  adm_dec_t cur_dec_nxt;
-  adm_dec_t beat_dec;
+  refcnt_t cur_copies_r;
+  refcnt_t cur_copies_nxt;
+  refcnt_t beat_copies;
 
   pair_t head_pair_r;
   logic sop_written_r;
   logic eop_pending_r;
   logic eop_pending_nxt;
   logic eop_was_sop_r;
-  qm_enq_t eop_enq_r;
-  qm_enq_t eop_enq_nxt;
-  qm_enq_t desc_in;
-  logic rel_pending_r;
-  logic rel_pending_nxt;
-  adm_rel_t rel_r;
-  adm_rel_t rel_nxt;
+  pkt_end_t eop_end_r;
+  pkt_end_t eop_end_nxt;
+  pkt_end_t desc_in;
 
   assign user = in_user_t'(i_in_tuser);
 
-  // accept
-  assign o_in_tready = i_rst_n && i_init_done && !beat_fifo_full && i_adm_req_ready;
+  // accept; only a first beat needs the request slot
+  assign o_in_tready = i_rst_n && i_init_done && !beat_fifo_full && (!first_beat || i_pkt_req_ready);
   assign beat_fire = i_in_tvalid && o_in_tready;
   assign first_beat = (pkt_state_r == PKT_IDLE);
   assign length_ok = (user.length >= PKT_BYTES_W'(MIN_PKT_BYTES)) &&
       (user.length <= PKT_BYTES_W'(MAX_PKT_BYTES));
   assign port_ok = (user.port < port_t'(NUM_PORTS));
-  assign accepted_kind = length_ok && port_ok && !user.mcast;
+  assign accepted_kind = length_ok && port_ok;
   assign request = i_in_tvalid && i_rst_n && i_init_done && !beat_fifo_full && first_beat &&
       accepted_kind;
 
@@ -173,7 +159,6 @@ module sht_ingress
     beat_in.bytes = eff_bytes;
     beat_in.cells = eff_cells;
     beat_in.unused_cells = cells_of(beat_length) - eff_cells;
-    beat_in.qid = first_beat ? user.qid : qid_r;
     beat_in.iclass = first_beat ? iclass_of(user.port, user.prio) : iclass_r;
   end
 
@@ -182,14 +167,12 @@ module sht_ingress
     remain_nxt = remain_r;
     seen_nxt = seen_r;
     length_nxt = length_r;
-    qid_nxt = qid_r;
     iclass_nxt = iclass_r;
     if (beat_fire) begin
       remain_nxt = rest_bytes;
       seen_nxt   = beat_seen;
       if (first_beat) begin
         length_nxt = user.length;
-        qid_nxt = user.qid;
         iclass_nxt = iclass_of(user.port, user.prio);
       end
       if (i_in_tlast) begin
@@ -208,35 +191,32 @@ module sht_ingress
       remain_r <= '0;
       seen_r <= '0;
       length_r <= '0;
-      qid_r <= '0;
       iclass_r <= '0;
     end else begin
       pkt_state_r <= pkt_state_nxt;
       remain_r <= remain_nxt;
       seen_r <= seen_nxt;
       length_r <= length_nxt;
-      qid_r <= qid_nxt;
       iclass_r <= iclass_nxt;
     end
   end
 
-  // admission request at the first beat
-  assign o_adm_req_valid = request;
+  // packet request at the first beat
+  assign o_pkt_req_valid = request;
   always_comb begin
-    o_adm_req = '0;
-    o_adm_req.qid = user.qid;
-    o_adm_req.iclass = iclass_of(user.port, user.prio);
-    o_adm_req.cells = cells_of(user.length);
-    o_adm_req.bytes = user.length;
-    o_adm_req.ecn_capable = user.ecn_capable;
-    o_adm_req.first_copy = 1'b1;
-    o_adm_req.last_copy = 1'b1;
+    o_pkt_req = '0;
+    o_pkt_req.mcast = user.mcast;
+    o_pkt_req.group = user.group;
+    o_pkt_req.qid = user.qid;
+    o_pkt_req.iclass = iclass_of(user.port, user.prio);
+    o_pkt_req.cells = cells_of(user.length);
+    o_pkt_req.bytes = user.length;
+    o_pkt_req.ecn_capable = user.ecn_capable;
   end
 
   assign o_len_err = beat_fire && ((first_beat && !length_ok) ||
       (pkt_state_r != PKT_DISCARD && !beat_in.discard && (early_last || late)));
   assign o_qid_err = beat_fire && first_beat && length_ok && !port_ok;
-  assign o_mcast_discard = beat_fire && first_beat && length_ok && port_ok && user.mcast;
 
   sht_fifo #(
       .DEPTH(BEAT_DEPTH),
@@ -260,8 +240,8 @@ module sht_ingress
   ) u_dec_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_adm_dec_valid),
-      .i_data (i_adm_dec),
+      .i_push (i_pkt_dec_valid),
+      .i_data (i_pkt_dec),
       .o_full (dec_full),
       .i_pop  (dec_pop),
       .o_data (dec_head),
@@ -270,10 +250,9 @@ module sht_ingress
   );
 
   // write side
-  assign beat_dec   = head.sop ? dec_head : cur_dec_r;
-  assign admitted   = head.sop ? (dec_head.decision != DEC_DROP) : cur_admit_r;
+  assign beat_copies = head.sop ? dec_head.copies : cur_copies_r;
+  assign admitted = head.sop ? dec_head.admit : cur_admit_r;
   assign desc_space = (32'(desc_count) + 32'(eop_pending_r)) < DESC_DEPTH;
-  assign rel_needed = head.eop && (head.unused_cells != '0);
 
   always_comb begin
     can_go = !head_empty;
@@ -282,9 +261,6 @@ module sht_ingress
         can_go = 1'b0;
       end
       if (admitted && head.eop && !desc_space) begin
-        can_go = 1'b0;
-      end
-      if (admitted && rel_needed && rel_pending_r) begin
         can_go = 1'b0;
       end
     end
@@ -299,107 +275,76 @@ module sht_ingress
   assign o_cbw_two = head.two;
   assign o_cbw_sop = head.sop;
   assign o_cbw_eop = head.eop;
-  assign o_cbw_refcnt = refcnt_t'(1);
+  assign o_cbw_refcnt = beat_copies;
   assign o_cbw_last_bytes = head.last_bytes;
 
   always_comb begin
-    cur_admit_nxt = cur_admit_r;
-    cur_dec_nxt   = cur_dec_r;
+    cur_admit_nxt  = cur_admit_r;
+    cur_copies_nxt = cur_copies_r;
     if (dec_pop) begin
-      cur_admit_nxt = (dec_head.decision != DEC_DROP);
-      cur_dec_nxt   = dec_head;
+      cur_admit_nxt  = dec_head.admit;
+      cur_copies_nxt = dec_head.copies;
     end
   end
 
-  // descriptor one cycle after the last write, when the head pair is known
+  // packet end one cycle after the last write, when the head pair is known
   always_comb begin
     eop_pending_nxt = writing && head.eop;
-    eop_enq_nxt = eop_enq_r;
+    eop_end_nxt = eop_end_r;
     if (writing && head.eop) begin
-      eop_enq_nxt = '0;
-      eop_enq_nxt.qid = head.qid;
-      eop_enq_nxt.spill = beat_dec.spill;
-      eop_enq_nxt.desc.bytes = head.bytes;
-      eop_enq_nxt.desc.cells = head.cells;
-      eop_enq_nxt.desc.iclass = head.iclass;
-      eop_enq_nxt.desc.pool = beat_dec.pool;
-      eop_enq_nxt.desc.charge = beat_dec.charge;
-      eop_enq_nxt.desc.lossless = beat_dec.lossless;
-      eop_enq_nxt.desc.mark = (beat_dec.decision == DEC_MARK);
-      eop_enq_nxt.desc.err = head.err;
-      eop_enq_nxt.desc.mcast = 1'b0;
-      eop_enq_nxt.desc.class_last = 1'b1;
+      eop_end_nxt = '0;
+      eop_end_nxt.bytes = head.bytes;
+      eop_end_nxt.cells = head.cells;
+      eop_end_nxt.unused_cells = head.unused_cells;
+      eop_end_nxt.iclass = head.iclass;
+      eop_end_nxt.err = head.err;
+      eop_end_nxt.copies = beat_copies;
     end
   end
 
   always_comb begin
-    desc_in = eop_enq_r;
-    desc_in.desc.head = eop_was_sop_r ? i_cbw_pair : head_pair_r;
-  end
-
-  always_comb begin
-    rel_pending_nxt = rel_pending_r && !i_rel_ready;
-    rel_nxt = rel_r;
-    if (writing && rel_needed) begin
-      rel_pending_nxt = 1'b1;
-      rel_nxt = '0;
-      rel_nxt.qid = head.qid;
-      rel_nxt.iclass = head.iclass;
-      rel_nxt.pool = beat_dec.pool;
-      rel_nxt.charge = beat_dec.charge;
-      rel_nxt.cells = head.unused_cells;
-      rel_nxt.lossless = beat_dec.lossless;
-      rel_nxt.class_release = 1'b1;
-      rel_nxt.desc = 1'b0;
-    end
+    desc_in = eop_end_r;
+    desc_in.head = eop_was_sop_r ? i_cbw_pair : head_pair_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_admit_r <= 1'b0;
-      cur_dec_r <= '0;
+      cur_copies_r <= '0;
       sop_written_r <= 1'b0;
       eop_pending_r <= 1'b0;
       eop_was_sop_r <= 1'b0;
-      eop_enq_r <= '0;
+      eop_end_r <= '0;
       head_pair_r <= '0;
-      rel_pending_r <= 1'b0;
-      rel_r <= '0;
     end else begin
       cur_admit_r <= cur_admit_nxt;
-      cur_dec_r <= cur_dec_nxt;
+      cur_copies_r <= cur_copies_nxt;
       sop_written_r <= writing && head.sop;
       eop_pending_r <= eop_pending_nxt;
       eop_was_sop_r <= writing && head.sop && head.eop;
-      eop_enq_r <= eop_enq_nxt;
+      eop_end_r <= eop_end_nxt;
       if (sop_written_r && i_cbw_pair_valid) begin
         head_pair_r <= i_cbw_pair;
       end
-      rel_pending_r <= rel_pending_nxt;
-      rel_r <= rel_nxt;
     end
   end
 
-  assign o_rel_valid = rel_pending_r;
-  assign o_rel = rel_r;
-
   sht_fifo #(
       .DEPTH(DESC_DEPTH),
-      .WIDTH(ENQ_W)
+      .WIDTH(END_W)
   ) u_desc_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (eop_pending_r),
       .i_data (desc_in),
       .o_full (desc_full),
-      .i_pop  (o_enq_valid && i_enq_ready),
-      .o_data (desc_out),
+      .i_pop  (o_end_valid && i_end_ready),
+      .o_data (o_end),
       .o_empty(desc_empty),
       .o_count(desc_count)
   );
 
-  assign o_enq_valid = !desc_empty;
-  assign o_enq = desc_out;
+  assign o_end_valid = !desc_empty;
 
 `ifndef SYNTHESIS
   a_tvalid_held :
@@ -415,7 +360,7 @@ module sht_ingress
   a_no_accept_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_in_tready);
   a_dec_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_dec_valid |-> !dec_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pkt_dec_valid |-> !dec_full);
   a_desc_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) eop_pending_r |-> !desc_full);
   a_pair_follows_write :
@@ -425,16 +370,19 @@ module sht_ingress
     o_cbw_valid && !i_cbw_ready |=> o_cbw_valid && $stable(
       o_cbw_data
   ));
-  a_enq_held :
+  a_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(
-      o_enq
+    o_pkt_req_valid && !i_pkt_req_ready |=> o_pkt_req_valid && $stable(
+      o_pkt_req
   ));
-  a_rel_held :
+  a_end_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rel_valid && !i_rel_ready |=> o_rel_valid && $stable(
-      o_rel
+    o_end_valid && !i_end_ready |=> o_end_valid && $stable(
+      o_end
   ));
+  a_admitted_has_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pkt_dec_valid |-> i_pkt_dec.admit == (i_pkt_dec.copies != '0));
 `endif
 
 endmodule

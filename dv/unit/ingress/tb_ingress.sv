@@ -13,11 +13,11 @@ module tb_ingress;
   logic [BEAT_DATA_W-1:0] in_tdata;
   logic in_tlast;
   in_user_t in_tuser;
-  logic adm_req_valid;
-  adm_req_t adm_req;
-  logic adm_req_ready;
-  logic adm_dec_valid;
-  adm_dec_t adm_dec;
+  logic pkt_req_valid;
+  pkt_req_t pkt_req;
+  logic pkt_req_ready;
+  logic pkt_dec_valid;
+  pkt_dec_t pkt_dec;
   logic cbw_valid;
   logic cbw_ready;
   logic [BEAT_DATA_W-1:0] cbw_data;
@@ -28,15 +28,11 @@ module tb_ingress;
   logic [LAST_BYTES_W-1:0] cbw_last_bytes;
   logic cbw_pair_valid;
   pair_t cbw_pair;
-  logic enq_valid;
-  qm_enq_t enq;
-  logic enq_ready;
-  logic rel_valid;
-  adm_rel_t rel;
-  logic rel_ready;
+  logic end_valid;
+  pkt_end_t end_pkt;
+  logic end_ready;
   logic len_err;
   logic qid_err;
-  logic mcast_discard;
 
   sht_ingress dut (
       .i_clk           (clk),
@@ -48,11 +44,11 @@ module tb_ingress;
       .i_in_tkeep      ('1),
       .i_in_tlast      (in_tlast),
       .i_in_tuser      (in_tuser),
-      .o_adm_req_valid (adm_req_valid),
-      .o_adm_req       (adm_req),
-      .i_adm_req_ready (adm_req_ready),
-      .i_adm_dec_valid (adm_dec_valid),
-      .i_adm_dec       (adm_dec),
+      .o_pkt_req_valid (pkt_req_valid),
+      .o_pkt_req       (pkt_req),
+      .i_pkt_req_ready (pkt_req_ready),
+      .i_pkt_dec_valid (pkt_dec_valid),
+      .i_pkt_dec       (pkt_dec),
       .o_cbw_valid     (cbw_valid),
       .i_cbw_ready     (cbw_ready),
       .o_cbw_data      (cbw_data),
@@ -63,15 +59,11 @@ module tb_ingress;
       .o_cbw_last_bytes(cbw_last_bytes),
       .i_cbw_pair_valid(cbw_pair_valid),
       .i_cbw_pair      (cbw_pair),
-      .o_enq_valid     (enq_valid),
-      .o_enq           (enq),
-      .i_enq_ready     (enq_ready),
-      .o_rel_valid     (rel_valid),
-      .o_rel           (rel),
-      .i_rel_ready     (rel_ready),
+      .o_end_valid     (end_valid),
+      .o_end           (end_pkt),
+      .i_end_ready     (end_ready),
       .o_len_err       (len_err),
-      .o_qid_err       (qid_err),
-      .o_mcast_discard (mcast_discard)
+      .o_qid_err       (qid_err)
   );
 
   // expected per packet, built from the sideband alone
@@ -79,6 +71,7 @@ module tb_ingress;
     int length;
     int beats_sent;
     bit mcast;
+    int group;
     int qid;
     int iclass;
     bit ecn;
@@ -88,13 +81,13 @@ module tb_ingress;
   } pkt_t;
 
   typedef struct {
-    decision_e decision;
-    adm_dec_t  dec;
+    bit admit;
+    int copies;
   } verdict_t;
 
   pkt_t sent[$];
   pkt_t requested[$];
-  adm_dec_t pending_dec[$];
+  pkt_dec_t pending_dec[$];
   int dec_delay[$];
   verdict_t verdicts[$];
   logic [BEAT_DATA_W-1:0] beat_data[$];
@@ -102,9 +95,8 @@ module tb_ingress;
   int errors = 0;
   int writes_seen = 0;
   int descs_seen = 0;
-  int rels_seen = 0;
+  int shorts_seen = 0;
   int len_errs_seen = 0;
-  int mcast_seen = 0;
   int qid_errs_seen = 0;
   int expected_qid_errs = 0;
   int cycle = 0;
@@ -115,6 +107,8 @@ module tb_ingress;
   int short_percent = 0;
   int adm_ready_percent = 95;
   int enq_ready_percent = 90;
+  int copies_forced = 0;
+  int busy_cycles = 0;
   int send_start = 0;
   int send_cycles = 0;
 
@@ -125,57 +119,54 @@ module tb_ingress;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // admission stand-in: fixed latency, random verdict
+  // replication stand-in: a unicast answer after ADM_LAT, a multicast one after its last copy
   always @(posedge clk) begin
-    adm_dec_valid <= 1'b0;
-    if (rst_n && adm_req_valid && adm_req_ready) begin
-      adm_dec_t verdict;
+    pkt_dec_valid <= 1'b0;
+    if (rst_n && pkt_req_valid && pkt_req_ready) begin
+      pkt_dec_t verdict;
       pkt_t expect_pkt;
+      int copies;
+      copies = 1;
+      if (pkt_req.mcast)
+        copies = (copies_forced > 0) ? copies_forced : $urandom_range(1, MAX_COPIES);
       verdict = '0;
-      case ($urandom_range(
-          99
-      ) < drop_percent ? 0 : $urandom_range(
-          1, 2
-      ))
-        0: verdict.decision = DEC_DROP;
-        1: verdict.decision = DEC_ADMIT;
-        default: verdict.decision = DEC_MARK;
-      endcase
-      verdict.charge = charge_e'($urandom_range(2));
-      verdict.pool = pool_t'($urandom_range(3));
-      verdict.lossless = 1'($urandom_range(1));
-      verdict.spill = verdict.decision != DEC_DROP && !verdict.lossless && $urandom_range(1) == 1;
+      if ($urandom_range(99) >= drop_percent) begin
+        verdict.admit  = 1'b1;
+        verdict.copies = refcnt_t'(pkt_req.mcast ? $urandom_range(1, copies) : 1);
+      end
       if (requested.size() == 0) fail("request without a packet");
       else begin
         expect_pkt = requested.pop_front();
-        if (adm_req.qid != qid_t'(expect_pkt.qid) || adm_req.bytes != pkt_bytes_t'(expect_pkt.length)
-            || adm_req.cells != pkt_cells_t'((expect_pkt.length + 63) / 64)
-            || adm_req.iclass != iclass_t'(expect_pkt.iclass) || adm_req.ecn_capable != expect_pkt.ecn)
+        if (pkt_req.qid != qid_t'(expect_pkt.qid) || pkt_req.bytes != pkt_bytes_t'(expect_pkt.length)
+            || pkt_req.cells != pkt_cells_t'((expect_pkt.length + 63) / 64)
+            || pkt_req.iclass != iclass_t'(expect_pkt.iclass) || pkt_req.ecn_capable != expect_pkt.ecn
+            || pkt_req.mcast != expect_pkt.mcast
+            || (expect_pkt.mcast && pkt_req.group != 8'(expect_pkt.group)))
           fail($sformatf(
                "request fields qid %0d bytes %0d cells %0d",
-               adm_req.qid,
-               adm_req.bytes,
-               adm_req.cells
+               pkt_req.qid,
+               pkt_req.bytes,
+               pkt_req.cells
                ));
       end
       pending_dec.push_back(verdict);
-      dec_delay.push_back(ADM_LAT - 1);
-      verdicts.push_back('{verdict.decision, verdict});
-    end
+      dec_delay.push_back(pkt_req.mcast ? ADM_LAT + MCAST_DEC_OFFSET + copies - 2 : ADM_LAT - 1);
+      verdicts.push_back('{verdict.admit, int'(verdict.copies)});
+      if (pkt_req.mcast) busy_cycles = MCAST_DEC_OFFSET + copies - 1;
+    end else if (busy_cycles > 0) busy_cycles--;
+    pkt_req_ready <= ($urandom_range(99) < adm_ready_percent) && busy_cycles == 0;
     foreach (dec_delay[i]) dec_delay[i]--;
     if (dec_delay.size() > 0 && dec_delay[0] < 0) begin
       void'(dec_delay.pop_front());
-      adm_dec <= pending_dec.pop_front();
-      adm_dec_valid <= 1'b1;
+      pkt_dec <= pending_dec.pop_front();
+      pkt_dec_valid <= 1'b1;
     end
   end
 
   // cell buffer stand-in
   always @(posedge clk) begin
     cbw_ready <= ($urandom_range(99) < ready_percent);
-    enq_ready <= ($urandom_range(99) < enq_ready_percent);
-    rel_ready <= ($urandom_range(99) < 50);
-    adm_req_ready <= ($urandom_range(99) < adm_ready_percent);
+    end_ready <= ($urandom_range(99) < enq_ready_percent);
     cbw_pair_valid <= 1'b0;
     if (rst_n && cbw_valid && cbw_ready) begin
       pair_t pair;
@@ -189,7 +180,6 @@ module tb_ingress;
       writes_seen++;
     end
     if (rst_n && len_err) len_errs_seen++;
-    if (rst_n && mcast_discard) mcast_seen++;
     if (rst_n && qid_err) qid_errs_seen++;
   end
 
@@ -200,7 +190,6 @@ module tb_ingress;
   verdict_t cur_verdict;
   pkt_t admitted_pkts[$];
   verdict_t admitted_verdicts[$];
-  int rel_cells_expect[$];
 
   function automatic int beats_of_pkt(pkt_t p);
     return p.err && p.beats_sent < (p.length + 127) / 128 ? p.beats_sent : (p.length + 127) / 128;
@@ -224,7 +213,8 @@ module tb_ingress;
         if (cbw_eop != (beat_index == total - 1))
           fail($sformatf("eop flag beat %0d of %0d", beat_index, total));
         if (cbw_two != (rem > 64)) fail($sformatf("two flag, %0d bytes left", rem));
-        if (cbw_refcnt != 1) fail("refcnt");
+        if (cbw_refcnt != refcnt_t'(cur_verdict.copies))
+          fail($sformatf("refcnt %0d, expected %0d", cbw_refcnt, cur_verdict.copies));
         if (cbw_eop && cbw_last_bytes != LAST_BYTES_W'(cur.eff_bytes % 64)) fail("last bytes");
         if (cbw_data[31:0] != 32'(cur.qid * 65536 + beat_index))
           fail($sformatf(
@@ -239,62 +229,52 @@ module tb_ingress;
     end
   end
 
-  int spills_seen;
   pkt_t desc_expect[$];
   verdict_t desc_verdict[$];
   int write_count_at_head[$];
 
   always @(posedge clk) begin
-    if (rst_n && enq_valid && enq_ready) begin
+    if (rst_n && end_valid && end_ready) begin
       descs_seen++;
-      if (desc_expect.size() == 0) fail("descriptor without an admitted packet");
+      if (desc_expect.size() == 0) fail("packet end without an admitted packet");
       else begin
         pkt_t p;
         verdict_t v;
         int first_write;
+        int unused;
         p = desc_expect.pop_front();
         v = desc_verdict.pop_front();
         first_write = write_count_at_head.pop_front();
-        if (enq.qid != qid_t'(p.qid)) fail("descriptor queue");
-        if (enq.desc.bytes != pkt_bytes_t'(p.eff_bytes))
-          fail($sformatf("descriptor bytes %0d, expected %0d", enq.desc.bytes, p.eff_bytes));
-        if (enq.desc.cells != pkt_cells_t'((p.eff_bytes + 63) / 64)) fail("descriptor cells");
-        if (enq.desc.err != p.err) fail("descriptor error flag");
-        if (enq.desc.mark != (v.decision == DEC_MARK)) fail("descriptor mark");
-        if (enq.desc.pool != v.dec.pool || enq.desc.charge != v.dec.charge)
-          fail("descriptor charge");
-        if (enq.desc.iclass != iclass_t'(p.iclass)) fail("descriptor class");
-        if (enq.spill != v.dec.spill) fail("spill flag of the decision not carried to the enqueue");
-        if (enq.spill) spills_seen++;
-        if (enq.desc.head != write_pairs[first_write]) fail("descriptor head pair");
+        unused = (p.length + 63) / 64 - (p.eff_bytes + 63) / 64;
+        if (end_pkt.bytes != pkt_bytes_t'(p.eff_bytes))
+          fail($sformatf("packet end bytes %0d, expected %0d", end_pkt.bytes, p.eff_bytes));
+        if (end_pkt.cells != pkt_cells_t'((p.eff_bytes + 63) / 64)) fail("packet end cells");
+        if (end_pkt.unused_cells != pkt_cells_t'(unused))
+          fail($sformatf("unused cells %0d, expected %0d", end_pkt.unused_cells, unused));
+        if (unused != 0) shorts_seen++;
+        if (end_pkt.err != p.err) fail("packet end error flag");
+        if (end_pkt.iclass != iclass_t'(p.iclass)) fail("packet end class");
+        if (end_pkt.copies != refcnt_t'(v.copies)) fail("packet end copies");
+        if (end_pkt.head != write_pairs[first_write]) fail("packet end head pair");
       end
-    end
-    if (rst_n && rel_valid && rel_ready) begin
-      rels_seen++;
-      if (rel_cells_expect.size() == 0) fail("release without a short packet");
-      else if (rel.cells != pkt_cells_t'(rel_cells_expect.pop_front()) || rel.desc || !rel.class_release)
-        fail($sformatf("release of %0d cells", rel.cells));
     end
   end
 
   // keeps the expected lists in decision order
   int writes_planned = 0;
   always @(posedge clk) begin
-    if (rst_n && adm_dec_valid) begin
+    if (rst_n && pkt_dec_valid) begin
       pkt_t p;
       verdict_t v;
       p = decided_q.pop_front();
       v = verdicts.pop_front();
-      if (v.decision != DEC_DROP) begin
+      if (v.admit) begin
         admitted_pkts.push_back(p);
         admitted_verdicts.push_back(v);
         desc_expect.push_back(p);
         desc_verdict.push_back(v);
         write_count_at_head.push_back(writes_planned);
         writes_planned += beats_of_pkt(p);
-        if (p.eff_bytes < p.length) begin
-          rel_cells_expect.push_back((p.length + 63) / 64 - (p.eff_bytes + 63) / 64);
-        end
       end
     end
   end
@@ -307,14 +287,15 @@ module tb_ingress;
     p.length = length;
     p.beats_sent = beats_sent;
     p.mcast = mcast;
+    p.group = $urandom_range(255);
     p.qid = $urandom_range(1023);
     p.iclass = (port < 0 ? $urandom_range(5) : port) * 8 + $urandom_range(7);
     p.ecn = 1'($urandom_range(1));
     p.valid_len = (length >= 64 && length <= 9216) && (p.iclass < 48);
     declared = (length + 127) / 128;
-    p.err = p.valid_len && !mcast && (beats_sent != declared);
+    p.err = p.valid_len && (beats_sent != declared);
     p.eff_bytes = (p.valid_len && beats_sent < declared) ? 128 * beats_sent : length;
-    if (p.valid_len && !mcast) begin
+    if (p.valid_len) begin
       requested.push_back(p);
       decided_q.push_back(p);
     end
@@ -328,7 +309,7 @@ module tb_ingress;
       in_tuser = '{
           ecn_capable: p.ecn,
           length: pkt_bytes_t'(length),
-          group: 8'($urandom()),
+          group: 8'(p.group),
           mcast: mcast,
           qid: qid_t'(p.qid),
           prio: prio_t'(p.iclass % 8),
@@ -339,7 +320,6 @@ module tb_ingress;
   endtask
 
   int expected_len_errs = 0;
-  int expected_mcast = 0;
 
   task automatic random_traffic(int count);
     for (int i = 0; i < count; i++) begin
@@ -354,14 +334,13 @@ module tb_ingress;
       if (kind >= 96) length = (kind == 99) ? 9217 + $urandom_range(100) : $urandom_range(1, 63);
       declared = (length + 127) / 128;
       beats = declared;
-      mcast = ($urandom_range(99) < 5);
+      mcast = ($urandom_range(99) < 20);
       if ($urandom_range(99) < short_percent && declared > 1)
         beats = $urandom_range(1, declared - 1);
       else if ($urandom_range(99) < short_percent) beats = declared + $urandom_range(1, 3);
       port = ($urandom_range(99) < 3) ? $urandom_range(6, 7) : $urandom_range(5);
       if (length < 64 || length > 9216) expected_len_errs++;
       else if (port > 5) expected_qid_errs++;
-      else if (mcast) expected_mcast++;
       else if (beats != declared) expected_len_errs++;
       send_packet(length, beats, mcast, port);
       if ($urandom_range(99) < 10) begin
@@ -380,12 +359,11 @@ module tb_ingress;
     in_tdata = '0;
     in_tuser = '0;
     init_done = 1'b0;
-    adm_dec_valid = 1'b0;
-    adm_dec = '0;
+    pkt_dec_valid = 1'b0;
+    pkt_dec = '0;
     cbw_ready = 1'b0;
-    enq_ready = 1'b0;
-    rel_ready = 1'b0;
-    adm_req_ready = 1'b1;
+    end_ready = 1'b0;
+    pkt_req_ready = 1'b1;
     cbw_pair_valid = 1'b0;
     cbw_pair = '0;
     repeat (4) @(posedge clk);
@@ -407,6 +385,19 @@ module tb_ingress;
         in_tvalid   = 1'b0;
         send_cycles = cycle - send_start;
       end
+      "mcast_body": begin
+        drop_percent = 0;
+        ready_percent = 100;
+        enq_ready_percent = 100;
+        adm_ready_percent = 100;
+        copies_forced = MAX_COPIES;
+        repeat (2) @(posedge clk);
+        send_start = cycle;
+        for (int i = 0; i < 100; i++) send_packet(9 * 128, 9, 1'b1);
+        @(negedge clk);
+        in_tvalid   = 1'b0;
+        send_cycles = cycle - send_start;
+      end
       "enq_backpressure": begin
         enq_ready_percent = 5;
         drop_percent = 5;
@@ -422,25 +413,24 @@ module tb_ingress;
     @(negedge clk);
     in_tvalid = 1'b0;
     repeat (400) @(posedge clk);
-    if (rel_cells_expect.size() != 0)
-      fail($sformatf("%0d releases never came", rel_cells_expect.size()));
-    if (desc_expect.size() != 0) fail($sformatf("%0d descriptors never came", desc_expect.size()));
+    if (desc_expect.size() != 0) fail($sformatf("%0d packet ends never came", desc_expect.size()));
     if (len_errs_seen != expected_len_errs)
       fail($sformatf("length errors %0d, expected %0d", len_errs_seen, expected_len_errs));
     if (qid_errs_seen != expected_qid_errs)
       fail($sformatf("port errors %0d, expected %0d", qid_errs_seen, expected_qid_errs));
-    if (mcast_seen != expected_mcast)
-      fail($sformatf("multicast discards %0d, expected %0d", mcast_seen, expected_mcast));
-    if (descs_seen > 20 && spills_seen == 0) fail("no enqueue carried a spill flag");
+    if (short_percent > 0 && shorts_seen == 0) fail("no packet end carried unused cells");
     if (test_name == "back_to_back" && send_cycles > 300 + 2)
       fail($sformatf("300 one-beat packets took %0d cycles", send_cycles));
+    if (test_name == "mcast_body" && send_cycles > 100 * (MAX_COPIES + MCAST_DEC_OFFSET) + 2)
+      fail($sformatf("100 nine-beat packets of seven copies took %0d cycles", send_cycles));
     if (errors == 0)
       $display(
-          "PASS %s: %0d writes, %0d descriptors, %0d releases",
+          "PASS %s: %0d writes, %0d packet ends, %0d short, %0d cycles sending",
           test_name,
           writes_seen,
           descs_seen,
-          rels_seen
+          shorts_seen,
+          send_cycles
       );
     else $error("FAIL %s: %0d errors", test_name, errors);
     $finish;

@@ -427,14 +427,16 @@ module sht_mcast
   else $error("sht_mcast: decision not where the pipeline expects it");
   a_slot_only_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_in.copy |-> i_adm_req_ready);
+  // attempts that start in a reset cycle are not disabled by the simulator, so the
+  // hold checks sample reset in their antecedent as well
   a_copy_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    copy_req && !i_adm_req_ready |=> copy_req && $stable(
+    i_rst_n && copy_req && !i_adm_req_ready |=> copy_req && $stable(
       o_adm_req
   ));
   a_adm_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_adm_req_valid && !i_adm_req_ready |=> o_adm_req_valid && $stable(
+    i_rst_n && o_adm_req_valid && !i_adm_req_ready |=> o_adm_req_valid && $stable(
       o_adm_req
   ));
   a_no_request_while_busy :
@@ -446,17 +448,17 @@ module sht_mcast
     i_end_valid |-> i_end.copies != '0 && 32'(copy_count) + 32'(sent_r) >= 32'(i_end.copies));
   a_enq_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(
+    i_rst_n && o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(
       o_enq
   ));
   a_rel_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rel_valid && !i_rel_ready |=> o_rel_valid && $stable(
+    i_rst_n && o_rel_valid && !i_rel_ready |=> o_rel_valid && $stable(
       o_rel
   ));
   a_set_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cnt_set_valid && !i_cnt_set_ready |=> o_cnt_set_valid && $stable(
+    i_rst_n && o_cnt_set_valid && !i_cnt_set_ready |=> o_cnt_set_valid && $stable(
       o_cnt_set_cell
   ) && $stable(
       o_cnt_set_copies

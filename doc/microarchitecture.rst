@@ -22,9 +22,15 @@ Units
      - Contents
    * - ingress
      - ``sht_ingress``
-     - stream slave, sideband checks, one admission request at the first
-       beat, an 8-beat FIFO that covers the decision latency, cell-pair
-       writes, descriptor at the last beat, early and late TLAST handling
+     - stream slave, sideband checks, one packet request at the first beat,
+       a 16-beat FIFO that covers the decision of every copy, cell-pair
+       writes with the reference count, packet end at the last beat, early
+       and late TLAST handling
+   * - replication
+     - ``sht_mcast``
+     - unicast pass-through to admission, group table read, one copy request
+       per cycle, decision pipeline, copy FIFO, expansion of each packet end
+       into one enqueue per admitted copy, early TLAST corrections
    * - admission
      - ``sht_admit``
      - four-stage decision pipeline, per-queue charge and credit RAMs, pool,
@@ -73,8 +79,7 @@ Units
      - deficit round robin over queues with DRAM work, AXI4 master channel
        multiplexing and ID routing
 
-Multicast replication is not built. The connections of the migration units
-are given under Migration below.
+The connections of the migration units are given under Migration below.
 
 The payload of an event, launch, request or response between units is defined
 only in a cycle in which its valid is high, and every consumer ignores it
@@ -113,13 +118,150 @@ Latencies between units
 Ingress
 -------
 
-The admission request leaves in the cycle the first beat is accepted, and
-``o_in_tready`` depends on admission's ready so that a first beat is never taken
-without its request. Beats wait in the FIFO with their write attributes (cell
-count, last-cell bytes, error and correction cells) computed at acceptance. The
-write side takes the decision of a packet at its first beat, writes admitted
-beats as cell pairs and discards the others. The descriptor is pushed one cycle
-after the last write, when the cell buffer has returned the packet's first pair.
+The packet request leaves for replication in the cycle the first beat is
+accepted, and ``o_in_tready`` depends on the request's ready at a first beat
+only, so that a first beat is never taken without its request and the body
+beats of a packet keep flowing while its copies are decided. Packets with a
+length or port error make no request. Beats wait in the FIFO with their write
+attributes (cell count, last-cell bytes, error and unused cells) computed at
+acceptance. The write side takes the answer of a packet at its first beat,
+writes the beats of an admitted packet as cell pairs with a reference count
+equal to its admitted copies, and discards the others. The packet end is pushed
+one cycle after the last write, when the cell buffer has returned the packet's
+first pair, and waits in a four-entry FIFO for replication.
+
+Multicast
+---------
+
+Replication sits between ingress and admission on the request side and between
+ingress and the queue manager on the enqueue side. A unicast packet passes
+through it without a register, so its decision is still made in the cycle its
+first beat is accepted and its enqueue leaves in the cycle its packet end
+arrives. A multicast packet takes the request slot for one cycle per copy, and
+its admitted copies wait in a copy FIFO until ingress reports the packet
+written.
+
+.. list-table:: Replication ports
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Function
+   * - ``i_pkt_req_valid``, ``i_pkt_req``, ``o_pkt_req_ready``
+     - in
+     - one request per packet (``pkt_req_t``) at its first beat
+   * - ``o_pkt_dec_valid``, ``o_pkt_dec``
+     - out
+     - one answer per request (``pkt_dec_t``), in request order, with no ready
+   * - ``i_end_valid``, ``i_end``, ``o_end_ready``
+     - in
+     - one packet end (``pkt_end_t``) per admitted packet, in order
+   * - ``o_mcast_rd_valid``, ``o_mcast_rd_group``
+     - out
+     - read of the active group table in the cycle the first beat is accepted
+   * - ``i_mcast_copy_valid``, ``i_mcast_copy_qid``
+     - in
+     - the seven entries of the group, one cycle after the read
+   * - ``o_adm_req_valid``, ``o_adm_req``, ``i_adm_req_ready``
+     - out
+     - one request per copy (``adm_req_t``) with ``first_copy`` and
+       ``last_copy``
+   * - ``i_adm_dec_valid``, ``i_adm_dec``
+     - in
+     - decision ``ADM_LAT`` cycles after its request is taken
+   * - ``o_rel_valid``, ``o_rel``, ``i_rel_ready``
+     - out
+     - early TLAST correction of one copy, on admission's misc release input
+   * - ``o_cnt_set_valid``, ``o_cnt_set_cell``, ``o_cnt_set_copies``,
+       ``i_cnt_set_ready``
+     - out
+     - copies of a packet with two or more, keyed by its first cell, for the
+       copies-left table
+   * - ``o_enq_valid``, ``o_enq``, ``i_enq_ready``
+     - out
+     - one enqueue (``qm_enq_t``) per admitted copy
+   * - ``o_mcast_discard``
+     - out
+     - one-cycle pulse for a group with no ``VALID`` entry
+
+A request is taken when replication is idle, admission is ready and the copy
+FIFO has room for ``MAX_COPIES`` copies beyond those it holds and those whose
+decision is in flight. The ready therefore falls in a cycle in which a
+``QSTAT`` read holds the decision slot, for unicast and multicast packets
+alike.
+
+.. list-table:: Multicast packet with its first beat accepted in cycle t
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Work
+   * - t
+     - read the group table, register the packet's class, cells, bytes and
+       ECN bit
+   * - t+1
+     - register the entries, the queue of the first ``VALID`` entry and the
+       mask of the others
+   * - t+2+i
+     - request copy i while admission is ready, otherwise hold it; the next
+       entry's queue is found from the mask in the same cycle
+   * - last copy + 1
+     - the next first beat can be taken
+   * - last copy + ``ADM_LAT``
+     - answer to ingress with the number of admitted copies
+
+Each request taken by admission, and each group with no member, enters a shift
+register of ``ADM_LAT`` stages that carries the copy's queue and whether it is
+the packet's last. The stage at its end meets the decision, adds an admitted
+copy to the packet's count and pushes the copy's queue, spill flag, pool,
+charge, lossless bit and mark into the copy FIFO, which holds 32 entries. The
+packet's answer is made from the count when its last stage arrives, so answers
+leave in request order.
+
+Expansion takes the packet end at the head of ingress's FIFO and the copy at
+the head of the copy FIFO, and sends one enqueue per cycle in entry order. The
+descriptor takes the head pair, bytes, cells, class and error flag from the
+packet end and the pool, charge, lossless bit and mark from the copy. A packet
+of two or more copies is marked ``mcast`` with ``class_last`` clear, and a
+packet of one copy is queued as a unicast packet. The packet end is popped with
+the last copy.
+
+.. list-table:: Figures with every ready high
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Path
+     - Cycles
+   * - first beat to first copy decision
+     - ``MCAST_DEC_OFFSET`` (2)
+   * - one-beat packet of seven copies, first beat to answer
+     - 12
+   * - one-beat packet of seven copies, first beat to first enqueue
+     - 15, and one enqueue per cycle after it
+   * - one-beat unicast packet, first beat to enqueue
+     - 7, as without replication
+
+Before the first copy of a packet with two or more copies is sent, the packet's
+first cell and its copy count are offered to the copies-left table, and the
+first enqueue waits until that set is accepted. It may leave in the same cycle.
+
+A packet end with unused cells (early TLAST) sends one correction per copy on
+admission's misc release input, with the copy's queue, pool, charge and
+lossless bit, the packet's class and unused cells, and ``class_release`` set for
+the first copy only. A copy is not enqueued before its own correction has been
+accepted, which may happen in the same cycle, so every correction of a copy is
+made no later than its enqueue.
+
+A group with no ``VALID`` entry makes no admission request, so it uses no
+decision and does not advance the LFSR. It pulses ``o_mcast_discard`` in cycle
+t+2, rides the shift register in that cycle and is answered with ``admit``
+clear in cycle t+2+``ADM_LAT``. The next first beat is taken in cycle t+3 at
+the earliest.
+
+Reset clears the replication state, the shift register, the copy FIFO and the
+expansion state. Admission and ingress are reset with it, so no decision or
+packet end of a packet from before the reset arrives afterwards.
 
 Admission
 ---------

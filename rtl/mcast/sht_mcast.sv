@@ -49,7 +49,6 @@ module sht_mcast
 );
 
   localparam int unsigned COPY_CNT_W = $clog2(COPY_DEPTH + 1);
-  localparam int unsigned INDEX_W = $clog2(MAX_COPIES);
   localparam int unsigned FLIGHT_W = $clog2(ADM_LAT + 1);
 
   typedef enum logic [1:0] {
@@ -78,15 +77,6 @@ module sht_mcast
 
   localparam int unsigned COPY_ENTRY_W = $bits(copy_t);
 
-  function automatic logic [INDEX_W-1:0] lowest(logic [MAX_COPIES-1:0] mask);
-    lowest = '0;
-    for (int i = MAX_COPIES - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        lowest = INDEX_W'(i);
-      end
-    end
-  endfunction
-
   // replication
   rep_state_e rep_state_r;
   rep_state_e rep_state_nxt;
@@ -102,8 +92,10 @@ module sht_mcast
   logic have_copy_nxt;
   logic first_copy_r;
   logic first_copy_nxt;
-  logic [INDEX_W-1:0] load_index;
-  logic [INDEX_W-1:0] next_index;
+  logic [MAX_COPIES-1:0] load_pick;
+  logic [MAX_COPIES-1:0] next_pick;
+  qid_t load_qid;
+  qid_t next_qid;
 
   logic idle;
   logic room;
@@ -185,9 +177,22 @@ module sht_mcast
 
   assign o_mcast_discard = empty_group;
 
-  // walk the group entries
-  assign load_index = lowest(i_mcast_copy_valid);
-  assign next_index = lowest(rest_r);
+  // walk the group entries, lowest index first
+  assign load_pick = i_mcast_copy_valid & (~i_mcast_copy_valid + 1'b1);
+  assign next_pick = rest_r & (~rest_r + 1'b1);
+
+  always_comb begin
+    load_qid = '0;
+    next_qid = '0;
+    for (int i = 0; i < MAX_COPIES; i++) begin
+      if (load_pick[i]) begin
+        load_qid = load_qid | i_mcast_copy_qid[i];
+      end
+      if (next_pick[i]) begin
+        next_qid = next_qid | entry_qid_r[i];
+      end
+    end
+  end
 
   always_comb begin
     rep_state_nxt = rep_state_r;
@@ -208,8 +213,8 @@ module sht_mcast
         rep_state_nxt = REP_COPY;
         entry_qid_nxt = i_mcast_copy_qid;
         have_copy_nxt = (i_mcast_copy_valid != '0);
-        copy_qid_nxt = i_mcast_copy_qid[load_index];
-        rest_nxt = i_mcast_copy_valid & ~(MAX_COPIES'(1) << load_index);
+        copy_qid_nxt = load_qid;
+        rest_nxt = i_mcast_copy_valid & ~load_pick;
         first_copy_nxt = 1'b1;
       end
       REP_COPY: begin
@@ -221,8 +226,8 @@ module sht_mcast
             rep_state_nxt = REP_IDLE;
             have_copy_nxt = 1'b0;
           end else begin
-            copy_qid_nxt = entry_qid_r[next_index];
-            rest_nxt = rest_r & ~(MAX_COPIES'(1) << next_index);
+            copy_qid_nxt = next_qid;
+            rest_nxt = rest_r & ~next_pick;
           end
         end
       end

@@ -23,7 +23,7 @@ Units
    * - ingress
      - ``sht_ingress``
      - stream slave, sideband checks, one packet request at the first beat,
-       a 16-beat FIFO that covers the decision of every copy, cell-pair
+       a 16-beat RAM FIFO that covers the decision of every copy, cell-pair
        writes with the reference count, packet end at the last beat, early
        and late TLAST handling
    * - replication
@@ -129,6 +129,12 @@ writes the beats of an admitted packet as cell pairs with a reference count
 equal to its admitted copies, and discards the others. The packet end is pushed
 one cycle after the last write, when the cell buffer has returned the packet's
 first pair, and waits in a four-entry FIFO for replication.
+
+The beat FIFO holds 16 beats in a 1R1W RAM behind a two-beat output buffer in
+flops. A beat goes straight into the buffer when the buffer has room and no
+older beat waits in the RAM, so the head is seen in the cycle after acceptance.
+Otherwise it is written to the RAM, which is read as soon as the buffer has room
+for the returning beat, and the buffer then delivers one beat per cycle.
 
 Multicast
 ---------

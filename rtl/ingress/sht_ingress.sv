@@ -48,6 +48,9 @@ module sht_ingress
   localparam int unsigned DEC_W = $bits(pkt_dec_t);
   localparam int unsigned END_W = $bits(pkt_end_t);
   localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int unsigned BEAT_AW = $clog2(BEAT_DEPTH);
+  localparam int unsigned BEAT_CNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam int unsigned OUT_DEPTH = 2;
 
   typedef enum logic [1:0] {
     PKT_IDLE,
@@ -86,6 +89,26 @@ module sht_ingress
   pkt_bytes_t rest_bytes;
   pkt_bytes_t eff_bytes;
   pkt_cells_t eff_cells;
+
+  // beat store
+  logic [BEAT_CNT_W-1:0] beat_count_r;
+  logic [BEAT_CNT_W-1:0] beat_count_nxt;
+  logic [BEAT_CNT_W-1:0] ram_count_r;
+  logic [BEAT_CNT_W-1:0] ram_count_nxt;
+  logic [BEAT_AW-1:0] ram_wr_ptr_r;
+  logic [BEAT_AW-1:0] ram_wr_ptr_nxt;
+  logic [BEAT_AW-1:0] ram_rd_ptr_r;
+  logic [BEAT_AW-1:0] ram_rd_ptr_nxt;
+  logic ram_write;
+  logic ram_read;
+  logic ram_landing_r;
+  logic [BEAT_W-1:0] ram_rdata;
+  logic bypass;
+  logic [1:0] out_kept;
+  ing_beat_t out_r[OUT_DEPTH];
+  ing_beat_t out_nxt[OUT_DEPTH];
+  logic [OUT_DEPTH-1:0] out_valid_r;
+  logic [OUT_DEPTH-1:0] out_valid_nxt;
 
   // write side
   ing_beat_t head;
@@ -218,20 +241,94 @@ module sht_ingress
       (pkt_state_r != PKT_DISCARD && !beat_in.discard && (early_last || late)));
   assign o_qid_err = beat_fire && first_beat && length_ok && !port_ok;
 
-  sht_fifo #(
+  // beat store: a RAM behind a two-beat output buffer; a beat bypasses the RAM
+  // while the buffer has room and nothing older waits, so the head is seen a cycle
+  // after acceptance as with flops
+  assign beat_fifo_full = (beat_count_r == BEAT_CNT_W'(BEAT_DEPTH));
+  assign out_kept = 2'(out_valid_r[0]) + 2'(out_valid_r[1]) - 2'(beat_pop);
+  assign bypass = beat_fire && (ram_count_r == '0) &&
+      ((32'(out_kept) + 32'(ram_landing_r)) < OUT_DEPTH);
+  assign ram_write = beat_fire && !bypass;
+  assign ram_read = (ram_count_r != '0) && ((32'(out_kept) + 32'(ram_landing_r)) < OUT_DEPTH);
+
+  always_comb begin
+    beat_count_nxt = beat_count_r + BEAT_CNT_W'(beat_fire) - BEAT_CNT_W'(beat_pop);
+    ram_count_nxt  = ram_count_r + BEAT_CNT_W'(ram_write) - BEAT_CNT_W'(ram_read);
+    ram_wr_ptr_nxt = ram_wr_ptr_r;
+    ram_rd_ptr_nxt = ram_rd_ptr_r;
+    if (ram_write) begin
+      ram_wr_ptr_nxt = (ram_wr_ptr_r == BEAT_AW'(BEAT_DEPTH - 1)) ? '0 : ram_wr_ptr_r + 1'b1;
+    end
+    if (ram_read) begin
+      ram_rd_ptr_nxt = (ram_rd_ptr_r == BEAT_AW'(BEAT_DEPTH - 1)) ? '0 : ram_rd_ptr_r + 1'b1;
+    end
+  end
+
+  sht_ram_1r1w #(
       .DEPTH(BEAT_DEPTH),
       .WIDTH(BEAT_W)
-  ) u_beat_fifo (
+  ) u_beat_ram (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (beat_fire),
-      .i_data (beat_in),
-      .o_full (beat_fifo_full),
-      .i_pop  (beat_pop),
-      .o_data (head),
-      .o_empty(head_empty),
-      .o_count()
+      .i_re   (ram_read),
+      .i_raddr(ram_rd_ptr_r),
+      .o_rdata(ram_rdata),
+      .i_we   (ram_write),
+      .i_waddr(ram_wr_ptr_r),
+      .i_wdata(beat_in)
   );
+
+  // pop, then append the landing read and the bypassed beat, oldest first
+  always_comb begin
+    out_nxt = out_r;
+    out_valid_nxt = out_valid_r;
+    if (beat_pop) begin
+      out_nxt[0] = out_r[1];
+      out_valid_nxt = {1'b0, out_valid_r[1]};
+    end
+    if (ram_landing_r) begin
+      if (!out_valid_nxt[0]) begin
+        out_nxt[0] = ing_beat_t'(ram_rdata);
+        out_valid_nxt[0] = 1'b1;
+      end else begin
+        out_nxt[1] = ing_beat_t'(ram_rdata);
+        out_valid_nxt[1] = 1'b1;
+      end
+    end
+    if (bypass) begin
+      if (!out_valid_nxt[0]) begin
+        out_nxt[0] = beat_in;
+        out_valid_nxt[0] = 1'b1;
+      end else begin
+        out_nxt[1] = beat_in;
+        out_valid_nxt[1] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_count_r  <= '0;
+      ram_count_r   <= '0;
+      ram_wr_ptr_r  <= '0;
+      ram_rd_ptr_r  <= '0;
+      ram_landing_r <= 1'b0;
+      out_valid_r   <= '0;
+    end else begin
+      beat_count_r  <= beat_count_nxt;
+      ram_count_r   <= ram_count_nxt;
+      ram_wr_ptr_r  <= ram_wr_ptr_nxt;
+      ram_rd_ptr_r  <= ram_rd_ptr_nxt;
+      ram_landing_r <= ram_read;
+      out_valid_r   <= out_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_r <= out_nxt;
+  end
+
+  assign head = out_r[0];
+  assign head_empty = !out_valid_r[0];
 
   // decisions wait for their first beat; at most one per beat held
   sht_fifo #(
@@ -359,6 +456,14 @@ module sht_ingress
   ));
   a_no_accept_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_in_tready);
+  a_beat_store_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(beat_count_r) == 32'(ram_count_r) + 32'(ram_landing_r) + 32'(out_valid_r[0]) +
+      32'(out_valid_r[1]));
+  a_out_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r[1] |-> out_valid_r[0]);
+  a_no_beat_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_fire |-> !beat_fifo_full);
   a_dec_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pkt_dec_valid |-> !dec_full);
   a_desc_fifo_room :

@@ -221,7 +221,8 @@ Each request taken by admission, and each group with no member, enters a shift
 register of ``ADM_LAT`` stages that carries the copy's queue and whether it is
 the packet's last. The stage at its end meets the decision, adds an admitted
 copy to the packet's count and pushes the copy's queue, spill flag, pool,
-charge, lossless bit and mark into the copy FIFO, which holds 32 entries. The
+charge, lossless bit and mark into the copy FIFO, which holds 32 entries in
+flops. The
 packet's answer is made from the count when its last stage arrives, so answers
 leave in request order.
 
@@ -253,11 +254,12 @@ first cell and its copy count are offered to the copies-left table, and the
 first enqueue waits until that set is accepted. It may leave in the same cycle.
 
 A packet end with unused cells (early TLAST) sends one correction per copy on
-admission's misc release input, with the copy's queue, pool, charge and
-lossless bit, the packet's class and unused cells, and ``class_release`` set for
-the first copy only. A copy is not enqueued before its own correction has been
-accepted, which may happen in the same cycle, so every correction of a copy is
-made no later than its enqueue.
+admission's misc release input, one per cycle in entry order, with the copy's
+queue, pool, charge and lossless bit, the packet's class and unused cells, and
+``class_release`` set for the first copy only. The corrections read the copy
+FIFO at an offset from its head, and the first copy is not enqueued before the
+last correction is accepted, which may happen in the same cycle. Every
+correction of a packet is therefore made before any of its copies is queued.
 
 A group with no ``VALID`` entry makes no admission request, so it uses no
 decision and does not advance the LFSR. It pulses ``o_mcast_discard`` in cycle

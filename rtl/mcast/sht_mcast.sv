@@ -49,6 +49,7 @@ module sht_mcast
 );
 
   localparam int unsigned COPY_CNT_W = $clog2(COPY_DEPTH + 1);
+  localparam int unsigned COPY_AW = $clog2(COPY_DEPTH);
   localparam int unsigned FLIGHT_W = $clog2(ADM_LAT + 1);
 
   typedef enum logic [1:0] {
@@ -74,8 +75,6 @@ module sht_mcast
     logic lossless;
     logic mark;
   } copy_t;
-
-  localparam int unsigned COPY_ENTRY_W = $bits(copy_t);
 
   // replication
   rep_state_e rep_state_r;
@@ -117,18 +116,24 @@ module sht_mcast
 
   // copy FIFO
   copy_t copy_in;
-  copy_t copy_head;
+  copy_t copy_r[COPY_DEPTH];
+  logic [COPY_AW-1:0] copy_wr_ptr_r;
+  logic [COPY_AW-1:0] copy_rd_ptr_r;
+  logic [COPY_CNT_W-1:0] copy_count;
+  logic [COPY_CNT_W-1:0] copy_count_nxt;
   logic copy_full;
   logic copy_empty;
-  logic [COPY_CNT_W-1:0] copy_count;
+  copy_t copy_head;
+  copy_t copy_fix;
 
   // expansion
   refcnt_t sent_r;
   refcnt_t sent_nxt;
   logic set_done_r;
   logic set_done_nxt;
-  logic rel_done_r;
-  logic rel_done_nxt;
+  refcnt_t fixed_r;
+  refcnt_t fixed_nxt;
+  logic last_fix;
   logic head_valid;
   logic first_out;
   logic last_out;
@@ -321,20 +326,30 @@ module sht_mcast
     copy_in.mark = (i_adm_dec.decision == DEC_MARK);
   end
 
-  sht_fifo #(
-      .DEPTH(COPY_DEPTH),
-      .WIDTH(COPY_ENTRY_W)
-  ) u_copy_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (copy_admitted),
-      .i_data (copy_in),
-      .o_full (copy_full),
-      .i_pop  (enq_take),
-      .o_data (copy_head),
-      .o_empty(copy_empty),
-      .o_count(copy_count)
-  );
+  // copy FIFO in flops, also read at an offset from its head for the corrections
+  assign copy_full = (copy_count == COPY_CNT_W'(COPY_DEPTH));
+  assign copy_empty = (copy_count == '0);
+  assign copy_count_nxt = copy_count + COPY_CNT_W'(copy_admitted) - COPY_CNT_W'(enq_take);
+  assign copy_head = copy_r[copy_rd_ptr_r];
+  assign copy_fix = copy_r[copy_rd_ptr_r+COPY_AW'(fixed_r)];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_wr_ptr_r <= '0;
+      copy_rd_ptr_r <= '0;
+      copy_count <= '0;
+    end else begin
+      copy_wr_ptr_r <= copy_wr_ptr_r + COPY_AW'(copy_admitted);
+      copy_rd_ptr_r <= copy_rd_ptr_r + COPY_AW'(enq_take);
+      copy_count <= copy_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (copy_admitted) begin
+      copy_r[copy_wr_ptr_r] <= copy_in;
+    end
+  end
 
   // expansion, one copy per cycle
   assign head_valid = i_end_valid && !copy_empty;
@@ -342,26 +357,29 @@ module sht_mcast
   assign last_out = ((sent_r + 1'b1) == i_end.copies);
   assign multi = (i_end.copies >= refcnt_t'(2));
   assign need_set = first_out && multi && !set_done_r;
-  assign need_rel = (i_end.unused_cells != '0) && !rel_done_r;
+  assign need_rel = (i_end.unused_cells != '0) && (fixed_r != i_end.copies);
+  assign last_fix = (fixed_r + 1'b1) == i_end.copies;
 
   assign o_cnt_set_valid = head_valid && need_set;
   assign o_cnt_set_cell = i_end.head.c0;
   assign o_cnt_set_copies = i_end.copies;
 
-  // the correction of a copy goes with it or ahead of it, never after
+  // every correction of a packet is made before its first copy is queued, the last
+  // one at the latest in the cycle of that enqueue
   assign o_rel_valid = head_valid && need_rel;
   always_comb begin
     o_rel = '0;
-    o_rel.qid = copy_head.qid;
+    o_rel.qid = copy_fix.qid;
     o_rel.iclass = i_end.iclass;
-    o_rel.pool = copy_head.pool;
-    o_rel.charge = copy_head.charge;
+    o_rel.pool = copy_fix.pool;
+    o_rel.charge = copy_fix.charge;
     o_rel.cells = i_end.unused_cells;
-    o_rel.lossless = copy_head.lossless;
-    o_rel.class_release = first_out;
+    o_rel.lossless = copy_fix.lossless;
+    o_rel.class_release = (fixed_r == '0);
   end
 
-  assign o_enq_valid = head_valid && (!need_set || i_cnt_set_ready) && (!need_rel || i_rel_ready);
+  assign o_enq_valid = head_valid && (!need_set || i_cnt_set_ready) &&
+      (!need_rel || (last_fix && i_rel_ready));
   assign enq_take = o_enq_valid && i_enq_ready;
   assign o_end_ready = enq_take && last_out;
 
@@ -385,18 +403,18 @@ module sht_mcast
   always_comb begin
     sent_nxt = sent_r;
     set_done_nxt = set_done_r;
-    rel_done_nxt = rel_done_r;
+    fixed_nxt = fixed_r;
     if (o_cnt_set_valid && i_cnt_set_ready) begin
       set_done_nxt = 1'b1;
     end
     if (o_rel_valid && i_rel_ready) begin
-      rel_done_nxt = 1'b1;
+      fixed_nxt = fixed_r + 1'b1;
     end
     if (enq_take) begin
-      rel_done_nxt = 1'b0;
       if (last_out) begin
         sent_nxt = '0;
         set_done_nxt = 1'b0;
+        fixed_nxt = '0;
       end else begin
         sent_nxt = sent_r + 1'b1;
       end
@@ -407,23 +425,26 @@ module sht_mcast
     if (!i_rst_n) begin
       sent_r <= '0;
       set_done_r <= 1'b0;
-      rel_done_r <= 1'b0;
+      fixed_r <= '0;
     end else begin
       sent_r <= sent_nxt;
       set_done_r <= set_done_nxt;
-      rel_done_r <= rel_done_nxt;
+      fixed_r <= fixed_nxt;
     end
   end
 
   // the drop reason only goes to the counters; the full flag is read by an assertion
   logic unused_signals;
-  assign unused_signals = ^{i_adm_dec.reason, copy_full};
+  assign unused_signals = ^{i_adm_dec.reason, copy_full, copy_fix.spill, copy_fix.mark};
 
 `ifndef SYNTHESIS
   initial begin
     a_table_timing :
     assert (MCAST_TABLE_LAT == 1 && MCAST_DEC_OFFSET == 2)
     else $fatal(1, "sht_mcast: load state assumes a one-cycle table read");
+    a_copy_depth :
+    assert (COPY_DEPTH == 2 ** COPY_AW)
+    else $fatal(1, "sht_mcast: copy FIFO pointers wrap at a power of two");
   end
 
   a_dec_when_expected :
@@ -468,6 +489,11 @@ module sht_mcast
   ) && $stable(
       o_cnt_set_copies
   ));
+  a_no_copy_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_take |-> !copy_empty);
+  a_fixes_before_first_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    enq_take && i_end.unused_cells != '0 |-> fixed_r == i_end.copies || (last_fix && o_rel_valid && i_rel_ready));
   a_set_before_first_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     enq_take && first_out && multi |-> set_done_r || (o_cnt_set_valid && i_cnt_set_ready));

@@ -520,7 +520,8 @@ module tb_mcast;
                    )
                    ));
             if (copies >= 2 && !set_seen) fail("first copy queued before the copies-left set");
-            if (short_pkt && rel_index <= enq_index) fail("copy queued before its correction");
+            if (short_pkt && rel_index < copies)
+              fail("copy queued before every correction of its packet");
           end
           enq_index++;
         end

@@ -53,10 +53,10 @@ module sht_mcast
   localparam int unsigned FLIGHT_W = $clog2(ADM_LAT + 1);
 
   typedef enum logic [1:0] {
-    REP_IDLE,
-    REP_LOAD,
-    REP_COPY
-  } rep_state_e;
+    WALK_IDLE,
+    WALK_LOAD,
+    WALK_COPY
+  } walk_state_e;
 
   // one slot of the decision pipeline; copy is set when admission took a request
   typedef struct packed {
@@ -77,8 +77,8 @@ module sht_mcast
   } copy_t;
 
   // replication
-  rep_state_e rep_state_r;
-  rep_state_e rep_state_nxt;
+  walk_state_e walk_state_r;
+  walk_state_e walk_state_nxt;
   pkt_req_t pkt_r;
   pkt_req_t pkt_nxt;
   qid_t entry_qid_r[MAX_COPIES];
@@ -124,26 +124,26 @@ module sht_mcast
   logic copy_full;
   logic copy_empty;
   copy_t copy_head;
-  copy_t copy_fix;
+  copy_t correction_copy;
 
   // expansion
   refcnt_t sent_r;
   refcnt_t sent_nxt;
   logic set_done_r;
   logic set_done_nxt;
-  refcnt_t fixed_r;
-  refcnt_t fixed_nxt;
-  logic last_fix;
+  refcnt_t corrected_r;
+  refcnt_t corrected_nxt;
+  logic last_correction;
   logic head_valid;
   logic first_out;
   logic last_out;
-  logic multi;
+  logic replicated;
   logic need_set;
   logic need_rel;
   logic enq_take;
 
   // accept
-  assign idle = (rep_state_r == REP_IDLE);
+  assign idle = (walk_state_r == WALK_IDLE);
   assign room = (32'(copy_count) + 32'(in_flight) + MAX_COPIES) <= COPY_DEPTH;
   assign o_pkt_req_ready = idle && room && i_adm_req_ready;
   assign pkt_take = i_pkt_req_valid && o_pkt_req_ready;
@@ -153,8 +153,8 @@ module sht_mcast
 
   // unicast passes straight through; idle and room cannot fall while it waits
   assign unicast_valid = i_pkt_req_valid && !i_pkt_req.mcast && idle && room;
-  assign copy_req = (rep_state_r == REP_COPY) && have_copy_r;
-  assign empty_group = (rep_state_r == REP_COPY) && !have_copy_r;
+  assign copy_req = (walk_state_r == WALK_COPY) && have_copy_r;
+  assign empty_group = (walk_state_r == WALK_COPY) && !have_copy_r;
 
   assign o_adm_req_valid = copy_req || unicast_valid;
   assign adm_take = o_adm_req_valid && i_adm_req_ready;
@@ -200,56 +200,56 @@ module sht_mcast
   end
 
   always_comb begin
-    rep_state_nxt = rep_state_r;
+    walk_state_nxt = walk_state_r;
     pkt_nxt = pkt_r;
     entry_qid_nxt = entry_qid_r;
     rest_nxt = rest_r;
     copy_qid_nxt = copy_qid_r;
     have_copy_nxt = have_copy_r;
     first_copy_nxt = first_copy_r;
-    unique case (rep_state_r)
-      REP_IDLE: begin
+    unique case (walk_state_r)
+      WALK_IDLE: begin
         if (pkt_take && i_pkt_req.mcast) begin
-          rep_state_nxt = REP_LOAD;
+          walk_state_nxt = WALK_LOAD;
           pkt_nxt = i_pkt_req;
         end
       end
-      REP_LOAD: begin
-        rep_state_nxt = REP_COPY;
+      WALK_LOAD: begin
+        walk_state_nxt = WALK_COPY;
         entry_qid_nxt = i_mcast_copy_qid;
         have_copy_nxt = (i_mcast_copy_valid != '0);
         copy_qid_nxt = load_qid;
         rest_nxt = i_mcast_copy_valid & ~load_pick;
         first_copy_nxt = 1'b1;
       end
-      REP_COPY: begin
+      WALK_COPY: begin
         if (!have_copy_r) begin
-          rep_state_nxt = REP_IDLE;
+          walk_state_nxt = WALK_IDLE;
         end else if (adm_take) begin
           first_copy_nxt = 1'b0;
           if (rest_r == '0) begin
-            rep_state_nxt = REP_IDLE;
-            have_copy_nxt = 1'b0;
+            walk_state_nxt = WALK_IDLE;
+            have_copy_nxt  = 1'b0;
           end else begin
             copy_qid_nxt = next_qid;
             rest_nxt = rest_r & ~next_pick;
           end
         end
       end
-      default: rep_state_nxt = REP_IDLE;
+      default: walk_state_nxt = WALK_IDLE;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rep_state_r <= REP_IDLE;
+      walk_state_r <= WALK_IDLE;
       pkt_r <= '0;
       rest_r <= '0;
       copy_qid_r <= '0;
       have_copy_r <= 1'b0;
       first_copy_r <= 1'b0;
     end else begin
-      rep_state_r <= rep_state_nxt;
+      walk_state_r <= walk_state_nxt;
       pkt_r <= pkt_nxt;
       rest_r <= rest_nxt;
       copy_qid_r <= copy_qid_nxt;
@@ -331,7 +331,7 @@ module sht_mcast
   assign copy_empty = (copy_count == '0);
   assign copy_count_nxt = copy_count + COPY_CNT_W'(copy_admitted) - COPY_CNT_W'(enq_take);
   assign copy_head = copy_r[copy_rd_ptr_r];
-  assign copy_fix = copy_r[copy_rd_ptr_r+COPY_AW'(fixed_r)];
+  assign correction_copy = copy_r[copy_rd_ptr_r+COPY_AW'(corrected_r)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -355,10 +355,10 @@ module sht_mcast
   assign head_valid = i_end_valid && !copy_empty;
   assign first_out = (sent_r == '0);
   assign last_out = ((sent_r + 1'b1) == i_end.copies);
-  assign multi = (i_end.copies >= refcnt_t'(2));
-  assign need_set = first_out && multi && !set_done_r;
-  assign need_rel = (i_end.unused_cells != '0) && (fixed_r != i_end.copies);
-  assign last_fix = (fixed_r + 1'b1) == i_end.copies;
+  assign replicated = (i_end.copies >= refcnt_t'(2));
+  assign need_set = first_out && replicated && !set_done_r;
+  assign need_rel = (i_end.unused_cells != '0) && (corrected_r != i_end.copies);
+  assign last_correction = (corrected_r + 1'b1) == i_end.copies;
 
   assign o_cnt_set_valid = head_valid && need_set;
   assign o_cnt_set_cell = i_end.head.c0;
@@ -369,17 +369,17 @@ module sht_mcast
   assign o_rel_valid = head_valid && need_rel;
   always_comb begin
     o_rel = '0;
-    o_rel.qid = copy_fix.qid;
+    o_rel.qid = correction_copy.qid;
     o_rel.iclass = i_end.iclass;
-    o_rel.pool = copy_fix.pool;
-    o_rel.charge = copy_fix.charge;
+    o_rel.pool = correction_copy.pool;
+    o_rel.charge = correction_copy.charge;
     o_rel.cells = i_end.unused_cells;
-    o_rel.lossless = copy_fix.lossless;
-    o_rel.class_release = (fixed_r == '0);
+    o_rel.lossless = correction_copy.lossless;
+    o_rel.class_release = (corrected_r == '0);
   end
 
   assign o_enq_valid = head_valid && (!need_set || i_cnt_set_ready) &&
-      (!need_rel || (last_fix && i_rel_ready));
+      (!need_rel || (last_correction && i_rel_ready));
   assign enq_take = o_enq_valid && i_enq_ready;
   assign o_end_ready = enq_take && last_out;
 
@@ -396,25 +396,25 @@ module sht_mcast
     o_enq.desc.lossless = copy_head.lossless;
     o_enq.desc.mark = copy_head.mark;
     o_enq.desc.err = i_end.err;
-    o_enq.desc.mcast = multi;
-    o_enq.desc.class_last = !multi;
+    o_enq.desc.mcast = replicated;
+    o_enq.desc.class_last = !replicated;
   end
 
   always_comb begin
     sent_nxt = sent_r;
     set_done_nxt = set_done_r;
-    fixed_nxt = fixed_r;
+    corrected_nxt = corrected_r;
     if (o_cnt_set_valid && i_cnt_set_ready) begin
       set_done_nxt = 1'b1;
     end
     if (o_rel_valid && i_rel_ready) begin
-      fixed_nxt = fixed_r + 1'b1;
+      corrected_nxt = corrected_r + 1'b1;
     end
     if (enq_take) begin
       if (last_out) begin
         sent_nxt = '0;
         set_done_nxt = 1'b0;
-        fixed_nxt = '0;
+        corrected_nxt = '0;
       end else begin
         sent_nxt = sent_r + 1'b1;
       end
@@ -425,17 +425,17 @@ module sht_mcast
     if (!i_rst_n) begin
       sent_r <= '0;
       set_done_r <= 1'b0;
-      fixed_r <= '0;
+      corrected_r <= '0;
     end else begin
       sent_r <= sent_nxt;
       set_done_r <= set_done_nxt;
-      fixed_r <= fixed_nxt;
+      corrected_r <= corrected_nxt;
     end
   end
 
   // the drop reason only goes to the counters; the full flag is read by an assertion
   logic unused_signals;
-  assign unused_signals = ^{i_adm_dec.reason, copy_full, copy_fix.spill, copy_fix.mark};
+  assign unused_signals = ^{i_adm_dec.reason, copy_full, correction_copy.spill, correction_copy.mark};
 
 `ifndef SYNTHESIS
   initial begin
@@ -491,12 +491,12 @@ module sht_mcast
   ));
   a_no_copy_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_take |-> !copy_empty);
-  a_fixes_before_first_copy :
+  a_corrections_before_first_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    enq_take && i_end.unused_cells != '0 |-> fixed_r == i_end.copies || (last_fix && o_rel_valid && i_rel_ready));
+    enq_take && i_end.unused_cells != '0 |-> corrected_r == i_end.copies || (last_correction && o_rel_valid && i_rel_ready));
   a_set_before_first_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    enq_take && first_out && multi |-> set_done_r || (o_cnt_set_valid && i_cnt_set_ready));
+    enq_take && first_out && replicated |-> set_done_r || (o_cnt_set_valid && i_cnt_set_ready));
 `endif
 
 endmodule

@@ -222,9 +222,8 @@ register of ``ADM_LAT`` stages that carries the copy's queue and whether it is
 the packet's last. The stage at its end meets the decision, adds an admitted
 copy to the packet's count and pushes the copy's queue, spill flag, pool,
 charge, lossless bit and mark into the copy FIFO, which holds 32 entries in
-flops. The
-packet's answer is made from the count when its last stage arrives, so answers
-leave in request order.
+flops. The packet's answer is made from the count when its last stage arrives,
+so answers leave in request order.
 
 Expansion takes the packet end at the head of ingress's FIFO and the copy at
 the head of the copy FIFO, and sends one enqueue per cycle in entry order. The

@@ -9,11 +9,6 @@ lint_off -rule PINCONNECTEMPTY
 // the packet length comes from the sideband, so TKEEP is never read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/sht_ingress.sv" -match "*i_in_tkeep*"
 
-// the multicast group is read once replication is built; the drop reason only goes to counters
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/sht_ingress.sv" -match "*'user'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/sht_ingress.sv" -match "*'beat_dec'*"
-
-
 // FIFO full flags whose room is guaranteed by construction are read only by assertions
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/sht_ingress.sv" -match "*'dec_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/sht_ingress.sv" -match "*'desc_full'*"

@@ -7,8 +7,8 @@ enabled=dv/mutants/enabled.txt
 waived=dv/mutants/waived.txt
 removed=dv/mutants/removed.tsv
 build=${BUILD:-build}/mutants
-units=(ingress admit cellbuf qm sched deq regs spill refill dram stats)
-shares=(4 5 5 4 4 4 4 3 3 3 2)
+units=(ingress admit cellbuf qm sched deq regs spill refill dram stats mcast)
+shares=(4 5 5 4 4 4 4 3 3 3 2 3)
 
 # fixed operator list, first match wins
 operators=('==|!=' '!=|==' '&&|||' '|||&&' ' + | - ' ' - | + ' ' < | <= ' ' > | >= ' ' >= | > ' "1'b1|1'b0" "1'b0|1'b1" ' & | | ' ' | | & ')
@@ -80,6 +80,7 @@ default_test() {
     spill) echo "spill:multi_queue:1" ;;
     refill) echo "refill:ooo_random:1" ;;
     dram) [[ "$2" == *arb* ]] && echo "dram_arb:random:1" || echo "dram_blk:random:1" ;;
+    mcast) [[ "$2" == *count* ]] && echo "mcast_count:random:1" || echo "mcast:random:1" ;;
     *) echo "$1:random:1" ;;
   esac
 }

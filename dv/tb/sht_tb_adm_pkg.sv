@@ -208,6 +208,8 @@ package sht_tb_adm_pkg;
     int group_queues[256][$];
     bit multicast = 1;
     int decision_slack;
+    int peer_pause_cycles = 575;
+    bit [47:0] xoff_history[1024];
 
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
@@ -395,6 +397,85 @@ package sht_tb_adm_pkg;
                    ));
         end
       end
+    endfunction
+
+    // o_pfc_xoff as the peers saw it, kept for up to 1,023 cycles
+    task automatic record_xoff(longint stop);
+      while (cycle < stop) begin
+        @(negedge env.ctl.clk);
+        xoff_history[cycle%1024] = env.eg_vif.pfc_xoff;
+      end
+    endtask
+
+    // Lossless peers at line rate. A peer stops one pause delay after its
+    // class's XOFF, and no peer sends while the ingress stream still holds a
+    // packet, as a MAC held by back-pressure would not.
+    task automatic lossless_peers(int ports[$], int prio, int groups[$], int length, longint stop);
+      real tokens[6] = '{0.0, 0.0, 0.0, 0.0, 0.0, 0.0};
+      real need = real'(length + WIRE_OVERHEAD);
+      int turn = 0;
+      while (cycle < stop) begin
+        @(negedge env.ctl.clk);
+        foreach (ports[i]) begin
+          int port = ports[i];
+          bit paused = cycle >= peer_pause_cycles &&
+              xoff_history[(cycle-peer_pause_cycles)%1024][port*8+prio];
+          tokens[port] += env.egress.mac[port].bytes_per_cycle;
+          if (paused) tokens[port] = 0.0;
+          if (tokens[port] > need) tokens[port] = need;
+        end
+        if (env.ingress.pending() > 0) continue;
+        for (int j = 0; j < ports.size(); j++) begin
+          int port = ports[(turn+j)%ports.size()];
+          if (tokens[port] < need) continue;
+          tokens[port] -= need;
+          send_multicast(port, prio, groups[$urandom_range(groups.size()-1)], length);
+          turn = (turn + j + 1) % ports.size();
+          break;
+        end
+      end
+    endtask
+
+    // clear-on-read, so every value read is also handed to the counter checker
+    task automatic read_lossless_drops(ref int total);
+      bit [31:0] value;
+      env.apb.read(REG_LOSSLESS_DROP_CNT, value);
+      env.counters.lossless_drop_read += value;
+      total += value;
+    endtask
+
+    // every copy of the class's packets left on the egress stream
+    function int lossless_copies_lost(int ports[$], int prio, ref int copies);
+      int lost = 0;
+      foreach (records[r]) begin
+        sht_adm_record rec = records[r];
+        bit sender = 0;
+        foreach (ports[p]) if (rec.packet.port == ports[p]) sender = 1;
+        if (rec.packet.prio != prio || !sender) continue;
+        foreach (rec.queues[i]) begin
+          copies++;
+          if (seen(rec, i)) continue;
+          lost++;
+          if (lost <= 8)
+            tb_error(
+                $sformatf(
+                "lossless copy to queue %0d of packet %0d never left", rec.queues[i], rec.packet.id
+                ));
+        end
+      end
+      return lost;
+    endfunction
+
+    // XOFF of one class against the class usage bounded from the packets sent
+    function void check_class_xoff(int port, int prio, int xoff, int xon, longint from,
+                                   ref int rises, ref int falls, ref int worst_rise,
+                                   ref int worst_fall);
+      sht_adm_bounds usage = new(from, cycle);
+      foreach (records[r])
+      if (records[r].packet.port == port && records[r].packet.prio == prio)
+        add_class_usage(usage, records[r]);
+      usage.finish();
+      check_xoff(port * 8 + prio, usage, xoff, xon, rises, falls, worst_rise, worst_fall);
     endfunction
 
     // packets of a paced stream at gbps on the wire
@@ -899,10 +980,472 @@ package sht_tb_adm_pkg;
     endtask
   endclass
 
+  class test_incast_lossless_mcast7 extends sht_adm_test;
+    int prio = 3;
+    int xoff_cells = 200;
+    int xon_cells = 150;
+    int copies_per_group = 7;
+    int rounds = 3;
+    int paused_cycles = 6000;
+    int running_cycles = 8000;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int ports[$] = '{4};
+      int groups[$] = '{1, 2};
+      int k = 4 * 8 + prio;
+      int pool_size = (xoff_cells + 144) * copies_per_group;
+      int headroom;
+      int lossless_drops = 0;
+      int most_shared = 0;
+      int most_headroom = 0;
+      int most_pool = 0;
+      int rises = 0;
+      int falls = 0;
+      int worst_rise = 0;
+      int worst_fall = 0;
+      int copies = 0;
+      int lost;
+      longint traffic_start;
+      longint stop;
+      sht_adm_bounds pool_bound;
+      void'($value$plusargs("PAUSE_CYCLES=%d", peer_pause_cycles));
+      headroom = spec_headroom(port_rate_gbps(4), peer_pause_cycles);
+
+      // one lossless class in pool 1, sized by the multicast pool rule
+      env.firmware.standard_setup(8000);
+      env.firmware.set_refill_pool(0);
+      env.firmware.set_prio_pool(prio, 1);
+      env.firmware.set_pool(1, pool_size);
+      env.firmware.set_class_mode(4, 8'(1 << prio));
+      env.firmware.set_iclass(k, xoff_cells, xon_cells, headroom);
+
+      // egress class 3 of port 4 owns queues 280 to 287
+      write_group(1, '{280, 281, 282, 283, 284, 285, 286});
+      write_group(2, '{281, 282, 283, 284, 285, 286, 287});
+      env.firmware.commit();
+      start_monitor();
+      $display("mcast7: pool 1 of %0d cells, headroom %0d cells, XOFF %0d, XON %0d", pool_size,
+               headroom, xoff_cells, xon_cells);
+
+      traffic_start = cycle;
+      stop = cycle + rounds * (paused_cycles + running_cycles);
+      fork
+        record_xoff(stop + 2000);
+        lossless_peers(ports, prio, groups, 64, stop);
+        for (int round = 0; round < rounds; round++) begin
+          env.egress.pause_vector[k] = 1'b1;
+          env.wait_cycles(paused_cycles);
+          env.egress.pause_vector[k] = 1'b0;
+          env.wait_cycles(running_cycles);
+        end
+
+        // flop registers only, so no decision slot is taken
+        while (cycle < stop) begin
+          bit [31:0] value;
+          env.wait_cycles(500);
+          read_lossless_drops(lossless_drops);
+          env.apb.read(REG_ICLASS + 20'(16 * k + 12), value);
+          if (value[15:0] > most_shared) most_shared = value[15:0];
+          if (value[31:16] > most_headroom) most_headroom = value[31:16];
+          env.apb.read(REG_POOL_USED + 20'(4 * 1), value);
+          if (value > most_pool) most_pool = value;
+        end
+      join
+      env.settle();
+      read_lossless_drops(lossless_drops);
+      env.finish_traffic();
+      monitor.finish();
+
+      // no lossless copy dropped or lost
+      lost = lossless_copies_lost(ports, prio, copies);
+      tb_check(lost == 0, $sformatf("%0d of %0d lossless copies lost", lost, copies));
+      tb_check(lossless_drops == 0, $sformatf(
+               "LOSSLESS_DROP_CNT counted %0d during the incast", lossless_drops));
+      tb_check(env.counters.lossless_drop_read == 0, $sformatf(
+               "LOSSLESS_DROP_CNT counted %0d in all", env.counters.lossless_drop_read));
+      tb_check(
+          sht_model_stat(STAT_DROP_REASON + 5) == 0, $sformatf(
+          "the model dropped %0d copies for lack of headroom", sht_model_stat(STAT_DROP_REASON + 5)
+          ));
+      tb_check(sht_model_stat(STAT_DROP_REASON + 1) == 0, $sformatf(
+               "the model dropped %0d copies for lack of descriptors",
+               sht_model_stat(
+                   STAT_DROP_REASON + 1
+               )
+               ));
+      tb_check(copies > 0, "no lossless multicast copy was sent");
+
+      // XOFF follows the class usage; the pool rule keeps pool 1 from filling first
+      check_class_xoff(4, prio, xoff_cells, xon_cells, traffic_start, rises, falls, worst_rise,
+                       worst_fall);
+      tb_check(rises > 0, "class usage never certainly reached XOFF");
+      tb_check(monitor.edges[k].size() > 0, $sformatf("o_pfc_xoff[%0d] never rose", k));
+      tb_check(most_shared >= xoff_cells, $sformatf(
+               "ICLASS_USAGE never showed the shared usage at XOFF (at most %0d)", most_shared));
+      pool_bound = new(traffic_start, cycle);
+      foreach (records[r]) foreach (records[r].queues[i]) add_copy_usage(pool_bound, records[r], i);
+      pool_bound.finish();
+      $display(
+          "mcast7: %0d copies, %0d XOFF and %0d XON crossings checked (at most %0d and %0d cycles late), %0d XOFF edges",
+          copies, rises, falls, worst_rise, worst_fall, monitor.edges[k].size());
+      $display(
+          "mcast7: polled at most %0d shared and %0d headroom cells, POOL_USED[1] at most %0d of %0d; copies held at most %0d",
+          most_shared, most_headroom, most_pool, pool_size, pool_bound.highest(traffic_start, cycle
+          ));
+    endtask
+  endclass
+
+  class test_spill_abandon_mcast extends sht_adm_test;
+    int spill_queue = 256;
+    int normal_queue = 0;
+    int attempts = 6;
+    int delays[6] = '{180, 150, 210, 250, 120, 90};
+    sht_packet jumbo;
+    sht_adm_record jumbo_record;
+    int jumbo_cells_written;
+    longint jumbo_first_write;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    // Cells of the jumbo copy on the write channel, in order. Slot 0 of a
+    // block and cells of other packets sit between them and are skipped.
+    task automatic watch_writes(longint stop);
+      while (cycle < stop) begin
+        @(posedge env.dram.vif.clk);
+        if (env.dram.vif.wvalid !== 1'b1 || env.dram.vif.wready !== 1'b1) continue;
+        if (jumbo == null || jumbo_cells_written >= 144) continue;
+        if (env.dram.cell_matches(jumbo, jumbo_cells_written, env.dram.vif.wdata)) begin
+          if (jumbo_cells_written == 0) jumbo_first_write = cycle;
+          jumbo_cells_written++;
+        end
+      end
+    endtask
+
+    // One 9,216-byte packet to the spilling queue and the normal queue while
+    // the spilling queue streams to DRAM, and a failed spill write after it.
+    // Returns 1 when the segment ended with the spill copy popped and more
+    // than one block of it never written, so some of its cells were unstaged.
+    task automatic attempt(int delay, output bit hit);
+      longint abandon_before = env.dram.abandoned_segments;
+      longint stop;
+      bit [31:0] value;
+      hit = 0;
+      jumbo = null;
+      jumbo_cells_written = 0;
+      jumbo_first_write = -1;
+      env.block_port(0);
+      env.block_port(4);
+      stop = cycle + 6000;
+      fork
+        offer('{spill_queue}, 120.0, 4000, 64, 1500);
+        watch_writes(stop);
+        begin
+          env.wait_cycles(1500);
+          if (multicast) begin
+            jumbo = env.make(1, 0, spill_queue, 9216);
+            jumbo.mcast = 1'b1;
+            jumbo.group = 8'd1;
+            note(jumbo, group_queues[1]);
+            jumbo_record = records[records.size()-1];
+            env.send(jumbo);
+            while (jumbo.last_cycle == 0 && cycle < stop) @(negedge env.ctl.clk);
+          end
+          env.wait_cycles(delay);
+          env.dram.fail_next_writes = 1;
+          while (env.dram.abandoned_segments == abandon_before && cycle < stop)
+          @(negedge env.ctl.clk);
+          env.dram.fail_next_writes = 0;
+        end
+      join
+      tb_check(env.dram.abandoned_segments == abandon_before + 1, $sformatf(
+               "delay %0d: %0d segments abandoned after one failed write",
+               delay,
+               env.dram.abandoned_segments - abandon_before
+               ));
+
+      // cells freed by the abandon are taken by other traffic before the
+      // normal copy is read, so a cell freed early shows as corrupted bytes
+      offer('{128, 129, 192, 193}, 40.0, 3000, 64, 1500);
+      env.unblock_port(0);
+      env.unblock_port(4);
+      settle_migration($sformatf("abandon with delay %0d", delay));
+      if (jumbo == null) return;
+      hit = jumbo_cells_written > 0 && jumbo_cells_written <= 144 - 32;
+      tb_check(seen(jumbo_record, 1), $sformatf(
+               "delay %0d: copy of packet %0d on normal queue %0d never left",
+               delay,
+               jumbo.id,
+               normal_queue
+               ));
+      if (hit)
+        tb_check(!seen(jumbo_record, 0), $sformatf(
+                 "delay %0d: copy of packet %0d dropped with the segment left queue %0d",
+                 delay,
+                 jumbo.id,
+                 spill_queue
+                 ));
+      $display(
+          "spill abandon, delay %0d: jumbo copy written to DRAM from cycle %0d, %0d of 144 cells written, abandon at cycle %0d, %s",
+          delay, jumbo_first_write, jumbo_cells_written, env.dram.abandoned_at[spill_queue],
+          hit ? "popped and partly staged" : "not popped and partly staged");
+    endtask
+
+    virtual task body();
+      int hits = 0;
+      int runs = 0;
+      errors_injected = 1;
+      env.dram.errors_expected = 1;
+      dram_latency_from_args(40);
+      setup_spill('{spill_queue}, 32, 16, 48);
+
+      // the spilling queue comes first, so the sideband queue is the spilled copy
+      write_group(1, '{spill_queue, normal_queue});
+      env.firmware.commit();
+      start_monitor();
+
+      for (int i = 0; i < attempts && hits < 2; i++) begin
+        bit hit;
+        attempt(delays[i], hit);
+        runs++;
+        if (hit) hits++;
+      end
+      read_error_counters();
+      tb_check(
+          hits > 0, $sformatf(
+          "no attempt of %0d ended a segment with the jumbo copy popped and partly staged", runs));
+      tb_check(bresp_read == runs, $sformatf(
+               "BRESP_ERR_CNT counted %0d failed bursts, %0d failed", bresp_read, runs));
+      env.apb.write(REG_IRQ_STATUS, 32'h7FF);
+      finish_migration();
+      monitor.finish();
+      $display("spill abandon: %0d attempts, %0d hit, DRAM_LOST_BLOCKS %0d, %0d packets lost",
+               runs, hits, lost_blocks_read, sht_model_stat(STAT_LOST));
+    endtask
+  endclass
+
+  class test_mcast_slot_budget extends sht_adm_test;
+    int window = 10000;
+    int warmup = 1000;
+    int unicast_queue = 264;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    // 64-byte packets offered back to back in a repeating pattern of groups,
+    // group 0 standing for a unicast packet; the accepted rate must be the
+    // decision-slot budget within 1%
+    task automatic measure(string label, int pattern[$]);
+      int slots = 0;
+      int first_record = records.size();
+      int accepted = 0;
+      longint copies = 0;
+      longint from = cycle + warmup;
+      longint to = from + window;
+      real expected;
+      real measured;
+      int i = 0;
+      foreach (pattern[j])
+        slots += pattern[j] == 0 ? 1 : group_queues[pattern[j]].size() + SPEC_MCAST_DEC_OFFSET;
+      expected = real'(pattern.size()) / real'(slots);
+
+      while (cycle < to) begin
+        if (env.ingress.pending() >= 8) begin
+          @(negedge env.ctl.clk);
+          continue;
+        end
+        if (pattern[i%pattern.size()] == 0) send_unicast(1, 0, unicast_queue, 64);
+        else if (multicast) send_multicast(1, 0, pattern[i%pattern.size()], 64);
+        else @(negedge env.ctl.clk);
+        i++;
+      end
+      env.settle();
+      env.check_counters(label);
+
+      for (int r = first_record; r < records.size(); r++) begin
+        longint first = records[r].packet.first_cycle;
+        if (first < from || first >= to) continue;
+        accepted++;
+        copies += records[r].queues.size();
+      end
+      measured = real'(accepted) / real'(window);
+      $display(
+          "slot budget, %s: %0.2f Mpps accepted (%0.4f per cycle), budget %0.2f Mpps (%0d packets in %0d slots), ratio %0.4f, %0.1f million copies per second",
+          label, measured * CLOCK_HZ / 1.0e6, measured, expected * CLOCK_HZ / 1.0e6, pattern.size(),
+          slots, measured / expected, real'(copies) / real'(window) * CLOCK_HZ / 1.0e6);
+      tb_check(
+          measured >= 0.99 * expected && measured <= 1.01 * expected, $sformatf(
+          "%s: %0.4f packets per cycle accepted, the budget gives %0.4f", label, measured, expected
+          ));
+    endtask
+
+    virtual task body();
+      void'($value$plusargs("CYCLES=%d", window));
+      env.firmware.standard_setup(2000);
+      write_group(1, '{256});
+      write_group(2, '{256, 0});
+      write_group(3, '{256, 257, 258, 259, 260, 261, 262});
+      env.firmware.commit();
+
+      measure("one copy", '{1});
+      measure("two copies", '{2});
+      measure("seven copies", '{3});
+      // a quarter of the packets are two-copy multicast
+      measure("unicast with two-copy multicast", '{0, 0, 0, 2});
+      env.finish_traffic();
+    endtask
+  endclass
+
+  class test_desc_exhaust_mcast extends sht_adm_test;
+    int prio = 3;
+    int xoff_cells = 300;
+    int xon_cells = 200;
+    int copies_per_group = 7;
+    int incast_cycles = 20000;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int ports[$] = '{1, 2, 3, 4};
+      int lossy_groups[$] = '{1, 2};
+      int lossless_groups[$] = '{3, 4};
+      int held_queues[$];
+      int lossless_pool = 0;
+      int headroom_copies = 0;
+      int lossy_pool;
+      int lossy_packets;
+      int lossless_drops = 0;
+      int desc_after_fill;
+      int desc_peak;
+      int rises = 0;
+      int falls = 0;
+      int worst_rise = 0;
+      int worst_fall = 0;
+      int copies = 0;
+      int lost;
+      bit [31:0] value;
+      longint traffic_start;
+      longint stop;
+      void'($value$plusargs("PAUSE_CYCLES=%d", peer_pause_cycles));
+
+      // Lossless pool by the pool rule and every headroom counted seven
+      // times. The lossy pool takes the rest of the buffer, so it holds as
+      // many descriptors as the budget allows.
+      env.firmware.standard_setup(8000);
+      env.firmware.set_refill_pool(0);
+      env.firmware.set_prio_pool(prio, 1);
+      foreach (ports[i]) begin
+        int headroom = spec_headroom(port_rate_gbps(ports[i]), peer_pause_cycles);
+        env.firmware.set_class_mode(ports[i], 8'(1 << prio));
+        env.firmware.set_iclass(ports[i] * 8 + prio, xoff_cells, xon_cells, headroom);
+        lossless_pool += (xoff_cells + 144) * copies_per_group;
+        headroom_copies += headroom * copies_per_group;
+      end
+      lossy_pool = 65536 - lossless_pool - headroom_copies;
+      env.firmware.set_pool(0, lossy_pool);
+      env.firmware.set_pool(1, lossless_pool);
+      env.firmware.set_pool(2, 0);
+      env.firmware.set_pool(3, 0);
+
+      // lossy groups on held ports 0 and 1, lossless groups on the
+      // lossless class 3 of ports 2 and 4, which are paused
+      write_group(1, '{0, 1, 2, 3, 4, 5, 6});
+      write_group(2, '{64, 65, 66, 67, 68, 69, 70});
+      write_group(3, '{280, 281, 282, 283, 284, 285, 286});
+      write_group(4, '{152, 153, 154, 155, 156, 157, 158});
+      env.firmware.commit();
+      start_monitor();
+      $display(
+          "desc exhaust: lossy pool %0d cells, lossless pool %0d cells, headroom %0d cells counted seven times",
+          lossy_pool, lossless_pool, headroom_copies);
+      for (int g = 1; g <= 4; g++)
+        for (int i = 0; i < group_queues[g].size(); i++) held_queues.push_back(group_queues[g][i]);
+
+      // lossy copies fill their pool and stay
+      env.block_port(0);
+      env.block_port(1);
+      env.egress.pause_vector[2*8+prio] = 1'b1;
+      env.egress.pause_vector[4*8+prio] = 1'b1;
+      lossy_packets = lossy_pool / copies_per_group + 300;
+      for (int i = 0; i < lossy_packets && multicast; i++) begin
+        while (env.ingress.pending() >= 8) @(negedge env.ctl.clk);
+        send_multicast($urandom_range(5), 0, lossy_groups[i%2], 64);
+      end
+      env.settle(200);
+      env.check_counters("lossy pool full", held_queues);
+      env.apb.read(REG_DESC_USED, value);
+      desc_after_fill = value[16:0];
+      tb_check(sht_model_stat(STAT_DROP_REASON + 2) > 0,
+               "the lossy copies never filled their pool");
+
+      // lossless incast into the paused classes; the peers stop on XOFF,
+      // and XOFF stays while nothing leaves
+      traffic_start = cycle;
+      stop = cycle + incast_cycles;
+      fork
+        record_xoff(stop + 2000);
+        lossless_peers(ports, prio, lossless_groups, 64, stop);
+        while (cycle < stop) begin
+          env.wait_cycles(1000);
+          read_lossless_drops(lossless_drops);
+        end
+      join
+      env.settle(200);
+      env.check_counters("lossless copies held", held_queues);
+      env.apb.read(REG_DESC_USED, value);
+      desc_peak = value[16:0];
+      foreach (ports[i])
+        tb_check(env.eg_vif.pfc_xoff[ports[i]*8+prio] === 1'b1, $sformatf(
+                 "class %0d: o_pfc_xoff low with its egress paused", ports[i] * 8 + prio));
+
+      // release and drain
+      env.egress.pause_vector = '0;
+      read_lossless_drops(lossless_drops);
+      env.finish_traffic();
+      monitor.finish();
+
+      lost = lossless_copies_lost(ports, prio, copies);
+      tb_check(lost == 0, $sformatf("%0d of %0d lossless copies lost", lost, copies));
+      tb_check(copies > 0, "no lossless multicast copy was sent");
+      tb_check(lossless_drops == 0 && env.counters.lossless_drop_read == 0, $sformatf(
+               "LOSSLESS_DROP_CNT counted %0d", env.counters.lossless_drop_read));
+      tb_check(sht_model_stat(STAT_DROP_REASON + 1) == 0, $sformatf(
+               "the model dropped %0d copies for lack of descriptors",
+               sht_model_stat(
+                   STAT_DROP_REASON + 1
+               )
+               ));
+      tb_check(
+          sht_model_stat(STAT_DROP_REASON + 5) == 0, $sformatf(
+          "the model dropped %0d copies for lack of headroom", sht_model_stat(STAT_DROP_REASON + 5)
+          ));
+      foreach (ports[i])
+        check_class_xoff(ports[i], prio, xoff_cells, xon_cells, traffic_start, rises, falls,
+                         worst_rise, worst_fall);
+      tb_check(rises >= ports.size(), $sformatf(
+               "%0d certain XOFF crossings for %0d classes", rises, ports.size()));
+      $display(
+          "desc exhaust: DESC_USED %0d after the lossy fill, %0d with the lossless copies held, of 65536; %0d lossless copies, %0d XOFF and %0d XON crossings checked",
+          desc_after_fill, desc_peak, copies, rises, falls);
+    endtask
+  endclass
+
   function automatic sht_test create_adm_test(string name, sht_env env);
     test_dt_settle dt_settle;
     test_guarantee_under_aggressor_mcast_spill guarantee_mcast_spill;
     test_incast_lossless_mcast_spill incast_mcast_spill;
+    test_incast_lossless_mcast7 incast_mcast7;
+    test_spill_abandon_mcast spill_abandon;
+    test_mcast_slot_budget slot_budget;
+    test_desc_exhaust_mcast desc_exhaust;
     case (name)
       "dt_settle": begin
         dt_settle = new(name, env);
@@ -915,6 +1458,22 @@ package sht_tb_adm_pkg;
       "incast_lossless_mcast_spill": begin
         incast_mcast_spill = new(name, env);
         return incast_mcast_spill;
+      end
+      "incast_lossless_mcast7": begin
+        incast_mcast7 = new(name, env);
+        return incast_mcast7;
+      end
+      "spill_abandon_mcast": begin
+        spill_abandon = new(name, env);
+        return spill_abandon;
+      end
+      "mcast_slot_budget": begin
+        slot_budget = new(name, env);
+        return slot_budget;
+      end
+      "desc_exhaust_mcast": begin
+        desc_exhaust = new(name, env);
+        return desc_exhaust;
       end
       default: return null;
     endcase

@@ -264,3 +264,69 @@ way before the change was made.
      - queue manager pipeline model (passed); queue manager unit test
        same_queue (passed); line_rate_64 (passed); spill_refill_mixed and
        respill_during_refill for refill appends into an empty H (passed)
+
+Multicast
+---------
+
+The cases below were found when the multicast plan was reviewed in the same
+way, before replication was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - A pool carries only lossless class k, which sends 7-copy multicast to
+       paused egress classes. The pool is charged per copy while S_k counts
+       physical cells, so the pool fills before S_k reaches ``ICLASS_XOFF``.
+       XOFF never rises, the copies go to headroom, and lossless copies drop
+       when it runs out.
+     - high
+     - Firmware rule: a pool that carries a lossless class carries no lossy
+       class, and the sum over its lossless classes of
+       (``ICLASS_XOFF`` + 144) x c must not exceed its ``POOL_SIZE``, with c
+       the largest group that carries their traffic (Firmware rules).
+     - incast_lossless_mcast7 (not yet run on the merged design)
+   * - X2
+     - A segment is abandoned by a BRESP error on an earlier block while the
+       spill engine holds a popped 144-cell multicast copy partly staged, and
+       the other copy is on a ``NORMAL`` queue. The plan did not say what
+       becomes of the cells that were never staged. If they keep the dropped
+       copy's reference they are never freed, and if they lose both
+       references the other copy reads freed cells.
+     - high
+     - The popped packet is dropped with the segment. Its cells that were not
+       yet staged are still read by the spill engine and discarded, so each
+       drops one reference, and a cell shared with another copy stays with
+       that copy (Errors).
+     - spill_abandon_mcast (not yet run on the merged design)
+   * - X3
+     - A multicast packet holds the decision slot for c + ``MCAST_DEC_OFFSET``
+       cycles, so 64-byte multicast to groups of one or two queues does not
+       reach 200 Gb/s.
+     - medium
+     - No change to the design. The budget is stated: a mix is sustained when
+       its unicast packets plus c + ``MCAST_DEC_OFFSET`` per multicast packet
+       stay at or below one per cycle (Multicast).
+     - mcast_slot_budget (not yet run on the merged design)
+   * - X4
+     - Every copy takes a descriptor while H_k counts physical cells, so the
+       descriptors can run out while headroom remains, and lossless copies
+       are dropped by rule 1.
+     - medium
+     - Firmware rule: when lossless classes carry multicast, the buffer budget
+       must also hold with each ``HEADROOM`` counted c times (Firmware rules).
+     - desc_exhaust_mcast (not yet run on the merged design)
+   * - X5
+     - The copies-left table has one write port, so the initial write of a
+       new packet can meet the decrement write-back of another packet.
+     - medium
+     - The write-back has priority, and replication holds its initial write.
+     - copies-left unit test set_busy (seeds 1 and 2, passed);
+       mcast_slot_budget, incast_lossless_mcast7, desc_exhaust_mcast and
+       spill_abandon_mcast (not yet run on the merged design)

@@ -428,6 +428,24 @@ Features and tests
        multicast and two lossy queues of port 5 spilling. Class usage charged
        once per packet, no lossless copy lost, ``o_pfc_xoff`` on every
        crossing
+   * - lossless multicast and the pool rule
+     - incast_lossless_mcast7
+     - 7-copy lossless multicast to paused egress classes with the pool sized
+       by the pool rule. No lossless drop, ``o_pfc_xoff`` on every crossing
+   * - abandon with a popped multicast copy
+     - spill_abandon_mcast
+     - a failed spill write ends the segment while a 144-cell copy is popped
+       and partly written. The other copy leaves whole, every cell is free at
+       idle
+   * - multicast decision-slot budget
+     - mcast_slot_budget
+     - accepted packet rates of 64-byte multicast and of a unicast mix within
+       1% of the budget
+   * - descriptors with lossless multicast
+     - desc_exhaust_mcast
+     - lossy copies fill their pool, then lossless multicast is held. No
+       descriptor or headroom drop under the budget with headroom counted
+       seven times
 
 Admission tests
 ---------------
@@ -581,6 +599,108 @@ and wherever the upper bound falls below ``ICLASS_XON`` it must be low within
 ``XOFF_LAT_MAX`` + 1 cycles of a cycle in which the bounds allow it. On seed 1
 with ``+NO_MCAST`` the test checked 29 XOFF and 28 XON crossings, and the
 output followed the latest possible counter update within 2 cycles.
+
+Multicast review tests
+----------------------
+
+The four tests below cover the findings X1 to X4 of the multicast review. They
+take their expected values from the specification and from the model. The
+design discards every multicast packet until replication is built, so on the
+present design each of them runs to its end and fails.
+
+incast_lossless_mcast7 makes ingress class 35 (port 4, priority 3) the only
+lossless class and the only class of pool 1. ``ICLASS_XOFF`` is 200 cells,
+``ICLASS_XON`` 150, ``HEADROOM`` 592 (the formula at 100 Gb/s with a pause
+delay of 575 cycles, ``+PAUSE_CYCLES=N``), and ``POOL_SIZE`` of pool 1 is
+(200 + 144) x 7 = 2,408 cells, exactly the pool rule. Port 4 sends 64-byte
+packets to groups {280, ..., 286} and {281, ..., 287}, all in egress class 3
+of port 4. The peer sends at line rate, but only while the ingress stream
+holds none of its packets, so it is paced by the nine-cycle decision slot, and
+it stops one pause delay after XOFF. ``i_pfc_pause[35]`` is high for 6,000
+cycles and low for 8,000, three times. ``LOSSLESS_DROP_CNT``,
+``ICLASS_USAGE[35]`` and ``POOL_USED[1]`` are read every 500 cycles. The test
+fails on a count in ``LOSSLESS_DROP_CNT``, a headroom or descriptor drop in the
+model, a copy that never leaves, or a counter that differs from the model at
+the end. XOFF is checked on every crossing with the bounds of
+incast_lossless_mcast_spill, which hold because the pool rule keeps pool 1
+from filling before S_k reaches XOFF, and at least one certain crossing is
+required.
+
+spill_abandon_mcast spills queue 256 of port 4 (``SPILL_TH`` 32,
+``SPILL_EXIT`` 16, ``REFILL_TARGET`` 48) at a DRAM latency of 40 cycles
+(``+LATENCY=N``). Group 1 is {256, 0}, so the spilled copy is the sideband
+queue and queue 0 stays ``NORMAL``. In each attempt ports 0 and 4 are held,
+queue 256 gets 120 Gb/s of unicast packets of 64 to 1,500 bytes for 4,000
+cycles, and after 1,500 cycles one 9,216-byte packet is sent to group 1. A set
+delay after its last beat, the next spill write is answered with SLVERR. The
+test follows the packet's cells in order on the W channel. An attempt hits when
+its first cell was written, so it was popped before the abandon, and at least
+32 of its 144 cells, more than one block, were never written. Then 40 Gb/s of
+unicast traffic to ports 2 and 3 for 3,000 cycles takes the freed cells, and
+the ports are released. The delays 180, 150, 210, 250, 120 and 90 cycles are
+tried in turn until two attempts hit. Every attempt must abandon exactly one
+segment, the copy on queue 0 must leave with every byte checked, and on a hit
+the copy on queue 256 must never leave. The counters are compared after every
+attempt, ``BRESP_ERR_CNT`` must equal the attempts, and after the final drain
+``FREE_CELLS`` must be 65,536 with the migration idle state of every migration
+test. The test fails when no attempt hits. Staging is not visible at the
+ports, so a hit shows a popped copy with cells never written, which includes
+cells never staged unless the spill engine stages more than one block ahead of
+its writes. With a unicast 9,216-byte packet in its place on the present
+design (a trial, not in the list), delays of 120 cycles and more hit on seeds
+1 and 2, and 90 cycles hit on seed 2 only.
+
+mcast_slot_budget offers 64-byte packets back to back, with at least eight
+packets waiting at the ingress driver, and counts the first beats accepted in
+a 10,000-cycle window (``+CYCLES=N``) after 1,000 cycles of warm-up. The queues
+have a static limit of 2,000 cells, so the excess is dropped by the threshold
+and the buffer never runs out of cells. The accepted rate must lie within 1%
+of the budget, above as well as below, because the specification gives the
+budget as the earliest acceptance of the next first beat. The counters are
+compared after each phase, and the rates are printed.
+
+.. list-table:: mcast_slot_budget phases
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Traffic
+     - Cycles per pattern
+     - Budget (packets per cycle)
+     - Budget (Mpps)
+   * - multicast to {256}
+     - 3
+     - 0.3333
+     - 191.67
+   * - multicast to {256, 0}
+     - 4
+     - 0.2500
+     - 143.75
+   * - multicast to {256, ..., 262}
+     - 9
+     - 0.1111
+     - 63.89
+   * - three unicast packets to queue 264, then one multicast to {256, 0}
+     - 7 for 4 packets
+     - 0.5714
+     - 328.57
+
+desc_exhaust_mcast makes priority 3 of ports 1 to 4 lossless in pool 1 with
+``ICLASS_XOFF`` 300, ``ICLASS_XON`` 200 and ``HEADROOM`` by the formula (364
+cells at 25 Gb/s, 592 at 100 Gb/s). Pool 1 holds 4 x (300 + 144) x 7 = 12,432
+cells, the headroom counted seven times is 7 x 1,684 = 11,788 cells, pools 2
+and 3 and the refill pool are 0, and pool 0 of the lossy priority 0 takes the
+remaining 41,316 cells. The buffer budget with each ``HEADROOM`` counted seven
+times then holds with no cell to spare. Ports 0 and 1 are held and egress
+classes 19 and 35 are paused. Groups {0, ..., 6} and {64, ..., 70} receive
+6,202 lossy 64-byte packets (pool 0 over 7, plus 300), which fill pool 0 and
+drop by ``POOL``. Ports 1 to 4 then send 64-byte multicast to groups
+{280, ..., 286} and {152, ..., 158} for 20,000 cycles, with the peers of
+incast_lossless_mcast7, and stop on XOFF. The counters are compared with the
+model after the lossy fill and with the lossless copies held, where every
+class must show XOFF, and ``DESC_USED`` is printed at both points. After the
+release every lossless copy must leave, ``LOSSLESS_DROP_CNT`` must be 0, the
+model must have no descriptor or headroom drop, and XOFF is checked on every
+crossing of the four classes.
 
 Scheduler tests
 ---------------
@@ -899,6 +1019,21 @@ Design review findings
    * - R4
      - incast_lossless_mcast_spill
      - written, fails until multicast is built (passes with ``+NO_MCAST``)
+   * - X1
+     - incast_lossless_mcast7
+     - written, fails until multicast is built
+   * - X2
+     - spill_abandon_mcast
+     - written, fails until multicast is built
+   * - X3
+     - mcast_slot_budget
+     - written, fails until multicast is built
+   * - X4
+     - desc_exhaust_mcast
+     - written, fails until multicast is built
+   * - X5
+     - copies-left unit test set_busy; the four tests above
+     - set_busy passes
    * - R6, R10
      - cell buffer unit test, synthesis timing
      - outside this testbench
@@ -962,6 +1097,10 @@ R4 by incast_lossless_mcast_spill.
        ``dv/tests/known_failures.txt``
    * - incast_lossless_mcast_spill and guarantee_under_aggressor_mcast_spill
        (written)
+     - in the test list. They fail until multicast is built, because the
+       design discards their multicast packets
+   * - incast_lossless_mcast7, spill_abandon_mcast, mcast_slot_budget and
+       desc_exhaust_mcast (written)
      - in the test list. They fail until multicast is built, because the
        design discards their multicast packets
    * - stats_counters (written)

@@ -1036,6 +1036,8 @@ package sht_tb_adm_pkg;
       fork
         record_xoff(stop + 2000);
         lossless_peers(ports, prio, groups, 64, stop);
+
+        // egress class 35 is class 3 of port 4
         for (int round = 0; round < rounds; round++) begin
           env.egress.pause_vector[k] = 1'b1;
           env.wait_cycles(paused_cycles);
@@ -1079,7 +1081,7 @@ package sht_tb_adm_pkg;
                ));
       tb_check(copies > 0, "no lossless multicast copy was sent");
 
-      // XOFF follows the class usage; the pool rule keeps pool 1 from filling first
+      // the pool rule keeps pool 1 from filling before XOFF, so XOFF follows the class usage
       check_class_xoff(4, prio, xoff_cells, xon_cells, traffic_start, rises, falls, worst_rise,
                        worst_fall);
       tb_check(rises > 0, "class usage never certainly reached XOFF");
@@ -1093,7 +1095,7 @@ package sht_tb_adm_pkg;
           "mcast7: %0d copies, %0d XOFF and %0d XON crossings checked (at most %0d and %0d cycles late), %0d XOFF edges",
           copies, rises, falls, worst_rise, worst_fall, monitor.edges[k].size());
       $display(
-          "mcast7: polled at most %0d shared and %0d headroom cells, POOL_USED[1] at most %0d of %0d; copies held at most %0d",
+          "mcast7: polled at most %0d shared and %0d headroom cells, POOL_USED[1] at most %0d of %0d, copies held at most %0d",
           most_shared, most_headroom, most_pool, pool_size, pool_bound.highest(traffic_start, cycle
           ));
     endtask
@@ -1103,6 +1105,8 @@ package sht_tb_adm_pkg;
     int spill_queue = 256;
     int normal_queue = 0;
     int attempts = 6;
+    // At this load the copy is popped from about 120 cycles after its last
+    // beat, so most of these delays arm the failed write while it is staged.
     int delays[6] = '{180, 150, 210, 250, 120, 90};
     sht_packet jumbo;
     sht_adm_record jumbo_record;
@@ -1129,12 +1133,11 @@ package sht_tb_adm_pkg;
 
     // One 9,216-byte packet to the spilling queue and the normal queue while
     // the spilling queue streams to DRAM, and a failed spill write after it.
-    // Returns 1 when the segment ended with the spill copy popped and more
-    // than one block of it never written, so some of its cells were unstaged.
+    // A hit is a segment that ended with the spill copy popped and more than
+    // one block of it never written, so some of its cells were never staged.
     task automatic attempt(int delay, output bit hit);
       longint abandon_before = env.dram.abandoned_segments;
       longint stop;
-      bit [31:0] value;
       hit = 0;
       jumbo = null;
       jumbo_cells_written = 0;
@@ -1193,7 +1196,7 @@ package sht_tb_adm_pkg;
       $display(
           "spill abandon, delay %0d: jumbo copy written to DRAM from cycle %0d, %0d of 144 cells written, abandon at cycle %0d, %s",
           delay, jumbo_first_write, jumbo_cells_written, env.dram.abandoned_at[spill_queue],
-          hit ? "popped and partly staged" : "not popped and partly staged");
+          hit ? "a hit" : "no hit");
     endtask
 
     virtual task body();
@@ -1238,9 +1241,9 @@ package sht_tb_adm_pkg;
       super.new(test_name, environment);
     endfunction
 
-    // 64-byte packets offered back to back in a repeating pattern of groups,
-    // group 0 standing for a unicast packet; the accepted rate must be the
-    // decision-slot budget within 1%
+    // 64-byte packets offered back to back in a repeating pattern of groups
+    // (0 for a unicast packet). The accepted rate must be the decision-slot
+    // budget within 1%.
     task automatic measure(string label, int pattern[$]);
       int slots = 0;
       int first_record = records.size();
@@ -1296,6 +1299,7 @@ package sht_tb_adm_pkg;
       measure("one copy", '{1});
       measure("two copies", '{2});
       measure("seven copies", '{3});
+
       // a quarter of the packets are two-copy multicast
       measure("unicast with two-copy multicast", '{0, 0, 0, 2});
       env.finish_traffic();

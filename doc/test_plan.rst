@@ -606,7 +606,9 @@ Multicast review tests
 The four tests below cover the findings X1 to X4 of the multicast review. They
 take their expected values from the specification and from the model. The
 design discards every multicast packet until replication is built, so on the
-present design each of them runs to its end and fails.
+present design each of them runs to its end and fails. On seed 1 no lossless
+copy leaves and XOFF never rises, one packet is accepted in every cycle
+whatever the group, and the 9,216-byte packet never reaches the bus.
 
 incast_lossless_mcast7 makes ingress class 35 (port 4, priority 3) the only
 lossless class and the only class of pool 1. ``ICLASS_XOFF`` is 200 cells,

@@ -2,20 +2,20 @@
 # qualifies it stay unmatched and are proved together from the reset state
 
 [gold]
-read_slang --keep-hierarchy gold/rtl/common/sht_pkg.sv gold/rtl/common/sht_fifo.sv gold/rtl/ingress/sht_ingress.sv --top sht_ingress
+read_slang --keep-hierarchy gold/rtl/common/sht_pkg.sv gold/rtl/common/sht_fifo.sv gold/rtl/ram/model/fakeregfile_128x64.sv gold/rtl/ram/sht_ram_1r1w.sv gold/rtl/ingress/sht_ingress.sv --top sht_ingress
 hierarchy -top sht_ingress
 proc
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
-blackbox sht_fifo$sht_ingress.u_beat_fifo
+blackbox fakeregfile_128x64*
 flatten
 opt_clean
 
 [gate]
-read_slang --keep-hierarchy gold/rtl/common/sht_pkg.sv gold/rtl/common/sht_fifo.sv gate/rtl/ingress/sht_ingress.sv --top sht_ingress
+read_slang --keep-hierarchy gold/rtl/common/sht_pkg.sv gold/rtl/common/sht_fifo.sv gold/rtl/ram/model/fakeregfile_128x64.sv gold/rtl/ram/sht_ram_1r1w.sv gate/rtl/ingress/sht_ingress.sv --top sht_ingress
 hierarchy -top sht_ingress
 proc
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
-blackbox sht_fifo$sht_ingress.u_beat_fifo
+blackbox fakeregfile_128x64*
 flatten
 opt_clean
 

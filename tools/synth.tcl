@@ -33,6 +33,8 @@ foreach macro {fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64} {
 }
 
 read_liberty {*}$cells
+file mkdir $out/cache
+set_build_cache $out/cache
 read_rtl -top $top -ignore_assertions {*}[file_list $root/rtl/sht.f]
 set_thread_count 8
 set_design_rules -same_polarity
@@ -42,4 +44,7 @@ report_results
 report_checks -path_count 20 -format end
 report_checks -path_count 5
 report_cell_usage
+report_estimate -path_count 4 > $out/synth_estimate.txt
+report_checks -path_count 5000 -format end > $out/synth_ends.txt
+report_checks -path_count 200 > $out/synth_paths.txt
 write_netlist $out/$top.v

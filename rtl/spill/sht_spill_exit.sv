@@ -32,6 +32,8 @@ module sht_spill_exit
 
   state_e state_r;
   qid_t qid_r;
+  qid_t occ_qid_r;
+  qid_t cfg_qid_r;
   logic pick_valid;
   qid_t pick_qid;
   logic take;
@@ -53,9 +55,9 @@ module sht_spill_exit
 
   assign take = (state_r == X_IDLE) && pick_valid;
   assign o_occ_rd_valid = state_r == X_READ;
-  assign o_occ_rd_qid = qid_r;
+  assign o_occ_rd_qid = occ_qid_r;
   assign o_qcfg_rd_valid = (state_r == X_READ) && i_occ_rd_ready;
-  assign o_qcfg_rd_qid = qid_r;
+  assign o_qcfg_rd_qid = cfg_qid_r;
   assign occupancy = {1'b0, i_occ_onchip} + {1'b0, i_occ_dram};
 
   // a queue that closed while its read was in flight is filtered by the top
@@ -78,9 +80,18 @@ module sht_spill_exit
     end
   end
 
+  // The two reads drive many ram pins, so each has its own copy of the queue number,
+  // away from the close decode. The copies load on different conditions, which keeps
+  // synthesis from joining them, and each holds the taken queue from X_READ on.
   always_ff @(posedge i_clk) begin
     if (take) begin
       qid_r <= pick_qid;
+    end
+    if (state_r == X_IDLE) begin
+      occ_qid_r <= pick_qid;
+    end
+    if (state_r != X_READ) begin
+      cfg_qid_r <= pick_qid;
     end
     if (qcfg_fire_r) begin
       q_spill_en_r <= i_qcfg.spill_en;
@@ -94,6 +105,9 @@ module sht_spill_exit
       (o_occ_rd_valid && !i_occ_rd_ready) |=> o_occ_rd_valid && $stable(
       o_occ_rd_qid
   ));
+  a_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r != X_IDLE) |-> (occ_qid_r == qid_r) && ((state_r != X_READ) || (cfg_qid_r == qid_r)));
   a_occ_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_occ_resp_valid |-> (state_r == X_WAIT) && !qcfg_fire_r)

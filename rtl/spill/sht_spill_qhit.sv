@@ -16,12 +16,12 @@ module sht_spill_qhit
   localparam int unsigned BW = $clog2(GROUP_BITS);
   localparam int unsigned GW = QID_W - BW;
 
-  // The group is decoded before the register and every group keeps its own copy of
-  // the low queue bits and the data, so no net fans out to more than one group. A copy
-  // loads only with its group, which also keeps synthesis from joining the copies.
+  // The queue number is held as two one-hot words, one for the group and one for the
+  // bit in the group, so an input bit only loads a small decoder and every output is
+  // one two-input gate. The data copies still load only with their own group.
   logic [NUM_GROUPS-1:0] group_hit;
   logic [NUM_GROUPS-1:0] group_r;
-  logic [NUM_GROUPS-1:0][BW-1:0] low_r;
+  logic [GROUP_BITS-1:0] bit_hot_r;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -38,9 +38,14 @@ module sht_spill_qhit
   end
 
   always_ff @(posedge i_clk) begin
+    for (int b = 0; b < GROUP_BITS; b++) begin
+      bit_hot_r[b] <= i_qid[BW-1:0] == BW'(b);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (group_hit[g]) begin
-        low_r[g]  <= i_qid[BW-1:0];
         o_data[g] <= i_data;
       end
     end
@@ -49,9 +54,15 @@ module sht_spill_qhit
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int b = 0; b < GROUP_BITS; b++) begin
-        o_hit[g*GROUP_BITS+b] = group_r[g] && (low_r[g] == BW'(b));
+        o_hit[g*GROUP_BITS+b] = group_r[g] && bit_hot_r[b];
       end
     end
   end
+
+`ifndef SYNTHESIS
+  a_one_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_hit))
+  else $error("sht_spill_qhit: more than one queue decoded");
+`endif
 
 endmodule

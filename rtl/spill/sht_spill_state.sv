@@ -138,13 +138,15 @@ module sht_spill_state
     end
   end
 
+  // only a turn carries an abandon, so its queue is taken before the op select
   assign o_abandon_mark_valid = s0_valid && (s0_kind == OP_ABANDON) && !init_busy_r;
-  assign o_abandon_mark_qid   = s0_qid;
+  assign o_abandon_mark_qid   = i_turn_qid;
 
   // state ram, read in s0 and written in s1
   qstate_t rdata;
   logic we;
   qstate_t wdata;
+  qid_t raddr;
 
   logic s1_valid_r;
   op_e s1_kind_r;
@@ -163,12 +165,16 @@ module sht_spill_state
   ) u_state_ram (
       .i_clk  (i_clk),
       .i_re   (s0_valid),
-      .i_raddr(s0_qid),
+      .i_raddr(raddr),
       .o_rdata(rdata),
       .i_we   (we),
       .i_waddr(s1_waddr_r),
       .i_wdata(wdata)
   );
+
+  // The read address keeps the last queue while no op reads, so the ram pins hang
+  // on a gate of their own and not on the queue that the s1 registers load.
+  assign raddr = s0_valid ? s0_qid : s1_waddr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -200,14 +206,33 @@ module sht_spill_state
   // the ram returns old data for the address written in the read cycle, so the
   // write of that cycle is kept and the address compare is made a cycle early
   logic bypass_r;
+  logic s0_same;
   qstate_t last_data_r;
   qstate_t cur;
+
+  // Each source is compared before the op select, in the same order, to keep the
+  // compare off the selected queue, which drives the ram pins.
+  always_comb begin
+    if (init_busy_r) begin
+      s0_same = init_qid_r == s1_qid_r;
+    end else if (i_evt_valid) begin
+      s0_same = i_evt.qid == s1_qid_r;
+    end else if (i_written_valid) begin
+      s0_same = i_written_qid == s1_qid_r;
+    end else if (!done_empty) begin
+      s0_same = done_qid == s1_qid_r;
+    end else if (i_turn_valid) begin
+      s0_same = i_turn_qid == s1_qid_r;
+    end else begin
+      s0_same = i_seg_qid == s1_qid_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bypass_r <= 1'b0;
     end else begin
-      bypass_r <= we && s0_valid && (s0_qid == s1_qid_r);
+      bypass_r <= we && s0_valid && s0_same;
     end
   end
 
@@ -369,6 +394,12 @@ module sht_spill_state
   a_no_event_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !i_evt_valid)
   else $error("sht_spill_state: migration event during init");
+  a_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s0_valid |-> (s0_same == (s0_qid == s1_qid_r)));
+  a_mark_qid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_abandon_mark_valid |-> (o_abandon_mark_qid == s0_qid));
   a_done_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> !done_full)
   else $error("sht_spill_state: block done queue overflow");

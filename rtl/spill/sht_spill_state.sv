@@ -172,9 +172,9 @@ module sht_spill_state
       .i_wdata(wdata)
   );
 
-  // The read address keeps the last queue while no op reads, so the ram pins hang
-  // on a gate of their own and not on the queue that the s1 registers load.
-  assign raddr = s0_valid ? s0_qid : s1_waddr_r;
+  // The read address is zero while no op reads, so the ram pins hang on a gate of
+  // their own and not on the queue that the s1 registers load.
+  assign raddr = s0_valid ? s0_qid : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -14,14 +14,18 @@
 #define NUM_DESC 65536
 #define MIN_BYTES 64
 #define MAX_BYTES 9216
+#define NUM_GROUPS 256
+#define GROUP_ENTRIES 7
 #define REL_LAT_MAX 8
+#define LAUNCH_EG_MIN 8
+#define LAUNCH_EG_MAX 12
+#define MCAST_DEC_OFFSET 2
 #define LFSR_SEED 0xACE1u
+#define NEVER (1LL << 60)
 
-/* The decision of a request whose first beat is taken at cycle f reads the
-   counters no later than f + DECISION_SLACK + ADM_LAT. A launch comes at
-   least one cycle after the packet's last beat and at least one cycle before
-   its first egress beat. A release is certainly visible when its launch is
-   REL_LAT_MAX before f, and may be visible up to the latest reading cycle. */
+/* A commit may take effect up to DECISION_WINDOW cycles after the decision
+   cycle as the testbench stamps it, so every configuration of that span is
+   tried. */
 #define DECISION_SLACK 4
 #define ADM_LAT 4
 #define DECISION_WINDOW (DECISION_SLACK + ADM_LAT)
@@ -71,6 +75,8 @@ typedef struct {
   int wred_en[NUM_QUEUES];
   int qport[NUM_QUEUES];
   int spill_en[NUM_QUEUES];
+  int group_size[NUM_GROUPS];
+  int group_qid[NUM_GROUPS][GROUP_ENTRIES];
 } config_t;
 
 typedef struct {
@@ -91,6 +97,20 @@ typedef struct {
   int err;
   int iclass;
   int qpos;
+
+  /* copies of one ingress packet are consecutive records from parent */
+  int parent;
+  int copy;
+  int copies;
+  long long dec_lo;
+  long long dec_hi;
+  int class_charged;
+  int class_open;
+  int class_released;
+  int mcast;
+  long long launch_lo;
+  int in_view;
+  int uncertain;
 
   int processed;
   int admit;
@@ -154,6 +174,7 @@ typedef struct {
 
 static uint32_t raw_global[0x400];
 static uint32_t raw_queue[NUM_QUEUES][4];
+static uint32_t raw_mcast[NUM_GROUPS][GROUP_ENTRIES];
 
 static config_t *configs;
 static int config_count;
@@ -228,6 +249,14 @@ static int abandons[NUM_QUEUES];
 static int lost_unstaged[NUM_QUEUES];
 static vector_t scratch;
 
+/* egress stream history for the launch bounds */
+static int open_records;
+static long long max_egress_last;
+static long long last_stall;
+static long long launch_floor;
+static time_vector_t qstat_reads;
+static int window_stats[4];
+
 static void push(vector_t *v, int x) {
   if (v->count == v->size) {
     v->size = v->size ? 2 * v->size : 64;
@@ -255,7 +284,12 @@ static void clear_vector(vector_t *v) {
 static void report(long long cycle, const char *text, const packet_t *p) {
   error_count++;
   if (error_count > MAX_PRINTED_ERRORS) return;
-  if (p)
+  if (p && p->mcast)
+    printf("MODEL-ERROR cycle %lld: %s (packet %d copy %d of %d queue %d port %d prio %d "
+           "length %d first beat %lld)\n",
+           cycle, text, p->id, p->copy, p->copies, p->qid, p->port, p->prio, p->length,
+           p->first);
+  else if (p)
     printf("MODEL-ERROR cycle %lld: %s (packet %d queue %d port %d prio %d "
            "length %d first beat %lld)\n",
            cycle, text, p->id, p->qid, p->port, p->prio, p->length,
@@ -312,6 +346,12 @@ static void decode(config_t *c) {
     c->qport[i] = -1;
     c->spill_en[i] = (int)((g >> 2) & 1u) && (int)((mode >> 7) & 1u);
   }
+  for (i = 0; i < NUM_GROUPS; i++) {
+    int j;
+    c->group_size[i] = 0;
+    for (j = 0; j < GROUP_ENTRIES; j++)
+      if (raw_mcast[i][j] >> 31) c->group_qid[i][c->group_size[i]++] = (int)(raw_mcast[i][j] & 0x3FFu);
+  }
   for (i = 0; i < NUM_ECLASS; i++) {
     int q;
     for (q = c->ebase[i]; q < c->ebase[i] + c->ecount[i] && q < NUM_QUEUES; q++)
@@ -346,6 +386,7 @@ void sht_model_reset(void) {
   int i;
   memset(raw_global, 0, sizeof(raw_global));
   memset(raw_queue, 0, sizeof(raw_queue));
+  memset(raw_mcast, 0, sizeof(raw_mcast));
   raw_global[0x018 / 4] = 1024;
   for (i = 0; i < NUM_POOLS; i++) raw_global[(0x080 + 4 * i) / 4] = 0x3000;
   raw_global[0x0B0 / 4] = 4096;
@@ -422,6 +463,12 @@ void sht_model_reset(void) {
   memset(dram_class, 0, sizeof(dram_class));
   clear_vector(&spill_events);
   spill_ptr = 0;
+  open_records = 0;
+  max_egress_last = 0;
+  last_stall = -1;
+  launch_floor = 0;
+  qstat_reads.count = 0;
+  memset(window_stats, 0, sizeof(window_stats));
   for (i = 0; i < NUM_QUEUES; i++) {
     abandon_cycle[i] = -1;
     abandons[i] = 0;
@@ -441,6 +488,8 @@ void sht_model_apb_write(int addr, int data, int strb) {
     word = &raw_global[a / 4];
   else if (a >= 0x10000u && a < 0x10000u + 16u * NUM_QUEUES)
     word = &raw_queue[(a - 0x10000u) / 16][((a - 0x10000u) % 16) / 4];
+  else if (a >= 0x30000u && a < 0x30000u + 32u * NUM_GROUPS && (a % 32) / 4 < GROUP_ENTRIES)
+    word = &raw_mcast[(a - 0x30000u) / 32][(a % 32) / 4];
   if (word) *word = (*word & ~mask) | ((uint32_t)data & mask);
   sht_sched_apb_write(addr, data, strb);
 }
@@ -529,10 +578,34 @@ static void class_release(long long *shared, long long *hdrm, long long n) {
   *shared -= n - h;
 }
 
+static packet_t *parent_of(const packet_t *p) { return &packets[p->parent]; }
+
+static int all_decided(const packet_t *parent) {
+  return packets[parent->parent + parent->copies - 1].processed;
+}
+
+static int any_admitted(const packet_t *parent) {
+  int i;
+  for (i = 0; i < parent->copies; i++)
+    if (packets[parent->parent + i].processed && packets[parent->parent + i].admit) return 1;
+  return 0;
+}
+
+/* the last admitted copy to be launched or popped releases the class */
+static int class_leave(packet_t *p, long long now, long long from, long long to) {
+  packet_t *parent = parent_of(p);
+  const config_t *c = config_at(now);
+  parent->class_open--;
+  if (parent->class_open > 0 || parent->class_released) return 0;
+  parent->class_released = 1;
+  class_release(&shared_used[p->iclass], &hdrm_used[p->iclass], p->cells);
+  update_xoff(c, p->iclass, from, to, p->id);
+  return 1;
+}
+
 /* spill pop: the charges are released as at a launch and the cells move to
    the queue's and the class's DRAM counts */
 static void apply_pop(packet_t *p, long long now) {
-  const config_t *c = config_at(now);
   int n = p->cells;
   if (p->popped || p->released) return;
   if (!p->processed || !p->admit) {
@@ -544,11 +617,10 @@ static void apply_pop(packet_t *p, long long now) {
   onchip[p->qid] -= n;
   if (p->charge == CHG_MIN) min_used[p->qid] -= n;
   if (p->charge == CHG_POOL) pool_used[p->pool] -= n;
-  class_release(&shared_used[p->iclass], &hdrm_used[p->iclass], n);
+  class_leave(p, now, -1, -1);
   desc_used -= 1;
   dram_cells[p->qid] += n;
   dram_class[p->iclass] += n;
-  update_xoff(c, p->iclass, -1, -1, p->id);
   if (onchip[p->qid] < 0 || pool_used[p->pool] < 0 || shared_used[p->iclass] < 0 ||
       desc_used < 0)
     report(now, "model counter below zero at a spill pop", p);
@@ -571,8 +643,8 @@ static void apply_landing(packet_t *p, int cells) {
 }
 
 static void release_launch(packet_t *p, long long now) {
-  const config_t *c = config_at(now);
   int n = p->cells;
+  long long from = p->launch_lo > p->last + 1 ? p->launch_lo : p->last + 1;
   if (p->released) return;
   p->released = 1;
   if (p->spilled) {
@@ -588,10 +660,8 @@ static void release_launch(packet_t *p, long long now) {
   onchip[p->qid] -= n;
   if (p->charge == CHG_MIN) min_used[p->qid] -= n;
   if (p->charge == CHG_POOL) pool_used[p->pool] -= n;
-  class_release(&shared_used[p->iclass], &hdrm_used[p->iclass], n);
+  class_leave(p, now, from, p->egress_first - 1 + REL_LAT_MAX + XOFF_LAT_MAX);
   desc_used -= 1;
-  update_xoff(c, p->iclass, p->last + 1, p->egress_first - 1 + REL_LAT_MAX + XOFF_LAT_MAX,
-              p->id);
   if (onchip[p->qid] == 0) queue_unknown[p->qid] = 0;
   if (pool_used[p->pool] == 0) pool_unknown[p->pool] = 0;
   if (hdrm_used[p->iclass] == 0 && shared_used[p->iclass] == 0) split_unknown[p->iclass] = 0;
@@ -600,16 +670,36 @@ static void release_launch(packet_t *p, long long now) {
     report(now, "model counter below zero at release", p);
 }
 
-static void release_correction(packet_t *p, long long now) {
+/* early TLAST: every admitted copy gives back u cells, the class once */
+static void release_correction(packet_t *parent, long long now) {
   const config_t *c = config_at(now);
-  int n = p->decided_cells - p->cells;
-  if (p->corrected) return;
-  p->corrected = 1;
-  onchip[p->qid] -= n;
-  if (p->charge == CHG_MIN) min_used[p->qid] -= n;
-  if (p->charge == CHG_POOL) pool_used[p->pool] -= n;
-  class_release(&shared_used[p->iclass], &hdrm_used[p->iclass], n);
-  update_xoff(c, p->iclass, -1, -1, p->id);
+  int u = parent->decided_cells - parent->cells;
+  int i;
+  for (i = 0; i < parent->copies; i++) {
+    packet_t *p = &packets[parent->parent + i];
+    if (p->corrected) continue;
+    p->corrected = 1;
+    if (!p->processed || !p->admit) continue;
+    onchip[p->qid] -= u;
+    if (p->charge == CHG_MIN) min_used[p->qid] -= u;
+    if (p->charge == CHG_POOL) pool_used[p->pool] -= u;
+  }
+  if (parent->class_charged) {
+    class_release(&shared_used[parent->iclass], &hdrm_used[parent->iclass], u);
+    update_xoff(c, parent->iclass, -1, -1, parent->id);
+  }
+}
+
+/* cycle from which every decision sees the correction, NEVER while unknown */
+static long long correction_seen(const packet_t *parent) {
+  long long seen = NEVER;
+  int i;
+  for (i = 0; i < parent->copies; i++) {
+    const packet_t *p = &packets[parent->parent + i];
+    if (p->egressed && p->egress_first < seen) seen = p->egress_first;
+    if (p->spilled && p->spill_bound < seen) seen = p->spill_bound;
+  }
+  return seen;
 }
 
 /* a rise is only timed when the class reaches XOFF even with every possible
@@ -617,19 +707,23 @@ static void release_correction(packet_t *p, long long now) {
 static int rise_certain;
 
 static void apply_charge(const config_t *c, packet_t *p) {
+  packet_t *parent = parent_of(p);
   int n = p->decided_cells;
   onchip[p->qid] += n;
   if (p->charge == CHG_MIN) min_used[p->qid] += n;
   if (p->charge == CHG_POOL) pool_used[p->pool] += n;
+  desc_used += 1;
+  parent->class_open++;
+  if (parent->class_charged) return;
+  parent->class_charged = 1;
   if (p->charge == CHG_HDRM)
     hdrm_used[p->iclass] += n;
   else
     shared_used[p->iclass] += n;
-  desc_used += 1;
   if (p->either || !rise_certain)
     update_xoff(c, p->iclass, -1, -1, p->id);
   else
-    update_xoff(c, p->iclass, p->first, p->first + DECISION_WINDOW + XOFF_LAT_MAX, p->id);
+    update_xoff(c, p->iclass, p->dec_lo, p->dec_hi + DECISION_WINDOW + XOFF_LAT_MAX, p->id);
 }
 
 /* admission rules */
@@ -706,6 +800,21 @@ static void decide(const config_t *c, const packet_t *p, const view_t *v,
   d->charge = charge;
 }
 
+/* in a view, a copy frees the class only when every other copy still held
+   leaves in the same view, and only the first of them does it */
+static int class_leaves_in_view(const packet_t *r) {
+  const packet_t *parent = parent_of(r);
+  int i;
+  if (parent->copies <= 1) return 1;
+  if (parent->class_released) return 0;
+  for (i = 0; i < parent->copies; i++) {
+    const packet_t *s = &packets[parent->parent + i];
+    if (s == r || !s->processed || !s->admit || s->released || s->popped) continue;
+    if (!s->in_view || s < r) return 0;
+  }
+  return 1;
+}
+
 static void release_view(view_t *v, const packet_t *p, const packet_t *r, int n,
                          int launch) {
   if (r->spilled && r->popped && launch) {
@@ -718,8 +827,23 @@ static void release_view(view_t *v, const packet_t *p, const packet_t *r, int n,
     if (r->charge == CHG_MIN) v->min -= n;
   }
   if (r->charge == CHG_POOL && r->pool == p->pool) v->pool -= n;
-  if (r->iclass == p->iclass) class_release(&v->shared, &v->hdrm, n);
+  if (r->iclass == p->iclass && class_leaves_in_view(r)) class_release(&v->shared, &v->hdrm, n);
   if (launch) v->desc -= 1;
+}
+
+static void correction_view(view_t *v, const packet_t *p, const packet_t *parent) {
+  int u = parent->decided_cells - parent->cells;
+  int i;
+  for (i = 0; i < parent->copies; i++) {
+    const packet_t *r = &packets[parent->parent + i];
+    if (!r->processed || !r->admit || r->corrected) continue;
+    if (r->qid == p->qid) {
+      v->onchip -= u;
+      if (r->charge == CHG_MIN) v->min -= u;
+    }
+    if (r->charge == CHG_POOL && r->pool == p->pool) v->pool -= u;
+  }
+  if (parent->class_charged && parent->iclass == p->iclass) class_release(&v->shared, &v->hdrm, u);
 }
 
 static long long credits_returned(int port, long long cycle) {
@@ -735,14 +859,29 @@ static long long credits_returned(int port, long long cycle) {
   return lo;
 }
 
+/* Launches of packets not yet started on the egress stream come after the
+   launch of every started one. When the stream has been idle with TREADY
+   high for more than LAUNCH_EG_MAX cycles, they also come after that idle
+   span began. */
+static long long unstarted_floor(long long now) {
+  long long seen = now - 1;
+  long long floor = launch_floor;
+  if (open_records == 0 && seen - max_egress_last > LAUNCH_EG_MAX && last_stall <= max_egress_last &&
+      seen - LAUNCH_EG_MAX > floor)
+    floor = seen - LAUNCH_EG_MAX;
+  return floor;
+}
+
 /* Collect the launch releases that may or may not be visible to the decision
-   of packet p. Per port, launches beyond the credits are impossible, and the
-   egress order of a port is its launch order. */
+   of packet p. A launch at or after the last decision cycle is never seen.
+   Per port, launches beyond the credits are impossible, and the egress order
+   is the launch order. */
 static void collect_uncertain(const packet_t *p, long long now) {
-  long long window = p->first + DECISION_SLACK + ADM_LAT;
+  long long window = p->dec_hi;
   long long latest_last = window - 1;
   const config_t *c = config_at(window);
   int port;
+  int unstarted_seen = unstarted_floor(now) < window;
   scratch.count = 0;
   for (port = 0; port < NUM_PORTS; port++) {
     long long budget = c->credit_init[port] + credits_returned(port, window) -
@@ -751,7 +890,7 @@ static void collect_uncertain(const packet_t *p, long long now) {
     int blocked = 0;
     for (; k < egress_port[port].count; k++) {
       packet_t *r = &packets[egress_port[port].items[k]];
-      if (r->last > latest_last || r->out_beats > budget) {
+      if (r->launch_lo >= window || r->last > latest_last || r->out_beats > budget) {
         blocked = 1;
         break;
       }
@@ -760,7 +899,7 @@ static void collect_uncertain(const packet_t *p, long long now) {
     }
     /* at a quiescent point every launched packet has left, so a packet still
        held then was not launched by any earlier window */
-    if (blocked || drained || budget <= 0 || quiet_cycle >= window) continue;
+    if (blocked || drained || budget <= 0 || quiet_cycle >= window || !unstarted_seen) continue;
     for (k = 0; k < 8; k++) {
       int e = port * 8 + k;
       int q;
@@ -781,7 +920,6 @@ static void collect_uncertain(const packet_t *p, long long now) {
       }
     }
   }
-  (void)now;
 }
 
 /* Spill pops and refill landings are seen on the AXI bus late or not at all
@@ -789,7 +927,7 @@ static void collect_uncertain(const packet_t *p, long long now) {
    that may still be held, plus the reservations of a full set of bursts; the
    light view takes every packet of a spilling queue as possibly popped. */
 static void migration_view(const packet_t *p, view_t *loaded, view_t *light) {
-  long long window = p->first + DECISION_WINDOW;
+  long long window = p->dec_hi + DECISION_WINDOW;
   int s, i;
   if (spill_queue[p->qid]) {
     const vector_t *f = &queue_fifo[p->qid];
@@ -843,20 +981,47 @@ static int take_lost(packet_t *p, long long now) {
 }
 
 static void compare(packet_t *p, long long now) {
-  char text[160];
+  char text[240];
   if (p->compared || !p->processed || !(p->egressed || p->design_dropped)) return;
   p->compared = 1;
   if (p->design_dropped && p->admit && take_lost(p, now)) return;
   if (p->egressed && !p->admit) {
-    snprintf(text, sizeof(text), "expected drop (reason %d), seen admit", p->reason);
+    snprintf(text, sizeof(text),
+             "expected drop (reason %d), seen admit; decided in cycles %lld to %lld with %d "
+             "releases in the window",
+             p->reason, p->dec_lo, p->dec_hi, p->uncertain);
     report(now, text, p);
   } else if (p->design_dropped && p->admit) {
-    snprintf(text, sizeof(text), "expected admit (charge %d), seen drop", p->charge);
+    snprintf(text, sizeof(text),
+             "expected admit (charge %d), seen drop; decided in cycles %lld to %lld with %d "
+             "releases in the window",
+             p->charge, p->dec_lo, p->dec_hi, p->uncertain);
     report(now, text, p);
   } else if (p->egressed && p->egress_mark != p->mark) {
-    snprintf(text, sizeof(text), "expected mark %d, seen mark %d", p->mark, p->egress_mark);
+    snprintf(text, sizeof(text),
+             "expected mark %d, seen mark %d; decided in cycles %lld to %lld with %d releases "
+             "in the window",
+             p->mark, p->egress_mark, p->dec_lo, p->dec_hi, p->uncertain);
     report(now, text, p);
   }
+}
+
+/* A QSTAT read takes a decision slot, so each read that completes while the
+   copies of a multicast packet are decided may delay the rest by a cycle. */
+static void decision_cycles(packet_t *p) {
+  long long from = p->first - 1;
+  int extra = 0;
+  int count;
+  if (!p->mcast) return;
+  for (;;) {
+    int i;
+    count = 0;
+    for (i = qstat_reads.count - 1; i >= 0 && qstat_reads.items[i] >= from; i--)
+      if (qstat_reads.items[i] <= p->dec_lo + extra) count++;
+    if (count <= extra) break;
+    extra = count;
+  }
+  p->dec_hi = p->dec_lo + extra;
 }
 
 static void process_one(packet_t *p, long long now) {
@@ -864,33 +1029,37 @@ static void process_one(packet_t *p, long long now) {
   const config_t *alt_cfg[MAX_ALTERNATIVES];
   decision_t alts[MAX_ALTERNATIVES];
   view_t low, high;
-  int alt_count, exact, pick;
+  int alt_count, exact, pick, uncertain = 0;
   int i, j;
+
+  decision_cycles(p);
 
   /* releases certainly visible */
   while (spill_ptr < spill_events.count) {
     packet_t *r = &packets[spill_events.items[spill_ptr]];
-    if (r->spill_bound > p->first - (REL_LAT_MAX - 1)) break;
+    if (r->spill_bound > p->dec_lo - (REL_LAT_MAX - 1)) break;
     if (r->processed) apply_pop(r, r->spill_bound);
     spill_ptr++;
   }
   while (release_ptr < egress_all.count) {
     packet_t *r = &packets[egress_all.items[release_ptr]];
     int port = r->egress_port;
-    if (r->egress_first > p->first - (REL_LAT_MAX - 1)) break;
-    if (r->processed && r->admit) release_launch(r, r->egress_first);
+    if (r->egress_first - LAUNCH_EG_MIN > p->dec_lo - REL_LAT_MAX) break;
+    if (r->processed && r->admit) release_launch(r, r->egress_first - LAUNCH_EG_MIN);
     if (port >= 0 && port < NUM_PORTS) {
       certain_beats[port] += r->out_beats;
       window_ptr[port]++;
     }
     release_ptr++;
   }
-  while (correction_ptr < corrections.count) {
-    packet_t *r = &packets[corrections.items[correction_ptr]];
-    if (r->last + CORRECTION_LAT > p->first) break;
-    if (r->processed && r->admit) release_correction(r, r->last);
-    correction_ptr++;
+  for (i = correction_ptr; i < corrections.count; i++) {
+    packet_t *r = &packets[corrections.items[i]];
+    if (r->corrected || r->parent == p->parent || !all_decided(r)) continue;
+    if (correction_seen(r) <= p->dec_lo) release_correction(r, r->last);
   }
+  while (correction_ptr < corrections.count &&
+         packets[corrections.items[correction_ptr]].corrected)
+    correction_ptr++;
 
   if (p->kind == KIND_LEN_ERR) {
     len_err_count++;
@@ -907,6 +1076,7 @@ static void process_one(packet_t *p, long long now) {
     return;
   }
   if (p->kind == KIND_MCAST) {
+    /* a group with no VALID entry */
     mcast_discard_count++;
     p->processed = 1;
     p->admit = 0;
@@ -918,8 +1088,8 @@ static void process_one(packet_t *p, long long now) {
   alt_count = 0;
   for (j = 0; j < config_count; j++) {
     const config_t *cfg = &configs[j];
-    long long until = j + 1 < config_count ? configs[j + 1].start : p->first + DECISION_WINDOW + 1;
-    if (until <= p->first || cfg->start > p->first + DECISION_WINDOW) continue;
+    long long until = j + 1 < config_count ? configs[j + 1].start : p->dec_hi + DECISION_WINDOW + 1;
+    if (until <= p->dec_lo || cfg->start > p->dec_hi + DECISION_WINDOW) continue;
     p->pool = cfg->prio_pool[p->prio];
     low.onchip = onchip[p->qid];
     low.min = min_used[p->qid];
@@ -929,16 +1099,22 @@ static void process_one(packet_t *p, long long now) {
     low.desc = desc_used;
     high = low;
     if (spill_list.count > 0) migration_view(p, &low, &high);
-    if (alt_count == 0) collect_uncertain(p, now);
+    if (alt_count == 0) {
+      collect_uncertain(p, now);
+      uncertain = scratch.count;
+    }
+    for (i = 0; i < scratch.count; i++) packets[scratch.items[i]].in_view = 1;
     for (i = 0; i < scratch.count; i++) {
       packet_t *r = &packets[scratch.items[i]];
       release_view(&high, p, r, r->cells, 1);
     }
+    for (i = 0; i < scratch.count; i++) packets[scratch.items[i]].in_view = 0;
     for (i = correction_ptr; i < corrections.count; i++) {
       packet_t *r = &packets[corrections.items[i]];
-      if (r->last >= p->first) break;
-      if (r->processed && r->admit && !r->corrected)
-        release_view(&high, p, r, r->decided_cells - r->cells, 0);
+      if (r->last >= p->dec_hi) break;
+      if (r->corrected || r->parent == p->parent || !all_decided(r) || !any_admitted(r)) continue;
+      correction_view(&high, p, r);
+      if (alt_count == 0) uncertain++;
     }
     if (alt_count + 2 > MAX_ALTERNATIVES) break;
     decide(cfg, p, &low, lfsr, &alts[alt_count]);
@@ -1002,7 +1178,10 @@ static void process_one(packet_t *p, long long now) {
   }
 
   p->processed = 1;
-  if (p->err) len_err_count++;
+  p->uncertain = uncertain;
+  if (uncertain > 0) stats[SHT_STAT_IN_WINDOW]++;
+  if (p->mcast) stats[SHT_STAT_COPIES]++;
+  if (p->err && p->copy == 0) len_err_count++;
   stats[SHT_STAT_REQUESTS]++;
   lfsr = lfsr_next(lfsr);
   if (p->admit) {
@@ -1028,47 +1207,101 @@ static void process(long long now, int force) {
   }
 }
 
-void sht_model_ingress(int id, long long first, long long last, int port,
-                       int prio, int qid, int mcast, int length, int ecn,
-                       int beats) {
+static packet_t *new_record(void) {
   packet_t *p;
-  int declared_beats;
   if (packet_count == packet_size) {
     packet_size = packet_size ? 2 * packet_size : 1024;
     packets = (packet_t *)realloc(packets, (size_t)packet_size * sizeof(packet_t));
   }
   p = &packets[packet_count];
   memset(p, 0, sizeof(*p));
-  p->id = id;
-  p->first = first;
-  p->last = last;
-  p->port = port & 7;
-  p->prio = prio & 7;
-  p->qid = qid & (NUM_QUEUES - 1);
-  p->length = length;
-  p->ecn = ecn & 1;
-  p->beats = beats;
-  p->iclass = p->port * 8 + p->prio;
-  if (length < MIN_BYTES || length > MAX_BYTES)
-    p->kind = KIND_LEN_ERR;
-  else if (p->port >= NUM_PORTS)
-    p->kind = KIND_PORT_ERR;
-  else if (mcast)
-    p->kind = KIND_MCAST;
-  else
-    p->kind = KIND_REQUEST;
-  declared_beats = (length + 127) / 128;
-  p->bytes = length < 128 * beats ? length : 128 * beats;
-  p->cells = (p->bytes + 63) / 64;
-  p->decided_cells = (length + 63) / 64;
-  p->out_beats = (p->bytes + 127) / 128;
-  p->err = p->kind == KIND_REQUEST && beats != declared_beats;
-  p->qpos = queue_requests[p->qid].count;
-  push(&queue_requests[p->qid], packet_count);
-  while (index_of_id.count <= id) push(&index_of_id, -1);
-  if (id >= 0) index_of_id.items[id] = packet_count;
-  if (p->kind == KIND_REQUEST && beats < declared_beats) push(&corrections, packet_count);
+  p->parent = packet_count;
+  p->copies = 1;
+  p->launch_lo = -NEVER;
+  p->egress_first = NEVER;
   packet_count++;
+  return p;
+}
+
+void sht_model_ingress(int id, long long first, long long last, int port,
+                       int prio, int qid, int mcast, int group, int length,
+                       int ecn, int beats) {
+  packet_t *p;
+  const config_t *c = config_at(first);
+  int parent = packet_count;
+  int declared_beats = (length + 127) / 128;
+  int kind, copies, i;
+  if (length < MIN_BYTES || length > MAX_BYTES)
+    kind = KIND_LEN_ERR;
+  else if ((port & 7) >= NUM_PORTS)
+    kind = KIND_PORT_ERR;
+  else if (mcast && c->group_size[group & (NUM_GROUPS - 1)] == 0)
+    kind = KIND_MCAST;
+  else
+    kind = KIND_REQUEST;
+  copies = kind == KIND_REQUEST && mcast ? c->group_size[group & (NUM_GROUPS - 1)] : 1;
+
+  for (i = 0; i < copies; i++) {
+    p = new_record();
+    p->id = id;
+    p->first = first;
+    p->last = last;
+    p->port = port & 7;
+    p->prio = prio & 7;
+    p->qid = kind == KIND_REQUEST && mcast ? c->group_qid[group & (NUM_GROUPS - 1)][i]
+                                           : qid & (NUM_QUEUES - 1);
+    p->length = length;
+    p->ecn = ecn & 1;
+    p->beats = beats;
+    p->iclass = p->port * 8 + p->prio;
+    p->kind = kind;
+    p->mcast = mcast && kind == KIND_REQUEST;
+    p->parent = parent;
+    p->copy = i;
+    p->copies = copies;
+    p->dec_lo = p->mcast ? first + MCAST_DEC_OFFSET + i : first;
+    p->dec_hi = p->dec_lo;
+    p->bytes = length < 128 * beats ? length : 128 * beats;
+    p->cells = (p->bytes + 63) / 64;
+    p->decided_cells = (length + 63) / 64;
+    p->out_beats = (p->bytes + 127) / 128;
+    p->err = kind == KIND_REQUEST && beats != declared_beats;
+    p->qpos = queue_requests[p->qid].count;
+    push(&queue_requests[p->qid], (int)(p - packets));
+  }
+  while (index_of_id.count <= id) push(&index_of_id, -1);
+  if (id >= 0) index_of_id.items[id] = parent;
+  if (kind == KIND_REQUEST && beats < declared_beats) push(&corrections, parent);
+}
+
+/* the copy of packet id that left on queue qid: the first one not yet seen,
+   since copies of one queue are queued in entry order */
+static packet_t *copy_of(int id, int qid, long long cycle, int ending) {
+  char text[200];
+  packet_t *base;
+  int i, member = 0;
+  if (id < 0 || id >= index_of_id.count || index_of_id.items[id] < 0) {
+    if (ending) return NULL;
+    snprintf(text, sizeof(text), "egress of unknown packet id %d on queue %d", id, qid);
+    report(cycle, text, NULL);
+    return NULL;
+  }
+  base = &packets[index_of_id.items[id]];
+  if (!base->mcast) return base;
+  for (i = 0; i < base->copies; i++) {
+    packet_t *r = base + i;
+    if (r->qid != qid) continue;
+    member = 1;
+    if (ending ? r->egressed && r->egress_bytes < 0 : !r->egressed) return r;
+  }
+  if (ending) return NULL;
+  if (member)
+    snprintf(text, sizeof(text), "copy on queue %d seen at egress more often than the group names it",
+             qid);
+  else
+    snprintf(text, sizeof(text), "copy on queue %d, which is not a member of the group", qid);
+  report(cycle, text, base);
+  return NULL;
 }
 
 void sht_model_egress_start(int id, long long first, int port, int qid,
@@ -1076,13 +1309,10 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
   packet_t *p;
   char text[200];
   int q, pos, j;
+  long long bound;
   stats[SHT_STAT_EGRESS]++;
-  if (id < 0 || id >= index_of_id.count || index_of_id.items[id] < 0) {
-    snprintf(text, sizeof(text), "egress of unknown packet id %d on queue %d", id, qid);
-    report(first, text, NULL);
-    return;
-  }
-  p = &packets[index_of_id.items[id]];
+  p = copy_of(id, qid, first, 0);
+  if (!p) return;
   if (p->egressed) {
     report(first, "packet seen twice at egress", p);
     return;
@@ -1091,6 +1321,15 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
     report(first, "egress port out of range", p);
     port = 0;
   }
+
+  /* launch bound from an idle stream, carried forward in start order */
+  if (open_records == 0 && first - max_egress_last > LAUNCH_EG_MAX && last_stall <= max_egress_last) {
+    bound = first - LAUNCH_EG_MAX;
+    if (bound > launch_floor) launch_floor = bound;
+  }
+  open_records++;
+  p->launch_lo = launch_floor > p->last + 1 ? launch_floor : p->last + 1;
+
   p->egressed = 1;
   p->egress_first = first;
   p->egress_last = first;
@@ -1101,7 +1340,7 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
   p->egress_err = err;
   push(&egress_all, (int)(p - packets));
   push(&egress_port[port], (int)(p - packets));
-  sht_sched_egress_start(id, p->last, first, port, qid, p->bytes);
+  sht_sched_egress_start(p->copy == 0 ? id : -1, p->last, first, port, qid, p->bytes);
 
   if (qid != p->qid) {
     snprintf(text, sizeof(text), "egress queue %d, expected %d", qid, p->qid);
@@ -1141,23 +1380,31 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
   compare(p, first);
 }
 
-void sht_model_egress_end(int id, long long last, int bytes) {
+void sht_model_egress_end(int id, int qid, long long last, int bytes) {
   packet_t *p;
   char text[200];
-  if (id < 0 || id >= index_of_id.count || index_of_id.items[id] < 0) return;
-  p = &packets[index_of_id.items[id]];
+  p = copy_of(id, qid, last, 1);
+  if (!p) return;
   if (!p->egressed) {
     report(last, "end of a packet whose first beat was not seen", p);
     return;
   }
   p->egress_last = last;
   p->egress_bytes = bytes;
-  sht_sched_egress_end(id, last);
+  if (open_records > 0) open_records--;
+  if (last > max_egress_last) max_egress_last = last;
+  if (p->copy == 0) sht_sched_egress_end(id, last);
   if (bytes != p->bytes) {
     snprintf(text, sizeof(text), "egress bytes %d, expected %d", bytes, p->bytes);
     report(last, text, p);
   }
 }
+
+void sht_model_egress_stall(long long cycle) {
+  if (cycle > last_stall) last_stall = cycle;
+}
+
+void sht_model_qstat_read(long long cycle) { push_time(&qstat_reads, cycle); }
 
 static packet_t *packet_of(int id, long long cycle, const char *what) {
   char text[160];
@@ -1169,26 +1416,49 @@ static packet_t *packet_of(int id, long long cycle, const char *what) {
   return &packets[index_of_id.items[id]];
 }
 
-void sht_model_spill(int id, long long bound) {
-  packet_t *p = packet_of(id, bound, "spill");
-  if (!p) return;
-  if (p->spilled) {
-    report(bound, "packet written to DRAM twice", p);
+/* a copy on the named queue, or else the first on a queue with spill
+   enabled, that is still held */
+void sht_model_spill(int id, int qid, long long bound) {
+  packet_t *base = packet_of(id, bound, "spill");
+  packet_t *p = NULL;
+  int i;
+  if (!base) return;
+  for (i = 0; i < base->copies && !p; i++) {
+    packet_t *r = base + i;
+    if (!r->spilled && !r->egressed && r->qid == qid) p = r;
+  }
+  for (i = 0; i < base->copies && !p; i++) {
+    packet_t *r = base + i;
+    if (!r->spilled && !r->egressed && spill_queue[r->qid]) p = r;
+  }
+  if (!p) {
+    report(bound, base->copies > 1 ? "more copies written to DRAM than queued on spilling queues"
+                                   : "packet written to DRAM twice or after it left",
+           base);
     return;
   }
   if (p->kind != KIND_REQUEST) report(bound, "discarded packet written to DRAM", p);
-  if (p->egressed) report(bound, "packet written to DRAM after it left", p);
   p->spilled = 1;
   p->spill_bound = bound;
   stats[SHT_STAT_SPILLED]++;
   push(&spill_events, (int)(p - packets));
 }
 
+/* copies of one packet land one after the other, in the order written */
+static packet_t *landing_copy(packet_t *base) {
+  int i;
+  for (i = 0; i < base->copies; i++)
+    if (base[i].spilled && base[i].landed < base[i].cells) return &base[i];
+  return NULL;
+}
+
 void sht_model_refill(int id, int cells, long long cycle) {
-  packet_t *p = packet_of(id, cycle, "refill");
-  if (!p) return;
-  if (!p->spilled) {
-    report(cycle, "cells read back for a packet never written to DRAM", p);
+  packet_t *base = packet_of(id, cycle, "refill");
+  packet_t *p;
+  if (!base) return;
+  p = landing_copy(base);
+  if (!p) {
+    report(cycle, "cells read back for a packet never written to DRAM", base);
     return;
   }
   p->landed += cells;
@@ -1197,8 +1467,11 @@ void sht_model_refill(int id, int cells, long long cycle) {
 }
 
 void sht_model_dram_error(int id) {
-  packet_t *p = packet_of(id, -1, "read error");
-  if (p) p->dram_err = 1;
+  packet_t *base = packet_of(id, -1, "read error");
+  packet_t *p;
+  if (!base) return;
+  p = landing_copy(base);
+  (p ? p : base)->dram_err = 1;
 }
 
 void sht_model_abandon(int qid, long long cycle) {
@@ -1228,24 +1501,26 @@ static void settle_migration(long long now) {
 }
 
 static void settle_releases(long long now) {
+  int i;
   settle_migration(now);
   while (release_ptr < egress_all.count) {
     packet_t *r = &packets[egress_all.items[release_ptr]];
     int port = r->egress_port;
     if (r->egress_first > now - REL_LAT_MAX) break;
     if (!r->processed) break;
-    if (r->admit) release_launch(r, r->egress_first);
+    if (r->admit) release_launch(r, r->egress_first - LAUNCH_EG_MIN);
     certain_beats[port] += r->out_beats;
     window_ptr[port]++;
     release_ptr++;
   }
-  while (correction_ptr < corrections.count) {
-    packet_t *r = &packets[corrections.items[correction_ptr]];
-    if (r->last + CORRECTION_LAT > now) break;
-    if (!r->processed) break;
-    if (r->admit) release_correction(r, r->last);
-    correction_ptr++;
+  for (i = correction_ptr; i < corrections.count; i++) {
+    packet_t *r = &packets[corrections.items[i]];
+    if (r->corrected || !all_decided(r)) continue;
+    if (r->last + CORRECTION_LAT <= now || correction_seen(r) <= now) release_correction(r, r->last);
   }
+  while (correction_ptr < corrections.count &&
+         packets[corrections.items[correction_ptr]].corrected)
+    correction_ptr++;
 }
 
 void sht_model_settle(long long now) {
@@ -1294,6 +1569,25 @@ int sht_model_counter_exact(int kind, int index) {
     default:
       return 1;
   }
+}
+
+/* copies share their cells until the last of them is launched or popped */
+static long long free_cells(void) {
+  long long used = 0;
+  int q, j;
+  for (q = 0; q < NUM_QUEUES; q++) used += onchip[q];
+  for (j = 0; j < packet_count; j++) {
+    const packet_t *parent = &packets[j];
+    int held = 0;
+    int i;
+    if (!parent->mcast || parent->copy != 0) continue;
+    for (i = 0; i < parent->copies; i++) {
+      const packet_t *r = parent + i;
+      if (r->processed && r->admit && !r->released && !r->popped) held++;
+    }
+    if (held > 1) used -= (long long)(held - 1) * (parent->corrected ? parent->cells : parent->decided_cells);
+  }
+  return NUM_DESC - used;
 }
 
 int sht_model_counter(int kind, int index) {
@@ -1348,6 +1642,8 @@ int sht_model_counter(int kind, int index) {
       return (int)(refill_used & 0x1FFFF);
     case SHT_CNT_DRAM_CLASS:
       return (int)dram_class[index % NUM_ICLASS];
+    case SHT_CNT_FREE_CELLS:
+      return (int)free_cells();
     default:
       return SHT_UNKNOWN;
   }

@@ -25,7 +25,8 @@ enum {
   SHT_CNT_STATS_MARKS = 13,
   SHT_CNT_DRAM = 14,
   SHT_CNT_REFILL = 15,
-  SHT_CNT_DRAM_CLASS = 16
+  SHT_CNT_DRAM_CLASS = 16,
+  SHT_CNT_FREE_CELLS = 17
 };
 
 /* statistics kinds for sht_model_stat */
@@ -44,6 +45,8 @@ enum {
   SHT_STAT_REFILLED = 11,
   SHT_STAT_LOST = 12,
   SHT_STAT_LOST_UNSTAGED = 13,
+  SHT_STAT_IN_WINDOW = 14,
+  SHT_STAT_COPIES = 15,
   SHT_STAT_DROP_REASON = 16 /* + drop_reason_e */
 };
 
@@ -59,18 +62,20 @@ void sht_model_apb_write(int addr, int data, int strb);
 void sht_model_commit(long long cycle);
 
 void sht_model_ingress(int id, long long first, long long last, int port,
-                       int prio, int qid, int mcast, int length, int ecn,
-                       int beats);
+                       int prio, int qid, int mcast, int group, int length,
+                       int ecn, int beats);
 void sht_model_egress_start(int id, long long first, int port, int qid,
                             int mark, int err);
-void sht_model_egress_end(int id, long long last, int bytes);
+void sht_model_egress_end(int id, int qid, long long last, int bytes);
+void sht_model_egress_stall(long long cycle);
+void sht_model_qstat_read(long long cycle);
 void sht_model_credit(int port, long long cycle);
 void sht_model_xoff_edge(int iclass, long long cycle, int value);
 
 /* migration, as seen on the AXI bus: the pop of a packet came at or before
    bound, cells of it landed, a read beat of it failed, a segment of the queue
-   was abandoned */
-void sht_model_spill(int id, long long bound);
+   was abandoned; qid names the copy of a multicast packet, -1 when unknown */
+void sht_model_spill(int id, int qid, long long bound);
 void sht_model_refill(int id, int cells, long long cycle);
 void sht_model_dram_error(int id);
 void sht_model_abandon(int qid, long long cycle);

@@ -29,6 +29,7 @@ package sht_tb_pkg;
     int prio,
     int qid,
     int mcast,
+    int group,
     int length,
     int ecn,
     int beats
@@ -43,9 +44,12 @@ package sht_tb_pkg;
   );
   import "DPI-C" function void sht_model_egress_end(
     int id,
+    int qid,
     longint last,
     int bytes
   );
+  import "DPI-C" function void sht_model_egress_stall(longint cycle);
+  import "DPI-C" function void sht_model_qstat_read(longint cycle);
   import "DPI-C" function void sht_model_credit(
     int port,
     longint cycle
@@ -57,6 +61,7 @@ package sht_tb_pkg;
   );
   import "DPI-C" function void sht_model_spill(
     int id,
+    int qid,
     longint bound
   );
   import "DPI-C" function void sht_model_refill(
@@ -106,6 +111,7 @@ package sht_tb_pkg;
   localparam int CNT_DRAM = 14;
   localparam int CNT_REFILL = 15;
   localparam int CNT_DRAM_CLASS = 16;
+  localparam int CNT_FREE_CELLS = 17;
 
   localparam int STAT_REQUESTS = 0;
   localparam int STAT_EXACT = 1;
@@ -120,6 +126,8 @@ package sht_tb_pkg;
   localparam int STAT_REFILLED = 11;
   localparam int STAT_LOST = 12;
   localparam int STAT_LOST_UNSTAGED = 13;
+  localparam int STAT_IN_WINDOW = 14;
+  localparam int STAT_COPIES = 15;
   localparam int STAT_DROP_REASON = 16;
 
   localparam int UNKNOWN = -1;
@@ -157,6 +165,7 @@ package sht_tb_pkg;
   localparam bit [19:0] REG_WRED = 20'hC00;
   localparam bit [19:0] REG_QCFG = 20'h1_0000;
   localparam bit [19:0] REG_QSTAT = 20'h2_0000;
+  localparam bit [19:0] REG_MCAST = 20'h3_0000;
   localparam bit [19:0] REG_STATS = 20'h4_0000;
 
   localparam int IRQ_LEN_ERR = 1;
@@ -306,6 +315,7 @@ package sht_tb_pkg;
   class sht_ledger;
     sht_packet sent[int unsigned];
     bit received[int unsigned];
+    int copies_received[int unsigned];
     int unsigned next_id;
     int unsigned next_seq[1024];
     int unsigned last_seq_seen[1024];
@@ -315,6 +325,7 @@ package sht_tb_pkg;
 
     function void clear();
       sent.delete();
+      copies_received.delete();
       foreach (next_seq[q]) begin
         next_seq[q] = 0;
         seen_any[q] = 0;
@@ -448,7 +459,7 @@ package sht_tb_pkg;
               ledger.ingress_bytes[p.port] += p.length;
             end
             sht_model_ingress(p.id, p.first_cycle, p.last_cycle, p.port, p.prio, p.qid, p.mcast,
-                              p.length, p.ecn, to_send);
+                              p.group, p.length, p.ecn, to_send);
             coverage.sample(p.length, to_send, p.declared_beats(), p.port, p.prio,
                             p.first_cycle == previous_last + 1);
             previous_last = p.last_cycle;
@@ -512,6 +523,7 @@ package sht_tb_pkg;
         tb_error($sformatf("table access to 0x%05h took %0d wait cycles", addr, waited));
       @(negedge vif.clk);
       idle();
+      if (!write && addr >= REG_QSTAT && addr < REG_MCAST) sht_model_qstat_read(cycle - 1);
       if (write && !err && mirror) begin
         sht_model_apb_write(int'(addr), int'(wdata), int'(strb));
         if (addr == REG_COMMIT && wdata[0] && strb[0]) begin
@@ -548,6 +560,8 @@ package sht_tb_pkg;
     bit spill_queue[1024];
     bit [47:0] lossless_active[$];
     longint lossless_from[$];
+    bit [31:0] group_shadow[256][7];
+    bit [31:0] group_active[256][7];
 
     function new(sht_apb_driver driver);
       apb = driver;
@@ -566,6 +580,27 @@ package sht_tb_pkg;
       foreach (spill_queue[q]) spill_queue[q] = 0;
       lossless_active = '{48'h0};
       lossless_from   = '{0};
+      foreach (group_shadow[g, i]) begin
+        group_shadow[g][i] = 0;
+        group_active[g][i] = 0;
+      end
+    endfunction
+
+    // member queues of a group in the active configuration, in entry order
+    function void group_members(int group, ref int members[$]);
+      members.delete();
+      for (int i = 0; i < 7; i++)
+      if (group_active[group][i][31]) members.push_back(int'(group_active[group][i][9:0]));
+    endfunction
+
+    // queue of the copy of a multicast packet found in DRAM: the block's own
+    // queue when known, else the first member with spill enabled
+    function int spilled_member(int group, int block_queue);
+      int members[$];
+      group_members(group, members);
+      foreach (members[i]) if (members[i] == block_queue) return block_queue;
+      foreach (members[i]) if (spill_queue[members[i]]) return members[i];
+      return members.size() > 0 ? members[0] : -1;
     endfunction
 
     function bit [47:0] lossless_mask();
@@ -612,6 +647,16 @@ package sht_tb_pkg;
       apb.write(REG_ECLASS + 20'(32 * (port * 8 + class_index)), {5'h0, 11'(count), 6'h0, 10'(base)
                 });
       for (int q = base; q < base + count && q < 1024; q++) queue_port[q] = port;
+    endtask
+
+    // queues < 0 leave an entry invalid
+    task automatic set_group(int group, int queues[$]);
+      for (int i = 0; i < 7; i++) begin
+        bit [31:0] entry = 0;
+        if (i < queues.size() && queues[i] >= 0) entry = {1'b1, 21'h0, 10'(queues[i])};
+        apb.write(REG_MCAST + 20'(32 * group + 4 * i), entry);
+        group_shadow[group][i] = entry;
+      end
     endtask
 
     task automatic set_pool(int pool, int cells);
@@ -687,7 +732,8 @@ package sht_tb_pkg;
       bit [31:0] value;
       int polls = 0;
       apb.write(REG_COMMIT, 32'h1);
-      last_commit = cycle;
+      last_commit  = cycle;
+      group_active = group_shadow;
       lossless_active.push_back(lossless_mask());
       lossless_from.push_back(apb.last_commit_cycle);
       do begin
@@ -919,7 +965,8 @@ package sht_tb_pkg;
                    "port %0d: packet with unknown header 0x%08h id %0d", port, data[31:0], id));
         else begin
           p = ledger.sent[id];
-          if (data[9:0] != p.qid || vif.tuser[9:0] != p.qid)
+          // the model checks the queue and the order of every multicast copy
+          if (data[9:0] != p.qid || (!p.mcast && vif.tuser[9:0] != p.qid))
             tb_error($sformatf(
                      "port %0d: queue in header %0d / TUSER %0d, sent on %0d",
                      port,
@@ -927,13 +974,16 @@ package sht_tb_pkg;
                      vif.tuser[9:0],
                      p.qid
                      ));
-          if (ledger.seen_any[p.qid] && p.seq <= ledger.last_seq_seen[p.qid])
+          if (!p.mcast && ledger.seen_any[p.qid] && p.seq <= ledger.last_seq_seen[p.qid])
             tb_error($sformatf(
                      "queue %0d: sequence %0d after %0d", p.qid, p.seq, ledger.last_seq_seen[p.qid]
                      ));
-          ledger.seen_any[p.qid] = 1;
+          if (!p.mcast) begin
+            ledger.seen_any[p.qid] = 1;
+            ledger.last_seq_seen[p.qid] = p.seq;
+          end
           ledger.received[id] = 1;
-          ledger.last_seq_seen[p.qid] = p.seq;
+          ledger.copies_received[id]++;
           sht_model_egress_start(int'(id), now, port, int'(vif.tuser[9:0]), int'(vif.tuser[10]),
                                  int'(vif.tuser[11]));
           last_started_id = id;
@@ -996,7 +1046,8 @@ package sht_tb_pkg;
             tb_error($sformatf(
                      "packet %0d: %0d bytes at egress, %0d sent", p.id, open_bytes[port], p.length
                      ));
-          sht_model_egress_end(int'(open_id[port]), now, open_bytes[port]);
+          sht_model_egress_end(int'(open_id[port]), int'(open_user[port][9:0]), now,
+                               open_bytes[port]);
         end
       end
     endfunction
@@ -1011,6 +1062,7 @@ package sht_tb_pkg;
       forever begin
         @(negedge vif.clk);
         vif.tready = (tready_low_percent == 0) || ($urandom_range(99) >= tready_low_percent);
+        if (!vif.tready) sht_model_egress_stall(cycle);
         vif.pfc_pause = pause_vector;
         pulses = '0;
         for (int p = 0; p < 6; p++) pulses[p] = mac[p].tick();
@@ -1365,12 +1417,15 @@ package sht_tb_pkg;
               ) && cell_matches(
                   ledger.sent[candidate], 0, d
               )) begin
+            int copy_queue;
             id = int'(candidate);
             cell_number = 0;
             p = ledger.sent[candidate];
-            if (q >= 0 && q != p.qid)
-              tb_error($sformatf("block %0d holds packets of queues %0d and %0d", b, q, p.qid));
-            q = p.qid;
+            copy_queue = p.mcast ? firmware.spilled_member(p.group, q) : p.qid;
+            if (q >= 0 && q != copy_queue)
+              tb_error($sformatf("block %0d holds packets of queues %0d and %0d", b, q, copy_queue
+                       ));
+            q = copy_queue;
             if (partial_id[q] >= 0 && !partial_abandoned[q])
               tb_error($sformatf(
                        "block %0d: packet %0d of queue %0d starts while packet %0d is unfinished",
@@ -1416,7 +1471,7 @@ package sht_tb_pkg;
           cells_spilled++;
           if (cell_number == 0) begin
             check_lossy(p, block_of[b].slot_cycle[s]);
-            sht_model_spill(int'(p.id), block_of[b].slot_cycle[s]);
+            sht_model_spill(int'(p.id), q, block_of[b].slot_cycle[s]);
             packets_spilled++;
           end
           if (eop) id = -1;
@@ -1906,7 +1961,7 @@ package sht_tb_pkg;
       end
 
       // expected values, taken before any read
-      for (int q = 0; q < 1024; q++) free_expected -= sht_model_counter(CNT_ONCHIP, q);
+      free_expected = sht_model_counter(CNT_FREE_CELLS, 0);
       foreach (queues[i]) begin
         onchip.push_back(sht_model_counter(CNT_ONCHIP, queues[i]));
         min_used.push_back(sht_model_counter(CNT_MIN, queues[i]));

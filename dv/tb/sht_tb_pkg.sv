@@ -1210,6 +1210,7 @@ package sht_tb_pkg;
     int blocks_in_use;
     int max_blocks_in_use;
     int packets_spilled;
+    int mcast_packets_spilled;
     int cells_spilled;
     int write_errors;
     int read_error_bursts;
@@ -1473,6 +1474,7 @@ package sht_tb_pkg;
             check_lossy(p, block_of[b].slot_cycle[s]);
             sht_model_spill(int'(p.id), q, block_of[b].slot_cycle[s]);
             packets_spilled++;
+            if (p.mcast) mcast_packets_spilled++;
           end
           if (eop) id = -1;
           else cell_number++;

@@ -3,5 +3,6 @@ sht_tb_pkg.sv
 sht_tb_tests_pkg.sv
 sht_tb_mig_pkg.sv
 sht_tb_sched_pkg.sv
+sht_tb_mcast_pkg.sv
 tb_top.sv
 ../model/sht_model_sched.c

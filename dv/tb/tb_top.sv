@@ -5,6 +5,7 @@ module tb_top;
   import sht_tb_tests_pkg::*;
   import sht_tb_sched_pkg::*;
   import sht_tb_mig_pkg::*;
+  import sht_tb_mcast_pkg::*;
 
   logic clk;
 
@@ -190,6 +191,7 @@ module tb_top;
     test = create_sched_test(name, env);
     if (test == null) test = create_test(name, env);
     if (test == null) test = create_migration_test(name, env);
+    if (test == null) test = create_mcast_test(name, env);
     if (test == null) begin
       $display("FAIL %s: no such test", name);
       $error("unknown test %s", name);

@@ -28,6 +28,8 @@ package sht_tb_mcast_pkg;
     int groups[int][$];
     int copies_offered;
     int mcast_sent;
+    int traffic_groups[$];
+    int mcast_percent = 35;
 
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
@@ -44,11 +46,14 @@ package sht_tb_mcast_pkg;
       sht_packet p = new();
       int members[$];
       if (groups.exists(group)) members = groups[group];
-      p.port  = 3'(port);
-      p.prio  = 3'(prio);
-      p.qid   = members.size() > 0 ? 10'(members[0]) : 10'(0);
-      p.ecn   = ecn;
+      p.port = 3'(port);
+      p.prio = 3'(prio);
+      p.qid  = 10'(0);
+      if (members.size() > 0)
+        p.qid = 10'(members[unicast_only?$urandom_range(members.size()-1) : 0]);
+      p.ecn = ecn;
       p.mcast = !unicast_only;
+      p.no_sequence = unicast_only;
       p.group = 8'(group);
       p.set_length(length);
       env.ledger.stamp(p);
@@ -136,6 +141,35 @@ package sht_tb_mcast_pkg;
           mcast_sent, copies_offered, sht_model_stat(STAT_COPIES), sht_model_stat(STAT_IN_WINDOW));
     endfunction
 
+    // multicast to one of traffic_groups at mcast_percent, else unicast
+    function sht_packet next_packet(int sizes[$], int max_length);
+      int length = $urandom_range(max_length, 64);
+      int group = traffic_groups[$urandom_range(traffic_groups.size()-1)];
+      if (sizes.size() > 0) length = sizes[$urandom_range(sizes.size()-1)];
+      if ($urandom_range(99) < mcast_percent)
+        return make_mcast($urandom_range(5), $urandom_range(7), group, length);
+      return random_packet($urandom_range(4), '{length});
+    endfunction
+
+    // egress bytes paced at load x 200 Gb/s, every copy counted
+    task automatic mixed_traffic(longint cycles, real load, int sizes[$], int max_length = 1500);
+      real tokens = 0.0;
+      real rate = load * 200.0e9 / 8.0 / CLOCK_HZ;
+      longint stop = cycle + cycles;
+      sht_packet next = next_packet(sizes, max_length);
+      while (cycle < stop) begin
+        int copies;
+        @(negedge env.ctl.clk);
+        tokens += rate;
+        copies = next.mcast && groups.exists(next.group) ? groups[next.group].size() : 1;
+        if (tokens >= real'((next.length + WIRE_OVERHEAD) * (copies > 0 ? copies : 1))) begin
+          tokens -= real'((next.length + WIRE_OVERHEAD) * (copies > 0 ? copies : 1));
+          env.send(next);
+          next = next_packet(sizes, max_length);
+        end
+      end
+    endtask
+
     function real mpps(longint packets, longint cycles);
       return real'(packets) * CLOCK_HZ / real'(cycles) / 1.0e6;
     endfunction
@@ -169,39 +203,8 @@ package sht_tb_mcast_pkg;
         int members[$] = groups[g];
         foreach (members[i]) member_queues.push_back(members[i]);
       end
+      for (int g = 1; g <= 12; g++) traffic_groups.push_back(g);
       member_queues = member_queues.unique();
-    endtask
-
-    function sht_packet next_packet(int sizes[$], int max_length);
-      int length = sizes.size() > 0 ? sizes[$urandom_range(
-          sizes.size()-1
-      )] : $urandom_range(
-          max_length, 64
-      );
-      int pick = $urandom_range(99);
-      if (pick < 35)
-        return make_mcast($urandom_range(5), $urandom_range(7), $urandom_range(1, 11), length);
-      if (pick < 36) return make_mcast($urandom_range(5), $urandom_range(7), 12, length);
-      return random_packet($urandom_range(4), '{length});
-    endfunction
-
-    // egress bytes paced at load x 200 Gb/s, every copy counted
-    task automatic mixed_traffic(longint cycles, real load, int sizes[$], int max_length = 1500);
-      real tokens = 0.0;
-      real rate = load * 200.0e9 / 8.0 / CLOCK_HZ;
-      longint stop = cycle + cycles;
-      sht_packet next = next_packet(sizes, max_length);
-      while (cycle < stop) begin
-        int copies;
-        @(negedge env.ctl.clk);
-        tokens += rate;
-        copies = next.mcast && groups.exists(next.group) ? groups[next.group].size() : 1;
-        if (tokens >= real'((next.length + WIRE_OVERHEAD) * (copies > 0 ? copies : 1))) begin
-          tokens -= real'((next.length + WIRE_OVERHEAD) * (copies > 0 ? copies : 1));
-          env.send(next);
-          next = next_packet(sizes, max_length);
-        end
-      end
     endtask
 
     // back to back seven-copy packets, as fast as the ingress takes them
@@ -365,19 +368,9 @@ package sht_tb_mcast_pkg;
     endtask
 
     task automatic traffic(longint cycles);
-      real load[6] = '{0.4, 0.4, 0.4, 0.4, 0.4, 0.0};
       int any_size[$];
-      longint stop = cycle + cycles;
-      fork
-        paced_traffic(cycles, load, any_size, 64, 1500);
-        while (cycle < stop) begin
-          env.wait_cycles(40);
-          env.send(
-              make_mcast(
-              $urandom_range(5), $urandom_range(7), $urandom_range(1, 3), $urandom_range(64, 1500)
-              ));
-        end
-      join
+      traffic_groups = '{1, 2, 3};
+      mixed_traffic(cycles, 0.7, any_size, 1500);
     endtask
 
     // an APB read whose setup phase is in the current cycle

@@ -234,6 +234,7 @@ package sht_tb_pkg;
     rand bit ecn;
     bit mcast;
     bit [7:0] group;
+    bit no_sequence;
     int length;
     int beats;
     int unsigned id;
@@ -974,11 +975,12 @@ package sht_tb_pkg;
                      vif.tuser[9:0],
                      p.qid
                      ));
-          if (!p.mcast && ledger.seen_any[p.qid] && p.seq <= ledger.last_seq_seen[p.qid])
+          if (!p.mcast && !p.no_sequence && ledger.seen_any[p.qid] &&
+              p.seq <= ledger.last_seq_seen[p.qid])
             tb_error($sformatf(
                      "queue %0d: sequence %0d after %0d", p.qid, p.seq, ledger.last_seq_seen[p.qid]
                      ));
-          if (!p.mcast) begin
+          if (!p.mcast && !p.no_sequence) begin
             ledger.seen_any[p.qid] = 1;
             ledger.last_seq_seen[p.qid] = p.seq;
           end

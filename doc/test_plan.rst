@@ -63,6 +63,11 @@ Testbench
      - ``dv/tb/sht_tb_mig_pkg.sv``
      - spill set up through the registers, paced traffic per queue, state
        polls and the checks after a drain
+   * - multicast tests
+     - ``dv/tb/sht_tb_mcast_pkg.sv``
+     - group tables set through the registers with a mirror of the active
+       bank, multicast mixed with unicast, per-queue statistics, the rate
+       measurement
    * - scheduler tests
      - ``dv/tb/sht_tb_sched_pkg.sv``
      - backlog-keeping traffic source, one class per scheduler test, share,
@@ -91,28 +96,66 @@ beats, in ingress order, which is the decision order. It applies the decision
 rules, the counter transitions and the LFSR of the specification, keeps the
 per-queue FIFOs and records the bytes sent per queue, egress class and port.
 Configuration reaches it as a copy of every APB write that was not refused, and
-a COMMIT starts a new active configuration from the next cycle. A decision
-whose window of cycles f to f + 8 holds a commit is computed under both
+a COMMIT starts a new active configuration from the next cycle. A decision in
+cycle t whose window of cycles t to t + 8 holds a commit is computed under both
 configurations.
+
+A unicast packet is decided in the cycle f of its first beat. A multicast
+packet becomes one copy for each ``VALID`` entry of its group in the active
+configuration of cycle f, in entry order, and each copy is a request with its
+own queue. The copy of the i-th valid entry is decided in cycle
+f + ``MCAST_DEC_OFFSET`` + i, or up to one cycle later for each read of the
+``QSTAT`` window that completed from cycle f - 1 on. A group with no ``VALID``
+entry counts in ``MCAST_DISCARD_CNT`` and makes no decision.
 
 A decision is observed at the ports only. A packet that leaves was admitted. A
 packet that never leaves was dropped, which is known once a later packet of
 the same queue has left or the test has drained. The mark comes from
 ``o_eg_tuser``.
 
-Releases are not visible at the ports, so the model bounds them from what is.
-The launch of a packet comes after its last ingress beat and before its first
-egress beat, and the beats launched to a port and not yet sent never exceed the
-port's initial credit plus the credits returned. For the decision of a packet
-whose first beat is taken in cycle f, a release is certain when the released packet's
-first egress beat came in cycle f - 7 or earlier. A release is possible when
-its launch could have come by cycle f + 8, as far as the credits allow. The
-model computes the decision with the certain releases only and with all
-possible ones. When the two agree, the decision is checked exactly. When they
-differ, either outcome is accepted, the model follows the design, and a charge
-that cannot be told apart (minimum against pool, or shared against headroom)
-marks the counters it touches as unsettled until they drain to zero. An early
-TLAST correction is taken as certain 24 cycles after the last beat.
+Launches are not visible at the ports, so the model bounds every launch from
+the egress stream. A launch comes after the packet's last ingress beat and at
+least ``LAUNCH_EG_MIN`` (8) cycles before its first egress beat, so its release
+is certain for a decision in cycle t when its first egress beat came in cycle
+t or earlier. Packets start on the egress stream in launch order. A packet that
+starts more than ``LAUNCH_EG_MAX`` (12) cycles after the last beat of every
+packet that started before it, with ``i_eg_tready`` high from that beat on, was
+launched no earlier than 12 cycles before its first beat, and so was every
+packet that starts after it. The same bound holds at the current cycle for the
+packets that have not started. A release is possible when its launch can fall
+in cycles t - 7 to t - 1 within these bounds, the port's credits and its
+packets' order. The last cycle of a multicast copy's window takes the place of
+t here. The model computes the decision with the certain releases only and
+with all possible ones. When the two agree, the decision is checked exactly.
+When they differ, either outcome is accepted, the model follows the design,
+and a charge that cannot be told apart (minimum against pool, or shared
+against headroom) marks the counters it touches as unsettled until they drain
+to zero. A wrong launch bound in the design therefore shows as a decision
+mismatch, which is reported with the packet, the copy, its decision cycles
+and the number of releases in its window.
+
+An early TLAST correction is possible for decisions from the cycle after the
+TLAST beat, and certain from the cycle of the first egress beat of any copy of
+the packet or of the first DRAM write beat that carries its first cell. At a
+quiescent point it is taken as made 24 cycles after the last beat. The
+correction of a multicast packet is applied once all its copies are decided,
+so its own copies never see it.
+
+Queue, pool and descriptor counters are charged per admitted copy. The class
+counters are charged once, by the first admitted copy and with that copy's
+charge, and released by the last admitted copy to be launched or popped by the
+spill engine. In the view with every possible release, a copy frees the class
+only when every other copy still held is in the same view. A correction
+releases u cells per admitted copy from the queue and its charge, and u once
+from the class. ``FREE_CELLS`` counts the cells of a multicast packet once
+while two or more of its copies hold them.
+
+A packet number leaves once per admitted copy. A copy is matched to the first
+copy of that number on the queue given in ``o_eg_tuser`` that has not yet
+left, so copies of one queue are taken in entry order. A copy on a queue
+outside the group, or more copies on a queue than the group names, is an
+error. Queue order is checked per copy on the copy's queue, and a copy that
+never leaves while later packets of its queue do was dropped.
 
 Every change of ``o_pfc_xoff`` is passed to the model. When an exact decision
 takes a lossless class's shared usage to its XOFF threshold, the output must
@@ -203,10 +246,15 @@ its queue without knowing the segment chain. The slot entry of each cell must
 carry the packet's ``EOP``, ``LAST_BYTES``, ``ERR`` and ingress class.
 
 The first cell of a packet on the bus bounds its spill pop, which came at or
-before that write beat. The slave reports the pop to the model with that bound,
+before that write beat. The slave reports the pop to the model with that bound
+and the block's queue,
 and reports the cells of each refill burst to the model when its last beat has
 arrived. A packet that leaves the block before all its cells were read back is
-an error.
+an error. A block holds cells of one queue, which a multicast packet's header
+does not name. The queue of a multicast copy is that of the block's unicast
+packets when it has any, and otherwise the first member of the group with
+spill enabled. The model takes the copy of that queue that has not yet been
+written, and refill cells go to the copies in the order they were written.
 
 The model applies the transition table to these events. A pop releases the
 packet's charges and adds its cells to DQ_q and DK_k, landed cells move from
@@ -299,6 +347,9 @@ check fails. Every test has a cycle watchdog (3,000,000 cycles, or
 ``+TIMEOUT=N``). ``+CYCLES=N`` sets the measurement window of the line-rate
 tests, and ``+TEST=line_rate +SIZE=N`` runs one at any packet size (0 for the
 random mix). ``+SEED=N`` reseeds the testbench's random numbers.
+``+UNICAST_ONLY`` makes a multicast test send each multicast packet as one
+unicast packet to a random member of its group, which runs the test's setup,
+traffic and checks on a design without replication.
 
 The testbench builds with the design's file list followed by
 ``dv/tb/tb.f`` and ``dv/model/sht_model.c``, with ``tb_top`` as the top. The
@@ -408,6 +459,19 @@ Features and tests
      - class and port rates within 1% of ``CIR`` or ``PIR`` in every
        200,000-cycle window, new rates and enables at a commit, buckets
        restarted by reset
+   * - multicast replication and accounting
+     - mcast_basic, mcast_partial_drop
+     - every copy decided and checked against the model, copies per queue in
+       order with their own bytes, queue and mark, no copy missing or repeated,
+       ``STATS_DROPS`` and ``STATS_MARKS`` per queue, class counters charged
+       once, ``FREE_CELLS`` with shared cells
+   * - multicast with migration
+     - mcast_lossless_spilling
+     - lossy copies on a ``SPILLING`` queue written to DRAM and read back
+       whole, lossless copies never in DRAM
+   * - multicast rate
+     - mcast_rate
+     - packets accepted per cycle at max(c + ``MCAST_DEC_OFFSET``, b)
    * - scheduler scale
      - sched_1024_queues
      - line rate on every port with all 1,024 queues backlogged, every queue
@@ -771,13 +835,69 @@ Design review findings
        empty H)
      - pass
 
+Multicast tests
+---------------
+
+Every multicast test runs the whole checking of the other tests, and its
+traffic is paced on the egress bytes of all copies. Queues are those of the
+standard setup (port p, class c owns queues 64p + 8c to 64p + 8c + 7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Traffic and setup
+     - Checked
+   * - mcast_basic
+     - groups of one to seven random members on ports 0 to 4, a group naming
+       queue 5 three times, a group with gaps between valid entries, a group
+       with a copy on every port, a group with no valid entry. Multicast is 35%
+       of the packets, mixed with unicast at 90% of 200 Gb/s, first 64-byte
+       packets, then 64 to 1,500 bytes, then 80 back-to-back seven-copy
+       packets, then 30% ``i_eg_tready`` low
+     - counters at four quiescent points, per-queue statistics of every
+       member, copies sent equal to copies admitted
+   * - mcast_partial_drop
+     - port 1 held. Queue 64 has a 12-cell limit, queues 65 and 66 run WRED
+       with ``ECN_MODE`` set and half of the packets ECN-capable, and priority
+       6 has a 600-cell pool that five or more copies of a jumbo packet
+       overfill. Groups mix these queues, one names 64 twice and 65 once
+     - counters and statistics after each of four rounds and after a partial
+       release of port 1's credits. Fails without a pool, threshold or WRED
+       drop or without a mark
+   * - mcast_lossless_spilling
+     - queue 8 (25 Gb/s) offered 40 Gb/s of lossy unicast so it spills.
+       Lossy multicast to groups of queue 8 with a normal queue and with a
+       lossless egress class, and lossless multicast (ingress class 11) to
+       the lossless queue and queue 8
+     - order and bytes on every queue, no lossless cell in DRAM, the DRAM
+       checks after the drain. Fails when no multicast copy was written to
+       DRAM
+   * - mcast_reset
+     - reset while an egress beat is offered with multicast copies queued. A
+       multicast first beat is on the stream in the first cycle after reset,
+       with an APB read of ``ID`` (first reset) or of ``MCAST[3][1]`` (second
+       reset) whose setup phase is in that cycle
+     - as reset_mid_traffic, the table read waits for ``INIT_DONE`` and reads
+       0, the held packet is discarded on its empty group, and traffic runs
+       again after each reset
+   * - mcast_rate
+     - back-to-back 64-byte multicast packets with 7, 4, 2 and 1 copies,
+       1,500-byte packets with 7 copies, and 64-byte packets with 7 copies
+       each followed by a unicast packet
+     - the ingress packet rate over 12,000 cycles against
+       575 MHz / max(c + ``MCAST_DEC_OFFSET``, b), one more cycle per unicast
+       packet, within 1%. The figure is printed
+
 Tests not yet written or not in the list
 ----------------------------------------
 
 The tests below are not yet written, or are written and listed in
 ``dv/tests/known_failures.txt`` until their feature lands. The review findings
 R2 and R3 are covered by partial_block_flush and lossy_to_lossless_commit, and
-the test for R4 will be mcast_lossless_incast.
+the test for R4 will be mcast_lossless_incast. The multicast tests fail while
+the design discards multicast packets, and pass with ``+UNICAST_ONLY``.
 
 .. list-table::
    :header-rows: 1
@@ -785,9 +905,6 @@ the test for R4 will be mcast_lossless_incast.
 
    * - Test
      - Reason
-   * - multicast replication, copies to a lossless and a spilling class
-     - multicast is not built. Until it is, multicast packets are discarded and
-       only ``MCAST_DISCARD_CNT`` can be checked
    * - incast_then_steady at 24 Gb/s (written)
      - in the test list as a known failure, with the reason given in
        ``dv/tests/known_failures.txt``

@@ -855,9 +855,11 @@ standard setup (port p, class c owns queues 64p + 8c to 64p + 8c + 7).
        with a copy on every port, a group with no valid entry. Multicast is 35%
        of the packets, mixed with unicast at 90% of 200 Gb/s, first 64-byte
        packets, then 64 to 1,500 bytes, then 80 back-to-back seven-copy
-       packets, then 30% ``i_eg_tready`` low
-     - counters at four quiescent points, per-queue statistics of every
-       member, copies sent equal to copies admitted
+       packets, then 40 packets with TLAST early or late, then 30%
+       ``i_eg_tready`` low
+     - counters at five quiescent points (``LEN_ERR_CNT`` and the
+       corrections among them), per-queue statistics of every member, copies
+       sent equal to copies admitted
    * - mcast_partial_drop
      - port 1 held. Queue 64 has a 12-cell limit, queues 65 and 66 run WRED
        with ``ECN_MODE`` set and half of the packets ECN-capable, and priority

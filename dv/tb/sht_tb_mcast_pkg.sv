@@ -233,6 +233,18 @@ package sht_tb_mcast_pkg;
       env.settle();
       env.check_counters("back-to-back seven-copy packets");
 
+      // TLAST early and late on multicast packets
+      for (int i = 0; i < 40; i++) begin
+        sht_packet p = make_mcast(
+            $urandom_range(5), $urandom_range(7), $urandom_range(1, 11), $urandom_range(300, 3000)
+        );
+        if (i % 3 == 2) p.beats = p.declared_beats() + $urandom_range(1, 3);
+        else p.beats = $urandom_range(1, p.declared_beats() - 1);
+        env.send(p);
+      end
+      env.settle();
+      env.check_counters("multicast packets with TLAST early and late");
+
       // the same with TREADY low at times
       env.egress.tready_low_percent = 30;
       mixed_traffic(15000, 0.6, sizes_any, 3000);

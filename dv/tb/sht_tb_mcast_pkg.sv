@@ -418,8 +418,6 @@ package sht_tb_mcast_pkg;
       int none[$];
       longint released;
       longint init_seen;
-      for (int i = 0; i < 4000 && env.eg_vif.tvalid !== 1'b1; i++) @(negedge env.ctl.clk);
-      tb_check(env.eg_vif.tvalid === 1'b1, "no egress beat in flight to reset");
       env.ingress.manual = 1;
       env.ctl.rst_n = 1'b0;
       env.egress.in_reset = 1;
@@ -479,17 +477,32 @@ package sht_tb_mcast_pkg;
                init_seen, env.ingress.first_accept);
     endtask
 
+    // traffic that stops in a cycle where an egress beat is offered
+    task automatic traffic_until_reset(int cycles);
+      fork
+        begin
+          fork
+            traffic(cycles + 4000);
+          join_none
+          env.wait_cycles(cycles);
+          for (int i = 0; i < 4000 && env.eg_vif.tvalid !== 1'b1; i++) @(negedge env.ctl.clk);
+          tb_check(env.eg_vif.tvalid === 1'b1, "no egress beat in flight to reset");
+          disable fork;
+        end
+      join
+    endtask
+
     virtual task body();
       env.egress.tready_low_percent = 20;
       setup();
-      traffic(3000 + $urandom_range(2000));
+      traffic_until_reset(3000 + $urandom_range(2000));
       reset_with_copies(1'b0);
       env.check_counters("after the first reset");
       setup();
       traffic(5000);
       env.settle();
       env.check_counters("traffic after the first reset");
-      traffic(1000 + $urandom_range(1500));
+      traffic_until_reset(1000 + $urandom_range(1500));
       reset_with_copies(1'b1);
       env.check_counters("after the second reset");
       setup();
@@ -515,21 +528,31 @@ package sht_tb_mcast_pkg;
       longint start_cycle;
       real rate;
       real expected = CLOCK_HZ / expected_cycles / 1.0e6;
-      int beats = (length + 127) / 128;
-      int count = int'(real'(window + 4000) / (unicast_only ? real'(beats) : expected_cycles)) + 64;
-      for (int i = 0; i < count; i++) begin
-        env.send(make_mcast(i % 5, i % 4, group, length));
-        if (unicast_between) env.send(env.make(i % 5, i % 4, (i % 5) * 64 + 7, 64));
-      end
+      int offered = 0;
+      bit stop = 0;
+
+      // the feeder keeps the ingress mailbox from running dry
+      fork
+        while (!stop) begin
+          while (env.ingress.queue.num() < 64) begin
+            env.send(make_mcast(offered % 5, offered % 4, group, length));
+            if (unicast_between)
+              env.send(env.make(offered % 5, offered % 4, (offered % 5) * 64 + 7, 64));
+            offered++;
+          end
+          @(negedge env.ctl.clk);
+        end
+      join_none
       env.wait_cycles(2000);
       start_packets = env.ingress.packets_sent;
       start_cycle   = cycle;
       env.wait_cycles(int'(window));
       rate = mpps(env.ingress.packets_sent - start_packets, cycle - start_cycle);
+      stop = 1;
+      @(negedge env.ctl.clk);
       if (unicast_between) rate = rate / 2.0;
       $display("multicast rate, %s: %0.2f Mpps (%0.1f million copies per second), spec %0.2f Mpps",
-               what, rate, rate * real'(groups[group].size()), expected);
-      tb_check(env.ingress.pending() > 0, $sformatf("%s: the offered load ran out", what));
+               what, rate, rate * real'(unicast_only ? 1 : groups[group].size()), expected);
       tb_check(rate >= (1.0 - RATE_TOLERANCE) * expected, $sformatf(
                "%s: %0.2f Mpps, below %0.2f Mpps by more than 1%%", what, rate, expected));
       drop_offers();

@@ -386,8 +386,9 @@ Features and tests
      - release_latency
      - a queue at its limit admits a packet whose first beat comes 7 cycles
        after the first egress beat of the packet that freed room. Earlier
-       probes (1 to 6 cycles) are accepted either way and their outcome is
-       printed
+       probes (1 to 6 cycles) are accepted either way by the test and their
+       outcome is printed. The model checks all of them exactly, because the
+       freeing packet's first egress beat comes before each probe's decision
    * - WRED and ECN marking, LFSR
      - wred_ecn
      - WRED drops with ``ECN_MODE`` clear, marks of ECN-capable copies with it

@@ -855,7 +855,8 @@ standard setup (port p, class c owns queues 64p + 8c to 64p + 8c + 7).
        queue 5 three times, a group with gaps between valid entries, a group
        with a copy on every port, a group with no valid entry. Multicast is 35%
        of the packets, mixed with unicast at 90% of 200 Gb/s, first 64-byte
-       packets, then 64 to 1,500 bytes, then 80 back-to-back seven-copy
+       packets, then 64 to 1,500 bytes with ``QSTAT`` reads of member queues
+       every 1 to 20 cycles, then 80 back-to-back seven-copy
        packets, then 40 packets with TLAST early or late, then 30%
        ``i_eg_tready`` low
      - counters at five quiescent points (``LEN_ERR_CNT`` and the

@@ -207,6 +207,16 @@ package sht_tb_mcast_pkg;
       member_queues = member_queues.unique();
     endtask
 
+    task automatic poll_qstat(longint cycles);
+      bit [31:0] value;
+      longint stop = cycle + cycles;
+      while (cycle < stop) begin
+        env.apb.read(REG_QSTAT + 20'(16 * member_queues[$urandom_range(member_queues.size()-1)]),
+                     value);
+        env.wait_cycles($urandom_range(20));
+      end
+    endtask
+
     // back to back seven-copy packets, as fast as the ingress takes them
     task automatic burst(int count, int length);
       for (int i = 0; i < count; i++)
@@ -224,7 +234,11 @@ package sht_tb_mcast_pkg;
       env.settle();
       env.check_counters("64-byte packets at line rate");
 
-      mixed_traffic(30000, 0.9, sizes_any, 1500);
+      // QSTAT reads take decision slots from the copies
+      fork
+        mixed_traffic(30000, 0.9, sizes_any, 1500);
+        poll_qstat(30000);
+      join
       env.settle();
       env.check_counters("mixed sizes at line rate");
 

@@ -106,7 +106,10 @@ configuration of cycle f, in entry order, and each copy is a request with its
 own queue. The copy of the i-th valid entry is decided in cycle
 f + ``MCAST_DEC_OFFSET`` + i, or up to one cycle later for each read of the
 ``QSTAT`` window that completed from cycle f - 1 on. A group with no ``VALID``
-entry counts in ``MCAST_DISCARD_CNT`` and makes no decision.
+entry counts in ``MCAST_DISCARD_CNT`` and makes no decision. Because the
+ingress buffer can take the first beat of a packet while the copies ahead of
+it are decided, a decision right behind a copy may also come as late as the
+cycle after that copy's window.
 
 A decision is observed at the ports only. A packet that leaves was admitted. A
 packet that never leaves was dropped, which is known once a later packet of

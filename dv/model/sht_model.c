@@ -1024,6 +1024,15 @@ static void decision_cycles(packet_t *p) {
   p->dec_hi = p->dec_lo + extra;
 }
 
+/* The ingress buffer may take the first beat of a packet while the copies of
+   a multicast packet ahead of it are still decided, and decisions never
+   interleave, so the window of a decision right behind a copy also reaches
+   the cycle after that copy's window. */
+static void decision_window(packet_t *p) {
+  decision_cycles(p);
+  if (p > packets && p[-1].mcast && p[-1].dec_hi + 1 > p->dec_hi) p->dec_hi = p[-1].dec_hi + 1;
+}
+
 static void process_one(packet_t *p, long long now) {
   const config_t *c;
   const config_t *alt_cfg[MAX_ALTERNATIVES];
@@ -1032,7 +1041,7 @@ static void process_one(packet_t *p, long long now) {
   int alt_count, exact, pick, uncertain = 0;
   int i, j;
 
-  decision_cycles(p);
+  decision_window(p);
 
   /* releases certainly visible */
   while (spill_ptr < spill_events.count) {

@@ -21,8 +21,8 @@ package sht_tb_mcast_pkg;
   localparam real RATE_TOLERANCE = 0.01;
 
   class sht_mcast_test extends sht_mig_test;
-    // +UNICAST_ONLY sends each multicast packet as one unicast packet to the
-    // first member, to run the test's setup and checks on a design without
+    // +UNICAST_ONLY sends each multicast packet as one unicast packet to a
+    // random member, to run the test's setup and checks on a design without
     // replication
     bit unicast_only;
     int groups[int][$];

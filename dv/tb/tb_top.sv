@@ -6,6 +6,7 @@ module tb_top;
   import sht_tb_sched_pkg::*;
   import sht_tb_mig_pkg::*;
   import sht_tb_adm_pkg::*;
+  import sht_tb_mcast_pkg::*;
 
   logic clk;
 
@@ -192,6 +193,7 @@ module tb_top;
     if (test == null) test = create_test(name, env);
     if (test == null) test = create_migration_test(name, env);
     if (test == null) test = create_adm_test(name, env);
+    if (test == null) test = create_mcast_test(name, env);
     if (test == null) begin
       $display("FAIL %s: no such test", name);
       $error("unknown test %s", name);

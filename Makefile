@@ -14,7 +14,7 @@ TOP := sht_top
 include tools/tools.mk
 -include models/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth coverage formal mutants model pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab synth coverage formal formal-proof formal-sim mutants model pnr clean
 
 all: lint test elab
 
@@ -49,7 +49,26 @@ synth:
 mutants:
 	scripts/mutants.sh run
 
-coverage formal pnr:
+# proofs at small sizes, then the same properties in simulation with random stimulus
+FORMAL_PROOFS := cellfree qm_order
+FORMAL_CYCLES ?= 20000
+
+formal: formal-proof formal-sim
+
+formal-proof:
+	@mkdir -p $(BUILD)/formal
+	for proof in $(FORMAL_PROOFS); do \
+	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$proof formal/$$proof.sby > $(BUILD)/formal/$$proof.log 2>&1 \
+	    || { tail -n 20 $(BUILD)/formal/$$proof.log; echo "make formal: $$proof did not pass" >&2; exit 1; }; \
+	  grep -h 'summary:\|DONE' $(BUILD)/formal/$$proof.log; \
+	done
+
+formal-sim:
+	@mkdir -p $(BUILD)/formal
+	$(call FORMAL_SIM_RUN,cellfree,sht_cellfree,$(SEED),$(FORMAL_CYCLES))
+	$(call FORMAL_SIM_RUN,qm,sht_qm,$(SEED),$(FORMAL_CYCLES))
+
+coverage pnr:
 	@echo "make $@: not built yet in this release (see the known issues in the README)" >&2
 	@false
 

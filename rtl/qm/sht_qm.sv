@@ -1,7 +1,10 @@
 module sht_qm
   import sht_pkg::*;
   import sht_qm_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_COUNT = sht_pkg::NUM_QUEUES,
+    parameter int unsigned DESC_COUNT  = sht_pkg::NUM_DESC
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -147,7 +150,7 @@ module sht_qm
     end else begin
       if (init_busy_r) begin
         init_qid_r <= init_qid_r + QID_W'(1);
-        if (init_qid_r == QID_W'(NUM_QUEUES - 1)) begin
+        if (init_qid_r == QID_W'(QUEUE_COUNT - 1)) begin
           init_busy_r <= 1'b0;
           init_done_r <= 1'b1;
         end
@@ -244,7 +247,9 @@ module sht_qm
     end
   end
 
-  sht_qm_desc_free u_desc_free (
+  sht_qm_desc_free #(
+      .DESC_COUNT(DESC_COUNT)
+  ) u_desc_free (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .o_alloc_valid(alloc_valid),
@@ -255,7 +260,9 @@ module sht_qm
       .o_free_count (o_desc_free)
   );
 
-  sht_qm_enq u_enq (
+  sht_qm_enq #(
+      .QUEUE_COUNT(QUEUE_COUNT)
+  ) u_enq (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_init_busy    (init_busy_r),
@@ -307,7 +314,10 @@ module sht_qm
       .o_mig_evt      (o_mig_evt)
   );
 
-  sht_qm_deq u_deq (
+  sht_qm_deq #(
+      .QUEUE_COUNT(QUEUE_COUNT),
+      .DESC_COUNT (DESC_COUNT)
+  ) u_deq (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_init_busy    (init_busy_r),

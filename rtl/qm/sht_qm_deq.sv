@@ -1,7 +1,10 @@
 module sht_qm_deq
   import sht_pkg::*;
   import sht_qm_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_COUNT = sht_pkg::NUM_QUEUES,
+    parameter int unsigned DESC_COUNT  = sht_pkg::NUM_DESC
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -187,7 +190,7 @@ module sht_qm_deq
   end
 
   sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUE_COUNT),
       .WIDTH(DEQ_W)
   ) u_state (
       .i_clk  (i_clk),
@@ -200,7 +203,7 @@ module sht_qm_deq
   );
 
   sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUE_COUNT),
       .WIDTH(EVIEW_W)
   ) u_enq_view (
       .i_clk  (i_clk),
@@ -216,7 +219,7 @@ module sht_qm_deq
   // head, and the prefetched successor of the head
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     sht_ram_1r1w #(
-        .DEPTH(NUM_QUEUES),
+        .DEPTH(QUEUE_COUNT),
         .WIDTH(REF_W)
     ) u_first (
         .i_clk  (i_clk),
@@ -229,7 +232,7 @@ module sht_qm_deq
     );
 
     sht_ram_1r1w #(
-        .DEPTH(NUM_QUEUES),
+        .DEPTH(QUEUE_COUNT),
         .WIDTH(REF_W)
     ) u_second (
         .i_clk  (i_clk),
@@ -242,7 +245,7 @@ module sht_qm_deq
     );
 
     sht_ram_1r1w #(
-        .DEPTH(NUM_QUEUES),
+        .DEPTH(QUEUE_COUNT),
         .WIDTH(REF_W)
     ) u_next (
         .i_clk  (i_clk),
@@ -401,7 +404,7 @@ module sht_qm_deq
 
   // write stage: state, link of the new head and the descriptor at the head
   sht_ram_1r1w #(
-      .DEPTH(NUM_DESC),
+      .DEPTH(DESC_COUNT),
       .WIDTH(REF_W)
   ) u_link (
       .i_clk  (i_clk),
@@ -414,7 +417,7 @@ module sht_qm_deq
   );
 
   sht_ram_1r1w #(
-      .DEPTH(NUM_DESC),
+      .DEPTH(DESC_COUNT),
       .WIDTH(DESC_DATA_W)
   ) u_desc (
       .i_clk  (i_clk),

@@ -1,6 +1,8 @@
 module sht_qm_desc_free
   import sht_pkg::*;
-(
+#(
+    parameter int unsigned DESC_COUNT = sht_pkg::NUM_DESC
+) (
     input  logic                i_clk,
     input  logic                i_rst_n,
     output logic                o_alloc_valid,
@@ -12,8 +14,9 @@ module sht_qm_desc_free
 );
 
   localparam int unsigned COUNT_W = DESC_W + 1;
+  localparam int unsigned DESC_AW = $clog2(DESC_COUNT);
   localparam int unsigned BUF_DEPTH = 2;
-  localparam logic [COUNT_W-1:0] ALL_FREE = COUNT_W'(NUM_DESC);
+  localparam logic [COUNT_W-1:0] ALL_FREE = COUNT_W'(DESC_COUNT);
 
   // never used since reset
   logic [COUNT_W-1:0] fresh_ptr_r;
@@ -54,7 +57,7 @@ module sht_qm_desc_free
   logic [COUNT_W-1:0] free_count_plus_one;
   logic [COUNT_W-1:0] free_count_minus_one;
 
-  assign fresh_valid = !fresh_ptr_r[DESC_W];
+  assign fresh_valid = !fresh_ptr_r[DESC_AW];
   assign take_fresh = i_alloc && fresh_valid;
   assign take_buf = i_alloc && !fresh_valid;
   assign buf_after_pop = buf_count_r - {1'b0, take_buf};
@@ -134,7 +137,7 @@ module sht_qm_desc_free
   end
 
   sht_ram_1r1w #(
-      .DEPTH(NUM_DESC),
+      .DEPTH(DESC_COUNT),
       .WIDTH(DESC_W)
   ) u_ring (
       .i_clk  (i_clk),
@@ -147,16 +150,16 @@ module sht_qm_desc_free
   );
 
   assign o_alloc_valid = fresh_valid || (buf_count_r != '0);
-  assign o_alloc_id = fresh_valid ? fresh_ptr_r[DESC_W-1:0] : buf_id_r[0];
+  assign o_alloc_id = fresh_valid ? desc_id_t'(fresh_ptr_r[DESC_AW-1:0]) : buf_id_r[0];
   assign o_free_count = free_count_r;
 
 `ifndef SYNTHESIS
   // descriptor ownership
-  logic owned_r[NUM_DESC];
+  logic owned_r[DESC_COUNT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int i = 0; i < int'(NUM_DESC); i++) begin
+      for (int i = 0; i < int'(DESC_COUNT); i++) begin
         owned_r[i] <= 1'b0;
       end
     end else begin

@@ -1,7 +1,9 @@
 module sht_qm_enq
   import sht_pkg::*;
   import sht_qm_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_COUNT = sht_pkg::NUM_QUEUES
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -192,7 +194,7 @@ module sht_qm_enq
   end
 
   sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUE_COUNT),
       .WIDTH(ENQ_W)
   ) u_state (
       .i_clk  (i_clk),
@@ -205,7 +207,7 @@ module sht_qm_enq
   );
 
   sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUE_COUNT),
       .WIDTH(DVIEW_W)
   ) u_deq_view (
       .i_clk  (i_clk),

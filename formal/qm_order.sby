@@ -1,0 +1,23 @@
+[tasks]
+bmc
+
+[options]
+mode bmc
+depth 30
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL --top sht_qm_fv sht_pkg.sv sht_ram_1r1w.sv sht_qm_pkg.sv sht_qm_desc_free.sv sht_qm_enq.sv sht_qm_deq.sv sht_qm.sv sht_qm_fv.sv
+prep -top sht_qm_fv
+
+[files]
+rtl/common/sht_pkg.sv
+rtl/ram/sht_ram_1r1w.sv
+rtl/qm/sht_qm_pkg.sv
+rtl/qm/sht_qm_desc_free.sv
+rtl/qm/sht_qm_enq.sv
+rtl/qm/sht_qm_deq.sv
+rtl/qm/sht_qm.sv
+formal/sht_qm_fv.sv

@@ -17,6 +17,14 @@ define SIM_RUN
 	fi 2>&1 | tee $(BUILD)/sim/$(1)_$(2)_$(3)$(SIM_TAG).log
 endef
 
+# formal harness in simulation: $(1) harness (formal/<name>.f, top tb_<name>_fv), $(2) design
+# module started from a random state, $(3) seed, $(4) cycles
+define FORMAL_SIM_RUN
+	$(SIM) --cache $(SIM_CACHE) -F formal/$(1).f --top tb_$(1)_fv --seed $(3) \
+	  --two-state=random:$(3) --two-state-module $(2) +SEED=$(3) +CYCLES=$(4) \
+	  2>&1 | tee $(BUILD)/formal/sim_$(1)_$(3).log
+endef
+
 ELAB_RUN = gatesyn lint --top $(TOP) --rules chip --no-latches \
 	$(addprefix --ours rtl/ram/model/,$(shell cat $(MACRO_F))) -F $(RTL_F) \
 	2>&1 | tee $(BUILD)/elab/lint.log

@@ -696,6 +696,128 @@ Cover points
        threshold drop, guarantee_under_aggressor without a pool drop and
        wred_ecn without a WRED drop or a mark
 
+Formal proofs
+-------------
+
+``make formal`` proves the ownership of cells and the order of queues with
+SymbiYosys on small instances of the units, then runs the same harnesses in the
+simulator with random stimulus. Each harness takes a 64-bit random word per
+cycle, turns it into requests that keep the interface rules of the unit, and
+keeps a shadow model written from the specification. Yosys takes only
+immediate assertions, so the proof form of every property is one expression
+checked in every cycle after the first. The simulation form states the same
+property as concurrent SVA with its latency. ``make formal`` fails on a failed,
+undecided or errored proof and on any assertion or ``$error`` in simulation. The
+simulation runs use ``SEED`` (default 1) and ``FORMAL_CYCLES`` (default
+20,000), start the unit from a random two-state value, and reset it under
+traffic about once in 5,000 cycles. Each run fails when it saw too little
+traffic for its checks to matter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 18 36
+
+   * - Proof
+     - Instance
+     - Engine
+     - Result
+   * - ``cellfree``
+     - ``sht_cellfree``, 4 banks of 4 rows (16 cells), 3 read ports
+     - CELLFREE_ENGINE
+     - CELLFREE_RESULT
+   * - ``qm_order``
+     - ``sht_qm``, 4 queues, 16 descriptors
+     - QM_ENGINE
+     - QM_RESULT
+
+The queue manager takes ``QUEUE_COUNT`` and ``DESC_COUNT`` parameters for
+these instances, and the descriptor free list takes ``DESC_COUNT``. Their
+defaults are the package sizes.
+
+Cell ownership
+~~~~~~~~~~~~~~
+
+The harness ``formal/sht_cellfree_fv.sv`` pops cells from the head slots of
+the bank free lists (at most three cells per cycle), writes a count of 1 to 7
+for each allocated cell in a later cycle on a bank whose count port is not
+taken by a write-back, reads counted cells that have owners left on the three
+read ports (one read per bank per cycle), and releases an allocated refill cell
+with no read in flight on a bank with no read push. The shadow keeps for every
+cell whether it is allocated, whether its count is written, and its owners not
+yet read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Meaning
+   * - ``a_own_exact``
+     - every cell is either allocated or listed exactly once in its bank's
+       free list (head slots, the stored row on its way to the slots, stored
+       rows and rows never handed out), never both and never twice
+   * - ``a_pop_free``
+     - a popped row is free, and the two rows of a two-cell pop differ
+   * - ``a_push_match``
+     - a row returns to its free list exactly when its last owner's read
+       writes back, two cycles after the read, or when it is released
+       (``a_last_read_frees`` and ``a_push_only_freed`` in simulation)
+   * - ``a_count_match``
+     - the count a read returns equals the owners before that read
+       (``a_count_owners`` in simulation)
+   * - ``a_free_count``
+     - ``o_free_cells`` equals the free cells, less the cells popped in the
+       previous cycle, which it counts one cycle late
+   * - ``a_pipe_match``, ``a_words_match``, ``a_lists_sane``
+     - the read pipeline, the count words and the free list pointers agree
+       with the shadow; these make the properties above inductive
+
+Queue order
+~~~~~~~~~~~
+
+The harness ``formal/sht_qm_fv.sv`` tags every ingress and refill packet with
+a sequence number in its first cell field. Enqueues, refill appends, migration
+commands and spill requests are held until accepted. A queue is launched only
+when its last scheduler event reported a backlog and the dequeue event of its
+previous launch has arrived. Close, splice and abandon are issued only for a
+queue that the migration events show out of ``NORMAL``, one at a time per queue
+until its event, and never while a spill pop of that queue waits. Status reads
+are never in consecutive cycles. The shadow keeps H and T of every queue and
+its migration state, and applies the routing and transitions of the Queues and
+migration section of the specification. The dequeue operation of a cycle is
+applied before the enqueue-side operation of the same cycle, and the order of
+enqueue-side operations (ingress, refill append, command) is taken where the
+queue manager accepts them, one per cycle. Migration order H, S, T reduces
+here to the queue manager's share: T is popped in order and a splice appends T
+behind H.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Meaning
+   * - ``a_launch_backlogged``
+     - a launch from the scheduler's view finds H not empty
+   * - ``a_launch_order``
+     - ``QM_LAUNCH_LAT`` cycles after a launch, the launched descriptor is the
+       oldest packet of H of that queue, and no launch leaves otherwise
+       (``a_launch_order`` and ``a_launch_asked`` in simulation)
+   * - ``a_spill_order``
+     - ``QM_LAUNCH_LAT`` cycles after a spill peek or pop, the answer carries
+       the oldest packet of T or says that T is empty, and a pop removes it
+       (``a_spill_order`` and ``a_spill_asked`` in simulation)
+   * - ``a_lists_fit``
+     - no shadow list outgrows the 16 descriptors
+
+With unique tags, a lost or duplicated packet shows as a wrong tag at a later
+launch or pop of its list.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+FAULT_TABLE
+
 Design review findings
 ----------------------
 

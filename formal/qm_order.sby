@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 30
+depth 20
 
 [engines]
 abc bmc3

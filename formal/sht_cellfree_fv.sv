@@ -277,7 +277,7 @@ module sht_cellfree_fv
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (fifo_wr_ptr[b] != fifo_rd_ptr[b] + RW'(fifo_stored[b])) lists_sane = 1'b0;
       if (fifo_stored[b] > (RW + 1)'(BANK_ROWS)) lists_sane = 1'b0;
-      if (fifo_held[b] + 2'(fifo_inflight[b]) > 2'd2) lists_sane = 1'b0;
+      if (3'(fifo_held[b]) + 3'(fifo_inflight[b]) > 3'd2) lists_sane = 1'b0;
       if ((fifo_fresh[b] < (RW + 1)'(2)) || (fifo_fresh[b] > (RW + 1)'(BANK_ROWS)))
         lists_sane = 1'b0;
     end
@@ -346,6 +346,15 @@ module sht_cellfree_fv
   logic pipe_match;
   logic words_match;
 
+  function automatic logic between(input logic [CW-1:0] id);
+    logic hit;
+    hit = 1'b0;
+    for (int q = 0; q < NUM_RD_PORTS; q++) begin
+      if (rd2_valid_r[q] && (rd2_cell_r[q] == id)) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
   always_comb begin
     logic [NUM_BANKS-1:0] wb_banks;
     pipe_match = (u_dut.s1_valid_r == rd1_valid_r) && (u_dut.s2_valid_r == rd2_valid_r) &&
@@ -388,6 +397,11 @@ module sht_cellfree_fv
             (rd1_owners_r[p] != rd2_owners_r[q] - refcnt_t'(1))) begin
           pipe_match = 1'b0;
         end
+        if (rd1_valid_r[p] && rd3_valid_r[q] && (rd1_cell_r[p] == rd3_cell_r[q]) && !between(
+                rd1_cell_r[p]
+            ) && (rd1_owners_r[p] != rd3_owners_r[q] - refcnt_t'(1))) begin
+          pipe_match = 1'b0;
+        end
         if (rd2_valid_r[p] && rd3_valid_r[q] && (rd2_cell_r[p] == rd3_cell_r[q]) &&
             (rd2_owners_r[p] != rd3_owners_r[q] - refcnt_t'(1))) begin
           pipe_match = 1'b0;
@@ -402,13 +416,9 @@ module sht_cellfree_fv
       refcnt_t word;
       refcnt_t pending;
       refcnt_t latest;
-      logic read_late;
-      logic read_later;
       word = refcnt_t'(read_word(c / BANK_ROWS, c % BANK_ROWS));
       pending = '0;
       latest = owners_r[c];
-      read_late = 1'b0;
-      read_later = 1'b0;
       for (int p = 0; p < NUM_RD_PORTS; p++) begin
         if (rd3_valid_r[p] && (rd3_cell_r[p] == CW'(c))) latest = rd3_owners_r[p] - refcnt_t'(1);
       end
@@ -416,18 +426,16 @@ module sht_cellfree_fv
         if (rd2_valid_r[p] && (rd2_cell_r[p] == CW'(c))) begin
           pending += refcnt_t'(1);
           latest = rd2_owners_r[p] - refcnt_t'(1);
-          read_late = 1'b1;
         end
       end
       for (int p = 0; p < NUM_RD_PORTS; p++) begin
         if (rd1_valid_r[p] && (rd1_cell_r[p] == CW'(c))) begin
           pending += refcnt_t'(1);
           latest = rd1_owners_r[p] - refcnt_t'(1);
-          read_later = 1'b1;
         end
       end
       if (alloc_r[c] && counted_r[c] && (word != owners_r[c] + pending)) words_match = 1'b0;
-      if (alloc_r[c] && counted_r[c] && (read_late || read_later) && (latest != owners_r[c])) begin
+      if (alloc_r[c] && counted_r[c] && (latest != owners_r[c])) begin
         words_match = 1'b0;
       end
       if (counted_r[c] && !alloc_r[c]) words_match = 1'b0;
@@ -484,22 +492,19 @@ module sht_cellfree_fv
     assume (i_rst_n == !first_r);
   end
 
-  a_own_exact :
-  assert property (@(posedge i_clk) first_r || !i_rst_n || own_exact);
-  a_pop_free :
-  assert property (@(posedge i_clk) first_r || !i_rst_n || pop_free);
-  a_push_match :
-  assert property (@(posedge i_clk) first_r || !i_rst_n || push_match);
-  a_count_match :
-  assert property (@(posedge i_clk) first_r || !i_rst_n || count_match);
-  a_free_count :
-  assert property (@(posedge i_clk) first_r || !i_rst_n || free_count_match);
-  a_pipe_match :
-  assert property (@(posedge i_clk) first_r || !i_rst_n || pipe_match);
-  a_words_match :
-  assert property (@(posedge i_clk) first_r || !i_rst_n || words_match);
-  a_lists_sane :
-  assert property (@(posedge i_clk) first_r || !i_rst_n || lists_sane);
+  // checked in every step, so that induction assumes each one in its earlier steps
+  always_comb begin
+    if (!first_r) begin
+      a_own_exact : assert (own_exact);
+      a_pop_free : assert (pop_free);
+      a_push_match : assert (push_match);
+      a_count_match : assert (count_match);
+      a_free_count : assert (free_count_match);
+      a_pipe_match : assert (pipe_match);
+      a_words_match : assert (words_match);
+      a_lists_sane : assert (lists_sane);
+    end
+  end
 `else
   a_pipe_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pipe_match)

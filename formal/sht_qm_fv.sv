@@ -466,14 +466,15 @@ module sht_qm_fv
     assume (i_rst_n == !first_r);
   end
 
-  a_launch_backlogged :
-  assert property (@(posedge i_clk) first_r || launch_backlogged);
-  a_launch_order :
-  assert property (@(posedge i_clk) first_r || launch_order);
-  a_spill_order :
-  assert property (@(posedge i_clk) first_r || spill_order);
-  a_lists_fit :
-  assert property (@(posedge i_clk) first_r || lists_fit);
+  // checked in every step, so that induction assumes each one in its earlier steps
+  always_comb begin
+    if (!first_r) begin
+      a_launch_backlogged : assert (launch_backlogged);
+      a_launch_order : assert (launch_order);
+      a_spill_order : assert (spill_order);
+      a_lists_fit : assert (lists_fit);
+    end
+  end
 `else
   a_launch_backlogged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deq_launch |-> !exp_empty)

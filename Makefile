@@ -50,18 +50,26 @@ mutants:
 	scripts/mutants.sh run
 
 # proofs at small sizes, then the same properties in simulation with random stimulus
-FORMAL_PROOFS := cellfree qm_order
+FORMAL_PROOFS := cellfree:prove qm_order:bmc
 FORMAL_CYCLES ?= 20000
 
 formal: formal-proof formal-sim
 
+# the proofs run side by side, each with its own log
 formal-proof:
 	@mkdir -p $(BUILD)/formal
+	pids=""; \
 	for proof in $(FORMAL_PROOFS); do \
-	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$proof formal/$$proof.sby > $(BUILD)/formal/$$proof.log 2>&1 \
-	    || { tail -n 20 $(BUILD)/formal/$$proof.log; echo "make formal: $$proof did not pass" >&2; exit 1; }; \
-	  grep -h 'summary:\|DONE' $(BUILD)/formal/$$proof.log; \
-	done
+	  name=$${proof%%:*}; task=$${proof#*:}; \
+	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$name formal/$$name.sby $$task \
+	    > $(BUILD)/formal/$$name.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	for proof in $(FORMAL_PROOFS); do \
+	  grep -h 'summary: \(engine\|failed\|Elapsed clock\)\|DONE' $(BUILD)/formal/$${proof%%:*}.log; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "make formal: a proof failed or was not decided" >&2; fi; \
+	exit $$status
 
 formal-sim:
 	@mkdir -p $(BUILD)/formal

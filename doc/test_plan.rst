@@ -723,12 +723,26 @@ traffic for its checks to matter.
      - Result
    * - ``cellfree``
      - ``sht_cellfree``, 4 banks of 4 rows (16 cells), 3 read ports
-     - CELLFREE_ENGINE
-     - CELLFREE_RESULT
+     - smtbmc with Yices, k-induction of depth 1
+     - proved for every reachable state
    * - ``qm_order``
      - ``sht_qm``, 4 queues, 16 descriptors
-     - QM_ENGINE
-     - QM_RESULT
+     - ABC ``bmc3``
+     - bounded, no failure in cycles 0 to 15 after reset (depth 16)
+
+The two proofs run side by side. ``make formal`` took about CELLFREE_TIME
+minutes on the 8-core build machine, almost all of it in the ``cellfree``
+induction. ``sby -f formal/cellfree.sby bmc`` runs the same harness as a
+bounded check of depth 10, which gives a trace when the induction fails.
+
+The queue manager clears its tables in cycles 1 to 4, so the bounded proof
+covers 11 cycles of traffic. In that time a first launch and spill answers of
+H and T are checked, and a splice is carried out, but no launch or spill answer
+after a splice is reached, and no queue is launched a third time. Order after
+a splice, and the prefetched successor of the head, are checked only by the
+simulation run. The bounded proof starts the
+tables and registers at zero to keep the search within the time budget, and
+the simulation runs cover the random start.
 
 The queue manager takes ``QUEUE_COUNT`` and ``DESC_COUNT`` parameters for
 these instances, and the descriptor free list takes ``DESC_COUNT``. Their
@@ -816,7 +830,48 @@ launch or pop of its list.
 Planted faults
 ~~~~~~~~~~~~~~
 
-FAULT_TABLE
+Each property was seen to fail on a fault planted in a copy of the design,
+in the simulation run (5,000 cycles, seed 1) and in a proof. The cell
+buffer faults were proved with the ``bmc`` task at depth 10 on 2 banks of 2
+rows, and the queue manager faults with ``qm_order`` at depth 15. The step is
+the first failing cycle of the proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Planted fault
+     - First failing property
+     - Proof
+   * - a row returns to its free list at a count of 1, with one owner left
+     - ``a_push_match``
+     - fails at step 5
+   * - a one-row pop leaves the row in the head slot
+     - ``a_own_exact``, ``a_pop_free``
+     - fails at step 2
+   * - the read bypass from the third stage is removed
+     - ``a_count_match``
+     - fails at step 6
+   * - a refill release is not added to the free count
+     - ``a_free_count``
+     - fails at step 3
+   * - every dequeue event reports a backlog
+     - ``a_launch_backlogged``
+     - fails at step 11
+   * - a spill pop takes the head of H
+     - ``a_spill_order``
+     - fails at step 10
+   * - the descriptor is read at the new head's address
+     - ``a_launch_order`` (``a_spill_order`` first in the proof)
+     - fails at step 11
+   * - the new head always comes from the second slot
+     - ``a_launch_order``
+     - passes, beyond depth 15
+   * - a splice into a non-empty H does not link T
+     - ``a_launch_order``
+     - passes, beyond depth 15
+
+``a_lists_fit`` guards the shadow lists and has no planted fault.
 
 Design review findings
 ----------------------

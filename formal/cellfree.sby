@@ -1,6 +1,12 @@
+[tasks]
+prove
+bmc
+
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 1
+bmc: mode bmc
+bmc: depth 10
 
 [engines]
 smtbmc yices

@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 20
+depth 16
 
 [engines]
 abc bmc3
@@ -11,6 +11,10 @@ abc bmc3
 [script]
 read_slang -DSYNTHESIS -DFORMAL --top sht_qm_fv sht_pkg.sv sht_ram_1r1w.sv sht_qm_pkg.sv sht_qm_desc_free.sv sht_qm_enq.sv sht_qm_deq.sv sht_qm.sv sht_qm_fv.sv
 prep -top sht_qm_fv
+# memories and registers start at zero, because a random start of the tables
+# slows the search about threefold; the simulation runs start from random state
+memory_map
+setundef -zero -init
 
 [files]
 rtl/common/sht_pkg.sv

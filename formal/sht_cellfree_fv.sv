@@ -105,6 +105,9 @@ module sht_cellfree_fv
   refcnt_t owners_r[NUM_CELLS];
   logic [NUM_BANKS-1:0] wb_next_r;
   logic [1:0] alloc_cells_r;
+  cell_cnt_t free_total_r;
+  logic [NUM_BANKS-1:0] expect_push;
+  logic [RW-1:0] expect_row[NUM_BANKS];
 
   // reads in flight, with the owners seen at issue
   logic [NUM_RD_PORTS-1:0] rd1_valid_r;
@@ -184,12 +187,16 @@ module sht_cellfree_fv
       counted_r <= '0;
       wb_next_r <= '0;
       alloc_cells_r <= '0;
+      free_total_r <= cell_cnt_t'(NUM_CELLS);
       rd1_valid_r <= '0;
       rd2_valid_r <= '0;
       rd3_valid_r <= '0;
     end else begin
       wb_next_r <= wb_next;
       alloc_cells_r <= alloc_cells;
+      free_total_r <= free_total_r + cell_cnt_t'($countones(
+          expect_push
+      )) - cell_cnt_t'(alloc_cells);
       rd1_valid_r <= rd_valid;
       rd2_valid_r <= rd1_valid_r;
       rd3_valid_r <= rd2_valid_r;
@@ -287,9 +294,6 @@ module sht_cellfree_fv
   // the slots, stored rows and rows never handed out
   logic [NUM_CELLS-1:0] listed_none;
   logic [NUM_CELLS-1:0] listed_once;
-  logic [NUM_BANKS-1:0] expect_push;
-  logic [RW-1:0] expect_row[NUM_BANKS];
-  logic [CW:0] free_cells_shadow;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_list
     logic [BANK_ROWS-1:0] none;
@@ -299,7 +303,7 @@ module sht_cellfree_fv
     assign listed_once[b*BANK_ROWS+:BANK_ROWS] = once;
 
     always_comb begin
-      logic [RW:0] copies[BANK_ROWS];
+      logic [RW+1:0] copies[BANK_ROWS];
       for (int r = 0; r < BANK_ROWS; r++) copies[r] = '0;
       if (u_dut.g_bank[b].u_fifo.held_r != 2'd0) begin
         copies[u_dut.g_bank[b].u_fifo.slot_r[0]] += 1'b1;
@@ -318,7 +322,7 @@ module sht_cellfree_fv
       for (int r = 0; r < BANK_ROWS; r++) begin
         if ((RW + 1)'(r) >= u_dut.g_bank[b].u_fifo.fresh_r) copies[r] += 1'b1;
         none[r] = (copies[r] == '0);
-        once[r] = (copies[r] == (RW + 1)'(1));
+        once[r] = (copies[r] == (RW + 2)'(1));
       end
     end
   end
@@ -337,8 +341,6 @@ module sht_cellfree_fv
       expect_push[rel_pick[CW-1:RW]] = 1'b1;
       expect_row[rel_pick[CW-1:RW]]  = rel_pick[RW-1:0];
     end
-    free_cells_shadow = '0;
-    for (int c = 0; c < NUM_CELLS; c++) free_cells_shadow += (CW + 1)'(!alloc_r[c]);
   end
 
   // invariants that make the properties inductive: the unit's read pipeline
@@ -482,7 +484,7 @@ module sht_cellfree_fv
     for (int p = 0; p < NUM_RD_PORTS; p++) begin
       if (rd1_valid_r[p] && (rd_state[p].refcnt != rd1_owners_r[p])) count_match = 1'b0;
     end
-    free_count_match = (free_cells == cell_cnt_t'(free_cells_shadow) + cell_cnt_t'(alloc_cells_r));
+    free_count_match = (free_cells == free_total_r + cell_cnt_t'(alloc_cells_r));
   end
 
 `ifdef FORMAL
@@ -578,11 +580,10 @@ module sht_cellfree_fv
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) |-> (free_cells == cell_cnt_t'(free_cells_shadow) + cell_cnt_t'($past(
+  ) |-> (free_cells == free_total_r + cell_cnt_t'($past(
       alloc_cells
   ))))
-  else
-    $error("sht_cellfree_fv: free count %0d against %0d free cells", free_cells, free_cells_shadow);
+  else $error("sht_cellfree_fv: free count %0d against %0d", free_cells, free_total_r);
 `endif
 
 endmodule

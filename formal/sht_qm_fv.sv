@@ -466,7 +466,7 @@ module sht_qm_fv
     assume (i_rst_n == !first_r);
   end
 
-  // checked in every step, so that induction assumes each one in its earlier steps
+  // proof form, checked in every cycle after reset
   always_comb begin
     if (!first_r) begin
       a_launch_backlogged : assert (launch_backlogged);

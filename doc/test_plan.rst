@@ -730,14 +730,14 @@ traffic for its checks to matter.
      - ABC ``bmc3``
      - bounded, no failure in cycles 0 to 15 after reset (depth 16)
 
-The two proofs run side by side. ``make formal`` took 198 seconds on the
-shared 8-core build machine. The ``cellfree`` induction took 196 seconds and
-``qm_order`` 137 seconds beside it, and the two simulation runs took a few
-seconds. With seed 1 the cell buffer run allocated 6,995 cells, freed 5,120 by
-reads and released 1,796, and the queue manager run made 6,538 launches, 218
-spill pops of a packet and 181 splices. ``sby -f formal/cellfree.sby bmc``
-runs the same harness as a bounded check of depth 10, which gives a trace when
-the induction fails.
+The two proofs run side by side. ``make formal`` took 198 and 226 seconds in
+two runs on the shared 8-core build machine. The ``cellfree`` induction took
+196 and 225 seconds, ``qm_order`` took 137 and 159 seconds beside it, and the
+two simulation runs took a few seconds. With seed 1 the cell buffer run
+allocated 6,995 cells, freed 5,120 by reads and released 1,796, and the queue
+manager run made 6,538 launches, 218 spill pops of a packet and 181 splices.
+``sby -f formal/cellfree.sby bmc`` runs the same harness as a bounded check of
+depth 10, which gives a trace when the induction fails.
 
 The queue manager clears its tables in cycles 1 to 4, so the bounded proof
 covers 11 cycles of traffic. In that time a first launch and spill answers of

@@ -14,7 +14,7 @@ TOP := sht_top
 include tools/tools.mk
 -include models/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth coverage formal mutants model pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab synth coverage formal formal-proof formal-sim mutants model pnr clean
 
 all: lint test elab
 
@@ -49,7 +49,34 @@ synth:
 mutants:
 	scripts/mutants.sh run
 
-coverage formal pnr:
+# proofs at small sizes, then the same properties in simulation with random stimulus
+FORMAL_PROOFS := cellfree:prove qm_order:bmc
+FORMAL_CYCLES ?= 20000
+
+formal: formal-proof formal-sim
+
+# the proofs run side by side, each with its own log
+formal-proof:
+	@mkdir -p $(BUILD)/formal
+	pids=""; \
+	for proof in $(FORMAL_PROOFS); do \
+	  name=$${proof%%:*}; task=$${proof#*:}; \
+	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$name formal/$$name.sby $$task \
+	    > $(BUILD)/formal/$$name.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	for proof in $(FORMAL_PROOFS); do \
+	  grep -h 'summary: \(engine\|failed\|Elapsed clock\)\|DONE' $(BUILD)/formal/$${proof%%:*}.log; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "make formal: a proof failed or was not decided" >&2; fi; \
+	exit $$status
+
+formal-sim:
+	@mkdir -p $(BUILD)/formal
+	$(call FORMAL_SIM_RUN,cellfree,sht_cellfree,$(SEED),$(FORMAL_CYCLES))
+	$(call FORMAL_SIM_RUN,qm,sht_qm,$(SEED),$(FORMAL_CYCLES))
+
+coverage pnr:
 	@echo "make $@: not built yet in this release (see the known issues in the README)" >&2
 	@false
 

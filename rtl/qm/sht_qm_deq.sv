@@ -1,7 +1,10 @@
 module sht_qm_deq
   import sht_pkg::*;
   import sht_qm_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_COUNT = sht_pkg::NUM_QUEUES,
+    parameter int unsigned DESC_COUNT  = sht_pkg::NUM_DESC
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -189,7 +192,7 @@ module sht_qm_deq
   end
 
   sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUE_COUNT),
       .WIDTH(DEQ_W)
   ) u_state (
       .i_clk  (i_clk),
@@ -202,7 +205,7 @@ module sht_qm_deq
   );
 
   sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUE_COUNT),
       .WIDTH(EVIEW_W)
   ) u_enq_view (
       .i_clk  (i_clk),
@@ -218,7 +221,7 @@ module sht_qm_deq
   // head, and the prefetched successor of the head
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     sht_ram_1r1w #(
-        .DEPTH(NUM_QUEUES),
+        .DEPTH(QUEUE_COUNT),
         .WIDTH(REF_W)
     ) u_first (
         .i_clk  (i_clk),
@@ -231,7 +234,7 @@ module sht_qm_deq
     );
 
     sht_ram_1r1w #(
-        .DEPTH(NUM_QUEUES),
+        .DEPTH(QUEUE_COUNT),
         .WIDTH(REF_W)
     ) u_second (
         .i_clk  (i_clk),
@@ -244,7 +247,7 @@ module sht_qm_deq
     );
 
     sht_ram_1r1w #(
-        .DEPTH(NUM_QUEUES),
+        .DEPTH(QUEUE_COUNT),
         .WIDTH(REF_W)
     ) u_next (
         .i_clk  (i_clk),
@@ -403,7 +406,7 @@ module sht_qm_deq
 
   // write stage: state, link of the new head and the descriptor at the head
   sht_ram_1r1w #(
-      .DEPTH(NUM_DESC),
+      .DEPTH(DESC_COUNT),
       .WIDTH(REF_W)
   ) u_link (
       .i_clk  (i_clk),
@@ -416,7 +419,7 @@ module sht_qm_deq
   );
 
   sht_ram_1r1w #(
-      .DEPTH(NUM_DESC),
+      .DEPTH(DESC_COUNT),
       .WIDTH(DESC_DATA_W)
   ) u_desc (
       .i_clk  (i_clk),

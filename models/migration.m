@@ -5,8 +5,8 @@ const
   MAXINF: 2;
   MAXINF_Q1: 1;
   SPOOL: 2;
-  RPOOL: 2;
-  LOAN: 2;
+  RPOOL: 4;
+  LANDING: 2;
   NCELL: 6;
   NBLK: 3;
   NSLOT: 2;
@@ -20,7 +20,6 @@ type
   cls_t: 0..NCLS-1;
   seq_t: 0..MAXINF-1;
   size_t: 1..MAXPKT;
-  lent_t: 0..MAXPKT;
   blk_t: scalarset(NBLK);
   slot_t: 0..NSLOT-1;
   fill_t: 0..NSLOT;
@@ -41,7 +40,6 @@ type
     cls: cls_t;
     n: size_t;
     rf: boolean;
-    lent: lent_t;
   end;
 
   list_t: record
@@ -71,14 +69,12 @@ type
     q: q_t;
     blk: blk_t;
     burst: slot_t;
-    lent: boolean;
   end;
 
   part_t: record
     seq: seq_t;
     cls: cls_t;
     got: size_t;
-    lent: lent_t;
   end;
 
   popped_t: record
@@ -119,7 +115,7 @@ var
   free_cells: cnt_t;
   spool_used: cnt_t;
   rpool_used: cnt_t;
-  loan_used: lent_t;
+  loan_held: boolean;
   loan_owner: q_t;
   q_onchip: array [q_t] of cnt_t;
   q_dram: array [q_t] of dcnt_t;
@@ -246,16 +242,17 @@ end;
 
 -- release of a refill reservation
 
-procedure unreserve(q: q_t; lent: boolean);
+procedure unreserve(q: q_t);
 begin
   q_onchip[q] := q_onchip[q] - 1;
-  if lent then
-    loan_used := loan_used - 1;
-    if loan_used = 0 then
-      undefine loan_owner;
-    end;
-  else
-    rpool_used := rpool_used - 1;
+  rpool_used := rpool_used - 1;
+end;
+
+procedure give_back_loan(q: q_t);
+begin
+  if loan_held & loan_owner = q then
+    loan_held := false;
+    undefine loan_owner;
   end;
 end;
 
@@ -277,15 +274,14 @@ begin
 
   for g: tag_t do
     if tag[g].st = T_ISSUED & tag[g].q = q then
-      unreserve(q, tag[g].lent);
+      unreserve(q);
       undefine tag[g].blk;
       undefine tag[g].burst;
       undefine tag[g].q;
-      undefine tag[g].lent;
       tag[g].st := T_FLUSHED;
     elsif tag[g].st = T_LANDED & tag[g].q = q then
       free_cells := free_cells + 1;
-      unreserve(q, tag[g].lent);
+      unreserve(q);
       free_tag(g);
     end;
   end;
@@ -293,14 +289,11 @@ begin
   if has_part[q] then
     free_cells := free_cells + part[q].got;
     q_onchip[q] := q_onchip[q] - part[q].got;
-    loan_used := loan_used - part[q].lent;
-    rpool_used := rpool_used - (part[q].got - part[q].lent);
-    if loan_used = 0 then
-      undefine loan_owner;
-    end;
+    rpool_used := rpool_used - part[q].got;
     undefine part[q];
     has_part[q] := false;
   end;
+  give_back_loan(q);
 
   for i: sidx_t do
     if i < seg[q].cnt then
@@ -388,15 +381,13 @@ begin
   return s;
 end;
 
-function tags_of(q: q_t; landed_only: boolean; lent_only: boolean): cnt_t;
+function tags_of(q: q_t; landed_only: boolean): cnt_t;
 var s: cnt_t;
 begin
   s := 0;
   for g: tag_t do
     if (tag[g].st = T_LANDED | (!landed_only & tag[g].st = T_ISSUED)) & tag[g].q = q then
-      if !lent_only | tag[g].lent then
-        s := s + 1;
-      end;
+      s := s + 1;
     end;
   end;
   return s;
@@ -437,7 +428,6 @@ ruleset q: q_t; c: cls_t; n: size_t do
     p.cls := c;
     p.n := n;
     p.rf := false;
-    p.lent := 0;
     if mig[q] = NORMAL then
       push(h[q], p);
     else
@@ -462,11 +452,7 @@ ruleset q: q_t do
     free_cells := free_cells + p.n;
     q_onchip[q] := q_onchip[q] - p.n;
     if p.rf then
-      rpool_used := rpool_used - (p.n - p.lent);
-      loan_used := loan_used - p.lent;
-      if loan_used = 0 then
-        undefine loan_owner;
-      end;
+      rpool_used := rpool_used - p.n;
     else
       spool_used := spool_used - p.n;
     end;
@@ -711,14 +697,47 @@ begin
   return true;
 end;
 
+function holds_loan(q: q_t): boolean;
+begin
+  return loan_held & loan_owner = q;
+end;
+
+-- every burst reserves one cell
+function ordinary_room(): boolean;
+begin
+  return rpool_used + 1 <= RPOOL - LANDING;
+end;
+
+function holder_room(q: q_t): boolean;
+begin
+  return rpool_used + 1 <= RPOOL & tags_of(q, false) = 0;
+end;
+
+function may_borrow(q: q_t): boolean;
+begin
+  return !loan_held & has_part[q] & rpool_used <= RPOOL - LANDING;
+end;
+
+-- the holder reserves only under its own limits; another queue borrows only
+-- when its ordinary reservation fails
+function can_reserve(q: q_t): boolean;
+begin
+  if holds_loan(q) then
+    return holder_room(q);
+  end;
+  return ordinary_room() | (may_borrow(q) & holder_room(q));
+end;
+
 ruleset q: q_t; g: tag_t do
   rule "refill issue"
-    tag[g].st = T_FREE & can_read(q)
-    & (rpool_used < RPOOL
-       | (has_part[q] & loan_used < LOAN & (loan_used = 0 | loan_owner = q)))
+    tag[g].st = T_FREE & can_read(q) & can_reserve(q)
   ==>
   var b: blk_t;
   begin
+    if !holds_loan(q) & !ordinary_room() then
+      loan_held := true;
+      loan_owner := q;
+    end;
     b := seg[q].b[next_read(q)];
     tag[g].st := T_ISSUED;
     tag[g].q := q;
@@ -726,14 +745,7 @@ ruleset q: q_t; g: tag_t do
     tag[g].burst := blk[b].issued;
     blk[b].issued := blk[b].issued + 1;
     q_onchip[q] := q_onchip[q] + 1;
-    if rpool_used < RPOOL then
-      rpool_used := rpool_used + 1;
-      tag[g].lent := false;
-    else
-      loan_used := loan_used + 1;
-      loan_owner := q;
-      tag[g].lent := true;
-    end;
+    rpool_used := rpool_used + 1;
   end;
 end;
 
@@ -786,11 +798,7 @@ ruleset q: q_t; g: tag_t do
         part[q].seq := s.seq;
         part[q].cls := s.cls;
         part[q].got := 1;
-        part[q].lent := 0;
         has_part[q] := true;
-      end;
-      if tag[g].lent then
-        part[q].lent := part[q].lent + 1;
       end;
       q_dram[q] := q_dram[q] - 1;
       c_dram[s.cls] := c_dram[s.cls] - 1;
@@ -799,7 +807,6 @@ ruleset q: q_t; g: tag_t do
         p.cls := part[q].cls;
         p.n := part[q].got;
         p.rf := true;
-        p.lent := part[q].lent;
         push(h[q], p);
         undefine part[q];
         has_part[q] := false;
@@ -807,9 +814,12 @@ ruleset q: q_t; g: tag_t do
       undefine blk[b].slot[j];
     else
       free_cells := free_cells + 1;
-      unreserve(q, tag[g].lent);
+      unreserve(q);
     end;
     free_tag(g);
+    if !has_part[q] then
+      give_back_loan(q);
+    end;
     blk[b].committed := blk[b].committed + 1;
     if blk[b].committed = NSLOT then
       free_block(b);
@@ -883,7 +893,7 @@ begin
   free_cells := NCELL;
   spool_used := 0;
   rpool_used := 0;
-  loan_used := 0;
+  loan_held := false;
   for c: cls_t do
     c_dram[c] := 0;
     lossless[c] := false;
@@ -901,7 +911,7 @@ var s: 0..4 * NCELL;
 begin
   s := free_cells;
   for q: q_t do
-    s := s + list_cells(h[q]) + list_cells(t[q]) + part_cells(q) + tags_of(q, true, false);
+    s := s + list_cells(h[q]) + list_cells(t[q]) + part_cells(q) + tags_of(q, true);
   end;
   if turn.busy & turn.has_pkt then
     s := s + turn.pkt.left;
@@ -915,17 +925,14 @@ invariant "every cell free or owned once"
 function pools_match(): boolean;
 var sp: 0..4 * NCELL;
 var rp: 0..4 * NCELL;
-var ln: 0..4 * NCELL;
 begin
   sp := 0;
   rp := 0;
-  ln := 0;
   for q: q_t do
     for i: lidx_t do
       if i < h[q].cnt then
         if h[q].e[i].rf then
-          rp := rp + h[q].e[i].n - h[q].e[i].lent;
-          ln := ln + h[q].e[i].lent;
+          rp := rp + h[q].e[i].n;
         else
           sp := sp + h[q].e[i].n;
         end;
@@ -935,14 +942,9 @@ begin
         sp := sp + t[q].e[i].n;
       end;
     end;
-    if has_part[q] then
-      rp := rp + part[q].got - part[q].lent;
-      ln := ln + part[q].lent;
-    end;
-    rp := rp + tags_of(q, false, false) - tags_of(q, false, true);
-    ln := ln + tags_of(q, false, true);
+    rp := rp + part_cells(q) + tags_of(q, false);
   end;
-  return sp = spool_used & rp = rpool_used & ln = loan_used;
+  return sp = spool_used & rp = rpool_used;
 end;
 
 invariant "pool counters equal what is held"
@@ -950,7 +952,7 @@ invariant "pool counters equal what is held"
 
 invariant "queue counters equal what is held"
   forall q: q_t do
-    q_onchip[q] = list_cells(h[q]) + list_cells(t[q]) + part_cells(q) + tags_of(q, false, false)
+    q_onchip[q] = list_cells(h[q]) + list_cells(t[q]) + part_cells(q) + tags_of(q, false)
     & q_dram[q] = s_cells(q, 0, true)
   endforall;
 
@@ -1059,8 +1061,11 @@ invariant "normal queue has no segment"
     mig[q] = NORMAL -> (t[q].cnt = 0 & s_drained(q) & !has_ahead[q])
   endforall;
 
-invariant "loan has one owner"
-  loan_used = 0 | !isundefined(loan_owner);
+invariant "refill pool within its size"
+  rpool_used <= RPOOL;
+
+invariant "loan holder finishing one packet"
+  loan_held -> (has_part[loan_owner] & tags_of(loan_owner, false) <= 1);
 
 function quiet(): boolean;
 begin
@@ -1070,7 +1075,7 @@ begin
          & !turn.busy
          & forall g: tag_t do tag[g].st = T_FREE endforall
          & forall b: blk_t do blk[b].st = B_FREE | (blk[b].st = B_LOST & isundefined(blk[b].wr_out)) endforall
-         & free_cells = NCELL & spool_used = 0 & rpool_used = 0 & loan_used = 0;
+         & free_cells = NCELL & spool_used = 0 & rpool_used = 0 & !loan_held;
 end;
 
 liveness "drains when arrivals stop"

@@ -80,7 +80,7 @@ Rules
        queue is NORMAL, to T otherwise
    * - launch
      - pops the head of H, checks its sequence number and releases its cells
-       from the service pool, or from the refill pool and the loan
+       from the service pool, or from the refill pool for a refilled packet
    * - spill enter, spill exit
      - NORMAL to SPILLING at the spill threshold; SPILLING to CLOSING when
        on-chip plus DRAM occupancy is under the exit threshold
@@ -104,15 +104,22 @@ Rules
    * - write response
      - one per burst, OKAY or SLVERR (which has no effect on the protocol)
    * - refill issue
-     - reserves one landing cell and issues one burst read with a free tag,
-       only for a block whose writes have all completed and whose address is
-       known from the header before it
+     - reserves one landing cell in the refill pool and issues one burst read
+       with a free tag, only for a block whose writes have all completed and
+       whose address is known from the header before it. A queue that does
+       not hold the loan reserves while R + 1 is within the pool less the
+       landing reserve. When that fails, a queue with a packet partly
+       committed takes the loan if no queue holds it and R is within the pool
+       less the reserve. The holder reserves while R + 1 is within the whole
+       pool and only with no burst of its own issued and not committed
    * - read return
      - returns in any order across tags; data lands in a cell; a header error
        is retried once and ends the segment the second time
    * - refill commit
      - commits the oldest issued burst of the queue once it has landed,
-       rebuilds packets and appends complete ones to H
+       rebuilds packets and appends complete ones to H. The loan is given
+       back when the commit leaves its holder with no packet partly
+       committed
    * - commit lossless, commit done
      - COMMIT makes a class lossless; COMMIT_DONE rises when the class has no
        cells in DRAM, or when DRAM_LOST is set
@@ -141,9 +148,9 @@ Sizes
    * - ingress classes
      - 1
      - 48
-   * - service pool, refill pool, landing loan
-     - 2, 2, 2 cells
-     - set by registers, loan 144 cells
+   * - service pool, refill pool, landing reserve
+     - 2, 4, 2 cells
+     - set by registers, reserve 160 cells
    * - on-chip cells
      - 6
      - 65,536
@@ -166,8 +173,9 @@ Sizes
      - 2, 2 cells
      - per queue
 
-The maximum packet is the whole refill pool, so the refill pool and its loan
-reach their limits with one packet per queue.
+The maximum packet fills the refill pool less its landing reserve, so the
+ordinary part of the pool and the loan reach their limits with one packet per
+queue.
 
 Checks
 ~~~~~~
@@ -181,9 +189,11 @@ The invariants are:
   spill turn;
 * every admitted packet of a queue is held exactly once, counted where its
   last cell is, and launches leave in admission order;
-* the queue on-chip, queue DRAM, class DRAM, service pool, refill pool and
-  loan counters equal what is held (class DRAM counters may only be higher
-  while DRAM_LOST is set);
+* the queue on-chip, queue DRAM, class DRAM, service pool and refill pool
+  counters equal what is held (class DRAM counters may only be higher while
+  DRAM_LOST is set), and the refill pool counter never exceeds the pool;
+* the loan holder has a packet partly committed and at most one burst issued
+  and not committed;
 * a class with COMMIT_DONE has no cell in DRAM unless DRAM_LOST is set;
 * no packet is popped for DRAM while its class is lossless, and no cell of a
   class whose COMMIT_DONE has risen is staged unless DRAM_LOST is set (both
@@ -209,57 +219,124 @@ lengths other than one cell, byte counts, and the timing of every operation.
 Firmware turning spill off is not modelled separately. A data burst with an
 error lands as usual. A class is only made lossless, never made lossy again,
 and only one class exists, so a COMMIT affects every packet in T, in the spill
-engine and in DRAM at once.
+engine and in DRAM at once. Refill has no ``REFILL_TARGET`` and no limit of 16
+bursts per queue other than the two tags. Every burst holds one cell, so no
+commit both ends one packet and starts the next, and the loan is never kept
+from one packet to the next.
 
 Queue manager pipeline model
 ----------------------------
 
-``models/qm_pipeline.m`` models the queue manager's tables and its three-stage
-pipeline. One rule is one clock cycle. In each cycle one enqueue-side operation
-(ingress enqueue, enqueue that also starts spilling, refill append to H, or
-splice) and one dequeue-side operation (launch from H or spill pop from T) can
-be accepted, on the same queue or on different queues.
+``models/qm_pipeline.m`` models the queue manager's tables and its enqueue and
+dequeue pipelines. One rule is one clock cycle. In each cycle one enqueue-side
+operation (ingress enqueue, enqueue that also starts spilling, refill append to
+H, or splice) and one dequeue-side operation (launch from H or spill pop from
+T) can be accepted.
+
+A queue keeps H and T in two list slots, and a role bit names the slot that is
+H. Each side owns its own state table, and a list holds the enqueue count less
+the dequeue count of its slot. Counts wrap modulo 8, so emptiness and a single
+packet are found by comparing counts.
 
 .. list-table::
    :header-rows: 1
 
-   * - stage
+   * - table
+     - written by
+     - contents
+   * - enqueue state
+     - enqueue side, E+2
+     - spilling flag, role bit, per slot an epoch bit, the first descriptor,
+       the tail and the enqueue count
+   * - dequeue state
+     - dequeue side, L+2
+     - per slot an epoch bit, the head with its valid bit, a next valid bit
+       and the dequeue count
+   * - first, second
+     - enqueue side, E+2
+     - per slot the descriptor pushed into an empty list and the descriptor
+       pushed behind a lone head
+   * - next
+     - dequeue side, L+3
+     - per slot the descriptor behind the head, from a link read
+   * - link
+     - enqueue side, E+2
+     - the descriptor behind each descriptor
+
+Every table behaves as the 1R1W RAM wrapper does. Read data arrives one cycle
+after the address, and a read of an address written in the same cycle returns
+the old data. The free list is a FIFO, and a freed descriptor can be taken in
+the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
      - enqueue side
      - dequeue side
-   * - 0
-     - reads queue state, takes a descriptor from the free list
-     - reads queue state
-   * - 1
-     - applies bypass, computes the new state, writes the link of the old tail
-     - applies bypass, pops the head, reads the link of the popped head
-   * - 2
-     - writes queue state
-     - takes the new head from the link data, writes queue state, returns the
-       descriptor to the free list
+   * - E, L
+     - takes a descriptor from the free list, reads both state tables
+     - reads both state tables and first, second and next
+   * - E+1, L+1
+     - applies the bypasses, finds each slot empty or holding one packet,
+       and pushes or splices
+     - applies the bypasses, drops the head of a slot whose epoch differs,
+       pops the head (the kept head, else first) and takes the new head from
+       next or second
+   * - E+2, L+2
+     - writes the state, first or second, and the link of the old tail
+     - writes the state, reads the link of the new head when two more
+       packets follow it, frees the popped descriptor
+   * - L+3
+     -
+     - writes the link data into next
 
-The queue-state table and the link table behave as the 1R1W RAM wrapper does:
-read data arrives one cycle after the address and a read of an address written
-in the same cycle returns the old data. The free list is a FIFO, and a freed
-descriptor can be taken in the next cycle.
+Stage 1 of either side sees the writes of both state tables made in its own
+cycle and in the cycle before, and the writes of first and second in the same
+two cycles. The dequeue side also sees the next slot written in the cycle
+before. The enqueue side applies a dequeue of the same queue accepted in its
+own cycle first, and the dequeue side does not see the enqueue of its own
+cycle.
 
-The state seen in stage 1 comes from, in rising priority: the RAM read, the
-state written in the previous cycle, and the result of the operation of either
-side now in stage 2 on the same queue. When both sides work on one queue in the
-same cycle, the dequeue side is applied first and the enqueue side is applied
-to its result, and one merged state is written. The new head of a dequeue
-arrives from the link RAM in stage 2 and is forwarded to stage 1 in that cycle.
+A splice into an H that is empty, after a launch in the same cycle, only flips
+the role bit. Otherwise the head of T (the dequeue side's head while its epoch
+matches, else first) is linked behind the tail of H, and also written as second
+when H holds one packet. H then takes the count of T, the count of T is set to
+the dequeue count, and the epoch of T is set opposite to the dequeue side's.
 
-The model checks that every launch and spill pop returns the descriptor a
-sequential execution of the same operations would return, that the state
-computed in stage 1 (with its bypasses) equals the sequential state, that every
-descriptor is free, in one list or in one dequeue in flight, and that the
-tables hold exactly the sequential lists whenever the pipeline is empty. The
-scheduler constraints are those of the queue manager: a launch only of a queue
-with a backlog, and not within 3 cycles of the previous launch of that queue.
+The operations follow the stalls of the units around the queue manager:
 
-The model has 2 queues and 3 descriptors, and descriptors are symmetric. It
-leaves out packet, cell and byte counts, the events to the scheduler, releases
-to admission, the migration state other than the spilling flag, and reset.
+* a launch takes a queue with a packet in H, at least 3 cycles after the
+  previous launch of that queue;
+* a spill pop takes a queue with a packet in T, at least 3 cycles after a
+  launch or spill pop of that queue, and never in the cycle of a splice of
+  that queue;
+* a launch or spill pop takes a packet at least 3 cycles after the
+  enqueue-side operation that put it in its list, because the scheduler and
+  the spill engine learn of it from that operation's event at E+2.
+
+The model checks that every launch and spill pop sees the packet count and
+returns the descriptor of a sequential execution, in which the dequeue side
+goes first within a cycle. After each enqueue-side operation the counts, tails
+and spilling flag of both lists must equal the sequential ones. A dequeue must
+never take its new head from a next slot whose link read is still in flight.
+Whenever no operation of the queue is in flight, the tables must hold exactly
+the sequential lists (count, head, second descriptor, links and tail), and
+every descriptor must be free, in one list or in one dequeue in flight.
+
+At the end of each cycle the state is put in a canonical form. Counts are taken
+relative to the dequeue count of their slot, epoch bits are compared rather
+than kept, and a queue with nothing in flight has its slots swapped so that
+slot 0 is H and its dead fields cleared. A field that is cleared and then read
+stops the verifier with an error.
+
+The model has one queue and 3 descriptors, and descriptors are symmetric. With
+a second queue the verifier did not finish within ``MODEL_TIMEOUT``, so a
+bypass that ignored the queue number would not be found. The model leaves out
+packet, cell and byte counts, the events to the scheduler and refill, releases
+to admission, status reads, spill peeks and pops of an empty T, the migration
+state other than the spilling flag (close, re-spill and a refused splice), an
+abandon other than as a splice, and reset with the table clear.
 
 Decisions
 ---------
@@ -304,12 +381,13 @@ specification takes them over.
        cells. Until then the cells are held without a charge, and an ingress
        write or a refill landing that finds no free cell waits.
    * - landing loan
-     - A landing reserve of one maximum packet (144 cells) lies outside the
-       refill pool and is lent to one queue at a time. A queue borrows it
-       only when the refill pool is full and the queue has a packet partly
-       rebuilt. Borrowed cells stay charged to the loan until their packet is
-       launched, and the loan is free again when its count is zero. The
-       firmware rule on pool sizes must count these 144 cells.
+     - A landing reserve inside the refill pool is lent to one queue at a
+       time, to a queue with a packet partly committed whose ordinary
+       reservation fails. The holder reserves up to the whole pool with one
+       burst in flight and gives the loan back when it has no packet partly
+       committed. Its cells stay in the pool until the packet is launched,
+       and another queue borrows only while R is within the pool less the
+       reserve.
    * - header read error
      - The retry reuses the tag. The second error also ends the spill turn
        on that queue, dropping its popped packet. Tags of the queue that are
@@ -328,10 +406,11 @@ specification takes them over.
        made a BRESP error on a spilled block end its segment like an
        unrecoverable header, which the model does not cover.
    * - queue manager pipeline
-     - State is read in stage 0 and written in stage 2. Stage 1 takes the
-       state written in the previous cycle and the results of both sides in
-       stage 2 as bypasses. Operations on one queue in one cycle are merged,
-       dequeue side first.
+     - Each side reads both state tables in stage 0 and writes its own in
+       stage 2. Stage 1 takes the writes of both sides in its own cycle and
+       in the cycle before as bypasses, and the dequeue side also the next
+       slot written in the cycle before. Operations on one queue in one cycle
+       are applied dequeue side first.
    * - splice and spill pop
      - A splice is never issued in the same cycle as a spill pop of the same
        queue (a pop leaves a packet in S, so S has not drained). The
@@ -379,3 +458,11 @@ becomes a top-level test.
        splice.
      - bypass of the state written in the previous cycle
      - qm_same_queue_two_cycle_gap
+   * - next slot read as it is written
+     - Queue 0 holds three packets. A launch at cycle 4 reads the link of
+       its new head in cycle 6 and writes it into the next slot in cycle 7,
+       the cycle in which the next launch of the queue reads that slot. That
+       launch gets the old data and takes a stale descriptor as its new head
+       (9 cycles).
+     - bypass of the next slot written in the previous cycle
+     - qm_relaunch_three_deep

@@ -133,9 +133,8 @@ begin
   undefine l.e[l.cnt];
 end;
 
--- environment: the scheduler and the spill engine learn of a packet from the
--- events of the operation that placed it, so they take it three cycles later
--- at the earliest
+-- the scheduler and the spill engine learn of a packet from the event of the
+-- operation that placed it, so they take it three cycles later at the earliest
 
 function young(d: d_t): boolean;
 begin
@@ -158,7 +157,7 @@ begin
        & !(d2.kind != D_NONE & d2.q = q);
 end;
 
--- stage 1 views: the RAM read of the cycle before, then the write of the
+-- stage 1 takes the RAM read of the cycle before, then the write of the
 -- previous cycle, then the write of this cycle
 
 function enq_view(q: q_t; rd: estate_t): estate_t;
@@ -243,8 +242,7 @@ begin
   end;
 end;
 
--- canonical form: counts relative to the dequeue count, and dead fields of a
--- queue with nothing in flight cleared
+-- canonical form of a state
 
 function busy(q: q_t): boolean;
 begin
@@ -543,7 +541,7 @@ ruleset ek: ekind_t; eq: q_t; dk: dkind_t; dq: q_t do
     old_next := next;
     old_link := link;
 
-    -- stage 3: link data into the next slot
+    -- stage 3 next slot write
 
     undefine wrote_n;
     wrote_n.kind := D_NONE;
@@ -552,7 +550,7 @@ ruleset ek: ekind_t; eq: q_t; dk: dkind_t; dq: q_t do
       wrote_n := d3;
     end;
 
-    -- stage 2: state writes, link read of the new head, descriptor free
+    -- stage 2 writes, link read and descriptor free
 
     if d2.kind != D_NONE then
       dst[d2.q] := d2.nxt;
@@ -575,7 +573,7 @@ ruleset ek: ekind_t; eq: q_t; dk: dkind_t; dq: q_t do
       end;
     end;
 
-    -- stage 1, dequeue side: does not see the enqueue of its own cycle
+    -- stage 1 dequeue side
 
     undefine nd1;
     nd1.kind := D_NONE;
@@ -640,7 +638,7 @@ ruleset ek: ekind_t; eq: q_t; dk: dkind_t; dq: q_t do
       undefine nd1.want_cnt;
     end;
 
-    -- stage 1, enqueue side: a dequeue of the same queue in this cycle goes first
+    -- stage 1 enqueue side, after a dequeue of the same queue in this cycle
 
     undefine ne1;
     ne1.kind := E_NONE;
@@ -762,7 +760,7 @@ ruleset ek: ekind_t; eq: q_t; dk: dkind_t; dq: q_t do
       undefine ne1.d;
     end;
 
-    -- stage 0: accept, allocate, read the tables
+    -- stage 0 accept, allocation and table reads
 
     if last_e.kind != E_NONE then
       undefine last_e;

@@ -29,8 +29,9 @@ are not part of CI.
 Results
 ~~~~~~~
 
-The figures below come from the command above on an 8-core host, with the
-verifier's default thread count.
+The figures below were measured with the command above on the project's 8-core
+build host while other jobs were running on it, with the verifier's default
+thread count.
 
 .. list-table::
    :header-rows: 1
@@ -41,18 +42,18 @@ verifier's default thread count.
      - run time
      - result
    * - migration
-     - 2,380,359
-     - 11,084,784
-     - 186 s
+     - 1,216,597
+     - 5,647,188
+     - 146 s
      - no error, no deadlock, liveness holds
    * - qm_pipeline
-     - 635,037
-     - 4,971,975
-     - 15 s
+     - 1,764,277
+     - 5,375,045
+     - 82 s
      - no error, no deadlock
 
-Run times vary with the load on the host (an earlier run of the same models
-took 204 s and 36 s). Most of the migration model's run time is spent proving
+Run times vary with the load on the host (an earlier run of the same migration
+model took 210 s, and of the queue manager model 98 s). Most of the migration model's run time is spent proving
 its liveness property after the state space has been explored.
 
 Migration model

@@ -299,8 +299,8 @@ before. The enqueue side applies a dequeue of the same queue accepted in its
 own cycle first, and the dequeue side does not see the enqueue of its own
 cycle.
 
-A splice into an H that is empty, after a launch in the same cycle, only flips
-the role bit. Otherwise the head of T (the dequeue side's head while its epoch
+A splice into an empty H, counting a launch in the same cycle, only flips the
+role bit. Otherwise the head of T (the dequeue side's head while its epoch
 matches, else first) is linked behind the tail of H, and also written as second
 when H holds one packet. H then takes the count of T, the count of T is set to
 the dequeue count, and the epoch of T is set opposite to the dequeue side's.

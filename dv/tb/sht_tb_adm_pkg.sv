@@ -224,10 +224,9 @@ package sht_tb_adm_pkg;
       join_none
     endtask
 
+    // through the firmware view, so the DRAM decoder knows the members
     task automatic write_group(int group, int queues[$]);
-      for (int i = 0; i < 7; i++)
-        env.apb.write(REG_MCAST + 20'(32 * group + 4 * i),
-                      i < queues.size() ? {1'b1, 21'h0, 10'(queues[i])} : 32'h0);
+      env.firmware.set_group(group, queues);
       group_queues[group] = queues;
     endtask
 

@@ -1425,6 +1425,11 @@ package sht_tb_pkg;
             cell_number = 0;
             p = ledger.sent[candidate];
             copy_queue = p.mcast ? firmware.spilled_member(p.group, q) : p.qid;
+            if (copy_queue < 0) begin
+              tb_error($sformatf(
+                       "block %0d: packet %0d of group %0d has no member queue", b, id, p.group));
+              return;
+            end
             if (q >= 0 && q != copy_queue)
               tb_error($sformatf("block %0d holds packets of queues %0d and %0d", b, q, copy_queue
                        ));

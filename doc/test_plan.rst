@@ -703,7 +703,9 @@ queue and queue 0 stays ``NORMAL``. In each attempt ports 0 and 4 are held,
 queue 256 gets 120 Gb/s of unicast packets of 64 to 1,500 bytes for 4,000
 cycles, and after 1,500 cycles one 9,216-byte packet is sent to group 1. A set
 delay after its last beat, the next spill write is answered with SLVERR. The
-test follows the packet's cells in order on the W channel. An attempt hits when
+test follows the packet's cells in order on the W channel, and the DRAM decoder
+gives a multicast copy the queue of its block, or the first member with spill
+enabled when the copy starts the block. An attempt hits when
 its first cell was written, so it was popped before the abandon, and at least
 32 of its 144 cells, more than one block, were never written. Then 40 Gb/s of
 unicast traffic to ports 2 and 3 for 3,000 cycles takes the freed cells, and
@@ -1094,7 +1096,7 @@ Design review findings
      - written, fails until multicast is built
    * - X2
      - spill_abandon_mcast
-     - written, fails until multicast is built
+     - passes on seeds 1 and 2
    * - X3
      - mcast_slot_budget
      - written, fails until multicast is built

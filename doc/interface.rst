@@ -1533,9 +1533,10 @@ several queues fill the ordinary part of the refill pool and none can complete.
 An ordinary reservation is made while R + r <= ``REFILL_POOL_SIZE`` -
 ``LANDING_RESERVE``. When it fails for a queue that has committed the first
 cells of a packet but not its last cell, that queue may take the loan, provided
-no other queue holds it and R <= ``REFILL_POOL_SIZE`` - ``LANDING_RESERVE``.
-The loan holder reserves while R + r <= ``REFILL_POOL_SIZE`` and has at most
-one burst issued and not committed. It keeps the loan until a commit leaves it
+no other queue holds it, R <= ``REFILL_POOL_SIZE`` - ``LANDING_RESERVE`` and
+none of its bursts is issued and not committed. The loan holder reserves while
+R + r <= ``REFILL_POOL_SIZE`` and only when none of its bursts is issued and not
+committed, so it has at most one. It keeps the loan until a commit leaves it
 with no packet partly committed, or until its segment is abandoned. ``LANDING_RESERVE`` is 160 cells, the slots of the 20
 bursts that one 144-cell packet can touch, so the holder can always complete
 its packet. The cells it used leave R when that packet is launched, after

@@ -361,7 +361,7 @@ module sht_refill_queue
       && (({1'b0, i_refill_used} + (CELL_CNT_W + 1)'(burst_cells)) <= pool_ordinary);
   assign holder_here = holder_valid_r && (holder_qid_r == s1_qid_r);
   assign may_borrow = !holder_valid_r && i_open[s1_qid_r] && !pool_ordinary[CELL_CNT_W]
-      && ({1'b0, i_refill_used} <= pool_ordinary);
+      && ({1'b0, i_refill_used} <= pool_ordinary) && (cur.bursts == '0);
   assign want_loan = holder_here || (!fits_ordinary && may_borrow);
   assign can_issue = cur.active && (cur.bursts < NB_W'(REFILL_BURSTS_MAX)) && below && i_tag_free
       && i_ar_room && ((cur.burst != '0) || ((cur.ring_count != '0) && (cur.written != '0)))

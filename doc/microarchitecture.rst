@@ -369,6 +369,12 @@ T. Setting rather than toggling the bit matters, because two splices with no
 dequeue between them would otherwise make a stale head look current again. The
 dequeue side also bypasses its own writes of the two previous cycles, because a
 spill pop may be followed by a launch of its queue one or two cycles later.
+It also bypasses the next slot written in the previous cycle, because a launch
+three cycles after a launch of its queue reads that slot in the cycle in which
+its link data is written. No dequeue of a list follows a dequeue of the same
+list that reads a link by one or two cycles, because the link data reaches the
+next slot only at L+3. The relaunch gap, the spill request gap and the event
+latency keep this so.
 
 Scheduler
 ---------

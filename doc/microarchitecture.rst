@@ -45,8 +45,8 @@ Units
        CIR and PIR token buckets for 48 classes and 6 ports, launch register
    * - dequeue
      - ``sht_deq``
-     - descriptor reservation queue, two walking slots, four-entry skid store,
-       egress stream
+     - descriptor reservation queue, per-port counts of open packets, two
+       walking slots, four-entry skid store, egress stream
    * - registers
      - ``sht_regs``
      - APB slave, flop shadow and active registers, banked per-queue and
@@ -273,6 +273,18 @@ from the queue head or from a returned link, the two slots alternate, and a
 packet of a port whose earlier packet is still walking issues no read until that
 packet has issued its last. Read data returns in order into the skid store,
 which drives the egress stream.
+
+The dequeue also counts the packets of each port from the reservation to the
+issue of their last read. The ready output of a port is low while that count is
+not zero, except when the one packet left is walking with at most four reads to
+go. A lower port held back for a strict port can then be launched in time to
+take that slot as it frees. All outputs low means that the queue has no room, and the scheduler then waits. This
+is also what the scheduler sees when every port has a packet open, which costs
+little because the queue then holds at least six packets. While the queue has
+room any port can be launched. The scheduler takes the ports whose ready is low,
+together with the port of the launch leaving its register, as the ports with a
+packet in progress. While a strict port keeps its precedence, no lower port is
+launched as long as one of them is in that set.
 
 Migration
 ---------

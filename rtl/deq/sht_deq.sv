@@ -38,6 +38,11 @@ module sht_deq
   localparam int unsigned REM_W = $clog2(BEAT_BYTES);
   localparam int unsigned SKID_CW = $clog2(SKID_DEPTH + 1);
   localparam int unsigned FLIGHT_W = $clog2(CB_RD_LAT + 1);
+  localparam int unsigned OPEN_W = $clog2(RES_DEPTH + SLOTS + 1);
+
+  // A port whose one open packet is walking with this many reads or fewer left reads as idle, so
+  // that a port held back behind it can be launched in time to take the slot as it frees.
+  localparam int unsigned FINISH_BEATS = 4;
 
   // what travels with a read and waits in the skid store
   typedef struct packed {
@@ -122,6 +127,14 @@ module sht_deq
   logic [TAG_W-1:0] return_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // packets per port from reservation to the issue of their last read
+  logic [OPEN_W-1:0] open_count_r[NUM_PORTS];
+  logic [OPEN_W-1:0] open_count_nxt[NUM_PORTS];
+  logic [NUM_PORTS-1:0] port_idle_r;
+  logic [NUM_PORTS-1:0] port_idle_nxt;
+  logic [NUM_PORTS-1:0] port_ending;
+  logic finish;
+
   logic pkt_valid_r;
   qid_t pkt_qid_r;
   pkt_bytes_t pkt_bytes_r;
@@ -147,7 +160,32 @@ module sht_deq
       .i_take         (take)
   );
 
-  assign o_port_ready = {NUM_PORTS{resv_ready}};
+  // Ready is low for a port with a packet reserved or walking, so the scheduler sees which ports
+  // have packets in progress. All ports low means the descriptor queue has no room.
+  assign finish = accept && issue_meta.last;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_ending[p] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (busy_nxt[s] && port_nxt[s] == port_t'(p)
+            && left_nxt[s] <= pkt_beats_t'(FINISH_BEATS)) begin
+          port_ending[p] = 1'b1;
+        end
+      end
+      open_count_nxt[p] = open_count_r[p];
+      if (i_sched_launch_valid && i_sched_launch_port == port_t'(p)) begin
+        open_count_nxt[p] = open_count_nxt[p] + 1'b1;
+      end
+      if (finish && issue_meta.port == port_t'(p)) begin
+        open_count_nxt[p] = open_count_nxt[p] - 1'b1;
+      end
+      port_idle_nxt[p] = open_count_nxt[p] == '0
+          || (open_count_nxt[p] == OPEN_W'(1) && port_ending[p]);
+    end
+  end
+
+  assign o_port_ready = {NUM_PORTS{resv_ready}} & port_idle_r;
 
   // slot take
   // the head goes to a free slot even when it cannot read yet, and waits there behind a packet
@@ -275,7 +313,13 @@ module sht_deq
       seq_r <= '0;
       flight_valid_r <= '0;
       pkt_valid_r <= 1'b0;
+      port_idle_r <= '1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        open_count_r[p] <= '0;
+      end
     end else begin
+      open_count_r <= open_count_nxt;
+      port_idle_r <= port_idle_nxt;
       busy_r <= busy_nxt;
       link_valid_r <= link_valid_nxt;
       wait_r <= wait_nxt;
@@ -416,11 +460,16 @@ module sht_deq
       i_dqd_valid |-> i_dqd_tag == flight_tag_r[CB_RD_LAT-1])
   else $error("sht_deq: read returned tag %0h, expected %0h", i_dqd_tag, flight_tag_r[CB_RD_LAT-1]);
 
-  // a launch follows the ready of the cycle before it
+  // a launch follows a cycle with room
   a_launch_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sched_launch_valid |-> port_ready_prev_r[i_sched_launch_port])
-  else $error("sht_deq: launch for port %0d that was not ready", i_sched_launch_port);
+      i_sched_launch_valid |-> port_ready_prev_r != '0)
+  else $error("sht_deq: launch for port %0d with no room", i_sched_launch_port);
+
+  a_open_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(finish && open_count_r[issue_meta.port] == '0))
+  else $error("sht_deq: last read of port %0d with no packet open", issue_meta.port);
 
   a_descriptor_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

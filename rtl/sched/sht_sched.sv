@@ -110,6 +110,7 @@ module sht_sched
   port_set_t strict_pending;
   port_set_t strict_hold;
   port_set_t in_progress;
+  logic deq_room;
   port_set_t strict_passed_r;
   port_set_t strict_passed_nxt;
   deficit_t port_def_r[NUM_PORTS];
@@ -361,12 +362,24 @@ module sht_sched
     end
   end
 
+  // The dequeue holds a port's ready low while the port has a packet reserved or walking, and
+  // every ready low while it has no room. The launch leaving the register is not shown there yet.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      spent[p] = launch_valid_r && launch_port_r == port_t'(p);
+    end
+    deq_room = i_deq_ready != '0;
+    in_progress = spent;
+    if (deq_room) begin
+      in_progress = in_progress | ~i_deq_ready;
+    end
+  end
+
   // port eligibility: the held selection, or a class caught in this cycle
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic fits;
       logic apart;
-      spent[p] = launch_valid_r && launch_port_r == port_t'(p);
       current_valid[p] = hold_valid_r[p] || caught[p];
       current_class[p] = hold_valid_r[p] ? hold_class_r[p] : caught_index[p];
       current_qid[p] = hold_valid_r[p] ? hold_qid_r[p] : i_evt_deq.qid;
@@ -377,18 +390,12 @@ module sht_sched
           && (CREDIT_S_W + 7)'(current_bytes[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
       apart = !(launch_valid_r && launch_qid_r == current_qid[p])
           && !(history_valid_r && history_qid_r == current_qid[p]);
-      port_ready[p] = current_valid[p] && fits && i_deq_ready[p] && apart && !drop[p] && !i_commit;
+      port_ready[p] = current_valid[p] && fits && deq_room && apart && !drop[p] && !i_commit;
       port_pass1[p] = !i_port_cfg[p].shaper_en || (port_cir_ok[p] && port_pir_ok[p]);
       port_pass2[p] = i_port_cfg[p].shaper_en && port_pir_ok[p] && !port_cir_ok[p];
       port_strict[p] = i_port_cfg[p].strict;
       port_quantum[p] = quantum_bytes(i_port_cfg[p].quantum);
     end
-    // The ready flags do not yet show the slot that a launch leaving the register takes in this
-    // cycle. Unless every port is ready, that launch fills the second slot, so no other port is.
-    if (launch_fire && !(&i_deq_ready)) begin
-      port_ready = port_ready & spent;
-    end
-
     // a port waiting for its next selection keeps its place like one that launched last cycle
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_waiting[p] = !current_valid[p] && class_live[p*NUM_PRIOS+:NUM_PRIOS] != '0;
@@ -408,14 +415,6 @@ module sht_sched
     // cycle, its packet is in progress or it waits for a selection) lets one packet of a lower
     // port go, and then holds the lower ports until its own next launch. Lower ports are also
     // held while one of them is in progress, so they never take both egress slots from it.
-    // A port that is not ready while another is holds a slot.
-    in_progress = '0;
-    if (i_deq_ready != '0) begin
-      in_progress = ~i_deq_ready;
-    end
-    if (launch_fire) begin
-      in_progress = in_progress | spent;
-    end
     strict_hold = '0;
     for (int p = NUM_PORTS - 1; p >= 0; p--) begin
       logic pass_ok;
@@ -783,8 +782,8 @@ module sht_sched
   else $error("sht_sched: queue %0d launched within the relaunch gap", current_qid[launch_port]);
 
   a_launch_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (launch_grant & ~i_deq_ready) == '0)
-  else $error("sht_sched: launch to a port the dequeue cannot take");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> deq_room)
+  else $error("sht_sched: launch while the dequeue has no room");
 
   a_launch_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,6 +7,7 @@ module tb_deq #(
   localparam int unsigned TAG_W = 4;
   localparam int unsigned PAIR_W = $bits(pair_t);
   localparam int unsigned SLOTS = 2;
+  localparam int unsigned FINISH_BEATS = 4;
 
   // 64-byte frames at 100 Gb/s take 84 bytes of line time, 148.8 Mpps against a 575 MHz clock
   localparam int unsigned PORT_100G_PKTS_MILLI = 259;
@@ -377,6 +378,7 @@ module tb_deq #(
   task automatic step();
     bit launching;
     bit gap_ok;
+    bit want;
     port_t port;
 
     // cell buffer returns
@@ -408,14 +410,25 @@ module tb_deq #(
     // port readiness
     // an entry is freed when a slot takes its packet, at or before the first read, and each of the
     // two slots holds at most one packet that has not read yet; ready keeps one entry for the
-    // launch that may follow the previous ready cycle
+    // launch that may follow the previous ready cycle, and a port is not ready from its launch
+    // until its last open packet is in a slot with at most FINISH_BEATS reads left
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit room;
       bit full;
+      bit busy;
       room = unstarted < RES_DEPTH - 1;
       full = unstarted >= RES_DEPTH - 1 + SLOTS;
-      if ((room && port_ready[p] !== 1'b1) || (full && port_ready[p] !== 1'b0)) begin
-        fail($sformatf("port %0d ready %b, %0d packets not started", p, port_ready[p], unstarted));
+      busy = port_packets[p] > 1
+          || (port_packets[p] == 1 && packet_beats_left[port_order[p][0]] > FINISH_BEATS);
+      if ((room && port_packets[p] == 0 && port_ready[p] !== 1'b1)
+          || ((full || busy) && port_ready[p] !== 1'b0)) begin
+        fail($sformatf(
+             "port %0d ready %b, %0d packets of the port open, %0d not started",
+             p,
+             port_ready[p],
+             port_packets[p],
+             unstarted
+             ));
       end
     end
 
@@ -423,13 +436,15 @@ module tb_deq #(
     launching = 1'b0;
     port = '0;
     gap_ok = launch_gap == 0 || cycle - last_launch >= longint'(launch_gap);
-    if (launched < packets_wanted && gap_ok && $urandom_range(99) < launch_pct) begin
+    // any port of the mask while the queue has room, which any ready shows
+    want = $urandom_range(99) < launch_pct;
+    if (launched < packets_wanted && gap_ok && want && port_ready_prev != '0) begin
       int unsigned start;
       start = port_round_robin ? next_port : $urandom_range(NUM_PORTS - 1);
       for (int i = 0; i < NUM_PORTS && !launching; i++) begin
         int unsigned p;
         p = (start + i) % NUM_PORTS;
-        if (port_ready_prev[p] && port_mask[p]) begin
+        if (port_mask[p]) begin
           launching = 1'b1;
           port = port_t'(p);
         end

@@ -29,6 +29,7 @@ module tb_sched;
   qid_t [LAUNCH_COPIES-1:0] launch_copy_qid;
   logic [NUM_PORTS-1:0] deq_ready;
   logic [NUM_PORTS-1:0] deq_ready_prev;
+  bit deq_room;
   logic [NUM_PORTS-1:0] credit_return;
   logic [NUM_ECLASS-1:0] pause;
 
@@ -166,9 +167,19 @@ module tb_sched;
   // pause history, newest first
   bit [NUM_ECLASS-1:0] pause_hist[PAUSE_LAT+1];
 
-  // dequeue stand-in: two slots, one per port, freed after the last read
-  int slot_free_at[2];
+  // Dequeue stand-in: launched packets wait in launch order for one of two slots, and a slot
+  // reads one beat every two cycles, after any packet of its port in the other slot. A port is
+  // busy while it has a packet waiting or reading, and there is room for seven waiting packets.
+  localparam int unsigned DEQ_WAITING = 7;
+  int wait_port[$];
+  int wait_beats[$];
+  int wait_from[$];
   int slot_port[2];
+  int slot_free_at[2];
+  bit [NUM_PORTS-1:0] deq_busy;
+
+  // without the model a port stays busy for a random time after each launch
+  int port_free_at[NUM_PORTS];
 
   // measurement window
   longint q_bytes[NUM_QUEUES];
@@ -203,6 +214,38 @@ module tb_sched;
     end
     return $urandom_range(max_bytes, min_bytes);
   endfunction
+
+  task automatic deq_model_step();
+    while (wait_port.size() != 0 && wait_from[0] <= cycle) begin
+      int slot;
+      int start;
+      slot = -1;
+      for (int s = 1; s >= 0; s--) begin
+        if (slot_free_at[s] <= cycle) begin
+          slot = s;
+        end
+      end
+      if (slot < 0) begin
+        break;
+      end
+      start = cycle;
+      if (slot_port[1-slot] == wait_port[0] && slot_free_at[1-slot] > start) begin
+        start = slot_free_at[1-slot];
+      end
+      slot_port[slot] = wait_port.pop_front();
+      slot_free_at[slot] = start + 2 * (wait_beats.pop_front() - 1) + 1;
+      void'(wait_from.pop_front());
+    end
+    deq_busy = '0;
+    foreach (wait_port[i]) begin
+      deq_busy[wait_port[i]] = 1'b1;
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (slot_free_at[s] > cycle && slot_port[s] >= 0) begin
+        deq_busy[slot_port[s]] = 1'b1;
+      end
+    end
+  endtask
 
   function automatic int class_port(int e);
     return e / NUM_PRIOS;
@@ -771,24 +814,15 @@ module tb_sched;
       evt_deq.head_bytes = (qm_list[deq_qid].size() != 0) ? pkt_bytes_t'(qm_list[deq_qid][0]) : '0;
     end
 
+    deq_room = $urandom_range(99) < ready_pct;
+    if (deq_model_lat != 0) begin
+      deq_model_step();
+    end
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (deq_model_lat != 0) begin
-        int unsigned busy;
-        busy = 0;
-        deq_ready[i] = 1'b1;
-        for (int j = 0; j < 2; j++) begin
-          if (slot_free_at[j] > cycle) begin
-            busy++;
-            if (slot_port[j] == i) begin
-              deq_ready[i] = 1'b0;
-            end
-          end
-        end
-        if (busy == 2) begin
-          deq_ready[i] = 1'b0;
-        end
+        deq_ready[i] = wait_port.size() < DEQ_WAITING && !deq_busy[i];
       end else begin
-        deq_ready[i] = $urandom_range(99) < ready_pct;
+        deq_ready[i] = deq_room && port_free_at[i] <= cycle;
       end
       credit_return[i] = owed[i] != 0 && $urandom_range(99) < return_pct;
     end
@@ -822,8 +856,8 @@ module tb_sched;
       q = launch_qid;
       e = model_class[q];
       launches++;
-      if (!deq_ready_prev[p]) begin
-        fail($sformatf("launch on port %0d after a cycle in which the dequeue was not ready", p));
+      if (deq_ready_prev == '0) begin
+        fail($sformatf("launch on port %0d after a cycle in which the dequeue had no room", p));
       end
       launches_window++;
       port_launches[p]++;
@@ -917,18 +951,17 @@ module tb_sched;
         end
       end
 
-      // a lower port never takes the second slot beside another lower port while the strict
-      // port is backlogged
+      // a lower port never launches while a packet of a lower port, its own included, is in
+      // progress and the strict port is backlogged with credits for any packet
       if (check_slots && int'(p) != strict_port && cycle >= live_from) begin
         bit strict_busy;
-        strict_busy = port_backlogged(strict_port);
-        for (int j = 0; j < 2; j++) begin
-          if (strict_busy && slot_free_at[j] > cycle && slot_port[j] != strict_port
-              && slot_port[j] != int'(p)) begin
+        strict_busy = port_backlogged(strict_port) && credit[strict_port] > beats_model(max_bytes);
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          if (strict_busy && deq_busy[j] && j != strict_port) begin
             fail($sformatf(
-                 "port %0d launched beside port %0d, strict port %0d backlogged",
+                 "port %0d launched while port %0d was in progress, strict port %0d backlogged",
                  p,
-                 slot_port[j],
+                 j,
                  strict_port
                  ));
           end
@@ -944,11 +977,12 @@ module tb_sched;
       credit[p] -= beats;
       owed[p] += beats;
       if (deq_model_lat != 0) begin
-        // the first read goes with the descriptor, later ones every two cycles
-        bit j;
-        j = slot_free_at[0] > cycle;
-        slot_free_at[j] = cycle + deq_model_lat + 2 * (beats - 1) + 1;
-        slot_port[j] = int'(p);
+        wait_port.push_back(int'(p));
+        wait_beats.push_back(beats);
+        wait_from.push_back(cycle + int'(deq_model_lat));
+      end else if (ready_pct < 100) begin
+        port_free_at[p] = ((port_free_at[p] > cycle) ? port_free_at[p] : cycle) +
+            $urandom_range(12, 1);
       end
       pending[q] = 1'b1;
       qm_pending_launch[q]++;
@@ -979,7 +1013,7 @@ module tb_sched;
       ready_work = ready_work && all_fit;
       if ((launch_valid && launch_port == port_t'(i)) || !ready_work) begin
         stall[i] = 0;
-      end else if (deq_ready[i] && !launch_valid && cycle >= live_from) begin
+      end else if (deq_ready != '0 && !launch_valid && cycle >= live_from) begin
         stall[i]++;
         if (stall[i] == stall_limit) begin
           fail($sformatf(
@@ -1084,18 +1118,23 @@ module tb_sched;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit[p] = credit_init[p];
-      owed[p]   = 0;
-      stall[p]  = 0;
-      if (p < 2) begin
-        slot_free_at[p] = 0;
-        slot_port[p] = -1;
-      end
+      owed[p] = 0;
+      stall[p] = 0;
+      port_free_at[p] = 0;
+    end
+    wait_port.delete();
+    wait_beats.delete();
+    wait_from.delete();
+    deq_busy = '0;
+    for (int s = 0; s < 2; s++) begin
+      slot_port[s] = -1;
+      slot_free_at[s] = 0;
     end
     for (int h = 0; h <= PAUSE_LAT; h++) begin
       pause_hist[h] = '0;
     end
     strict_passed = 0;
-    span_passed = 0;
+    span_passed   = 0;
     prefill_next  = 0;
   endtask
 

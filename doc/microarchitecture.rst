@@ -261,6 +261,15 @@ register leaves in the cycle after the grant, with one copy of the queue number
 for each group of read ports of the queue manager, so no net of the launch
 drives more than a few tens of RAM pins.
 
+The port level is searched twice in parallel, once without a catch and once
+with the catch that the event's queue would make if its class covered the
+packet, and the catch decision selects one of the two results. The second
+search compares and charges the deficit of the catching port against the
+event's head packet, with the credit and relaunch checks formed beside it. The
+path from the queue manager's event to the port deficits then runs through the
+queue number compare, one port search and the final select, and the byte
+compares of the catch run beside it.
+
 Dequeue
 -------
 

@@ -70,6 +70,8 @@ module sht_sched
   prio_t select_pointer[NUM_PORTS];
   deficit_t select_deficit[NUM_PORTS][NUM_PRIOS];
   port_set_t caught;
+  port_set_t catch_guess;
+  class_set_t catch_maybe;
   prio_t caught_index[NUM_PORTS];
 
   // held selection and look-ahead per port
@@ -94,22 +96,31 @@ module sht_sched
   // port level
   port_set_t port_cir_ok;
   port_set_t port_pir_ok;
-  port_set_t current_valid;
   prio_t current_class[NUM_PORTS];
   qid_t current_qid[NUM_PORTS];
   pkt_bytes_t current_bytes[NUM_PORTS];
   pkt_beats_t current_beats[NUM_PORTS];
-  port_set_t port_ready;
+  port_set_t ready_held;
+  port_set_t ready_event;
   port_set_t port_pass1;
   port_set_t port_pass2;
-  port_set_t port_eligible;
-  port_set_t port_blocked;
-  port_set_t port_waiting;
   port_set_t port_touched;
   port_set_t port_strict;
   port_set_t strict_pending;
-  port_set_t strict_hold;
   port_set_t in_progress;
+  logic apart_event;
+  logic case_launch[2];
+  port_t case_port[2];
+  logic case_changed[2];
+  deficit_t case_deficit[2][NUM_PORTS];
+  port_set_t case_touched[2];
+  port_t case_pointer[2];
+  // strict hold seen by assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_set_t case_hold[2];
+  /* verilator lint_on UNUSEDSIGNAL */
+  port_set_t case_ready[2];
+  port_set_t case_waiting[2];
   logic deq_room;
   port_set_t strict_passed_r;
   port_set_t strict_passed_nxt;
@@ -123,6 +134,7 @@ module sht_sched
   port_t port_pointer_nxt;
   deficit_t port_deficit[NUM_PORTS];
   port_set_t launch_grant;
+  pkt_bytes_t pick_bytes[NUM_PORTS];
   qid_t launch_qid;
   eclass_t launch_class;
   pkt_bytes_t launch_bytes;
@@ -323,6 +335,8 @@ module sht_sched
         .i_deficit (deficit),
         .i_quantum (quantum),
         .i_size    (size),
+        .i_alt_size('0),
+        .i_use_alt ('0),
         .i_pointer (class_pointer_r[p]),
         .o_select  (select_valid[p]),
         .o_index   (select_index[p]),
@@ -338,9 +352,10 @@ module sht_sched
   always_comb begin
     for (int e = 0; e < NUM_ECLASS; e++) begin
       class_cover[e] = class_reach_r[e] >= DEFICIT_W'(i_evt_deq.head_bytes);
-      catch_class_set[e] = catch_ready[e] && catch_hit[e] && class_cover[e]
-          && cache_deficit[e] >= DEFICIT_W'(i_evt_deq.head_bytes)
-          && !paused_r[e] && (class_pass1[e] || class_pass2[e]) && !class_stop[e];
+      catch_maybe[e] = catch_ready[e] && catch_hit[e] && !paused_r[e]
+          && (class_pass1[e] || class_pass2[e]) && !class_stop[e];
+      catch_class_set[e] = catch_maybe[e] && class_cover[e]
+          && cache_deficit[e] >= DEFICIT_W'(i_evt_deq.head_bytes);
     end
     catch_valid = 1'b0;
     catch_class = '0;
@@ -349,6 +364,7 @@ module sht_sched
       port_quiet = !hold_valid_r[p] && !look_valid_r[p] && !i_commit
           && (class_ready[p*NUM_PRIOS+:NUM_PRIOS] & ~class_stop[p*NUM_PRIOS+:NUM_PRIOS]) == '0;
       caught[p] = port_quiet && (catch_class_set[p*NUM_PRIOS+:NUM_PRIOS] != '0);
+      catch_guess[p] = port_quiet && (catch_maybe[p*NUM_PRIOS+:NUM_PRIOS] != '0);
       caught_index[p] = '0;
       for (int c = 0; c < NUM_PRIOS; c++) begin
         if (catch_class_set[p*NUM_PRIOS+c]) begin
@@ -377,64 +393,79 @@ module sht_sched
 
   // port eligibility: the held selection, or a class caught in this cycle
   always_comb begin
+    apart_event = !(launch_valid_r && launch_qid_r == i_evt_deq.qid)
+        && !(history_valid_r && history_qid_r == i_evt_deq.qid);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic fits;
-      logic apart;
-      current_valid[p] = hold_valid_r[p] || caught[p];
+      logic fits_held;
+      logic fits_event;
+      logic apart_held;
+      logic common;
       current_class[p] = hold_valid_r[p] ? hold_class_r[p] : caught_index[p];
       current_qid[p] = hold_valid_r[p] ? hold_qid_r[p] : i_evt_deq.qid;
       current_bytes[p] = hold_valid_r[p] ? hold_bytes_r[p] : i_evt_deq.head_bytes;
       current_beats[p] = beats_of(current_bytes[p]);
+
       // bytes against credits times 128 is the beat compare without the rounding adder
-      fits = !credit_r[p][CREDIT_S_W-1]
-          && (CREDIT_S_W + 7)'(current_bytes[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
-      apart = !(launch_valid_r && launch_qid_r == current_qid[p])
-          && !(history_valid_r && history_qid_r == current_qid[p]);
-      port_ready[p] = current_valid[p] && fits && deq_room && apart && !drop[p] && !i_commit;
+      fits_held = !credit_r[p][CREDIT_S_W-1]
+          && (CREDIT_S_W + 7)'(hold_bytes_r[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
+      fits_event = !credit_r[p][CREDIT_S_W-1]
+          && (CREDIT_S_W + 7)'(i_evt_deq.head_bytes) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
+      apart_held = !(launch_valid_r && launch_qid_r == hold_qid_r[p])
+          && !(history_valid_r && history_qid_r == hold_qid_r[p]);
+      common = deq_room && !drop[p] && !i_commit;
+      ready_held[p] = hold_valid_r[p] && fits_held && apart_held && common;
+      ready_event[p] = fits_event && apart_event && common;
       port_pass1[p] = !i_port_cfg[p].shaper_en || (port_cir_ok[p] && port_pir_ok[p]);
       port_pass2[p] = i_port_cfg[p].shaper_en && port_pir_ok[p] && !port_cir_ok[p];
       port_strict[p] = i_port_cfg[p].strict;
       port_quantum[p] = quantum_bytes(i_port_cfg[p].quantum);
-    end
-    // a port waiting for its next selection keeps its place like one that launched last cycle
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_waiting[p] = !current_valid[p] && class_live[p*NUM_PRIOS+:NUM_PRIOS] != '0;
-      if (port_waiting[p]) begin
-        current_bytes[p] = pkt_bytes_t'(MIN_PKT_BYTES);
-      end
-    end
-    if ((port_ready & ~spent & port_pass1) != '0) begin
-      port_eligible = port_ready & ~spent & port_pass1;
-      port_blocked  = ((port_ready & spent) | port_waiting) & port_pass1;
-    end else begin
-      port_eligible = port_ready & ~spent & port_pass2;
-      port_blocked  = ((port_ready & spent) | port_waiting) & port_pass2;
-    end
 
-    // A strict port that has work and credits but cannot launch now (it launched in the last
-    // cycle, its packet is in progress or it waits for a selection) lets one packet of a lower
-    // port go, and then holds the lower ports until its own next launch. Lower ports are also
-    // held while one of them is in progress, so they never take both egress slots from it.
-    strict_hold = '0;
-    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-      logic pass_ok;
-      logic lower_busy;
-      pass_ok = port_pass1[p] || (port_pass2[p] && (port_ready & ~spent & port_pass1) == '0);
-      lower_busy = 1'b0;
-      for (int l = 0; l < NUM_PORTS; l++) begin
-        if (in_progress[l] && l != p && !(port_strict[l] && l < p)) begin
-          lower_busy = 1'b1;
-        end
-      end
-      if (strict_pending[p] && (strict_passed_r[p] || lower_busy) && pass_ok) begin
-        strict_hold = '0;
-        strict_hold[p] = 1'b1;
-      end
+      // a port waiting for its next selection keeps its place like one that launched last cycle
+      pick_bytes[p] = hold_valid_r[p] ? hold_bytes_r[p] : pkt_bytes_t'(MIN_PKT_BYTES);
+      case_waiting[0][p] = !hold_valid_r[p] && class_live[p*NUM_PRIOS+:NUM_PRIOS] != '0;
+      case_waiting[1][p] = case_waiting[0][p] && !catch_guess[p];
     end
-    if (strict_hold != '0) begin
-      port_eligible = port_eligible & port_strict & ((strict_hold - NUM_PORTS'(1)) | strict_hold);
-      port_blocked  = '0;
-    end
+    case_ready[0] = ready_held;
+    case_ready[1] = ready_held | (catch_guess & ready_event);
+  end
+
+  // The port level is searched twice, once without a catch and once with the catch that the
+  // event's queue would make, and the catch decision picks one. This keeps the byte compares of
+  // the catch out of the path from the queue manager's event to the port deficits.
+  for (genvar k = 0; k < 2; k++) begin : g_port_case
+    sht_sched_port u_port (
+        .i_ready         (case_ready[k]),
+        .i_waiting       (case_waiting[k]),
+        .i_spent         (spent),
+        .i_pass1         (port_pass1),
+        .i_pass2         (port_pass2),
+        .i_strict        (port_strict),
+        .i_strict_pending(strict_pending),
+        .i_strict_passed (strict_passed_r),
+        .i_in_progress   (in_progress),
+        .i_deficit       (port_def_r),
+        .i_quantum       (port_quantum),
+        .i_size          (pick_bytes),
+        .i_alt_size      (i_evt_deq.head_bytes),
+        .i_use_alt       ((k == 1) ? catch_guess : '0),
+        .i_pointer       (port_pointer_r),
+        .o_launch        (case_launch[k]),
+        .o_port          (case_port[k]),
+        .o_changed       (case_changed[k]),
+        .o_deficit       (case_deficit[k]),
+        .o_touched       (case_touched[k]),
+        .o_pointer       (case_pointer[k]),
+        .o_hold          (case_hold[k])
+    );
+  end
+
+  always_comb begin
+    launch = case_launch[catch_valid];
+    launch_port = case_port[catch_valid];
+    port_changed = case_changed[catch_valid];
+    port_deficit = case_deficit[catch_valid];
+    port_touched = case_touched[catch_valid];
+    port_pointer_nxt = case_pointer[catch_valid];
   end
 
   // strict ports with work that a lower port has passed since their last launch
@@ -475,26 +506,6 @@ module sht_sched
   // ready flag already leaves room for a launch in flight, and a class paused in the grant cycle
   // was excluded there, which keeps the pause bound.
   assign launch_fire = launch_valid_r;
-
-  sht_sched_pick #(
-      .CHILDREN(NUM_PORTS)
-  ) u_port_pick (
-      .i_eligible(port_eligible),
-      .i_blocked (port_blocked),
-      .i_strict  (port_strict),
-      .i_charge  (1'b1),
-      .i_may_wait(1'b0),
-      .i_deficit (port_def_r),
-      .i_quantum (port_quantum),
-      .i_size    (current_bytes),
-      .i_pointer (port_pointer_r),
-      .o_select  (launch),
-      .o_index   (launch_port),
-      .o_changed (port_changed),
-      .o_deficit (port_deficit),
-      .o_touched (port_touched),
-      .o_pointer (port_pointer_nxt)
-  );
 
   // launched packet, one-hot over the ports
   always_comb begin
@@ -745,8 +756,11 @@ module sht_sched
   assign o_launch_copy_qid = copy_qid_r;
 
 `ifndef SYNTHESIS
+  port_set_t  strict_hold;
   port_set_t  lowered_r;
   class_set_t paused_prev_r;
+
+  assign strict_hold = case_hold[catch_valid];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -799,6 +813,12 @@ module sht_sched
   a_one_catch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(caught))
   else $error("sht_sched: one event caught by two ports");
+
+  a_catch_guess :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      catch_guess
+  ) && (!catch_valid || caught == catch_guess))
+  else $error("sht_sched: catch on ports %b, searched for ports %b", caught, catch_guess);
 
   a_catch_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (caught & select_valid) == '0)

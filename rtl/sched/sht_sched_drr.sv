@@ -12,6 +12,8 @@ module sht_sched_drr
     input  deficit_t                  i_deficit [CHILDREN],
     input  qbytes_t                   i_quantum [CHILDREN],
     input  pkt_bytes_t                i_size    [CHILDREN],
+    input  pkt_bytes_t                i_alt_size,
+    input  logic       [CHILDREN-1:0] i_use_alt,
     input  logic       [ INDEX_W-1:0] i_pointer,
     output logic                      o_select,
     output logic       [ INDEX_W-1:0] o_index,
@@ -40,6 +42,14 @@ module sht_sched_drr
   deficit_t plus_two[CHILDREN];
   deficit_t less_now[CHILDREN];
   deficit_t less_next[CHILDREN];
+  deficit_t own_less_now[CHILDREN];
+  deficit_t own_less_next[CHILDREN];
+  deficit_t alt_less_now[CHILDREN];
+  deficit_t alt_less_next[CHILDREN];
+  logic [CHILDREN-1:0] own_now;
+  logic [CHILDREN-1:0] own_next;
+  logic [CHILDREN-1:0] alt_now;
+  logic [CHILDREN-1:0] alt_next;
 
   // round-robin order starts at the pointer and wraps
   always_comb begin
@@ -54,18 +64,27 @@ module sht_sched_drr
     end
   end
 
-  // children whose deficit covers now, or after one more quantum
+  // Children whose deficit covers now, or after one more quantum. Both sizes are compared and
+  // charged ahead, so a late i_use_alt only steers muxes.
   always_comb begin
     strict_set = i_eligible & i_strict;
     weighted   = (i_eligible | i_blocked) & ~i_strict;
     available  = i_eligible & ~i_strict;
     for (int c = 0; c < CHILDREN; c++) begin
-      plus_one[c]   = i_deficit[c] + DEFICIT_W'(i_quantum[c]);
-      plus_two[c]   = plus_one[c] + DEFICIT_W'(i_quantum[c]);
-      less_now[c]   = i_deficit[c] - DEFICIT_W'(i_size[c]);
-      less_next[c]  = plus_one[c] - DEFICIT_W'(i_size[c]);
-      cover_now[c]  = weighted[c] && i_deficit[c] >= DEFICIT_W'(i_size[c]);
-      cover_next[c] = weighted[c] && plus_one[c] >= DEFICIT_W'(i_size[c]);
+      plus_one[c] = i_deficit[c] + DEFICIT_W'(i_quantum[c]);
+      plus_two[c] = plus_one[c] + DEFICIT_W'(i_quantum[c]);
+      own_now[c] = i_deficit[c] >= DEFICIT_W'(i_size[c]);
+      own_next[c] = plus_one[c] >= DEFICIT_W'(i_size[c]);
+      alt_now[c] = i_deficit[c] >= DEFICIT_W'(i_alt_size);
+      alt_next[c] = plus_one[c] >= DEFICIT_W'(i_alt_size);
+      own_less_now[c] = i_deficit[c] - DEFICIT_W'(i_size[c]);
+      own_less_next[c] = plus_one[c] - DEFICIT_W'(i_size[c]);
+      alt_less_now[c] = i_deficit[c] - DEFICIT_W'(i_alt_size);
+      alt_less_next[c] = plus_one[c] - DEFICIT_W'(i_alt_size);
+      less_now[c] = i_use_alt[c] ? alt_less_now[c] : own_less_now[c];
+      less_next[c] = i_use_alt[c] ? alt_less_next[c] : own_less_next[c];
+      cover_now[c] = weighted[c] && (i_use_alt[c] ? alt_now[c] : own_now[c]);
+      cover_next[c] = weighted[c] && (i_use_alt[c] ? alt_next[c] : own_next[c]);
     end
     for (int c = 0; c < CHILDREN; c++) begin
       first_now[c]  = cover_now[c] && (cover_now & ahead[c]) == '0;

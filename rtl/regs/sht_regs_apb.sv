@@ -205,19 +205,17 @@ module sht_regs_apb
       end
 
       ACC_TABLE_WAIT: begin
-        if (kind_r == KIND_STATS) begin
-          if (table_ready) begin
-            state_nxt = (word_r == STATS_WMARK) ? ACC_CNT_REQ : ACC_STATS_REQ;
-          end
-        end else if (kind_r == KIND_QSTAT) begin
-          if (i_init_done) begin
-            unique case (word_r)
-              QSTAT_ONCHIP, QSTAT_MIN, QSTAT_DRAM: state_nxt = ACC_CNT_REQ;
-              default: state_nxt = ACC_QSTAT_REQ;
-            endcase
-          end
-        end else if (table_ready) begin
-          state_nxt = ACC_TABLE_ISSUE;
+        if (table_ready) begin
+          unique case (kind_r)
+            KIND_STATS: state_nxt = (word_r == STATS_WMARK) ? ACC_CNT_REQ : ACC_STATS_REQ;
+            KIND_QSTAT: begin
+              unique case (word_r)
+                QSTAT_ONCHIP, QSTAT_MIN, QSTAT_DRAM: state_nxt = ACC_CNT_REQ;
+                default: state_nxt = ACC_QSTAT_REQ;
+              endcase
+            end
+            default: state_nxt = ACC_TABLE_ISSUE;
+          endcase
         end
       end
 
@@ -387,6 +385,9 @@ module sht_regs_apb
   a_stats_waits_for_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_stats_rd_valid |-> i_init_done && !i_commit_busy);
+  a_qstat_waits_for_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cnt_rd_valid || o_qstat_rd_valid) |-> i_init_done && !i_commit_busy);
   a_table_waits_for_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_qcfg_op_valid || o_mcast_op_valid) |-> i_init_done && !i_commit_busy);

@@ -10,6 +10,8 @@ module tb_regs;
   localparam int unsigned CLEAR_CYCLES = 1024;
   // COMMIT_BUSY reads high for this many cycles after the commit edge
   localparam int unsigned REFRESH_CYCLES = 1025;
+  // access cycles of a RAM window once INIT_DONE is set and COMMIT_BUSY is clear
+  localparam int unsigned TABLE_ACCESS_CYCLES = 16;
 
   // register kinds of the map
   typedef enum int {
@@ -216,6 +218,7 @@ module tb_regs;
   bit read_port_on;
   int read_port_span;
   int responder_salt;
+  bit quick_answers;
 
   // map, built once
   reg_info_t regmap[bit [19:0]];
@@ -245,6 +248,11 @@ module tb_regs;
   bit m_mcast_check;
   bit [31:0] m_mcast_expect[MAX_COPIES];
   expect_t exp_q[$];
+  expect_t m_transfer;
+  bit m_in_transfer;
+  int m_ready_cycles;
+  bit m_held;
+  int m_held_count[window_kind_e];
 
   glb_cfg_t x_glb;
   iclass_cfg_t x_iclass[NUM_ICLASS];
@@ -491,6 +499,9 @@ module tb_regs;
     m_qcfg_check = 0;
     m_mcast_check = 0;
     exp_q.delete();
+    m_in_transfer = 0;
+    m_ready_cycles = 0;
+    m_held = 0;
     refresh_expected();
   endfunction
 
@@ -605,6 +616,33 @@ module tb_regs;
     endcase
     if (x.err) x.check_rdata = 0;
     exp_q.push_back(x);
+    m_transfer = x;
+    m_in_transfer = 1;
+    m_ready_cycles = 0;
+    m_held = 0;
+  endfunction
+
+  // pready of a RAM window access against INIT_DONE and COMMIT_BUSY of the same cycle
+  function automatic void check_table_wait();
+    bit ready;
+    if (!(m_in_transfer && psel && penable && m_transfer.is_table)) return;
+    ready = model_init_done() && !model_busy();
+    if (ready) m_ready_cycles++;
+    else m_held = 1;
+    if (pready !== 1'b1) return;
+    m_in_transfer = 0;
+    if (!ready) begin
+      fail($sformatf(
+           "access 0x%05h completed with COMMIT_BUSY %b INIT_DONE %b",
+           m_transfer.addr,
+           model_busy(),
+           model_init_done()
+           ));
+    end else if (quick_answers && m_ready_cycles > TABLE_ACCESS_CYCLES) begin
+      fail($sformatf("access 0x%05h took %0d cycles after the wait", m_transfer.addr, m_ready_cycles
+           ));
+    end
+    if (m_held) m_held_count[m_transfer.window]++;
   endfunction
 
   function automatic bit [NUM_ICLASS-1:0] active_lossless();
@@ -672,6 +710,7 @@ module tb_regs;
       bit [NUM_ICLASS-1:0] dram_nonzero;
 
       check_outputs();
+      check_table_wait();
 
       // read ports sampled at this edge see the bank before any commit in it
       m_qcfg_check = qcfg_rd_valid && model_cleared();
@@ -789,11 +828,9 @@ module tb_regs;
            ));
     end
     if (x.check_rdata) check32($sformatf("read 0x%05h", addr), x.rdata, rdata);
-    if (x.is_table && x.window inside {WK_QCFG, WK_MCAST, WK_STATS}) begin
+    if (x.is_table) begin
       if (!model_init_done() || model_busy())
         fail($sformatf("table access 0x%05h answered early", addr));
-    end else if (x.window == WK_QSTAT && x.is_table) begin
-      if (!model_init_done()) fail("queue state read answered before init");
     end else if (last_waits != 0) begin
       fail($sformatf("access 0x%05h took %0d wait states", addr, last_waits));
     end
@@ -935,10 +972,10 @@ module tb_regs;
     end else begin
       cnt_rd_resp_valid <= 1'b0;
       qstat_resp_valid <= 1'b0;
-      cnt_rd_ready <= ($urandom_range(0, 2) == 0);
+      cnt_rd_ready <= quick_answers || ($urandom_range(0, 2) == 0);
       if (cnt_rd_valid && cnt_rd_ready) begin
         cnt_qid   = cnt_rd_qid;
-        cnt_delay = $urandom_range(1, 5);
+        cnt_delay = quick_answers ? 1 : $urandom_range(1, 5);
         cnt_rd_ready <= 1'b0;
       end else if (cnt_delay > 0) begin
         cnt_rd_ready <= 1'b0;
@@ -952,7 +989,7 @@ module tb_regs;
       end
       if (qstat_rd_valid) begin
         qstat_qid   = qstat_rd_qid;
-        qstat_delay = $urandom_range(1, 4);
+        qstat_delay = quick_answers ? 1 : $urandom_range(1, 4);
       end else if (qstat_delay > 0) begin
         qstat_delay--;
         if (qstat_delay == 0) begin
@@ -982,12 +1019,12 @@ module tb_regs;
       stats_resp_valid <= 1'b0;
       stats_delay = 0;
     end else begin
-      stats_coin <= ($urandom_range(0, 2) != 0);
+      stats_coin <= quick_answers || ($urandom_range(0, 2) != 0);
       stats_resp_valid <= 1'b0;
       if (stats_rd_valid && stats_rd_ready) begin
         stats_qid   = stats_rd_qid;
         stats_word  = int'(stats_rd_word);
-        stats_delay = $urandom_range(1, 3);
+        stats_delay = quick_answers ? 1 : $urandom_range(1, 3);
         stats_busy <= 1'b1;
         if (stats_word == 6) begin
           stats_restarts++;
@@ -1310,6 +1347,85 @@ module tb_regs;
     if (stats_restarts == 0) fail("no watermark read reached the statistics port");
   endtask
 
+  // one access to a window, on the entries that the read ports also watch
+  task automatic window_access(window_kind_e kind);
+    bit [19:0] a;
+    bit [31:0] data;
+    bit err;
+    bit write;
+    write = ($urandom_range(0, 2) == 0);
+    case (kind)
+      WK_FLOP: begin
+        do a = reg_addrs[$urandom_range(0, reg_addrs.size()-1)]; while (a == 20'h008);
+        if ($urandom_range(0, 3) == 0) a = 20'h004;
+      end
+      WK_QCFG:  a = 20'h10000 + 20'(16 * $urandom_range(0, 7) + 4 * $urandom_range(0, 3));
+      WK_QSTAT: begin
+        a = 20'h20000 + 20'(16 * $urandom_range(0, 1023) + 4 * $urandom_range(0, 3));
+        write = ($urandom_range(0, 7) == 0);
+      end
+      WK_MCAST: a = 20'h30000 + 20'(32 * $urandom_range(0, 7) + 4 * $urandom_range(0, 6));
+      default: begin
+        a = 20'h40000 + 20'(32 * $urandom_range(0, 1023) + 4 * $urandom_range(0, 6));
+        write = ($urandom_range(0, 7) == 0);
+      end
+    endcase
+    apb_xfer(a, write, $urandom, random_strobe(), data, err);
+  endtask
+
+  // accesses to every window from the cycle after a COMMIT to past the end of its refresh
+  task automatic test_commit_busy_windows();
+    window_kind_e kinds[$];
+    int offsets[$];
+    bit [31:0] data;
+    wait_init();
+    quick_answers  = 1;
+    read_port_on   = 1;
+    read_port_span = 8;
+    responder_salt = $urandom_range(0, 1000);
+    for (int q = 0; q < 8; q++) begin
+      apb_write(20'h10000 + 20'(16 * q + 4 * $urandom_range(0, 3)), $urandom);
+      apb_write(20'h30000 + 20'(32 * q + 4 * $urandom_range(0, 6)), $urandom);
+    end
+
+    // setup phase at t + 1 + offset for a COMMIT that completes in cycle t
+    offsets = '{0, 1, 2, 1022, 1023, 1024, 1025, 1026};
+    repeat (4) offsets.push_back($urandom_range(3, 1021));
+    kinds = '{WK_FLOP, WK_QCFG, WK_QSTAT, WK_MCAST, WK_STATS};
+    foreach (offsets[i]) begin
+      kinds.shuffle();
+      foreach (kinds[k]) begin
+        idle(0);
+        while (model_busy() || m_commit_stage || m_commit_pulse) @(posedge clk);
+        at_falling = 0;
+        apb_write(20'h008, 32'h1, 4'h1);
+        if (offsets[i] > 0) idle(offsets[i]);
+        window_access(kinds[k]);
+        window_access(kinds[$urandom_range(0, kinds.size()-1)]);
+        apb_read(20'h004, data);
+      end
+      quick_answers = (i % 2 == 0) ? 1'b0 : 1'b1;
+    end
+
+    // the refreshed shadow holds every write made during the refresh
+    wait_commit_done();
+    for (int q = 0; q < 8; q++) begin
+      for (int w = 0; w < 4; w++) apb_read(20'h10000 + 20'(16 * q + 4 * w), data);
+      for (int c = 0; c < MAX_COPIES; c++) apb_read(20'h30000 + 20'(32 * q + 4 * c), data);
+    end
+    apb_write(20'h008, 32'h1, 4'h1);
+    wait_commit_done();
+    idle(20);
+    quick_answers = 0;
+    read_port_on  = 0;
+
+    foreach (kinds[k]) begin
+      if (kinds[k] != WK_FLOP && !m_held_count.exists(kinds[k])) begin
+        fail($sformatf("no access to window %s waited for a commit", kinds[k].name()));
+      end
+    end
+  endtask
+
   task automatic test_reset_mid();
     bit [31:0] data;
     wait_init();
@@ -1428,6 +1544,7 @@ module tb_regs;
       "dram_errors": test_dram_errors();
       "qstat": test_qstat();
       "stats": test_stats();
+      "commit_busy_windows": test_commit_busy_windows();
       "reset_mid": test_reset_mid();
       "init_units": begin
         init_done_units <= 3'b101;

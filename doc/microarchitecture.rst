@@ -429,6 +429,41 @@ packet of a port whose earlier packet is still walking issues no read until that
 packet has issued its last. Read data returns in order into the skid store,
 which drives the egress stream.
 
+Registers
+---------
+
+The APB slave (``sht_regs_apb``) takes a transfer in its setup phase. Flop
+registers in ``sht_regs_cfg`` and ``sht_regs_status`` answer in the first access
+cycle. An access to one of the RAM windows waits in ``ACC_TABLE_WAIT`` while
+``INIT_DONE`` is clear or ``COMMIT_BUSY`` is set, and it is then sent to the port
+that serves its window. A write to ``QSTAT`` or ``STATS`` is refused with PSLVERR
+at once and does not wait.
+
+.. list-table:: Ports behind the RAM windows
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Window
+     - Served by
+   * - ``QCFG``, ``MCAST``
+     - the APB copy of the shadow bank in ``sht_regs_table``, with a
+       read-modify-write for a write
+   * - ``QSTAT_ONCHIP``, ``QSTAT_MIN``, ``QSTAT_DRAM``
+     - the counter read port of admission (``o_cnt_rd_valid``)
+   * - ``QSTAT_STATE``
+     - the state read port of the queue manager (``o_qstat_rd_valid``)
+   * - ``STATS`` except ``STATS_WMARK``
+     - the read port of the statistics unit (``o_stats_rd_valid``)
+   * - ``STATS_WMARK``
+     - the counter read port, then the statistics read port with the queue's
+       occupancy as the restart value
+
+``COMMIT_BUSY`` is the OR of the refresh flags of the per-queue and multicast
+tables. It is high for 1,025 cycles from the cycle after the commit, which are
+the 1,024 reads of the per-queue active bank and the write of the last entry.
+A table access that was held completes three cycles after ``COMMIT_BUSY``
+clears, and a ``QSTAT`` or ``STATS`` read completes once its port has answered.
+
 Migration
 ---------
 

@@ -1404,6 +1404,7 @@ module tb_regs;
         window_access(kinds[$urandom_range(0, kinds.size()-1)]);
         apb_read(20'h004, data);
       end
+      // random port latencies on every other offset, where the 16-cycle bound is not checked
       quick_answers = (i % 2 == 0) ? 1'b0 : 1'b1;
     end
 

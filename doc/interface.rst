@@ -921,7 +921,8 @@ used by the block. After reset both copies hold the reset value. A write of 1 to
    bank becomes active. Every unit uses the new configuration from cycle t + 1.
 #. ``COMMIT_BUSY`` is set and ``COMMIT_DONE`` is cleared in cycle t + 1.
 #. The new shadow bank is refreshed from the new active bank in the background.
-   This takes ``INIT_CYCLES``, after which ``COMMIT_BUSY`` clears.
+   ``COMMIT_BUSY`` is high for ``INIT_CYCLES`` + 1 cycles, from t + 1 to
+   t + 1 + ``INIT_CYCLES``.
 #. ``COMMIT_DONE`` is set, and ``IRQ_STATUS.COMMIT_DONE`` with it, in the first
    cycle in which ``COMMIT_BUSY`` is clear and either ``DRAM_LOST`` is set or no
    ingress class that is lossless in the active configuration has cells in DRAM.
@@ -1290,8 +1291,9 @@ from 0) is decided in cycle t + ``MCAST_DEC_OFFSET`` + i. A read of the
 it by one cycle. The decisions of two packets never interleave, and the first
 beat of the next packet is accepted in the cycle after the last copy is decided
 at the earliest. A group with no ``VALID`` entry is discarded with no decision
-(see Errors) and holds the first beat of the next packet for
-``MCAST_DEC_OFFSET`` cycles.
+(see Errors), and the first beat of the next packet is accepted in cycle
+t + ``MCAST_DEC_OFFSET`` + 1 at the earliest. The early TLAST correction of a
+multicast packet is made after the decision of its last copy.
 
 The admitted copies share the packet's cells. Each cell is written with a
 reference count equal to the number of admitted copies and is freed when the
@@ -1680,6 +1682,9 @@ for its packet, keeps its precedence while it is ineligible only because it
 launched in the previous cycle, has a packet in progress or waits for its next
 selection. In that state at most one packet of a lower port is launched between
 two of its own, and none while another packet of a lower port is in progress.
+For this rule a packet is in progress from its launch until at most four of its
+beats remain to be read from the cell buffer, so at most eight of its beats
+remain to be sent on the egress stream.
 
 A launch charges the packet's bytes to the deficits of its queue, class and
 port, and to the CIR and PIR buckets of its class and of its port where their

@@ -131,7 +131,7 @@ pipeline are model-checked in Murphi (`make model`, see `doc/models.rst`; the De
 | Test `spill stream 3 +CELLS=1` (spill unit) fails | one-cell packets spill at 0.117 cells per cycle against 0.259 for a 100GbE port, because every packet needs a peek and a pop of the queue manager |
 | Test `strict_priority_port` (top, seed 1) fails | two lower ports can hold both egress slots while a strict port is backlogged, because the dequeue reports ready per port only by the room of its descriptor queue |
 | Tests `dwrr_shares_port` and `shaper_rates` (top, seed 1) fail | with the egress stream as the bottleneck no 200,000-cycle window shows the port backlogged throughout, so the port share and the port CIR are not judged; the spec's rule that a port launches at most one of the two packets in progress also keeps port shares off their weights in that case |
-| Test `sched_1024_queues` (top, seed 1) fails | every port keeps its rate and every queue is served, but 18 queues are not shown backlogged through the window, so the test's own load check fails |
+| Test `sched_1024_queues` (top, seed 1) fails | every port keeps its rate and every queue is served, but 20 queues are not shown backlogged through the window, so the test's own load check fails |
 | Counter check at line rate with spill running | the review asks for 64, 65 and 66-byte line-rate runs with spill enabled on other queues; they are not written, and the counters are compared with spill running only in `spill_refill_mixed` and `spill_bandwidth` |
 | Per-queue STRICT and QUANTUM after a commit | the scheduler copies them by a sweep of its read port, so they take effect up to 1,025 cycles after the commit instead of in the next cycle |
 | QSTAT window during a commit | accesses to QSTAT do not wait while COMMIT_BUSY is set |

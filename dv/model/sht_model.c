@@ -1637,7 +1637,7 @@ int sht_model_counter(int kind, int index) {
       for (j = 0; j < packet_count; j++) {
         const packet_t *r = &packets[j];
         if (r->kind != KIND_REQUEST || !r->processed || r->qid != index) continue;
-        if (kind == SHT_CNT_STATS_DROPS ? !r->admit : (r->admit && r->mark)) count++;
+        if (kind == SHT_CNT_STATS_DROPS ? !r->admit || r->lost : (r->admit && r->mark)) count++;
       }
       return count;
     }

@@ -1198,6 +1198,25 @@ package sht_tb_adm_pkg;
           hit ? "a hit" : "no hit");
     endtask
 
+    // admission drops and the packets lost with the abandoned segments
+    task automatic check_drops(int queues[$]);
+      bit [31:0] value;
+      foreach (queues[i]) begin
+        int q = queues[i];
+        int expected = sht_model_counter(CNT_STATS_DROPS, q);
+        env.apb.read(REG_STATS + 20'(32 * q + 16), value);
+        tb_check(value == 32'(expected), $sformatf(
+                 "STATS_DROPS[%0d] is %0d, model expects %0d (%0d packets lost in all)",
+                 q,
+                 value,
+                 expected,
+                 sht_model_stat(
+                     STAT_LOST
+                 )
+                 ));
+      end
+    endtask
+
     virtual task body();
       int hits = 0;
       int runs = 0;
@@ -1226,6 +1245,7 @@ package sht_tb_adm_pkg;
       env.apb.write(REG_IRQ_STATUS, 32'h7FF);
       finish_migration();
       monitor.finish();
+      check_drops('{spill_queue, normal_queue});
       $display("spill abandon: %0d attempts, %0d hit, DRAM_LOST_BLOCKS %0d, %0d packets lost",
                runs, hits, lost_blocks_read, sht_model_stat(STAT_LOST));
     endtask

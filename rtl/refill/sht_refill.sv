@@ -50,6 +50,7 @@ module sht_refill
     output qid_t                         o_abandon_req_qid,
     input  logic                         i_abandon_valid,
     input  qid_t                         i_abandon_qid,
+    input  cell_cnt_t                    i_abandon_pkts,
     output logic       [ NUM_QUEUES-1:0] o_abandon_pend,
     // dram block manager
     output logic                         o_free_valid,
@@ -79,9 +80,12 @@ module sht_refill
     output rf_evt_t                      o_rfe,
     input  logic                         i_rsv_resp_valid,
     input  logic                         i_rsv_ok,
-    // status
+    // status and statistics
     output logic                         o_rresp_err,
-    output logic       [            7:0] o_lost_blocks
+    output logic       [            7:0] o_lost_blocks,
+    output logic                         o_seg_drop_valid,
+    output qid_t                         o_seg_drop_qid,
+    output cell_cnt_t                    o_seg_drop_pkts
 );
 
   localparam int unsigned NT = MAX_READ_TAGS;
@@ -187,6 +191,8 @@ module sht_refill
   logic ab_full;
   /* verilator lint_on UNUSEDSIGNAL */
   qid_t ab_qid;
+  cell_cnt_t ab_popped;
+  cell_cnt_t ab_lost_r;
   logic ab_pop;
   logic lock;
   logic [NUM_QUEUES-1:0] ab_pend_r;
@@ -399,15 +405,15 @@ module sht_refill
   // abandon: wait for quiet, flush the tags, free every refill cell of the queue, report
   sht_fifo #(
       .DEPTH(ABANDON_DEPTH),
-      .WIDTH(QID_W)
+      .WIDTH(QID_W + CELL_CNT_W)
   ) u_abandon_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_abandon_valid),
-      .i_data (i_abandon_qid),
+      .i_data ({i_abandon_qid, i_abandon_pkts}),
       .o_full (ab_full),
       .i_pop  (ab_pop),
-      .o_data (ab_qid),
+      .o_data ({ab_qid, ab_popped}),
       .o_empty(ab_empty),
       .o_count()
   );
@@ -509,6 +515,9 @@ module sht_refill
       ab_cs_r  <= ab_state;
       ab_cur_r <= ab_state.head;
       ab_big_r <= CELL_CNT_W'(abandon_infl) + (ab_state.open ? CELL_CNT_W'(ab_state.cells) : '0);
+    end
+    if (astate_r == A_LAND_PICK) begin
+      ab_lost_r <= ab_popped - ab_cs_r.appended;
     end
     if (astate_r == A_CHAIN_C1 && (!ab_cur_r.two || i_rff_ready) && ab_cur_r != ab_cs_r.prev) begin
       ab_cur_r <= ab_link_r;
@@ -638,6 +647,12 @@ module sht_refill
 
   // blocks of an abandoned segment are counted by the spill engine
   assign o_lost_blocks = '0;
+
+  // Packets lost with the segment are counted once the abandon is reported, so appends
+  // that committed after the spill engine took its pop count are not counted as lost.
+  assign o_seg_drop_valid = ab_pop;
+  assign o_seg_drop_qid = ab_qid;
+  assign o_seg_drop_pkts = ab_lost_r;
 
 `ifndef SYNTHESIS
   a_abandon_room :

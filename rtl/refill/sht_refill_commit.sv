@@ -46,7 +46,7 @@ module sht_refill_commit
     output logic                         o_blk_done_valid,
     output qid_t                         o_blk_done_qid,
     output logic      [  NUM_QUEUES-1:0] o_open,
-    // abandon: the open packet of a queue is handed over and cleared
+    // abandon: the open packet and append count of a queue are handed over and cleared
     input  logic                         i_ab_valid,
     input  qid_t                         i_ab_qid,
     output cstate_t                      o_ab_state
@@ -212,6 +212,7 @@ module sht_refill_commit
     end
     if (entry_eop) begin
       cs_nxt = '0;
+      cs_nxt.appended = cs_r.appended + 1'b1;
     end
   end
 

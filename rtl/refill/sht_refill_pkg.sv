@@ -31,8 +31,10 @@ package sht_refill_pkg;
     logic [BLOCK_CNT_W-1:0] written;
   } qstate_t;
 
-  // per-queue state of the packet being committed
+  // Per-queue state of the packet being committed. The appended count runs modulo
+  // 2^17 from the last abandon and is subtracted from the spill engine's pop count.
   typedef struct packed {
+    cell_cnt_t appended;
     logic open;
     pkt_cells_t cells;
     pair_t head;

@@ -64,6 +64,7 @@ module sht_spill
     input  qid_t                        i_abandon_req_qid,
     output logic                        o_abandon_valid,
     output qid_t                        o_abandon_qid,
+    output cell_cnt_t                   o_abandon_pkts,
     input  logic       [NUM_QUEUES-1:0] i_abandon_pend,
 
     // dram arbiter
@@ -88,12 +89,9 @@ module sht_spill
     input  logic [           1:0] i_b_resp,
 
     // status
-    output logic            o_bresp_err,
-    output logic      [7:0] o_lost_blocks,
-    output logic            o_dram_lost,
-    output logic            o_seg_drop_valid,
-    output qid_t            o_seg_drop_qid,
-    output cell_cnt_t       o_seg_drop_pkts
+    output logic       o_bresp_err,
+    output logic [7:0] o_lost_blocks,
+    output logic       o_dram_lost
 );
 
   // migration events are taken a cycle after they arrive
@@ -658,8 +656,6 @@ module sht_spill
       .i_turn_kind         (turn_op_kind),
       .i_turn_qid          (active_qid),
       .i_turn_store        (turn_op_store),
-      .i_active_valid      (active_valid),
-      .i_active_qid        (active_qid),
       .i_seg_valid         (seg_op_valid),
       .o_seg_ready         (seg_op_ready),
       .i_seg_qid           (seg_qid),
@@ -744,9 +740,7 @@ module sht_spill
   assign o_abandon_valid = abandoned;
   assign o_abandon_qid = active_qid;
   assign o_dram_lost = abandoned;
-  assign o_seg_drop_valid = abandoned;
-  assign o_seg_drop_qid = active_qid;
-  assign o_seg_drop_pkts = abandoned_pkts;
+  assign o_abandon_pkts = abandoned_pkts;
 
   // block writes
   sht_spill_write u_write (

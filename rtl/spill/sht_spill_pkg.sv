@@ -68,7 +68,6 @@ package sht_spill_pkg;
     cell_cnt_t t_popped;
     cell_cnt_t pkts_popped;
     logic handed;
-    logic aborted;
   } turn_store_t;
 
   // a block handed to the writer

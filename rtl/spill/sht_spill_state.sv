@@ -28,8 +28,6 @@ module sht_spill_state
     input  op_e         i_turn_kind,
     input  qid_t        i_turn_qid,
     input  turn_store_t i_turn_store,
-    input  logic        i_active_valid,
-    input  qid_t        i_active_qid,
 
     // segment start
     input  logic                       i_seg_valid,
@@ -242,15 +240,10 @@ module sht_spill_state
 
   assign cur = bypass_r ? last_data_r : rdata;
 
-  // update
-  logic in_turn;
-  logic may_reset_pkts;
-
-  assign in_turn = i_active_valid && (i_active_qid == s1_qid_r);
-
+  // The pop count runs modulo 2^17 from the last abandon, through segment starts and
+  // splices, because refill counts its appends over the same span and subtracts them.
   always_comb begin
     wdata = cur;
-    may_reset_pkts = 1'b0;
     case (s1_kind_r)
       OP_EVT: begin
         case (s1_evt_kind_r)
@@ -260,9 +253,11 @@ module sht_spill_state
           MEV_START: begin
             wdata = '0;
             wdata.t_cells = CELL_CNT_W'(s1_evt_cells_r);
+            wdata.pkts = cur.pkts;
           end
           MEV_SPLICED: begin
             wdata = '0;
+            wdata.pkts = cur.pkts;
           end
           default: ;
         endcase
@@ -277,7 +272,6 @@ module sht_spill_state
         wdata.t_cells = cur.t_cells - s1_store_r.t_popped;
         wdata.pkts = cur.pkts + s1_store_r.pkts_popped;
         wdata.inflight = cur.inflight + INFLIGHT_W'(s1_store_r.handed);
-        may_reset_pkts = !s1_store_r.aborted;
       end
       OP_ABANDON: begin
         wdata.unstaged = '0;
@@ -295,24 +289,18 @@ module sht_spill_state
       OP_WRITTEN: begin
         wdata.wd = cur.wd + 1'b1;
         wdata.inflight = cur.inflight - 1'b1;
-        may_reset_pkts = !in_turn;
       end
       OP_DONE: begin
         // a done that crosses an abandon finds the count cleared
         if (cur.wd != '0) begin
           wdata.wd = cur.wd - 1'b1;
         end
-        may_reset_pkts = !in_turn;
       end
       OP_CLEAR: begin
         wdata = '0;
       end
       default: ;
     endcase
-    if (may_reset_pkts && (wdata.unstaged == '0) && (wdata.inflight == '0)
-        && (wdata.wd == '0)) begin
-      wdata.pkts = '0;
-    end
   end
 
   assign we = s1_valid_r;

@@ -413,8 +413,7 @@ module sht_spill_turn
           broken: broken_r,
           t_popped: t_popped_r,
           pkts_popped: pkts_popped_r,
-          handed: handed_r,
-          aborted: aborting_r
+          handed: handed_r
       };
 
   assign o_abandon_take = ((state_r == S_IDLE) && !pend_valid_r && !grant_take && i_abandon_valid)

@@ -81,6 +81,10 @@ module tb_refill;
   qid_t abandon_req_qid;
   logic abandon_valid;
   qid_t abandon_qid;
+  cell_cnt_t abandon_pkts;
+  logic seg_drop_valid;
+  qid_t seg_drop_qid;
+  cell_cnt_t seg_drop_pkts;
   logic free_valid;
   logic free_ready;
   dram_blk_t free_blk;
@@ -149,6 +153,7 @@ module tb_refill;
       .o_abandon_req_qid  (abandon_req_qid),
       .i_abandon_valid    (abandon_valid),
       .i_abandon_qid      (abandon_qid),
+      .i_abandon_pkts     (abandon_pkts),
       .o_abandon_pend     (abandon_pend),
       .o_free_valid       (free_valid),
       .i_free_ready       (free_ready),
@@ -175,7 +180,10 @@ module tb_refill;
       .i_rsv_resp_valid   (rsv_resp_valid),
       .i_rsv_ok           (rsv_ok),
       .o_rresp_err        (rresp_err),
-      .o_lost_blocks      (lost_blocks)
+      .o_lost_blocks      (lost_blocks),
+      .o_seg_drop_valid   (seg_drop_valid),
+      .o_seg_drop_qid     (seg_drop_qid),
+      .o_seg_drop_pkts    (seg_drop_pkts)
   );
 
   initial begin
@@ -273,6 +281,10 @@ module tb_refill;
   int abandon_pending[$];
   longint start_cycle;
   int abandon_big;
+  // spill engine pops and refill appends, both counted from the queue's last abandon
+  int unsigned abandon_pops[NQ_MAX];
+  int unsigned appended_since_abandon[NQ_MAX];
+  int seg_drops_checked;
   bit restart;
   int restarts;
   int freed_before[NQ_MAX];
@@ -436,6 +448,7 @@ module tb_refill;
     r_pool = 0;
     for (int q = 0; q < NQ_MAX; q++) begin
       started[q] = 0;
+      appended_since_abandon[q] = 0;
     end
     reserve_pending = 0;
     buf_data.delete();
@@ -458,6 +471,14 @@ module tb_refill;
     rresp_expected = 0;
     cls_events = 0;
     cls_events_exp = 0;
+  endfunction
+
+  // The spill engine has popped every packet of the segment and may hold one more
+  // popped packet that was never written.
+  function automatic cell_cnt_t pops_at_abandon(int q);
+    abandon_pops[q] = appended_since_abandon[q] + (pkts[q].size() - append_cnt[q]) +
+        $urandom_range(1);
+    return cell_cnt_t'(abandon_pops[q]);
   endfunction
 
   // a queue abandoned in flight starts a new segment once the unit has released it
@@ -501,6 +522,28 @@ module tb_refill;
       if (!abandon_pend_exp[rfe.qid])
         fail($sformatf("abandon event of queue %0d not pending", rfe.qid));
       abandon_pend_exp[rfe.qid] = 1'b0;
+    end
+
+    // packets lost with a segment: the spill engine's pops less the appends since the last abandon
+    if (rfe_valid && rfe_ready && rfe.kind == RFE_ABANDON && rfe.qid < NQ_MAX) begin
+      int q;
+      cell_cnt_t lost;
+      q = int'(rfe.qid);
+      lost = cell_cnt_t'(abandon_pops[q] - appended_since_abandon[q]);
+      if (!seg_drop_valid || seg_drop_qid != rfe.qid || seg_drop_pkts != lost) begin
+        fail($sformatf(
+             "queue %0d abandon reports %0d lost packets (valid %0d, queue %0d), expected %0d",
+             q,
+             seg_drop_pkts,
+             seg_drop_valid,
+             seg_drop_qid,
+             lost
+             ));
+      end
+      appended_since_abandon[q] = 0;
+      seg_drops_checked++;
+    end else if (seg_drop_valid) begin
+      fail($sformatf("lost packets of queue %0d without its abandon event", seg_drop_qid));
     end
     if (abandon_valid) begin
       abandon_pend_exp[abandon_qid] = 1'b1;
@@ -619,6 +662,7 @@ module tb_refill;
 
     // appends in queue order, checked cell by cell through the links
     if (rfa_valid && rfa_ready) begin
+      if (rfa.qid < NQ_MAX) appended_since_abandon[int'(rfa.qid)]++;
       check_append();
     end
 
@@ -890,10 +934,12 @@ module tb_refill;
       q = abandon_pending.pop_front();
       abandon_valid <= 1'b1;
       abandon_qid   <= qid_t'(q);
+      abandon_pkts  <= pops_at_abandon(q);
       abandoned[q] = 1;
     end else if (abandon_at >= 0 && cycle == abandon_at && !abandoned[abandon_q]) begin
       abandon_valid <= 1'b1;
       abandon_qid   <= qid_t'(abandon_q);
+      abandon_pkts  <= pops_at_abandon(abandon_q);
       abandoned[abandon_q] = 1;
       abandon_sent[abandon_q] = 1;
     end else if (cycle >= start_cycle) begin
@@ -1136,6 +1182,10 @@ module tb_refill;
     if ((test_name == "abandon_mid_flight" || test_name == "header_abandon") && abandon_big == 0) begin
       fail("the abandon released no cells, nothing was in flight");
     end
+    if ((test_name == "abandon_mid_flight" || test_name == "header_abandon"
+        || test_name == "abandon_restart") && seg_drops_checked == 0) begin
+      fail("no count of lost packets was checked");
+    end
   endtask
 
   task automatic reset_dut(int cycles);
@@ -1182,6 +1232,7 @@ module tb_refill;
     appended = 0;
     loans = 0;
     abandon_big = 0;
+    seg_drops_checked = 0;
     restart = 0;
     restarts = 0;
     landed_total = 0;

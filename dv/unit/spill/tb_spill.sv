@@ -76,9 +76,7 @@ module tb_spill;
   logic bresp_err;
   logic [7:0] lost_blocks;
   logic dram_lost;
-  logic seg_drop_valid;
-  qid_t seg_drop_qid;
-  cell_cnt_t seg_drop_pkts;
+  cell_cnt_t abandon_pkts;
 
   sht_spill u_dut (
       .i_clk              (clk),
@@ -127,6 +125,7 @@ module tb_spill;
       .i_abandon_req_qid  (abandon_req_qid),
       .o_abandon_valid    (abandon_valid),
       .o_abandon_qid      (abandon_qid),
+      .o_abandon_pkts     (abandon_pkts),
       .i_abandon_pend     (abandon_pend),
       .o_sp_work          (sp_work),
       .o_sp_pend          (sp_pend),
@@ -147,10 +146,7 @@ module tb_spill;
       .i_b_resp           (b_resp),
       .o_bresp_err        (bresp_err),
       .o_lost_blocks      (lost_blocks),
-      .o_dram_lost        (dram_lost),
-      .o_seg_drop_valid   (seg_drop_valid),
-      .o_seg_drop_qid     (seg_drop_qid),
-      .o_seg_drop_pkts    (seg_drop_pkts)
+      .o_dram_lost        (dram_lost)
   );
 
   initial clk = 1'b0;
@@ -282,7 +278,8 @@ module tb_spill;
   mig_state_e qstate[NUM_QUEUES];
   int tq[NUM_QUEUES][$];
   int s_expect[NUM_QUEUES][$];
-  int unsigned seg_popped[NUM_QUEUES];
+  // pops since the last abandon of the queue, through segment starts and splices
+  int unsigned popped_since_abandon[NUM_QUEUES];
   mig_evt_t evt_fifo[$];
   int unsigned sp_gap;
   sp_resp_t sp_pipe[$];
@@ -406,7 +403,6 @@ module tb_spill;
             ))) begin
           qstate[q] = MIG_SPILLING;
           tq[q].push_back(id);
-          seg_popped[q] = 0;
           push_evt(MEV_START, q, id);
         end else begin
           retire_packet(id);
@@ -593,7 +589,7 @@ module tb_spill;
           void'(tq[q].pop_front());
           pkts[id].popped = 1;
           s_expect[q].push_back(id);
-          seg_popped[q]++;
+          popped_since_abandon[q]++;
           pops++;
           pop_cells += pkts[id].cells;
         end
@@ -768,21 +764,23 @@ module tb_spill;
       int unsigned undelivered;
       q = abandon_qid;
       if (!seg_live[q]) fail($sformatf("abandon of queue %0d with no segment", q));
-      if (!dram_lost || !seg_drop_valid || seg_drop_qid != q) fail("abandon without its status");
+      if (!dram_lost) fail("abandon without its status");
       undelivered = s_expect[q].size();
-      if (seg_drop_pkts < undelivered || seg_drop_pkts > seg_popped[q]) begin
+      if (abandon_pkts != cell_cnt_t'(popped_since_abandon[q]) || undelivered > popped_since_abandon[q])
+      begin
         fail($sformatf(
-             "queue %0d drops %0d packets, %0d undelivered and %0d popped",
+             "queue %0d abandons with %0d pops, %0d popped since its last abandon, %0d undelivered",
              q,
-             seg_drop_pkts,
-             undelivered,
-             seg_popped[q]
+             abandon_pkts,
+             popped_since_abandon[q],
+             undelivered
              ));
       end
+      popped_since_abandon[q] = 0;
       s_expect[q].delete();
       end_segment(q);
       abandon_left[int'(q)] = $urandom_range(200, 1);
-    end else if (dram_lost || seg_drop_valid) begin
+    end else if (dram_lost) begin
       fail("abandon status without o_abandon");
     end
 
@@ -1087,6 +1085,7 @@ module tb_spill;
       qstate[q] = MIG_NORMAL;
       tq[q].delete();
       s_expect[q].delete();
+      popped_since_abandon[q] = 0;
       end_segment(q);
     end
     evt_fifo.delete();

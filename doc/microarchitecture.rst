@@ -503,10 +503,11 @@ latency), so no unit waits for another.
    * - ``blk_done`` (qid)
      - refill, spill
      - the last burst of a block has committed, and refill has freed the block
-   * - ``abandon_req`` (qid), ``abandon`` (qid)
+   * - ``abandon_req`` (qid), ``abandon`` (qid, pops)
      - refill to spill, spill to refill
      - a header read failed twice; the spill engine abandons the segment and
-       tells refill to flush the queue
+       tells refill to flush the queue, with the packets it has popped since
+       the queue's last abandon
    * - ``rf_work``, ``sp_work`` (bit per queue)
      - refill, spill, arbiter
      - the queue has a burst that can be issued, or may take a spill turn.
@@ -529,6 +530,10 @@ latency), so no unit waits for another.
      - one allocation outstanding, answered two cycles after the request (four
        when a tail row is read back); frees from spill (blocks ahead) and
        refill (committed blocks)
+   * - ``seg_drop`` (qid, packets)
+     - refill, statistics
+     - packets lost with an abandoned segment, sent when admission takes the
+       abandon event
    * - ``occ_rd``
      - spill, admission
      - O_q and DQ_q of one queue, two cycles after acceptance, from copies of
@@ -567,9 +572,17 @@ bank has no dequeue or spill link read and no returned row, and the freed
 cell's link comes back in the next cycle, which lets an abandon walk the cells
 of a packet that was not yet appended.
 
+Packets lost with a segment are counted as the spill engine's pops less
+refill's appends. Both counts run modulo 2\ :sup:`17` from the queue's last
+abandon, through segment starts and splices, and refill keeps its count with
+the open packet of the queue. Refill takes the difference only after it has
+waited for its commits to go quiet, so a burst that commits after the failing
+response appends its packets to H and they are not counted. A packet whose
+cells span blocks is counted once, because only its append is counted.
+
 The spill engine keeps its per-queue state (T cells, the popped packet's place
 in its chain, the blocks allocated ahead, blocks written and not done, blocks
-in flight, packets popped) in one 1,024-entry RAM with one update per cycle,
+in flight, packets popped since the last abandon) in one 1,024-entry RAM with one update per cycle,
 and its queue flags in 1,024-bit bitmaps. It serves one turn at a time and
 peeks and pops the next packet of a turn while the previous one is staged, so
 at most one popped packet is left unstaged when a turn ends. Blocks are staged

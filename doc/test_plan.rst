@@ -277,7 +277,8 @@ read of a block. The slave reports the abandon to the model with that cycle. A
 spilled packet of that queue that never leaves is then counted as lost instead
 of as a wrong drop, and so is a packet that came in before the abandon and
 never reached the bus, up to 175 cells per abandon (the block being staged and
-one maximum packet). Lost packets release their refill and DRAM cells.
+one maximum packet). Lost packets release their refill and DRAM cells, and
+each counts once in the model's ``STATS_DROPS`` of its queue.
 
 A block whose staging had ended may finish its writes after the abandon. The
 slave cannot see staging, so a block belongs to the abandoned segment when
@@ -715,7 +716,9 @@ segment, the copy on queue 0 must leave with every byte checked, and on a hit
 the copy on queue 256 must never leave. The counters are compared after every
 attempt, ``BRESP_ERR_CNT`` must equal the attempts, and after the final drain
 ``FREE_CELLS`` must be 65,536 with the migration idle state of every migration
-test. The test fails when no attempt hits. Staging is not visible at the
+test. ``STATS_DROPS`` of queues 256 and 0 must then equal the model's count,
+which is the copies dropped by admission plus the packets lost with the
+segments. The test fails when no attempt hits. Staging is not visible at the
 ports, so a hit shows a popped copy with cells never written, which includes
 cells never staged unless the spill engine stages more than one block ahead of
 its writes. With a unicast 9,216-byte packet in its place on the present

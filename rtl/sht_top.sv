@@ -351,6 +351,7 @@ module sht_top
   logic seg_drop_valid;
   qid_t seg_drop_qid;
   cell_cnt_t seg_drop_pkts;
+  cell_cnt_t abandon_pkts;
   logic rf_rresp_err;
   logic [7:0] rf_lost_blocks;
   logic bk_pool_empty;
@@ -726,6 +727,7 @@ module sht_top
       .i_abandon_req_qid  (abandon_req_qid),
       .o_abandon_valid    (abandon_valid),
       .o_abandon_qid      (abandon_qid),
+      .o_abandon_pkts     (abandon_pkts),
       .i_abandon_pend     (abandon_pend),
       .o_sp_work          (sp_work),
       .o_sp_pend          (sp_pend),
@@ -746,10 +748,7 @@ module sht_top
       .i_b_resp           (sp_b_resp),
       .o_bresp_err        (sp_bresp_err),
       .o_lost_blocks      (sp_lost_blocks),
-      .o_dram_lost        (sp_dram_lost),
-      .o_seg_drop_valid   (seg_drop_valid),
-      .o_seg_drop_qid     (seg_drop_qid),
-      .o_seg_drop_pkts    (seg_drop_pkts)
+      .o_dram_lost        (sp_dram_lost)
   );
 
   sht_refill u_refill (
@@ -794,6 +793,7 @@ module sht_top
       .o_abandon_req_qid  (abandon_req_qid),
       .i_abandon_valid    (abandon_valid),
       .i_abandon_qid      (abandon_qid),
+      .i_abandon_pkts     (abandon_pkts),
       .o_abandon_pend     (abandon_pend),
       .o_free_valid       (free_rf_valid),
       .i_free_ready       (free_rf_ready),
@@ -820,7 +820,10 @@ module sht_top
       .i_rsv_resp_valid   (rsv_resp_valid),
       .i_rsv_ok           (rsv_ok),
       .o_rresp_err        (rf_rresp_err),
-      .o_lost_blocks      (rf_lost_blocks)
+      .o_lost_blocks      (rf_lost_blocks),
+      .o_seg_drop_valid   (seg_drop_valid),
+      .o_seg_drop_qid     (seg_drop_qid),
+      .o_seg_drop_pkts    (seg_drop_pkts)
   );
 
   sht_dram_blk u_dram_blk (

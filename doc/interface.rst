@@ -1886,8 +1886,11 @@ A segment that is abandoned ends at once, in the following steps.
    Its cells that were not yet staged are still read by the spill engine and
    discarded, so each drops one reference as a spill read does, and a cell
    shared with another multicast copy stays with that copy.
-#. The packets of S are counted in ``STATS_DROPS`` of the queue, and DQ_q is
-   cleared.
+#. Every packet of S that is not appended to H is counted once in
+   ``STATS_DROPS`` of the queue, including the packet the spill engine has
+   popped and a packet whose cells span blocks, and DQ_q is cleared. A burst
+   whose commit completes during the abandon appends its packets to H, and they
+   are not counted.
 #. T is spliced after H, and the queue is ``NORMAL``.
 #. ``STATUS.DRAM_LOST`` and ``IRQ_STATUS.DRAM_LOST`` are set.
 

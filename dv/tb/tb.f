@@ -5,5 +5,6 @@ sht_tb_mig_pkg.sv
 sht_tb_sched_pkg.sv
 sht_tb_adm_pkg.sv
 sht_tb_mcast_pkg.sv
+sht_tb_rate_pkg.sv
 tb_top.sv
 ../model/sht_model_sched.c

@@ -7,6 +7,7 @@ module tb_top;
   import sht_tb_mig_pkg::*;
   import sht_tb_adm_pkg::*;
   import sht_tb_mcast_pkg::*;
+  import sht_tb_rate_pkg::*;
 
   logic clk;
 
@@ -190,6 +191,8 @@ module tb_top;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     env  = new(ctl, in_bus, eg_bus, apb_bus, axi_bus);
     test = create_sched_test(name, env);
+    // before create_test, whose line_rate_N parse would also take line_rate_N_spill
+    if (test == null) test = create_rate_test(name, env);
     if (test == null) test = create_test(name, env);
     if (test == null) test = create_migration_test(name, env);
     if (test == null) test = create_adm_test(name, env);

@@ -78,11 +78,13 @@ package sht_tb_rate_pkg;
       int in_dram;
       int held_in_dram = 0;
       int drops;
+      int gbps;
       real total = 0.0;
 
       sizes.push_back(size);
       line_rate_queues(line_queues);
       void'($value$plusargs("CYCLES=%d", window));
+      if ($value$plusargs("LOSSY_GBPS=%d", gbps)) lossy_gbps = real'(gbps);
       traffic = warmup + window + 2000;
 
       // spill on three classes of port 5, the standard line-rate limits elsewhere
@@ -110,6 +112,7 @@ package sht_tb_rate_pkg;
       refilled_start = sht_model_stat(STAT_REFILLED);
       spilled_mark   = spilled_start;
       refilled_mark  = refilled_start;
+      $display("window from cycle %0d, port 5 offered %0.1f Gb/s", t0, lossy_gbps);
       poll_states(spilling);
       tb_check(spilling > 0, "no lossy queue SPILLING at the start of the window");
       for (int s = 1; s <= slices; s++) begin

@@ -37,8 +37,10 @@ Architecture
        line_rate_1500, line_rate_9216, line_rate_mix, counters_64_65_66,
        release_latency (passed, without spill); spill_refill_mixed and
        spill_bandwidth compare the counters with the model while spill runs
-       (passed); a line-rate run at 64, 65 and 66 bytes with spill enabled on
-       other queues is not written
+       (passed); line_rate_64_spill (passed, 200.00 Gb/s), line_rate_65_spill
+       and line_rate_66_spill (fail: 200.02 and 200.00 Gb/s with no drop, but
+       the dequeue's assertion that packets start in launch order fires while
+       spill runs, and at 65 bytes one block header entry is wrong)
    * - R2
      - A spilling queue closes while the spill engine holds a popped packet in
        a partly filled block and refill has committed every written block. T is

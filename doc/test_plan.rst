@@ -63,6 +63,10 @@ Testbench
      - ``dv/tb/sht_tb_mig_pkg.sv``
      - spill set up through the registers, paced traffic per queue, state
        polls and the checks after a drain
+   * - line-rate tests with spill
+     - ``dv/tb/sht_tb_rate_pkg.sv``
+     - line-rate load on ports 0 to 4 beside spilling queues of port 5, checks
+       of spill and refill in every slice of the window
    * - multicast tests
      - ``dv/tb/sht_tb_mcast_pkg.sv``
      - group tables set through the registers with a mirror of the active
@@ -425,6 +429,10 @@ Features and tests
      - line_rate_64, 65, 66, 129, 1500, 9216, mix
      - at least 199 Gb/s on the wire over the window (200 Gb/s less 0.5% for
        the MAC queues at the window edges), no drop
+   * - throughput with spill running
+     - line_rate_64_spill, line_rate_65_spill, line_rate_66_spill
+     - as the throughput row on ports 0 to 4 while three queues of port 5
+       spill and refill (see Migration tests)
    * - egress stream
      - egress_backpressure
      - beats held under ``i_eg_tready`` low, order, bytes
@@ -893,6 +901,19 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        back-pressure, then port 4 held while it receives 120 Gb/s, so H stops
        at its target and the rest waits in DRAM. Counters with ``QSTAT_DRAM``
        and ``REFILL_POOL_USED`` at each drain and while the port is held
+   * - line_rate_64_spill, line_rate_65_spill, line_rate_66_spill
+     - the load of line_rate_64, 65 or 66 on ports 0 to 4 with limits of 8,000
+       cells, and packets of the same size at 30 Gb/s (``+LOSSY_GBPS=N``) to
+       queues 320, 336 and 360 of the 10 Gb/s port 5, which spill with
+       ``SPILL_TH`` 64, ``SPILL_EXIT`` 32, ``REFILL_TARGET`` 48 and a
+       ``QUANTUM`` of 2,048 bytes. After an 8,000-cycle warm-up the window of
+       60,000 cycles (``+CYCLES=N``) is cut into ten slices. In every slice
+       cells must be written to DRAM and packets refilled, a poll of
+       ``QSTAT_STATE`` must find a queue ``SPILLING``, and every spill queue
+       must be seen ``SPILLING``. Ports 0 to 4 must reach 199 Gb/s on the
+       wire, as in the throughput row. Counters are compared with port 5 held
+       after the load, so cells wait in DRAM, after its drain and at the end,
+       and no queue may drop
    * - spill_bandwidth
      - 150 Gb/s to four queues of port 4 and 48 Gb/s to one queue of each
        25 Gb/s port. Over a 30,000-cycle window (``+CYCLES=N``) the payload
@@ -1249,8 +1270,12 @@ Design review findings
      - Covered by
      - Status
    * - R1
-     - counters_64_65_66, release_latency, line_rate_64 to 66
-     - written. The spill part waits for spill
+     - counters_64_65_66, release_latency, line_rate_64 to 66,
+       line_rate_64_spill to line_rate_66_spill
+     - line_rate_64_spill passes. line_rate_65_spill and line_rate_66_spill
+       keep 200 Gb/s, but the dequeue's assertion
+       ``a_start_in_launch_order`` fires while spill runs, and at 65 bytes a
+       block header entry names the wrong packet
    * - R2
      - partial_block_flush
      - passes

@@ -1,9 +1,5 @@
-// Class members are set and read through object handles, which the linter does
-// not follow, and the testbench widens counts to longint on purpose.
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNUSEDPARAM */
-/* verilator lint_off WIDTHEXPAND */
-/* verilator lint_off WIDTHTRUNC */
+// the test class is named after its tests, not after the file
+/* verilator lint_off DECLFILENAME */
 
 package sht_tb_rate_pkg;
 
@@ -17,7 +13,7 @@ package sht_tb_rate_pkg;
     int lossy_queues[$] = '{320, 336, 360};
     real lossy_gbps = 30.0;
     int lossy_quantum = 2048;
-    int slices = 10;
+    longint slices = 10;
     int spilling_polls[$];
     int polls;
     int max_in_dram;
@@ -29,8 +25,11 @@ package sht_tb_rate_pkg;
 
     function void line_rate_queues(ref int list[$]);
       list.delete();
-      for (int p = 0; p < 5; p++)
-      for (int c = 0; c < 8; c++) for (int i = 0; i < 7; i++) list.push_back(p * 64 + c * 8 + i);
+      for (int p = 0; p < 5; p++) begin
+        for (int c = 0; c < 8; c++) begin
+          for (int i = 0; i < 7; i++) list.push_back(p * 64 + c * 8 + i);
+        end
+      end
     endfunction
 
     function int model_drops(int queues[$]);
@@ -78,20 +77,20 @@ package sht_tb_rate_pkg;
       int in_dram;
       int held_in_dram = 0;
       int drops;
-      int gbps;
+      int offered;
       real total = 0.0;
 
       sizes.push_back(size);
       line_rate_queues(line_queues);
       void'($value$plusargs("CYCLES=%d", window));
-      if ($value$plusargs("LOSSY_GBPS=%d", gbps)) lossy_gbps = real'(gbps);
+      if ($value$plusargs("LOSSY_GBPS=%d", offered)) lossy_gbps = real'(offered);
       traffic = warmup + window + 2000;
 
       // spill on three classes of port 5, the standard line-rate limits elsewhere
       setup_spill(lossy_queues, 64, 32, 48, DRAM_REGION_BLOCKS, 4096, 8000);
 
-      // A small quantum makes port 5 turn between its queues well inside the
-      // warmup, so each of them falls behind and spills.
+      // a small quantum makes port 5 turn between its queues well inside the
+      // warmup, so each of them falls behind and spills
       foreach (lossy_queues[i]) begin
         env.firmware.set_queue(lossy_queues[i], 0, 8000, 0, 0, 1'b0, lossy_quantum);
         spilling_polls.push_back(0);
@@ -115,7 +114,7 @@ package sht_tb_rate_pkg;
       $display("window from cycle %0d, port 5 offered %0.1f Gb/s", t0, lossy_gbps);
       poll_states(spilling);
       tb_check(spilling > 0, "no lossy queue SPILLING at the start of the window");
-      for (int s = 1; s <= slices; s++) begin
+      for (longint s = 1; s <= slices; s++) begin
         env.wait_until(t0 + window * s / slices);
         if (s == slices) begin
           t1 = cycle;
@@ -160,6 +159,9 @@ package sht_tb_rate_pkg;
       settle_migration("port 5 held after the line-rate load");
       foreach (lossy_queues[i]) begin
         read_state(lossy_queues[i], state, in_dram);
+        if (in_dram > 0)
+          tb_check(state != 0, $sformatf(
+                   "queue %0d NORMAL with %0d cells in DRAM", lossy_queues[i], in_dram));
         held_in_dram += in_dram;
       end
       tb_check(held_in_dram > 0, "no cell left in DRAM with port 5 held");
@@ -178,12 +180,9 @@ package sht_tb_rate_pkg;
   function automatic sht_test create_rate_test(string name, sht_env env);
     test_line_rate_spill line_rate_spill;
     int size;
-    if (name.len() <= 16 || name.substr(
-            0, 9
-        ) != "line_rate_" || name.substr(
-            name.len() - 6, name.len() - 1
-        ) != "_spill")
-      return null;
+    if (name.len() <= 16) return null;
+    if (name.substr(0, 9) != "line_rate_") return null;
+    if (name.substr(name.len() - 6, name.len() - 1) != "_spill") return null;
     size = name.substr(10, name.len() - 7).atoi();
     if (size < 64 || size > 9216) return null;
     line_rate_spill = new(name, env, size);

@@ -49,7 +49,11 @@ synth:
 mutants:
 	scripts/mutants.sh run
 
-coverage formal pnr:
+# line and branch coverage of rtl/ under Verilator, JOBS at a time
+coverage:
+	scripts/coverage.sh
+
+formal pnr:
 	@echo "make $@: not built yet in this release (see the known issues in the README)" >&2
 	@false
 

@@ -696,6 +696,55 @@ Cover points
        threshold drop, guarantee_under_aggressor without a pool drop and
        wred_ecn without a WRED drop or a mark
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and the unit testbenches in
+Verilator with line and user coverage, runs every line of
+``dv/coverage/tests.txt`` (a testbench, a test, a seed and any plusargs),
+``JOBS`` at a time, and merges the coverage files of the runs. Each run starts
+the design from random values seeded by the run's seed
+(``+verilator+rand+reset+2``), which stands in for the random two-state start
+of the test target. Only points in files under ``rtl/`` are counted.
+
+A line is covered when a block that contains it has run at least once. A branch
+is one arm of an ``if`` or ``case``, and it is covered when it has been taken
+at least once. The target is 90% for lines and for branches, measured over the
+whole design. The target fails when either figure is below 90%, when a test
+fails, when a tool or file is missing, or when a line of the coverage report
+cannot be read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Output
+     - Contents
+   * - ``build/coverage/summary.txt``
+     - lines and branches per file and in total, every cover point hit or
+       missed, build and run times
+   * - ``build/coverage/annotated/``
+     - every source file under ``rtl/`` with the count of each line
+   * - ``build/coverage/rtl.info``
+     - the counted points as an lcov record
+   * - ``build/coverage/run/``
+     - one folder per run with its log and coverage file
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its kind
+(``file`` with a pattern, ``module`` with a module name, or ``lines`` with
+``file:first-last``) and its reason. The cover points counted are the bins of
+the ingress and egress covergroups of the testbench and the ``cover property``
+statements of the design. The decision counts of the reference model are
+printed by each test and are not part of this figure.
+
+The four-state runs and the runs that override a parameter are not in the
+coverage list, because the coverage build is two-state and built once per
+testbench. The admission and statistics unit testbenches are not run either.
+Under Verilator the admission testbench takes about 13 minutes to compile,
+because its tasks are inlined into one initial block, and the statistics runs
+did not finish within 3 minutes. Both units are covered by the top-level tests
+instead.
+
 Design review findings
 ----------------------
 

@@ -26,18 +26,21 @@ fi
 
 # builds, one per testbench
 build_one() {
-  local unit=$1 top sources
+  local unit=$1 build_jobs=$2 top sources optimize
   if [ "$unit" = top ]; then
     top=tb_top
     sources="-F rtl/sht.f -F dv/tb/tb.f dv/model/sht_model.c"
+    optimize=-O1
   else
     top=tb_$unit
     sources="-F dv/unit/$unit/unit.f"
+    # the unit testbenches inline their tasks into one huge initial block, which takes many minutes at -O1
+    optimize=-O0
   fi
   # module inlining is off and the C++ is grouped, which keeps the full-size build near two minutes
   if verilator --binary --timing --assert --coverage-line --coverage-user \
-      --x-assign unique --x-initial unique -fno-inline --output-groups 4 --build-jobs 2 \
-      -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
+      --x-assign unique --x-initial unique -fno-inline --output-groups 4 --build-jobs "$build_jobs" \
+      -Wno-fatal -Wno-lint -Wno-style -Wno-FUNCTIMECTL -CFLAGS "$optimize" \
       --top-module "$top" $sources -Mdir "$out/obj/$unit" -o sim > "$out/log/build_$unit.log" 2>&1; then
     echo "built $unit"
   else
@@ -48,8 +51,12 @@ build_one() {
 export -f build_one
 export out
 
+# the top-level build alone takes every job, the unit builds one job each
 awk '!/^[[:space:]]*(#|$)/ { print $1 }' "$tests" | sort -u > "$out/units"
-xargs -P "$jobs" -I {} bash -c 'build_one {}' < "$out/units"
+if grep -q -x top "$out/units"; then
+  build_one top "$jobs"
+fi
+grep -v -x top "$out/units" | xargs -r -P "$jobs" -I {} bash -c "build_one {} 1"
 build_seconds=$(($(date +%s) - start))
 
 # runs, each in its own folder with its own coverage file
@@ -58,9 +65,13 @@ run_one() {
   shift 4
   local dir="$out/run/${index}_${unit}_${test}_${seed}"
   mkdir -p "$dir"
+  local status=0
   (cd "$dir" && "../../obj/$unit/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +TEST="$test" +SEED="$seed" "$@" > sim.log 2>&1) || true
-  if grep -q -E "^PASS" "$dir/sim.log" && ! grep -q -E "^(FAIL|%Error)" "$dir/sim.log" \
+    +TEST="$test" +SEED="$seed" "$@" > sim.log 2>&1) || status=$?
+
+  # the testbenches print PASS, TEST PASSED or "tb_<unit>: PASS" at the end of a good run
+  if [ "$status" -eq 0 ] && grep -q -E "^((tb_[a-z_]+: )?PASS|TEST PASSED)" "$dir/sim.log" \
+      && ! grep -q -E "^(FAIL|TEST FAILED|%Error|%Fatal)|: FAIL" "$dir/sim.log" \
       && [ -s "$dir/coverage.dat" ]; then
     echo "PASS $unit $test $seed $*"
   else

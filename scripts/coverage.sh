@@ -26,21 +26,19 @@ fi
 
 # builds, one per testbench
 build_one() {
-  local unit=$1 build_jobs=$2 top sources optimize
+  local unit=$1 build_jobs=$2 top sources
   if [ "$unit" = top ]; then
     top=tb_top
     sources="-F rtl/sht.f -F dv/tb/tb.f dv/model/sht_model.c"
-    optimize=-O1
   else
     top=tb_$unit
     sources="-F dv/unit/$unit/unit.f"
-    # the unit testbenches inline their tasks into one huge initial block, which takes many minutes at -O1
-    optimize=-O0
   fi
+
   # module inlining is off and the C++ is grouped, which keeps the full-size build near two minutes
   if verilator --binary --timing --assert --coverage-line --coverage-user \
       --x-assign unique --x-initial unique -fno-inline --output-groups 4 --build-jobs "$build_jobs" \
-      -Wno-fatal -Wno-lint -Wno-style -Wno-FUNCTIMECTL -CFLAGS "$optimize" \
+      -Wno-fatal -Wno-lint -Wno-style -Wno-FUNCTIMECTL -MAKEFLAGS "-f $PWD/dv/coverage/build.mk" \
       --top-module "$top" $sources -Mdir "$out/obj/$unit" -o sim > "$out/log/build_$unit.log" 2>&1; then
     echo "built $unit"
   else

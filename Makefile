@@ -76,7 +76,11 @@ formal-sim:
 	$(call FORMAL_SIM_RUN,cellfree,sht_cellfree,$(SEED),$(FORMAL_CYCLES))
 	$(call FORMAL_SIM_RUN,qm,sht_qm,$(SEED),$(FORMAL_CYCLES))
 
-coverage pnr:
+# line and branch coverage of rtl/ under Verilator, JOBS at a time
+coverage:
+	scripts/coverage.sh
+
+pnr:
 	@echo "make $@: not built yet in this release (see the known issues in the README)" >&2
 	@false
 

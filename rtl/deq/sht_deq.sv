@@ -74,6 +74,10 @@ module sht_deq
   logic [SLOTS-1:0] wait_nxt;
   logic [SLOTS-1:0] behind_r;
   logic [SLOTS-1:0] behind_nxt;
+  logic [SLOTS-1:0] unstarted_r;
+  logic [SLOTS-1:0] unstarted_nxt;
+  logic older_slot_r;
+  logic older_slot;
 
   // descriptor queue head
   logic resv_ready;
@@ -90,6 +94,7 @@ module sht_deq
   // read issue
   logic [SLOTS-1:0] return_hit;
   logic [SLOTS-1:0] fresh;
+  logic [SLOTS-1:0] start_pending;
   logic [SLOTS-1:0] candidate;
   pair_t cand_pair[SLOTS];
   pkt_beats_t cand_left[SLOTS];
@@ -194,6 +199,7 @@ module sht_deq
     take = head_valid && !(&busy_r);
     take_slot = busy_r[0];
     head_behind = busy_r[!take_slot] && port_r[!take_slot] == head_port;
+    older_slot = take ? !take_slot : older_slot_r;
   end
 
   // candidates: the queue head, a returned link, or a stored link
@@ -210,6 +216,7 @@ module sht_deq
     for (int s = 0; s < SLOTS; s++) begin
       fresh[s] = take && take_slot == 1'(s);
       return_hit[s] = i_dqd_valid && return_slot == 1'(s) && wait_r[s] && !return_meta.last;
+      start_pending[s] = fresh[s] || (busy_r[s] && unstarted_r[s]);
       if (fresh[s]) begin
         candidate[s]  = space_ok && !head_behind;
         cand_pair[s]  = head_pair;
@@ -224,6 +231,15 @@ module sht_deq
         cand_user[s]  = user_r[s];
         cand_bytes[s] = bytes_r[s];
         cand_port[s]  = port_r[s];
+      end
+    end
+
+    // A slot can take its packet while the cell buffer holds reads off, and the other slot can
+    // take the next one before the first has read. The newer packet then waits, because the
+    // alternation alone would let it start first.
+    for (int s = 0; s < SLOTS; s++) begin
+      if (start_pending[s] && start_pending[1-s] && older_slot != 1'(s)) begin
+        candidate[s] = 1'b0;
       end
     end
 
@@ -259,6 +275,7 @@ module sht_deq
     link_valid_nxt = link_valid_r;
     wait_nxt = wait_r;
     behind_nxt = behind_r;
+    unstarted_nxt = unstarted_r;
 
     for (int s = 0; s < SLOTS; s++) begin
       logic issued;
@@ -278,6 +295,7 @@ module sht_deq
         link_valid_nxt[s] = 1'b1;
         wait_nxt[s] = 1'b0;
         behind_nxt[s] = head_behind;
+        unstarted_nxt[s] = 1'b1;
       end
       if (other_done) begin
         behind_nxt[s] = 1'b0;
@@ -292,6 +310,7 @@ module sht_deq
       if (issued) begin
         left_nxt[s] = cand_left[s] - 1'b1;
         link_valid_nxt[s] = 1'b0;
+        unstarted_nxt[s] = 1'b0;
         if (cand_left[s] == pkt_beats_t'(1)) begin
           busy_nxt[s] = 1'b0;
           wait_nxt[s] = 1'b0;
@@ -309,6 +328,8 @@ module sht_deq
       link_valid_r <= '0;
       wait_r <= '0;
       behind_r <= '0;
+      unstarted_r <= '0;
+      older_slot_r <= 1'b0;
       last_slot_r <= 1'b0;
       seq_r <= '0;
       flight_valid_r <= '0;
@@ -324,6 +345,8 @@ module sht_deq
       link_valid_r <= link_valid_nxt;
       wait_r <= wait_nxt;
       behind_r <= behind_nxt;
+      unstarted_r <= unstarted_nxt;
+      older_slot_r <= older_slot;
       if (accept) begin
         last_slot_r <= issue_slot;
         seq_r <= seq_r + 1'b1;
@@ -515,6 +538,39 @@ module sht_deq
 
   c_head_of_line :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) take && head_behind);
+
+  // first reads follow the order in which the slots took their packets
+  logic [SEQ_W-1:0] take_count_r;
+  logic [SEQ_W-1:0] start_count_r;
+  logic [SEQ_W-1:0] slot_take_r[SLOTS];
+  logic [SEQ_W-1:0] issue_take;
+
+  assign issue_take = fresh[issue_slot] ? take_count_r : slot_take_r[issue_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_count_r  <= '0;
+      start_count_r <= '0;
+    end else begin
+      if (take) begin
+        take_count_r <= take_count_r + 1'b1;
+      end
+      if (accept && issue_first) begin
+        start_count_r <= start_count_r + 1'b1;
+      end
+    end
+    if (take) begin
+      slot_take_r[take_slot] <= take_count_r;
+    end
+  end
+
+  a_first_read_in_take_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && issue_first |-> issue_take == start_count_r)
+  else $error("sht_deq: slot %0d read the first pair of a packet taken after another", issue_slot);
+
+  c_start_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) take && start_pending[!take_slot]);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
     assign started[s] = busy_r[s] && left_r[s] != beats_of(bytes_r[s]);

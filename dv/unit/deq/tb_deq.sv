@@ -137,6 +137,9 @@ module tb_deq #(
   int unsigned packet_beats_left[int unsigned];
   int packet_port[int unsigned];
   int unsigned port_order[NUM_PORTS][$];
+  int unsigned launch_order[$];
+  int unsigned egress_order[NUM_PORTS][$];
+  bit egress_open[NUM_PORTS];
   int unsigned unstarted;
   int unsigned port_packets[NUM_PORTS];
   int unsigned shared_launches;
@@ -247,6 +250,8 @@ module tb_deq #(
     packet_beats_left[packet] = beats;
     packet_port[packet] = int'(port);
     port_order[port].push_back(packet);
+    launch_order.push_back(packet);
+    egress_order[port].push_back(packet);
     entry = '0;
     entry.qid = user.qid;
     entry.port = port;
@@ -366,6 +371,16 @@ module tb_deq #(
         fixed_bytes = BEAT_BYTES + 1;
         port_mask = 1 << 4;
         min_pkts_milli = LINE_129_PKTS_MILLI;
+      end
+      // one-beat packets of two cells, many in one bank, so a slot often takes its packet in
+      // the cycle of a second read
+      "onebank65": begin
+        launch_pct = 100;
+        ready_pct = 100;
+        one_bank_pct = 50;
+        fixed_bytes = MIN_PKT_BYTES + 1;
+        port_round_robin = 1'b1;
+        expect_shared = 1'b0;
       end
       default: begin
         $fatal(1, "unknown test %s", test_name);
@@ -547,6 +562,36 @@ module tb_deq #(
     if (eg_tvalid && eg_tready) begin
       beats_out++;
       window_beats++;
+
+      // packets start in launch order across ports
+      if (int'(eg_tdest) < NUM_PORTS && !egress_open[eg_tdest]
+          && egress_order[eg_tdest].size() != 0) begin
+        int unsigned packet;
+        packet = egress_order[eg_tdest].pop_front();
+        if (launch_order.size() == 0) begin
+          fail($sformatf("port %0d packet %0d started with no launch outstanding", eg_tdest, packet
+               ));
+        end else if (launch_order[0] != packet) begin
+          fail($sformatf(
+               "port %0d packet %0d started ahead of packet %0d launched before it",
+               eg_tdest,
+               packet,
+               launch_order[0]
+               ));
+          foreach (launch_order[i]) begin
+            if (launch_order[i] == packet) begin
+              launch_order.delete(i);
+              break;
+            end
+          end
+        end else begin
+          void'(launch_order.pop_front());
+        end
+      end
+      if (int'(eg_tdest) < NUM_PORTS) begin
+        egress_open[eg_tdest] = !eg_tlast;
+      end
+
       if (int'(eg_tdest) >= NUM_PORTS || expect_beats[eg_tdest].size() == 0) begin
         fail($sformatf("unexpected beat on port %0d", eg_tdest));
       end else begin
@@ -622,8 +667,11 @@ module tb_deq #(
       expect_beats[p].delete();
       expect_pkts[p].delete();
       port_order[p].delete();
+      egress_order[p].delete();
+      egress_open[p]  = 1'b0;
       port_packets[p] = 0;
     end
+    launch_order.delete();
     unstarted = 0;
     second_read = 1'b0;
     hold_check = 1'b0;
@@ -650,6 +698,7 @@ module tb_deq #(
     hold_check = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_packets[p] = 0;
+      egress_open[p]  = 1'b0;
     end
     rst_n = 1'b0;
     sched_launch_valid = 1'b0;

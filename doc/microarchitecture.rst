@@ -435,8 +435,12 @@ still finds an entry while the launch of the previous cycle is in flight. Two wa
 slots take descriptors in launch order. A slot issues one pair read per cycle
 from the queue head or from a returned link, the two slots alternate, and a
 packet of a port whose earlier packet is still walking issues no read until that
-packet has issued its last. Read data returns in order into the skid store,
-which drives the egress stream.
+packet has issued its last. A slot takes its packet even while the cell buffer
+holds reads off (the second cycle of a one-bank pair), so both slots can hold a
+packet that has not read yet. The packet taken later then waits for the first
+read of the other, because the alternation alone would let it start first. Read
+data returns in order into the skid store, which drives the egress stream, and
+packets therefore start there in launch order.
 
 The dequeue also counts the packets of each port from the reservation to the
 issue of their last read. The ready output of a port is low while that count is

@@ -173,6 +173,7 @@ module tb_spill;
   int unsigned p_grant;
   bit small_packets;
   int unsigned fixed_cells;
+  int fixed_last_bytes;
   bit keep_spilling;
   bit drain;
 
@@ -249,7 +250,7 @@ module tb_spill;
     p.iclass = iclass_t'({3'($urandom_range(NUM_PORTS - 1, 0)), 3'($urandom)});
     p.mark = 1'($urandom);
     p.err = 1'($urandom);
-    p.last_bytes = 6'($urandom);
+    p.last_bytes = (fixed_last_bytes >= 0) ? 6'(fixed_last_bytes) : 6'($urandom);
     p.read_n = 0;
     p.popped = 0;
     for (int i = 0; i < n; i++) begin
@@ -344,6 +345,7 @@ module tb_spill;
   int unsigned full_blocks;
   int unsigned ahead_invalid;
   int unsigned delivered;
+  int unsigned tail_first;
 
   // axi slave
   typedef struct {
@@ -471,6 +473,7 @@ module tb_spill;
         end
         id  = rf_partial[q];
         idx = rf_partial_n[q];
+        if (s == 1 && idx + 1 == pkts[id].cells && idx != 0) tail_first++;
         eop = (idx + 1 == pkts[id].cells);
         if (dram[b][s] !== cell_data[pkts[id].cid[idx]]) begin
           fail($sformatf(
@@ -1191,6 +1194,7 @@ module tb_spill;
     commit_lossless = 0;
     small_packets = 0;
     fixed_cells = 0;
+    fixed_last_bytes = -1;
     keep_spilling = 0;
     b_latency = 40;
     p_grant = 40;
@@ -1242,6 +1246,18 @@ module tb_spill;
         max_live_cells = 3000;
         traffic_cycles = 20000;
         if (!$value$plusargs("CELLS=%d", fixed_cells)) fixed_cells = 24;
+      end
+      // 65-byte packets of three queues, so a 1-byte last cell often opens a block
+      "split_tail": begin
+        num_queues = 3;
+        fixed_cells = 2;
+        fixed_last_bytes = 1;
+        keep_spilling = 1;
+        p_arrive = 100;
+        p_respill = 100;
+        p_grant = 100;
+        max_live_cells = 3000;
+        traffic_cycles = 20000;
       end
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
@@ -1362,7 +1378,7 @@ module tb_spill;
       if (test_name == "reset_mid" && (cycle == 8000 || cycle == 15000)) reset_under_traffic();
       // the queues together must keep up with a 100GbE port: 20 bytes of gap per packet on
       // the wire
-      if (cycle == traffic_cycles && keep_spilling) begin
+      if (cycle == traffic_cycles && test_name == "stream") begin
         real rate;
         real needed;
         rate   = real'(pop_cells - pop_cells_mark) / real'(traffic_cycles - 5000);
@@ -1413,6 +1429,10 @@ module tb_spill;
     end
     if (test_name == "bresp_error" && abandons == 0) fail("no segment abandoned");
     if (test_name == "alloc_fail" && alloc_fails == 0) fail("no allocation failed");
+    if (test_name == "split_tail") begin
+      $display("  blocks opened by a last cell %0d", tail_first);
+      if (tail_first == 0) fail("no block opened with the last cell of a packet");
+    end
     if (errors != 0) $fatal(1, "FAIL test %s with %0d errors", test_name, errors);
     $display("TEST PASSED %s", test_name);
     $finish;

@@ -1366,12 +1366,20 @@ package sht_tb_pkg;
 
     // decode a block once its four bursts are written: header, slot entries,
     // cell_number bytes, queue order and the lossless rule
+    // a whole first cell of a packet on record, so a short last cell never passes for it
+    function bit starts_packet(logic [511:0] data);
+      int unsigned candidate = data[63:32];
+      return data[31:16] == 16'hC0DE && ledger.sent.exists(candidate)
+          && cell_matches(ledger.sent[candidate], 0, data);
+    endfunction
+
     function void decode(int b);
       logic [511:0] header = block_of[b].data[0];
       int count = header[4:0];
       int id = -1;
       int cell_number = 0;
       int q = -1;
+      int block_queue = -1;
       sht_packet p;
       block_of[b].decoded = 1;
       block_of[b].count = count;
@@ -1389,6 +1397,15 @@ package sht_tb_pkg;
             header[25:6] < data_blocks, $sformatf(
             "block %0d: AHEAD_BLOCK %0d outside the %0d data blocks", b, header[25:6], data_blocks
             ));
+      // the queue of the block, from the first unicast packet that starts in it
+      for (int s = 1; s <= count && s < 32; s++) begin
+        if (starts_packet(block_of[b].data[s])) begin
+          sht_packet first = ledger.sent[block_of[b].data[s][63:32]];
+          if (!first.mcast) block_queue = first.qid;
+          break;
+        end
+      end
+
       for (int s = 1; s < 32; s++) begin
         logic [14:0] entry = header[15*s+17+:15];
         block_of[b].slot_id[s] = -1;
@@ -1399,9 +1416,10 @@ package sht_tb_pkg;
         end
 
         // continuation of a packet staged in an earlier block, or a new packet
-        if (id < 0 && s == 1) begin
+        if (id < 0 && s == 1 && !starts_packet(block_of[b].data[s])) begin
           for (int k = 0; k < 1024; k++) begin
             if (partial_id[k] < 0) continue;
+            if (block_queue >= 0 && k != block_queue) continue;
             if (cell_matches(
                     ledger.sent[partial_id[k]], partial_cell[k], block_of[b].data[s]
                 )) begin

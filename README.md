@@ -10,8 +10,8 @@ one 575 MHz clock, and the reference flow is ASAP7.
 
 ```
                      +-------------+      +-------------------------------+
- ingress stream ---->|   ingress   |----->|          cell buffer          |<-----------+
- (1024 bit, tuser)   | beat FIFO   |      | 32 banks x 2048 cells, links, |            |
+ ingress stream ---->| ingress,    |----->|          cell buffer          |<-----------+
+ (1024 bit, tuser)   | replication |      | 32 banks x 2048 cells, links, |            |
                      +------+------+      | counts, free FIFOs            |            |
                             |             +---+-----------+---------------+            |
                      request| decision        |spill read |pairs          ^ reads      |refill
@@ -37,6 +37,10 @@ one 575 MHz clock, and the reference flow is ASAP7.
 - Ingress stream with sideband checks: length outside 64 to 9,216 bytes and ports 6 and 7 are discarded
   and counted, TLAST early closes the packet and releases the cells never received, TLAST late discards
   the extra beats, and the error flag reaches the egress stream.
+- Multicast replication to up to seven queues per group (256 groups): one admission decision per copy,
+  cells stored once with a reference count, the ingress class charged once per packet and released by
+  the last copy to leave, copies on spilling queues sent to DRAM from the shared cells, and lossless
+  copies kept on chip.
 - Admission with one decision per cycle: descriptor reserve, per-queue minimum guarantees, four service
   pools, static and dynamic thresholds, PFC headroom with XOFF/XON hysteresis (headroom released
   first), WRED with ECN marking, the refill pool with its landing reserve, per-queue and per-class DRAM
@@ -75,9 +79,15 @@ DRAM model serves 44.5 bytes per cycle. The figures are from seed 1.
 | Throughput, 1,500-byte packets | 200 Gb/s, no drops | 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_1500` |
 | Throughput, 9,216-byte packets | 200 Gb/s, no drops | 199.98 Gb/s, no drops | `make test UNIT=top TEST=line_rate_9216` |
 | Throughput, size mix | 200 Gb/s, no drops | 199.68 Gb/s, no drops | `make test UNIT=top TEST=line_rate_mix` |
+| Throughput, 64-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | 200.00 Gb/s, no drops, 4,619 cells written to DRAM and 1,547 packets refilled in the window | `make test UNIT=top TEST=line_rate_64_spill` |
+| Throughput, 65 and 66-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | 200.02 and 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_65_spill`, `line_rate_66_spill` |
 | Lossless 5-to-1 incast | no lossless drop | 0 drops, 14 XOFF edges timed against the model | `make test UNIT=top TEST=incast_lossless` |
 | Headroom for 65-byte packets at 100 Gb/s | no lossless drop | 592 cells needed and held | `make test UNIT=admit TEST=headroom_65b` |
+| Lossless 5-to-1 incast with multicast and spill running | no lossless drop, XOFF within 8 cycles | 0 drops in 1,205 lossless copies, 24 XOFF crossings, XOFF at most 2 cycles after the counter update | `make test UNIT=top TEST=incast_lossless_mcast_spill` |
 | Queue below its guarantee | never drops | no drop | `make test UNIT=top TEST=guarantee_under_aggressor` |
+| Queue below its guarantee, multicast and spill running | never drops | 573 copies, no drop | `make test UNIT=top TEST=guarantee_under_aggressor_mcast_spill` |
+| Dynamic-threshold settling | within 1% of the pool | 12 points (alpha -2, 0, 2, 3 with 1, 2 and 4 queues), worst queue 32 cells from its formula in a pool of 8,192 (0.39%) | `make test UNIT=top TEST=dt_settle` |
+| Multicast packet rate, 64 bytes | the specification's budget, one packet per c + 2 cycles | 63.87 Mpps with 7 copies (447 million copies per second), 143.75 Mpps with 2, 191.67 Mpps with 1 | `make test UNIT=top TEST=mcast_rate` |
 | DWRR queue shares | within 2% in every 200,000-cycle window | 0.9955 to 1.0036 of weight, 532 windows | `make test UNIT=top TEST=dwrr_shares` |
 | DWRR class shares | within 2% in every window | 0.9983 to 1.0023 of weight, 2,133 windows | `make test UNIT=top TEST=dwrr_shares_class` |
 | Pause gating | no launch from 2 cycles after pause | 0 late launches in 16 pause edges | `make test UNIT=top TEST=pause_gating` |
@@ -85,13 +95,14 @@ DRAM model serves 44.5 bytes per cycle. The figures are from seed 1.
 | Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
 | Spilled 25 Gb/s queue at 500 ns DRAM latency | no egress gap | 24.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_25g_no_gap` |
 | Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
-| Full-size synthesis, slow corner | 1.739 ns | missed by 36 ps by the layout estimate, 980,334 cells, 136,292 registers | `make synth` |
+| Full-size synthesis, slow corner | 1.739 ns | missed by 85 ps by the layout estimate, 944,079 cells, 129,515 registers | `make synth` |
 
-The synthesis figure is the tool's estimate with wires, clock tree and port buffers, and its latest path
-runs from the queue manager's dequeue event into the scheduler's port deficit. It was measured before the
-last change to the scheduler's strict-precedence logic, which was not synthesized again. Its ideal-wire report
-before any buffering is worst at -9.0 ns, in the spill engine's exit-scan queue decode, so the figure is
-not sign-off. No layout was run.
+The synthesis figure is the tool's estimate with wires, clock tree and port buffers, for the design with
+multicast and every unit in. Its latest path runs from the queue manager's dequeue stage into the
+scheduler's port deficits. The best run of the day, on the design before multicast, missed by 1 ps, and
+the estimate moved by up to 95 ps between runs whose changes touched only the spill engine. Its
+ideal-wire report before any buffering is worst at -6.4 ns, on nets of high fan-out from replication into
+admission's first stage, so the figure is not sign-off. No layout was run.
 
 ## Running
 
@@ -103,7 +114,9 @@ not sign-off. No layout was run.
 | `make elab` | elaboration lint: no latch, combinational loop, undriven or multiply driven net |
 | `make synth` | full-size synthesis and timing at the slow corner |
 | `make mutants` | the mutant table (see `dv/mutants/README.rst`) |
-| `make model` | the Murphi models of the migration protocol (needs rumur) |
+| `make formal` | proofs of cell ownership and queue order at small sizes, then the same properties in simulation |
+| `make coverage` | line and branch coverage of `rtl/` under Verilator over `dv/coverage/tests.txt`, `JOBS` at a time |
+| `make model` | the Murphi models of the migration protocol and the queue manager pipeline (needs rumur) |
 
 The commands of the simulator, synthesis and equivalence tools are kept in `tools/`, whose README gives
 their versions and which tool runs each step. The specification is `doc/interface.rst`, the unit
@@ -120,23 +133,24 @@ across IDs and injects BRESP and RRESP errors. Tests run from a random start sta
 simulation, and a few listed runs start in four-state simulation. The test plan is `doc/test_plan.rst`,
 and the design review table is `doc/design_review.rst`. The migration protocol and the queue manager
 pipeline are model-checked in Murphi (`make model`, see `doc/models.rst`; the Debian package is `rumur`).
+SymbiYosys proves cell ownership and reference counts on a 16-cell free list and queue order on a
+queue manager of 4 queues and 16 descriptors (`make formal`), and Verilator measures line and branch
+coverage (`make coverage`).
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Multicast replication | not built; multicast packets are discarded and counted in MCAST_DISCARD_CNT, and the multicast tests and the multicast rate are not written |
-| Dynamic-threshold settling target | not measured; the test that measures it is not written |
 | Test `incast_then_steady` (top, seed 1) fails | at 24 Gb/s a queue is still SPILLING 300,000 cycles after the incast; spill plus refill of the four queues needs about as much DRAM bandwidth as the block sustains and the backlog drains at 1 Gb/s per queue, so the result depends on the seed (it passes at 18 Gb/s) |
 | Test `spill stream 3 +CELLS=1` (spill unit) fails | one-cell packets spill at 0.117 cells per cycle against 0.259 for a 100GbE port, because every packet needs a peek and a pop of the queue manager |
-| Test `strict_priority_port` (top, seed 1) fails | two lower ports can hold both egress slots while a strict port is backlogged, because the dequeue reports ready per port only by the room of its descriptor queue |
 | Tests `dwrr_shares_port` and `shaper_rates` (top, seed 1) fail | with the egress stream as the bottleneck no 200,000-cycle window shows the port backlogged throughout, so the port share and the port CIR are not judged; the spec's rule that a port launches at most one of the two packets in progress also keeps port shares off their weights in that case |
 | Test `sched_1024_queues` (top, seed 1) fails | every port keeps its rate and every queue is served, but 20 queues are not shown backlogged through the window, so the test's own load check fails |
-| Counter check at line rate with spill running | the review asks for 64, 65 and 66-byte line-rate runs with spill enabled on other queues; they are not written, and the counters are compared with spill running only in `spill_refill_mixed` and `spill_bandwidth` |
+| Spill rate of short packets | two-cell packets spill at 0.214 cells per cycle against the 0.294 that a 100GbE port needs (spill unit test split_tail), the same per-packet limit as one-cell packets; no test in the list judges the two-cell rate |
+| 64-byte multicast to one or two queues | a multicast packet holds the decision slot for its copies plus two cycles, so 64-byte multicast to groups of one or two queues is accepted at 191.7 and 143.75 Mpps and cannot fill 200 Gb/s of egress (the specification states the budget) |
 | Per-queue STRICT and QUANTUM after a commit | the scheduler copies them by a sweep of its read port, so they take effect up to 1,025 cycles after the commit instead of in the next cycle |
-| QSTAT window during a commit | accesses to QSTAT do not wait while COMMIT_BUSY is set |
 | Mutant 43 (scheduler) waived | no test flips a backlogged weighted queue's STRICT bit at a commit while its covered-state flag matters |
-| Murphi models | not rerun for the refill loan rule as now written or for the queue manager's two-slot lists, so `doc/models.rst` describes the earlier rules |
-| `make coverage`, `make formal`, `make pnr` | not built yet; each fails with a message |
-| Synthesis timing | the layout estimate misses 1.739 ns by 36 ps (an earlier run of the day, before the three-level scheduler, met it by 19 ps), and the ideal-wire report is far negative in the spill engine's queue decodes and the queue manager's enqueue side; no layout was run |
-| Reference model timing assumptions | the specification does not bound the time from launch to egress or give the cycle of an early-TLAST correction at the ports, so the model relies on quiescent points for those |
+| Queue order proof | `make formal` proves queue order in the queue manager only to a depth of 16 cycles, so order after a splice and a third launch of a queue are checked in simulation only |
+| Copies-left table | its 65,536 three-bit counts map to 512 register-file tiles of 128 x 64 bits through the RAM wrapper; packing eight counts per word would cut this |
+| Multicast in DRAM block attribution | when a multicast copy is the first packet of a DRAM block, the testbench's block decoder and the model give it to the first spill-enabled member of its group, so tests keep one spilling member per group |
+| `make pnr` | not built yet; it fails with a message, and no layout has been run |
+| Synthesis timing | the layout estimate misses 1.739 ns by 85 ps on the full design (the best run, before multicast, missed by 1 ps); two attempts at the clock were made, and the ideal-wire report is far negative on high fan-out nets into RAM pins and admission; no layout was run |

@@ -293,7 +293,7 @@ way, before replication was built.
        class, and the sum over its lossless classes of
        (``ICLASS_XOFF`` + 144) x c must not exceed its ``POOL_SIZE``, with c
        the largest group that carries their traffic (Firmware rules).
-     - incast_lossless_mcast7 (not yet run on the merged design)
+     - incast_lossless_mcast7 (passed)
    * - X2
      - A segment is abandoned by a BRESP error on an earlier block while the
        spill engine holds a popped 144-cell multicast copy partly staged, and
@@ -306,7 +306,7 @@ way, before replication was built.
        yet staged are still read by the spill engine and discarded, so each
        drops one reference, and a cell shared with another copy stays with
        that copy (Errors).
-     - spill_abandon_mcast (not yet run on the merged design)
+     - spill_abandon_mcast (passed)
    * - X3
      - A multicast packet holds the decision slot for c + ``MCAST_DEC_OFFSET``
        cycles, so 64-byte multicast to groups of one or two queues does not
@@ -315,7 +315,7 @@ way, before replication was built.
      - No change to the design. The budget is stated: a mix is sustained when
        its unicast packets plus c + ``MCAST_DEC_OFFSET`` per multicast packet
        stay at or below one per cycle (Multicast).
-     - mcast_slot_budget (not yet run on the merged design)
+     - mcast_slot_budget (passed)
    * - X4
      - Every copy takes a descriptor while H_k counts physical cells, so the
        descriptors can run out while headroom remains, and lossless copies
@@ -323,7 +323,7 @@ way, before replication was built.
      - medium
      - Firmware rule: when lossless classes carry multicast, the buffer budget
        must also hold with each ``HEADROOM`` counted c times (Firmware rules).
-     - desc_exhaust_mcast (not yet run on the merged design)
+     - desc_exhaust_mcast (passed)
    * - X5
      - The copies-left table has one write port, so the initial write of a
        new packet can meet the decrement write-back of another packet.
@@ -331,4 +331,4 @@ way, before replication was built.
      - The write-back has priority, and replication holds its initial write.
      - copies-left unit test set_busy (seeds 1 and 2, passed);
        mcast_slot_budget, incast_lossless_mcast7, desc_exhaust_mcast and
-       spill_abandon_mcast (not yet run on the merged design)
+       spill_abandon_mcast (passed)

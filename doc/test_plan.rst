@@ -681,11 +681,8 @@ Multicast review tests
 ----------------------
 
 The four tests below cover the findings X1 to X4 of the multicast review. They
-take their expected values from the specification and from the model. The
-design discards every multicast packet until replication is built, so on the
-present design each of them runs to its end and fails. On seed 1 no lossless
-copy leaves and XOFF never rises, one packet is accepted in every cycle
-whatever the group, and the 9,216-byte packet never reaches the bus.
+take their expected values from the specification and from the model, and all
+four pass on seed 1.
 
 incast_lossless_mcast7 makes ingress class 35 (port 4, priority 3) the only
 lossless class and the only class of pool 1. ``ICLASS_XOFF`` is 200 cells,
@@ -1348,19 +1345,19 @@ Design review findings
      - pass
    * - R4
      - incast_lossless_mcast_spill
-     - written, fails until multicast is built (passes with ``+NO_MCAST``)
+     - passes
    * - X1
      - incast_lossless_mcast7
-     - written, fails until multicast is built
+     - passes
    * - X2
      - spill_abandon_mcast
      - passes on seeds 1 and 2
    * - X3
      - mcast_slot_budget
-     - written, fails until multicast is built
+     - passes
    * - X4
      - desc_exhaust_mcast
-     - written, fails until multicast is built
+     - passes
    * - X5
      - copies-left unit test set_busy; the four tests above
      - set_busy passes
@@ -1480,18 +1477,5 @@ R4 by incast_lossless_mcast_spill and incast_lossless_mcast7.
    * - incast_then_steady at 24 Gb/s (written)
      - in the test list as a known failure, with the reason given in
        ``dv/tests/known_failures.txt``
-   * - incast_lossless_mcast_spill and guarantee_under_aggressor_mcast_spill
-       (written)
-     - in the test list. They fail until multicast is built, because the
-       design discards their multicast packets
-   * - incast_lossless_mcast7, spill_abandon_mcast, mcast_slot_budget and
-       desc_exhaust_mcast (written)
-     - in the test list. They fail until multicast is built, because the
-       design discards their multicast packets
-   * - stats_counters (written)
-     - in the test list as a known failure until the statistics land. It checks
-       ``STATS_PKTS`` and ``STATS_BYTES`` against the egress record and
-       ``STATS_DROPS`` and ``STATS_MARKS`` against the model. The registers
-       read 0 now
    * - watermarks (``POOL_WMARK``, ``STATS_WMARK``)
      - counters land last

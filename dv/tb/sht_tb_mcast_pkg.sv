@@ -38,8 +38,8 @@ package sht_tb_mcast_pkg;
 
     task automatic define_group(int group, int queues[$]);
       env.firmware.set_group(group, queues);
-      groups[group] = queues;
-      groups[group] = groups[group].find(x) with (x >= 0);
+      groups[group] = {};
+      foreach (queues[i]) if (queues[i] >= 0) groups[group].push_back(queues[i]);
     endtask
 
     function sht_packet make_mcast(int port, int prio, int group, int length, bit ecn = 0);

@@ -335,11 +335,15 @@ package sht_tb_pkg;
     endfunction
 
     function void stamp(sht_packet p);
-      p.id  = next_id++;
-      p.seq = next_seq[p.qid]++;
+      p.id = next_id++;
       if (p.length >= 16) p.checksum = payload_checksum(p.id, p.length);
       else p.checksum = 0;
       sent[p.id] = p;
+    endfunction
+
+    // numbered when offered to ingress, because generators may hold a made packet
+    function void number(sht_packet p);
+      p.seq = next_seq[p.qid]++;
     endfunction
   endclass
 

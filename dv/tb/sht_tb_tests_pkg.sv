@@ -115,6 +115,7 @@ package sht_tb_tests_pkg;
     endfunction
 
     task automatic send(sht_packet p);
+      ledger.number(p);
       ingress.queue.put(p);
     endtask
 

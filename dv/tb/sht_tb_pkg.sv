@@ -369,7 +369,13 @@ package sht_tb_pkg;
     cp_port: coverpoint sideband_port {bins valid[] = {[0 : 5]}; bins invalid = {6, 7};}
     cp_prio: coverpoint sideband_prio {bins prio[] = {[0 : 7]};}
     cp_back_to_back: coverpoint back_to_back;
-    x_length_tlast: cross cp_length, cp_tlast;
+    x_length_tlast: cross cp_length, cp_tlast{
+      // a packet declared with one beat cannot end before that beat
+      ignore_bins below_min_early = binsof (cp_length.below_min) && binsof (cp_tlast.early);
+      ignore_bins one_cell_early = binsof (cp_length.one_cell) && binsof (cp_tlast.early);
+      ignore_bins two_cells_early = binsof (cp_length.two_cells) && binsof (cp_tlast.early);
+      ignore_bins one_beat_early = binsof (cp_length.one_beat) && binsof (cp_tlast.early);
+    }
   endgroup
 
   class sht_ingress_driver;

@@ -594,6 +594,17 @@ package sht_tb_tests_pkg;
       send_with_beats(200, 4);
       send_with_beats(64, 3);
       send_with_beats(9216, 80);
+
+      // TLAST late on short packets, early and late on lengths out of range
+      send_with_beats(63, 2);
+      send_with_beats(65, 2);
+      send_with_beats(66, 3);
+      send_with_beats(129, 3);
+      send_with_beats(12000, 3);
+      send_with_beats(9217, 74);
+      send_with_beats(0, 2);
+      env.send(random_packet(0, sizes, 64, 1500));
+
       for (int i = 0; i < 40; i++) begin
         int length = $urandom_range(64, 4000);
         int declared = (length + 127) / 128;

@@ -6,6 +6,20 @@ function glob_to_regex(glob) {
   return "^" glob "$"
 }
 
+# the unit testbenches name sources through their own folder (dv/unit/qm/../../../rtl/...)
+function normalize(path,    count, part, kept, i, result) {
+  count = split(path, part, "/")
+  kept = 0
+  for (i = 1; i <= count; i++) {
+    if (part[i] == "." || part[i] == "") continue
+    if (part[i] == ".." && kept > 0 && stack[kept] != "..") kept--
+    else stack[++kept] = part[i]
+  }
+  result = stack[1]
+  for (i = 2; i <= kept; i++) result = result "/" stack[i]
+  return result
+}
+
 BEGIN {
   while ((getline entry < exclusions) > 0) {
     if (entry ~ /^[[:space:]]*(#|$)/) continue
@@ -38,6 +52,11 @@ BEGIN {
     key[part[1]] = part[2]
   }
   if (key["t"] != "line" && key["t"] != "branch") next
+  path = normalize(key["f"])
+  if (path != key["f"]) {
+    sub("\001f\002[^\001']*", "\001f\002" path)
+    key["f"] = path
+  }
   if (key["f"] !~ /^rtl\//) next
   for (i = 1; i <= files; i++) if (key["f"] ~ file_rule[i]) next
   module = key["page"]

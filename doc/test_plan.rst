@@ -1081,6 +1081,13 @@ Cover points
        threshold drop, guarantee_under_aggressor without a pool drop and
        wred_ecn without a WRED drop or a mark
 
+A packet declared with 128 bytes or fewer has one beat, and it cannot end
+before its first beat. The four bins of TLAST early with a length below 64, of
+64, of 65 and 66, and of 67 to 128 bytes are therefore ignore bins of the
+ingress covergroup. The length_errors test sends the other bins of TLAST early
+and late, including lengths out of range (0, 63, 9,217 and 12,000 bytes) that
+end early or late, and checks them against the model.
+
 Formal proofs
 -------------
 
@@ -1267,18 +1274,34 @@ Coverage
 
 ``make coverage`` builds the top-level testbench and the unit testbenches in
 Verilator with line and user coverage, runs every line of
-``dv/coverage/tests.txt`` (a testbench, a test, a seed and any plusargs),
-``JOBS`` at a time, and merges the coverage files of the runs. Each run starts
-the design from random values seeded by the run's seed
-(``+verilator+rand+reset+2``), which stands in for the random two-state start
-of the test target. Only points in files under ``rtl/`` are counted.
+``dv/coverage/tests.txt`` (a testbench, a test, a seed and any plusargs), and
+merges the coverage files of the runs. Builds and runs share ``JOBS`` jobs
+(the core count by default). The runs start in the order of the list, each as
+soon as its own testbench is built, and the list is kept longest run first.
+The top-level build therefore starts at once with four jobs, and the unit
+testbenches are built and run beside it. Each run starts the design from
+random values seeded by the run's seed (``+verilator+rand+reset+2``), which
+stands in for the random two-state start of the test target.
+
+Only points in files under ``rtl/`` are counted. The unit testbenches name the
+sources through their own folders (``dv/unit/qm/../../../rtl/...``), and these
+paths are reduced to ``rtl/`` before the figures are taken, so a line run by a
+unit test and by a top-level test is one line.
 
 A line is covered when a block that contains it has run at least once. A branch
 is one arm of an ``if`` or ``case``, and it is covered when it has been taken
 at least once. The target is 90% for lines and for branches, measured over the
-whole design. The target fails when either figure is below 90%, when a test
-fails, when a tool or file is missing, or when a line of the coverage report
-cannot be read.
+whole design. The target fails when either figure is below 90%, when a cover
+point is missed, when a build or test fails, when a tool or file is missing, or
+when a line of the coverage report cannot be read.
+
+Every bin of the ingress and egress covergroups and every ``cover property``
+of the design must be hit at least once, unless it is an ignore bin. Verilator
+does not take the ``ignore_bins`` of a cross and still counts the bin, so the
+script reads the ``ignore_bins`` lines of ``dv/tb/sht_tb_pkg.sv`` and marks
+those bins ignored. Each must have a comment above it with the reason. The
+target also fails when an ignored bin is hit, because its reason then does not
+hold, and when an ignore bin names no bin of the coverage data.
 
 .. list-table::
    :header-rows: 1
@@ -1295,6 +1318,8 @@ cannot be read.
      - the counted points as an lcov record
    * - ``build/coverage/run/``
      - one folder per run with its log and coverage file
+   * - ``build/coverage/times.txt``
+     - wall and processor seconds of every build and run, longest first
 
 Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its kind
 (``file`` with a pattern, ``module`` with a module name, or ``lines`` with
@@ -1310,6 +1335,46 @@ Under Verilator the admission testbench takes about 13 minutes to compile,
 because its tasks are inlined into one initial block, and the statistics runs
 did not finish within 3 minutes. Both units are covered by the top-level tests
 instead.
+
+Twelve more runs are left out because the other runs reach every line, branch
+and cover point that they reach: the top-level tests dram_pool_return,
+respill_during_refill, counters_64_65_66, sched_small_quantum and
+sched_mode_commit, and the scheduler unit tests random, credits, jumbo, reset,
+shaper_pir, shaper_two_pass and small_quantum. They still run in ``make test``.
+A run is only taken out of the list when the merged figures and the cover
+points stay the same without it.
+
+.. list-table:: Run time of ``make coverage`` on the shared 8-core machine
+   :header-rows: 1
+   :widths: 22 10 18 12 12 12 14
+
+   * - List
+     - Jobs
+     - Load average
+     - Time
+     - Lines
+     - Branches
+     - Cover points
+   * - all 142 runs
+     - 8
+     - 22 to 35
+     - 855 s
+     - 99.02%
+     - 97.72%
+     - 84 of 84
+   * - 130 runs
+     - 8
+     - 4 to 42
+     - 424 s
+     - 99.02%
+     - 97.72%
+     - 84 of 84
+
+The longest path is the top-level build (about 90 s) followed by
+shaper_commit (about 240 s). Taking the processor seconds of each build and run
+as its time on an idle machine, the 130 runs take about 5 minutes with 8 jobs.
+top sched_reset fails under Verilator and is left in the list, so
+``make coverage`` fails until it is fixed.
 
 Design review findings
 ----------------------

@@ -36,6 +36,8 @@
 #define MAX_PRINTED_ERRORS 25
 #define REFILL_BURSTS_MAX 16
 #define BURST_CELLS 8
+/* cycles allowed between a counter event and its watermark update */
+#define WMARK_SLACK 4
 /* cells an abandoned segment may hold that never reached the bus: the block
    being staged and the rest of the packet popped into it */
 #define UNSTAGED_MAX (31 + 144)
@@ -142,6 +144,9 @@ typedef struct {
   int appended;
   int dram_err;
   int lost;
+
+  int pool_maybe;
+  long long launch_min;
 } packet_t;
 
 typedef struct {
@@ -256,6 +261,22 @@ static long long last_stall;
 static long long launch_floor;
 static time_vector_t qstat_reads;
 static int window_stats[4];
+
+/* watermarks, by kind (queue or pool) and index, since the last read */
+typedef struct {
+  long long time;
+  long long delta;
+} step_t;
+
+static long long wmark_from[2][NUM_QUEUES];
+static long long wmark_restart_low[2][NUM_QUEUES];
+static long long wmark_restart_high[2][NUM_QUEUES];
+static int queue_spilled[NUM_QUEUES];
+static int launches_ready;
+static int at_drain;
+static step_t *steps;
+static int step_count;
+static int step_size;
 
 static void push(vector_t *v, int x) {
   if (v->count == v->size) {
@@ -473,7 +494,15 @@ void sht_model_reset(void) {
     abandon_cycle[i] = -1;
     abandons[i] = 0;
     lost_unstaged[i] = 0;
+    queue_spilled[i] = 0;
   }
+  for (i = 0; i < NUM_QUEUES; i++) {
+    wmark_from[0][i] = wmark_from[1][i] = -1;
+    wmark_restart_low[0][i] = wmark_restart_low[1][i] = 0;
+    wmark_restart_high[0][i] = wmark_restart_high[1][i] = 0;
+  }
+  launches_ready = 0;
+  at_drain = 0;
   sht_sched_reset();
 }
 
@@ -1171,6 +1200,10 @@ static void process_one(packet_t *p, long long now) {
     }
   }
   c = alt_cfg[pick];
+  p->pool_maybe = 0;
+  for (i = 0; i < alt_count; i++)
+    if (alts[pick].admit && alts[i].admit && alts[i].charge == CHG_POOL)
+      p->pool_maybe |= 1 << alt_cfg[i]->prio_pool[p->prio];
   rise_certain = alts[pick].charge != CHG_HDRM &&
                  high.shared + p->decided_cells >= c->xoff[p->iclass];
   p->admit = alts[pick].admit;
@@ -1249,6 +1282,7 @@ void sht_model_ingress(int id, long long first, long long last, int port,
   else
     kind = KIND_REQUEST;
   copies = kind == KIND_REQUEST && mcast ? c->group_size[group & (NUM_GROUPS - 1)] : 1;
+  at_drain = 0;
 
   for (i = 0; i < copies; i++) {
     p = new_record();
@@ -1320,6 +1354,8 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
   int q, pos, j;
   long long bound;
   stats[SHT_STAT_EGRESS]++;
+  at_drain = 0;
+  launches_ready = 0;
   p = copy_of(id, qid, first, 0);
   if (!p) return;
   if (p->egressed) {
@@ -1392,6 +1428,7 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
 void sht_model_egress_end(int id, int qid, long long last, int bytes) {
   packet_t *p;
   char text[200];
+  at_drain = 0;
   p = copy_of(id, qid, last, 1);
   if (!p) return;
   if (!p->egressed) {
@@ -1449,6 +1486,8 @@ void sht_model_spill(int id, int qid, long long bound) {
   if (p->kind != KIND_REQUEST) report(bound, "discarded packet written to DRAM", p);
   p->spilled = 1;
   p->spill_bound = bound;
+  queue_spilled[p->qid] = 1;
+  at_drain = 0;
   stats[SHT_STAT_SPILLED]++;
   push(&spill_events, (int)(p - packets));
 }
@@ -1471,6 +1510,7 @@ void sht_model_refill(int id, int cells, long long cycle) {
     return;
   }
   p->landed += cells;
+  at_drain = 0;
   if (p->landed > p->cells) report(cycle, "more cells read back than the packet has", p);
   if (p->landed == p->cells) stats[SHT_STAT_REFILLED]++;
 }
@@ -1486,11 +1526,13 @@ void sht_model_dram_error(int id) {
 void sht_model_abandon(int qid, long long cycle) {
   int q = qid & (NUM_QUEUES - 1);
   abandons[q]++;
+  at_drain = 0;
   if (cycle > abandon_cycle[q]) abandon_cycle[q] = cycle;
 }
 
 void sht_model_credit(int port, long long cycle) {
   if (port >= 0 && port < NUM_PORTS) push_time(&credit_times[port], cycle);
+  launches_ready = 0;
   sht_sched_credit(port, cycle);
 }
 
@@ -1560,6 +1602,7 @@ void sht_model_drained(long long now) {
   if (next_decision < packet_count) report(now, "decisions left unsettled after the drain", NULL);
   check_xoff(now);
   drained = 0;
+  at_drain = 1;
 }
 
 int sht_model_counter_exact(int kind, int index) {
@@ -1653,10 +1696,178 @@ int sht_model_counter(int kind, int index) {
       return (int)dram_class[index % NUM_ICLASS];
     case SHT_CNT_FREE_CELLS:
       return (int)free_cells();
+    case SHT_CNT_STATS_PKTS: {
+      int count = 0;
+      int j;
+      for (j = 0; j < egress_all.count; j++)
+        if (packets[egress_all.items[j]].egress_qid == index) count++;
+      return count;
+    }
+    case SHT_CNT_REQUESTS:
+      return queue_requests[index & (NUM_QUEUES - 1)].count;
     default:
       return SHT_UNKNOWN;
   }
 }
+
+/* watermarks */
+
+static void add_step(long long time, long long delta) {
+  if (step_count == step_size) {
+    step_size = step_size ? 2 * step_size : 1024;
+    steps = (step_t *)realloc(steps, (size_t)step_size * sizeof(step_t));
+  }
+  steps[step_count].time = time;
+  steps[step_count].delta = delta;
+  step_count++;
+}
+
+static void add_span(long long from, long long to, long long cells) {
+  if (cells <= 0 || from > to) return;
+  add_step(from, cells);
+  if (to < NEVER) add_step(to + 1, -cells);
+}
+
+static int step_order(const void *a, const void *b) {
+  long long x = ((const step_t *)a)->time;
+  long long y = ((const step_t *)b)->time;
+  return x < y ? -1 : x > y;
+}
+
+/* highest sum of the spans in any cycle from 'from' to 'to' */
+static long long span_peak(long long from, long long to) {
+  long long level = 0, peak;
+  int i = 0;
+  qsort(steps, (size_t)step_count, sizeof(step_t), step_order);
+  while (i < step_count && steps[i].time <= from) level += steps[i++].delta;
+  peak = level;
+  while (i < step_count && steps[i].time <= to) {
+    long long time = steps[i].time;
+    while (i < step_count && steps[i].time == time) level += steps[i++].delta;
+    if (level > peak) peak = level;
+  }
+  return peak;
+}
+
+/* A port launches a packet only with credits for all of its beats, so the
+   launch comes no earlier than the return that covers the beats of every
+   packet launched on the port up to it. The largest PORT_CREDIT_INIT of the
+   run is taken, because a commit may change it under traffic. */
+static void prepare_launches(void) {
+  int port, j, k;
+  if (launches_ready) return;
+  for (port = 0; port < NUM_PORTS; port++) {
+    const time_vector_t *t = &credit_times[port];
+    long long init = 0, beats = 0;
+    for (j = 0; j < config_count; j++)
+      if (configs[j].credit_init[port] > init) init = configs[j].credit_init[port];
+    for (k = 0; k < egress_port[port].count; k++) {
+      packet_t *r = &packets[egress_port[port].items[k]];
+      long long need;
+      beats += r->out_beats;
+      need = beats - init;
+      r->launch_min = r->launch_lo;
+      if (need > 0 && need <= t->count && t->items[need - 1] > r->launch_min)
+        r->launch_min = t->items[need - 1];
+    }
+  }
+  launches_ready = 1;
+}
+
+static long long release_end(long long launch) { return launch + REL_LAT_MAX + WMARK_SLACK; }
+
+/* cycles in which the charge of copy p is certainly counted (sure), or may
+   be counted; a spill pop releases the pool but not the queue, whose count
+   returns with the refill */
+static void charge_span(const packet_t *p, int pool_side, int sure) {
+  long long end;
+  if (!p->processed || !p->admit) return;
+  if (sure) {
+    if (p->spilled || p->lost || p->design_dropped) return;
+    end = p->egressed ? p->launch_min - 1 : p->last;
+    add_span(p->dec_hi + ADM_LAT, end, p->cells);
+    return;
+  }
+  if (p->lost)
+    end = abandon_cycle[p->qid] >= 0 ? release_end(abandon_cycle[p->qid]) : NEVER;
+  else if (p->spilled && pool_side)
+    end = release_end(p->spill_bound);
+  else if (p->egressed)
+    end = release_end(p->egress_first - LAUNCH_EG_MIN);
+  else
+    end = NEVER;
+  add_span(p->dec_lo, end, p->decided_cells);
+}
+
+static void wmark_spans(int pool_side, int index, int sure) {
+  int j;
+  prepare_launches();
+  step_count = 0;
+  if (!pool_side) {
+    const vector_t *v = &queue_requests[index];
+    for (j = 0; j < v->count; j++) charge_span(&packets[v->items[j]], 0, sure);
+    return;
+  }
+  for (j = 0; j < packet_count; j++) {
+    const packet_t *p = &packets[j];
+    int picked = p->charge == CHG_POOL && p->pool == index;
+    if (sure ? picked && p->pool_maybe == 1 << index : picked || (p->pool_maybe >> index & 1))
+      charge_span(p, 1, sure);
+  }
+}
+
+static long long wmark_current(int pool_side, int index, int *exact) {
+  if (pool_side) {
+    *exact = sht_model_counter_exact(SHT_CNT_POOL, index);
+    return pool_used[index];
+  }
+  *exact = next_decision == packet_count;
+  return onchip[index];
+}
+
+static long long refill_slack(int pool_side, int index) {
+  return !pool_side && queue_spilled[index] ? REFILL_BURSTS_MAX * BURST_CELLS : 0;
+}
+
+int sht_model_wmark_bound(int kind, int index, long long cycle, int upper) {
+  int side = kind == SHT_WMARK_POOL;
+  long long from, peak, current;
+  int exact;
+  index &= side ? NUM_POOLS - 1 : NUM_QUEUES - 1;
+  from = wmark_from[side][index];
+  current = wmark_current(side, index, &exact);
+  wmark_spans(side, index, !upper);
+  if (upper) {
+    peak = span_peak(from, cycle) + refill_slack(side, index);
+    if (wmark_restart_high[side][index] > peak) peak = wmark_restart_high[side][index];
+  } else {
+    peak = span_peak(from + 1, cycle - 1);
+    if (wmark_restart_low[side][index] > peak) peak = wmark_restart_low[side][index];
+  }
+  if (exact && current > peak) peak = current;
+  return (int)(peak > 0x1FFFF ? 0x1FFFF : peak);
+}
+
+/* a read restarts the watermark from the usage of its cycle */
+void sht_model_wmark_read(int kind, int index, long long cycle) {
+  int side = kind == SHT_WMARK_POOL;
+  long long current;
+  int exact;
+  index &= side ? NUM_POOLS - 1 : NUM_QUEUES - 1;
+  current = wmark_current(side, index, &exact);
+  if (exact) {
+    wmark_restart_low[side][index] = current;
+    wmark_restart_high[side][index] = current;
+  } else {
+    wmark_spans(side, index, 1);
+    wmark_restart_low[side][index] = span_peak(cycle, cycle);
+    wmark_spans(side, index, 0);
+    wmark_restart_high[side][index] = span_peak(cycle, cycle) + refill_slack(side, index);
+  }
+  wmark_from[side][index] = cycle;
+}
+
+int sht_model_at_drain(void) { return at_drain; }
 
 int sht_model_stat(int kind) {
   if (kind == SHT_STAT_PENDING) return packet_count - next_decision;

@@ -26,8 +26,13 @@ enum {
   SHT_CNT_DRAM = 14,
   SHT_CNT_REFILL = 15,
   SHT_CNT_DRAM_CLASS = 16,
-  SHT_CNT_FREE_CELLS = 17
+  SHT_CNT_FREE_CELLS = 17,
+  SHT_CNT_STATS_PKTS = 18,
+  SHT_CNT_REQUESTS = 19
 };
+
+/* watermark kinds for sht_model_wmark_bound */
+enum { SHT_WMARK_QUEUE = 0, SHT_WMARK_POOL = 1 };
 
 /* statistics kinds for sht_model_stat */
 enum {
@@ -90,6 +95,12 @@ int sht_model_counter_exact(int kind, int index);
 int sht_model_stat(int kind);
 int sht_model_errors(void);
 int sht_model_egress_port(int qid);
+int sht_model_at_drain(void);
+
+/* lowest (upper 0) or highest (upper 1) value a watermark read in cycle may
+   return, and the restart at that read */
+int sht_model_wmark_bound(int kind, int index, long long cycle, int upper);
+void sht_model_wmark_read(int kind, int index, long long cycle);
 long long sht_model_bytes(int kind, int index, long long from, long long to);
 
 #ifdef __cplusplus

@@ -85,6 +85,18 @@ package sht_tb_pkg;
   import "DPI-C" function int sht_model_stat(int kind);
   import "DPI-C" function int sht_model_errors();
   import "DPI-C" function int sht_model_egress_port(int qid);
+  import "DPI-C" function int sht_model_at_drain();
+  import "DPI-C" function int sht_model_wmark_bound(
+    int kind,
+    int index,
+    longint cycle,
+    int upper
+  );
+  import "DPI-C" function void sht_model_wmark_read(
+    int kind,
+    int index,
+    longint cycle
+  );
   localparam int BYTES_QUEUE = 0;
 
   import "DPI-C" function longint sht_model_bytes(
@@ -112,6 +124,11 @@ package sht_tb_pkg;
   localparam int CNT_REFILL = 15;
   localparam int CNT_DRAM_CLASS = 16;
   localparam int CNT_FREE_CELLS = 17;
+  localparam int CNT_STATS_PKTS = 18;
+  localparam int CNT_REQUESTS = 19;
+
+  localparam int WMARK_QUEUE = 0;
+  localparam int WMARK_POOL = 1;
 
   localparam int STAT_REQUESTS = 0;
   localparam int STAT_EXACT = 1;
@@ -157,6 +174,7 @@ package sht_tb_pkg;
   localparam bit [19:0] REG_DESC_USED = 20'h060;
   localparam bit [19:0] REG_POOL_SIZE = 20'h080;
   localparam bit [19:0] REG_POOL_USED = 20'h090;
+  localparam bit [19:0] REG_POOL_WMARK = 20'h0A0;
   localparam bit [19:0] REG_REFILL_POOL_SIZE = 20'h0B0;
   localparam bit [19:0] REG_CLASS_MODE = 20'h100;
   localparam bit [19:0] REG_PORT_CREDIT_INIT = 20'h140;
@@ -1369,8 +1387,11 @@ package sht_tb_pkg;
     // a whole first cell of a packet on record, so a short last cell never passes for it
     function bit starts_packet(logic [511:0] data);
       int unsigned candidate = data[63:32];
-      return data[31:16] == 16'hC0DE && ledger.sent.exists(candidate)
-          && cell_matches(ledger.sent[candidate], 0, data);
+      return data[31:16] == 16'hC0DE && ledger.sent.exists(
+          candidate
+      ) && cell_matches(
+          ledger.sent[candidate], 0, data
+      );
     endfunction
 
     function void decode(int b);
@@ -1934,6 +1955,7 @@ package sht_tb_pkg;
     int compared;
     int skipped;
     int points;
+    int statistics_points;
     bit migration;
 
     function new(sht_apb_driver driver, sht_firmware registers, virtual sht_eg_if bus);
@@ -1957,6 +1979,55 @@ package sht_tb_pkg;
       compared++;
       tb_check(seen == 32'(expected), $sformatf("%s is %0d, model expects %0d", name, seen, expected
                ));
+    endtask
+
+    task automatic compare_wide(string name, longint expected, bit [63:0] seen);
+      compared++;
+      tb_check(seen == 64'(expected), $sformatf("%s is %0d, model expects %0d", name, seen, expected
+               ));
+    endtask
+
+    // the range covers the releases whose timing the ports do not show
+    task automatic compare_wmark(string name, int kind, int index, longint when, bit [31:0] seen);
+      int low = sht_model_wmark_bound(kind, index, when, 0);
+      int high = sht_model_wmark_bound(kind, index, when, 1);
+      compared++;
+      tb_check(seen >= 32'(low) && seen <= 32'(high), $sformatf(
+               "%s is %0d, model expects %0d to %0d", name, seen, low, high));
+      sht_model_wmark_read(kind, index, when);
+    endtask
+
+    // statistics of every queue with a decision, and the pool watermarks
+    task automatic check_statistics(string where);
+      bit [31:0] low;
+      bit [31:0] high;
+      int queues = 0;
+      int before_compared = compared;
+      for (int q = 0; q < 1024; q++) begin
+        if (sht_model_counter(CNT_REQUESTS, q) <= 0) continue;
+        queues++;
+        apb.read(REG_STATS + 20'(32 * q), low);
+        apb.read(REG_STATS + 20'(32 * q + 4), high);
+        compare_wide($sformatf("STATS_PKTS[%0d]", q), longint'(sht_model_counter(CNT_STATS_PKTS, q
+                     )), {high, low});
+        apb.read(REG_STATS + 20'(32 * q + 8), low);
+        apb.read(REG_STATS + 20'(32 * q + 12), high);
+        compare_wide($sformatf("STATS_BYTES[%0d]", q), sht_model_bytes(BYTES_QUEUE, q, 0, cycle + 1
+                     ), {high, low});
+        apb.read(REG_STATS + 20'(32 * q + 16), low);
+        compare($sformatf("STATS_DROPS[%0d]", q), sht_model_counter(CNT_STATS_DROPS, q), low);
+        apb.read(REG_STATS + 20'(32 * q + 20), low);
+        compare($sformatf("STATS_MARKS[%0d]", q), sht_model_counter(CNT_STATS_MARKS, q), low);
+        apb.read(REG_STATS + 20'(32 * q + 24), low);
+        compare_wmark($sformatf("STATS_WMARK[%0d]", q), WMARK_QUEUE, q, cycle - 1, low);
+      end
+      for (int p = 0; p < 4; p++) begin
+        apb.read(REG_POOL_WMARK + 20'(4 * p), low);
+        compare_wmark($sformatf("POOL_WMARK[%0d]", p), WMARK_POOL, p, cycle - 1, low);
+      end
+      statistics_points++;
+      $display("statistics cycle %0d: %s: %0d queues, %0d compared", cycle, where, queues,
+               compared - before_compared);
     endtask
 
     task automatic check(string where, int queues[$]);
@@ -2055,6 +2126,7 @@ package sht_tb_pkg;
       if (lossless_drop != UNKNOWN)
         compare("LOSSLESS_DROP_CNT", lossless_drop - int'(lossless_drop_read), value);
       lossless_drop_read += value;
+      if (sht_model_at_drain() != 0) check_statistics(where);
       sht_model_quiescent(cycle);
       if (sht_model_stat(STAT_PENDING) != 0 || sht_model_counter(CNT_DESC, 0) != desc)
         tb_error($sformatf("%s: traffic moved while the counters were read", where));

@@ -240,6 +240,52 @@ and the packets not seen are taken as dropped. The test then reads
 ``o_pfc_xoff``. Expected values are taken before the first read, and the check
 fails if traffic moves during the reads.
 
+When every port is free, the check is made at a drained point and also covers
+the statistics. Every test ends at such a point. For every queue with at least
+one decision since reset, ``STATS_PKTS`` and ``STATS_BYTES`` are compared with
+the packets and bytes seen on the egress stream, ``STATS_DROPS`` and
+``STATS_MARKS`` with the model's decisions and lost packets, and
+``STATS_WMARK`` with a range from the model. ``POOL_WMARK`` of every pool is
+compared in the same way. Queues without a decision are not read, to keep the
+APB time of the check short. Tests that read the statistics themselves keep
+their own checks.
+
+A watermark is checked against the highest sum of the charges that are
+certainly counted and the highest sum of those that may be counted, taken over
+the cycles since the previous read. The table gives the span of one admitted
+copy. The earliest launch is the later of the launch floor and the credit
+return that brings the port's credits up to the beats of every packet launched
+on it so far, with the largest ``PORT_CREDIT_INIT`` of the run. The latest
+launch is ``LAUNCH_EG_MIN`` cycles before the first egress beat.
+
+.. list-table:: Watermark spans of an admitted copy
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Copy
+     - Certainly counted
+     - Possibly counted
+   * - launched from the buffer
+     - received cells, from the decision window's last cycle + ``ADM_LAT`` to
+       the cycle before the earliest launch
+     - declared cells, from the first decision cycle to the latest launch +
+       ``REL_LAT_MAX`` + 4
+   * - spilled and refilled
+     - never
+     - as above for the queue, and up to the spill bound + ``REL_LAT_MAX`` + 4
+       for the pool
+   * - lost with an abandoned segment
+     - never
+     - up to the last abandon of its queue + ``REL_LAT_MAX`` + 4
+
+A queue that had a copy written to DRAM adds 128 cells to its upper bound for
+the reservations of 16 refill bursts of 8 cells. A copy whose pool depends on
+the side of a commit or on releases in its window may be counted in every pool
+it could take and is certainly counted in none. The read must lie in the
+range, and never below the usage at the read. A read restarts the range from
+the usage of its cycle, which is exact at a drained point, and a reset restarts
+it from 0.
+
 DRAM slave and migration
 ------------------------
 
@@ -1493,5 +1539,3 @@ R4 by incast_lossless_mcast_spill and incast_lossless_mcast7.
        ``STATS_PKTS`` and ``STATS_BYTES`` against the egress record and
        ``STATS_DROPS`` and ``STATS_MARKS`` against the model. The registers
        read 0 now
-   * - watermarks (``POOL_WMARK``, ``STATS_WMARK``)
-     - counters land last

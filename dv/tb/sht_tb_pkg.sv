@@ -1387,11 +1387,8 @@ package sht_tb_pkg;
     // a whole first cell of a packet on record, so a short last cell never passes for it
     function bit starts_packet(logic [511:0] data);
       int unsigned candidate = data[63:32];
-      return data[31:16] == 16'hC0DE && ledger.sent.exists(
-          candidate
-      ) && cell_matches(
-          ledger.sent[candidate], 0, data
-      );
+      return data[31:16] == 16'hC0DE && ledger.sent.exists(candidate)
+          && cell_matches(ledger.sent[candidate], 0, data);
     endfunction
 
     function void decode(int b);
@@ -1955,7 +1952,6 @@ package sht_tb_pkg;
     int compared;
     int skipped;
     int points;
-    int statistics_points;
     bit migration;
 
     function new(sht_apb_driver driver, sht_firmware registers, virtual sht_eg_if bus);
@@ -2001,6 +1997,7 @@ package sht_tb_pkg;
     task automatic check_statistics(string where);
       bit [31:0] low;
       bit [31:0] high;
+      longint sent;
       int queues = 0;
       int before_compared = compared;
       for (int q = 0; q < 1024; q++) begin
@@ -2008,12 +2005,12 @@ package sht_tb_pkg;
         queues++;
         apb.read(REG_STATS + 20'(32 * q), low);
         apb.read(REG_STATS + 20'(32 * q + 4), high);
-        compare_wide($sformatf("STATS_PKTS[%0d]", q), longint'(sht_model_counter(CNT_STATS_PKTS, q
-                     )), {high, low});
+        sent = sht_model_counter(CNT_STATS_PKTS, q);
+        compare_wide($sformatf("STATS_PKTS[%0d]", q), sent, {high, low});
         apb.read(REG_STATS + 20'(32 * q + 8), low);
         apb.read(REG_STATS + 20'(32 * q + 12), high);
-        compare_wide($sformatf("STATS_BYTES[%0d]", q), sht_model_bytes(BYTES_QUEUE, q, 0, cycle + 1
-                     ), {high, low});
+        sent = sht_model_bytes(BYTES_QUEUE, q, 0, cycle + 1);
+        compare_wide($sformatf("STATS_BYTES[%0d]", q), sent, {high, low});
         apb.read(REG_STATS + 20'(32 * q + 16), low);
         compare($sformatf("STATS_DROPS[%0d]", q), sht_model_counter(CNT_STATS_DROPS, q), low);
         apb.read(REG_STATS + 20'(32 * q + 20), low);
@@ -2025,7 +2022,6 @@ package sht_tb_pkg;
         apb.read(REG_POOL_WMARK + 20'(4 * p), low);
         compare_wmark($sformatf("POOL_WMARK[%0d]", p), WMARK_POOL, p, cycle - 1, low);
       end
-      statistics_points++;
       $display("statistics cycle %0d: %s: %0d queues, %0d compared", cycle, where, queues,
                compared - before_compared);
     endtask

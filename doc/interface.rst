@@ -486,7 +486,10 @@ access types are listed below.
 
 Counters marked CoR are 32 bits and saturate at 0xFFFF_FFFF. A read returns the
 value before any increment of the same cycle, and that increment is kept. A
-watermark marked CoR restarts from the current usage when read.
+watermark marked CoR restarts from the current usage when read. A watermark follows
+the counter it tracks. A charge made by a decision in cycle t is in the watermark
+by cycle t + ``ADM_LAT``, and a release leaves the counter no later than the
+cycle from which decisions see it.
 
 Global registers
 ~~~~~~~~~~~~~~~~

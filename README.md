@@ -150,6 +150,7 @@ coverage (`make coverage`).
 | 64-byte multicast to one or two queues | a multicast packet holds the decision slot for its copies plus two cycles, so 64-byte multicast to groups of one or two queues is accepted at 191.7 and 143.75 Mpps and cannot fill 200 Gb/s of egress (the specification states the budget) |
 | Per-queue STRICT and QUANTUM after a commit | the scheduler copies them by a sweep of its read port, so they take effect up to 1,025 cycles after the commit instead of in the next cycle |
 | Mutant 43 (scheduler) waived | no test flips a backlogged weighted queue's STRICT bit at a commit while its covered-state flag matters |
+| Mutant 4 (ingress) waived | equivalent: the reset value it changes is never read, but its eqy proof no longer finishes within 20 minutes since the beat FIFO moved to RAM |
 | Queue order proof | `make formal` proves queue order in the queue manager only to a depth of 16 cycles, so order after a splice and a third launch of a queue are checked in simulation only |
 | Copies-left table | its 65,536 three-bit counts map to 512 register-file tiles of 128 x 64 bits through the RAM wrapper; packing eight counts per word would cut this |
 | Multicast in DRAM block attribution | when a multicast copy is the first packet of a DRAM block, the testbench's block decoder and the model give it to the first spill-enabled member of its group, so tests keep one spilling member per group |

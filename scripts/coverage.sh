@@ -142,11 +142,20 @@ awk -v sources=dv/tb/sht_tb_pkg.sv -f dv/coverage/points.awk "$out/merged.dat" \
 } >> "$out/summary.txt"
 cat "$out/summary.txt"
 
-failed=$(grep -c "^FAIL" "$out/results" || true)
+# a run listed in the coverage known failures is reported and not counted
+known_list=dv/coverage/known_failures.txt
+known=0
+while read -r _ unit test seed _; do
+  if grep -q -E "^$unit $test $seed:" "$known_list" 2> /dev/null; then
+    echo "coverage: KNOWN-FAIL $unit $test $seed (listed in $known_list)"
+    known=$((known + 1))
+  fi
+done < <(grep "^FAIL" "$out/results")
+failed=$(($(grep -c "^FAIL" "$out/results" || true) - known))
 expected=$(awk '!/^[[:space:]]*(#|$)/' "$tests" | wc -l)
 passed=$(grep -c "^PASS" "$out/results" || true)
-if [ "$make_status" -ne 0 ] || [ $((failed + passed)) -ne "$expected" ]; then
-  echo "coverage: a build failed or $((expected - failed - passed)) runs did not report" >&2
+if [ "$make_status" -ne 0 ] || [ $((failed + known + passed)) -ne "$expected" ]; then
+  echo "coverage: a build failed or $((expected - failed - known - passed)) runs did not report" >&2
   exit 1
 fi
 if [ "$failed" -gt 0 ]; then

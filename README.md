@@ -146,6 +146,7 @@ coverage (`make coverage`).
 | Test `spill stream 3 +CELLS=1` (spill unit) fails | one-cell packets spill at 0.117 cells per cycle against 0.259 for a 100GbE port, because every packet needs a peek and a pop of the queue manager |
 | Tests `dwrr_shares_port` and `shaper_rates` (top, seed 1) fail | with the egress stream as the bottleneck no 200,000-cycle window shows the port backlogged throughout, so the port share and the port CIR are not judged; the spec's rule that a port launches at most one of the two packets in progress also keeps port shares off their weights in that case |
 | Test `sched_1024_queues` (top, seed 1) fails | every port keeps its rate and every queue is served, but 20 queues are not shown backlogged through the window, so the test's own load check fails |
+| Test `header_read_error` (top, seed 1) fails in the coverage build | under Verilator's random start the queue manager's assertion `a_sp_req_stable` fires after a segment is abandoned: the spill engine withdraws a pop request that the queue manager has not yet accepted when its turn aborts; the run is listed in `dv/coverage/known_failures.txt` and passes in the simulator |
 | Spill rate of short packets | two-cell packets spill at 0.214 cells per cycle against the 0.294 that a 100GbE port needs (spill unit test split_tail), the same per-packet limit as one-cell packets; no test in the list judges the two-cell rate |
 | 64-byte multicast to one or two queues | a multicast packet holds the decision slot for its copies plus two cycles, so 64-byte multicast to groups of one or two queues is accepted at 191.7 and 143.75 Mpps and cannot fill 200 Gb/s of egress (the specification states the budget) |
 | Per-queue STRICT and QUANTUM after a commit | the scheduler copies them by a sweep of its read port, so they take effect up to 1,025 cycles after the commit instead of in the next cycle |

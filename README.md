@@ -155,5 +155,9 @@ coverage (`make coverage`).
 | Queue order proof | `make formal` proves queue order in the queue manager only to a depth of 16 cycles, so order after a splice and a third launch of a queue are checked in simulation only |
 | Copies-left table | its 65,536 three-bit counts map to 512 register-file tiles of 128 x 64 bits through the RAM wrapper; packing eight counts per word would cut this |
 | Multicast in DRAM block attribution | when a multicast copy is the first packet of a DRAM block, the testbench's block decoder and the model give it to the first spill-enabled member of its group, so tests keep one spilling member per group |
+| Watermark checks with spill running | the model's lower bound of a watermark leaves out copies that may be spilled, so with spill running a low reading passes (in `spill_refill_mixed` a pool read of 3,724 had a lower bound of 54); without spill most bounds are exact |
+| Group table changed in traffic | no test changes a multicast group at a commit while packets of that group are arriving |
+| Strict port behind a second packet of its own | a port counts as ready while its earlier packet is walking, so when the strict port is idle a second packet of a lower port can take the other egress slot and a strict packet that arrives just after waits for it |
+| Assertions right after a one-cycle reset | the simulator starts an assertion attempt in a cycle where its `disable iff` condition holds, so assertions of some units could fire after a reset of one cycle; the replication unit's handshake assertions test the reset in their condition as well |
 | `make pnr` | not built yet; it fails with a message, and no layout has been run |
 | Synthesis timing | the layout estimate misses 1.739 ns by 85 ps on the full design (the best run, before multicast, missed by 1 ps); two attempts at the clock were made, and the ideal-wire report is far negative on high fan-out nets into RAM pins and admission; no layout was run |

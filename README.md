@@ -95,7 +95,7 @@ DRAM model serves 44.5 bytes per cycle. The figures are from seed 1.
 | Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
 | Spilled 25 Gb/s queue at 500 ns DRAM latency | no egress gap | 24.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_25g_no_gap` |
 | Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
-| Line and branch coverage of `rtl/` | 90% | 99.0% of lines, 97.7% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.1% of lines, 97.8% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
 | Full-size synthesis, slow corner | 1.739 ns | missed by 85 ps by the layout estimate, 944,079 cells, 129,515 registers | `make synth` |
 
 The synthesis figure is the tool's estimate with wires, clock tree and port buffers, for the design with

@@ -129,6 +129,7 @@ module sht_cellfree_fv
   logic [NUM_CELLS-1:0] in_flight;
   logic [CW-1:0] rd_index[NUM_RD_PORTS];
   logic [CW-1:0] set_index[NUM_BANKS];
+  logic [NUM_BANKS-1:0] land;
 
   always_comb begin
     int unsigned cells;
@@ -149,7 +150,9 @@ module sht_cellfree_fv
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       set_index[b] = cell_of(b, set_pick[b]);
-      set[b] = set_req[b] && !wb_next_r[b] && alloc_r[set_index[b]] && !counted_r[set_index[b]];
+      land[b] = pop[b] && (set_pick[b] == head_row[b][RW-1:0]);
+      set[b] = set_req[b] && !wb_next_r[b] &&
+          ((alloc_r[set_index[b]] && !counted_r[set_index[b]]) || land[b]);
       set_row[b] = row_t'(set_pick[b]);
       set_state[b] = '0;
       set_state[b].refcnt = (set_count[b] == '0) ? refcnt_t'(1) : set_count[b];

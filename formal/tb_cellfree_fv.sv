@@ -7,6 +7,7 @@ module tb_cellfree_fv;
   int unsigned pops = 0;
   int unsigned frees = 0;
   int unsigned releases = 0;
+  int unsigned landings = 0;
 
   always #1 i_clk = !i_clk;
 
@@ -22,6 +23,7 @@ module tb_cellfree_fv;
       pops <= pops + $countones(u_fv.pop) + $countones(u_fv.pop_two);
       frees <= frees + $countones(u_fv.u_dut.push) - 32'(u_fv.rel_valid);
       releases <= releases + 32'(u_fv.rel_valid);
+      landings <= landings + $countones(u_fv.set & u_fv.land);
     end
   end
 
@@ -40,9 +42,11 @@ module tb_cellfree_fv;
       i_stim <= {$urandom, $urandom};
       @(posedge i_clk);
     end
-    $display("tb_cellfree_fv: %0d cycles, %0d cells allocated, %0d freed by reads, %0d released",
-             cycles, pops, frees, releases);
-    if ((pops < cycles / 10) || (frees < cycles / 20) || (releases == 0)) begin
+    $display(
+        "tb_cellfree_fv: %0d cycles, %0d cells allocated, %0d counted as popped, %0d freed by reads, %0d released",
+        cycles, pops, landings, frees, releases);
+    if ((pops < cycles / 10) || (landings < cycles / 100) || (frees < cycles / 20) ||
+        (releases == 0)) begin
       $error("tb_cellfree_fv: too little traffic to judge the checks");
     end
     $finish;

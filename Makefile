@@ -49,24 +49,28 @@ synth:
 mutants:
 	scripts/mutants.sh run
 
-# proofs at small sizes, then the same properties in simulation with random stimulus
-FORMAL_PROOFS := cellfree:prove qm_order:bmc
+# proofs at small sizes, then the same properties in simulation; reach must
+# fail, which shows that the depth of the bounded proof holds a whole migration
+FORMAL_PROOFS := cellfree:prove qm_order:bmc qm_order:reach
+FORMAL_JOBS ?= 2
 FORMAL_CYCLES ?= 20000
 
 formal: formal-proof formal-sim
 
-# the proofs run side by side, each with its own log
+# the proofs run FORMAL_JOBS at a time, each with its own directory and log
 formal-proof:
 	@mkdir -p $(BUILD)/formal
-	pids=""; \
+	status=0; running=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  name=$${proof%%:*}; task=$${proof#*:}; \
-	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$name formal/$$name.sby $$task \
-	    > $(BUILD)/formal/$$name.log 2>&1 & pids="$$pids $$!"; \
+	  if [ $$running -ge $(FORMAL_JOBS) ]; then wait -n || status=1; running=$$((running - 1)); fi; \
+	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/$${name}_$$task formal/$$name.sby $$task \
+	    > $(BUILD)/formal/$${name}_$$task.log 2>&1 & running=$$((running + 1)); \
 	done; \
-	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	while [ $$running -gt 0 ]; do wait -n || status=1; running=$$((running - 1)); done; \
 	for proof in $(FORMAL_PROOFS); do \
-	  grep -h 'summary: \(engine\|failed\|Elapsed clock\)\|DONE' $(BUILD)/formal/$${proof%%:*}.log; \
+	  grep -h 'summary: \(engine\|failed\|Elapsed clock\)\|DONE' \
+	    $(BUILD)/formal/$${proof%%:*}_$${proof#*:}.log; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "make formal: a proof failed or was not decided" >&2; fi; \
 	exit $$status

@@ -1,15 +1,19 @@
 [tasks]
 bmc
+reach
 
 [options]
 mode bmc
-depth 16
+bmc: depth 17
+reach: depth 17
+reach: expect fail
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL --top sht_qm_fv sht_pkg.sv sht_ram_1r1w.sv sht_qm_pkg.sv sht_qm_desc_free.sv sht_qm_enq.sv sht_qm_deq.sv sht_qm.sv sht_qm_fv.sv
+bmc: read_slang -DSYNTHESIS -DFORMAL --top sht_qm_fv sht_pkg.sv sht_ram_1r1w.sv sht_qm_pkg.sv sht_qm_desc_free.sv sht_qm_enq.sv sht_qm_deq.sv sht_qm.sv sht_qm_fv.sv
+reach: read_slang -DSYNTHESIS -DFORMAL -DREACH --top sht_qm_fv sht_pkg.sv sht_ram_1r1w.sv sht_qm_pkg.sv sht_qm_desc_free.sv sht_qm_enq.sv sht_qm_deq.sv sht_qm.sv sht_qm_fv.sv
 prep -top sht_qm_fv
 # memories and registers start at zero, because a random start of the tables
 # slows the search about threefold; the simulation runs start from random state

@@ -152,10 +152,15 @@ module sht_qm_fv
   logic stat_rd_r;
   tag_t tag_r;
 
-  // scheduler and spill engine views, built from the events
+  // scheduler view, built from the events
   logic [NUM_QUEUES-1:0] backlog_r;
   logic [NUM_QUEUES-1:0] launch_wait_r;
-  logic [NUM_QUEUES-1:0] spilling_r;
+
+  // spill engine view, taken from the shadow where the queue manager accepts
+  // each operation, because waiting for the events would put a whole
+  // migration beyond the depth the bounded proof can reach
+  logic [NUM_QUEUES-1:0] spilling;
+  logic [NUM_QUEUES-1:0] cmd_done;
   logic [NUM_QUEUES-1:0] cmd_busy_r;
 
   logic load_enq;
@@ -180,8 +185,8 @@ module sht_qm_fv
       MCMD_ABANDON;
   assign load_enq = enq_req && (!enq_valid || enq_fire);
   assign load_rfa = rfa_req && (!rfa_valid || rfa_take);
-  assign load_cmd = cmd_req && (!mig_cmd_valid || cmd_take) && spilling_r[cmd_pick] &&
-      !cmd_busy_r[cmd_pick] && !((next_kind != MCMD_CLOSE) && sp_req_valid && !sp_fire &&
+  assign load_cmd = cmd_req && (!mig_cmd_valid || cmd_take) && spilling[cmd_pick] &&
+      (!cmd_busy_r[cmd_pick] || cmd_done[cmd_pick]) && !((next_kind != MCMD_CLOSE) && sp_req_valid && !sp_fire &&
       sp_req_data.pop && (sp_req_data.qid == qid_t'(cmd_pick)));
   assign cmd_cuts = (mig_cmd_valid && !cmd_take && (mig_cmd.kind != MCMD_CLOSE) &&
       (mig_cmd.qid == qid_t'(sp_pick))) ||
@@ -198,7 +203,6 @@ module sht_qm_fv
       tag_r <= '0;
       backlog_r <= '0;
       launch_wait_r <= '0;
-      spilling_r <= '0;
       cmd_busy_r <= '0;
     end else begin
       stat_rd_r <= stat_rd_valid;
@@ -234,16 +238,7 @@ module sht_qm_fv
       if (launch_valid) begin
         launch_wait_r[launch_pick] <= 1'b1;
       end
-      if (mig_evt_valid) begin
-        case (mig_evt.kind)
-          MEV_START, MEV_RESPILL: spilling_r[mig_evt.qid[QB-1:0]] <= 1'b1;
-          MEV_SPLICED: spilling_r[mig_evt.qid[QB-1:0]] <= 1'b0;
-          default: ;
-        endcase
-        if (mig_evt.kind inside {MEV_CLOSED, MEV_SPLICED, MEV_SPLICE_REFUSED}) begin
-          cmd_busy_r[mig_evt.qid[QB-1:0]] <= 1'b0;
-        end
-      end
+      cmd_busy_r <= cmd_busy_r & ~cmd_done;
       if (load_cmd) begin
         cmd_busy_r[cmd_pick] <= 1'b1;
       end
@@ -312,8 +307,16 @@ module sht_qm_fv
   assign op_tag = tag_t'(u_qm.enq_desc.head.c0);
   assign spill_ok = enq.spill && room && !u_qm.enq_desc.lossless;
 
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      spilling[q] = (mig_nxt[q] != MIG_NORMAL);
+      cmd_done[q] = op_valid && (op_queue == QB'(q)) &&
+          (op inside {ENQ_CLOSE, ENQ_SPLICE, ENQ_ABANDON});
+    end
+  end
+
   assign exp_empty = (count_r[deq_queue][deq_launch?LIST_H : LIST_T] == '0);
-  assign exp_tag = list_r[deq_queue][deq_launch?LIST_H : LIST_T][0];
+  assign exp_tag   = list_r[deq_queue][deq_launch?LIST_H : LIST_T][0];
 
   // every queue is updated with fixed indices, which keeps the proof model small
   always_comb begin
@@ -441,11 +444,127 @@ module sht_qm_fv
     end
   end
 
+  // one queue taken through a spill start, a pop of T, close, a splice with
+  // T not empty and the launch of the last packet T held, while another
+  // queue is launched
+  typedef enum logic [2:0] {
+    TRIP_IDLE,
+    TRIP_SPILLING,
+    TRIP_POPPED,
+    TRIP_CLOSED,
+    TRIP_SPLICED
+  } trip_e;
+
+  trip_e trip_r;
+  logic [QB-1:0] trip_queue_r;
+  tag_t trip_tag_r;
+  tag_t t_last_r[NUM_QUEUES];
+  logic trip_others_r;
+  logic trip_t_push;
+  logic trip_start;
+  logic trip_pop;
+  logic trip_close;
+  logic trip_splice;
+  logic trip_ended;
+  logic trip_other_launch;
+  logic trip_complete;
+
+  assign trip_t_push = op_valid && (op == ENQ_INGRESS) && ((mig_r[op_queue] != MIG_NORMAL) ||
+      spill_ok);
+  assign trip_start = op_valid && (op == ENQ_INGRESS) && (mig_r[op_queue] == MIG_NORMAL) &&
+      spill_ok;
+  assign trip_pop = deq_valid && deq_pop && !exp_empty && (deq_queue == trip_queue_r);
+  assign trip_close = op_valid && (op_queue == trip_queue_r) && (op == ENQ_CLOSE) &&
+      (mig_r[trip_queue_r] == MIG_SPILLING);
+  assign trip_splice = op_valid && (op_queue == trip_queue_r) && (op == ENQ_SPLICE) &&
+      (mig_r[trip_queue_r] == MIG_CLOSING) && (count_r[trip_queue_r][LIST_T] != '0);
+  assign trip_ended = op_valid && (op_queue == trip_queue_r) &&
+      (op inside {ENQ_SPLICE, ENQ_ABANDON});
+  assign trip_other_launch = launch_out_valid && (launch_out.qid != qid_t'(trip_queue_r));
+  assign trip_complete = (trip_r == TRIP_SPLICED) && launch_out_valid &&
+      (launch_out.qid == qid_t'(trip_queue_r)) && (tag_t'(launch_out.desc.head.c0) == trip_tag_r) &&
+      (trip_others_r || trip_other_launch);
+
+  always_ff @(posedge i_clk) begin
+    if (trip_t_push) t_last_r[op_queue] <= op_tag;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trip_r <= TRIP_IDLE;
+      trip_queue_r <= '0;
+      trip_tag_r <= '0;
+      trip_others_r <= 1'b0;
+    end else begin
+      if ((trip_r != TRIP_IDLE) && trip_other_launch) trip_others_r <= 1'b1;
+      case (trip_r)
+        TRIP_IDLE: begin
+          if (trip_start) begin
+            trip_r <= TRIP_SPILLING;
+            trip_queue_r <= op_queue;
+            trip_others_r <= 1'b0;
+          end
+        end
+        TRIP_SPILLING: begin
+          if (trip_ended) begin
+            trip_r <= TRIP_IDLE;
+          end else if (trip_pop) begin
+            trip_r <= TRIP_POPPED;
+          end
+        end
+        TRIP_POPPED: begin
+          if (trip_ended) begin
+            trip_r <= TRIP_IDLE;
+          end else if (trip_close) begin
+            trip_r <= TRIP_CLOSED;
+          end
+        end
+        TRIP_CLOSED: begin
+          if (trip_splice) begin
+            trip_r <= TRIP_SPLICED;
+            trip_tag_r <= t_last_r[trip_queue_r];
+          end else if (trip_ended) begin
+            trip_r <= TRIP_IDLE;
+          end
+        end
+        TRIP_SPLICED: begin
+          if (trip_complete) trip_r <= TRIP_IDLE;
+        end
+        default: trip_r <= TRIP_IDLE;
+      endcase
+    end
+  end
+
+  // descriptors held: the shadow lists, and the two cycles a taken
+  // descriptor spends before its free reaches the free count
+  logic deq_take;
+  logic [1:0] take_r;
+  logic [DESC_W:0] held_total;
+
+  assign deq_take = deq_valid && (deq_launch || (deq_pop && !exp_empty));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r <= '0;
+    end else begin
+      take_r <= {take_r[0], deq_take};
+    end
+  end
+
+  always_comb begin
+    held_total = (DESC_W + 1)'(take_r[0]) + (DESC_W + 1)'(take_r[1]);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      held_total = held_total + (DESC_W + 1)'(count_r[q][LIST_H]) +
+          (DESC_W + 1)'(count_r[q][LIST_T]);
+    end
+  end
+
   // properties
   logic launch_backlogged;
   logic launch_order;
   logic spill_order;
   logic lists_fit;
+  logic desc_conserved;
 
   always_comb begin
     launch_backlogged = !deq_launch || !exp_empty;
@@ -457,6 +576,7 @@ module sht_qm_fv
         (sp_resp.pop == exp_pop_r[QM_LAUNCH_LAT]) && (sp_resp.empty == exp_empty_r[QM_LAUNCH_LAT]) &&
         (sp_resp.empty || (tag_t'(sp_resp.desc.head.c0) == exp_tag_r[QM_LAUNCH_LAT]))));
     lists_fit = !overflow;
+    desc_conserved = (desc_free == (DESC_W + 1)'(NUM_DESC) - held_total);
   end
 
 `ifdef FORMAL
@@ -466,6 +586,14 @@ module sht_qm_fv
     assume (i_rst_n == !first_r);
   end
 
+`ifdef REACH
+  // the bounded proof is deep enough when this fails within its depth
+  always_comb begin
+    if (!first_r) begin
+      a_trip_unreached : assert (!trip_complete);
+    end
+  end
+`else
   // proof form, checked in every cycle after reset
   always_comb begin
     if (!first_r) begin
@@ -473,8 +601,10 @@ module sht_qm_fv
       a_launch_order : assert (launch_order);
       a_spill_order : assert (spill_order);
       a_lists_fit : assert (lists_fit);
+      a_desc_conserved : assert (desc_conserved);
     end
   end
+`endif
 `else
   a_launch_backlogged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deq_launch |-> !exp_empty)
@@ -518,6 +648,9 @@ module sht_qm_fv
   else $error("sht_qm_fv: spill answer with no request");
   a_lists_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lists_fit);
+  a_desc_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_conserved)
+  else $error("sht_qm_fv: %0d descriptors free with %0d held", desc_free, held_total);
 `endif
 
 endmodule

@@ -9,6 +9,7 @@ module tb_qm_fv;
   int unsigned launches = 0;
   int unsigned spill_pops = 0;
   int unsigned splices = 0;
+  int unsigned trips = 0;
 
   always #1 i_clk = !i_clk;
 
@@ -24,6 +25,7 @@ module tb_qm_fv;
       launches <= launches + 32'(u_fv.launch_out_valid);
       spill_pops <= spill_pops + 32'(u_fv.sp_resp_valid && u_fv.sp_resp.pop && !u_fv.sp_resp.empty);
       splices <= splices + 32'(u_fv.mig_evt_valid && (u_fv.mig_evt.kind == MEV_SPLICED));
+      trips <= trips + 32'(u_fv.trip_complete);
     end
   end
 
@@ -42,8 +44,9 @@ module tb_qm_fv;
       i_stim <= {$urandom, $urandom};
       @(posedge i_clk);
     end
-    $display("tb_qm_fv: %0d cycles, %0d launches, %0d spill pops, %0d splices", cycles, launches,
-             spill_pops, splices);
+    $display(
+        "tb_qm_fv: %0d cycles, %0d launches, %0d spill pops, %0d splices, %0d whole migrations",
+        cycles, launches, spill_pops, splices, trips);
     if ((launches < cycles / 20) || (spill_pops < cycles / 200) || (splices < cycles / 1000)) begin
       $error("tb_qm_fv: too little traffic to judge the checks");
     end

@@ -559,8 +559,29 @@ module sht_qm_fv
     end
   end
 
+  // cycles that a queue with packets in H has gone without being shown
+  // backlogged to the scheduler, and without a launch waiting for its event
+  localparam int unsigned REPORT_LIMIT = QM_EVT_LAT + 1;
+
+  logic [1:0] unseen_r[NUM_QUEUES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) unseen_r[q] <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if ((count_r[q][LIST_H] == '0) || backlog_r[q] || launch_wait_r[q]) begin
+          unseen_r[q] <= '0;
+        end else if (unseen_r[q] != 2'd3) begin
+          unseen_r[q] <= unseen_r[q] + 2'd1;
+        end
+      end
+    end
+  end
+
   // properties
   logic launch_backlogged;
+  logic backlog_reported;
   logic launch_order;
   logic spill_order;
   logic lists_fit;
@@ -568,6 +589,10 @@ module sht_qm_fv
 
   always_comb begin
     launch_backlogged = !deq_launch || !exp_empty;
+    backlog_reported  = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (unseen_r[q] == 2'(REPORT_LIMIT)) backlog_reported = 1'b0;
+    end
     launch_order = (launch_out_valid == (exp_valid_r[QM_LAUNCH_LAT] && exp_launch_r[QM_LAUNCH_LAT])) &&
         (!launch_out_valid || ((launch_out.qid == qid_t'(exp_queue_r[QM_LAUNCH_LAT])) &&
         (tag_t'(launch_out.desc.head.c0) == exp_tag_r[QM_LAUNCH_LAT])));
@@ -598,6 +623,7 @@ module sht_qm_fv
   always_comb begin
     if (!first_r) begin
       a_launch_backlogged : assert (launch_backlogged);
+      a_backlog_reported : assert (backlog_reported);
       a_launch_order : assert (launch_order);
       a_spill_order : assert (spill_order);
       a_lists_fit : assert (lists_fit);
@@ -606,6 +632,9 @@ module sht_qm_fv
   end
 `endif
 `else
+  a_backlog_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) backlog_reported)
+  else $error("sht_qm_fv: a queue with packets in H is not shown backlogged");
   a_launch_backlogged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deq_launch |-> !exp_empty)
   else $error("sht_qm_fv: launch of queue %0d with H empty", deq_queue);

@@ -1,0 +1,72 @@
+module tb_ram;
+
+  // depth and width of each wrapper under test, packed and not, some at the sizes the block uses
+  localparam int unsigned CONFIGS = 13;
+  localparam int unsigned DEPTHS[CONFIGS] = '{
+      65536,
+      4096,
+      2048,
+      2048,
+      1024,
+      1024,
+      4096,
+      1024,
+      512,
+      384,
+      200,
+      16,
+      64
+  };
+  localparam int unsigned WIDTHS[CONFIGS] = '{3, 3, 11, 33, 38, 59, 70, 150, 17, 20, 25, 1072, 32};
+  localparam longint MAX_CYCLES = 1000000;
+
+  logic clk;
+  logic [CONFIGS-1:0] done;
+  int errors[CONFIGS];
+  longint cycle;
+  int total_errors;
+  string test_name;
+  int unsigned seed;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  for (genvar c = 0; c < CONFIGS; c++) begin : g_config
+    tb_ram_check #(
+        .DEPTH(DEPTHS[c]),
+        .WIDTH(WIDTHS[c]),
+        .INDEX(c)
+    ) u_check (
+        .i_clk   (clk),
+        .o_done  (done[c]),
+        .o_errors(errors[c])
+    );
+  end
+
+  // watchdog
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > MAX_CYCLES) $fatal(1, "tb_ram: FAIL, watchdog after %0d cycles", cycle);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    wait (&done);
+    total_errors = 0;
+    for (int c = 0; c < CONFIGS; c++) begin
+      total_errors += errors[c];
+    end
+    $display("tb_ram: test %s seed %0d cycles %0d", test_name, seed, cycle);
+    if (total_errors != 0) $fatal(1, "tb_ram: FAIL, %0d errors", total_errors);
+    $display("tb_ram: PASS");
+    $finish;
+  end
+
+endmodule

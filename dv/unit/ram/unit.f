@@ -1,0 +1,6 @@
+--timescale 1ns/1ps
++define+SYNTHESIS
+-F ../../../rtl/ram/model/macros.f
+../../../rtl/ram/sht_ram_1r1w.sv
+tb_ram_check.sv
+tb_ram.sv

@@ -238,9 +238,10 @@ module tb_ram_check #(
       drive();
     end
 
-    $display(
-        "tb_ram: DEPTH %0d WIDTH %0d: reads %0d, holds %0d, same address %0d, same pair %0d, same group %0d, sweeps %0d",
-        DEPTH, WIDTH, reads_checked, holds_checked, same_address, same_pair, same_group, sweeps);
+    $display("tb_ram: DEPTH %0d WIDTH %0d: reads %0d, held reads %0d, sweeps %0d", DEPTH, WIDTH,
+             reads_checked, holds_checked, sweeps);
+    $display("tb_ram: DEPTH %0d WIDTH %0d: read and write of one address %0d, pair %0d, group %0d",
+             DEPTH, WIDTH, same_address, same_pair, same_group);
     if (reads_checked == 0) fail("no read checked");
     if (test_name != "fill" && DEPTH > 1) begin
       if (same_address == 0) fail("no read and write of one address in a cycle");

@@ -23,12 +23,45 @@ proc file_list {path} {
   return $files
 }
 
+# macros of each RAM wrapper, counted from the written netlist; instances that differ
+# only in a generate index are counted together
+proc macro_counts {netlist macros} {
+  set counts [dict create]
+  set seen [dict create]
+  set totals [dict create]
+  set handle [open $netlist]
+  while {[gets $handle line] >= 0} {
+    if {[regexp {^\s*(\S+)\s+\\?(\S+)\s*\(} $line -> cell name] && $cell in $macros} {
+      set instance [regsub {\.?g_macro\..*$} $name ""]
+      set array [regsub -all {\[[0-9]+\]} $instance {[*]}]
+      if {$array eq ""} {
+        set array "(top)"
+      }
+      dict incr counts "$cell $array"
+      dict set seen "$cell $array" $instance 1
+      dict incr totals $cell
+    }
+  }
+  close $handle
+  set lines [list [format "%6s %6s  %-20s %s" macros copies macro array]]
+  foreach key [lsort [dict keys $counts]] {
+    lappend lines [format "%6d %6d  %-20s %s" [dict get $counts $key] \
+      [dict size [dict get $seen $key]] [lindex $key 0] [lindex $key 1]]
+  }
+  foreach cell $macros {
+    set total [expr {[dict exists $totals $cell] ? [dict get $totals $cell] : 0}]
+    lappend lines [format "%6d %6s  %-20s total" $total "" $cell]
+  }
+  return [join $lines "\n"]
+}
+
 set cells {}
 foreach kind {INVBUF SIMPLE AO OA} {
   lappend cells {*}[glob $lib_dir/asap7sc7p5t_${kind}_RVT_SS_nldm_*.lib.gz]
 }
 lappend cells {*}[glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
-foreach macro {fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64} {
+set macros {fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64}
+foreach macro $macros {
   lappend cells $lib_dir/$macro.lib
 }
 
@@ -48,3 +81,9 @@ report_estimate -path_count 4 > $out/synth_estimate.txt
 report_checks -path_count 5000 -format end > $out/synth_ends.txt
 report_checks -path_count 200 > $out/synth_paths.txt
 write_netlist $out/$top.v
+set usage [macro_counts $out/$top.v $macros]
+set handle [open $out/synth_macros.txt w]
+puts $handle $usage
+close $handle
+puts "macros by RAM instance:"
+puts $usage

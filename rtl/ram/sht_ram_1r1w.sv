@@ -24,7 +24,7 @@ module sht_ram_1r1w #(
   localparam int unsigned MAX_PACK_STEPS = 6;
   localparam int unsigned SLICES = 3;
 
-  // entries per macro word for a column slice, a power of two
+  // entries per macro word, a power of two, no more than one row of tiles needs
   function automatic int unsigned pack_of(int unsigned width);
     int unsigned pack = 1;
     for (int step = 0; step < MAX_PACK_STEPS; step++) begin
@@ -43,7 +43,7 @@ module sht_ram_1r1w #(
     return ((words + MACRO_DEPTH - 1) / MACRO_DEPTH) * ((pack * width + MACRO_WIDTH - 1) / MACRO_WIDTH);
   endfunction
 
-  // column slices: whole tiles, then a half tile and the rest, each packed when that saves tiles
+  // whole columns, a half column and the rest, split only when that saves macros
   localparam int unsigned TAIL_W = WIDTH % MACRO_WIDTH;
   localparam int unsigned HALF_W = (TAIL_W > MACRO_WIDTH / 2) ? MACRO_WIDTH / 2 : 0;
   localparam int unsigned REST_W = TAIL_W - HALF_W;

@@ -6,9 +6,10 @@ synchronous active-low reset. Types, widths and the latencies seen between units
 are fixed in the package ``sht_pkg``. Every RAM is instantiated through
 ``sht_ram_sp`` or ``sht_ram_1r1w``, which keep a plain array in simulation and
 map arrays over 4,096 bits to the ASAP7 fakeram (single port, 256 x 256 or
-2048 x 39) and fakeregfile (1R1W, 128 x 64) macros in synthesis. Both wrappers
-have a read latency of one cycle, and the 1R1W wrapper returns the old word when
-one address is read and written in the same cycle.
+2048 x 39) and fakeregfile (1R1W, 128 x 64) macros in synthesis, as given under
+RAMs below. Both wrappers have a read latency of one cycle, and the 1R1W
+wrapper returns the old word when one address is read and written in the same
+cycle.
 
 Units
 -----
@@ -659,3 +660,468 @@ which limits the spill rate of small packets. A spill read leaves in the cycle
 the walk forms it and is held in a register only while the cell buffer is not
 ready. The link of a pair comes back with its first cell, so the walk of a
 packet takes one cell buffer round trip, about four cycles, per pair of cells.
+
+RAMs
+----
+
+In synthesis an array of more than 4,096 bits is built from macros and a
+smaller one from flops. The single-port wrapper tiles an array on fakeram7
+macros, 256 x 256 for widths over 64 bits and 2048 x 39 otherwise. The 1R1W
+wrapper tiles it on fakeregfile macros of 128 words of 64 bits, with the upper
+address bits choosing a row of tiles.
+
+The 1R1W wrapper packs narrow columns into macro words. An array is split into
+its whole 64-bit columns, a 32-bit half column when more than 32 bits remain,
+and the bits left over. Each of the two narrow slices keeps a power of two of
+entries in every macro word, as many as fit in 64 bits but no more than are
+needed to fit the slice into one row of tiles. The low address bits select the
+entry and the others select the word, so the split is a bit slice of the
+address. A write drives the slice's data into every entry of the word and sets
+the write mask (``wmask_in``) over the addressed entry only. A read registers
+its entry select with the read address, as it does the row select, and the
+entry is picked from the macro's output in the next cycle. The wrapper splits
+an array only when the slices need fewer macros than whole columns do.
+
+Packing never changes what a read returns. A read and a write of two entries of
+one word in the same cycle leave the read entry's bits out of the write mask,
+so the read returns them whether the macro gives the old or the new word in
+that cycle, and a read and a write of one entry return the old entry as
+without packing. The macro models take a set bit of ``wmask_in`` as a bit to
+write, which the Liberty pin list does not state.
+
+The fakeram7 macros have no write mask, so a packed single-port array would
+need a read-modify-write, which takes the port for two cycles per write. The
+single-port wrapper therefore does not pack. Its two narrow arrays, the
+register copies of the queue and multicast tables, use 113 and 77 bits of the
+256-bit word.
+
+The table gives every array on macros at the configuration of ``sht_top``, as
+counted by ``make synth``. A slice is written as its width times the entries
+per word, and a slice of whole columns as its width alone. Bits used are those
+of each slice's word, across its columns. Four copies of the queue table
+(``g_port[2]`` and ``g_port[3]`` of each bank) are read only in their low 64
+bits, so synthesis removes their upper column, and the ten copies take 128
+macros instead of 160.
+The block uses 517 fakeram7 256 x 256 macros and 2,069 fakeregfile macros in
+all.
+
+.. list-table:: Arrays on macros in synthesis
+   :header-rows: 1
+   :widths: 34 8 7 7 14 14 7 16
+
+   * - Instance under ``sht_top``
+     - Depth
+     - Width
+     - Copies
+     - Macro
+     - Slices
+     - Macros
+     - Bits used per word
+   * - ``u_admit.u_qcnt.u_charge``
+     - 1,024
+     - 34
+     - 1
+     - fakeregfile 128 x 64
+     - 32 x 2, 2 x 8
+     - 5
+     - 64 of 64, 16 of 64
+   * - ``u_admit.u_qcnt.u_charge_occ``
+     - 1,024
+     - 17
+     - 1
+     - fakeregfile 128 x 64
+     - 17 x 2
+     - 4
+     - 34 of 64
+   * - ``u_admit.u_qcnt.u_charge_rsv``
+     - 1,024
+     - 17
+     - 1
+     - fakeregfile 128 x 64
+     - 17 x 2
+     - 4
+     - 34 of 64
+   * - ``u_admit.u_qcnt.u_credit``
+     - 1,024
+     - 59
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 8
+     - 59 of 64
+   * - ``u_admit.u_qcnt.u_credit_copy``
+     - 1,024
+     - 59
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 8
+     - 59 of 64
+   * - ``u_admit.u_qcnt.u_credit_occ``
+     - 1,024
+     - 42
+     - 1
+     - fakeregfile 128 x 64
+     - 32 x 2, 10 x 4
+     - 6
+     - 64 of 64, 40 of 64
+   * - ``u_cellbuf.g_bank[*].u_data_ram``
+     - 2,048
+     - 512
+     - 32
+     - fakeram7 256 x 256
+     - unpacked, no write mask
+     - 512
+     - 512 of 512
+   * - ``u_cellbuf.g_bank[*].u_link_ram``
+     - 2,048
+     - 33
+     - 32
+     - fakeregfile 128 x 64
+     - 32 x 2, 1 x 16
+     - 288
+     - 64 of 64, 16 of 64
+   * - ``u_cellbuf.u_free.g_bank[*].u_count_ram``
+     - 2,048
+     - 11
+     - 32
+     - fakeregfile 128 x 64
+     - 11 x 4
+     - 128
+     - 44 of 64
+   * - ``u_cellbuf.u_free.g_bank[*].u_fifo.u_ram``
+     - 2,048
+     - 11
+     - 32
+     - fakeregfile 128 x 64
+     - 11 x 4
+     - 128
+     - 44 of 64
+   * - ``u_dram_arb.u_dwrr.u_deficit_ram``
+     - 1,024
+     - 10
+     - 1
+     - fakeregfile 128 x 64
+     - 10 x 4
+     - 2
+     - 40 of 64
+   * - ``u_dram_blk.u_head_ram``
+     - 64
+     - 320
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 5
+     - 320 of 320
+   * - ``u_dram_blk.u_tail_ram``
+     - 64
+     - 320
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 5
+     - 320 of 320
+   * - ``u_ingress.u_beat_ram``
+     - 16
+     - 1,072
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 17
+     - 1072 of 1088
+   * - ``u_mcast_count.u_count``
+     - 65,536
+     - 3
+     - 1
+     - fakeregfile 128 x 64
+     - 3 x 16
+     - 32
+     - 48 of 64
+   * - ``u_qm.u_deq.g_slot[*].u_first``
+     - 1,024
+     - 38
+     - 2
+     - fakeregfile 128 x 64
+     - 32 x 2, 6 x 8
+     - 10
+     - 64 of 64, 48 of 64
+   * - ``u_qm.u_deq.g_slot[*].u_next``
+     - 1,024
+     - 38
+     - 2
+     - fakeregfile 128 x 64
+     - 32 x 2, 6 x 8
+     - 10
+     - 64 of 64, 48 of 64
+   * - ``u_qm.u_deq.g_slot[*].u_second``
+     - 1,024
+     - 38
+     - 2
+     - fakeregfile 128 x 64
+     - 32 x 2, 6 x 8
+     - 10
+     - 64 of 64, 48 of 64
+   * - ``u_qm.u_deq.u_desc``
+     - 65,536
+     - 70
+     - 1
+     - fakeregfile 128 x 64
+     - 64, 6 x 8
+     - 576
+     - 64 of 64, 48 of 64
+   * - ``u_qm.u_deq.u_enq_view``
+     - 1,024
+     - 71
+     - 1
+     - fakeregfile 128 x 64
+     - 64, 7 x 8
+     - 9
+     - 64 of 64, 56 of 64
+   * - ``u_qm.u_deq.u_link``
+     - 65,536
+     - 38
+     - 1
+     - fakeregfile 128 x 64
+     - 32 x 2, 6 x 8
+     - 320
+     - 64 of 64, 48 of 64
+   * - ``u_qm.u_deq.u_state``
+     - 1,024
+     - 150
+     - 1
+     - fakeregfile 128 x 64
+     - 128, 22 x 2
+     - 20
+     - 128 of 128, 44 of 64
+   * - ``u_qm.u_desc_free.u_ring``
+     - 65,536
+     - 16
+     - 1
+     - fakeregfile 128 x 64
+     - 16 x 4
+     - 128
+     - 64 of 64
+   * - ``u_qm.u_enq.u_deq_view``
+     - 1,024
+     - 216
+     - 1
+     - fakeregfile 128 x 64
+     - 192, 24 x 2
+     - 28
+     - 192 of 192, 48 of 64
+   * - ``u_qm.u_enq.u_state``
+     - 1,024
+     - 181
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 24
+     - 181 of 192
+   * - ``u_refill.u_commit.u_cstate_ram``
+     - 1,024
+     - 111
+     - 1
+     - fakeregfile 128 x 64
+     - 64, 32 x 2, 15 x 4
+     - 14
+     - 64 of 64, 64 of 64, 60 of 64
+   * - ``u_refill.u_land.u_hdr_ram``
+     - 64
+     - 497
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 8
+     - 497 of 512
+   * - ``u_refill.u_land.u_landed_ram``
+     - 512
+     - 17
+     - 1
+     - fakeregfile 128 x 64
+     - 17 x 2
+     - 2
+     - 34 of 64
+   * - ``u_refill.u_queue.u_h_deq_ram``
+     - 1,024
+     - 17
+     - 1
+     - fakeregfile 128 x 64
+     - 17 x 2
+     - 4
+     - 34 of 64
+   * - ``u_refill.u_queue.u_h_enq_ram``
+     - 1,024
+     - 17
+     - 1
+     - fakeregfile 128 x 64
+     - 17 x 2
+     - 4
+     - 34 of 64
+   * - ``u_refill.u_queue.u_state_ram``
+     - 1,024
+     - 154
+     - 1
+     - fakeregfile 128 x 64
+     - 128, 26 x 2
+     - 20
+     - 128 of 128, 52 of 64
+   * - ``u_regs.u_mcast.g_bank[*].g_port[*].u_bank``
+     - 256
+     - 77
+     - 2
+     - fakeregfile 128 x 64
+     - 64, 13 x 2
+     - 6
+     - 64 of 64, 26 of 64
+   * - ``u_regs.u_mcast.u_copy``
+     - 256
+     - 77
+     - 1
+     - fakeram7 256 x 256
+     - unpacked, no write mask
+     - 1
+     - 77 of 256
+   * - ``u_regs.u_qcfg.g_bank[*].g_port[*].u_bank``
+     - 1,024
+     - 113
+     - 10
+     - fakeregfile 128 x 64
+     - unpacked
+     - 128
+     - 113 of 128
+   * - ``u_regs.u_qcfg.u_copy``
+     - 1,024
+     - 113
+     - 1
+     - fakeram7 256 x 256
+     - unpacked, no write mask
+     - 4
+     - 113 of 256
+   * - ``u_sched.u_queue.u_deficit``
+     - 1,024
+     - 18
+     - 1
+     - fakeregfile 128 x 64
+     - 18 x 2
+     - 4
+     - 36 of 64
+   * - ``u_sched.u_queue.u_deq_bytes``
+     - 1,024
+     - 14
+     - 1
+     - fakeregfile 128 x 64
+     - 14 x 4
+     - 2
+     - 56 of 64
+   * - ``u_sched.u_queue.u_enq_bytes``
+     - 1,024
+     - 14
+     - 1
+     - fakeregfile 128 x 64
+     - 14 x 4
+     - 2
+     - 56 of 64
+   * - ``u_sched.u_queue.u_quantum``
+     - 1,024
+     - 16
+     - 1
+     - fakeregfile 128 x 64
+     - 16 x 4
+     - 2
+     - 64 of 64
+   * - ``u_spill.u_state.u_state_ram``
+     - 1,024
+     - 267
+     - 1
+     - fakeregfile 128 x 64
+     - 256, 11 x 4
+     - 34
+     - 256 of 256, 44 of 64
+   * - ``u_spill.u_write.u_stage_ram``
+     - 64
+     - 512
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 8
+     - 512 of 512
+   * - ``u_stats.u_bytes.u_count``
+     - 1,024
+     - 64
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 8
+     - 64 of 64
+   * - ``u_stats.u_bytes.u_read_copy``
+     - 1,024
+     - 64
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 8
+     - 64 of 64
+   * - ``u_stats.u_drops.u_count``
+     - 1,024
+     - 32
+     - 1
+     - fakeregfile 128 x 64
+     - 32 x 2
+     - 4
+     - 64 of 64
+   * - ``u_stats.u_drops.u_read_copy``
+     - 1,024
+     - 32
+     - 1
+     - fakeregfile 128 x 64
+     - 32 x 2
+     - 4
+     - 64 of 64
+   * - ``u_stats.u_marks.u_count``
+     - 1,024
+     - 32
+     - 1
+     - fakeregfile 128 x 64
+     - 32 x 2
+     - 4
+     - 64 of 64
+   * - ``u_stats.u_marks.u_read_copy``
+     - 1,024
+     - 32
+     - 1
+     - fakeregfile 128 x 64
+     - 32 x 2
+     - 4
+     - 64 of 64
+   * - ``u_stats.u_pkts.u_count``
+     - 1,024
+     - 64
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 8
+     - 64 of 64
+   * - ``u_stats.u_pkts.u_read_copy``
+     - 1,024
+     - 64
+     - 1
+     - fakeregfile 128 x 64
+     - unpacked
+     - 8
+     - 64 of 64
+   * - ``u_stats.u_wmark_dec.u_wmark``
+     - 1,024
+     - 17
+     - 1
+     - fakeregfile 128 x 64
+     - 17 x 2
+     - 4
+     - 34 of 64
+   * - ``u_stats.u_wmark_rsv.u_wmark``
+     - 1,024
+     - 17
+     - 1
+     - fakeregfile 128 x 64
+     - 17 x 2
+     - 4
+     - 34 of 64

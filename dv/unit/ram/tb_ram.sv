@@ -18,11 +18,16 @@ module tb_ram;
       64
   };
   localparam int unsigned WIDTHS[CONFIGS] = '{3, 3, 11, 33, 38, 59, 70, 150, 17, 20, 25, 1072, 32};
+  localparam int unsigned SP_CONFIGS = 6;
+  localparam int unsigned SP_DEPTHS[SP_CONFIGS] = '{2048, 256, 1024, 4096, 3000, 64};
+  localparam int unsigned SP_WIDTHS[SP_CONFIGS] = '{512, 77, 113, 20, 50, 32};
   localparam longint MAX_CYCLES = 1000000;
 
   logic clk;
   logic [CONFIGS-1:0] done;
   int errors[CONFIGS];
+  logic [SP_CONFIGS-1:0] sp_done;
+  int sp_errors[SP_CONFIGS];
   longint cycle;
   int total_errors;
   string test_name;
@@ -45,6 +50,18 @@ module tb_ram;
     );
   end
 
+  for (genvar c = 0; c < SP_CONFIGS; c++) begin : g_sp_config
+    tb_ram_sp_check #(
+        .DEPTH(SP_DEPTHS[c]),
+        .WIDTH(SP_WIDTHS[c]),
+        .INDEX(CONFIGS + c)
+    ) u_check (
+        .i_clk   (clk),
+        .o_done  (sp_done[c]),
+        .o_errors(sp_errors[c])
+    );
+  end
+
   // watchdog
   initial begin
     cycle = 0;
@@ -58,10 +75,13 @@ module tb_ram;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    wait (&done);
+    wait (&done && &sp_done);
     total_errors = 0;
     for (int c = 0; c < CONFIGS; c++) begin
       total_errors += errors[c];
+    end
+    for (int c = 0; c < SP_CONFIGS; c++) begin
+      total_errors += sp_errors[c];
     end
     $display("tb_ram: test %s seed %0d cycles %0d", test_name, seed, cycle);
     if (total_errors != 0) $fatal(1, "tb_ram: FAIL, %0d errors", total_errors);

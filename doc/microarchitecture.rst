@@ -691,9 +691,9 @@ write, which the Liberty pin list does not state.
 
 The fakeram7 macros have no write mask, so a packed single-port array would
 need a read-modify-write, which takes the port for two cycles per write. The
-single-port wrapper therefore does not pack. Its two narrow arrays, the
-register copies of the queue and multicast tables, use 113 and 77 bits of the
-256-bit word.
+single-port wrapper therefore does not pack. Of its arrays only the register
+copy of the queue table would gain, from four macros to two with two entries
+of 113 bits per word. The multicast table's copy fits one macro either way.
 
 The table gives every array on macros at the configuration of ``sht_top``, as
 counted by ``make synth``. A slice is written as its width times the entries

@@ -4,8 +4,8 @@ reach
 
 [options]
 mode bmc
-bmc: depth 17
-reach: depth 17
+bmc: depth 16
+reach: depth 16
 reach: expect fail
 
 [engines]

@@ -155,6 +155,7 @@ module sht_qm_fv
   // scheduler view, built from the events
   logic [NUM_QUEUES-1:0] backlog_r;
   logic [NUM_QUEUES-1:0] launch_wait_r;
+  logic enq_backlog;
 
   // spill engine view, taken from the shadow where the queue manager accepts
   // each operation, because waiting for the events would put a whole
@@ -176,8 +177,11 @@ module sht_qm_fv
   assign rfa_take = rfa_valid && rfa_ready;
 
   assign launch_qid = qid_t'(launch_pick);
-  assign launch_valid = launch_req && init_done && backlog_r[launch_pick] &&
-      !launch_wait_r[launch_pick];
+  // an enqueue event counts in its own cycle, which keeps a whole migration
+  // within the depth of the bounded proof
+  assign enq_backlog = evt_enq_valid && evt_enq.backlog && (evt_enq.qid == qid_t'(launch_pick));
+  assign launch_valid = launch_req && init_done &&
+      (backlog_r[launch_pick] || enq_backlog) && !launch_wait_r[launch_pick];
   assign stat_rd_valid = stat_req && !stat_rd_r;
   assign stat_rd_qid = qid_t'(enq_pick);
 

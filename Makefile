@@ -70,7 +70,7 @@ formal-proof:
 	while [ $$running -gt 0 ]; do wait -n || status=1; running=$$((running - 1)); done; \
 	for proof in $(FORMAL_PROOFS); do \
 	  grep -h 'summary: \(engine\|failed\|Elapsed clock\)\|DONE' \
-	    $(BUILD)/formal/$${proof%%:*}_$${proof#*:}.log; \
+	    $(BUILD)/formal/$${proof%%:*}_$${proof#*:}.log || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "make formal: a proof failed or was not decided" >&2; fi; \
 	exit $$status

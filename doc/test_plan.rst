@@ -1160,40 +1160,63 @@ traffic for its checks to matter.
      - ``sht_cellfree``, 4 banks of 4 rows (16 cells), 3 read ports
      - smtbmc with Yices, k-induction of depth 1
      - proved for every reachable state
-   * - ``qm_order``
+   * - ``qm_order`` (``bmc``)
      - ``sht_qm``, 4 queues, 16 descriptors
      - ABC ``bmc3``
      - bounded, no failure in cycles 0 to 15 after reset (depth 16)
+   * - ``qm_order`` (``reach``)
+     - the same harness, one migration traced
+     - ABC ``bmc3``
+     - expected to fail within depth 16, which shows that the bounded proof
+       holds a whole migration
 
-The two proofs run side by side. ``make formal`` took 198 and 226 seconds in
-two runs on the shared 8-core build machine. The ``cellfree`` induction took
-196 and 225 seconds, ``qm_order`` took 137 and 159 seconds beside it, and the
-two simulation runs took a few seconds. With seed 1 the cell buffer run
-allocated 6,995 cells, freed 5,120 by reads and released 1,796, and the queue
-manager run made 6,538 launches, 218 spill pops of a packet and 181 splices.
-``sby -f formal/cellfree.sby bmc`` runs the same harness as a bounded check of
-depth 10, which gives a trace when the induction fails.
+The proofs run ``FORMAL_JOBS`` (default 2) at a time. ``make formal`` took 28
+minutes on the shared 8-core build machine under load from other jobs: the
+``qm_order`` bounded proof took 28 minutes, the ``cellfree`` induction 6.6
+minutes beside it, ``reach`` 30 seconds after it, and the two simulation runs
+a few seconds. The last step of the bounded proof takes about half of its
+time, and each step takes about twice as long as the one before.
+With seed 1 the cell buffer run allocated 7,126 cells, counted 721 of them
+in the cycle of their pop, freed 5,242 by reads and released 1,805, and the
+queue manager run made 6,594 launches, 210 spill pops of a packet and 183
+splices. ``sby -f formal/cellfree.sby bmc`` runs the cell free list harness as a
+bounded check of depth 10, which gives a trace when the induction fails.
 
-The queue manager clears its tables in cycles 1 to 4, so the bounded proof
-covers 11 cycles of traffic. In that time a first launch and spill answers of
-H and T are checked, and a splice is carried out, but no launch or spill
-answer after a splice is reached, and no queue is launched a third time. Order
-after a splice, and the prefetched successor of the head, are checked only by
-the simulation run. The bounded proof starts the tables and registers at zero
-to keep the search within the time budget, and the simulation runs cover the
-random start.
+The queue order proof is bounded. An inductive proof would need invariants
+that tie every shadow list to the queue manager's linked list: the descriptor
+at each position reached by following the link RAM from the head, the
+prefetched head and successor, the tail, the free descriptor ring, and the
+views that each side keeps of the other, all corrected for the operations in
+flight in both pipelines. ``sby prove`` with smtbmc and k-induction of depth 4
+fails its induction step on ``a_desc_conserved`` from an unreachable state.
+The depth of 16 is chosen so that one queue can go through a whole migration
+with the others active, and the ``reach`` task checks this on every run: it
+asserts that no such migration completes, and it must fail. Its trace starts
+the spill of a queue in cycle 5, adds a second packet to T and pops the first
+in cycle 6, closes in cycle 7, takes a refill append for another queue in
+cycle 8 and splices in cycle 9. The other queue's launch leaves in cycle 14
+and the packet that was in T leaves as a launch in cycle 15. Cycles 1 to 4
+clear the tables. A change of the queue manager that lengthens a migration
+makes ``reach`` pass, so ``make formal`` fails until the depth is raised.
+
+Within 16 cycles at most 11 operations reach the enqueue side, so the proof
+never reuses a freed descriptor, and no third launch of a queue leaves within
+it. Both are checked by the simulation runs only.
 
 The queue manager takes ``QUEUE_COUNT`` and ``DESC_COUNT`` parameters for
 these instances, and the descriptor free list takes ``DESC_COUNT``. Their
-defaults are the package sizes.
+defaults are the package sizes. The bounded proof starts the tables and
+registers at zero to keep the search within the time budget, and the
+simulation runs cover the random start.
 
 Cell ownership
 ~~~~~~~~~~~~~~
 
 The harness ``formal/sht_cellfree_fv.sv`` pops cells from the head slots of
 the bank free lists (at most three cells per cycle), writes a count of 1 to 7
-for each allocated cell in a later cycle on a bank whose count port is not
-taken by a write-back, reads counted cells that have owners left on the three
+for each allocated cell on a bank whose count port is not taken by a
+write-back, either in the cycle of its pop (as a refill write lands its cell)
+or later, reads counted cells that have owners left on the three
 read ports (one read per bank per cycle), and releases an allocated refill cell
 with no read in flight on a bank with no read push. The shadow keeps for every
 cell whether it is allocated, whether its count is written, and its owners not
@@ -1231,10 +1254,16 @@ Queue order
 The harness ``formal/sht_qm_fv.sv`` tags every ingress and refill packet with
 a sequence number in its first cell field. Enqueues, refill appends, migration
 commands and spill requests are held until accepted. A queue is launched only
-when its last scheduler event reported a backlog and the dequeue event of its
-previous launch has arrived. Close, splice and abandon are issued only for a
-queue that the migration events show out of ``NORMAL``, one at a time per queue
-until its event, and never while a spill pop of that queue waits. Status reads
+when its last scheduler event reported a backlog (an enqueue event counts in
+the cycle it arrives) and the dequeue event of its previous launch has
+arrived. Close, splice and abandon are issued only for a
+queue that the shadow shows out of ``NORMAL`` after the operations accepted so
+far, one at a time per queue until the queue manager accepts it, and never
+while a spill pop of that queue waits. The spill engine's view is taken from
+the shadow rather than from the migration events, because with the events no
+whole migration fitted in the first 20 cycles after reset, a depth the bounded
+proof cannot reach in its time budget. Taking an enqueue event in its own
+cycle saves one more cycle. Status reads
 are never in consecutive cycles. The shadow keeps H and T of every queue and
 its migration state, and applies the routing and transitions of the Queues and
 migration section of the specification. The dequeue operation of a cycle is
@@ -1252,6 +1281,11 @@ behind H.
      - Meaning
    * - ``a_launch_backlogged``
      - a launch from the scheduler's view finds H not empty
+   * - ``a_backlog_reported``
+     - a queue with packets in H is shown backlogged to the scheduler, or has
+       a launch waiting for its dequeue event, within ``QM_EVT_LAT`` + 1
+       cycles (a bound on progress: a queue that the scheduler never sees
+       backlogged is never launched)
    * - ``a_launch_order``
      - ``QM_LAUNCH_LAT`` cycles after a launch, the launched descriptor is the
        oldest packet of H of that queue, and no launch leaves otherwise
@@ -1260,11 +1294,20 @@ behind H.
      - ``QM_LAUNCH_LAT`` cycles after a spill peek or pop, the answer carries
        the oldest packet of T or says that T is empty, and a pop removes it
        (``a_spill_order`` and ``a_spill_asked`` in simulation)
+   * - ``a_desc_conserved``
+     - the free descriptor count equals 16 less the packets of every shadow
+       list and the descriptors taken in the last two cycles, whose frees are
+       still on their way to the count
    * - ``a_lists_fit``
      - no shadow list outgrows the 16 descriptors
 
 With unique tags, a lost or duplicated packet shows as a wrong tag at a later
-launch or pop of its list.
+launch or pop of its list, and ``a_desc_conserved`` shows it in the cycle its
+descriptor is dropped or taken twice.
+
+With seed 1 the simulation run completed one migration of the kind the
+``reach`` task traces in 20,000 cycles, so order after a splice of a T that
+still holds packets rests mainly on the proof.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -1272,8 +1315,10 @@ Planted faults
 Each property was seen to fail on a fault planted in a copy of the design,
 in the simulation run (5,000 cycles, seed 1) and in a proof. The cell
 buffer faults were proved with the ``bmc`` task at depth 10 on 2 banks of 2
-rows, and the queue manager faults with ``qm_order`` at depth 15. The step is
-the first failing cycle of the proof.
+rows. The first seven queue manager faults were proved with an earlier
+version of the ``qm_order`` harness, whose spill engine and scheduler views
+came from the events alone, at depth 15, and the last two with the present
+harness at depth 16. The step is the first failing cycle of the proof.
 
 .. list-table::
    :header-rows: 1
@@ -1305,10 +1350,19 @@ the first failing cycle of the proof.
      - fails at step 11
    * - the new head always comes from the second slot
      - ``a_launch_order``
-     - passes, beyond depth 15
+     - passes at depth 15; not rerun with the present harness, where the
+       third launch of a queue, which would show it, leaves after cycle 15
    * - a splice into a non-empty H does not link T
      - ``a_launch_order``
-     - passes, beyond depth 15
+     - passes at depth 15; not rerun to the end with the present harness,
+       where the launch that reads the missing link leaves after cycle 15
+   * - every spill answer, a peek included, frees its descriptor
+     - ``a_desc_conserved`` (and ``a_free_once`` of the free list)
+     - fails at step 8
+   * - a splice into an empty H links T behind the stale tail of H instead
+       of swapping the slots
+     - ``a_backlog_reported``
+     - fails at step 11
 
 ``a_lists_fit`` guards the shadow lists and has no planted fault.
 

@@ -1188,7 +1188,8 @@ at each position reached by following the link RAM from the head, the
 prefetched head and successor, the tail, the free descriptor ring, and the
 views that each side keeps of the other, all corrected for the operations in
 flight in both pipelines. ``sby prove`` with smtbmc and k-induction of depth 4
-fails its induction step on ``a_desc_conserved`` from an unreachable state.
+fails its induction step from an unreachable state (on ``a_lists_fit`` in the
+last run, with a shadow list already full).
 The depth of 16 is chosen so that one queue can go through a whole migration
 with the others active, and the ``reach`` task checks this on every run: it
 asserts that no such migration completes, and it must fail. Its trace starts

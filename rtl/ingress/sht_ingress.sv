@@ -444,12 +444,13 @@ module sht_ingress
   assign o_end_valid = !desc_empty;
 
 `ifndef SYNTHESIS
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_tvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_in_tvalid && !o_in_tready && i_init_done |=> i_in_tvalid);
+    i_rst_n && i_in_tvalid && !o_in_tready && i_init_done |=> i_in_tvalid);
   a_tdata_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_in_tvalid && !o_in_tready && i_init_done |=> $stable(
+    i_rst_n && i_in_tvalid && !o_in_tready && i_init_done |=> $stable(
       i_in_tdata
   ) && $stable(
       i_in_tlast
@@ -472,17 +473,17 @@ module sht_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sop_written_r |-> i_cbw_pair_valid);
   a_cbw_valid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cbw_valid && !i_cbw_ready |=> o_cbw_valid && $stable(
+    i_rst_n && o_cbw_valid && !i_cbw_ready |=> o_cbw_valid && $stable(
       o_cbw_data
   ));
   a_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pkt_req_valid && !i_pkt_req_ready |=> o_pkt_req_valid && $stable(
+    i_rst_n && o_pkt_req_valid && !i_pkt_req_ready |=> o_pkt_req_valid && $stable(
       o_pkt_req
   ));
   a_end_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_end_valid && !i_end_ready |=> o_end_valid && $stable(
+    i_rst_n && o_end_valid && !i_end_ready |=> o_end_valid && $stable(
       o_end
   ));
   a_admitted_has_copies :

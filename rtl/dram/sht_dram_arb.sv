@@ -394,23 +394,24 @@ module sht_dram_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_axi_rvalid |-> i_axi_rid <= AXI_RING_ID)
   else $error("sht_dram_arb: read data with unused ID %0d", i_axi_rid);
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      i_rst_n && o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
       o_axi_awaddr
   ) && $stable(
       o_axi_awid
   ));
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       o_axi_araddr
   ) && $stable(
       o_axi_arid
   ));
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+      i_rst_n && o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
       o_axi_wdata
   ) && $stable(
       o_axi_wlast

@@ -660,9 +660,10 @@ module sht_refill
   else $error("sht_refill: abandon lost");
   a_rff_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rff_next_valid |-> rff_out_r != '0);
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_rfe_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rfe_valid && !i_rfe_ready) |=> o_rfe_valid && $stable(
+      i_rst_n && (o_rfe_valid && !i_rfe_ready) |=> o_rfe_valid && $stable(
       o_rfe
   ));
 `endif

@@ -442,9 +442,10 @@ module sht_refill_land
   a_drop_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_push |-> !drop_full)
   else $error("sht_refill_land: flushed cell lost");
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_ar_valid && !i_ar_ready) |=> o_ar_valid && $stable(
+      i_rst_n && (o_ar_valid && !i_ar_ready) |=> o_ar_valid && $stable(
       o_ar_id
   ) && $stable(
       o_ar_addr

@@ -653,8 +653,12 @@ module sht_cellbuf
   assign o_init_done = init_done_r;
 
 `ifndef SYNTHESIS
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset,
+  // and $past(i_rst_n) one that looks back to that edge
   a_read_wait_only_second :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && !o_dqr_ready) |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && $past(
+      i_rst_n
+  ) && !o_dqr_ready) |-> $past(
       dq_fire && dq_one_bank
   ) || $past(
       inw_one_bank

@@ -451,11 +451,15 @@ module sht_stats
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(resp_valid_r && wmark_rd_valid[0]));
   a_watermarks_together :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wmark_rd_valid[0] == wmark_rd_valid[1]);
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset,
+  // and $past(i_rst_n) one that looks back to that edge
   a_answer_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_valid && o_rd_ready |-> ##3 o_rd_resp_valid);
+      i_rst_n && i_rd_valid && o_rd_ready |-> ##3 o_rd_resp_valid);
   a_init_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && $rose(
       init_done_r
   ) |-> $past(
       init_count_r

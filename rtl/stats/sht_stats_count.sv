@@ -193,8 +193,9 @@ module sht_stats_count
   a_step_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_step != '0)
   else $error("sht_stats_count: update with a zero step");
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_write_follows_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##3 ram_we);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> ##3 ram_we);
 `endif
 
 endmodule

@@ -162,8 +162,9 @@ module sht_stats_wmark
   else $error("sht_stats_wmark: update while the watermarks are cleared");
   a_never_falls :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r && !b_read_r |-> b_new >= b_old);
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_read_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> ##2 o_rd_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_rd_valid |-> ##2 o_rd_valid);
   a_skid_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_hold |-> !skid_valid_r)
   else $error("sht_stats_wmark: second occupancy held back");

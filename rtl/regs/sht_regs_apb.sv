@@ -341,15 +341,16 @@ module sht_regs_apb
 
 `ifndef SYNTHESIS
   // requester side of the bus
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_setup_then_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_psel && !i_penable |=> i_psel && i_penable)
+      i_rst_n && i_psel && !i_penable |=> i_psel && i_penable)
   else $error("sht_regs_apb: setup phase not followed by access phase");
   a_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> $past(i_psel));
   a_stable_in_transfer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_psel && !(i_penable && o_pready) |=> $stable(
+      i_rst_n && i_psel && !(i_penable && o_pready) |=> $stable(
       i_paddr
   ) && $stable(
       i_pwrite
@@ -367,7 +368,7 @@ module sht_regs_apb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
   a_cnt_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cnt_rd_valid && !i_cnt_rd_ready |=> o_cnt_rd_valid && $stable(
+      i_rst_n && o_cnt_rd_valid && !i_cnt_rd_ready |=> o_cnt_rd_valid && $stable(
       o_cnt_rd_qid
   ));
   a_cnt_response_expected :

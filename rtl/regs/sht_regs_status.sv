@@ -321,12 +321,16 @@ module sht_regs_status
 `ifndef SYNTHESIS
   a_one_commit_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_copy_r |-> !i_commit_busy);
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset,
+  // and $past(i_rst_n) one that looks back to that edge
   a_commit_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_commit |=> !o_commit);
   a_busy_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> !commit_done_r);
   a_done_not_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && $rose(
       commit_done_r
   ) |-> $past(
       !i_commit_busy

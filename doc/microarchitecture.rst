@@ -1125,3 +1125,45 @@ all.
      - 17 x 2
      - 4
      - 34 of 64
+
+Assertions
+----------
+
+Every module ends with its assertions in a block that synthesis does not read.
+They are concurrent assertions clocked on the rising edge of ``i_clk`` and
+disabled while ``i_rst_n`` is low. The proof harnesses under ``formal/`` state
+their properties once as immediate assertions for SymbiYosys and again as
+concurrent assertions for simulation, and they take small instances through
+the ``QUEUE_COUNT`` and ``DESC_COUNT`` parameters of the queue manager and the
+``NUM_BANKS`` and ``BANK_ROWS`` parameters of the cell free list.
+
+A ``disable iff`` on the reset does not cover a reset of one cycle. When the
+reset is driven at the rising edge, the simulator starts an attempt at the
+edge where the reset is sampled, as if the reset were already released, and
+that attempt reads the state from before the reset. At the first edge after a one-cycle reset, ``$past``,
+``$rose``, ``$fell``, ``$stable`` and ``$changed`` read the values sampled at
+the reset edge, which again are those from before the reset. A reset of two
+cycles or more is not affected, and a reset that arrives within an attempt
+disables it. A small example showed the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Property after a one-cycle reset
+     - Reset driven at the falling edge
+     - Reset driven at the rising edge
+   * - ``a |=> b``, ``a |-> ##2 b``, ``a |=> $stable(b)``
+     - passes in the simulator and in Verilator
+     - fails in the simulator, passes in Verilator
+   * - ``a |-> $past(b)``, ``!$fell(b)``
+     - fails in both
+     - fails in both
+
+A property that spans more than one edge therefore has ``i_rst_n`` in its
+antecedent, and a property that looks back from its first edge to a signal the
+reset changes also has ``$past(i_rst_n)`` for each edge it looks back to. Both
+are sampled values, so an attempt is dropped only when it starts at an edge
+where the reset is sampled or looks back to one. An attempt that starts at the
+first edge after a reset is checked in full, so a fault in the first cycles
+after reset still fires.

@@ -1145,8 +1145,11 @@ property as concurrent SVA with its latency. ``make formal`` fails on a failed,
 undecided or errored proof and on any assertion or ``$error`` in simulation. The
 simulation runs use ``SEED`` (default 1) and ``FORMAL_CYCLES`` (default
 20,000), start the unit from a random two-state value, and reset it under
-traffic about once in 5,000 cycles. Each run fails when it saw too little
-traffic for its checks to matter.
+traffic about once in 5,000 cycles, at the rising edge. The cell free list run
+holds each reset for 1 to 4 cycles. The queue manager run holds it for 4
+cycles, because the handshake assertions of ``sht_qm`` still fire after a
+one-cycle reset (see the Assertions section of the microarchitecture). Each
+run fails when it saw too little traffic for its checks to matter.
 
 .. list-table::
    :header-rows: 1
@@ -1176,8 +1179,8 @@ minutes on the shared 8-core build machine under load from other jobs: the
 minutes beside it, ``reach`` 30 seconds after it, and the two simulation runs
 a few seconds. The last step of the bounded proof takes about half of its
 time, and each step takes about twice as long as the one before.
-With seed 1 the cell buffer run allocated 7,126 cells, counted 721 of them
-in the cycle of their pop, freed 5,242 by reads and released 1,805, and the
+With seed 1 the cell buffer run allocated 7,133 cells, counted 693 of them
+in the cycle of their pop, freed 5,254 by reads and released 1,786, and the
 queue manager run made 6,594 launches, 210 spill pops of a packet and 183
 splices. ``sby -f formal/cellfree.sby bmc`` runs the cell free list harness as a
 bounded check of depth 10, which gives a trace when the induction fails.

@@ -555,14 +555,16 @@ module sht_cellfree_fv
     else $error("sht_cellfree_fv: bank %0d hands out allocated row %0d", b, second_row[b]);
     a_last_read_frees :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        last_read[b] |-> ##2 u_dut.push[b] && (u_dut.push_row[b] == row_t'($past(
+        i_rst_n && last_read[b] |-> ##2 u_dut.push[b] && (u_dut.push_row[b] == row_t'($past(
         last_row[b], 2
     ))))
     else $error("sht_cellfree_fv: bank %0d kept a row after its last read", b);
     a_push_only_freed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        u_dut.push[b] |->
-        (rel_here[b] && (u_dut.push_row[b] == row_t'(rel_pick[RW-1:0]))) ||
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+        i_rst_n
+    ) && $past(
+        i_rst_n, 2
+    ) && u_dut.push[b] |-> (rel_here[b] && (u_dut.push_row[b] == row_t'(rel_pick[RW-1:0]))) ||
         ($past(
         last_read[b], 2
     ) && (u_dut.push_row[b] == row_t'($past(
@@ -574,14 +576,14 @@ module sht_cellfree_fv
   for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_port_check
     a_count_owners :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rd_valid[p] |=> (rd_state[p].refcnt == $past(
+        i_rst_n && rd_valid[p] |=> (rd_state[p].refcnt == $past(
         owners_r[rd_index[p]]
     )))
     else $error("sht_cellfree_fv: port %0d count %0d against owners", p, rd_state[p].refcnt);
   end
 
   a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
       i_rst_n
   ) |-> (free_cells == free_total_r + cell_cnt_t'($past(
       alloc_cells

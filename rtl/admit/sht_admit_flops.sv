@@ -191,13 +191,20 @@ module sht_admit_flops
         i_rel_class_hit[k] && i_cls_class_hit[k] |->
         i_pair_cells == LOW_W'(i_rel.cells) + LOW_W'(i_cls_cells))
     else $error("sht_admit_flops: class %0d released a wrong sum", k);
+    // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset,
+    // and $past(i_rst_n) one that looks back to that edge
     a_xoff_in_time :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        lossless[k] && shared_r[k] >= CELL_CNT_W'(i_iclass_cfg[k].xoff) && $stable(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+        i_rst_n
+    ) && lossless[k] && shared_r[k] >= CELL_CNT_W'(i_iclass_cfg[k].xoff) && $stable(
         lossless[k]
     ) |=> xoff_r[k]);
     a_xoff_lossy_low :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(lossless[k]) |-> !xoff_r[k]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+        i_rst_n
+    ) && !$past(
+        lossless[k]
+    ) |-> !xoff_r[k]);
   end
 
   a_one_class_charge :

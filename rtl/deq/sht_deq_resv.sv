@@ -130,8 +130,14 @@ module sht_deq_resv
       i_reserve_valid |-> used_r < COUNT_W'(RES_DEPTH))
   else $error("sht_deq_resv: reservation while all %0d entries are held", RES_DEPTH);
 
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset,
+  // and $past(i_rst_n) one that looks back to that edge
   a_reserve_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve_valid |-> $past(o_ready))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && i_reserve_valid |-> $past(
+      o_ready
+  ))
   else $error("sht_deq_resv: reservation that did not follow a ready cycle");
 
   a_used_range :
@@ -159,7 +165,8 @@ module sht_deq_resv
     );
 
   a_fill_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve_valid |-> ##LAUNCH_LAT i_fill_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_reserve_valid |-> ##LAUNCH_LAT i_fill_valid)
   else $error("sht_deq_resv: descriptor not %0d cycles after its reservation", LAUNCH_LAT);
 
   a_pending_bound :

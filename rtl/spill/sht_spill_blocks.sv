@@ -253,9 +253,10 @@ module sht_spill_blocks
   a_splice_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_splice_free_valid |-> !o_splice_busy)
   else $error("sht_spill_blocks: blocks of two spliced segments pending");
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_free_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_free_valid && !i_free_ready) |=> o_free_valid && $stable(
+      i_rst_n && (o_free_valid && !i_free_ready) |=> o_free_valid && $stable(
       o_free_blk
   ));
   a_alloc_one :

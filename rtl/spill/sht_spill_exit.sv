@@ -100,9 +100,10 @@ module sht_spill_exit
   end
 
 `ifndef SYNTHESIS
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_occ_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_occ_rd_valid && !i_occ_rd_ready) |=> o_occ_rd_valid && $stable(
+      i_rst_n && (o_occ_rd_valid && !i_occ_rd_ready) |=> o_occ_rd_valid && $stable(
       o_occ_rd_qid
   ));
   a_copies :

@@ -361,16 +361,17 @@ module sht_spill_write
   a_wq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_push_r |-> !wq_full)
   else $error("sht_spill_write: data queue overflow");
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_aw_valid && !i_aw_ready) |=> o_aw_valid && $stable(
+      i_rst_n && (o_aw_valid && !i_aw_ready) |=> o_aw_valid && $stable(
       o_aw_id
   ) && $stable(
       o_aw_addr
   ));
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_w_valid && !i_w_ready) |=> o_w_valid && $stable(
+      i_rst_n && (o_w_valid && !i_w_ready) |=> o_w_valid && $stable(
       o_w_data
   ) && $stable(
       o_w_last

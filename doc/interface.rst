@@ -100,6 +100,12 @@ copies.
    * - ``LAUNCH_EG_MAX``
      - 12 cycles
      - launch to the first beat on an idle egress stream, at most
+   * - ``EG_WINDOW_BEATS``
+     - 16 beats
+     - launched beats not yet sent below which a port may launch
+   * - ``EG_PASS_BEATS``
+     - 4 beats
+     - launched beats not yet sent below which a lower port may pass a pending strict port
    * - ``MCAST_DEC_OFFSET``
      - 2 cycles
      - first beat of a multicast packet to the decision of its first copy
@@ -348,12 +354,16 @@ L mod 128 is 0. Bytes whose keep bit is low are undefined.
 that owns the queue. The sideband and ``o_eg_tdest`` are constant over all beats
 of a packet. The block does not change packet bytes.
 
-Up to two packets are in progress at once, and they are always for different
-ports. Their beats may be interleaved beat by beat in any pattern, so a receiver
-must demultiplex by ``o_eg_tdest``. The beats of one port always form whole
-packets in order, the packets of one port leave in the order they were
-launched, and the packets of one queue appear in the order they were enqueued. A single packet is sent at up to one beat every two cycles, so
-``o_eg_tvalid`` may drop between two beats of a packet.
+Packets start on the egress stream in the order they were launched. Up to two
+packets are in progress at once, and they are always for different ports, so a
+receiver must demultiplex by ``o_eg_tdest``. Of the two, the packet launched
+first takes every beat it has ready, and the other is sent only in cycles in
+which the first has none. The beats of one port always form whole packets in
+order, the packets of one port leave in the order they were launched, and the
+packets of one queue appear in the order they were enqueued. A single packet is
+sent at up to one beat every two cycles, so ``o_eg_tvalid`` may drop between two
+beats of a packet, and packets of n beats of one port alone are sent at up to n
+beats every 2n - 1 cycles.
 
 Credits
 ~~~~~~~
@@ -1673,21 +1683,37 @@ Port level
 ~~~~~~~~~~
 
 A port is eligible when it holds a selection, its credit counter is at least
-the beats of the held packet, the queue's ``RELAUNCH_GAP`` has passed, the
-egress datapath can take a packet for it (at most two packets in progress, for
-different ports), and its shaper allows it. The port shaper passes are the same
-as the class passes, with ``PORT_CFG.SHAPER_EN`` and the port buckets. Among
-eligible ports, the first pass is served before the second. In each pass strict
-ports (``PORT_CFG.STRICT``) come first, lowest index first, and weighted ports
-share by deficit round robin with ``PORT_CFG.QUANTUM``. A strict port with a
-backlogged class that is not paused and is within its shapers, and with credits
-for its packet, keeps its precedence while it is ineligible only because it
-launched in the previous cycle, has a packet in progress or waits for its next
-selection. In that state at most one packet of a lower port is launched between
-two of its own, and none while another packet of a lower port is in progress.
-For this rule a packet is in progress from its launch until at most four of its
-beats remain to be read from the cell buffer, so at most eight of its beats
-remain to be sent on the egress stream.
+the beats of the held packet, the queue's ``RELAUNCH_GAP`` has passed, the port
+did not launch in the previous cycle, its shaper allows it, and the egress
+window has room. The port shaper passes are the same as the class passes, with
+``PORT_CFG.SHAPER_EN`` and the port buckets. Among eligible ports, the first
+pass is served before the second. In each pass strict ports
+(``PORT_CFG.STRICT``) come first, lowest index first, and weighted ports share
+by deficit round robin with ``PORT_CFG.QUANTUM``.
+
+The egress window holds the beats of every packet launched and not yet sent on
+the egress stream, whatever its port. It has room while it holds fewer than
+``EG_WINDOW_BEATS`` beats, so it never holds more than ``EG_WINDOW_BEATS`` + 71.
+The block may also hold every launch back while seven launched packets wait to
+start their reads, which happens only with packets of one or two beats. The
+window holds back every port alike and packets start on the egress stream in
+launch order, so when the stream is slower than the ports' demand the ports are
+served in the order of the rules above, and their bytes on the egress stream
+follow their weights and their buckets. The bytes a port has sent trail the
+bytes it has launched by at most the window.
+
+A strict port is pending while it has a backlogged class that is not paused and
+is within its shapers, and its credit counter covers its held packet, or is
+positive when it holds none. A port below it is a weighted port or a strict port
+of higher index. While a strict port is pending but not eligible, because it
+launched in the previous cycle or waits for its next selection or for its
+queue's ``RELAUNCH_GAP``, no port below it is launched unless the window holds
+fewer than ``EG_PASS_BEATS`` beats. A strict port that is eligible in cycle t is
+launched in the first cycle from t in which the window has room, ahead of every
+port below it, and every packet launched later starts after its packet. Its
+first beat is therefore preceded on the egress stream by at most the beats in
+the window in cycle t, which are at most ``EG_WINDOW_BEATS`` + 71, apart from
+packets of higher strict ports.
 
 A launch charges the packet's bytes to the deficits of its queue, class and
 port, and to the CIR and PIR buckets of its class and of its port where their
@@ -1751,7 +1777,12 @@ Commit and the scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A commit drops every candidate and held selection with no charge, and keeps the
-deficits and bucket values.
+deficits and bucket values. Every queue's ``STRICT`` and ``QUANTUM`` take effect
+in cycle t + 1 together with every other field (see Commit), so no selection made
+from t + 1 on uses an old value. A packet launched in cycle t + 1 was selected in
+cycle t and is charged as it was selected. A queue made weighted keeps its
+deficit, and a queue made strict keeps its deficit until it is weighted again.
+The commit sets ``COMMIT_BUSY`` and ``COMMIT_DONE`` as for every other table.
 
 Requests that meet
 ------------------

@@ -124,6 +124,7 @@ module sht_sched
   logic deq_room;
   port_set_t strict_passed_r;
   port_set_t strict_passed_nxt;
+  logic launch_strict;
   deficit_t port_def_r[NUM_PORTS];
   deficit_t port_def_nxt[NUM_PORTS];
   qbytes_t port_quantum[NUM_PORTS];
@@ -490,10 +491,15 @@ module sht_sched
   end
 
   always_comb begin
+    launch_strict = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (launch_port == port_t'(p)) begin
+        launch_strict = port_strict[p];
+      end
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       strict_passed_nxt[p] = strict_passed_r[p];
-      if (launch && launch_port != port_t'(p)
-          && (!i_port_cfg[launch_port].strict || launch_port > port_t'(p))) begin
+      if (launch && launch_port != port_t'(p) && (!launch_strict || launch_port > port_t'(p))) begin
         strict_passed_nxt[p] = 1'b1;
       end
       if ((launch && launch_port == port_t'(p)) || !strict_pending[p]) begin

@@ -332,3 +332,74 @@ way, before replication was built.
      - copies-left unit test set_busy (seeds 1 and 2, passed);
        mcast_slot_budget, incast_lossless_mcast7, desc_exhaust_mcast and
        spill_abandon_mcast (passed)
+
+Scheduler and egress
+--------------------
+
+The cases below were found when the egress window, the strict-port rule and the
+queue modes taken at a commit were reviewed in the same way, before their RTL
+was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A commit moves queue 999 from class 0 (port 0) to class 32 (port 4). The
+       queue-to-class map is rebuilt by a sweep of eight queues per cycle, so
+       for about 126 cycles class 0 can still launch queue 999 on port 0,
+       against the active configuration.
+     - high
+     - The swept map is removed. The class searched in a cycle builds its range
+       mask from its own registered ``QBASE`` and ``QCOUNT``, and the class of an
+       event's queue is found by range compares, so ranges change at the commit
+       (Commit and the scheduler).
+     - not yet run
+   * - E2
+     - A strict port with one queue of 64-byte packets launches every three
+       cycles and its own packets keep four beats in the window. A pass rule of
+       fewer than four beats in the window then lets the weighted ports launch
+       about once in ten cycles against the 0.259 per cycle they need.
+     - medium
+     - The pass test counts the passing packet: one packet of a lower port may
+       pass per wait when the window holds at most ``EG_PASS_BEATS`` (8) beats
+       with it (Port level).
+     - not yet run
+   * - E3
+     - The strict-port bound was given from the cycle the port becomes
+       eligible, which cannot be seen at the ports, and while the port waits
+       for a slow queue-level selection lower packets could pass without limit.
+     - medium
+     - The bound counts from the first cycle of a span in which the strict port
+       stays pending, and at most one lower packet passes per wait, so at most
+       ``EG_WINDOW_BEATS`` + 71 + ``EG_PASS_BEATS`` beats of lower ports precede
+       its packet (Port level).
+     - not yet run
+   * - E4
+     - A shaped weighted port with bursts of one window and one packet loses
+       tokens at its caps while the other ports send their quanta, and runs 15%
+       below its rate.
+     - medium
+     - The burst a shaped weighted port or class needs for 1% is stated
+       (Shapers).
+     - not yet run
+   * - E5
+     - Deficits across a commit: a quantum owed to a passed-over queue is added
+       from the new ``QUANTUM``, a cached quantum keeps the old one, and a queue
+       made strict loses its deficit when it empties.
+     - medium
+     - Stated as the allowed departures from kept deficits (Commit and the
+       scheduler).
+     - not yet run
+   * - E6
+     - A packet caught from the dequeue event could be launched without the
+       window, credit, shaper and gap checks of the port level.
+     - low
+     - A catch launches only when its port is eligible in every respect, and an
+       assertion checks that the window has room before every launch.
+     - not yet run

@@ -104,8 +104,9 @@ copies.
      - 16 beats
      - launched beats not yet sent below which a port may launch
    * - ``EG_PASS_BEATS``
-     - 4 beats
-     - launched beats not yet sent below which a lower port may pass a pending strict port
+     - 8 beats
+     - launched beats not yet sent, with its own, up to which one lower packet may pass a
+       pending strict port
    * - ``MCAST_DEC_OFFSET``
      - 2 cycles
      - first beat of a multicast packet to the decision of its first copy
@@ -1706,14 +1707,17 @@ A strict port is pending while it has a backlogged class that is not paused and
 is within its shapers, and its credit counter covers its held packet, or is
 positive when it holds none. A port below it is a weighted port or a strict port
 of higher index. While a strict port is pending but not eligible, because it
-launched in the previous cycle or waits for its next selection or for its
-queue's ``RELAUNCH_GAP``, no port below it is launched unless the window holds
-fewer than ``EG_PASS_BEATS`` beats. A strict port that is eligible in cycle t is
-launched in the first cycle from t in which the window has room, ahead of every
-port below it, and every packet launched later starts after its packet. Its
-first beat is therefore preceded on the egress stream by at most the beats in
-the window in cycle t, which are at most ``EG_WINDOW_BEATS`` + 71, apart from
-packets of higher strict ports.
+launched in the previous cycle, waits for its next selection or for its queue's
+``RELAUNCH_GAP``, or the window has no room, at most one packet of the ports
+below it is launched, and only when the window holds at most ``EG_PASS_BEATS``
+beats with that packet. The wait ends when the strict port launches or is no
+longer pending. Because packets start on the egress stream in launch order, the
+first packet that a strict port launches after the first cycle t of a span in
+which it stays pending is preceded on the egress stream by at most the beats in
+the window in cycle t, which are at most ``EG_WINDOW_BEATS`` + 71, and
+``EG_PASS_BEATS`` more, of packets of the ports below it. A packet in progress is
+sent at one beat every two cycles or faster while ``i_eg_tready`` is high, so
+with ``i_eg_tready`` high these beats leave within twice their number of cycles.
 
 A launch charges the packet's bytes to the deficits of its queue, class and
 port, and to the CIR and PIR buckets of its class and of its port where their
@@ -1769,6 +1773,13 @@ after reset. While a shaper is disabled, its buckets still fill but are not
 charged. At a commit the new rates and bursts apply from the next cycle, and a
 bucket above its new cap is cut to it.
 
+A shaped weighted port holds its rates within 1% only while its buckets do not
+reach their caps as it waits for its turn. With the egress stream as the
+bottleneck, its ``CBS`` and ``PBS`` must be at least its rate times the cycles
+the stream takes to send the other weighted ports' quanta, one 9,216-byte packet
+of each of them and ``EG_WINDOW_BEATS`` + 71 beats. The same holds for a shaped
+weighted class with the quanta of the other weighted classes of its port.
+
 For example, a class limited to 25 Gb/s needs a rate of
 (3.125 x 10^9) / (575 x 10^6) = 5.4348 bytes per cycle, which is 0x05_6F4E in
 8.16 fixed point.
@@ -1777,12 +1788,15 @@ Commit and the scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A commit drops every candidate and held selection with no charge, and keeps the
-deficits and bucket values. Every queue's ``STRICT`` and ``QUANTUM`` take effect
-in cycle t + 1 together with every other field (see Commit), so no selection made
-from t + 1 on uses an old value. A packet launched in cycle t + 1 was selected in
-cycle t and is charged as it was selected. A queue made weighted keeps its
-deficit, and a queue made strict keeps its deficit until it is weighted again.
-The commit sets ``COMMIT_BUSY`` and ``COMMIT_DONE`` as for every other table.
+deficits and bucket values. Every field, the queue ranges and every queue's
+``STRICT`` and ``QUANTUM`` included, takes effect in cycle t + 1 (see Commit), so
+no selection made from t + 1 on uses an old value. A packet launched in cycle
+t + 1 was selected in cycle t and is charged as it was selected. Two departures
+from the kept deficits are allowed. A quantum that the deficit round robin adds
+to a queue passed over before the commit may be its old or its new ``QUANTUM``,
+and a queue made strict loses its deficit when its H next empties, as a weighted
+queue does. The commit sets ``COMMIT_BUSY`` and ``COMMIT_DONE`` as for every
+other table.
 
 Requests that meet
 ------------------

@@ -211,7 +211,11 @@ module sht_top
   port_t sched_launch_port;
   logic [sht_qm_pkg::LAUNCH_COPIES-1:0] sched_launch_copy_valid;
   qid_t [sht_qm_pkg::LAUNCH_COPIES-1:0] sched_launch_copy_qid;
-  logic [NUM_PORTS-1:0] deq_port_ready;
+  logic deq_room;
+  logic qcfg_shadow_valid;
+  qid_t qcfg_shadow_qid;
+  qcfg_t qcfg_shadow;
+  logic deq_beat_sent;
   logic pkt_valid;
   qid_t pkt_qid;
   pkt_bytes_t pkt_bytes;
@@ -396,6 +400,9 @@ module sht_top
       .i_qcfg_rd_valid      (qcfg_rd_valid),
       .i_qcfg_rd_qid        (qcfg_rd_qid),
       .o_qcfg               (qcfg),
+      .o_qcfg_shadow_valid  (qcfg_shadow_valid),
+      .o_qcfg_shadow_qid    (qcfg_shadow_qid),
+      .o_qcfg_shadow        (qcfg_shadow),
       .i_mcast_rd_valid     (mcast_rd_valid),
       .i_mcast_rd_group     (mcast_rd_group),
       .o_mcast_copy_valid   (mcast_copy_valid),
@@ -961,6 +968,9 @@ module sht_top
       .i_port_cfg         (port_cfg),
       .i_lossless         (glb_cfg.lossless),
       .i_commit           (commit),
+      .i_mode_valid       (qcfg_shadow_valid),
+      .i_mode_qid         (qcfg_shadow_qid),
+      .i_mode             (qcfg_shadow),
       .i_evt_enq_valid    (evt_enq_valid),
       .i_evt_enq          (evt_enq),
       .i_evt_deq_valid    (evt_deq_valid),
@@ -973,7 +983,8 @@ module sht_top
       .o_launch_port      (sched_launch_port),
       .o_launch_copy_valid(sched_launch_copy_valid),
       .o_launch_copy_qid  (sched_launch_copy_qid),
-      .i_deq_ready        (deq_port_ready),
+      .i_deq_room         (deq_room),
+      .i_beat_sent        (deq_beat_sent),
       .i_credit_return    (i_credit_return),
       .i_pause            (i_pfc_pause)
   );
@@ -985,7 +996,8 @@ module sht_top
       .i_rst_n             (i_rst_n),
       .i_sched_launch_valid(sched_launch_valid),
       .i_sched_launch_port (sched_launch_port),
-      .o_port_ready        (deq_port_ready),
+      .o_ready             (deq_room),
+      .o_beat_sent         (deq_beat_sent),
       .i_launch_valid      (qm_launch_valid),
       .i_launch            (qm_launch),
       .o_dqr_valid         (dqr_valid),

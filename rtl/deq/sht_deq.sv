@@ -10,7 +10,8 @@ module sht_deq
     input  logic                         i_rst_n,
     input  logic                         i_sched_launch_valid,
     input  port_t                        i_sched_launch_port,
-    output logic       [  NUM_PORTS-1:0] o_port_ready,
+    output logic                         o_ready,
+    output logic                         o_beat_sent,
     input  logic                         i_launch_valid,
     input  launch_t                      i_launch,
     output logic                         o_dqr_valid,
@@ -38,11 +39,6 @@ module sht_deq
   localparam int unsigned REM_W = $clog2(BEAT_BYTES);
   localparam int unsigned SKID_CW = $clog2(SKID_DEPTH + 1);
   localparam int unsigned FLIGHT_W = $clog2(CB_RD_LAT + 1);
-  localparam int unsigned OPEN_W = $clog2(RES_DEPTH + SLOTS + 1);
-
-  // A port whose one open packet is walking with this many reads or fewer left reads as idle, so
-  // that a port held back behind it can be launched in time to take the slot as it frees.
-  localparam int unsigned FINISH_BEATS = 4;
 
   // what travels with a read and waits in the skid store
   typedef struct packed {
@@ -104,7 +100,6 @@ module sht_deq
   logic space_ok;
   logic issue_slot;
   logic accept;
-  logic last_slot_r;
   logic [SEQ_W-1:0] seq_r;
 
   // reads in flight, aligned with the cell buffer latency
@@ -132,15 +127,8 @@ module sht_deq
   logic [TAG_W-1:0] return_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // packets per port from reservation to the issue of their last read
-  logic [OPEN_W-1:0] open_count_r[NUM_PORTS];
-  logic [OPEN_W-1:0] open_count_nxt[NUM_PORTS];
-  logic [NUM_PORTS-1:0] port_idle_r;
-  logic [NUM_PORTS-1:0] port_idle_nxt;
-  logic [NUM_PORTS-1:0] port_ending;
-  logic finish;
-
   logic pkt_valid_r;
+  logic beat_sent_r;
   qid_t pkt_qid_r;
   pkt_bytes_t pkt_bytes_r;
 
@@ -165,32 +153,9 @@ module sht_deq
       .i_take         (take)
   );
 
-  // Ready is low for a port with a packet reserved or walking, so the scheduler sees which ports
-  // have packets in progress. All ports low means the descriptor queue has no room.
-  assign finish = accept && issue_meta.last;
-
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_ending[p] = 1'b0;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (busy_nxt[s] && port_nxt[s] == port_t'(p)
-            && left_nxt[s] <= pkt_beats_t'(FINISH_BEATS)) begin
-          port_ending[p] = 1'b1;
-        end
-      end
-      open_count_nxt[p] = open_count_r[p];
-      if (i_sched_launch_valid && i_sched_launch_port == port_t'(p)) begin
-        open_count_nxt[p] = open_count_nxt[p] + 1'b1;
-      end
-      if (finish && issue_meta.port == port_t'(p)) begin
-        open_count_nxt[p] = open_count_nxt[p] - 1'b1;
-      end
-      port_idle_nxt[p] = open_count_nxt[p] == '0
-          || (open_count_nxt[p] == OPEN_W'(1) && port_ending[p]);
-    end
-  end
-
-  assign o_port_ready = {NUM_PORTS{resv_ready}} & port_idle_r;
+  // the scheduler keeps its own count of beats launched and not yet sent
+  assign o_ready = resv_ready;
+  assign o_beat_sent = beat_sent_r;
 
   // slot take
   // the head goes to a free slot even when it cannot read yet, and waits there behind a packet
@@ -243,9 +208,10 @@ module sht_deq
       end
     end
 
-    // alternate when both packets can go
+    // The older packet reads whenever it can, and the newer one takes the cycles it leaves, so a
+    // throttled stream is shared in launch order.
     if (&candidate) begin
-      issue_slot = !last_slot_r;
+      issue_slot = older_slot;
     end else begin
       issue_slot = candidate[1];
     end
@@ -330,17 +296,11 @@ module sht_deq
       behind_r <= '0;
       unstarted_r <= '0;
       older_slot_r <= 1'b0;
-      last_slot_r <= 1'b0;
       seq_r <= '0;
       flight_valid_r <= '0;
       pkt_valid_r <= 1'b0;
-      port_idle_r <= '1;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        open_count_r[p] <= '0;
-      end
+      beat_sent_r <= 1'b0;
     end else begin
-      open_count_r <= open_count_nxt;
-      port_idle_r <= port_idle_nxt;
       busy_r <= busy_nxt;
       link_valid_r <= link_valid_nxt;
       wait_r <= wait_nxt;
@@ -348,11 +308,11 @@ module sht_deq
       unstarted_r <= unstarted_nxt;
       older_slot_r <= older_slot;
       if (accept) begin
-        last_slot_r <= issue_slot;
         seq_r <= seq_r + 1'b1;
       end
       flight_valid_r <= {flight_valid_r[CB_RD_LAT-2:0], accept};
       pkt_valid_r <= skid_pop && head_meta.last;
+      beat_sent_r <= skid_pop;
     end
   end
 
@@ -422,10 +382,10 @@ module sht_deq
   assign o_pkt_bytes = pkt_bytes_r;
 
 `ifndef SYNTHESIS
-  logic [NUM_PORTS-1:0] port_ready_prev_r;
+  logic ready_prev_r;
 
   always_ff @(posedge i_clk) begin
-    port_ready_prev_r <= o_port_ready;
+    ready_prev_r <= o_ready;
   end
 
   logic [SLOTS-1:0] started;
@@ -485,14 +445,8 @@ module sht_deq
 
   // a launch follows a cycle with room
   a_launch_when_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sched_launch_valid |-> port_ready_prev_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sched_launch_valid |-> ready_prev_r)
   else $error("sht_deq: launch for port %0d with no room", i_sched_launch_port);
-
-  a_open_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(finish && open_count_r[issue_meta.port] == '0))
-  else $error("sht_deq: last read of port %0d with no packet open", issue_meta.port);
 
   a_descriptor_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

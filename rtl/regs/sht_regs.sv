@@ -29,8 +29,11 @@ module sht_regs
 
     // per-queue table, active bank
     input  logic  [NUM_QCFG_RD-1:0] i_qcfg_rd_valid,
-    input  qid_t                    i_qcfg_rd_qid  [NUM_QCFG_RD],
-    output qcfg_t                   o_qcfg         [NUM_QCFG_RD],
+    input  qid_t                    i_qcfg_rd_qid      [NUM_QCFG_RD],
+    output qcfg_t                   o_qcfg             [NUM_QCFG_RD],
+    output logic                    o_qcfg_shadow_valid,
+    output qid_t                    o_qcfg_shadow_qid,
+    output qcfg_t                   o_qcfg_shadow,
 
     // multicast group table, active bank
     input  logic                  i_mcast_rd_valid,
@@ -136,6 +139,7 @@ module sht_regs
   logic qcfg_done;
   logic [QCFG_W-1:0] qcfg_op_rdata;
   logic [QCFG_W-1:0] qcfg_rd_data[NUM_QCFG_RD];
+  logic [QCFG_W-1:0] qcfg_shadow_data;
 
   mcast_entry_t mcast_wdata;
   mcast_entry_t mcast_wmask;
@@ -354,42 +358,50 @@ module sht_regs
       .WIDTH (QCFG_W),
       .NUM_RD(NUM_QCFG_RD)
   ) u_qcfg (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .o_cleared (qcfg_cleared),
-      .i_commit  (commit_copy),
-      .o_busy    (qcfg_busy),
-      .i_op_valid(qcfg_op_valid),
-      .i_op_write(table_write),
-      .i_op_index(table_index),
-      .i_op_wdata(qcfg_wdata),
-      .i_op_wmask(qcfg_wmask),
-      .o_op_done (qcfg_done),
-      .o_op_rdata(qcfg_op_rdata),
-      .i_rd_valid(i_qcfg_rd_valid),
-      .i_rd_index(i_qcfg_rd_qid),
-      .o_rd_data (qcfg_rd_data)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_cleared     (qcfg_cleared),
+      .i_commit      (commit_copy),
+      .o_busy        (qcfg_busy),
+      .i_op_valid    (qcfg_op_valid),
+      .i_op_write    (table_write),
+      .i_op_index    (table_index),
+      .i_op_wdata    (qcfg_wdata),
+      .i_op_wmask    (qcfg_wmask),
+      .o_op_done     (qcfg_done),
+      .o_op_rdata    (qcfg_op_rdata),
+      .o_shadow_we   (o_qcfg_shadow_valid),
+      .o_shadow_index(o_qcfg_shadow_qid),
+      .o_shadow_wdata(qcfg_shadow_data),
+      .i_rd_valid    (i_qcfg_rd_valid),
+      .i_rd_index    (i_qcfg_rd_qid),
+      .o_rd_data     (qcfg_rd_data)
   );
+
+  assign o_qcfg_shadow = qcfg_t'(qcfg_shadow_data);
 
   sht_regs_table #(
       .DEPTH(NUM_MCAST_GROUPS),
       .WIDTH(MCAST_W)
   ) u_mcast (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .o_cleared (mcast_cleared),
-      .i_commit  (commit_copy),
-      .o_busy    (mcast_busy),
-      .i_op_valid(mcast_op_valid),
-      .i_op_write(table_write),
-      .i_op_index(table_index[GROUP_W-1:0]),
-      .i_op_wdata(mcast_wdata),
-      .i_op_wmask(mcast_wmask),
-      .o_op_done (mcast_done),
-      .o_op_rdata(mcast_op_rdata),
-      .i_rd_valid(i_mcast_rd_valid),
-      .i_rd_index(mcast_rd_group),
-      .o_rd_data (mcast_rd_data)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_cleared     (mcast_cleared),
+      .i_commit      (commit_copy),
+      .o_busy        (mcast_busy),
+      .i_op_valid    (mcast_op_valid),
+      .i_op_write    (table_write),
+      .i_op_index    (table_index[GROUP_W-1:0]),
+      .i_op_wdata    (mcast_wdata),
+      .i_op_wmask    (mcast_wmask),
+      .o_op_done     (mcast_done),
+      .o_op_rdata    (mcast_op_rdata),
+      .o_shadow_we   (),
+      .o_shadow_index(),
+      .o_shadow_wdata(),
+      .i_rd_valid    (i_mcast_rd_valid),
+      .i_rd_index    (mcast_rd_group),
+      .o_rd_data     (mcast_rd_data)
   );
 
   // apb read image of the addressed word

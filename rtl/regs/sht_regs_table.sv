@@ -20,6 +20,11 @@ module sht_regs_table #(
     output logic             o_op_done,
     output logic [WIDTH-1:0] o_op_rdata,
 
+    // every apb write into the shadow bank, for copies kept elsewhere
+    output logic             o_shadow_we,
+    output logic [   AW-1:0] o_shadow_index,
+    output logic [WIDTH-1:0] o_shadow_wdata,
+
     // active bank read ports, each with its own copy of both banks
     input  logic [NUM_RD-1:0] i_rd_valid,
     input  logic [    AW-1:0] i_rd_index[NUM_RD],
@@ -136,6 +141,9 @@ module sht_regs_table #(
   assign merged = (copy_rdata & ~i_op_wmask) | (i_op_wdata & i_op_wmask);
   assign o_op_done = op_phase_r;
   assign o_op_rdata = copy_rdata;
+  assign o_shadow_we = op_write && !clearing_r;
+  assign o_shadow_index = i_op_index;
+  assign o_shadow_wdata = merged;
 
   // apb copy
   always_comb begin

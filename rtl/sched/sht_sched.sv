@@ -10,6 +10,9 @@ module sht_sched
     input  port_cfg_t                                      i_port_cfg         [ NUM_PORTS],
     input  logic        [    NUM_PORTS-1:0][NUM_PRIOS-1:0] i_lossless,
     input  logic                                           i_commit,
+    input  logic                                           i_mode_valid,
+    input  qid_t                                           i_mode_qid,
+    input  qcfg_t                                          i_mode,
     input  logic                                           i_evt_enq_valid,
     input  qm_evt_t                                        i_evt_enq,
     input  logic                                           i_evt_deq_valid,
@@ -22,14 +25,21 @@ module sht_sched
     output port_t                                          o_launch_port,
     output logic        [LAUNCH_COPIES-1:0]                o_launch_copy_valid,
     output qid_t        [LAUNCH_COPIES-1:0]                o_launch_copy_qid,
-    input  logic        [    NUM_PORTS-1:0]                i_deq_ready,
+    input  logic                                           i_deq_room,
+    input  logic                                           i_beat_sent,
     input  logic        [    NUM_PORTS-1:0]                i_credit_return,
     input  logic        [   NUM_ECLASS-1:0]                i_pause
 );
 
   localparam int unsigned CREDIT_S_W = CREDIT_W + 2;
 
+  // cycles the port level waits for a port's next selection before the round goes on without it
+  localparam int unsigned WAIT_CYCLES = 8;
+  localparam int unsigned WAIT_W = $clog2(WAIT_CYCLES + 1);
+  localparam logic [WAIT_W-1:0] WAIT_LIMIT = WAIT_W'(WAIT_CYCLES);
+
   typedef logic signed [CREDIT_S_W-1:0] credit_t;
+  typedef logic [WAIT_W-1:0] wait_count_t;
   typedef logic [NUM_PORTS-1:0] port_set_t;
   typedef logic [NUM_ECLASS-1:0] class_set_t;
 
@@ -46,51 +56,16 @@ module sht_sched
   eclass_t catch_class;
 
   // class level
-  class_set_t paused_r;
-  class_set_t held_r;
-  class_set_t held_nxt;
-  class_set_t class_cir_ok;
-  class_set_t class_pir_ok;
-  class_set_t class_pass1;
-  class_set_t class_pass2;
-  class_set_t class_ready;
-  class_set_t class_cover;
-  class_set_t catch_class_set;
-  class_set_t class_stop;
-  deficit_t class_def_r[NUM_ECLASS];
-  deficit_t class_reach_r[NUM_ECLASS];
-  deficit_t class_def_nxt[NUM_ECLASS];
-  deficit_t class_spend[NUM_ECLASS];
-  prio_t class_pointer_r[NUM_PORTS];
-  prio_t class_pointer_nxt[NUM_PORTS];
-  port_set_t select_need;
-  port_set_t select_valid;
-  prio_t select_index[NUM_PORTS];
-  port_set_t select_changed;
-  prio_t select_pointer[NUM_PORTS];
-  deficit_t select_deficit[NUM_PORTS][NUM_PRIOS];
   port_set_t caught;
-  port_set_t catch_guess;
-  class_set_t catch_maybe;
   prio_t caught_index[NUM_PORTS];
 
   // held selection and look-ahead per port
-  port_set_t hold_valid_r;
-  port_set_t hold_valid_nxt;
-  prio_t hold_class_r[NUM_PORTS];
-  prio_t hold_class_nxt[NUM_PORTS];
-  qid_t hold_qid_r[NUM_PORTS];
-  qid_t hold_qid_nxt[NUM_PORTS];
-  pkt_bytes_t hold_bytes_r[NUM_PORTS];
-  pkt_bytes_t hold_bytes_nxt[NUM_PORTS];
-  port_set_t look_valid_r;
-  port_set_t look_valid_nxt;
-  prio_t look_class_r[NUM_PORTS];
-  prio_t look_class_nxt[NUM_PORTS];
-  qid_t look_qid_r[NUM_PORTS];
-  qid_t look_qid_nxt[NUM_PORTS];
-  pkt_bytes_t look_bytes_r[NUM_PORTS];
-  pkt_bytes_t look_bytes_nxt[NUM_PORTS];
+  port_set_t hold_valid;
+  prio_t hold_class[NUM_PORTS];
+  qid_t hold_qid[NUM_PORTS];
+  pkt_bytes_t hold_bytes[NUM_PORTS];
+  port_set_t look_valid;
+  port_set_t port_work;
   port_set_t drop;
 
   // port level
@@ -101,41 +76,48 @@ module sht_sched
   pkt_bytes_t current_bytes[NUM_PORTS];
   pkt_beats_t current_beats[NUM_PORTS];
   port_set_t ready_held;
-  port_set_t ready_event;
+  port_set_t ready;
+  port_set_t blocked;
+  port_set_t brief;
+  port_set_t waiting;
+  wait_count_t wait_count_r[NUM_PORTS];
   port_set_t port_pass1;
   port_set_t port_pass2;
-  port_set_t port_touched;
   port_set_t port_strict;
   port_set_t strict_pending;
-  port_set_t in_progress;
-  logic apart_event;
-  logic case_launch[2];
-  port_t case_port[2];
-  logic case_changed[2];
-  deficit_t case_deficit[2][NUM_PORTS];
-  port_set_t case_touched[2];
-  port_t case_pointer[2];
-  // strict hold seen by assertions only
-  /* verilator lint_off UNUSEDSIGNAL */
-  port_set_t case_hold[2];
-  /* verilator lint_on UNUSEDSIGNAL */
-  port_set_t case_ready[2];
-  port_set_t case_waiting[2];
-  logic deq_room;
+  port_set_t strict_waiting;
+  port_set_t strict_held;
+  port_set_t pass_fit;
   port_set_t strict_passed_r;
   port_set_t strict_passed_nxt;
-  logic launch_strict;
+  logic apart_event;
+  logic fits_first;
+  logic deq_room;
+  window_t window_r;
+  window_t window_used;
+  window_t window_nxt;
+  logic window_room;
   deficit_t port_def_r[NUM_PORTS];
   deficit_t port_def_nxt[NUM_PORTS];
   qbytes_t port_quantum[NUM_PORTS];
   port_t port_pointer_r;
+  port_t port_pointer_nxt;
+  pkt_bytes_t pick_bytes[NUM_PORTS];
+  logic search_any;
+  logic search_launch;
+  port_t search_port;
+  logic search_changed;
+  deficit_t search_deficit[NUM_PORTS];
+  port_set_t search_touched;
+  port_t search_pointer;
+  port_set_t catch_round;
+  port_set_t catch_ok;
+  logic catch_launch;
+  port_t catch_port;
   logic launch;
   port_t launch_port;
-  logic port_changed;
-  port_t port_pointer_nxt;
-  deficit_t port_deficit[NUM_PORTS];
+  logic launch_strict;
   port_set_t launch_grant;
-  pkt_bytes_t pick_bytes[NUM_PORTS];
   qid_t launch_qid;
   eclass_t launch_class;
   pkt_bytes_t launch_bytes;
@@ -174,6 +156,9 @@ module sht_sched
       .i_rst_n        (i_rst_n),
       .i_eclass_cfg   (i_eclass_cfg),
       .i_commit       (i_commit),
+      .i_mode_valid   (i_mode_valid),
+      .i_mode_qid     (i_mode_qid),
+      .i_mode         (i_mode),
       .i_evt_enq_valid(i_evt_enq_valid),
       .i_evt_enq      (i_evt_enq),
       .i_evt_deq_valid(i_evt_deq_valid),
@@ -197,22 +182,40 @@ module sht_sched
       .o_empty        (class_empty)
   );
 
-  // shapers
-  for (genvar e = 0; e < NUM_ECLASS; e++) begin : g_class_shaper
-    sht_shaper u_shaper (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_enable      (i_eclass_cfg[e].shaper_en),
-        .i_cir         (i_eclass_cfg[e].cir),
-        .i_pir         (i_eclass_cfg[e].pir),
-        .i_cbs         (i_eclass_cfg[e].cbs),
-        .i_pbs         (i_eclass_cfg[e].pbs),
-        .i_charge_valid(launch_fire && launch_class_r == eclass_t'(e)),
-        .i_charge_bytes(launch_bytes_r),
-        .o_cir_ok      (class_cir_ok[e]),
-        .o_pir_ok      (class_pir_ok[e])
-    );
-  end
+  sht_sched_class u_class (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_eclass_cfg     (i_eclass_cfg),
+      .i_lossless       (i_lossless),
+      .i_pause          (i_pause),
+      .i_commit         (i_commit),
+      .i_evt_qid        (i_evt_deq.qid),
+      .i_evt_bytes      (i_evt_deq.head_bytes),
+      .i_cand_valid     (cand_valid),
+      .i_cand_qid       (cand_qid),
+      .i_cand_bytes     (cand_bytes),
+      .i_catch_ready    (catch_ready),
+      .i_catch_hit      (catch_hit),
+      .i_cache_deficit  (cache_deficit),
+      .i_live           (class_live),
+      .i_empty          (class_empty),
+      .i_grant          (launch_grant),
+      .i_launch_valid   (launch_fire),
+      .i_launch_class   (launch_class_r),
+      .i_launch_bytes   (launch_bytes_r),
+      .i_launch_weighted(launch_class_weighted_r),
+      .o_catch_valid    (catch_valid),
+      .o_catch_class    (catch_class),
+      .o_caught         (caught),
+      .o_caught_index   (caught_index),
+      .o_hold_valid     (hold_valid),
+      .o_hold_class     (hold_class),
+      .o_hold_qid       (hold_qid),
+      .o_hold_bytes     (hold_bytes),
+      .o_look_valid     (look_valid),
+      .o_drop           (drop),
+      .o_work           (port_work)
+  );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_shaper
     sht_shaper u_shaper (
@@ -230,266 +233,150 @@ module sht_sched
     );
   end
 
-  // class eligibility
-  always_comb begin
-    for (int e = 0; e < NUM_ECLASS; e++) begin
-      class_pass1[e] = !i_eclass_cfg[e].shaper_en || (class_cir_ok[e] && class_pir_ok[e]);
-      class_pass2[e] = i_eclass_cfg[e].shaper_en && class_pir_ok[e] && !class_cir_ok[e];
-      class_ready[e] = cand_valid[e] && !held_r[e] && !paused_r[e];
-    end
-  end
-
-  // a held selection goes when its class is paused or out of peak rate
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      eclass_t held_class;
-      held_class = eclass_t'({port_t'(p), hold_class_r[p]});
-      drop[p] = hold_valid_r[p] && (paused_r[held_class]
-          || (i_eclass_cfg[held_class].shaper_en && !class_pir_ok[held_class]));
-      select_need[p] = !(hold_valid_r[p] && look_valid_r[p]) && !drop[p] && !i_commit;
-    end
-  end
-
-  // class selection per port, first pass ahead of the second
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_class_select
-    logic [NUM_PRIOS-1:0] first;
-    logic [NUM_PRIOS-1:0] second;
-    logic [NUM_PRIOS-1:0] eligible;
-    logic [NUM_PRIOS-1:0] blocked;
-    logic [NUM_PRIOS-1:0] waiting;
-    logic [NUM_PRIOS-1:0] pass1;
-    logic [NUM_PRIOS-1:0] pass2;
-    logic [NUM_PRIOS-1:0] strict;
-    logic [NUM_PRIOS-1:0] strict_first;
-    logic [NUM_PRIOS-1:0] above;
-    logic [NUM_PRIOS-1:0] stop;
-    deficit_t deficit[NUM_PRIOS];
-    qbytes_t quantum[NUM_PRIOS];
-    pkt_bytes_t size[NUM_PRIOS];
-
-    always_comb begin
-      for (int c = 0; c < NUM_PRIOS; c++) begin
-        first[c]   = class_ready[p*NUM_PRIOS+c] && class_pass1[p*NUM_PRIOS+c];
-        second[c]  = class_ready[p*NUM_PRIOS+c] && class_pass2[p*NUM_PRIOS+c];
-        strict[c]  = i_eclass_cfg[p*NUM_PRIOS+c].strict;
-        deficit[c] = class_def_r[p*NUM_PRIOS+c];
-        quantum[c] = quantum_bytes(i_eclass_cfg[p*NUM_PRIOS+c].quantum);
-      end
-      // The held class stays in the round with its next packet still unknown. It is counted as at
-      // least 64 bytes beyond the held one, so it is passed over only when that packet cannot fit.
-      // Classes between a launch and their next candidate stay in the round the same way. In the
-      // cycle after its launch a class is not charged yet, so its packet is counted in its size.
-      // Such classes also hold their port in their pass.
-      for (int c = 0; c < NUM_PRIOS; c++) begin
-        waiting[c] = class_live[p*NUM_PRIOS+c] && !class_ready[p*NUM_PRIOS+c]
-            && !paused_r[p*NUM_PRIOS+c];
-        size[c] = waiting[c] ? pkt_bytes_t'(MIN_PKT_BYTES) : cand_bytes[p*NUM_PRIOS+c];
-        if (waiting[c] && launch_valid_r && launch_class_r == eclass_t'(p * NUM_PRIOS + c)) begin
-          size[c] = launch_bytes_r + pkt_bytes_t'(MIN_PKT_BYTES);
-        end
-        if (hold_valid_r[p] && hold_class_r[p] == prio_t'(c)) begin
-          size[c] = hold_bytes_r[p] + pkt_bytes_t'(MIN_PKT_BYTES);
-        end
-        pass1[c] = class_pass1[p*NUM_PRIOS+c];
-        pass2[c] = class_pass2[p*NUM_PRIOS+c];
-      end
-      if ((first | (waiting & pass1)) != '0) begin
-        eligible = first;
-        blocked  = waiting & pass1;
-      end else begin
-        eligible = second;
-        blocked  = waiting & pass2;
-      end
-
-      // A strict class that is held or waits for its next candidate still comes first, so the
-      // port selects nothing below it rather than filling the look-ahead with a lower class.
-      strict_first = '0;
-      for (int c = NUM_PRIOS - 1; c >= 0; c--) begin
-        if (blocked[c] && strict[c]) begin
-          strict_first = '0;
-          strict_first[c] = 1'b1;
-        end
-      end
-      above = strict_first - NUM_PRIOS'(1);
-      stop  = '0;
-      if (strict_first != '0) begin
-        eligible = eligible & strict & above;
-        blocked  = '0;
-        stop     = ~(strict & (above | strict_first));
-      end
-      if (!select_need[p]) begin
-        eligible = '0;
-        blocked  = '0;
-      end
-    end
-
-    assign class_stop[p*NUM_PRIOS+:NUM_PRIOS] = stop;
-
-    sht_sched_pick #(
-        .CHILDREN(NUM_PRIOS)
-    ) u_pick (
-        .i_eligible(eligible),
-        .i_blocked (blocked),
-        .i_strict  (strict),
-        .i_charge  (1'b0),
-        .i_may_wait(1'b1),
-        .i_deficit (deficit),
-        .i_quantum (quantum),
-        .i_size    (size),
-        .i_alt_size('0),
-        .i_use_alt ('0),
-        .i_pointer (class_pointer_r[p]),
-        .o_select  (select_valid[p]),
-        .o_index   (select_index[p]),
-        .o_changed (select_changed[p]),
-        .o_deficit (select_deficit[p]),
-        .o_touched (),
-        .o_pointer (select_pointer[p])
-    );
-  end
-
-  // A class whose launched queue comes back with a packet is selected from the event itself when
-  // its port has nothing else to send, so a lone queue keeps one launch every RELAUNCH_GAP cycles.
-  always_comb begin
-    for (int e = 0; e < NUM_ECLASS; e++) begin
-      class_cover[e] = class_reach_r[e] >= DEFICIT_W'(i_evt_deq.head_bytes);
-      catch_maybe[e] = catch_ready[e] && catch_hit[e] && !paused_r[e]
-          && (class_pass1[e] || class_pass2[e]) && !class_stop[e];
-      catch_class_set[e] = catch_maybe[e] && class_cover[e]
-          && cache_deficit[e] >= DEFICIT_W'(i_evt_deq.head_bytes);
-    end
-    catch_valid = 1'b0;
-    catch_class = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      logic port_quiet;
-      port_quiet = !hold_valid_r[p] && !look_valid_r[p] && !i_commit
-          && (class_ready[p*NUM_PRIOS+:NUM_PRIOS] & ~class_stop[p*NUM_PRIOS+:NUM_PRIOS]) == '0;
-      caught[p] = port_quiet && (catch_class_set[p*NUM_PRIOS+:NUM_PRIOS] != '0);
-      catch_guess[p] = port_quiet && (catch_maybe[p*NUM_PRIOS+:NUM_PRIOS] != '0);
-      caught_index[p] = '0;
-      for (int c = 0; c < NUM_PRIOS; c++) begin
-        if (catch_class_set[p*NUM_PRIOS+c]) begin
-          caught_index[p] = caught_index[p] | prio_t'(c);
-        end
-      end
-      if (caught[p]) begin
-        catch_valid = 1'b1;
-        catch_class = eclass_t'({port_t'(p), caught_index[p]});
-      end
-    end
-  end
-
-  // The dequeue holds a port's ready low while the port has a packet reserved or walking, and
-  // every ready low while it has no room. The launch leaving the register is not shown there yet.
+  // Egress window: beats launched and not yet sent, the launch in the register included. The
+  // sent pulse is registered in the dequeue, so the count is never below the beats on the way.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       spent[p] = launch_valid_r && launch_port_r == port_t'(p);
     end
-    deq_room = i_deq_ready != '0;
-    in_progress = spent;
-    if (deq_room) begin
-      in_progress = in_progress | ~i_deq_ready;
-    end
+    deq_room = i_deq_room;
+    window_used = window_r + (launch_valid_r ? window_t'(launch_beats_r) : '0);
+    window_room = window_used < window_t'(EG_WINDOW_BEATS);
+    window_nxt = window_used - (i_beat_sent ? window_t'(1) : '0);
   end
 
-  // port eligibility: the held selection, or a class caught in this cycle
+  // port eligibility of the held selections
   always_comb begin
-    apart_event = !(launch_valid_r && launch_qid_r == i_evt_deq.qid)
-        && !(history_valid_r && history_qid_r == i_evt_deq.qid);
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic fits_held;
-      logic fits_event;
       logic apart_held;
-      logic common;
-      current_class[p] = hold_valid_r[p] ? hold_class_r[p] : caught_index[p];
-      current_qid[p] = hold_valid_r[p] ? hold_qid_r[p] : i_evt_deq.qid;
-      current_bytes[p] = hold_valid_r[p] ? hold_bytes_r[p] : i_evt_deq.head_bytes;
+      logic covered;
+      current_class[p] = hold_valid[p] ? hold_class[p] : caught_index[p];
+      current_qid[p] = hold_valid[p] ? hold_qid[p] : i_evt_deq.qid;
+      current_bytes[p] = hold_valid[p] ? hold_bytes[p] : i_evt_deq.head_bytes;
       current_beats[p] = beats_of(current_bytes[p]);
 
       // bytes against credits times 128 is the beat compare without the rounding adder
       fits_held = !credit_r[p][CREDIT_S_W-1]
-          && (CREDIT_S_W + 7)'(hold_bytes_r[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
-      fits_event = !credit_r[p][CREDIT_S_W-1]
-          && (CREDIT_S_W + 7)'(i_evt_deq.head_bytes) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
-      apart_held = !(launch_valid_r && launch_qid_r == hold_qid_r[p])
-          && !(history_valid_r && history_qid_r == hold_qid_r[p]);
-      common = deq_room && !drop[p] && !i_commit;
-      ready_held[p] = hold_valid_r[p] && fits_held && apart_held && common;
-      ready_event[p] = fits_event && apart_event && common;
+          && (CREDIT_S_W + 7)'(hold_bytes[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
+      apart_held = !(launch_valid_r && launch_qid_r == hold_qid[p])
+          && !(history_valid_r && history_qid_r == hold_qid[p]);
+      ready_held[p] = hold_valid[p] && fits_held && apart_held && deq_room && window_room
+          && !drop[p] && !spent[p] && !i_commit;
+      pass_fit[p] = window_used + window_t'(beats_of(hold_bytes[p])) <= window_t'(EG_PASS_BEATS);
       port_pass1[p] = !i_port_cfg[p].shaper_en || (port_cir_ok[p] && port_pir_ok[p]);
       port_pass2[p] = i_port_cfg[p].shaper_en && port_pir_ok[p] && !port_cir_ok[p];
       port_strict[p] = i_port_cfg[p].strict;
       port_quantum[p] = quantum_bytes(i_port_cfg[p].quantum);
 
-      // a port waiting for its next selection keeps its place like one that launched last cycle
-      pick_bytes[p] = hold_valid_r[p] ? hold_bytes_r[p] : pkt_bytes_t'(MIN_PKT_BYTES);
-      case_waiting[0][p] = !hold_valid_r[p] && class_live[p*NUM_PRIOS+:NUM_PRIOS] != '0;
-      case_waiting[1][p] = case_waiting[0][p] && !catch_guess[p];
+      // ports that launched last cycle, wait for their queue's relaunch gap or wait for their next
+      // selection keep their place
+      pick_bytes[p] = hold_valid[p] ? hold_bytes[p] : pkt_bytes_t'(MIN_PKT_BYTES);
+      waiting[p] = !hold_valid[p] && class_live[p*NUM_PRIOS+:NUM_PRIOS] != '0;
+      brief[p] = (hold_valid[p] && (spent[p] || !apart_held))
+          || (waiting[p] && wait_count_r[p] != WAIT_LIMIT);
+      blocked[p] = brief[p] || waiting[p];
+      covered = !credit_r[p][CREDIT_S_W-1] && credit_r[p] != '0;
+      if (hold_valid[p]) begin
+        covered = !credit_r[p][CREDIT_S_W-1]
+            && (CREDIT_S_W + 7)'(hold_bytes[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
+      end
+      strict_pending[p] = port_strict[p] && (hold_valid[p] || port_work[p]) && covered && !i_commit;
     end
-    case_ready[0] = ready_held;
-    case_ready[1] = ready_held | (catch_guess & ready_event);
   end
 
-  // The port level is searched twice, once without a catch and once with the catch that the
-  // event's queue would make, and the catch decision picks one. This keeps the byte compares of
-  // the catch out of the path from the queue manager's event to the port deficits.
-  for (genvar k = 0; k < 2; k++) begin : g_port_case
-    sht_sched_port u_port (
-        .i_ready         (case_ready[k]),
-        .i_waiting       (case_waiting[k]),
-        .i_spent         (spent),
-        .i_pass1         (port_pass1),
-        .i_pass2         (port_pass2),
-        .i_strict        (port_strict),
-        .i_strict_pending(strict_pending),
-        .i_strict_passed (strict_passed_r),
-        .i_in_progress   (in_progress),
-        .i_deficit       (port_def_r),
-        .i_quantum       (port_quantum),
-        .i_size          (pick_bytes),
-        .i_alt_size      (i_evt_deq.head_bytes),
-        .i_use_alt       ((k == 1) ? catch_guess : '0),
-        .i_pointer       (port_pointer_r),
-        .o_launch        (case_launch[k]),
-        .o_port          (case_port[k]),
-        .o_changed       (case_changed[k]),
-        .o_deficit       (case_deficit[k]),
-        .o_touched       (case_touched[k]),
-        .o_pointer       (case_pointer[k]),
-        .o_hold          (case_hold[k])
-    );
-  end
-
+  // A strict port that has work but cannot launch now lets at most one packet of a port below it
+  // go while it waits, and only one that leaves the window within EG_PASS_BEATS.
   always_comb begin
-    launch = case_launch[catch_valid];
-    launch_port = case_port[catch_valid];
-    port_changed = case_changed[catch_valid];
-    port_deficit = case_deficit[catch_valid];
-    port_touched = case_touched[catch_valid];
-    port_pointer_nxt = case_pointer[catch_valid];
-  end
-
-  // strict ports with work that a lower port has passed since their last launch
-  always_comb begin
+    fits_first = (ready_held & port_pass1) != '0;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      logic in_pass;
+      in_pass = port_pass1[s] || (port_pass2[s] && !fits_first);
+      strict_waiting[s] = strict_pending[s] && in_pass && !ready_held[s];
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic work;
-      logic covered;
-      work = 1'b0;
-      for (int c = 0; c < NUM_PRIOS; c++) begin
-        if (class_live[p*NUM_PRIOS+c] && !paused_r[p*NUM_PRIOS+c]
-            && (class_pass1[p*NUM_PRIOS+c] || class_pass2[p*NUM_PRIOS+c])) begin
-          work = 1'b1;
+      strict_held[p] = 1'b0;
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        if (strict_waiting[s] && p != s && (!port_strict[p] || p > s)
+            && (strict_passed_r[s] || !pass_fit[p])) begin
+          strict_held[p] = 1'b1;
         end
       end
-      covered = !credit_r[p][CREDIT_S_W-1] && credit_r[p] != '0;
-      if (hold_valid_r[p]) begin
-        covered = !credit_r[p][CREDIT_S_W-1]
-            && (CREDIT_S_W + 7)'(hold_bytes_r[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
+    end
+    ready = ready_held & ~strict_held;
+  end
+
+  sht_sched_port u_port (
+      .i_ready  (ready),
+      .i_blocked(blocked),
+      .i_brief  (brief),
+      .i_pass1  (port_pass1),
+      .i_pass2  (port_pass2),
+      .i_strict (port_strict),
+      .i_deficit(port_def_r),
+      .i_quantum(port_quantum),
+      .i_size   (pick_bytes),
+      .i_pointer(port_pointer_r),
+      .o_any    (search_any),
+      .o_launch (search_launch),
+      .o_port   (search_port),
+      .o_changed(search_changed),
+      .o_deficit(search_deficit),
+      .o_touched(search_touched),
+      .o_pointer(search_pointer)
+  );
+
+  // A packet caught from the queue manager's event is launched in the event's cycle only when no
+  // held selection is eligible and the deficit round robin would pick its port at once: a strict
+  // port, or the first weighted port of the round whose deficit covers the packet. Otherwise it
+  // becomes the port's held selection. Only the compares of the event's bytes and queue and one
+  // select then lie between the event and the port deficits.
+  always_comb begin
+    apart_event = !(launch_valid_r && launch_qid_r == i_evt_deq.qid)
+        && !(history_valid_r && history_qid_r == i_evt_deq.qid);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic ahead;
+      logic above;
+      catch_round[p] = 1'b1;
+      above = 1'b0;
+      for (int b = 0; b < NUM_PORTS; b++) begin
+        if (port_pointer_r <= port_t'(p)) begin
+          ahead = port_t'(b) >= port_pointer_r && b < p;
+        end else begin
+          ahead = port_t'(b) >= port_pointer_r || b < p;
+        end
+        if (blocked[b] && !port_strict[b] && ahead && b != p) begin
+          catch_round[p] = 1'b0;
+        end
+        if (strict_pending[b] && b != p && (!port_strict[p] || p > b)) begin
+          above = 1'b1;
+        end
       end
-      strict_pending[p] = i_port_cfg[p].strict && (hold_valid_r[p] || work) && covered && !i_commit;
+      catch_ok[p] = caught[p] && !search_any && !above && apart_event && deq_room && window_room
+          && !spent[p] && !i_commit && (port_pass1[p] || port_pass2[p])
+          && !credit_r[p][CREDIT_S_W-1]
+          && (CREDIT_S_W + 7)'(i_evt_deq.head_bytes) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0})
+          && (port_strict[p]
+          || (catch_round[p] && port_def_r[p] >= DEFICIT_W'(i_evt_deq.head_bytes)));
+    end
+    catch_launch = catch_ok != '0;
+    catch_port   = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (caught[p]) begin
+        catch_port = catch_port | port_t'(p);
+      end
+    end
+    launch = search_launch || catch_launch;
+    launch_port = search_launch ? search_port : catch_port;
+    port_pointer_nxt = port_pointer_r;
+    if (search_changed) begin
+      port_pointer_nxt = search_pointer;
+    end else if ((catch_ok & ~port_strict) != '0) begin
+      port_pointer_nxt = catch_port;
     end
   end
 
+  // strict ports passed by a lower port since their last launch
   always_comb begin
     launch_strict = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -499,7 +386,8 @@ module sht_sched
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       strict_passed_nxt[p] = strict_passed_r[p];
-      if (launch && launch_port != port_t'(p) && (!launch_strict || launch_port > port_t'(p))) begin
+      if (launch && strict_waiting[p] && launch_port != port_t'(p)
+          && (!launch_strict || launch_port > port_t'(p))) begin
         strict_passed_nxt[p] = 1'b1;
       end
       if ((launch && launch_port == port_t'(p)) || !strict_pending[p]) begin
@@ -533,135 +421,15 @@ module sht_sched
     end
   end
 
-  // held selection and look-ahead: pop on launch, push a selection or an unlaunched catch
-  always_comb begin
-    hold_valid_nxt = hold_valid_r;
-    hold_class_nxt = hold_class_r;
-    hold_qid_nxt   = hold_qid_r;
-    hold_bytes_nxt = hold_bytes_r;
-    look_valid_nxt = look_valid_r;
-    look_class_nxt = look_class_r;
-    look_qid_nxt   = look_qid_r;
-    look_bytes_nxt = look_bytes_r;
-    held_nxt       = held_r;
-
-    if (launch_fire) begin
-      held_nxt[launch_class_r] = 1'b0;
-    end
-
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      logic push;
-      prio_t push_class;
-      qid_t push_qid;
-      pkt_bytes_t push_bytes;
-
-      if (launch_grant[p] && hold_valid_r[p]) begin
-        hold_valid_nxt[p] = look_valid_r[p];
-        hold_class_nxt[p] = look_class_r[p];
-        hold_qid_nxt[p]   = look_qid_r[p];
-        hold_bytes_nxt[p] = look_bytes_r[p];
-        look_valid_nxt[p] = 1'b0;
-      end
-
-      push = 1'b0;
-      push_class = select_index[p];
-      push_qid = cand_qid[{port_t'(p), select_index[p]}];
-      push_bytes = cand_bytes[{port_t'(p), select_index[p]}];
-      if (select_valid[p]) begin
-        push = 1'b1;
-        held_nxt[{port_t'(p), select_index[p]}] = 1'b1;
-      end
-      if (caught[p]) begin
-        held_nxt[{port_t'(p), caught_index[p]}] = 1'b1;
-        push = !launch_grant[p];
-        push_class = caught_index[p];
-        push_qid = i_evt_deq.qid;
-        push_bytes = i_evt_deq.head_bytes;
-      end
-      if (push) begin
-        if (!hold_valid_nxt[p]) begin
-          hold_valid_nxt[p] = 1'b1;
-          hold_class_nxt[p] = push_class;
-          hold_qid_nxt[p]   = push_qid;
-          hold_bytes_nxt[p] = push_bytes;
-        end else begin
-          look_valid_nxt[p] = 1'b1;
-          look_class_nxt[p] = push_class;
-          look_qid_nxt[p]   = push_qid;
-          look_bytes_nxt[p] = push_bytes;
-        end
-      end
-
-      if (drop[p]) begin
-        hold_valid_nxt[p] = 1'b0;
-        look_valid_nxt[p] = 1'b0;
-        held_nxt[{port_t'(p), hold_class_r[p]}] = 1'b0;
-        if (look_valid_r[p]) begin
-          held_nxt[{port_t'(p), look_class_r[p]}] = 1'b0;
-        end
-      end
-    end
-
-    if (i_commit) begin
-      hold_valid_nxt = '0;
-      look_valid_nxt = '0;
-      held_nxt = '0;
-    end
-  end
-
-  // class deficits and pointers
-  always_comb begin
-    eclass_t e;
-    e = '0;
-    class_def_nxt = class_def_r;
-    class_pointer_nxt = class_pointer_r;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      e = eclass_t'({port_t'(p), caught_index[p]});
-      if (select_changed[p]) begin
-        for (int c = 0; c < NUM_PRIOS; c++) begin
-          class_def_nxt[p*NUM_PRIOS+c] = select_deficit[p][c];
-        end
-        class_pointer_nxt[p] = select_pointer[p];
-      end
-      if (caught[p] && !i_eclass_cfg[e].strict) begin
-        class_pointer_nxt[p] = caught_index[p];
-        if (class_def_r[e] < DEFICIT_W'(i_evt_deq.head_bytes)) begin
-          class_def_nxt[e] = class_def_r[e] + DEFICIT_W'(quantum_bytes(i_eclass_cfg[e].quantum));
-        end
-      end
-    end
-    for (int c = 0; c < NUM_ECLASS; c++) begin
-      class_spend[c] = '0;
-      if (launch_fire && launch_class_weighted_r && launch_class_r == eclass_t'(c)) begin
-        class_spend[c] = DEFICIT_W'(launch_bytes_r);
-      end
-      class_def_nxt[c] = class_def_nxt[c] - class_spend[c];
-      if (class_empty[c]) begin
-        class_def_nxt[c] = '0;
-      end
-    end
-  end
-
-  // Largest packet each class can take within one more quantum, for the catch. It is formed from
-  // registers and so misses the quanta added by a search in the same cycle. That only makes a
-  // catch less likely for a cycle, and keeps the search out of this path.
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < NUM_ECLASS; e++) begin
-      class_reach_r[e] <= class_def_r[e] - class_spend[e] + DEFICIT_W'(quantum_bytes(
-          i_eclass_cfg[e].quantum
-      ));
-      if (i_eclass_cfg[e].strict) begin
-        class_reach_r[e] <= '1;
-      end
-    end
-  end
-
   // port deficits, charged by the selection itself; a port with nothing left loses its deficit
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_empty[p] = !hold_valid_r[p] && !look_valid_r[p] && !caught[p]
+      port_empty[p] = !hold_valid[p] && !look_valid[p] && !caught[p]
           && class_live[p*NUM_PRIOS+:NUM_PRIOS] == '0;
-      port_def_nxt[p] = port_touched[p] ? port_deficit[p] : port_def_r[p];
+      port_def_nxt[p] = search_touched[p] ? search_deficit[p] : port_def_r[p];
+      if (catch_ok[p] && !port_strict[p]) begin
+        port_def_nxt[p] = port_def_r[p] - DEFICIT_W'(i_evt_deq.head_bytes);
+      end
       if (port_empty[p]) begin
         port_def_nxt[p] = '0;
       end
@@ -687,33 +455,31 @@ module sht_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      paused_r <= '0;
-      held_r <= '0;
-      hold_valid_r <= '0;
-      look_valid_r <= '0;
       port_pointer_r <= '0;
+      window_r <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        wait_count_r[p] <= '0;
+      end
       out_valid_r <= 1'b0;
       copy_valid_r <= '0;
       strict_passed_r <= '0;
       launch_valid_r <= 1'b0;
       history_valid_r <= 1'b0;
       commit_d1_r <= 1'b0;
-      for (int e = 0; e < NUM_ECLASS; e++) begin
-        class_def_r[e] <= '0;
-      end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        class_pointer_r[p] <= '0;
         port_def_r[p] <= '0;
         credit_r[p] <= credit_t'(i_port_cfg[p].credit_init);
         credit_init_r[p] <= i_port_cfg[p].credit_init;
       end
     end else begin
-      paused_r <= i_pause & i_lossless;
-      held_r <= held_nxt;
-      hold_valid_r <= hold_valid_nxt;
-      look_valid_r <= look_valid_nxt;
-      if (port_changed) begin
-        port_pointer_r <= port_pointer_nxt;
+      port_pointer_r <= port_pointer_nxt;
+      window_r <= window_nxt;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!waiting[p]) begin
+          wait_count_r[p] <= '0;
+        end else if (wait_count_r[p] != WAIT_LIMIT) begin
+          wait_count_r[p] <= wait_count_r[p] + 1'b1;
+        end
       end
       out_valid_r <= launch;
       copy_valid_r <= {LAUNCH_COPIES{launch}};
@@ -721,8 +487,6 @@ module sht_sched
       launch_valid_r <= launch;
       history_valid_r <= launch_fire;
       commit_d1_r <= i_commit;
-      class_def_r <= class_def_nxt;
-      class_pointer_r <= class_pointer_nxt;
       port_def_r <= port_def_nxt;
       for (int p = 0; p < NUM_PORTS; p++) begin
         credit_r[p] <= credit_nxt[p];
@@ -735,12 +499,6 @@ module sht_sched
 
   // datapath registers
   always_ff @(posedge i_clk) begin
-    hold_class_r <= hold_class_nxt;
-    hold_qid_r   <= hold_qid_nxt;
-    hold_bytes_r <= hold_bytes_nxt;
-    look_class_r <= look_class_nxt;
-    look_qid_r   <= look_qid_nxt;
-    look_bytes_r <= look_bytes_nxt;
     if (launch) begin
       out_qid_r <= launch_qid;
       out_port_r <= launch_port;
@@ -762,18 +520,12 @@ module sht_sched
   assign o_launch_copy_qid = copy_qid_r;
 
 `ifndef SYNTHESIS
-  port_set_t  strict_hold;
-  port_set_t  lowered_r;
-  class_set_t paused_prev_r;
-
-  assign strict_hold = case_hold[catch_valid];
+  port_set_t lowered_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lowered_r <= '0;
-      paused_prev_r <= '0;
     end else begin
-      paused_prev_r <= paused_r;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (commit_d1_r && i_port_cfg[p].credit_init < credit_init_r[p]) begin
           lowered_r[p] <= 1'b1;
@@ -783,13 +535,6 @@ module sht_sched
       end
     end
   end
-
-  // a lossless class paused in cycle t launches nothing from t + 2 on
-  a_pause_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_fire && $past(
-      i_rst_n, 2
-  ) |-> !paused_prev_r[launch_class_r])
-  else $error("sht_sched: launch of paused class %0d", launch_class_r);
 
   a_launch_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (launch_grant & spent) == '0)
@@ -805,6 +550,16 @@ module sht_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> deq_room)
   else $error("sht_sched: launch while the dequeue has no room");
 
+  a_launch_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      launch |-> window_used < window_t'(EG_WINDOW_BEATS))
+  else $error("sht_sched: launch with %0d beats in the egress window", window_used);
+
+  a_window_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      window_used < window_t'(EG_WINDOW_BEATS + MAX_PKT_BEATS) && !(i_beat_sent && window_used == '0))
+  else $error("sht_sched: egress window count %0d out of range", window_used);
+
   a_launch_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       copy_valid_r == {LAUNCH_COPIES{out_valid_r}}
@@ -813,59 +568,27 @@ module sht_sched
 
   a_launch_from_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      launch |-> hold_valid_r[launch_port] || caught[launch_port])
+      launch |-> hold_valid[launch_port] || caught[launch_port])
   else $error("sht_sched: launch on port %0d without a selection", launch_port);
 
-  a_one_catch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(caught))
-  else $error("sht_sched: one event caught by two ports");
-
-  a_catch_guess :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      catch_guess
-  ) && (!catch_valid || caught == catch_guess))
-  else $error("sht_sched: catch on ports %b, searched for ports %b", caught, catch_guess);
-
   a_catch_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (caught & select_valid) == '0)
-  else $error("sht_sched: catch and selection on one port");
-
-  a_catch_class_covers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      catch_valid && !i_eclass_cfg[catch_class].strict |-> class_def_r[catch_class]
-      + DEFICIT_W'(quantum_bytes(
-      i_eclass_cfg[catch_class].quantum
-  )) >= DEFICIT_W'(i_evt_deq.head_bytes))
-  else $error("sht_sched: class %0d caught without the deficit for its packet", catch_class);
-
-  a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (select_valid & hold_valid_r & look_valid_r) == '0)
-  else $error("sht_sched: selection with no free slot");
-
-  a_launch_class_covered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      launch_fire && launch_class_weighted_r |-> class_def_r[launch_class_r] >= DEFICIT_W'(
-      launch_bytes_r))
-  else $error("sht_sched: class %0d launched beyond its deficit", launch_class_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      catch_ok
+  ) && !(catch_launch && search_launch))
+  else $error("sht_sched: catch launch beside another launch");
 
   a_launch_port_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      launch && !port_strict[launch_port] |-> port_deficit[launch_port] < port_def_r[launch_port]
+      launch && !port_strict[launch_port] |-> port_def_nxt[launch_port] < port_def_r[launch_port]
       + DEFICIT_W'(2 * (1 << QUANTUM_W)))
   else $error("sht_sched: port %0d launched beyond its deficit", launch_port);
 
+  // a port below a waiting strict port goes at most once per wait, within the pass window
   a_strict_port_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      launch && strict_hold != '0 |-> port_strict[launch_port] && (strict_hold >> launch_port) != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> !strict_held[launch_port])
   else $error("sht_sched: port %0d launched below a waiting strict port", launch_port);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
-    a_strict_class_first :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        select_valid[p] |-> !class_stop[p*NUM_PRIOS+int'(select_index[p])])
-    else $error("sht_sched: port %0d selected a class below a waiting strict class", p);
-
     a_launch_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         launch_grant[p] |-> credit_r[p] >= credit_t'(current_beats[p]))
@@ -875,23 +598,13 @@ module sht_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[p] >= 0 || lowered_r[p])
     else $error("sht_sched: credits of port %0d below zero", p);
 
-    a_look_needs_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) look_valid_r[p] |-> hold_valid_r[p])
-    else $error("sht_sched: port %0d look-ahead without a selection", p);
-
-    a_hold_is_candidate :
+    a_strict_pass_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        hold_valid_r[p] |-> cand_valid[{port_t'(p), hold_class_r[p]}]
-        && held_r[{port_t'(p), hold_class_r[p]}]
-        && cand_qid[{port_t'(p), hold_class_r[p]}] == hold_qid_r[p]
-        && cand_bytes[{port_t'(p), hold_class_r[p]}] == hold_bytes_r[p])
-    else $error("sht_sched: port %0d holds a selection that is not its class's candidate", p);
-
-    a_look_other_class :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        look_valid_r[p] |-> look_class_r[p] != hold_class_r[p])
-    else $error("sht_sched: port %0d holds one class twice", p);
+        strict_passed_r[p] && strict_waiting[p] && launch |-> launch_port == port_t'(p)
+        || (launch_strict && launch_port <= port_t'(p)))
+    else $error("sht_sched: strict port %0d passed twice in one wait", p);
   end
 `endif
+
 
 endmodule

@@ -10,6 +10,7 @@ module sht_sched_pick
     input  logic       [CHILDREN-1:0] i_strict,
     input  logic                      i_charge,
     input  logic                      i_may_wait,
+    input  logic       [CHILDREN-1:0] i_brief,
     input  deficit_t                  i_deficit [CHILDREN],
     input  qbytes_t                   i_quantum [CHILDREN],
     input  pkt_bytes_t                i_size    [CHILDREN],
@@ -28,6 +29,7 @@ module sht_sched_pick
   logic [INDEX_W-1:0] held_index;
   logic held_changed;
   logic held_stalled;
+  logic held_brief;
   deficit_t held_deficit[CHILDREN];
   logic [CHILDREN-1:0] held_touched;
   logic [INDEX_W-1:0] held_pointer;
@@ -63,7 +65,8 @@ module sht_sched_pick
   );
 
   // When the blocked child is next and no free child already covers, the round goes on without
-  // it unless the caller can wait, so the level never idles while a free child has a packet.
+  // it unless the caller can wait or the child is blocked for a cycle or two only, so the level
+  // never idles long while a free child has a packet.
   sht_sched_drr #(
       .CHILDREN(CHILDREN)
   ) u_free (
@@ -88,7 +91,13 @@ module sht_sched_pick
   );
 
   always_comb begin
-    if (held_stalled && !i_may_wait) begin
+    held_brief = 1'b0;
+    for (int c = 0; c < CHILDREN; c++) begin
+      if (held_index == INDEX_W'(c)) begin
+        held_brief = i_brief[c];
+      end
+    end
+    if (held_stalled && !i_may_wait && !held_brief) begin
       o_select  = free_select;
       o_index   = free_index;
       o_changed = free_changed;

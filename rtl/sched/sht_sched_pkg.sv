@@ -8,10 +8,24 @@ package sht_sched_pkg;
   localparam int unsigned BUCKET_W = 42;
   localparam int unsigned FRACTION_W = 16;
 
+  // egress window, in beats launched and not yet sent
+  localparam int unsigned EG_WINDOW_BEATS = 16;
+  localparam int unsigned EG_PASS_BEATS = 8;
+  localparam int unsigned WINDOW_W = 8;
+
   typedef logic [ECLASS_W-1:0] eclass_t;
   typedef logic [DEFICIT_W-1:0] deficit_t;
   typedef logic [QBYTES_W-1:0] qbytes_t;
   typedef logic signed [BUCKET_W-1:0] bucket_t;
+  typedef logic [WINDOW_W-1:0] window_t;
+
+  typedef enum logic [2:0] {
+    VISIT_NONE   = 3'd0,
+    VISIT_STRICT = 3'd1,
+    VISIT_SLOW   = 3'd2,
+    VISIT_COVER  = 3'd3,
+    VISIT_ROUND  = 3'd4
+  } visit_e;
 
   // a quantum of 0 stands for 65,536 bytes
   function automatic qbytes_t quantum_bytes(logic [QUANTUM_W-1:0] quantum);

@@ -6,6 +6,9 @@ module sht_sched_queue
     input  logic                         i_rst_n,
     input  eclass_cfg_t                  i_eclass_cfg   [NUM_ECLASS],
     input  logic                         i_commit,
+    input  logic                         i_mode_valid,
+    input  qid_t                         i_mode_qid,
+    input  qcfg_t                        i_mode,
     input  logic                         i_evt_enq_valid,
     input  qm_evt_t                      i_evt_enq,
     input  logic                         i_evt_deq_valid,
@@ -29,68 +32,39 @@ module sht_sched_queue
     output logic        [NUM_ECLASS-1:0] o_empty
 );
 
-  typedef enum logic [2:0] {
-    VISIT_NONE   = 3'd0,
-    VISIT_STRICT = 3'd1,
-    VISIT_SLOW   = 3'd2,
-    VISIT_COVER  = 3'd3,
-    VISIT_ROUND  = 3'd4
-  } visit_e;
-
   typedef logic [NUM_ECLASS-1:0] class_set_t;
   typedef logic [NUM_QUEUES-1:0] queue_set_t;
 
-  function automatic class_set_t rr_grant(class_set_t request, class_set_t above_last);
-    class_set_t masked;
-    class_set_t pick;
-    class_set_t grant;
-    masked = request & above_last;
-    pick   = (|masked) ? masked : request;
-    for (int e = 0; e < NUM_ECLASS; e++) begin
-      grant[e] = pick[e] && (pick & class_set_t'((64'd1 << e) - 1)) == '0;
-    end
-    return grant;
-  endfunction
+  // per-queue modes, flipped at the commit
+  logic [NUM_QUEUES-1:0] strict_r;
+  logic [NUM_QUEUES-1:0] strict_nxt;
+  logic [NUM_QUEUES-1:0] big_r;
+  logic [NUM_QUEUES-1:0] mode_changed;
 
-  function automatic class_set_t rr_above(class_set_t grant);
-    class_set_t above;
-    above[0] = 1'b0;
-    for (int e = 1; e < NUM_ECLASS; e++) begin
-      above[e] = above[e-1] | grant[e-1];
-    end
-    return above;
-  endfunction
-
-  // queue to class map
-  logic map_restart_r;
-  logic map_sweeping;
-  queue_set_t map_valid;
-  eclass_t map_class[NUM_QUEUES];
-
-  sht_sched_map u_map (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_eclass_cfg(i_eclass_cfg),
-      .i_restart   (map_restart_r),
-      .o_valid     (map_valid),
-      .o_class     (map_class),
-      .o_sweeping  (map_sweeping)
+  sht_sched_mode u_mode (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_write_valid  (i_mode_valid),
+      .i_write_qid    (i_mode_qid),
+      .i_write_strict (i_mode.strict),
+      .i_write_quantum(i_mode.quantum),
+      .i_commit       (i_commit),
+      .o_strict       (strict_r),
+      .o_strict_next  (strict_nxt),
+      .o_big          (big_r),
+      .o_changed      (mode_changed)
   );
 
   // per-queue state
   queue_set_t backlog_r;
   queue_set_t busy_r;
   queue_set_t newest_deq_r;
-  queue_set_t strict_r;
-  queue_set_t big_r;
   queue_set_t known_r;
   queue_set_t cover_r;
   queue_set_t owed_r;
   queue_set_t backlog_nxt;
   queue_set_t busy_nxt;
   queue_set_t newest_deq_nxt;
-  queue_set_t strict_nxt;
-  queue_set_t big_nxt;
   queue_set_t known_nxt;
   queue_set_t cover_nxt;
   queue_set_t owed_nxt;
@@ -125,44 +99,26 @@ module sht_sched_queue
   class_set_t visiting_r;
   class_set_t visiting_nxt;
   class_set_t empty_nxt;
-  class_set_t above_r;
   qid_t base_r[NUM_ECLASS];
   logic [QID_W:0] count_r[NUM_ECLASS];
+  logic [QID_W:0] limit_r[NUM_ECLASS];
+  logic enq_mapped;
+  eclass_t enq_class;
+  logic deq_mapped;
+  eclass_t deq_class;
 
-  // configuration sweep
-  logic sweep_active_r;
-  logic sweep_reset_r;
-  logic [QID_W:0] sweep_index_r;
-  logic [QID_W:0] sweep_index_nxt;
-  logic sweep_active_nxt;
-  qid_t sweep_address_r;
-  logic sweep_data_r;
-  qid_t sweep_qid_r;
-  logic sweeping;
+  // deficit clear after reset
+  logic clearing_r;
+  qid_t clear_qid_r;
 
   // visit pipeline
   class_set_t request;
-  class_set_t grant;
   logic v0_valid;
   eclass_t v0_class;
-  queue_set_t v0_eligible;
-  queue_set_t v0_strict;
-  queue_set_t v0_weighted;
-  queue_set_t v0_cover;
-  logic v0_slow;
-  qid_t v0_from;
-
   logic v1_valid_r;
   eclass_t v1_class_r;
-  logic v1_slow_r;
   queue_set_t v1_weighted_r;
   qid_t v1_pointer_r;
-  logic strict_found;
-  qid_t strict_qid;
-  logic weighted_found;
-  qid_t weighted_qid;
-  logic cover_found;
-  qid_t cover_qid;
   logic v1_seen;
   visit_e v1_kind;
   qid_t v1_qid;
@@ -205,6 +161,7 @@ module sht_sched_queue
   /* verilator lint_off UNUSEDSIGNAL */
   logic h_cells_unused;
   logic qcfg_unused;
+  logic mode_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // the scheduler reads the head bytes only; other units use the rest of the event and the table
@@ -212,7 +169,10 @@ module sht_sched_queue
                             evt_enq_d1_data_r.backlog, evt_deq_d1_data_r.backlog};
   assign qcfg_unused = ^{i_qcfg.min_cells, i_qcfg.limit_cells, i_qcfg.alpha, i_qcfg.wred_profile,
                          i_qcfg.wred_en, i_qcfg.spill_en, i_qcfg.spill_th, i_qcfg.spill_exit,
-                         i_qcfg.refill_target, i_qcfg.dram_weight};
+                         i_qcfg.refill_target, i_qcfg.dram_weight, i_qcfg.strict};
+  assign mode_unused = ^{i_mode.min_cells, i_mode.limit_cells, i_mode.alpha, i_mode.wred_profile,
+                         i_mode.wred_en, i_mode.spill_en, i_mode.spill_th, i_mode.spill_exit,
+                         i_mode.refill_target, i_mode.dram_weight};
 
   // head bytes, one table per event source, newest_deq_r picks the live copy
   sht_ram_1r1w #(
@@ -255,147 +215,78 @@ module sht_sched_queue
       .i_wdata(def_wdata)
   );
 
-  // local copy of the queue quanta, refreshed by the sweep
-  sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(QUANTUM_W)
-  ) u_quantum (
-      .i_clk  (i_clk),
-      .i_re   (v1_seen),
-      .i_raddr(v1_qid),
-      .o_rdata(quantum_rd),
-      .i_we   (sweep_data_r),
-      .i_waddr(sweep_qid_r),
-      .i_wdata(i_qcfg.quantum)
-  );
+  // quanta come from the active table through the scheduler's read port
+  assign o_qcfg_rd_valid = v1_seen;
+  assign o_qcfg_rd_qid   = v1_qid;
+  assign quantum_rd      = i_qcfg.quantum;
 
-  // configuration sweep after reset and after every commit
-  // The read address is a copy of the counter, so the table's address fan-out stays off the
-  // counter's own carry path.
-  assign o_qcfg_rd_valid = sweep_active_r;
-  assign o_qcfg_rd_qid   = sweep_address_r;
-  assign sweeping        = sweep_active_r || sweep_data_r;
-
-  always_comb begin
-    sweep_active_nxt = sweep_active_r;
-    sweep_index_nxt  = sweep_index_r;
-    if (i_commit) begin
-      sweep_active_nxt = 1'b1;
-      sweep_index_nxt  = '0;
-    end else if (sweep_active_r) begin
-      sweep_index_nxt = sweep_index_r + 1'b1;
-      if (sweep_index_r == (QID_W + 1)'(NUM_QUEUES - 1)) begin
-        sweep_active_nxt = 1'b0;
-      end
-    end
-  end
-
+  // the deficit RAM is not reset, so it is cleared before the first visit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_active_r  <= 1'b1;
-      sweep_reset_r   <= 1'b1;
-      sweep_index_r   <= '0;
-      sweep_address_r <= '0;
-      sweep_data_r    <= 1'b0;
-      map_restart_r   <= 1'b0;
-    end else begin
-      sweep_data_r    <= sweep_active_r;
-      map_restart_r   <= i_commit;
-      sweep_active_r  <= sweep_active_nxt;
-      sweep_index_r   <= sweep_index_nxt;
-      sweep_address_r <= qid_t'(sweep_index_nxt);
-      if (sweep_data_r && !sweep_active_r) begin
-        sweep_reset_r <= 1'b0;
+      clearing_r  <= 1'b1;
+      clear_qid_r <= '0;
+    end else if (clearing_r) begin
+      clear_qid_r <= clear_qid_r + 1'b1;
+      if (clear_qid_r == qid_t'(NUM_QUEUES - 1)) begin
+        clearing_r <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    sweep_qid_r <= qid_t'(sweep_index_r);
+  // class of an event's queue, from the active ranges
+  always_comb begin
+    enq_mapped = 1'b0;
+    enq_class  = '0;
+    deq_mapped = 1'b0;
+    deq_class  = '0;
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      if ((QID_W + 1)'(i_evt_enq.qid) >= (QID_W + 1)'(base_r[e])
+          && (QID_W + 1)'(i_evt_enq.qid) < limit_r[e]) begin
+        enq_mapped = 1'b1;
+        enq_class  = enq_class | eclass_t'(e);
+      end
+      if ((QID_W + 1)'(i_evt_deq.qid) >= (QID_W + 1)'(base_r[e])
+          && (QID_W + 1)'(i_evt_deq.qid) < limit_r[e]) begin
+        deq_mapped = 1'b1;
+        deq_class  = deq_class | eclass_t'(e);
+      end
+    end
   end
 
-  // visit stage 0: one class, its queue sets and three find-first-set searches
+  // visit requests: classes with neither a candidate nor a launch in flight, that may have work
   always_comb begin
     for (int e = 0; e < NUM_ECLASS; e++) begin
       request[e] = !cand_valid_r[e] && !wait_valid_r[e] && !idle_r[e] && !visiting_r[e];
     end
-    // the map may be rebuilt under a search, which then sees each queue in its old or its new class
-    if (sweep_reset_r || map_restart_r || i_commit) begin
+    if (clearing_r || i_commit) begin
       request = '0;
     end
-    grant = rr_grant(request, above_r);
-    v0_valid = |request;
-    v0_class = '0;
-    for (int e = 0; e < NUM_ECLASS; e++) begin
-      if (grant[e]) begin
-        v0_class = v0_class | eclass_t'(e);
-      end
-    end
-    v0_from = '0;
-    for (int e = 0; e < NUM_ECLASS; e++) begin
-      if (grant[e]) begin
-        v0_from = v0_from | (pointer_r[e] - 1'b1);
-      end
-    end
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      v0_eligible[q] = map_valid[q] && map_class[q] == v0_class && backlog_r[q] && !busy_r[q];
-    end
-    v0_strict   = v0_eligible & strict_r;
-    v0_weighted = v0_eligible & ~strict_r;
-    v0_cover    = v0_weighted & cover_r;
-    v0_slow     = |(v0_weighted & ~(big_r & known_r));
   end
 
-  sht_sched_ffs u_ffs_strict (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (v0_valid),
-      .i_last     ('1),
-      .i_candidate(v0_strict),
-      .o_valid    (),
-      .o_found    (strict_found),
-      .o_qid      (strict_qid)
+  sht_sched_visit u_visit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_request    (request),
+      .i_commit     (i_commit),
+      .i_pointer    (pointer_r),
+      .i_base       (base_r),
+      .i_limit      (limit_r),
+      .i_backlog    (backlog_r),
+      .i_busy       (busy_r),
+      .i_strict     (strict_r),
+      .i_cover      (cover_r),
+      .i_big        (big_r),
+      .i_known      (known_r),
+      .o_start      (v0_valid),
+      .o_start_class(v0_class),
+      .o_valid      (v1_valid_r),
+      .o_class      (v1_class_r),
+      .o_kind       (v1_kind),
+      .o_qid        (v1_qid),
+      .o_seen       (v1_seen),
+      .o_weighted   (v1_weighted_r),
+      .o_pointer    (v1_pointer_r)
   );
-
-  sht_sched_ffs u_ffs_weighted (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (v0_valid),
-      .i_last     (v0_from),
-      .i_candidate(v0_weighted),
-      .o_valid    (),
-      .o_found    (weighted_found),
-      .o_qid      (weighted_qid)
-  );
-
-  sht_sched_ffs u_ffs_cover (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (v0_valid),
-      .i_last     (v0_from),
-      .i_candidate(v0_cover),
-      .o_valid    (),
-      .o_found    (cover_found),
-      .o_qid      (cover_qid)
-  );
-
-  // visit stage 1: kind of visit and the reads for the chosen queue
-  always_comb begin
-    v1_kind = VISIT_NONE;
-    v1_qid  = weighted_qid;
-    if (strict_found) begin
-      v1_kind = VISIT_STRICT;
-      v1_qid  = strict_qid;
-    end else if (weighted_found && v1_slow_r) begin
-      v1_kind = VISIT_SLOW;
-    end else if (cover_found) begin
-      v1_kind = VISIT_COVER;
-      v1_qid  = cover_qid;
-    end else if (weighted_found) begin
-      v1_kind = VISIT_ROUND;
-    end
-    v1_seen = v1_valid_r && v1_kind != VISIT_NONE;
-  end
 
   // visit stage 2: head bytes with bypass of the last two cycles of events, and the deficit
   always_comb begin
@@ -455,8 +346,6 @@ module sht_sched_queue
     backlog_nxt = backlog_r;
     busy_nxt = busy_r;
     newest_deq_nxt = newest_deq_r;
-    strict_nxt = strict_r;
-    big_nxt = big_r;
     known_nxt = known_r;
     cover_nxt = cover_r;
     owed_nxt = owed_r;
@@ -479,19 +368,15 @@ module sht_sched_queue
     def_waddr = '0;
     def_wdata = '0;
 
-    // configuration sweep
-    if (sweep_data_r) begin
-      strict_nxt[sweep_qid_r] = i_qcfg.strict;
-      big_nxt[sweep_qid_r] = quantum_big(i_qcfg.quantum);
-      if (sweep_reset_r) begin
-        known_nxt[sweep_qid_r] = 1'b1;
-        cover_nxt[sweep_qid_r] = 1'b0;
-        owed_nxt[sweep_qid_r] = 1'b0;
-        def_we = 1'b1;
-        def_waddr = sweep_qid_r;
-      end else if (i_qcfg.strict != strict_r[sweep_qid_r]) begin
-        known_nxt[sweep_qid_r] = 1'b0;
-      end
+    // deficit clear after reset
+    if (clearing_r) begin
+      def_we = 1'b1;
+      def_waddr = clear_qid_r;
+    end
+
+    // a queue whose STRICT flips at the commit takes the slow path at its next visit
+    if (i_commit) begin
+      known_nxt = known_r & ~mode_changed;
     end
 
     // visit start; an event in the same cycle is not in the search, so it marks the class again
@@ -521,9 +406,9 @@ module sht_sched_queue
       if (i_evt_enq.backlog) begin
         cover_nxt[i_evt_enq.qid] = 1'b0;
         owed_nxt[i_evt_enq.qid]  = 1'b0;
-        if (map_valid[i_evt_enq.qid]) begin
-          dirty_nxt[map_class[i_evt_enq.qid]] = 1'b1;
-          idle_nxt[map_class[i_evt_enq.qid]]  = 1'b0;
+        if (enq_mapped) begin
+          dirty_nxt[enq_class] = 1'b1;
+          idle_nxt[enq_class]  = 1'b0;
         end
       end
     end
@@ -534,10 +419,10 @@ module sht_sched_queue
       if (!i_evt_deq.backlog) begin
         cover_nxt[i_evt_deq.qid] = 1'b0;
         owed_nxt[i_evt_deq.qid]  = 1'b0;
-      end else if (map_valid[i_evt_deq.qid]) begin
+      end else if (deq_mapped) begin
         // after a commit the queue may have moved to a class that is not waiting for it
-        dirty_nxt[map_class[i_evt_deq.qid]] = 1'b1;
-        idle_nxt[map_class[i_evt_deq.qid]]  = 1'b0;
+        dirty_nxt[deq_class] = 1'b1;
+        idle_nxt[deq_class]  = 1'b0;
       end
     end
     for (int e = 0; e < NUM_ECLASS; e++) begin
@@ -657,7 +542,7 @@ module sht_sched_queue
         end
       end
     end
-    if (i_commit || map_restart_r) begin
+    if (i_commit) begin
       visiting_nxt = '0;
     end
   end
@@ -679,7 +564,7 @@ module sht_sched_queue
   // this off, because the class would have to look for them first. Like a search, the catch
   // sees enqueue events from the next cycle on.
   always_comb begin
-    catch_off = strict_backlog_r || sweeping || map_sweeping || map_restart_r;
+    catch_off = strict_backlog_r || clearing_r;
     for (int e = 0; e < NUM_ECLASS; e++) begin
       o_catch_ready[e] = wait_valid_r[e] && !cand_strict_r[e] && pointer_r[e] == wait_qid_r[e]
           && cache_valid_r[e] && cache_qid_r[e] == wait_qid_r[e] && !catch_off;
@@ -699,7 +584,7 @@ module sht_sched_queue
       backlog_r <= '0;
       busy_r <= '0;
       newest_deq_r <= '0;
-      known_r <= '0;
+      known_r <= '1;
       cover_r <= '0;
       owed_r <= '0;
       cand_valid_r <= '0;
@@ -707,8 +592,6 @@ module sht_sched_queue
       idle_r <= '0;
       dirty_r <= '1;
       visiting_r <= '0;
-      above_r <= '1;
-      v1_valid_r <= 1'b0;
       v2_valid_r <= 1'b0;
       evt_enq_d1_r <= 1'b0;
       evt_deq_d1_r <= 1'b0;
@@ -731,11 +614,7 @@ module sht_sched_queue
       idle_r <= idle_nxt;
       dirty_r <= dirty_nxt;
       visiting_r <= visiting_nxt;
-      if (v0_valid) begin
-        above_r <= rr_above(grant);
-      end
-      v1_valid_r <= v0_valid && !i_commit;
-      v2_valid_r <= v1_valid_r && !i_commit && !map_restart_r;
+      v2_valid_r <= v1_valid_r && !i_commit;
       evt_enq_d1_r <= i_evt_enq_valid;
       evt_deq_d1_r <= i_evt_deq_valid;
       strict_backlog_r <= |(backlog_nxt & strict_nxt);
@@ -748,17 +627,11 @@ module sht_sched_queue
 
   // datapath registers
   always_ff @(posedge i_clk) begin
-    strict_r <= strict_nxt;
-    big_r <= big_nxt;
     cand_qid_r <= cand_qid_nxt;
     cand_bytes_r <= cand_bytes_nxt;
     cand_strict_r <= cand_strict_nxt;
     cache_quantum_r <= cache_quantum_nxt;
     wait_qid_r <= wait_qid_nxt;
-    v1_class_r <= v0_class;
-    v1_slow_r <= v0_slow;
-    v1_weighted_r <= v0_weighted;
-    v1_pointer_r <= v0_from + 1'b1;
     v2_class_r <= v1_class_r;
     v2_kind_r <= v1_kind;
     v2_qid_r <= v1_qid;
@@ -769,25 +642,11 @@ module sht_sched_queue
     for (int e = 0; e < NUM_ECLASS; e++) begin
       base_r[e]  <= i_eclass_cfg[e].qbase;
       count_r[e] <= i_eclass_cfg[e].qcount;
+      limit_r[e] <= (QID_W + 1)'(i_eclass_cfg[e].qbase) + i_eclass_cfg[e].qcount;
     end
   end
 
 `ifndef SYNTHESIS
-  logic v1_any_r;
-
-  always_ff @(posedge i_clk) begin
-    v1_any_r <= |v0_eligible;
-  end
-
-  a_one_visit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant) && (v0_valid == |grant))
-  else $error("sht_sched_queue: visit grant is not one class");
-
-  a_found_any :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      v1_valid_r && v1_kind == VISIT_NONE |-> !v1_any_r)
-  else $error("sht_sched_queue: class %0d has queues but the visit found none", v1_class_r);
-
   a_owed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       v2_valid_r && v2_kind_r inside {VISIT_COVER, VISIT_ROUND} |-> (v2_passed & owed_r) == '0)
@@ -848,8 +707,8 @@ module sht_sched_queue
   else $error("sht_sched_queue: catch for class %0d that is not waiting", i_catch_class);
 
   a_one_def_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_reset_r |-> !v2_valid_r)
-  else $error("sht_sched_queue: visit during the reset sweep");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> !v2_valid_r)
+  else $error("sht_sched_queue: visit during the deficit clear");
 `endif
 
 endmodule

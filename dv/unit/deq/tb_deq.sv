@@ -7,7 +7,6 @@ module tb_deq #(
   localparam int unsigned TAG_W = 4;
   localparam int unsigned PAIR_W = $bits(pair_t);
   localparam int unsigned SLOTS = 2;
-  localparam int unsigned FINISH_BEATS = 4;
 
   // 64-byte frames at 100 Gb/s take 84 bytes of line time, 148.8 Mpps against a 575 MHz clock
   localparam int unsigned PORT_100G_PKTS_MILLI = 259;
@@ -20,8 +19,10 @@ module tb_deq #(
   logic rst_n;
   logic sched_launch_valid;
   port_t sched_launch_port;
-  logic [NUM_PORTS-1:0] port_ready;
-  logic [NUM_PORTS-1:0] port_ready_prev;
+  logic ready;
+  logic ready_prev;
+  logic beat_sent;
+  bit beat_sent_due;
   logic launch_valid;
   launch_t launch;
   logic dqr_valid;
@@ -53,7 +54,8 @@ module tb_deq #(
       .i_rst_n             (rst_n),
       .i_sched_launch_valid(sched_launch_valid),
       .i_sched_launch_port (sched_launch_port),
-      .o_port_ready        (port_ready),
+      .o_ready             (ready),
+      .o_beat_sent         (beat_sent),
       .i_launch_valid      (launch_valid),
       .i_launch            (launch),
       .o_dqr_valid         (dqr_valid),
@@ -422,29 +424,22 @@ module tb_deq #(
       launch = desc_due.pop_front();
     end
 
-    // port readiness
-    // an entry is freed when a slot takes its packet, at or before the first read, and each of the
-    // two slots holds at most one packet that has not read yet; ready keeps one entry for the
-    // launch that may follow the previous ready cycle, and a port is not ready from its launch
-    // until its last open packet is in a slot with at most FINISH_BEATS reads left
-    for (int p = 0; p < NUM_PORTS; p++) begin
+    // Ready follows the descriptor queue only. An entry is freed when a slot takes its packet, at
+    // or before the first read, and each of the two slots holds at most one packet that has not
+    // read yet; ready keeps one entry for the launch that may follow the previous ready cycle.
+    begin
       bit room;
       bit full;
-      bit busy;
       room = unstarted < RES_DEPTH - 1;
       full = unstarted >= RES_DEPTH - 1 + SLOTS;
-      busy = port_packets[p] > 1
-          || (port_packets[p] == 1 && packet_beats_left[port_order[p][0]] > FINISH_BEATS);
-      if ((room && port_packets[p] == 0 && port_ready[p] !== 1'b1)
-          || ((full || busy) && port_ready[p] !== 1'b0)) begin
-        fail($sformatf(
-             "port %0d ready %b, %0d packets of the port open, %0d not started",
-             p,
-             port_ready[p],
-             port_packets[p],
-             unstarted
-             ));
+      if ((room && ready !== 1'b1) || (full && ready !== 1'b0)) begin
+        fail($sformatf("ready %b with %0d packets not started", ready, unstarted));
       end
+    end
+
+    // one pulse per beat sent, in the cycle after it
+    if (beat_sent !== beat_sent_due) begin
+      fail($sformatf("beat sent pulse %b, expected %b", beat_sent, beat_sent_due));
     end
 
     // scheduler stand-in
@@ -453,7 +448,7 @@ module tb_deq #(
     gap_ok = launch_gap == 0 || cycle - last_launch >= longint'(launch_gap);
     // any port of the mask while the queue has room, which any ready shows
     want = $urandom_range(99) < launch_pct;
-    if (launched < packets_wanted && gap_ok && want && port_ready_prev != '0) begin
+    if (launched < packets_wanted && gap_ok && want && ready_prev) begin
       int unsigned start;
       start = port_round_robin ? next_port : $urandom_range(NUM_PORTS - 1);
       for (int i = 0; i < NUM_PORTS && !launching; i++) begin
@@ -481,7 +476,7 @@ module tb_deq #(
     end
 
     eg_tready = $urandom_range(99) < ready_pct;
-    port_ready_prev = port_ready;
+    ready_prev = ready;
 
     #1;
 
@@ -559,6 +554,7 @@ module tb_deq #(
     held_dest  = eg_tdest;
     held_user  = eg_tuser;
 
+    beat_sent_due = eg_tvalid && eg_tready;
     if (eg_tvalid && eg_tready) begin
       beats_out++;
       window_beats++;
@@ -641,7 +637,8 @@ module tb_deq #(
   task automatic mid_reset();
     rst_n = 1'b0;
     sched_launch_valid = 1'b0;
-    port_ready_prev = '0;
+    ready_prev = 1'b0;
+    beat_sent_due = 1'b0;
     launch_valid = 1'b0;
     dqd_valid = 1'b0;
     repeat (3) @(posedge clk);
@@ -703,7 +700,8 @@ module tb_deq #(
     rst_n = 1'b0;
     sched_launch_valid = 1'b0;
     sched_launch_port = '0;
-    port_ready_prev = '0;
+    ready_prev = 1'b0;
+    beat_sent_due = 1'b0;
     launch_valid = 1'b0;
     launch = '0;
     dqr_ready = 1'b1;

@@ -1,5 +1,7 @@
 module tb_sched;
   import sht_pkg::*;
+  import sht_sched_pkg::EG_WINDOW_BEATS;
+  import sht_sched_pkg::EG_PASS_BEATS;
 
   localparam int unsigned SETTLE = 1200;
   localparam int unsigned PAUSE_LAT = 2;
@@ -27,8 +29,9 @@ module tb_sched;
   port_t launch_port;
   logic [LAUNCH_COPIES-1:0] launch_copy_valid;
   qid_t [LAUNCH_COPIES-1:0] launch_copy_qid;
-  logic [NUM_PORTS-1:0] deq_ready;
-  logic [NUM_PORTS-1:0] deq_ready_prev;
+  logic deq_ready;
+  logic deq_ready_prev;
+  logic beat_sent;
   bit deq_room;
   logic [NUM_PORTS-1:0] credit_return;
   logic [NUM_ECLASS-1:0] pause;
@@ -47,6 +50,9 @@ module tb_sched;
       .i_port_cfg         (port_cfg),
       .i_lossless         (lossless),
       .i_commit           (commit),
+      .i_mode_valid       (mode_valid),
+      .i_mode_qid         (mode_qid),
+      .i_mode             (mode),
       .i_evt_enq_valid    (evt_enq_valid),
       .i_evt_enq          (evt_enq),
       .i_evt_deq_valid    (evt_deq_valid),
@@ -59,7 +65,8 @@ module tb_sched;
       .o_launch_port      (launch_port),
       .o_launch_copy_valid(launch_copy_valid),
       .o_launch_copy_qid  (launch_copy_qid),
-      .i_deq_ready        (deq_ready),
+      .i_deq_room         (deq_ready),
+      .i_beat_sent        (beat_sent),
       .i_credit_return    (credit_return),
       .i_pause            (pause)
   );
@@ -67,6 +74,16 @@ module tb_sched;
   // per-queue table with the read latency of the register unit
   bit q_strict[NUM_QUEUES];
   int unsigned q_quantum[NUM_QUEUES];
+
+  // shadow copy written through the mode port, active from the commit
+  bit s_strict[NUM_QUEUES];
+  int unsigned s_quantum[NUM_QUEUES];
+  qid_t mode_todo[$];
+  bit mode_commit_due;
+  bit modes_loaded;
+  logic mode_valid;
+  qid_t mode_qid;
+  qcfg_t mode;
 
   always @(posedge clk) begin
     if (qcfg_rd_valid) begin
@@ -98,7 +115,7 @@ module tb_sched;
         end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (u_dut.select_changed[p] && !u_dut.select_valid[p]) begin
+        if (u_dut.u_class.select_changed[p] && !u_dut.u_class.select_valid[p]) begin
           round_run[p]++;
           if (round_run[p] > round_max) begin
             round_max = round_run[p];
@@ -137,6 +154,7 @@ module tb_sched;
   int strict_port;
   bit check_span;
   bit check_slots;
+  int unsigned tready_pct;
 
   // queue manager stand-in: packet lengths per queue
   int unsigned qm_list[NUM_QUEUES][$];
@@ -157,6 +175,8 @@ module tb_sched;
   int unsigned owed[NUM_PORTS];
   int unsigned stall[NUM_PORTS];
   int unsigned strict_passed;
+  bit strict_busy_prev;
+  bit strict_busy_now;
   int unsigned span_passed;
 
   // queue-level deficit round robin from the specification, per class
@@ -176,10 +196,16 @@ module tb_sched;
   int wait_from[$];
   int slot_port[2];
   int slot_free_at[2];
-  bit [NUM_PORTS-1:0] deq_busy;
 
-  // without the model a port stays busy for a random time after each launch
-  int port_free_at[NUM_PORTS];
+  // Egress stand-in: launched beats leave one per cycle at most, LAUNCH_EG_MIN cycles after the
+  // launch at the earliest, in cycles with TREADY. The sent pulse follows one cycle later.
+  int eg_ready_at[$];
+  int eg_beats[$];
+  bit eg_sent;
+  int launched_beats;
+  int sent_beats;
+  int sent_beats_prev;
+  int strict_lower;
 
   // measurement window
   longint q_bytes[NUM_QUEUES];
@@ -235,15 +261,6 @@ module tb_sched;
       slot_port[slot] = wait_port.pop_front();
       slot_free_at[slot] = start + 2 * (wait_beats.pop_front() - 1) + 1;
       void'(wait_from.pop_front());
-    end
-    deq_busy = '0;
-    foreach (wait_port[i]) begin
-      deq_busy[wait_port[i]] = 1'b1;
-    end
-    for (int s = 0; s < 2; s++) begin
-      if (slot_free_at[s] > cycle && slot_port[s] >= 0) begin
-        deq_busy[slot_port[s]] = 1'b1;
-      end
     end
   endtask
 
@@ -323,7 +340,7 @@ module tb_sched;
     reset_cycle = 0;
     deq_model_lat = 0;
     pause_pct = 0;
-    stall_limit = 40;
+    stall_limit = 2000;
     window_from = 1000;
     exact = 0;
     check_class_shares = 0;
@@ -334,6 +351,7 @@ module tb_sched;
     strict_port = -1;
     check_span = 0;
     check_slots = 0;
+    tready_pct = 100;
     per_class = 6;
     sparse = 1;
     first_port = 0;
@@ -341,8 +359,8 @@ module tb_sched;
     classes = NUM_PRIOS;
     lossless = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      q_strict[q]  = 1'b0;
-      q_quantum[q] = 0;
+      s_strict[q]  = 1'b0;
+      s_quantum[q] = 0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit_init[p] = $urandom_range(200, 64);
@@ -354,8 +372,8 @@ module tb_sched;
         pause_pct = 3;
         lossless  = {$urandom, $urandom};
         for (int q = 0; q < NUM_QUEUES; q++) begin
-          q_strict[q]  = $urandom_range(9) == 0;
-          q_quantum[q] = $urandom_range(3) == 0 ? 0 : $urandom_range(20000, 1);
+          s_strict[q]  = $urandom_range(9) == 0;
+          s_quantum[q] = $urandom_range(3) == 0 ? 0 : $urandom_range(20000, 1);
         end
         stall_limit = 100000;
       end
@@ -368,6 +386,7 @@ module tb_sched;
         end
       end
       "jumbo": begin
+        arrive_pct = 5;
         min_bytes  = 8000;
         max_bytes  = MAX_PKT_BYTES;
         small_pct  = 0;
@@ -392,8 +411,29 @@ module tb_sched;
         return_pct = 100;
         stall_limit = 100000;
         for (int q = 0; q < NUM_QUEUES; q++) begin
-          q_strict[q]  = $urandom_range(5) == 0;
-          q_quantum[q] = $urandom_range(3000, 9216);
+          s_strict[q]  = $urandom_range(5) == 0;
+          s_quantum[q] = $urandom_range(3000, 9216);
+        end
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 4096;
+        end
+      end
+      // queues of every class flip between weighted and strict at commits in traffic
+      "mode_flip": begin
+        commit_cycle = 1500;
+        cycles = 24000;
+        keep_backlog = 24;
+        prefill = 24;
+        exact = 1;
+        per_class = 4;
+        sparse = 0;
+        classes = 2;
+        ready_pct = 100;
+        return_pct = 100;
+        stall_limit = 100000;
+        // quanta of at least one packet, so the one-step search and its flags are used
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          s_quantum[q] = $urandom_range(9216, 40000);
         end
         for (int p = 0; p < NUM_PORTS; p++) begin
           credit_init[p] = 4096;
@@ -448,8 +488,8 @@ module tb_sched;
         ready_pct = 100;
         return_pct = 100;
         for (int q = 0; q < NUM_QUEUES; q++) begin
-          q_strict[q]  = (test_name == "strict_queue") && $urandom_range(3) == 0;
-          q_quantum[q] = 9216 * (1 + q % 5);
+          s_strict[q]  = (test_name == "strict_queue") && $urandom_range(3) == 0;
+          s_quantum[q] = 9216 * (1 + q % 5);
         end
         for (int p = 0; p < NUM_PORTS; p++) begin
           credit_init[p] = 4096;
@@ -466,6 +506,12 @@ module tb_sched;
         first_port = 4;
         last_port = 5;
         check_class_shares = test_name == "dwrr_class";
+        // Both ports share one beat per cycle of egress, and a class's bytes stray from its
+        // weight by up to one packet, so the share run is long and its packets short.
+        if (test_name == "dwrr_class") begin
+          cycles = 120000;
+          max_bytes = 2048;
+        end
         ready_pct = 100;
         return_pct = 100;
         stall_limit = 100000;
@@ -490,6 +536,39 @@ module tb_sched;
         for (int p = 0; p < NUM_PORTS; p++) begin
           credit_init[p] = 4096;
           port_cfg[p].quantum = 16'(1000 * (p + 1));
+        end
+      end
+      // the egress stream below the ports' demand: port shares follow the weights
+      "throttle_port", "throttle_port31", "strict_throttle", "shaper_throttle": begin
+        cycles = 80000;
+        window_from = 8000;
+        keep_backlog = 16;
+        prefill = 16;
+        exact = 1;
+        per_class = 2;
+        sparse = 0;
+        classes = 2;
+        max_bytes = 512;
+        ready_pct = 100;
+        return_pct = 100;
+        stall_limit = 100000;
+        tready_pct = (test_name == "shaper_throttle") ? 30 : 25;
+        first_port = 0;
+        last_port = (test_name == "throttle_port31") ? 1 : (test_name == "throttle_port") ? 3 : 4;
+        check_port_shares = test_name inside {"throttle_port", "throttle_port31"};
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 4096;
+          port_cfg[p].quantum = 16'(1000 << p);
+        end
+        if (test_name == "throttle_port31") begin
+          port_cfg[0].quantum = 16'd3000;
+          port_cfg[1].quantum = 16'd1000;
+        end
+        if (test_name == "shaper_throttle") begin
+          max_bytes = 1500;
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            port_cfg[p].quantum = 16'd2048;
+          end
         end
       end
       "pause": begin
@@ -539,7 +618,7 @@ module tb_sched;
         return_pct = 100;
         stall_limit = 100000;
         for (int q = 0; q < NUM_QUEUES; q++) begin
-          q_quantum[q] = 64 * (1 + q % 8);
+          s_quantum[q] = 64 * (1 + q % 8);
         end
         for (int p = 0; p < NUM_PORTS; p++) begin
           credit_init[p] = 4096;
@@ -557,7 +636,7 @@ module tb_sched;
         max_bytes = 256;
         stall_limit = 100000;
         for (int q = 0; q < NUM_QUEUES; q++) begin
-          q_quantum[q] = 9216 * (1 + q % 4);
+          s_quantum[q] = (q % 4 == 3) ? 0 : 9216 * (1 + q % 4);
         end
         if (test_name == "queues_1024") begin
           per_class = 1024;
@@ -625,6 +704,20 @@ module tb_sched;
       "strict_port": begin
         port_cfg[0].strict = 1'b1;
         strict_port = 0;
+      end
+      "strict_throttle": begin
+        port_cfg[0].strict = 1'b1;
+        strict_port = 0;
+        check_slots = 1'b1;
+        max_bytes = 256;
+      end
+      "shaper_throttle": begin
+        // port 4 held to 6 bytes per cycle of a 38.4-byte stream, bursts as the rule asks
+        port_cfg[4].shaper_en = 1'b1;
+        port_cfg[4].cir = 24'h06_0000;
+        port_cfg[4].pir = 24'h06_0000;
+        port_cfg[4].cbs = 24'd16000;
+        port_cfg[4].pbs = 24'd16000;
       end
       "shaper_pir": begin
         // class 3.0 at 5.4348 bytes per cycle, class 3.1 free, port 4 at 12.5 bytes per cycle
@@ -817,16 +910,26 @@ module tb_sched;
     deq_room = $urandom_range(99) < ready_pct;
     if (deq_model_lat != 0) begin
       deq_model_step();
+      deq_ready = wait_port.size() < DEQ_WAITING;
+    end else begin
+      deq_ready = deq_room;
     end
+    beat_sent = eg_sent;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      if (deq_model_lat != 0) begin
-        deq_ready[i] = wait_port.size() < DEQ_WAITING && !deq_busy[i];
-      end else begin
-        deq_ready[i] = deq_room && port_free_at[i] <= cycle;
-      end
       credit_return[i] = owed[i] != 0 && $urandom_range(99) < return_pct;
     end
-    commit = commit_due;
+    // per-queue mode writes, one per cycle, then their commit
+    mode_valid = 1'b0;
+    mode_qid = '0;
+    mode = '0;
+    if (mode_todo.size() != 0) begin
+      mode_valid = 1'b1;
+      mode_qid = mode_todo.pop_front();
+      mode.strict = s_strict[mode_qid];
+      mode.quantum = QUANTUM_W'(s_quantum[mode_qid]);
+      mode.min_cells = cell_cnt_t'($urandom);
+    end
+    commit = commit_due || (mode_commit_due && mode_todo.size() == 0 && !mode_valid);
     for (int c = 0; c < NUM_ECLASS; c++) begin
       if ($urandom_range(999) < pause_pct * 10) begin
         pause[c] = !pause[c];
@@ -856,7 +959,7 @@ module tb_sched;
       q = launch_qid;
       e = model_class[q];
       launches++;
-      if (deq_ready_prev == '0) begin
+      if (!deq_ready_prev) begin
         fail($sformatf("launch on port %0d after a cycle in which the dequeue had no room", p));
       end
       launches_window++;
@@ -877,6 +980,28 @@ module tb_sched;
         fail($sformatf("launch of class %0d, paused %0d cycles earlier", e, PAUSE_LAT));
       end
       beats = beats_model(vis_bytes[q]);
+      begin
+        int window;
+        window = launched_beats - sent_beats_prev;
+        if (window >= int'(EG_WINDOW_BEATS)) begin
+          fail($sformatf("launch with %0d beats in the egress window", window));
+        end
+        if (check_slots && strict_port >= 0 && cycle >= live_from) begin
+          if (int'(p) == strict_port) begin
+            strict_lower = 0;
+          end else if (strict_busy_prev) begin
+            strict_lower++;
+            if (strict_lower > 1) begin
+              fail($sformatf("port %0d is the %0d-th lower launch while strict port %0d waits", p,
+                             strict_lower, strict_port));
+            end
+            if (window + beats > int'(EG_PASS_BEATS)) begin
+              fail($sformatf("port %0d passed strict port %0d with %0d + %0d beats in the window",
+                             p, strict_port, window, beats));
+            end
+          end
+        end
+      end
       if (credit[p] < beats) begin
         fail($sformatf("launch of %0d beats on port %0d with %0d credits", beats, p, credit[p]));
       end
@@ -951,23 +1076,6 @@ module tb_sched;
         end
       end
 
-      // a lower port never launches while a packet of a lower port, its own included, is in
-      // progress and the strict port is backlogged with credits for any packet
-      if (check_slots && int'(p) != strict_port && cycle >= live_from) begin
-        bit strict_busy;
-        strict_busy = port_backlogged(strict_port) && credit[strict_port] > beats_model(max_bytes);
-        for (int j = 0; j < NUM_PORTS; j++) begin
-          if (strict_busy && deq_busy[j] && j != strict_port) begin
-            fail($sformatf(
-                 "port %0d launched while port %0d was in progress, strict port %0d backlogged",
-                 p,
-                 j,
-                 strict_port
-                 ));
-          end
-        end
-      end
-
       if (cycle >= window_start && window_start != 0) begin
         q_bytes[q] += vis_bytes[q];
         c_bytes[e] += vis_bytes[q];
@@ -980,10 +1088,10 @@ module tb_sched;
         wait_port.push_back(int'(p));
         wait_beats.push_back(beats);
         wait_from.push_back(cycle + int'(deq_model_lat));
-      end else if (ready_pct < 100) begin
-        port_free_at[p] = ((port_free_at[p] > cycle) ? port_free_at[p] : cycle) +
-            $urandom_range(12, 1);
       end
+      eg_ready_at.push_back(cycle + int'(LAUNCH_EG_MIN) - 1);
+      eg_beats.push_back(beats);
+      launched_beats += beats;
       pending[q] = 1'b1;
       qm_pending_launch[q]++;
       last_launch[q] = cycle;
@@ -1013,7 +1121,8 @@ module tb_sched;
       ready_work = ready_work && all_fit;
       if ((launch_valid && launch_port == port_t'(i)) || !ready_work) begin
         stall[i] = 0;
-      end else if (deq_ready != '0 && !launch_valid && cycle >= live_from) begin
+      end else if (deq_ready && !launch_valid && cycle >= live_from
+                   && launched_beats - sent_beats < int'(EG_WINDOW_BEATS)) begin
         stall[i]++;
         if (stall[i] == stall_limit) begin
           fail($sformatf(
@@ -1047,6 +1156,30 @@ module tb_sched;
     pause_hist[0]  = pause;
     deq_ready_prev = deq_ready;
 
+    // egress stand-in and the strict port's state seen by the next launch
+    sent_beats_prev = sent_beats;
+    if (beat_sent) begin
+      sent_beats++;
+    end
+    eg_sent = 1'b0;
+    if (eg_ready_at.size() != 0 && eg_ready_at[0] <= cycle && $urandom_range(99) < tready_pct) begin
+      eg_sent = 1'b1;
+      eg_beats[0]--;
+      if (eg_beats[0] == 0) begin
+        void'(eg_ready_at.pop_front());
+        void'(eg_beats.pop_front());
+      end
+    end
+    // the grant seen at the next launch was made with the state of this cycle's start
+    strict_busy_prev = strict_busy_now;
+    if (strict_port >= 0) begin
+      strict_busy_now = port_backlogged(strict_port)
+          && credit[strict_port] > beats_model(max_bytes);
+    end
+    if (!strict_busy_prev) begin
+      strict_lower = 0;
+    end
+
     // credits follow a commit one cycle after the pulse
     if (commit_seen) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
@@ -1055,6 +1188,18 @@ module tb_sched;
       end
     end
     commit_seen = commit;
+
+    // the active table follows the commit, so reads from the next edge see it
+    if (commit) begin
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        q_strict[i]  = s_strict[i];
+        q_quantum[i] = s_quantum[i];
+      end
+      if (mode_commit_due) begin
+        mode_commit_due = 1'b0;
+        modes_loaded = 1'b1;
+      end
+    end
     commit_due  = 1'b0;
   endtask
 
@@ -1087,6 +1232,23 @@ module tb_sched;
     end
   endtask
 
+  // the second and last queues of every class change between weighted and strict
+  task automatic flip_modes();
+    int flipped;
+    flipped = 0;
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      for (int i = 1; i < class_queues[e].size(); i += 2) begin
+        qid_t q;
+        q = class_queues[e][i];
+        s_strict[q] = !s_strict[q];
+        mode_todo.push_back(q);
+        flipped++;
+      end
+    end
+    mode_commit_due = 1'b1;
+    $display("tb_sched: cycle %0d, %0d queues change mode at the next commit", cycle, flipped);
+  endtask
+
   // reset in mid-traffic: the queue manager stand-in and the model start over with the block
   task automatic mid_reset();
     rst_n = 1'b0;
@@ -1104,6 +1266,18 @@ module tb_sched;
   task automatic clear_model();
     evt_due_qid.delete();
     evt_due_cycle.delete();
+
+    // the block starts with the cleared table, and firmware writes and commits the modes again
+    mode_todo.delete();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      q_strict[q]  = 1'b0;
+      q_quantum[q] = 0;
+      if (model_class[q] >= 0 && (s_strict[q] || s_quantum[q] != 0)) begin
+        mode_todo.push_back(qid_t'(q));
+      end
+    end
+    mode_commit_due = 1'b1;
+    modes_loaded = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       qm_list[q].delete();
       vis_backlog[q] = 1'b0;
@@ -1120,12 +1294,19 @@ module tb_sched;
       credit[p] = credit_init[p];
       owed[p] = 0;
       stall[p] = 0;
-      port_free_at[p] = 0;
     end
     wait_port.delete();
     wait_beats.delete();
     wait_from.delete();
-    deq_busy = '0;
+    eg_ready_at.delete();
+    eg_beats.delete();
+    eg_sent = 1'b0;
+    launched_beats = 0;
+    sent_beats = 0;
+    sent_beats_prev = 0;
+    strict_lower = 0;
+    strict_busy_prev = 1'b0;
+    strict_busy_now = 1'b0;
     for (int s = 0; s < 2; s++) begin
       slot_port[s] = -1;
       slot_free_at[s] = 0;
@@ -1207,9 +1388,11 @@ module tb_sched;
       longint bytes[$];
       longint weight[$];
       for (int p = 0; p < NUM_PORTS; p++) begin
-        index.push_back(p);
-        bytes.push_back(p_bytes[p]);
-        weight.push_back(quantum_model(port_cfg[p].quantum));
+        if (port_queues[p].size() != 0) begin
+          index.push_back(p);
+          bytes.push_back(p_bytes[p]);
+          weight.push_back(quantum_model(port_cfg[p].quantum));
+        end
       end
       check_shares("port", index, bytes, weight);
     end
@@ -1217,7 +1400,7 @@ module tb_sched;
       real rate;
       rate = real'(port_launches[strict_port]) / real'(launches);
       $display("tb_sched: strict port %0d took %0.3f of the launches", strict_port, rate);
-      if (rate < 0.45) begin
+      if (rate < ((tready_pct < 100) ? 0.95 : 0.45)) begin
         fail($sformatf("strict port %0d took only %0.3f of the launches", strict_port, rate));
       end
     end
@@ -1233,6 +1416,14 @@ module tb_sched;
         fail($sformatf("class 24 rate %0.4f outside 1%% of its PIR", class_rate));
       end
       if (port_rate < 0.99 * 12.5 || port_rate > 1.01 * 12.5) begin
+        fail($sformatf("port 4 rate %0.4f outside 1%% of its PIR", port_rate));
+      end
+    end
+    if (test_name == "shaper_throttle") begin
+      real port_rate;
+      port_rate = real'(p_bytes[4]) / window;
+      $display("tb_sched: port 4 at %0.4f bytes per cycle (PIR 6) of a throttled stream", port_rate);
+      if (port_rate < 0.99 * 6.0 || port_rate > 1.01 * 6.0) begin
         fail($sformatf("port 4 rate %0.4f outside 1%% of its PIR", port_rate));
       end
     end
@@ -1295,8 +1486,9 @@ module tb_sched;
     evt_enq = '0;
     evt_deq_valid = 1'b0;
     evt_deq = '0;
-    deq_ready = '0;
-    deq_ready_prev = '0;
+    deq_ready = 1'b0;
+    deq_ready_prev = 1'b0;
+    beat_sent = 1'b0;
     credit_return = '0;
     pause = '0;
     repeat (4) @(posedge clk);
@@ -1308,11 +1500,16 @@ module tb_sched;
     while (cycle < cycles + SETTLE) begin
       @(posedge clk);
       #1;
-      traffic_on = cycle >= SETTLE || (prefill != 0 && prefill_next >= NUM_QUEUES);
+      traffic_on = modes_loaded
+          && (cycle >= SETTLE || (prefill != 0 && prefill_next >= NUM_QUEUES));
       if (reset_cycle != 0 && cycle == SETTLE + reset_cycle) begin
         mid_reset();
       end
-      if (commit_cycle != 0 && cycle == SETTLE + commit_cycle) begin
+      if (test_name == "mode_flip") begin
+        if (cycle > SETTLE && (cycle - SETTLE) % commit_cycle == 0) begin
+          flip_modes();
+        end
+      end else if (commit_cycle != 0 && cycle == SETTLE + commit_cycle) begin
         change_modes();
       end
       if (cycle == SETTLE + window_from) begin

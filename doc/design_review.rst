@@ -359,7 +359,8 @@ was written.
        mask from its own registered ``QBASE`` and ``QCOUNT``, and the class of an
        event's queue is found by range compares, so ranges change at the commit
        (Commit and the scheduler).
-     - not yet run
+     - every scheduler unit test and top-level test uses the range
+       decode (passed); no test moves a range at a commit in traffic
    * - E2
      - A strict port with one queue of 64-byte packets launches every three
        cycles and its own packets keep four beats in the window. A pass rule of
@@ -369,7 +370,9 @@ was written.
      - The pass test counts the passing packet: one packet of a lower port may
        pass per wait when the window holds at most ``EG_PASS_BEATS`` (8) beats
        with it (Port level).
-     - not yet run
+     - scheduler unit test strict_throttle, which checks the pass rule
+       at every lower launch (passed), and the assertion
+       a_strict_port_first in every run
    * - E3
      - The strict-port bound was given from the cycle the port becomes
        eligible, which cannot be seen at the ports, and while the port waits
@@ -379,7 +382,9 @@ was written.
        stays pending, and at most one lower packet passes per wait, so at most
        ``EG_WINDOW_BEATS`` + 71 + ``EG_PASS_BEATS`` beats of lower ports precede
        its packet (Port level).
-     - not yet run
+     - scheduler unit tests strict_throttle and strict_port_busy
+       (passed); top-level strict_priority_port is written from the
+       bound
    * - E4
      - A shaped weighted port with bursts of one window and one packet loses
        tokens at its caps while the other ports send their quanta, and runs 15%
@@ -387,7 +392,8 @@ was written.
      - medium
      - The burst a shaped weighted port or class needs for 1% is stated
        (Shapers).
-     - not yet run
+     - scheduler unit test shaper_throttle, port PIR held within 1% with
+       bursts sized by the rule (passed)
    * - E5
      - Deficits across a commit: a quantum owed to a passed-over queue is added
        from the new ``QUANTUM``, a cached quantum keeps the old one, and a queue
@@ -395,11 +401,14 @@ was written.
      - medium
      - Stated as the allowed departures from kept deficits (Commit and the
        scheduler).
-     - not yet run
+     - scheduler unit test mode_flip, which checks every queue-level
+       choice against the specification's loop across commits that flip
+       STRICT (passed)
    * - E6
      - A packet caught from the dequeue event could be launched without the
        window, credit, shaper and gap checks of the port level.
      - low
      - A catch launches only when its port is eligible in every respect, and an
        assertion checks that the window has room before every launch.
-     - not yet run
+     - assertions a_launch_window and a_catch_alone in every scheduler
+       and top-level run

@@ -1757,9 +1757,13 @@ set stays within its range, and a commit that moves the range restarts it at
 ``QBASE``.
 
 A child whose next packet is not yet known, because it is held, was launched in
-the previous cycle or waits for its next candidate, keeps its place in the
-round. When the loop reaches it, the first eligible child that already covers
-its packet is selected, no quantum is added and the pointer stays.
+the previous cycle, waits for its queue's ``RELAUNCH_GAP`` or waits for its next
+candidate, keeps its place in the round. When the loop reaches it, the first
+eligible child that already covers its packet is selected, no quantum is added
+and the pointer stays. When no eligible child covers, a port that launched in
+the previous cycle or waits for its queue's ``RELAUNCH_GAP`` is waited for, and
+so is a port that waits for its next selection, for up to 8 cycles. After that
+the round goes on without it. The class level always waits.
 
 Shapers
 ~~~~~~~

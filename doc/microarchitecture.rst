@@ -380,9 +380,10 @@ Scheduler
 ---------
 
 The scheduler has three levels. The queue level (``sht_sched_queue``) keeps one
-candidate per egress class, the class level keeps a held selection and a
-look-ahead per port, and the port level launches at most one packet per cycle
-from a register. Token buckets are kept by ``sht_shaper`` in 8.16 fixed point.
+candidate per egress class, the class level (``sht_sched_class``) keeps a held
+selection and a look-ahead per port, and the port level in ``sht_sched`` launches
+at most one packet per cycle from a register. Token buckets are kept by
+``sht_shaper`` in 8.16 fixed point.
 
 .. list-table::
    :header-rows: 1
@@ -392,38 +393,60 @@ from a register. Token buckets are kept by ``sht_shaper`` in 8.16 fixed point.
      - Work
    * - V0
      - choose the class to search (round robin over the 48 classes, one start
-       per cycle), build its strict and weighted queue sets, start three
+       per cycle), decode its queue range from its registered ``QBASE`` and
+       ``QCOUNT``, build its strict and weighted queue sets, start three
        find-first-set searches
    * - V1
-     - read the head-byte, deficit and quantum RAMs of the found queues
+     - read the head-byte and deficit RAMs and, through the scheduler's read
+       port of the active per-queue table, the quantum of the found queue
    * - V2
      - bypass queue events and decide the candidate
 
 Queue deficits are held in a 1R1W RAM, except for the pointer queue of each
-class, which is cached in flops. The per-queue ``STRICT`` and ``QUANTUM`` fields
-are copied into the scheduler by a sweep of its per-queue configuration read
-port, which takes 1,025 cycles after reset and after each commit. A class whose
-candidate was launched waits for that queue's dequeue event, which can make the
-next selection directly, so a lone queue is launched every three cycles. When
-every backlogged weighted queue's quantum is 0 or at least 9,216 bytes, one
-search step settles the whole deficit loop of the specification. With smaller
-quanta each loop pass is one step of about three cycles, and a class waits up
-to 47 cycles for its turn. The class and port levels run the loop in one cycle
-when a child covers within one quantum, and otherwise add one quantum per
-cycle. The port deficit is charged when the port is selected, and the class and
-queue deficits and the buckets when the launch leaves the register. The launch
-register leaves in the cycle after the grant, with one copy of the queue number
-for each group of read ports of the queue manager, so no net of the launch
+class, which is cached in flops. The RAM is cleared in the 1,024 cycles after
+reset, before the first visit. The class of an event's queue is found by
+comparing its number with the 48 registered ranges, so a range takes effect with
+the commit like every other field. ``sht_sched_mode`` keeps per queue the
+``STRICT`` bit and whether the quantum covers every packet, in a shadow and an
+active bitmap. The register table reports every write into its shadow bank, and
+the shadow bitmaps take the same write. The commit loads the active bitmaps from
+the shadow ones at the end of the scheduler's commit cycle, in which no visit
+starts, and a queue whose ``STRICT`` bit changes takes the slow path at its next
+visit. The table then refreshes its new shadow bank from the new active one,
+which is the former shadow bank, and the shadow bitmaps already hold it, so they
+need no refresh. A class whose candidate was launched waits for that queue's
+dequeue event, which can make the next selection directly, so a lone queue is
+launched every three cycles. When every backlogged weighted queue's quantum is 0
+or at least 9,216 bytes, one search step settles the whole deficit loop of the
+specification. With smaller quanta each loop pass is one step of about three
+cycles, and a class waits up to 47 cycles for its turn. The class level runs the
+loop in one cycle when a child covers within one quantum, and otherwise adds one
+quantum per cycle. The port deficit is charged when the port is selected, and the
+class and queue deficits and the buckets when the launch leaves the register. The
+launch register leaves in the cycle after the grant, with one copy of the queue
+number for each group of read ports of the queue manager, so no net of the launch
 drives more than a few tens of RAM pins.
 
-The port level is searched twice in parallel, once without a catch and once
-with the catch that the event's queue would make if its class covered the
-packet, and the catch decision selects one of the two results. The second
-search compares and charges the deficit of the catching port against the
-event's head packet, with the credit and relaunch checks formed beside it. The
-path from the queue manager's event to the port deficits then runs through the
-queue number compare, one port search and the final select, and the byte
-compares of the catch run beside it.
+The port level counts the beats launched and not yet sent on the egress stream.
+The count takes the launch leaving the register and a registered pulse from the
+dequeue for every beat sent, so it is formed from flops and is never below the
+beats still to be sent. A port is eligible only while the count is below
+``EG_WINDOW_BEATS``. A port that launched in the previous cycle or waits for its
+queue's relaunch gap is waited for when the deficit loop reaches it and no other
+port covers, and a port that waits for its next selection is waited for up to 8
+cycles, counted per port. Without the wait, a throttled stream that opens the
+window in such a cycle would give the round to the other ports and skew the
+shares.
+
+A packet caught from the queue manager's dequeue event is not searched at the
+port level. It is launched in the event's cycle only when no held selection is
+eligible, no strict port above it is pending, its port is otherwise eligible,
+and its port is strict or is the first weighted port of the round with a deficit
+that covers the packet. The deficit then takes the packet's bytes from a
+subtract formed beside the catch. Otherwise the caught packet becomes the held
+selection and the next search takes it. The path from the event to the port
+deficits is then the compares of the event's queue and bytes, the catch decision
+and one select.
 
 Dequeue
 -------
@@ -431,28 +454,19 @@ Dequeue
 The launch pulse reserves an entry of an eight-entry descriptor queue, and the
 descriptor arrives in that entry ``QM_LAUNCH_LAT`` cycles later. The queue's
 ready output is low once seven entries are held, so a launch granted on it
-still finds an entry while the launch of the previous cycle is in flight. Two walking
-slots take descriptors in launch order. A slot issues one pair read per cycle
-from the queue head or from a returned link, the two slots alternate, and a
-packet of a port whose earlier packet is still walking issues no read until that
-packet has issued its last. A slot takes its packet even while the cell buffer
-holds reads off (the second cycle of a one-bank pair), so both slots can hold a
-packet that has not read yet. The packet taken later then waits for the first
-read of the other, because the alternation alone would let it start first. Read
-data returns in order into the skid store, which drives the egress stream, and
-packets therefore start there in launch order.
-
-The dequeue also counts the packets of each port from the reservation to the
-issue of their last read. The ready output of a port is low while that count is
-not zero, except when the one packet left is walking with at most four reads to
-go. A lower port held back for a strict port can then be launched in time to
-take that slot as it frees. All outputs low means that the queue has no room, and the scheduler then waits. This
-is also what the scheduler sees when every port has a packet open, which costs
-little because the queue then holds at least six packets. While the queue has
-room any port can be launched. The scheduler takes the ports whose ready is low,
-together with the port of the launch leaving its register, as the ports with a
-packet in progress. While a strict port keeps its precedence, no lower port is
-launched as long as one of them is in that set.
+still finds an entry while the launch of the previous cycle is in flight. Two
+walking slots take descriptors in launch order. A slot issues one pair read per
+cycle from the queue head or from a returned link. The slot that took its packet
+first reads whenever it has a read ready and the skid store has room, and the
+other slot reads only in the cycles it leaves, so a throttled stream carries the
+packets nearly one after the other in launch order. A packet of a port whose
+earlier packet is still walking issues no read until that packet has issued its
+last. A slot takes its packet even while the cell buffer holds reads off (the
+second cycle of a one-bank pair), so both slots can hold a packet that has not
+read yet. The packet taken later then waits for the first read of the other.
+Read data returns in order into the skid store, which drives the egress stream,
+and packets therefore start there in launch order. The dequeue sends the
+scheduler a registered pulse for every beat accepted on the egress stream.
 
 Registers
 ---------

@@ -83,6 +83,9 @@ static long long credit_count[NUM_PORTS];
 static long long credit_size[NUM_PORTS];
 static long long port_beats[NUM_PORTS];
 
+static const char *level_name(int level);
+static void print_gaps(int level, int index, const span_list_t *l, long long from, long long to);
+
 static long long quantum_of(uint32_t field) { return field ? (long long)field : QUANTUM_ZERO; }
 
 static void decode(sched_config_t *c) {
@@ -383,6 +386,14 @@ int sht_sched_backlogged(int level, int index, long long from, long long to) {
   return result;
 }
 
+void sht_sched_print_gaps(int level, int index, long long from, long long to) {
+  span_list_t spans = {NULL, 0, 0};
+  child_spans(level, index, &spans);
+  print_gaps(level, index, &spans, from, to);
+  free(spans.items);
+  fflush(stdout);
+}
+
 /* byte series of one child, in egress order */
 
 typedef struct {
@@ -463,6 +474,25 @@ static const char *level_name(int level) {
   return "port";
 }
 
+/* the first gaps in a child's certain backlog, to explain an unsteady window */
+static void print_gaps(int level, int index, const span_list_t *l, long long from, long long to) {
+  long long at = from;
+  int printed = 0;
+  int i;
+  for (i = 0; i < l->count && at < to && printed < 4; i++) {
+    if (l->items[i].to <= at) continue;
+    if (l->items[i].from > at) {
+      printf("gap: %s %d not certainly backlogged from cycle %lld to %lld\n", level_name(level),
+             index, at, l->items[i].from < to ? l->items[i].from : to);
+      printed++;
+    }
+    at = l->items[i].to;
+  }
+  if (at < to && printed < 4)
+    printf("gap: %s %d not certainly backlogged from cycle %lld to %lld\n", level_name(level),
+           index, at, to);
+}
+
 int sht_sched_check_shares(int level, int parent, long long from, long long to,
                            long long window, int *windows, int *unsteady) {
   int list[NUM_QUEUES];
@@ -509,6 +539,10 @@ int sht_sched_check_shares(int level, int parent, long long from, long long to,
       }
     }
     if (!steady || members < 2 || total == 0) {
+      if (*unsteady == 0)
+        for (i = 0; i < n; i++)
+          if (!is_strict(c, level, list[i]) && bytes[i] > 0 && !in_set[i])
+            print_gaps(level, list[i], &spans[i], s, e);
       (*unsteady)++;
       continue;
     }
@@ -547,8 +581,10 @@ int sht_sched_check_shares(int level, int parent, long long from, long long to,
   return failed;
 }
 
-int sht_sched_check_strict(int level, int parent, long long from, long long to,
-                           int allowance, int *checked) {
+/* Packets whose first egress beat is in [from, to) are judged, and with
+   launched_from above 0 only those whose launch floor is at or after it. */
+static int check_strict(int level, int parent, long long from, long long to,
+                        long long launched_from, int allowance, int *checked) {
   int list[NUM_QUEUES];
   int config = config_index(from);
   const sched_config_t *c = &configs[config];
@@ -573,7 +609,7 @@ int sht_sched_check_strict(int level, int parent, long long from, long long to,
       int hi = spans.count - 1;
       int hit = -1;
       if (p->first < from || p->first >= to || parent_of(p, level) != parent) continue;
-      if (config_index(p->launch_floor) != config) continue;
+      if (config_index(p->launch_floor) != config || p->launch_floor < launched_from) continue;
       rank_lower = !is_strict(c, level, child) || child > list[h];
       while (lo <= hi) {
         int mid = (lo + hi) / 2;
@@ -604,6 +640,16 @@ int sht_sched_check_strict(int level, int parent, long long from, long long to,
   }
   fflush(stdout);
   return failed;
+}
+
+int sht_sched_check_strict(int level, int parent, long long from, long long to,
+                           int allowance, int *checked) {
+  return check_strict(level, parent, from, to, 0, allowance, checked);
+}
+
+int sht_sched_check_strict_launched(int level, int parent, long long from, long long to,
+                                    int allowance, int *checked) {
+  return check_strict(level, parent, from, to, from, allowance, checked);
 }
 
 int sht_sched_check_rate(int level, int index, int bucket, long long from,
@@ -659,6 +705,18 @@ int sht_sched_check_rate(int level, int index, int bucket, long long from,
   free(spans.items);
   free_series(&series);
   return failed;
+}
+
+/* the cycle from which a packet that has left is certainly in H, -1 if unknown */
+long long sht_sched_in_queue_from(int id) {
+  if (id < 0 || id >= index_size || index_of_id[id] < 0) return -1;
+  return packets[index_of_id[id]].enqueued + ENQUEUE_SPAN;
+}
+
+/* the earliest cycle in which a packet that has left may have been launched */
+long long sht_sched_launch_floor(int id) {
+  if (id < 0 || id >= index_size || index_of_id[id] < 0) return -1;
+  return packets[index_of_id[id]].launch_floor;
 }
 
 long long sht_sched_bytes(int level, int index, long long from, long long to) {

@@ -26,10 +26,15 @@ int sht_sched_check_shares(int level, int parent, long long from, long long to,
                            long long window, int *windows, int *unsteady);
 int sht_sched_check_strict(int level, int parent, long long from, long long to,
                            int allowance, int *checked);
+int sht_sched_check_strict_launched(int level, int parent, long long from, long long to,
+                                    int allowance, int *checked);
 int sht_sched_check_rate(int level, int index, int bucket, long long from,
                          long long to, long long window, int *windows,
                          int *unsteady);
 int sht_sched_check_pause(int eclass, long long rise, long long fall, int *launched);
+void sht_sched_print_gaps(int level, int index, long long from, long long to);
+long long sht_sched_in_queue_from(int id);
+long long sht_sched_launch_floor(int id);
 long long sht_sched_bytes(int level, int index, long long from, long long to);
 int sht_sched_class_of(int qid, long long cycle);
 

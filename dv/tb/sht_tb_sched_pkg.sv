@@ -36,6 +36,14 @@ package sht_tb_sched_pkg;
     int allowance,
     output int checked
   );
+  import "DPI-C" function int sht_sched_check_strict_launched(
+    int level,
+    int parent,
+    longint from,
+    longint to,
+    int allowance,
+    output int checked
+  );
   import "DPI-C" function int sht_sched_check_rate(
     int level,
     int index,
@@ -52,6 +60,14 @@ package sht_tb_sched_pkg;
     longint fall,
     output int launched
   );
+  import "DPI-C" function void sht_sched_print_gaps(
+    int level,
+    int index,
+    longint from,
+    longint to
+  );
+  import "DPI-C" function longint sht_sched_in_queue_from(int id);
+  import "DPI-C" function longint sht_sched_launch_floor(int id);
   import "DPI-C" function longint sht_sched_bytes(
     int level,
     int index,
@@ -77,6 +93,9 @@ package sht_tb_sched_pkg;
   localparam longint TAIL = 20_000;
   localparam int PAUSE_LAT = 2;
   localparam int CREDIT_UNLIMITED = 65535;
+
+  // packets kept in flight per queue where the egress stream is throttled
+  localparam int PORT_FEED_DEPTH = 200;
 
   // the launch of a held selection and of the look-ahead behind it
   localparam int CLASS_ALLOWANCE = 2;
@@ -223,6 +242,19 @@ package sht_tb_sched_pkg;
                ));
     endtask
 
+    // launches from cycle from on only, each a lower child's fault
+    task automatic check_strict_launched(string what, int level, int parent, longint from,
+                                         longint to);
+      int checked;
+      int failed = sht_sched_check_strict_launched(level, parent, from, to, 0, checked);
+      $display("%s: %0d launches from cycle %0d to %0d checked, %0d broke strict precedence",
+               what, checked, from, to, failed);
+      tb_check(checked > 0, $sformatf("%s: no strict child was backlogged", what));
+      tb_check(failed == 0, $sformatf(
+               "%s: %0d launches of a lower child while a strict child was backlogged", what, failed
+               ));
+    endtask
+
     task automatic check_rate(string what, int level, int index, int bucket, longint from,
                               longint to, longint window = SHARE_WINDOW);
       int windows;
@@ -292,29 +324,48 @@ package sht_tb_sched_pkg;
     endtask
   endclass
 
-  // port level: the egress stream is throttled below the sum of the ports'
-  // demand and credits bound nothing, so the ports share launches by weight
+  // Port level. The egress stream is throttled below the ports' demand and
+  // credits bound nothing, so the ports share the stream by their quanta.
+  // Each judged port is one class of two queues kept deep enough that the
+  // model shows it backlogged although a launch may come up to 4,096 cycles
+  // before its first beat.
   class test_dwrr_shares_port extends sht_sched_test;
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
+      timeout = 6_000_000;
     endfunction
 
-    virtual task body();
-      int quanta[5] = '{500, 500, 750, 750, 1000};
+    task automatic run_shares(string what, int ports[$], int quanta[$]);
       longint t0;
       longint t1;
-      setup_standard(12000);
-      for (int p = 0; p < 5; p++) begin
-        set_port(p, 1'b0, 1'b0, quanta[p]);
-        env.firmware.set_credit_init(p, CREDIT_UNLIMITED);
-      end
+      longint window = SHARE_WINDOW;
+      for (int p = 0; p < 6; p++) set_port(p, 1'b0, 1'b0, 2048);
+      foreach (ports[i]) set_port(ports[i], 1'b0, 1'b0, quanta[i]);
       env.firmware.commit();
       env.egress.tready_low_percent = 75;
-      for (int p = 0; p < 5; p++) feed_class(8 * p, 2, 60, 64, 512);
-      start_feeder();
+      foreach (ports[i]) feed_class(8 * ports[i], 2, PORT_FEED_DEPTH, 64, 512);
       env.wait_cycles(int'(WARMUP));
-      measure(t0, t1, SHARE_WINDOW + SHARE_WINDOW / 5);
-      check_shares("port shares", LEVEL_PORT, 0, t0, t1);
+      t0 = cycle;
+      env.wait_cycles(int'(window + window / 5));
+      t1 = cycle;
+      env.wait_cycles(2000);
+
+      // the model knows a packet once it has left, so judge after the drain
+      stop_feeding();
+      env.egress.tready_low_percent = 0;
+      env.settle();
+      foreach (ports[i])
+        if (!sht_sched_backlogged(LEVEL_PORT, ports[i], t0, t1))
+          sht_sched_print_gaps(LEVEL_PORT, ports[i], t0, t1);
+      check_shares(what, LEVEL_PORT, 0, t0, t1, window);
+    endtask
+
+    virtual task body();
+      setup_standard(12000);
+      for (int p = 0; p < 6; p++) env.firmware.set_credit_init(p, CREDIT_UNLIMITED);
+      start_feeder();
+      run_shares("port shares 1:2:4:8", '{0, 1, 2, 3}, '{500, 1000, 2000, 4000});
+      run_shares("port shares 3:1", '{4, 1}, '{3000, 1000});
       finish();
     endtask
   endclass
@@ -368,40 +419,42 @@ package sht_tb_sched_pkg;
     endtask
   endclass
 
-  // Port 4 is strict and the egress stream is the bottleneck. While port 4 is
-  // backlogged, a launch for another port can only be made into the slot that
-  // port 4 does not hold, so two packets of lower ports are never in progress
-  // together. A packet with more than SKID_BEATS beats still to send is taken
-  // to be in progress, which leaves room for beats already read ahead.
+  // Port 4 is strict, ports 0 to 3 are weighted with packets of 32 to 72
+  // beats, and the egress stream is the bottleneck. While port 4 stays
+  // pending, one lower packet may pass only if the window holds at most
+  // EG_PASS_BEATS beats with it, so none of these lower packets starts between
+  // two packets of port 4 while it is backlogged. A lone packet of an idle
+  // port 4 follows at most the EG_WINDOW_BEATS + 71 beats that the window
+  // held when it became pending, and EG_PASS_BEATS more, of lower ports.
   class test_strict_priority_port extends sht_sched_test;
-    localparam int SKID_BEATS = 16;
-    longint overlaps[$];
+    localparam int STRICT_PORT = 4;
+    localparam int EG_WINDOW_BEATS = 16;
+    localparam int EG_PASS_BEATS = 8;
+    localparam int WAKE_BEATS = EG_WINDOW_BEATS + 71 + EG_PASS_BEATS;
+    localparam int LONE_PACKETS = 30;
+    longint beat_cycle[$];
+    int beat_port[$];
+    bit beat_first[$];
+    int beat_id[$];
+    bit watching;
 
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
+      timeout = 6_000_000;
     endfunction
 
-    task automatic watch(int strict_port, longint from, longint to);
-      int open_id[6];
-      int left[6];
-      for (int p = 0; p < 6; p++) open_id[p] = -1;
-      while (cycle < to) begin
+    task automatic watch();
+      bit open[6];
+      while (watching) begin
         @(posedge env.ctl.clk);
         if (env.eg_vif.tvalid !== 1'b1 || env.eg_vif.tready !== 1'b1) continue;
         begin
           int port = env.eg_vif.tdest;
-          if (open_id[port] < 0) begin
-            int unsigned id = env.eg_vif.tdata[63:32];
-            open_id[port] = id;
-            left[port] = env.ledger.sent.exists(id) ? env.ledger.sent[id].beats : 1;
-            if (port != strict_port && cycle >= from)
-              for (int other = 0; other < 6; other++)
-              if (other != port && other != strict_port && open_id[other] >= 0 &&
-                    left[other] > SKID_BEATS)
-                overlaps.push_back(cycle);
-          end
-          left[port]--;
-          if (env.eg_vif.tlast) open_id[port] = -1;
+          beat_cycle.push_back(cycle);
+          beat_port.push_back(port);
+          beat_first.push_back(!open[port]);
+          beat_id.push_back(int'(env.eg_vif.tdata[63:32]));
+          open[port] = !env.eg_vif.tlast;
         end
       end
     endtask
@@ -409,11 +462,20 @@ package sht_tb_sched_pkg;
     virtual task body();
       longint t0;
       longint t1;
-      longint stop;
-      int violations = 0;
+      int lone_ids[$];
+      int lone_queue = first_queue(32) + 2;
+      int steady_pairs = 0;
+      int steady_failed = 0;
+      int wake_failed = 0;
+      int worst_wake = 0;
+      int most_between = 0;
+      longint previous_first = -1;
+      int previous_id = -1;
+      int lower_starts = 0;
+      int long_starts = 0;
       setup_standard(12000);
-      for (int p = 0; p < 5; p++) begin
-        set_port(p, p == 4, 1'b0, 2000);
+      for (int p = 0; p < 6; p++) begin
+        set_port(p, p == STRICT_PORT, 1'b0, 2000);
         env.firmware.set_credit_init(p, CREDIT_UNLIMITED);
       end
       env.firmware.commit();
@@ -421,29 +483,98 @@ package sht_tb_sched_pkg;
       for (int p = 0; p < 4; p++) feed_class(8 * p, 2, 10, 4096, 9216);
       feed_class(32, 2, 60, 512, 1500);
       start_feeder();
+      watching = 1;
+      fork
+        watch();
+      join_none
       env.wait_cycles(int'(WARMUP));
-      t0   = cycle;
-      stop = cycle + 60000;
-      watch(4, t0, stop);
-      env.wait_cycles(int'(TAIL));
+      t0 = cycle;
+      env.wait_cycles(60000);
+      t1 = cycle;
 
-      // a launch comes within 4,096 cycles before its first beat here
-      foreach (overlaps[i])
-        if (sht_sched_backlogged(LEVEL_PORT, 4, overlaps[i] - 4096, overlaps[i])) begin
-          violations++;
-          if (violations <= 10)
-            $display(
-                "note cycle %0d: two lower ports in progress while port 4 was backlogged",
-                overlaps[i]
-            );
+      // port 4 idle, then single packets at random times
+      feed_class(32, 2, 0);
+      env.wait_cycles(20000);
+      for (int i = 0; i < LONE_PACKETS; i++) begin
+        sht_packet lone = env.make(1, 1, lone_queue, $urandom_range(1500, 512));
+        lone_ids.push_back(int'(lone.id));
+        env.send(lone);
+        env.wait_cycles($urandom_range(3000, 2000));
+      end
+      stop_feeding();
+      env.egress.tready_low_percent = 0;
+      env.settle();
+      watching = 0;
+
+      // steady state: lower packets starting between two of port 4
+      foreach (beat_cycle[i]) begin
+        if (beat_cycle[i] < t0 || beat_cycle[i] >= t1 || !beat_first[i]) continue;
+        if (beat_port[i] != STRICT_PORT) begin
+          int id = beat_id[i];
+          lower_starts++;
+          if (!env.ledger.sent.exists(id) || env.ledger.sent[id].beats > EG_PASS_BEATS)
+            long_starts++;
+          continue;
         end
+
+        // port 4 pending from the launch of its previous packet to this one
+        if (previous_first >= 0 &&
+            sht_sched_backlogged(LEVEL_PORT, STRICT_PORT, sht_sched_launch_floor(previous_id),
+                                 beat_cycle[i])) begin
+          steady_pairs++;
+          if (lower_starts > most_between) most_between = lower_starts;
+          if (lower_starts > 1 || long_starts > 0) begin
+            steady_failed++;
+            if (steady_failed <= 10)
+              $display("note: %0d lower packets, %0d of them over %0d beats, started between cycles %0d and %0d",
+                       lower_starts, long_starts, EG_PASS_BEATS, previous_first, beat_cycle[i]);
+          end
+        end
+        previous_first = beat_cycle[i];
+        previous_id = beat_id[i];
+        lower_starts = 0;
+        long_starts = 0;
+      end
       $display(
-          "strict port 4: %0d starts of a lower port beside another, %0d while port 4 was backlogged",
-          overlaps.size(), violations);
-      tb_check(sht_sched_backlogged(LEVEL_PORT, 4, t0, stop), "port 4 was not kept backlogged");
-      tb_check(violations <= 1, $sformatf(
-               "%0d launches of a lower port while strict port 4 was backlogged and had no packet in progress",
-               violations
+          "strict port %0d: %0d consecutive packets while backlogged, at most %0d lower packets between two, %0d over 1",
+          STRICT_PORT, steady_pairs, most_between, steady_failed);
+      tb_check(steady_pairs > 100, $sformatf(
+               "port %0d was backlogged for only %0d consecutive packets", STRICT_PORT, steady_pairs));
+      tb_check(steady_failed == 0, $sformatf(
+               "%0d times a lower packet passed strict port %0d against the pass rule",
+               steady_failed,
+               STRICT_PORT
+               ));
+
+      // waking: lower beats from the lone packet's certain enqueue to its first beat
+      foreach (lone_ids[k]) begin
+        longint from = sht_sched_in_queue_from(lone_ids[k]);
+        longint first = -1;
+        int lower_beats = 0;
+        foreach (beat_cycle[i]) begin
+          if (beat_cycle[i] < from) continue;
+          if (beat_port[i] == STRICT_PORT) begin
+            first = beat_cycle[i];
+            break;
+          end
+          lower_beats++;
+        end
+        tb_check(from >= 0 && first >= 0, $sformatf(
+                 "lone packet %0d of port %0d never seen at egress", lone_ids[k], STRICT_PORT));
+        if (lower_beats > worst_wake) worst_wake = lower_beats;
+        if (lower_beats > WAKE_BEATS) begin
+          wake_failed++;
+          $display("note: lone packet %0d in its queue from cycle %0d, first beat at %0d after %0d lower beats",
+                   lone_ids[k], from, first, lower_beats);
+        end
+      end
+      $display("strict port %0d waking: at most %0d lower beats ahead of its packet, bound %0d",
+               STRICT_PORT, worst_wake, WAKE_BEATS);
+      tb_check(wake_failed == 0, $sformatf(
+               "%0d lone packets of strict port %0d waited behind more than %0d lower beats",
+               wake_failed,
+               STRICT_PORT,
+               WAKE_BEATS
                ));
       finish();
     endtask
@@ -528,22 +659,47 @@ package sht_tb_sched_pkg;
     endtask
   endclass
 
-  // class and port CIR and PIR, each measured over full windows
+  // Class and port CIR and PIR, each over full windows. A window is judged
+  // once the packets queued at its end have left, so every check waits for
+  // the drain at the end of the test.
   class test_shaper_rates extends sht_sched_test;
+    string phase_name[$];
+    int phase_level[$];
+    int phase_index[$];
+    int phase_bucket[$];
+    longint phase_from[$];
+    longint phase_to[$];
+
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
+      timeout = 6_000_000;
     endfunction
+
+    task automatic window(string what, int level, int index, int bucket);
+      longint t0;
+      longint t1;
+      env.wait_cycles(int'(WARMUP));
+      t0 = cycle;
+      env.wait_cycles(int'(PHASE));
+      t1 = cycle;
+      phase_name.push_back(what);
+      phase_level.push_back(level);
+      phase_index.push_back(index);
+      phase_bucket.push_back(bucket);
+      phase_from.push_back(t0);
+      phase_to.push_back(t1);
+    endtask
 
     virtual task body();
       int shaped_class = 32;
       int shaped_port = 2;
-      longint t0;
-      longint t1;
+      int port_cir = rate_field(8.0);
+      int port_pir = rate_field(15.0);
       setup_standard(12000);
       set_class(shaped_class, 1'b0, 1'b1, 3000);
       set_class_shaper(shaped_class, rate_field(20.0), rate_field(50.0), 16000, 16000);
       set_port(shaped_port, 1'b0, 1'b1, 3000);
-      set_port_shaper(shaped_port, rate_field(8.0), rate_field(15.0), 16000, 16000);
+      set_port_shaper(shaped_port, port_cir, port_pir, 16000, 16000);
       env.firmware.commit();
 
       // class 33 takes all it can, so the shaped class gets its CIR only;
@@ -553,35 +709,54 @@ package sht_tb_sched_pkg;
       feed_class(16, 2, 40);
       feed_class(17, 2, 40);
       start_feeder();
-      env.wait_cycles(int'(WARMUP));
-      measure(t0, t1);
-      check_rate("class 32 at CIR beside a backlogged class", LEVEL_CLASS, shaped_class, RATE_CIR,
-                 t0, t1);
-      check_rate("port 2 at PIR", LEVEL_PORT, shaped_port, RATE_PIR, t0, t1);
+      window("class 32 at CIR beside a backlogged class", LEVEL_CLASS, shaped_class, RATE_CIR);
+      phase_name.push_back("port 2 at PIR");
+      phase_level.push_back(LEVEL_PORT);
+      phase_index.push_back(shaped_port);
+      phase_bucket.push_back(RATE_PIR);
+      phase_from.push_back(phase_from[$]);
+      phase_to.push_back(phase_to[$]);
 
       // alone, the shaped class uses the second pass up to its PIR
       feed_class(shaped_class + 1, 2, 0);
-      env.wait_cycles(int'(WARMUP));
-      measure(t0, t1);
-      check_rate("class 32 at PIR alone", LEVEL_CLASS, shaped_class, RATE_PIR, t0, t1);
+      window("class 32 at PIR alone", LEVEL_CLASS, shaped_class, RATE_PIR);
 
-      // with the egress stream the bottleneck, unshaped ports are always
-      // eligible in the first pass and port 2 gets its CIR only
+      // With the egress stream the bottleneck, unshaped ports are always
+      // eligible in the first pass and port 2 gets its CIR only.
       for (int p = 0; p < 5; p++)
         if (p != shaped_port) env.firmware.set_credit_init(p, CREDIT_UNLIMITED);
       env.firmware.commit();
       env.egress.tready_low_percent = 75;
-      for (int p = 0; p < 5; p++) if (p != shaped_port) feed_class(8 * p, 2, 60, 512, 1500);
-      env.wait_cycles(int'(WARMUP));
-      measure(t0, t1);
-      check_rate("port 2 at CIR beside ports in the first pass", LEVEL_PORT, shaped_port, RATE_CIR,
-                 t0, t1);
-      env.egress.tready_low_percent = 0;
+      for (int p = 0; p < 5; p++)
+        if (p != shaped_port) feed_class(8 * p, 2, PORT_FEED_DEPTH, 512, 1500);
+      window("port 2 at CIR beside ports in the first pass", LEVEL_PORT, shaped_port, RATE_CIR);
 
-      // unshaped again, so the backlog drains before the end-of-test checks
-      set_class(shaped_class, 1'b0, 1'b0, 3000);
-      set_port(shaped_port, 1'b0, 1'b0, 3000);
+      // The other ports are shaped to a low CIR, so all of them spend the
+      // window in the second pass, where port 2 has the largest quantum and is
+      // held to its PIR.
+      for (int p = 0; p < 5; p++)
+        if (p != shaped_port) begin
+          set_port(p, 1'b0, 1'b1, 1000);
+          set_port_shaper(p, rate_field(2.0), rate_field(100.0), 16000, 16000);
+        end
+      set_port(shaped_port, 1'b0, 1'b1, 8000);
       env.firmware.commit();
+      window("port 2 at PIR beside ports in the second pass", LEVEL_PORT, shaped_port, RATE_PIR);
+      env.wait_cycles(2000);
+
+      // unshaped again, so the backlog drains before the checks
+      stop_feeding();
+      env.egress.tready_low_percent = 0;
+      set_class(shaped_class, 1'b0, 1'b0, 3000);
+      for (int p = 0; p < 5; p++) set_port(p, 1'b0, 1'b0, 3000);
+      env.firmware.commit();
+      env.settle();
+      foreach (phase_name[i]) begin
+        if (!sht_sched_backlogged(phase_level[i], phase_index[i], phase_from[i], phase_to[i]))
+          sht_sched_print_gaps(phase_level[i], phase_index[i], phase_from[i], phase_to[i]);
+        check_rate(phase_name[i], phase_level[i], phase_index[i], phase_bucket[i], phase_from[i],
+                   phase_to[i]);
+      end
       finish();
     endtask
   endclass
@@ -691,6 +866,73 @@ package sht_tb_sched_pkg;
     endtask
   endclass
 
+  // Backlogged weighted queues of class 0 (port 0) and class 39 (port 4)
+  // turn strict at one commit and weighted again, with new quanta, at the
+  // next. A launch in cycle t + 1 of a commit in cycle t was selected under
+  // the old modes, so strict precedence is judged for launches from t + 2 on
+  // with no allowance, and the shares in every window from t + 1.
+  class test_sched_mode_flip extends sht_sched_test;
+    localparam int HIGH_CLASS = 39;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 6_000_000;
+    endfunction
+
+    task automatic queue_modes(bit strict[4], int quanta[4]);
+      for (int i = 0; i < 4; i++) begin
+        set_queue_mode(i, strict[i], quanta[i]);
+        set_queue_mode(first_queue(HIGH_CLASS) + i, strict[i], quanta[i]);
+      end
+    endtask
+
+    virtual task body();
+      int falling[4] = '{1000, 750, 500, 250};
+      int mixed[4] = '{500, 1000, 250, 750};
+      bit two_strict[4] = '{1'b0, 1'b1, 1'b1, 1'b0};
+      bit none_strict[4] = '{1'b0, 1'b0, 1'b0, 1'b0};
+      longint strict_from;
+      longint strict_to;
+      longint shares_from;
+      longint shares_to;
+      setup_standard(12000);
+      queue_modes(none_strict, falling);
+      env.firmware.commit();
+      for (int i = 0; i < 4; i++) begin
+        feed(i, 40, 64, 512);
+        feed(first_queue(HIGH_CLASS) + i, 40, 64, 512);
+      end
+      start_feeder();
+      env.wait_cycles(int'(WARMUP));
+
+      // queues 1 and 2 of each class strict, with every queue backlogged
+      queue_modes(two_strict, falling);
+      env.firmware.commit();
+      strict_from = env.apb.last_commit_cycle + 2;
+      env.wait_until(strict_from + 30000);
+      strict_to = cycle;
+
+      // and weighted again with new quanta
+      queue_modes(none_strict, mixed);
+      env.firmware.commit();
+      shares_from = env.apb.last_commit_cycle + 1;
+      env.wait_until(shares_from + SHARE_WINDOW + SHARE_WINDOW / 10);
+      shares_to = cycle;
+      env.wait_cycles(2000);
+
+      // the model knows a packet once it has left, so judge after the drain
+      stop_feeding();
+      env.settle();
+      check_strict_launched("queues 1 and 2 of class 0 made strict", LEVEL_QUEUE, 0, strict_from,
+                            strict_to);
+      check_strict_launched("queues 1 and 2 of class 39 made strict", LEVEL_QUEUE, HIGH_CLASS,
+                            strict_from, strict_to);
+      check_shares("class 0 weighted again", LEVEL_QUEUE, 0, shares_from, shares_to);
+      check_shares("class 39 weighted again", LEVEL_QUEUE, HIGH_CLASS, shares_from, shares_to);
+      finish();
+    endtask
+  endclass
+
   // quanta far below the packet sizes, at queue level on port 0 and at
   // class level on port 4
   class test_sched_small_quantum extends sht_sched_test;
@@ -722,38 +964,54 @@ package sht_tb_sched_pkg;
     endtask
   endclass
 
-  // every queue of the block in a class and backlogged, every port at line rate
+  // Every queue of the block is in a class and backlogged, and every port runs
+  // at line rate. Queues are spread over the ports in proportion to their
+  // rates, so every queue sends about 77 packets in a window, and packets of
+  // PACKET_BYTES with a quantum of the same size make every round exact. A
+  // share then moves by at most one packet in a window, 1.3% of the weight.
   class test_sched_1024_queues extends sht_sched_test;
+    localparam int PACKET_BYTES = 96;
+    localparam int QUEUE_QUANTUM = PACKET_BYTES;
+    localparam int FEED_DEPTH = 8;
+
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
     endfunction
 
     virtual task body();
+      int port_queues[6] = '{122, 122, 122, 122, 488, 48};
       int base = 0;
       longint t0, t1;
       longint start_bytes[6];
       longint end_bytes[6];
+      longint window = SHARE_WINDOW;
       int idle_queues = 0;
       int thin_queues = 0;
       env.firmware.set_pool(0, 40000);
       for (int pool = 1; pool < 4; pool++) env.firmware.set_pool(pool, 4000);
-      for (int e = 0; e < 48; e++) begin
-        int count = e < 16 ? 22 : 21;
-        env.firmware.set_eclass(e / 8, e % 8, base, count);
-        base += count;
-      end
-      for (int q = 0; q < 1024; q++) env.firmware.set_queue(q, 0, 200, 0, 0, 1'b0, 256);
+      for (int p = 0; p < 6; p++)
+        for (int c = 0; c < 8; c++) begin
+          int count = port_queues[p] / 8 + (c < port_queues[p] % 8 ? 1 : 0);
+          env.firmware.set_eclass(p, c, base, count);
+          base += count;
+        end
+      for (int q = 0; q < 1024; q++)
+        env.firmware.set_queue(q, 0, 200, 0, 0, 1'b0, QUEUE_QUANTUM);
       env.firmware.commit();
       tb_check(base == 1024, $sformatf("class ranges cover %0d queues", base));
-      for (int q = 0; q < 1024; q++) feed(q, 8, 64, 256);
+      for (int q = 0; q < 1024; q++) feed(q, FEED_DEPTH, PACKET_BYTES, PACKET_BYTES);
       start_feeder();
       env.wait_cycles(int'(WARMUP));
       t0 = cycle;
       for (int p = 0; p < 6; p++) start_bytes[p] = env.egress.mac[p].drained_wire_bytes;
-      env.wait_cycles(60000);
+      env.wait_cycles(int'(window + window / 5));
       t1 = cycle;
       for (int p = 0; p < 6; p++) end_bytes[p] = env.egress.mac[p].drained_wire_bytes;
-      env.wait_cycles(int'(TAIL));
+      env.wait_cycles(2000);
+
+      // the model knows a packet once it has left, so judge after the drain
+      stop_feeding();
+      env.finish_traffic();
       for (int p = 0; p < 6; p++) begin
         real gbps = real'(end_bytes[p] - start_bytes[p]) * 8.0 /
             (real'(t1 - t0) / CLOCK_HZ) / 1.0e9;
@@ -769,15 +1027,20 @@ package sht_tb_sched_pkg;
       end
       for (int q = 0; q < 1024; q++) begin
         if (sht_sched_bytes(LEVEL_QUEUE, q, t0, t1) == 0) idle_queues++;
-        if (!sht_sched_backlogged(LEVEL_QUEUE, q, t0 + 5000, t1)) thin_queues++;
+        if (!sht_sched_backlogged(LEVEL_QUEUE, q, t0, t1)) begin
+          thin_queues++;
+          if (thin_queues <= 8) sht_sched_print_gaps(LEVEL_QUEUE, q, t0, t1);
+        end
       end
       $display("1,024 queues: %0d sent nothing in the window, %0d not certainly backlogged",
                idle_queues, thin_queues);
       tb_check(idle_queues == 0, $sformatf("%0d backlogged queues were never launched", idle_queues
                ));
-      tb_check(thin_queues < 16, $sformatf(
+      tb_check(thin_queues == 0, $sformatf(
                "%0d queues not certainly backlogged, the load did not hold", thin_queues));
-      finish();
+      for (int e = 0; e < 48; e++)
+        check_shares($sformatf("queue shares, class %0d", e), LEVEL_QUEUE, e, t0, t1, window);
+      expect_no_drops();
     endtask
   endclass
 
@@ -862,6 +1125,7 @@ package sht_tb_sched_pkg;
     test_shaper_rates shaper_rates;
     test_shaper_commit shaper_commit;
     test_sched_mode_commit sched_mode_commit;
+    test_sched_mode_flip sched_mode_flip;
     test_sched_small_quantum sched_small_quantum;
     test_sched_1024_queues sched_1024_queues;
     test_sched_reset sched_reset;
@@ -901,6 +1165,10 @@ package sht_tb_sched_pkg;
       "sched_mode_commit": begin
         sched_mode_commit = new(name, env);
         return sched_mode_commit;
+      end
+      "sched_mode_flip": begin
+        sched_mode_flip = new(name, env);
+        return sched_mode_flip;
       end
       "sched_small_quantum": begin
         sched_small_quantum = new(name, env);

@@ -218,9 +218,16 @@ package sht_tb_mig_pkg;
     endtask
   endclass
 
+  // spill_bandwidth with 256- to 1,500-byte packets, spill_bandwidth_64 with
+  // 64-byte packets
   class test_spill_bandwidth extends sht_mig_test;
-    function new(string test_name, sht_env environment);
+    int min_length;
+    int max_length;
+
+    function new(string test_name, sht_env environment, int shortest = 256, int longest = 1500);
       super.new(test_name, environment);
+      min_length = shortest;
+      max_length = longest;
     endfunction
 
     virtual task body();
@@ -234,8 +241,8 @@ package sht_tb_mig_pkg;
       void'($value$plusargs("CYCLES=%d", window));
       setup_spill(all, 32, 16, 64);
       fork
-        offer(port4, 150.0, warmup + window + 1000, 256, 1500);
-        offer(others, 48.0, warmup + window + 1000, 64, 1500);
+        offer(port4, 150.0, warmup + window + 1000, min_length, max_length);
+        offer(others, 48.0, warmup + window + 1000, 64, max_length);
       join_none
       env.wait_cycles(int'(warmup));
       t0 = cycle;
@@ -334,6 +341,7 @@ package sht_tb_mig_pkg;
     endtask
   endclass
 
+  // +LENGTH=N sets the packet size, with about 600 KB held in all
   class test_spill_100g_500ns extends sht_drain_test;
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
@@ -341,11 +349,96 @@ package sht_tb_mig_pkg;
 
     virtual task body();
       int queues[$] = '{256};
+      int length = 1500;
+      void'($value$plusargs("LENGTH=%d", length));
       dram_latency_from_args(288);
       setup_spill(queues, 1024, 512, 512);
-      drain_without_gap(4, 256, 400, 1500, 512);
+      drain_without_gap(4, 256, 600_000 / length, length, 512);
       finish_migration();
       expect_spill("100 Gb/s drain");
+    endtask
+  endclass
+
+  // One queue of port 4 is SPILLING with its port held and receives 100 Gb/s
+  // of packets of one size (+LENGTH=N, 64 unless set). H is constant, so the
+  // rise of QSTAT_ONCHIP over the window is the rise of T, and STATS_WMARK
+  // gives its highest value. A turn may start once T holds a block's worth
+  // (31 cells), and a turn at the arrival rate removes what arrives during it,
+  // so T stays below two blocks' worth. The bound of four blocks (124 cells)
+  // leaves two for the turn overhead. A spill rate even 10% short of the
+  // arrivals raises T by over 1,000 cells in the window.
+  class test_spill_100g_staging extends sht_mig_test;
+    localparam int STAGING_BOUND = 124;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    task automatic sample(int q, output int state, output int in_dram, output int onchip);
+      bit [31:0] value;
+      read_state(q, state, in_dram);
+      env.apb.read(REG_QSTAT + 20'(16 * q), value);
+      onchip = value[16:0];
+    endtask
+
+    virtual task body();
+      int queues[$] = '{256};
+      int q = 256;
+      int length = 64;
+      longint warmup = 6000;
+      longint window = 40000;
+      longint t0;
+      int state;
+      int in_dram;
+      int onchip;
+      int start_onchip;
+      int start_dram;
+      int highest;
+      bit [31:0] value;
+      void'($value$plusargs("LENGTH=%d", length));
+      void'($value$plusargs("CYCLES=%d", window));
+      dram_latency_from_args(288);
+      setup_spill(queues, 64, 32, 32);
+      env.block_port(4);
+      fork
+        offer(queues, 100.0, warmup + window + 500, length, length);
+      join_none
+      env.wait_cycles(int'(warmup));
+
+      sample(q, state, start_dram, start_onchip);
+      tb_check(state == 1, $sformatf("queue %0d in state %0d after the warm-up", q, state));
+      env.apb.read(REG_STATS + 20'(32 * q + 24), value);
+      env.counters.compare_wmark($sformatf("STATS_WMARK[%0d]", q), WMARK_QUEUE, q, cycle - 1,
+                                 value);
+      t0 = cycle;
+      for (int slice = 1; slice <= 8; slice++) begin
+        env.wait_until(t0 + window * slice / 8);
+        sample(q, state, in_dram, onchip);
+        $display("cycle %0d: queue %0d state %0d, %0d cells on chip, %0d in DRAM", cycle, q,
+                 state, onchip, in_dram);
+        tb_check(state == 1, $sformatf("queue %0d left SPILLING in the window", q));
+      end
+      env.apb.read(REG_STATS + 20'(32 * q + 24), value);
+      env.counters.compare_wmark($sformatf("STATS_WMARK[%0d]", q), WMARK_QUEUE, q, cycle - 1,
+                                 value);
+      highest = int'(value[16:0]);
+      $display(
+          "%0d-byte packets at 100 Gb/s: on chip %0d cells at the start, at most %0d, so T rose by %0d (bound %0d); %0d cells went to DRAM",
+          length, start_onchip, highest, highest - start_onchip, STAGING_BOUND,
+          in_dram - start_dram);
+      tb_check(highest - start_onchip <= STAGING_BOUND, $sformatf(
+               "T of queue %0d rose by %0d cells while SPILLING at 100 Gb/s, bound %0d",
+               q,
+               highest - start_onchip,
+               STAGING_BOUND
+               ));
+      tb_check(in_dram > start_dram, "no cell went to DRAM in the window");
+      wait fork;
+      env.unblock_port(4);
+      settle_migration("port 4 released");
+      finish_migration();
+      expect_no_drops();
+      expect_spill("100 Gb/s spill");
     endtask
   endclass
 
@@ -1025,6 +1118,7 @@ package sht_tb_mig_pkg;
     test_spill_bandwidth spill_bandwidth;
     test_spill_25g_no_gap spill_25g_no_gap;
     test_spill_100g_500ns spill_100g_500ns;
+    test_spill_100g_staging spill_100g_staging;
     test_respill_during_refill respill_during_refill;
     test_axi_read_ooo axi_read_ooo;
     test_lossy_to_lossless_commit lossy_to_lossless_commit;
@@ -1046,6 +1140,14 @@ package sht_tb_mig_pkg;
       "spill_bandwidth": begin
         spill_bandwidth = new(name, env);
         return spill_bandwidth;
+      end
+      "spill_bandwidth_64": begin
+        spill_bandwidth = new(name, env, 64, 64);
+        return spill_bandwidth;
+      end
+      "spill_100g_staging": begin
+        spill_100g_staging = new(name, env);
+        return spill_100g_staging;
       end
       "spill_25g_no_gap": begin
         spill_25g_no_gap = new(name, env);

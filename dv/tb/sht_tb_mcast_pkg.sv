@@ -528,6 +528,11 @@ package sht_tb_mcast_pkg;
     endtask
   endclass
 
+  // A multicast packet of c copies takes c decision slots, so 64-byte packets
+  // offered back to back are accepted at one every c cycles, and a packet of
+  // b beats at one every max(c, b) cycles. Paced at the line rates, 64-byte
+  // copies fill 200 Gb/s of egress on ports 0 to 4 for groups of one, two and
+  // seven queues.
   class test_mcast_rate extends sht_mcast_test;
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
@@ -580,8 +585,57 @@ package sht_tb_mcast_pkg;
       while (env.ingress.queue.try_get(p)) env.ledger.sent.delete(p.id);
     endfunction
 
+    // 64-byte packets to the groups in turn, paced so that their copies reach
+    // ports 0 to 4 at exactly the line rates, and the egress wire rate of the
+    // ports over the window
+    task automatic fill_egress(string what, int order[$]);
+      longint warmup = 5000;
+      longint window = 20000;
+      longint stop;
+      longint t0;
+      longint start_bytes[5];
+      real rate = 200.0e9 / 8.0 / CLOCK_HZ;
+      real tokens = 0.0;
+      real total = 0.0;
+      int next = 0;
+      int copies;
+      stop = cycle + warmup + window + 500;
+      fork
+        while (cycle < stop) begin
+          @(negedge env.ctl.clk);
+          tokens += rate;
+          copies = unicast_only ? 1 : groups[order[next]].size();
+          if (tokens >= real'(copies * (64 + WIRE_OVERHEAD))) begin
+            tokens -= real'(copies * (64 + WIRE_OVERHEAD));
+            env.send(make_mcast($urandom_range(5), 1, order[next], 64));
+            next = (next + 1) % order.size();
+          end
+        end
+      join_none
+      env.wait_cycles(int'(warmup));
+      t0 = cycle;
+      for (int p = 0; p < 5; p++) start_bytes[p] = env.egress.mac[p].drained_wire_bytes;
+      env.wait_cycles(int'(window));
+      for (int p = 0; p < 5; p++) begin
+        real gbps = real'(env.egress.mac[p].drained_wire_bytes - start_bytes[p]) * 8.0 *
+            CLOCK_HZ / real'(cycle - t0) / 1.0e9;
+        total += gbps;
+        $display("%s: port %0d at %0.2f Gb/s on the wire (line rate %0.0f)", what, p, gbps,
+                 port_rate_gbps(p));
+      end
+      $display("%s: ports 0 to 4 at %0.2f Gb/s, ingress backlog %0d packets", what, total,
+               env.ingress.pending());
+      tb_check(total >= 0.995 * 200.0, $sformatf(
+               "%s: ports 0 to 4 egress %0.2f Gb/s below 200 Gb/s (tolerance 0.5%%)", what, total));
+      wait fork;
+      env.settle();
+      env.check_counters(what);
+    endtask
+
     virtual task body();
       int members[7] = '{7, 71, 135, 199, 263, 15, 79};
+      int low[4] = '{1, 65, 129, 193};
+      int high[4] = '{257, 265, 273, 281};
       int queues [$];
       setup_standard(1000);
       for (int copies = 1; copies <= GROUP_ENTRIES; copies++) begin
@@ -589,14 +643,41 @@ package sht_tb_mcast_pkg;
         for (int i = 0; i < copies; i++) queues.push_back(members[i]);
         define_group(copies, queues);
       end
+
+      // one queue: groups 16 to 19 on ports 0 to 3, group 20 on port 4
+      for (int p = 0; p < 4; p++) define_group(16 + p, '{low[p]});
+      define_group(20, '{high[0]});
+
+      // two queues: ports 0 and 1, ports 2 and 3, two queues of port 4
+      define_group(24, '{low[0], low[1]});
+      define_group(25, '{low[2], low[3]});
+      define_group(26, '{high[0], high[1]});
+
+      // Seven queues: groups 32 to 35 each leave out one of ports 0 to 3 and
+      // take four queues of port 4, and group 36 takes ports 0 to 3 and three
+      // queues of port 4. In turn with group 36, every port gets copies in
+      // proportion to its line rate.
+      for (int skip = 0; skip < 4; skip++) begin
+        queues.delete();
+        for (int p = 0; p < 4; p++) if (p != skip) queues.push_back(low[p]);
+        foreach (high[i]) queues.push_back(high[i]);
+        define_group(32 + skip, queues);
+      end
+      define_group(36, '{low[0], low[1], low[2], low[3], high[0], high[1], high[2]});
       env.firmware.commit();
-      measure("64 bytes, 7 copies", 7, 1'b0, 64, 7 + MCAST_DEC_OFFSET);
-      measure("64 bytes, 4 copies", 4, 1'b0, 64, 4 + MCAST_DEC_OFFSET);
-      measure("64 bytes, 2 copies", 2, 1'b0, 64, 2 + MCAST_DEC_OFFSET);
-      measure("64 bytes, 1 copy", 1, 1'b0, 64, 1 + MCAST_DEC_OFFSET);
+
+      fill_egress("64-byte copies, groups of one", '{20, 16, 20, 17, 20, 18, 20, 19});
+      fill_egress("64-byte copies, groups of two", '{24, 26, 25, 26});
+      fill_egress("64-byte copies, groups of seven", '{32, 36, 33, 36, 34, 36, 35, 36});
+
+      measure("64 bytes, 7 copies", 7, 1'b0, 64, 7);
+      measure("64 bytes, 4 copies", 4, 1'b0, 64, 4);
+      measure("64 bytes, 2 copies", 2, 1'b0, 64, 2);
+      measure("64 bytes, 1 copy", 1, 1'b0, 64, 1);
       measure("7 copies of 1,500 bytes", 7, 1'b0, 1500, 12);
-      measure("64 bytes, 7 copies, unicast behind each", 7, 1'b1, 64, 7 + MCAST_DEC_OFFSET + 1);
+      measure("64 bytes, 7 copies, unicast behind each", 7, 1'b1, 64, 8);
       env.finish_traffic();
+      check_copies("end of test");
       mcast_summary();
     endtask
   endclass

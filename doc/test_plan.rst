@@ -192,8 +192,10 @@ before the first egress beat, which matters only where a test sets the credits
 so high that they bound nothing. A queue is certainly backlogged in a cycle
 when its packets enqueued by then outnumber those whose floor has passed. A
 class or port is certainly backlogged when one of its queues is. The model
-learns a packet only when it leaves, so every check waits 20,000 cycles after
-the end of its span.
+learns a packet only when it leaves, so a check waits until the packets queued
+at the end of its span have left: 20,000 cycles where queues are short, and
+the drain at the end of the test where the egress stream is throttled or the
+queues are deep.
 
 .. list-table::
    :header-rows: 1
@@ -215,12 +217,22 @@ the end of its span.
        packet is allowed at the queue level (the candidate) and two at the
        class level (the held selection and the look-ahead) per backlog span of
        the strict child
+   * - strict precedence from a commit
+     - As strict precedence, for the packets whose launch floor is at or after
+       cycle t + 2 of a commit in cycle t, with no allowance. A commit drops
+       every candidate and held selection, and only a launch in cycle t + 1
+       may come from a selection made under the old modes
    * - strict ports
-     - With the egress stream the bottleneck, a packet of a lower port must not
-       start while another lower port's packet still has more than 16 beats
-       to send and the strict port is certainly backlogged. Both lower packets were
-       then in progress at the later launch, so the strict port held no packet
-       in progress and was eligible
+     - With the egress stream the bottleneck, packets start on it in launch
+       order. While a backlogged strict port waits, at most one packet of a
+       lower port is launched, and only when the egress window holds at most
+       ``EG_PASS_BEATS`` (8) beats with it. Between two consecutive packets of
+       the strict port, while it is certainly backlogged from the launch floor
+       of the first to the first beat of the second, at most one lower packet
+       may start and none of more than 8 beats. A lone packet of an idle
+       strict port may follow, from the cycle it is certainly in H to its
+       first beat, at most ``EG_WINDOW_BEATS`` + 71 + ``EG_PASS_BEATS`` (95)
+       beats of lower ports
    * - shaper rate
      - For every distinct 200,000-cycle window, the bytes of a certainly
        backlogged class or port must be within 1% of its ``CIR`` or ``PIR``
@@ -506,9 +518,11 @@ Features and tests
      - byte shares of backlogged weighted children within 2% of their quanta
        in every 200,000-cycle window
    * - strict priority
-     - strict_priority, strict_priority_port, sched_mode_commit
+     - strict_priority, strict_priority_port, sched_mode_commit,
+       sched_mode_flip
      - no launch of a lower child while a strict child is backlogged, beyond
-       the held selections
+       the held selections, and none from cycle t + 2 of the commit that made
+       it strict
    * - pause gating
      - pause_gating
      - no launch of a paused lossless class from ``PAUSE_LAT`` after the pause,
@@ -530,11 +544,18 @@ Features and tests
        whole, lossless copies never in DRAM
    * - multicast rate
      - mcast_rate
-     - packets accepted per cycle at max(c + ``MCAST_DEC_OFFSET``, b)
+     - 64-byte copies paced at the line rates of ports 0 to 4 for groups of
+       one, two and seven queues (groups chosen in turn so that every port
+       gets copies in proportion to its rate), at least 199 Gb/s on the wire
+       over 20,000 cycles after a warm-up of 5,000, as in the throughput row.
+       Then packets offered back to back, accepted at one every max(c, b)
+       cycles within 1% (c copies, b beats, a unicast packet counting as one
+       copy), and every admitted copy leaves
    * - scheduler scale
      - sched_1024_queues
      - line rate on every port with all 1,024 queues backlogged, every queue
-       served
+       served, the queue shares of every class within 2% in every
+       200,000-cycle window
    * - dynamic-threshold settling
      - dt_settle
      - one, two and four congested queues in one pool settle within 1% of the
@@ -856,10 +877,15 @@ The results below are from the first design with the three-level scheduler.
        4,500 and 6,000 bytes. Class shares in every window
      - passes, 0.995 to 1.004 in 2,114 windows
    * - dwrr_shares_port
-     - Ports 0 to 4 with quanta of 500, 500, 750, 750 and 1,000 bytes, packets
-       of 64 to 512 bytes, credits of 65,535 beats and ``i_eg_tready`` low 75% of the time, so the
-       egress stream is the bottleneck. Port shares in every window
-     - fails, no window in which every port is shown backlogged
+     - Credits of 65,535 beats and ``i_eg_tready`` low 75% of the time, so the
+       egress stream is the bottleneck. Each judged port is one class of two
+       queues with 200 packets of 64 to 512 bytes in flight each, enough to be
+       shown backlogged with a launch floor 4,096 cycles before the first beat.
+       Ports 0 to 3 with quanta of 500, 1,000, 2,000 and 4,000 bytes (1:2:4:8),
+       then ports 4 and 1 with 3,000 and 1,000 bytes (3:1). Port shares in
+       every window of the 240,000 cycles after a warm-up of 20,000, judged
+       after the drain. Seeds 1 to 3
+     - fails, shares 1:1 whatever the weights
    * - strict_priority
      - Queues 0 and 1 of class 0 strict, queues 2 and 3 weighted. Classes 8
        and 9 of port 1 strict, classes 10 and 11 weighted. Three phases of
@@ -869,8 +895,11 @@ The results below are from the first design with the three-level scheduler.
    * - strict_priority_port
      - Port 4 strict with packets of 512 to 1,500 bytes, ports 0 to 3 weighted
        with packets of 4,096 to 9,216 bytes, credits and ``i_eg_tready`` as in
-       dwrr_shares_port. The strict-port rule over 60,000 cycles
-     - fails, 148 starts of a lower port beside another
+       dwrr_shares_port. The strict-port rule over 60,000 cycles with port 4
+       backlogged, then 30 lone packets of port 4 at intervals of 2,000 to
+       3,000 cycles while it is otherwise idle. Every egress beat is logged and
+       judged after the drain. Seeds 1 to 3
+     - fails
    * - pause_gating
      - Class 2 of port 0 lossless, class 3 lossy, both paused together in
        eight rounds of 4,000 to 7,000 cycles, with port 0's credit at 80 beats.
@@ -883,10 +912,14 @@ The results below are from the first design with the three-level scheduler.
      - Class 32 shaped at ``CIR`` 20 Gb/s and ``PIR`` 50 Gb/s beside the
        unshaped class 33 (expects ``CIR``), then alone (expects ``PIR``). Port
        2 shaped at 8 and 15 Gb/s with the stream always ready (expects
-       ``PIR``), then with the other ports at 65,535 credits and
-       ``i_eg_tready`` low 75% of the time (expects ``CIR``)
-     - fails, class ``CIR`` and ``PIR`` and port ``PIR`` within 1%, no steady
-       window in the port ``CIR`` phase
+       ``PIR``). Then the other ports at 65,535 credits with 200 packets in
+       flight per queue and ``i_eg_tready`` low 75% of the time: unshaped, so
+       port 2 gets its ``CIR``, and shaped at ``CIR`` 2 Gb/s and ``PIR`` 100
+       Gb/s with a quantum of 1,000 bytes against 8,000 for port 2, so every
+       port is in the second pass and port 2 gets its ``PIR``. Each rate over
+       a 220,000-cycle span after a warm-up of 20,000, judged after the drain.
+       Seeds 1 to 3
+     - fails
    * - shaper_commit
      - Class 32 alone on port 4. Shaper turned on at ``PIR`` 30 Gb/s, given
        45 Gb/s, turned off (at least 95% of the line rate in bytes), and turned
@@ -900,18 +933,31 @@ The results below are from the first design with the three-level scheduler.
        traffic. Shares before and after, strict precedence between
      - fails, shares and the strict queue pass, the class made strict gets no
        precedence
+   * - sched_mode_flip
+     - Queues 0 to 3 of class 0 (port 0) and of class 39 (port 4), weighted
+       with packets of 64 to 512 bytes. One commit makes queues 1 and 2 of both
+       classes strict while all are backlogged, and strict precedence is
+       judged from cycle t + 2 of the commit with no allowance over 30,000
+       cycles. The next commit makes them weighted again with quanta of 500,
+       1,000, 250 and 750 bytes, and the shares are judged in every window
+       from cycle t + 1. Seeds 1 and 2
+     - fails, launches of lower queues in class 39 up to 240 cycles after
+       the commit
    * - sched_small_quantum
      - Queue quanta of 64, 128 and 256 bytes on port 0 and class quanta of 100,
        200 and 300 bytes on port 4, with packets of 64 to 1,500 bytes. Queue
        and class shares in every window
      - passes
    * - sched_1024_queues
-     - All 1,024 queues in the 48 classes (22 or 21 each) with a quantum of 256
-       bytes, eight packets of 64 to 256 bytes each. Every port at 99.5% of its
-       line rate or more over 60,000 cycles, every queue served, fewer than 16 queues ever without a
-       certain backlog
-     - fails the load check (18 queues not shown backlogged), line rate and
-       service pass
+     - All 1,024 queues in the 48 classes, spread over the ports in proportion
+       to their line rates (122 on each 25 Gb/s port, 488 on port 4, 48 on port
+       5, 6 to 61 per class), eight 96-byte packets in flight each and a
+       quantum of 96 bytes, so every round is exact and every queue sends
+       about 77 packets in a window. Every port at 99.5% of its line rate or
+       more over 240,000 cycles, every queue served and certainly backlogged
+       through them, and the queue shares of all 48 classes in every window,
+       judged after the drain. Seeds 1 and 2
+     - passes
    * - sched_reset
      - Class 8 strict, classes 9 and 10 weighted, class 32 shaped at ``PIR``
        10 Gb/s with a burst of 4,000,000 bytes and idle for 100,000 cycles
@@ -966,6 +1012,9 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        bytes of W and R beats together must reach 60% of the 44.5 bytes per
        cycle of the DRAM, with both spill and refill running. The figure is
        printed
+   * - spill_bandwidth_64
+     - the same with 64-byte packets throughout. The spill engine then takes
+       one cell per packet, so the figure shows its rate per packet
    * - spill_25g_no_gap
      - a 25 Gb/s queue held with 240 packets of 1,000 bytes is released at
        500 ns latency. While the port is held, ``QSTAT_DRAM`` must show cells
@@ -973,9 +1022,24 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        most one burst and one partly landed packet. From the first beat the port's MAC
        receives until the queue's last packet, the MAC is never empty
    * - spill_100g_500ns
-     - the same for a 100 Gb/s queue with 400 packets of 1,500 bytes,
-       ``SPILL_TH`` 1,024 and ``REFILL_TARGET`` 512. The wire rate of the
-       drain is printed
+     - the same for a 100 Gb/s queue with about 600 KB of packets of 1,500
+       bytes (400 packets), or of 64 bytes (9,375 packets, seed 2,
+       ``+LENGTH=64``), ``SPILL_TH`` 1,024 and ``REFILL_TARGET`` 512. The wire
+       rate of the drain is printed
+   * - spill_100g_staging
+     - queue 256 ``SPILLING`` with port 4 held (``SPILL_TH`` 64,
+       ``REFILL_TARGET`` 32) receives 100 Gb/s on the wire of 64-byte (seed
+       1), 65-byte (seed 2, ``+LENGTH=65``) or 129-byte packets (seed 3,
+       ``+LENGTH=129``), 0.26, 0.51 and 0.44 cells per cycle. H is constant,
+       so the rise of ``QSTAT_ONCHIP`` is the rise of T. After a warm-up of
+       6,000 cycles the queue must be ``SPILLING`` at eight polls over 40,000
+       cycles, and ``STATS_WMARK`` (read at both ends and checked against the
+       model) may exceed the ``QSTAT_ONCHIP`` of the start by at most 124
+       cells. A turn may start once T holds 31 cells and, at the arrival
+       rate, removes what arrives during it, so T stays below two blocks'
+       worth. The other two blocks are margin for the turn overhead. A spill
+       rate 10% short of the arrivals raises T by over 1,000 cells. No packet
+       may drop
    * - respill_during_refill
      - DRAM latency 1,500 cycles, three rounds: port 4 held while a queue
        spills, spill turned off by a

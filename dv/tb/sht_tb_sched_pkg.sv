@@ -214,6 +214,20 @@ package sht_tb_sched_pkg;
       env.wait_cycles(int'(TAIL));
     endtask
 
+    // Every packet sent has reached the egress stream, so the model knows it.
+    // The MACs may still hold beats, which a check of the scheduler needs not
+    // wait for.
+    task automatic wait_egress(longint limit = 2_000_000);
+      longint begin_cycle = cycle;
+      while ((env.ingress.pending() > 0 ||
+              env.egress.packets_received < longint'(env.ingress.packets_sent)) &&
+             cycle - begin_cycle < limit)
+        @(negedge env.ctl.clk);
+      tb_check(cycle - begin_cycle < limit, $sformatf(
+               "%0d of %0d packets sent reached egress in %0d cycles", env.egress.packets_received,
+               env.ingress.packets_sent, limit));
+    endtask
+
     // checks
 
     task automatic check_shares(string what, int level, int parent, longint from, longint to,
@@ -353,7 +367,7 @@ package sht_tb_sched_pkg;
       // the model knows a packet once it has left, so judge after the drain
       stop_feeding();
       env.egress.tready_low_percent = 0;
-      env.settle();
+      wait_egress();
       foreach (ports[i])
         if (!sht_sched_backlogged(LEVEL_PORT, ports[i], t0, t1))
           sht_sched_print_gaps(LEVEL_PORT, ports[i], t0, t1);
@@ -503,7 +517,7 @@ package sht_tb_sched_pkg;
       end
       stop_feeding();
       env.egress.tready_low_percent = 0;
-      env.settle();
+      wait_egress();
       watching = 0;
 
       // steady state: lower packets starting between two of port 4
@@ -750,7 +764,7 @@ package sht_tb_sched_pkg;
       set_class(shaped_class, 1'b0, 1'b0, 3000);
       for (int p = 0; p < 5; p++) set_port(p, 1'b0, 1'b0, 3000);
       env.firmware.commit();
-      env.settle();
+      wait_egress();
       foreach (phase_name[i]) begin
         if (!sht_sched_backlogged(phase_level[i], phase_index[i], phase_from[i], phase_to[i]))
           sht_sched_print_gaps(phase_level[i], phase_index[i], phase_from[i], phase_to[i]);

@@ -1033,8 +1033,7 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        ``+LENGTH=129``), 0.26, 0.51 and 0.44 cells per cycle. H is constant,
        so the rise of ``QSTAT_ONCHIP`` is the rise of T. After a warm-up of
        6,000 cycles the queue must be ``SPILLING`` at eight polls over 40,000
-       cycles, and ``STATS_WMARK`` (read at both ends and checked against the
-       model) may exceed the ``QSTAT_ONCHIP`` of the start by at most 124
+       cycles, and ``STATS_WMARK`` (read at both ends) may exceed the ``QSTAT_ONCHIP`` of the start by at most 124
        cells. A turn may start once T holds 31 cells and, at the arrival
        rate, removes what arrives during it, so T stays below two blocks'
        worth. The other two blocks are margin for the turn overhead. A spill

@@ -407,9 +407,10 @@ package sht_tb_mig_pkg;
 
       sample(q, state, start_dram, start_onchip);
       tb_check(state == 1, $sformatf("queue %0d in state %0d after the warm-up", q, state));
+      // the model's watermark bounds hold at quiescent points only, so a read
+      // here just restarts its watermark
       env.apb.read(REG_STATS + 20'(32 * q + 24), value);
-      env.counters.compare_wmark($sformatf("STATS_WMARK[%0d]", q), WMARK_QUEUE, q, cycle - 1,
-                                 value);
+      sht_model_wmark_read(WMARK_QUEUE, q, cycle - 1);
       t0 = cycle;
       for (int slice = 1; slice <= 8; slice++) begin
         env.wait_until(t0 + window * slice / 8);
@@ -419,8 +420,7 @@ package sht_tb_mig_pkg;
         tb_check(state == 1, $sformatf("queue %0d left SPILLING in the window", q));
       end
       env.apb.read(REG_STATS + 20'(32 * q + 24), value);
-      env.counters.compare_wmark($sformatf("STATS_WMARK[%0d]", q), WMARK_QUEUE, q, cycle - 1,
-                                 value);
+      sht_model_wmark_read(WMARK_QUEUE, q, cycle - 1);
       highest = int'(value[16:0]);
       $display(
           "%0d-byte packets at 100 Gb/s: on chip %0d cells at the start, at most %0d, so T rose by %0d (bound %0d); %0d cells went to DRAM",

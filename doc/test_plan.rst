@@ -951,9 +951,10 @@ The results below are from the first design with the three-level scheduler.
    * - sched_1024_queues
      - All 1,024 queues in the 48 classes, spread over the ports in proportion
        to their line rates (122 on each 25 Gb/s port, 488 on port 4, 48 on port
-       5, 6 to 61 per class), eight 96-byte packets in flight each and a
-       quantum of 96 bytes, so every round is exact and every queue sends
-       about 77 packets in a window. Every port at 99.5% of its line rate or
+       5, 6 to 61 per class, the order of the ports' ranges picked by the
+       seed), 8 to 12 packets of 96 bytes in flight each and a quantum of 96
+       bytes, so every round is exact and every queue sends about 77 packets
+       in a window. Every port at 99.5% of its line rate or
        more over 240,000 cycles, every queue served and certainly backlogged
        through them, and the queue shares of all 48 classes in every window,
        judged after the drain. Seeds 1 and 2

@@ -994,6 +994,7 @@ package sht_tb_sched_pkg;
 
     virtual task body();
       int port_queues[6] = '{122, 122, 122, 122, 488, 48};
+      int port_order[6] = '{0, 1, 2, 3, 4, 5};
       int base = 0;
       longint t0, t1;
       longint start_bytes[6];
@@ -1003,8 +1004,12 @@ package sht_tb_sched_pkg;
       int thin_queues = 0;
       env.firmware.set_pool(0, 40000);
       for (int pool = 1; pool < 4; pool++) env.firmware.set_pool(pool, 4000);
-      for (int p = 0; p < 6; p++)
+
+      // the seed picks the order of the ports' ranges and each queue's depth
+      port_order.shuffle();
+      foreach (port_order[i])
         for (int c = 0; c < 8; c++) begin
+          int p = port_order[i];
           int count = port_queues[p] / 8 + (c < port_queues[p] % 8 ? 1 : 0);
           env.firmware.set_eclass(p, c, base, count);
           base += count;
@@ -1013,7 +1018,8 @@ package sht_tb_sched_pkg;
         env.firmware.set_queue(q, 0, 200, 0, 0, 1'b0, QUEUE_QUANTUM);
       env.firmware.commit();
       tb_check(base == 1024, $sformatf("class ranges cover %0d queues", base));
-      for (int q = 0; q < 1024; q++) feed(q, FEED_DEPTH, PACKET_BYTES, PACKET_BYTES);
+      for (int q = 0; q < 1024; q++)
+        feed(q, $urandom_range(FEED_DEPTH + 4, FEED_DEPTH), PACKET_BYTES, PACKET_BYTES);
       start_feeder();
       env.wait_cycles(int'(WARMUP));
       t0 = cycle;

@@ -885,7 +885,7 @@ The results below are from the first design with the three-level scheduler.
        then ports 4 and 1 with 3,000 and 1,000 bytes (3:1). Port shares in
        every window of the 240,000 cycles after a warm-up of 20,000, judged
        after the drain. Seeds 1 to 3
-     - fails, shares 1:1 whatever the weights
+     - fails, shares 1.59, 1.53, 1.19 and 0.70 of the weights at 1:2:4:8
    * - strict_priority
      - Queues 0 and 1 of class 0 strict, queues 2 and 3 weighted. Classes 8
        and 9 of port 1 strict, classes 10 and 11 weighted. Three phases of
@@ -899,7 +899,8 @@ The results below are from the first design with the three-level scheduler.
        backlogged, then 30 lone packets of port 4 at intervals of 2,000 to
        3,000 cycles while it is otherwise idle. Every egress beat is logged and
        judged after the drain. Seeds 1 to 3
-     - fails
+     - fails, lower packets of over 8 beats start between packets of port 4,
+       and a lone packet waits behind up to 474 lower beats
    * - pause_gating
      - Class 2 of port 0 lossless, class 3 lossy, both paused together in
        eight rounds of 4,000 to 7,000 cycles, with port 0's credit at 80 beats.
@@ -919,7 +920,8 @@ The results below are from the first design with the three-level scheduler.
        port is in the second pass and port 2 gets its ``PIR``. Each rate over
        a 220,000-cycle span after a warm-up of 20,000, judged after the drain.
        Seeds 1 to 3
-     - fails
+     - fails, port 2 sends nothing beside the unshaped ports, the other three
+       rates within 1%
    * - shaper_commit
      - Class 32 alone on port 4. Shaper turned on at ``PIR`` 30 Gb/s, given
        45 Gb/s, turned off (at least 95% of the line rate in bytes), and turned
@@ -958,7 +960,8 @@ The results below are from the first design with the three-level scheduler.
        more over 240,000 cycles, every queue served and certainly backlogged
        through them, and the queue shares of all 48 classes in every window,
        judged after the drain. Seeds 1 and 2
-     - passes
+     - passes, shares 0.987 to 1.013 of their weights, every port at its line
+       rate
    * - sched_reset
      - Class 8 strict, classes 9 and 10 weighted, class 32 shaped at ``PIR``
        10 Gb/s with a burst of 4,000,000 bytes and idle for 100,000 cycles

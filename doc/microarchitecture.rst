@@ -430,9 +430,11 @@ drives more than a few tens of RAM pins.
 
 The port level counts the beats launched and not yet sent on the egress stream.
 The count takes the launch leaving the register and a registered pulse from the
-dequeue for every beat sent, so it is formed from flops and is never below the
-beats still to be sent. A port is eligible only while the count is below
-``EG_WINDOW_BEATS``. A port that launched in the previous cycle or waits for its
+dequeue for every beat sent, so it is never below the beats still to be sent. A
+port is eligible only while the count is below ``EG_WINDOW_BEATS``. The room and
+the beats a passing packet may have are registered for the next cycle, formed
+beside the search for every port's packet and picked by the launch, so the
+search starts from flops. A port that launched in the previous cycle or waits for its
 queue's relaunch gap is waited for when the deficit loop reaches it and no other
 port covers, and a port that waits for its next selection is waited for up to 8
 cycles, counted per port. Without the wait, a throttled stream that opens the

@@ -40,6 +40,7 @@ module sht_sched
 
   typedef logic signed [CREDIT_S_W-1:0] credit_t;
   typedef logic [WAIT_W-1:0] wait_count_t;
+  typedef logic [$clog2(EG_PASS_BEATS+1)-1:0] pass_t;
   typedef logic [NUM_PORTS-1:0] port_set_t;
   typedef logic [NUM_ECLASS-1:0] class_set_t;
 
@@ -97,6 +98,15 @@ module sht_sched
   window_t window_used;
   window_t window_nxt;
   logic window_room;
+  window_t window_base;
+  logic room_r;
+  logic room_nxt;
+  pass_t pass_slack_r;
+  pass_t pass_slack_nxt;
+  port_set_t room_if;
+  pass_t pass_if[NUM_PORTS];
+  logic base_room;
+  pass_t base_slack;
   deficit_t port_def_r[NUM_PORTS];
   deficit_t port_def_nxt[NUM_PORTS];
   qbytes_t port_quantum[NUM_PORTS];
@@ -235,14 +245,22 @@ module sht_sched
 
   // Egress window: beats launched and not yet sent, the launch in the register included. The
   // sent pulse is registered in the dequeue, so the count is never below the beats on the way.
+  // Room and the pass allowance are registered, so the search starts from flops. They are formed
+  // for every port's packet beside the search, and the launch picks one.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       spent[p] = launch_valid_r && launch_port_r == port_t'(p);
     end
     deq_room = i_deq_room;
     window_used = window_r + (launch_valid_r ? window_t'(launch_beats_r) : '0);
-    window_room = window_used < window_t'(EG_WINDOW_BEATS);
     window_nxt = window_used - (i_beat_sent ? window_t'(1) : '0);
+    window_base = window_nxt;
+    window_room = room_r;
+    base_room = window_base < window_t'(EG_WINDOW_BEATS);
+    base_slack = '0;
+    if (window_base < window_t'(EG_PASS_BEATS)) begin
+      base_slack = pass_t'(window_t'(EG_PASS_BEATS) - window_base);
+    end
   end
 
   // port eligibility of the held selections
@@ -263,7 +281,16 @@ module sht_sched
           && !(history_valid_r && history_qid_r == hold_qid[p]);
       ready_held[p] = hold_valid[p] && fits_held && apart_held && deq_room && window_room
           && !drop[p] && !spent[p] && !i_commit;
-      pass_fit[p] = window_used + window_t'(beats_of(hold_bytes[p])) <= window_t'(EG_PASS_BEATS);
+      pass_fit[p] = (PKT_BYTES_W + 1)'(hold_bytes[p]) <= (PKT_BYTES_W + 1)'({pass_slack_r, 7'd0});
+
+      // room and pass allowance of the next cycle should this port launch now
+      room_if[p] = (window_t'(current_beats[p]) < window_t'(EG_WINDOW_BEATS))
+          && (window_base < window_t'(EG_WINDOW_BEATS) - window_t'(current_beats[p]));
+      pass_if[p] = '0;
+      if (window_t'(current_beats[p]) < window_t'(EG_PASS_BEATS)
+          && window_base < window_t'(EG_PASS_BEATS) - window_t'(current_beats[p])) begin
+        pass_if[p] = pass_t'(window_t'(EG_PASS_BEATS) - window_t'(current_beats[p]) - window_base);
+      end
       port_pass1[p] = !i_port_cfg[p].shaper_en || (port_cir_ok[p] && port_pir_ok[p]);
       port_pass2[p] = i_port_cfg[p].shaper_en && port_pir_ok[p] && !port_cir_ok[p];
       port_strict[p] = i_port_cfg[p].strict;
@@ -376,6 +403,22 @@ module sht_sched
     end
   end
 
+  // room and pass allowance of the next cycle
+  always_comb begin
+    room_nxt = base_room;
+    pass_slack_nxt = base_slack;
+    if (launch) begin
+      room_nxt = 1'b0;
+      pass_slack_nxt = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (launch_grant[p]) begin
+          room_nxt = room_nxt | room_if[p];
+          pass_slack_nxt = pass_slack_nxt | pass_if[p];
+        end
+      end
+    end
+  end
+
   // strict ports passed by a lower port since their last launch
   always_comb begin
     launch_strict = 1'b0;
@@ -457,6 +500,8 @@ module sht_sched
     if (!i_rst_n) begin
       port_pointer_r <= '0;
       window_r <= '0;
+      room_r <= 1'b1;
+      pass_slack_r <= pass_t'(EG_PASS_BEATS);
       for (int p = 0; p < NUM_PORTS; p++) begin
         wait_count_r[p] <= '0;
       end
@@ -474,6 +519,8 @@ module sht_sched
     end else begin
       port_pointer_r <= port_pointer_nxt;
       window_r <= window_nxt;
+      room_r <= room_nxt;
+      pass_slack_r <= pass_slack_nxt;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!waiting[p]) begin
           wait_count_r[p] <= '0;
@@ -554,6 +601,13 @@ module sht_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       launch |-> window_used < window_t'(EG_WINDOW_BEATS))
   else $error("sht_sched: launch with %0d beats in the egress window", window_used);
+
+  a_room_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      room_r == (window_used < window_t'(EG_WINDOW_BEATS))
+      && 32'(pass_slack_r) == ((window_used < window_t'(EG_PASS_BEATS)) ?
+      32'(EG_PASS_BEATS) - 32'(window_used) : 0))
+  else $error("sht_sched: registered window room differs from the count %0d", window_used);
 
   a_window_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

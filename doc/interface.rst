@@ -1377,8 +1377,8 @@ on the active configuration.
    * - ``SPILLING``
      - ``CLOSING``
      - Any of these holds: O_q + DQ_q < ``SPILL_EXIT``\ :sub:`q`, spill is
-       disabled, a block allocation finds the DRAM pool empty, or the spill
-       engine finds at the head of T a lossless packet or a packet whose
+       disabled, a block allocation finds the DRAM pool empty, or a spill pop
+       finds at the head of T a lossless packet or a packet whose
        ingress class is lossless in the active configuration.
    * - ``CLOSING``
      - ``SPILLING``
@@ -1423,16 +1423,50 @@ queue has left ``SPILLING`` and no popped cell is left. At its end the block is
 written, with a valid count below 31 when it is not full (a short block). The
 next turn starts a new block.
 
-At each pop the engine reads the active mode of the packet's ingress class. If
-the class is lossless, or the packet is lossless, the packet is not popped and
-the queue goes to ``CLOSING``. A packet is popped only when the rest of the
-current block and the blocks allocated ahead, together with the blocks that can
-be allocated at that moment, hold all its cells. The engine allocates those
-blocks at the pop. When an allocation fails, the packet is not popped and the
-queue goes to ``CLOSING``, so a popped packet can always be finished. When the queue leaves ``SPILLING``, the engine
-finishes the packet it has popped and writes its last block at once as a short
-block. A popped packet that needs more than one further block takes its turns
-while the queue is ``CLOSING``.
+Every pop is checked by the queue manager in the cycle in which it takes the
+head of T. The engine sends with each pop its room, the cells that the rest of
+the current block and the blocks allocated ahead can still hold after every
+packet popped before. The queue manager takes the head only when T is not
+empty, the head's cells are at most the room, and neither the packet nor its
+ingress class in the active configuration is lossless. Otherwise T is left
+unchanged and the answer says which condition failed. A lossless head sends
+the queue to ``CLOSING``. A head that does not fit makes the engine allocate a
+further block and pop again, and when no block can be allocated the queue goes
+to ``CLOSING``, so a popped packet can always be finished. When the queue
+leaves ``SPILLING``, the engine finishes the packets it has popped and writes
+its last block at once as a short block. A popped packet that needs more than
+one further block takes its turns while the queue is ``CLOSING``.
+
+The engine pops without waiting for earlier packets to be staged, so several
+popped packets of a turn can be between the queue manager and the staging
+buffer. A pop request is held until the queue manager accepts it and is never
+withdrawn. The queue manager answers every pop two cycles after accepting it,
+with whether the head was taken and its cells, and sends the descriptor of a
+taken packet ``QM_LAUNCH_LAT`` cycles after accepting it. The engine raises
+the next pop of its turn only after the answer to the one before, so every
+room counts every packet taken before it. The engine stops popping when the
+cells it has popped fill the current block, when T is empty, at a lossless
+head, when the queue has left ``SPILLING``, or when its segment is abandoned.
+A pop raised before the queue left ``SPILLING`` is still carried out when it
+is accepted, and its packet is staged in the segment. The turn ends only
+after every pop it raised has been answered and every packet it took has
+reached the staging buffer or, at an abandon, has been dropped.
+
+Pops of one queue are at least three cycles apart. A launch of the queue may
+come one or two cycles after a pop, and a pop may come one or two cycles after
+a launch, because H and T are separate lists and the dequeue side bypasses
+its own writes of the two previous cycles. A pop and an enqueue of the same
+queue in one cycle are applied dequeue side first. A pop is not accepted while
+a splice or abandon of its queue waits in the queue manager, and the spill
+engine sends neither for a queue in a turn.
+
+Within a turn the engine takes at most one packet every three cycles (0.333
+packets per cycle) and stages at most one cell per cycle. The cells of a
+packet past its first pair follow its links, one cell buffer round trip of
+about four cycles per pair. Each turn also spends about 25 cycles on loading
+the queue's state, the answer and the cells of its last pop, and handing the
+block to the write side. For one queue of one-cell packets this gives about
+0.26 cells per cycle, and for two-cell packets about 0.52 cells per cycle.
 
 A segment is a chain of blocks. The spill engine allocates four blocks when the
 segment starts and allocates block i + 4 before it writes the header of block i,
@@ -1613,8 +1647,8 @@ small sizes, and the rules below come from those runs. A block counts as
 written only when its own write responses and those of every earlier block of
 the segment have returned, and refill reads a block only after the header that
 names it has been committed. When a segment is abandoned, the spill turn of
-that queue ends as well, and a packet the spill engine has popped but not yet
-staged is dropped and counted with the segment. A splice and a spill pop are
+that queue ends as well, and every packet the spill engine has popped but not
+yet staged is dropped and counted with the segment. A splice and a spill pop are
 never issued for one queue in the same cycle. Every state read of the queue
 manager sees the writes of the two cycles before it, in addition to
 operations on the same queue in the same cycle, which are applied dequeue side
@@ -1885,12 +1919,13 @@ A segment that is abandoned ends at once, in the following steps.
    burst was not issued is issued after it, and no refill read of the queue is
    presented after the cycle of the failing response. Responses of its
    outstanding writes are ignored apart from error counting.
-#. The packet that the spill engine has popped is dropped with the segment.
-   Its cells that were not yet staged are still read by the spill engine and
-   discarded, so each drops one reference as a spill read does, and a cell
+#. The packets that the spill engine has popped and not yet staged are
+   dropped with the segment, including the packet of a pop request that was
+   raised before the abandon and accepted after it. Their cells that were not
+   yet staged are still read by the spill engine and discarded, so each drops one reference as a spill read does, and a cell
    shared with another multicast copy stays with that copy.
 #. Every packet of S that is not appended to H is counted once in
-   ``STATS_DROPS`` of the queue, including the packet the spill engine has
+   ``STATS_DROPS`` of the queue, including the packets the spill engine has
    popped and a packet whose cells span blocks, and DQ_q is cleared. A burst
    whose commit completes during the abandon appends its packets to H, and they
    are not counted.

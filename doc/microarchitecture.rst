@@ -531,13 +531,21 @@ latency), so no unit waits for another.
    * - ``dram_room``
      - block manager, queue manager
      - at least four blocks can be allocated, used for start and re-spill
-   * - ``sp_req`` (``sp_req_t``), ready
+   * - ``sp_req`` (``sp_req_t``: qid, room), ready
      - spill, queue manager
-     - peek or pop of the head of T on the dequeue side; the answer
-       ``sp_resp`` comes ``QM_LAUNCH_LAT`` cycles later, and a pop also sends
-       its release with ``spill`` set to admission. Ready is low in a cycle
-       with a launch, for two cycles after a launch or request of the same
-       queue, and while a splice or abandon of that queue waits
+     - pop of the head of T on the dequeue side, taken only when T is not
+       empty, the head's cells are at most the room and the head is lossy in
+       the active modes. Ready is low in a cycle with a launch, for two cycles
+       after a launch or pop of the same queue, and while a splice or abandon
+       of that queue waits. A request is held until ready
+   * - ``sp_ack`` (``sp_ack_t``: qid, taken, empty, lossless, cells)
+     - queue manager, spill
+     - the answer to every pop, two cycles after acceptance, from the write
+       stage
+   * - ``sp_resp`` (``sp_resp_t``: qid, descriptor)
+     - queue manager, spill
+     - the descriptor of a taken packet, ``QM_LAUNCH_LAT`` cycles after
+       acceptance, sent with its release with ``spill`` set to admission
    * - ``evt_enq``, ``evt_deq`` with ``h_cells``
      - queue manager, scheduler
      - cells held in H after the operation. ``evt_enq`` is sent only when H

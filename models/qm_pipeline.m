@@ -153,8 +153,8 @@ function may_pop(q: q_t): boolean;
 begin
   return ref_t[q].cnt > 0
        & !young(ref_t[q].e[0])
-       & !(d1.kind != D_NONE & d1.q = q)
-       & !(d2.kind != D_NONE & d2.q = q);
+       & !(d1.kind = D_POP & d1.q = q)
+       & !(d2.kind = D_POP & d2.q = q);
 end;
 
 -- stage 1 takes the RAM read of the cycle before, then the write of the

@@ -226,6 +226,9 @@ module sht_top
   logic sp_req_valid;
   logic sp_req_ready;
   sp_req_t sp_req;
+  logic sp_stop;
+  logic sp_ack_valid;
+  sp_ack_t sp_ack;
   logic sp_resp_valid;
   sp_resp_t sp_resp;
   logic rfa_valid;
@@ -654,8 +657,12 @@ module sht_top
       .i_sp_req_valid     (sp_req_valid),
       .o_sp_req_ready     (sp_req_ready),
       .i_sp_req           (sp_req),
+      .i_sp_stop          (sp_stop),
+      .o_sp_ack_valid     (sp_ack_valid),
+      .o_sp_ack           (sp_ack),
       .o_sp_resp_valid    (sp_resp_valid),
       .o_sp_resp          (sp_resp),
+      .i_lossless         (glb_cfg.lossless),
       .i_rfa_valid        (rfa_valid),
       .o_rfa_ready        (rfa_ready),
       .i_rfa              (rfa),
@@ -684,7 +691,6 @@ module sht_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_glb_cfg          (glb_cfg),
-      .i_commit           (commit),
       .o_qcfg_rd_valid    (qcfg_rd_valid[QRD_SPILL]),
       .o_qcfg_rd_qid      (qcfg_rd_qid[QRD_SPILL]),
       .i_qcfg             (qcfg[QRD_SPILL]),
@@ -702,7 +708,10 @@ module sht_top
       .o_sp_req_valid     (sp_req_valid),
       .i_sp_req_ready     (sp_req_ready),
       .o_sp_req           (sp_req),
+      .o_sp_stop          (sp_stop),
       .i_sp_resp_valid    (sp_resp_valid),
+      .i_sp_ack_valid     (sp_ack_valid),
+      .i_sp_ack           (sp_ack),
       .i_sp_resp          (sp_resp),
       .o_spr_valid        (spr_valid),
       .i_spr_ready        (spr_ready),

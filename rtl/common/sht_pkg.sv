@@ -329,15 +329,24 @@ package sht_pkg;
     qid_t qid;
   } mig_cmd_t;
 
-  // spill engine to queue manager, dequeue side: peek or pop the head of T
+  // spill engine to queue manager, dequeue side: pop the head of T if it fits the room
   typedef struct packed {
-    logic pop;
     qid_t qid;
+    pkt_cells_t room;
   } sp_req_t;
 
+  // answer to every pop, from the write stage
   typedef struct packed {
-    logic  pop;
-    logic  empty;
+    qid_t qid;
+    logic taken;
+    logic stopped;
+    logic empty;
+    logic lossless;
+    pkt_cells_t cells;
+  } sp_ack_t;
+
+  // descriptor of a taken pop
+  typedef struct packed {
     qid_t  qid;
     desc_t desc;
   } sp_resp_t;

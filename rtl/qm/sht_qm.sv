@@ -46,6 +46,9 @@ module sht_qm
     output logic       [CELL_CNT_W-1:0] o_stat_rd_pkts,
     output mig_state_e                  o_stat_rd_state,
 
+    // active lossless modes, checked at every spill pop
+    input logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] i_lossless,
+
     // migration
     input  logic     i_dram_room,
     output logic     o_mig_evt_valid,
@@ -56,6 +59,9 @@ module sht_qm
     input  logic     i_sp_req_valid,
     output logic     o_sp_req_ready,
     input  sp_req_t  i_sp_req,
+    input  logic     i_sp_stop,
+    output logic     o_sp_ack_valid,
+    output sp_ack_t  o_sp_ack,
     output logic     o_sp_resp_valid,
     output sp_resp_t o_sp_resp,
     input  logic     i_rfa_valid,
@@ -131,6 +137,9 @@ module sht_qm
   desc_t desc_data;
 
   logic deq_x_valid;
+  logic deq_x_pop;
+  logic deq_x_pop_take;
+  logic deq_wr_pop;
   qid_t deq_x_qid;
   logic deq_wr_valid;
   qid_t deq_wr_qid;
@@ -169,7 +178,7 @@ module sht_qm
         rfa_hold_valid_r <= 1'b0;
       end
       same_launch_r <= enq_op_valid && i_launch_valid && (enq_qid == i_launch_qid);
-      same_pop_r <= enq_op_valid && sp_fire && i_sp_req.pop && (enq_qid == i_sp_req.qid);
+      same_pop_r <= enq_op_valid && sp_fire && (enq_qid == i_sp_req.qid);
       same_queue_r <= enq_op_valid && deq_op_valid && (enq_qid == deq_qid);
     end
   end
@@ -220,11 +229,11 @@ module sht_qm
     enq_desc = rfa_go ? rfa_hold_desc_r : i_enq.desc;
   end
 
-  // dequeue side: a launch is always taken; a spill request waits for a cycle
-  // without one, and keeps clear of the last two operations of its queue and
-  // of a splice waiting for its queue
-  assign sp_blocked = (deq_x_valid && (deq_x_qid == i_sp_req.qid)) ||
-      (deq_wr_valid && (deq_wr_qid == i_sp_req.qid)) ||
+  // dequeue side: a launch is always taken; a spill pop waits for a cycle
+  // without one, and keeps clear of the last two pops of its queue and of a
+  // splice waiting for its queue
+  assign sp_blocked = (deq_x_pop && (deq_x_qid == i_sp_req.qid)) ||
+      (deq_wr_pop && (deq_wr_qid == i_sp_req.qid)) ||
       (mig_hold_valid_r && (mig_hold_r.kind != MCMD_CLOSE) && (mig_hold_r.qid == i_sp_req.qid));
   assign o_sp_req_ready = i_rst_n && init_done_r && !i_launch_valid && !sp_blocked;
   assign sp_fire = i_sp_req_valid && o_sp_req_ready;
@@ -235,7 +244,7 @@ module sht_qm
       deq_op  = DEQ_LAUNCH;
       deq_qid = i_launch_qid;
     end else begin
-      deq_op  = i_sp_req.pop ? DEQ_SPILL_POP : DEQ_SPILL_PEEK;
+      deq_op  = DEQ_SPILL_POP;
       deq_qid = i_sp_req.qid;
     end
   end
@@ -282,7 +291,7 @@ module sht_qm
       .o_stat_pkts    (o_stat_rd_pkts),
       .o_stat_state   (o_stat_rd_state),
       .i_same_launch  (same_launch_r),
-      .i_same_pop     (same_pop_r),
+      .i_same_pop     (same_pop_r && deq_x_pop_take),
       .i_deq_x_valid  (deq_x_valid),
       .i_deq_x_qid    (deq_x_qid),
       .i_deq_wr_valid (deq_wr_valid),
@@ -328,6 +337,9 @@ module sht_qm
       .i_op           (deq_op),
       .i_qid          (deq_qid),
       .i_port         (i_launch_port),
+      .i_room         (i_sp_req.room),
+      .i_stop         (i_sp_stop),
+      .i_lossless     (i_lossless),
       .i_ram_re       (ram_re),
       .i_ram_qid      (ram_qid),
       .i_same_queue   (same_queue_r),
@@ -351,6 +363,9 @@ module sht_qm
       .i_desc_addr    (desc_addr),
       .i_desc_data    (desc_data),
       .o_x_valid      (deq_x_valid),
+      .o_x_pop        (deq_x_pop),
+      .o_x_pop_take   (deq_x_pop_take),
+      .o_wr_pop       (deq_wr_pop),
       .o_x_qid        (deq_x_qid),
       .o_wr_valid     (deq_wr_valid),
       .o_wr_qid       (deq_wr_qid),
@@ -365,6 +380,8 @@ module sht_qm
       .o_rel          (o_rel),
       .o_rel_mcast    (o_rel_mcast),
       .o_rel_head     (o_rel_head),
+      .o_sp_ack_valid (o_sp_ack_valid),
+      .o_sp_ack       (o_sp_ack),
       .o_sp_resp_valid(o_sp_resp_valid),
       .o_sp_resp      (o_sp_resp)
   );
@@ -413,12 +430,12 @@ module sht_qm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_launch_valid && sp_fire));
   a_sp_req_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sp_fire |-> !(deq_x_valid && (deq_x_qid == i_sp_req.qid)) &&
-      !(deq_wr_valid && (deq_wr_qid == i_sp_req.qid)))
-  else $error("sht_qm: spill request of queue %0d within two cycles of another", i_sp_req.qid);
+      sp_fire |-> !(deq_x_pop && (deq_x_qid == i_sp_req.qid)) &&
+      !(deq_wr_pop && (deq_wr_qid == i_sp_req.qid)))
+  else $error("sht_qm: spill pop of queue %0d within two cycles of another", i_sp_req.qid);
   a_splice_not_with_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (mig_take && (i_mig_cmd.kind != MCMD_CLOSE) && i_sp_req_valid && i_sp_req.pop) |->
+      (mig_take && (i_mig_cmd.kind != MCMD_CLOSE) && i_sp_req_valid) |->
       (i_mig_cmd.qid != i_sp_req.qid))
   else $error("sht_qm: splice and spill pop of queue %0d issued together", i_sp_req.qid);
   a_mig_cmd_kind :
@@ -427,9 +444,12 @@ module sht_qm
   a_launch_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_launch_valid |-> ##QM_LAUNCH_LAT (o_launch_valid && o_rel_valid));
+  a_sp_ack_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sp_fire |-> ##2 o_sp_ack_valid);
   a_sp_resp_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sp_fire |-> ##QM_LAUNCH_LAT (o_sp_resp_valid && !o_launch_valid));
+      (o_sp_ack_valid && o_sp_ack.taken) |-> ##(QM_LAUNCH_LAT - 2) (o_sp_resp_valid
+      && !o_launch_valid));
   a_deq_event_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_launch_valid |-> ##QM_EVT_LAT o_evt_deq_valid);

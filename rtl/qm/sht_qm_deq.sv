@@ -13,10 +13,15 @@ module sht_qm_deq
     input qid_t i_init_qid,
 
     // launch from the scheduler or request of the spill engine
-    input logic    i_op_valid,
-    input deq_op_e i_op,
-    input qid_t    i_qid,
-    input port_t   i_port,
+    input logic       i_op_valid,
+    input deq_op_e    i_op,
+    input qid_t       i_qid,
+    input port_t      i_port,
+    input pkt_cells_t i_room,
+    input logic       i_stop,
+
+    // active lossless modes, checked at every spill pop
+    input logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] i_lossless,
 
     // the same operation for each group of read ports
     input logic [LAUNCH_COPIES-1:0] i_ram_re,
@@ -49,6 +54,9 @@ module sht_qm_deq
     // operation in the state stage and its write
     output logic      o_x_valid,
     output qid_t      o_x_qid,
+    output logic      o_x_pop,
+    output logic      o_x_pop_take,
+    output logic      o_wr_pop,
     output logic      o_wr_valid,
     output qid_t      o_wr_qid,
     output deq_view_t o_wr_view,
@@ -65,6 +73,8 @@ module sht_qm_deq
     output adm_rel_t o_rel,
     output logic     o_rel_mcast,
     output cell_id_t o_rel_head,
+    output logic     o_sp_ack_valid,
+    output sp_ack_t  o_sp_ack,
     output logic     o_sp_resp_valid,
     output sp_resp_t o_sp_resp
 );
@@ -78,6 +88,8 @@ module sht_qm_deq
   qid_t x_qid_r;
   port_t x_port_r;
   deq_op_e x_op_r;
+  pkt_cells_t x_room_r;
+  logic x_stop_r;
   logic x_hit_wr_r;
   logic x_hit_last_r;
   logic x_self_wr_r;
@@ -111,6 +123,9 @@ module sht_qm_deq
   pkt_cnt_t held;
   logic empty;
   logic take;
+  logic is_pop;
+  logic head_lossless;
+  port_t head_port;
   logic more;
   logic more_two;
   desc_ref_t head;
@@ -131,6 +146,9 @@ module sht_qm_deq
   deq_op_e wr_op_r;
   logic wr_empty_r;
   logic wr_take_r;
+  logic wr_lossless_r;
+  logic wr_stop_r;
+  pkt_cells_t wr_cells_r;
   deq_state_t wr_state_r;
   desc_id_t wr_head_id_r;
   logic wr_link_re_r;
@@ -144,7 +162,6 @@ module sht_qm_deq
   qid_t rd_qid_r;
   port_t rd_port_r;
   deq_op_e rd_op_r;
-  logic rd_empty_r;
   logic rd_take_r;
   logic rd_link_r;
   logic rd_slot_r;
@@ -155,7 +172,6 @@ module sht_qm_deq
   qid_t out_qid_r;
   port_t out_port_r;
   deq_op_e out_op_r;
-  logic out_empty_r;
   logic out_take_r;
   desc_t out_desc_r;
 
@@ -176,6 +192,8 @@ module sht_qm_deq
     x_qid_r <= i_qid;
     x_port_r <= i_port;
     x_op_r <= i_op;
+    x_room_r <= i_room;
+    x_stop_r <= i_stop;
     x_hit_wr_r <= i_enq_x_valid && (i_enq_x_qid == i_qid);
     x_hit_last_r <= i_enq_wr_valid && (i_enq_wr_qid == i_qid);
     x_self_wr_r <= x_valid_r && (x_qid_r == i_qid);
@@ -315,14 +333,21 @@ module sht_qm_deq
     h = cur_view.h_slot;
     t = !cur_view.h_slot;
     is_launch = (x_op_r == DEQ_LAUNCH);
+    is_pop = (x_op_r == DEQ_SPILL_POP);
     slot = is_launch ? h : t;
 
     held = cur_view.enq[slot] - cur_state.slot[slot].deq;
     empty = (held == '0);
     more = (held != PKT_CNT_W'(1));
     more_two = more && (held != PKT_CNT_W'(2));
-    take = is_launch || ((x_op_r == DEQ_SPILL_POP) && !empty);
     head = cur_state.slot[slot].head_valid ? cur_state.slot[slot].head : cur_first[slot];
+
+    // a spill pop takes a lossy head that fits its room, with the modes of this cycle
+    head_port = head.iclass[ICLASS_W-1-:PORT_W];
+    head_lossless = head.lossless || ((head_port < PORT_W'(NUM_PORTS))
+        && i_lossless[head_port][head.iclass[PRIO_W-1:0]]);
+    take = is_launch || (is_pop && !x_stop_r && !empty && !head_lossless
+        && (head.size.cells <= x_room_r));
     next = cur_state.slot[slot].next_valid ? cur_next[slot] : cur_second[slot];
 
     new_state = cur_state;
@@ -334,8 +359,11 @@ module sht_qm_deq
       new_state.slot[slot].cells_out = cur_state.slot[slot].cells_out +
           CELL_CNT_W'(head.size.cells);
     end
+  end
 
-    // event of a launch, covering an enqueue-side change of H in the same cycle
+  // event of a launch, covering an enqueue-side change of H in the same cycle; kept
+  // apart from the pop decision, which the enqueue side of this cycle reads
+  always_comb begin
     if (cur_state.slot[t].head_valid) begin
       t_head_bytes = cur_state.slot[t].head.size.bytes;
     end else begin
@@ -380,6 +408,9 @@ module sht_qm_deq
     wr_op_r <= x_op_r;
     wr_empty_r <= empty;
     wr_take_r <= take;
+    wr_lossless_r <= head_lossless;
+    wr_stop_r <= x_stop_r;
+    wr_cells_r <= head.size.cells;
     wr_state_r <= new_state;
     wr_head_id_r <= head.id;
     wr_link_re_r <= take && more_two;
@@ -391,7 +422,6 @@ module sht_qm_deq
     rd_qid_r <= wr_qid_r;
     rd_port_r <= wr_port_r;
     rd_op_r <= wr_op_r;
-    rd_empty_r <= wr_empty_r;
     rd_take_r <= wr_take_r;
     rd_link_r <= wr_link_re_r;
     rd_slot_r <= wr_slot_r;
@@ -399,7 +429,6 @@ module sht_qm_deq
     out_qid_r <= rd_qid_r;
     out_port_r <= rd_port_r;
     out_op_r <= rd_op_r;
-    out_empty_r <= rd_empty_r;
     out_take_r <= rd_take_r;
     out_desc_r <= desc_rdata;
   end
@@ -433,6 +462,9 @@ module sht_qm_deq
 
   assign o_x_valid = x_valid_r;
   assign o_x_qid = x_qid_r;
+  assign o_x_pop = x_valid_r && is_pop;
+  assign o_x_pop_take = x_valid_r && is_pop && take;
+  assign o_wr_pop = wr_valid_r && (wr_op_r == DEQ_SPILL_POP);
   assign o_wr_valid = wr_valid_r;
   assign o_wr_qid = wr_qid_r;
   always_comb begin
@@ -459,11 +491,17 @@ module sht_qm_deq
   assign o_launch.port = out_port_r;
   assign o_launch.desc = out_desc_r;
 
-  assign o_sp_resp_valid = out_valid_r && (out_op_r != DEQ_LAUNCH);
-  assign o_sp_resp.pop = (out_op_r == DEQ_SPILL_POP);
-  assign o_sp_resp.empty = out_empty_r;
+  assign o_sp_ack_valid = wr_valid_r && (wr_op_r == DEQ_SPILL_POP);
+  assign o_sp_ack.qid = wr_qid_r;
+  assign o_sp_ack.taken = wr_take_r;
+  assign o_sp_ack.stopped = wr_stop_r;
+  assign o_sp_ack.empty = wr_empty_r;
+  assign o_sp_ack.lossless = !wr_empty_r && wr_lossless_r;
+  assign o_sp_ack.cells = wr_empty_r ? '0 : wr_cells_r;
+
+  assign o_sp_resp_valid = out_valid_r && (out_op_r == DEQ_SPILL_POP) && out_take_r;
   assign o_sp_resp.qid = out_qid_r;
-  assign o_sp_resp.desc = out_empty_r ? '0 : out_desc_r;
+  assign o_sp_resp.desc = out_desc_r;
 
   // a refilled packet released its class at its spill pop
   assign o_rel_valid = out_valid_r && out_take_r;
@@ -497,9 +535,9 @@ module sht_qm_deq
   else $error("sht_qm_deq: queue %0d launched again within %0d cycles", i_qid, RELAUNCH_GAP);
   a_spill_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_op_valid && (i_op != DEQ_LAUNCH)) |->
-      !(x_valid_r && (x_qid_r == i_qid)) && !(wr_valid_r && (wr_qid_r == i_qid)))
-  else $error("sht_qm_deq: spill request of queue %0d within two cycles of another", i_qid);
+      (i_op_valid && (i_op == DEQ_SPILL_POP)) |->
+      !(o_x_pop && (x_qid_r == i_qid)) && !(o_wr_pop && (wr_qid_r == i_qid)))
+  else $error("sht_qm_deq: spill pop of queue %0d within two cycles of another", i_qid);
   a_ram_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ram_re == {LAUNCH_COPIES{i_op_valid}}

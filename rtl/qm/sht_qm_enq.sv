@@ -317,6 +317,8 @@ module sht_qm_enq
     new_ref.id = x_id_r;
     new_ref.size.bytes = x_desc_r.bytes;
     new_ref.size.cells = x_desc_r.cells;
+    new_ref.iclass = x_desc_r.iclass;
+    new_ref.lossless = x_desc_r.lossless;
 
     // new state
     new_state = cur_state;

@@ -24,10 +24,9 @@ package sht_qm_pkg;
     ENQ_ABANDON = 3'd4
   } enq_op_e;
 
-  typedef enum logic [1:0] {
-    DEQ_LAUNCH = 2'd0,
-    DEQ_SPILL_POP = 2'd1,
-    DEQ_SPILL_PEEK = 2'd2
+  typedef enum logic {
+    DEQ_LAUNCH = 1'b0,
+    DEQ_SPILL_POP = 1'b1
   } deq_op_e;
 
   typedef struct packed {
@@ -35,10 +34,13 @@ package sht_qm_pkg;
     pkt_cells_t cells;
   } pkt_size_t;
 
-  // a descriptor with the size the scheduler and the totals need
+  // a descriptor with the size the scheduler and the totals need, and the class
+  // that a spill pop checks
   typedef struct packed {
     desc_id_t  id;
     pkt_size_t size;
+    iclass_t   iclass;
+    logic      lossless;
   } desc_ref_t;
 
   // H and T of a queue are held in two list slots, and h_slot names the one

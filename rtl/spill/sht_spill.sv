@@ -5,11 +5,10 @@ module sht_spill
 (
     input logic     i_clk,
     input logic     i_rst_n,
-    // only the spill enable, the lossless modes and the base are read
+    // only the spill enable and the base are read
     /* verilator lint_off UNUSEDSIGNAL */
     input glb_cfg_t i_glb_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     i_commit,
 
     // per-queue configuration
     output logic  o_qcfg_rd_valid,
@@ -33,6 +32,9 @@ module sht_spill
     output logic     o_sp_req_valid,
     input  logic     i_sp_req_ready,
     output sp_req_t  o_sp_req,
+    output logic     o_sp_stop,
+    input  logic     i_sp_ack_valid,
+    input  sp_ack_t  i_sp_ack,
     input  logic     i_sp_resp_valid,
     input  sp_resp_t i_sp_resp,
 
@@ -328,8 +330,6 @@ module sht_spill
   sht_spill_turn u_turn (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_lossless        (i_glb_cfg.lossless),
-      .i_commit          (i_commit),
       .i_grant_valid     (i_sp_grant_valid),
       .i_grant_qid       (i_sp_grant_qid),
       .i_work            (o_sp_work),
@@ -356,6 +356,9 @@ module sht_spill
       .o_sp_req_valid    (o_sp_req_valid),
       .i_sp_req_ready    (i_sp_req_ready),
       .o_sp_req          (o_sp_req),
+      .o_sp_stop         (o_sp_stop),
+      .i_sp_ack_valid    (i_sp_ack_valid),
+      .i_sp_ack          (i_sp_ack),
       .i_sp_resp_valid   (i_sp_resp_valid),
       .i_sp_resp         (i_sp_resp),
       .o_spr_valid       (o_spr_valid),
@@ -435,7 +438,7 @@ module sht_spill
   a_no_splice_with_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_mig_cmd_valid && i_mig_cmd_ready && (o_mig_cmd.kind == MCMD_SPLICE)
-      && o_sp_req_valid && i_sp_req_ready && o_sp_req.pop) |-> (o_mig_cmd.qid != o_sp_req.qid))
+      && o_sp_req_valid && i_sp_req_ready) |-> (o_mig_cmd.qid != o_sp_req.qid))
   else $error("sht_spill: splice and pop of one queue in one cycle");
 `endif
 

@@ -30,6 +30,16 @@ package sht_spill_pkg;
     iclass_t iclass;
   } pkt_info_t;
 
+  // a popped packet waiting for the walk
+  typedef struct packed {
+    pair_t head;
+    pkt_cells_t cells;
+    pkt_info_t info;
+  } popped_t;
+
+  localparam int unsigned POPPED_DEPTH = 4;
+  localparam int unsigned POPPED_CNT_W = $clog2(POPPED_DEPTH + 1);
+
   // per-queue segment state, ring[0] is the next block to fill
   typedef struct packed {
     cell_cnt_t t_cells;

@@ -100,12 +100,32 @@ module sht_spill_state
       .o_count()
   );
 
-  // op select: events first, then written, done, turn and segment start
-  logic s0_valid;
-  op_e  s0_kind;
-  qid_t s0_qid;
+  // Appends to T of one queue are summed in a register while another op wants the
+  // slot, because a stream of appends would otherwise keep a turn from its load and
+  // store. The sum joins the next op of its queue, or takes an idle slot.
+  logic acc_valid_r;
+  qid_t acc_qid_r;
+  cell_cnt_t acc_cells_r;
+  logic other_want;
+  logic absorb;
+  logic evt_slot;
+  logic flush;
+  logic acc_hit;
 
-  assign o_written_ready = !init_busy_r && !i_evt_valid;
+  assign other_want = i_written_valid || !done_empty || i_turn_valid || i_seg_valid;
+  assign absorb = i_evt_valid && (i_evt.kind == MEV_T_APPEND) && other_want
+      && (!acc_valid_r || (acc_qid_r == i_evt.qid));
+  assign evt_slot = i_evt_valid && !absorb;
+  assign flush = acc_valid_r && !init_busy_r && !i_evt_valid && !other_want;
+
+  // op select: events first, then written, done, turn, segment start and the append sum
+  logic s0_valid;
+  op_e s0_kind;
+  qid_t s0_qid;
+  mig_evt_e s0_evt_kind;
+  pkt_cells_t s0_evt_cells;
+
+  assign o_written_ready = !init_busy_r && !evt_slot;
   assign done_take = o_written_ready && !i_written_valid && !done_empty;
   assign o_turn_ready = o_written_ready && !i_written_valid && done_empty;
   assign o_seg_ready = o_turn_ready && !i_turn_valid;
@@ -117,7 +137,7 @@ module sht_spill_state
     if (init_busy_r) begin
       s0_kind = OP_CLEAR;
       s0_qid  = init_qid_r;
-    end else if (i_evt_valid) begin
+    end else if (evt_slot) begin
       s0_kind = OP_EVT;
     end else if (i_written_valid) begin
       s0_kind = OP_WRITTEN;
@@ -131,8 +151,33 @@ module sht_spill_state
     end else if (i_seg_valid) begin
       s0_kind = OP_SEG_INIT;
       s0_qid  = i_seg_qid;
+    end else if (flush) begin
+      s0_kind = OP_EVT;
+      s0_qid  = acc_qid_r;
     end else begin
       s0_valid = 1'b0;
+    end
+  end
+
+  assign s0_evt_kind = flush ? MEV_T_APPEND : i_evt.kind;
+  assign s0_evt_cells = flush ? '0 : i_evt.cells;
+  assign acc_hit = acc_valid_r && s0_valid && (s0_qid == acc_qid_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_valid_r <= 1'b0;
+    end else if (absorb) begin
+      acc_valid_r <= 1'b1;
+    end else if (acc_hit) begin
+      acc_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (absorb) begin
+      acc_qid_r <= i_evt.qid;
+      acc_cells_r <= (acc_valid_r && !acc_hit) ? acc_cells_r + CELL_CNT_W'(i_evt.cells)
+          : CELL_CNT_W'(i_evt.cells);
     end
   end
 
@@ -152,6 +197,7 @@ module sht_spill_state
   qid_t s1_waddr_r;
   mig_evt_e s1_evt_kind_r;
   pkt_cells_t s1_evt_cells_r;
+  cell_cnt_t s1_acc_cells_r;
   turn_store_t s1_store_r;
   dram_blk_t [RING_SLOTS-1:0] s1_seg_ring_r;
   logic [RING_W-1:0] s1_seg_ring_n_r;
@@ -193,8 +239,9 @@ module sht_spill_state
   always_ff @(posedge i_clk) begin
     s1_kind_r <= s0_kind;
     s1_qid_r <= s0_qid;
-    s1_evt_kind_r <= i_evt.kind;
-    s1_evt_cells_r <= i_evt.cells;
+    s1_evt_kind_r <= s0_evt_kind;
+    s1_evt_cells_r <= s0_evt_cells;
+    s1_acc_cells_r <= acc_hit ? acc_cells_r : '0;
     s1_store_r <= i_turn_store;
     s1_seg_ring_r <= i_seg_ring;
     s1_seg_ring_n_r <= i_seg_ring_n;
@@ -213,7 +260,7 @@ module sht_spill_state
   always_comb begin
     if (init_busy_r) begin
       s0_same = init_qid_r == s1_qid_r;
-    end else if (i_evt_valid) begin
+    end else if (evt_slot) begin
       s0_same = i_evt.qid == s1_qid_r;
     end else if (i_written_valid) begin
       s0_same = i_written_qid == s1_qid_r;
@@ -221,8 +268,10 @@ module sht_spill_state
       s0_same = done_qid == s1_qid_r;
     end else if (i_turn_valid) begin
       s0_same = i_turn_qid == s1_qid_r;
-    end else begin
+    end else if (i_seg_valid) begin
       s0_same = i_seg_qid == s1_qid_r;
+    end else begin
+      s0_same = acc_qid_r == s1_qid_r;
     end
   end
 
@@ -244,17 +293,19 @@ module sht_spill_state
   // splices, because refill counts its appends over the same span and subtracts them.
   always_comb begin
     wdata = cur;
+    wdata.t_cells = cur.t_cells + s1_acc_cells_r;
     case (s1_kind_r)
       OP_EVT: begin
         case (s1_evt_kind_r)
           MEV_T_APPEND, MEV_RESPILL: begin
-            wdata.t_cells = cur.t_cells + CELL_CNT_W'(s1_evt_cells_r);
+            wdata.t_cells = cur.t_cells + s1_acc_cells_r + CELL_CNT_W'(s1_evt_cells_r);
           end
           MEV_START: begin
             wdata = '0;
             wdata.t_cells = CELL_CNT_W'(s1_evt_cells_r);
             wdata.pkts = cur.pkts;
           end
+          // appends still summed for the spliced T went to H with it
           MEV_SPLICED: begin
             wdata = '0;
             wdata.pkts = cur.pkts;
@@ -269,7 +320,7 @@ module sht_spill_state
         wdata.ring = s1_store_r.ring;
         wdata.ring_n = s1_store_r.ring_n;
         wdata.broken = s1_store_r.broken;
-        wdata.t_cells = cur.t_cells - s1_store_r.t_popped;
+        wdata.t_cells = cur.t_cells + s1_acc_cells_r - s1_store_r.t_popped;
         wdata.pkts = cur.pkts + s1_store_r.pkts_popped;
         wdata.inflight = cur.inflight + INFLIGHT_W'(s1_store_r.handed);
       end
@@ -397,7 +448,8 @@ module sht_spill_state
   else $error("sht_spill_state: block written with none in flight");
   a_store_t_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s1_valid_r && (s1_kind_r == OP_STORE)) |-> (cur.t_cells >= s1_store_r.t_popped))
+      (s1_valid_r && (s1_kind_r == OP_STORE))
+      |-> (cur.t_cells + s1_acc_cells_r >= s1_store_r.t_popped))
   else $error("sht_spill_state: more cells popped than held in T");
 `endif
 

@@ -3,10 +3,8 @@ module sht_spill_turn
   import sht_cellbuf_pkg::cell_link_t;
   import sht_spill_pkg::*;
 (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
-    input logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] i_lossless,
-    input logic                                i_commit,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // grant from the arbiter, answered in the next cycle
     input  logic                  i_grant_valid,
@@ -42,12 +40,16 @@ module sht_spill_turn
     input  qstate_t     i_load_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // head of T
+    // pops of the head of T
     output logic     o_sp_req_valid,
     input  logic     i_sp_req_ready,
     output sp_req_t  o_sp_req,
-    input  logic     i_sp_resp_valid,
+    output logic     o_sp_stop,
+    // the queue numbers of the answers are only checked
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     i_sp_ack_valid,
+    input  sp_ack_t  i_sp_ack,
+    input  logic     i_sp_resp_valid,
     input  sp_resp_t i_sp_resp,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -57,10 +59,7 @@ module sht_spill_turn
     output cell_id_t                     o_spr_cell,
     input  logic                         i_spd_valid,
     input  logic       [CELL_DATA_W-1:0] i_spd_data,
-    // the end of a packet is known from its cell count, the flag is only checked
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cell_link_t                   i_spd_meta,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // block allocation
     output logic      o_alloc_want,
@@ -88,10 +87,7 @@ module sht_spill_turn
     output cell_cnt_t                  o_abandoned_pkts
 );
 
-  localparam int unsigned RD_MAX = 7;
-  localparam int unsigned RD_W = 3;
-
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     S_IDLE,
     S_LOAD,
     S_LOAD_WAIT,
@@ -106,23 +102,12 @@ module sht_spill_turn
     S_AB_LOST
   } state_e;
 
-  // pops run ahead of the walk, one packet at most
-  typedef enum logic [2:0] {
-    H_IDLE,
-    H_PEEK,
-    H_PEEK_WAIT,
-    H_ALLOC,
-    H_POP,
-    H_STOP
-  } head_state_e;
-
-  // tag of each outstanding spill read
-  typedef struct packed {
-    logic first;
-    logic drop;
-    logic eop;
-    pkt_info_t info;
-  } rd_tag_t;
+  // pop stage: pops may be raised, a block is wanted for a head that did not fit, or done
+  typedef enum logic [1:0] {
+    P_IDLE,
+    P_ALLOC,
+    P_STOP
+  } pop_state_e;
 
   state_e state_r;
   state_e state_nxt;
@@ -133,20 +118,6 @@ module sht_spill_turn
   logic aborting_r;
 
   // segment context of the queue
-  pkt_cells_t unstaged_r;
-  pkt_cells_t unstaged_nxt;
-  pair_t pair_r;
-  pair_t pair_nxt;
-  logic half_r;
-  logic half_nxt;
-  pair_t link_r;
-  pair_t link_nxt;
-  logic link_ok_r;
-  logic link_ok_nxt;
-  logic link_wait_r;
-  logic link_wait_nxt;
-  pkt_info_t info_r;
-  pkt_info_t info_nxt;
   dram_blk_t [RING_SLOTS-1:0] ring_r;
   dram_blk_t [RING_SLOTS-1:0] ring_nxt;
   logic [RING_W-1:0] ring_n_r;
@@ -159,31 +130,32 @@ module sht_spill_turn
   cell_cnt_t pkts_popped_nxt;
   logic handed_r;
   logic handed_nxt;
-
-  // open block
   logic buffer_r;
   logic buffer_nxt;
-  logic [SLOT_W-1:0] issued_r;
-  logic [SLOT_W-1:0] issued_nxt;
-  logic [SLOT_W-1:0] landed_r;
-  logic [SLOT_W-1:0] landed_nxt;
-  logic [BLOCK_CELLS-1:0][SLOT_ENTRY_W-1:0] entry_r;
-  logic [BLOCK_CELLS-1:0][SLOT_ENTRY_W-1:0] entry_nxt;
-
-  // head of T and the packet popped ahead
-  head_state_e head_r;
-  head_state_e head_nxt;
-  desc_t desc_r;
-  desc_t desc_nxt;
-  desc_t next_desc_r;
-  desc_t next_desc_nxt;
-  logic next_valid_r;
-  logic next_valid_nxt;
-  logic take_next;
-  logic commit_seen_r;
   logic [WD_W:0] lost_r;
   logic [WD_W:0] lost_nxt;
   cell_cnt_t ab_pkts_r;
+
+  // pop stage
+  pop_state_e pop_state_r;
+  pop_state_e pop_state_nxt;
+  logic pop_valid_r;
+  pkt_cells_t pop_room_r;
+  logic ack_wait_r;
+  logic [1:0] resp_wait_r;
+  pkt_cells_t claimed_r;
+  pkt_cells_t claimed_nxt;
+
+  // walk
+  logic walk;
+  logic walk_drop;
+  logic walk_idle;
+  pkt_cells_t unstaged;
+  chain_t chain;
+  pkt_info_t info;
+  logic [SLOT_W-1:0] issued;
+  logic [POPPED_CNT_W-1:0] popped_count;
+  logic open_block;
 
   assign o_busy = state_r != S_IDLE;
   assign o_active_valid = state_r != S_IDLE;
@@ -230,166 +202,69 @@ module sht_spill_turn
     end
   end
 
-  // spill reads
-  logic rd_load;
-  logic spr_valid_r;
-  cell_id_t spr_cell_r;
-  logic [RD_W:0] rd_out_r;
-  logic walk;
-  logic walk_drop;
-  // read only by the assertions
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic tag_empty;
-  /* verilator lint_on UNUSEDSIGNAL */
-  rd_tag_t tag_head;
-  rd_tag_t tag_in;
-  logic last_cell;
+  // Pops of the turn. A request is held until the queue manager accepts it, whatever
+  // happens to the turn meanwhile. The next one is raised in the cycle that the answer
+  // to the previous one arrives, so its room counts every packet taken before it.
+  logic ack_taken;
+  logic ack_refused;
+  logic may_raise;
+  logic pop_raise;
+  logic block_taken;
+  logic [7:0] ring_cells;
 
-  // an aborted turn reads the rest of its packets and drops them
-  assign walk = (state_r == S_RUN) || (state_r == S_AB_DROP);
-  assign walk_drop = (state_r == S_AB_DROP) || aborting_r;
-  assign last_cell = unstaged_r == pkt_cells_t'(1);
-
-  // a link that arrives this cycle is used at once
-  logic  link_arrive;
-  pair_t cur_pair;
-
-  assign link_arrive = i_spd_valid && tag_head.first && link_wait_r;
-  assign cur_pair = link_wait_r ? i_spd_meta.next : pair_r;
-  assign rd_load = walk && (unstaged_r != '0) && (!link_wait_r || link_arrive)
-      && (rd_out_r < (RD_W + 1)'(RD_MAX)) && (!spr_valid_r || i_spr_ready)
-      && (walk_drop || (issued_r != SLOT_W'(BLOCK_CELLS)));
-  assign take_next = (state_r == S_RUN) && next_valid_r && (unstaged_r == '0);
-
-  // only the first cell of a pair with a successor in the packet brings a link
-  logic link_wanted;
-
-  assign link_wanted = !half_r && (unstaged_r > (cur_pair.two ? pkt_cells_t'(2) : pkt_cells_t'(1)));
-  assign tag_in = '{first: link_wanted, drop: walk_drop, eop: last_cell, info: info_r};
-
-  // A read goes out in the cycle it is loaded and waits in the register only while the
-  // cell buffer is not ready. This saves a cycle on every link, which bounds the walk.
-  cell_id_t rd_cell;
-
-  assign rd_cell = half_r ? cur_pair.c1 : cur_pair.c0;
+  assign ack_taken = i_sp_ack_valid && i_sp_ack.taken;
+  assign ack_refused = i_sp_ack_valid && !i_sp_ack.taken;
+  assign claimed_nxt = claimed_r + (ack_taken ? i_sp_ack.cells : '0);
+  assign block_taken = claimed_nxt >= pkt_cells_t'(BLOCK_CELLS);
+  assign ring_cells = {ring_n_r, 5'd0} - 8'(ring_n_r);
+  assign may_raise = (state_r == S_RUN) && (pop_state_r == P_IDLE) && !pop_valid_r
+      && (!ack_wait_r || ack_taken);
+  assign pop_raise = may_raise && !aborting_r && i_may_pop && !block_taken
+      && ((POPPED_CNT_W + 2)'(popped_count) + (POPPED_CNT_W + 2)'(resp_wait_r)
+      + (POPPED_CNT_W + 2)'(ack_taken) < (POPPED_CNT_W + 2)'(POPPED_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      spr_valid_r <= 1'b0;
-      rd_out_r <= '0;
+      pop_valid_r <= 1'b0;
+      ack_wait_r  <= 1'b0;
+      resp_wait_r <= '0;
     end else begin
-      if (spr_valid_r) begin
-        if (i_spr_ready) begin
-          spr_valid_r <= rd_load;
-        end
-      end else begin
-        spr_valid_r <= rd_load && !i_spr_ready;
+      if (pop_raise) begin
+        pop_valid_r <= 1'b1;
+      end else if (i_sp_req_ready) begin
+        pop_valid_r <= 1'b0;
       end
-      rd_out_r <= rd_out_r + (RD_W + 1)'(rd_load) - (RD_W + 1)'(i_spd_valid);
+      if (pop_valid_r && i_sp_req_ready) begin
+        ack_wait_r <= 1'b1;
+      end else if (i_sp_ack_valid) begin
+        ack_wait_r <= 1'b0;
+      end
+      resp_wait_r <= resp_wait_r + 2'(ack_taken) - 2'(i_sp_resp_valid);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (spr_valid_r ? i_spr_ready : !i_spr_ready) begin
-      spr_cell_r <= rd_cell;
+    if (pop_raise) begin
+      pop_room_r <= ring_cells - claimed_nxt;
     end
   end
 
-  assign o_spr_valid = spr_valid_r || rd_load;
-  assign o_spr_cell  = spr_valid_r ? spr_cell_r : rd_cell;
-
-  sht_fifo #(
-      .DEPTH(RD_MAX + 1),
-      .WIDTH($bits(rd_tag_t))
-  ) u_tags (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (rd_load),
-      .i_data (tag_in),
-      .o_full (),
-      .i_pop  (i_spd_valid),
-      .o_data (tag_head),
-      .o_empty(tag_empty),
-      .o_count()
-  );
-
-  // landed cells
-  logic [SLOT_W-1:0] land_slot;
-
-  assign land_slot = landed_r + 1'b1;
-  assign o_stage_we = (i_spd_valid && !tag_head.drop) || (state_r == S_HAND);
-  assign o_stage_addr = (state_r == S_HAND) ? {buffer_r, SLOT_W'(0)} : {buffer_r, land_slot};
-
-  // header slot
-  logic [CELL_DATA_W-1:0] header;
-  logic ahead_valid;
-
-  assign ahead_valid = ring_n_r > RING_W'(BLK_AHEAD);
-
-  always_comb begin
-    header = '0;
-    header[4:0] = issued_r;
-    header[5] = ahead_valid;
-    header[25:6] = ahead_valid ? ring_r[BLK_AHEAD] : '0;
-    for (int i = 1; i <= BLOCK_CELLS; i++) begin
-      header[SLOT_ENTRY_W*i+17+:SLOT_ENTRY_W] = entry_r[i-1];
-    end
-  end
-
-  assign o_stage_data = (state_r == S_HAND) ? header : i_spd_data;
-
-  assign o_job_valid = state_r == S_HAND;
-  assign o_job = '{qid: qid_r, blk: ring_r[0], buffer: buffer_r, count: issued_r};
-
-  // room in the open block after the packets already popped
-  logic [SLOT_W-1:0] space;
-  logic block_taken;
-  logic head_lossless;
-  port_t head_port;
-
-  assign space = SLOT_W'(BLOCK_CELLS) - issued_r;
-  assign block_taken = (8'(unstaged_r) + (next_valid_r ? 8'(next_desc_r.cells) : 8'd0)) >= 8'(space);
-
-  // the mode is sampled a cycle early, and a commit in between sends the engine back to the peek
-  logic head_lossless_r;
-
-  assign head_port = desc_nxt.iclass[ICLASS_W-1-:PORT_W];
-  assign head_lossless = head_lossless_r;
-
-  always_ff @(posedge i_clk) begin
-    head_lossless_r <= desc_nxt.lossless || ((head_port < PORT_W'(NUM_PORTS))
-        && i_lossless[head_port][desc_nxt.iclass[PRIO_W-1:0]]);
-  end
-
-  // the fit of the head is compared on the next values and registered, off the request path
-  logic fits_r;
-  logic [SLOT_W-1:0] space_nxt;
-  logic [RING_W-1:0] ring_after_nxt;
-  logic [7:0] room_nxt;
-
-  assign space_nxt = SLOT_W'(BLOCK_CELLS) - issued_nxt;
-  assign ring_after_nxt = ring_n_nxt - 1'b1;
-  assign room_nxt = 8'(space_nxt) - 8'(unstaged_nxt) + {ring_after_nxt, 5'd0} - 8'(ring_after_nxt);
-
-  always_ff @(posedge i_clk) begin
-    fits_r <= 8'(desc_nxt.cells) <= room_nxt;
-  end
-
-  // queue manager requests
-  assign o_sp_req_valid = (head_r == H_PEEK) || ((head_r == H_POP) && !commit_seen_r && !i_commit
-      && !head_lossless && !aborting_r && i_may_pop && !next_valid_r && fits_r);
-  assign o_sp_req = '{pop: head_r == H_POP, qid: qid_r};
+  // stop is not part of the held request: a pop accepted with it set takes nothing
+  assign o_sp_req_valid = pop_valid_r;
+  assign o_sp_req = '{qid: qid_r, room: pop_room_r};
+  assign o_sp_stop = aborting_r || !i_may_pop;
 
   // the block four places ahead is taken early in the turn, off the path of the block write
   logic run_end;
   logic early_want;
   logic alloc_pend_r;
 
-  assign run_end = (head_r == H_STOP) && !next_valid_r && (rd_out_r == '0) && !spr_valid_r
-      && ((unstaged_r == '0) || (!walk_drop && (issued_r == SLOT_W'(BLOCK_CELLS))));
+  assign run_end = (pop_state_r == P_STOP) && !pop_valid_r && !ack_wait_r && (resp_wait_r == '0)
+      && (popped_count == '0) && walk_idle
+      && ((unstaged == '0) || (!walk_drop && (issued == SLOT_W'(BLOCK_CELLS))));
   assign early_want = (state_r == S_RUN) && !run_end && !aborting_r && !broken_r
       && (ring_n_r <= RING_W'(BLK_AHEAD));
-  assign o_alloc_want = (head_r == H_ALLOC) || (state_r == S_ALLOC_HDR) || early_want;
+  assign o_alloc_want = (pop_state_r == P_ALLOC) || (state_r == S_ALLOC_HDR) || early_want;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -401,13 +276,61 @@ module sht_spill_turn
     end
   end
 
+  // an aborted turn reads the rest of its packets and drops them
+  assign walk = (state_r == S_RUN) || (state_r == S_AB_DROP);
+  assign walk_drop = (state_r == S_AB_DROP) || aborting_r;
+
+  // a block opens as soon as the segment is loaded and a buffer is free
+  logic [RING_W-1:0] open_ring_n;
+
+  assign open_block = ((state_r == S_LOAD_WAIT) && i_load_valid && !abandon_job_r)
+      || (state_r == S_OPEN);
+  assign open_ring_n = (state_r == S_OPEN) ? ring_n_r : i_load_entry.ring_n;
+
+  sht_spill_walk u_walk (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_load         ((state_r == S_LOAD_WAIT) && i_load_valid),
+      .i_load_unstaged(i_load_entry.unstaged),
+      .i_load_chain   (i_load_entry.chain),
+      .i_load_info    (i_load_entry.info),
+      .i_open         (open_block),
+      .i_desc_valid   (i_sp_resp_valid),
+      .i_desc         (i_sp_resp.desc),
+      .o_popped_count (popped_count),
+      .i_walk         (walk),
+      .i_drop         (walk_drop),
+      .i_take         (state_r == S_RUN),
+      .o_unstaged     (unstaged),
+      .o_chain        (chain),
+      .o_info         (info),
+      .o_issued       (issued),
+      .o_idle         (walk_idle),
+      .o_spr_valid    (o_spr_valid),
+      .i_spr_ready    (i_spr_ready),
+      .o_spr_cell     (o_spr_cell),
+      .i_spd_valid    (i_spd_valid),
+      .i_spd_data     (i_spd_data),
+      .i_spd_meta     (i_spd_meta),
+      .i_hand         (state_r == S_HAND),
+      .i_buffer       (buffer_r),
+      .i_ahead_valid  (ring_n_r > RING_W'(BLK_AHEAD)),
+      .i_ahead_blk    (ring_r[BLK_AHEAD]),
+      .o_stage_we     (o_stage_we),
+      .o_stage_addr   (o_stage_addr),
+      .o_stage_data   (o_stage_data)
+  );
+
+  assign o_job_valid = state_r == S_HAND;
+  assign o_job = '{qid: qid_r, blk: ring_r[0], buffer: buffer_r, count: issued};
+
   // segment state ops
   assign o_op_valid = (state_r == S_LOAD) || (state_r == S_STORE);
   assign o_op_kind = (state_r == S_STORE) ? OP_STORE : (abandon_job_r ? OP_ABANDON : OP_LOAD);
   assign o_op_store = '{
-          unstaged: unstaged_r,
-          chain: '{pair: pair_r, half: half_r, link: link_r},
-          info: info_r,
+          unstaged: unstaged,
+          chain: chain,
+          info: info,
           ring: ring_r,
           ring_n: ring_n_r,
           broken: broken_r,
@@ -428,26 +351,11 @@ module sht_spill_turn
   assign o_abandoned = state_r == S_AB_START;
   assign o_abandoned_pkts = ab_pkts_r;
 
-  // a block opens as soon as the segment is loaded and a buffer is free
-  logic open_block;
-  logic [RING_W-1:0] open_ring_n;
-
-  assign open_block = ((state_r == S_LOAD_WAIT) && i_load_valid && !abandon_job_r)
-      || (state_r == S_OPEN);
-  assign open_ring_n = (state_r == S_OPEN) ? ring_n_r : i_load_entry.ring_n;
-
   // next state
   always_comb begin
     state_nxt = state_r;
     abandon_job_nxt = abandon_job_r;
     qid_nxt = qid_r;
-    unstaged_nxt = unstaged_r;
-    pair_nxt = pair_r;
-    half_nxt = half_r;
-    link_nxt = link_r;
-    link_ok_nxt = link_ok_r;
-    link_wait_nxt = link_wait_r;
-    info_nxt = info_r;
     ring_nxt = ring_r;
     ring_n_nxt = ring_n_r;
     broken_nxt = broken_r;
@@ -455,58 +363,9 @@ module sht_spill_turn
     pkts_popped_nxt = pkts_popped_r;
     handed_nxt = handed_r;
     buffer_nxt = buffer_r;
-    issued_nxt = issued_r;
-    landed_nxt = landed_r;
-    entry_nxt = entry_r;
-    desc_nxt = desc_r;
-    next_desc_nxt = next_desc_r;
-    head_nxt = head_r;
-    next_valid_nxt = next_valid_r;
     lost_nxt = lost_r;
+    pop_state_nxt = pop_state_r;
     o_close_valid = 1'b0;
-
-    // chain walk: the link of a pair comes with its first cell
-    if (i_spd_valid) begin
-      if (tag_head.first) begin
-        if (link_wait_r) begin
-          pair_nxt = i_spd_meta.next;
-          link_wait_nxt = 1'b0;
-        end else begin
-          link_nxt = i_spd_meta.next;
-          link_ok_nxt = 1'b1;
-        end
-      end
-      if (!tag_head.drop) begin
-        landed_nxt = land_slot;
-        entry_nxt[landed_r] = slot_entry(tag_head.eop, i_spd_meta.last_bytes[5:0], tag_head.info);
-      end
-    end
-    if (take_next) begin
-      unstaged_nxt = next_desc_r.cells;
-      pair_nxt = next_desc_r.head;
-      half_nxt = 1'b0;
-      link_ok_nxt = 1'b0;
-      link_wait_nxt = 1'b0;
-      info_nxt = '{mark: next_desc_r.mark, err: next_desc_r.err, iclass: next_desc_r.iclass};
-      next_valid_nxt = 1'b0;
-    end
-    if (rd_load) begin
-      unstaged_nxt = unstaged_r - 1'b1;
-      if (!walk_drop) begin
-        issued_nxt = issued_r + 1'b1;
-      end
-      if (!half_r && cur_pair.two && !last_cell) begin
-        half_nxt = 1'b1;
-      end else if (!last_cell) begin
-        half_nxt = 1'b0;
-        if (link_ok_nxt) begin
-          pair_nxt = link_nxt;
-          link_ok_nxt = 1'b0;
-        end else begin
-          link_wait_nxt = 1'b1;
-        end
-      end
-    end
 
     case (state_r)
       S_IDLE: begin
@@ -530,13 +389,6 @@ module sht_spill_turn
       end
       S_LOAD_WAIT: begin
         if (i_load_valid) begin
-          unstaged_nxt = i_load_entry.unstaged;
-          pair_nxt = i_load_entry.chain.pair;
-          half_nxt = i_load_entry.chain.half;
-          link_nxt = i_load_entry.chain.link;
-          link_ok_nxt = i_load_entry.chain.half;
-          link_wait_nxt = 1'b0;
-          info_nxt = i_load_entry.info;
           ring_nxt = i_load_entry.ring;
           ring_n_nxt = i_load_entry.ring_n;
           broken_nxt = i_load_entry.broken;
@@ -549,7 +401,7 @@ module sht_spill_turn
       end
       S_OPEN:  ;
       S_RUN: begin
-        if (i_alloc_done && (head_r != H_ALLOC)) begin
+        if (i_alloc_done && (pop_state_r != P_ALLOC)) begin
           if (i_alloc_ok) begin
             ring_nxt[ring_n_r] = i_alloc_blk;
             ring_n_nxt = ring_n_r + 1'b1;
@@ -560,7 +412,7 @@ module sht_spill_turn
         end
         if (run_end && !alloc_pend_r) begin
           // no allocation is pending here, so the ring is settled
-          if (aborting_r || (issued_r == '0)) begin
+          if (aborting_r || (issued == '0)) begin
             state_nxt = S_STORE;
           end else if (!broken_r && (ring_n_r <= RING_W'(BLK_AHEAD))) begin
             state_nxt = S_ALLOC_HDR;
@@ -609,7 +461,7 @@ module sht_spill_turn
         state_nxt = S_AB_DROP;
       end
       S_AB_DROP: begin
-        if ((unstaged_r == '0) && !rd_load && (rd_out_r == '0) && !spr_valid_r) begin
+        if ((unstaged == '0) && walk_idle) begin
           state_nxt = (ring_n_r != '0) ? S_AB_FREE : S_AB_LOST;
         end
       end
@@ -628,11 +480,7 @@ module sht_spill_turn
     endcase
 
     if (open_block) begin
-      issued_nxt = '0;
-      landed_nxt = '0;
-      entry_nxt = '0;
-      head_nxt = H_IDLE;
-      next_valid_nxt = 1'b0;
+      pop_state_nxt = P_IDLE;
       if (open_ring_n == '0) begin
         o_close_valid = 1'b1;
         state_nxt = S_STORE;
@@ -642,67 +490,53 @@ module sht_spill_turn
       end
     end
 
-    // head of T, during a turn
+    // answers to the pops of the turn
+    if (ack_taken) begin
+      t_popped_nxt = t_popped_r + CELL_CNT_W'(i_sp_ack.cells);
+      pkts_popped_nxt = pkts_popped_r + 1'b1;
+    end
     if (state_r == S_RUN) begin
-      case (head_r)
-        H_IDLE: begin
-          if (aborting_r || !i_may_pop || block_taken) begin
-            head_nxt = H_STOP;
-          end else begin
-            head_nxt = H_PEEK;
+      case (pop_state_r)
+        P_IDLE: begin
+          if (ack_refused) begin
+            if (aborting_r || i_sp_ack.stopped || i_sp_ack.empty) begin
+              pop_state_nxt = P_STOP;
+            end else if (i_sp_ack.lossless) begin
+              o_close_valid = 1'b1;
+              pop_state_nxt = P_STOP;
+            end else if (!broken_r && (ring_n_r != RING_W'(RING_SLOTS))) begin
+              pop_state_nxt = P_ALLOC;
+            end else begin
+              o_close_valid = 1'b1;
+              pop_state_nxt = P_STOP;
+            end
+          end else if (may_raise && (aborting_r || !i_may_pop || block_taken)) begin
+            pop_state_nxt = P_STOP;
           end
         end
-        H_PEEK: begin
-          if (i_sp_req_ready) begin
-            head_nxt = H_PEEK_WAIT;
-          end
-        end
-        H_PEEK_WAIT: begin
-          if (i_sp_resp_valid && !i_sp_resp.pop) begin
-            desc_nxt = i_sp_resp.desc;
-            head_nxt = i_sp_resp.empty ? H_STOP : H_POP;
-          end
-        end
-        H_ALLOC: begin
+        P_ALLOC: begin
           if (i_alloc_done) begin
             if (i_alloc_ok) begin
               ring_nxt[ring_n_r] = i_alloc_blk;
               ring_n_nxt = ring_n_r + 1'b1;
-              head_nxt = H_POP;
+              pop_state_nxt = P_IDLE;
             end else begin
               o_close_valid = 1'b1;
-              head_nxt = H_STOP;
+              pop_state_nxt = P_STOP;
             end
-          end
-        end
-        H_POP: begin
-          // a commit between the peek and the pop may change the class mode
-          if (aborting_r || !i_may_pop) begin
-            head_nxt = H_STOP;
-          end else if (commit_seen_r || i_commit) begin
-            head_nxt = H_PEEK;
-          end else if (head_lossless) begin
-            o_close_valid = 1'b1;
-            head_nxt = H_STOP;
-          end else if (next_valid_r) begin
-            head_nxt = H_POP;
-          end else if (!fits_r) begin
-            if (!broken_r && (ring_n_r != RING_W'(RING_SLOTS))) begin
-              head_nxt = H_ALLOC;
-            end else begin
-              o_close_valid = 1'b1;
-              head_nxt = H_STOP;
-            end
-          end else if (i_sp_req_ready) begin
-            next_valid_nxt = 1'b1;
-            next_desc_nxt = desc_r;
-            t_popped_nxt = t_popped_r + CELL_CNT_W'(desc_r.cells);
-            pkts_popped_nxt = pkts_popped_r + 1'b1;
-            head_nxt = H_IDLE;
           end
         end
         default: ;
       endcase
+    end
+  end
+
+  // claimed cells of the open block, starting with those carried from the last turn
+  always_ff @(posedge i_clk) begin
+    if (open_block) begin
+      claimed_r <= (state_r == S_OPEN) ? unstaged : i_load_entry.unstaged;
+    end else begin
+      claimed_r <= claimed_nxt;
     end
   end
 
@@ -711,39 +545,22 @@ module sht_spill_turn
     if (!i_rst_n) begin
       state_r <= S_IDLE;
       aborting_r <= 1'b0;
-      commit_seen_r <= 1'b0;
-      link_wait_r <= 1'b0;
-      link_ok_r <= 1'b0;
-      next_valid_r <= 1'b0;
-      head_r <= H_IDLE;
+      pop_state_r <= P_STOP;
       abandon_job_r <= 1'b0;
     end else begin
-      head_r <= head_nxt;
+      pop_state_r <= pop_state_nxt;
       abandon_job_r <= abandon_job_nxt;
-      next_valid_r <= next_valid_nxt;
       state_r <= state_nxt;
-      link_wait_r <= link_wait_nxt;
-      link_ok_r <= link_ok_nxt;
       if (state_nxt == S_IDLE || abandon_job_nxt || pend_start) begin
         aborting_r <= 1'b0;
       end else if (i_abort && !abandon_job_r) begin
         aborting_r <= 1'b1;
-      end
-      if (head_r == H_PEEK && i_sp_req_ready) begin
-        commit_seen_r <= 1'b0;
-      end else if (i_commit) begin
-        commit_seen_r <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     qid_r <= qid_nxt;
-    unstaged_r <= unstaged_nxt;
-    pair_r <= pair_nxt;
-    half_r <= half_nxt;
-    link_r <= link_nxt;
-    info_r <= info_nxt;
     ring_r <= ring_nxt;
     ring_n_r <= ring_n_nxt;
     broken_r <= broken_nxt;
@@ -751,11 +568,6 @@ module sht_spill_turn
     pkts_popped_r <= pkts_popped_nxt;
     handed_r <= handed_nxt;
     buffer_r <= buffer_nxt;
-    issued_r <= issued_nxt;
-    landed_r <= landed_nxt;
-    entry_r <= entry_nxt;
-    desc_r <= desc_nxt;
-    next_desc_r <= next_desc_nxt;
     lost_r <= lost_nxt;
     if (state_r == S_LOAD_WAIT && i_load_valid) begin
       ab_pkts_r <= i_load_entry.pkts;
@@ -763,22 +575,26 @@ module sht_spill_turn
   end
 
 `ifndef SYNTHESIS
-  a_spr_hold :
+  a_pop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_spr_valid && !i_spr_ready) |=> o_spr_valid && $stable(
-      o_spr_cell
-  ));
-  a_read_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spd_valid |-> !tag_empty)
-  else $error("sht_spill_turn: spill data with no read outstanding");
-  a_eop_matches :
+      (o_sp_req_valid && !i_sp_req_ready) |=> o_sp_req_valid && $stable(
+      o_sp_req
+  ))
+  else $error("sht_spill_turn: pop request withdrawn or changed before it was accepted");
+  a_ack_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_spd_valid |-> (i_spd_meta.eop == tag_head.eop))
-  else $error("sht_spill_turn: cell count and end of packet disagree");
-  a_pop_answer :
+      i_sp_ack_valid |-> ack_wait_r && (i_sp_ack.qid == qid_r))
+  else $error("sht_spill_turn: answer to a pop that was not raised");
+  a_resp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_sp_resp_valid && i_sp_resp.pop) |-> !i_sp_resp.empty)
-  else $error("sht_spill_turn: pop of an empty T");
+      i_sp_resp_valid |-> (resp_wait_r != '0) && (i_sp_resp.qid == qid_r))
+  else $error("sht_spill_turn: descriptor of a pop that was not taken");
+  a_taken_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ack_taken |-> (i_sp_ack.cells != '0) && !i_sp_ack.lossless)
+  else $error("sht_spill_turn: the queue manager took an empty or lossless head");
+  a_one_pop_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_valid_r |-> !ack_wait_r);
 `endif
 
 endmodule

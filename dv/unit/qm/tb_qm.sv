@@ -40,6 +40,11 @@ module tb_qm;
   logic sp_req_valid;
   logic sp_req_ready;
   sp_req_t sp_req;
+  logic sp_stop;
+  logic sp_ack_valid;
+  sp_ack_t sp_ack;
+  logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] lossless;
+  logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] lossless_next;
   logic sp_resp_valid;
   sp_resp_t sp_resp;
   logic rfa_valid;
@@ -82,6 +87,10 @@ module tb_qm;
       .i_sp_req_valid     (sp_req_valid),
       .o_sp_req_ready     (sp_req_ready),
       .i_sp_req           (sp_req),
+      .i_sp_stop          (sp_stop),
+      .o_sp_ack_valid     (sp_ack_valid),
+      .o_sp_ack           (sp_ack),
+      .i_lossless         (lossless),
       .o_sp_resp_valid    (sp_resp_valid),
       .o_sp_resp          (sp_resp),
       .i_rfa_valid        (rfa_valid),
@@ -129,8 +138,8 @@ module tb_qm;
   qid_t want_stat_qid;
 
   // dequeue-side operations of the last two cycles
-  bit deq_hist_valid[2];
-  qid_t deq_hist_qid[2];
+  bit pop_hist_valid[2];
+  qid_t pop_hist_qid[2];
   bit stat_last;
 
   // random traffic
@@ -144,6 +153,8 @@ module tb_qm;
   int unsigned p_cmd;
   int unsigned p_rfa;
   int unsigned p_sp;
+  int unsigned p_stop;
+  int unsigned p_mode;
   int unsigned rr_qid;
 
   function automatic desc_t new_desc();
@@ -195,11 +206,12 @@ module tb_qm;
       // the cycle after reset was asserted, nothing may be valid
       if (out_launch_valid || rel_valid || evt_enq_valid || evt_deq_valid || hcnt_valid ||
           stat_valid ||
-          mig_evt_valid || sp_resp_valid) begin
+          mig_evt_valid || sp_resp_valid || sp_ack_valid) begin
         model.error(cycle, "output valid while in reset");
       end
     end else begin
       model.check_out(cycle, out_launch_valid, out_launch, sp_resp_valid, sp_resp, rel_valid, rel);
+      model.check_ack(cycle, sp_ack_valid, sp_ack);
       model.check_evt(cycle, "enqueue", evt_enq_valid, evt_enq, model.exp_enq);
       model.check_evt(cycle, "dequeue", evt_deq_valid, evt_deq, model.exp_deq);
       hcnt_evt = '0;
@@ -266,8 +278,15 @@ module tb_qm;
     if (sp_pend_valid) begin
       sp_req = sp_pend;
     end else begin
-      sp_req.pop = 1'($urandom);
-      sp_req.qid = qid_t'($urandom_range(q_hi, q_lo));
+      sp_req.room = pkt_cells_t'($urandom);
+      sp_req.qid  = qid_t'($urandom_range(q_hi, q_lo));
+    end
+    sp_stop  = ($urandom_range(99, 0) < p_stop);
+
+    // the modes seen by the state stage of a pop accepted in this cycle
+    lossless = lossless_next;
+    if ($urandom_range(99, 0) < p_mode) begin
+      lossless_next[$urandom_range(NUM_PORTS-1, 0)][$urandom_range(NUM_PRIOS-1, 0)] ^= 1'b1;
     end
     dram_room = room;
     #0.2;
@@ -293,7 +312,7 @@ module tb_qm;
       check_ready("o_rfa_ready", rfa_ready, init_ok && (!rfa_hold_valid || rfa_go));
       sp_expected = init_ok && !launch_valid;
       for (int i = 0; i < 2; i++) begin
-        if (deq_hist_valid[i] && (deq_hist_qid[i] == sp_req.qid)) sp_expected = 1'b0;
+        if (pop_hist_valid[i] && (pop_hist_qid[i] == sp_req.qid)) sp_expected = 1'b0;
       end
       if (cmd_hold_valid && (cmd_hold.kind != MCMD_CLOSE) && (cmd_hold.qid == sp_req.qid)) begin
         sp_expected = 1'b0;
@@ -321,8 +340,8 @@ module tb_qm;
     end
 
     if (trace) begin
-      $display("cycle %0d: launch %b q%0d, spill %b q%0d pop %b, enq-side %s q%0d %s, room %b",
-               cycle, launch_valid, launch_qid, sp_taken, sp_req.qid, sp_req.pop, enq_kind.name(),
+      $display("cycle %0d: launch %b q%0d, spill %b q%0d room %0d, enq-side %s q%0d %s, room %b",
+               cycle, launch_valid, launch_qid, sp_taken, sp_req.qid, sp_req.room, enq_kind.name(),
                (enq_kind == ENQ_CMD) ? cmd_hold.qid : enq_op.qid,
                (enq_kind == ENQ_CMD) ? cmd_hold.kind.name() : "", room);
       for (int q = q_lo; q <= q_hi; q++) begin
@@ -336,8 +355,8 @@ module tb_qm;
       model.reset();
     end
     if (!reset_now) begin
-      model.apply(cycle, launch_valid, launch_qid, launch_port, sp_taken, sp_req, enq_kind, enq_op,
-                  room, cmd_hold);
+      model.apply(cycle, launch_valid, launch_qid, launch_port, sp_taken, sp_req, sp_stop,
+                  lossless_next, enq_kind, enq_op, room, cmd_hold);
     end
     if (reset_now) begin
       cmd_pend_valid = 1'b0;
@@ -360,10 +379,10 @@ module tb_qm;
       end
       if (sp_taken) sp_pend_valid = 1'b0;
     end
-    deq_hist_valid[1] = deq_hist_valid[0];
-    deq_hist_qid[1] = deq_hist_qid[0];
-    deq_hist_valid[0] = launch_valid || sp_taken;
-    deq_hist_qid[0] = launch_valid ? launch_qid : sp_req.qid;
+    pop_hist_valid[1] = pop_hist_valid[0];
+    pop_hist_qid[1] = pop_hist_qid[0];
+    pop_hist_valid[0] = sp_taken;
+    pop_hist_qid[0] = sp_req.qid;
     stat_last = stat_rd_valid;
     if (enq_taken) begin
       pend_valid = 1'b0;
@@ -449,18 +468,21 @@ module tb_qm;
         ((model.mig[qid] == MIG_NORMAL) || (cmd_hold_valid && (cmd_hold.qid == qid)))) begin
       cmd_pend.kind = MCMD_CLOSE;
     end
-    if (sp_pend_valid && sp_pend.pop && (sp_pend.qid == qid)) begin
+    if (sp_pend_valid && (sp_pend.qid == qid)) begin
       cmd_pend.kind = MCMD_CLOSE;
     end
   endtask
 
-  task automatic pick_sp(qid_t qid, bit pop);
+  // a pop with room for any packet, or with a small room that some heads do not fit
+  function automatic pkt_cells_t pick_room(bit any);
+    return any ? '1 : pkt_cells_t'($urandom_range(4, 0));
+  endfunction
+
+  task automatic pick_sp(qid_t qid, bit any);
+    if (cmd_pend_valid && (cmd_pend.kind != MCMD_CLOSE) && (cmd_pend.qid == qid)) return;
     sp_pend_valid = 1'b1;
     sp_pend.qid   = qid;
-    sp_pend.pop   = pop;
-    if (cmd_pend_valid && (cmd_pend.kind != MCMD_CLOSE) && (cmd_pend.qid == qid)) begin
-      sp_pend.pop = 1'b0;
-    end
+    sp_pend.room  = pick_room(any);
   endtask
 
   task automatic random_cycle();
@@ -563,10 +585,10 @@ module tb_qm;
     while (rfa_hold_valid) run_cycle();
   endtask
 
-  task automatic do_sp(qid_t qid, bit pop);
+  task automatic do_sp(qid_t qid, bit any);
     sp_pend_valid = 1'b1;
     sp_pend.qid   = qid;
-    sp_pend.pop   = pop;
+    sp_pend.room  = pick_room(any);
     while (sp_pend_valid) run_cycle();
   endtask
 
@@ -793,6 +815,8 @@ module tb_qm;
     p_cmd = 20;
     p_rfa = 20;
     p_sp = 40;
+    p_stop = 5;
+    p_mode = 2;
   endtask
 
   task automatic test_mig_basic();
@@ -918,12 +942,12 @@ module tb_qm;
       repeat (-distance) run_cycle();
       sp_pend_valid = 1'b1;
       sp_pend.qid   = qid;
-      sp_pend.pop   = 1'b1;
+      sp_pend.room  = '1;
       run_cycle();
     end else begin
       sp_pend_valid = 1'b1;
       sp_pend.qid   = qid;
-      sp_pend.pop   = 1'b1;
+      sp_pend.room  = '1;
       run_cycle();
       repeat (distance - 1) run_cycle();
       cmd_pend_valid = 1'b1;
@@ -999,7 +1023,7 @@ module tb_qm;
     cmd_pend.qid = 10'd3;
     sp_pend_valid = 1'b1;
     sp_pend.qid = 10'd2;
-    sp_pend.pop = 1'b1;
+    sp_pend.room = '1;
     run_cycle();
     if (pend_valid || cmd_pend_valid || rfa_pend_valid || sp_pend_valid) begin
       model.error(cycle, "a request was not taken in the first cycle after init");
@@ -1033,10 +1057,13 @@ module tb_qm;
     p_cmd = 0;
     p_rfa = 0;
     p_sp = 0;
+    p_stop = 0;
+    p_mode = 0;
     q_lo = 0;
     q_hi = 0;
-    deq_hist_valid = '{default: 1'b0};
-    deq_hist_qid = '{default: '0};
+    pop_hist_valid = '{default: 1'b0};
+    pop_hist_qid = '{default: '0};
+    lossless_next = '0;
     want_launch = 1'b0;
     want_stat = 1'b0;
     stat_last = 1'b0;

@@ -31,6 +31,12 @@ package tb_qm_pkg;
     adm_rel_t rel;
   } exp_out_t;
 
+  // the answer to a spill pop, two cycles after acceptance
+  typedef struct {
+    longint  cycle;
+    sp_ack_t ack;
+  } exp_ack_t;
+
   typedef struct {
     longint  cycle;
     qm_evt_t evt;
@@ -84,6 +90,7 @@ package tb_qm_pkg;
     longint hit_empty_enq;
 
     exp_out_t exp_out[$];
+    exp_ack_t exp_ack[$];
     exp_evt_t exp_enq[$];
     exp_evt_t exp_deq[$];
     exp_evt_t exp_hcnt[$];
@@ -95,6 +102,7 @@ package tb_qm_pkg;
     int unsigned errors;
     longint checked_launches;
     longint checked_answers;
+    longint checked_acks;
     longint checked_events;
     longint checked_mig_events;
     longint checked_stats;
@@ -109,6 +117,7 @@ package tb_qm_pkg;
       hit_empty_enq = 0;
       checked_launches = 0;
       checked_answers = 0;
+      checked_acks = 0;
       checked_events = 0;
       checked_mig_events = 0;
       checked_stats = 0;
@@ -128,6 +137,7 @@ package tb_qm_pkg;
         last_deq_kind[q] = "";
       end
       exp_out.delete();
+      exp_ack.delete();
       exp_enq.delete();
       exp_deq.delete();
       exp_hcnt.delete();
@@ -173,6 +183,9 @@ package tb_qm_pkg;
       if ((kind == "launch") && (last_deq_kind[q] == "pop") && (cycle - last_deq_cycle[q] <= 2)) begin
         meets[$sformatf("pop_then_launch/%0d", cycle-last_deq_cycle[q])]++;
       end
+      if ((kind == "pop") && (last_deq_kind[q] == "launch") && (cycle - last_deq_cycle[q] <= 2)) begin
+        meets[$sformatf("launch_then_pop/%0d", cycle-last_deq_cycle[q])]++;
+      end
       for (int i = 0; i < enq_hist[q].size(); i++) begin
         if (enq_hist[q][i].cycle >= cycle - 2) begin
           meets[$sformatf("%s/%s/%0d", kind, enq_hist[q][i].kind, enq_hist[q][i].cycle-cycle)]++;
@@ -208,8 +221,9 @@ package tb_qm_pkg;
 
     // one cycle of carried-out operations: the dequeue side goes first
     function void apply(longint cycle, bit launch_valid, qid_t launch_qid, port_t launch_port,
-                        bit sp_valid, sp_req_t sp, enq_kind_e enq_kind, qm_enq_t enq, bit room,
-                        mig_cmd_t cmd);
+                        bit sp_valid, sp_req_t sp, bit sp_stop,
+                        logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] modes, enq_kind_e enq_kind,
+                        qm_enq_t enq, bit room, mig_cmd_t cmd);
       bit same;
       bit h_was_empty;
       bit h_grows;
@@ -261,23 +275,41 @@ package tb_qm_pkg;
         held--;
       end
 
+      // a pop takes a lossy head that fits its room, with the modes of its state stage
       if (sp_valid) begin
+        exp_ack_t ea;
         note(sp.qid);
-        if ((t_list[sp.qid].size() <= 1) && sp.pop) meets["pop_small_t"]++;
-        meet_deq(cycle, sp.qid, sp.pop ? "pop" : "peek");
-        eo = '{default: '0};
-        eo.cycle = cycle + longint'(LAUNCH_LAT);
-        eo.sp_valid = 1'b1;
-        eo.sp.pop = sp.pop;
-        eo.sp.qid = sp.qid;
+        if (t_list[sp.qid].size() <= 1) meets["pop_small_t"]++;
+        meet_deq(cycle, sp.qid, "pop");
+        ea.cycle = cycle + 2;
+        ea.ack = '0;
+        ea.ack.qid = sp.qid;
+        if (t_list[sp.qid].size() != 0) begin
+          desc_t hd;
+          port_t hp;
+          hd = t_list[sp.qid][0];
+          hp = hd.iclass[ICLASS_W-1-:PORT_W];
+          ea.ack.cells = hd.cells;
+          ea.ack.lossless = hd.lossless
+              || ((hp < PORT_W'(NUM_PORTS)) && modes[hp][hd.iclass[PRIO_W-1:0]]);
+        end
+        ea.ack.stopped = sp_stop;
         if (t_list[sp.qid].size() == 0) begin
-          eo.sp.empty = 1'b1;
+          ea.ack.empty = 1'b1;
           kinds["sp_empty"]++;
-        end else if (!sp.pop) begin
-          eo.sp.desc = t_list[sp.qid][0];
-          kinds["peek"]++;
+        end else if (sp_stop) begin
+          kinds["sp_stopped"]++;
+        end else if (ea.ack.lossless) begin
+          kinds["sp_lossless"]++;
+        end else if (ea.ack.cells > sp.room) begin
+          kinds["sp_room"]++;
         end else begin
+          ea.ack.taken = 1'b1;
           popped = t_list[sp.qid].pop_front();
+          eo = '{default: '0};
+          eo.cycle = cycle + longint'(LAUNCH_LAT);
+          eo.sp_valid = 1'b1;
+          eo.sp.qid = sp.qid;
           eo.sp.desc = popped;
           eo.rel_valid = 1'b1;
           eo.rel.qid = sp.qid;
@@ -292,8 +324,9 @@ package tb_qm_pkg;
           free_cycles.push_back(cycle);
           held--;
           kinds["pop"]++;
+          exp_out.push_back(eo);
         end
-        exp_out.push_back(eo);
+        exp_ack.push_back(ea);
       end
 
       if (enq_kind != ENQ_NONE) begin
@@ -377,7 +410,7 @@ package tb_qm_pkg;
               end
             endcase
             if (do_splice) begin
-              if (sp_valid && sp.pop && (sp.qid == q)) begin
+              if (sp_valid && (sp.qid == q)) begin
                 error(cycle, $sformatf("splice and spill pop of queue %0d in one cycle", q));
               end
               if (h_was_empty && (t_list[q].size() != 0)) enq_name = {enq_name, "_empty_h"};
@@ -449,6 +482,23 @@ package tb_qm_pkg;
         if (free_cycles[0] + longint'(FREE_SETTLE) >= cycle) break;
         void'(free_cycles.pop_front());
       end
+    endfunction
+
+    function void check_ack(longint cycle, bit valid, sp_ack_t ack);
+      if ((exp_ack.size() != 0) && (exp_ack[0].cycle < cycle)) begin
+        error(cycle, $sformatf("pop answer due in cycle %0d missing", exp_ack[0].cycle));
+        void'(exp_ack.pop_front());
+      end
+      if (!valid) return;
+      if ((exp_ack.size() == 0) || (exp_ack[0].cycle != cycle)) begin
+        error(cycle, $sformatf("unexpected pop answer of queue %0d", ack.qid));
+        return;
+      end
+      if (ack !== exp_ack[0].ack) begin
+        error(cycle, $sformatf("pop answer: expected %p, seen %p", exp_ack[0].ack, ack));
+      end
+      checked_acks++;
+      void'(exp_ack.pop_front());
     endfunction
 
     function void check_out(longint cycle, bit launch_valid, launch_t launch, bit sp_valid,
@@ -599,7 +649,9 @@ package tb_qm_pkg;
           "MEV_SPLICED",
           "MEV_SPLICE_REFUSED",
           "sp_empty",
-          "peek",
+          "sp_stopped",
+          "sp_lossless",
+          "sp_room",
           "pop",
           "refill"
       };
@@ -616,7 +668,13 @@ package tb_qm_pkg;
     function bit all_meets_hit();
       string need[$];
       bit ok = 1'b1;
-      need = '{"pop_small_t", "pop_then_launch/1", "pop_then_launch/2"};
+      need = '{
+          "pop_small_t",
+          "pop_then_launch/1",
+          "pop_then_launch/2",
+          "launch_then_pop/1",
+          "launch_then_pop/2"
+      };
       for (int d = -2; d <= 2; d++) begin
         need.push_back($sformatf("launch/refill/%0d", d));
         need.push_back($sformatf("launch/ingress_h/%0d", d));
@@ -641,7 +699,8 @@ package tb_qm_pkg;
     endfunction
 
     function bit idle();
-      return (exp_out.size() == 0) && (exp_enq.size() == 0) && (exp_deq.size() == 0) &&
+      return (exp_out.size() == 0) && (exp_ack.size() == 0) && (exp_enq.size() == 0) &&
+          (exp_deq.size() == 0) &&
           (exp_hcnt.size() == 0) &&
           (exp_mev.size() == 0) && (exp_stat.size() == 0);
     endfunction

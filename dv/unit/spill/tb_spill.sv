@@ -29,6 +29,9 @@ module tb_spill;
   logic sp_req_valid;
   logic sp_req_ready;
   sp_req_t sp_req;
+  logic sp_stop;
+  logic sp_ack_valid;
+  sp_ack_t sp_ack;
   logic sp_resp_valid;
   sp_resp_t sp_resp;
   logic spr_valid;
@@ -82,7 +85,6 @@ module tb_spill;
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_glb_cfg          (glb_cfg),
-      .i_commit           (commit),
       .o_qcfg_rd_valid    (qcfg_rd_valid),
       .o_qcfg_rd_qid      (qcfg_rd_qid),
       .i_qcfg             (qcfg),
@@ -100,6 +102,9 @@ module tb_spill;
       .o_sp_req_valid     (sp_req_valid),
       .i_sp_req_ready     (sp_req_ready),
       .o_sp_req           (sp_req),
+      .o_sp_stop          (sp_stop),
+      .i_sp_ack_valid     (sp_ack_valid),
+      .i_sp_ack           (sp_ack),
       .i_sp_resp_valid    (sp_resp_valid),
       .i_sp_resp          (sp_resp),
       .o_spr_valid        (spr_valid),
@@ -161,10 +166,12 @@ module tb_spill;
   qid_t queues[$];
   int unsigned p_arrive;
   int unsigned p_ready;
+  int unsigned p_sp_ready;
   int unsigned p_lossless;
   int unsigned p_bresp_err;
   int unsigned p_respill;
   int unsigned p_abandon_req;
+  bit abort_at_held;
   int unsigned pool_blocks;
   int unsigned max_live_cells;
   int unsigned traffic_cycles;
@@ -283,8 +290,17 @@ module tb_spill;
   int unsigned popped_since_abandon[NUM_QUEUES];
   mig_evt_t evt_fifo[$];
   int unsigned sp_gap;
+  sp_ack_t ack_pipe[$];
+  longint ack_due[$];
   sp_resp_t sp_pipe[$];
   longint sp_due[$];
+  // a request waiting for ready, and the state of its queue when it was raised
+  bit req_waiting;
+  sp_req_t req_seen;
+  int unsigned held_aborts;
+  int unsigned refused_room;
+  int unsigned refused_empty;
+  int unsigned refused_stop;
   int unsigned closes;
   int unsigned splices;
   int unsigned refusals;
@@ -567,40 +583,60 @@ module tb_spill;
       endcase
     end
 
-    // head of T: peek and pop
+    // head of T: pops, each checked as the queue manager checks it, and held until ready
     if (sp_resp_valid) sp_pipe.delete(0);
+    if (sp_ack_valid) ack_pipe.delete(0);
+    if (req_waiting && (!sp_req_valid || sp_req != req_seen)) begin
+      fail($sformatf(
+           "pop request of queue %0d withdrawn or changed before it was accepted", req_seen.qid));
+    end
     if (sp_req_valid && sp_req_ready) begin
+      sp_ack_t a;
       sp_resp_t r;
       qid_t q;
       q = sp_req.qid;
-      if (sp_req.pop && abandon_pend[q]) begin
+      if (abandon_pend[q]) begin
         fail($sformatf("pop of queue %0d before refill finished its abandon", q));
       end
-      r = '0;
-      r.qid = q;
-      r.pop = sp_req.pop;
-      if (tq[q].size() == 0) begin
-        r.empty = 1'b1;
-        if (sp_req.pop) fail($sformatf("pop of empty T of queue %0d", q));
+      a = '0;
+      a.qid = q;
+      if (sp_stop) begin
+        a.stopped = 1'b1;
+        refused_stop++;
+        if (req_waiting && (u_dut.u_turn.aborting_r || u_dut.u_turn.i_abort)) held_aborts++;
+      end else if (tq[q].size() == 0) begin
+        a.empty = 1'b1;
+        refused_empty++;
       end else begin
         int id;
         id = tq[q][0];
-        r.desc = desc_of(id);
-        if (sp_req.pop) begin
+        a.cells = pkt_cells_t'(pkts[id].cells);
+        if (lossless_now(id)) begin
+          a.lossless = 1'b1;
+          lossless_blocked++;
+        end else if (pkts[id].cells > sp_req.room) begin
+          refused_room++;
+        end else begin
           if (qstate[q] != MIG_SPILLING) fail($sformatf("pop of queue %0d while not spilling", q));
-          if (lossless_now(id)) fail($sformatf("pop of lossless packet %0d of queue %0d", id, q));
+          a.taken = 1'b1;
           void'(tq[q].pop_front());
           pkts[id].popped = 1;
           s_expect[q].push_back(id);
           popped_since_abandon[q]++;
           pops++;
           pop_cells += pkts[id].cells;
+          r.qid  = q;
+          r.desc = desc_of(id);
+          sp_pipe.push_back(r);
+          sp_due.push_back(cycle + QM_LAUNCH_LAT);
         end
       end
-      sp_pipe.push_back(r);
-      sp_due.push_back(cycle + QM_LAUNCH_LAT);
+      ack_pipe.push_back(a);
+      ack_due.push_back(cycle + 2);
       sp_gap = 3;
     end
+    req_waiting = sp_req_valid && !sp_req_ready;
+    req_seen = sp_req;
 
     // spill reads of the cell buffer
     if (spd_valid) begin
@@ -814,13 +850,17 @@ module tb_spill;
   int unsigned cov_drop_reads;
   int unsigned cov_resume;
   bit cov_abort_last;
+  int unsigned cov_popped_max;
 
   task automatic cover_internal();
-    if (u_dut.u_turn.head_r == 3'd3 && alloc_done) cov_pop_alloc++;
+    if (u_dut.u_turn.pop_state_r == 2'd1 && alloc_done) cov_pop_alloc++;
     if (u_dut.u_turn.aborting_r && !cov_abort_last) cov_abort++;
     cov_abort_last = u_dut.u_turn.aborting_r;
-    if (u_dut.u_turn.walk_drop && u_dut.u_turn.rd_load) cov_drop_reads++;
-    if (u_dut.u_turn.state_r == 5'd3 && u_dut.u_turn.unstaged_r != 0) cov_resume++;
+    if (u_dut.u_turn.walk_drop && u_dut.u_turn.u_walk.rd_load) cov_drop_reads++;
+    if (u_dut.u_turn.state_r == 4'd3 && u_dut.u_turn.unstaged != 0) cov_resume++;
+    if (u_dut.u_turn.u_walk.o_popped_count > cov_popped_max) begin
+      cov_popped_max = u_dut.u_turn.u_walk.o_popped_count;
+    end
   endtask
 
   // inputs for the next cycle
@@ -848,7 +888,15 @@ module tb_spill;
 
     // queue manager answers
     if (sp_gap != 0) sp_gap--;
-    sp_req_ready <= (sp_gap == 0) && chance(p_ready);
+    sp_req_ready <= (sp_gap == 0) && chance(p_sp_ready);
+    if (ack_due.size() != 0 && ack_due[0] == cycle + 1) begin
+      sp_ack_valid <= 1'b1;
+      sp_ack <= ack_pipe[0];
+      void'(ack_due.pop_front());
+    end else begin
+      sp_ack_valid <= 1'b0;
+      sp_ack <= sp_ack_t'($urandom);
+    end
     if (sp_due.size() != 0 && sp_due[0] == cycle + 1) begin
       sp_resp_valid <= 1'b1;
       sp_resp <= sp_pipe[0];
@@ -923,10 +971,13 @@ module tb_spill;
     abandon_req_valid <= 1'b0;
     foreach (queues[i]) begin
       qid_t q;
+      bit   at_held;
       q = queues[i];
-      if (rf_pending[q].size() != 0 && rf_due[q][0] <= cycle) begin
+      // a failed header of the queue whose pop is waiting for the queue manager
+      at_held = abort_at_held && sp_req_valid && !sp_req_ready && (sp_req.qid == q) && chance(10);
+      if (rf_pending[q].size() != 0 && (rf_due[q][0] <= cycle || at_held)) begin
         int b;
-        if (p_abandon_req != 0 && chance(p_abandon_req)) begin
+        if (at_held || (p_abandon_req != 0 && chance(p_abandon_req))) begin
           abandon_req_valid <= 1'b1;
           abandon_req_qid   <= q;
           rf_due[q][0] = cycle + 1000000;
@@ -1008,7 +1059,7 @@ module tb_spill;
     if (!drain && chance(p_arrive)) arrive();
   endtask
 
-  // a lossless mode flipped at a commit, right after a peek now and then
+  // a lossless mode flipped at a commit, now and then while a pop waits or just after one
   int unsigned commit_hold;
   int unsigned commit_windows;
   task automatic drive_commit();
@@ -1019,7 +1070,7 @@ module tb_spill;
       return;
     end
     // a pop waiting for ready meets a commit that makes its class lossless
-    if (sp_req_valid && sp_req.pop && !sp_req_ready && tq[sp_req.qid].size() != 0 && chance(
+    if (sp_req_valid && !sp_req_ready && tq[sp_req.qid].size() != 0 && chance(
             commit_lossless
         )) begin
       iclass_t k;
@@ -1029,9 +1080,11 @@ module tb_spill;
       commit_hold = 2;
       sp_req_ready <= 1'b1;
       commit_windows++;
-    end else if (sp_resp_valid && !sp_resp.empty && !sp_resp.pop && chance(commit_lossless)) begin
+    end else if (sp_ack_valid && sp_ack.taken && tq[sp_ack.qid].size() != 0 && chance(
+            commit_lossless
+        )) begin
       iclass_t k;
-      k = sp_resp.desc.iclass;
+      k = pkts[tq[sp_ack.qid][0]].iclass;
       glb_cfg.lossless[k[5:3]][k[2:0]] <= 1'b1;
       commit <= 1'b1;
       commit_hold = 2;
@@ -1094,6 +1147,9 @@ module tb_spill;
     evt_fifo.delete();
     sp_pipe.delete();
     sp_due.delete();
+    ack_pipe.delete();
+    ack_due.delete();
+    req_waiting = 0;
     sp_gap = 0;
     rd_cell_q.delete();
     rd_due_q.delete();
@@ -1116,6 +1172,7 @@ module tb_spill;
   task automatic drive_idle();
     mig_evt_valid <= 1'b0;
     sp_resp_valid <= 1'b0;
+    sp_ack_valid <= 1'b0;
     spd_valid <= 1'b0;
     alloc_done <= 1'b0;
     blk_done_valid <= 1'b0;
@@ -1184,10 +1241,12 @@ module tb_spill;
     num_queues = 1;
     p_arrive = 30;
     p_ready = 80;
+    p_sp_ready = 0;
     p_lossless = 0;
     p_bresp_err = 0;
     p_respill = 20;
     p_abandon_req = 0;
+    abort_at_held = 0;
     pool_blocks = 256;
     max_live_cells = 6000;
     traffic_cycles = 20000;
@@ -1221,6 +1280,16 @@ module tb_spill;
         p_abandon_req = 1;
         traffic_cycles = 25000;
       end
+      // segments abandoned while a pop waits for the queue manager
+      "abort_held": begin
+        num_queues = 6;
+        small_packets = 1;
+        p_bresp_err = 3;
+        p_abandon_req = 1;
+        abort_at_held = 1;
+        p_sp_ready = 15;
+        traffic_cycles = 25000;
+      end
       "alloc_fail": begin
         num_queues = 4;
         pool_blocks = 14;
@@ -1246,6 +1315,9 @@ module tb_spill;
         max_live_cells = 3000;
         traffic_cycles = 20000;
         if (!$value$plusargs("CELLS=%d", fixed_cells)) fixed_cells = 24;
+        void'($value$plusargs("LAST=%d", fixed_last_bytes));
+        // ready low in a share of cycles, as launch cycles hold pops off
+        void'($value$plusargs("SPREADY=%d", p_sp_ready));
       end
       // 65-byte packets of three queues, so a 1-byte last cell often opens a block
       "split_tail": begin
@@ -1261,6 +1333,7 @@ module tb_spill;
       end
       default: $fatal(1, "FAIL unknown test %s", test_name);
     endcase
+    if (p_sp_ready == 0) p_sp_ready = p_ready;
     while (queues.size() < num_queues) begin
       qid_t q;
       bit   dup;
@@ -1296,6 +1369,8 @@ module tb_spill;
     sp_req_ready = 1'b0;
     sp_resp_valid = 1'b0;
     sp_resp = '0;
+    sp_ack_valid = 1'b0;
+    sp_ack = '0;
     spr_ready = 1'b0;
     spd_valid = 1'b0;
     spd_data = '0;
@@ -1381,8 +1456,9 @@ module tb_spill;
       if (cycle == traffic_cycles && test_name == "stream") begin
         real rate;
         real needed;
-        rate   = real'(pop_cells - pop_cells_mark) / real'(traffic_cycles - 5000);
-        needed = 100.0e9 / 8.0 / real'(64 * fixed_cells + 20) * real'(fixed_cells) / 575.0e6;
+        rate = real'(pop_cells - pop_cells_mark) / real'(traffic_cycles - 5000);
+        needed = 100.0e9 / 8.0 / real'(64 * (fixed_cells - 1) + 20
+            + ((fixed_last_bytes > 0) ? fixed_last_bytes : 64)) * real'(fixed_cells) / 575.0e6;
         $display("  spill rate %0.3f cells per cycle, 100GbE needs %0.3f, packets of %0d cells",
                  rate, needed, fixed_cells);
         if (rate < needed) fail("spill rate below the 100GbE port rate");
@@ -1423,11 +1499,18 @@ module tb_spill;
              bresp_injected, max_outstanding, commit_windows);
     $display("  pop allocations %0d, resumed packets %0d, aborted turns %0d, dropped reads %0d",
              cov_pop_alloc, cov_resume, cov_abort, cov_drop_reads);
+    $display("  pops refused: %0d lossless, %0d room, %0d empty, %0d stopped", lossless_blocked,
+             refused_room, refused_empty, refused_stop);
+    $display("  aborts with a pop held %0d", held_aborts);
+    $display("  most popped packets waiting for the walk %0d", cov_popped_max);
     if (pops == 0 || blocks_done == 0) fail("no traffic reached DRAM");
     if (test_name == "lossless_head" && (closes == 0 || commit_windows == 0)) begin
       fail("no queue closed on a lossless head or no commit met a pop");
     end
     if (test_name == "bresp_error" && abandons == 0) fail("no segment abandoned");
+    if (test_name == "abort_held" && (abandons == 0 || held_aborts == 0 || refused_stop == 0)) begin
+      fail("no turn was aborted while its pop waited for the queue manager");
+    end
     if (test_name == "alloc_fail" && alloc_fails == 0) fail("no allocation failed");
     if (test_name == "split_tail") begin
       $display("  blocks opened by a last cell %0d", tail_first);

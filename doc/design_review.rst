@@ -332,3 +332,64 @@ way, before replication was built.
      - copies-left unit test set_busy (seeds 1 and 2, passed);
        mcast_slot_budget, incast_lossless_mcast7, desc_exhaust_mcast and
        spill_abandon_mcast (passed)
+
+Spill pop pipeline
+------------------
+
+The cases below were found when the plan to pipeline the spill engine's pops
+was reviewed in the same way, before the change was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - One queue receives 100 Gb/s of 65-byte packets, 0.511 cells per cycle.
+       With pops three cycles apart, a walk of three cycles per packet and
+       about 25 cycles per block for the turn, a block of 31 cells takes
+       about 72 cycles, 0.43 cells per cycle, so T grows without bound.
+     - high
+     - The walk takes the next packet in the cycle of the last read of the
+       one before, and appends to T no longer keep a turn from its load and
+       store, which brings the cost per block to about 16 cycles. Pops stay
+       three cycles apart, so one queue of 65-byte packets is still short of
+       its arrival rate. Taking two packets per pop or chaining the turns of
+       a queue was not built (Spill).
+     - spill stream 5 +CELLS=2 +LAST=1 (see the known failures)
+   * - P2
+     - A spilled queue that is also launched at 100 Gb/s finds every pop
+       refused in the cycles of its own launches and the two after them, so
+       at most 0.224 pops per cycle remain against 0.259 arrivals. The
+       specification and the connection table stated the rule two ways.
+     - high
+     - A pop may follow a launch of its queue by one or two cycles, as a
+       launch already may follow a pop, with the dequeue side's own
+       bypasses, and the queue manager's ready follows the pops of the queue
+       only. The rule is stated once (Spill). A queue launched while it
+       spills is still popped at most once between two of its launches.
+     - qm mig_random, mig_same_queue (seeds 1 and 2, passed, with the meets
+       of a pop one and two cycles after a launch); queue manager pipeline
+       model (see Models)
+   * - P3
+     - Launch cycles of other queues refuse pops. At 0.259 launches per
+       cycle a turn of one-cell packets loses about 11 cycles and falls to
+       about 0.24 cells per cycle.
+     - high
+     - Not fixed. Every pop still needs a cycle without a launch, and only
+       several packets per request would cover it. The rate with launches is
+       stated as lower (Spill).
+     - spill stream 6 +CELLS=1 +SPREADY=74 (see the known failures)
+   * - P4
+     - A pop held across an abandon is accepted after it and takes a packet
+       that was still in T, so the abandon drops one packet more than those
+       popped and unstaged at the failure.
+     - medium
+     - The engine drives a stop flag beside the held request, set while the
+       segment is abandoned or the queue leaves ``SPILLING``, and a pop
+       accepted with it set takes nothing (Spill, Errors).
+     - spill abort_held (seeds 1 and 2); qm mig_random (stopped pops)

@@ -1427,9 +1427,10 @@ Every pop is checked by the queue manager in the cycle in which it takes the
 head of T. The engine sends with each pop its room, the cells that the rest of
 the current block and the blocks allocated ahead can still hold after every
 packet popped before. The queue manager takes the head only when T is not
-empty, the head's cells are at most the room, and neither the packet nor its
-ingress class in the active configuration is lossless. Otherwise T is left
-unchanged and the answer says which condition failed. A lossless head sends
+empty, the head's cells are at most the room, neither the packet nor its
+ingress class in the active configuration is lossless, and the engine's stop
+flag is clear. Otherwise T is left unchanged and the answer says which
+condition failed. A lossless head sends
 the queue to ``CLOSING``. A head that does not fit makes the engine allocate a
 further block and pop again, and when no block can be allocated the queue goes
 to ``CLOSING``, so a popped packet can always be finished. When the queue
@@ -1440,33 +1441,39 @@ one further block takes its turns while the queue is ``CLOSING``.
 The engine pops without waiting for earlier packets to be staged, so several
 popped packets of a turn can be between the queue manager and the staging
 buffer. A pop request is held until the queue manager accepts it and is never
-withdrawn. The queue manager answers every pop two cycles after accepting it,
-with whether the head was taken and its cells, and sends the descriptor of a
-taken packet ``QM_LAUNCH_LAT`` cycles after accepting it. The engine raises
-the next pop of its turn only after the answer to the one before, so every
-room counts every packet taken before it. The engine stops popping when the
-cells it has popped fill the current block, when T is empty, at a lossless
-head, when the queue has left ``SPILLING``, or when its segment is abandoned.
-A pop raised before the queue left ``SPILLING`` is still carried out when it
-is accepted, and its packet is staged in the segment. The turn ends only
-after every pop it raised has been answered and every packet it took has
-reached the staging buffer or, at an abandon, has been dropped.
+withdrawn. Beside it the engine drives a stop flag, which is not part of the
+held request. Stop is set while the queue's segment is being abandoned or the
+queue is leaving ``SPILLING``, and a pop accepted with stop set takes nothing.
+The queue manager answers every pop two cycles after accepting it, with
+whether the head was taken and its cells, and sends the descriptor of a taken
+packet ``QM_LAUNCH_LAT`` cycles after accepting it. The engine raises the next
+pop of its turn in the cycle of the answer to the one before, so every room
+counts every packet taken before it. The engine stops popping when the cells
+it has popped fill the current block, when T is empty, at a lossless head,
+when the queue is leaving ``SPILLING``, or when its segment is abandoned. The
+turn ends only after every pop it raised has been answered and every packet
+it took has reached the staging buffer or, at an abandon, has been dropped.
 
-Pops of one queue are at least three cycles apart. A launch of the queue may
-come one or two cycles after a pop, and a pop may come one or two cycles after
-a launch, because H and T are separate lists and the dequeue side bypasses
-its own writes of the two previous cycles. A pop and an enqueue of the same
-queue in one cycle are applied dequeue side first. A pop is not accepted while
-a splice or abandon of its queue waits in the queue manager, and the spill
+The queue manager accepts a pop in a cycle without a launch, at least three
+cycles after the last pop of the same queue. A launch of the queue may come
+one or two cycles after a pop of it, and a pop one or two cycles after a
+launch, because H and T are separate lists and the dequeue side bypasses its
+own writes of the two previous cycles. A pop and an enqueue of the same queue
+in one cycle are applied dequeue side first. A pop is not accepted while a
+splice or abandon of its queue waits in the queue manager, and the spill
 engine sends neither for a queue in a turn.
 
 Within a turn the engine takes at most one packet every three cycles (0.333
-packets per cycle) and stages at most one cell per cycle. The cells of a
-packet past its first pair follow its links, one cell buffer round trip of
-about four cycles per pair. Each turn also spends about 25 cycles on loading
-the queue's state, the answer and the cells of its last pop, and handing the
-block to the write side. For one queue of one-cell packets this gives about
-0.26 cells per cycle, and for two-cell packets about 0.52 cells per cycle.
+packets per cycle) and stages at most one cell per cycle. The next packet is
+taken in the cycle of the last read of the one before. The cells of a packet
+past its first pair follow its links, one cell buffer round trip of about four
+cycles per pair. Each block also costs about 16 cycles between the last pop of
+one turn and the first pop of the next, for the last pop's cells, the block
+hand-off, the arbiter's next grant and the load of the queue's state. One
+queue of one-cell packets is spilled at about 0.27 cells per cycle. A pop
+waits for a cycle without a launch, so launches of other queues lower these
+rates, and a queue that is launched while it spills is popped at most once
+between two of its launches.
 
 A segment is a chain of blocks. The spill engine allocates four blocks when the
 segment starts and allocates block i + 4 before it writes the header of block i,
@@ -1920,9 +1927,8 @@ A segment that is abandoned ends at once, in the following steps.
    presented after the cycle of the failing response. Responses of its
    outstanding writes are ignored apart from error counting.
 #. The packets that the spill engine has popped and not yet staged are
-   dropped with the segment, including the packet of a pop request that was
-   raised before the abandon and accepted after it. Their cells that were not
-   yet staged are still read by the spill engine and discarded, so each drops one reference as a spill read does, and a cell
+   dropped with the segment. Their cells that were not yet staged are still
+   read by the spill engine and discarded, so each drops one reference as a spill read does, and a cell
    shared with another multicast copy stays with that copy.
 #. Every packet of S that is not appended to H is counted once in
    ``STATS_DROPS`` of the queue, including the packets the spill engine has

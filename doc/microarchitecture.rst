@@ -368,7 +368,8 @@ dequeue side's copy so that the dequeue side drops the head it kept for the old
 T. Setting rather than toggling the bit matters, because two splices with no
 dequeue between them would otherwise make a stale head look current again. The
 dequeue side also bypasses its own writes of the two previous cycles, because a
-spill pop may be followed by a launch of its queue one or two cycles later.
+spill pop may be followed by a launch of its queue one or two cycles later, and
+a launch by a pop.
 It also bypasses the next slot written in the previous cycle, because a launch
 three cycles after a launch of its queue reads that slot in the cycle in which
 its link data is written. No dequeue of a list follows a dequeue of the same
@@ -531,14 +532,15 @@ latency), so no unit waits for another.
    * - ``dram_room``
      - block manager, queue manager
      - at least four blocks can be allocated, used for start and re-spill
-   * - ``sp_req`` (``sp_req_t``: qid, room), ready
+   * - ``sp_req`` (``sp_req_t``: qid, room), ready, ``sp_stop``
      - spill, queue manager
      - pop of the head of T on the dequeue side, taken only when T is not
-       empty, the head's cells are at most the room and the head is lossy in
-       the active modes. Ready is low in a cycle with a launch, for two cycles
-       after a launch or pop of the same queue, and while a splice or abandon
-       of that queue waits. A request is held until ready
-   * - ``sp_ack`` (``sp_ack_t``: qid, taken, empty, lossless, cells)
+       empty, the head's cells are at most the room, the head is lossy in
+       the active modes and ``sp_stop`` is clear. Ready is low in a cycle with
+       a launch, for two cycles after a pop of the same queue, and while a
+       splice or abandon of that queue waits. A request is held until ready,
+       and ``sp_stop`` is not part of it
+   * - ``sp_ack`` (``sp_ack_t``: qid, taken, stopped, empty, lossless, cells)
      - queue manager, spill
      - the answer to every pop, two cycles after acceptance, from the write
        stage
@@ -651,19 +653,23 @@ cells span blocks is counted once, because only its append is counted.
 The spill engine keeps its per-queue state (T cells, the popped packet's place
 in its chain, the blocks allocated ahead, blocks written and not done, blocks
 in flight, packets popped since the last abandon) in one 1,024-entry RAM with one update per cycle,
-and its queue flags in 1,024-bit bitmaps. It serves one turn at a time and
-peeks and pops the next packet of a turn while the previous one is staged, so
-at most one popped packet is left unstaged when a turn ends. Blocks are staged
-in two 2 KB buffers, and up to eight blocks (32 bursts) are tracked in flight.
-A block is reported written in the order blocks were handed to the write side,
-which keeps each queue's order. A grant for another queue that arrives during
-a turn is accepted and kept, and that queue's turn starts as soon as the
-current turn is stored. The queue flags are written through per-group copies
-of the queue number and flag values, so they land three cycles after a store,
-and the stored queue's work bit is held off until then. Because a packet needs
-a peek and a pop of ``QM_LAUNCH_LAT`` cycles each and the queue manager's
-same-queue request gap, the engine spills about one packet every eight cycles,
-which limits the spill rate of small packets. A spill read leaves in the cycle
+and its queue flags in 1,024-bit bitmaps. Appends to T of one queue are summed
+in a register while a turn waits for the update slot, and the sum joins the
+next update of that queue. The engine serves one turn at a time
+(``sht_spill_turn``). Its pop stage holds one request, raises the next in the
+cycle of the answer to the one before, and counts the cells claimed in the
+open block, so it stops once they fill it and at most the last popped packet
+is left unstaged when a turn ends. The descriptors of taken packets wait in a
+four-entry queue for the walk (``sht_spill_walk``), and a pop is raised only
+while that queue and the descriptors still to come leave room. Blocks are
+staged in two 2 KB buffers, and up to eight blocks (32 bursts) are tracked in
+flight. A block is reported written in the order blocks were handed to the
+write side, which keeps each queue's order. A grant for another queue that
+arrives during a turn is accepted and kept, and that queue's turn starts as
+soon as the current turn is stored. The queue flags and commands
+(``sht_spill_flags``) are written through per-group copies of the queue number
+and flag values, so they land three cycles after a store, and the stored
+queue's work bit is held off until then. A spill read leaves in the cycle
 the walk forms it and is held in a register only while the cell buffer is not
 ready. The link of a pair comes back with its first cell, so the walk of a
 packet takes one cell buffer round trip, about four cycles, per pair of cells.

@@ -135,6 +135,10 @@ module sht_qm_fv
       .i_sp_req_valid     (sp_req_valid),
       .o_sp_req_ready     (sp_req_ready),
       .i_sp_req           (sp_req_data),
+      .i_sp_stop          (1'b0),
+      .o_sp_ack_valid     (),
+      .o_sp_ack           (),
+      .i_lossless         ('0),
       .o_sp_resp_valid    (sp_resp_valid),
       .o_sp_resp          (sp_resp),
       .i_rfa_valid        (rfa_valid),
@@ -182,7 +186,7 @@ module sht_qm_fv
   assign load_rfa = rfa_req && (!rfa_valid || rfa_take);
   assign load_cmd = cmd_req && (!mig_cmd_valid || cmd_take) && spilling_r[cmd_pick] &&
       !cmd_busy_r[cmd_pick] && !((next_kind != MCMD_CLOSE) && sp_req_valid && !sp_fire &&
-      sp_req_data.pop && (sp_req_data.qid == qid_t'(cmd_pick)));
+      (sp_req_data.room != '0) && (sp_req_data.qid == qid_t'(cmd_pick)));
   assign cmd_cuts = (mig_cmd_valid && !cmd_take && (mig_cmd.kind != MCMD_CLOSE) &&
       (mig_cmd.qid == qid_t'(sp_pick))) ||
       (load_cmd && (next_kind != MCMD_CLOSE) && (cmd_pick == sp_pick));
@@ -274,7 +278,8 @@ module sht_qm_fv
       mig_cmd.qid  <= qid_t'(cmd_pick);
     end
     if (load_sp) begin
-      sp_req_data.pop <= sp_pop;
+      // a pop with no room leaves T as it is, as a peek did
+      sp_req_data.room <= sp_pop ? '1 : '0;
       sp_req_data.qid <= qid_t'(sp_pick);
     end
   end
@@ -303,7 +308,7 @@ module sht_qm_fv
 
   assign deq_valid = launch_valid || sp_fire;
   assign deq_launch = launch_valid;
-  assign deq_pop = !launch_valid && sp_req_data.pop;
+  assign deq_pop = !launch_valid && (sp_req_data.room != '0);
   assign deq_queue = launch_valid ? launch_pick : sp_req_data.qid[QB-1:0];
 
   assign op_valid = u_qm.enq_op_valid;
@@ -452,10 +457,10 @@ module sht_qm_fv
     launch_order = (launch_out_valid == (exp_valid_r[QM_LAUNCH_LAT] && exp_launch_r[QM_LAUNCH_LAT])) &&
         (!launch_out_valid || ((launch_out.qid == qid_t'(exp_queue_r[QM_LAUNCH_LAT])) &&
         (tag_t'(launch_out.desc.head.c0) == exp_tag_r[QM_LAUNCH_LAT])));
-    spill_order = (sp_resp_valid == (exp_valid_r[QM_LAUNCH_LAT] && !exp_launch_r[QM_LAUNCH_LAT])) &&
+    spill_order = (sp_resp_valid == (exp_valid_r[QM_LAUNCH_LAT] && !exp_launch_r[QM_LAUNCH_LAT]
+        && exp_pop_r[QM_LAUNCH_LAT] && !exp_empty_r[QM_LAUNCH_LAT])) &&
         (!sp_resp_valid || ((sp_resp.qid == qid_t'(exp_queue_r[QM_LAUNCH_LAT])) &&
-        (sp_resp.pop == exp_pop_r[QM_LAUNCH_LAT]) && (sp_resp.empty == exp_empty_r[QM_LAUNCH_LAT]) &&
-        (sp_resp.empty || (tag_t'(sp_resp.desc.head.c0) == exp_tag_r[QM_LAUNCH_LAT]))));
+        (tag_t'(sp_resp.desc.head.c0) == exp_tag_r[QM_LAUNCH_LAT])));
     lists_fit = !overflow;
   end
 
@@ -500,20 +505,16 @@ module sht_qm_fv
   else $error("sht_qm_fv: launch output with no launch");
   a_spill_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sp_fire |-> ##QM_LAUNCH_LAT sp_resp_valid &&
+      (sp_fire && deq_pop && !exp_empty) |-> ##QM_LAUNCH_LAT sp_resp_valid &&
       (sp_resp.qid == qid_t'($past(
       deq_queue, QM_LAUNCH_LAT
-  ))) && (sp_resp.pop == $past(
-      deq_pop, QM_LAUNCH_LAT
-  )) && (sp_resp.empty == $past(
-      exp_empty, QM_LAUNCH_LAT
-  )) && (sp_resp.empty || (tag_t'(sp_resp.desc.head.c0) == $past(
+  ))) && (tag_t'(sp_resp.desc.head.c0) == $past(
       exp_tag, QM_LAUNCH_LAT
-  ))))
+  )))
   else $error("sht_qm_fv: spill answer of queue %0d out of order", sp_resp.qid);
   a_spill_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sp_resp_valid |-> $past(
-      sp_fire, QM_LAUNCH_LAT
+      sp_fire && deq_pop && !exp_empty, QM_LAUNCH_LAT
   ))
   else $error("sht_qm_fv: spill answer with no request");
   a_lists_fit :

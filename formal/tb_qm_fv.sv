@@ -22,7 +22,7 @@ module tb_qm_fv;
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       launches <= launches + 32'(u_fv.launch_out_valid);
-      spill_pops <= spill_pops + 32'(u_fv.sp_resp_valid && u_fv.sp_resp.pop && !u_fv.sp_resp.empty);
+      spill_pops <= spill_pops + 32'(u_fv.sp_resp_valid);
       splices <= splices + 32'(u_fv.mig_evt_valid && (u_fv.mig_evt.kind == MEV_SPLICED));
     end
   end

@@ -344,11 +344,12 @@ Queue manager
      - read the dequeue state, the enqueue count copy and the head slots
    * - dequeue
      - L+1
-     - packets held, current and new head
+     - packets held, current and new head, and for a spill pop the check of
+       the head against its room, stop and the active lossless modes
    * - dequeue
      - L+2
      - write the state, read the popped descriptor and the new head's link,
-       free the popped descriptor, ``o_evt_deq``
+       free the popped descriptor, ``o_evt_deq``, the spill pop's answer
    * - dequeue
      - L+3
      - link data into the next slot

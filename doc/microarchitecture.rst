@@ -654,7 +654,10 @@ cells span blocks is counted once, because only its append is counted.
 The spill engine keeps its per-queue state (T cells, the popped packet's place
 in its chain, the blocks allocated ahead, blocks written and not done, blocks
 in flight, packets popped since the last abandon) in one 1,024-entry RAM with one update per cycle,
-and its queue flags in 1,024-bit bitmaps. Appends to T of one queue are summed
+and its queue flags in 1,024-bit bitmaps. The update chosen in a cycle is
+registered before the RAM is read, with a copy of its queue number for each
+64-bit slice of the RAM, and the write address has a register copy per slice
+too, so that no address net loads every macro. Appends to T of one queue are summed
 in a register while a turn waits for the update slot, and the sum joins the
 next update of that queue. The engine serves one turn at a time
 (``sht_spill_turn``). Its pop stage holds one request, raises the next in the
@@ -669,7 +672,7 @@ write side, which keeps each queue's order. A grant for another queue that
 arrives during a turn is accepted and kept, and that queue's turn starts as
 soon as the current turn is stored. The queue flags and commands
 (``sht_spill_flags``) are written through per-group copies of the queue number
-and flag values, so they land three cycles after a store, and the stored
+and flag values, so they land four cycles after a store, and the stored
 queue's work bit is held off until then. A spill read leaves in the cycle
 the walk forms it and is held in a register only while the cell buffer is not
 ready. The link of a pair comes back with its first cell, so the walk of a

@@ -114,24 +114,24 @@ module sht_spill_flags
   mig_cmd_t cmd_r;
   mig_cmd_e cmd_kind;
   logic rel_splice_hold;
-  logic [1:0] active_valid_d_r;
-  qid_t [1:0] active_qid_d_r;
+  logic [2:0] active_valid_d_r;
+  qid_t [2:0] active_qid_d_r;
 
-  // The flags of a stored turn land three cycles after its store. The work bits are
-  // masked for the two cycles in between, and splices for one more.
+  // The flags of a stored turn land four cycles after its store. The work bits are
+  // masked for the three cycles in between, and splices for one more.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_valid_d_r <= '0;
     end else begin
-      active_valid_d_r <= {active_valid_d_r[0], i_active_valid};
+      active_valid_d_r <= {active_valid_d_r[1:0], i_active_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    active_qid_d_r <= {active_qid_d_r[0], i_active_qid};
+    active_qid_d_r <= {active_qid_d_r[1:0], i_active_qid};
   end
 
-  logic [3:0][NUM_QUEUES-1:0] active_hit;
+  logic [4:0][NUM_QUEUES-1:0] active_hit;
 
   sht_spill_qhit u_active_hit (
       .i_clk  (i_clk),
@@ -143,7 +143,7 @@ module sht_spill_flags
       .o_data ()
   );
 
-  for (genvar i = 0; i < 2; i++) begin : g_active_hit
+  for (genvar i = 0; i < 3; i++) begin : g_active_hit
     sht_spill_qhit u_hit (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -162,16 +162,16 @@ module sht_spill_flags
       .i_valid(i_pend_valid),
       .i_qid  (i_pend_qid),
       .i_data (1'b0),
-      .o_hit  (active_hit[3]),
+      .o_hit  (active_hit[4]),
       .o_data ()
   );
 
-  assign work_mask   = active_hit[0] | active_hit[1] | active_hit[3];
-  assign active_mask = work_mask | active_hit[2];
+  assign work_mask   = active_hit[0] | active_hit[1] | active_hit[2] | active_hit[4];
+  assign active_mask = work_mask | active_hit[3];
 
-  // blocks of a spliced segment reach the release slot two cycles after the event
+  // blocks of a spliced segment reach the release slot three cycles after the event
   logic splice_evt;
-  logic [1:0] splice_evt_d_r;
+  logic [2:0] splice_evt_d_r;
 
   assign splice_evt = evt_valid_r && (evt_r.kind == MEV_SPLICED);
 
@@ -179,7 +179,7 @@ module sht_spill_flags
     if (!i_rst_n) begin
       splice_evt_d_r <= '0;
     end else begin
-      splice_evt_d_r <= {splice_evt_d_r[0], splice_evt};
+      splice_evt_d_r <= {splice_evt_d_r[1:0], splice_evt};
     end
   end
 

@@ -185,16 +185,61 @@ module sht_spill_state
   assign o_abandon_mark_valid = s0_valid && (s0_kind == OP_ABANDON) && !init_busy_r;
   assign o_abandon_mark_qid   = i_turn_qid;
 
-  // state ram, read in s0 and written in s1
+  // The op chosen in s0 is registered before the ram read, with a copy of its
+  // queue for each slice of the ram, so that no address net loads every macro.
+  localparam int unsigned SLICE_W = 64;
+  localparam int unsigned SLICES = (QSTATE_W + SLICE_W - 1) / SLICE_W;
+
+  logic sa_valid_r;
+  op_e sa_kind_r;
+  qid_t sa_qid_r;
+  qid_t [SLICES-1:0] sa_raddr_r;
+  mig_evt_e sa_evt_kind_r;
+  pkt_cells_t sa_evt_cells_r;
+  cell_cnt_t sa_acc_cells_r;
+  turn_store_t sa_store_r;
+  dram_blk_t [RING_SLOTS-1:0] sa_seg_ring_r;
+  logic [RING_W-1:0] sa_seg_ring_n_r;
+  logic sa_seg_broken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sa_valid_r <= 1'b0;
+    end else begin
+      sa_valid_r <= s0_valid;
+    end
+  end
+
+  // the copies load zero while no op reads, so the ram pins stay off the select
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < SLICES; k++) begin
+      sa_raddr_r[k] <= s0_valid ? s0_qid : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sa_kind_r <= s0_kind;
+    sa_qid_r <= s0_qid;
+    sa_evt_kind_r <= s0_evt_kind;
+    sa_evt_cells_r <= s0_evt_cells;
+    sa_acc_cells_r <= acc_hit ? acc_cells_r : '0;
+    sa_store_r <= i_turn_store;
+    sa_seg_ring_r <= i_seg_ring;
+    sa_seg_ring_n_r <= i_seg_ring_n;
+    sa_seg_broken_r <= i_seg_broken;
+  end
+
+  // state ram, read in sa and written in s1
   qstate_t rdata;
   logic we;
   qstate_t wdata;
-  qid_t raddr;
+  logic [QSTATE_W-1:0] rdata_bits;
+  logic [QSTATE_W-1:0] wdata_bits;
 
   logic s1_valid_r;
   op_e s1_kind_r;
   qid_t s1_qid_r;
-  qid_t s1_waddr_r;
+  qid_t [SLICES-1:0] s1_waddr_r;
   mig_evt_e s1_evt_kind_r;
   pkt_cells_t s1_evt_cells_r;
   cell_cnt_t s1_acc_cells_r;
@@ -203,83 +248,64 @@ module sht_spill_state
   logic [RING_W-1:0] s1_seg_ring_n_r;
   logic s1_seg_broken_r;
 
-  sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(QSTATE_W)
-  ) u_state_ram (
-      .i_clk  (i_clk),
-      .i_re   (s0_valid),
-      .i_raddr(raddr),
-      .o_rdata(rdata),
-      .i_we   (we),
-      .i_waddr(s1_waddr_r),
-      .i_wdata(wdata)
-  );
+  assign wdata_bits = wdata;
+  assign rdata = rdata_bits;
 
-  // The read address is zero while no op reads, so the ram pins hang on a gate of
-  // their own and not on the queue that the s1 registers load.
-  assign raddr = s0_valid ? s0_qid : '0;
+  for (genvar k = 0; k < SLICES; k++) begin : g_slice
+    localparam int unsigned W = (k == SLICES - 1) ? (QSTATE_W - k * SLICE_W) : SLICE_W;
+
+    sht_ram_1r1w #(
+        .DEPTH(NUM_QUEUES),
+        .WIDTH(W)
+    ) u_state_ram (
+        .i_clk  (i_clk),
+        .i_re   (sa_valid_r),
+        .i_raddr(sa_raddr_r[k]),
+        .o_rdata(rdata_bits[k*SLICE_W+:W]),
+        .i_we   (we),
+        .i_waddr(s1_waddr_r[k]),
+        .i_wdata(wdata_bits[k*SLICE_W+:W])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= s0_valid;
+      s1_valid_r <= sa_valid_r;
     end
   end
 
-  // the write address has its own register, which loads only with an op, so the
-  // heavy load of the ram pins stays off the flag decode
+  // each slice's write address is its own register copy
   always_ff @(posedge i_clk) begin
-    if (s0_valid) begin
-      s1_waddr_r <= s0_qid;
+    if (sa_valid_r) begin
+      s1_waddr_r <= sa_raddr_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_kind_r <= s0_kind;
-    s1_qid_r <= s0_qid;
-    s1_evt_kind_r <= s0_evt_kind;
-    s1_evt_cells_r <= s0_evt_cells;
-    s1_acc_cells_r <= acc_hit ? acc_cells_r : '0;
-    s1_store_r <= i_turn_store;
-    s1_seg_ring_r <= i_seg_ring;
-    s1_seg_ring_n_r <= i_seg_ring_n;
-    s1_seg_broken_r <= i_seg_broken;
+    s1_kind_r <= sa_kind_r;
+    s1_qid_r <= sa_qid_r;
+    s1_evt_kind_r <= sa_evt_kind_r;
+    s1_evt_cells_r <= sa_evt_cells_r;
+    s1_acc_cells_r <= sa_acc_cells_r;
+    s1_store_r <= sa_store_r;
+    s1_seg_ring_r <= sa_seg_ring_r;
+    s1_seg_ring_n_r <= sa_seg_ring_n_r;
+    s1_seg_broken_r <= sa_seg_broken_r;
   end
 
   // the ram returns old data for the address written in the read cycle, so the
-  // write of that cycle is kept and the address compare is made a cycle early
+  // write of that cycle is kept
   logic bypass_r;
-  logic s0_same;
   qstate_t last_data_r;
   qstate_t cur;
-
-  // Each source is compared before the op select, in the same order, to keep the
-  // compare off the selected queue, which drives the ram pins.
-  always_comb begin
-    if (init_busy_r) begin
-      s0_same = init_qid_r == s1_qid_r;
-    end else if (evt_slot) begin
-      s0_same = i_evt.qid == s1_qid_r;
-    end else if (i_written_valid) begin
-      s0_same = i_written_qid == s1_qid_r;
-    end else if (!done_empty) begin
-      s0_same = done_qid == s1_qid_r;
-    end else if (i_turn_valid) begin
-      s0_same = i_turn_qid == s1_qid_r;
-    end else if (i_seg_valid) begin
-      s0_same = i_seg_qid == s1_qid_r;
-    end else begin
-      s0_same = acc_qid_r == s1_qid_r;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bypass_r <= 1'b0;
     end else begin
-      bypass_r <= we && s0_valid && s0_same;
+      bypass_r <= we && sa_valid_r && (sa_qid_r == s1_qid_r);
     end
   end
 
@@ -433,9 +459,6 @@ module sht_spill_state
   a_no_event_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !i_evt_valid)
   else $error("sht_spill_state: migration event during init");
-  a_same :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s0_valid |-> (s0_same == (s0_qid == s1_qid_r)));
   a_mark_qid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_abandon_mark_valid |-> (o_abandon_mark_qid == s0_qid));

@@ -356,9 +356,9 @@ was reviewed in the same way, before the change was built.
      - high
      - The walk takes the next packet in the cycle of the last read of the
        one before, and appends to T no longer keep a turn from its load and
-       store, which brings the cost per block to about 16 cycles. Pops stay
-       three cycles apart, so one queue of 65-byte packets is still short of
-       its arrival rate. Taking two packets per pop or chaining the turns of
+       store. Pops stay three cycles apart and each block still costs about
+       22 cycles more, so one queue of 65-byte packets is spilled at 0.447
+       cells per cycle, short of its arrival rate. Taking two packets per pop or chaining the turns of
        a queue was not built (Spill).
      - spill stream 5 +CELLS=2 +LAST=1 (see the known failures)
    * - P2

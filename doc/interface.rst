@@ -1467,7 +1467,7 @@ Within a turn the engine takes at most one packet every three cycles (0.333
 packets per cycle) and stages at most one cell per cycle. The next packet is
 taken in the cycle of the last read of the one before. The cells of a packet
 past its first pair follow its links, one cell buffer round trip of about four
-cycles per pair. Each block also costs about 16 cycles between the last pop of
+cycles per pair. Each block also costs about 22 cycles between the last pop of
 one turn and the first pop of the next, for the last pop's cells, the block
 hand-off, the arbiter's next grant and the load of the queue's state. One
 queue of one-cell packets is spilled at about 0.27 cells per cycle. A pop

@@ -47,12 +47,15 @@ thread count.
      - 146 s
      - no error, no deadlock, liveness holds
    * - qm_pipeline
-     - 1,764,277
-     - 5,375,045
-     - 82 s
+     - 1,987,298
+     - 6,298,727
+     - 872 s
      - no error, no deadlock
 
-Run times vary with the load on the host (an earlier run of the same migration
+The queue manager model's figures are from its run after the rule for a pop
+one or two cycles after a launch was relaxed, with two verifier threads
+(``RUMUR="rumur --threads 2"``) and ``MODEL_TIMEOUT`` raised to 1,200 s on the
+loaded host, so its time is not comparable with the others. Run times vary with the load on the host (an earlier run of the same migration
 model took 210 s, and of the queue manager model 98 s). Most of the migration model's run time is spent proving
 its liveness property after the state space has been explored.
 
@@ -61,8 +64,8 @@ Migration model
 
 ``models/migration.m`` holds the messages between the units as atomic rules.
 Each queue has its on-chip list H, its DRAM segment S and its staging list T,
-and a migration state (NORMAL, SPILLING or CLOSING). S is made up of the packet
-the spill engine has popped, the block it is filling, blocks whose writes are
+and a migration state (NORMAL, SPILLING or CLOSING). S is made up of the packets
+the spill engine has popped and not yet staged (two at most), the block it is filling, blocks whose writes are
 outstanding, written blocks, read tags in flight or landed, and the packet
 that refill is rebuilding. Every packet carries a ghost sequence number, which
 is its distance from the next packet the queue must deliver. The number is
@@ -97,7 +100,9 @@ Rules
    * - spill pop
      - checks the active mode of the class of T's head packet; closes the
        queue if it is lossless, otherwise moves the packet into S and charges
-       the queue and class DRAM counters
+       the queue and class DRAM counters. Pops run ahead of staging until the
+       popped cells fill the open block, and each is checked against the room
+       left after the packets popped before it
    * - spill stage
      - moves one cell into the staging block; a full block is written, the
        block allocated ahead becomes the next staging block and a new one is
@@ -309,9 +314,9 @@ The operations follow the stalls of the units around the queue manager:
 
 * a launch takes a queue with a packet in H, at least 3 cycles after the
   previous launch of that queue;
-* a spill pop takes a queue with a packet in T, at least 3 cycles after a
-  launch or spill pop of that queue, and never in the cycle of a splice of
-  that queue;
+* a spill pop takes a queue with a packet in T, at least 3 cycles after the
+  previous spill pop of that queue, and never in the cycle of a splice of
+  that queue (a launch of the queue may come one or two cycles before it);
 * a launch or spill pop takes a packet at least 3 cycles after the
   enqueue-side operation that put it in its list, because the scheduler and
   the spill engine learn of it from that operation's event at E+2.
@@ -335,7 +340,8 @@ The model has one queue and 3 descriptors, and descriptors are symmetric. With
 a second queue the verifier did not finish within ``MODEL_TIMEOUT``, so a
 bypass that ignored the queue number would not be found. The model leaves out
 packet, cell and byte counts, the events to the scheduler and refill, releases
-to admission, status reads, spill peeks and pops of an empty T, the migration
+to admission, status reads, spill pops that the queue manager refuses (they
+leave the state as it is), the migration
 state other than the spilling flag (close, re-spill and a refused splice), an
 abandon other than as a splice, and reset with the table clear.
 

@@ -42,9 +42,9 @@ thread count.
      - run time
      - result
    * - migration
-     - 1,216,597
-     - 5,647,188
-     - 146 s
+     - 1,224,289
+     - 5,685,687
+     - 536 s
      - no error, no deadlock, liveness holds
    * - qm_pipeline
      - 1,987,298
@@ -52,10 +52,11 @@ thread count.
      - 872 s
      - no error, no deadlock
 
-The queue manager model's figures are from its run after the rule for a pop
-one or two cycles after a launch was relaxed, with two verifier threads
-(``RUMUR="rumur --threads 2"``) and ``MODEL_TIMEOUT`` raised to 1,200 s on the
-loaded host, so its time is not comparable with the others. Run times vary with the load on the host (an earlier run of the same migration
+Both figures are from runs after the spill pops were pipelined, with two
+verifier threads for the queue manager model and three for the migration model
+(``RUMUR="rumur --threads 2"``) and ``MODEL_TIMEOUT`` raised to 1,200 s and
+2,400 s on the loaded host, so their times are not comparable with earlier
+runs, and neither run shows that the default 300 s limit is met. Run times vary with the load on the host (an earlier run of the same migration
 model took 210 s, and of the queue manager model 98 s). Most of the migration model's run time is spent proving
 its liveness property after the state space has been explored.
 

@@ -10,6 +10,7 @@ const
   NCELL: 6;
   NBLK: 3;
   NSLOT: 2;
+  NPOP: 2;
   NTAG: 2;
   SPILL_TH: 2;
   EXIT_TH: 2;
@@ -20,6 +21,7 @@ type
   cls_t: 0..NCLS-1;
   seq_t: 0..MAXINF-1;
   size_t: 1..MAXPKT;
+  pidx_t: 0..NPOP-1;
   blk_t: scalarset(NBLK);
   slot_t: 0..NSLOT-1;
   fill_t: 0..NSLOT;
@@ -83,11 +85,12 @@ type
     left: size_t;
   end;
 
+  -- packets popped and not yet staged, oldest first
   turn_t: record
     busy: boolean;
     q: q_t;
-    pkt: popped_t;
-    has_pkt: boolean;
+    pkt: array [pidx_t] of popped_t;
+    npkt: 0..NPOP;
     blk: blk_t;
     has_blk: boolean;
   end;
@@ -221,9 +224,11 @@ begin
   if has_part[q] & part[q].seq > s then
     part[q].seq := part[q].seq - k;
   end;
-  if turn.busy & turn.q = q & turn.has_pkt then
-    if turn.pkt.seq > s then
-      turn.pkt.seq := turn.pkt.seq - k;
+  if turn.busy & turn.q = q then
+    for i: pidx_t do
+      if i < turn.npkt & turn.pkt[i].seq > s then
+        turn.pkt[i].seq := turn.pkt[i].seq - k;
+      end;
     end;
   end;
   for b: blk_t do
@@ -321,13 +326,15 @@ begin
   seg[q].cnt := 0;
 
   if turn.busy & turn.q = q then
-    if turn.has_pkt then
-      free_cells := free_cells + turn.pkt.left;
-      dropped := dropped + 1;
+    for i: pidx_t do
+      if i < turn.npkt then
+        free_cells := free_cells + turn.pkt[i].left;
+        dropped := dropped + 1;
+      end;
     end;
     undefine turn;
     turn.busy := false;
-    turn.has_pkt := false;
+    turn.npkt := 0;
     turn.has_blk := false;
   end;
 
@@ -361,9 +368,11 @@ var s: dcnt_t;
 var b: blk_t;
 begin
   s := 0;
-  if turn.busy & turn.q = q & turn.has_pkt then
-    if any | turn.pkt.cls = c then
-      s := s + turn.pkt.left;
+  if turn.busy & turn.q = q then
+    for i: pidx_t do
+      if i < turn.npkt & (any | turn.pkt[i].cls = c) then
+        s := s + turn.pkt[i].left;
+      end;
     end;
   end;
   for i: sidx_t do
@@ -518,7 +527,7 @@ ruleset q: q_t do
     if has_ahead[q] then
       turn.busy := true;
       turn.q := q;
-      turn.has_pkt := false;
+      turn.npkt := 0;
       turn.has_blk := false;
     else
       mig[q] := CLOSING;
@@ -539,8 +548,32 @@ begin
   return r;
 end;
 
+-- cells popped and not yet staged
+function popped_left(): 0..2 * NSLOT + NPOP * MAXPKT;
+var r: 0..2 * NSLOT + NPOP * MAXPKT;
+begin
+  r := 0;
+  for i: pidx_t do
+    if i < turn.npkt then
+      r := r + turn.pkt[i].left;
+    end;
+  end;
+  return r;
+end;
+
+function block_rest(): 0..NSLOT;
+begin
+  if turn.has_blk then
+    return NSLOT - blk[turn.blk].fill;
+  end;
+  return NSLOT;
+end;
+
+-- pops run ahead of staging until the popped cells fill the open block, and each
+-- is checked against the room left after the packets popped before it
 rule "spill pop"
-  turn.busy & !turn.has_pkt & mig[turn.q] = SPILLING & t[turn.q].cnt > 0
+  turn.busy & turn.npkt < NPOP & popped_left() < block_rest() & mig[turn.q] = SPILLING
+  & t[turn.q].cnt > 0
 ==>
 var q: q_t;
 var p: pkt_t;
@@ -549,15 +582,15 @@ begin
   p := t[q].e[0];
   if lossless[p.cls] then
     mig[q] := CLOSING;
-  elsif turn_room() < p.n then
+  elsif turn_room() < popped_left() + p.n then
     mig[q] := CLOSING;
   else
     assert !lossless[p.cls] "lossless packet popped for DRAM";
     pop_head(t[q]);
-    turn.has_pkt := true;
-    turn.pkt.seq := p.seq;
-    turn.pkt.cls := p.cls;
-    turn.pkt.left := p.n;
+    turn.pkt[turn.npkt].seq := p.seq;
+    turn.pkt[turn.npkt].cls := p.cls;
+    turn.pkt[turn.npkt].left := p.n;
+    turn.npkt := turn.npkt + 1;
     q_onchip[q] := q_onchip[q] - p.n;
     spool_used := spool_used - p.n;
     q_dram[q] := q_dram[q] + p.n;
@@ -572,7 +605,7 @@ begin
 end;
 
 rule "spill stage"
-  turn.busy & turn.has_pkt
+  turn.busy & turn.npkt > 0
 ==>
 var q: q_t;
 var b: blk_t;
@@ -596,17 +629,22 @@ begin
   end;
   b := turn.blk;
   f := blk[b].fill;
-  assert !commit_done[turn.pkt.cls] | dram_lost "cell staged after commit done";
-  blk[b].slot[f].seq := turn.pkt.seq;
-  blk[b].slot[f].cls := turn.pkt.cls;
-  blk[b].slot[f].eop := turn.pkt.left = 1;
+  assert !commit_done[turn.pkt[0].cls] | dram_lost "cell staged after commit done";
+  blk[b].slot[f].seq := turn.pkt[0].seq;
+  blk[b].slot[f].cls := turn.pkt[0].cls;
+  blk[b].slot[f].eop := turn.pkt[0].left = 1;
   blk[b].fill := f + 1;
   free_cells := free_cells + 1;
-  if turn.pkt.left = 1 then
-    undefine turn.pkt;
-    turn.has_pkt := false;
+  if turn.pkt[0].left = 1 then
+    for i: pidx_t do
+      if i + 1 < turn.npkt then
+        turn.pkt[i] := turn.pkt[i + 1];
+      end;
+    end;
+    undefine turn.pkt[turn.npkt - 1];
+    turn.npkt := turn.npkt - 1;
   else
-    turn.pkt.left := turn.pkt.left - 1;
+    turn.pkt[0].left := turn.pkt[0].left - 1;
   end;
   if blk[b].fill = NSLOT then
     write_block(b);
@@ -619,7 +657,7 @@ begin
 end;
 
 rule "turn end"
-  turn.busy & !turn.has_pkt
+  turn.busy & turn.npkt = 0
 ==>
 var q: q_t;
 begin
@@ -629,7 +667,7 @@ begin
   end;
   undefine turn;
   turn.busy := false;
-  turn.has_pkt := false;
+  turn.npkt := 0;
   turn.has_blk := false;
   if !has_ahead[q] & mig[q] = SPILLING then
     mig[q] := CLOSING;
@@ -888,7 +926,7 @@ begin
     tag[g].st := T_FREE;
   end;
   turn.busy := false;
-  turn.has_pkt := false;
+  turn.npkt := 0;
   turn.has_blk := false;
   free_cells := NCELL;
   spool_used := 0;
@@ -913,8 +951,8 @@ begin
   for q: q_t do
     s := s + list_cells(h[q]) + list_cells(t[q]) + part_cells(q) + tags_of(q, true);
   end;
-  if turn.busy & turn.has_pkt then
-    s := s + turn.pkt.left;
+  if turn.busy then
+    s := s + popped_left();
   end;
   return s;
 end;
@@ -991,9 +1029,11 @@ begin
       n := n + 1;
     end;
   end;
-  if turn.busy & turn.q = q & turn.has_pkt then
-    if turn.pkt.seq = s then
-      n := n + 1;
+  if turn.busy & turn.q = q then
+    for i: pidx_t do
+      if i < turn.npkt & turn.pkt[i].seq = s then
+        n := n + 1;
+      end;
     end;
   end;
   for i: sidx_t do

@@ -19,6 +19,12 @@ module sht_qm_fv
 
   typedef logic [TAG_W-1:0] tag_t;
 
+  // a shadow list entry: the packet's tag and its lossless flag, which a spill pop checks
+  typedef struct packed {
+    logic lossless;
+    tag_t tag;
+  } entry_t;
+
   // stimulus fields
   logic enq_req;
   logic [QB-1:0] enq_pick;
@@ -186,11 +192,11 @@ module sht_qm_fv
   assign load_rfa = rfa_req && (!rfa_valid || rfa_take);
   assign load_cmd = cmd_req && (!mig_cmd_valid || cmd_take) && spilling_r[cmd_pick] &&
       !cmd_busy_r[cmd_pick] && !((next_kind != MCMD_CLOSE) && sp_req_valid && !sp_fire &&
-      (sp_req_data.room != '0) && (sp_req_data.qid == qid_t'(cmd_pick)));
+      (sp_req_data.qid == qid_t'(cmd_pick)));
   assign cmd_cuts = (mig_cmd_valid && !cmd_take && (mig_cmd.kind != MCMD_CLOSE) &&
       (mig_cmd.qid == qid_t'(sp_pick))) ||
       (load_cmd && (next_kind != MCMD_CLOSE) && (cmd_pick == sp_pick));
-  assign load_sp = sp_req && (!sp_req_valid || sp_fire) && !(sp_pop && cmd_cuts);
+  assign load_sp = sp_req && (!sp_req_valid || sp_fire) && !cmd_cuts;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -280,16 +286,16 @@ module sht_qm_fv
     if (load_sp) begin
       // a pop with no room leaves T as it is, as a peek did
       sp_req_data.room <= sp_pop ? '1 : '0;
-      sp_req_data.qid <= qid_t'(sp_pick);
+      sp_req_data.qid  <= qid_t'(sp_pick);
     end
   end
 
   // shadow queues: H and T of every queue and the migration state, in the
   // order the two sides of the queue manager take their operations
-  tag_t list_r[NUM_QUEUES][2][LIST_DEPTH];
+  entry_t list_r[NUM_QUEUES][2][LIST_DEPTH];
   logic [LB-1:0] count_r[NUM_QUEUES][2];
   mig_state_e mig_r[NUM_QUEUES];
-  tag_t list_nxt[NUM_QUEUES][2][LIST_DEPTH];
+  entry_t list_nxt[NUM_QUEUES][2][LIST_DEPTH];
   logic [LB-1:0] count_nxt[NUM_QUEUES][2];
   mig_state_e mig_nxt[NUM_QUEUES];
 
@@ -302,7 +308,8 @@ module sht_qm_fv
   logic op_valid;
   enq_op_e op;
   logic [QB-1:0] op_queue;
-  tag_t op_tag;
+  entry_t op_tag;
+  logic exp_take;
   logic spill_ok;
   logic overflow;
 
@@ -314,11 +321,14 @@ module sht_qm_fv
   assign op_valid = u_qm.enq_op_valid;
   assign op = u_qm.enq_op;
   assign op_queue = u_qm.enq_qid[QB-1:0];
-  assign op_tag = tag_t'(u_qm.enq_desc.head.c0);
+  assign op_tag = '{lossless: u_qm.enq_desc.lossless, tag: tag_t'(u_qm.enq_desc.head.c0)};
   assign spill_ok = enq.spill && room && !u_qm.enq_desc.lossless;
 
   assign exp_empty = (count_r[deq_queue][deq_launch?LIST_H : LIST_T] == '0);
-  assign exp_tag = list_r[deq_queue][deq_launch?LIST_H : LIST_T][0];
+  assign exp_tag = list_r[deq_queue][deq_launch?LIST_H : LIST_T][0].tag;
+
+  // a pop with room takes a lossy head, since the active modes are all lossy here
+  assign exp_take = deq_pop && !exp_empty && !list_r[deq_queue][LIST_T][0].lossless;
 
   // every queue is updated with fixed indices, which keeps the proof model small
   always_comb begin
@@ -327,8 +337,8 @@ module sht_qm_fv
       logic to_t;
       logic pushed;
       logic spliced;
-      tag_t h_list[LIST_DEPTH];
-      tag_t t_list[LIST_DEPTH];
+      entry_t h_list[LIST_DEPTH];
+      entry_t t_list[LIST_DEPTH];
       logic [LB-1:0] h_count;
       logic [LB-1:0] t_count;
 
@@ -343,7 +353,7 @@ module sht_qm_fv
         for (int i = 0; i < LIST_DEPTH - 1; i++) h_list[i] = h_list[i+1];
         h_count = h_count - LB'(1);
       end
-      if (deq_valid && (deq_queue == QB'(q)) && deq_pop && (t_count != '0)) begin
+      if (deq_valid && (deq_queue == QB'(q)) && exp_take) begin
         for (int i = 0; i < LIST_DEPTH - 1; i++) t_list[i] = t_list[i+1];
         t_count = t_count - LB'(1);
       end
@@ -424,7 +434,6 @@ module sht_qm_fv
   logic [QM_LAUNCH_LAT:1] exp_valid_r;
   logic [QM_LAUNCH_LAT:1] exp_launch_r;
   logic [QM_LAUNCH_LAT:1] exp_pop_r;
-  logic [QM_LAUNCH_LAT:1] exp_empty_r;
   logic [QB-1:0] exp_queue_r[QM_LAUNCH_LAT+1];
   tag_t exp_tag_r[QM_LAUNCH_LAT+1];
 
@@ -438,8 +447,7 @@ module sht_qm_fv
 
   always_ff @(posedge i_clk) begin
     exp_launch_r <= {exp_launch_r[QM_LAUNCH_LAT-1:1], deq_launch};
-    exp_pop_r <= {exp_pop_r[QM_LAUNCH_LAT-1:1], deq_pop};
-    exp_empty_r <= {exp_empty_r[QM_LAUNCH_LAT-1:1], exp_empty};
+    exp_pop_r <= {exp_pop_r[QM_LAUNCH_LAT-1:1], exp_take};
     for (int k = 1; k <= QM_LAUNCH_LAT; k++) begin
       exp_queue_r[k] <= (k == 1) ? deq_queue : exp_queue_r[k-1];
       exp_tag_r[k]   <= (k == 1) ? exp_tag : exp_tag_r[k-1];
@@ -458,7 +466,7 @@ module sht_qm_fv
         (!launch_out_valid || ((launch_out.qid == qid_t'(exp_queue_r[QM_LAUNCH_LAT])) &&
         (tag_t'(launch_out.desc.head.c0) == exp_tag_r[QM_LAUNCH_LAT])));
     spill_order = (sp_resp_valid == (exp_valid_r[QM_LAUNCH_LAT] && !exp_launch_r[QM_LAUNCH_LAT]
-        && exp_pop_r[QM_LAUNCH_LAT] && !exp_empty_r[QM_LAUNCH_LAT])) &&
+        && exp_pop_r[QM_LAUNCH_LAT])) &&
         (!sp_resp_valid || ((sp_resp.qid == qid_t'(exp_queue_r[QM_LAUNCH_LAT])) &&
         (tag_t'(sp_resp.desc.head.c0) == exp_tag_r[QM_LAUNCH_LAT])));
     lists_fit = !overflow;
@@ -505,7 +513,7 @@ module sht_qm_fv
   else $error("sht_qm_fv: launch output with no launch");
   a_spill_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sp_fire && deq_pop && !exp_empty) |-> ##QM_LAUNCH_LAT sp_resp_valid &&
+      (sp_fire && exp_take) |-> ##QM_LAUNCH_LAT sp_resp_valid &&
       (sp_resp.qid == qid_t'($past(
       deq_queue, QM_LAUNCH_LAT
   ))) && (tag_t'(sp_resp.desc.head.c0) == $past(
@@ -514,7 +522,7 @@ module sht_qm_fv
   else $error("sht_qm_fv: spill answer of queue %0d out of order", sp_resp.qid);
   a_spill_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sp_resp_valid |-> $past(
-      sp_fire && deq_pop && !exp_empty, QM_LAUNCH_LAT
+      sp_fire && exp_take, QM_LAUNCH_LAT
   ))
   else $error("sht_qm_fv: spill answer with no request");
   a_lists_fit :

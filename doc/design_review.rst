@@ -360,7 +360,9 @@ was reviewed in the same way, before the change was built.
        22 cycles more, so one queue of 65-byte packets is spilled at 0.447
        cells per cycle, short of its arrival rate. Taking two packets per pop or chaining the turns of
        a queue was not built (Spill).
-     - spill stream 5 +CELLS=2 +LAST=1 (see the known failures)
+     - spill stream 5 +CELLS=2 +LAST=1 (failed, 0.447 of 0.512 cells per
+       cycle, listed as a known failure); spill stream 3 +CELLS=1 and
+       split_tail (passed)
    * - P2
      - A spilled queue that is also launched at 100 Gb/s finds every pop
        refused in the cycles of its own launches and the two after them, so
@@ -374,7 +376,7 @@ was reviewed in the same way, before the change was built.
        spills is still popped at most once between two of its launches.
      - qm mig_random, mig_same_queue (seeds 1 and 2, passed, with the meets
        of a pop one and two cycles after a launch); queue manager pipeline
-       model (see Models)
+       model (passed, ``make model``)
    * - P3
      - Launch cycles of other queues refuse pops. At 0.259 launches per
        cycle a turn of one-cell packets loses about 11 cycles and falls to
@@ -383,7 +385,8 @@ was reviewed in the same way, before the change was built.
      - Not fixed. Every pop still needs a cycle without a launch, and only
        several packets per request would cover it. The rate with launches is
        stated as lower (Spill).
-     - spill stream 6 +CELLS=1 +SPREADY=74 (see the known failures)
+     - spill stream 6 +CELLS=1 +SPREADY=74 (failed, 0.246 of 0.259 cells
+       per cycle, listed as a known failure)
    * - P4
      - A pop held across an abandon is accepted after it and takes a packet
        that was still in T, so the abandon drops one packet more than those
@@ -392,4 +395,6 @@ was reviewed in the same way, before the change was built.
      - The engine drives a stop flag beside the held request, set while the
        segment is abandoned or the queue leaves ``SPILLING``, and a pop
        accepted with it set takes nothing (Spill, Errors).
-     - spill abort_held (seeds 1 and 2); qm mig_random (stopped pops)
+     - spill abort_held (seeds 1 and 2, passed); qm mig_random (stopped
+       pops, passed); header_read_error in the simulator and the coverage
+       build (passed)

@@ -943,8 +943,8 @@ The results below are from the first design with the three-level scheduler.
        cycles. The next commit makes them weighted again with quanta of 500,
        1,000, 250 and 750 bytes, and the shares are judged in every window
        from cycle t + 1. Seeds 1 and 2
-     - fails, launches of lower queues in class 39 up to 240 cycles after
-       the commit
+     - fails, 22 launches of lower queues of class 39 in the 260 cycles after
+       the commit, shares pass
    * - sched_small_quantum
      - Queue quanta of 64, 128 and 256 bytes on port 0 and class quanta of 100,
        200 and 300 bytes on port 4, with packets of 64 to 1,500 bytes. Queue

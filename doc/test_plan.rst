@@ -884,7 +884,8 @@ The results below are from the first design with the three-level scheduler.
        Ports 0 to 3 with quanta of 500, 1,000, 2,000 and 4,000 bytes (1:2:4:8),
        then ports 4 and 1 with 3,000 and 1,000 bytes (3:1). Port shares in
        every window of the 240,000 cycles after a warm-up of 20,000, judged
-       after the drain. Seeds 1 to 3
+       after the drain. The load runs on for 6,000 cycles after the span, so
+       that its end is shown backlogged. Seeds 1 to 3
      - fails, shares 1.59, 1.53, 1.19 and 0.70 of the weights at 1:2:4:8
    * - strict_priority
      - Queues 0 and 1 of class 0 strict, queues 2 and 3 weighted. Classes 8
@@ -893,10 +894,10 @@ The results below are from the first design with the three-level scheduler.
        precedence over all phases, and the weighted children served in the last
      - fails, queue level passes, strict classes get no precedence
    * - strict_priority_port
-     - Port 4 strict with packets of 512 to 1,500 bytes, ports 0 to 3 weighted
-       with packets of 4,096 to 9,216 bytes, credits and ``i_eg_tready`` as in
-       dwrr_shares_port. The strict-port rule over 60,000 cycles with port 4
-       backlogged, then 30 lone packets of port 4 at intervals of 2,000 to
+     - Port 4 strict with 200 packets of 512 to 1,500 bytes in flight per
+       queue, ports 0 to 3 weighted with packets of 4,096 to 9,216 bytes,
+       credits and ``i_eg_tready`` as in dwrr_shares_port. The strict-port
+       rule over 60,000 cycles with port 4 backlogged, then 30 lone packets of port 4 at intervals of 2,000 to
        3,000 cycles while it is otherwise idle. Every egress beat is logged and
        judged after the drain. Seeds 1 to 3
      - fails, lower packets of over 8 beats start between packets of port 4,

@@ -97,6 +97,11 @@ package sht_tb_sched_pkg;
   // packets kept in flight per queue where the egress stream is throttled
   localparam int PORT_FEED_DEPTH = 200;
 
+  // The model takes a launch to come at most 4,096 cycles before its first
+  // beat, so the traffic runs on unchanged this long after a span to show the
+  // span's end backlogged.
+  localparam longint SPAN_TAIL = 6000;
+
   // the launch of a held selection and of the look-ahead behind it
   localparam int CLASS_ALLOWANCE = 2;
   localparam int QUEUE_ALLOWANCE = 1;
@@ -362,7 +367,7 @@ package sht_tb_sched_pkg;
       t0 = cycle;
       env.wait_cycles(int'(window + window / 5));
       t1 = cycle;
-      env.wait_cycles(2000);
+      env.wait_cycles(int'(SPAN_TAIL));
 
       // the model knows a packet once it has left, so judge after the drain
       stop_feeding();
@@ -495,7 +500,7 @@ package sht_tb_sched_pkg;
       env.firmware.commit();
       env.egress.tready_low_percent = 75;
       for (int p = 0; p < 4; p++) feed_class(8 * p, 2, 10, 4096, 9216);
-      feed_class(32, 2, 60, 512, 1500);
+      feed_class(32, 2, PORT_FEED_DEPTH, 512, 1500);
       start_feeder();
       watching = 1;
       fork
@@ -756,7 +761,7 @@ package sht_tb_sched_pkg;
       set_port(shaped_port, 1'b0, 1'b1, 8000);
       env.firmware.commit();
       window("port 2 at PIR beside ports in the second pass", LEVEL_PORT, shaped_port, RATE_PIR);
-      env.wait_cycles(2000);
+      env.wait_cycles(int'(SPAN_TAIL));
 
       // unshaped again, so the backlog drains before the checks
       stop_feeding();

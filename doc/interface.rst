@@ -100,9 +100,13 @@ copies.
    * - ``LAUNCH_EG_MAX``
      - 12 cycles
      - launch to the first beat on an idle egress stream, at most
+   * - ``UCAST_DEC_OFFSET``
+     - 1 cycle
+     - first beat of a unicast packet to its decision, at the earliest
    * - ``MCAST_DEC_OFFSET``
      - 2 cycles
-     - first beat of a multicast packet to the decision of its first copy
+     - first beat of a multicast packet to the decision of its first copy, at
+       the earliest
 
 Ports
 -----
@@ -310,12 +314,11 @@ are don't care. A packet with a declared length of L bytes must end at beat
 ceil(L / 128). Packets that end early or late are handled as errors (see
 Errors).
 
-The block decides a unicast packet's admission at its first beat, and the
-copies of a multicast packet in the cycles after it (see Multicast). Beats of
-dropped packets are accepted and discarded. ``o_in_tready`` may be low in any cycle, for
-example while a multicast packet is being replicated (one decision per copy per
-cycle) or while the cell buffer has no free cell. It is low while ``i_rst_n`` is
-low and until ``INIT_DONE`` is set.
+The block decides a packet's admission in the cycles after its first beat (see
+Admission and accounting). Beats of dropped packets are accepted and discarded.
+``o_in_tready`` may be low in any cycle, for example while the copies of
+earlier multicast packets are decided or while the cell buffer has no free
+cell. It is low while ``i_rst_n`` is low and until ``INIT_DONE`` is set.
 
 Egress stream
 ~~~~~~~~~~~~~
@@ -954,6 +957,27 @@ group, requested in entry order. The decision is admit, admit with a mark, or
 drop. A packet none of whose copies is admitted is discarded without writing a
 cell.
 
+Decision cycles
+~~~~~~~~~~~~~~~
+
+Every cycle is a decision slot, except that a read of the ``QSTAT`` window
+takes the slot of one cycle during its APB access. Decisions take one slot
+each, in the order in which first beats are accepted, and the decisions of two
+packets never interleave. For a packet whose first beat is accepted in cycle t,
+let e be the cycle of the last decision of the packet before it. The packet's
+first decision is made in the first slot at or after max(t + d, e + 1), where d
+is ``UCAST_DEC_OFFSET`` for a unicast packet and ``MCAST_DEC_OFFSET`` for a
+multicast packet. Each further copy of a multicast packet takes the next slot.
+A group with no ``VALID`` entry takes the slot of its first copy without a
+decision, and that slot is its e.
+
+The first beat of a packet is accepted at the earliest in the cycle of the last
+decision of the packet two ahead of it, so at most two packets wait for
+decisions at any time. A packet's first decision is therefore made at most 8
+cycles after its first beat, not counting slots taken by ``QSTAT`` reads.
+Packets discarded for a length or port error take no slot and do not count as
+packets here.
+
 Counters
 ~~~~~~~~
 
@@ -1006,10 +1030,8 @@ A request carries queue q, ingress class k = port x 8 + priority, n cells and
 the ``ecn_capable`` bit E. The configuration is the active one in the cycle of
 the decision. L is bit ``prio`` of ``CLASS_MODE[port]``, p is the pool that
 ``PRIO_POOL`` gives for ``prio``, and the queue's fields come from the active
-bank of the per-queue table. The cycle of the decision of a unicast packet is
-the cycle in which its first beat is accepted on the ingress stream, and the
-cycles of multicast copies are given in Multicast. The first rule that applies
-decides.
+bank of the per-queue table. The cycle of the decision is given in Decision
+cycles. The first rule that applies decides.
 
 #. If D >= 65,536 - (L ? 0 : ``DESC_RESERVE``), drop with reason ``DESC``.
 #. If M_q < ``MIN``\ :sub:`q`, admit and charge ``MIN``.
@@ -1287,16 +1309,13 @@ entries of ``MCAST[group]`` in the active configuration of the cycle in which
 its first beat is accepted. Entries are taken in index order, and two entries
 may name one queue, which then receives two copies.
 
-Every copy is decided by the decision rules with its own queue. When the first
-beat is accepted in cycle t, the copy of the i-th ``VALID`` entry (i counted
-from 0) is decided in cycle t + ``MCAST_DEC_OFFSET`` + i. A read of the
-``QSTAT`` window takes a decision slot and delays that copy and the copies after
-it by one cycle. The decisions of two packets never interleave, and the first
-beat of the next packet is accepted in the cycle after the last copy is decided
-at the earliest. A group with no ``VALID`` entry is discarded with no decision
-(see Errors), and the first beat of the next packet is accepted in cycle
-t + ``MCAST_DEC_OFFSET`` + 1 at the earliest. The early TLAST correction of a
-multicast packet is made after the decision of its last copy.
+Every copy is decided by the decision rules with its own queue, in the cycles
+given in Decision cycles. The group is read in the cycle in which the first
+beat is accepted and its first ``VALID`` entry is picked in the next, so the
+first copy is decided ``MCAST_DEC_OFFSET`` cycles after the first beat at the
+earliest. This setup overlaps the decisions of the packets ahead. A group with
+no ``VALID`` entry is discarded with no decision (see Errors). The early TLAST
+correction of a multicast packet is made after the decision of its last copy.
 
 The admitted copies share the packet's cells. Each cell is written with a
 reference count equal to the number of admitted copies and is freed when the
@@ -1308,21 +1327,15 @@ once and frees them by the reference count. A copy of a lossless class stays on
 chip like any lossless packet. On the egress stream every copy carries its own
 queue in ``tuser`` and its own ECN mark.
 
-A decision slot serves one unicast packet or one copy per cycle. A multicast
-packet of c copies holds the slot for c + ``MCAST_DEC_OFFSET`` cycles, because
-the group table is read in the cycle of its first beat and registered, and a
-packet of b beats holds the ingress stream for max(c + ``MCAST_DEC_OFFSET``, b)
-cycles at least. A traffic mix is sustained when, per cycle, its unicast
-packets plus c + ``MCAST_DEC_OFFSET`` for each multicast packet stay at or
-below one. Multicast packets of 64 bytes with seven copies are accepted at one
-every nine cycles, 63.9 Mpps or 447 million copies per second, which is more
-than the egress ports can send. With one copy the rate is one every three
-cycles, 191.7 Mpps, so 64-byte multicast to groups of one or two queues does
-not reach 200 Gb/s at the egress. The ingress buffer holds 16 beats, so the
-beats of a multicast packet keep being accepted at one per cycle while its
-copies are decided, and the first beat of the next packet is accepted
-c + ``MCAST_DEC_OFFSET`` cycles after the multicast packet's first beat at the
-earliest.
+A decision slot serves one unicast packet or one copy, so a multicast packet of
+c copies uses c slots, and a packet of b beats holds the ingress stream for b
+cycles. A traffic mix is sustained when, per cycle, its unicast packets plus c
+for each multicast packet stay at or below one, and its beats stay at or below
+one. 64-byte multicast packets offered back to back are accepted at one every c
+cycles, which is 575 Mpps with one copy, 287.5 Mpps with two and 82.1 Mpps with
+seven. Filling 200 Gb/s of egress with 64-byte copies takes 297.6, 148.8 and
+42.5 Mpps. The setup cycles of a multicast packet add to its latency only when
+the slot has no earlier decision to make.
 
 Queues and migration
 --------------------

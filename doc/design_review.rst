@@ -312,10 +312,11 @@ way, before replication was built.
        cycles, so 64-byte multicast to groups of one or two queues does not
        reach 200 Gb/s.
      - medium
-     - No change to the design. The budget is stated: a mix is sustained when
-       its unicast packets plus c + ``MCAST_DEC_OFFSET`` per multicast packet
-       stay at or below one per cycle (Multicast).
-     - mcast_slot_budget (passed)
+     - The group-table read and the pick of the first entry overlap the
+       decisions of the packet ahead, so a packet of c copies takes c slots and
+       a mix is sustained when its unicast packets plus c per multicast packet
+       stay at or below one per cycle (Decision cycles, Multicast).
+     - mcast_slot_budget, mcast_rate
    * - X4
      - Every copy takes a descriptor while H_k counts physical cells, so the
        descriptors can run out while headroom remains, and lossless copies

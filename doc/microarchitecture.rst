@@ -140,12 +140,13 @@ Multicast
 ---------
 
 Replication sits between ingress and admission on the request side and between
-ingress and the queue manager on the enqueue side. A unicast packet passes
-through it without a register, so its decision is still made in the cycle its
-first beat is accepted and its enqueue leaves in the cycle its packet end
-arrives. A multicast packet takes the request slot for one cycle per copy, and
-its admitted copies wait in a copy FIFO until ingress reports the packet
-written.
+ingress and the queue manager on the enqueue side. Every admission request
+leaves from the walk register, which holds one packet and requests its copies
+one per cycle. A load register in front of it holds the next packet, so the
+group-table read and the pick of the first entry of a multicast packet are done
+while the packet ahead is still being decided, and a packet of c copies takes c
+decision slots. Admitted copies wait in a copy FIFO until ingress reports the
+packet written.
 
 .. list-table:: Replication ports
    :header-rows: 1
@@ -172,7 +173,11 @@ written.
    * - ``o_adm_req_valid``, ``o_adm_req``, ``i_adm_req_ready``
      - out
      - one request per copy (``adm_req_t``) with ``first_copy`` and
-       ``last_copy``
+       ``last_copy``, from registers
+   * - ``o_adm_req_qid_copy``
+     - out
+     - copies of the request's queue, one for each group of admission's first
+       stage loads (``ADM_QID_COPIES``)
    * - ``i_adm_dec_valid``, ``i_adm_dec``
      - in
      - decision ``ADM_LAT`` cycles after its request is taken
@@ -186,52 +191,66 @@ written.
        copies-left table
    * - ``o_enq_valid``, ``o_enq``, ``i_enq_ready``
      - out
-     - one enqueue (``qm_enq_t``) per admitted copy
+     - one enqueue (``qm_enq_t``) per admitted copy, from a register
    * - ``o_mcast_discard``
      - out
-     - one-cycle pulse for a group with no ``VALID`` entry
+     - one-cycle pulse in the slot of a group with no ``VALID`` entry
 
-A request is taken when replication is idle, admission is ready and the copy
-FIFO has room for ``MAX_COPIES`` copies beyond those it holds and those whose
-decision is in flight. The ready therefore falls in a cycle in which a
-``QSTAT`` read holds the decision slot, for unicast and multicast packets
-alike.
+A request is taken when the load register is empty or passes its packet to the
+walk register in the same cycle, and when the copy FIFO can hold
+``MAX_COPIES`` copies beyond those claimed. A packet claims its copies at the
+accept, seven for a multicast packet until its entries arrive and then one per
+entry. The claim ends when a copy is dropped or leaves the FIFO, so the claims
+cover the FIFO, the shift register and the two registers, and no decision ever
+waits for room.
 
-.. list-table:: Multicast packet with its first beat accepted in cycle t
+A unicast packet goes straight to the walk register when the load register is
+empty and the walk register is free by the end of the cycle, and to the load
+register otherwise. A multicast packet always goes to the load register. In
+the cycle after its accept its entries arrive from the table, and they are
+passed to the walk register if it is free and registered in the load register
+if not. The walk register takes the packet with its entries, the queue of the
+lowest ``VALID`` entry in its queue copies and the mask of the others. Each
+request taken moves to the next entry of the mask, and the walk register is
+free in the cycle its last request is taken. A group with no ``VALID`` entry
+stays one slot in the walk register without a request.
+
+.. list-table:: Back-to-back multicast packets of c copies, the second accepted in cycle t
    :header-rows: 1
    :widths: 22 78
 
    * - Cycle
      - Work
    * - t
-     - read the group table, register the packet's class, cells, bytes and
-       ECN bit
+     - read the group table, register the packet in the load register; the
+       packet ahead takes its first slot in t + 1 at the latest
    * - t+1
-     - register the entries, the queue of the first ``VALID`` entry and the
-       mask of the others
-   * - t+2+i
-     - request copy i while admission is ready, otherwise hold it; the next
-       entry's queue is found from the mask in the same cycle
-   * - last copy + 1
-     - the next first beat can be taken
+     - entries arrive, held in the load register while the walk register is
+       busy
+   * - e
+     - last copy of the packet ahead; the load register passes the packet to
+       the walk register
+   * - e+1 to e+c
+     - one request per copy while admission is ready
    * - last copy + ``ADM_LAT``
      - answer to ingress with the number of admitted copies
 
-Each request taken by admission, and each group with no member, enters a shift
-register of ``ADM_LAT`` stages that carries the copy's queue and whether it is
-the packet's last. The stage at its end meets the decision, adds an admitted
-copy to the packet's count and pushes the copy's queue, spill flag, pool,
-charge, lossless bit and mark into the copy FIFO, which holds 32 entries in
-flops. The packet's answer is made from the count when its last stage arrives,
-so answers leave in request order.
+Each request taken by admission, and each slot of a group with no member,
+enters a shift register of ``ADM_LAT`` stages that carries the copy's queue and
+whether it is the packet's last. The stage at its end meets the decision, adds
+an admitted copy to the packet's count and pushes the copy's queue, spill flag,
+pool, charge, lossless bit and mark into the copy FIFO, which holds 32 entries
+in flops (``sht_mcast_expand``). The packet's answer is made from the count
+when its last stage arrives, so answers leave in request order.
 
 Expansion takes the packet end at the head of ingress's FIFO and the copy at
-the head of the copy FIFO, and sends one enqueue per cycle in entry order. The
-descriptor takes the head pair, bytes, cells, class and error flag from the
-packet end and the pool, charge, lossless bit and mark from the copy. A packet
-of two or more copies is marked ``mcast`` with ``class_last`` clear, and a
-packet of one copy is queued as a unicast packet. The packet end is popped with
-the last copy.
+the head of the copy FIFO, and loads one enqueue per cycle into the enqueue
+register in entry order. The register keeps the copy FIFO's read mux and the
+packet-end handshake off the queue manager's table addresses. The descriptor
+takes the head pair, bytes, cells, class and error flag from the packet end and
+the pool, charge, lossless bit and mark from the copy. A packet of two or more
+copies is marked ``mcast`` with ``class_last`` clear, and a packet of one copy
+is queued as a unicast packet. The packet end is popped with the last copy.
 
 .. list-table:: Figures with every ready high
    :header-rows: 1
@@ -239,14 +258,16 @@ the last copy.
 
    * - Path
      - Cycles
-   * - first beat to first copy decision
+   * - unicast first beat to decision, with no decision ahead
+     - ``UCAST_DEC_OFFSET`` (1)
+   * - multicast first beat to first copy decision, with no decision ahead
      - ``MCAST_DEC_OFFSET`` (2)
    * - one-beat packet of seven copies, first beat to answer
      - 12
    * - one-beat packet of seven copies, first beat to first enqueue
-     - 15, and one enqueue per cycle after it
+     - 16, and one enqueue per cycle after it
    * - one-beat unicast packet, first beat to enqueue
-     - 7, as without replication
+     - 9
 
 Before the first copy of a packet with two or more copies is sent, the packet's
 first cell and its copy count are offered to the copies-left table, and the
@@ -260,14 +281,13 @@ FIFO at an offset from its head, and the first copy is not enqueued before the
 last correction is accepted, which may happen in the same cycle. Every
 correction of a packet is therefore made before any of its copies is queued.
 
-A group with no ``VALID`` entry makes no admission request, so it uses no
-decision and does not advance the LFSR. It pulses ``o_mcast_discard`` in cycle
-t+2, rides the shift register in that cycle and is answered with ``admit``
-clear in cycle t+2+``ADM_LAT``. The next first beat is taken in cycle t+3 at
-the earliest.
+A group with no ``VALID`` entry makes no admission request and does not advance
+the LFSR. It takes a slot in the walk register like a copy, pulses
+``o_mcast_discard`` in that slot, rides the shift register and is answered
+with ``admit`` clear ``ADM_LAT`` cycles later.
 
-Reset clears the replication state, the shift register, the copy FIFO and the
-expansion state. Admission and ingress are reset with it, so no decision or
+Reset clears the load and walk registers, the claims, the shift register, the
+copy FIFO, the expansion state and the enqueue register. Admission and ingress are reset with it, so no decision or
 packet end of a packet from before the reset arrives afterwards.
 
 Admission
@@ -297,6 +317,12 @@ Admission
    * - out
      - A+4
      - ``o_dec``, charge RAM write, flop counter charges
+
+The request comes from replication's registers with ``ADM_QID_COPIES`` copies
+of its queue. One addresses the charge RAM and the copy of the credit RAM, one
+the queue configuration read and one the stage registers, so no net of the
+queue number drives every load of S0. A ``QSTAT`` read takes the slot with its
+own queue through a two-way select in front of each group.
 
 A release reads the credit RAM in its first cycle and writes both credit RAMs
 and the flop counters in the next, which gives the release visibility above.

@@ -84,6 +84,7 @@ module sht_top
   // admission
   logic adm_req_valid;
   adm_req_t adm_req;
+  qid_t [sht_admit_pkg::ADM_QID_COPIES-1:0] adm_req_qid_copy;
   logic adm_req_ready;
   logic adm_dec_valid;
   adm_dec_t adm_dec;
@@ -474,7 +475,9 @@ module sht_top
       .o_qid_err       (qid_err)
   );
 
-  sht_mcast u_mcast (
+  sht_mcast #(
+      .QID_COPIES(sht_admit_pkg::ADM_QID_COPIES)
+  ) u_mcast (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_pkt_req_valid   (pkt_req_valid),
@@ -491,6 +494,7 @@ module sht_top
       .i_mcast_copy_qid  (mcast_copy_qid),
       .o_adm_req_valid   (adm_req_valid),
       .o_adm_req         (adm_req),
+      .o_adm_req_qid_copy(adm_req_qid_copy),
       .i_adm_req_ready   (adm_req_ready),
       .i_adm_dec_valid   (adm_dec_valid),
       .i_adm_dec         (adm_dec),
@@ -519,6 +523,7 @@ module sht_top
       .i_qcfg             (qcfg[QRD_ADMIT]),
       .i_req_valid        (adm_req_valid),
       .i_req              (adm_req),
+      .i_req_qid_copy     (adm_req_qid_copy),
       .o_req_ready        (adm_req_ready),
       .o_dec_valid        (adm_dec_valid),
       .o_dec              (adm_dec),

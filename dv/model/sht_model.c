@@ -19,6 +19,7 @@
 #define REL_LAT_MAX 8
 #define LAUNCH_EG_MIN 8
 #define LAUNCH_EG_MAX 12
+#define UCAST_DEC_OFFSET 1
 #define MCAST_DEC_OFFSET 2
 #define LFSR_SEED 0xACE1u
 #define NEVER (1LL << 60)
@@ -1035,31 +1036,40 @@ static void compare(packet_t *p, long long now) {
   }
 }
 
-/* A QSTAT read takes a decision slot, so each read that completes while the
-   copies of a multicast packet are decided may delay the rest by a cycle. */
-static void decision_cycles(packet_t *p) {
-  long long from = p->first - 1;
+/* The record that took the decision slot before p: errors take none. */
+static const packet_t *slot_before(const packet_t *p) {
+  const packet_t *q;
+  for (q = p - 1; q >= packets; q--)
+    if (q->kind == KIND_REQUEST || q->kind == KIND_MCAST) return q;
+  return NULL;
+}
+
+/* Decisions take one slot each in the order of first beats. A packet's first
+   decision is at max(first + offset, last decision ahead + 1), each further
+   copy takes the next slot, and a group with no member takes one slot. Each
+   QSTAT read that completes from cycle first - 1 on may take a slot and delay
+   the decision by a cycle. */
+static void decision_window(packet_t *p) {
+  const packet_t *prev;
+  long long lo, hi, from = p->first - 1;
   int extra = 0;
   int count;
-  if (!p->mcast) return;
+  if (p->kind != KIND_REQUEST && p->kind != KIND_MCAST) return;
+  lo = p->first + (p->kind == KIND_MCAST || p->mcast ? MCAST_DEC_OFFSET : UCAST_DEC_OFFSET);
+  hi = lo;
+  prev = slot_before(p);
+  if (prev != NULL && prev->dec_lo + 1 > lo) lo = prev->dec_lo + 1;
+  if (prev != NULL && prev->dec_hi + 1 > hi) hi = prev->dec_hi + 1;
   for (;;) {
     int i;
     count = 0;
     for (i = qstat_reads.count - 1; i >= 0 && qstat_reads.items[i] >= from; i--)
-      if (qstat_reads.items[i] <= p->dec_lo + extra) count++;
+      if (qstat_reads.items[i] <= hi + extra) count++;
     if (count <= extra) break;
     extra = count;
   }
-  p->dec_hi = p->dec_lo + extra;
-}
-
-/* The ingress buffer may take the first beat of a packet while the copies of
-   a multicast packet ahead of it are still decided, and decisions never
-   interleave, so the window of a decision right behind a copy also reaches
-   the cycle after that copy's window. */
-static void decision_window(packet_t *p) {
-  decision_cycles(p);
-  if (p > packets && p[-1].mcast && p[-1].dec_hi + 1 > p->dec_hi) p->dec_hi = p[-1].dec_hi + 1;
+  p->dec_lo = lo;
+  p->dec_hi = hi + extra;
 }
 
 static void process_one(packet_t *p, long long now) {
@@ -1302,7 +1312,7 @@ void sht_model_ingress(int id, long long first, long long last, int port,
     p->parent = parent;
     p->copy = i;
     p->copies = copies;
-    p->dec_lo = p->mcast ? first + MCAST_DEC_OFFSET + i : first;
+    p->dec_lo = first + (p->mcast ? MCAST_DEC_OFFSET + i : UCAST_DEC_OFFSET);
     p->dec_hi = p->dec_lo;
     p->bytes = length < 128 * beats ? length : 128 * beats;
     p->cells = (p->bytes + 63) / 64;

@@ -21,7 +21,9 @@ package sht_tb_adm_pkg;
   localparam int SPEC_XOFF_LAT_MAX = 8;
   localparam int SPEC_REL_LAT_MAX = 8;
   localparam int SPEC_LAUNCH_EG_MIN = 8;
+  localparam int SPEC_UCAST_DEC_OFFSET = 1;
   localparam int SPEC_MCAST_DEC_OFFSET = 2;
+  localparam int SPEC_FIRST_DEC_MAX = 8;
   localparam int SPEC_INTERNAL_RESPONSE = 16;
   localparam int CREDIT_MARGIN = 2;
   localparam int NEVER = 1 << 30;
@@ -192,13 +194,15 @@ package sht_tb_adm_pkg;
       return (packet.length + 63) / 64;
     endfunction
 
+    // earliest and latest decision cycles; the packets ahead can hold the first
+    // decision back to SPEC_FIRST_DEC_MAX cycles after the first beat
     function longint decision(int copy);
-      if (!packet.mcast) return packet.first_cycle;
+      if (!packet.mcast) return packet.first_cycle + SPEC_UCAST_DEC_OFFSET;
       return packet.first_cycle + SPEC_MCAST_DEC_OFFSET + copy;
     endfunction
 
     function longint decision_latest(int copy);
-      return decision(copy) + (packet.mcast ? decision_slack : 0);
+      return packet.first_cycle + SPEC_FIRST_DEC_MAX + copy + decision_slack;
     endfunction
   endclass
 
@@ -1273,8 +1277,7 @@ package sht_tb_adm_pkg;
       real expected;
       real measured;
       int i = 0;
-      foreach (pattern[j])
-        slots += pattern[j] == 0 ? 1 : group_queues[pattern[j]].size() + SPEC_MCAST_DEC_OFFSET;
+      foreach (pattern[j]) slots += pattern[j] == 0 ? 1 : group_queues[pattern[j]].size();
       expected = real'(pattern.size()) / real'(slots);
 
       while (cycle < to) begin

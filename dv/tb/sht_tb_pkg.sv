@@ -1550,8 +1550,9 @@ package sht_tb_pkg;
     function void check_lossy(sht_packet p, longint written);
       int k = p.port * 8 + p.prio;
       if (firmware == null) return;
-      tb_check(!firmware.lossless_throughout(k, p.first_cycle, p.first_cycle + ADM_LAT + 4),
-               $sformatf("lossless packet written to DRAM: %s", p.describe()));
+      tb_check(!firmware.lossless_throughout(
+               k, p.first_cycle, p.first_cycle + 8 + (MAX_COPIES - 1) + ADM_LAT + 4), $sformatf(
+               "lossless packet written to DRAM: %s", p.describe()));
       tb_check(!firmware.lossless_throughout(k, p.last_cycle + 1, written), $sformatf(
                "packet of class %0d written to DRAM at %0d, the class was lossless from before its pop: %s",
                k,

@@ -2,66 +2,67 @@ module sht_admit
   import sht_pkg::*;
   import sht_admit_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  glb_cfg_t                     i_glb_cfg,
-    input  iclass_cfg_t                  i_iclass_cfg       [       NUM_ICLASS],
-    input  wred_cfg_t                    i_wred_cfg         [NUM_WRED_PROFILES],
-    input  cell_cnt_t                    i_refill_pool_size,
-    output logic                         o_qcfg_rd_valid,
-    output qid_t                         o_qcfg_rd_qid,
-    input  qcfg_t                        i_qcfg,
-    input  logic                         i_req_valid,
-    input  adm_req_t                     i_req,
-    output logic                         o_req_ready,
-    output logic                         o_dec_valid,
-    output adm_dec_t                     o_dec,
-    input  logic                         i_rel_launch_valid,
-    input  adm_rel_t                     i_rel_launch,
-    input  logic                         i_cls_rel_valid,
-    input  cls_rel_t                     i_cls_rel,
-    input  logic                         i_rel_misc_valid,
-    input  adm_rel_t                     i_rel_misc,
-    output logic                         o_rel_misc_ready,
-    input  logic                         i_rfe_valid,
-    output logic                         o_rfe_ready,
-    input  rf_evt_t                      i_rfe,
-    output logic                         o_rsv_resp_valid,
-    output logic                         o_rsv_ok,
-    input  logic                         i_occ_rd_valid,
-    input  qid_t                         i_occ_rd_qid,
-    output logic                         o_occ_rd_ready,
-    output logic                         o_occ_resp_valid,
-    output cell_cnt_t                    o_occ_onchip,
-    output cell_cnt_t                    o_occ_dram,
-    output cell_cnt_t                    o_dram_cells_class [       NUM_ICLASS],
-    output logic                         o_dram_lost,
-    output logic                         o_dram_lost_set,
-    output logic        [NUM_ICLASS-1:0] o_xoff,
-    output cell_cnt_t                    o_pool_used        [        NUM_POOLS],
-    output cell_cnt_t                    o_refill_used,
-    output logic        [          15:0] o_iclass_shared    [       NUM_ICLASS],
-    output logic        [          15:0] o_iclass_hdrm      [       NUM_ICLASS],
-    output logic        [CELL_CNT_W-1:0] o_desc_used,
-    input  logic                         i_cnt_rd_valid,
-    input  qid_t                         i_cnt_rd_qid,
-    output logic                         o_cnt_rd_ready,
-    output logic                         o_cnt_rd_resp_valid,
-    output cell_cnt_t                    o_cnt_rd_onchip,
-    output cell_cnt_t                    o_cnt_rd_min,
-    output cell_cnt_t                    o_cnt_rd_dram,
-    output logic                         o_drop_valid,
-    output qid_t                         o_drop_qid,
-    output logic                         o_drop_lossless,
-    output logic                         o_mark_valid,
-    output qid_t                         o_mark_qid,
-    output logic                         o_occ_evt_valid,
-    output qid_t                         o_occ_evt_qid,
-    output cell_cnt_t                    o_occ_evt_cells,
-    output logic                         o_occ_rsv_valid,
-    output qid_t                         o_occ_rsv_qid,
-    output cell_cnt_t                    o_occ_rsv_cells,
-    output logic                         o_init_done
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  glb_cfg_t                         i_glb_cfg,
+    input  iclass_cfg_t                      i_iclass_cfg       [       NUM_ICLASS],
+    input  wred_cfg_t                        i_wred_cfg         [NUM_WRED_PROFILES],
+    input  cell_cnt_t                        i_refill_pool_size,
+    output logic                             o_qcfg_rd_valid,
+    output qid_t                             o_qcfg_rd_qid,
+    input  qcfg_t                            i_qcfg,
+    input  logic                             i_req_valid,
+    input  adm_req_t                         i_req,
+    input  qid_t        [ADM_QID_COPIES-1:0] i_req_qid_copy,
+    output logic                             o_req_ready,
+    output logic                             o_dec_valid,
+    output adm_dec_t                         o_dec,
+    input  logic                             i_rel_launch_valid,
+    input  adm_rel_t                         i_rel_launch,
+    input  logic                             i_cls_rel_valid,
+    input  cls_rel_t                         i_cls_rel,
+    input  logic                             i_rel_misc_valid,
+    input  adm_rel_t                         i_rel_misc,
+    output logic                             o_rel_misc_ready,
+    input  logic                             i_rfe_valid,
+    output logic                             o_rfe_ready,
+    input  rf_evt_t                          i_rfe,
+    output logic                             o_rsv_resp_valid,
+    output logic                             o_rsv_ok,
+    input  logic                             i_occ_rd_valid,
+    input  qid_t                             i_occ_rd_qid,
+    output logic                             o_occ_rd_ready,
+    output logic                             o_occ_resp_valid,
+    output cell_cnt_t                        o_occ_onchip,
+    output cell_cnt_t                        o_occ_dram,
+    output cell_cnt_t                        o_dram_cells_class [       NUM_ICLASS],
+    output logic                             o_dram_lost,
+    output logic                             o_dram_lost_set,
+    output logic        [    NUM_ICLASS-1:0] o_xoff,
+    output cell_cnt_t                        o_pool_used        [        NUM_POOLS],
+    output cell_cnt_t                        o_refill_used,
+    output logic        [              15:0] o_iclass_shared    [       NUM_ICLASS],
+    output logic        [              15:0] o_iclass_hdrm      [       NUM_ICLASS],
+    output logic        [    CELL_CNT_W-1:0] o_desc_used,
+    input  logic                             i_cnt_rd_valid,
+    input  qid_t                             i_cnt_rd_qid,
+    output logic                             o_cnt_rd_ready,
+    output logic                             o_cnt_rd_resp_valid,
+    output cell_cnt_t                        o_cnt_rd_onchip,
+    output cell_cnt_t                        o_cnt_rd_min,
+    output cell_cnt_t                        o_cnt_rd_dram,
+    output logic                             o_drop_valid,
+    output qid_t                             o_drop_qid,
+    output logic                             o_drop_lossless,
+    output logic                             o_mark_valid,
+    output qid_t                             o_mark_qid,
+    output logic                             o_occ_evt_valid,
+    output qid_t                             o_occ_evt_qid,
+    output cell_cnt_t                        o_occ_evt_cells,
+    output logic                             o_occ_rsv_valid,
+    output qid_t                             o_occ_rsv_qid,
+    output cell_cnt_t                        o_occ_rsv_cells,
+    output logic                             o_init_done
 );
 
   localparam int unsigned SHIFT_W = ALPHA_W + 1;
@@ -80,7 +81,9 @@ module sht_admit
   logic req_take;
   logic cnt_take;
   logic slot_read;
-  qid_t slot_qid;
+  (* dont_touch *) qid_t slot_qid;
+  (* dont_touch *) qid_t slot_credit_qid;
+  (* dont_touch *) qid_t slot_pipe_qid;
   logic [15:0] lfsr_value;
   slot_t s0_slot;
   nsum_t n_own;
@@ -295,10 +298,14 @@ module sht_admit
   assign o_req_ready = init_done && i_rst_n && !i_cnt_rd_valid;
   assign req_take = i_req_valid && o_req_ready;
   assign slot_read = req_take || cnt_take;
-  assign slot_qid = cnt_take ? i_cnt_rd_qid : i_req.qid;
+  // Each group of first-stage loads has its own select, kept apart in synthesis, so
+  // that no queue net drives every RAM macro of the stage.
+  assign slot_qid = cnt_take ? i_cnt_rd_qid : i_req_qid_copy[QCOPY_CHARGE];
+  assign slot_credit_qid = cnt_take ? i_cnt_rd_qid : i_req_qid_copy[QCOPY_CREDIT];
+  assign slot_pipe_qid = cnt_take ? i_cnt_rd_qid : i_req_qid_copy[QCOPY_PIPE];
 
   assign o_qcfg_rd_valid = req_take;
-  assign o_qcfg_rd_qid = i_req.qid;
+  assign o_qcfg_rd_qid = i_req_qid_copy[QCOPY_CFG];
 
   sht_lfsr #(
       .SEED(LFSR_SEED)
@@ -314,7 +321,7 @@ module sht_admit
     s0_slot.valid = req_take;
     s0_slot.cnt_rd = cnt_take;
     s0_slot.req = i_req;
-    s0_slot.req.qid = slot_qid;
+    s0_slot.req.qid = slot_pipe_qid;
   end
 
   // cell sums of this request and the two ahead of it
@@ -848,6 +855,7 @@ module sht_admit
       .o_init_done    (init_done),
       .i_rd_valid     (slot_read),
       .i_rd_qid       (slot_qid),
+      .i_rd_credit_qid(slot_credit_qid),
       .o_rd_charge    (ram_charge),
       .o_rd_credit    (ram_credit),
       .i_occ_valid    (occ_take),
@@ -950,7 +958,7 @@ module sht_admit
 
   // fields kept for other units
   logic unused_inputs;
-  assign unused_inputs = ^{i_req.bytes, i_req.last_copy, i_qcfg.strict, i_qcfg.quantum,
+  assign unused_inputs = ^{i_req.qid, i_req.bytes, i_req.last_copy, i_qcfg.strict, i_qcfg.quantum,
       i_qcfg.spill_exit, i_qcfg.refill_target, i_qcfg.dram_weight, s1_icfg.xon,
       i_glb_cfg.dram_base, i_glb_cfg.dram_blocks, i_rel_launch.lossless, i_rel_misc.lossless,
       op_apply, dram_total, rfe_r.qid, rfe_r.loan};
@@ -980,6 +988,9 @@ module sht_admit
       i_req_valid && !o_req_ready |=> i_req_valid && $stable(
       i_req
   ));
+  a_req_qid_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid |-> i_req_qid_copy == {ADM_QID_COPIES{i_req.qid}});
   a_misc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rel_misc_valid && !o_rel_misc_ready |=> i_rel_misc_valid && $stable(

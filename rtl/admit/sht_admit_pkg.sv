@@ -9,6 +9,13 @@ package sht_admit_pkg;
   localparam int unsigned WRED_P_W = 40;
   localparam int unsigned NSUM_W = 10;
 
+  // copies of the request's queue, one per group of first-stage loads
+  localparam int unsigned ADM_QID_COPIES = 4;
+  localparam int unsigned QCOPY_CHARGE = 0;
+  localparam int unsigned QCOPY_CREDIT = 1;
+  localparam int unsigned QCOPY_CFG = 2;
+  localparam int unsigned QCOPY_PIPE = 3;
+
   // hypotheses on the two decisions ahead: index [older][younger]
   localparam int unsigned NUM_HYP = 2;
 

@@ -7,6 +7,7 @@ module sht_admit_qcnt
     output logic       o_init_done,
     input  logic       i_rd_valid,
     input  qid_t       i_rd_qid,
+    input  qid_t       i_rd_credit_qid,
     output qcnt_t      o_rd_charge,
     output credit_t    o_rd_credit,
     input  logic       i_occ_valid,
@@ -226,7 +227,7 @@ module sht_admit_qcnt
   ) u_credit_copy (
       .i_clk  (i_clk),
       .i_re   (i_rd_valid),
-      .i_raddr(i_rd_qid),
+      .i_raddr(i_rd_credit_qid),
       .o_rdata(o_rd_credit),
       .i_we   (credit_we),
       .i_waddr(credit_waddr),

@@ -78,6 +78,7 @@ package sht_pkg;
   localparam int unsigned RELAUNCH_GAP = 3;
   localparam int unsigned XOFF_LAT_MAX = 8;
   localparam int unsigned MCAST_TABLE_LAT = 1;
+  localparam int unsigned UCAST_DEC_OFFSET = 1;
   localparam int unsigned MCAST_DEC_OFFSET = 2;
   localparam int unsigned LAUNCH_EG_MIN = 8;
   localparam int unsigned LAUNCH_EG_MAX = 12;

@@ -1,1 +1,3 @@
+sht_mcast_pkg.sv
+sht_mcast_expand.sv
 sht_mcast.sv

@@ -1,7 +1,8 @@
 module sht_mcast
   import sht_pkg::*;
 #(
-    parameter int unsigned COPY_DEPTH = 32
+    parameter int unsigned COPY_DEPTH = 32,
+    parameter int unsigned QID_COPIES = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,12 +23,13 @@ module sht_mcast
     input  logic [MAX_COPIES-1:0] i_mcast_copy_valid,
     input  qid_t                  i_mcast_copy_qid  [MAX_COPIES],
 
-    // admission
-    output logic     o_adm_req_valid,
-    output adm_req_t o_adm_req,
-    input  logic     i_adm_req_ready,
-    input  logic     i_adm_dec_valid,
-    input  adm_dec_t i_adm_dec,
+    // admission, with a copy of the queue for each group of its loads
+    output logic                      o_adm_req_valid,
+    output adm_req_t                  o_adm_req,
+    output qid_t     [QID_COPIES-1:0] o_adm_req_qid_copy,
+    input  logic                      i_adm_req_ready,
+    input  logic                      i_adm_dec_valid,
+    input  adm_dec_t                  i_adm_dec,
 
     // early TLAST corrections
     output logic     o_rel_valid,
@@ -49,14 +51,10 @@ module sht_mcast
 );
 
   localparam int unsigned COPY_CNT_W = $clog2(COPY_DEPTH + 1);
-  localparam int unsigned COPY_AW = $clog2(COPY_DEPTH);
   localparam int unsigned FLIGHT_W = $clog2(ADM_LAT + 1);
-
-  typedef enum logic [1:0] {
-    WALK_IDLE,
-    WALK_LOAD,
-    WALK_COPY
-  } walk_state_e;
+  localparam int unsigned ENTRY_CNT_W = $clog2(MAX_COPIES + 1);
+  localparam int unsigned GROUPS = MAX_COPIES + 1;
+  localparam int unsigned PKT_GROUP = MAX_COPIES;
 
   // one slot of the decision pipeline; copy is set when admission took a request
   typedef struct packed {
@@ -66,43 +64,65 @@ module sht_mcast
     qid_t qid;
   } slot_t;
 
-  // admitted copy waiting for its packet end
-  typedef struct packed {
-    qid_t qid;
-    logic spill;
-    pool_t pool;
-    charge_e charge;
-    logic lossless;
-    logic mark;
-  } copy_t;
-
-  // replication
-  walk_state_e walk_state_r;
-  walk_state_e walk_state_nxt;
-  pkt_req_t pkt_r;
-  pkt_req_t pkt_nxt;
-  qid_t entry_qid_r[MAX_COPIES];
-  qid_t entry_qid_nxt[MAX_COPIES];
-  logic [MAX_COPIES-1:0] rest_r;
-  logic [MAX_COPIES-1:0] rest_nxt;
-  qid_t copy_qid_r;
-  qid_t copy_qid_nxt;
-  logic have_copy_r;
-  logic have_copy_nxt;
-  logic first_copy_r;
-  logic first_copy_nxt;
-  logic [MAX_COPIES-1:0] load_pick;
-  logic [MAX_COPIES-1:0] next_pick;
-  qid_t load_qid;
-  qid_t next_qid;
-
-  logic idle;
-  logic room;
+  // accept
   logic pkt_take;
-  logic unicast_valid;
-  logic copy_req;
+  logic take_direct;
+  logic take_load;
+  logic claim_ok;
+  logic [COPY_CNT_W-1:0] claim_r;
+  logic [COPY_CNT_W-1:0] claim_nxt;
+  logic [COPY_CNT_W-1:0] claim_add;
+  logic [COPY_CNT_W-1:0] claim_free;
+  logic [ENTRY_CNT_W-1:0] entry_count;
+
+  // load stage: a packet waiting for the walk, or a group whose entries are on the table port
+  logic load_valid_r;
+  logic load_fresh_r;
+  pkt_req_t load_pkt_r;
+  qid_t load_qid_r[MAX_COPIES];
+  logic [MAX_COPIES-1:0] load_mask_r;
+  logic load_valid_nxt;
+  logic load_fresh_nxt;
+  logic load_move;
+  logic load_fill;
+
+  // walk source
+  pkt_req_t src_pkt;
+  qid_t src_qid[MAX_COPIES];
+  logic [MAX_COPIES-1:0] src_mask;
+  logic [MAX_COPIES-1:0] src_pick;
+  qid_t src_first;
+
+  // walk stage, one request per copy from registers
+  logic walk_valid_r;
+  logic have_copy_r;
+  logic first_copy_r;
+  pkt_req_t pkt_r;
+  qid_t entry_qid_r[MAX_COPIES];
+  logic [MAX_COPIES-1:0] rest_r;
+  logic [MAX_COPIES-1:0] next_pick;
+  qid_t next_qid;
+  qid_t copy_qid;
+  logic walk_load;
+  logic walk_step;
+  logic walk_last;
+  logic walk_done;
+  logic walk_free;
   logic adm_take;
-  logic empty_group;
+  logic empty_take;
+
+  // The selects and enables of the two stages are copied per group of registers (one
+  // group per entry and one for the packet), and the queue per load group of
+  // admission. Synthesis keeps the copies apart, so no enable or queue net drives
+  // every register or RAM macro behind it.
+  (* keep *) logic [GROUPS-1:0] load_valid_copy_r;
+  (* keep *) logic [MAX_COPIES-1:0] load_fresh_copy_r;
+  (* dont_touch *) logic [GROUPS-1:0] walk_load_copy;
+  (* dont_touch *) logic [GROUPS-1:0] load_take_copy;
+  (* dont_touch *) logic [MAX_COPIES-1:0] load_fill_copy;
+  (* dont_touch *) logic [QID_COPIES:0] qid_load_copy;
+  (* dont_touch *) logic [QID_COPIES:0] qid_step_copy;
+  (* keep *) qid_t [QID_COPIES:0] qid_copy_r;
 
   // decision pipeline
   slot_t slot_in;
@@ -110,88 +130,109 @@ module sht_mcast
   slot_t slot_out;
   logic [FLIGHT_W-1:0] in_flight;
   logic copy_admitted;
+  logic copy_dropped;
   refcnt_t copies_r;
   refcnt_t copies_nxt;
   refcnt_t copies_now;
-
-  // copy FIFO
-  copy_t copy_in;
-  copy_t copy_r[COPY_DEPTH];
-  logic [COPY_AW-1:0] copy_wr_ptr_r;
-  logic [COPY_AW-1:0] copy_rd_ptr_r;
-  logic [COPY_CNT_W-1:0] copy_count;
-  logic [COPY_CNT_W-1:0] copy_count_nxt;
-  logic copy_full;
-  logic copy_empty;
-  copy_t copy_head;
-  copy_t correction_copy;
+  sht_mcast_pkg::copy_t copy_in;
 
   // expansion
-  refcnt_t sent_r;
-  refcnt_t sent_nxt;
-  logic set_done_r;
-  logic set_done_nxt;
-  refcnt_t corrected_r;
-  refcnt_t corrected_nxt;
-  logic last_correction;
-  logic head_valid;
-  logic first_out;
-  logic last_out;
-  logic replicated;
-  logic need_set;
-  logic need_rel;
-  logic enq_take;
+  logic copy_pop;
+  logic [COPY_CNT_W-1:0] copy_count;
 
-  // accept
-  assign idle = (walk_state_r == WALK_IDLE);
-  assign room = (32'(copy_count) + 32'(in_flight) + MAX_COPIES) <= COPY_DEPTH;
-  assign o_pkt_req_ready = idle && room && i_adm_req_ready;
+  // accept; a packet goes to the load stage, or straight to the walk when it is a
+  // unicast packet with nothing ahead of it
+  assign load_move = load_valid_r && walk_free;
+  assign claim_ok = (32'(claim_r) + MAX_COPIES) <= COPY_DEPTH;
+  assign o_pkt_req_ready = claim_ok && (!load_valid_r || walk_free);
   assign pkt_take = i_pkt_req_valid && o_pkt_req_ready;
+  assign take_direct = pkt_take && !i_pkt_req.mcast && !load_valid_r && walk_free;
+  assign take_load = pkt_take && !take_direct;
 
   assign o_mcast_rd_valid = pkt_take && i_pkt_req.mcast;
   assign o_mcast_rd_group = i_pkt_req.group;
 
-  // unicast passes straight through; idle and room cannot fall while it waits
-  assign unicast_valid = i_pkt_req_valid && !i_pkt_req.mcast && idle && room;
-  assign copy_req = (walk_state_r == WALK_COPY) && have_copy_r;
-  assign empty_group = (walk_state_r == WALK_COPY) && !have_copy_r;
-
-  assign o_adm_req_valid = copy_req || unicast_valid;
-  assign adm_take = o_adm_req_valid && i_adm_req_ready;
+  // load stage
+  assign load_fill = load_fresh_r && !load_move && !take_load;
 
   always_comb begin
-    o_adm_req = '0;
-    if (copy_req) begin
-      o_adm_req.qid = copy_qid_r;
-      o_adm_req.iclass = pkt_r.iclass;
-      o_adm_req.cells = pkt_r.cells;
-      o_adm_req.bytes = pkt_r.bytes;
-      o_adm_req.ecn_capable = pkt_r.ecn_capable;
-      o_adm_req.first_copy = first_copy_r;
-      o_adm_req.last_copy = (rest_r == '0);
-    end else begin
-      o_adm_req.qid = i_pkt_req.qid;
-      o_adm_req.iclass = i_pkt_req.iclass;
-      o_adm_req.cells = i_pkt_req.cells;
-      o_adm_req.bytes = i_pkt_req.bytes;
-      o_adm_req.ecn_capable = i_pkt_req.ecn_capable;
-      o_adm_req.first_copy = 1'b1;
-      o_adm_req.last_copy = 1'b1;
+    load_valid_nxt = load_valid_r;
+    if (take_load) begin
+      load_valid_nxt = 1'b1;
+    end else if (load_move) begin
+      load_valid_nxt = 1'b0;
     end
   end
 
-  assign o_mcast_discard = empty_group;
+  assign load_fresh_nxt = take_load && i_pkt_req.mcast;
 
-  // walk the group entries, lowest index first
-  assign load_pick = i_mcast_copy_valid & (~i_mcast_copy_valid + 1'b1);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_valid_r <= 1'b0;
+      load_fresh_r <= 1'b0;
+      load_valid_copy_r <= '0;
+      load_fresh_copy_r <= '0;
+    end else begin
+      load_valid_r <= load_valid_nxt;
+      load_fresh_r <= load_fresh_nxt;
+      load_valid_copy_r <= {GROUPS{load_valid_nxt}};
+      load_fresh_copy_r <= {MAX_COPIES{load_fresh_nxt}};
+    end
+  end
+
+  assign load_take_copy = {GROUPS{take_load}};
+  assign load_fill_copy = {MAX_COPIES{load_fill}};
+
+  // A unicast packet in the load stage is a group of one entry. The entries of a
+  // group are taken from the table port in the cycle after the read.
+  for (genvar i = 0; i < MAX_COPIES; i++) begin : g_entry
+    always_ff @(posedge i_clk) begin
+      if (load_take_copy[i]) begin
+        load_qid_r[i]  <= i_pkt_req.qid;
+        load_mask_r[i] <= (i == 0) && !i_pkt_req.mcast;
+      end else if (load_fill_copy[i]) begin
+        load_qid_r[i]  <= i_mcast_copy_qid[i];
+        load_mask_r[i] <= i_mcast_copy_valid[i];
+      end
+    end
+
+    always_comb begin
+      src_qid[i]  = i_pkt_req.qid;
+      src_mask[i] = (i == 0);
+      if (load_valid_copy_r[i]) begin
+        src_qid[i]  = load_fresh_copy_r[i] ? i_mcast_copy_qid[i] : load_qid_r[i];
+        src_mask[i] = load_fresh_copy_r[i] ? i_mcast_copy_valid[i] : load_mask_r[i];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (walk_load_copy[i]) begin
+        entry_qid_r[i] <= src_qid[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_take_copy[PKT_GROUP]) begin
+      load_pkt_r <= i_pkt_req;
+    end
+    if (walk_load_copy[PKT_GROUP]) begin
+      pkt_r <= src_pkt;
+    end
+  end
+
+  assign src_pkt   = load_valid_copy_r[PKT_GROUP] ? load_pkt_r : i_pkt_req;
+
+  // lowest entry first
+  assign src_pick  = src_mask & (~src_mask + 1'b1);
   assign next_pick = rest_r & (~rest_r + 1'b1);
 
   always_comb begin
-    load_qid = '0;
-    next_qid = '0;
+    src_first = '0;
+    next_qid  = '0;
     for (int i = 0; i < MAX_COPIES; i++) begin
-      if (load_pick[i]) begin
-        load_qid = load_qid | i_mcast_copy_qid[i];
+      if (src_pick[i]) begin
+        src_first = src_first | src_qid[i];
       end
       if (next_pick[i]) begin
         next_qid = next_qid | entry_qid_r[i];
@@ -199,76 +240,96 @@ module sht_mcast
     end
   end
 
-  always_comb begin
-    walk_state_nxt = walk_state_r;
-    pkt_nxt = pkt_r;
-    entry_qid_nxt = entry_qid_r;
-    rest_nxt = rest_r;
-    copy_qid_nxt = copy_qid_r;
-    have_copy_nxt = have_copy_r;
-    first_copy_nxt = first_copy_r;
-    unique case (walk_state_r)
-      WALK_IDLE: begin
-        if (pkt_take && i_pkt_req.mcast) begin
-          walk_state_nxt = WALK_LOAD;
-          pkt_nxt = i_pkt_req;
-        end
-      end
-      WALK_LOAD: begin
-        walk_state_nxt = WALK_COPY;
-        entry_qid_nxt = i_mcast_copy_qid;
-        have_copy_nxt = (i_mcast_copy_valid != '0);
-        copy_qid_nxt = load_qid;
-        rest_nxt = i_mcast_copy_valid & ~load_pick;
-        first_copy_nxt = 1'b1;
-      end
-      WALK_COPY: begin
-        if (!have_copy_r) begin
-          walk_state_nxt = WALK_IDLE;
-        end else if (adm_take) begin
-          first_copy_nxt = 1'b0;
-          if (rest_r == '0) begin
-            walk_state_nxt = WALK_IDLE;
-            have_copy_nxt  = 1'b0;
-          end else begin
-            copy_qid_nxt = next_qid;
-            rest_nxt = rest_r & ~next_pick;
-          end
-        end
-      end
-      default: walk_state_nxt = WALK_IDLE;
-    endcase
-  end
+  // walk; a group with no entry takes one slot without a request
+  assign o_adm_req_valid = walk_valid_r && have_copy_r;
+  assign adm_take = o_adm_req_valid && i_adm_req_ready;
+  assign empty_take = walk_valid_r && !have_copy_r && i_adm_req_ready;
+  assign walk_last = (rest_r == '0);
+  assign walk_done = (adm_take && walk_last) || empty_take;
+  assign walk_free = !walk_valid_r || walk_done;
+  assign walk_load = load_move || take_direct;
+  assign walk_step = adm_take && !walk_last;
+
+  assign walk_load_copy = {GROUPS{walk_load}};
+  assign qid_load_copy = {(QID_COPIES + 1) {walk_load}};
+  assign qid_step_copy = {(QID_COPIES + 1) {walk_step}};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_state_r <= WALK_IDLE;
-      pkt_r <= '0;
-      rest_r <= '0;
-      copy_qid_r <= '0;
-      have_copy_r <= 1'b0;
+      walk_valid_r <= 1'b0;
+      have_copy_r  <= 1'b0;
       first_copy_r <= 1'b0;
-    end else begin
-      walk_state_r <= walk_state_nxt;
-      pkt_r <= pkt_nxt;
-      rest_r <= rest_nxt;
-      copy_qid_r <= copy_qid_nxt;
-      have_copy_r <= have_copy_nxt;
-      first_copy_r <= first_copy_nxt;
+      rest_r       <= '0;
+    end else if (walk_load_copy[PKT_GROUP]) begin
+      walk_valid_r <= 1'b1;
+      have_copy_r  <= (src_mask != '0);
+      first_copy_r <= 1'b1;
+      rest_r       <= src_mask & ~src_pick;
+    end else if (walk_done) begin
+      walk_valid_r <= 1'b0;
+      have_copy_r  <= 1'b0;
+    end else if (walk_step) begin
+      first_copy_r <= 1'b0;
+      rest_r       <= rest_r & ~next_pick;
     end
   end
 
+  // the last copy feeds the decision pipeline, the others admission's loads
+  for (genvar k = 0; k <= QID_COPIES; k++) begin : g_qid
+    always_ff @(posedge i_clk) begin
+      if (qid_load_copy[k]) begin
+        qid_copy_r[k] <= src_first;
+      end else if (qid_step_copy[k]) begin
+        qid_copy_r[k] <= next_qid;
+      end
+    end
+  end
+
+  assign copy_qid = qid_copy_r[QID_COPIES];
+
+  always_comb begin
+    o_adm_req = '0;
+    o_adm_req.qid = copy_qid;
+    o_adm_req.iclass = pkt_r.iclass;
+    o_adm_req.cells = pkt_r.cells;
+    o_adm_req.bytes = pkt_r.bytes;
+    o_adm_req.ecn_capable = pkt_r.ecn_capable;
+    o_adm_req.first_copy = first_copy_r;
+    o_adm_req.last_copy = walk_last;
+  end
+
+  assign o_adm_req_qid_copy = qid_copy_r[QID_COPIES-1:0];
+  assign o_mcast_discard = empty_take;
+
+  // Copies are claimed in the copy FIFO at the accept, seven for a group until its
+  // entries are known, so that no decision ever waits for room.
+  always_comb begin
+    entry_count = '0;
+    for (int i = 0; i < MAX_COPIES; i++) begin
+      entry_count = entry_count + ENTRY_CNT_W'(i_mcast_copy_valid[i]);
+    end
+  end
+
+  assign claim_add = !pkt_take ? '0 : i_pkt_req.mcast ? COPY_CNT_W'(MAX_COPIES) : COPY_CNT_W'(1);
+  assign claim_free = (load_fresh_r ? COPY_CNT_W'(MAX_COPIES) - COPY_CNT_W'(entry_count) : '0) +
+      COPY_CNT_W'(copy_dropped) + COPY_CNT_W'(copy_pop);
+  assign claim_nxt = claim_r + claim_add - claim_free;
+
   always_ff @(posedge i_clk) begin
-    entry_qid_r <= entry_qid_nxt;
+    if (!i_rst_n) begin
+      claim_r <= '0;
+    end else begin
+      claim_r <= claim_nxt;
+    end
   end
 
   // decision pipeline; an empty group rides it without a request so answers stay in order
   always_comb begin
     slot_in = '0;
-    slot_in.valid = adm_take || empty_group;
+    slot_in.valid = adm_take || empty_take;
     slot_in.copy = adm_take;
-    slot_in.last = !adm_take || o_adm_req.last_copy;
-    slot_in.qid = o_adm_req.qid;
+    slot_in.last = !adm_take || walk_last;
+    slot_in.qid = copy_qid;
   end
 
   always_ff @(posedge i_clk) begin
@@ -295,6 +356,7 @@ module sht_mcast
 
   // count admitted copies and answer ingress at the last one
   assign copy_admitted = slot_out.copy && i_adm_dec_valid && (i_adm_dec.decision != DEC_DROP);
+  assign copy_dropped = slot_out.copy && !copy_admitted;
   assign copies_now = copies_r + refcnt_t'(copy_admitted);
 
   always_comb begin
@@ -316,7 +378,6 @@ module sht_mcast
   assign o_pkt_dec.admit  = (copies_now != '0);
   assign o_pkt_dec.copies = copies_now;
 
-  // admitted copies
   always_comb begin
     copy_in.qid = slot_out.qid;
     copy_in.spill = i_adm_dec.spill;
@@ -326,127 +387,66 @@ module sht_mcast
     copy_in.mark = (i_adm_dec.decision == DEC_MARK);
   end
 
-  // copy FIFO in flops, also read at an offset from its head for the corrections
-  assign copy_full = (copy_count == COPY_CNT_W'(COPY_DEPTH));
-  assign copy_empty = (copy_count == '0);
-  assign copy_count_nxt = copy_count + COPY_CNT_W'(copy_admitted) - COPY_CNT_W'(enq_take);
-  assign copy_head = copy_r[copy_rd_ptr_r];
-  assign correction_copy = copy_r[copy_rd_ptr_r+COPY_AW'(corrected_r)];
+  sht_mcast_expand #(
+      .COPY_DEPTH(COPY_DEPTH)
+  ) u_expand (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_copy_valid    (copy_admitted),
+      .i_copy          (copy_in),
+      .o_copy_pop      (copy_pop),
+      .o_copy_count    (copy_count),
+      .i_end_valid     (i_end_valid),
+      .i_end           (i_end),
+      .o_end_ready     (o_end_ready),
+      .o_rel_valid     (o_rel_valid),
+      .o_rel           (o_rel),
+      .i_rel_ready     (i_rel_ready),
+      .o_cnt_set_valid (o_cnt_set_valid),
+      .o_cnt_set_cell  (o_cnt_set_cell),
+      .o_cnt_set_copies(o_cnt_set_copies),
+      .i_cnt_set_ready (i_cnt_set_ready),
+      .o_enq_valid     (o_enq_valid),
+      .o_enq           (o_enq),
+      .i_enq_ready     (i_enq_ready)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      copy_wr_ptr_r <= '0;
-      copy_rd_ptr_r <= '0;
-      copy_count <= '0;
-    end else begin
-      copy_wr_ptr_r <= copy_wr_ptr_r + COPY_AW'(copy_admitted);
-      copy_rd_ptr_r <= copy_rd_ptr_r + COPY_AW'(enq_take);
-      copy_count <= copy_count_nxt;
-    end
-  end
+  // the drop reason only goes to the counters; the copy count is read by an assertion
+  logic unused_signals;
+  assign unused_signals = ^{i_adm_dec.reason, pkt_r.mcast, pkt_r.group, pkt_r.qid, copy_count};
 
-  always_ff @(posedge i_clk) begin
-    if (copy_admitted) begin
-      copy_r[copy_wr_ptr_r] <= copy_in;
-    end
-  end
-
-  // expansion, one copy per cycle
-  assign head_valid = i_end_valid && !copy_empty;
-  assign first_out = (sent_r == '0);
-  assign last_out = ((sent_r + 1'b1) == i_end.copies);
-  assign replicated = (i_end.copies >= refcnt_t'(2));
-  assign need_set = first_out && replicated && !set_done_r;
-  assign need_rel = (i_end.unused_cells != '0) && (corrected_r != i_end.copies);
-  assign last_correction = (corrected_r + 1'b1) == i_end.copies;
-
-  assign o_cnt_set_valid = head_valid && need_set;
-  assign o_cnt_set_cell = i_end.head.c0;
-  assign o_cnt_set_copies = i_end.copies;
-
-  // every correction of a packet is made before its first copy is queued, the last
-  // one at the latest in the cycle of that enqueue
-  assign o_rel_valid = head_valid && need_rel;
-  always_comb begin
-    o_rel = '0;
-    o_rel.qid = correction_copy.qid;
-    o_rel.iclass = i_end.iclass;
-    o_rel.pool = correction_copy.pool;
-    o_rel.charge = correction_copy.charge;
-    o_rel.cells = i_end.unused_cells;
-    o_rel.lossless = correction_copy.lossless;
-    o_rel.class_release = (corrected_r == '0);
-  end
-
-  assign o_enq_valid = head_valid && (!need_set || i_cnt_set_ready) &&
-      (!need_rel || (last_correction && i_rel_ready));
-  assign enq_take = o_enq_valid && i_enq_ready;
-  assign o_end_ready = enq_take && last_out;
+`ifndef SYNTHESIS
+  logic [COPY_CNT_W+1:0] walk_claim;
+  logic [COPY_CNT_W+1:0] load_claim;
+  logic [COPY_CNT_W+1:0] rest_count;
 
   always_comb begin
-    o_enq = '0;
-    o_enq.qid = copy_head.qid;
-    o_enq.spill = copy_head.spill;
-    o_enq.desc.head = i_end.head;
-    o_enq.desc.bytes = i_end.bytes;
-    o_enq.desc.cells = i_end.cells;
-    o_enq.desc.iclass = i_end.iclass;
-    o_enq.desc.pool = copy_head.pool;
-    o_enq.desc.charge = copy_head.charge;
-    o_enq.desc.lossless = copy_head.lossless;
-    o_enq.desc.mark = copy_head.mark;
-    o_enq.desc.err = i_end.err;
-    o_enq.desc.mcast = replicated;
-    o_enq.desc.class_last = !replicated;
-  end
-
-  always_comb begin
-    sent_nxt = sent_r;
-    set_done_nxt = set_done_r;
-    corrected_nxt = corrected_r;
-    if (o_cnt_set_valid && i_cnt_set_ready) begin
-      set_done_nxt = 1'b1;
+    rest_count = '0;
+    for (int i = 0; i < MAX_COPIES; i++) begin
+      rest_count = rest_count + (COPY_CNT_W + 2)'(rest_r[i]);
     end
-    if (o_rel_valid && i_rel_ready) begin
-      corrected_nxt = corrected_r + 1'b1;
-    end
-    if (enq_take) begin
-      if (last_out) begin
-        sent_nxt = '0;
-        set_done_nxt = 1'b0;
-        corrected_nxt = '0;
-      end else begin
-        sent_nxt = sent_r + 1'b1;
+    walk_claim = (walk_valid_r && have_copy_r) ? rest_count + 1'b1 : '0;
+    load_claim = '0;
+    if (load_valid_r) begin
+      load_claim = load_fresh_r ? (COPY_CNT_W + 2)'(MAX_COPIES) : '0;
+      for (int i = 0; i < MAX_COPIES; i++) begin
+        load_claim = load_claim + (COPY_CNT_W + 2)'(!load_fresh_r && load_mask_r[i]);
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sent_r <= '0;
-      set_done_r <= 1'b0;
-      corrected_r <= '0;
-    end else begin
-      sent_r <= sent_nxt;
-      set_done_r <= set_done_nxt;
-      corrected_r <= corrected_nxt;
-    end
-  end
-
-  // the drop reason only goes to the counters; the full flag is read by an assertion
-  logic unused_signals;
-  assign unused_signals = ^{i_adm_dec.reason, copy_full, correction_copy.spill, correction_copy.mark};
-
-`ifndef SYNTHESIS
   initial begin
     a_table_timing :
-    assert (MCAST_TABLE_LAT == 1 && MCAST_DEC_OFFSET == 2)
-    else $fatal(1, "sht_mcast: load state assumes a one-cycle table read");
-    a_copy_depth :
-    assert (COPY_DEPTH == 2 ** COPY_AW)
-    else $fatal(1, "sht_mcast: copy FIFO pointers wrap at a power of two");
+    assert (MCAST_TABLE_LAT == 1 && MCAST_DEC_OFFSET == 2 && UCAST_DEC_OFFSET == 1)
+    else $fatal(1, "sht_mcast: load stage assumes a one-cycle table read");
   end
 
+  a_claim_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(claim_r) == 32'(copy_count) + 32'(in_flight) + 32'(walk_claim) + 32'(load_claim))
+  else $error("sht_mcast: copy claims do not match the copies held");
+  a_claim_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(claim_r) <= COPY_DEPTH);
   a_dec_when_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_adm_dec_valid == (slot_out.valid && slot_out.copy))
@@ -455,48 +455,24 @@ module sht_mcast
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_in.copy |-> i_adm_req_ready);
   // attempts that start in a reset cycle are not disabled by the simulator, so the
   // hold checks sample reset in their antecedent as well
-  a_copy_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && copy_req && !i_adm_req_ready |=> copy_req && $stable(
-      o_adm_req
-  ));
   a_adm_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && o_adm_req_valid && !i_adm_req_ready |=> o_adm_req_valid && $stable(
       o_adm_req
   ));
-  a_no_request_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_req |-> !o_pkt_req_ready);
-  a_copy_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_admitted |-> !copy_full);
-  a_copies_ready :
+  a_register_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_end_valid |-> i_end.copies != '0 && 32'(copy_count) + 32'(sent_r) >= 32'(i_end.copies));
-  a_enq_held :
+    load_valid_copy_r == {GROUPS{load_valid_r}} && load_fresh_copy_r == {MAX_COPIES{load_fresh_r}}
+      && (!walk_valid_r || qid_copy_r == {(QID_COPIES + 1) {copy_qid}}));
+  a_qid_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(
-      o_enq
-  ));
-  a_rel_held :
+    !o_adm_req_valid || o_adm_req_qid_copy == {QID_COPIES{o_adm_req.qid}});
+  a_walk_fed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && o_rel_valid && !i_rel_ready |=> o_rel_valid && $stable(
-      o_rel
-  ));
-  a_set_held :
+    load_valid_r && !load_fresh_r |-> walk_valid_r);
+  a_no_interleave :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && o_cnt_set_valid && !i_cnt_set_ready |=> o_cnt_set_valid && $stable(
-      o_cnt_set_cell
-  ) && $stable(
-      o_cnt_set_copies
-  ));
-  a_no_copy_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_take |-> !copy_empty);
-  a_corrections_before_first_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    enq_take && i_end.unused_cells != '0 |-> corrected_r == i_end.copies || (last_correction && o_rel_valid && i_rel_ready));
-  a_set_before_first_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    enq_take && first_out && replicated |-> set_done_r || (o_cnt_set_valid && i_cnt_set_ready));
+    take_direct |-> !load_valid_r && !(walk_valid_r && !walk_done));
 `endif
 
 endmodule

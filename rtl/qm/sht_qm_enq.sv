@@ -73,10 +73,12 @@ module sht_qm_enq
 
   localparam int unsigned ENQ_W = $bits(enq_state_t);
   localparam int unsigned DVIEW_W = $bits(deq_view_t);
+  localparam int unsigned SLICE_W = 64;
+  localparam int unsigned STATE_SLICES = (ENQ_W + SLICE_W - 1) / SLICE_W;
+  localparam int unsigned VIEW_SLICES = (DVIEW_W + SLICE_W - 1) / SLICE_W;
 
   // read stage
   qid_t rd_qid;
-  logic rd_re;
 
   // state stage
   logic x_valid_r;
@@ -162,13 +164,23 @@ module sht_qm_enq
   pkt_cnt_t stat_pkts_r;
   mig_state_e stat_state_r;
 
-  logic tab_we;
-  qid_t tab_waddr;
   enq_state_t tab_wdata;
+
+  // table slices
+  (* dont_touch *) logic [STATE_SLICES-1:0] state_re;
+  (* dont_touch *) qid_t [STATE_SLICES-1:0] state_raddr;
+  (* dont_touch *) logic [STATE_SLICES-1:0] state_we;
+  (* dont_touch *) qid_t [STATE_SLICES-1:0] state_waddr;
+  (* dont_touch *) logic [VIEW_SLICES-1:0] view_re;
+  (* dont_touch *) qid_t [VIEW_SLICES-1:0] view_raddr;
+  (* dont_touch *) logic [VIEW_SLICES-1:0] view_we;
+  (* dont_touch *) qid_t [VIEW_SLICES-1:0] view_waddr;
+  logic [ENQ_W-1:0] state_rdata;
+  logic [DVIEW_W-1:0] view_rdata;
+  deq_view_t view_wdata;
 
   // read stage, with the bypass sources picked a cycle early
   assign rd_qid = i_stat_rd ? i_stat_qid : i_qid;
-  assign rd_re  = i_op_valid || i_stat_rd;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -193,31 +205,57 @@ module sht_qm_enq
     x_hit_deq_last_r <= i_deq_wr_valid && (i_deq_wr_qid == i_qid);
   end
 
-  sht_ram_1r1w #(
-      .DEPTH(QUEUE_COUNT),
-      .WIDTH(ENQ_W)
-  ) u_state (
-      .i_clk  (i_clk),
-      .i_re   (rd_re),
-      .i_raddr(rd_qid),
-      .o_rdata(ram_state),
-      .i_we   (tab_we),
-      .i_waddr(tab_waddr),
-      .i_wdata(tab_wdata)
-  );
+  // Each RAM slice of one macro column has its own copy of the address and enable
+  // selects, kept apart in synthesis, so no queue net drives every macro of the tables.
+  for (genvar k = 0; k < STATE_SLICES; k++) begin : g_state
+    localparam int unsigned LO = k * SLICE_W;
+    localparam int unsigned W = (ENQ_W - LO < SLICE_W) ? ENQ_W - LO : SLICE_W;
 
-  sht_ram_1r1w #(
-      .DEPTH(QUEUE_COUNT),
-      .WIDTH(DVIEW_W)
-  ) u_deq_view (
-      .i_clk  (i_clk),
-      .i_re   (rd_re),
-      .i_raddr(rd_qid),
-      .o_rdata(ram_view),
-      .i_we   (i_init_busy || i_deq_wr_valid),
-      .i_waddr(i_init_busy ? i_init_qid : i_deq_wr_qid),
-      .i_wdata(i_init_busy ? DEQ_VIEW_CLEAR : i_deq_wr_view)
-  );
+    assign state_re[k] = i_op_valid || i_stat_rd;
+    assign state_raddr[k] = i_stat_rd ? i_stat_qid : i_qid;
+    assign state_we[k] = i_init_busy || wr_valid_r;
+    assign state_waddr[k] = i_init_busy ? i_init_qid : wr_qid_r;
+
+    sht_ram_1r1w #(
+        .DEPTH(QUEUE_COUNT),
+        .WIDTH(W)
+    ) u_state (
+        .i_clk  (i_clk),
+        .i_re   (state_re[k]),
+        .i_raddr(state_raddr[k]),
+        .o_rdata(state_rdata[LO+:W]),
+        .i_we   (state_we[k]),
+        .i_waddr(state_waddr[k]),
+        .i_wdata(tab_wdata[LO+:W])
+    );
+  end
+
+  for (genvar k = 0; k < VIEW_SLICES; k++) begin : g_view
+    localparam int unsigned LO = k * SLICE_W;
+    localparam int unsigned W = (DVIEW_W - LO < SLICE_W) ? DVIEW_W - LO : SLICE_W;
+
+    assign view_re[k] = i_op_valid || i_stat_rd;
+    assign view_raddr[k] = i_stat_rd ? i_stat_qid : i_qid;
+    assign view_we[k] = i_init_busy || i_deq_wr_valid;
+    assign view_waddr[k] = i_init_busy ? i_init_qid : i_deq_wr_qid;
+
+    sht_ram_1r1w #(
+        .DEPTH(QUEUE_COUNT),
+        .WIDTH(W)
+    ) u_deq_view (
+        .i_clk  (i_clk),
+        .i_re   (view_re[k]),
+        .i_raddr(view_raddr[k]),
+        .o_rdata(view_rdata[LO+:W]),
+        .i_we   (view_we[k]),
+        .i_waddr(view_waddr[k]),
+        .i_wdata(view_wdata[LO+:W])
+    );
+  end
+
+  assign ram_state  = enq_state_t'(state_rdata);
+  assign ram_view   = deq_view_t'(view_rdata);
+  assign view_wdata = i_init_busy ? DEQ_VIEW_CLEAR : i_deq_wr_view;
 
   // state stage: an operation of the dequeue side on the same queue in this
   // cycle is applied first
@@ -434,8 +472,6 @@ module sht_qm_enq
   end
 
   // write stage
-  assign tab_we = i_init_busy || wr_valid_r;
-  assign tab_waddr = i_init_busy ? i_init_qid : wr_qid_r;
   assign tab_wdata = i_init_busy ? ENQ_STATE_CLEAR : wr_state_r;
 
   assign o_x_valid = x_valid_r;

@@ -74,6 +74,7 @@ module tb_admit;
       .i_qcfg             (qcfg),
       .i_req_valid        (req_valid),
       .i_req              (req),
+      .i_req_qid_copy     ({sht_admit_pkg::ADM_QID_COPIES{req.qid}}),
       .o_req_ready        (req_ready),
       .o_dec_valid        (dec_valid),
       .o_dec              (dec),

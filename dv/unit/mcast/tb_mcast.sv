@@ -2,6 +2,8 @@ module tb_mcast;
   import sht_pkg::*;
 
   localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned COPY_DEPTH = 32;
+  localparam int unsigned QID_COPIES = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -21,6 +23,7 @@ module tb_mcast;
   qid_t mcast_copy_qid[MAX_COPIES];
   logic adm_req_valid;
   adm_req_t adm_req;
+  qid_t [QID_COPIES-1:0] adm_req_qid_copy;
   logic adm_req_ready;
   logic adm_dec_valid;
   adm_dec_t adm_dec;
@@ -36,7 +39,10 @@ module tb_mcast;
   logic enq_ready;
   logic mcast_discard;
 
-  sht_mcast dut (
+  sht_mcast #(
+      .COPY_DEPTH(COPY_DEPTH),
+      .QID_COPIES(QID_COPIES)
+  ) dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_pkt_req_valid   (pkt_req_valid),
@@ -53,6 +59,7 @@ module tb_mcast;
       .i_mcast_copy_qid  (mcast_copy_qid),
       .o_adm_req_valid   (adm_req_valid),
       .o_adm_req         (adm_req),
+      .o_adm_req_qid_copy(adm_req_qid_copy),
       .i_adm_req_ready   (adm_req_ready),
       .i_adm_dec_valid   (adm_dec_valid),
       .i_adm_dec         (adm_dec),
@@ -79,6 +86,19 @@ module tb_mcast;
     adm_dec_t copy_dec[$];
     pkt_end_t info;
     int end_cycle;
+    int accept_cycle;
+    bit fresh;
+    int rel_count;
+    bit set_done;
+    int taken_out;
+    bit end_seen;
+    bit end_seen_before;
+  endclass
+
+  // expected enqueue, in order
+  class Enq;
+    Packet pkt;
+    int k;
   endclass
 
   // one request taken by the admission stand-in
@@ -120,15 +140,14 @@ module tb_mcast;
 
   // reference state
   Packet presented;
-  Packet rep;
-  int rep_start;
+  Packet waiting[$];
+  int last_slot;
   Take takes[$];
+  Enq enq_expect[$];
+  int admitted_count;
+  int enq_count;
   Answer answers[$];
   Packet ends[$];
-  int discards_owed;
-  int enq_index;
-  int rel_index;
-  bit set_seen;
   int gap_left;
   bit first_after_reset;
 
@@ -339,15 +358,15 @@ module tb_mcast;
 
   // a request still presented is kept, so one is offered in the first cycle after reset
   function automatic void clear_model();
-    rep = null;
+    waiting.delete();
+    last_slot = -1000;
+    enq_expect.delete();
+    admitted_count = 0;
+    enq_count = 0;
     gap_left = 0;
     takes.delete();
     answers.delete();
     ends.delete();
-    discards_owed = 0;
-    enq_index = 0;
-    rel_index = 0;
-    set_seen = 1'b0;
     prev_adm_stall = 1'b0;
     prev_enq_stall = 1'b0;
     prev_rel_stall = 1'b0;
@@ -356,16 +375,16 @@ module tb_mcast;
 
   // checks of one cycle, then the stand-ins drive the next
   always @(posedge clk) begin
-    bit rep_before;
     bit adm_take;
     bit adm_explained;
+    bit slot_taken;
+    int claim;
     if (!rst_n) begin
       clear_model();
       first_after_reset = 1'b1;
     end else begin
       adm_take = adm_req_valid && adm_req_ready;
       adm_explained = 1'b0;
-      rep_before = (rep != null);
 
       // handshakes hold
       if (prev_adm_stall && !(adm_req_valid && adm_req == prev_adm_req))
@@ -378,32 +397,66 @@ module tb_mcast;
                               cnt_set_copies == prev_set_copies))
         fail("copies-left set dropped or changed while not ready");
 
-      // copies of the packet being replicated
-      if (rep != null && cycle < rep_start && adm_req_valid)
-        fail($sformatf("copy request of packet %0d before its decision cycle", rep.id));
-      if (rep != null && cycle >= rep_start) begin
-        if (rep.entries.size() == 0) begin
+      // copies held by the unit as it claims them in its copy FIFO
+      claim = admitted_count - enq_count - int'(enq_valid) + takes.size() + int'(adm_dec_valid);
+      foreach (waiting[i])
+      claim += waiting[i].fresh ? MAX_COPIES : waiting[i].entries.size() - waiting[i].taken;
+      foreach (waiting[i]) waiting[i].fresh = 1'b0;
+
+      // decision slots: the oldest waiting packet asks from its first slot on
+      slot_taken = 1'b0;
+      if (waiting.size() > 0) begin
+        Packet h;
+        int due;
+        int offset;
+        h = waiting[0];
+        offset = h.req.mcast ? MCAST_DEC_OFFSET : UCAST_DEC_OFFSET;
+        due = (h.taken == 0) ? ((h.accept_cycle + offset > last_slot + 1) ?
+            h.accept_cycle + offset : last_slot + 1) : last_slot + 1;
+        if (cycle < due) begin
+          if (adm_req_valid) fail($sformatf("request of packet %0d before its slot", h.id));
+        end else if (h.entries.size() == 0) begin
           if (adm_req_valid) fail("request for a group with no member");
-          rep = null;
+          if (adm_req_ready) begin
+            Answer a;
+            a = new();
+            a.due = cycle + ADM_LAT;
+            a.admit = 1'b0;
+            a.copies = 0;
+            a.pkt = h;
+            answers.push_back(a);
+            slot_taken = 1'b1;
+            last_slot  = cycle;
+            void'(waiting.pop_front());
+            if (!mcast_discard) fail($sformatf("no discard pulse in the slot of packet %0d", h.id));
+          end
         end else if (!adm_req_valid) begin
-          fail($sformatf("packet %0d copy %0d not requested in its cycle", rep.id, rep.taken));
+          fail($sformatf("packet %0d copy %0d not requested in its slot", h.id, h.taken));
         end else begin
-          check_request(adm_req, rep, rep.entries[rep.taken], rep.taken == 0,
-                        rep.taken == rep.entries.size() - 1);
+          check_request(adm_req, h, h.entries[h.taken], h.taken == 0,
+                        h.taken == h.entries.size() - 1);
+          if (adm_req_qid_copy != {QID_COPIES{adm_req.qid}})
+            fail("queue copies differ from the request");
           if (adm_take) begin
             adm_explained = 1'b1;
-            take_copy(rep, rep.entries[rep.taken], rep.taken == rep.entries.size() - 1);
-            rep.taken++;
-            if (rep.taken == rep.entries.size()) rep = null;
+            take_copy(h, h.entries[h.taken], h.taken == h.entries.size() - 1);
+            h.taken++;
+            last_slot = cycle;
+            if (h.taken == h.entries.size()) void'(waiting.pop_front());
           end
         end
+      end else if (adm_req_valid) begin
+        fail("admission request with no packet waiting");
       end
+      if (mcast_discard && !slot_taken) fail("discard pulse outside an empty group's slot");
 
-      // packet requests
-      if (rep_before && pkt_req_ready) fail("packet request ready while copies are requested");
+      // packet requests: taken once the packet two ahead has made its last decision
       if (first_after_reset && pkt_req_valid && !pkt_req_ready)
         fail("request in the first cycle after reset not taken");
-      if (strict_accept && pkt_req_valid && !pkt_req_ready && !rep_before && adm_req_ready) begin
+      if (pkt_req_valid && pkt_req_ready && waiting.size() > 1)
+        fail("packet request taken with two packets still to decide");
+      if (strict_accept && pkt_req_valid && !pkt_req_ready && waiting.size() <= 1 &&
+          claim + MAX_COPIES <= COPY_DEPTH) begin
         late_accepts++;
         fail("packet not accepted at its earliest cycle");
       end
@@ -414,42 +467,23 @@ module tb_mcast;
         accepted++;
         if (mcast_rd_valid != p.req.mcast || (p.req.mcast && mcast_rd_group != p.req.group))
           fail($sformatf("table read of packet %0d", p.id));
+        p.accept_cycle = cycle;
+        p.fresh = p.req.mcast;
         if (!p.req.mcast) begin
-          if (!adm_take) fail($sformatf("unicast packet %0d not requested in its own cycle", p.id));
-          else begin
-            check_request(adm_req, p, p.req.qid, 1'b1, 1'b1);
-            adm_explained = 1'b1;
-            take_copy(p, p.req.qid, 1'b1);
-          end
+          p.entries.push_back(p.req.qid);
         end else begin
           for (int i = 0; i < MAX_COPIES; i++) begin
             if (table_valid[p.req.group][i]) p.entries.push_back(table_qid[p.req.group][i]);
           end
-          rep = p;
-          rep_start = cycle + MCAST_DEC_OFFSET;
-          if (p.entries.size() == 0) begin
-            Answer a;
-            a = new();
-            a.due = -1;
-            a.admit = 1'b0;
-            a.copies = 0;
-            a.pkt = p;
-            answers.push_back(a);
-            discards_owed++;
-          end
         end
+        waiting.push_back(p);
       end else if (mcast_rd_valid) begin
         fail("table read without a packet");
       end
       if (adm_take && !adm_explained) fail("admission request with no copy owed");
       first_after_reset = 1'b0;
 
-      // discard pulses
-      if (mcast_discard) begin
-        discards++;
-        if (discards_owed == 0) fail("discard pulse with no empty group");
-        else discards_owed--;
-      end
+      if (mcast_discard) discards++;
 
       // answers to ingress, in packet order
       if (pkt_dec_valid) begin
@@ -474,6 +508,13 @@ module tb_mcast;
             a.pkt.info = new_end(a.pkt);
             a.pkt.end_cycle = cycle + 2 + $urandom_range(end_delay_max);
             ends.push_back(a.pkt);
+            for (int k = 0; k < a.copies; k++) begin
+              Enq e;
+              e = new();
+              e.pkt = a.pkt;
+              e.k = k;
+              enq_expect.push_back(e);
+            end
           end
           copies_seen[a.copies]++;
         end
@@ -491,59 +532,57 @@ module tb_mcast;
         short_pkt = (p.info.unused_cells != '0);
         if (cnt_set_valid && cnt_set_ready) begin
           sets++;
-          if (copies < 2 || set_seen || enq_index != 0)
+          if (copies < 2 || p.set_done || p.taken_out != 0)
             fail($sformatf("copies-left set for packet %0d of %0d copies", p.id, copies));
           if (cnt_set_cell != p.info.head.c0 || cnt_set_copies != refcnt_t'(copies))
             fail("copies-left set fields");
-          set_seen = 1'b1;
+          p.set_done = 1'b1;
         end
         if (rel_valid && rel_ready) begin
           corrections++;
-          if (!short_pkt || rel_index >= copies)
-            fail($sformatf("correction %0d for packet %0d", rel_index, p.id));
-          else if (rel != expected_rel(p, rel_index))
-            fail($sformatf("correction %0d of packet %0d: %p", rel_index, p.id, rel));
-          rel_index++;
-        end
-        if (enq_valid && enq_ready) begin
-          enqueues++;
-          if (enq_index >= copies) fail($sformatf("extra enqueue for packet %0d", p.id));
-          else begin
-            if (enq != expected_enq(p, enq_index))
-              fail($sformatf(
-                   "enqueue %0d of packet %0d: %p, expected %p",
-                   enq_index,
-                   p.id,
-                   enq,
-                   expected_enq(
-                       p, enq_index
-                   )
-                   ));
-            if (copies >= 2 && !set_seen) fail("first copy queued before the copies-left set");
-            if (short_pkt && rel_index < copies)
-              fail("copy queued before every correction of its packet");
-          end
-          enq_index++;
+          if (!short_pkt || p.rel_count >= copies)
+            fail($sformatf("correction %0d for packet %0d", p.rel_count, p.id));
+          else if (rel != expected_rel(p, p.rel_count))
+            fail($sformatf("correction %0d of packet %0d: %p", p.rel_count, p.id, rel));
+          p.rel_count++;
         end
         if (end_ready) begin
-          if (enq_index != copies || (short_pkt && rel_index != copies) ||
-              (copies >= 2 && !set_seen))
-            fail($sformatf(
-                 "packet end %0d taken after %0d enqueues, %0d corrections",
-                 p.id,
-                 enq_index,
-                 rel_index
-                 ));
+          if ((short_pkt && p.rel_count != copies) || (copies >= 2 && !p.set_done))
+            fail($sformatf("packet end %0d taken after %0d corrections", p.id, p.rel_count));
           void'(ends.pop_front());
-          enq_index = 0;
-          rel_index = 0;
-          set_seen  = 1'b0;
         end
-        if (copies == 1 && !short_pkt && !enq_valid)
+        if (copies == 1 && !short_pkt && !end_ready && (!enq_valid || enq_ready))
           fail($sformatf("unicast packet end %0d waits a cycle", p.id));
-      end else if (cnt_set_valid || rel_valid || enq_valid) begin
-        fail("enqueue, correction or set with no packet end");
+        p.end_seen = 1'b1;
+      end else if (cnt_set_valid || rel_valid) begin
+        fail("correction or set with no packet end");
       end
+
+      // enqueues, one cycle after their packet end at the earliest
+      if (enq_valid && enq_ready) begin
+        enqueues++;
+        if (enq_expect.size() == 0) fail("enqueue with none owed");
+        else begin
+          Enq e;
+          Packet p;
+          e = enq_expect.pop_front();
+          p = e.pkt;
+          if (enq != expected_enq(p, e.k))
+            fail($sformatf(
+                 "enqueue %0d of packet %0d: %p, expected %p", e.k, p.id, enq, expected_enq(p, e.k)
+                 ));
+          if (!p.end_seen_before) fail($sformatf("packet %0d queued before its end", p.id));
+          if (p.copy_qid.size() >= 2 && !p.set_done)
+            fail("first copy queued before the copies-left set");
+          if (p.info.unused_cells != '0 && p.rel_count < p.copy_qid.size())
+            fail("copy queued before every correction of its packet");
+          p.taken_out++;
+        end
+      end
+      foreach (ends[i]) ends[i].end_seen_before = ends[i].end_seen;
+      foreach (enq_expect[i]) enq_expect[i].pkt.end_seen_before = enq_expect[i].pkt.end_seen;
+      if (adm_dec_valid && adm_dec.decision != DEC_DROP) admitted_count++;
+      if (enq_valid && enq_ready) enq_count++;
 
       prev_adm_stall = adm_req_valid && !adm_req_ready;
       prev_adm_req = adm_req;
@@ -564,7 +603,7 @@ module tb_mcast;
       mcast_copy_valid <= MAX_COPIES'($urandom());
       for (int i = 0; i < MAX_COPIES; i++) mcast_copy_qid[i] <= qid_t'($urandom());
     end
-    if (rep == null && $urandom_range(999) < table_change_percent * 10) begin
+    if (waiting.size() == 0 && $urandom_range(999) < table_change_percent * 10) begin
       fill_group($urandom_range(NUM_MCAST_GROUPS - 1), $urandom_range(MAX_COPIES));
       rebuild_lists();
     end
@@ -607,8 +646,8 @@ module tb_mcast;
   end
 
   function automatic bit quiet();
-    return presented == null && rep == null && takes.size() == 0 && answers.size() == 0 &&
-        ends.size() == 0;
+    return presented == null && waiting.size() == 0 && takes.size() == 0 && answers.size() == 0 &&
+        ends.size() == 0 && enq_expect.size() == 0;
   endfunction
 
   initial begin
@@ -695,7 +734,7 @@ module tb_mcast;
       while (resets_left > 0) begin
         // reset when copies are being requested and decided
         repeat ($urandom_range(200, 800)) @(posedge clk);
-        while (!(rep != null && takes.size() > 0)) @(posedge clk);
+        while (!(waiting.size() > 0 && takes.size() > 0)) @(posedge clk);
         rst_n <= 1'b0;
         repeat ($urandom_range(1, 4)) @(posedge clk);
         rst_n <= 1'b1;
@@ -711,7 +750,6 @@ module tb_mcast;
     while (!quiet()) @(posedge clk);
     repeat (20) @(posedge clk);
 
-    if (discards_owed != 0) fail($sformatf("%0d discard pulses never came", discards_owed));
     if (accepted == 0 || enqueues == 0) fail("no traffic");
     if (test_name == "basic") begin
       for (int c = 2; c <= MAX_COPIES; c++)

@@ -104,16 +104,16 @@ a COMMIT starts a new active configuration from the next cycle. A decision in
 cycle t whose window of cycles t to t + 8 holds a commit is computed under both
 configurations.
 
-A unicast packet is decided in the cycle f of its first beat. A multicast
-packet becomes one copy for each ``VALID`` entry of its group in the active
-configuration of cycle f, in entry order, and each copy is a request with its
-own queue. The copy of the i-th valid entry is decided in cycle
-f + ``MCAST_DEC_OFFSET`` + i, or up to one cycle later for each read of the
-``QSTAT`` window that completed from cycle f - 1 on. A group with no ``VALID``
-entry counts in ``MCAST_DISCARD_CNT`` and makes no decision. Because the
-ingress buffer can take the first beat of a packet while the copies ahead of
-it are decided, a decision right behind a copy may also come as late as the
-cycle after that copy's window.
+A multicast packet becomes one copy for each ``VALID`` entry of its group in
+the active configuration of the cycle f of its first beat, in entry order, and
+each copy is a request with its own queue. A group with no ``VALID`` entry
+counts in ``MCAST_DISCARD_CNT`` and takes one decision slot. The model keeps
+the earliest and latest cycle of each decision by the decision cycles of the
+specification, with d = ``UCAST_DEC_OFFSET`` for unicast and
+``MCAST_DEC_OFFSET`` for multicast. The earliest is max(f + d, earliest cycle
+of the decision ahead + 1). The latest is max(f + d, latest cycle of the
+decision ahead + 1), plus one cycle for each read of the ``QSTAT`` window that
+completed from cycle f - 1 on.
 
 A decision is observed at the ports only. A packet that leaves was admitted. A
 packet that never leaves was dropped, which is known once a later packet of
@@ -794,21 +794,21 @@ compared after each phase, and the rates are printed.
      - Budget (packets per cycle)
      - Budget (Mpps)
    * - multicast to {256}
-     - 3
-     - 0.3333
-     - 191.67
+     - 1
+     - 1.0000
+     - 575.00
    * - multicast to {256, 0}
-     - 4
-     - 0.2500
-     - 143.75
+     - 2
+     - 0.5000
+     - 287.50
    * - multicast to {256, ..., 262}
-     - 9
-     - 0.1111
-     - 63.89
+     - 7
+     - 0.1429
+     - 82.14
    * - three unicast packets to queue 264, then one multicast to {256, 0}
-     - 7 for 4 packets
-     - 0.5714
-     - 328.57
+     - 5 for 4 packets
+     - 0.8000
+     - 460.00
 
 desc_exhaust_mcast makes priority 3 of ports 1 to 4 lossless in pool 1 with
 ``ICLASS_XOFF`` 300, ``ICLASS_XON`` 200 and ``HEADROOM`` by the formula (364

@@ -1,7 +1,7 @@
 module sht_mcast
   import sht_pkg::*;
 #(
-    parameter int unsigned COPY_DEPTH = 32,
+    parameter int unsigned COPY_DEPTH = 64,
     parameter int unsigned QID_COPIES = 3
 ) (
     input logic i_clk,

@@ -2,7 +2,7 @@ module sht_mcast_expand
   import sht_pkg::*;
   import sht_mcast_pkg::*;
 #(
-    parameter  int unsigned COPY_DEPTH = 32,
+    parameter  int unsigned COPY_DEPTH = 64,
     localparam int unsigned COPY_CNT_W = $clog2(COPY_DEPTH + 1)
 ) (
     input logic i_clk,

@@ -2,7 +2,7 @@ module tb_mcast;
   import sht_pkg::*;
 
   localparam int unsigned WATCHDOG = 400000;
-  localparam int unsigned COPY_DEPTH = 32;
+  localparam int unsigned COPY_DEPTH = 64;
   localparam int unsigned QID_COPIES = 4;
 
   logic clk = 1'b0;

@@ -27,10 +27,10 @@ Units
        writes with the reference count, packet end at the last beat, early
        and late TLAST handling
    * - replication
-     - ``sht_mcast``
-     - unicast pass-through to admission, group table read, one copy request
-       per cycle, decision pipeline, copy FIFO, expansion of each packet end
-       into one enqueue per admitted copy, early TLAST corrections
+     - ``sht_mcast``, ``sht_mcast_expand``
+     - load and walk registers, group table read, one request per copy per
+       cycle, decision pipeline, copy FIFO, expansion of each packet end into
+       one enqueue per admitted copy, early TLAST corrections
    * - admission
      - ``sht_admit``
      - four-stage decision pipeline, per-queue charge and credit RAMs, pool,
@@ -72,8 +72,9 @@ Units
      - per-queue read state, landing reservations, 64 read tags, reorder in the
        cell buffer, in-order commit, header parse, appends to H
    * - DRAM block manager
-     - ``sht_dram_blk``
-     - never-used counter, head and tail caches, free-list ring in DRAM
+     - ``sht_dram_blk``, ``sht_dram_blk_ring``
+     - never-used counter, head and tail caches, free-list ring in DRAM and
+       its read and write bursts
    * - DRAM arbiter
      - ``sht_dram_arb``
      - deficit round robin over queues with DRAM work, AXI4 master channel
@@ -239,7 +240,7 @@ Each request taken by admission, and each slot of a group with no member,
 enters a shift register of ``ADM_LAT`` stages that carries the copy's queue and
 whether it is the packet's last. The stage at its end meets the decision, adds
 an admitted copy to the packet's count and pushes the copy's queue, spill flag,
-pool, charge, lossless bit and mark into the copy FIFO, which holds 32 entries
+pool, charge, lossless bit and mark into the copy FIFO, which holds 64 entries
 in flops (``sht_mcast_expand``). The packet's answer is made from the count
 when its last stage arrives, so answers leave in request order.
 

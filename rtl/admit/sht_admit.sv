@@ -254,22 +254,14 @@ module sht_admit
   cell_cnt_t resp_dram_r;
 
   // releases and refill events share one credit change per cycle
-  logic rel_valid;
-  logic misc_take;
-  adm_rel_t rel_pick;
   logic rel_apply_valid_r;
   adm_rel_t rel_apply_r;
   logic [NUM_ICLASS-1:0] rel_class_hit_r;
-  logic [NUM_ICLASS-1:0] rel_class_hit_nxt;
   logic [NUM_ICLASS-1:0] cls_class_hit_r;
-  logic [NUM_ICLASS-1:0] cls_class_hit_nxt;
   pkt_cells_t cls_cells_r;
   logic [PKT_CELLS_W:0] pair_cells_r;
-  logic rfe_take;
   logic rfe_valid_r;
   rf_evt_t rfe_r;
-  thr_t rsv_limit_r;
-  thr_t rsv_limit;
   logic rsv_grant;
   logic op_valid;
   credit_op_t op;
@@ -390,65 +382,33 @@ module sht_admit
   assign s1_occ_onchip = s1_charge.onchip - ram_credit.onchip;
   assign s1_occ_min = s1_charge.min - ram_credit.min;
 
-  always_comb begin
-    thr_t res;
-    res = s1_lossless ? '0 : thr_t'(i_glb_cfg.desc_reserve);
-    for (int h2 = 0; h2 < NUM_HYP; h2++) begin
-      for (int h1 = 0; h1 < NUM_HYP; h1++) begin
-        s1_thr_min[h2][h1]   = thr_t'(i_qcfg.min_cells) - thr_t'(1) - thr_t'(s1_sum_x_r[h2][h1]);
-        s1_thr_lim[h2][h1]   = thr_t'(i_qcfg.limit_cells) - thr_t'(s1_sum_n_r[h2][h1]);
-        s1_thr_pool[h2][h1]  = thr_t'(s1_pool_size) - thr_t'(s1_sum_n_r[h2][h1]);
-        s1_thr_xoff[h2][h1]  = thr_t'(s1_icfg.xoff) - thr_t'(1) - thr_t'(s1_sum_x_r[h2][h1]);
-        s1_thr_hdrm[h2][h1]  = thr_t'(s1_icfg.headroom) - thr_t'(s1_sum_n_r[h2][h1]);
-        s1_thr_desc[h2][h1]  = thr_t'(NUM_DESC - 1 - h2 - h1) - res;
-        s1_thr_spill[h2][h1] = thr_t'(i_qcfg.spill_th) - thr_t'(s1_sum_n_r[h2][h1]);
-      end
-    end
-  end
+  sht_admit_limits u_limits (
+      .i_lossless    (s1_lossless),
+      .i_desc_reserve(i_glb_cfg.desc_reserve),
+      .i_qcfg        (i_qcfg),
+      .i_icfg        (s1_icfg),
+      .i_pool_size   (s1_pool_size),
+      .i_cells       (s1_r.req.cells),
+      .i_cells_next  (s1_n1_r),
+      .i_cells_next2 (s1_n2_r),
+      .i_sum_ahead   (s1_sum_x_r),
+      .i_sum_with    (s1_sum_n_r),
+      .o_thr_min     (s1_thr_min),
+      .o_thr_lim     (s1_thr_lim),
+      .o_thr_pool    (s1_thr_pool),
+      .o_thr_xoff    (s1_thr_xoff),
+      .o_thr_hdrm    (s1_thr_hdrm),
+      .o_thr_desc    (s1_thr_desc),
+      .o_thr_spill   (s1_thr_spill),
+      .o_alpha_neg   (s1_alpha_neg),
+      .o_shift       (s1_shift),
+      .o_dyn_base    (s1_dyn_base),
+      .o_dyn_e1      (s1_dyn_e1)
+  );
 
   assign s1_spill_en = i_glb_cfg.spill_en && i_qcfg.spill_en;
   assign s1_dram_view = (ram_credit.dram[DRAM_CNT_W-1:CELL_CNT_W] != '0) ? '1 :
       ram_credit.dram[CELL_CNT_W-1:0];
-
-  // The dynamic threshold is tested as one linear compare, with no shift of
-  // the occupancy sum: occ + n + (pool << alpha) <= size << alpha, or with
-  // s = -alpha, ((occ + n) << s) + pool <= size.
-  assign s1_alpha_neg = i_qcfg.alpha[ALPHA_W-1];
-  assign s1_shift = s1_alpha_neg ? SHIFT_W'(-$signed(i_qcfg.alpha)) : SHIFT_W'(i_qcfg.alpha);
-
-  always_comb begin
-    dyn_t n_own_dyn;
-    dyn_t n1_dyn;
-    dyn_t n2_dyn;
-    dyn_t size_dyn;
-    dyn_t base;
-    dyn_t o2;
-    dyn_t p2;
-    n_own_dyn = dyn_t'(s1_r.req.cells);
-    n1_dyn = dyn_t'(s1_n1_r);
-    n2_dyn = dyn_t'(s1_n2_r);
-    size_dyn = dyn_t'(s1_pool_size);
-    if (s1_alpha_neg) begin
-      base = size_dyn - (n_own_dyn <<< s1_shift);
-      o2 = n2_dyn <<< s1_shift;
-      p2 = n2_dyn;
-      s1_dyn_e1[1] = n1_dyn <<< s1_shift;
-      s1_dyn_e1[2] = n1_dyn;
-      s1_dyn_e1[3] = (n1_dyn <<< s1_shift) + n1_dyn;
-    end else begin
-      base = (size_dyn <<< s1_shift) - n_own_dyn;
-      o2 = n2_dyn;
-      p2 = n2_dyn <<< s1_shift;
-      s1_dyn_e1[1] = n1_dyn;
-      s1_dyn_e1[2] = n1_dyn <<< s1_shift;
-      s1_dyn_e1[3] = n1_dyn + (n1_dyn <<< s1_shift);
-    end
-    s1_dyn_e1[0]   = '0;
-    s1_dyn_base[0] = base;
-    s1_dyn_base[1] = base - o2;
-    s1_dyn_base[2] = base - p2;
-    s1_dyn_base[3] = base - o2 - p2;
-  end
 
   // identities of the two decisions ahead
   assign s1_same_q1 = s2_r.valid && s2_r.req.qid == s1_r.req.qid;
@@ -737,117 +697,41 @@ module sht_admit
   assign o_cnt_rd_min = resp_min_r;
   assign o_cnt_rd_dram = resp_dram_r;
 
-  // credit changes: launch releases first, then refill events, then corrections
-  assign o_rfe_ready = init_done && i_rst_n && !i_rel_launch_valid;
-  assign rfe_take = i_rfe_valid && o_rfe_ready;
-  assign o_rel_misc_ready = init_done && i_rst_n && !i_rel_launch_valid && !i_rfe_valid;
-  assign misc_take = i_rel_misc_valid && o_rel_misc_ready;
-  assign rel_valid = i_rel_launch_valid || misc_take;
-  assign rel_pick = i_rel_launch_valid ? i_rel_launch : i_rel_misc;
+  sht_admit_credit u_credit (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_init_done       (init_done),
+      .i_refill_pool_size(i_refill_pool_size),
+      .i_refill_used     (o_refill_used),
+      .i_rel_launch_valid(i_rel_launch_valid),
+      .i_rel_launch      (i_rel_launch),
+      .i_cls_rel_valid   (i_cls_rel_valid),
+      .i_cls_rel         (i_cls_rel),
+      .i_rel_misc_valid  (i_rel_misc_valid),
+      .i_rel_misc        (i_rel_misc),
+      .o_rel_misc_ready  (o_rel_misc_ready),
+      .i_rfe_valid       (i_rfe_valid),
+      .o_rfe_ready       (o_rfe_ready),
+      .i_rfe             (i_rfe),
+      .o_rsv_resp_valid  (o_rsv_resp_valid),
+      .o_rsv_grant       (rsv_grant),
+      .o_op_valid        (op_valid),
+      .o_op              (op),
+      .o_rel_valid       (rel_apply_valid_r),
+      .o_rel             (rel_apply_r),
+      .o_rel_class_hit   (rel_class_hit_r),
+      .o_cls_class_hit   (cls_class_hit_r),
+      .o_cls_cells       (cls_cells_r),
+      .o_pair_cells      (pair_cells_r),
+      .o_rfe_valid       (rfe_valid_r),
+      .o_rfe             (rfe_r),
+      .o_refill_valid    (refill_valid),
+      .o_refill_grow     (refill_grow),
+      .o_refill_cells    (refill_cells),
+      .o_commit_pkts     (commit_pkts)
+  );
 
-  always_comb begin
-    for (int k = 0; k < NUM_ICLASS; k++) begin
-      rel_class_hit_nxt[k] = rel_valid && rel_pick.class_release && rel_pick.iclass == iclass_t'(k);
-      cls_class_hit_nxt[k] = i_cls_rel_valid && i_cls_rel.iclass == iclass_t'(k);
-    end
-  end
-
-  always_comb begin
-    op = '0;
-    if (rel_valid) begin
-      op.qid = rel_pick.qid;
-      op.cells = CELL_CNT_W'(rel_pick.cells);
-      op.min = rel_pick.charge == CHG_MIN;
-      op.dram_cells = rel_pick.spill ? CELL_CNT_W'(rel_pick.cells) : '0;
-    end else begin
-      op.qid   = i_rfe.qid;
-      op.cells = CELL_CNT_W'(i_rfe.cells);
-      unique case (i_rfe.kind)
-        RFE_RESERVE: op.reserve = 1'b1;
-        RFE_COMMIT: begin
-          op.dram_sub   = 1'b1;
-          op.dram_cells = CELL_CNT_W'(i_rfe.landed);
-        end
-        RFE_ABANDON: begin
-          op.cells = i_rfe.big;
-          op.dram_clear = 1'b1;
-        end
-        default: op.cells = '0;
-      endcase
-    end
-  end
-
-  assign op_valid = rel_valid || (rfe_take && i_rfe.kind != RFE_CLASS);
-
-  // reservation limit, ordinary or with the landing reserve lent
-  always_comb begin
-    thr_t cells;
-    cells = thr_t'(i_rfe.cells);
-    if (i_rfe.loan) begin
-      rsv_limit = thr_t'(i_refill_pool_size) - cells;
-    end else begin
-      rsv_limit = thr_t'(i_refill_pool_size) - (cells + thr_t'(LANDING_RESERVE));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_apply_valid_r <= 1'b0;
-      rel_class_hit_r <= '0;
-      cls_class_hit_r <= '0;
-      rfe_valid_r <= 1'b0;
-    end else begin
-      rel_apply_valid_r <= rel_valid;
-      rel_class_hit_r <= rel_class_hit_nxt;
-      cls_class_hit_r <= cls_class_hit_nxt;
-      rfe_valid_r <= rfe_take;
-    end
-    if (rel_valid) begin
-      rel_apply_r <= rel_pick;
-    end
-
-    // two releases of one class are summed here, ahead of the headroom split
-    if (i_cls_rel_valid) begin
-      cls_cells_r  <= i_cls_rel.cells;
-      pair_cells_r <= (PKT_CELLS_W + 1)'(rel_pick.cells) + (PKT_CELLS_W + 1)'(i_cls_rel.cells);
-    end
-    if (rfe_take) begin
-      rfe_r <= i_rfe;
-      rsv_limit_r <= rsv_limit;
-    end
-  end
-
-  // a reservation is answered in the cycle it is applied
-  assign rsv_grant = rfe_valid_r && rfe_r.kind == RFE_RESERVE && $signed(
-      {{(THR_W - CELL_CNT_W) {1'b0}}, o_refill_used}
-  ) <= rsv_limit_r;
-  assign o_rsv_resp_valid = rfe_valid_r && rfe_r.kind == RFE_RESERVE;
   assign o_rsv_ok = rsv_grant;
-
-  // refill pool and descriptor changes of the applied event
-  always_comb begin
-    refill_valid = 1'b0;
-    refill_grow  = 1'b0;
-    refill_cells = CELL_CNT_W'(rfe_r.cells);
-    commit_pkts  = '0;
-    if (rfe_valid_r) begin
-      unique case (rfe_r.kind)
-        RFE_RESERVE: begin
-          refill_valid = rsv_grant;
-          refill_grow  = 1'b1;
-        end
-        RFE_COMMIT: begin
-          refill_valid = 1'b1;
-          commit_pkts  = rfe_r.pkts;
-        end
-        RFE_ABANDON: begin
-          refill_valid = 1'b1;
-          refill_cells = rfe_r.big;
-        end
-        default: refill_valid = 1'b0;
-      endcase
-    end
-  end
 
   sht_admit_qcnt u_qcnt (
       .i_clk          (i_clk),
@@ -961,7 +845,7 @@ module sht_admit
   assign unused_inputs = ^{i_req.qid, i_req.bytes, i_req.last_copy, i_qcfg.strict, i_qcfg.quantum,
       i_qcfg.spill_exit, i_qcfg.refill_target, i_qcfg.dram_weight, s1_icfg.xon,
       i_glb_cfg.dram_base, i_glb_cfg.dram_blocks, i_rel_launch.lossless, i_rel_misc.lossless,
-      op_apply, dram_total, rfe_r.qid, rfe_r.loan};
+      op_apply, dram_total, rfe_r};
 
 `ifndef SYNTHESIS
   logic [ADM_LAT-1:0] accept_hist_r;
@@ -1004,43 +888,9 @@ module sht_admit
       s1_r.valid |-> s1_occ_onchip <= CELL_CNT_W'(NUM_CELLS) && s1_occ_min <= s1_occ_onchip)
   else $error("sht_admit: queue %0d occupancy out of range", s1_r.req.qid);
 
-  // A release is written to the credit RAMs and flops one cycle after
-  // i_rel_launch_valid, so every decision accepted two cycles after it sees it.
-  a_release_visible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_launch_valid |=> rel_apply_valid_r && rel_apply_r == $past(
-      i_rel_launch
-  ));
-  a_class_release_visible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cls_rel_valid |=> cls_class_hit_r == (NUM_ICLASS'(1) << $past(
-      i_cls_rel.iclass
-  )) && cls_cells_r == $past(
-      i_cls_rel.cells
-  ));
   a_rfe_visible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rfe_take && i_rfe.kind != RFE_CLASS |=> op_apply);
-  a_rfe_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rfe_valid && !o_rfe_ready |=> i_rfe_valid && $stable(
-      i_rfe
-  ));
-  a_rfe_not_with_launch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rfe_take && i_rel_launch_valid));
-  a_one_credit_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rfe_take && misc_take));
-  a_rsv_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rfe_take && i_rfe.kind == RFE_RESERVE |=> o_rsv_resp_valid);
-  a_refill_within_pool :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsv_grant |-> 18'(o_refill_used) + 18'(rfe_r.cells) <= 18'(i_refill_pool_size))
-  else $error("sht_admit: refill reservation takes R above the pool");
-  a_refill_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      refill_valid && !refill_grow |-> o_refill_used >= refill_cells)
-  else $error("sht_admit: refill pool released below zero");
+      i_rfe_valid && o_rfe_ready && i_rfe.kind != RFE_CLASS |=> op_apply);
   a_occ_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_take |-> ##2 o_occ_resp_valid);
   a_occ_only_after_request :

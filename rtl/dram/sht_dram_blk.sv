@@ -54,11 +54,9 @@ module sht_dram_blk
   localparam int unsigned ROWS_CNT_W = $clog2(CACHE_ROWS + 1);
   localparam int unsigned BURST_ROWS = DRAM_BURST_BEATS;
   localparam int unsigned BURST_ENTRIES = BURST_ROWS * ROW_ENTRIES;
-  localparam int unsigned BEAT_W = $clog2(DRAM_BURST_BEATS + 1);
   localparam int unsigned BURST_BYTES = DRAM_BURST_BEATS * AXI_DATA_W / 8;
   localparam int unsigned STAGE_ENTRIES = ROW_ENTRIES - 1;
   localparam int unsigned SETUP_LAST = 5;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [HEAD_CNT_W-1:0] HEAD_READ_LIMIT = HEAD_CNT_W'(CACHE_ENTRIES - BURST_ENTRIES);
 
   typedef logic [ROW_ENTRIES-1:0][DRAM_BLK_W-1:0] row_t;
@@ -76,14 +74,6 @@ module sht_dram_blk
       row[i] = beat[i*ENTRY_BITS+:DRAM_BLK_W];
     end
     return row;
-  endfunction
-
-  function automatic logic [AXI_DATA_W-1:0] beat_of_row(row_t row);
-    logic [AXI_DATA_W-1:0] beat;
-    for (int i = 0; i < int'(ROW_ENTRIES); i++) begin
-      beat[i*ENTRY_BITS+:ENTRY_BITS] = ENTRY_BITS'(row[i]);
-    end
-    return beat;
   endfunction
 
   // region setup
@@ -174,48 +164,24 @@ module sht_dram_blk
   logic unstage_read;
   logic load_stage;
 
-  // ring write
-  logic wr_busy_r;
-  logic wr_stale_r;
+  // ring bursts
+  logic wr_want;
   logic wr_live;
-  logic wr_start;
-  logic wr_void;
   logic wr_done;
+  logic wr_ok;
   logic wr_lost;
-  logic aw_valid_r;
-  logic [AXI_ADDR_W-1:0] aw_addr_r;
-  logic w_open_r;
-  logic [ROW_PTR_W-1:0] w_row_r;
-  logic [BEAT_W-1:0] w_issued_r;
-  logic [BEAT_W-1:0] w_sent_r;
-  logic w_inflight_r;
   logic w_read;
-  logic w_pop;
-  logic w_fifo_empty;
-  logic [1:0] w_fifo_count;
-  row_t w_fifo_data;
+  logic [ROW_PTR_W-1:0] w_raddr;
   logic [SLOT_W-1:0] ring_used;
-
-  // ring read
-  logic rd_busy_r;
-  logic rd_stale_r;
-  logic rd_live;
+  logic rd_want;
   logic rd_start;
-  logic rd_void;
-  logic rd_done;
+  logic rd_live;
+  logic rd_ok;
   logic rd_lost;
-  logic rd_err_r;
-  logic rd_bad;
-  logic ar_valid_r;
-  logic [AXI_ADDR_W-1:0] ar_addr_r;
-  logic [ROW_PTR_W-1:0] rd_row_r;
-  logic [BEAT_W-1:0] rd_beat_r;
 
   // status
   logic [1:0] lost_pending_r;
   logic pool_empty_r;
-  logic bresp_err_r;
-  logic rresp_err_r;
   logic room_r;
   logic room_big;
   logic [2:0] room_small;
@@ -279,12 +245,6 @@ module sht_dram_blk
       free_turn_sp_r <= 1'b1;
     end
   end
-
-  // in-flight ring bursts of a previous region only finish their handshakes
-  assign wr_live = wr_busy_r && !wr_stale_r;
-  assign rd_live = rd_busy_r && !rd_stale_r;
-  assign wr_void = wr_stale_r || setup_busy || region_change;
-  assign rd_void = rd_stale_r || setup_busy || region_change;
 
   // padded to a full row so the index never leaves the array
   assign stage_padded = {DRAM_BLK_W'(0), stage_r};
@@ -391,137 +351,61 @@ module sht_dram_blk
   assign o_alloc_blk = alloc_head_r ? head_rdata[alloc_col_r] : alloc_blk_r;
   assign o_pool_empty = pool_empty_r;
 
-  // ring write of the eight oldest tail rows; the slot of a read still in flight
-  // counts as used, so a write never overtakes the read of the same address
+  // ring bursts; the slot of a read still in flight counts as used, so a write never
+  // overtakes the read of the same address
   assign ring_used = ring_count_r + SLOT_W'(rd_live);
-  assign wr_start = !wr_busy_r && !setup_busy && i_init_done &&
-      (tail_rows_r >= ROWS_CNT_W'(BURST_ROWS)) && (ring_used < ring_slots_r) &&
-      (alloc_state_r != A_UNSTAGE);
-  assign w_pop = !w_fifo_empty && i_w_ready;
-  assign w_read = w_open_r && !unstage_read && (w_issued_r != BEAT_W'(DRAM_BURST_BEATS)) &&
-      ({1'b0, w_fifo_count} + 3'(w_inflight_r) < 3'd2 + 3'(w_pop));
-  assign wr_done = wr_busy_r && i_b_valid;
-  assign wr_lost = wr_done && !wr_void && (i_b_resp != RESP_OKAY);
+  assign wr_want = !setup_busy && i_init_done && (tail_rows_r >= ROWS_CNT_W'(BURST_ROWS)) &&
+      (ring_used < ring_slots_r) && (alloc_state_r != A_UNSTAGE);
+  assign rd_want = !setup_busy && i_init_done && (ring_count_r != '0) &&
+      (head_count_r <= HEAD_READ_LIMIT);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_busy_r <= 1'b0;
-      wr_stale_r <= 1'b0;
-      aw_valid_r <= 1'b0;
-      w_open_r <= 1'b0;
-      w_issued_r <= '0;
-      w_sent_r <= '0;
-      w_inflight_r <= 1'b0;
-    end else begin
-      w_inflight_r <= w_read;
-      if (wr_start) begin
-        wr_busy_r  <= 1'b1;
-        wr_stale_r <= 1'b0;
-        aw_valid_r <= 1'b1;
-        w_issued_r <= '0;
-        w_sent_r   <= '0;
-      end
-      if (region_change) begin
-        wr_stale_r <= 1'b1;
-      end
-      if (aw_valid_r && i_aw_ready) begin
-        aw_valid_r <= 1'b0;
-        w_open_r   <= 1'b1;
-      end
-      if (w_read) begin
-        w_issued_r <= w_issued_r + 1'b1;
-      end
-      if (w_pop) begin
-        w_sent_r <= w_sent_r + 1'b1;
-        if (w_sent_r == BEAT_W'(DRAM_BURST_BEATS - 1)) begin
-          w_open_r <= 1'b0;
-        end
-      end
-      if (wr_done) begin
-        wr_busy_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wr_start) begin
-      aw_addr_r <= ring_wr_addr_r;
-      w_row_r   <= tail_rd_row_r;
-    end
-  end
-
-  sht_fifo #(
-      .DEPTH(2),
-      .WIDTH(CACHE_ROW_W)
-  ) u_w_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (w_inflight_r),
-      .i_data (tail_rdata),
-      .o_full (),
-      .i_pop  (w_pop),
-      .o_data (w_fifo_data),
-      .o_empty(w_fifo_empty),
-      .o_count(w_fifo_count)
+  sht_dram_blk_ring #(
+      .ROW_PTR_W(ROW_PTR_W)
+  ) u_ring (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_void         (setup_busy || region_change),
+      .i_region_change(region_change),
+      .i_wr_want      (wr_want),
+      .i_wr_addr      (ring_wr_addr_r),
+      .i_wr_row       (tail_rd_row_r),
+      .i_wr_hold      (unstage_read),
+      .o_wr_live      (wr_live),
+      .o_wr_done      (wr_done),
+      .o_wr_ok        (wr_ok),
+      .o_wr_lost      (wr_lost),
+      .o_tail_re      (w_read),
+      .o_tail_raddr   (w_raddr),
+      .i_tail_rdata   (tail_rdata),
+      .i_rd_want      (rd_want),
+      .i_rd_addr      (ring_rd_addr_r),
+      .i_rd_row       (head_wr_row_r),
+      .o_rd_start     (rd_start),
+      .o_rd_live      (rd_live),
+      .o_rd_ok        (rd_ok),
+      .o_rd_lost      (rd_lost),
+      .o_head_we      (head_we),
+      .o_head_waddr   (head_waddr),
+      .o_aw_valid     (o_aw_valid),
+      .i_aw_ready     (i_aw_ready),
+      .o_aw_addr      (o_aw_addr),
+      .o_w_valid      (o_w_valid),
+      .i_w_ready      (i_w_ready),
+      .o_w_data       (o_w_data),
+      .o_w_last       (o_w_last),
+      .i_b_valid      (i_b_valid),
+      .i_b_resp       (i_b_resp),
+      .o_ar_valid     (o_ar_valid),
+      .i_ar_ready     (i_ar_ready),
+      .o_ar_addr      (o_ar_addr),
+      .i_r_valid      (i_r_valid),
+      .i_r_resp       (i_r_resp),
+      .i_r_last       (i_r_last),
+      .o_bresp_err    (o_bresp_err),
+      .o_rresp_err    (o_rresp_err)
   );
 
-  assign o_aw_valid = aw_valid_r;
-  assign o_aw_addr = aw_addr_r;
-  assign o_w_valid = !w_fifo_empty;
-  assign o_w_data = beat_of_row(w_fifo_data);
-  assign o_w_last = w_sent_r == BEAT_W'(DRAM_BURST_BEATS - 1);
-
-  // ring read into the head cache
-  assign rd_start = !rd_busy_r && !setup_busy && i_init_done && (ring_count_r != '0) &&
-      (head_count_r <= HEAD_READ_LIMIT);
-  assign rd_bad = i_r_resp != RESP_OKAY;
-  assign rd_done = rd_busy_r && i_r_valid && i_r_last;
-  assign rd_lost = rd_done && !rd_void && (rd_err_r || rd_bad);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_busy_r  <= 1'b0;
-      rd_stale_r <= 1'b0;
-      ar_valid_r <= 1'b0;
-      rd_beat_r  <= '0;
-      rd_err_r   <= 1'b0;
-    end else begin
-      if (rd_start) begin
-        rd_busy_r  <= 1'b1;
-        rd_stale_r <= 1'b0;
-        ar_valid_r <= 1'b1;
-        rd_beat_r  <= '0;
-        rd_err_r   <= 1'b0;
-      end
-      if (region_change) begin
-        rd_stale_r <= 1'b1;
-      end
-      if (ar_valid_r && i_ar_ready) begin
-        ar_valid_r <= 1'b0;
-      end
-      if (rd_busy_r && i_r_valid) begin
-        rd_beat_r <= rd_beat_r + 1'b1;
-        rd_err_r  <= rd_err_r || rd_bad;
-      end
-      if (rd_done) begin
-        rd_busy_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_start) begin
-      ar_addr_r <= ring_rd_addr_r;
-      rd_row_r  <= head_wr_row_r;
-    end
-  end
-
-  assign o_ar_valid = ar_valid_r;
-  assign o_ar_addr = ar_addr_r;
-
   // head cache RAM: ring beats in, one row per beat
-  assign head_we = rd_busy_r && i_r_valid && !rd_void;
-  assign head_waddr = rd_row_r + ROW_PTR_W'(rd_beat_r);
   assign head_re = take_head;
 
   sht_ram_1r1w #(
@@ -539,7 +423,7 @@ module sht_dram_blk
 
   // tail cache RAM: full staging rows in, ring beats and unstaged rows out
   assign tail_re = unstage_read || w_read;
-  assign tail_raddr = unstage_read ? tail_wr_row_r - 1'b1 : w_row_r + ROW_PTR_W'(w_issued_r);
+  assign tail_raddr = unstage_read ? tail_wr_row_r - 1'b1 : w_raddr;
 
   sht_ram_1r1w #(
       .DEPTH(CACHE_ROWS),
@@ -584,7 +468,7 @@ module sht_dram_blk
       head_rd_nxt = head_rd_r + 1'b1;
       head_count_nxt = head_count_nxt - 1'b1;
     end
-    if (rd_done && !rd_void && !rd_err_r && !rd_bad) begin
+    if (rd_ok) begin
       head_wr_row_nxt = head_wr_row_r + ROW_PTR_W'(BURST_ROWS);
       head_count_nxt  = head_count_nxt + HEAD_CNT_W'(BURST_ENTRIES);
     end
@@ -600,10 +484,10 @@ module sht_dram_blk
         ring_rd_addr_nxt = ring_rd_addr_r + AXI_ADDR_W'(BURST_BYTES);
       end
     end
-    if (wr_done && !wr_void) begin
+    if (wr_done) begin
       tail_rd_row_nxt = tail_rd_row_r + ROW_PTR_W'(BURST_ROWS);
       tail_rows_nxt   = tail_rows_nxt - ROWS_CNT_W'(BURST_ROWS);
-      if (i_b_resp == RESP_OKAY) begin
+      if (wr_ok) begin
         ring_count_nxt = ring_count_nxt + 1'b1;
         if (ring_wr_slot_r == ring_slots_r - 1'b1) begin
           ring_wr_slot_nxt = '0;
@@ -689,20 +573,14 @@ module sht_dram_blk
     if (!i_rst_n) begin
       room_r <= 1'b0;
       lost_pending_r <= '0;
-      bresp_err_r <= 1'b0;
-      rresp_err_r <= 1'b0;
     end else begin
       room_r <= !setup_busy && (room_big || room_small >= 3'(BLK_AHEAD));
       lost_pending_r <= lost_pending_r + 2'(wr_lost) + 2'(rd_lost) - 2'(lost_pending_r != '0);
-      bresp_err_r <= wr_done && (i_b_resp != RESP_OKAY);
-      rresp_err_r <= rd_done && (rd_err_r || rd_bad);
     end
   end
 
   assign o_room = room_r;
   assign o_lost_blocks = (lost_pending_r != '0) ? 8'(BURST_ENTRIES) : 8'd0;
-  assign o_bresp_err = bresp_err_r;
-  assign o_rresp_err = rresp_err_r;
 
 `ifndef SYNTHESIS
   a_one_alloc :
@@ -720,43 +598,6 @@ module sht_dram_blk
   a_ring_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || setup_busy)
       ring_count_r <= ring_slots_r);
-  a_w_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_inflight_r |-> (w_fifo_count < 2'd2) || w_pop);
-  a_r_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> rd_busy_r && !ar_valid_r)
-  else $error("sht_dram_blk: ring read data with no ring read outstanding");
-  a_r_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_r_valid |-> i_r_last == (rd_beat_r == BEAT_W'(DRAM_BURST_BEATS - 1)))
-  else $error("sht_dram_blk: ring read last beat out of place");
-  a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_b_valid |-> wr_busy_r && !aw_valid_r && !w_open_r)
-  else $error("sht_dram_blk: ring write response with no ring write outstanding");
-  a_w_after_aw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_w_valid |-> w_open_r);
-  a_aw_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
-      o_aw_addr
-  ));
-  a_ar_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
-      o_ar_addr
-  ));
-  a_w_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_w_valid && !i_w_ready |=> o_w_valid && $stable(
-      o_w_data
-  ) && $stable(
-      o_w_last
-  ));
-  a_aw_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid |-> o_aw_addr[8:0] == '0);
-  a_ar_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_valid |-> o_ar_addr[8:0] == '0);
   a_idle_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_init_done |-> !o_aw_valid && !o_ar_valid && !o_w_valid);

@@ -329,7 +329,9 @@ way, before replication was built.
      - The copies-left table has one write port, so the initial write of a
        new packet can meet the decrement write-back of another packet.
      - medium
-     - The write-back has priority, and replication holds its initial write.
+     - The write-back has priority. Initial writes wait in a four-entry queue
+       whose entries serve the count reads of their cells, and replication
+       holds its initial write only while the queue is full.
      - copies-left unit test set_busy (seeds 1 and 2, passed);
        mcast_slot_budget, incast_lossless_mcast7, desc_exhaust_mcast and
        spill_abandon_mcast (passed)

@@ -273,6 +273,11 @@ is queued as a unicast packet. The packet end is popped with the last copy.
 Before the first copy of a packet with two or more copies is sent, the packet's
 first cell and its copy count are offered to the copies-left table, and the
 first enqueue waits until that set is accepted. It may leave in the same cycle.
+The table (``sht_mcast_count``) queues up to four sets ahead of its one write
+port, and a set takes the port in a cycle without a count write-back. A count
+read of a cell whose set still waits takes the count from the queue, and the
+write-back then replaces the waiting set. A set is held only while the queue
+is full, so the write-backs of launched copies do not slow the enqueues.
 
 A packet end with unused cells (early TLAST) sends one correction per copy on
 admission's misc release input, one per cycle in entry order, with the copy's

@@ -1,6 +1,8 @@
 module sht_mcast_count
   import sht_pkg::*;
-(
+#(
+    parameter int unsigned SET_DEPTH = 4
+) (
     input  logic     i_clk,
     input  logic     i_rst_n,
     input  logic     i_set_valid,
@@ -27,6 +29,20 @@ module sht_mcast_count
   refcnt_t ram_count;
   refcnt_t count_old;
   refcnt_t count_new;
+
+  // sets waiting for the write port, oldest at the head
+  localparam int unsigned SET_AW = $clog2(SET_DEPTH);
+  localparam int unsigned SET_CNT_W = $clog2(SET_DEPTH + 1);
+  logic [SET_DEPTH-1:0] set_live_r;
+  cell_id_t set_cell_r[SET_DEPTH];
+  refcnt_t set_copies_r[SET_DEPTH];
+  logic [SET_AW-1:0] set_head_r;
+  logic [SET_AW-1:0] set_tail_r;
+  logic [SET_CNT_W-1:0] set_count_r;
+  logic [SET_DEPTH-1:0] set_hit;
+  logic set_found;
+  refcnt_t set_found_copies;
+  logic set_drain;
 
   // write port and the last write, for the read in flight behind it
   logic set_take;
@@ -79,17 +95,70 @@ module sht_mcast_count
     end
   end
 
-  // The RAM returns old data when the write-back of the previous cycle hits the
-  // same cell, so that write is taken over the RAM output.
-  assign count_old = (last_valid_r && last_cell_r == dec_cell_r) ? last_count_r : ram_count;
+  // A set still waiting for the write port holds the count of its cell. Otherwise
+  // the RAM returns old data when the write of the previous cycle hits the same
+  // cell, so that write is taken over the RAM output.
+  always_comb begin
+    set_found = 1'b0;
+    set_found_copies = '0;
+    for (int i = 0; i < SET_DEPTH; i++) begin
+      set_hit[i] = set_live_r[i] && set_cell_r[i] == dec_cell_r;
+      if (set_hit[i]) begin
+        set_found = 1'b1;
+        set_found_copies = set_found_copies | set_copies_r[i];
+      end
+    end
+  end
+
+  always_comb begin
+    if (set_found) begin
+      count_old = set_found_copies;
+    end else if (last_valid_r && last_cell_r == dec_cell_r) begin
+      count_old = last_count_r;
+    end else begin
+      count_old = ram_count;
+    end
+  end
+
   assign count_new = count_old - 1'b1;
 
-  // write-back first, the set waits a cycle
-  assign o_set_ready = i_rst_n && !dec_valid_r;
+  // Sets queue ahead of the write port and take it when no write-back does, so a
+  // packet's first copy waits only for room in the queue.
+  assign o_set_ready = i_rst_n && (set_count_r != SET_CNT_W'(SET_DEPTH));
   assign set_take = i_set_valid && o_set_ready;
-  assign wr_valid = dec_valid_r || set_take;
-  assign wr_cell = dec_valid_r ? dec_cell_r : i_set_cell;
-  assign wr_count = dec_valid_r ? count_new : i_set_copies;
+  assign set_drain = !dec_valid_r && (set_count_r != '0);
+  assign wr_valid = dec_valid_r || (set_drain && set_live_r[set_head_r]);
+  assign wr_cell = dec_valid_r ? dec_cell_r : set_cell_r[set_head_r];
+  assign wr_count = dec_valid_r ? count_new : set_copies_r[set_head_r];
+
+  // a write-back from a waiting set replaces it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_live_r  <= '0;
+      set_head_r  <= '0;
+      set_tail_r  <= '0;
+      set_count_r <= '0;
+    end else begin
+      set_head_r  <= set_head_r + SET_AW'(set_drain);
+      set_tail_r  <= set_tail_r + SET_AW'(set_take);
+      set_count_r <= set_count_r + SET_CNT_W'(set_take) - SET_CNT_W'(set_drain);
+      for (int i = 0; i < SET_DEPTH; i++) begin
+        if ((dec_valid_r && set_hit[i]) || (set_drain && SET_AW'(i) == set_head_r)) begin
+          set_live_r[i] <= 1'b0;
+        end
+      end
+      if (set_take) begin
+        set_live_r[set_tail_r] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (set_take) begin
+      set_cell_r[set_tail_r]   <= i_set_cell;
+      set_copies_r[set_tail_r] <= i_set_copies;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -135,6 +204,16 @@ module sht_mcast_count
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_valid_r |-> count_old != '0)
   else $error("sht_mcast_count: cell %0h counted below zero", dec_cell_r);
+
+  initial begin
+    a_set_depth :
+    assert (SET_DEPTH == 2 ** SET_AW)
+    else $fatal(1, "sht_mcast_count: set queue pointers wrap at a power of two");
+  end
+
+  a_one_waiting_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(set_hit))
+  else $error("sht_mcast_count: two waiting sets of cell %0h", dec_cell_r);
 
   a_set_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

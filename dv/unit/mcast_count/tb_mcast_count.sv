@@ -3,6 +3,7 @@ module tb_mcast_count;
   import sht_pkg::*;
 
   localparam int unsigned CLS_LAT = 2;
+  localparam int unsigned SET_DEPTH = 4;
   localparam int unsigned SMALL_CELLS = 12;
 
   logic clk;
@@ -65,6 +66,7 @@ module tb_mcast_count;
   expect_t expected[$];
   longint busy_until[cell_id_t];
   bit count_down_last;
+  int sets_waiting;
 
   // knobs
   int set_percent;
@@ -145,11 +147,12 @@ module tb_mcast_count;
         fail("release not passed through with the class held back");
       end
 
-      // set yields only to a write-back
-      if (set_ready !== !count_down_last) begin
-        fail($sformatf("set ready %0b, expected %0b", set_ready, !count_down_last));
+      // sets wait in a queue that drains in every cycle without a write-back
+      if (set_ready !== (sets_waiting < SET_DEPTH)) begin
+        fail($sformatf("set ready %0b with %0d sets waiting", set_ready, sets_waiting));
       end
       set_taken = set_valid && set_ready;
+      sets_waiting <= sets_waiting + int'(set_taken) - int'(sets_waiting > 0 && !count_down_last);
       if (set_valid && !set_ready) sets_held++;
       if (set_taken) sets_taken++;
 
@@ -180,6 +183,7 @@ module tb_mcast_count;
     end else begin
       set_taken = 1'b0;
       count_down_last <= 1'b0;
+      sets_waiting <= 0;
     end
   end
 

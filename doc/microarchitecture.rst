@@ -325,11 +325,12 @@ Admission
      - A+4
      - ``o_dec``, charge RAM write, flop counter charges
 
-The request comes from replication's registers with ``ADM_QID_COPIES`` copies
-of its queue. One addresses the charge RAM and the copy of the credit RAM, one
-the queue configuration read and one the stage registers, so no net of the
-queue number drives every load of S0. A ``QSTAT`` read takes the slot with its
-own queue through a two-way select in front of each group.
+The request comes from replication's registers with ``ADM_QID_COPIES`` (4)
+copies of its queue. They address the charge RAM, the copy of the credit RAM,
+the queue configuration read and the stage registers, one each, so no net of
+the queue number drives every load of S0. A ``QSTAT`` read takes the slot with
+its own queue through a two-way select in front of each group, and each select
+is kept apart in synthesis.
 
 A release reads the credit RAM in its first cycle and writes both credit RAMs
 and the flop counters in the next, which gives the release visibility above.
@@ -408,6 +409,12 @@ its link data is written. No dequeue of a list follows a dequeue of the same
 list that reads a link by one or two cycles, because the link data reaches the
 next slot only at L+3. The relaunch gap, the spill request gap and the event
 latency keep this so.
+
+The enqueue state and the dequeue-count copy are each built from slices of one
+macro column (64 bits). Every slice has its own copy of the read and write
+address selects and enables, kept apart in synthesis, so no queue number of the
+enqueue side drives every macro of the two tables. Replication's enqueue
+arrives from a register.
 
 Scheduler
 ---------

@@ -911,15 +911,19 @@ The results below are from the first design with the three-level scheduler.
        cycles of the fall
      - passes, all 16 edges
    * - shaper_rates
-     - Class 32 shaped at ``CIR`` 20 Gb/s and ``PIR`` 50 Gb/s beside the
-       unshaped class 33 (expects ``CIR``), then alone (expects ``PIR``). Port
-       2 shaped at 8 and 15 Gb/s with the stream always ready (expects
-       ``PIR``). Then the other ports at 65,535 credits with 200 packets in
-       flight per queue and ``i_eg_tready`` low 75% of the time: unshaped, so
-       port 2 gets its ``CIR``, and shaped at ``CIR`` 2 Gb/s and ``PIR`` 100
-       Gb/s with a quantum of 1,000 bytes against 8,000 for port 2, so every
-       port is in the second pass and port 2 gets its ``PIR``. Each rate over
-       a 220,000-cycle span after a warm-up of 20,000, judged after the drain.
+     - First port 2, shaped at ``CIR`` 8 Gb/s and ``PIR`` 15 Gb/s, beside the
+       unshaped ports 0, 1, 3 and 4 at 65,535 credits with 200 packets in
+       flight per queue and ``i_eg_tready`` low 75% of the time, so port 2
+       gets its ``CIR``. This comes first because whatever a port sends in the
+       second pass is charged to its ``CIR`` bucket too, which the later
+       phases leave far below zero. Then class 32 shaped at ``CIR`` 20 Gb/s
+       and ``PIR`` 50 Gb/s beside the unshaped class 33 (expects ``CIR``),
+       with port 2 and the stream always ready (expects ``PIR``), and class
+       32 alone (expects ``PIR``). Last, the throttled stream again with the
+       other ports shaped at ``CIR`` 2 Gb/s and ``PIR`` 100 Gb/s and a
+       quantum of 1,000 bytes against 8,000 for port 2, so every port is in
+       the second pass and port 2 gets its ``PIR``. Each rate over a
+       220,000-cycle span after a warm-up of 20,000, judged after the drain.
        Seeds 1 to 3
      - fails, port 2 sends nothing beside the unshaped ports, the other three
        rates within 1%

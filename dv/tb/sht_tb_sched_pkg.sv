@@ -721,13 +721,32 @@ package sht_tb_sched_pkg;
       set_port_shaper(shaped_port, port_cir, port_pir, 16000, 16000);
       env.firmware.commit();
 
+      // With the egress stream the bottleneck, unshaped ports are always
+      // eligible in the first pass and port 2 gets its CIR only. This phase
+      // comes first because a port owes its CIR bucket whatever it sends in
+      // the second pass, and the later phases leave port 2 far in debt.
+      for (int p = 0; p < 5; p++)
+        if (p != shaped_port) env.firmware.set_credit_init(p, CREDIT_UNLIMITED);
+      env.firmware.commit();
+      env.egress.tready_low_percent = 75;
+      for (int p = 0; p < 5; p++)
+        if (p != shaped_port) feed_class(8 * p, 2, PORT_FEED_DEPTH, 512, 1500);
+      feed_class(16, 2, 40);
+      feed_class(17, 2, 40);
+      start_feeder();
+      window("port 2 at CIR beside ports in the first pass", LEVEL_PORT, shaped_port, RATE_CIR);
+      for (int p = 0; p < 5; p++)
+        if (p != shaped_port) begin
+          feed_class(8 * p, 2, 0);
+          env.firmware.set_credit_init(p, 128);
+        end
+      env.egress.tready_low_percent = 0;
+      env.firmware.commit();
+
       // class 33 takes all it can, so the shaped class gets its CIR only;
       // port 2 meets no contention at launch and gets its PIR
       feed_class(shaped_class, 2, 40);
       feed_class(shaped_class + 1, 2, 40);
-      feed_class(16, 2, 40);
-      feed_class(17, 2, 40);
-      start_feeder();
       window("class 32 at CIR beside a backlogged class", LEVEL_CLASS, shaped_class, RATE_CIR);
       phase_name.push_back("port 2 at PIR");
       phase_level.push_back(LEVEL_PORT);
@@ -740,19 +759,14 @@ package sht_tb_sched_pkg;
       feed_class(shaped_class + 1, 2, 0);
       window("class 32 at PIR alone", LEVEL_CLASS, shaped_class, RATE_PIR);
 
-      // With the egress stream the bottleneck, unshaped ports are always
-      // eligible in the first pass and port 2 gets its CIR only.
-      for (int p = 0; p < 5; p++)
-        if (p != shaped_port) env.firmware.set_credit_init(p, CREDIT_UNLIMITED);
-      env.firmware.commit();
-      env.egress.tready_low_percent = 75;
-      for (int p = 0; p < 5; p++)
-        if (p != shaped_port) feed_class(8 * p, 2, PORT_FEED_DEPTH, 512, 1500);
-      window("port 2 at CIR beside ports in the first pass", LEVEL_PORT, shaped_port, RATE_CIR);
-
       // The other ports are shaped to a low CIR, so all of them spend the
       // window in the second pass, where port 2 has the largest quantum and is
       // held to its PIR.
+      for (int p = 0; p < 5; p++)
+        if (p != shaped_port) env.firmware.set_credit_init(p, CREDIT_UNLIMITED);
+      env.egress.tready_low_percent = 75;
+      for (int p = 0; p < 5; p++)
+        if (p != shaped_port) feed_class(8 * p, 2, PORT_FEED_DEPTH, 512, 1500);
       for (int p = 0; p < 5; p++)
         if (p != shaped_port) begin
           set_port(p, 1'b0, 1'b1, 1000);

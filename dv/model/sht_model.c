@@ -138,6 +138,8 @@ typedef struct {
 
   int spilled;
   long long spill_bound;
+  long long pop_floor;
+  long long landed_at;
   int popped;
   int landed;
   int landing_applied;
@@ -147,6 +149,7 @@ typedef struct {
 
   int pool_maybe;
   long long launch_min;
+  int unsure_spill;
 } packet_t;
 
 typedef struct {
@@ -386,6 +389,12 @@ static const config_t *config_at(long long cycle) {
     if (configs[i].start <= cycle) return &configs[i];
   return &configs[0];
 }
+
+/* The testbench stamps a commit in the cycle after the one in which its
+   write completed, which is the first cycle of the new configuration. A
+   configuration's start is one cycle later still, so decisions try the
+   configurations on both sides, but a group is read exactly. */
+static const config_t *config_of_group_read(long long cycle) { return config_at(cycle + 1); }
 
 static void add_config(long long start) {
   int i;
@@ -1269,7 +1278,7 @@ void sht_model_ingress(int id, long long first, long long last, int port,
                        int prio, int qid, int mcast, int group, int length,
                        int ecn, int beats) {
   packet_t *p;
-  const config_t *c = config_at(first);
+  const config_t *c = config_of_group_read(first);
   int parent = packet_count;
   int declared_beats = (length + 127) / 128;
   int kind, copies, i;
@@ -1347,6 +1356,43 @@ static packet_t *copy_of(int id, int qid, long long cycle, int ending) {
   return NULL;
 }
 
+/* Two copies of one packet on two spilling queues may sit alone in blocks
+   that the bus cannot tell apart, so the cells read back for one may have
+   been given to the other. A copy that leaves short of its cells takes the
+   landing of a sibling still held, with the counters that came with it. */
+static void move_landing(packet_t *p, int sign) {
+  onchip[p->qid] += sign * p->landing_applied;
+  dram_cells[p->qid] -= sign * p->landing_applied;
+}
+
+static void take_landing(packet_t *p) {
+  packet_t *base = &packets[p->parent];
+  int i;
+  for (i = 0; i < base->copies; i++) {
+    packet_t *r = &base[i];
+    packet_t saved;
+    if (r == p || !r->spilled || r->egressed || r->released || r->landed <= p->landed ||
+        r->popped != p->popped)
+      continue;
+    move_landing(p, -1);
+    move_landing(r, -1);
+    saved = *p;
+    p->landed = r->landed;
+    p->landing_applied = r->landing_applied;
+    p->landed_at = r->landed_at;
+    p->dram_err = r->dram_err;
+    p->appended = r->appended;
+    r->landed = saved.landed;
+    r->landing_applied = saved.landing_applied;
+    r->landed_at = saved.landed_at;
+    r->dram_err = saved.dram_err;
+    r->appended = saved.appended;
+    move_landing(p, 1);
+    move_landing(r, 1);
+    return;
+  }
+}
+
 void sht_model_egress_start(int id, long long first, int port, int qid,
                             int mark, int err) {
   packet_t *p;
@@ -1391,6 +1437,7 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
     snprintf(text, sizeof(text), "egress queue %d, expected %d", qid, p->qid);
     report(first, text, p);
   }
+  if (p->spilled && p->landed < p->cells) take_landing(p);
   if (err != (p->err | p->dram_err)) {
     snprintf(text, sizeof(text), "egress error flag %d, expected %d", err, p->err | p->dram_err);
     report(first, text, p);
@@ -1464,7 +1511,7 @@ static packet_t *packet_of(int id, long long cycle, const char *what) {
 
 /* a copy on the named queue, or else the first on a queue with spill
    enabled, that is still held */
-void sht_model_spill(int id, int qid, long long bound) {
+void sht_model_spill(int id, int qid, long long bound, long long floor) {
   packet_t *base = packet_of(id, bound, "spill");
   packet_t *p = NULL;
   int i;
@@ -1486,40 +1533,76 @@ void sht_model_spill(int id, int qid, long long bound) {
   if (p->kind != KIND_REQUEST) report(bound, "discarded packet written to DRAM", p);
   p->spilled = 1;
   p->spill_bound = bound;
+  p->pop_floor = floor > p->last ? floor : p->last;
   queue_spilled[p->qid] = 1;
   at_drain = 0;
   stats[SHT_STAT_SPILLED]++;
   push(&spill_events, (int)(p - packets));
 }
 
-/* copies of one packet land one after the other, in the order written */
-static packet_t *landing_copy(packet_t *base) {
+/* queue of copy i of a packet, or -1 past its last copy; held when the copy
+   may still be on chip, that is not refused, spilled or sent */
+int sht_model_copy_queue(int id, int copy, int *held) {
+  const packet_t *base;
+  *held = 0;
+  if (id < 0 || id >= index_of_id.count || index_of_id.items[id] < 0) return -1;
+  base = &packets[index_of_id.items[id]];
+  if (copy < 0 || copy >= base->copies) return -1;
+  base += copy;
+  *held = base->kind == KIND_REQUEST && !(base->processed && !base->admit) && !base->spilled &&
+          !base->egressed;
+  return base->qid;
+}
+
+/* the copies of a packet whose block could belong to more than one of its
+   queues; their watermark spans are taken as unknown */
+void sht_model_spill_unsure(int id) {
+  packet_t *base = packet_of(id, -1, "spill");
   int i;
+  if (!base) return;
+  for (i = 0; i < base->copies; i++) base[i].unsure_spill = 1;
+}
+
+/* the spilled copy on the block's queue, else the first spilled copy not
+   wholly landed */
+static packet_t *landing_copy(packet_t *base, int qid) {
+  int i;
+  for (i = 0; i < base->copies; i++)
+    if (base[i].spilled && base[i].landed < base[i].cells && base[i].qid == qid) return &base[i];
   for (i = 0; i < base->copies; i++)
     if (base[i].spilled && base[i].landed < base[i].cells) return &base[i];
   return NULL;
 }
 
-void sht_model_refill(int id, int cells, long long cycle) {
+void sht_model_refill(int id, int qid, int cells, long long cycle) {
   packet_t *base = packet_of(id, cycle, "refill");
-  packet_t *p;
   if (!base) return;
-  p = landing_copy(base);
-  if (!p) {
-    report(cycle, "cells read back for a packet never written to DRAM", base);
-    return;
-  }
-  p->landed += cells;
   at_drain = 0;
-  if (p->landed > p->cells) report(cycle, "more cells read back than the packet has", p);
-  if (p->landed == p->cells) stats[SHT_STAT_REFILLED]++;
+
+  /* a burst may end one copy and start the next when a group names the
+     queue twice */
+  while (cells > 0) {
+    packet_t *p = landing_copy(base, qid);
+    int take;
+    if (!p) {
+      report(cycle, "more cells read back than the packet's copies in DRAM have", base);
+      return;
+    }
+    take = p->cells - p->landed < cells ? p->cells - p->landed : cells;
+    p->landed += take;
+    cells -= take;
+    if (p->landed == p->cells) {
+      p->landed_at = cycle;
+      stats[SHT_STAT_REFILLED]++;
+    }
+  }
 }
 
-void sht_model_dram_error(int id) {
+void sht_model_dram_error(int id, int qid) {
   packet_t *base = packet_of(id, -1, "read error");
   packet_t *p;
   if (!base) return;
-  p = landing_copy(base);
+  p = landing_copy(base, qid);
   (p ? p : base)->dram_err = 1;
 }
 
@@ -1783,14 +1866,22 @@ static void charge_span(const packet_t *p, int pool_side, int sure) {
   long long end;
   if (!p->processed || !p->admit) return;
   if (sure) {
-    if (p->spilled || p->lost || p->design_dropped) return;
+    if (p->design_dropped || p->unsure_spill) return;
+    if (p->spilled || p->lost) {
+      /* held until its pop, which follows its enqueue and every pop of an
+         earlier spill turn */
+      add_span(p->dec_hi + ADM_LAT, p->spilled ? p->pop_floor : p->last, p->cells);
+      if (!pool_side && p->spilled && !p->lost && p->egressed && p->landed == p->cells)
+        add_span(p->landed_at + WMARK_SLACK, p->launch_min - 1, p->cells);
+      return;
+    }
     end = p->egressed ? p->launch_min - 1 : p->last;
     add_span(p->dec_hi + ADM_LAT, end, p->cells);
     return;
   }
   if (p->lost)
     end = abandon_cycle[p->qid] >= 0 ? release_end(abandon_cycle[p->qid]) : NEVER;
-  else if (p->spilled && pool_side)
+  else if (p->spilled && pool_side && !p->unsure_spill)
     end = release_end(p->spill_bound);
   else if (p->egressed)
     end = release_end(p->egress_first - LAUNCH_EG_MIN);

@@ -77,12 +77,15 @@ void sht_model_qstat_read(long long cycle);
 void sht_model_credit(int port, long long cycle);
 void sht_model_xoff_edge(int iclass, long long cycle, int value);
 
-/* migration, as seen on the AXI bus: the pop of a packet came at or before
-   bound, cells of it landed, a read beat of it failed, a segment of the queue
-   was abandoned; qid names the copy of a multicast packet, -1 when unknown */
-void sht_model_spill(int id, int qid, long long bound);
-void sht_model_refill(int id, int cells, long long cycle);
-void sht_model_dram_error(int id);
+/* migration, as seen on the AXI bus: the pop of a packet came after floor
+   and at or before bound, cells of it landed, a read beat of it failed, a
+   segment of the queue was abandoned; qid names the copy of a multicast
+   packet */
+void sht_model_spill(int id, int qid, long long bound, long long floor);
+int sht_model_copy_queue(int id, int copy, int *held);
+void sht_model_spill_unsure(int id);
+void sht_model_refill(int id, int qid, int cells, long long cycle);
+void sht_model_dram_error(int id, int qid);
 void sht_model_abandon(int qid, long long cycle);
 
 void sht_model_advance(long long now);

@@ -1101,7 +1101,7 @@ package sht_tb_adm_pkg;
   endclass
 
   class test_spill_abandon_mcast extends sht_adm_test;
-    int spill_queue = 256;
+    int spill_queues[$] = '{256, 257};
     int normal_queue = 0;
     int attempts = 6;
     // At this load the copy is popped from about 120 cycles after its last
@@ -1109,48 +1109,62 @@ package sht_tb_adm_pkg;
     int delays[6] = '{180, 150, 210, 250, 120, 90};
     sht_packet jumbo;
     sht_adm_record jumbo_record;
-    int jumbo_cells_written;
+    int cells_written[2];
+    int first_block[2];
     longint jumbo_first_write;
 
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
     endfunction
 
-    // Cells of the jumbo copy on the write channel, in order. Slot 0 of a
+    // Cells of the two spilled copies of the jumbo on the write channel, each
+    // in order, with the block that holds the first cell of each. Slot 0 of a
     // block and cells of other packets sit between them and are skipped.
     task automatic watch_writes(longint stop);
       while (cycle < stop) begin
         @(posedge env.dram.vif.clk);
         if (env.dram.vif.wvalid !== 1'b1 || env.dram.vif.wready !== 1'b1) continue;
-        if (jumbo == null || jumbo_cells_written >= 144) continue;
-        if (env.dram.cell_matches(jumbo, jumbo_cells_written, env.dram.vif.wdata)) begin
-          if (jumbo_cells_written == 0) jumbo_first_write = cycle;
-          jumbo_cells_written++;
+        if (jumbo == null || env.dram.aw_queue.size() == 0) continue;
+        for (int c = 0; c < 2; c++) begin
+          if (cells_written[c] >= 144) continue;
+          if (c == 1 && cells_written[0] == 0) break;
+          if (env.dram.cell_matches(jumbo, cells_written[c], env.dram.vif.wdata)) begin
+            if (cells_written[c] == 0) begin
+              first_block[c] = env.dram.aw_queue[0].block;
+              if (jumbo_first_write < 0) jumbo_first_write = cycle;
+            end
+            cells_written[c]++;
+            break;
+          end
         end
       end
     endtask
 
-    // One 9,216-byte packet to the spilling queue and the normal queue while
-    // the spilling queue streams to DRAM, and a failed spill write after it.
-    // A hit is a segment that ended with the spill copy popped and more than
-    // one block of it never written, so some of its cells were never staged.
+    // One 9,216-byte packet to both spilling queues and the normal queue while
+    // the spilling queues stream to DRAM, and a failed spill write after it.
+    // A hit is a segment that ended with its copy popped and more than one
+    // block of it never written, so some of its cells were never staged.
     task automatic attempt(int delay, output bit hit);
       longint abandon_before = env.dram.abandoned_segments;
+      longint began = cycle;
       longint stop;
+      int abandoned_queue = -1;
+      int abandoned_copy = -1;
       hit = 0;
       jumbo = null;
-      jumbo_cells_written = 0;
+      cells_written = '{0, 0};
+      first_block = '{-1, -1};
       jumbo_first_write = -1;
       env.block_port(0);
       env.block_port(4);
       stop = cycle + 6000;
       fork
-        offer('{spill_queue}, 120.0, 4000, 64, 1500);
+        offer(spill_queues, 120.0, 4000, 64, 1500);
         watch_writes(stop);
         begin
           env.wait_cycles(1500);
           if (multicast) begin
-            jumbo = env.make(1, 0, spill_queue, 9216);
+            jumbo = env.make(1, 0, spill_queues[0], 9216);
             jumbo.mcast = 1'b1;
             jumbo.group = 8'd1;
             note(jumbo, group_queues[1]);
@@ -1170,6 +1184,15 @@ package sht_tb_adm_pkg;
                delay,
                env.dram.abandoned_segments - abandon_before
                ));
+      foreach (spill_queues[i])
+      if (env.dram.abandoned_at[spill_queues[i]] >= began) abandoned_queue = spill_queues[i];
+
+      // a block of the abandoned segment is lost and never handed out again,
+      // so its queue still names the copy that was written to it
+      for (int c = 0; c < 2; c++)
+      if (first_block[c] >= 0 && env.dram.block_of.exists(first_block[c]) &&
+          env.dram.block_of[first_block[c]].qid == abandoned_queue && abandoned_queue >= 0)
+        abandoned_copy = c;
 
       // cells freed by the abandon are taken by other traffic before the
       // normal copy is read, so a cell freed early shows as corrupted bytes
@@ -1178,23 +1201,34 @@ package sht_tb_adm_pkg;
       env.unblock_port(4);
       settle_migration($sformatf("abandon with delay %0d", delay));
       if (jumbo == null) return;
-      hit = jumbo_cells_written > 0 && jumbo_cells_written <= 144 - 32;
-      tb_check(seen(jumbo_record, 1), $sformatf(
+      hit = abandoned_copy >= 0 && cells_written[abandoned_copy] <= 144 - 32;
+      tb_check(seen(jumbo_record, 2), $sformatf(
                "delay %0d: copy of packet %0d on normal queue %0d never left",
                delay,
                jumbo.id,
                normal_queue
                ));
-      if (hit)
-        tb_check(!seen(jumbo_record, 0), $sformatf(
-                 "delay %0d: copy of packet %0d dropped with the segment left queue %0d",
-                 delay,
-                 jumbo.id,
-                 spill_queue
-                 ));
+      foreach (spill_queues[i]) begin
+        if (spill_queues[i] == abandoned_queue) begin
+          if (hit)
+            tb_check(!seen(jumbo_record, i), $sformatf(
+                     "delay %0d: copy of packet %0d dropped with the segment left queue %0d",
+                     delay,
+                     jumbo.id,
+                     spill_queues[i]
+                     ));
+        end else
+          tb_check(seen(jumbo_record, i), $sformatf(
+                   "delay %0d: copy of packet %0d on queue %0d, whose segment was kept, never left",
+                   delay,
+                   jumbo.id,
+                   spill_queues[i]
+                   ));
+      end
       $display(
-          "spill abandon, delay %0d: jumbo copy written to DRAM from cycle %0d, %0d of 144 cells written, abandon at cycle %0d, %s",
-          delay, jumbo_first_write, jumbo_cells_written, env.dram.abandoned_at[spill_queue],
+          "spill abandon, delay %0d: jumbo copies written to DRAM from cycle %0d, %0d and %0d of 144 cells written, queue %0d abandoned at cycle %0d, %s",
+          delay, jumbo_first_write, cells_written[0], cells_written[1], abandoned_queue,
+          abandoned_queue >= 0 ? env.dram.abandoned_at[abandoned_queue] : -1,
           hit ? "a hit" : "no hit");
     endtask
 
@@ -1223,10 +1257,10 @@ package sht_tb_adm_pkg;
       errors_injected = 1;
       env.dram.errors_expected = 1;
       dram_latency_from_args(40);
-      setup_spill('{spill_queue}, 32, 16, 48);
+      setup_spill(spill_queues, 32, 16, 48);
 
-      // the spilling queue comes first, so the sideband queue is the spilled copy
-      write_group(1, '{spill_queue, normal_queue});
+      // both spilling queues hold a copy, the sideband names the first
+      write_group(1, '{spill_queues[0], spill_queues[1], normal_queue});
       env.firmware.commit();
       start_monitor();
 
@@ -1245,9 +1279,9 @@ package sht_tb_adm_pkg;
       env.apb.write(REG_IRQ_STATUS, 32'h7FF);
       finish_migration();
       monitor.finish();
-      check_drops('{spill_queue, normal_queue});
-      $display("spill abandon: %0d attempts, %0d hit, DRAM_LOST_BLOCKS %0d, %0d packets lost",
-               runs, hits, lost_blocks_read, sht_model_stat(STAT_LOST));
+      check_drops('{spill_queues[0], spill_queues[1], normal_queue});
+      $display("spill abandon: %0d attempts, %0d hit, DRAM_LOST_BLOCKS %0d, %0d packets lost, %0d blocks of unsure queue",
+               runs, hits, lost_blocks_read, sht_model_stat(STAT_LOST), env.dram.ambiguous_blocks);
     endtask
   endclass
 

@@ -343,9 +343,10 @@ package sht_tb_mcast_pkg;
 
     virtual task body();
       int spilling = 8;
+      int spilling_too = 9;
       int normal = 72;
       int lossless_queue = 2 * 64 + 3 * 8;
-      int spill_list[$] = '{8};
+      int spill_list[$] = '{8, 9};
       int lossy_prios_here[$] = '{0, 1, 2};
       lossy_prios = lossy_prios_here;
       setup_spill(spill_list, 64, 32, 48);
@@ -355,32 +356,36 @@ package sht_tb_mcast_pkg;
       env.firmware.set_prio_pool(3, 2);
       env.firmware.set_class_mode(1, 8'h08);
       env.firmware.set_class_mode(2, 8'h08);
-      env.firmware.set_iclass(1 * 8 + 3, 1500, 1200, 600);
-      define_group(1, '{normal, spilling});
-      define_group(2, '{spilling, normal, lossless_queue});
-      define_group(3, '{lossless_queue, spilling});
+      // three copies per packet, so (XOFF + 144) x 3 stays within pool 2
+      env.firmware.set_iclass(1 * 8 + 3, 1100, 900, 600);
+      define_group(1, '{normal, spilling, spilling_too});
+      define_group(2, '{spilling, normal, spilling_too, lossless_queue});
+      define_group(3, '{lossless_queue, spilling_too, spilling});
       env.firmware.commit();
 
-      // queue 8 (port 0, 25 Gb/s) offered 40 Gb/s of lossy traffic spills
+      // queues 8 and 9 (port 0, 25 Gb/s) offered 40 Gb/s of lossy traffic spill
       fork
-        offer('{spilling}, 40.0, 60000, 64, 1500);
+        offer(spill_list, 40.0, 60000, 64, 1500);
         mcast_stream(60000, 150);
       join
       settle_migration("lossy and lossless multicast on a spilling queue");
       fork
-        offer('{spilling}, 40.0, 40000, 64, 1500);
+        offer(spill_list, 40.0, 40000, 64, 1500);
         mcast_stream(40000, 400);
       join
       finish_migration();
       check_copies("end of test");
       expect_spill("end of test");
-      tb_check(unicast_only || env.dram.mcast_packets_spilled > 0,
-               "no multicast copy was written to DRAM");
+      foreach (spill_list[i])
+      tb_check(unicast_only || env.dram.mcast_spilled_on.exists(spill_list[i]), $sformatf(
+               "no multicast copy of queue %0d was written to DRAM", spill_list[i]));
       mcast_summary();
     endtask
   endclass
 
   class test_mcast_reset extends sht_mcast_test;
+    int reset_hold = 10;
+
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
     endfunction
@@ -399,81 +404,17 @@ package sht_tb_mcast_pkg;
       mixed_traffic(cycles, 0.7, any_size, 1500);
     endtask
 
-    // an APB read whose setup phase is in the current cycle
-    task automatic read_now(bit [19:0] addr, output bit [31:0] value, output bit err,
-                            output int waited);
-      env.apb.vif.psel = 1'b1;
-      env.apb.vif.penable = 1'b0;
-      env.apb.vif.pwrite = 1'b0;
-      env.apb.vif.paddr = addr;
-      env.apb.vif.pstrb = 4'h0;
-      @(negedge env.ctl.clk);
-      env.apb.vif.penable = 1'b1;
-      waited = 0;
-      forever begin
-        @(posedge env.ctl.clk);
-        if (env.apb.vif.pready === 1'b1 || waited > 5000) break;
-        waited++;
-      end
-      value = env.apb.vif.prdata;
-      err   = env.apb.vif.pslverr;
-      tb_check(waited <= 5000, $sformatf("read of 0x%05h after reset never completed", addr));
-      @(negedge env.ctl.clk);
-      env.apb.idle();
-    endtask
-
     // reset with copies in flight; in the first cycle after it a multicast
-    // first beat, and a flop register or a multicast table access
+    // first beat, and a flop register or a table access
     task automatic reset_with_copies(bit table_access);
       sht_packet pending;
       bit [31:0] value;
-      bit err;
-      int waited;
       int none[$];
       longint released;
       longint init_seen;
-      env.ingress.manual = 1;
-      env.ctl.rst_n = 1'b0;
-      env.egress.in_reset = 1;
-      env.ingress.flush();
-      env.egress.abandon_open();
-      env.clear_state();
       groups.delete();
       pending = make_mcast(2, 1, 3, 200);
-      env.in_vif.tvalid = 1'b1;
-      env.in_vif.tdata = pending.beat_data(0);
-      env.in_vif.tkeep = '1;
-      env.in_vif.tlast = 1'b0;
-      env.in_vif.tuser = pending.sideband();
-      repeat (10) @(negedge env.ctl.clk);
-      env.apb.tables_ready = 0;
-
-      // the first beat stays on the stream, the driver takes it over
-      env.ctl.rst_n = 1'b1;
-      env.egress.in_reset = 0;
-      released = cycle;
-      env.ingress.first_accept = -1;
-      env.send(pending);
-      env.ingress.manual = 0;
-      if (table_access) begin
-        read_now(REG_MCAST + 20'(32 * 3 + 4), value, err, waited);
-        tb_check(!err && value == 32'h0, $sformatf(
-                 "MCAST[3][1] read first after reset: 0x%08h, PSLVERR %0b", value, err));
-        tb_check(waited > 0, "multicast table read completed before INIT_DONE");
-      end else begin
-        read_now(REG_ID, value, err, waited);
-        tb_check(!err && value == BLOCK_ID && waited == 0, $sformatf(
-                 "ID read first after reset: 0x%08h after %0d wait cycles", value, waited));
-      end
-      init_seen = released;
-      do begin
-        env.apb.read(REG_STATUS, value);
-        if (!value[0]) init_seen = cycle;
-      end while (!value[0]);
-      tb_check(init_seen - released < INIT_DONE_MAX, $sformatf(
-               "INIT_DONE still low %0d cycles after reset", init_seen - released));
-      env.apb.tables_ready = 1;
-      env.dram.init_done   = 1;
+      env.reset_pulse(reset_hold, pending, table_access, released, init_seen);
       if (!table_access) begin
         env.apb.write(REG_MCAST + 20'(32 * 3), 32'h8000_0000 | 32'd40);
         env.apb.read(REG_MCAST + 20'(32 * 3), value);
@@ -481,14 +422,6 @@ package sht_tb_mcast_pkg;
                  "MCAST[3][0] shadow reads 0x%08h after a write", value));
         env.firmware.set_group(3, none);
       end
-      env.settle(200);
-      tb_check(env.ingress.first_accept >= init_seen - 1, $sformatf(
-               "first ingress beat after reset taken at cycle %0d, INIT_DONE still low at %0d",
-               env.ingress.first_accept,
-               init_seen
-               ));
-      $display("reset released at %0d, INIT_DONE low until %0d, first beat taken at %0d", released,
-               init_seen, env.ingress.first_accept);
     endtask
 
     // traffic that stops in a cycle where an egress beat is offered
@@ -524,6 +457,328 @@ package sht_tb_mcast_pkg;
       env.finish_traffic();
       tb_check(sht_model_counter(CNT_MCAST_DISCARD, 0) >= 1 || unicast_only,
                "the multicast packet held over the reset was not discarded");
+      mcast_summary();
+    endtask
+  endclass
+
+  class test_mcast_group_commit extends sht_mcast_test;
+    int group = 5;
+    int old_members[$] = '{16, 80};
+    int new_members[$] = '{144, 208, 17};
+    int commits = 24;
+    longint active_from[$];
+    bit active_new[$];
+    sht_packet offered[$];
+    int copies_seen[longint];
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    static function longint key(int unsigned id, int qid);
+      return longint'(id) * 1024 + qid;
+    endfunction
+
+    task automatic watch_egress();
+      forever begin
+        longint k;
+        @(env.egress.packet_started);
+        k = key(env.egress.last_started_id, env.egress.last_started_queue);
+        copies_seen[k] = copies_seen.exists(k) ? copies_seen[k] + 1 : 1;
+      end
+    endtask
+
+    // the group and the second old member's limit, in the shadow bank
+    task automatic configure(bit to_new);
+      if (to_new) define_group(group, new_members);
+      else define_group(group, old_members);
+      env.firmware.set_queue(old_members[1], 0, to_new ? 0 : 8000);
+    endtask
+
+    function bit new_at(longint when);
+      bit result = 0;
+      foreach (active_from[i]) if (active_from[i] <= when) result = active_new[i];
+      return result;
+    endfunction
+
+    task automatic burst(int count);
+      for (int i = 0; i < count; i++) begin
+        sht_packet p = make_mcast($urandom_range(5), $urandom_range(2), group, $urandom_range(64, 256));
+        offered.push_back(p);
+        env.send(p);
+      end
+    endtask
+
+    // Members come from the configuration of the first beat's cycle, and each
+    // copy is decided under the configuration of its own decision cycle. The
+    // second old member takes no copy under the new configuration, so a
+    // packet whose first beat precedes the commit and whose copy for it is
+    // decided after the commit loses that copy.
+    task automatic judge(output int in_flight, output int split);
+      in_flight = 0;
+      split = 0;
+      foreach (offered[n]) begin
+        sht_packet p = offered[n];
+        bit members_new = new_at(p.first_cycle);
+        int members[$] = members_new ? new_members : old_members;
+        int others[$] = members_new ? old_members : new_members;
+        longint last_decision = p.first_cycle + MCAST_DEC_OFFSET + members.size() - 1;
+        if (new_at(last_decision) != members_new) in_flight++;
+        foreach (members[i]) begin
+          longint decided = p.first_cycle + MCAST_DEC_OFFSET + i;
+          bit admitted = !(members[i] == old_members[1] && new_at(decided));
+          int count = copies_seen.exists(key(p.id, members[i])) ? copies_seen[key(p.id, members[i])] : 0;
+          if (members[i] == old_members[1] && !members_new && new_at(decided)) split++;
+          tb_check(count == int'(admitted), $sformatf(
+                   "packet %0d, first beat at %0d, %s group: %0d copies on queue %0d decided at %0d, %0d expected",
+                   p.id,
+                   p.first_cycle,
+                   members_new ? "new" : "old",
+                   count,
+                   members[i],
+                   decided,
+                   admitted
+                   ));
+        end
+        foreach (others[i]) begin
+          int q = others[i];
+          if (q inside {members}) continue;
+          tb_check(!copies_seen.exists(key(p.id, q)), $sformatf(
+                   "packet %0d, first beat at %0d: a copy left queue %0d of the other group",
+                   p.id, p.first_cycle, q));
+        end
+      end
+    endtask
+
+    virtual task body();
+      int in_flight;
+      int split;
+      setup_standard(8000);
+      configure(1'b0);
+      env.firmware.commit();
+      active_from.push_back(env.apb.last_commit_cycle);
+      active_new.push_back(1'b0);
+      fork
+        watch_egress();
+      join_none
+
+      // a burst of back-to-back packets runs through each commit
+      for (int i = 0; i < commits; i++) begin
+        bit to_new = i % 2 == 0;
+        configure(to_new);
+        fork
+          burst(16);
+        join_none
+        env.wait_cycles($urandom_range(8, 40));
+        env.firmware.commit();
+        active_from.push_back(env.apb.last_commit_cycle);
+        active_new.push_back(to_new);
+        env.settle(200);
+      end
+      env.finish_traffic();
+      judge(in_flight, split);
+      tb_check(in_flight >= commits / 2, $sformatf(
+               "%0d packets had copies decided on both sides of a commit", in_flight));
+      tb_check(split >= 1, "no packet of the old group had its copy decided under the new limit");
+      $display("%0d commits under traffic, %0d packets offered, %0d in flight at a commit, %0d decided across it",
+               commits, offered.size(), in_flight, split);
+      mcast_summary();
+    endtask
+  endclass
+
+  // Unicast and multicast, lossy and lossless classes, spill with DRAM
+  // errors, egress back-pressure and commits, mixed at random phase by
+  // phase. Every phase ends at a quiescent point where the counters and the
+  // per-queue statistics are compared with the model.
+  class test_random_mix extends sht_mcast_test;
+    int phases = 6;
+    int spill_list[$] = '{0, 1, 8, 9, 72, 256, 257, 264};
+    int wred_queues[$] = '{128, 129, 130, 131};
+    int lossless_ports[$] = '{1, 2};
+    int lossless_prio = 3;
+    int small_groups[$];
+    int touched[$];
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 8_000_000;
+    endfunction
+
+    // Groups of two to seven members with one spilling queue each. A block
+    // that starts a segment with copies alone can fit two spilling members
+    // of a group, which the testbench then cannot judge exactly, so the
+    // groups with several spilling members are left to
+    // mcast_lossless_spilling and spill_abandon_mcast.
+    task automatic setup_mix_groups();
+      int all_ports[$] = '{0, 1, 2, 3, 4};
+      for (int g = 1; g <= 6; g++) begin
+        int queues[$];
+        queues.push_back(spill_list[$urandom_range(spill_list.size()-1)]);
+        while (queues.size() < (g <= 3 ? 3 : 2 + $urandom_range(5))) begin
+          int q = random_queue_of_port(all_ports[$urandom_range(all_ports.size()-1)]);
+          if (q % 64 != 63 && !(q inside {spill_list}) && !(q inside {queues}))
+            queues.push_back(q);
+        end
+        queues.shuffle();
+        define_group(g, queues);
+        if (queues.size() <= 3) small_groups.push_back(g);
+        traffic_groups.push_back(g);
+      end
+      // one queue named twice
+      define_group(7, '{200, spill_list[0], 200});
+      small_groups.push_back(7);
+      traffic_groups.push_back(7);
+    endtask
+
+    task automatic setup_mix();
+      int lossy[$] = '{0, 1, 2, 4, 5, 6, 7};
+      lossy_prios = lossy;
+      errors_injected = 1;
+      env.dram.errors_expected = 1;
+      dram_latency_from_args(120);
+      env.dram.latency_jitter = 200;
+      setup_spill(spill_list, 64, 32, 96);
+
+      // lossless priority 3 on ports 1 and 2 in pool 2, which holds nothing
+      // else; its multicast groups have at most three members
+      env.firmware.set_pool(1, 2000);
+      env.firmware.set_pool(2, 8000);
+      env.firmware.set_prio_pool(lossless_prio, 2);
+      foreach (lossless_ports[i]) begin
+        env.firmware.set_class_mode(lossless_ports[i], 8'(1 << lossless_prio));
+        env.firmware.set_iclass(lossless_ports[i] * 8 + lossless_prio, 600, 500, 600);
+      end
+
+      // WRED with ECN marking on a few queues
+      env.firmware.set_global(1'b0, 1'b1);
+      env.firmware.set_wred(1, 16, 200, 300);
+      foreach (wred_queues[i]) env.firmware.set_queue(wred_queues[i], 0, 30000, 0, 1, 1'b1);
+      setup_mix_groups();
+      env.firmware.commit();
+    endtask
+
+    function void note_queue(int q);
+      if (!(q inside {touched})) touched.push_back(q);
+    endfunction
+
+    function sht_packet mix_packet(int max_length);
+      int length = $urandom_range(99) < 5 ? $urandom_range(9216, 1501) :
+          $urandom_range(max_length, 64);
+      bit lossless = $urandom_range(99) < 12;
+      int port = lossless ? lossless_ports[$urandom_range(1)] : $urandom_range(5);
+      int prio = lossless ? lossless_prio : lossy_prios[$urandom_range(lossy_prios.size()-1)];
+      if ($urandom_range(99) < 30) begin
+        int group = lossless ? small_groups[$urandom_range(small_groups.size()-1)] :
+            traffic_groups[$urandom_range(traffic_groups.size()-1)];
+        int members[$] = groups[group];
+        foreach (members[i]) note_queue(members[i]);
+        return make_mcast(port, prio, group, length, 1'($urandom_range(1)));
+      end else begin
+        int q;
+        case ($urandom_range(2))
+          0: q = spill_list[$urandom_range(spill_list.size()-1)];
+          1: q = wred_queues[$urandom_range(wred_queues.size()-1)];
+          default: q = random_queue_of_port($urandom_range(4));
+        endcase
+        if (q % 64 == 63) q--;
+        note_queue(q);
+        return env.make(port, prio, q, length, 1'($urandom_range(1)));
+      end
+    endfunction
+
+    // egress bytes paced at load x 200 Gb/s, every copy counted
+    task automatic mix_traffic(longint cycles, real load, int max_length);
+      real tokens = 0.0;
+      real rate = load * 200.0e9 / 8.0 / CLOCK_HZ;
+      longint stop = cycle + cycles;
+      sht_packet next = mix_packet(max_length);
+      while (cycle < stop) begin
+        int copies;
+        @(negedge env.ctl.clk);
+        tokens += rate;
+        copies = next.mcast ? groups[next.group].size() : 1;
+        if (tokens >= real'((next.length + WIRE_OVERHEAD) * copies)) begin
+          tokens -= real'((next.length + WIRE_OVERHEAD) * copies);
+          env.send(next);
+          next = mix_packet(max_length);
+        end
+      end
+    endtask
+
+    // a configuration change committed under traffic
+    task automatic commit_change();
+      int q = spill_list[$urandom_range(spill_list.size()-1)];
+      case ($urandom_range(2))
+        0: begin
+          bit enable = !env.firmware.spill_queue[q];
+          env.firmware.set_spill(q, enable, 64, 32, 96);
+          $display("cycle %0d: commit turns spill of queue %0d %s", cycle, q, enable ? "on" : "off");
+        end
+        1: begin
+          int g = traffic_groups[$urandom_range(traffic_groups.size()-1)];
+          int queues[$] = groups[g];
+          queues.shuffle();
+          define_group(g, queues);
+          $display("cycle %0d: commit reorders group %0d", cycle, g);
+        end
+        default: begin
+          int w = wred_queues[$urandom_range(wred_queues.size()-1)];
+          env.firmware.set_queue(w, 0, $urandom_range(200, 30000), 0, 1, 1'b1);
+          $display("cycle %0d: commit changes the limit of queue %0d", cycle, w);
+        end
+      endcase
+      env.firmware.commit();
+    endtask
+
+    // a DRAM error of one kind, armed part way into the phase
+    task automatic arm_error(longint after);
+      int kind = $urandom_range(3);
+      env.wait_cycles(after);
+      case (kind)
+        0: env.dram.fail_data_beats = 1 + $urandom_range(1);
+        1: env.dram.fail_header = 1;
+        2: env.dram.fail_next_writes = 1;
+        default: begin
+        end
+      endcase
+      $display("cycle %0d: DRAM error of kind %0d armed", cycle, kind);
+    endtask
+
+    virtual task body();
+      setup_mix();
+      for (int phase = 0; phase < phases; phase++) begin
+        longint cycles = 10000 + $urandom_range(10000);
+        real load = 0.4 + 0.1 * $urandom_range(5);
+        bit hold = $urandom_range(2) == 0;
+        env.egress.tready_low_percent = 10 * $urandom_range(3);
+        $display("phase %0d: %0d cycles at %0.1f of 200 Gb/s, TREADY low %0d%%, port 4 %s", phase,
+                 cycles, load, env.egress.tready_low_percent, hold ? "held" : "open");
+        if (hold) env.block_port(4);
+        fork
+          mix_traffic(cycles, load, $urandom_range(1) ? 1500 : 9216);
+          arm_error($urandom_range(cycles / 2));
+          begin
+            env.wait_cycles($urandom_range(1000, cycles - 1000));
+            if ($urandom_range(3) != 0) commit_change();
+          end
+        join
+        if (hold) env.unblock_port(4);
+        env.dram.fail_data_beats = 0;
+        env.dram.fail_header = 0;
+        env.dram.fail_next_writes = 0;
+        settle_migration($sformatf("phase %0d", phase));
+        check_queue_stats($sformatf("phase %0d", phase), touched, 1'b0);
+      end
+      read_error_counters();
+      env.apb.write(REG_IRQ_STATUS, 32'h7FF);
+      finish_migration();
+      check_queue_stats("end of test", touched);
+      check_copies("end of test");
+      expect_spill("end of test");
+      tb_check(env.dram.mcast_packets_spilled > 0, "no multicast copy was written to DRAM");
+      tb_check(sht_model_stat(STAT_COPIES) > 0, "no multicast copy was decided");
+      $display("random mix: %0d phases, BRESP_ERR_CNT %0d, RRESP_ERR_CNT %0d, DRAM_LOST_BLOCKS %0d, %0d blocks of unsure queue",
+               phases, bresp_read, rresp_read, lost_blocks_read, env.dram.ambiguous_blocks);
       mcast_summary();
     endtask
   endclass
@@ -607,6 +862,8 @@ package sht_tb_mcast_pkg;
     test_mcast_lossless_spilling mcast_lossless_spilling;
     test_mcast_reset mcast_reset;
     test_mcast_rate mcast_rate;
+    test_mcast_group_commit mcast_group_commit;
+    test_random_mix random_mix;
     case (name)
       "mcast_basic": begin
         mcast_basic = new(name, env);
@@ -623,6 +880,14 @@ package sht_tb_mcast_pkg;
       "mcast_reset": begin
         mcast_reset = new(name, env);
         return mcast_reset;
+      end
+      "random_mix": begin
+        random_mix = new(name, env);
+        return random_mix;
+      end
+      "mcast_group_commit": begin
+        mcast_group_commit = new(name, env);
+        return mcast_group_commit;
       end
       "mcast_rate": begin
         mcast_rate = new(name, env);

@@ -922,6 +922,8 @@ package sht_tb_mig_pkg;
   endclass
 
   class test_reset_mid_spill extends sht_mig_test;
+    int reset_hold = 12;
+
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
     endfunction
@@ -930,6 +932,7 @@ package sht_tb_mig_pkg;
       int queues[$] = '{0, 256, 257};
       test_reset_mid_traffic resetter = new(name, env);
       bit both = 0;
+      resetter.reset_hold = reset_hold;
       setup_spill(queues, 32, 16, 48);
       for (int round = 0; round < 2; round++) begin
         fork
@@ -957,6 +960,13 @@ package sht_tb_mig_pkg;
       finish_migration();
       expect_spill("after reset");
     endtask
+  endclass
+
+  class test_reset_pulse_spill extends test_reset_mid_spill;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      reset_hold = 1;
+    endfunction
   endclass
 
   class test_incast_then_steady extends sht_mig_test;
@@ -1037,6 +1047,7 @@ package sht_tb_mig_pkg;
     test_jumbo_exact_fit_spill jumbo_exact_fit_spill;
     test_ring_errors ring_errors;
     test_reset_mid_spill reset_mid_spill;
+    test_reset_pulse_spill reset_pulse_spill;
     test_incast_then_steady incast_then_steady;
     case (name)
       "spill_refill_mixed": begin
@@ -1106,6 +1117,10 @@ package sht_tb_mig_pkg;
       "reset_mid_spill": begin
         reset_mid_spill = new(name, env);
         return reset_mid_spill;
+      end
+      "reset_pulse_spill": begin
+        reset_pulse_spill = new(name, env);
+        return reset_pulse_spill;
       end
       "incast_then_steady": begin
         incast_then_steady = new(name, env);

@@ -62,14 +62,25 @@ package sht_tb_pkg;
   import "DPI-C" function void sht_model_spill(
     int id,
     int qid,
-    longint bound
+    longint bound,
+    longint floor
   );
+  import "DPI-C" function int sht_model_copy_queue(
+    int id,
+    int copy,
+    output int held
+  );
+  import "DPI-C" function void sht_model_spill_unsure(int id);
   import "DPI-C" function void sht_model_refill(
     int id,
+    int qid,
     int cells,
     longint cycle
   );
-  import "DPI-C" function void sht_model_dram_error(int id);
+  import "DPI-C" function void sht_model_dram_error(
+    int id,
+    int qid
+  );
   import "DPI-C" function void sht_model_abandon(
     int qid,
     longint cycle
@@ -203,6 +214,8 @@ package sht_tb_pkg;
   localparam int RAM_WINDOW_WAIT_MAX = 16;
 
   longint cycle;
+  // reset cycles in which the ports were checked
+  int tb_reset_cycles_checked;
   int unsigned error_count;
   int unsigned check_count;
 
@@ -587,6 +600,7 @@ package sht_tb_pkg;
     longint last_commit;
     bit spill_global;
     bit spill_queue[1024];
+    bit spill_ever[1024];
     bit [47:0] lossless_active[$];
     longint lossless_from[$];
     bit [31:0] group_shadow[256][7];
@@ -606,7 +620,10 @@ package sht_tb_pkg;
       end
       foreach (queue_port[q]) queue_port[q] = -1;
       spill_global = 0;
-      foreach (spill_queue[q]) spill_queue[q] = 0;
+      foreach (spill_queue[q]) begin
+        spill_queue[q] = 0;
+        spill_ever[q]  = 0;
+      end
       lossless_active = '{48'h0};
       lossless_from   = '{0};
       foreach (group_shadow[g, i]) begin
@@ -735,6 +752,7 @@ package sht_tb_pkg;
       bit [31:0] value;
       apb.read(REG_QCFG + 20'(16 * q + 4), value);
       spill_queue[q] = enable;
+      if (enable) spill_ever[q] = 1;
       value[7] = enable;
       apb.write(REG_QCFG + 20'(16 * q + 4), value);
       apb.write(REG_QCFG + 20'(16 * q + 8), {16'(spill_exit), 16'(spill_th)});
@@ -1017,7 +1035,7 @@ package sht_tb_pkg;
           sht_model_egress_start(int'(id), now, port, int'(vif.tuser[9:0]), int'(vif.tuser[10]),
                                  int'(vif.tuser[11]));
           last_started_id = id;
-          last_started_queue = p.qid;
+          last_started_queue = int'(vif.tuser[9:0]);
           last_started_cycle = now;
           ->packet_started;
         end
@@ -1197,6 +1215,7 @@ package sht_tb_pkg;
       int header_failures;
       bit abandoned;
       longint started;
+      longint pop_floor;
     } block_t;
 
     burst_t aw_queue[$];
@@ -1225,6 +1244,10 @@ package sht_tb_pkg;
     longint aw_presented;
     longint ar_presented;
     bit reset_seen;
+    longint staged_last;
+    int chain_queue[int];
+    longint spill_last[1024];
+    int ambiguous_blocks;
 
     // statistics
     longint requests;
@@ -1241,6 +1264,7 @@ package sht_tb_pkg;
     int max_blocks_in_use;
     int packets_spilled;
     int mcast_packets_spilled;
+    int mcast_spilled_on[int];
     int cells_spilled;
     int write_errors;
     int read_error_bursts;
@@ -1289,6 +1313,9 @@ package sht_tb_pkg;
       r_previous = -1;
       aw_presented = -1;
       ar_presented = -1;
+      staged_last = -1;
+      chain_queue.delete();
+      foreach (spill_last[q]) spill_last[q] = -1;
       fail_header_block = -1;
     endfunction
 
@@ -1401,6 +1428,74 @@ package sht_tb_pkg;
           && cell_matches(ledger.sent[candidate], 0, data);
     endfunction
 
+    // queue k could have written a block whose first slot continues a packet
+    // (continued) or starts one, and whose new packets are starts
+    function bit could_own(int k, bit continued, logic [511:0] first_cell, int starts[$]);
+      if (continued) begin
+        if (partial_id[k] < 0 || !cell_matches(ledger.sent[partial_id[k]], partial_cell[k], first_cell))
+          return 0;
+      end else if (partial_id[k] >= 0 && !partial_abandoned[k]) return 0;
+      if (firmware != null && !firmware.spill_ever[k]) return 0;
+      foreach (starts[i]) begin
+        sht_packet p = ledger.sent[starts[i]];
+        bit found = 0;
+        if (p.last_cycle < spill_last[k]) return 0;
+        if (!p.mcast) begin
+          if (p.qid != k) return 0;
+          continue;
+        end
+        for (int c = 0; c < 7 && !found; c++) begin
+          int held;
+          int copy_queue = sht_model_copy_queue(starts[i], c, held);
+          if (copy_queue < 0) break;
+          found = copy_queue == k && held != 0;
+        end
+        if (!found) return 0;
+      end
+      return 1;
+    endfunction
+
+    // The queue of a block. Every header names the block four places later in
+    // its segment, so the chain settles a block past the first four. A
+    // unicast packet names its queue, and otherwise the queues that hold a
+    // copy of every packet starting in the block, in order, are candidates.
+    // A named block whose content no candidate explains was freed by an
+    // earlier segment and reallocated.
+    function int block_owner(int b, int count);
+      int starts[$];
+      int candidates[$];
+      bit continued = !starts_packet(block_of[b].data[1]);
+      int named = chain_queue.exists(b) ? chain_queue[b] : -1;
+      if (named >= 0) chain_queue.delete(b);
+      for (int s = 1; s <= count && s < 32; s++)
+      if (starts_packet(block_of[b].data[s])) starts.push_back(int'(block_of[b].data[s][63:32]));
+      if (continued) begin
+        foreach (partial_id[k]) if (could_own(k, 1, block_of[b].data[1], starts)) candidates.push_back(k);
+      end else if (starts.size() > 0) begin
+        sht_packet first = ledger.sent[starts[0]];
+        if (!first.mcast) return first.qid;
+        for (int c = 0; c < 7; c++) begin
+          int held;
+          int k = sht_model_copy_queue(starts[0], c, held);
+          if (k < 0) break;
+          if (!(k inside {candidates}) && could_own(k, 0, block_of[b].data[1], starts))
+            candidates.push_back(k);
+        end
+      end
+      // A choice between candidates is not trusted: their copies of the
+      // block's packets are marked unsure for the watermarks.
+      if (candidates.size() > 1) begin
+        int pick = named >= 0 && named inside {candidates} ? named : candidates[0];
+        ambiguous_blocks++;
+        foreach (starts[i]) sht_model_spill_unsure(starts[i]);
+        if (continued) sht_model_spill_unsure(partial_id[pick]);
+        $display("dram cycle %0d: block %0d could belong to %0d queues, taken as queue %0d", cycle,
+                 b, candidates.size(), pick);
+        return pick;
+      end
+      return candidates.size() > 0 ? candidates[0] : -1;
+    endfunction
+
     function void decode(int b);
       logic [511:0] header = block_of[b].data[0];
       int count = header[4:0];
@@ -1425,14 +1520,7 @@ package sht_tb_pkg;
             header[25:6] < data_blocks, $sformatf(
             "block %0d: AHEAD_BLOCK %0d outside the %0d data blocks", b, header[25:6], data_blocks
             ));
-      // the queue of the block, from the first unicast packet that starts in it
-      for (int s = 1; s <= count && s < 32; s++) begin
-        if (starts_packet(block_of[b].data[s])) begin
-          sht_packet first = ledger.sent[block_of[b].data[s][63:32]];
-          if (!first.mcast) block_queue = first.qid;
-          break;
-        end
-      end
+      if (count >= 1 && count <= 31) block_queue = block_owner(b, count);
 
       for (int s = 1; s < 32; s++) begin
         logic [14:0] entry = header[15*s+17+:15];
@@ -1470,7 +1558,8 @@ package sht_tb_pkg;
             id = int'(candidate);
             cell_number = 0;
             p = ledger.sent[candidate];
-            copy_queue = p.mcast ? firmware.spilled_member(p.group, q) : p.qid;
+            copy_queue = p.mcast ? (block_queue >= 0 ? block_queue : firmware.spilled_member(
+                p.group, q)) : p.qid;
             if (copy_queue < 0) begin
               tb_error($sformatf(
                        "block %0d: packet %0d of group %0d has no member queue", b, id, p.group));
@@ -1525,15 +1614,21 @@ package sht_tb_pkg;
           cells_spilled++;
           if (cell_number == 0) begin
             check_lossy(p, block_of[b].slot_cycle[s]);
-            sht_model_spill(int'(p.id), q, block_of[b].slot_cycle[s]);
+            sht_model_spill(int'(p.id), q, block_of[b].slot_cycle[s], block_of[b].pop_floor);
+            if (p.last_cycle > staged_last) staged_last = p.last_cycle;
+            if (p.last_cycle > spill_last[q]) spill_last[q] = p.last_cycle;
             packets_spilled++;
-            if (p.mcast) mcast_packets_spilled++;
+            if (p.mcast) begin
+              mcast_packets_spilled++;
+              mcast_spilled_on[q] = mcast_spilled_on.exists(q) ? mcast_spilled_on[q] + 1 : 1;
+            end
           end
           if (eop) id = -1;
           else cell_number++;
         end
       end
       block_of[b].qid = q;
+      if (q >= 0 && header[5]) chain_queue[int'(header[25:6])] = q;
 
       // a block whose first burst was presented by the abandon belongs to the
       // old segment even when its writes finish after it
@@ -1576,9 +1671,9 @@ package sht_tb_pkg;
         if (s > block_of[b].count || id < 0) continue;
         cells_of[id] = cells_of.exists(id) ? cells_of[id] + 1 : 1;
         class_cells[block_of[b].slot_class[s]]--;
-        if (r.beat_failed[s%8]) sht_model_dram_error(id);
+        if (r.beat_failed[s%8]) sht_model_dram_error(id, block_of[b].qid);
       end
-      foreach (cells_of[id]) sht_model_refill(id, cells_of[id], cycle);
+      foreach (cells_of[id]) sht_model_refill(id, block_of[b].qid, cells_of[id], cycle);
       block_of[b].parts_read++;
       if (block_of[b].parts_read == 4) begin
         blocks_read++;
@@ -1641,6 +1736,7 @@ package sht_tb_pkg;
           fresh.qid = -1;
           fresh.next_write = 1;
           fresh.started = aw_presented;
+          fresh.pop_floor = staged_last;
           block_of[w.block] = fresh;
         end else if (!block_of.exists(w.block) || block_of[w.block].next_write != w.part) begin
           tb_error($sformatf("block %0d: burst at offset %0d out of order", w.block, 512 * w.part));

@@ -68,6 +68,172 @@ package sht_tb_tests_pkg;
       reset_release_cycle = cycle;
     endtask
 
+    // flop registers with their reset values, taken in turn for the access
+    // in the first cycle after a reset
+    function void reset_register(int pick, output bit [19:0] addr, output bit [31:0] value);
+      case (pick % 10)
+        0: begin addr = REG_ID; value = BLOCK_ID; end
+        1: begin addr = REG_STATUS; value = 32'h2; end
+        2: begin addr = REG_FREE_CELLS; value = 32'd65536; end
+        3: begin addr = REG_DESC_USED; value = 32'h0; end
+        4: begin addr = REG_GLOBAL_CFG; value = 32'h0; end
+        5: begin addr = REG_DESC_RESERVE; value = 32'd1024; end
+        6: begin addr = REG_POOL_SIZE; value = 32'h3000; end
+        7: begin addr = REG_REFILL_POOL_SIZE; value = 32'd4096; end
+        8: begin addr = REG_PORT_CREDIT_INIT + 20'h4; value = 32'(CREDIT_INIT_RESET); end
+        default: begin addr = REG_LEN_ERR_CNT; value = 32'h0; end
+      endcase
+    endfunction
+
+    // Reset for hold cycles with a packet's first beat offered, then start
+    // an APB read of a flop register in the first cycle after reset. The
+    // beat must be refused and the read must complete in its first access
+    // cycle with the reset value. Until INIT_DONE the stream and the AXI
+    // master stay idle and a RAM-window access waits. The testbench and the
+    // model restart with the block.
+    task automatic reset_pulse(int hold, sht_packet first, bit table_first, output longint released,
+                               output longint init_seen, input int first_register = -1);
+      bit [19:0] addr;
+      bit [31:0] expected;
+      bit [31:0] value;
+      bit err;
+      int gap = ingress.gap_percent;
+      int reset_checks = tb_reset_cycles_checked;
+      longint first_ready = -1;
+      longint first_axi = -1;
+      longint table_done = -1;
+      // called at a falling edge, so reset starts in the next cycle
+      reset_register(first_register >= 0 ? first_register : $urandom_range(9), addr, expected);
+      ingress.manual = 1;
+      ctl.rst_n = 1'b0;
+      egress.in_reset = 1;
+      ingress.flush();
+      egress.abandon_open();
+      clear_state();
+      ledger.sent[first.id] = first;
+      apb.tables_ready = 0;
+      dram.init_done = 0;
+      in_vif.tvalid = 1'b1;
+      in_vif.tdata = first.beat_data(0);
+      in_vif.tkeep = first.beat_keep(0);
+      in_vif.tlast = first.beats == 1;
+      in_vif.tuser = first.sideband();
+      repeat (hold) @(negedge ctl.clk);
+      ctl.rst_n = 1'b1;
+      egress.in_reset = 0;
+      egress.abandon_open();
+      apb.vif.psel = 1'b1;
+      apb.vif.penable = 1'b0;
+      apb.vif.pwrite = 1'b0;
+      apb.vif.paddr = addr;
+      released = cycle;
+
+      // stream and AXI master idle until INIT_DONE
+      fork
+        begin
+          while ((first_ready < 0 || first_axi < 0) && cycle < released + 2 * INIT_DONE_MAX) begin
+            @(posedge ctl.clk);
+            if (first_ready < 0 && in_vif.tready === 1'b1) first_ready = cycle;
+            if (first_axi < 0 && (dram.vif.awvalid === 1'b1 || dram.vif.wvalid === 1'b1 ||
+                                  dram.vif.arvalid === 1'b1))
+              first_axi = cycle;
+          end
+        end
+      join_none
+
+      // the first cycle after reset: setup phase and a refused beat
+      @(posedge ctl.clk);
+      tb_check(tb_reset_cycles_checked - reset_checks == hold, $sformatf(
+               "ports checked in %0d of the %0d reset cycles", tb_reset_cycles_checked - reset_checks,
+               hold));
+      tb_check(in_vif.tready === 1'b0, "ingress beat taken in the first cycle after reset");
+      ingress.gap_percent = 0;
+      ingress.first_accept = -1;
+      send(first);
+      ingress.manual = 0;
+
+      // the first access cycle completes; a late answer is still waited for
+      @(negedge ctl.clk);
+      apb.vif.penable = 1'b1;
+      @(posedge ctl.clk);
+      tb_check(apb.vif.pready === 1'b1 && apb.vif.pslverr === 1'b0 && apb.vif.prdata === expected,
+               $sformatf(
+               "read of 0x%05h started in the first cycle after reset: PREADY %b PSLVERR %b data 0x%08h, 0x%08h expected",
+               addr,
+               apb.vif.pready,
+               apb.vif.pslverr,
+               apb.vif.prdata,
+               expected
+               ));
+      for (int i = 0; i < 2000 && apb.vif.pready !== 1'b1; i++) @(posedge ctl.clk);
+      @(negedge ctl.clk);
+      apb.idle();
+
+      apb.timeout_cycles = 5000;
+      init_seen = released;
+      if (table_first) begin
+        bit [19:0] window[4] = '{REG_QCFG, REG_QSTAT, REG_MCAST, REG_STATS + 20'd16};
+        bit [19:0] table_addr = window[$urandom_range(3)] + 20'(32 * $urandom_range(255));
+        apb.access(1'b0, table_addr, 32'h0, 4'h0, value, err);
+        tb_check(!err && value == 32'h0, $sformatf(
+                 "read of 0x%05h first after reset: 0x%08h, PSLVERR %0b", table_addr, value, err));
+        tb_check(apb.last_wait > 0, "table read completed before INIT_DONE");
+        table_done = cycle - 1;
+      end else begin
+        apb.access(1'b1, REG_COMMIT, 32'h1, 4'hF, value, err);
+        tb_check(err, "COMMIT before INIT_DONE was not refused");
+      end
+      apb.timeout_cycles = 20000;
+      do begin
+        apb.read(REG_STATUS, value);
+        if (!value[0]) begin
+          init_seen = cycle;
+          tb_check(value == 32'h2, $sformatf("STATUS before INIT_DONE: 0x%08h", value));
+          tb_check(table_done < 0, $sformatf(
+                   "table read completed at cycle %0d, STATUS.INIT_DONE still clear at %0d",
+                   table_done, cycle - 1));
+        end
+      end while (!value[0]);
+      tb_check(init_seen - released < INIT_DONE_MAX, $sformatf(
+               "INIT_DONE still low %0d cycles after reset", init_seen - released));
+      // allow for STATUS being read a cycle before the access completes
+      tb_check(first_ready < 0 || first_ready >= init_seen - 1, $sformatf(
+               "ingress TREADY high at cycle %0d, INIT_DONE still low at %0d", first_ready, init_seen
+               ));
+      tb_check(first_axi < 0 || first_axi >= init_seen - 1, $sformatf(
+               "AXI request at cycle %0d, INIT_DONE still low at %0d", first_axi, init_seen));
+      apb.tables_ready = 1;
+      dram.init_done = 1;
+      ingress.gap_percent = gap;
+
+      // every register and table entry holds its reset value
+      for (int i = 1; i < 10; i++) begin
+        if (i == 2 || i == 3) continue;
+        reset_register(i, addr, expected);
+        if (i == 1) expected = 32'h3;
+        apb.read(addr, value);
+        tb_check(value == expected, $sformatf(
+                 "0x%05h reads 0x%08h after reset, 0x%08h expected", addr, value, expected));
+      end
+      begin
+        int q = first.qid ^ 10'h200;
+        apb.read(REG_QCFG + 20'(16 * q), value);
+        tb_check(value == 32'h0, $sformatf("QCFG[%0d] after reset: 0x%08h", q, value));
+        apb.read(REG_QSTAT + 20'(16 * q), value);
+        tb_check(value == 32'h0, $sformatf("QSTAT_ONCHIP[%0d] after reset: 0x%08h", q, value));
+        apb.read(REG_MCAST + 20'(32 * $urandom_range(255) + 4 * $urandom_range(6)), value);
+        tb_check(value == 32'h0, $sformatf("MCAST entry after reset: 0x%08h", value));
+      end
+      settle(200);
+      tb_check(ingress.first_accept >= init_seen - 1, $sformatf(
+               "first ingress beat after reset taken at cycle %0d, INIT_DONE still low at %0d",
+               ingress.first_accept,
+               init_seen
+               ));
+      $display("reset of %0d cycles released at %0d, INIT_DONE low until %0d, first beat taken at %0d",
+               hold, released, init_seen, ingress.first_accept);
+    endtask
+
     task automatic bring_up();
       bit [31:0] value;
       firmware.wait_init(reset_release_cycle);
@@ -626,84 +792,20 @@ package sht_tb_tests_pkg;
   endclass
 
   class test_reset_mid_traffic extends sht_test;
+    int reset_hold = 12;
+    int first_register = -1;
+
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
     endfunction
 
     // hold reset with transfers in flight, then start accesses in the first cycle after it
     task automatic reset_in_traffic(bit table_first);
-      sht_packet pending;
-      bit [31:0] value;
-      bit err;
       longint released;
       longint init_seen;
-      env.ingress.manual = 1;
-      env.ctl.rst_n = 1'b0;
-      env.egress.in_reset = 1;
-      env.ingress.flush();
-      env.egress.abandon_open();
-      env.clear_state();
+      sht_packet pending = env.make(1, 1, 70, 300);
       env.egress.tready_low_percent = 30;
-      pending = env.make(1, 1, 70, 300);
-      env.in_vif.tvalid = 1'b1;
-      env.in_vif.tdata = pending.beat_data(0);
-      env.in_vif.tkeep = '1;
-      env.in_vif.tlast = 1'b0;
-      env.in_vif.tuser = pending.sideband();
-      env.apb.vif.psel = 1'b1;
-      env.apb.vif.penable = 1'b1;
-      env.apb.vif.pwrite = 1'b0;
-      env.apb.vif.paddr = REG_QSTAT;
-      repeat (12) @(negedge env.ctl.clk);
-      env.ingress.idle();
-      env.apb.idle();
-      env.apb.tables_ready = 0;
-      env.ctl.rst_n = 1'b1;
-      env.egress.in_reset = 0;
-      env.egress.abandon_open();
-      released = cycle;
-      env.ingress.first_accept = -1;
-      env.send(pending);
-      env.ingress.manual = 0;
-      env.apb.timeout_cycles = 5000;
-      init_seen = released;
-      if (table_first) begin
-        env.apb.access(1'b0, REG_QCFG + 20'h40, 32'h0, 4'h0, value, err);
-        tb_check(!err && value == 32'h0, $sformatf(
-                 "QCFG read first after reset: 0x%08h, PSLVERR %0b", value, err));
-        tb_check(env.apb.last_wait > 0, "table read completed before INIT_DONE");
-      end else begin
-        env.apb.access(1'b0, REG_ID, 32'h0, 4'h0, value, err);
-        tb_check(!err && value == BLOCK_ID && env.apb.last_wait == 0, $sformatf(
-                 "ID read first after reset: 0x%08h after %0d wait cycles", value, env.apb.last_wait
-                 ));
-        env.apb.access(1'b0, REG_STATUS, 32'h0, 4'h0, value, err);
-        tb_check(!err && value == 32'h2, $sformatf("STATUS after reset: 0x%08h", value));
-        env.apb.access(1'b1, REG_COMMIT, 32'h1, 4'hF, value, err);
-        tb_check(err, "COMMIT before INIT_DONE was not refused");
-      end
-      env.apb.timeout_cycles = 20000;
-      do begin
-        env.apb.read(REG_STATUS, value);
-        if (!value[0]) init_seen = cycle;
-      end while (!value[0]);
-      tb_check(init_seen - released < INIT_DONE_MAX, $sformatf(
-               "INIT_DONE still low %0d cycles after reset", init_seen - released));
-      env.apb.tables_ready = 1;
-      env.dram.init_done   = 1;
-      if (!table_first) begin
-        env.apb.access(1'b0, REG_QCFG + 20'h40, 32'h0, 4'h0, value, err);
-        tb_check(!err && value == 32'h0, $sformatf("QCFG read after reset: 0x%08h", value));
-      end
-      env.settle(200);
-      // allow for STATUS being read a cycle before the access completes
-      tb_check(env.ingress.first_accept >= init_seen - 1, $sformatf(
-               "first ingress beat after reset taken at cycle %0d, INIT_DONE still low at %0d",
-               env.ingress.first_accept,
-               init_seen
-               ));
-      $display("reset released at %0d, INIT_DONE low until %0d, first beat taken at %0d", released,
-               init_seen, env.ingress.first_accept);
+      env.reset_pulse(reset_hold, pending, table_first, released, init_seen, first_register);
     endtask
 
     virtual task body();
@@ -1155,6 +1257,56 @@ package sht_tb_tests_pkg;
     endtask
   endclass
 
+  class test_reset_pulse_traffic extends test_reset_mid_traffic;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      reset_hold = 1;
+    endfunction
+  endclass
+
+  // one-cycle resets while a commit refreshes the shadow bank
+  class test_reset_pulse_commit extends test_reset_mid_traffic;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      reset_hold = 1;
+    endfunction
+
+    task automatic reset_in_commit(bit table_first, int delay);
+      bit [31:0] value;
+      env.firmware.set_pool(0, 30000);
+      env.apb.write(REG_DESC_RESERVE, 32'd2000);
+      env.apb.write(REG_GLOBAL_CFG, 32'h1);
+      env.apb.write(REG_COMMIT, 32'h1);
+      if (delay > 4) begin
+        env.apb.read(REG_STATUS, value);
+        tb_check(value[3], $sformatf("COMMIT_BUSY clear right after COMMIT: 0x%08h", value));
+      end
+      env.wait_cycles(delay);
+      $display("reset %0d cycles after COMMIT", delay);
+      reset_in_traffic(table_first);
+    endtask
+
+    virtual task body();
+      int  sizes[$];
+      real load [6] = '{0.7, 0.7, 0.7, 0.7, 0.7, 0.7};
+      int  delays[3] = '{0, 1, 0};
+      delays[2] = $urandom_range(5, 900);
+      setup_standard(2000);
+      env.egress.tready_low_percent = 20;
+      for (int round = 0; round < 3; round++) begin
+        first_register = round == 0 ? 1 : (round == 1 ? 5 : -1);
+        traffic_until_reset(2000 + $urandom_range(1500), load, sizes);
+        reset_in_commit(1'(round == 1), delays[round]);
+        env.check_counters($sformatf("after reset %0d", round));
+        setup_standard(2000);
+        paced_traffic(4000, load, sizes, 64, 3000);
+        env.settle();
+        env.check_counters($sformatf("traffic after reset %0d", round));
+      end
+      env.finish_traffic();
+    endtask
+  endclass
+
   function automatic sht_test create_test(string name, sht_env env);
     test_smoke smoke;
     test_line_rate line_rate;
@@ -1165,6 +1317,8 @@ package sht_tb_tests_pkg;
     test_jumbo_exact_fit jumbo_exact_fit;
     test_length_errors length_errors;
     test_reset_mid_traffic reset_mid_traffic;
+    test_reset_pulse_traffic reset_pulse_traffic;
+    test_reset_pulse_commit reset_pulse_commit;
     test_counters_64_65_66 counters_64_65_66;
     test_release_latency release_latency;
     test_wred_ecn wred_ecn;
@@ -1205,6 +1359,14 @@ package sht_tb_tests_pkg;
       "reset_mid_traffic": begin
         reset_mid_traffic = new(name, env);
         return reset_mid_traffic;
+      end
+      "reset_pulse_traffic": begin
+        reset_pulse_traffic = new(name, env);
+        return reset_pulse_traffic;
+      end
+      "reset_pulse_commit": begin
+        reset_pulse_commit = new(name, env);
+        return reset_pulse_commit;
       end
       "counters_64_65_66": begin
         counters_64_65_66 = new(name, env);

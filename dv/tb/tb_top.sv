@@ -91,6 +91,7 @@ module tb_top;
   // outputs held low while in reset
   always @(posedge clk) begin
     if (ctl.rst_n === 1'b0 && cycle > 0) begin
+      tb_reset_cycles_checked++;
       if (in_bus.tready !== 1'b0) tb_error("o_in_tready not low in reset");
       if (eg_bus.tvalid !== 1'b0) tb_error("o_eg_tvalid not low in reset");
       if (apb_bus.pready !== 1'b0) tb_error("o_apb_pready not low in reset");

@@ -271,12 +271,25 @@ launch is ``LAUNCH_EG_MIN`` cycles before the first egress beat.
      - declared cells, from the first decision cycle to the latest launch +
        ``REL_LAT_MAX`` + 4
    * - spilled and refilled
-     - never
+     - received cells, from the decision window's last cycle + ``ADM_LAT`` to
+       its pop floor, and for the queue again from its last landing + 4 to the
+       cycle before the earliest launch
      - as above for the queue, and up to the spill bound + ``REL_LAT_MAX`` + 4
        for the pool
    * - lost with an abandoned segment
-     - never
+     - received cells, from the decision window's last cycle + ``ADM_LAT`` to
+       its last ingress beat
      - up to the last abandon of its queue + ``REL_LAT_MAX`` + 4
+
+A copy is popped after it is enqueued, so after its last ingress beat. The
+spill engine works one queue and one block at a time and pops a packet in the
+turn of the block that holds its first cell, so a copy is also popped after
+every packet whose first cell is in a block that was decoded before the first
+write burst of its own block was presented. The pop floor is the later of the
+copy's last ingress beat and the last ingress beat of every such packet. With
+the floor, a reading of ``POOL_WMARK`` lowered to three quarters of its value
+was caught at every spill phase of spill_refill_mixed, where the lower bound of
+the 3,724-cell reading rose from 54 to 3,216 cells.
 
 A queue that had a copy written to DRAM adds 128 cells to its upper bound for
 the reservations of 16 refill bursts of 8 cells. A copy whose pool depends on
@@ -293,21 +306,36 @@ Migration is seen by the testbench on the AXI bus only. The DRAM slave keeps
 what each spill burst writes and decodes a block when its fourth burst has been
 written. The header and the 31 slot entries are checked against the block
 format, slots past ``COUNT`` must be zero, and every cell is matched against
-the packet pattern. A block that begins in the middle of a packet is matched to
-the unfinished packet of its queue by its cell bytes, so a block is assigned to
-its queue without knowing the segment chain. The slot entry of each cell must
-carry the packet's ``EOP``, ``LAST_BYTES``, ``ERR`` and ingress class.
+the packet pattern. The slot entry of each cell must carry the packet's
+``EOP``, ``LAST_BYTES``, ``ERR`` and ingress class.
+
+Every header names the block four places later in its segment, and only the
+four blocks allocated when a segment starts are named by no header. A unicast
+packet starting in a block names the block's queue. Otherwise the candidates
+are the queues that have had spill enabled, that hold an unsent, unspilled
+copy of every packet starting in the block, whose last spilled packet is not
+newer than those, and whose unfinished packet, if any, the block's first slot
+continues. A single candidate owns the block. A block that starts a segment
+and holds only multicast copies can fit two candidates, for example when one
+packet starts segments on two queues at once, or when one copy spills and the
+other stays in H. Such a block is given to the queue whose header named it,
+else to the first candidate, and every copy of its packets is taken as unsure.
+An unsure copy counts in no certain watermark span and in its widest possible
+one. A name is only a preference, because the blocks allocated ahead by an
+ended segment return to the free list and can start another queue's segment.
+A spilled copy that leaves short of its cells takes the landed cells of a
+sibling still held, with their counters. A group that names a spilling queue
+twice is not judged. Its two copies are queued back to back, and when the
+queue starts to spill between them only the second reaches DRAM, which the bus
+does not show.
 
 The first cell of a packet on the bus bounds its spill pop, which came at or
 before that write beat. The slave reports the pop to the model with that bound
 and the block's queue,
 and reports the cells of each refill burst to the model when its last beat has
 arrived. A packet that leaves the block before all its cells were read back is
-an error. A block holds cells of one queue, which a multicast packet's header
-does not name. The queue of a multicast copy is that of the block's unicast
-packets when it has any, and otherwise the first member of the group with
-spill enabled. The model takes the copy of that queue that has not yet been
-written, and refill cells go to the copies in the order they were written.
+an error. The model takes the copy of the block's queue that has not yet been
+written, and the cells of a refill burst go to the copy of the block's queue.
 
 The model applies the transition table to these events. A pop releases the
 packet's charges and adds its cells to DQ_q and DK_k, landed cells move from
@@ -493,11 +521,10 @@ Features and tests
        ``QID_ERR_CNT``, ``MCAST_DISCARD_CNT``, ``err`` and bytes on egress,
        ``IRQ_STATUS`` and ``o_irq``
    * - reset
-     - reset_mid_traffic
-     - reset asserted while an egress beat is offered and an ingress beat and
-       an APB access are in flight, outputs low in reset, accesses in the first
-       cycle after reset, a refused COMMIT before ``INIT_DONE``, ``INIT_DONE``
-       within 1,100 cycles, no ingress beat before it
+     - reset_mid_traffic, reset_mid_spill, sched_reset, mcast_reset, and
+       reset_pulse_traffic, reset_pulse_spill and reset_pulse_commit with
+       one-cycle resets
+     - see Reset tests
    * - registers
      - smoke, reset_mid_traffic
      - reset values, PSLVERR cases, byte strobes, refused COMMIT
@@ -526,8 +553,15 @@ Features and tests
        once, ``FREE_CELLS`` with shared cells
    * - multicast with migration
      - mcast_lossless_spilling
-     - lossy copies on a ``SPILLING`` queue written to DRAM and read back
-       whole, lossless copies never in DRAM
+     - lossy copies on two ``SPILLING`` members of every group written to
+       DRAM and read back whole, lossless copies never in DRAM
+   * - multicast group changed at a commit
+     - mcast_group_commit
+     - members from the configuration of the first beat's cycle, each copy
+       decided under the configuration of its own decision cycle
+   * - everything at once
+     - random_mix
+     - see Random test
    * - multicast rate
      - mcast_rate
      - packets accepted per cycle at max(c + ``MCAST_DEC_OFFSET``, b)
@@ -557,9 +591,10 @@ Features and tests
        by the pool rule. No lossless drop, ``o_pfc_xoff`` on every crossing
    * - abandon with a popped multicast copy
      - spill_abandon_mcast
-     - a failed spill write ends the segment while a 144-cell copy is popped
-       and partly written. The other copy leaves whole, every cell is free at
-       idle
+     - a failed spill write ends the segment of one of two spilling members
+       while its 144-cell copy is popped and partly written. The copies on the
+       normal queue and on the other spilling queue leave whole, every cell is
+       free at idle
    * - multicast decision-slot budget
      - mcast_slot_budget
      - accepted packet rates of 64-byte multicast and of a unicast mix within
@@ -1548,21 +1583,29 @@ standard setup (port p, class c owns queues 64p + 8c to 64p + 8c + 7).
        release of port 1's credits. Fails without a pool, threshold or WRED
        drop or without a mark
    * - mcast_lossless_spilling
-     - queue 8 (25 Gb/s) offered 40 Gb/s of lossy unicast so it spills.
-       Lossy multicast to groups of queue 8 with a normal queue and with a
-       lossless egress class, and lossless multicast (ingress class 11) to
-       the lossless queue and queue 8
+     - queues 8 and 9 (25 Gb/s) offered 40 Gb/s of lossy unicast so they
+       spill. Lossy multicast to groups of both with a normal queue and with a
+       lossless egress class, and lossless multicast (ingress class 11, with
+       ``ICLASS_XOFF`` 1,100 so that three copies meet the pool rule) to the
+       lossless queue and both spilling queues
      - order and bytes on every queue, no lossless cell in DRAM, the DRAM
-       checks after the drain. Fails when no multicast copy was written to
-       DRAM
+       checks after the drain. Fails when either spilling queue had no
+       multicast copy written to DRAM
    * - mcast_reset
-     - reset while an egress beat is offered with multicast copies queued. A
-       multicast first beat is on the stream in the first cycle after reset,
-       with an APB read of ``ID`` (first reset) or of ``MCAST[3][1]`` (second
-       reset) whose setup phase is in that cycle
-     - as reset_mid_traffic, the table read waits for ``INIT_DONE`` and reads
-       0, the held packet is discarded on its empty group, and traffic runs
-       again after each reset
+     - reset for 10 cycles while an egress beat is offered with multicast
+       copies queued, with a multicast first beat in the first cycle after it
+     - as the other reset tests, the held packet is discarded on its empty
+       group, and traffic runs again after each reset
+   * - mcast_group_commit
+     - group 5 switches 24 times between queues 16 and 80 and queues 144, 208
+       and 17, and each switch also sets the limit of queue 80 to 0 or back
+       to 8,000. Each commit falls inside a burst of 16 back-to-back multicast
+       packets of 64 to 256 bytes
+     - from the egress stream, the copies of every packet against the
+       specification: the group of the first beat's cycle, and the copy for
+       queue 80 present only when decided before the commit that zeroes its
+       limit. Fails unless half as many packets as commits straddle a commit
+       and at least one loses its queue 80 copy that way
    * - mcast_rate
      - back-to-back 64-byte multicast packets with 7, 4, 2 and 1 copies,
        1,500-byte packets with 7 copies, and 64-byte packets with 7 copies
@@ -1570,6 +1613,92 @@ standard setup (port p, class c owns queues 64p + 8c to 64p + 8c + 7).
      - the ingress packet rate over 12,000 cycles against
        575 MHz / max(c + ``MCAST_DEC_OFFSET``, b), one more cycle per unicast
        packet, within 1%. The figure is printed
+
+Reset tests
+-----------
+
+Every reset test asserts ``i_rst_n`` with traffic in flight and an egress beat
+offered. The testbench checks in every reset cycle of every test that
+``o_in_tready``, ``o_eg_tvalid``, ``o_apb_pready``, ``o_pfc_xoff``, ``o_irq``
+and every AXI valid and ready output are low, and counts those cycles.
+
+The first beat of a packet is offered through the reset and after it, and an
+APB read of a flop register (taken in turn from ``ID``, ``STATUS``,
+``FREE_CELLS``, ``DESC_USED``, ``GLOBAL_CFG``, ``DESC_RESERVE``,
+``POOL_SIZE[0]``, ``REFILL_POOL_SIZE``, ``PORT_CREDIT_INIT[1]`` and
+``LEN_ERR_CNT``) starts in the first cycle after reset. The beat must be
+refused in that cycle and the read must complete in its first access cycle
+with the reset value. Until a read of ``STATUS`` shows ``INIT_DONE``, which
+must come within 1,100 cycles, ``o_in_tready`` and every AXI valid stay low and
+``STATUS`` reads 0x2. On alternate resets a read of a random entry of the
+``QCFG``, ``QSTAT``, ``MCAST`` or statistics window follows, which must wait,
+read 0 and complete no earlier than ``INIT_DONE``, or a COMMIT, which must be
+refused with ``PSLVERR``. Then
+the shadowed registers above, ``QCFG`` and ``QSTAT_ONCHIP`` of an unused queue
+and a random ``MCAST`` entry read their reset values, and the held beat is
+taken no earlier than ``INIT_DONE``. The model and the testbench restart with
+the block, so every later check covers the restart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Test
+     - Reset
+     - Traffic and setup
+   * - reset_mid_traffic
+     - 12 cycles
+     - 70% load on every port, reset after 3,000 to 5,000 and 1,000 to 2,500
+       cycles
+   * - reset_pulse_traffic
+     - 1 cycle
+     - as reset_mid_traffic
+   * - reset_mid_spill
+     - 12 cycles
+     - three queues spilling, reset with spill writes and refill reads both
+       outstanding, twice
+   * - reset_pulse_spill
+     - 1 cycle
+     - as reset_mid_spill
+   * - reset_pulse_commit
+     - 1 cycle
+     - ``POOL_SIZE[0]``, ``DESC_RESERVE`` and ``GLOBAL_CFG`` written and
+       committed under traffic, and reset in the commit's first active cycle,
+       one cycle later, and 5 to 900 cycles later while ``COMMIT_BUSY`` is set
+   * - sched_reset
+     - 12 cycles
+     - see Scheduler tests
+   * - mcast_reset
+     - 10 cycles
+     - see Multicast tests
+
+Random test
+-----------
+
+random_mix runs six phases of 10,000 to 20,000 cycles at 40% to 90% of
+200 Gb/s, counted over every copy, and ends each phase at a drained point.
+Spill is enabled on queues 0, 1, 8, 9, 72, 256, 257 and 264. Multicast is 30%
+of the packets, to six groups of two to seven members that each hold one
+spilling queue and to a group that names queue 200 twice. Groups with several
+spilling members are left to mcast_lossless_spilling and spill_abandon_mcast,
+because a block that starts a segment with multicast copies alone can fit more
+than one of them (see DRAM slave and migration). Priority 3 of ports
+1 and 2 is lossless in pool 2 (8,000 cells, ``ICLASS_XOFF`` 600), and its
+multicast goes only to groups of three members or fewer. Queues 128 to 131 run
+WRED with ``ECN_MODE`` set, and half of all packets are ECN-capable. Lengths
+are 64 to 1,500 or 64 to 9,216 bytes, with 5% above 1,500. The DRAM slave
+answers after 120 to 320 cycles. In each phase, at random, ``i_eg_tready`` is
+low 0% to 30% of the cycles, port 4 is held, one DRAM error is armed (a data
+beat, a header beat read once more, or a spill write that ends a segment), and
+a commit under traffic turns spill of a queue on or off, reorders a group or
+changes a WRED queue's limit.
+
+Every packet and copy is judged by the model and the egress monitor as in the
+other tests (order and bytes per queue, decisions, marks). At each drained
+point the counters and the ``STATS_DROPS`` and ``STATS_MARKS`` of every queue
+that took traffic are compared with the model, and at the end also
+``STATS_PKTS`` and ``STATS_BYTES``. The test fails unless a multicast copy was
+written to DRAM. It runs at five seeds.
 
 Tests not yet written or not in the list
 ----------------------------------------

@@ -783,26 +783,27 @@ incast_lossless_mcast_spill, which hold because the pool rule keeps pool 1
 from filling before S_k reaches XOFF, and at least one certain crossing is
 required.
 
-spill_abandon_mcast spills queue 256 of port 4 (``SPILL_TH`` 32,
+spill_abandon_mcast spills queues 256 and 257 of port 4 (``SPILL_TH`` 32,
 ``SPILL_EXIT`` 16, ``REFILL_TARGET`` 48) at a DRAM latency of 40 cycles
-(``+LATENCY=N``). Group 1 is {256, 0}, so the spilled copy is the sideband
-queue and queue 0 stays ``NORMAL``. In each attempt ports 0 and 4 are held,
-queue 256 gets 120 Gb/s of unicast packets of 64 to 1,500 bytes for 4,000
-cycles, and after 1,500 cycles one 9,216-byte packet is sent to group 1. A set
-delay after its last beat, the next spill write is answered with SLVERR. The
-test follows the packet's cells in order on the W channel, and the DRAM decoder
-gives a multicast copy the queue of its block, or the first member with spill
-enabled when the copy starts the block. An attempt hits when
-its first cell was written, so it was popped before the abandon, and at least
-32 of its 144 cells, more than one block, were never written. Then 40 Gb/s of
-unicast traffic to ports 2 and 3 for 3,000 cycles takes the freed cells, and
-the ports are released. The delays 180, 150, 210, 250, 120 and 90 cycles are
-tried in turn until two attempts hit. Every attempt must abandon exactly one
-segment, the copy on queue 0 must leave with every byte checked, and on a hit
-the copy on queue 256 must never leave. The counters are compared after every
+(``+LATENCY=N``). Group 1 is {256, 257, 0}, so two copies can spill and queue 0
+stays ``NORMAL``. In each attempt ports 0 and 4 are held, queues 256 and 257
+get 120 Gb/s of unicast packets of 64 to 1,500 bytes for 4,000 cycles, and
+after 1,500 cycles one 9,216-byte packet is sent to group 1. A set delay after
+its last beat, the next spill write is answered with SLVERR, which abandons the
+segment of whichever queue wrote it. The test follows the cells of the two
+spilled copies in order on the W channel and takes the queue of each from the
+block that holds its first cell. An attempt hits when the copy of the
+abandoned queue had its first cell written, so it was popped before the
+abandon, and at least 32 of its 144 cells, more than one block, were never
+written. Then 40 Gb/s of unicast traffic to ports 2 and 3 for 3,000 cycles
+takes the freed cells, and the ports are released. The delays 180, 150, 210,
+250, 120 and 90 cycles are tried in turn until two attempts hit. Every attempt
+must abandon exactly one segment, the copies on queue 0 and on the spilling
+queue that kept its segment must leave with every byte checked, and on a hit
+the copy on the abandoned queue must never leave. The counters are compared after every
 attempt, ``BRESP_ERR_CNT`` must equal the attempts, and after the final drain
 ``FREE_CELLS`` must be 65,536 with the migration idle state of every migration
-test. ``STATS_DROPS`` of queues 256 and 0 must then equal the model's count,
+test. ``STATS_DROPS`` of queues 256, 257 and 0 must then equal the model's count,
 which is the copies dropped by admission plus the packets lost with the
 segments. The test fails when no attempt hits. Staging is not visible at the
 ports, so a hit shows a popped copy with cells never written, which includes
@@ -1697,8 +1698,10 @@ Every packet and copy is judged by the model and the egress monitor as in the
 other tests (order and bytes per queue, decisions, marks). At each drained
 point the counters and the ``STATS_DROPS`` and ``STATS_MARKS`` of every queue
 that took traffic are compared with the model, and at the end also
-``STATS_PKTS`` and ``STATS_BYTES``. The test fails unless a multicast copy was
-written to DRAM. It runs at five seeds.
+``STATS_PKTS`` and ``STATS_BYTES``, and every admitted copy must have left
+once unless the model counts it as lost with a segment. The test fails unless
+a multicast copy was written to DRAM. It runs at five seeds, and ``+DRAM_TRACE``
+prints the queue, cell count and next block of every block decoded.
 
 Tests not yet written or not in the list
 ----------------------------------------

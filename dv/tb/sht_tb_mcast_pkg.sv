@@ -773,7 +773,17 @@ package sht_tb_mcast_pkg;
       env.apb.write(REG_IRQ_STATUS, 32'h7FF);
       finish_migration();
       check_queue_stats("end of test", touched);
-      check_copies("end of test");
+      tb_check(env.egress.packets_received == longint'(sht_model_stat(STAT_ADMITS) - sht_model_stat(
+               STAT_LOST)), $sformatf(
+               "end of test: %0d packets and copies left, the model admitted %0d and lost %0d",
+               env.egress.packets_received,
+               sht_model_stat(
+                   STAT_ADMITS
+               ),
+               sht_model_stat(
+                   STAT_LOST
+               )
+               ));
       expect_spill("end of test");
       tb_check(env.dram.mcast_packets_spilled > 0, "no multicast copy was written to DRAM");
       tb_check(sht_model_stat(STAT_COPIES) > 0, "no multicast copy was decided");

@@ -1248,6 +1248,7 @@ package sht_tb_pkg;
     int chain_queue[int];
     longint spill_last[1024];
     int ambiguous_blocks;
+    bit trace = $test$plusargs("DRAM_TRACE");
 
     // statistics
     longint requests;
@@ -1629,6 +1630,9 @@ package sht_tb_pkg;
       end
       block_of[b].qid = q;
       if (q >= 0 && header[5]) chain_queue[int'(header[25:6])] = q;
+      if (trace)
+        $display("dram cycle %0d: block %0d of queue %0d, %0d cells, ahead %0d valid %0b", cycle, b, q,
+                 count, header[25:6], header[5]);
 
       // a block whose first burst was presented by the abandon belongs to the
       // old segment even when its writes finish after it

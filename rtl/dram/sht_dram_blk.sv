@@ -1,6 +1,8 @@
 module sht_dram_blk
   import sht_pkg::*;
-(
+#(
+    parameter int unsigned CACHE_ENTRIES = 1024
+) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  glb_cfg_t                   i_glb_cfg,
@@ -45,7 +47,6 @@ module sht_dram_blk
   localparam int unsigned ENTRY_BITS = 32;
   localparam int unsigned ROW_ENTRIES = AXI_DATA_W / ENTRY_BITS;
   localparam int unsigned CACHE_ROW_W = ROW_ENTRIES * DRAM_BLK_W;
-  localparam int unsigned CACHE_ENTRIES = 1024;
   localparam int unsigned CACHE_ROWS = CACHE_ENTRIES / ROW_ENTRIES;
   localparam int unsigned ROW_PTR_W = $clog2(CACHE_ROWS);
   localparam int unsigned COL_W = $clog2(ROW_ENTRIES);
@@ -705,6 +706,10 @@ module sht_dram_blk
   assign o_rresp_err = rresp_err_r;
 
 `ifndef SYNTHESIS
+  if ((CACHE_ROWS != (1 << ROW_PTR_W)) || (CACHE_ROWS < 2 * BURST_ROWS)) begin : g_size_check
+    $error("sht_dram_blk: CACHE_ENTRIES must be a power of two and hold two bursts");
+  end
+
   a_one_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_req |-> alloc_state_r == A_IDLE)
   else $error("sht_dram_blk: allocation request while one is outstanding");

@@ -1,11 +1,21 @@
 # one clock at 575 MHz; the library time unit is the picosecond
-set period 1739
-create_clock -name core_clk -period $period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks core_clk]
+set clk_period 1739
+create_clock -name core_clk -period $clk_period [get_ports i_clk]
 
-# ports: 30% of the period outside the block on every side
+# Ports are timed against a virtual clock of the same period. The layout gives it the arrival of
+# core_clk at the registers, as a neighbour on the same clock tree would see it.
+create_clock -name core_clk_ports -period $clk_period
+set_clock_uncertainty 50 [all_clocks]
+
+# ports: 30% of the period outside the block on every side, and 20 ps at least
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set_input_delay -max [expr {0.3 * $period}] -clock core_clk $inputs
-set_input_delay -min 20 -clock core_clk $inputs
-set_output_delay -max [expr {0.3 * $period}] -clock core_clk [all_outputs]
-set_output_delay -min 20 -clock core_clk [all_outputs]
+set_input_delay -max [expr {0.3 * $clk_period}] -clock core_clk_ports $inputs
+set_input_delay -min 20 -clock core_clk_ports $inputs
+set_output_delay -max [expr {0.3 * $clk_period}] -clock core_clk_ports [all_outputs]
+set_output_delay -min 20 -clock core_clk_ports [all_outputs]
+
+# The reset fans out to every register and gets its buffer tree only at placement, so an
+# unplaced netlist (RESET_UNBUFFERED set) leaves it untimed. The layout times it like any input.
+if {[info exists ::env(RESET_UNBUFFERED)] && $::env(RESET_UNBUFFERED)} {
+  set_false_path -from [get_ports i_rst_n]
+}

@@ -1,0 +1,41 @@
+# layout of one unit of the block on ASAP7, UNIT=<name> builds sht_<name>
+UNIT ?= deq
+SYN_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+export PLATFORM = asap7
+export DESIGN_NAME = sht_$(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# source list, with the -F lines of the file lists followed
+rtl_files = $(foreach word,$(shell sed -e '/^[[:space:]]*\(\/\/\|#\|$$\)/d' -e 's|^-F[[:space:]]*|@|' $(1)),$(if \
+  $(filter @%,$(word)),$(call rtl_files,$(dir $(1))$(patsubst @%,%,$(word))),$(abspath $(dir $(1))$(word))))
+export VERILOG_FILES = $(call rtl_files,$(RTL_DIR)/sht.f)
+export SDC_FILE = $(abspath $(SYN_DIR)/sht.sdc)
+
+# sizes: the units that are built smaller than at the top, as their parameters allow
+UNIT_PARAMS_cellbuf = NUM_BANKS=8 BANK_ROWS=256
+UNIT_PARAMS_qm = QUEUE_COUNT=1024 DESC_COUNT=4096
+UNIT_PARAMS_regs = NUM_INIT_UNITS=4
+UNIT_PARAMS_dram_blk = CACHE_ENTRIES=256
+export VERILOG_TOP_PARAMS = $(subst =, ,$(UNIT_PARAMS_$(UNIT)))
+
+# corners: slow for setup, fast for hold
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = $(addprefix $(PLATFORM_DIR)/lef/,fakeram7_256x256.lef fakeram7_2048x39.lef \
+  fakeregfile_128x64.lef)
+export ADDITIONAL_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/,fakeram7_256x256.lib fakeram7_2048x39.lib \
+  fakeregfile_128x64.lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# the macros have no layers of their own in the platform's GDS
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY_LB_ADDON = 0.10
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT = 100

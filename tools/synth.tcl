@@ -38,7 +38,7 @@ set_build_cache $out/cache
 read_rtl -top $top -ignore_assertions {*}[file_list $root/rtl/sht.f]
 set_thread_count 8
 set_design_rules -same_polarity
-read_sdc $root/syn/$top.sdc
+read_sdc $root/syn/sht.sdc
 synthesize
 report_results
 report_checks -path_count 20 -format end

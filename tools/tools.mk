@@ -29,7 +29,7 @@ ELAB_RUN = gatesyn lint --top $(TOP) --rules chip --no-latches \
 	$(addprefix --ours rtl/ram/model/,$(shell cat $(MACRO_F))) -F $(RTL_F) \
 	2>&1 | tee $(BUILD)/elab/lint.log
 
-SYNTH_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(TOP) $(BUILD)/synth \
+SYNTH_RUN = RESET_UNBUFFERED=1 TMPDIR=/tmp gatesyn tools/synth.tcl $(TOP) $(BUILD)/synth \
 	2>&1 | tee $(BUILD)/synth/synth.log
 
 SIM_ELAB = poppy elab
@@ -49,3 +49,17 @@ sim-elab:
 	else \
 	  $(SIM_ELAB) -F dv/unit/$(UNIT)/unit.f --top tb_$(UNIT); \
 	fi > $(BUILD)/sim/elab_$(UNIT).log 2>&1
+
+# gate-level runs of the synthesized netlist in four states, with the platform's cell models and
+# the macros' own models; $(1) run name, $(2) bench sources, top and plusargs
+GATE_NETLIST = $(BUILD)/synth/$(TOP).v
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GATE_PKGS = rtl/common/sht_pkg.sv $(filter-out rtl/common/sht_pkg.sv,$(wildcard rtl/*/sht_*_pkg.sv))
+
+define GATE_RUN
+	@mkdir -p $(BUILD)/gate
+	@test -f $(GATE_NETLIST) || { echo "missing netlist $(GATE_NETLIST): run make synth" >&2; exit 1; }
+	@test -n "$(GATE_CELLS)" || { echo "missing cell models under FLOW_HOME=$(FLOW_HOME)" >&2; exit 1; }
+	$(SIM) --cache $(BUILD)/gate/cache -nospecify $(GATE_CELLS) -F $(MACRO_F) $(GATE_PKGS) \
+	  $(GATE_NETLIST) $(2) 2>&1 | tee $(BUILD)/gate/$(1).log
+endef

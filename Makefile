@@ -12,9 +12,10 @@ MACRO_F := rtl/ram/model/macros.f
 TOP := sht_top
 
 include tools/tools.mk
+include tools/pnr.mk
 -include models/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth coverage formal formal-proof formal-sim mutants model pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab synth coverage formal formal-proof formal-sim mutants model pnr pnr-unit gate-smoke gate-xcheck clean
 
 all: lint test elab
 
@@ -80,9 +81,27 @@ formal-sim:
 coverage:
 	scripts/coverage.sh
 
-pnr:
-	@echo "make $@: not built yet in this release (see the known issues in the README)" >&2
-	@false
+# layout unit by unit, then the check of every unit's reports; PNR_UNITS=deq runs one
+PNR_UNITS ?= deq ingress mcast mcast_count admit cellbuf qm dram_blk dram_arb stats regs refill spill sched
+
+pnr: tools-check-pnr
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	scripts/pnr_check.py $(BUILD)/pnr $(PNR_UNITS) | tee $(BUILD)/pnr/check.txt || status=1; \
+	exit $$status
+
+pnr-unit:
+	$(call PNR_UNIT_RUN,$(PNR_UNIT))
+
+# the synthesized netlist of make synth: one top-level test, and the control outputs known from the
+# first cycle after a reset that starts from unknown values
+gate-smoke:
+	$(call GATE_RUN,smoke,-F dv/tb/tb.f dv/model/sht_model.c --top tb_top --seed 1 +TEST=smoke +SEED=1)
+
+gate-xcheck:
+	$(call GATE_RUN,xcheck,dv/gate/tb_gate_xcheck.sv --top tb_gate_xcheck --seed 1)
 
 ifeq ($(wildcard models/model.mk),)
 model:

@@ -5,7 +5,11 @@ create_clock -name core_clk -period $clk_period [get_ports i_clk]
 # Ports are timed against a virtual clock of the same period. The layout gives it the arrival of
 # core_clk at the registers, as a neighbour on the same clock tree would see it.
 create_clock -name core_clk_ports -period $clk_period
-set_clock_uncertainty 50 [all_clocks]
+
+# Setup keeps 50 ps for jitter and skew. Hold compares one edge with itself, so it keeps 10 ps,
+# and back-to-back registers need no delay cells at the fast corner.
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 10 [all_clocks]
 
 # ports: 30% of the period outside the block on every side, and 20 ps at least
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]

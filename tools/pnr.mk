@@ -9,11 +9,12 @@ PNR_EQ_LIBS = $(wildcard $(foreach kind,AO INVBUF OA SIMPLE,$(PNR_LIB_DIR)/asap7
 	$(PNR_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(addprefix $(PNR_LIB_DIR)/,fakeram7_256x256.lib fakeram7_2048x39.lib fakeregfile_128x64.lib)
 
-# $(1) unit; the flow's make with this unit's variables, the port clock following the tree
-PNR_FLOW = TMPDIR=/tmp PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-	WORK_HOME=$(PNR_WORK) UNIT=$(1) NUM_CORES=$(PNR_CORES)
+# $(1) unit; the flow's make with this unit's variables, and the port clock following the tree
+PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	WORK_HOME=$(PNR_WORK) UNIT=$(1) NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(abspath tools/pnr_hooks.tcl)
 
-# $(1) unit: synthesis, reference, layout, report of both corners, equivalence
+# $(1) unit: synthesis, reference, layout up to the final report (no GDS merge), report of both
+# corners, equivalence
 define PNR_UNIT_RUN
 	rm -rf $(PNR_WORK)/$(1) $(foreach kind,logs objects reports results,$(PNR_WORK)/$(kind)/asap7/$(1))
 	mkdir -p $(PNR_WORK)/$(1)/eq/in
@@ -22,7 +23,8 @@ define PNR_UNIT_RUN
 	$(call PNR_FLOW,$(1)) YOSYS_EXE=gatesyn RUN_YOSYS_ARGS="--orfs -ref $(PNR_WORK)/$(1)/eq/in/ref.v" \
 	  run-yosys > $(PNR_WORK)/$(1)/ref.log 2>&1
 	$(call PNR_FLOW,$(1)) OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(PNR_WORK)/$(1)/netlist.v \
-	  finish > $(PNR_WORK)/$(1)/flow.log 2>&1
+	  $(PNR_WORK)/logs/asap7/$(1)/base/6_report.log $(PNR_WORK)/results/asap7/$(1)/base/6_final.sdc \
+	  > $(PNR_WORK)/$(1)/flow.log 2>&1
 	$(call PNR_FLOW,$(1)) OPENROAD_EXE=$$(command -v laypnr) RUN_SCRIPT=$(abspath syn/corners.tcl) \
 	  RUN_LOG_NAME_STEM=corners run > $(PNR_WORK)/$(1)/corners.log 2>&1
 	cp $(PNR_WORK)/results/asap7/$(1)/base/6_final.v $(PNR_WORK)/$(1)/eq/in/final.v

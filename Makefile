@@ -82,7 +82,7 @@ coverage:
 	scripts/coverage.sh
 
 # layout unit by unit, then the check of every unit's reports; PNR_UNITS=deq runs one
-PNR_UNITS ?= deq ingress mcast mcast_count admit cellbuf qm dram_blk dram_arb stats regs refill spill sched
+PNR_UNITS ?= mcast dram_blk stats ingress deq dram_arb admit qm cellbuf regs refill spill sched mcast_count
 
 pnr: tools-check-pnr
 	status=0; \

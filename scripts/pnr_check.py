@@ -54,6 +54,8 @@ def check_unit(work, unit):
     logs = work / "logs/asap7" / unit / "base"
     reports = work / "reports/asap7" / unit / "base"
     cells = int(metric(logs / "6_report.json", "finish__design__instance__count"))
+    for kind in ("fill_cell", "tap_cell"):
+        cells -= int(metric(logs / "6_report.json", f"finish__design__instance__count__class:{kind}"))
     area = float(metric(logs / "6_report.json", "finish__design__instance__area"))
     drc = int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
     slack, unrouted = corners(reports / "6_corners.rpt")

@@ -659,3 +659,76 @@ which limits the spill rate of small packets. A spill read leaves in the cycle
 the walk forms it and is held in a register only while the cell buffer is not
 ready. The link of a pair comes back with its first cell, so the walk of a
 packet takes one cell buffer round trip, about four cycles, per pair of cells.
+
+Physical design
+---------------
+
+The full block is synthesized and timed at the slow corner by ``make synth``,
+and is laid out unit by unit by ``make pnr``, because at about 940,000 cells it
+is far past the 40,000 cells of a single layout. Every unit is taken from the
+same sources with one flow configuration (``syn/config.mk``) and one set of
+constraints (``syn/sht.sdc``), which synthesis reads too. Each unit keeps the
+parameters it has at the top, except the three below, whose arrays are built
+smaller. Their logic per bank, queue or row is the same as at full size, and
+only the depth of the arrays and the widths of their pointers shrink.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 26 26
+
+   * - Unit
+     - Full size
+     - Layout size
+     - Reason
+   * - Cell buffer
+     - 32 banks of 2,048 rows
+     - ``NUM_BANKS`` 8, ``BANK_ROWS`` 256
+     - 512 macros of 256 x 256 at full size
+   * - Queue manager
+     - 1,024 queues, 65,536 descriptors
+     - ``QUEUE_COUNT`` 1,024, ``DESC_COUNT`` 4,096
+     - over 0.6 mm\ :sup:`2` of macros at full size
+   * - DRAM block manager
+     - caches of 1,024 pointers
+     - ``CACHE_ENTRIES`` 256
+     - the release lays out the block cache at a reduced size
+
+Constraints
+~~~~~~~~~~~
+
+The clock ``core_clk`` has a period of 1,739 ps. Every port other than the
+clock has a maximum delay of 30% of the period and a minimum delay of 20 ps,
+both against the virtual clock ``core_clk_ports``. After the floorplan the
+layout gives that virtual clock the arrival of ``core_clk`` at the registers,
+as a neighbouring unit on the same tree would see it, so the port paths are
+not charged with the whole insertion delay. The clock uncertainty is 50 ps for
+setup and 10 ps for hold.
+
+The reset is the only timing exception. Before placement it has no buffer
+tree and fans out to every register, so synthesis leaves it untimed. The
+layout buffers it and times it like any other input.
+
+Flow
+~~~~
+
+A unit is synthesized at the slow corner, placed with its macros 2 um apart,
+given a clock tree and routed, with timing repaired at both corners. The slow
+corner (WC) is the SS library at 0.63 V and 100 C and the fast corner (BC) the
+FF library at 0.77 V and 25 C. The fakeram and fakeregfile macros have one
+timing model, which serves both corners. The run stops at the final report, and
+no GDS is merged. A unit passes when every net is routed, the router reports
+no DRC violation, setup and hold slack are not negative at either corner, and
+the routed netlist is proved equal to the unit's sources at the same
+parameters. ``scripts/pnr_check.py`` reads these figures from the flow's
+reports and fails on a report or figure that is missing, on a line it cannot
+read, and on any miss.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The netlist of ``make synth`` runs in four-state simulation with the
+platform's cell models, timing checks off, and the macros' own models.
+``make gate-smoke`` runs the top-level test ``smoke``. ``make gate-xcheck``
+starts every register and RAM at X, holds the reset for 16 cycles with every
+input idle, and from the first cycle after the reset checks in every cycle that
+the valids, readies, XOFF, IRQ and the AXI and APB controls are known.

@@ -24,9 +24,9 @@ define PNR_UNIT_RUN
 	  run-yosys > $(PNR_WORK)/$(1)/ref.log 2>&1
 	$(call PNR_FLOW,$(1)) OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(PNR_WORK)/$(1)/netlist.v \
 	  $(PNR_WORK)/logs/asap7/$(1)/base/6_report.log $(PNR_WORK)/results/asap7/$(1)/base/6_final.sdc \
-	  > $(PNR_WORK)/$(1)/flow.log 2>&1
+	  > $(PNR_WORK)/$(1)/flow.log 2>&1 || echo "layout failed, see $(PNR_WORK)/$(1)/flow.log" >&2
 	$(call PNR_FLOW,$(1)) OPENROAD_EXE=$$(command -v laypnr) RUN_SCRIPT=$(abspath syn/corners.tcl) \
-	  RUN_LOG_NAME_STEM=corners run > $(PNR_WORK)/$(1)/corners.log 2>&1
+	  RUN_LOG_NAME_STEM=corners run > $(PNR_WORK)/$(1)/corners.log 2>&1 || echo "no corner report" >&2
 	cp $(PNR_WORK)/results/asap7/$(1)/base/6_final.v $(PNR_WORK)/$(1)/eq/in/final.v
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \

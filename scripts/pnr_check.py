@@ -53,27 +53,52 @@ def corners(path):
 def check_unit(work, unit):
     logs = work / "logs/asap7" / unit / "base"
     reports = work / "reports/asap7" / unit / "base"
-    cells = int(metric(logs / "6_report.json", "finish__design__instance__count"))
-    for kind in ("fill_cell", "tap_cell"):
-        cells -= int(metric(logs / "6_report.json", f"finish__design__instance__count__class:{kind}"))
-    area = float(metric(logs / "6_report.json", "finish__design__instance__area"))
-    drc = int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
-    slack, unrouted = corners(reports / "6_corners.rpt")
-    try:
-        equal = int((work / unit / "eq/exit_code").read_text().strip())
-    except (OSError, ValueError) as err:
-        raise Miss(f"equivalence: {err}")
-    figures = [str(cells), f"{area:.0f}"]
-    figures += [f"{slack[(corner, check)]:.1f}" for corner in CORNERS for check in CHECKS]
-    figures += [str(drc), str(unrouted), "equal" if equal == 0 else f"exit {equal}"]
-    misses = [f"{check} slack {slack[(corner, check)]} ps at {corner}"
-              for corner in CORNERS for check in CHECKS if slack[(corner, check)] < 0]
+    figures = []
+    misses = []
+
+    def figure(read, text):
+        try:
+            value = read()
+        except Miss as err:
+            figures.append("-")
+            misses.append(f"not read: {err}")
+            return None
+        figures.append(text(value))
+        return value
+
+    def cells():
+        count = int(metric(logs / "6_report.json", "finish__design__instance__count"))
+        for kind in ("fill_cell", "tap_cell"):
+            count -= int(metric(logs / "6_report.json", f"finish__design__instance__count__class:{kind}"))
+        return count
+
+    def equal():
+        try:
+            return int((work / unit / "eq/exit_code").read_text().strip())
+        except (OSError, ValueError) as err:
+            raise Miss(f"equivalence: {err}")
+
+    figure(cells, str)
+    figure(lambda: float(metric(logs / "6_report.json", "finish__design__instance__area")), lambda v: f"{v:.0f}")
+    timing = figure(lambda: corners(reports / "6_corners.rpt"), lambda v: "")
+    figures.pop()
+    if timing:
+        slack, unrouted = timing
+        figures += [f"{slack[(corner, check)]:.1f}" for corner in CORNERS for check in CHECKS]
+        misses += [f"{check} slack {slack[(corner, check)]} ps at {corner}"
+                   for corner in CORNERS for check in CHECKS if slack[(corner, check)] < 0]
+    else:
+        unrouted = None
+        figures += ["-"] * len(CORNERS) * len(CHECKS)
+    drc = figure(lambda: int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")), str)
     if drc:
         misses.append(f"{drc} DRC violations")
+    figures.append("-" if unrouted is None else str(unrouted))
     if unrouted:
         misses.append(f"{unrouted} unrouted nets")
-    if equal:
-        misses.append(f"equivalence exit {equal}")
+    code = figure(equal, lambda v: "equal" if v == 0 else f"exit {v}")
+    if code:
+        misses.append(f"equivalence exit {code}")
     return figures, misses
 
 
@@ -88,10 +113,7 @@ def main():
     print("|---|---|---|---|---|---|---|---|---|---|---|")
     failed = 0
     for unit in units:
-        try:
-            figures, misses = check_unit(work, unit)
-        except Miss as err:
-            figures, misses = ["-"] * 9, [f"not checked: {err}"]
+        figures, misses = check_unit(work, unit)
         result = "pass" if not misses else "FAIL: " + ", ".join(misses)
         failed += bool(misses)
         print(f"| {unit} | " + " | ".join(figures) + f" | {result} |")

@@ -312,10 +312,11 @@ way, before replication was built.
        cycles, so 64-byte multicast to groups of one or two queues does not
        reach 200 Gb/s.
      - medium
-     - No change to the design. The budget is stated: a mix is sustained when
-       its unicast packets plus c + ``MCAST_DEC_OFFSET`` per multicast packet
-       stay at or below one per cycle (Multicast).
-     - mcast_slot_budget (passed)
+     - The group-table read and the pick of the first entry overlap the
+       decisions of the packet ahead, so a packet of c copies takes c slots and
+       a mix is sustained when its unicast packets plus c per multicast packet
+       stay at or below one per cycle (Decision cycles, Multicast).
+     - mcast_slot_budget, mcast_rate
    * - X4
      - Every copy takes a descriptor while H_k counts physical cells, so the
        descriptors can run out while headroom remains, and lossless copies
@@ -328,7 +329,155 @@ way, before replication was built.
      - The copies-left table has one write port, so the initial write of a
        new packet can meet the decrement write-back of another packet.
      - medium
-     - The write-back has priority, and replication holds its initial write.
+     - The write-back has priority. Initial writes wait in a four-entry queue
+       whose entries serve the count reads of their cells, and replication
+       holds its initial write only while the queue is full.
      - copies-left unit test set_busy (seeds 1 and 2, passed);
        mcast_slot_budget, incast_lossless_mcast7, desc_exhaust_mcast and
        spill_abandon_mcast (passed)
+
+Scheduler and egress
+--------------------
+
+The cases below were found when the egress window, the strict-port rule and the
+queue modes taken at a commit were reviewed in the same way, before their RTL
+was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A commit moves queue 999 from class 0 (port 0) to class 32 (port 4). The
+       queue-to-class map is rebuilt by a sweep of eight queues per cycle, so
+       for about 126 cycles class 0 can still launch queue 999 on port 0,
+       against the active configuration.
+     - high
+     - The swept map is removed. The class searched in a cycle builds its range
+       mask from its own registered ``QBASE`` and ``QCOUNT``, and the class of an
+       event's queue is found by range compares, so ranges change at the commit
+       (Commit and the scheduler).
+     - every scheduler unit test and top-level test uses the range
+       decode (passed); no test moves a range at a commit in traffic
+   * - E2
+     - A strict port with one queue of 64-byte packets launches every three
+       cycles and its own packets keep four beats in the window. A pass rule of
+       fewer than four beats in the window then lets the weighted ports launch
+       about once in ten cycles against the 0.259 per cycle they need.
+     - medium
+     - The pass test counts the passing packet: one packet of a lower port may
+       pass per wait when the window holds at most ``EG_PASS_BEATS`` (8) beats
+       with it (Port level).
+     - scheduler unit test strict_throttle, which checks the pass rule
+       at every lower launch (passed), and the assertion
+       a_strict_port_first in every run
+   * - E3
+     - The strict-port bound was given from the cycle the port becomes
+       eligible, which cannot be seen at the ports, and while the port waits
+       for a slow queue-level selection lower packets could pass without limit.
+     - medium
+     - The bound counts from the first cycle of a span in which the strict port
+       stays pending, and at most one lower packet passes per wait, so at most
+       ``EG_WINDOW_BEATS`` + 71 + ``EG_PASS_BEATS`` beats of lower ports precede
+       its packet (Port level).
+     - scheduler unit tests strict_throttle and strict_port_busy
+       (passed); top-level strict_priority_port is written from the
+       bound
+   * - E4
+     - A shaped weighted port with bursts of one window and one packet loses
+       tokens at its caps while the other ports send their quanta, and runs 15%
+       below its rate.
+     - medium
+     - The burst a shaped weighted port or class needs for 1% is stated
+       (Shapers).
+     - scheduler unit test shaper_throttle, port PIR held within 1% with
+       bursts sized by the rule (passed)
+   * - E5
+     - Deficits across a commit: a quantum owed to a passed-over queue is added
+       from the new ``QUANTUM``, a cached quantum keeps the old one, and a queue
+       made strict loses its deficit when it empties.
+     - medium
+     - Stated as the allowed departures from kept deficits (Commit and the
+       scheduler).
+     - scheduler unit test mode_flip, which checks every queue-level
+       choice against the specification's loop across commits that flip
+       STRICT (passed)
+   * - E6
+     - A packet caught from the dequeue event could be launched without the
+       window, credit, shaper and gap checks of the port level.
+     - low
+     - A catch launches only when its port is eligible in every respect, and an
+       assertion checks that the window has room before every launch.
+     - assertions a_launch_window and a_catch_alone in every scheduler
+       and top-level run
+
+Spill pop pipeline
+------------------
+
+The cases below were found when the plan to pipeline the spill engine's pops
+was reviewed in the same way, before the change was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - One queue receives 100 Gb/s of 65-byte packets, 0.511 cells per cycle.
+       With pops three cycles apart, a walk of three cycles per packet and
+       about 25 cycles per block for the turn, a block of 31 cells takes
+       about 72 cycles, 0.43 cells per cycle, so T grows without bound.
+     - high
+     - The walk takes the next packet in the cycle of the last read of the
+       one before, and appends to T no longer keep a turn from its load and
+       store. Pops stay three cycles apart and each block still costs about
+       22 cycles more, so one queue of 65-byte packets is spilled at 0.447
+       cells per cycle, short of its arrival rate. Taking two packets per pop or chaining the turns of
+       a queue was not built (Spill).
+     - spill stream 5 +CELLS=2 +LAST=1 (failed, 0.447 of 0.512 cells per
+       cycle, listed as a known failure); spill stream 3 +CELLS=1 and
+       split_tail (passed)
+   * - P2
+     - A spilled queue that is also launched at 100 Gb/s finds every pop
+       refused in the cycles of its own launches and the two after them, so
+       at most 0.224 pops per cycle remain against 0.259 arrivals. The
+       specification and the connection table stated the rule two ways.
+     - high
+     - A pop may follow a launch of its queue by one or two cycles, as a
+       launch already may follow a pop, with the dequeue side's own
+       bypasses, and the queue manager's ready follows the pops of the queue
+       only. The rule is stated once (Spill). A queue launched while it
+       spills is still popped at most once between two of its launches.
+     - qm mig_random, mig_same_queue (seeds 1 and 2, passed, with the meets
+       of a pop one and two cycles after a launch); queue manager pipeline
+       model (passed, ``make model``)
+   * - P3
+     - Launch cycles of other queues refuse pops. At 0.259 launches per
+       cycle a turn of one-cell packets loses about 11 cycles and falls to
+       about 0.24 cells per cycle.
+     - high
+     - Not fixed. Every pop still needs a cycle without a launch, and only
+       several packets per request would cover it. The rate with launches is
+       stated as lower (Spill).
+     - spill stream 6 +CELLS=1 +SPREADY=74 (failed, 0.246 of 0.259 cells
+       per cycle, listed as a known failure)
+   * - P4
+     - A pop held across an abandon is accepted after it and takes a packet
+       that was still in T, so the abandon drops one packet more than those
+       popped and unstaged at the failure.
+     - medium
+     - The engine drives a stop flag beside the held request, set while the
+       segment is abandoned or the queue leaves ``SPILLING``, and a pop
+       accepted with it set takes nothing (Spill, Errors).
+     - spill abort_held (seeds 1 and 2, passed); qm mig_random (stopped
+       pops, passed); header_read_error in the simulator and the coverage
+       build (passed)

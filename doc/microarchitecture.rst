@@ -28,10 +28,10 @@ Units
        writes with the reference count, packet end at the last beat, early
        and late TLAST handling
    * - replication
-     - ``sht_mcast``
-     - unicast pass-through to admission, group table read, one copy request
-       per cycle, decision pipeline, copy FIFO, expansion of each packet end
-       into one enqueue per admitted copy, early TLAST corrections
+     - ``sht_mcast``, ``sht_mcast_expand``
+     - load and walk registers, group table read, one request per copy per
+       cycle, decision pipeline, copy FIFO, expansion of each packet end into
+       one enqueue per admitted copy, early TLAST corrections
    * - admission
      - ``sht_admit``
      - four-stage decision pipeline, per-queue charge and credit RAMs, pool,
@@ -73,8 +73,9 @@ Units
      - per-queue read state, landing reservations, 64 read tags, reorder in the
        cell buffer, in-order commit, header parse, appends to H
    * - DRAM block manager
-     - ``sht_dram_blk``
-     - never-used counter, head and tail caches, free-list ring in DRAM
+     - ``sht_dram_blk``, ``sht_dram_blk_ring``
+     - never-used counter, head and tail caches, free-list ring in DRAM and
+       its read and write bursts
    * - DRAM arbiter
      - ``sht_dram_arb``
      - deficit round robin over queues with DRAM work, AXI4 master channel
@@ -141,12 +142,13 @@ Multicast
 ---------
 
 Replication sits between ingress and admission on the request side and between
-ingress and the queue manager on the enqueue side. A unicast packet passes
-through it without a register, so its decision is still made in the cycle its
-first beat is accepted and its enqueue leaves in the cycle its packet end
-arrives. A multicast packet takes the request slot for one cycle per copy, and
-its admitted copies wait in a copy FIFO until ingress reports the packet
-written.
+ingress and the queue manager on the enqueue side. Every admission request
+leaves from the walk register, which holds one packet and requests its copies
+one per cycle. A load register in front of it holds the next packet, so the
+group-table read and the pick of the first entry of a multicast packet are done
+while the packet ahead is still being decided, and a packet of c copies takes c
+decision slots. Admitted copies wait in a copy FIFO until ingress reports the
+packet written.
 
 .. list-table:: Replication ports
    :header-rows: 1
@@ -173,7 +175,11 @@ written.
    * - ``o_adm_req_valid``, ``o_adm_req``, ``i_adm_req_ready``
      - out
      - one request per copy (``adm_req_t``) with ``first_copy`` and
-       ``last_copy``
+       ``last_copy``, from registers
+   * - ``o_adm_req_qid_copy``
+     - out
+     - copies of the request's queue, one for each group of admission's first
+       stage loads (``ADM_QID_COPIES``)
    * - ``i_adm_dec_valid``, ``i_adm_dec``
      - in
      - decision ``ADM_LAT`` cycles after its request is taken
@@ -187,52 +193,66 @@ written.
        copies-left table
    * - ``o_enq_valid``, ``o_enq``, ``i_enq_ready``
      - out
-     - one enqueue (``qm_enq_t``) per admitted copy
+     - one enqueue (``qm_enq_t``) per admitted copy, from a register
    * - ``o_mcast_discard``
      - out
-     - one-cycle pulse for a group with no ``VALID`` entry
+     - one-cycle pulse in the slot of a group with no ``VALID`` entry
 
-A request is taken when replication is idle, admission is ready and the copy
-FIFO has room for ``MAX_COPIES`` copies beyond those it holds and those whose
-decision is in flight. The ready therefore falls in a cycle in which a
-``QSTAT`` read holds the decision slot, for unicast and multicast packets
-alike.
+A request is taken when the load register is empty or passes its packet to the
+walk register in the same cycle, and when the copy FIFO can hold
+``MAX_COPIES`` copies beyond those claimed. A packet claims its copies at the
+accept, seven for a multicast packet until its entries arrive and then one per
+entry. The claim ends when a copy is dropped or leaves the FIFO, so the claims
+cover the FIFO, the shift register and the two registers, and no decision ever
+waits for room.
 
-.. list-table:: Multicast packet with its first beat accepted in cycle t
+A unicast packet goes straight to the walk register when the load register is
+empty and the walk register is free by the end of the cycle, and to the load
+register otherwise. A multicast packet always goes to the load register. In
+the cycle after its accept its entries arrive from the table, and they are
+passed to the walk register if it is free and registered in the load register
+if not. The walk register takes the packet with its entries, the queue of the
+lowest ``VALID`` entry in its queue copies and the mask of the others. Each
+request taken moves to the next entry of the mask, and the walk register is
+free in the cycle its last request is taken. A group with no ``VALID`` entry
+stays one slot in the walk register without a request.
+
+.. list-table:: Back-to-back multicast packets of c copies, the second accepted in cycle t
    :header-rows: 1
    :widths: 22 78
 
    * - Cycle
      - Work
    * - t
-     - read the group table, register the packet's class, cells, bytes and
-       ECN bit
+     - read the group table, register the packet in the load register; the
+       packet ahead takes its first slot in t + 1 at the latest
    * - t+1
-     - register the entries, the queue of the first ``VALID`` entry and the
-       mask of the others
-   * - t+2+i
-     - request copy i while admission is ready, otherwise hold it; the next
-       entry's queue is found from the mask in the same cycle
-   * - last copy + 1
-     - the next first beat can be taken
+     - entries arrive, held in the load register while the walk register is
+       busy
+   * - e
+     - last copy of the packet ahead; the load register passes the packet to
+       the walk register
+   * - e+1 to e+c
+     - one request per copy while admission is ready
    * - last copy + ``ADM_LAT``
      - answer to ingress with the number of admitted copies
 
-Each request taken by admission, and each group with no member, enters a shift
-register of ``ADM_LAT`` stages that carries the copy's queue and whether it is
-the packet's last. The stage at its end meets the decision, adds an admitted
-copy to the packet's count and pushes the copy's queue, spill flag, pool,
-charge, lossless bit and mark into the copy FIFO, which holds 32 entries in
-flops. The packet's answer is made from the count when its last stage arrives,
-so answers leave in request order.
+Each request taken by admission, and each slot of a group with no member,
+enters a shift register of ``ADM_LAT`` stages that carries the copy's queue and
+whether it is the packet's last. The stage at its end meets the decision, adds
+an admitted copy to the packet's count and pushes the copy's queue, spill flag,
+pool, charge, lossless bit and mark into the copy FIFO, which holds 64 entries
+in flops (``sht_mcast_expand``). The packet's answer is made from the count
+when its last stage arrives, so answers leave in request order.
 
 Expansion takes the packet end at the head of ingress's FIFO and the copy at
-the head of the copy FIFO, and sends one enqueue per cycle in entry order. The
-descriptor takes the head pair, bytes, cells, class and error flag from the
-packet end and the pool, charge, lossless bit and mark from the copy. A packet
-of two or more copies is marked ``mcast`` with ``class_last`` clear, and a
-packet of one copy is queued as a unicast packet. The packet end is popped with
-the last copy.
+the head of the copy FIFO, and loads one enqueue per cycle into the enqueue
+register in entry order. The register keeps the copy FIFO's read mux and the
+packet-end handshake off the queue manager's table addresses. The descriptor
+takes the head pair, bytes, cells, class and error flag from the packet end and
+the pool, charge, lossless bit and mark from the copy. A packet of two or more
+copies is marked ``mcast`` with ``class_last`` clear, and a packet of one copy
+is queued as a unicast packet. The packet end is popped with the last copy.
 
 .. list-table:: Figures with every ready high
    :header-rows: 1
@@ -240,18 +260,25 @@ the last copy.
 
    * - Path
      - Cycles
-   * - first beat to first copy decision
+   * - unicast first beat to decision, with no decision ahead
+     - ``UCAST_DEC_OFFSET`` (1)
+   * - multicast first beat to first copy decision, with no decision ahead
      - ``MCAST_DEC_OFFSET`` (2)
    * - one-beat packet of seven copies, first beat to answer
      - 12
    * - one-beat packet of seven copies, first beat to first enqueue
-     - 15, and one enqueue per cycle after it
+     - 16, and one enqueue per cycle after it
    * - one-beat unicast packet, first beat to enqueue
-     - 7, as without replication
+     - 9
 
 Before the first copy of a packet with two or more copies is sent, the packet's
 first cell and its copy count are offered to the copies-left table, and the
 first enqueue waits until that set is accepted. It may leave in the same cycle.
+The table (``sht_mcast_count``) queues up to four sets ahead of its one write
+port, and a set takes the port in a cycle without a count write-back. A count
+read of a cell whose set still waits takes the count from the queue, and the
+write-back then replaces the waiting set. A set is held only while the queue
+is full, so the write-backs of launched copies do not slow the enqueues.
 
 A packet end with unused cells (early TLAST) sends one correction per copy on
 admission's misc release input, one per cycle in entry order, with the copy's
@@ -261,14 +288,13 @@ FIFO at an offset from its head, and the first copy is not enqueued before the
 last correction is accepted, which may happen in the same cycle. Every
 correction of a packet is therefore made before any of its copies is queued.
 
-A group with no ``VALID`` entry makes no admission request, so it uses no
-decision and does not advance the LFSR. It pulses ``o_mcast_discard`` in cycle
-t+2, rides the shift register in that cycle and is answered with ``admit``
-clear in cycle t+2+``ADM_LAT``. The next first beat is taken in cycle t+3 at
-the earliest.
+A group with no ``VALID`` entry makes no admission request and does not advance
+the LFSR. It takes a slot in the walk register like a copy, pulses
+``o_mcast_discard`` in that slot, rides the shift register and is answered
+with ``admit`` clear ``ADM_LAT`` cycles later.
 
-Reset clears the replication state, the shift register, the copy FIFO and the
-expansion state. Admission and ingress are reset with it, so no decision or
+Reset clears the load and walk registers, the claims, the shift register, the
+copy FIFO, the expansion state and the enqueue register. Admission and ingress are reset with it, so no decision or
 packet end of a packet from before the reset arrives afterwards.
 
 Admission
@@ -298,6 +324,13 @@ Admission
    * - out
      - A+4
      - ``o_dec``, charge RAM write, flop counter charges
+
+The request comes from replication's registers with ``ADM_QID_COPIES`` (4)
+copies of its queue. They address the charge RAM, the copy of the credit RAM,
+the queue configuration read and the stage registers, one each, so no net of
+the queue number drives every load of S0. A ``QSTAT`` read takes the slot with
+its own queue through a two-way select in front of each group, and each select
+is kept apart in synthesis.
 
 A release reads the credit RAM in its first cycle and writes both credit RAMs
 and the flop counters in the next, which gives the release visibility above.
@@ -345,11 +378,12 @@ Queue manager
      - read the dequeue state, the enqueue count copy and the head slots
    * - dequeue
      - L+1
-     - packets held, current and new head
+     - packets held, current and new head, and for a spill pop the check of
+       the head against its room, stop and the active lossless modes
    * - dequeue
      - L+2
      - write the state, read the popped descriptor and the new head's link,
-       free the popped descriptor, ``o_evt_deq``
+       free the popped descriptor, ``o_evt_deq``, the spill pop's answer
    * - dequeue
      - L+3
      - link data into the next slot
@@ -369,7 +403,8 @@ dequeue side's copy so that the dequeue side drops the head it kept for the old
 T. Setting rather than toggling the bit matters, because two splices with no
 dequeue between them would otherwise make a stale head look current again. The
 dequeue side also bypasses its own writes of the two previous cycles, because a
-spill pop may be followed by a launch of its queue one or two cycles later.
+spill pop may be followed by a launch of its queue one or two cycles later, and
+a launch by a pop.
 It also bypasses the next slot written in the previous cycle, because a launch
 three cycles after a launch of its queue reads that slot in the cycle in which
 its link data is written. No dequeue of a list follows a dequeue of the same
@@ -377,13 +412,20 @@ list that reads a link by one or two cycles, because the link data reaches the
 next slot only at L+3. The relaunch gap, the spill request gap and the event
 latency keep this so.
 
+The enqueue state and the dequeue-count copy are each built from slices of one
+macro column (64 bits). Every slice has its own copy of the read and write
+address selects and enables, kept apart in synthesis, so no queue number of the
+enqueue side drives every macro of the two tables. Replication's enqueue
+arrives from a register.
+
 Scheduler
 ---------
 
 The scheduler has three levels. The queue level (``sht_sched_queue``) keeps one
-candidate per egress class, the class level keeps a held selection and a
-look-ahead per port, and the port level launches at most one packet per cycle
-from a register. Token buckets are kept by ``sht_shaper`` in 8.16 fixed point.
+candidate per egress class, the class level (``sht_sched_class``) keeps a held
+selection and a look-ahead per port, and the port level in ``sht_sched`` launches
+at most one packet per cycle from a register. Token buckets are kept by
+``sht_shaper`` in 8.16 fixed point.
 
 .. list-table::
    :header-rows: 1
@@ -393,38 +435,62 @@ from a register. Token buckets are kept by ``sht_shaper`` in 8.16 fixed point.
      - Work
    * - V0
      - choose the class to search (round robin over the 48 classes, one start
-       per cycle), build its strict and weighted queue sets, start three
+       per cycle), decode its queue range from its registered ``QBASE`` and
+       ``QCOUNT``, build its strict and weighted queue sets, start three
        find-first-set searches
    * - V1
-     - read the head-byte, deficit and quantum RAMs of the found queues
+     - read the head-byte and deficit RAMs and, through the scheduler's read
+       port of the active per-queue table, the quantum of the found queue
    * - V2
      - bypass queue events and decide the candidate
 
 Queue deficits are held in a 1R1W RAM, except for the pointer queue of each
-class, which is cached in flops. The per-queue ``STRICT`` and ``QUANTUM`` fields
-are copied into the scheduler by a sweep of its per-queue configuration read
-port, which takes 1,025 cycles after reset and after each commit. A class whose
-candidate was launched waits for that queue's dequeue event, which can make the
-next selection directly, so a lone queue is launched every three cycles. When
-every backlogged weighted queue's quantum is 0 or at least 9,216 bytes, one
-search step settles the whole deficit loop of the specification. With smaller
-quanta each loop pass is one step of about three cycles, and a class waits up
-to 47 cycles for its turn. The class and port levels run the loop in one cycle
-when a child covers within one quantum, and otherwise add one quantum per
-cycle. The port deficit is charged when the port is selected, and the class and
-queue deficits and the buckets when the launch leaves the register. The launch
-register leaves in the cycle after the grant, with one copy of the queue number
-for each group of read ports of the queue manager, so no net of the launch
+class, which is cached in flops. The RAM is cleared in the 1,024 cycles after
+reset, before the first visit. The class of an event's queue is found by
+comparing its number with the 48 registered ranges, so a range takes effect with
+the commit like every other field. ``sht_sched_mode`` keeps per queue the
+``STRICT`` bit and whether the quantum covers every packet, in a shadow and an
+active bitmap. The register table reports every write into its shadow bank, and
+the shadow bitmaps take the same write. The commit loads the active bitmaps from
+the shadow ones at the end of the scheduler's commit cycle, in which no visit
+starts, and a queue whose ``STRICT`` bit changes takes the slow path at its next
+visit. The table then refreshes its new shadow bank from the new active one,
+which is the former shadow bank, and the shadow bitmaps already hold it, so they
+need no refresh. A class whose candidate was launched waits for that queue's
+dequeue event, which can make the next selection directly, so a lone queue is
+launched every three cycles. When every backlogged weighted queue's quantum is 0
+or at least 9,216 bytes, one search step settles the whole deficit loop of the
+specification. With smaller quanta each loop pass is one step of about three
+cycles, and a class waits up to 47 cycles for its turn. The class level runs the
+loop in one cycle when a child covers within one quantum, and otherwise adds one
+quantum per cycle. The port deficit is charged when the port is selected, and the
+class and queue deficits and the buckets when the launch leaves the register. The
+launch register leaves in the cycle after the grant, with one copy of the queue
+number for each group of read ports of the queue manager, so no net of the launch
 drives more than a few tens of RAM pins.
 
-The port level is searched twice in parallel, once without a catch and once
-with the catch that the event's queue would make if its class covered the
-packet, and the catch decision selects one of the two results. The second
-search compares and charges the deficit of the catching port against the
-event's head packet, with the credit and relaunch checks formed beside it. The
-path from the queue manager's event to the port deficits then runs through the
-queue number compare, one port search and the final select, and the byte
-compares of the catch run beside it.
+The port level counts the beats launched and not yet sent on the egress stream.
+The count takes the launch leaving the register and a registered pulse from the
+dequeue for every beat sent, so it is never below the beats still to be sent. A
+port is eligible only while the count is below ``EG_WINDOW_BEATS``. The room and
+the beats a passing packet may have are registered for the next cycle, formed
+beside the search for every port's packet and picked by the launch, so the
+search starts from flops. A port that launched in the previous cycle or waits for its
+queue's relaunch gap is waited for when the deficit loop reaches it and no other
+port covers, and a port that waits for its next selection is waited for up to 8
+cycles, counted per port. Without the wait, a throttled stream that opens the
+window in such a cycle would give the round to the other ports and skew the
+shares.
+
+A packet caught from the queue manager's dequeue event is not searched at the
+port level. It is launched in the event's cycle only when no held selection is
+eligible, no strict port above it is pending, its port is otherwise eligible,
+and its port is strict or is the first weighted port of the round with a deficit
+that covers the packet. The deficit then takes the packet's bytes from a
+subtract formed beside the catch. Otherwise the caught packet becomes the held
+selection and the next search takes it. The path from the event to the port
+deficits is then the compares of the event's queue and bytes, the catch decision
+and one select.
 
 Dequeue
 -------
@@ -432,28 +498,19 @@ Dequeue
 The launch pulse reserves an entry of an eight-entry descriptor queue, and the
 descriptor arrives in that entry ``QM_LAUNCH_LAT`` cycles later. The queue's
 ready output is low once seven entries are held, so a launch granted on it
-still finds an entry while the launch of the previous cycle is in flight. Two walking
-slots take descriptors in launch order. A slot issues one pair read per cycle
-from the queue head or from a returned link, the two slots alternate, and a
-packet of a port whose earlier packet is still walking issues no read until that
-packet has issued its last. A slot takes its packet even while the cell buffer
-holds reads off (the second cycle of a one-bank pair), so both slots can hold a
-packet that has not read yet. The packet taken later then waits for the first
-read of the other, because the alternation alone would let it start first. Read
-data returns in order into the skid store, which drives the egress stream, and
-packets therefore start there in launch order.
-
-The dequeue also counts the packets of each port from the reservation to the
-issue of their last read. The ready output of a port is low while that count is
-not zero, except when the one packet left is walking with at most four reads to
-go. A lower port held back for a strict port can then be launched in time to
-take that slot as it frees. All outputs low means that the queue has no room, and the scheduler then waits. This
-is also what the scheduler sees when every port has a packet open, which costs
-little because the queue then holds at least six packets. While the queue has
-room any port can be launched. The scheduler takes the ports whose ready is low,
-together with the port of the launch leaving its register, as the ports with a
-packet in progress. While a strict port keeps its precedence, no lower port is
-launched as long as one of them is in that set.
+still finds an entry while the launch of the previous cycle is in flight. Two
+walking slots take descriptors in launch order. A slot issues one pair read per
+cycle from the queue head or from a returned link. The slot that took its packet
+first reads whenever it has a read ready and the skid store has room, and the
+other slot reads only in the cycles it leaves, so a throttled stream carries the
+packets nearly one after the other in launch order. A packet of a port whose
+earlier packet is still walking issues no read until that packet has issued its
+last. A slot takes its packet even while the cell buffer holds reads off (the
+second cycle of a one-bank pair), so both slots can hold a packet that has not
+read yet. The packet taken later then waits for the first read of the other.
+Read data returns in order into the skid store, which drives the egress stream,
+and packets therefore start there in launch order. The dequeue sends the
+scheduler a registered pulse for every beat accepted on the egress stream.
 
 Registers
 ---------
@@ -532,13 +589,22 @@ latency), so no unit waits for another.
    * - ``dram_room``
      - block manager, queue manager
      - at least four blocks can be allocated, used for start and re-spill
-   * - ``sp_req`` (``sp_req_t``), ready
+   * - ``sp_req`` (``sp_req_t``: qid, room), ready, ``sp_stop``
      - spill, queue manager
-     - peek or pop of the head of T on the dequeue side; the answer
-       ``sp_resp`` comes ``QM_LAUNCH_LAT`` cycles later, and a pop also sends
-       its release with ``spill`` set to admission. Ready is low in a cycle
-       with a launch, for two cycles after a launch or request of the same
-       queue, and while a splice or abandon of that queue waits
+     - pop of the head of T on the dequeue side, taken only when T is not
+       empty, the head's cells are at most the room, the head is lossy in
+       the active modes and ``sp_stop`` is clear. Ready is low in a cycle with
+       a launch, for two cycles after a pop of the same queue, and while a
+       splice or abandon of that queue waits. A request is held until ready,
+       and ``sp_stop`` is not part of it
+   * - ``sp_ack`` (``sp_ack_t``: qid, taken, stopped, empty, lossless, cells)
+     - queue manager, spill
+     - the answer to every pop, two cycles after acceptance, from the write
+       stage
+   * - ``sp_resp`` (``sp_resp_t``: qid, descriptor)
+     - queue manager, spill
+     - the descriptor of a taken packet, ``QM_LAUNCH_LAT`` cycles after
+       acceptance, sent with its release with ``spill`` set to admission
    * - ``evt_enq``, ``evt_deq`` with ``h_cells``
      - queue manager, scheduler
      - cells held in H after the operation. ``evt_enq`` is sent only when H
@@ -644,19 +710,26 @@ cells span blocks is counted once, because only its append is counted.
 The spill engine keeps its per-queue state (T cells, the popped packet's place
 in its chain, the blocks allocated ahead, blocks written and not done, blocks
 in flight, packets popped since the last abandon) in one 1,024-entry RAM with one update per cycle,
-and its queue flags in 1,024-bit bitmaps. It serves one turn at a time and
-peeks and pops the next packet of a turn while the previous one is staged, so
-at most one popped packet is left unstaged when a turn ends. Blocks are staged
-in two 2 KB buffers, and up to eight blocks (32 bursts) are tracked in flight.
-A block is reported written in the order blocks were handed to the write side,
-which keeps each queue's order. A grant for another queue that arrives during
-a turn is accepted and kept, and that queue's turn starts as soon as the
-current turn is stored. The queue flags are written through per-group copies
-of the queue number and flag values, so they land three cycles after a store,
-and the stored queue's work bit is held off until then. Because a packet needs
-a peek and a pop of ``QM_LAUNCH_LAT`` cycles each and the queue manager's
-same-queue request gap, the engine spills about one packet every eight cycles,
-which limits the spill rate of small packets. A spill read leaves in the cycle
+and its queue flags in 1,024-bit bitmaps. The update chosen in a cycle is
+registered before the RAM is read, with a copy of its queue number for each
+64-bit slice of the RAM, and the write address has a register copy per slice
+too, so that no address net loads every macro. Appends to T of one queue are summed
+in a register while a turn waits for the update slot, and the sum joins the
+next update of that queue. The engine serves one turn at a time
+(``sht_spill_turn``). Its pop stage holds one request, raises the next in the
+cycle of the answer to the one before, and counts the cells claimed in the
+open block, so it stops once they fill it and at most the last popped packet
+is left unstaged when a turn ends. The descriptors of taken packets wait in a
+four-entry queue for the walk (``sht_spill_walk``), and a pop is raised only
+while that queue and the descriptors still to come leave room. Blocks are
+staged in two 2 KB buffers, and up to eight blocks (32 bursts) are tracked in
+flight. A block is reported written in the order blocks were handed to the
+write side, which keeps each queue's order. A grant for another queue that
+arrives during a turn is accepted and kept, and that queue's turn starts as
+soon as the current turn is stored. The queue flags and commands
+(``sht_spill_flags``) are written through per-group copies of the queue number
+and flag values, so they land four cycles after a store, and the stored
+queue's work bit is held off until then. A spill read leaves in the cycle
 the walk forms it and is held in a register only while the cell buffer is not
 ready. The link of a pair comes back with its first cell, so the walk of a
 packet takes one cell buffer round trip, about four cycles, per pair of cells.
@@ -1125,6 +1198,79 @@ all.
      - 17 x 2
      - 4
      - 34 of 64
+
+Physical design
+---------------
+
+The full block is synthesized and timed at the slow corner by ``make synth``,
+and is laid out unit by unit by ``make pnr``, because at about 940,000 cells it
+is far past the 40,000 cells of a single layout. Every unit is taken from the
+same sources with one flow configuration (``syn/config.mk``) and one set of
+constraints (``syn/sht.sdc``), which synthesis reads too. Each unit keeps the
+parameters it has at the top, except the three below, whose arrays are built
+smaller. Their logic per bank, queue or row is the same as at full size, and
+only the depth of the arrays and the widths of their pointers shrink.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 26 26
+
+   * - Unit
+     - Full size
+     - Layout size
+     - Reason
+   * - Cell buffer
+     - 32 banks of 2,048 rows
+     - ``NUM_BANKS`` 8, ``BANK_ROWS`` 256
+     - 512 macros of 256 x 256 at full size
+   * - Queue manager
+     - 1,024 queues, 65,536 descriptors
+     - ``QUEUE_COUNT`` 1,024, ``DESC_COUNT`` 4,096
+     - over 0.6 mm\ :sup:`2` of macros at full size
+   * - DRAM block manager
+     - caches of 1,024 pointers
+     - ``CACHE_ENTRIES`` 256
+     - the release lays out the block cache at a reduced size
+
+Constraints
+~~~~~~~~~~~
+
+The clock ``core_clk`` has a period of 1,739 ps. Every port other than the
+clock has a maximum delay of 30% of the period and a minimum delay of 20 ps,
+both against the virtual clock ``core_clk_ports``. After the floorplan the
+layout gives that virtual clock the arrival of ``core_clk`` at the registers,
+as a neighbouring unit on the same tree would see it, so the port paths are
+not charged with the whole insertion delay. The clock uncertainty is 50 ps for
+setup and 10 ps for hold.
+
+The reset is the only timing exception. Before placement it has no buffer
+tree and fans out to every register, so synthesis leaves it untimed. The
+layout buffers it and times it like any other input.
+
+Flow
+~~~~
+
+A unit is synthesized at the slow corner, placed with its macros 2 um apart,
+given a clock tree and routed, with timing repaired at both corners. The slow
+corner (WC) is the SS library at 0.63 V and 100 C and the fast corner (BC) the
+FF library at 0.77 V and 25 C. The fakeram and fakeregfile macros have one
+timing model, which serves both corners. The run stops at the final report, and
+no GDS is merged. A unit passes when every net is routed, the router reports
+no DRC violation, setup and hold slack are not negative at either corner, and
+the routed netlist is proved equal to the unit's sources at the same
+parameters. ``scripts/pnr_check.py`` reads these figures from the flow's
+reports and fails on a report or figure that is missing, on a line it cannot
+read, and on any miss.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The netlist of ``make synth`` runs in four-state simulation with the
+platform's cell models, timing checks off, and the macros' own models.
+``make gate-smoke`` runs the top-level test ``smoke``. ``make gate-xcheck``
+starts every register and RAM at X, holds the reset for 16 cycles with every
+input idle, and from the first cycle after the reset checks in every cycle that
+the valids, readies, XOFF, IRQ and the AXI and APB controls are known.
 
 Assertions
 ----------

@@ -19,6 +19,12 @@ module sht_qm_fv
 
   typedef logic [TAG_W-1:0] tag_t;
 
+  // a shadow list entry: the packet's tag and its lossless flag, which a spill pop checks
+  typedef struct packed {
+    logic lossless;
+    tag_t tag;
+  } entry_t;
+
   // stimulus fields
   logic enq_req;
   logic [QB-1:0] enq_pick;
@@ -135,6 +141,10 @@ module sht_qm_fv
       .i_sp_req_valid     (sp_req_valid),
       .o_sp_req_ready     (sp_req_ready),
       .i_sp_req           (sp_req_data),
+      .i_sp_stop          (1'b0),
+      .o_sp_ack_valid     (),
+      .o_sp_ack           (),
+      .i_lossless         ('0),
       .o_sp_resp_valid    (sp_resp_valid),
       .o_sp_resp          (sp_resp),
       .i_rfa_valid        (rfa_valid),
@@ -190,12 +200,12 @@ module sht_qm_fv
   assign load_enq = enq_req && (!enq_valid || enq_fire);
   assign load_rfa = rfa_req && (!rfa_valid || rfa_take);
   assign load_cmd = cmd_req && (!mig_cmd_valid || cmd_take) && spilling[cmd_pick] &&
-      (!cmd_busy_r[cmd_pick] || cmd_done[cmd_pick]) && !((next_kind != MCMD_CLOSE) && sp_req_valid && !sp_fire &&
-      sp_req_data.pop && (sp_req_data.qid == qid_t'(cmd_pick)));
+      (!cmd_busy_r[cmd_pick] || cmd_done[cmd_pick]) && !((next_kind != MCMD_CLOSE) &&
+      sp_req_valid && !sp_fire && (sp_req_data.qid == qid_t'(cmd_pick)));
   assign cmd_cuts = (mig_cmd_valid && !cmd_take && (mig_cmd.kind != MCMD_CLOSE) &&
       (mig_cmd.qid == qid_t'(sp_pick))) ||
       (load_cmd && (next_kind != MCMD_CLOSE) && (cmd_pick == sp_pick));
-  assign load_sp = sp_req && (!sp_req_valid || sp_fire) && !(sp_pop && cmd_cuts);
+  assign load_sp = sp_req && (!sp_req_valid || sp_fire) && !cmd_cuts;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -273,17 +283,18 @@ module sht_qm_fv
       mig_cmd.qid  <= qid_t'(cmd_pick);
     end
     if (load_sp) begin
-      sp_req_data.pop <= sp_pop;
-      sp_req_data.qid <= qid_t'(sp_pick);
+      // a pop with no room leaves T as it is, as a peek did
+      sp_req_data.room <= sp_pop ? '1 : '0;
+      sp_req_data.qid  <= qid_t'(sp_pick);
     end
   end
 
   // shadow queues: H and T of every queue and the migration state, in the
   // order the two sides of the queue manager take their operations
-  tag_t list_r[NUM_QUEUES][2][LIST_DEPTH];
+  entry_t list_r[NUM_QUEUES][2][LIST_DEPTH];
   logic [LB-1:0] count_r[NUM_QUEUES][2];
   mig_state_e mig_r[NUM_QUEUES];
-  tag_t list_nxt[NUM_QUEUES][2][LIST_DEPTH];
+  entry_t list_nxt[NUM_QUEUES][2][LIST_DEPTH];
   logic [LB-1:0] count_nxt[NUM_QUEUES][2];
   mig_state_e mig_nxt[NUM_QUEUES];
 
@@ -296,19 +307,20 @@ module sht_qm_fv
   logic op_valid;
   enq_op_e op;
   logic [QB-1:0] op_queue;
-  tag_t op_tag;
+  entry_t op_tag;
+  logic exp_take;
   logic spill_ok;
   logic overflow;
 
   assign deq_valid = launch_valid || sp_fire;
   assign deq_launch = launch_valid;
-  assign deq_pop = !launch_valid && sp_req_data.pop;
+  assign deq_pop = !launch_valid && (sp_req_data.room != '0);
   assign deq_queue = launch_valid ? launch_pick : sp_req_data.qid[QB-1:0];
 
   assign op_valid = u_qm.enq_op_valid;
   assign op = u_qm.enq_op;
   assign op_queue = u_qm.enq_qid[QB-1:0];
-  assign op_tag = tag_t'(u_qm.enq_desc.head.c0);
+  assign op_tag = '{lossless: u_qm.enq_desc.lossless, tag: tag_t'(u_qm.enq_desc.head.c0)};
   assign spill_ok = enq.spill && room && !u_qm.enq_desc.lossless;
 
   always_comb begin
@@ -320,7 +332,10 @@ module sht_qm_fv
   end
 
   assign exp_empty = (count_r[deq_queue][deq_launch?LIST_H : LIST_T] == '0);
-  assign exp_tag   = list_r[deq_queue][deq_launch?LIST_H : LIST_T][0];
+  assign exp_tag   = list_r[deq_queue][deq_launch?LIST_H : LIST_T][0].tag;
+
+  // a pop with room takes a lossy head, since the active modes are all lossy here
+  assign exp_take  = deq_pop && !exp_empty && !list_r[deq_queue][LIST_T][0].lossless;
 
   // every queue is updated with fixed indices, which keeps the proof model small
   always_comb begin
@@ -329,8 +344,8 @@ module sht_qm_fv
       logic to_t;
       logic pushed;
       logic spliced;
-      tag_t h_list[LIST_DEPTH];
-      tag_t t_list[LIST_DEPTH];
+      entry_t h_list[LIST_DEPTH];
+      entry_t t_list[LIST_DEPTH];
       logic [LB-1:0] h_count;
       logic [LB-1:0] t_count;
 
@@ -345,7 +360,7 @@ module sht_qm_fv
         for (int i = 0; i < LIST_DEPTH - 1; i++) h_list[i] = h_list[i+1];
         h_count = h_count - LB'(1);
       end
-      if (deq_valid && (deq_queue == QB'(q)) && deq_pop && (t_count != '0)) begin
+      if (deq_valid && (deq_queue == QB'(q)) && exp_take) begin
         for (int i = 0; i < LIST_DEPTH - 1; i++) t_list[i] = t_list[i+1];
         t_count = t_count - LB'(1);
       end
@@ -426,7 +441,6 @@ module sht_qm_fv
   logic [QM_LAUNCH_LAT:1] exp_valid_r;
   logic [QM_LAUNCH_LAT:1] exp_launch_r;
   logic [QM_LAUNCH_LAT:1] exp_pop_r;
-  logic [QM_LAUNCH_LAT:1] exp_empty_r;
   logic [QB-1:0] exp_queue_r[QM_LAUNCH_LAT+1];
   tag_t exp_tag_r[QM_LAUNCH_LAT+1];
 
@@ -440,8 +454,7 @@ module sht_qm_fv
 
   always_ff @(posedge i_clk) begin
     exp_launch_r <= {exp_launch_r[QM_LAUNCH_LAT-1:1], deq_launch};
-    exp_pop_r <= {exp_pop_r[QM_LAUNCH_LAT-1:1], deq_pop};
-    exp_empty_r <= {exp_empty_r[QM_LAUNCH_LAT-1:1], exp_empty};
+    exp_pop_r <= {exp_pop_r[QM_LAUNCH_LAT-1:1], exp_take};
     for (int k = 1; k <= QM_LAUNCH_LAT; k++) begin
       exp_queue_r[k] <= (k == 1) ? deq_queue : exp_queue_r[k-1];
       exp_tag_r[k]   <= (k == 1) ? exp_tag : exp_tag_r[k-1];
@@ -477,7 +490,7 @@ module sht_qm_fv
       spill_ok);
   assign trip_start = op_valid && (op == ENQ_INGRESS) && (mig_r[op_queue] == MIG_NORMAL) &&
       spill_ok;
-  assign trip_pop = deq_valid && deq_pop && !exp_empty && (deq_queue == trip_queue_r);
+  assign trip_pop = sp_fire && exp_take && (deq_queue == trip_queue_r);
   assign trip_close = op_valid && (op_queue == trip_queue_r) && (op == ENQ_CLOSE) &&
       (mig_r[trip_queue_r] == MIG_SPILLING);
   assign trip_splice = op_valid && (op_queue == trip_queue_r) && (op == ENQ_SPLICE) &&
@@ -490,7 +503,7 @@ module sht_qm_fv
       (trip_others_r || trip_other_launch);
 
   always_ff @(posedge i_clk) begin
-    if (trip_t_push) t_last_r[op_queue] <= op_tag;
+    if (trip_t_push) t_last_r[op_queue] <= op_tag.tag;
   end
 
   always_ff @(posedge i_clk) begin
@@ -545,7 +558,7 @@ module sht_qm_fv
   logic [1:0] take_r;
   logic [DESC_W:0] held_total;
 
-  assign deq_take = deq_valid && (deq_launch || (deq_pop && !exp_empty));
+  assign deq_take = deq_launch || (sp_fire && exp_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -600,10 +613,10 @@ module sht_qm_fv
     launch_order = (launch_out_valid == (exp_valid_r[QM_LAUNCH_LAT] && exp_launch_r[QM_LAUNCH_LAT])) &&
         (!launch_out_valid || ((launch_out.qid == qid_t'(exp_queue_r[QM_LAUNCH_LAT])) &&
         (tag_t'(launch_out.desc.head.c0) == exp_tag_r[QM_LAUNCH_LAT])));
-    spill_order = (sp_resp_valid == (exp_valid_r[QM_LAUNCH_LAT] && !exp_launch_r[QM_LAUNCH_LAT])) &&
+    spill_order = (sp_resp_valid == (exp_valid_r[QM_LAUNCH_LAT] && !exp_launch_r[QM_LAUNCH_LAT]
+        && exp_pop_r[QM_LAUNCH_LAT])) &&
         (!sp_resp_valid || ((sp_resp.qid == qid_t'(exp_queue_r[QM_LAUNCH_LAT])) &&
-        (sp_resp.pop == exp_pop_r[QM_LAUNCH_LAT]) && (sp_resp.empty == exp_empty_r[QM_LAUNCH_LAT]) &&
-        (sp_resp.empty || (tag_t'(sp_resp.desc.head.c0) == exp_tag_r[QM_LAUNCH_LAT]))));
+        (tag_t'(sp_resp.desc.head.c0) == exp_tag_r[QM_LAUNCH_LAT])));
     lists_fit = !overflow;
     desc_conserved = (desc_free == (DESC_W + 1)'(NUM_DESC) - held_total);
   end
@@ -663,20 +676,16 @@ module sht_qm_fv
   else $error("sht_qm_fv: launch output with no launch");
   a_spill_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sp_fire |-> ##QM_LAUNCH_LAT sp_resp_valid &&
+      (sp_fire && exp_take) |-> ##QM_LAUNCH_LAT sp_resp_valid &&
       (sp_resp.qid == qid_t'($past(
       deq_queue, QM_LAUNCH_LAT
-  ))) && (sp_resp.pop == $past(
-      deq_pop, QM_LAUNCH_LAT
-  )) && (sp_resp.empty == $past(
-      exp_empty, QM_LAUNCH_LAT
-  )) && (sp_resp.empty || (tag_t'(sp_resp.desc.head.c0) == $past(
+  ))) && (tag_t'(sp_resp.desc.head.c0) == $past(
       exp_tag, QM_LAUNCH_LAT
-  ))))
+  )))
   else $error("sht_qm_fv: spill answer of queue %0d out of order", sp_resp.qid);
   a_spill_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sp_resp_valid |-> $past(
-      sp_fire, QM_LAUNCH_LAT
+      sp_fire && exp_take, QM_LAUNCH_LAT
   ))
   else $error("sht_qm_fv: spill answer with no request");
   a_lists_fit :

@@ -84,6 +84,7 @@ module sht_top
   // admission
   logic adm_req_valid;
   adm_req_t adm_req;
+  qid_t [sht_admit_pkg::ADM_QID_COPIES-1:0] adm_req_qid_copy;
   logic adm_req_ready;
   logic adm_dec_valid;
   adm_dec_t adm_dec;
@@ -211,7 +212,11 @@ module sht_top
   port_t sched_launch_port;
   logic [sht_qm_pkg::LAUNCH_COPIES-1:0] sched_launch_copy_valid;
   qid_t [sht_qm_pkg::LAUNCH_COPIES-1:0] sched_launch_copy_qid;
-  logic [NUM_PORTS-1:0] deq_port_ready;
+  logic deq_room;
+  logic qcfg_shadow_valid;
+  qid_t qcfg_shadow_qid;
+  qcfg_t qcfg_shadow;
+  logic deq_beat_sent;
   logic pkt_valid;
   qid_t pkt_qid;
   pkt_bytes_t pkt_bytes;
@@ -226,6 +231,9 @@ module sht_top
   logic sp_req_valid;
   logic sp_req_ready;
   sp_req_t sp_req;
+  logic sp_stop;
+  logic sp_ack_valid;
+  sp_ack_t sp_ack;
   logic sp_resp_valid;
   sp_resp_t sp_resp;
   logic rfa_valid;
@@ -396,6 +404,9 @@ module sht_top
       .i_qcfg_rd_valid      (qcfg_rd_valid),
       .i_qcfg_rd_qid        (qcfg_rd_qid),
       .o_qcfg               (qcfg),
+      .o_qcfg_shadow_valid  (qcfg_shadow_valid),
+      .o_qcfg_shadow_qid    (qcfg_shadow_qid),
+      .o_qcfg_shadow        (qcfg_shadow),
       .i_mcast_rd_valid     (mcast_rd_valid),
       .i_mcast_rd_group     (mcast_rd_group),
       .o_mcast_copy_valid   (mcast_copy_valid),
@@ -474,7 +485,9 @@ module sht_top
       .o_qid_err       (qid_err)
   );
 
-  sht_mcast u_mcast (
+  sht_mcast #(
+      .QID_COPIES(sht_admit_pkg::ADM_QID_COPIES)
+  ) u_mcast (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_pkt_req_valid   (pkt_req_valid),
@@ -491,6 +504,7 @@ module sht_top
       .i_mcast_copy_qid  (mcast_copy_qid),
       .o_adm_req_valid   (adm_req_valid),
       .o_adm_req         (adm_req),
+      .o_adm_req_qid_copy(adm_req_qid_copy),
       .i_adm_req_ready   (adm_req_ready),
       .i_adm_dec_valid   (adm_dec_valid),
       .i_adm_dec         (adm_dec),
@@ -519,6 +533,7 @@ module sht_top
       .i_qcfg             (qcfg[QRD_ADMIT]),
       .i_req_valid        (adm_req_valid),
       .i_req              (adm_req),
+      .i_req_qid_copy     (adm_req_qid_copy),
       .o_req_ready        (adm_req_ready),
       .o_dec_valid        (adm_dec_valid),
       .o_dec              (adm_dec),
@@ -654,8 +669,12 @@ module sht_top
       .i_sp_req_valid     (sp_req_valid),
       .o_sp_req_ready     (sp_req_ready),
       .i_sp_req           (sp_req),
+      .i_sp_stop          (sp_stop),
+      .o_sp_ack_valid     (sp_ack_valid),
+      .o_sp_ack           (sp_ack),
       .o_sp_resp_valid    (sp_resp_valid),
       .o_sp_resp          (sp_resp),
+      .i_lossless         (glb_cfg.lossless),
       .i_rfa_valid        (rfa_valid),
       .o_rfa_ready        (rfa_ready),
       .i_rfa              (rfa),
@@ -684,7 +703,6 @@ module sht_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_glb_cfg          (glb_cfg),
-      .i_commit           (commit),
       .o_qcfg_rd_valid    (qcfg_rd_valid[QRD_SPILL]),
       .o_qcfg_rd_qid      (qcfg_rd_qid[QRD_SPILL]),
       .i_qcfg             (qcfg[QRD_SPILL]),
@@ -702,7 +720,10 @@ module sht_top
       .o_sp_req_valid     (sp_req_valid),
       .i_sp_req_ready     (sp_req_ready),
       .o_sp_req           (sp_req),
+      .o_sp_stop          (sp_stop),
       .i_sp_resp_valid    (sp_resp_valid),
+      .i_sp_ack_valid     (sp_ack_valid),
+      .i_sp_ack           (sp_ack),
       .i_sp_resp          (sp_resp),
       .o_spr_valid        (spr_valid),
       .i_spr_ready        (spr_ready),
@@ -961,6 +982,9 @@ module sht_top
       .i_port_cfg         (port_cfg),
       .i_lossless         (glb_cfg.lossless),
       .i_commit           (commit),
+      .i_mode_valid       (qcfg_shadow_valid),
+      .i_mode_qid         (qcfg_shadow_qid),
+      .i_mode             (qcfg_shadow),
       .i_evt_enq_valid    (evt_enq_valid),
       .i_evt_enq          (evt_enq),
       .i_evt_deq_valid    (evt_deq_valid),
@@ -973,7 +997,8 @@ module sht_top
       .o_launch_port      (sched_launch_port),
       .o_launch_copy_valid(sched_launch_copy_valid),
       .o_launch_copy_qid  (sched_launch_copy_qid),
-      .i_deq_ready        (deq_port_ready),
+      .i_deq_room         (deq_room),
+      .i_beat_sent        (deq_beat_sent),
       .i_credit_return    (i_credit_return),
       .i_pause            (i_pfc_pause)
   );
@@ -985,7 +1010,8 @@ module sht_top
       .i_rst_n             (i_rst_n),
       .i_sched_launch_valid(sched_launch_valid),
       .i_sched_launch_port (sched_launch_port),
-      .o_port_ready        (deq_port_ready),
+      .o_ready             (deq_room),
+      .o_beat_sent         (deq_beat_sent),
       .i_launch_valid      (qm_launch_valid),
       .i_launch            (qm_launch),
       .o_dqr_valid         (dqr_valid),

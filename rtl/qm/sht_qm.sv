@@ -389,27 +389,28 @@ module sht_qm
   assign o_init_done = init_done_r;
 
 `ifndef SYNTHESIS
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_enq_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_enq_valid && !o_enq_ready) |=> (i_enq_valid && $stable(
+      i_rst_n && (i_enq_valid && !o_enq_ready) |=> (i_enq_valid && $stable(
       i_enq
   )))
   else $error("sht_qm: enqueue dropped or changed while waiting");
   a_mig_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_mig_cmd_valid && !o_mig_cmd_ready) |=> (i_mig_cmd_valid && $stable(
+      i_rst_n && (i_mig_cmd_valid && !o_mig_cmd_ready) |=> (i_mig_cmd_valid && $stable(
       i_mig_cmd
   )))
   else $error("sht_qm: migration command dropped or changed while waiting");
   a_rfa_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rfa_valid && !o_rfa_ready) |=> (i_rfa_valid && $stable(
+      i_rst_n && (i_rfa_valid && !o_rfa_ready) |=> (i_rfa_valid && $stable(
       i_rfa
   )))
   else $error("sht_qm: refill append dropped or changed while waiting");
   a_sp_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_sp_req_valid && !o_sp_req_ready) |=> (i_sp_req_valid && $stable(
+      i_rst_n && (i_sp_req_valid && !o_sp_req_ready) |=> (i_sp_req_valid && $stable(
       i_sp_req
   )))
   else $error("sht_qm: spill request dropped or changed while waiting");
@@ -443,18 +444,20 @@ module sht_qm
       i_mig_cmd_valid |-> (i_mig_cmd.kind inside {MCMD_CLOSE, MCMD_SPLICE, MCMD_ABANDON}));
   a_launch_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_launch_valid |-> ##QM_LAUNCH_LAT (o_launch_valid && o_rel_valid));
+      i_rst_n && i_launch_valid |-> ##QM_LAUNCH_LAT (o_launch_valid && o_rel_valid));
   a_sp_ack_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sp_fire |-> ##2 o_sp_ack_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && sp_fire |-> ##2 o_sp_ack_valid);
   a_sp_resp_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_sp_ack_valid && o_sp_ack.taken) |-> ##(QM_LAUNCH_LAT - 2) (o_sp_resp_valid
+      i_rst_n && (o_sp_ack_valid && o_sp_ack.taken) |-> ##(QM_LAUNCH_LAT - 2) (o_sp_resp_valid
       && !o_launch_valid));
   a_deq_event_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_launch_valid |-> ##QM_EVT_LAT o_evt_deq_valid);
+      i_rst_n && i_launch_valid |-> ##QM_EVT_LAT o_evt_deq_valid);
   a_mig_event_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mig_go |-> ##QM_EVT_LAT o_mig_evt_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && mig_go |-> ##QM_EVT_LAT o_mig_evt_valid);
   a_one_event_per_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_evt_enq_valid && o_evt_deq_valid) |-> (o_evt_enq.qid != o_evt_deq.qid));
@@ -462,7 +465,7 @@ module sht_qm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_hcnt_valid && o_evt_deq_valid) |-> (o_hcnt_qid != o_evt_deq.qid));
   a_init_done_stays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r |=> init_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && init_done_r |=> init_done_r);
 `endif
 
 endmodule

@@ -430,9 +430,10 @@ module sht_spill
   assign o_blk_written_qid   = written_qid;
 
 `ifndef SYNTHESIS
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_cmd_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_mig_cmd_valid && !i_mig_cmd_ready) |=> o_mig_cmd_valid && $stable(
+      i_rst_n && (o_mig_cmd_valid && !i_mig_cmd_ready) |=> o_mig_cmd_valid && $stable(
       o_mig_cmd
   ));
   a_no_splice_with_pop :

@@ -575,9 +575,10 @@ module sht_spill_turn
   end
 
 `ifndef SYNTHESIS
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_pop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_sp_req_valid && !i_sp_req_ready) |=> o_sp_req_valid && $stable(
+      i_rst_n && (o_sp_req_valid && !i_sp_req_ready) |=> o_sp_req_valid && $stable(
       o_sp_req
   ))
   else $error("sht_spill_turn: pop request withdrawn or changed before it was accepted");

@@ -313,9 +313,10 @@ module sht_spill_walk
   assign o_issued = issued_r;
 
 `ifndef SYNTHESIS
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_spr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_spr_valid && !i_spr_ready) |=> o_spr_valid && $stable(
+      i_rst_n && (o_spr_valid && !i_spr_ready) |=> o_spr_valid && $stable(
       o_spr_cell
   ));
   a_read_answered :

@@ -441,11 +441,14 @@ module sht_sched_class
     paused_prev_r <= paused_r;
   end
 
-  // a lossless class paused in cycle t launches nothing from t + 2 on
+  // a lossless class paused in cycle t launches nothing from t + 2 on; the $past(i_rst_n)
+  // terms keep the attempt from looking back to the edge of a one-cycle reset
   a_pause_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_launch_valid && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && $past(
       i_rst_n, 2
-  ) |-> !paused_prev_r[i_launch_class])
+  ) && i_launch_valid |-> !paused_prev_r[i_launch_class])
   else $error("sht_sched_class: launch of paused class %0d", i_launch_class);
 
   a_one_catch :

@@ -405,9 +405,10 @@ module sht_deq
     end
   end
 
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_eg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_eg_tvalid && !i_eg_tready |=> o_eg_tvalid && $stable(
+      i_rst_n && o_eg_tvalid && !i_eg_tready |=> o_eg_tvalid && $stable(
       o_eg_tdata
   ) && $stable(
       o_eg_tkeep

@@ -867,9 +867,11 @@ module sht_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !i_rel_launch_valid);
   a_no_class_release_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !i_cls_rel_valid);
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset,
+  // and $past(i_rst_n) one that looks back to that edge
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_req_valid && !o_req_ready |=> i_req_valid && $stable(
+      i_rst_n && i_req_valid && !o_req_ready |=> i_req_valid && $stable(
       i_req
   ));
   a_req_qid_copies :
@@ -877,12 +879,12 @@ module sht_admit
       i_req_valid |-> i_req_qid_copy == {ADM_QID_COPIES{i_req.qid}});
   a_misc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_misc_valid && !o_rel_misc_ready |=> i_rel_misc_valid && $stable(
+      i_rst_n && i_rel_misc_valid && !o_rel_misc_ready |=> i_rel_misc_valid && $stable(
       i_rel_misc
   ));
   a_cnt_rd_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cnt_take |-> ##ADM_LAT o_cnt_rd_resp_valid);
+      i_rst_n && cnt_take |-> ##ADM_LAT o_cnt_rd_resp_valid);
   a_occupancy_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_r.valid |-> s1_occ_onchip <= CELL_CNT_W'(NUM_CELLS) && s1_occ_min <= s1_occ_onchip)
@@ -890,11 +892,18 @@ module sht_admit
 
   a_rfe_visible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rfe_valid && o_rfe_ready && i_rfe.kind != RFE_CLASS |=> op_apply);
+      i_rst_n && i_rfe_valid && o_rfe_ready && i_rfe.kind != RFE_CLASS |=> op_apply);
   a_occ_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_take |-> ##2 o_occ_resp_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && occ_take |-> ##2 o_occ_resp_valid);
   a_occ_only_after_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_occ_resp_valid |-> $past(occ_take, 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && o_occ_resp_valid |-> $past(
+      occ_take, 2
+  ));
   // credit seen by each decision, carried to its charge to check the occupancy it reports
   cell_cnt_t credit_seen_r[3];
 

@@ -196,21 +196,22 @@ module sht_admit_credit
 `ifndef SYNTHESIS
   // A release is written to the credit RAMs and flops one cycle after
   // i_rel_launch_valid, so every decision accepted two cycles after it sees it.
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_release_visible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_launch_valid |=> o_rel_valid && o_rel == $past(
+      i_rst_n && i_rel_launch_valid |=> o_rel_valid && o_rel == $past(
       i_rel_launch
   ));
   a_class_release_visible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cls_rel_valid |=> o_cls_class_hit == (NUM_ICLASS'(1) << $past(
+      i_rst_n && i_cls_rel_valid |=> o_cls_class_hit == (NUM_ICLASS'(1) << $past(
       i_cls_rel.iclass
   )) && o_cls_cells == $past(
       i_cls_rel.cells
   ));
   a_rfe_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rfe_valid && !o_rfe_ready |=> i_rfe_valid && $stable(
+      i_rst_n && i_rfe_valid && !o_rfe_ready |=> i_rfe_valid && $stable(
       i_rfe
   ));
   a_rfe_not_with_launch :
@@ -219,7 +220,7 @@ module sht_admit_credit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rfe_take && misc_take));
   a_rsv_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rfe_take && i_rfe.kind == RFE_RESERVE |=> o_rsv_resp_valid);
+      i_rst_n && rfe_take && i_rfe.kind == RFE_RESERVE |=> o_rsv_resp_valid);
   a_refill_within_pool :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rsv_grant |-> 18'(i_refill_used) + 18'(o_rfe.cells) <= 18'(i_refill_pool_size))

@@ -280,14 +280,18 @@ module sht_admit_qcnt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !init_done_r |-> !i_rd_valid && !i_occ_valid && !i_chg_valid && !i_op_valid)
   else $error("sht_admit_qcnt: counter access before the rams are cleared");
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset,
+  // and $past(i_rst_n) one that looks back to that edge
   a_init_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && $rose(
       init_done_r
   ) |-> $past(
       init_count_r, 1
   ) == QID_CNT_W'(NUM_QUEUES));
   a_change_applied_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |=> credit_we);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_op_valid |=> credit_we);
   // charge words as written, to check the copy read with a reservation and its bypass
   cell_cnt_t charge_shadow[NUM_QUEUES];
 

@@ -275,19 +275,20 @@ module sht_dram_blk_ring
   else $error("sht_dram_blk_ring: ring write response with no ring write outstanding");
   a_w_after_aw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_w_valid |-> w_open_r);
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
+      i_rst_n && o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
       o_aw_addr
   ));
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
+      i_rst_n && o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
       o_ar_addr
   ));
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+      i_rst_n && o_w_valid && !i_w_ready |=> o_w_valid && $stable(
       o_w_data
   ) && $stable(
       o_w_last

@@ -186,15 +186,21 @@ module sht_mcast_count
     $error("sht_mcast_count: class release misses REL_LAT_MAX");
   end
 
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset,
+  // and $past(i_rst_n) one that looks back to that edge
   a_cls_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cls_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && o_cls_valid |-> $past(
       count_down, CLS_LAT
   ))
   else $error("sht_mcast_count: class release not %0d cycles after its copy", CLS_LAT);
 
   a_cls_of_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_down ##1 (count_new == '0) |=> o_cls_valid && o_cls.iclass == $past(
+      i_rst_n && count_down ##1 (count_new == '0) |=> o_cls_valid && o_cls.iclass == $past(
       i_rel.iclass, 2
   ) && o_cls.cells == $past(
       i_rel.cells, 2
@@ -222,7 +228,7 @@ module sht_mcast_count
 
   a_set_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_set_valid && !o_set_ready |=> i_set_valid && $stable(
+      i_rst_n && i_set_valid && !o_set_ready |=> i_set_valid && $stable(
       i_set_cell
   ) && $stable(
       i_set_copies

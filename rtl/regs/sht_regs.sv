@@ -435,8 +435,9 @@ module sht_regs
 `ifndef SYNTHESIS
   a_one_table_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(qcfg_done && mcast_done));
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_commit_pulse_follows_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_copy |=> o_commit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && commit_copy |=> o_commit);
 `endif
 
 endmodule

@@ -347,7 +347,9 @@ module sht_regs_apb
       i_rst_n && i_psel && !i_penable |=> i_psel && i_penable)
   else $error("sht_regs_apb: setup phase not followed by access phase");
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> $past(i_psel));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_psel && i_penable |-> $past(
+      i_psel
+  ));
   a_stable_in_transfer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_psel && !(i_penable && o_pready) |=> $stable(

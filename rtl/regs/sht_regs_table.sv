@@ -218,8 +218,12 @@ module sht_regs_table #(
   else $error("sht_regs_table: access during clear or refresh");
   a_op_one_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !op_phase_r);
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset,
+  // and $past(i_rst_n) one that looks back to that edge
   a_op_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_phase_r |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && op_phase_r |-> $stable(
       i_op_write
   ) && $stable(
       i_op_index
@@ -237,7 +241,9 @@ module sht_regs_table #(
   a_active_bank_read_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !clearing_r |-> !bank_we[active_bank_r]);
   a_refresh_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && $rose(
       refresh_read_r
   ) |-> refresh_read_r [* DEPTH] ##1 !refresh_read_r);
 `endif

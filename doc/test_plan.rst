@@ -1253,11 +1253,10 @@ property as concurrent SVA with its latency. ``make formal`` fails on a failed,
 undecided or errored proof and on any assertion or ``$error`` in simulation. The
 simulation runs use ``SEED`` (default 1) and ``FORMAL_CYCLES`` (default
 20,000), start the unit from a random two-state value, and reset it under
-traffic about once in 5,000 cycles, at the rising edge. The cell free list run
-holds each reset for 1 to 4 cycles. The queue manager run holds it for 4
-cycles, because the handshake assertions of ``sht_qm`` still fire after a
-one-cycle reset (see the Assertions section of the microarchitecture). Each
-run fails when it saw too little traffic for its checks to matter.
+traffic about once in 5,000 cycles, at the rising edge and for 1 to 4 cycles,
+so that the assertions of the unit are run through resets of one cycle (see
+the Assertions section of the microarchitecture). Each run fails when it saw
+too little traffic for its checks to matter.
 
 .. list-table::
    :header-rows: 1

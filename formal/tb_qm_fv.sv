@@ -38,7 +38,7 @@ module tb_qm_fv;
     for (int n = 0; n < cycles; n++) begin
       if ($urandom_range(0, 4999) == 0) begin
         i_rst_n <= 1'b0;
-        repeat (4) @(posedge i_clk);
+        repeat ($urandom_range(1, 4)) @(posedge i_clk);
         i_rst_n <= 1'b1;
       end
       i_stim <= {$urandom, $urandom};

@@ -1367,15 +1367,17 @@ a sequence number in its first cell field. Enqueues, refill appends, migration
 commands and spill requests are held until accepted. A queue is launched only
 when its last scheduler event reported a backlog (an enqueue event counts in
 the cycle it arrives) and the dequeue event of its previous launch has
-arrived. Close, splice and abandon are issued only for a
-queue that the shadow shows out of ``NORMAL`` after the operations accepted so
-far, one at a time per queue until the queue manager accepts it, and never
-while a spill pop of that queue waits. The spill engine's view is taken from
-the shadow rather than from the migration events, because with the events no
-whole migration fitted in the first 20 cycles after reset, a depth the bounded
-proof cannot reach in its time budget. Taking an enqueue event in its own
-cycle saves one more cycle. Status reads
-are never in consecutive cycles. The shadow keeps H and T of every queue and
+arrived. A spill pop offers either all the room or none, the lossless modes
+are all off and the stop is never raised, so a pop takes the head of T when T
+holds a packet and that packet is lossy, and a pop with no room leaves T as it
+is. Close, splice and abandon are issued only for a queue that the shadow
+shows out of ``NORMAL`` after the operations accepted so far, one at a time per
+queue until the queue manager accepts it, and never while a spill pop of that
+queue waits. The spill engine's view is taken from the shadow rather than from
+the migration events, because with the events no whole migration fitted in the
+first 20 cycles after reset, a depth the bounded proof cannot reach in its
+time budget. Taking an enqueue event in its own cycle saves one more cycle.
+Status reads are never in consecutive cycles. The shadow keeps H and T of every queue and
 its migration state, and applies the routing and transitions of the Queues and
 migration section of the specification. The dequeue operation of a cycle is
 applied before the enqueue-side operation of the same cycle, and the order of
@@ -1402,9 +1404,9 @@ behind H.
        oldest packet of H of that queue, and no launch leaves otherwise
        (``a_launch_order`` and ``a_launch_asked`` in simulation)
    * - ``a_spill_order``
-     - ``QM_LAUNCH_LAT`` cycles after a spill peek or pop, the answer carries
-       the oldest packet of T or says that T is empty, and a pop removes it
-       (``a_spill_order`` and ``a_spill_asked`` in simulation)
+     - ``QM_LAUNCH_LAT`` cycles after a spill pop that takes a packet, the
+       answer carries the oldest packet of T, and a pop that takes nothing
+       gets no answer (``a_spill_order`` and ``a_spill_asked`` in simulation)
    * - ``a_desc_conserved``
      - the free descriptor count equals 16 less the packets of every shadow
        list and the descriptors taken in the last two cycles, whose frees are
@@ -1414,7 +1416,9 @@ behind H.
 
 With unique tags, a lost or duplicated packet shows as a wrong tag at a later
 launch or pop of its list, and ``a_desc_conserved`` shows it in the cycle its
-descriptor is dropped or taken twice.
+descriptor is dropped or taken twice. The acknowledgement that every pop gets
+two cycles after it is not checked by the harness, and the stop, the lossless
+modes and a room smaller than the head are not driven.
 
 With seed 1 the simulation run completed one migration of the kind the
 ``reach`` task traces in 20,000 cycles, so order after a splice of a T that
@@ -1428,8 +1432,9 @@ in the simulation run (5,000 cycles, seed 1) and in a proof. The cell
 buffer faults were proved with the ``bmc`` task at depth 10 on 2 banks of 2
 rows. The first seven queue manager faults were proved with an earlier
 version of the ``qm_order`` harness, whose spill engine and scheduler views
-came from the events alone, at depth 15, and the last two with the present
-harness at depth 16. The step is the first failing cycle of the proof.
+came from the events alone, at depth 15. The last two were proved at depth 16
+with the harness as it was before a spill pop offered room, when a spill peek
+still existed. The step is the first failing cycle of the proof.
 
 .. list-table::
    :header-rows: 1

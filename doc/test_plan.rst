@@ -1432,9 +1432,8 @@ in the simulation run (5,000 cycles, seed 1) and in a proof. The cell
 buffer faults were proved with the ``bmc`` task at depth 10 on 2 banks of 2
 rows. The first seven queue manager faults were proved with an earlier
 version of the ``qm_order`` harness, whose spill engine and scheduler views
-came from the events alone, at depth 15. The last two were proved at depth 16
-with the harness as it was before a spill pop offered room, when a spill peek
-still existed. The step is the first failing cycle of the proof.
+came from the events alone, at depth 15, and the last two with the present
+harness at depth 16. The step is the first failing cycle of the proof.
 
 .. list-table::
    :header-rows: 1
@@ -1472,7 +1471,7 @@ still existed. The step is the first failing cycle of the proof.
      - ``a_launch_order``
      - passes at depth 15; not rerun to the end with the present harness,
        where the launch that reads the missing link leaves after cycle 15
-   * - every spill answer, a peek included, frees its descriptor
+   * - every spill pop frees a descriptor, one that takes nothing included
      - ``a_desc_conserved`` (and ``a_free_once`` of the free list)
      - fails at step 8
    * - a splice into an empty H links T behind the stale tail of H instead

@@ -1288,7 +1288,7 @@ a few seconds. The last step of the bounded proof takes about half of its
 time, and each step takes about twice as long as the one before.
 With seed 1 the cell buffer run allocated 7,133 cells, counted 693 of them
 in the cycle of their pop, freed 5,254 by reads and released 1,786, and the
-queue manager run made 6,594 launches, 210 spill pops of a packet and 183
+queue manager run made 6,711 launches, 190 spill pops of a packet and 189
 splices. ``sby -f formal/cellfree.sby bmc`` runs the cell free list harness as a
 bounded check of depth 10, which gives a trace when the induction fails.
 

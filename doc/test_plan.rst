@@ -1280,12 +1280,17 @@ too little traffic for its checks to matter.
      - expected to fail within depth 16, which shows that the bounded proof
        holds a whole migration
 
-The proofs run ``FORMAL_JOBS`` (default 2) at a time. ``make formal`` took 28
-minutes on the shared 8-core build machine under load from other jobs: the
-``qm_order`` bounded proof took 28 minutes, the ``cellfree`` induction 6.6
-minutes beside it, ``reach`` 30 seconds after it, and the two simulation runs
-a few seconds. The last step of the bounded proof takes about half of its
-time, and each step takes about twice as long as the one before.
+The proofs run ``FORMAL_JOBS`` (default 2) at a time. On the design before
+spill pops offered room, ``make formal`` took 28 minutes on the shared 8-core
+build machine under load from other jobs: the ``qm_order`` bounded proof took
+28 minutes, the ``cellfree`` induction 6.6 minutes beside it, ``reach`` 30
+seconds after it, and the two simulation runs a few seconds. The last step of
+the bounded proof took about half of its time, and each step about twice as
+long as the one before. On the present design, under heavier load, the
+``cellfree`` induction took 5.7 minutes and ``reach`` 52 seconds, and the
+bounded proof took 3.8 minutes for step 13 and 16.7 minutes for step 14; its
+last step had run for more than 20 minutes without a result when that run was
+stopped, so the bounded proof has no measured time on the present design.
 With seed 1 the cell buffer run allocated 7,133 cells, counted 693 of them
 in the cycle of their pop, freed 5,254 by reads and released 1,786, and the
 queue manager run made 6,711 launches, 190 spill pops of a packet and 189

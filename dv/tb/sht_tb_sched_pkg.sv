@@ -735,12 +735,21 @@ package sht_tb_sched_pkg;
       feed_class(17, 2, 40);
       start_feeder();
       window("port 2 at CIR beside ports in the first pass", LEVEL_PORT, shaped_port, RATE_CIR);
-      for (int p = 0; p < 5; p++)
-        if (p != shaped_port) begin
-          feed_class(8 * p, 2, 0);
-          env.firmware.set_credit_init(p, 128);
-        end
+
+      // The other ports get their credits of 128 beats back once their MACs
+      // have drained, so that no beat sent under the old credit is left out.
+      for (int p = 0; p < 5; p++) if (p != shaped_port) feed_class(8 * p, 2, 0);
       env.egress.tready_low_percent = 0;
+      begin
+        longint quiet_from = cycle;
+        while (cycle - quiet_from < 1000) begin
+          @(negedge env.ctl.clk);
+          for (int p = 0; p < 5; p++)
+            if (p != shaped_port && env.egress.mac[p].fifo_bytes.size() > 0) quiet_from = cycle;
+        end
+      end
+      for (int p = 0; p < 5; p++)
+        if (p != shaped_port) env.firmware.set_credit_init(p, 128);
       env.firmware.commit();
 
       // class 33 takes all it can, so the shaped class gets its CIR only;

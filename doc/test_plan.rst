@@ -916,7 +916,8 @@ The results below are from the first design with the three-level scheduler.
        flight per queue and ``i_eg_tready`` low 75% of the time, so port 2
        gets its ``CIR``. This comes first because whatever a port sends in the
        second pass is charged to its ``CIR`` bucket too, which the later
-       phases leave far below zero. Then class 32 shaped at ``CIR`` 20 Gb/s
+       phases leave far below zero, and the load of port 4 is on class 34
+       for the same reason. Then class 32 shaped at ``CIR`` 20 Gb/s
        and ``PIR`` 50 Gb/s beside the unshaped class 33 (expects ``CIR``),
        with port 2 and the stream always ready (expects ``PIR``), and class
        32 alone (expects ``PIR``). Last, the throttled stream again with the

@@ -724,13 +724,14 @@ package sht_tb_sched_pkg;
       // With the egress stream the bottleneck, unshaped ports are always
       // eligible in the first pass and port 2 gets its CIR only. This phase
       // comes first because a port owes its CIR bucket whatever it sends in
-      // the second pass, and the later phases leave port 2 far in debt.
+      // the second pass, and the later phases leave port 2 far in debt. The
+      // load of port 4 stays off the shaped class for the same reason.
       for (int p = 0; p < 5; p++)
         if (p != shaped_port) env.firmware.set_credit_init(p, CREDIT_UNLIMITED);
       env.firmware.commit();
       env.egress.tready_low_percent = 75;
       for (int p = 0; p < 5; p++)
-        if (p != shaped_port) feed_class(8 * p, 2, PORT_FEED_DEPTH, 512, 1500);
+        if (p != shaped_port) feed_class(8 * p + 2, 2, PORT_FEED_DEPTH, 512, 1500);
       feed_class(16, 2, 40);
       feed_class(17, 2, 40);
       start_feeder();
@@ -738,7 +739,7 @@ package sht_tb_sched_pkg;
 
       // The other ports get their credits of 128 beats back once their MACs
       // have drained, so that no beat sent under the old credit is left out.
-      for (int p = 0; p < 5; p++) if (p != shaped_port) feed_class(8 * p, 2, 0);
+      for (int p = 0; p < 5; p++) if (p != shaped_port) feed_class(8 * p + 2, 2, 0);
       env.egress.tready_low_percent = 0;
       begin
         longint quiet_from = cycle;

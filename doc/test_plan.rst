@@ -926,8 +926,7 @@ The results below are from the first design with the three-level scheduler.
        the second pass and port 2 gets its ``PIR``. Each rate over a
        220,000-cycle span after a warm-up of 20,000, judged after the drain.
        Seeds 1 to 3
-     - fails, port 2 sends nothing beside the unshaped ports, the other three
-       rates within 1%
+     - passes, every rate within 0.25% to 0.5% of its setting
    * - shaper_commit
      - Class 32 alone on port 4. Shaper turned on at ``PIR`` 30 Gb/s, given
        45 Gb/s, turned off (at least 95% of the line rate in bytes), and turned

@@ -657,8 +657,8 @@ in its chain, the blocks allocated ahead, blocks written and not done, blocks
 in flight, packets popped since the last abandon) in one 1,024-entry RAM with one update per cycle,
 and its queue flags in 1,024-bit bitmaps. The update chosen in a cycle is
 registered before the RAM is read, with a copy of its queue number for each
-64-bit slice of the RAM, and the write address has a register copy per slice
-too, so that no address net loads every macro. Appends to T of one queue are summed
+slice of the RAM (five slices of near equal width), and the write address has
+a register copy per slice too, so that no address net loads every macro. Appends to T of one queue are summed
 in a register while a turn waits for the update slot, and the sum joins the
 next update of that queue. The engine serves one turn at a time
 (``sht_spill_turn``). Its pop stage holds one request, raises the next in the

@@ -187,8 +187,11 @@ module sht_spill_state
 
   // The op chosen in s0 is registered before the ram read, with a copy of its
   // queue for each slice of the ram, so that no address net loads every macro.
-  localparam int unsigned SLICE_W = 64;
-  localparam int unsigned SLICES = (QSTATE_W + SLICE_W - 1) / SLICE_W;
+  // The slices are of near equal width, so that none is narrow enough to be packed
+  // several entries to a macro word, which would put the address on the data pins.
+  localparam int unsigned MACRO_W = 64;
+  localparam int unsigned SLICES = (QSTATE_W + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned SLICE_W = (QSTATE_W + SLICES - 1) / SLICES;
 
   logic sa_valid_r;
   op_e sa_kind_r;

@@ -196,7 +196,7 @@ module sht_spill_state
   logic sa_valid_r;
   op_e sa_kind_r;
   qid_t sa_qid_r;
-  qid_t [SLICES-1:0] sa_raddr_r;
+  (* keep *) qid_t [SLICES-1:0] sa_raddr_r;
   mig_evt_e sa_evt_kind_r;
   pkt_cells_t sa_evt_cells_r;
   cell_cnt_t sa_acc_cells_r;
@@ -242,7 +242,7 @@ module sht_spill_state
   logic s1_valid_r;
   op_e s1_kind_r;
   qid_t s1_qid_r;
-  qid_t [SLICES-1:0] s1_waddr_r;
+  (* keep *) qid_t [SLICES-1:0] s1_waddr_r;
   mig_evt_e s1_evt_kind_r;
   pkt_cells_t s1_evt_cells_r;
   cell_cnt_t s1_acc_cells_r;

@@ -100,9 +100,20 @@ copies.
    * - ``LAUNCH_EG_MAX``
      - 12 cycles
      - launch to the first beat on an idle egress stream, at most
+   * - ``EG_WINDOW_BEATS``
+     - 16 beats
+     - launched beats not yet sent below which a port may launch
+   * - ``EG_PASS_BEATS``
+     - 8 beats
+     - launched beats not yet sent, with its own, up to which one lower packet may pass a
+       pending strict port
+   * - ``UCAST_DEC_OFFSET``
+     - 1 cycle
+     - first beat of a unicast packet to its decision, at the earliest
    * - ``MCAST_DEC_OFFSET``
      - 2 cycles
-     - first beat of a multicast packet to the decision of its first copy
+     - first beat of a multicast packet to the decision of its first copy, at
+       the earliest
 
 Ports
 -----
@@ -310,12 +321,11 @@ are don't care. A packet with a declared length of L bytes must end at beat
 ceil(L / 128). Packets that end early or late are handled as errors (see
 Errors).
 
-The block decides a unicast packet's admission at its first beat, and the
-copies of a multicast packet in the cycles after it (see Multicast). Beats of
-dropped packets are accepted and discarded. ``o_in_tready`` may be low in any cycle, for
-example while a multicast packet is being replicated (one decision per copy per
-cycle) or while the cell buffer has no free cell. It is low while ``i_rst_n`` is
-low and until ``INIT_DONE`` is set.
+The block decides a packet's admission in the cycles after its first beat (see
+Admission and accounting). Beats of dropped packets are accepted and discarded.
+``o_in_tready`` may be low in any cycle, for example while the copies of
+earlier multicast packets are decided or while the cell buffer has no free
+cell. It is low while ``i_rst_n`` is low and until ``INIT_DONE`` is set.
 
 Egress stream
 ~~~~~~~~~~~~~
@@ -348,12 +358,16 @@ L mod 128 is 0. Bytes whose keep bit is low are undefined.
 that owns the queue. The sideband and ``o_eg_tdest`` are constant over all beats
 of a packet. The block does not change packet bytes.
 
-Up to two packets are in progress at once, and they are always for different
-ports. Their beats may be interleaved beat by beat in any pattern, so a receiver
-must demultiplex by ``o_eg_tdest``. The beats of one port always form whole
-packets in order, the packets of one port leave in the order they were
-launched, and the packets of one queue appear in the order they were enqueued. A single packet is sent at up to one beat every two cycles, so
-``o_eg_tvalid`` may drop between two beats of a packet.
+Packets start on the egress stream in the order they were launched. Up to two
+packets are in progress at once, and they are always for different ports, so a
+receiver must demultiplex by ``o_eg_tdest``. Of the two, the packet launched
+first takes every beat it has ready, and the other is sent only in cycles in
+which the first has none. The beats of one port always form whole packets in
+order, the packets of one port leave in the order they were launched, and the
+packets of one queue appear in the order they were enqueued. A single packet is
+sent at up to one beat every two cycles, so ``o_eg_tvalid`` may drop between two
+beats of a packet, and packets of n beats of one port alone are sent at up to n
+beats every 2n - 1 cycles.
 
 Credits
 ~~~~~~~
@@ -954,6 +968,27 @@ group, requested in entry order. The decision is admit, admit with a mark, or
 drop. A packet none of whose copies is admitted is discarded without writing a
 cell.
 
+Decision cycles
+~~~~~~~~~~~~~~~
+
+Every cycle is a decision slot, except that a read of the ``QSTAT`` window
+takes the slot of one cycle during its APB access. Decisions take one slot
+each, in the order in which first beats are accepted, and the decisions of two
+packets never interleave. For a packet whose first beat is accepted in cycle t,
+let e be the cycle of the last decision of the packet before it. The packet's
+first decision is made in the first slot at or after max(t + d, e + 1), where d
+is ``UCAST_DEC_OFFSET`` for a unicast packet and ``MCAST_DEC_OFFSET`` for a
+multicast packet. Each further copy of a multicast packet takes the next slot.
+A group with no ``VALID`` entry takes the slot of its first copy without a
+decision, and that slot is its e.
+
+The first beat of a packet is accepted at the earliest in the cycle of the last
+decision of the packet two ahead of it, so at most two packets wait for
+decisions at any time. A packet's first decision is therefore made at most 8
+cycles after its first beat, not counting slots taken by ``QSTAT`` reads.
+Packets discarded for a length or port error take no slot and do not count as
+packets here.
+
 Counters
 ~~~~~~~~
 
@@ -1006,10 +1041,8 @@ A request carries queue q, ingress class k = port x 8 + priority, n cells and
 the ``ecn_capable`` bit E. The configuration is the active one in the cycle of
 the decision. L is bit ``prio`` of ``CLASS_MODE[port]``, p is the pool that
 ``PRIO_POOL`` gives for ``prio``, and the queue's fields come from the active
-bank of the per-queue table. The cycle of the decision of a unicast packet is
-the cycle in which its first beat is accepted on the ingress stream, and the
-cycles of multicast copies are given in Multicast. The first rule that applies
-decides.
+bank of the per-queue table. The cycle of the decision is given in Decision
+cycles. The first rule that applies decides.
 
 #. If D >= 65,536 - (L ? 0 : ``DESC_RESERVE``), drop with reason ``DESC``.
 #. If M_q < ``MIN``\ :sub:`q`, admit and charge ``MIN``.
@@ -1287,16 +1320,13 @@ entries of ``MCAST[group]`` in the active configuration of the cycle in which
 its first beat is accepted. Entries are taken in index order, and two entries
 may name one queue, which then receives two copies.
 
-Every copy is decided by the decision rules with its own queue. When the first
-beat is accepted in cycle t, the copy of the i-th ``VALID`` entry (i counted
-from 0) is decided in cycle t + ``MCAST_DEC_OFFSET`` + i. A read of the
-``QSTAT`` window takes a decision slot and delays that copy and the copies after
-it by one cycle. The decisions of two packets never interleave, and the first
-beat of the next packet is accepted in the cycle after the last copy is decided
-at the earliest. A group with no ``VALID`` entry is discarded with no decision
-(see Errors), and the first beat of the next packet is accepted in cycle
-t + ``MCAST_DEC_OFFSET`` + 1 at the earliest. The early TLAST correction of a
-multicast packet is made after the decision of its last copy.
+Every copy is decided by the decision rules with its own queue, in the cycles
+given in Decision cycles. The group is read in the cycle in which the first
+beat is accepted and its first ``VALID`` entry is picked in the next, so the
+first copy is decided ``MCAST_DEC_OFFSET`` cycles after the first beat at the
+earliest. This setup overlaps the decisions of the packets ahead. A group with
+no ``VALID`` entry is discarded with no decision (see Errors). The early TLAST
+correction of a multicast packet is made after the decision of its last copy.
 
 The admitted copies share the packet's cells. Each cell is written with a
 reference count equal to the number of admitted copies and is freed when the
@@ -1308,21 +1338,15 @@ once and frees them by the reference count. A copy of a lossless class stays on
 chip like any lossless packet. On the egress stream every copy carries its own
 queue in ``tuser`` and its own ECN mark.
 
-A decision slot serves one unicast packet or one copy per cycle. A multicast
-packet of c copies holds the slot for c + ``MCAST_DEC_OFFSET`` cycles, because
-the group table is read in the cycle of its first beat and registered, and a
-packet of b beats holds the ingress stream for max(c + ``MCAST_DEC_OFFSET``, b)
-cycles at least. A traffic mix is sustained when, per cycle, its unicast
-packets plus c + ``MCAST_DEC_OFFSET`` for each multicast packet stay at or
-below one. Multicast packets of 64 bytes with seven copies are accepted at one
-every nine cycles, 63.9 Mpps or 447 million copies per second, which is more
-than the egress ports can send. With one copy the rate is one every three
-cycles, 191.7 Mpps, so 64-byte multicast to groups of one or two queues does
-not reach 200 Gb/s at the egress. The ingress buffer holds 16 beats, so the
-beats of a multicast packet keep being accepted at one per cycle while its
-copies are decided, and the first beat of the next packet is accepted
-c + ``MCAST_DEC_OFFSET`` cycles after the multicast packet's first beat at the
-earliest.
+A decision slot serves one unicast packet or one copy, so a multicast packet of
+c copies uses c slots, and a packet of b beats holds the ingress stream for b
+cycles. A traffic mix is sustained when, per cycle, its unicast packets plus c
+for each multicast packet stay at or below one, and its beats stay at or below
+one. 64-byte multicast packets offered back to back are accepted at one every c
+cycles, which is 575 Mpps with one copy, 287.5 Mpps with two and 82.1 Mpps with
+seven. Filling 200 Gb/s of egress with 64-byte copies takes 297.6, 148.8 and
+42.5 Mpps. The setup cycles of a multicast packet add to its latency only when
+the slot has no earlier decision to make.
 
 Queues and migration
 --------------------
@@ -1714,21 +1738,40 @@ Port level
 ~~~~~~~~~~
 
 A port is eligible when it holds a selection, its credit counter is at least
-the beats of the held packet, the queue's ``RELAUNCH_GAP`` has passed, the
-egress datapath can take a packet for it (at most two packets in progress, for
-different ports), and its shaper allows it. The port shaper passes are the same
-as the class passes, with ``PORT_CFG.SHAPER_EN`` and the port buckets. Among
-eligible ports, the first pass is served before the second. In each pass strict
-ports (``PORT_CFG.STRICT``) come first, lowest index first, and weighted ports
-share by deficit round robin with ``PORT_CFG.QUANTUM``. A strict port with a
-backlogged class that is not paused and is within its shapers, and with credits
-for its packet, keeps its precedence while it is ineligible only because it
-launched in the previous cycle, has a packet in progress or waits for its next
-selection. In that state at most one packet of a lower port is launched between
-two of its own, and none while another packet of a lower port is in progress.
-For this rule a packet is in progress from its launch until at most four of its
-beats remain to be read from the cell buffer, so at most eight of its beats
-remain to be sent on the egress stream.
+the beats of the held packet, the queue's ``RELAUNCH_GAP`` has passed, the port
+did not launch in the previous cycle, its shaper allows it, and the egress
+window has room. The port shaper passes are the same as the class passes, with
+``PORT_CFG.SHAPER_EN`` and the port buckets. Among eligible ports, the first
+pass is served before the second. In each pass strict ports
+(``PORT_CFG.STRICT``) come first, lowest index first, and weighted ports share
+by deficit round robin with ``PORT_CFG.QUANTUM``.
+
+The egress window holds the beats of every packet launched and not yet sent on
+the egress stream, whatever its port. It has room while it holds fewer than
+``EG_WINDOW_BEATS`` beats, so it never holds more than ``EG_WINDOW_BEATS`` + 71.
+The block may also hold every launch back while seven launched packets wait to
+start their reads, which happens only with packets of one or two beats. The
+window holds back every port alike and packets start on the egress stream in
+launch order, so when the stream is slower than the ports' demand the ports are
+served in the order of the rules above, and their bytes on the egress stream
+follow their weights and their buckets. The bytes a port has sent trail the
+bytes it has launched by at most the window.
+
+A strict port is pending while it has a backlogged class that is not paused and
+is within its shapers, and its credit counter covers its held packet, or is
+positive when it holds none. A port below it is a weighted port or a strict port
+of higher index. While a strict port is pending but not eligible, because it
+launched in the previous cycle, waits for its next selection or for its queue's
+``RELAUNCH_GAP``, or the window has no room, at most one packet of the ports
+below it is launched, and only when the window holds at most ``EG_PASS_BEATS``
+beats with that packet. The wait ends when the strict port launches or is no
+longer pending. Because packets start on the egress stream in launch order, the
+first packet that a strict port launches after the first cycle t of a span in
+which it stays pending is preceded on the egress stream by at most the beats in
+the window in cycle t, which are at most ``EG_WINDOW_BEATS`` + 71, and
+``EG_PASS_BEATS`` more, of packets of the ports below it. A packet in progress is
+sent at one beat every two cycles or faster while ``i_eg_tready`` is high, so
+with ``i_eg_tready`` high these beats leave within twice their number of cycles.
 
 A launch charges the packet's bytes to the deficits of its queue, class and
 port, and to the CIR and PIR buckets of its class and of its port where their
@@ -1768,9 +1811,13 @@ set stays within its range, and a commit that moves the range restarts it at
 ``QBASE``.
 
 A child whose next packet is not yet known, because it is held, was launched in
-the previous cycle or waits for its next candidate, keeps its place in the
-round. When the loop reaches it, the first eligible child that already covers
-its packet is selected, no quantum is added and the pointer stays.
+the previous cycle, waits for its queue's ``RELAUNCH_GAP`` or waits for its next
+candidate, keeps its place in the round. When the loop reaches it, the first
+eligible child that already covers its packet is selected, no quantum is added
+and the pointer stays. When no eligible child covers, a port that launched in
+the previous cycle or waits for its queue's ``RELAUNCH_GAP`` is waited for, and
+so is a port that waits for its next selection, for up to 8 cycles. After that
+the round goes on without it. The class level always waits.
 
 Shapers
 ~~~~~~~
@@ -1784,6 +1831,13 @@ after reset. While a shaper is disabled, its buckets still fill but are not
 charged. At a commit the new rates and bursts apply from the next cycle, and a
 bucket above its new cap is cut to it.
 
+A shaped weighted port holds its rates within 1% only while its buckets do not
+reach their caps as it waits for its turn. With the egress stream as the
+bottleneck, its ``CBS`` and ``PBS`` must be at least its rate times the cycles
+the stream takes to send the other weighted ports' quanta, one 9,216-byte packet
+of each of them and ``EG_WINDOW_BEATS`` + 71 beats. The same holds for a shaped
+weighted class with the quanta of the other weighted classes of its port.
+
 For example, a class limited to 25 Gb/s needs a rate of
 (3.125 x 10^9) / (575 x 10^6) = 5.4348 bytes per cycle, which is 0x05_6F4E in
 8.16 fixed point.
@@ -1792,7 +1846,15 @@ Commit and the scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A commit drops every candidate and held selection with no charge, and keeps the
-deficits and bucket values.
+deficits and bucket values. Every field, the queue ranges and every queue's
+``STRICT`` and ``QUANTUM`` included, takes effect in cycle t + 1 (see Commit), so
+no selection made from t + 1 on uses an old value. A packet launched in cycle
+t + 1 was selected in cycle t and is charged as it was selected. Two departures
+from the kept deficits are allowed. A quantum that the deficit round robin adds
+to a queue passed over before the commit may be its old or its new ``QUANTUM``,
+and a queue made strict loses its deficit when its H next empties, as a weighted
+queue does. The commit sets ``COMMIT_BUSY`` and ``COMMIT_DONE`` as for every
+other table.
 
 Requests that meet
 ------------------

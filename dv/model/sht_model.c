@@ -19,6 +19,7 @@
 #define REL_LAT_MAX 8
 #define LAUNCH_EG_MIN 8
 #define LAUNCH_EG_MAX 12
+#define UCAST_DEC_OFFSET 1
 #define MCAST_DEC_OFFSET 2
 #define LFSR_SEED 0xACE1u
 #define NEVER (1LL << 60)
@@ -138,6 +139,8 @@ typedef struct {
 
   int spilled;
   long long spill_bound;
+  long long pop_floor;
+  long long landed_at;
   int popped;
   int landed;
   int landing_applied;
@@ -147,6 +150,7 @@ typedef struct {
 
   int pool_maybe;
   long long launch_min;
+  int unsure_spill;
 } packet_t;
 
 typedef struct {
@@ -386,6 +390,12 @@ static const config_t *config_at(long long cycle) {
     if (configs[i].start <= cycle) return &configs[i];
   return &configs[0];
 }
+
+/* The testbench stamps a commit in the cycle after the one in which its
+   write completed, which is the first cycle of the new configuration. A
+   configuration's start is one cycle later still, so decisions try the
+   configurations on both sides, but a group is read exactly. */
+static const config_t *config_of_group_read(long long cycle) { return config_at(cycle + 1); }
 
 static void add_config(long long start) {
   int i;
@@ -1035,31 +1045,40 @@ static void compare(packet_t *p, long long now) {
   }
 }
 
-/* A QSTAT read takes a decision slot, so each read that completes while the
-   copies of a multicast packet are decided may delay the rest by a cycle. */
-static void decision_cycles(packet_t *p) {
-  long long from = p->first - 1;
+/* The record that took the decision slot before p: errors take none. */
+static const packet_t *slot_before(const packet_t *p) {
+  const packet_t *q;
+  for (q = p - 1; q >= packets; q--)
+    if (q->kind == KIND_REQUEST || q->kind == KIND_MCAST) return q;
+  return NULL;
+}
+
+/* Decisions take one slot each in the order of first beats. A packet's first
+   decision is at max(first + offset, last decision ahead + 1), each further
+   copy takes the next slot, and a group with no member takes one slot. Each
+   QSTAT read that completes from cycle first - 1 on may take a slot and delay
+   the decision by a cycle. */
+static void decision_window(packet_t *p) {
+  const packet_t *prev;
+  long long lo, hi, from = p->first - 1;
   int extra = 0;
   int count;
-  if (!p->mcast) return;
+  if (p->kind != KIND_REQUEST && p->kind != KIND_MCAST) return;
+  lo = p->first + (p->kind == KIND_MCAST || p->mcast ? MCAST_DEC_OFFSET : UCAST_DEC_OFFSET);
+  hi = lo;
+  prev = slot_before(p);
+  if (prev != NULL && prev->dec_lo + 1 > lo) lo = prev->dec_lo + 1;
+  if (prev != NULL && prev->dec_hi + 1 > hi) hi = prev->dec_hi + 1;
   for (;;) {
     int i;
     count = 0;
     for (i = qstat_reads.count - 1; i >= 0 && qstat_reads.items[i] >= from; i--)
-      if (qstat_reads.items[i] <= p->dec_lo + extra) count++;
+      if (qstat_reads.items[i] <= hi + extra) count++;
     if (count <= extra) break;
     extra = count;
   }
-  p->dec_hi = p->dec_lo + extra;
-}
-
-/* The ingress buffer may take the first beat of a packet while the copies of
-   a multicast packet ahead of it are still decided, and decisions never
-   interleave, so the window of a decision right behind a copy also reaches
-   the cycle after that copy's window. */
-static void decision_window(packet_t *p) {
-  decision_cycles(p);
-  if (p > packets && p[-1].mcast && p[-1].dec_hi + 1 > p->dec_hi) p->dec_hi = p[-1].dec_hi + 1;
+  p->dec_lo = lo;
+  p->dec_hi = hi + extra;
 }
 
 static void process_one(packet_t *p, long long now) {
@@ -1269,7 +1288,7 @@ void sht_model_ingress(int id, long long first, long long last, int port,
                        int prio, int qid, int mcast, int group, int length,
                        int ecn, int beats) {
   packet_t *p;
-  const config_t *c = config_at(first);
+  const config_t *c = config_of_group_read(first);
   int parent = packet_count;
   int declared_beats = (length + 127) / 128;
   int kind, copies, i;
@@ -1302,7 +1321,7 @@ void sht_model_ingress(int id, long long first, long long last, int port,
     p->parent = parent;
     p->copy = i;
     p->copies = copies;
-    p->dec_lo = p->mcast ? first + MCAST_DEC_OFFSET + i : first;
+    p->dec_lo = first + (p->mcast ? MCAST_DEC_OFFSET + i : UCAST_DEC_OFFSET);
     p->dec_hi = p->dec_lo;
     p->bytes = length < 128 * beats ? length : 128 * beats;
     p->cells = (p->bytes + 63) / 64;
@@ -1345,6 +1364,43 @@ static packet_t *copy_of(int id, int qid, long long cycle, int ending) {
     snprintf(text, sizeof(text), "copy on queue %d, which is not a member of the group", qid);
   report(cycle, text, base);
   return NULL;
+}
+
+/* Two copies of one packet on two spilling queues may sit alone in blocks
+   that the bus cannot tell apart, so the cells read back for one may have
+   been given to the other. A copy that leaves short of its cells takes the
+   landing of a sibling still held, with the counters that came with it. */
+static void move_landing(packet_t *p, int sign) {
+  onchip[p->qid] += sign * p->landing_applied;
+  dram_cells[p->qid] -= sign * p->landing_applied;
+}
+
+static void take_landing(packet_t *p) {
+  packet_t *base = &packets[p->parent];
+  int i;
+  for (i = 0; i < base->copies; i++) {
+    packet_t *r = &base[i];
+    packet_t saved;
+    if (r == p || !r->spilled || r->egressed || r->released || r->landed <= p->landed ||
+        r->popped != p->popped)
+      continue;
+    move_landing(p, -1);
+    move_landing(r, -1);
+    saved = *p;
+    p->landed = r->landed;
+    p->landing_applied = r->landing_applied;
+    p->landed_at = r->landed_at;
+    p->dram_err = r->dram_err;
+    p->appended = r->appended;
+    r->landed = saved.landed;
+    r->landing_applied = saved.landing_applied;
+    r->landed_at = saved.landed_at;
+    r->dram_err = saved.dram_err;
+    r->appended = saved.appended;
+    move_landing(p, 1);
+    move_landing(r, 1);
+    return;
+  }
 }
 
 void sht_model_egress_start(int id, long long first, int port, int qid,
@@ -1391,6 +1447,7 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
     snprintf(text, sizeof(text), "egress queue %d, expected %d", qid, p->qid);
     report(first, text, p);
   }
+  if (p->spilled && p->landed < p->cells) take_landing(p);
   if (err != (p->err | p->dram_err)) {
     snprintf(text, sizeof(text), "egress error flag %d, expected %d", err, p->err | p->dram_err);
     report(first, text, p);
@@ -1464,7 +1521,7 @@ static packet_t *packet_of(int id, long long cycle, const char *what) {
 
 /* a copy on the named queue, or else the first on a queue with spill
    enabled, that is still held */
-void sht_model_spill(int id, int qid, long long bound) {
+void sht_model_spill(int id, int qid, long long bound, long long floor) {
   packet_t *base = packet_of(id, bound, "spill");
   packet_t *p = NULL;
   int i;
@@ -1486,40 +1543,76 @@ void sht_model_spill(int id, int qid, long long bound) {
   if (p->kind != KIND_REQUEST) report(bound, "discarded packet written to DRAM", p);
   p->spilled = 1;
   p->spill_bound = bound;
+  p->pop_floor = floor > p->last ? floor : p->last;
   queue_spilled[p->qid] = 1;
   at_drain = 0;
   stats[SHT_STAT_SPILLED]++;
   push(&spill_events, (int)(p - packets));
 }
 
-/* copies of one packet land one after the other, in the order written */
-static packet_t *landing_copy(packet_t *base) {
+/* queue of copy i of a packet, or -1 past its last copy; held when the copy
+   may still be on chip, that is not refused, spilled or sent */
+int sht_model_copy_queue(int id, int copy, int *held) {
+  const packet_t *base;
+  *held = 0;
+  if (id < 0 || id >= index_of_id.count || index_of_id.items[id] < 0) return -1;
+  base = &packets[index_of_id.items[id]];
+  if (copy < 0 || copy >= base->copies) return -1;
+  base += copy;
+  *held = base->kind == KIND_REQUEST && !(base->processed && !base->admit) && !base->spilled &&
+          !base->egressed;
+  return base->qid;
+}
+
+/* the copies of a packet whose block could belong to more than one of its
+   queues; their watermark spans are taken as unknown */
+void sht_model_spill_unsure(int id) {
+  packet_t *base = packet_of(id, -1, "spill");
   int i;
+  if (!base) return;
+  for (i = 0; i < base->copies; i++) base[i].unsure_spill = 1;
+}
+
+/* the spilled copy on the block's queue, else the first spilled copy not
+   wholly landed */
+static packet_t *landing_copy(packet_t *base, int qid) {
+  int i;
+  for (i = 0; i < base->copies; i++)
+    if (base[i].spilled && base[i].landed < base[i].cells && base[i].qid == qid) return &base[i];
   for (i = 0; i < base->copies; i++)
     if (base[i].spilled && base[i].landed < base[i].cells) return &base[i];
   return NULL;
 }
 
-void sht_model_refill(int id, int cells, long long cycle) {
+void sht_model_refill(int id, int qid, int cells, long long cycle) {
   packet_t *base = packet_of(id, cycle, "refill");
-  packet_t *p;
   if (!base) return;
-  p = landing_copy(base);
-  if (!p) {
-    report(cycle, "cells read back for a packet never written to DRAM", base);
-    return;
-  }
-  p->landed += cells;
   at_drain = 0;
-  if (p->landed > p->cells) report(cycle, "more cells read back than the packet has", p);
-  if (p->landed == p->cells) stats[SHT_STAT_REFILLED]++;
+
+  /* a burst may end one copy and start the next when a group names the
+     queue twice */
+  while (cells > 0) {
+    packet_t *p = landing_copy(base, qid);
+    int take;
+    if (!p) {
+      report(cycle, "more cells read back than the packet's copies in DRAM have", base);
+      return;
+    }
+    take = p->cells - p->landed < cells ? p->cells - p->landed : cells;
+    p->landed += take;
+    cells -= take;
+    if (p->landed == p->cells) {
+      p->landed_at = cycle;
+      stats[SHT_STAT_REFILLED]++;
+    }
+  }
 }
 
-void sht_model_dram_error(int id) {
+void sht_model_dram_error(int id, int qid) {
   packet_t *base = packet_of(id, -1, "read error");
   packet_t *p;
   if (!base) return;
-  p = landing_copy(base);
+  p = landing_copy(base, qid);
   (p ? p : base)->dram_err = 1;
 }
 
@@ -1783,14 +1876,22 @@ static void charge_span(const packet_t *p, int pool_side, int sure) {
   long long end;
   if (!p->processed || !p->admit) return;
   if (sure) {
-    if (p->spilled || p->lost || p->design_dropped) return;
+    if (p->design_dropped || p->unsure_spill) return;
+    if (p->spilled || p->lost) {
+      /* held until its pop, which follows its enqueue and every pop of an
+         earlier spill turn */
+      add_span(p->dec_hi + ADM_LAT, p->spilled ? p->pop_floor : p->last, p->cells);
+      if (!pool_side && p->spilled && !p->lost && p->egressed && p->landed == p->cells)
+        add_span(p->landed_at + WMARK_SLACK, p->launch_min - 1, p->cells);
+      return;
+    }
     end = p->egressed ? p->launch_min - 1 : p->last;
     add_span(p->dec_hi + ADM_LAT, end, p->cells);
     return;
   }
   if (p->lost)
     end = abandon_cycle[p->qid] >= 0 ? release_end(abandon_cycle[p->qid]) : NEVER;
-  else if (p->spilled && pool_side)
+  else if (p->spilled && pool_side && !p->unsure_spill)
     end = release_end(p->spill_bound);
   else if (p->egressed)
     end = release_end(p->egress_first - LAUNCH_EG_MIN);

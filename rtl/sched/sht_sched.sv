@@ -267,7 +267,6 @@ module sht_sched
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic fits_held;
-      logic apart_held;
       logic covered;
       current_class[p] = hold_valid[p] ? hold_class[p] : caught_index[p];
       current_qid[p] = hold_valid[p] ? hold_qid[p] : i_evt_deq.qid;
@@ -277,10 +276,10 @@ module sht_sched
       // bytes against credits times 128 is the beat compare without the rounding adder
       fits_held = !credit_r[p][CREDIT_S_W-1]
           && (CREDIT_S_W + 7)'(hold_bytes[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
-      apart_held = !(launch_valid_r && launch_qid_r == hold_qid[p])
-          && !(history_valid_r && history_qid_r == hold_qid[p]);
-      ready_held[p] = hold_valid[p] && fits_held && apart_held && deq_room && window_room
-          && !drop[p] && !spent[p] && !i_commit;
+      // A held queue is past its relaunch gap: it is selected only after its dequeue event,
+      // QM_EVT_LAT cycles after its launch, and held a cycle before it goes. a_relaunch_gap checks it.
+      ready_held[p] = hold_valid[p] && fits_held && deq_room && window_room && !drop[p] && !spent[p]
+          && !i_commit;
       pass_fit[p] = (PKT_BYTES_W + 1)'(hold_bytes[p]) <= (PKT_BYTES_W + 1)'({pass_slack_r, 7'd0});
 
       // room and pass allowance of the next cycle should this port launch now
@@ -300,8 +299,7 @@ module sht_sched
       // selection keep their place
       pick_bytes[p] = hold_valid[p] ? hold_bytes[p] : pkt_bytes_t'(MIN_PKT_BYTES);
       waiting[p] = !hold_valid[p] && class_live[p*NUM_PRIOS+:NUM_PRIOS] != '0;
-      brief[p] = (hold_valid[p] && (spent[p] || !apart_held))
-          || (waiting[p] && wait_count_r[p] != WAIT_LIMIT);
+      brief[p] = (hold_valid[p] && spent[p]) || (waiting[p] && wait_count_r[p] != WAIT_LIMIT);
       blocked[p] = brief[p] || waiting[p];
       covered = !credit_r[p][CREDIT_S_W-1] && credit_r[p] != '0;
       if (hold_valid[p]) begin

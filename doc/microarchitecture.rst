@@ -434,7 +434,10 @@ dequeue for every beat sent, so it is never below the beats still to be sent. A
 port is eligible only while the count is below ``EG_WINDOW_BEATS``. The room and
 the beats a passing packet may have are registered for the next cycle, formed
 beside the search for every port's packet and picked by the launch, so the
-search starts from flops. A port that launched in the previous cycle or waits for its
+search starts from flops. A held selection needs no relaunch-gap compare, because its
+queue is selected only after its dequeue event, ``QM_EVT_LAT`` cycles after its
+launch, and it is held for a cycle before it can go. Only the caught packet is
+compared with the launches of the two previous cycles. A port that launched in the previous cycle or waits for its
 queue's relaunch gap is waited for when the deficit loop reaches it and no other
 port covers, and a port that waits for its next selection is waited for up to 8
 cycles, counted per port. Without the wait, a throttled stream that opens the

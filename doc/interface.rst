@@ -107,9 +107,13 @@ copies.
      - 8 beats
      - launched beats not yet sent, with its own, up to which one lower packet may pass a
        pending strict port
+   * - ``UCAST_DEC_OFFSET``
+     - 1 cycle
+     - first beat of a unicast packet to its decision, at the earliest
    * - ``MCAST_DEC_OFFSET``
      - 2 cycles
-     - first beat of a multicast packet to the decision of its first copy
+     - first beat of a multicast packet to the decision of its first copy, at
+       the earliest
 
 Ports
 -----
@@ -317,12 +321,11 @@ are don't care. A packet with a declared length of L bytes must end at beat
 ceil(L / 128). Packets that end early or late are handled as errors (see
 Errors).
 
-The block decides a unicast packet's admission at its first beat, and the
-copies of a multicast packet in the cycles after it (see Multicast). Beats of
-dropped packets are accepted and discarded. ``o_in_tready`` may be low in any cycle, for
-example while a multicast packet is being replicated (one decision per copy per
-cycle) or while the cell buffer has no free cell. It is low while ``i_rst_n`` is
-low and until ``INIT_DONE`` is set.
+The block decides a packet's admission in the cycles after its first beat (see
+Admission and accounting). Beats of dropped packets are accepted and discarded.
+``o_in_tready`` may be low in any cycle, for example while the copies of
+earlier multicast packets are decided or while the cell buffer has no free
+cell. It is low while ``i_rst_n`` is low and until ``INIT_DONE`` is set.
 
 Egress stream
 ~~~~~~~~~~~~~
@@ -965,6 +968,27 @@ group, requested in entry order. The decision is admit, admit with a mark, or
 drop. A packet none of whose copies is admitted is discarded without writing a
 cell.
 
+Decision cycles
+~~~~~~~~~~~~~~~
+
+Every cycle is a decision slot, except that a read of the ``QSTAT`` window
+takes the slot of one cycle during its APB access. Decisions take one slot
+each, in the order in which first beats are accepted, and the decisions of two
+packets never interleave. For a packet whose first beat is accepted in cycle t,
+let e be the cycle of the last decision of the packet before it. The packet's
+first decision is made in the first slot at or after max(t + d, e + 1), where d
+is ``UCAST_DEC_OFFSET`` for a unicast packet and ``MCAST_DEC_OFFSET`` for a
+multicast packet. Each further copy of a multicast packet takes the next slot.
+A group with no ``VALID`` entry takes the slot of its first copy without a
+decision, and that slot is its e.
+
+The first beat of a packet is accepted at the earliest in the cycle of the last
+decision of the packet two ahead of it, so at most two packets wait for
+decisions at any time. A packet's first decision is therefore made at most 8
+cycles after its first beat, not counting slots taken by ``QSTAT`` reads.
+Packets discarded for a length or port error take no slot and do not count as
+packets here.
+
 Counters
 ~~~~~~~~
 
@@ -1017,10 +1041,8 @@ A request carries queue q, ingress class k = port x 8 + priority, n cells and
 the ``ecn_capable`` bit E. The configuration is the active one in the cycle of
 the decision. L is bit ``prio`` of ``CLASS_MODE[port]``, p is the pool that
 ``PRIO_POOL`` gives for ``prio``, and the queue's fields come from the active
-bank of the per-queue table. The cycle of the decision of a unicast packet is
-the cycle in which its first beat is accepted on the ingress stream, and the
-cycles of multicast copies are given in Multicast. The first rule that applies
-decides.
+bank of the per-queue table. The cycle of the decision is given in Decision
+cycles. The first rule that applies decides.
 
 #. If D >= 65,536 - (L ? 0 : ``DESC_RESERVE``), drop with reason ``DESC``.
 #. If M_q < ``MIN``\ :sub:`q`, admit and charge ``MIN``.
@@ -1298,16 +1320,13 @@ entries of ``MCAST[group]`` in the active configuration of the cycle in which
 its first beat is accepted. Entries are taken in index order, and two entries
 may name one queue, which then receives two copies.
 
-Every copy is decided by the decision rules with its own queue. When the first
-beat is accepted in cycle t, the copy of the i-th ``VALID`` entry (i counted
-from 0) is decided in cycle t + ``MCAST_DEC_OFFSET`` + i. A read of the
-``QSTAT`` window takes a decision slot and delays that copy and the copies after
-it by one cycle. The decisions of two packets never interleave, and the first
-beat of the next packet is accepted in the cycle after the last copy is decided
-at the earliest. A group with no ``VALID`` entry is discarded with no decision
-(see Errors), and the first beat of the next packet is accepted in cycle
-t + ``MCAST_DEC_OFFSET`` + 1 at the earliest. The early TLAST correction of a
-multicast packet is made after the decision of its last copy.
+Every copy is decided by the decision rules with its own queue, in the cycles
+given in Decision cycles. The group is read in the cycle in which the first
+beat is accepted and its first ``VALID`` entry is picked in the next, so the
+first copy is decided ``MCAST_DEC_OFFSET`` cycles after the first beat at the
+earliest. This setup overlaps the decisions of the packets ahead. A group with
+no ``VALID`` entry is discarded with no decision (see Errors). The early TLAST
+correction of a multicast packet is made after the decision of its last copy.
 
 The admitted copies share the packet's cells. Each cell is written with a
 reference count equal to the number of admitted copies and is freed when the
@@ -1319,21 +1338,15 @@ once and frees them by the reference count. A copy of a lossless class stays on
 chip like any lossless packet. On the egress stream every copy carries its own
 queue in ``tuser`` and its own ECN mark.
 
-A decision slot serves one unicast packet or one copy per cycle. A multicast
-packet of c copies holds the slot for c + ``MCAST_DEC_OFFSET`` cycles, because
-the group table is read in the cycle of its first beat and registered, and a
-packet of b beats holds the ingress stream for max(c + ``MCAST_DEC_OFFSET``, b)
-cycles at least. A traffic mix is sustained when, per cycle, its unicast
-packets plus c + ``MCAST_DEC_OFFSET`` for each multicast packet stay at or
-below one. Multicast packets of 64 bytes with seven copies are accepted at one
-every nine cycles, 63.9 Mpps or 447 million copies per second, which is more
-than the egress ports can send. With one copy the rate is one every three
-cycles, 191.7 Mpps, so 64-byte multicast to groups of one or two queues does
-not reach 200 Gb/s at the egress. The ingress buffer holds 16 beats, so the
-beats of a multicast packet keep being accepted at one per cycle while its
-copies are decided, and the first beat of the next packet is accepted
-c + ``MCAST_DEC_OFFSET`` cycles after the multicast packet's first beat at the
-earliest.
+A decision slot serves one unicast packet or one copy, so a multicast packet of
+c copies uses c slots, and a packet of b beats holds the ingress stream for b
+cycles. A traffic mix is sustained when, per cycle, its unicast packets plus c
+for each multicast packet stay at or below one, and its beats stay at or below
+one. 64-byte multicast packets offered back to back are accepted at one every c
+cycles, which is 575 Mpps with one copy, 287.5 Mpps with two and 82.1 Mpps with
+seven. Filling 200 Gb/s of egress with 64-byte copies takes 297.6, 148.8 and
+42.5 Mpps. The setup cycles of a multicast packet add to its latency only when
+the slot has no earlier decision to make.
 
 Queues and migration
 --------------------
@@ -1388,8 +1401,8 @@ on the active configuration.
    * - ``SPILLING``
      - ``CLOSING``
      - Any of these holds: O_q + DQ_q < ``SPILL_EXIT``\ :sub:`q`, spill is
-       disabled, a block allocation finds the DRAM pool empty, or the spill
-       engine finds at the head of T a lossless packet or a packet whose
+       disabled, a block allocation finds the DRAM pool empty, or a spill pop
+       finds at the head of T a lossless packet or a packet whose
        ingress class is lossless in the active configuration.
    * - ``CLOSING``
      - ``SPILLING``
@@ -1434,16 +1447,57 @@ queue has left ``SPILLING`` and no popped cell is left. At its end the block is
 written, with a valid count below 31 when it is not full (a short block). The
 next turn starts a new block.
 
-At each pop the engine reads the active mode of the packet's ingress class. If
-the class is lossless, or the packet is lossless, the packet is not popped and
-the queue goes to ``CLOSING``. A packet is popped only when the rest of the
-current block and the blocks allocated ahead, together with the blocks that can
-be allocated at that moment, hold all its cells. The engine allocates those
-blocks at the pop. When an allocation fails, the packet is not popped and the
-queue goes to ``CLOSING``, so a popped packet can always be finished. When the queue leaves ``SPILLING``, the engine
-finishes the packet it has popped and writes its last block at once as a short
-block. A popped packet that needs more than one further block takes its turns
-while the queue is ``CLOSING``.
+Every pop is checked by the queue manager in the cycle in which it takes the
+head of T. The engine sends with each pop its room, the cells that the rest of
+the current block and the blocks allocated ahead can still hold after every
+packet popped before. The queue manager takes the head only when T is not
+empty, the head's cells are at most the room, neither the packet nor its
+ingress class in the active configuration is lossless, and the engine's stop
+flag is clear. Otherwise T is left unchanged and the answer says which
+condition failed. A lossless head sends
+the queue to ``CLOSING``. A head that does not fit makes the engine allocate a
+further block and pop again, and when no block can be allocated the queue goes
+to ``CLOSING``, so a popped packet can always be finished. When the queue
+leaves ``SPILLING``, the engine finishes the packets it has popped and writes
+its last block at once as a short block. A popped packet that needs more than
+one further block takes its turns while the queue is ``CLOSING``.
+
+The engine pops without waiting for earlier packets to be staged, so several
+popped packets of a turn can be between the queue manager and the staging
+buffer. A pop request is held until the queue manager accepts it and is never
+withdrawn. Beside it the engine drives a stop flag, which is not part of the
+held request. Stop is set while the queue's segment is being abandoned or the
+queue is leaving ``SPILLING``, and a pop accepted with stop set takes nothing.
+The queue manager answers every pop two cycles after accepting it, with
+whether the head was taken and its cells, and sends the descriptor of a taken
+packet ``QM_LAUNCH_LAT`` cycles after accepting it. The engine raises the next
+pop of its turn in the cycle of the answer to the one before, so every room
+counts every packet taken before it. The engine stops popping when the cells
+it has popped fill the current block, when T is empty, at a lossless head,
+when the queue is leaving ``SPILLING``, or when its segment is abandoned. The
+turn ends only after every pop it raised has been answered and every packet
+it took has reached the staging buffer or, at an abandon, has been dropped.
+
+The queue manager accepts a pop in a cycle without a launch, at least three
+cycles after the last pop of the same queue. A launch of the queue may come
+one or two cycles after a pop of it, and a pop one or two cycles after a
+launch, because H and T are separate lists and the dequeue side bypasses its
+own writes of the two previous cycles. A pop and an enqueue of the same queue
+in one cycle are applied dequeue side first. A pop is not accepted while a
+splice or abandon of its queue waits in the queue manager, and the spill
+engine sends neither for a queue in a turn.
+
+Within a turn the engine takes at most one packet every three cycles (0.333
+packets per cycle) and stages at most one cell per cycle. The next packet is
+taken in the cycle of the last read of the one before. The cells of a packet
+past its first pair follow its links, one cell buffer round trip of about four
+cycles per pair. Each block also costs about 22 cycles between the last pop of
+one turn and the first pop of the next, for the last pop's cells, the block
+hand-off, the arbiter's next grant and the load of the queue's state. One
+queue of one-cell packets is spilled at about 0.27 cells per cycle. A pop
+waits for a cycle without a launch, so launches of other queues lower these
+rates, and a queue that is launched while it spills is popped at most once
+between two of its launches.
 
 A segment is a chain of blocks. The spill engine allocates four blocks when the
 segment starts and allocates block i + 4 before it writes the header of block i,
@@ -1624,8 +1678,8 @@ small sizes, and the rules below come from those runs. A block counts as
 written only when its own write responses and those of every earlier block of
 the segment have returned, and refill reads a block only after the header that
 names it has been committed. When a segment is abandoned, the spill turn of
-that queue ends as well, and a packet the spill engine has popped but not yet
-staged is dropped and counted with the segment. A splice and a spill pop are
+that queue ends as well, and every packet the spill engine has popped but not
+yet staged is dropped and counted with the segment. A splice and a spill pop are
 never issued for one queue in the same cycle. Every state read of the queue
 manager sees the writes of the two cycles before it, in addition to
 operations on the same queue in the same cycle, which are applied dequeue side
@@ -1934,12 +1988,12 @@ A segment that is abandoned ends at once, in the following steps.
    burst was not issued is issued after it, and no refill read of the queue is
    presented after the cycle of the failing response. Responses of its
    outstanding writes are ignored apart from error counting.
-#. The packet that the spill engine has popped is dropped with the segment.
-   Its cells that were not yet staged are still read by the spill engine and
-   discarded, so each drops one reference as a spill read does, and a cell
+#. The packets that the spill engine has popped and not yet staged are
+   dropped with the segment. Their cells that were not yet staged are still
+   read by the spill engine and discarded, so each drops one reference as a spill read does, and a cell
    shared with another multicast copy stays with that copy.
 #. Every packet of S that is not appended to H is counted once in
-   ``STATS_DROPS`` of the queue, including the packet the spill engine has
+   ``STATS_DROPS`` of the queue, including the packets the spill engine has
    popped and a packet whose cells span blocks, and DQ_q is cleared. A burst
    whose commit completes during the abandon appends its packets to H, and they
    are not counted.

@@ -84,6 +84,7 @@ module sht_top
   // admission
   logic adm_req_valid;
   adm_req_t adm_req;
+  qid_t [sht_admit_pkg::ADM_QID_COPIES-1:0] adm_req_qid_copy;
   logic adm_req_ready;
   logic adm_dec_valid;
   adm_dec_t adm_dec;
@@ -230,6 +231,9 @@ module sht_top
   logic sp_req_valid;
   logic sp_req_ready;
   sp_req_t sp_req;
+  logic sp_stop;
+  logic sp_ack_valid;
+  sp_ack_t sp_ack;
   logic sp_resp_valid;
   sp_resp_t sp_resp;
   logic rfa_valid;
@@ -481,7 +485,9 @@ module sht_top
       .o_qid_err       (qid_err)
   );
 
-  sht_mcast u_mcast (
+  sht_mcast #(
+      .QID_COPIES(sht_admit_pkg::ADM_QID_COPIES)
+  ) u_mcast (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_pkt_req_valid   (pkt_req_valid),
@@ -498,6 +504,7 @@ module sht_top
       .i_mcast_copy_qid  (mcast_copy_qid),
       .o_adm_req_valid   (adm_req_valid),
       .o_adm_req         (adm_req),
+      .o_adm_req_qid_copy(adm_req_qid_copy),
       .i_adm_req_ready   (adm_req_ready),
       .i_adm_dec_valid   (adm_dec_valid),
       .i_adm_dec         (adm_dec),
@@ -526,6 +533,7 @@ module sht_top
       .i_qcfg             (qcfg[QRD_ADMIT]),
       .i_req_valid        (adm_req_valid),
       .i_req              (adm_req),
+      .i_req_qid_copy     (adm_req_qid_copy),
       .o_req_ready        (adm_req_ready),
       .o_dec_valid        (adm_dec_valid),
       .o_dec              (adm_dec),
@@ -661,8 +669,12 @@ module sht_top
       .i_sp_req_valid     (sp_req_valid),
       .o_sp_req_ready     (sp_req_ready),
       .i_sp_req           (sp_req),
+      .i_sp_stop          (sp_stop),
+      .o_sp_ack_valid     (sp_ack_valid),
+      .o_sp_ack           (sp_ack),
       .o_sp_resp_valid    (sp_resp_valid),
       .o_sp_resp          (sp_resp),
+      .i_lossless         (glb_cfg.lossless),
       .i_rfa_valid        (rfa_valid),
       .o_rfa_ready        (rfa_ready),
       .i_rfa              (rfa),
@@ -691,7 +703,6 @@ module sht_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_glb_cfg          (glb_cfg),
-      .i_commit           (commit),
       .o_qcfg_rd_valid    (qcfg_rd_valid[QRD_SPILL]),
       .o_qcfg_rd_qid      (qcfg_rd_qid[QRD_SPILL]),
       .i_qcfg             (qcfg[QRD_SPILL]),
@@ -709,7 +720,10 @@ module sht_top
       .o_sp_req_valid     (sp_req_valid),
       .i_sp_req_ready     (sp_req_ready),
       .o_sp_req           (sp_req),
+      .o_sp_stop          (sp_stop),
       .i_sp_resp_valid    (sp_resp_valid),
+      .i_sp_ack_valid     (sp_ack_valid),
+      .i_sp_ack           (sp_ack),
       .i_sp_resp          (sp_resp),
       .o_spr_valid        (spr_valid),
       .i_spr_ready        (spr_ready),

@@ -329,6 +329,9 @@ module sht_top
   logic rf_ar_ready;
   logic [AXI_ID_W-1:0] rf_ar_id;
   logic [AXI_ADDR_W-1:0] rf_ar_addr;
+  logic [MAX_READ_TAGS-1:0] rf_ar_cancel;
+  logic rf_ar_drop_valid;
+  rd_tag_t rf_ar_drop_id;
   logic rf_r_valid;
   logic rf_r_ready;
   logic [AXI_ID_W-1:0] rf_r_id;
@@ -829,6 +832,9 @@ module sht_top
       .i_ar_ready         (rf_ar_ready),
       .o_ar_id            (rf_ar_id),
       .o_ar_addr          (rf_ar_addr),
+      .o_ar_cancel        (rf_ar_cancel),
+      .i_ar_drop_valid    (rf_ar_drop_valid),
+      .i_ar_drop_id       (rf_ar_drop_id),
       .i_r_valid          (rf_r_valid),
       .o_r_ready          (rf_r_ready),
       .i_r_id             (rf_r_id),
@@ -920,6 +926,9 @@ module sht_top
       .o_rf_ar_ready    (rf_ar_ready),
       .i_rf_ar_id       (rf_ar_id),
       .i_rf_ar_addr     (rf_ar_addr),
+      .i_rf_ar_cancel   (rf_ar_cancel),
+      .o_rf_ar_drop_valid(rf_ar_drop_valid),
+      .o_rf_ar_drop_id  (rf_ar_drop_id),
       .o_rf_r_valid     (rf_r_valid),
       .i_rf_r_ready     (rf_r_ready),
       .o_rf_r_id        (rf_r_id),

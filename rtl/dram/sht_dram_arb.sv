@@ -34,6 +34,9 @@ module sht_dram_arb
     output logic                   o_rf_ar_ready,
     input  logic  [  AXI_ID_W-1:0] i_rf_ar_id,
     input  logic  [AXI_ADDR_W-1:0] i_rf_ar_addr,
+    input  logic  [MAX_READ_TAGS-1:0] i_rf_ar_cancel,
+    output logic                   o_rf_ar_drop_valid,
+    output rd_tag_t                o_rf_ar_drop_id,
     output logic                   o_rf_r_valid,
     input  logic                   i_rf_r_ready,
     output logic  [  AXI_ID_W-1:0] o_rf_r_id,
@@ -264,6 +267,9 @@ module sht_dram_arb
   logic ar_full;
   logic ar_empty;
   logic ar_push;
+  logic ar_shown_r;
+  logic ar_drop;
+  logic ar_pop;
 
   assign o_bk_ar_ready = i_init_done && !ar_full;
   assign o_rf_ar_ready = i_init_done && !ar_full && !i_bk_ar_valid;
@@ -282,11 +288,27 @@ module sht_dram_arb
       .i_push (ar_push),
       .i_data (ar_in),
       .o_full (ar_full),
-      .i_pop  (!ar_empty && i_axi_arready),
+      .i_pop  (ar_pop),
       .o_data (ar_head),
       .o_empty(ar_empty),
       .o_count()
   );
+
+  // A refill read of an abandoned queue is withdrawn at the head of the buffer, unless
+  // ARVALID is already up for it, because AXI does not let ARVALID fall before ARREADY.
+  assign ar_drop = !ar_empty && (ar_head.id != AXI_RING_ID) && !ar_shown_r
+      && i_rf_ar_cancel[rd_tag_t'(ar_head.id)];
+  assign ar_pop = ar_drop || (o_axi_arvalid && i_axi_arready);
+  assign o_rf_ar_drop_valid = ar_drop;
+  assign o_rf_ar_drop_id = rd_tag_t'(ar_head.id);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_shown_r <= 1'b0;
+    end else begin
+      ar_shown_r <= o_axi_arvalid && !i_axi_arready;
+    end
+  end
 
   // read data through a two-beat buffer, so RREADY is a register
   r_beat_t r_in;
@@ -339,7 +361,7 @@ module sht_dram_arb
   assign o_axi_wstrb   = '1;
   assign o_axi_wlast   = w_head.last;
   assign o_axi_bready  = i_rst_n && i_init_done;
-  assign o_axi_arvalid = i_rst_n && !ar_empty;
+  assign o_axi_arvalid = i_rst_n && !ar_empty && !ar_drop;
   assign o_axi_arid    = ar_head.id;
   assign o_axi_araddr  = ar_head.addr;
   assign o_axi_arlen   = BURST_LEN;

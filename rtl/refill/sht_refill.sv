@@ -68,6 +68,9 @@ module sht_refill
     input  logic                         i_ar_ready,
     output logic       [   AXI_ID_W-1:0] o_ar_id,
     output logic       [ AXI_ADDR_W-1:0] o_ar_addr,
+    output logic       [MAX_READ_TAGS-1:0] o_ar_cancel,
+    input  logic                         i_ar_drop_valid,
+    input  rd_tag_t                      i_ar_drop_id,
     input  logic                         i_r_valid,
     output logic                         o_r_ready,
     input  logic       [   AXI_ID_W-1:0] i_r_id,
@@ -196,6 +199,8 @@ module sht_refill
   logic ab_pop;
   logic lock;
   logic [NUM_QUEUES-1:0] ab_pend_r;
+  logic [NUM_QUEUES-1:0] withdraw_r;
+  logic issue_cancel;
   logic [2:0] quiet_r;
   logic ab_queue_op;
   logic ab_commit_rd;
@@ -365,6 +370,7 @@ module sht_refill
       .i_rst_n           (i_rst_n),
       .i_issue_valid     (issue_valid),
       .i_issue           (issue),
+      .i_issue_cancel    (issue_cancel),
       .i_commit_start    (hdr_rd_valid),
       .i_commit_start_tag(pick_tag),
       .i_commit_end      (commit_end),
@@ -381,6 +387,11 @@ module sht_refill
       .i_landed          (landed),
       .i_landed_tag      (landed_tag),
       .i_landed_beat     (landed_beat),
+      .i_cancel          ({i_abandon_valid, o_abandon_req_valid}),
+      .i_cancel_qid      ('{o_abandon_req_qid, i_abandon_qid}),
+      .i_ar_drop         (i_ar_drop_valid),
+      .i_ar_drop_tag     (i_ar_drop_id),
+      .o_tag_cancel      (o_ar_cancel),
       .i_flush           (astate_r == A_FLUSH),
       .i_flush_qid       (ab_qid),
       .i_walk_load       (astate_r == A_LAND_PICK),
@@ -434,6 +445,29 @@ module sht_refill
       end
     end
   end
+  // Reads of a queue whose segment is being abandoned are withdrawn from the time the abandon
+  // is asked for or reported until it ends, including bursts of a grant that was already
+  // under way when it arrived.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      withdraw_r <= '0;
+    end else begin
+      if (ab_pop) begin
+        withdraw_r[ab_qid] <= 1'b0;
+      end
+      if (o_abandon_req_valid) begin
+        withdraw_r[o_abandon_req_qid] <= 1'b1;
+      end
+      if (i_abandon_valid) begin
+        withdraw_r[i_abandon_qid] <= 1'b1;
+      end
+    end
+  end
+
+  assign issue_cancel = withdraw_r[issue.qid]
+      || (i_abandon_valid && (i_abandon_qid == issue.qid))
+      || (o_abandon_req_valid && (o_abandon_req_qid == issue.qid));
+
   assign ab_queue_op = (astate_r == A_FLUSH);
   assign ab_commit_rd = (astate_r == A_FLUSH);
   assign ab_pop = (astate_r == A_EVT) && (rfe_source == RFE_SRC_ABANDON) && i_rfe_ready;

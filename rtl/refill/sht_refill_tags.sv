@@ -7,6 +7,7 @@ module sht_refill_tags
     // bursts issued and committed
     input  logic                          i_issue_valid,
     input  issue_t                        i_issue,
+    input  logic                          i_issue_cancel,
     input  logic                          i_commit_start,
     input  rd_tag_t                       i_commit_start_tag,
     input  logic                          i_commit_end,
@@ -27,6 +28,12 @@ module sht_refill_tags
     input  logic                          i_landed,
     input  rd_tag_t                       i_landed_tag,
     input  logic      [       BEAT_W-1:0] i_landed_beat,
+    // abandon: withdraw the reads of a queue not yet on the bus
+    input  logic      [              1:0] i_cancel,
+    input  qid_t                          i_cancel_qid      [2],
+    input  logic                          i_ar_drop,
+    input  rd_tag_t                       i_ar_drop_tag,
+    output logic      [MAX_READ_TAGS-1:0] o_tag_cancel,
     // abandon: flush the tags of a queue, then walk their landed cells
     input  logic                          i_flush,
     input  qid_t                          i_flush_qid,
@@ -65,6 +72,7 @@ module sht_refill_tags
   logic [DRAM_BURST_BEATS-1:0] landed_r[NT];
   logic [NT-1:0] hdr_ok_r;
   logic [NT-1:0] flushed_r;
+  logic [NT-1:0] cancel_r;
   logic [NT-1:0] committed_r;
   logic [NT-1:0] commit_ready;
   logic [NT-1:0] release_flushed;
@@ -101,7 +109,7 @@ module sht_refill_tags
   // a burst commits when it heads its queue and every beat has landed
   always_comb begin
     for (int t = 0; t < NT; t++) begin
-      commit_ready[t] = busy_r[t] && is_head_r[t] && !flushed_r[t] && !committed_r[t]
+      commit_ready[t] = busy_r[t] && is_head_r[t] && !flushed_r[t] && !cancel_r[t] && !committed_r[t]
           && (beats_left_r[t] == '0) && !i_retry_pend[t] && ((tag_burst_r[t] != '0) || hdr_ok_r[t]);
       release_flushed[t] = busy_r[t] && flushed_r[t] && (beats_left_r[t] == '0) && !i_retry_pend[t]
           && (committed_r[t] || (landed_r[t] == '0));
@@ -169,6 +177,7 @@ module sht_refill_tags
       is_head_r <= '0;
       hdr_ok_r <= '0;
       flushed_r <= '0;
+      cancel_r <= '0;
       committed_r <= '0;
       last_start_r <= '0;
       for (int t = 0; t < NT; t++) begin
@@ -187,6 +196,15 @@ module sht_refill_tags
         end
         if (i_cell_done && i_landed_tag == rd_tag_t'(t)) begin
           beats = beats - 1'b1;
+        end
+        // a withdrawn read returns no beat
+        if (i_ar_drop && i_ar_drop_tag == rd_tag_t'(t)) begin
+          beats = beats - 5'(DRAM_BURST_BEATS);
+        end
+        for (int c = 0; c < 2; c++) begin
+          if (i_cancel[c] && busy_r[t] && tag_qid_r[t] == i_cancel_qid[c]) begin
+            cancel_r[t] <= 1'b1;
+          end
         end
         beats_left_r[t] <= beats;
         if (release_flushed[t]) begin
@@ -235,6 +253,7 @@ module sht_refill_tags
         landed_r[i_issue.tag] <= '0;
         hdr_ok_r[i_issue.tag] <= 1'b0;
         flushed_r[i_issue.tag] <= 1'b0;
+        cancel_r[i_issue.tag] <= i_issue_cancel;
         committed_r[i_issue.tag] <= 1'b0;
         is_head_r[i_issue.tag] <= i_issue.head;
         next_valid_r[i_issue.tag] <= 1'b0;
@@ -261,6 +280,7 @@ module sht_refill_tags
   assign o_tag_burst = tag_burst_r;
   assign o_tag_blk = tag_blk_r;
   assign o_tag_flushed = flushed_r;
+  assign o_tag_cancel = cancel_r;
   assign o_tag_free = tag_free;
   assign o_tag_pick = tag_pick;
   assign o_pick_valid = pick_valid_r;
@@ -285,6 +305,11 @@ module sht_refill_tags
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cell_done |-> (beats_left_r[i_landed_tag] != '0))
   else $error("sht_refill_tags: cell on tag %0d that expects none", i_landed_tag);
+  a_drop_cancelled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ar_drop |-> busy_r[i_ar_drop_tag] && cancel_r[i_ar_drop_tag]
+      && (beats_left_r[i_ar_drop_tag] >= 5'(DRAM_BURST_BEATS)))
+  else $error("sht_refill_tags: read withdrawn on tag %0d that was not cancelled", i_ar_drop_tag);
   a_commit_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_commit_end |-> busy_r[i_commit_end_tag] && is_head_r[i_commit_end_tag])

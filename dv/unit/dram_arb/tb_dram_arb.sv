@@ -41,6 +41,9 @@ module tb_dram_arb;
   logic rf_ar_ready;
   logic [AXI_ID_W-1:0] rf_ar_id;
   logic [AXI_ADDR_W-1:0] rf_ar_addr;
+  logic [MAX_READ_TAGS-1:0] rf_ar_cancel;
+  logic rf_ar_drop_valid;
+  rd_tag_t rf_ar_drop_id;
   logic rf_r_valid;
   logic rf_r_ready;
   logic [AXI_ID_W-1:0] rf_r_id;
@@ -132,6 +135,9 @@ module tb_dram_arb;
       .o_rf_ar_ready    (rf_ar_ready),
       .i_rf_ar_id       (rf_ar_id),
       .i_rf_ar_addr     (rf_ar_addr),
+      .i_rf_ar_cancel   (rf_ar_cancel),
+      .o_rf_ar_drop_valid(rf_ar_drop_valid),
+      .o_rf_ar_drop_id  (rf_ar_drop_id),
       .o_rf_r_valid     (rf_r_valid),
       .i_rf_r_ready     (rf_r_ready),
       .o_rf_r_id        (rf_r_id),
@@ -245,6 +251,12 @@ module tb_dram_arb;
   int unsigned rf_tag_beat[MAX_READ_TAGS];
   int unsigned rf_seq;
   bit rf_ar_pending;
+  // withdrawn reads: cancelled before the bus saw them, or held on the bus until taken
+  bit withdraw_on;
+  bit rf_shown[MAX_READ_TAGS];
+  bit ar_held;
+  int unsigned n_rf_dropped;
+  int unsigned n_rf_cancel_late;
 
   // slave
   longint unsigned s_aw_order[$];
@@ -426,7 +438,7 @@ module tb_dram_arb;
     axi_on = 1'b0;
     dwrr_on = 1'b1;
     case (test_name)
-      "shares", "refused", "rate", "axi", "random", "clear", "aw_stall": ;
+      "shares", "refused", "rate", "axi", "random", "clear", "aw_stall", "withdraw": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (test_name == "refused") begin
@@ -436,7 +448,8 @@ module tb_dram_arb;
       result_lat_min = 3;
       result_lat_max = 3;
     end
-    if (test_name == "axi" || test_name == "aw_stall") begin
+    withdraw_on = test_name == "withdraw";
+    if (test_name == "axi" || test_name == "aw_stall" || withdraw_on) begin
       dwrr_on = 1'b0;
       axi_on  = 1'b1;
     end
@@ -445,6 +458,9 @@ module tb_dram_arb;
       ready_pct = 100;
       aw_ready_pct = 15;
       source_pct = 10;
+    end
+    if (withdraw_on) begin
+      ready_pct = 30;
     end
     if (test_name == "random") begin
       used_pct   = 90;
@@ -461,6 +477,8 @@ module tb_dram_arb;
     sp_aw_valid <= 1'b0;
     sp_w_valid <= 1'b0;
     rf_ar_valid <= 1'b0;
+    rf_ar_cancel <= '0;
+    ar_held = 1'b0;
     rf_r_ready <= 1'b0;
     bk_aw_valid <= 1'b0;
     bk_w_valid <= 1'b0;
@@ -606,6 +624,28 @@ module tb_dram_arb;
           s_b_due.push_back(cycle + $urandom_range(30, 1));
         end
       end
+    end
+
+    // a read cancelled before it is first shown never reaches the bus
+    if (arvalid && arid != AXI_RING_ID && !ar_held) begin
+      if (rf_ar_cancel[rd_tag_t'(arid)]) begin
+        fail($sformatf("read of cancelled tag %0d first presented", arid));
+      end
+      rf_shown[rd_tag_t'(arid)] = 1'b1;
+    end
+    if (arvalid && arid != AXI_RING_ID && ar_held && rf_ar_cancel[rd_tag_t'(arid)]) begin
+      n_rf_cancel_late++;
+    end
+    ar_held = arvalid && !arready;
+    if (rf_ar_drop_valid) begin
+      if (!rf_ar_cancel[rf_ar_drop_id] || !rf_tag_busy[rf_ar_drop_id] || rf_shown[rf_ar_drop_id])
+      begin
+        fail($sformatf("read of tag %0d withdrawn, cancelled %0d, busy %0d, shown %0d",
+                       rf_ar_drop_id, rf_ar_cancel[rf_ar_drop_id], rf_tag_busy[rf_ar_drop_id],
+                       rf_shown[rf_ar_drop_id]));
+      end
+      rf_tag_busy[rf_ar_drop_id] = 1'b0;
+      n_rf_dropped++;
     end
 
     // read address on the bus
@@ -800,6 +840,8 @@ module tb_dram_arb;
         rf_tag_busy[tag] = 1'b1;
         rf_tag_addr[tag] = REFILL_BASE + 64'(rf_seq) * 512;
         rf_tag_beat[tag] = 0;
+        rf_shown[tag] = 1'b0;
+        rf_ar_cancel[tag] <= 1'b0;
         rf_seq++;
         rf_ar_pending = 1'b1;
         rf_ar_id   <= AXI_ID_W'(tag);
@@ -808,6 +850,15 @@ module tb_dram_arb;
     end
     rf_ar_valid <= rf_ar_pending;
     rf_r_ready  <= $urandom_range(99) < ready_pct;
+
+    // abandon: cancel a refill tag still outstanding
+    if (withdraw_on && axi_on && $urandom_range(99) < 5) begin
+      int tag;
+      tag = $urandom_range(MAX_READ_TAGS - 1);
+      if (rf_tag_busy[tag]) begin
+        rf_ar_cancel[tag] <= 1'b1;
+      end
+    end
 
     // ring source: one write and one read at a time
     if (axi_on && !bk_w_out && $urandom_range(99) < source_pct / 4) begin
@@ -1005,12 +1056,20 @@ module tb_dram_arb;
     if (bk_w_out || bk_r_out) begin
       fail("ring burst never completed");
     end
-    if (test_name inside {"axi", "random", "aw_stall"} && (n_sp_bursts == 0 || n_rf_bursts == 0 ||
+    if (withdraw_on && (n_rf_dropped == 0 || n_rf_cancel_late == 0)) begin
+      fail($sformatf("%0d reads withdrawn, %0d cycles of a held read cancelled", n_rf_dropped,
+                     n_rf_cancel_late));
+    end
+    if (test_name inside {"axi", "random", "aw_stall", "withdraw"} && (n_sp_bursts == 0 || n_rf_bursts == 0 ||
                                                n_bk_writes == 0 || n_bk_reads == 0)) begin
       fail("a DRAM user saw no traffic");
     end
     $display("tb_dram_arb %s: %0d refill grants, %0d spill grants", test_name, rf_grants,
              sp_grants);
+    if (withdraw_on) begin
+      $display("tb_dram_arb %s: %0d refill reads withdrawn, %0d cycles of a held read cancelled",
+               test_name, n_rf_dropped, n_rf_cancel_late);
+    end
     $display("tb_dram_arb %s: %0d spill, %0d refill, %0d ring write, %0d ring read bursts",
              test_name, n_sp_bursts, n_rf_bursts, n_bk_writes, n_bk_reads);
     if (errors == 0) begin

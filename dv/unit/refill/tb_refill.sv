@@ -96,6 +96,9 @@ module tb_refill;
   logic ar_valid;
   logic ar_ready;
   logic [AXI_ID_W-1:0] ar_id;
+  logic [MAX_READ_TAGS-1:0] ar_cancel;
+  logic ar_drop_valid;
+  rd_tag_t ar_drop_id;
   logic [AXI_ADDR_W-1:0] ar_addr;
   logic r_valid;
   logic r_ready;
@@ -168,6 +171,9 @@ module tb_refill;
       .i_ar_ready         (ar_ready),
       .o_ar_id            (ar_id),
       .o_ar_addr          (ar_addr),
+      .o_ar_cancel        (ar_cancel),
+      .i_ar_drop_valid    (ar_drop_valid),
+      .i_ar_drop_id       (ar_drop_id),
       .i_r_valid          (r_valid),
       .o_r_ready          (r_ready),
       .i_r_id             (r_id),
@@ -209,6 +215,9 @@ module tb_refill;
   int hdr_err_times;
   int abandon_at;
   int abandon_q;
+  // abandon only while a read of the queue waits for the bus
+  bit abandon_on_wait;
+  bit abandon_now;
   int beat_pct;
   int classes;
   int grant_pct;
@@ -290,6 +299,13 @@ module tb_refill;
   int freed_before[NQ_MAX];
   bit debug;
   bit abandon_done[NQ_MAX];
+  // cycle from which no read of the queue's segment may reach the bus, -1 when live
+  longint withdraw_from[NQ_MAX];
+  int withdrawn;
+  int withdrawn_min;
+  bit drop_next;
+  int ar_waiting_q;
+  rd_tag_t drop_next_id;
 
   localparam int CS_LANDED = 1;
   localparam int CS_IN_H = 2;
@@ -493,6 +509,7 @@ module tb_refill;
     burst_cnt[q] = 0;
     abandoned[q] = 0;
     abandon_done[q] = 0;
+    withdraw_from[q] = -1;
     seg_sent[q] = 0;
     restarts++;
   endfunction
@@ -567,7 +584,37 @@ module tb_refill;
     end
 
     // read address: only written blocks of live queues
+    drop_next = 0;
+    ar_waiting_q = -1;
+    if (ar_valid) begin
+      int blk;
+      blk = int'((longint'(ar_addr) - longint'(DRAM_BASE)) / 2048);
+      ar_waiting_q = blk_of.exists(blk) ? blk_of[blk].qid : -1;
+    end
     if (ar_valid && ar_ready) begin
+      longint off;
+      int blk;
+      int j;
+      int owner;
+      rd_burst_t rb;
+      off = longint'(ar_addr) - longint'(DRAM_BASE);
+      blk = int'(off / 2048);
+      j   = int'((off % 2048) / 512);
+      owner = blk_of.exists(blk) ? blk_of[blk].qid : -1;
+      // the arbiter withdraws a cancelled read before the bus sees it
+      if (ar_cancel[rd_tag_t'(ar_id)]) begin
+        if (owner < 0 || withdraw_from[owner] < 0) begin
+          fail($sformatf("read of block %0d withdrawn with no abandon of its queue", blk));
+        end
+        drop_next = 1;
+        drop_next_id = rd_tag_t'(ar_id);
+        withdrawn++;
+      end else if (owner >= 0 && withdraw_from[owner] >= 0 && cycle > withdraw_from[owner]) begin
+        fail($sformatf("read of block %0d of queue %0d sent after its abandon at cycle %0d", blk,
+                       owner, withdraw_from[owner]));
+      end
+    end
+    if (ar_valid && ar_ready && !drop_next) begin
       longint off;
       int blk;
       int j;
@@ -698,9 +745,15 @@ module tb_refill;
       freed_blocks[blk] = 1;
     end
 
+    if (abandon_valid && int'(abandon_qid) < NQ_MAX && withdraw_from[int'(abandon_qid)] < 0) begin
+      withdraw_from[int'(abandon_qid)] = cycle;
+    end
     if (abandon_req_valid) begin
       int q;
       q = int'(abandon_req_qid);
+      if (q < NQ_MAX && withdraw_from[q] < 0) begin
+        withdraw_from[q] = cycle;
+      end
       if (q >= nq || hdr_err_times < 2) begin
         fail($sformatf("abandon request for queue %0d", q));
       end else if (!abandon_sent[q]) begin
@@ -915,6 +968,7 @@ module tb_refill;
       grant_valid <= 1'b0;
       rsv_resp_valid <= 1'b0;
       r_valid <= 1'b0;
+      ar_drop_valid <= 1'b0;
       rff_next_valid <= 1'b0;
       hcnt_valid <= 1'b0;
       evt_deq_valid <= 1'b0;
@@ -929,6 +983,7 @@ module tb_refill;
     seg_start_valid <= 1'b0;
     blk_written_valid <= 1'b0;
     abandon_valid <= 1'b0;
+    abandon_now = 0;
     if (abandon_pending.size() != 0 && chance(30)) begin
       int q;
       q = abandon_pending.pop_front();
@@ -936,7 +991,9 @@ module tb_refill;
       abandon_qid   <= qid_t'(q);
       abandon_pkts  <= pops_at_abandon(q);
       abandoned[q] = 1;
-    end else if (abandon_at >= 0 && cycle == abandon_at && !abandoned[abandon_q]) begin
+    end else if (abandon_at >= 0 && !abandoned[abandon_q] && (abandon_on_wait ?
+        (cycle >= abandon_at && ar_valid && !ar_ready && ar_waiting_q == abandon_q) : (cycle == abandon_at))) begin
+      abandon_now = 1;
       abandon_valid <= 1'b1;
       abandon_qid   <= qid_t'(abandon_q);
       abandon_pkts  <= pops_at_abandon(abandon_q);
@@ -1028,7 +1085,9 @@ module tb_refill;
         r_last <= (rb.beat == 7);
       end
     end
-    ar_ready <= chance(ready_pct);
+    ar_ready <= chance(ready_pct) && !abandon_now;
+    ar_drop_valid <= drop_next;
+    ar_drop_id <= drop_next_id;
 
     // cell buffer
     rfw_cell <= rfw_pending ? rfw_pending_cell : cell_id_t'($urandom());
@@ -1194,6 +1253,7 @@ module tb_refill;
     reset_models();
     for (int q = 0; q < NQ_MAX; q++) begin
       abandon_done[q] = 0;
+      withdraw_from[q] = -1;
     end
     abandon_pending.delete();
     rst_n <= 1'b1;
@@ -1213,9 +1273,11 @@ module tb_refill;
     refuse_pct = 0;
     target = 400;
     data_err_pct = 0;
+    withdrawn_min = 0;
     hdr_err_blocks = 0;
     hdr_err_times = 0;
     abandon_at = -1;
+    abandon_on_wait = 0;
     start_cycle = 1 << 30;
     abandon_q = 0;
     beat_pct = 75;
@@ -1248,6 +1310,7 @@ module tb_refill;
     hcnt_valid = 1'b0;
     evt_deq_valid = 1'b0;
     r_valid = 1'b0;
+    ar_drop_valid = 1'b0;
     rsv_resp_valid = 1'b0;
     rff_next_valid = 1'b0;
     defaults();
@@ -1313,6 +1376,17 @@ module tb_refill;
         lat_min = 30;
         lat_max = 150;
       end
+      "abandon_withdraw": begin
+        nq = 4;
+        cells_max = 80;
+        abandon_at = 2600;
+        abandon_q = 1;
+        lat_min = 30;
+        lat_max = 150;
+        ready_pct = 30;
+        abandon_on_wait = 1;
+        withdrawn_min = 1;
+      end
       "abandon_restart": begin
         nq = 4;
         cells_max = 80;
@@ -1353,6 +1427,7 @@ module tb_refill;
     build_all();
     for (int q = 0; q < NQ_MAX; q++) begin
       abandon_done[q] = 0;
+      withdraw_from[q] = -1;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1371,9 +1446,12 @@ module tb_refill;
     end
     run_until_done(400000);
     final_checks();
+    if (withdrawn < withdrawn_min) begin
+      fail($sformatf("%0d reads withdrawn, at least %0d expected", withdrawn, withdrawn_min));
+    end
     $display(
-        "tb_refill: %0d packets appended, %0d grants, %0d used, %0d loan reservations, %0d read error pulses",
-        appended, grants, used_grants, loans, rresp_pulses);
+        "tb_refill: %0d packets appended, %0d grants, %0d used, %0d loan reservations, %0d read error pulses, %0d reads withdrawn",
+        appended, grants, used_grants, loans, rresp_pulses, withdrawn);
     if (errors != 0) begin
       $error("tb_refill: %0d errors", errors);
       $fatal(1, "tb_refill: FAIL");

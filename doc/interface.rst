@@ -1984,10 +1984,14 @@ A segment that is abandoned ends at once, in the following steps.
    manager, and so is the block being staged. Every block of the segment that
    was written, or whose staging had ended, and not yet committed is counted in
    ``DRAM_LOST_BLOCKS``. Writes of these blocks that were issued before the
-   abandon are completed with all four bursts, no burst of a block whose first
-   burst was not issued is issued after it, and no refill read of the queue is
-   presented after the cycle of the failing response. Responses of its
-   outstanding writes are ignored apart from error counting.
+   abandon are completed with all four bursts, and no burst of a block whose
+   first burst was not issued is issued after it. Responses of its outstanding
+   writes are ignored apart from error counting.
+#. No refill read of the queue is presented for the first time after the cycle
+   of the failing response, and a read that was waiting then is withdrawn. A
+   read whose ``ARVALID`` is already high in that cycle stays presented until
+   it is accepted, because AXI does not let ``ARVALID`` fall before
+   ``ARREADY``, and its data is discarded as for a read in flight.
 #. The packets that the spill engine has popped and not yet staged are
    dropped with the segment. Their cells that were not yet staged are still
    read by the spill engine and discarded, so each drops one reference as a spill read does, and a cell

@@ -648,6 +648,12 @@ latency), so no unit waits for another.
      - an abandon of the queue is waiting to be reported to admission. The
        spill engine takes no turn of the queue meanwhile, because the report
        clears DQ_q and a pop of the new segment must come after it
+   * - ``ar_cancel`` (bit per tag), ``ar_drop`` (tag)
+     - refill to arbiter, arbiter to refill
+     - the tags of a queue whose abandon has been asked for or reported, and of
+       bursts issued for it until the abandon ends. The arbiter drops such a
+       read at the head of its AR buffer unless ``ARVALID`` is already high for
+       it, and refill takes the 16 beats of a dropped read off its tag
    * - grant, result
      - arbiter, refill or spill
      - a granted queue is served once; the result says whether a burst was
@@ -686,7 +692,10 @@ in the cache until the write response. The arbiter keeps its deficits in a
 work, and it searches the work bitmaps with a two-stage rotating find-first-set
 that runs ahead of the current queue. Its AW, W and AR outputs pass through
 two-entry buffers and R through a two-beat buffer, so no ready at the AXI ports
-depends on a valid.
+depends on a valid. A refill read is not shown for the first time while a
+failing refill beat is in the R buffer or left it less than three cycles
+before, which is when refill has marked the tags of a queue whose header read
+failed twice.
 
 Refill keeps its per-queue issue state and each queue's open packet in two
 1,024-entry RAMs and its 64 tags in flops. A grant is checked in two cycles,

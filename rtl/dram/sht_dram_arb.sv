@@ -270,6 +270,12 @@ module sht_dram_arb
   logic ar_shown_r;
   logic ar_drop;
   logic ar_pop;
+  logic ar_hold;
+  logic [BUF_CNT_W-1:0] r_err_cnt_r;
+  logic [1:0] r_err_tail_r;
+  logic r_err_in;
+  logic r_err_out;
+  logic rf_err_hold;
 
   assign o_bk_ar_ready = i_init_done && !ar_full;
   assign o_rf_ar_ready = i_init_done && !ar_full && !i_bk_ar_valid;
@@ -299,6 +305,7 @@ module sht_dram_arb
   assign ar_drop = !ar_empty && (ar_head.id != AXI_RING_ID) && !ar_shown_r
       && i_rf_ar_cancel[rd_tag_t'(ar_head.id)];
   assign ar_pop = ar_drop || (o_axi_arvalid && i_axi_arready);
+  assign ar_hold = !ar_empty && (ar_head.id != AXI_RING_ID) && !ar_shown_r && rf_err_hold;
   assign o_rf_ar_drop_valid = ar_drop;
   assign o_rf_ar_drop_id = rd_tag_t'(ar_head.id);
 
@@ -349,6 +356,23 @@ module sht_dram_arb
   assign o_rf_r_resp  = r_head.resp;
   assign o_rf_r_last  = r_head.last;
 
+  // A failing refill beat may be a header read for the second time, whose queue refill
+  // abandons. Refill marks the queue's tags two cycles after the beat leaves the buffer, so
+  // no refill read is shown for the first time until then.
+  assign r_err_in  = r_push && (i_axi_rid != AXI_RING_ID) && (i_axi_rresp != 2'b00);
+  assign r_err_out = r_pop && !r_ring && (r_head.resp != 2'b00);
+  assign rf_err_hold = (r_err_cnt_r != '0) || (r_err_tail_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_err_cnt_r  <= '0;
+      r_err_tail_r <= '0;
+    end else begin
+      r_err_cnt_r  <= r_err_cnt_r + BUF_CNT_W'(r_err_in) - BUF_CNT_W'(r_err_out);
+      r_err_tail_r <= {r_err_tail_r[0], r_err_out};
+    end
+  end
+
   // master ports from buffers, quiet in reset and before INIT_DONE
   assign o_axi_awvalid = i_rst_n && !aw_empty;
   assign o_axi_awid    = aw_head.id;
@@ -361,7 +385,7 @@ module sht_dram_arb
   assign o_axi_wstrb   = '1;
   assign o_axi_wlast   = w_head.last;
   assign o_axi_bready  = i_rst_n && i_init_done;
-  assign o_axi_arvalid = i_rst_n && !ar_empty && !ar_drop;
+  assign o_axi_arvalid = i_rst_n && !ar_empty && !ar_drop && !ar_hold;
   assign o_axi_arid    = ar_head.id;
   assign o_axi_araddr  = ar_head.addr;
   assign o_axi_arlen   = BURST_LEN;

@@ -927,7 +927,7 @@ module sht_top
       .i_rf_ar_id       (rf_ar_id),
       .i_rf_ar_addr     (rf_ar_addr),
       .i_rf_ar_cancel   (rf_ar_cancel),
-      .o_rf_ar_drop_valid(rf_ar_drop_valid),
+      .o_rf_ar_drop     (rf_ar_drop_valid),
       .o_rf_ar_drop_id  (rf_ar_drop_id),
       .o_rf_r_valid     (rf_r_valid),
       .i_rf_r_ready     (rf_r_ready),

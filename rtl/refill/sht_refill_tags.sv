@@ -30,7 +30,7 @@ module sht_refill_tags
     input  logic      [       BEAT_W-1:0] i_landed_beat,
     // abandon: withdraw the reads of a queue not yet on the bus
     input  logic      [              1:0] i_cancel,
-    input  qid_t                          i_cancel_qid      [2],
+    input  qid_t                          i_cancel_qid      [            2],
     input  logic                          i_ar_drop,
     input  rd_tag_t                       i_ar_drop_tag,
     output logic      [MAX_READ_TAGS-1:0] o_tag_cancel,

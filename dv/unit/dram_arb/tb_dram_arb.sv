@@ -136,7 +136,7 @@ module tb_dram_arb;
       .i_rf_ar_id       (rf_ar_id),
       .i_rf_ar_addr     (rf_ar_addr),
       .i_rf_ar_cancel   (rf_ar_cancel),
-      .o_rf_ar_drop_valid(rf_ar_drop_valid),
+      .o_rf_ar_drop     (rf_ar_drop_valid),
       .o_rf_ar_drop_id  (rf_ar_drop_id),
       .o_rf_r_valid     (rf_r_valid),
       .i_rf_r_ready     (rf_r_ready),
@@ -640,9 +640,13 @@ module tb_dram_arb;
     if (rf_ar_drop_valid) begin
       if (!rf_ar_cancel[rf_ar_drop_id] || !rf_tag_busy[rf_ar_drop_id] || rf_shown[rf_ar_drop_id])
       begin
-        fail($sformatf("read of tag %0d withdrawn, cancelled %0d, busy %0d, shown %0d",
-                       rf_ar_drop_id, rf_ar_cancel[rf_ar_drop_id], rf_tag_busy[rf_ar_drop_id],
-                       rf_shown[rf_ar_drop_id]));
+        fail($sformatf(
+             "read of tag %0d withdrawn, cancelled %0d, busy %0d, shown %0d",
+             rf_ar_drop_id,
+             rf_ar_cancel[rf_ar_drop_id],
+             rf_tag_busy[rf_ar_drop_id],
+             rf_shown[rf_ar_drop_id]
+             ));
       end
       rf_tag_busy[rf_ar_drop_id] = 1'b0;
       n_rf_dropped++;
@@ -1057,8 +1061,10 @@ module tb_dram_arb;
       fail("ring burst never completed");
     end
     if (withdraw_on && (n_rf_dropped == 0 || n_rf_cancel_late == 0)) begin
-      fail($sformatf("%0d reads withdrawn, %0d cycles of a held read cancelled", n_rf_dropped,
-                     n_rf_cancel_late));
+      fail(
+          $sformatf(
+          "%0d reads withdrawn, %0d cycles of a held read cancelled", n_rf_dropped, n_rf_cancel_late
+          ));
     end
     if (test_name inside {"axi", "random", "aw_stall", "withdraw"} && (n_sp_bursts == 0 || n_rf_bursts == 0 ||
                                                n_bk_writes == 0 || n_bk_reads == 0)) begin

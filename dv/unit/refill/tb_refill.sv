@@ -599,7 +599,7 @@ module tb_refill;
       rd_burst_t rb;
       off = longint'(ar_addr) - longint'(DRAM_BASE);
       blk = int'(off / 2048);
-      j   = int'((off % 2048) / 512);
+      j = int'((off % 2048) / 512);
       owner = blk_of.exists(blk) ? blk_of[blk].qid : -1;
       // the arbiter withdraws a cancelled read before the bus sees it
       if (ar_cancel[rd_tag_t'(ar_id)]) begin
@@ -610,8 +610,12 @@ module tb_refill;
         drop_next_id = rd_tag_t'(ar_id);
         withdrawn++;
       end else if (owner >= 0 && withdraw_from[owner] >= 0 && cycle > withdraw_from[owner]) begin
-        fail($sformatf("read of block %0d of queue %0d sent after its abandon at cycle %0d", blk,
-                       owner, withdraw_from[owner]));
+        fail($sformatf(
+             "read of block %0d of queue %0d sent after its abandon at cycle %0d",
+             blk,
+             owner,
+             withdraw_from[owner]
+             ));
       end
     end
     if (ar_valid && ar_ready && !drop_next) begin
@@ -1252,7 +1256,7 @@ module tb_refill;
     repeat (cycles) @(posedge clk);
     reset_models();
     for (int q = 0; q < NQ_MAX; q++) begin
-      abandon_done[q] = 0;
+      abandon_done[q]  = 0;
       withdraw_from[q] = -1;
     end
     abandon_pending.delete();
@@ -1426,7 +1430,7 @@ module tb_refill;
     reset_models();
     build_all();
     for (int q = 0; q < NQ_MAX; q++) begin
-      abandon_done[q] = 0;
+      abandon_done[q]  = 0;
       withdraw_from[q] = -1;
     end
     repeat (5) @(posedge clk);

@@ -187,13 +187,16 @@ module sht_spill_state
 
   // The op chosen in s0 is registered before the ram read, with a copy of its
   // queue for each slice of the ram, so that no address net loads every macro.
-  localparam int unsigned SLICE_W = 64;
-  localparam int unsigned SLICES = (QSTATE_W + SLICE_W - 1) / SLICE_W;
+  // The slices are of near equal width, so that none is narrow enough to be packed
+  // several entries to a macro word, which would put the address on the data pins.
+  localparam int unsigned MACRO_W = 64;
+  localparam int unsigned SLICES = (QSTATE_W + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned SLICE_W = (QSTATE_W + SLICES - 1) / SLICES;
 
   logic sa_valid_r;
   op_e sa_kind_r;
   qid_t sa_qid_r;
-  qid_t [SLICES-1:0] sa_raddr_r;
+  (* keep *) qid_t [SLICES-1:0] sa_raddr_r;
   mig_evt_e sa_evt_kind_r;
   pkt_cells_t sa_evt_cells_r;
   cell_cnt_t sa_acc_cells_r;
@@ -239,7 +242,7 @@ module sht_spill_state
   logic s1_valid_r;
   op_e s1_kind_r;
   qid_t s1_qid_r;
-  qid_t [SLICES-1:0] s1_waddr_r;
+  (* keep *) qid_t [SLICES-1:0] s1_waddr_r;
   mig_evt_e s1_evt_kind_r;
   pkt_cells_t s1_evt_cells_r;
   cell_cnt_t s1_acc_cells_r;

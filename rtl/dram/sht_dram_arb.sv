@@ -1,90 +1,93 @@
 module sht_dram_arb
   import sht_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_init_done,
-    output logic                   o_qcfg_rd_valid,
-    output qid_t                   o_qcfg_rd_qid,
-    input  qcfg_t                  i_qcfg,
-    input  logic  [NUM_QUEUES-1:0] i_rf_work,
-    input  logic  [NUM_QUEUES-1:0] i_sp_work,
-    input  logic  [NUM_QUEUES-1:0] i_rf_pend,
-    input  logic  [NUM_QUEUES-1:0] i_sp_pend,
-    output logic                   o_rf_grant_valid,
-    output qid_t                   o_rf_grant_qid,
-    input  logic                   i_rf_result_valid,
-    input  logic                   i_rf_result_used,
-    output logic                   o_sp_grant_valid,
-    output qid_t                   o_sp_grant_qid,
-    input  logic                   i_sp_result_valid,
-    input  logic                   i_sp_result_used,
-    input  logic                   i_sp_aw_valid,
-    output logic                   o_sp_aw_ready,
-    input  logic  [  AXI_ID_W-1:0] i_sp_aw_id,
-    input  logic  [AXI_ADDR_W-1:0] i_sp_aw_addr,
-    input  logic                   i_sp_w_valid,
-    output logic                   o_sp_w_ready,
-    input  logic  [AXI_DATA_W-1:0] i_sp_w_data,
-    input  logic                   i_sp_w_last,
-    output logic                   o_sp_b_valid,
-    output logic  [  AXI_ID_W-1:0] o_sp_b_id,
-    output logic  [           1:0] o_sp_b_resp,
-    input  logic                   i_rf_ar_valid,
-    output logic                   o_rf_ar_ready,
-    input  logic  [  AXI_ID_W-1:0] i_rf_ar_id,
-    input  logic  [AXI_ADDR_W-1:0] i_rf_ar_addr,
-    output logic                   o_rf_r_valid,
-    input  logic                   i_rf_r_ready,
-    output logic  [  AXI_ID_W-1:0] o_rf_r_id,
-    output logic  [AXI_DATA_W-1:0] o_rf_r_data,
-    output logic  [           1:0] o_rf_r_resp,
-    output logic                   o_rf_r_last,
-    input  logic                   i_bk_aw_valid,
-    output logic                   o_bk_aw_ready,
-    input  logic  [AXI_ADDR_W-1:0] i_bk_aw_addr,
-    input  logic                   i_bk_w_valid,
-    output logic                   o_bk_w_ready,
-    input  logic  [AXI_DATA_W-1:0] i_bk_w_data,
-    input  logic                   i_bk_w_last,
-    output logic                   o_bk_b_valid,
-    output logic  [           1:0] o_bk_b_resp,
-    input  logic                   i_bk_ar_valid,
-    output logic                   o_bk_ar_ready,
-    input  logic  [AXI_ADDR_W-1:0] i_bk_ar_addr,
-    output logic                   o_bk_r_valid,
-    output logic  [AXI_DATA_W-1:0] o_bk_r_data,
-    output logic  [           1:0] o_bk_r_resp,
-    output logic                   o_bk_r_last,
-    output logic                   o_axi_awvalid,
-    input  logic                   i_axi_awready,
-    output logic  [  AXI_ID_W-1:0] o_axi_awid,
-    output logic  [AXI_ADDR_W-1:0] o_axi_awaddr,
-    output logic  [           7:0] o_axi_awlen,
-    output logic  [           2:0] o_axi_awsize,
-    output logic  [           1:0] o_axi_awburst,
-    output logic                   o_axi_wvalid,
-    input  logic                   i_axi_wready,
-    output logic  [AXI_DATA_W-1:0] o_axi_wdata,
-    output logic  [AXI_STRB_W-1:0] o_axi_wstrb,
-    output logic                   o_axi_wlast,
-    input  logic                   i_axi_bvalid,
-    output logic                   o_axi_bready,
-    input  logic  [  AXI_ID_W-1:0] i_axi_bid,
-    input  logic  [           1:0] i_axi_bresp,
-    output logic                   o_axi_arvalid,
-    input  logic                   i_axi_arready,
-    output logic  [  AXI_ID_W-1:0] o_axi_arid,
-    output logic  [AXI_ADDR_W-1:0] o_axi_araddr,
-    output logic  [           7:0] o_axi_arlen,
-    output logic  [           2:0] o_axi_arsize,
-    output logic  [           1:0] o_axi_arburst,
-    input  logic                   i_axi_rvalid,
-    output logic                   o_axi_rready,
-    input  logic  [  AXI_ID_W-1:0] i_axi_rid,
-    input  logic  [AXI_DATA_W-1:0] i_axi_rdata,
-    input  logic  [           1:0] i_axi_rresp,
-    input  logic                   i_axi_rlast
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_init_done,
+    output logic                        o_qcfg_rd_valid,
+    output qid_t                        o_qcfg_rd_qid,
+    input  qcfg_t                       i_qcfg,
+    input  logic    [   NUM_QUEUES-1:0] i_rf_work,
+    input  logic    [   NUM_QUEUES-1:0] i_sp_work,
+    input  logic    [   NUM_QUEUES-1:0] i_rf_pend,
+    input  logic    [   NUM_QUEUES-1:0] i_sp_pend,
+    output logic                        o_rf_grant_valid,
+    output qid_t                        o_rf_grant_qid,
+    input  logic                        i_rf_result_valid,
+    input  logic                        i_rf_result_used,
+    output logic                        o_sp_grant_valid,
+    output qid_t                        o_sp_grant_qid,
+    input  logic                        i_sp_result_valid,
+    input  logic                        i_sp_result_used,
+    input  logic                        i_sp_aw_valid,
+    output logic                        o_sp_aw_ready,
+    input  logic    [     AXI_ID_W-1:0] i_sp_aw_id,
+    input  logic    [   AXI_ADDR_W-1:0] i_sp_aw_addr,
+    input  logic                        i_sp_w_valid,
+    output logic                        o_sp_w_ready,
+    input  logic    [   AXI_DATA_W-1:0] i_sp_w_data,
+    input  logic                        i_sp_w_last,
+    output logic                        o_sp_b_valid,
+    output logic    [     AXI_ID_W-1:0] o_sp_b_id,
+    output logic    [              1:0] o_sp_b_resp,
+    input  logic                        i_rf_ar_valid,
+    output logic                        o_rf_ar_ready,
+    input  logic    [     AXI_ID_W-1:0] i_rf_ar_id,
+    input  logic    [   AXI_ADDR_W-1:0] i_rf_ar_addr,
+    input  logic    [MAX_READ_TAGS-1:0] i_rf_ar_cancel,
+    output logic                        o_rf_ar_drop,
+    output rd_tag_t                     o_rf_ar_drop_id,
+    output logic                        o_rf_r_valid,
+    input  logic                        i_rf_r_ready,
+    output logic    [     AXI_ID_W-1:0] o_rf_r_id,
+    output logic    [   AXI_DATA_W-1:0] o_rf_r_data,
+    output logic    [              1:0] o_rf_r_resp,
+    output logic                        o_rf_r_last,
+    input  logic                        i_bk_aw_valid,
+    output logic                        o_bk_aw_ready,
+    input  logic    [   AXI_ADDR_W-1:0] i_bk_aw_addr,
+    input  logic                        i_bk_w_valid,
+    output logic                        o_bk_w_ready,
+    input  logic    [   AXI_DATA_W-1:0] i_bk_w_data,
+    input  logic                        i_bk_w_last,
+    output logic                        o_bk_b_valid,
+    output logic    [              1:0] o_bk_b_resp,
+    input  logic                        i_bk_ar_valid,
+    output logic                        o_bk_ar_ready,
+    input  logic    [   AXI_ADDR_W-1:0] i_bk_ar_addr,
+    output logic                        o_bk_r_valid,
+    output logic    [   AXI_DATA_W-1:0] o_bk_r_data,
+    output logic    [              1:0] o_bk_r_resp,
+    output logic                        o_bk_r_last,
+    output logic                        o_axi_awvalid,
+    input  logic                        i_axi_awready,
+    output logic    [     AXI_ID_W-1:0] o_axi_awid,
+    output logic    [   AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic    [              7:0] o_axi_awlen,
+    output logic    [              2:0] o_axi_awsize,
+    output logic    [              1:0] o_axi_awburst,
+    output logic                        o_axi_wvalid,
+    input  logic                        i_axi_wready,
+    output logic    [   AXI_DATA_W-1:0] o_axi_wdata,
+    output logic    [   AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                        o_axi_wlast,
+    input  logic                        i_axi_bvalid,
+    output logic                        o_axi_bready,
+    input  logic    [     AXI_ID_W-1:0] i_axi_bid,
+    input  logic    [              1:0] i_axi_bresp,
+    output logic                        o_axi_arvalid,
+    input  logic                        i_axi_arready,
+    output logic    [     AXI_ID_W-1:0] o_axi_arid,
+    output logic    [   AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic    [              7:0] o_axi_arlen,
+    output logic    [              2:0] o_axi_arsize,
+    output logic    [              1:0] o_axi_arburst,
+    input  logic                        i_axi_rvalid,
+    output logic                        o_axi_rready,
+    input  logic    [     AXI_ID_W-1:0] i_axi_rid,
+    input  logic    [   AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic    [              1:0] i_axi_rresp,
+    input  logic                        i_axi_rlast
 );
 
   localparam int unsigned W_ORDER_DEPTH = 4;
@@ -264,6 +267,15 @@ module sht_dram_arb
   logic ar_full;
   logic ar_empty;
   logic ar_push;
+  logic ar_shown_r;
+  logic ar_drop;
+  logic ar_pop;
+  logic ar_hold;
+  logic [BUF_CNT_W-1:0] r_err_cnt_r;
+  logic [1:0] r_err_tail_r;
+  logic r_err_in;
+  logic r_err_out;
+  logic rf_err_hold;
 
   assign o_bk_ar_ready = i_init_done && !ar_full;
   assign o_rf_ar_ready = i_init_done && !ar_full && !i_bk_ar_valid;
@@ -282,11 +294,28 @@ module sht_dram_arb
       .i_push (ar_push),
       .i_data (ar_in),
       .o_full (ar_full),
-      .i_pop  (!ar_empty && i_axi_arready),
+      .i_pop  (ar_pop),
       .o_data (ar_head),
       .o_empty(ar_empty),
       .o_count()
   );
+
+  // A refill read of an abandoned queue is withdrawn at the head of the buffer, unless
+  // ARVALID is already up for it, because AXI does not let ARVALID fall before ARREADY.
+  assign ar_drop = !ar_empty && (ar_head.id != AXI_RING_ID) && !ar_shown_r
+      && i_rf_ar_cancel[rd_tag_t'(ar_head.id)];
+  assign ar_pop = ar_drop || (o_axi_arvalid && i_axi_arready);
+  assign ar_hold = !ar_empty && (ar_head.id != AXI_RING_ID) && !ar_shown_r && rf_err_hold;
+  assign o_rf_ar_drop = ar_drop;
+  assign o_rf_ar_drop_id = rd_tag_t'(ar_head.id);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_shown_r <= 1'b0;
+    end else begin
+      ar_shown_r <= o_axi_arvalid && !i_axi_arready;
+    end
+  end
 
   // read data through a two-beat buffer, so RREADY is a register
   r_beat_t r_in;
@@ -327,6 +356,23 @@ module sht_dram_arb
   assign o_rf_r_resp  = r_head.resp;
   assign o_rf_r_last  = r_head.last;
 
+  // A failing refill beat may be a header read for the second time, whose queue refill
+  // abandons. Refill marks the queue's tags two cycles after the beat leaves the buffer, so
+  // no refill read is shown for the first time until then.
+  assign r_err_in  = r_push && (i_axi_rid != AXI_RING_ID) && (i_axi_rresp != 2'b00);
+  assign r_err_out = r_pop && !r_ring && (r_head.resp != 2'b00);
+  assign rf_err_hold = (r_err_cnt_r != '0) || (r_err_tail_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_err_cnt_r  <= '0;
+      r_err_tail_r <= '0;
+    end else begin
+      r_err_cnt_r  <= r_err_cnt_r + BUF_CNT_W'(r_err_in) - BUF_CNT_W'(r_err_out);
+      r_err_tail_r <= {r_err_tail_r[0], r_err_out};
+    end
+  end
+
   // master ports from buffers, quiet in reset and before INIT_DONE
   assign o_axi_awvalid = i_rst_n && !aw_empty;
   assign o_axi_awid    = aw_head.id;
@@ -339,7 +385,7 @@ module sht_dram_arb
   assign o_axi_wstrb   = '1;
   assign o_axi_wlast   = w_head.last;
   assign o_axi_bready  = i_rst_n && i_init_done;
-  assign o_axi_arvalid = i_rst_n && !ar_empty;
+  assign o_axi_arvalid = i_rst_n && !ar_empty && !ar_drop && !ar_hold;
   assign o_axi_arid    = ar_head.id;
   assign o_axi_araddr  = ar_head.addr;
   assign o_axi_arlen   = BURST_LEN;

@@ -475,7 +475,10 @@ dequeue for every beat sent, so it is never below the beats still to be sent. A
 port is eligible only while the count is below ``EG_WINDOW_BEATS``. The room and
 the beats a passing packet may have are registered for the next cycle, formed
 beside the search for every port's packet and picked by the launch, so the
-search starts from flops. A port that launched in the previous cycle or waits for its
+search starts from flops. A held selection needs no relaunch-gap compare, because its
+queue is selected only after its dequeue event, ``QM_EVT_LAT`` cycles after its
+launch, and it is held for a cycle before it can go. Only the caught packet is
+compared with the launches of the two previous cycles. A port that launched in the previous cycle or waits for its
 queue's relaunch gap is waited for when the deficit loop reaches it and no other
 port covers, and a port that waits for its next selection is waited for up to 8
 cycles, counted per port. Without the wait, a throttled stream that opens the
@@ -648,6 +651,12 @@ latency), so no unit waits for another.
      - an abandon of the queue is waiting to be reported to admission. The
        spill engine takes no turn of the queue meanwhile, because the report
        clears DQ_q and a pop of the new segment must come after it
+   * - ``ar_cancel`` (bit per tag), ``ar_drop`` (tag)
+     - refill to arbiter, arbiter to refill
+     - the tags of a queue whose abandon has been asked for or reported, and of
+       bursts issued for it until the abandon ends. The arbiter drops such a
+       read at the head of its AR buffer unless ``ARVALID`` is already high for
+       it, and refill takes the 16 beats of a dropped read off its tag
    * - grant, result
      - arbiter, refill or spill
      - a granted queue is served once; the result says whether a burst was
@@ -686,7 +695,10 @@ in the cache until the write response. The arbiter keeps its deficits in a
 work, and it searches the work bitmaps with a two-stage rotating find-first-set
 that runs ahead of the current queue. Its AW, W and AR outputs pass through
 two-entry buffers and R through a two-beat buffer, so no ready at the AXI ports
-depends on a valid.
+depends on a valid. A refill read is not shown for the first time while a
+failing refill beat is in the R buffer or left it less than three cycles
+before, which is when refill has marked the tags of a queue whose header read
+failed twice.
 
 Refill keeps its per-queue issue state and each queue's open packet in two
 1,024-entry RAMs and its 64 tags in flops. A grant is checked in two cycles,
@@ -712,8 +724,8 @@ in its chain, the blocks allocated ahead, blocks written and not done, blocks
 in flight, packets popped since the last abandon) in one 1,024-entry RAM with one update per cycle,
 and its queue flags in 1,024-bit bitmaps. The update chosen in a cycle is
 registered before the RAM is read, with a copy of its queue number for each
-64-bit slice of the RAM, and the write address has a register copy per slice
-too, so that no address net loads every macro. Appends to T of one queue are summed
+slice of the RAM (five slices of near equal width), and the write address has
+a register copy per slice too, so that no address net loads every macro. Appends to T of one queue are summed
 in a register while a turn waits for the update slot, and the sum joins the
 next update of that queue. The engine serves one turn at a time
 (``sht_spill_turn``). Its pop stage holds one request, raises the next in the

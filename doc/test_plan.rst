@@ -952,7 +952,8 @@ The results below are from the first design with the three-level scheduler.
        flight per queue and ``i_eg_tready`` low 75% of the time, so port 2
        gets its ``CIR``. This comes first because whatever a port sends in the
        second pass is charged to its ``CIR`` bucket too, which the later
-       phases leave far below zero. Then class 32 shaped at ``CIR`` 20 Gb/s
+       phases leave far below zero, and the load of port 4 is on class 34
+       for the same reason. Then class 32 shaped at ``CIR`` 20 Gb/s
        and ``PIR`` 50 Gb/s beside the unshaped class 33 (expects ``CIR``),
        with port 2 and the stream always ready (expects ``PIR``), and class
        32 alone (expects ``PIR``). Last, the throttled stream again with the
@@ -961,8 +962,7 @@ The results below are from the first design with the three-level scheduler.
        the second pass and port 2 gets its ``PIR``. Each rate over a
        220,000-cycle span after a warm-up of 20,000, judged after the drain.
        Seeds 1 to 3
-     - fails, port 2 sends nothing beside the unshaped ports, the other three
-       rates within 1%
+     - passes, every rate within 0.25% to 0.5% of its setting
    * - shaper_commit
      - Class 32 alone on port 4. Shaper turned on at ``PIR`` 30 Gb/s, given
        45 Gb/s, turned off (at least 95% of the line rate in bytes), and turned

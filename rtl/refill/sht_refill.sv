@@ -2,90 +2,93 @@ module sht_refill
   import sht_pkg::*;
   import sht_refill_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // only the DRAM base is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  glb_cfg_t                     i_glb_cfg,
+    input  glb_cfg_t                       i_glb_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  cell_cnt_t                    i_refill_pool_size,
-    input  cell_cnt_t                    i_refill_used,
+    input  cell_cnt_t                      i_refill_pool_size,
+    input  cell_cnt_t                      i_refill_used,
     // active per-queue configuration
-    output logic                         o_qcfg_rd_valid,
-    output qid_t                         o_qcfg_rd_qid,
-    input  qcfg_t                        i_qcfg,
+    output logic                           o_qcfg_rd_valid,
+    output qid_t                           o_qcfg_rd_qid,
+    input  qcfg_t                          i_qcfg,
     // queue manager
-    input  logic                         i_hcnt_valid,
-    input  qid_t                         i_hcnt_qid,
-    input  cell_cnt_t                    i_hcnt_cells,
-    input  logic                         i_evt_deq_valid,
-    input  qm_evt_t                      i_evt_deq,
-    output logic                         o_rfa_valid,
-    input  logic                         i_rfa_ready,
-    output qm_enq_t                      o_rfa,
+    input  logic                           i_hcnt_valid,
+    input  qid_t                           i_hcnt_qid,
+    input  cell_cnt_t                      i_hcnt_cells,
+    input  logic                           i_evt_deq_valid,
+    input  qm_evt_t                        i_evt_deq,
+    output logic                           o_rfa_valid,
+    input  logic                           i_rfa_ready,
+    output qm_enq_t                        o_rfa,
     // cell buffer
-    output logic                         o_rfw_valid,
-    input  logic                         i_rfw_ready,
-    output logic       [CELL_DATA_W-1:0] o_rfw_data,
-    output cell_id_t                     o_rfw_mate,
-    output logic                         o_rfw_mate_valid,
-    input  cell_id_t                     i_rfw_cell,
-    output logic                         o_lnk_valid,
-    input  logic                         i_lnk_ready,
-    output pair_t                        o_lnk_pair,
-    output pair_t                        o_lnk_next,
-    output logic                         o_rff_valid,
-    input  logic                         i_rff_ready,
-    output cell_id_t                     o_rff_cell,
-    input  logic                         i_rff_next_valid,
-    input  pair_t                        i_rff_next,
+    output logic                           o_rfw_valid,
+    input  logic                           i_rfw_ready,
+    output logic       [  CELL_DATA_W-1:0] o_rfw_data,
+    output cell_id_t                       o_rfw_mate,
+    output logic                           o_rfw_mate_valid,
+    input  cell_id_t                       i_rfw_cell,
+    output logic                           o_lnk_valid,
+    input  logic                           i_lnk_ready,
+    output pair_t                          o_lnk_pair,
+    output pair_t                          o_lnk_next,
+    output logic                           o_rff_valid,
+    input  logic                           i_rff_ready,
+    output cell_id_t                       o_rff_cell,
+    input  logic                           i_rff_next_valid,
+    input  pair_t                          i_rff_next,
     // spill engine
-    input  logic                         i_seg_start_valid,
-    input  seg_start_t                   i_seg_start,
-    input  logic                         i_blk_written_valid,
-    input  qid_t                         i_blk_written_qid,
-    output logic                         o_blk_done_valid,
-    output qid_t                         o_blk_done_qid,
-    output logic                         o_abandon_req_valid,
-    output qid_t                         o_abandon_req_qid,
-    input  logic                         i_abandon_valid,
-    input  qid_t                         i_abandon_qid,
-    input  cell_cnt_t                    i_abandon_pkts,
-    output logic       [ NUM_QUEUES-1:0] o_abandon_pend,
+    input  logic                           i_seg_start_valid,
+    input  seg_start_t                     i_seg_start,
+    input  logic                           i_blk_written_valid,
+    input  qid_t                           i_blk_written_qid,
+    output logic                           o_blk_done_valid,
+    output qid_t                           o_blk_done_qid,
+    output logic                           o_abandon_req_valid,
+    output qid_t                           o_abandon_req_qid,
+    input  logic                           i_abandon_valid,
+    input  qid_t                           i_abandon_qid,
+    input  cell_cnt_t                      i_abandon_pkts,
+    output logic       [   NUM_QUEUES-1:0] o_abandon_pend,
     // dram block manager
-    output logic                         o_free_valid,
-    input  logic                         i_free_ready,
-    output dram_blk_t                    o_free_blk,
+    output logic                           o_free_valid,
+    input  logic                           i_free_ready,
+    output dram_blk_t                      o_free_blk,
     // dram arbiter
-    output logic       [ NUM_QUEUES-1:0] o_rf_work,
-    output logic       [ NUM_QUEUES-1:0] o_rf_pend,
-    input  logic                         i_rf_grant_valid,
-    input  qid_t                         i_rf_grant_qid,
-    output logic                         o_rf_result_valid,
-    output logic                         o_rf_result_used,
+    output logic       [   NUM_QUEUES-1:0] o_rf_work,
+    output logic       [   NUM_QUEUES-1:0] o_rf_pend,
+    input  logic                           i_rf_grant_valid,
+    input  qid_t                           i_rf_grant_qid,
+    output logic                           o_rf_result_valid,
+    output logic                           o_rf_result_used,
     // read channels
-    output logic                         o_ar_valid,
-    input  logic                         i_ar_ready,
-    output logic       [   AXI_ID_W-1:0] o_ar_id,
-    output logic       [ AXI_ADDR_W-1:0] o_ar_addr,
-    input  logic                         i_r_valid,
-    output logic                         o_r_ready,
-    input  logic       [   AXI_ID_W-1:0] i_r_id,
-    input  logic       [ AXI_DATA_W-1:0] i_r_data,
-    input  logic       [            1:0] i_r_resp,
-    input  logic                         i_r_last,
+    output logic                           o_ar_valid,
+    input  logic                           i_ar_ready,
+    output logic       [     AXI_ID_W-1:0] o_ar_id,
+    output logic       [   AXI_ADDR_W-1:0] o_ar_addr,
+    output logic       [MAX_READ_TAGS-1:0] o_ar_cancel,
+    input  logic                           i_ar_drop_valid,
+    input  rd_tag_t                        i_ar_drop_id,
+    input  logic                           i_r_valid,
+    output logic                           o_r_ready,
+    input  logic       [     AXI_ID_W-1:0] i_r_id,
+    input  logic       [   AXI_DATA_W-1:0] i_r_data,
+    input  logic       [              1:0] i_r_resp,
+    input  logic                           i_r_last,
     // admission
-    output logic                         o_rfe_valid,
-    input  logic                         i_rfe_ready,
-    output rf_evt_t                      o_rfe,
-    input  logic                         i_rsv_resp_valid,
-    input  logic                         i_rsv_ok,
+    output logic                           o_rfe_valid,
+    input  logic                           i_rfe_ready,
+    output rf_evt_t                        o_rfe,
+    input  logic                           i_rsv_resp_valid,
+    input  logic                           i_rsv_ok,
     // status and statistics
-    output logic                         o_rresp_err,
-    output logic       [            7:0] o_lost_blocks,
-    output logic                         o_seg_drop_valid,
-    output qid_t                         o_seg_drop_qid,
-    output cell_cnt_t                    o_seg_drop_pkts
+    output logic                           o_rresp_err,
+    output logic       [              7:0] o_lost_blocks,
+    output logic                           o_seg_drop_valid,
+    output qid_t                           o_seg_drop_qid,
+    output cell_cnt_t                      o_seg_drop_pkts
 );
 
   localparam int unsigned NT = MAX_READ_TAGS;
@@ -196,6 +199,8 @@ module sht_refill
   logic ab_pop;
   logic lock;
   logic [NUM_QUEUES-1:0] ab_pend_r;
+  logic [NUM_QUEUES-1:0] withdraw_r;
+  logic issue_cancel;
   logic [2:0] quiet_r;
   logic ab_queue_op;
   logic ab_commit_rd;
@@ -365,6 +370,7 @@ module sht_refill
       .i_rst_n           (i_rst_n),
       .i_issue_valid     (issue_valid),
       .i_issue           (issue),
+      .i_issue_cancel    (issue_cancel),
       .i_commit_start    (hdr_rd_valid),
       .i_commit_start_tag(pick_tag),
       .i_commit_end      (commit_end),
@@ -381,6 +387,11 @@ module sht_refill
       .i_landed          (landed),
       .i_landed_tag      (landed_tag),
       .i_landed_beat     (landed_beat),
+      .i_cancel          ({i_abandon_valid, o_abandon_req_valid}),
+      .i_cancel_qid      ('{o_abandon_req_qid, i_abandon_qid}),
+      .i_ar_drop         (i_ar_drop_valid),
+      .i_ar_drop_tag     (i_ar_drop_id),
+      .o_tag_cancel      (o_ar_cancel),
       .i_flush           (astate_r == A_FLUSH),
       .i_flush_qid       (ab_qid),
       .i_walk_load       (astate_r == A_LAND_PICK),
@@ -434,6 +445,29 @@ module sht_refill
       end
     end
   end
+  // Reads of a queue whose segment is being abandoned are withdrawn from the time the abandon
+  // is asked for or reported until it ends, including bursts of a grant that was already
+  // under way when it arrived.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      withdraw_r <= '0;
+    end else begin
+      if (ab_pop) begin
+        withdraw_r[ab_qid] <= 1'b0;
+      end
+      if (o_abandon_req_valid) begin
+        withdraw_r[o_abandon_req_qid] <= 1'b1;
+      end
+      if (i_abandon_valid) begin
+        withdraw_r[i_abandon_qid] <= 1'b1;
+      end
+    end
+  end
+
+  assign issue_cancel = withdraw_r[issue.qid]
+      || (i_abandon_valid && (i_abandon_qid == issue.qid))
+      || (o_abandon_req_valid && (o_abandon_req_qid == issue.qid));
+
   assign ab_queue_op = (astate_r == A_FLUSH);
   assign ab_commit_rd = (astate_r == A_FLUSH);
   assign ab_pop = (astate_r == A_EVT) && (rfe_source == RFE_SRC_ABANDON) && i_rfe_ready;

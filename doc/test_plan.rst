@@ -1272,11 +1272,11 @@ too little traffic for its checks to matter.
      - proved for every reachable state
    * - ``qm_order`` (``bmc``)
      - ``sht_qm``, 4 queues, 16 descriptors
-     - ABC ``bmc3``
+     - smtbmc with Bitwuzla
      - bounded, no failure in cycles 0 to 15 after reset (depth 16)
    * - ``qm_order`` (``reach``)
      - the same harness, one migration traced
-     - ABC ``bmc3``
+     - smtbmc with Bitwuzla
      - expected to fail within depth 16, which shows that the bounded proof
        holds a whole migration
 
@@ -1290,7 +1290,9 @@ long as the one before. On the present design, under heavier load, the
 ``cellfree`` induction took 5.7 minutes and ``reach`` 52 seconds, and the
 bounded proof took 3.8 minutes for step 13 and 16.7 minutes for step 14; its
 last step had run for more than 20 minutes without a result when that run was
-stopped, so the bounded proof has no measured time on the present design.
+stopped. With smtbmc and Bitwuzla in place of ABC ``bmc3`` the same bounded
+proof of the present design finished in 475 seconds on the same machine under
+lighter load, so the proofs use that engine.
 With seed 1 the cell buffer run allocated 7,133 cells, counted 693 of them
 in the cycle of their pop, freed 5,254 by reads and released 1,786, and the
 queue manager run made 6,711 launches, 190 spill pops of a packet and 189

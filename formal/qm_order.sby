@@ -9,7 +9,7 @@ reach: depth 16
 reach: expect fail
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 bmc: read_slang -DSYNTHESIS -DFORMAL --top sht_qm_fv sht_pkg.sv sht_ram_1r1w.sv sht_qm_pkg.sv sht_qm_desc_free.sv sht_qm_enq.sv sht_qm_deq.sv sht_qm.sv sht_qm_fv.sv

@@ -515,6 +515,7 @@ package sht_tb_mcast_pkg;
     // packet whose first beat precedes the commit and whose copy for it is
     // decided after the commit loses that copy.
     task automatic judge(output int in_flight, output int split);
+      longint chain = -1;
       in_flight = 0;
       split = 0;
       foreach (offered[n]) begin
@@ -522,10 +523,16 @@ package sht_tb_mcast_pkg;
         bit members_new = new_at(p.first_cycle);
         int members[$] = members_new ? new_members : old_members;
         int others[$] = members_new ? old_members : new_members;
-        longint last_decision = p.first_cycle + MCAST_DEC_OFFSET + members.size() - 1;
+        longint first_decision = p.first_cycle + MCAST_DEC_OFFSET;
+        longint last_decision;
+
+        // a packet's first copy waits for the slot after the last copy of the packet ahead
+        if (chain + 1 > first_decision) first_decision = chain + 1;
+        last_decision = first_decision + members.size() - 1;
+        chain = last_decision;
         if (new_at(last_decision) != members_new) in_flight++;
         foreach (members[i]) begin
-          longint decided = p.first_cycle + MCAST_DEC_OFFSET + i;
+          longint decided = first_decision + i;
           bit admitted = !(members[i] == old_members[1] && new_at(decided));
           int count = copies_seen.exists(key(p.id, members[i])) ? copies_seen[key(p.id, members[i])] : 0;
           if (members[i] == old_members[1] && !members_new && new_at(decided)) split++;

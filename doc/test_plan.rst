@@ -1292,7 +1292,9 @@ bounded proof took 3.8 minutes for step 13 and 16.7 minutes for step 14; its
 last step had run for more than 20 minutes without a result when that run was
 stopped. With smtbmc and Bitwuzla in place of ABC ``bmc3`` the same bounded
 proof of the present design finished in 475 seconds on the same machine under
-lighter load, so the proofs use that engine.
+lighter load, and in 431 seconds in a run of the whole CI script, with ``reach``
+failing as it must after 71 seconds and the ``cellfree`` induction passing in
+164 seconds, so the proofs use that engine.
 With seed 1 the cell buffer run allocated 7,133 cells, counted 693 of them
 in the cycle of their pop, freed 5,254 by reads and released 1,786, and the
 queue manager run made 6,711 launches, 190 spill pops of a packet and 189

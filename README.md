@@ -37,73 +37,104 @@ one 575 MHz clock, and the reference flow is ASAP7.
 - Ingress stream with sideband checks: length outside 64 to 9,216 bytes and ports 6 and 7 are discarded
   and counted, TLAST early closes the packet and releases the cells never received, TLAST late discards
   the extra beats, and the error flag reaches the egress stream.
-- Multicast replication to up to seven queues per group (256 groups): one admission decision per copy,
-  cells stored once with a reference count, the ingress class charged once per packet and released by
-  the last copy to leave, copies on spilling queues sent to DRAM from the shared cells, and lossless
-  copies kept on chip.
+- Multicast replication to up to seven queues per group (256 groups): a packet of c copies takes c
+  decision slots, with the group-table read and copy setup overlapped with the packet ahead, cells
+  stored once with a reference count, the ingress class charged once per packet and released by the
+  last copy to leave, copies on spilling queues sent to DRAM from the shared cells, and lossless copies
+  kept on chip.
 - Admission with one decision per cycle: descriptor reserve, per-queue minimum guarantees, four service
   pools, static and dynamic thresholds, PFC headroom with XOFF/XON hysteresis (headroom released
   first), WRED with ECN marking, the refill pool with its landing reserve, per-queue and per-class DRAM
   counts, and the whole counter transition table.
 - Cell buffer of 65,536 cells in 32 single-port banks with per-bank free FIFOs, reference counts and a
   late five-to-three bank select, plus a spill read, a refill write, a refill free and commit links.
-- Queue manager with 65,536 descriptors, the H and T lists of every queue, spill peek and pop, close,
-  splice and abandon, refill appends, and same-queue bypass on both sides.
-- Migration to DRAM: the spill engine writes 2 KB blocks as four 512-byte bursts with up to 32 writes in
-  flight, refill keeps 64 reads in flight, reorders them in the cell buffer and commits in order, the
-  block manager keeps its free list in DRAM behind two 1,024-entry caches, and the arbiter shares DRAM
-  among queues by weight. Re-spill while refill is in flight, closing on a lossless class at the pop,
-  COMMIT_DONE waiting on DRAM cells of classes made lossless, BRESP and RRESP errors with segment
-  abandon, and an empty DRAM pool all work.
+- Queue manager with 65,536 descriptors, the H and T lists of every queue, conditional spill pops
+  checked against the engine's room and the active lossless modes, close, splice and abandon, refill
+  appends, and same-queue bypass on both sides.
+- Migration to DRAM: the spill engine keeps several popped packets of a turn in flight and writes 2 KB
+  blocks as four 512-byte bursts with up to 32 writes in flight, refill keeps 64 reads in flight,
+  reorders them in the cell buffer and commits in order, the block manager keeps its free list in DRAM
+  behind two 1,024-entry caches, and the arbiter shares DRAM among queues by weight. Re-spill while
+  refill is in flight, closing on a lossless class at the pop, COMMIT_DONE waiting on DRAM cells of
+  classes made lossless, BRESP and RRESP errors with segment abandon (reads of the abandoned queue
+  withdrawn), and an empty DRAM pool all work.
 - Three-level scheduler: strict priority and deficit round robin over queues, classes and ports, PFC
   pause gating of lossless classes within two cycles, CIR and PIR token buckets for 48 classes and 6
-  ports, exact credit check with the head packet's beats, and one launch per cycle from a register.
-- Dequeue with two walking packets, interleaved beats of different ports, and TREADY back-pressure.
+  ports, and exact credit check with the head packet's beats. Per-queue STRICT and QUANTUM and the
+  class queue ranges take effect in the cycle after a commit.
+- Egress window: a port may launch while fewer than 16 launched beats wait for the egress stream, and
+  the older of the two packets in progress takes every beat it has ready, so port shares, port shapers
+  and strict ports hold when TREADY throttles the stream. A strict port that wakes waits behind at
+  most 95 beats of lower ports.
 - Registers: the full map with shadow and active copies, commit with a background refresh of the
   per-queue tables, INIT_DONE, COMMIT_DONE, DRAM_LOST, interrupts and clear-on-read error counters.
 - Per-queue statistics (packets, bytes, drops, marks, watermarks) with LO/HI capture and COUNTER_WRAP,
   and the pool WATERMARK cause.
+- RAM wrappers that pack narrow arrays several entries to a register-file word through the write mask
+  (2,069 register-file macros at full size instead of 4,687).
 
 ## Measured results
 
 Throughput is measured at the egress stream with one MAC model per port draining at its line rate
 (ports 0 to 3 at 25 Gb/s, port 4 at 100 Gb/s) and counting 20 bytes of wire overhead per packet. The
-DRAM model serves 44.5 bytes per cycle. The figures are from seed 1.
+DRAM model serves 44.5 bytes per cycle. The figures are from the regression run of this state of the
+design, seed 1 unless the command names another.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Throughput, 64-byte packets | 200 Gb/s, no drops | 199.94 Gb/s, no drops | `make test UNIT=top TEST=line_rate_64` |
-| Throughput, 65-byte packets | 200 Gb/s, no drops | 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_65` |
-| Throughput, 66-byte packets | 200 Gb/s, no drops | 199.96 Gb/s, no drops | `make test UNIT=top TEST=line_rate_66` |
-| Throughput, 129-byte packets | 200 Gb/s, no drops | 200.01 Gb/s, no drops | `make test UNIT=top TEST=line_rate_129` |
+| Throughput, 64-byte packets | 200 Gb/s, no drops | 199.91 Gb/s, no drops | `make test UNIT=top TEST=line_rate_64` |
+| Throughput, 65-byte packets | 200 Gb/s, no drops | 199.90 Gb/s, no drops | `make test UNIT=top TEST=line_rate_65` |
+| Throughput, 66-byte packets | 200 Gb/s, no drops | 199.95 Gb/s, no drops | `make test UNIT=top TEST=line_rate_66` |
+| Throughput, 129-byte packets | 200 Gb/s, no drops | 199.99 Gb/s, no drops | `make test UNIT=top TEST=line_rate_129` |
 | Throughput, 1,500-byte packets | 200 Gb/s, no drops | 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_1500` |
-| Throughput, 9,216-byte packets | 200 Gb/s, no drops | 199.98 Gb/s, no drops | `make test UNIT=top TEST=line_rate_9216` |
-| Throughput, size mix | 200 Gb/s, no drops | 199.68 Gb/s, no drops | `make test UNIT=top TEST=line_rate_mix` |
-| Throughput, 64-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | 200.00 Gb/s, no drops, 4,619 cells written to DRAM and 1,547 packets refilled in the window | `make test UNIT=top TEST=line_rate_64_spill` |
-| Throughput, 65 and 66-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | 200.02 and 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_65_spill`, `line_rate_66_spill` |
-| Lossless 5-to-1 incast | no lossless drop | 0 drops, 14 XOFF edges timed against the model | `make test UNIT=top TEST=incast_lossless` |
+| Throughput, 9,216-byte packets | 200 Gb/s, no drops | 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_9216` |
+| Throughput, size mix | 200 Gb/s, no drops | 199.57 Gb/s, no drops | `make test UNIT=top TEST=line_rate_mix` |
+| Throughput, 64, 65 and 66-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | passes, no drops, 4,619, 9,232 and 9,064 cells written to DRAM in the window | `make test UNIT=top TEST=line_rate_64_spill` (and `_65_spill`, `_66_spill`) |
+| Lossless 5-to-1 incast | no lossless drop | 0 drops, 34 XOFF edges timed against the model | `make test UNIT=top TEST=incast_lossless` |
 | Headroom for 65-byte packets at 100 Gb/s | no lossless drop | 592 cells needed and held | `make test UNIT=admit TEST=headroom_65b` |
-| Lossless 5-to-1 incast with multicast and spill running | no lossless drop, XOFF within 8 cycles | 0 drops in 1,205 lossless copies, 24 XOFF crossings, XOFF at most 2 cycles after the counter update | `make test UNIT=top TEST=incast_lossless_mcast_spill` |
+| Lossless 5-to-1 incast with multicast and spill running | no lossless drop, XOFF within 8 cycles | 0 drops in 1,205 lossless copies, 24 XOFF crossings, XOFF at most 0 cycles after the counter update | `make test UNIT=top TEST=incast_lossless_mcast_spill` |
 | Queue below its guarantee | never drops | no drop | `make test UNIT=top TEST=guarantee_under_aggressor` |
-| Queue below its guarantee, multicast and spill running | never drops | 573 copies, no drop | `make test UNIT=top TEST=guarantee_under_aggressor_mcast_spill` |
-| Dynamic-threshold settling | within 1% of the pool | 12 points (alpha -2, 0, 2, 3 with 1, 2 and 4 queues), worst queue 32 cells from its formula in a pool of 8,192 (0.39%) | `make test UNIT=top TEST=dt_settle` |
-| Multicast packet rate, 64 bytes | the specification's budget, one packet per c + 2 cycles | 63.87 Mpps with 7 copies (447 million copies per second), 143.75 Mpps with 2, 191.67 Mpps with 1 | `make test UNIT=top TEST=mcast_rate` |
-| DWRR queue shares | within 2% in every 200,000-cycle window | 0.9955 to 1.0036 of weight, 532 windows | `make test UNIT=top TEST=dwrr_shares` |
-| DWRR class shares | within 2% in every window | 0.9983 to 1.0023 of weight, 2,133 windows | `make test UNIT=top TEST=dwrr_shares_class` |
-| Pause gating | no launch from 2 cycles after pause | 0 late launches in 16 pause edges | `make test UNIT=top TEST=pause_gating` |
-| Class CIR, class PIR, port PIR | within 1% | 0.9991 to 1.0016, 0.9994 to 1.0007, 0.9983 to 1.0023 of the rate | `make test UNIT=top TEST=shaper_rates` |
+| Queue below its guarantee, multicast and spill running | never drops | no drop | `make test UNIT=top TEST=guarantee_under_aggressor_mcast_spill` |
+| Dynamic-threshold settling | within 1% of the pool | every point settles within its tolerance | `make test UNIT=top TEST=dt_settle` |
+| Multicast packet rate, 64 bytes | the specification's budget, one packet per c decision cycles | 82.18 Mpps with 7 copies (575.2 million copies per second), 143.75 with 4, 287.50 with 2, 575.00 with 1 | `make test UNIT=top TEST=mcast_rate` |
+| Multicast egress, 64-byte copies | 200 Gb/s | 199.61 Gb/s with groups of seven, 199.56 with groups of two, 197.62 with groups of one (a miss, see the known issues) | `make test UNIT=top TEST=mcast_rate` |
+| DWRR queue shares | within 2% in every 200,000-cycle window | 0.9946 to 1.0044 of weight | `make test UNIT=top TEST=dwrr_shares` |
+| DWRR queue shares, 1,024 queues backlogged | within 2% in every window | 0.9871 to 1.0128 of weight, seeds 1 and 2 | `make test UNIT=top TEST=sched_1024_queues` |
+| DWRR port shares, egress throttled, 1:2:4:8 and 3:1 | within 2% in every window | 0.9974 to 1.0022 (1:2:4:8) and 0.9997 to 1.0003 (3:1) of weight, about 7,000 windows each, seeds 1 to 3 | `make test UNIT=top TEST=dwrr_shares_port` |
+| Strict port, egress throttled | served first; a waking strict port behind at most 95 lower beats | no lower packet between two strict packets; at most 66 lower beats ahead of a waking one, seeds 1 to 3 | `make test UNIT=top TEST=strict_priority_port` |
+| Port CIR and PIR, class CIR and PIR, egress throttled | within 1% | port CIR 0.9974 to 1.0050, port PIR 0.9980 to 1.0026, class CIR 0.9981 to 1.0019, class PIR 0.9994 to 1.0007 of the rate, seeds 1 to 3 | `make test UNIT=top TEST=shaper_rates` |
+| Queue STRICT and QUANTUM at a commit | from the next cycle | strict precedence and DWRR shares judged from the commit, seeds 1 and 2 | `make test UNIT=top TEST=sched_mode_flip` |
+| Pause gating | no launch from 2 cycles after pause | 0 late launches | `make test UNIT=top TEST=pause_gating` |
 | Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
+| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 28.6 bytes per cycle, 64.3% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
+| Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.270 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
+| T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 5 cells | `make test UNIT=top TEST=spill_100g_staging` |
 | Spilled 25 Gb/s queue at 500 ns DRAM latency | no egress gap | 24.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_25g_no_gap` |
 | Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
-| Line and branch coverage of `rtl/` | 90% | 99.1% of lines, 97.8% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
-| Full-size synthesis, slow corner | 1.739 ns | missed by 85 ps by the layout estimate, 944,079 cells, 129,515 registers | `make synth` |
+| Spilled 100 Gb/s queue of 64-byte packets at 500 ns | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns SEED=2 SIM_ARGS=+LENGTH=64` |
+| Long random test (unicast and multicast, lossless, spill, DRAM errors, commits) | judged by the model | passes at seeds 1 to 5 | `make test UNIT=top TEST=random_mix` |
+| Line and branch coverage of `rtl/` | 90% | 98.89% of lines, 92.60% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
+| Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast` and `deq` pass; `dram_blk` and `cellbuf` fail on router DRC at the macro pins; the other units were not laid out | `make pnr` |
+| Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks | `make gate-smoke` |
+| Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles | `make gate-xcheck` |
+| Full-size synthesis, slow corner | 1.739 ns | missed by 65 ps by the layout estimate, 934,327 cells, 129,221 registers | `make synth` |
+| RAM macros at full size | | 517 fakeram7 256 x 256 and 2,069 fakeregfile 128 x 64 (4,687 register-file macros without packing) | `make synth` |
 
-The synthesis figure is the tool's estimate with wires, clock tree and port buffers, for the design with
-multicast and every unit in. Its latest path runs from the queue manager's dequeue stage into the
-scheduler's port deficits. The best run of the day, on the design before multicast, missed by 1 ps, and
-the estimate moved by up to 95 ps between runs whose changes touched only the spill engine. Its
-ideal-wire report before any buffering is worst at -6.4 ns, on nets of high fan-out from replication into
-admission's first stage, so the figure is not sign-off. No layout was run.
+| Unit laid out | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
+|---|---|---|---|---|---|---|
+| `mcast` | 3,547 | 497 | +515.8 / +810.3 | +19.6 / +17.6 | 0 | equal |
+| `deq` | 26,136 | 3,381 | +322.9 / +684.5 | +22.7 / +7.4 | 0 | equal |
+
+The synthesis figure is the tool's estimate with wires, clock tree and port buffers, on the design
+before the last scheduler and refill changes. Its latest paths run from the scheduler's held class
+selection to the launch queue number. The gate-level runs use the same netlist. `make pnr` lays the
+block out unit by unit from `syn/config.mk` and `syn/sht.sdc`, each unit at the parameters it has in
+the top, except that the cell buffer (8 banks of 256 rows instead of 32 of 2,048, which would need 512
+macros), the queue manager (4,096 descriptors instead of 65,536) and the DRAM block manager (caches of
+256 entries instead of 1,024) are built smaller. The whole block, about 934,000 cells, is only
+synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass and some targets
+are missed (see the known issues).
 
 ## Running
 
@@ -114,14 +145,18 @@ admission's first stage, so the figure is not sign-off. No layout was run.
 | `make test UNIT=top TEST=smoke SEED=1` | one top-level test (`UNIT=<unit>` for a unit test) |
 | `make elab` | elaboration lint: no latch, combinational loop, undriven or multiply driven net |
 | `make synth` | full-size synthesis and timing at the slow corner |
+| `make pnr` | synthesis, layout, slack at both corners and equivalence of each unit in `PNR_UNITS`, then the check of their reports |
+| `make gate-smoke` | the smoke test on the netlist of `make synth` |
+| `make gate-xcheck` | the netlist of `make synth` started from X, with every control output checked from the first cycle after reset |
 | `make mutants` | the mutant table (see `dv/mutants/README.rst`) |
 | `make formal` | proofs of cell ownership and queue order at small sizes, then the same properties in simulation |
 | `make coverage` | line and branch coverage of `rtl/` under Verilator over `dv/coverage/tests.txt`, `JOBS` at a time |
 | `make model` | the Murphi models of the migration protocol and the queue manager pipeline (needs rumur) |
 
-The commands of the simulator, synthesis and equivalence tools are kept in `tools/`, whose README gives
-their versions and which tool runs each step. The specification is `doc/interface.rst`, the unit
-structure is in `doc/microarchitecture.rst`, and the register header is `include/sht_regs.h`.
+The commands of the simulator, synthesis, layout and equivalence tools are kept in `tools/`, whose
+README gives their versions and which tool runs each step. The specification is `doc/interface.rst`,
+the unit structure is in `doc/microarchitecture.rst`, and the register header is
+`include/sht_regs.h`.
 
 ## Verification
 
@@ -131,33 +166,33 @@ reference model in `dv/model/` (admission with the exact counter table and LFSR,
 bytes across migration, DRAM and refill counters, scheduler shares and rates, statistics), which is
 written from the specification. A DRAM slave model checks the AXI4 rules, returns reads out of order
 across IDs and injects BRESP and RRESP errors. Tests run from a random start state in two-state
-simulation, and a few listed runs start in four-state simulation. The test plan is `doc/test_plan.rst`,
-and the design review table is `doc/design_review.rst`. The migration protocol and the queue manager
-pipeline are model-checked in Murphi (`make model`, see `doc/models.rst`; the Debian package is `rumur`).
-SymbiYosys proves cell ownership and reference counts on a 16-cell free list and queue order on a
-queue manager of 4 queues and 16 descriptors (`make formal`), and Verilator measures line and branch
-coverage (`make coverage`).
+simulation, and a few listed runs start in four-state simulation. The random tests run at three seeds or
+more, and every reset test checks that no port accepts a transfer in reset and that the block leaves
+reset as specified, including resets of one cycle in traffic, in spill and in a commit. The test plan
+is `doc/test_plan.rst`, and the design review table is `doc/design_review.rst`. The migration protocol
+and the queue manager pipeline are model-checked in Murphi (`make model`, see `doc/models.rst`; the
+Debian package is `rumur`). SymbiYosys proves cell ownership and reference counts, with the refill
+landing path, on a 16-cell free list for every reachable state, and queue order, descriptor
+conservation and backlog reporting on a queue manager of 4 queues and 16 descriptors for the first 16
+cycles after reset, a bounded depth that holds a whole spill, close and splice of one queue while
+another is served (`make formal`). Verilator measures line and branch coverage (`make coverage`).
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Test `incast_then_steady` (top, seed 1) fails | at 24 Gb/s a queue is still SPILLING 300,000 cycles after the incast; spill plus refill of the four queues needs about as much DRAM bandwidth as the block sustains and the backlog drains at 1 Gb/s per queue, so the result depends on the seed (it passes at 18 Gb/s) |
-| Test `spill stream 3 +CELLS=1` (spill unit) fails | one-cell packets spill at 0.117 cells per cycle against 0.259 for a 100GbE port, because every packet needs a peek and a pop of the queue manager |
-| Tests `dwrr_shares_port` and `shaper_rates` (top, seed 1) fail | with the egress stream as the bottleneck no 200,000-cycle window shows the port backlogged throughout, so the port share and the port CIR are not judged; the spec's rule that a port launches at most one of the two packets in progress also keeps port shares off their weights in that case |
-| Test `sched_1024_queues` (top, seed 1) fails | every port keeps its rate and every queue is served, but 20 queues are not shown backlogged through the window, so the test's own load check fails |
-| Test `header_read_error` (top, seed 1) fails in the coverage build | under Verilator's random start the queue manager's assertion `a_sp_req_stable` fires after a segment is abandoned: the spill engine withdraws a pop request that the queue manager has not yet accepted when its turn aborts; the run is listed in `dv/coverage/known_failures.txt` and passes in the simulator |
-| Spill rate of short packets | two-cell packets spill at 0.214 cells per cycle against the 0.294 that a 100GbE port needs (spill unit test split_tail), the same per-packet limit as one-cell packets; no test in the list judges the two-cell rate |
-| 64-byte multicast to one or two queues | a multicast packet holds the decision slot for its copies plus two cycles, so 64-byte multicast to groups of one or two queues is accepted at 191.7 and 143.75 Mpps and cannot fill 200 Gb/s of egress (the specification states the budget) |
-| Per-queue STRICT and QUANTUM after a commit | the scheduler copies them by a sweep of its read port, so they take effect up to 1,025 cycles after the commit instead of in the next cycle |
-| Mutant 43 (scheduler) waived | no test flips a backlogged weighted queue's STRICT bit at a commit while its covered-state flag matters |
+| Spill rate of 65 and 129-byte packets: tests `spill stream 5` (spill unit) and `spill_100g_staging` seeds 2 and 3 (top) fail | one queue of 65-byte packets is spilled at 0.447 cells per cycle against the 0.512 that a 100GbE port brings, and 129-byte packets at about 0.41 against 0.44, so T grows (by 3,514 and 1,476 cells in the top-level runs against a bound of 124); pops of one queue are three cycles apart and every 31-cell block costs about 22 cycles more for the end of the turn, the next grant and the load of the queue's state. One-cell packets meet their rate (0.270 against 0.259) |
+| Test `mcast_rate` (top, seed 1) fails | 64-byte copies to groups of one queue leave at 197.62 Gb/s on ports 0 to 4 (port 4 at 97.62 of its 100 Gb/s) against 200 Gb/s within 0.5%; groups of two and seven reach 199.56 and 199.61 Gb/s, and the decision-slot rates meet the budget. The miss appeared when the egress window and the overlapped multicast setup were combined, and its cause has not been found |
+| Test `spill stream 6` (spill unit) fails | when launches of other queues hold the queue manager's spill ready low in 26% of cycles, one-cell packets are spilled at 0.246 cells per cycle against 0.259 |
+| Runs that fail in the coverage build only | under Verilator's random start, the spill unit test `bresp_error` (seed 1) ends with 33 DRAM blocks held against 28 counted lost and one packet read back with 89 of its 91 cells, and the top-level `random_mix` (seed 1) finds a packet of queue 264 starting in a block while an earlier packet of that queue, from a segment abandoned on a write error, is unfinished. Both pass in the simulator. The causes have not been found, so a block leak or lost cells after a write error are not ruled out; both runs are listed in `dv/coverage/known_failures.txt` |
+| Refill reads after a failing spill write | a refill read of the queue can still be presented for the first time between the failing BRESP and the arrival of the spill engine's abandon at refill, which waits for a spill turn in progress, because only the spill engine knows the queue of a failing write; the read's data is discarded, but the specification's Errors section allows no such read |
+| Queue order proof is bounded | `make formal` proves queue order, descriptor conservation and backlog reporting for the first 16 cycles after reset, a depth that holds a whole spill, close and splice of one queue while another is served; k-induction does not close without invariants that tie the shadow lists to the link RAM. Descriptor reuse and a third launch of a queue are checked in simulation only, and the stop flag, lossless modes and partial room of a spill pop are not driven by the harness |
+| Murphi model run times | after the spill pops were pipelined, `make model` took 536 s (migration) and 872 s (queue manager pipeline) on a loaded machine, past the five-minute budget; no unloaded run was made, and the models were not cut down |
 | Mutant 4 (ingress) waived | equivalent: the reset value it changes is never read, but its eqy proof no longer finishes within 20 minutes since the beat FIFO moved to RAM |
-| Queue order proof | `make formal` proves queue order in the queue manager only to a depth of 16 cycles, so order after a splice and a third launch of a queue are checked in simulation only |
-| Copies-left table | its 65,536 three-bit counts map to 512 register-file tiles of 128 x 64 bits through the RAM wrapper; packing eight counts per word would cut this |
-| Multicast in DRAM block attribution | when a multicast copy is the first packet of a DRAM block, the testbench's block decoder and the model give it to the first spill-enabled member of its group, so tests keep one spilling member per group |
-| Watermark checks with spill running | the model's lower bound of a watermark leaves out copies that may be spilled, so with spill running a low reading passes (in `spill_refill_mixed` a pool read of 3,724 had a lower bound of 54); without spill most bounds are exact |
-| Group table changed in traffic | no test changes a multicast group at a commit while packets of that group are arriving |
-| Strict port behind a second packet of its own | a port counts as ready while its earlier packet is walking, so when the strict port is idle a second packet of a lower port can take the other egress slot and a strict packet that arrives just after waits for it |
-| Assertions right after a one-cycle reset | the simulator starts an assertion attempt in a cycle where its `disable iff` condition holds, so assertions of some units could fire after a reset of one cycle; the replication unit's handshake assertions test the reset in their condition as well |
-| `make pnr` | not built yet; it fails with a message, and no layout has been run |
-| Synthesis timing | the layout estimate misses 1.739 ns by 85 ps on the full design (the best run, before multicast, missed by 1 ps); two attempts at the clock were made, and the ideal-wire report is far negative on high fan-out nets into RAM pins and admission; no layout was run |
+| Scheduler mode change of row 43 | the mutant row's line left with the configuration sweep. The same fault applied by hand to the replacing line (`known_nxt = known_r \| ~mode_changed`) survives the scheduler's mode_flip unit test; it looks equivalent, but no proof was run |
+| Queue ranges moved at a commit | `QBASE` and `QCOUNT` take effect at the commit by range compares, but no test moves a range at a commit while its queues are backlogged |
+| Multicast blocks in the testbench | a DRAM block that starts a segment and holds only multicast copies can fit two spilling queues of one group; the testbench cannot tell which from the bus, so those copies get a weaker check and are left out of the certain part of the watermark bounds. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |
+| `make pnr` fails | units are laid out one at a time; `mcast` and `deq` pass every check, but units with register-file or SRAM macros fail on router DRC violations at the macro pin edges (`dram_blk` 841 after two attempts, `cellbuf` 2,385, with a setup slack of -185 ps after global route), and `qm`, `ingress`, `stats`, `admit`, `dram_arb`, `refill`, `regs`, `spill`, `sched` and `mcast_count` have not been laid out. Several units are past 40,000 cells even alone (`sched` about 300,000) |
+| Synthesis timing | the full-size layout estimate misses 1.739 ns by 65 ps, on the scheduler's path from the held class selection to the launch queue number; the ideal-wire report before buffering is worst at -9.9 ns, on the spill engine's state flags behind the packed state RAM, and admission's credit-RAM write addresses are at -4.3 ns. The launch path of the scheduler was restructured; the number is an estimate, and no full layout was run |
+| CI time | a full run of `.ci/run` took 51 minutes on the 8-core build machine (the regression about 30 of them), against the aim of about half an hour, after the random tests went to three seeds or more and `random_mix` to five |

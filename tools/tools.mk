@@ -3,16 +3,16 @@
 SIM := poppy sim
 SIM_CACHE = $(BUILD)/sim/cache
 
-# $(1) unit (top or a unit name), $(2) test, $(3) seed
+# $(1) unit (top or a unit name), $(2) test, $(3) seed; START gives the random start state (the seed if unset)
 define SIM_RUN
 	@mkdir -p $(BUILD)/sim
 	if [ "$(1)" = "top" ]; then \
 	  $(SIM) --cache $(SIM_CACHE) -F $(RTL_F) -F dv/tb/tb.f dv/model/sht_model.c --top tb_top \
-	    --seed $(3) $(if $(FOUR_STATE),,--two-state=random:$(3) --two-state-module $(TOP)) \
+	    --seed $(3) $(if $(FOUR_STATE),,--two-state=random:$(or $(START),$(3)) --two-state-module $(TOP)) \
 	    +TEST=$(2) +SEED=$(3) $(SIM_ARGS); \
 	else \
 	  $(SIM) --cache $(SIM_CACHE) -F dv/unit/$(1)/unit.f --top tb_$(1) --seed $(3) \
-	    $(if $(FOUR_STATE),,--two-state=random:$(3) --two-state-module sht_$(1)) \
+	    $(if $(FOUR_STATE),,--two-state=random:$(or $(START),$(3)) --two-state-module sht_$(1)) \
 	    +TEST=$(2) +SEED=$(3) $(SIM_ARGS); \
 	fi 2>&1 | tee $(BUILD)/sim/$(1)_$(2)_$(3)$(SIM_TAG).log
 endef

@@ -19,12 +19,13 @@ fi
 run_line() {
   local index=$1 unit=$2 test=$3 seed=$4
   shift 4
-  local args="$*" tag log four_state=
+  local args="$*" tag log four_state= start=
   tag=${args:+_$(echo "$args" | tr -c 'A-Za-z0-9=\n' '_')}
   log="$build/sim/${unit}_${test}_${seed}${tag}.log"
   [[ " $args " == *" +FOUR_STATE "* ]] && four_state=1
+  [[ " $args " =~ \ \+START=([0-9]+)\  ]] && start=${BASH_REMATCH[1]}
   if make --no-print-directory test UNIT="$unit" TEST="$test" SEED="$seed" SIM_ARGS="$args" \
-      SIM_TAG="$tag" FOUR_STATE="$four_state" > "$log.run" 2>&1 \
+      SIM_TAG="$tag" FOUR_STATE="$four_state" START="$start" > "$log.run" 2>&1 \
       && ! grep -q -E '^(FAIL|Error|%Error)' "$log.run"; then
     echo pass > "$results/$index"
   else

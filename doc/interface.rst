@@ -621,6 +621,11 @@ These registers are held in flops and answer from the first cycle after reset.
      - RO
      - 0
      - [16:0] descriptors in use (D in the admission rules)
+   * - 0x064
+     - ``DRAM_FREE_BLOCKS``
+     - RO
+     - 0
+     - [20:0] data blocks the DRAM block manager can hand out (see DRAM blocks)
 
 Pool and port registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1648,6 +1653,15 @@ flight. At a restart, bursts in flight finish their handshakes at the old
 addresses. Their responses are ignored, except that an error still counts in
 ``BRESP_ERR_CNT`` or ``RRESP_ERR_CNT``, and their indices are not counted in
 ``DRAM_LOST_BLOCKS``.
+
+``DRAM_FREE_BLOCKS`` counts the blocks that the manager can still hand out:
+those left to the counter, in the head cache (with a ring read in flight), in
+the ring and in the tail cache (with a ring write in flight). It is N after a
+start, falls by one at each allocation and by 128 when a ring burst's indices
+are discarded, and rises by one for each block returned. When no segment exists
+and nothing is in flight, ``DRAM_FREE_BLOCKS`` plus every block counted in
+``DRAM_LOST_BLOCKS`` since the start equals N. It reads 0 while ``DRAM_BLOCKS``
+is 0, and N from the cycle after a start.
 
 The DRAM pool is empty when the counter, the head cache, the ring and the tail
 cache are all empty. An

@@ -129,6 +129,8 @@
 /* buffer status */
 #define SHT_FREE_CELLS 0x05Cu
 #define SHT_DESC_USED 0x060u
+#define SHT_DRAM_FREE_BLOCKS 0x064u
+#define SHT_DRAM_FREE_BLOCKS_MASK 0x001FFFFFu
 
 /* pools */
 #define SHT_POOL_SIZE(pool) (0x080u + 4u * (pool))

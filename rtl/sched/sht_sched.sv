@@ -113,7 +113,6 @@ module sht_sched
   port_t port_pointer_r;
   port_t port_pointer_nxt;
   pkt_bytes_t pick_bytes[NUM_PORTS];
-  logic search_any;
   logic search_launch;
   port_t search_port;
   logic search_changed;
@@ -122,6 +121,8 @@ module sht_sched
   port_t search_pointer;
   port_set_t catch_round;
   port_set_t catch_ok;
+  port_set_t ready_pass;
+  logic search_idle;
   logic catch_launch;
   port_t catch_port;
   logic launch;
@@ -329,6 +330,7 @@ module sht_sched
       end
     end
     ready = ready_held & ~strict_held;
+    ready_pass = ready & (port_pass1 | port_pass2);
   end
 
   sht_sched_port u_port (
@@ -342,7 +344,7 @@ module sht_sched
       .i_quantum(port_quantum),
       .i_size   (pick_bytes),
       .i_pointer(port_pointer_r),
-      .o_any    (search_any),
+      .o_any    (),
       .o_launch (search_launch),
       .o_port   (search_port),
       .o_changed(search_changed),
@@ -351,14 +353,21 @@ module sht_sched
       .o_pointer(search_pointer)
   );
 
-  // A packet caught from the queue manager's event is launched in the event's cycle only when no
-  // held selection is eligible and the deficit round robin would pick its port at once: a strict
-  // port, or the first weighted port of the round whose deficit covers the packet. Otherwise it
-  // becomes the port's held selection. Only the compares of the event's bytes and queue and one
-  // select then lie between the event and the port deficits.
+  // A packet caught from the queue manager's event is launched in the event's cycle when the search
+  // leaves the cycle idle and its port would be picked there: a strict port, or a weighted port
+  // whose deficit covers the packet. Otherwise it becomes the port's held selection. Only the
+  // compares of the event's bytes and queue and one select then lie between the event and the port
+  // deficits.
+  //
+  // The search idles with other ports eligible when the round waits for a blocked port, often the
+  // caught one. The catch then takes the slot as an available port that covers, like any that fills
+  // a blocked port's place, and moves the pointer only when no weighted port is ahead of it. Were
+  // it held a cycle instead, a lone queue of a port would wait a fourth cycle for every relaunch
+  // while other ports are busy.
   always_comb begin
     apart_event = !(launch_valid_r && launch_qid_r == i_evt_deq.qid)
         && !(history_valid_r && history_qid_r == i_evt_deq.qid);
+    search_idle = !search_launch && !search_changed;
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic ahead;
       logic above;
@@ -370,19 +379,19 @@ module sht_sched
         end else begin
           ahead = port_t'(b) >= port_pointer_r || b < p;
         end
-        if (blocked[b] && !port_strict[b] && ahead && b != p) begin
+        if ((blocked[b] || ready_pass[b]) && !port_strict[b] && ahead && b != p) begin
           catch_round[p] = 1'b0;
         end
         if (strict_pending[b] && b != p && (!port_strict[p] || p > b)) begin
           above = 1'b1;
         end
       end
-      catch_ok[p] = caught[p] && !search_any && !above && apart_event && deq_room && window_room
+      catch_ok[p] = caught[p] && search_idle && !above && apart_event && deq_room && window_room
+          && (port_pass1[p] || (ready & port_pass1) == '0)
           && !spent[p] && !i_commit && (port_pass1[p] || port_pass2[p])
           && !credit_r[p][CREDIT_S_W-1]
           && (CREDIT_S_W + 7)'(i_evt_deq.head_bytes) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0})
-          && (port_strict[p]
-          || (catch_round[p] && port_def_r[p] >= DEFICIT_W'(i_evt_deq.head_bytes)));
+          && (port_strict[p] || port_def_r[p] >= DEFICIT_W'(i_evt_deq.head_bytes));
     end
     catch_launch = catch_ok != '0;
     catch_port   = '0;
@@ -396,7 +405,7 @@ module sht_sched
     port_pointer_nxt = port_pointer_r;
     if (search_changed) begin
       port_pointer_nxt = search_pointer;
-    end else if ((catch_ok & ~port_strict) != '0) begin
+    end else if ((catch_ok & catch_round & ~port_strict) != '0) begin
       port_pointer_nxt = catch_port;
     end
   end
@@ -649,6 +658,16 @@ module sht_sched
     a_credit_not_negative :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[p] >= 0 || lowered_r[p])
     else $error("sht_sched: credits of port %0d below zero", p);
+
+    // the round has reached a briefly blocked port whose packet is caught, so the slot is not idle
+    a_catch_at_pointer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        caught[p] && brief[p] && port_pointer_r == port_t'(p) && !port_strict[p] && port_pass1[p]
+        && strict_pending == '0 && apart_event && deq_room && window_room && !spent[p] && !i_commit
+        && !credit_r[p][CREDIT_S_W-1]
+        && (CREDIT_S_W + 7)'(i_evt_deq.head_bytes) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0})
+        && port_def_r[p] >= DEFICIT_W'(i_evt_deq.head_bytes) |-> launch)
+    else $error("sht_sched: caught packet of port %0d left with the round waiting for it", p);
 
     a_strict_pass_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

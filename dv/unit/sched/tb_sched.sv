@@ -133,6 +133,7 @@ module tb_sched;
   int unsigned arrive_pct;
   int unsigned ready_pct;
   int unsigned return_pct;
+  int unsigned trickle_pct;
   int unsigned min_bytes;
   int unsigned max_bytes;
   int unsigned small_pct;
@@ -219,6 +220,7 @@ module tb_sched;
   int unsigned launches_window;
   int window_start;
   int unsigned port_launches[NUM_PORTS];
+  int unsigned rate_port_launches;
   bit commit_due;
   bit commit_seen;
   bit traffic_on;
@@ -337,6 +339,7 @@ module tb_sched;
     prefill = 0;
     commit_cycle = 0;
     min_rate_milli = 0;
+    trickle_pct = 0;
     reset_cycle = 0;
     deq_model_lat = 0;
     pause_pct = 0;
@@ -471,6 +474,32 @@ module tb_sched;
         end
         for (int p = 0; p < NUM_PORTS; p++) begin
           credit_init[p] = 4096;
+        end
+      end
+      // One backlogged queue on port 4 beside four ports whose queues receive 25 Gb/s of 64-byte
+      // packets each and often run empty. The lone queue's next packet is known only from its
+      // dequeue event, and it must still be launched at the 0.259 per cycle of a 100GbE port.
+      "relaunch_busy": begin
+        cycles = 20000;
+        window_from = 2000;
+        ready_pct = 100;
+        return_pct = 100;
+        max_bytes = MIN_PKT_BYTES;
+        keep_backlog = 4;
+        per_class = 1;
+        sparse = 0;
+        classes = 1;
+        first_port = 0;
+        last_port = 4;
+        rate_port = 4;
+        min_rate_milli = 259;
+        evt_lat = QM_EVT_LAT;
+        trickle_pct = 26;
+        // a port's turn with a quantum of 0 lasts 1,024 packets
+        stall_limit = 100000;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 4096;
+          port_cfg[p].quantum = '0;
         end
       end
       "reset": begin
@@ -778,14 +807,33 @@ module tb_sched;
       return;
     end
     if (keep_backlog != 0) begin
-      // the emptiest mapped queue first, so the exact checks never see a queue run dry
+      // the emptiest mapped queue first, so the exact checks never see a queue run dry; with a
+      // trickle only the rate port's queues are kept full and the others get random arrivals
       int unsigned least;
       int unsigned start;
+      if (trickle_pct != 0 && $urandom_range(99) < trickle_pct) begin
+        qid_t others[$];
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (p != rate_port) begin
+            others = {others, port_queues[p]};
+          end
+        end
+        if (others.size() != 0) begin
+          valid = 1'b1;
+          qid   = others[$urandom_range(others.size()-1)];
+        end
+        return;
+      end
       least = keep_backlog;
       start = $urandom_range(NUM_QUEUES - 1);
       for (int i = 0; i < NUM_QUEUES; i++) begin
         qid_t q;
         q = qid_t'((start + i) % NUM_QUEUES);
+        if (trickle_pct != 0 && model_class[q] >= 0) begin
+          if (class_port(model_class[q]) != rate_port) begin
+            continue;
+          end
+        end
         if (model_class[q] >= 0 && qm_list[q].size() < least) begin
           least = qm_list[q].size();
           valid = 1'b1;
@@ -964,6 +1012,9 @@ module tb_sched;
       end
       launches_window++;
       port_launches[p]++;
+      if (int'(p) == rate_port) begin
+        rate_port_launches++;
+      end
       if (e < 0 || class_port(e) != int'(p)) begin
         fail($sformatf("launch of queue %0d on port %0d, its class is %0d", q, p, e));
       end
@@ -1453,6 +1504,7 @@ module tb_sched;
     errors = 0;
     launches = 0;
     launches_window = 0;
+    rate_port_launches = 0;
     window_start = 0;
     selection_steps_max = 0;
     search_max = 0;
@@ -1514,6 +1566,7 @@ module tb_sched;
       end
       if (cycle == SETTLE + window_from) begin
         launches_window = 0;
+        rate_port_launches = 0;
         window_start = cycle;
       end
       step();
@@ -1522,9 +1575,12 @@ module tb_sched;
 
     if (min_rate_milli != 0) begin
       int unsigned milli;
-      milli = launches_window * 1000 / int'(cycle - window_start);
-      $display("tb_sched: %0d launches in %0d cycles, %0d.%03d per cycle", launches_window,
-               cycle - window_start, milli / 1000, milli % 1000);
+      int unsigned counted;
+      counted = (rate_port >= 0) ? rate_port_launches : launches_window;
+      milli   = counted * 1000 / int'(cycle - window_start);
+      $display("tb_sched: %0d launches%s in %0d cycles, %0d.%03d per cycle", counted,
+               (rate_port >= 0) ? $sformatf(" on port %0d", rate_port) : "", cycle - window_start,
+               milli / 1000, milli % 1000);
       if (milli < min_rate_milli) begin
         fail($sformatf("launch rate 0.%03d below 0.%03d", milli, min_rate_milli));
       end

@@ -341,7 +341,7 @@ Scheduler and egress
 
 The cases below were found when the egress window, the strict-port rule and the
 queue modes taken at a commit were reviewed in the same way, before their RTL
-was written.
+was written. E7 was found later by a failing top-level run.
 
 .. list-table::
    :header-rows: 1
@@ -415,6 +415,25 @@ was written.
        assertion checks that the window has room before every launch.
      - assertions a_launch_window and a_catch_alone in every scheduler
        and top-level run
+   * - E7
+     - 64-byte copies to groups of one put one queue on port 4 at 100 Gb/s,
+       which needs a launch every 3.86 cycles. The queue's next packet is known
+       only from its dequeue event three cycles after each launch, and the
+       catch was refused whenever any other port held an eligible selection.
+       That was so in 4,816 of the 5,052 event cycles of a 20,000-cycle window,
+       and in 2,875 of them nothing was launched, because the round was waiting
+       for port 4 itself. Port 4 relaunched every four cycles and reached
+       97.62 Gb/s.
+     - high
+     - A catch is taken in a cycle in which the search launches nothing and
+       changes no deficit, when its port's deficit covers the packet, in the
+       place of the blocked port the round waits for (Deficit round robin). The
+       pointer moves to the caught port only when no weighted port is ahead of
+       it.
+     - mcast_rate (passed, 200.00 Gb/s with groups of one); scheduler unit
+       test relaunch_busy (passed, 0.312 launches per cycle on port 4, and
+       0.249 with the refused catch); the assertion a_catch_at_pointer, which
+       fired in relaunch_busy with the refused catch restored
 
 Spill pop pipeline
 ------------------

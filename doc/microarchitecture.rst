@@ -486,14 +486,22 @@ window in such a cycle would give the round to the other ports and skew the
 shares.
 
 A packet caught from the queue manager's dequeue event is not searched at the
-port level. It is launched in the event's cycle only when no held selection is
-eligible, no strict port above it is pending, its port is otherwise eligible,
-and its port is strict or is the first weighted port of the round with a deficit
-that covers the packet. The deficit then takes the packet's bytes from a
-subtract formed beside the catch. Otherwise the caught packet becomes the held
-selection and the next search takes it. The path from the event to the port
-deficits is then the compares of the event's queue and bytes, the catch decision
-and one select.
+port level. It is launched in the event's cycle when the search launches
+nothing and changes no deficit, no strict port above it is pending, its port is
+otherwise eligible, and its port is strict or has a deficit that covers the
+packet. The search idles with other ports eligible when the round has reached a
+blocked port, most often the caught port itself waiting for this event, and no
+eligible port covers its packet. The catch then takes the blocked port's place
+as any covering port would, and the pointer moves to the caught port only when
+no weighted port that is eligible or blocked lies ahead of it in the round. The
+deficit takes the packet's bytes from a subtract formed beside the catch.
+Otherwise the caught packet becomes the held selection and the next search
+takes it. Were the catch refused whenever another port held an eligible
+selection, a lone queue would relaunch only every four cycles beside busy
+ports, which is 143.75 Mpps against the 148.8 Mpps of 64-byte packets at
+100 Gb/s. The path from the event to the port deficits is the compares of the
+event's queue and bytes, the catch decision and one select, and the search's
+launch and change flags add one gate to that select.
 
 Dequeue
 -------

@@ -1690,6 +1690,9 @@ Design review findings
        spill_refill_mixed and respill_during_refill (refill appends to an
        empty H)
      - pass
+   * - E7
+     - mcast_rate (groups of one); scheduler unit test relaunch_busy
+     - pass
 
 Multicast tests
 ---------------
@@ -1754,8 +1757,8 @@ standard setup (port p, class c owns queues 64p + 8c to 64p + 8c + 7).
        1,500-byte packets with 7 copies, and 64-byte packets with 7 copies
        each followed by a unicast packet
      - the ingress packet rate over 12,000 cycles against
-       575 MHz / max(c + ``MCAST_DEC_OFFSET``, b), one more cycle per unicast
-       packet, within 1%. The figure is printed
+       575 MHz / max(c, b), one more cycle per unicast packet, within 1%. The
+       figure is printed
 
 Reset tests
 -----------

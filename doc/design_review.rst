@@ -433,7 +433,8 @@ was written. E7 was found later by a failing top-level run.
      - mcast_rate (passed, 200.00 Gb/s with groups of one); scheduler unit
        test relaunch_busy (passed, 0.312 launches per cycle on port 4, and
        0.249 with the refused catch); the assertion a_catch_at_pointer, which
-       fired in relaunch_busy with the refused catch restored
+       fired in relaunch_busy and mcast_rate on a copy of the RTL that again
+       refuses the catch while any port is eligible
 
 Spill pop pipeline
 ------------------

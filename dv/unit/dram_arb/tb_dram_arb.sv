@@ -258,6 +258,22 @@ module tb_dram_arb;
   int unsigned n_rf_dropped;
   int unsigned n_rf_cancel_late;
 
+  // failing spill writes: each burst and read belongs to one of a few queues, and refill
+  // withdraws the reads of a failing write's queue until its abandon ends
+  localparam int unsigned BH_QUEUES = 4;
+  localparam int unsigned BH_CANCEL_LAT = 3;
+  bit bhold_on;
+  int unsigned sp_id_q[MAX_WRITE_BURSTS];
+  int unsigned rf_tag_q[MAX_READ_TAGS];
+  longint rf_tag_doom[MAX_READ_TAGS];
+  longint bh_fail_at[BH_QUEUES];
+  longint bh_until[BH_QUEUES];
+  longint bh_cancel_due[$];
+  int unsigned bh_cancel_q[$];
+  int unsigned n_bh_fail;
+  int unsigned n_bh_waiting;
+  int unsigned n_bh_shown;
+
   // slave
   longint unsigned s_aw_order[$];
   int unsigned s_aw_ids[$];
@@ -438,7 +454,7 @@ module tb_dram_arb;
     axi_on = 1'b0;
     dwrr_on = 1'b1;
     case (test_name)
-      "shares", "refused", "rate", "axi", "random", "clear", "aw_stall", "withdraw": ;
+      "shares", "refused", "rate", "axi", "random", "clear", "aw_stall", "withdraw", "bresp_hold": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (test_name == "refused") begin
@@ -449,7 +465,8 @@ module tb_dram_arb;
       result_lat_max = 3;
     end
     withdraw_on = test_name == "withdraw";
-    if (test_name == "axi" || test_name == "aw_stall" || withdraw_on) begin
+    bhold_on = test_name == "bresp_hold";
+    if (test_name == "axi" || test_name == "aw_stall" || withdraw_on || bhold_on) begin
       dwrr_on = 1'b0;
       axi_on  = 1'b1;
     end
@@ -459,7 +476,7 @@ module tb_dram_arb;
       aw_ready_pct = 15;
       source_pct = 10;
     end
-    if (withdraw_on) begin
+    if (withdraw_on || bhold_on) begin
       ready_pct = 30;
     end
     if (test_name == "random") begin
@@ -490,6 +507,13 @@ module tb_dram_arb;
     rvalid <= 1'b0;
     rf_busy = 1'b0;
     sp_busy = 1'b0;
+    foreach (rf_tag_doom[t]) rf_tag_doom[t] = -1;
+    foreach (bh_fail_at[q]) begin
+      bh_fail_at[q] = -1;
+      bh_until[q] = -1;
+    end
+    bh_cancel_due.delete();
+    bh_cancel_q.delete();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (6) @(posedge clk);
@@ -631,6 +655,14 @@ module tb_dram_arb;
       if (rf_ar_cancel[rd_tag_t'(arid)]) begin
         fail($sformatf("read of cancelled tag %0d first presented", arid));
       end
+      if (rf_tag_doom[rd_tag_t'(arid)] >= 0 && cycle > rf_tag_doom[rd_tag_t'(arid)]) begin
+        fail($sformatf(
+             "read of tag %0d of queue %0d first presented after the failing write at cycle %0d",
+             arid,
+             rf_tag_q[rd_tag_t'(arid)],
+             rf_tag_doom[rd_tag_t'(arid)]
+             ));
+      end
       rf_shown[rd_tag_t'(arid)] = 1'b1;
     end
     if (arvalid && arid != AXI_RING_ID && ar_held && rf_ar_cancel[rd_tag_t'(arid)]) begin
@@ -649,6 +681,7 @@ module tb_dram_arb;
              ));
       end
       rf_tag_busy[rf_ar_drop_id] = 1'b0;
+      rf_tag_doom[rf_ar_drop_id] = -1;
       n_rf_dropped++;
     end
 
@@ -695,6 +728,7 @@ module tb_dram_arb;
         rf_tag_beat[rf_r_id]++;
         if (rf_r_last) begin
           rf_tag_busy[rf_r_id] = 1'b0;
+          rf_tag_doom[rf_r_id] = -1;
           n_rf_bursts++;
         end
       end
@@ -717,6 +751,27 @@ module tb_dram_arb;
     // the bus side of the slave
     if (bvalid && bready) begin
       s_wid_out[bid] = 1'b0;
+    end
+
+    // a failing spill write dooms every read of its queue not yet presented
+    if (bhold_on && bvalid && bready && bid != AXI_RING_ID && bresp != 2'b00) begin
+      int unsigned q;
+      q = sp_id_q[bid];
+      n_bh_fail++;
+      bh_fail_at[q] = cycle;
+      bh_until[q] = cycle + $urandom_range(200, 20);
+      bh_cancel_due.push_back(cycle + BH_CANCEL_LAT);
+      bh_cancel_q.push_back(q);
+      foreach (rf_tag_busy[t]) begin
+        if (rf_tag_busy[t] && rf_tag_q[t] == q && rf_tag_doom[t] < 0) begin
+          rf_tag_doom[t] = cycle;
+          if (!rf_shown[t]) begin
+            n_bh_waiting++;
+          end else if (ar_held && arid == AXI_ID_W'(t)) begin
+            n_bh_shown++;
+          end
+        end
+      end
     end
     if (rvalid && rready) begin
       s_r_beat[rid]++;
@@ -779,7 +834,11 @@ module tb_dram_arb;
       if (cycle >= int'(s_b_due[i]) && $urandom_range(1)) begin
         bvalid <= 1'b1;
         bid <= AXI_ID_W'(s_b_ids[i]);
-        bresp <= 2'($urandom_range(3));
+        if (bhold_on) begin
+          bresp <= ($urandom_range(99) < 8) ? 2'b10 : 2'b00;
+        end else begin
+          bresp <= 2'($urandom_range(3));
+        end
         s_b_ids.delete(i);
         s_b_due.delete(i);
         break;
@@ -818,6 +877,7 @@ module tb_dram_arb;
         addr = SPILL_BASE + 64'(sp_seq) * 512;
         sp_seq++;
         sp_id_busy[free_id] = 1'b1;
+        sp_id_q[free_id] = $urandom_range(BH_QUEUES - 1);
         sp_aw_pending = 1'b1;
         sp_aw_id   <= AXI_ID_W'(free_id);
         sp_aw_addr <= AXI_ADDR_W'(addr);
@@ -846,6 +906,16 @@ module tb_dram_arb;
         rf_tag_beat[tag] = 0;
         rf_shown[tag] = 1'b0;
         rf_ar_cancel[tag] <= 1'b0;
+        rf_tag_q[tag] = $urandom_range(BH_QUEUES - 1);
+        rf_tag_doom[tag] = -1;
+        // refill withdraws a read issued for a queue between its failing write and the end
+        // of the abandon, at once from the cycle its cancel bits are set
+        if (bhold_on && bh_fail_at[rf_tag_q[tag]] >= 0 && cycle <= bh_until[rf_tag_q[tag]]) begin
+          rf_tag_doom[tag] = bh_fail_at[rf_tag_q[tag]];
+          if (cycle >= bh_fail_at[rf_tag_q[tag]] + BH_CANCEL_LAT) begin
+            rf_ar_cancel[tag] <= 1'b1;
+          end
+        end
         rf_seq++;
         rf_ar_pending = 1'b1;
         rf_ar_id   <= AXI_ID_W'(tag);
@@ -861,6 +931,18 @@ module tb_dram_arb;
       tag = $urandom_range(MAX_READ_TAGS - 1);
       if (rf_tag_busy[tag]) begin
         rf_ar_cancel[tag] <= 1'b1;
+      end
+    end
+
+    // refill's cancel bits for the queue of a failing write
+    while (bh_cancel_due.size() != 0 && cycle >= bh_cancel_due[0]) begin
+      int unsigned q;
+      q = bh_cancel_q.pop_front();
+      void'(bh_cancel_due.pop_front());
+      foreach (rf_tag_busy[t]) begin
+        if (rf_tag_busy[t] && rf_tag_q[t] == q && rf_tag_doom[t] >= 0) begin
+          rf_ar_cancel[t] <= 1'b1;
+        end
       end
     end
 
@@ -1060,13 +1142,22 @@ module tb_dram_arb;
     if (bk_w_out || bk_r_out) begin
       fail("ring burst never completed");
     end
+    if (bhold_on && (n_bh_fail == 0 || n_bh_waiting == 0 || n_bh_shown == 0 || n_rf_dropped == 0)) begin
+      fail($sformatf(
+           "%0d failing writes, %0d reads waiting and %0d shown at one, %0d withdrawn",
+           n_bh_fail,
+           n_bh_waiting,
+           n_bh_shown,
+           n_rf_dropped
+           ));
+    end
     if (withdraw_on && (n_rf_dropped == 0 || n_rf_cancel_late == 0)) begin
       fail(
           $sformatf(
           "%0d reads withdrawn, %0d cycles of a held read cancelled", n_rf_dropped, n_rf_cancel_late
           ));
     end
-    if (test_name inside {"axi", "random", "aw_stall", "withdraw"} && (n_sp_bursts == 0 || n_rf_bursts == 0 ||
+    if (test_name inside {"axi", "random", "aw_stall", "withdraw", "bresp_hold"} && (n_sp_bursts == 0 || n_rf_bursts == 0 ||
                                                n_bk_writes == 0 || n_bk_reads == 0)) begin
       fail("a DRAM user saw no traffic");
     end
@@ -1075,6 +1166,11 @@ module tb_dram_arb;
     if (withdraw_on) begin
       $display("tb_dram_arb %s: %0d refill reads withdrawn, %0d cycles of a held read cancelled",
                test_name, n_rf_dropped, n_rf_cancel_late);
+    end
+    if (bhold_on) begin
+      $display(
+          "tb_dram_arb %s: %0d failing writes, %0d reads waiting and %0d shown at one, %0d withdrawn",
+          test_name, n_bh_fail, n_bh_waiting, n_bh_shown, n_rf_dropped);
     end
     $display("tb_dram_arb %s: %0d spill, %0d refill, %0d ring write, %0d ring read bursts",
              test_name, n_sp_bursts, n_rf_bursts, n_bk_writes, n_bk_reads);

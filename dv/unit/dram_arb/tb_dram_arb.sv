@@ -877,7 +877,7 @@ module tb_dram_arb;
         addr = SPILL_BASE + 64'(sp_seq) * 512;
         sp_seq++;
         sp_id_busy[free_id] = 1'b1;
-        sp_id_q[free_id] = $urandom_range(BH_QUEUES - 1);
+        sp_id_q[free_id] = bhold_on ? $urandom_range(BH_QUEUES - 1) : 0;
         sp_aw_pending = 1'b1;
         sp_aw_id   <= AXI_ID_W'(free_id);
         sp_aw_addr <= AXI_ADDR_W'(addr);
@@ -906,7 +906,7 @@ module tb_dram_arb;
         rf_tag_beat[tag] = 0;
         rf_shown[tag] = 1'b0;
         rf_ar_cancel[tag] <= 1'b0;
-        rf_tag_q[tag] = $urandom_range(BH_QUEUES - 1);
+        rf_tag_q[tag] = bhold_on ? $urandom_range(BH_QUEUES - 1) : 0;
         rf_tag_doom[tag] = -1;
         // refill withdraws a read issued for a queue between its failing write and the end
         // of the abandon, at once from the cycle its cancel bits are set

@@ -68,6 +68,8 @@ module sht_spill
     output qid_t                        o_abandon_qid,
     output cell_cnt_t                   o_abandon_pkts,
     input  logic       [NUM_QUEUES-1:0] i_abandon_pend,
+    output logic                        o_wr_err_valid,
+    output qid_t                        o_wr_err_qid,
 
     // dram arbiter
     output logic [NUM_QUEUES-1:0] o_sp_work,
@@ -112,7 +114,6 @@ module sht_spill
   logic init_done;
 
   // turn engine wiring
-  logic turn_busy;
   logic pend_valid;
   qid_t pend_qid;
   logic active_valid;
@@ -122,6 +123,7 @@ module sht_spill
   qid_t abandon_pick_qid;
   logic abandon_take;
   qid_t abandon_take_qid;
+  logic abandon_pick_take;
   logic turn_op_valid;
   logic turn_op_ready;
   op_e turn_op_kind;
@@ -267,7 +269,7 @@ module sht_spill
       .o_valid(abandon_pick_valid),
       .o_qid(abandon_pick_qid),
       .o_kind(),
-      .i_take(abandon_take && !turn_busy)
+      .i_take(abandon_pick_take)
   );
 
   // exit scan
@@ -335,7 +337,7 @@ module sht_spill
       .i_work            (o_sp_work),
       .o_result_valid    (o_sp_result_valid),
       .o_result_used     (o_sp_result_used),
-      .o_busy            (turn_busy),
+      .o_busy            (),
       .o_pend_valid      (pend_valid),
       .o_pend_qid        (pend_qid),
       .o_active_valid    (active_valid),
@@ -347,6 +349,7 @@ module sht_spill
       .i_abandon_qid     (abandon_pick_qid),
       .o_abandon_take    (abandon_take),
       .o_abandon_take_qid(abandon_take_qid),
+      .o_pick_take       (abandon_pick_take),
       .o_op_valid        (turn_op_valid),
       .i_op_ready        (turn_op_ready),
       .o_op_kind         (turn_op_kind),
@@ -428,6 +431,26 @@ module sht_spill
 
   assign o_blk_written_valid = written_valid && written_ready;
   assign o_blk_written_qid   = written_qid;
+
+  // Refill withdraws the reads of a failed write's queue at once, because the abandon
+  // itself may wait for a turn in progress.
+  logic wr_err_valid_r;
+  qid_t wr_err_qid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_err_valid_r <= 1'b0;
+    end else begin
+      wr_err_valid_r <= err_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_err_qid_r <= err_qid;
+  end
+
+  assign o_wr_err_valid = wr_err_valid_r;
+  assign o_wr_err_qid   = wr_err_qid_r;
 
 `ifndef SYNTHESIS
   // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset

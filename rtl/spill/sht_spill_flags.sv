@@ -471,4 +471,12 @@ module sht_spill_flags
   assign o_exit_cand = spilling_r & ~close_want_r & ~close_sent_r & ~abandoning_r;
   assign o_abandon_cand = abandon_want_r & ~abandoning_r;
 
+`ifndef SYNTHESIS
+  // refill withdraws the queue of a failed write until its abandon ends, so one must follow
+  a_err_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (err_hit & ~(spilling_r | closing_r)) == '0)
+  else $error("sht_spill_flags: write failed for a queue that is not spilling or closing");
+`endif
+
 endmodule

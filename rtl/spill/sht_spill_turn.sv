@@ -28,6 +28,7 @@ module sht_spill_turn
     input  qid_t i_abandon_qid,
     output logic o_abandon_take,
     output qid_t o_abandon_take_qid,
+    output logic o_pick_take,
 
     // segment state
     output logic        o_op_valid,
@@ -167,11 +168,18 @@ module sht_spill_turn
   qid_t pend_qid_r;
   logic grant_take;
   logic pend_start;
+  logic store_end;
+  logic abandon_first;
 
   assign grant_take = i_grant_valid && i_work[i_grant_qid] && !pend_valid_r
       && ((state_r == S_IDLE) || (i_grant_qid != qid_r));
-  assign pend_start = ((state_r == S_IDLE) || ((state_r == S_STORE) && i_op_ready && !aborting_r))
-      && pend_valid_r;
+  // A picked abandon goes ahead of a kept grant when a turn ends, so it waits for one turn
+  // at most while refill holds the queue's reads. A kept grant of the same queue goes first,
+  // and its turn is aborted.
+  assign store_end = (state_r == S_STORE) && i_op_ready && !aborting_r;
+  assign abandon_first = store_end && i_abandon_valid
+      && !(pend_valid_r && (pend_qid_r == i_abandon_qid));
+  assign pend_start = ((state_r == S_IDLE) || (store_end && !abandon_first)) && pend_valid_r;
   assign o_pend_valid = pend_valid_r;
   assign o_pend_qid = pend_qid_r;
 
@@ -339,9 +347,10 @@ module sht_spill_turn
           handed: handed_r
       };
 
-  assign o_abandon_take = ((state_r == S_IDLE) && !pend_valid_r && !grant_take && i_abandon_valid)
-      || ((state_r == S_STORE) && i_op_ready && aborting_r);
-  assign o_abandon_take_qid = (state_r == S_IDLE) ? i_abandon_qid : qid_r;
+  assign o_pick_take = ((state_r == S_IDLE) && !pend_valid_r && !grant_take
+      && i_abandon_valid) || abandon_first;
+  assign o_abandon_take = o_pick_take || ((state_r == S_STORE) && i_op_ready && aborting_r);
+  assign o_abandon_take_qid = ((state_r == S_STORE) && aborting_r) ? qid_r : i_abandon_qid;
 
   assign o_free_valid = state_r == S_AB_FREE;
   assign o_free_ring = ring_r;
@@ -447,6 +456,10 @@ module sht_spill_turn
       S_STORE: begin
         if (i_op_ready) begin
           if (aborting_r) begin
+            abandon_job_nxt = 1'b1;
+            state_nxt = S_LOAD;
+          end else if (abandon_first) begin
+            qid_nxt = i_abandon_qid;
             abandon_job_nxt = 1'b1;
             state_nxt = S_LOAD;
           end else if (pend_valid_r) begin

@@ -57,6 +57,8 @@ module tb_spill;
   qid_t abandon_req_qid;
   logic abandon_valid;
   qid_t abandon_qid;
+  logic wr_err_valid;
+  qid_t wr_err_qid;
   logic [NUM_QUEUES-1:0] sp_work;
   logic [NUM_QUEUES-1:0] sp_pend;
   logic [NUM_QUEUES-1:0] abandon_pend;
@@ -132,6 +134,8 @@ module tb_spill;
       .o_abandon_qid      (abandon_qid),
       .o_abandon_pkts     (abandon_pkts),
       .i_abandon_pend     (abandon_pend),
+      .o_wr_err_valid     (wr_err_valid),
+      .o_wr_err_qid       (wr_err_qid),
       .o_sp_work          (sp_work),
       .o_sp_pend          (sp_pend),
       .i_sp_grant_valid   (sp_grant_valid),
@@ -378,6 +382,20 @@ module tb_spill;
   longint b_due[$];
   int unsigned bresp_injected;
   int unsigned bresp_seen;
+  // queues of the failing responses of the last two cycles, and queues told to refill
+  // whose abandon has not been reported yet
+  int b_fail_q[2];
+  bit wr_err_open[NUM_QUEUES];
+  int unsigned wr_err_seen;
+  // Turns taken between a failed write told to refill and the abandon of its queue. The
+  // abandon goes ahead of a kept grant once it is picked, a few cycles after the failure, so
+  // a couple of turns pass, and one more for each abandon of another queue taken first.
+  localparam int unsigned WR_ERR_TURNS = 4;
+  int unsigned wr_err_turns[NUM_QUEUES];
+  int unsigned wr_err_others[NUM_QUEUES];
+  longint wr_err_at[NUM_QUEUES];
+  int unsigned wr_err_turns_max;
+  longint wr_err_wait_max;
   int unsigned max_outstanding;
   logic [AXI_ADDR_W-1:0] dram_base;
 
@@ -789,6 +807,27 @@ module tb_spill;
       if (b_resp == 2'b00) blk_b_ok[b]++;
     end
     if (bresp_err) bresp_seen++;
+
+    // refill hears of a failing write two cycles after its response, once per segment
+    if (wr_err_valid) begin
+      wr_err_seen++;
+      if (b_fail_q[1] != int'(wr_err_qid)) begin
+        fail($sformatf(
+             "failed write of queue %0d told to refill, response two cycles ago %0d",
+             wr_err_qid,
+             b_fail_q[1]
+             ));
+      end
+      if (wr_err_open[wr_err_qid]) begin
+        fail($sformatf("second failed write of queue %0d told before its abandon", wr_err_qid));
+      end
+      wr_err_open[wr_err_qid] = 1'b1;
+      wr_err_turns[wr_err_qid] = 0;
+      wr_err_others[wr_err_qid] = 0;
+      wr_err_at[wr_err_qid] = cycle;
+    end
+    b_fail_q[1] = b_fail_q[0];
+    b_fail_q[0] = (b_valid && b_resp != 2'b00) ? int'(blk_queue[id_blk[b_id]]) : -1;
     begin
       int unsigned n;
       n = 0;
@@ -816,6 +855,22 @@ module tb_spill;
              ));
       end
       popped_since_abandon[q] = 0;
+      foreach (wr_err_open[o]) begin
+        if (wr_err_open[o] && o != int'(q)) wr_err_others[o]++;
+      end
+      if (wr_err_open[q]) begin
+        if (wr_err_turns[q] > WR_ERR_TURNS + 2 * wr_err_others[q]) begin
+          fail($sformatf(
+               "queue %0d abandoned %0d turns after its failed write, %0d others first",
+               q,
+               wr_err_turns[q],
+               wr_err_others[q]
+               ));
+        end
+        if (wr_err_turns[q] > wr_err_turns_max) wr_err_turns_max = wr_err_turns[q];
+        if (cycle - wr_err_at[q] > wr_err_wait_max) wr_err_wait_max = cycle - wr_err_at[q];
+      end
+      wr_err_open[q] = 1'b0;
       s_expect[q].delete();
       end_segment(q);
       abandon_left[int'(q)] = $urandom_range(200, 1);
@@ -828,6 +883,11 @@ module tb_spill;
     if (grant_wait) begin
       if (!sp_result_valid) fail("no result one cycle after the grant");
       else if (sp_result_used && !grant_expect_used) fail("turn taken without work");
+      if (sp_result_valid && sp_result_used) begin
+        foreach (wr_err_open[q]) begin
+          if (wr_err_open[q]) wr_err_turns[q]++;
+        end
+      end
       grant_wait = 0;
     end else if (sp_result_valid) begin
       fail("result without a grant");
@@ -1166,6 +1226,11 @@ module tb_spill;
     lost_total = 0;
     bresp_seen = 0;
     bresp_injected = 0;
+    b_fail_q = '{-1, -1};
+    foreach (wr_err_open[q]) wr_err_open[q] = 1'b0;
+    wr_err_seen = 0;
+    wr_err_turns_max = 0;
+    wr_err_wait_max = 0;
     commit_hold = 0;
   endtask
 
@@ -1234,6 +1299,11 @@ module tb_spill;
     end
     if (bresp_seen != bresp_injected)
       fail($sformatf("%0d write errors signalled, %0d injected", bresp_seen, bresp_injected));
+    foreach (wr_err_open[q]) begin
+      if (wr_err_open[q])
+        fail($sformatf("failed write of queue %0d told with no abandon after", q));
+    end
+    if (bresp_injected != 0 && wr_err_seen == 0) fail("no failed write told to refill");
     if (max_outstanding > MAX_WRITE_BURSTS) fail("too many bursts outstanding");
   endtask
 
@@ -1503,6 +1573,8 @@ module tb_spill;
              refused_room, refused_empty, refused_stop);
     $display("  aborts with a pop held %0d", held_aborts);
     $display("  most popped packets waiting for the walk %0d", cov_popped_max);
+    $display("  failed writes told %0d, at most %0d turns and %0d cycles before their abandon",
+             wr_err_seen, wr_err_turns_max, wr_err_wait_max);
     if (pops == 0 || blocks_done == 0) fail("no traffic reached DRAM");
     if (test_name == "lossless_head" && (closes == 0 || commit_windows == 0)) begin
       fail("no queue closed on a lossless head or no commit met a pop");

@@ -286,6 +286,8 @@ module sht_top
   logic abandon_valid;
   qid_t abandon_qid;
   logic [NUM_QUEUES-1:0] abandon_pend;
+  logic wr_err_valid;
+  qid_t wr_err_qid;
 
   // block manager
   logic alloc_req;
@@ -753,6 +755,8 @@ module sht_top
       .o_abandon_qid      (abandon_qid),
       .o_abandon_pkts     (abandon_pkts),
       .i_abandon_pend     (abandon_pend),
+      .o_wr_err_valid     (wr_err_valid),
+      .o_wr_err_qid       (wr_err_qid),
       .o_sp_work          (sp_work),
       .o_sp_pend          (sp_pend),
       .i_sp_grant_valid   (sp_grant_valid),
@@ -819,6 +823,8 @@ module sht_top
       .i_abandon_qid      (abandon_qid),
       .i_abandon_pkts     (abandon_pkts),
       .o_abandon_pend     (abandon_pend),
+      .i_wr_err_valid     (wr_err_valid),
+      .i_wr_err_qid       (wr_err_qid),
       .o_free_valid       (free_rf_valid),
       .i_free_ready       (free_rf_ready),
       .o_free_blk         (free_rf_blk),

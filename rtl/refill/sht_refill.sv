@@ -52,6 +52,8 @@ module sht_refill
     input  qid_t                           i_abandon_qid,
     input  cell_cnt_t                      i_abandon_pkts,
     output logic       [   NUM_QUEUES-1:0] o_abandon_pend,
+    input  logic                           i_wr_err_valid,
+    input  qid_t                           i_wr_err_qid,
     // dram block manager
     output logic                           o_free_valid,
     input  logic                           i_free_ready,
@@ -200,6 +202,8 @@ module sht_refill
   logic lock;
   logic [NUM_QUEUES-1:0] ab_pend_r;
   logic [NUM_QUEUES-1:0] withdraw_r;
+  logic [NUM_QUEUES-1:0] queue_work;
+  logic [NUM_QUEUES-1:0] queue_pend;
   logic issue_cancel;
   logic [2:0] quiet_r;
   logic ab_queue_op;
@@ -235,8 +239,8 @@ module sht_refill
       .i_seg_start        (i_seg_start),
       .i_blk_written_valid(i_blk_written_valid),
       .i_blk_written_qid  (i_blk_written_qid),
-      .o_rf_work          (o_rf_work),
-      .o_rf_pend          (o_rf_pend),
+      .o_rf_work          (queue_work),
+      .o_rf_pend          (queue_pend),
       .i_rf_grant_valid   (i_rf_grant_valid),
       .i_rf_grant_qid     (i_rf_grant_qid),
       .o_rf_result_valid  (o_rf_result_valid),
@@ -387,8 +391,8 @@ module sht_refill
       .i_landed          (landed),
       .i_landed_tag      (landed_tag),
       .i_landed_beat     (landed_beat),
-      .i_cancel          ({i_abandon_valid, o_abandon_req_valid}),
-      .i_cancel_qid      ('{o_abandon_req_qid, i_abandon_qid}),
+      .i_cancel          ({i_wr_err_valid, i_abandon_valid, o_abandon_req_valid}),
+      .i_cancel_qid      ('{o_abandon_req_qid, i_abandon_qid, i_wr_err_qid}),
       .i_ar_drop         (i_ar_drop_valid),
       .i_ar_drop_tag     (i_ar_drop_id),
       .o_tag_cancel      (o_ar_cancel),
@@ -446,8 +450,8 @@ module sht_refill
     end
   end
   // Reads of a queue whose segment is being abandoned are withdrawn from the time the abandon
-  // is asked for or reported until it ends, including bursts of a grant that was already
-  // under way when it arrived.
+  // is asked for or reported, or a write of the segment fails, until it ends, including
+  // bursts of a grant that was already under way when it arrived.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       withdraw_r <= '0;
@@ -461,12 +465,21 @@ module sht_refill
       if (i_abandon_valid) begin
         withdraw_r[i_abandon_qid] <= 1'b1;
       end
+      if (i_wr_err_valid) begin
+        withdraw_r[i_wr_err_qid] <= 1'b1;
+      end
     end
   end
 
+  // A withdrawn queue asks for no grant, because each burst it issued would hold its tag and
+  // cells until the abandon ends.
+  assign o_rf_work = queue_work & ~withdraw_r;
+  assign o_rf_pend = queue_pend & ~withdraw_r;
+
   assign issue_cancel = withdraw_r[issue.qid]
       || (i_abandon_valid && (i_abandon_qid == issue.qid))
-      || (o_abandon_req_valid && (o_abandon_req_qid == issue.qid));
+      || (o_abandon_req_valid && (o_abandon_req_qid == issue.qid))
+      || (i_wr_err_valid && (i_wr_err_qid == issue.qid));
 
   assign ab_queue_op = (astate_r == A_FLUSH);
   assign ab_commit_rd = (astate_r == A_FLUSH);
@@ -694,6 +707,14 @@ module sht_refill
   else $error("sht_refill: abandon lost");
   a_rff_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rff_next_valid |-> rff_out_r != '0);
+  a_withdrawn_read_cancelled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ar_valid && withdraw_r[tag_qid[rd_tag_t'(o_ar_id)]] |-> o_ar_cancel[rd_tag_t'(o_ar_id)])
+  else
+    $error(
+        "sht_refill: read of withdrawn queue %0d handed out uncancelled",
+        tag_qid[rd_tag_t'(o_ar_id)]
+    );
   // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_rfe_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

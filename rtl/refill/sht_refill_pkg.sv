@@ -8,6 +8,8 @@ package sht_refill_pkg;
   localparam int unsigned INFL_W = 8;
   localparam int unsigned NB_W = 5;
   localparam int unsigned SLOT_ENTRY_W = 15;
+  // reads are withdrawn on a header abandon request, an abandon or a failed write
+  localparam int unsigned CANCEL_SRC = 3;
 
   // read by the refill modules only, so a build that leaves refill out has them unread
   /* verilator lint_off UNUSEDPARAM */

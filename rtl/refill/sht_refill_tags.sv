@@ -29,8 +29,8 @@ module sht_refill_tags
     input  rd_tag_t                       i_landed_tag,
     input  logic      [       BEAT_W-1:0] i_landed_beat,
     // abandon: withdraw the reads of a queue not yet on the bus
-    input  logic      [              1:0] i_cancel,
-    input  qid_t                          i_cancel_qid      [            2],
+    input  logic      [   CANCEL_SRC-1:0] i_cancel,
+    input  qid_t                          i_cancel_qid      [   CANCEL_SRC],
     input  logic                          i_ar_drop,
     input  rd_tag_t                       i_ar_drop_tag,
     output logic      [MAX_READ_TAGS-1:0] o_tag_cancel,
@@ -201,7 +201,7 @@ module sht_refill_tags
         if (i_ar_drop && i_ar_drop_tag == rd_tag_t'(t)) begin
           beats = beats - 5'(DRAM_BURST_BEATS);
         end
-        for (int c = 0; c < 2; c++) begin
+        for (int c = 0; c < CANCEL_SRC; c++) begin
           if (i_cancel[c] && busy_r[t] && tag_qid_r[t] == i_cancel_qid[c]) begin
             cancel_r[t] <= 1'b1;
           end

@@ -47,6 +47,8 @@ module tb_refill;
   qcfg_t qcfg;
   logic [NUM_QUEUES-1:0] rf_pend;
   logic [NUM_QUEUES-1:0] abandon_pend;
+  logic wr_err_valid;
+  qid_t wr_err_qid;
   logic [NUM_QUEUES-1:0] abandon_pend_exp;
   logic hcnt_valid;
   qid_t hcnt_qid;
@@ -158,6 +160,8 @@ module tb_refill;
       .i_abandon_qid      (abandon_qid),
       .i_abandon_pkts     (abandon_pkts),
       .o_abandon_pend     (abandon_pend),
+      .i_wr_err_valid     (wr_err_valid),
+      .i_wr_err_qid       (wr_err_qid),
       .o_free_valid       (free_valid),
       .i_free_ready       (free_ready),
       .o_free_blk         (free_blk),
@@ -218,6 +222,10 @@ module tb_refill;
   // abandon only while a read of the queue waits for the bus
   bit abandon_on_wait;
   bit abandon_now;
+  // a write of the queue fails while its read waits, and the abandon follows later
+  bit wr_err_test;
+  bit wr_err_sent;
+  int wr_err_at;
   int beat_pct;
   int classes;
   int grant_pct;
@@ -752,6 +760,13 @@ module tb_refill;
     if (abandon_valid && int'(abandon_qid) < NQ_MAX && withdraw_from[int'(abandon_qid)] < 0) begin
       withdraw_from[int'(abandon_qid)] = cycle;
     end
+    if (wr_err_valid) begin
+      if (!wr_err_test || int'(wr_err_qid) != abandon_q) begin
+        fail($sformatf("failed write of queue %0d", wr_err_qid));
+      end else if (withdraw_from[abandon_q] < 0) begin
+        withdraw_from[abandon_q] = cycle;
+      end
+    end
     if (abandon_req_valid) begin
       int q;
       q = int'(abandon_req_qid);
@@ -969,6 +984,7 @@ module tb_refill;
       seg_start_valid <= 1'b0;
       blk_written_valid <= 1'b0;
       abandon_valid <= 1'b0;
+      wr_err_valid <= 1'b0;
       grant_valid <= 1'b0;
       rsv_resp_valid <= 1'b0;
       r_valid <= 1'b0;
@@ -988,6 +1004,15 @@ module tb_refill;
     blk_written_valid <= 1'b0;
     abandon_valid <= 1'b0;
     abandon_now = 0;
+    wr_err_valid <= 1'b0;
+    if (wr_err_test && !wr_err_sent && cycle >= wr_err_at && ar_valid && !ar_ready
+        && ar_waiting_q == abandon_q) begin
+      wr_err_valid <= 1'b1;
+      wr_err_qid   <= qid_t'(abandon_q);
+      wr_err_sent = 1;
+      abandon_now = 1;
+      abandon_at  = int'(cycle) + $urandom_range(300, 20);
+    end
     if (abandon_pending.size() != 0 && chance(30)) begin
       int q;
       q = abandon_pending.pop_front();
@@ -1239,6 +1264,10 @@ module tb_refill;
     if (test_name == "abandon_restart" && restarts == 0) begin
       fail("the abandoned queue did not start again");
     end
+    if (wr_err_test && (!wr_err_sent || !abandon_done[abandon_q])) begin
+      fail($sformatf("failed write sent %0d, abandon done %0d", wr_err_sent, abandon_done[abandon_q]
+           ));
+    end
     if (test_name == "loan" && loans == 0) begin
       fail("no reservation was made under the loan");
     end
@@ -1282,6 +1311,9 @@ module tb_refill;
     hdr_err_times = 0;
     abandon_at = -1;
     abandon_on_wait = 0;
+    wr_err_test = 0;
+    wr_err_sent = 0;
+    wr_err_at = -1;
     start_cycle = 1 << 30;
     abandon_q = 0;
     beat_pct = 75;
@@ -1310,6 +1342,7 @@ module tb_refill;
     seg_start_valid = 1'b0;
     blk_written_valid = 1'b0;
     abandon_valid = 1'b0;
+    wr_err_valid = 1'b0;
     grant_valid = 1'b0;
     hcnt_valid = 1'b0;
     evt_deq_valid = 1'b0;
@@ -1379,6 +1412,17 @@ module tb_refill;
         abandon_q = 1;
         lat_min = 30;
         lat_max = 150;
+      end
+      "write_error": begin
+        nq = 4;
+        cells_max = 80;
+        abandon_q = 1;
+        lat_min = 30;
+        lat_max = 150;
+        ready_pct = 30;
+        wr_err_test = 1;
+        wr_err_at = 2600;
+        withdrawn_min = 1;
       end
       "abandon_withdraw": begin
         nq = 4;

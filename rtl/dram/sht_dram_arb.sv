@@ -97,6 +97,8 @@ module sht_dram_arb
   localparam logic [7:0] BURST_LEN = 8'(DRAM_BURST_BEATS - 1);
   localparam logic [2:0] BURST_SIZE = 3'($clog2(AXI_DATA_W / 8));
   localparam logic [1:0] BURST_INCR = 2'b01;
+  // cycles from a failing spill write response until refill has cancelled its queue's reads
+  localparam int unsigned WR_ERR_LAT = 3;
 
   typedef struct packed {
     logic ring;
@@ -275,6 +277,8 @@ module sht_dram_arb
   logic [1:0] r_err_tail_r;
   logic r_err_in;
   logic r_err_out;
+  logic [WR_ERR_LAT-1:0] wr_err_tail_r;
+  logic wr_err_in;
   logic rf_err_hold;
 
   assign o_bk_ar_ready = i_init_done && !ar_full;
@@ -361,7 +365,7 @@ module sht_dram_arb
   // no refill read is shown for the first time until then.
   assign r_err_in  = r_push && (i_axi_rid != AXI_RING_ID) && (i_axi_rresp != 2'b00);
   assign r_err_out = r_pop && !r_ring && (r_head.resp != 2'b00);
-  assign rf_err_hold = (r_err_cnt_r != '0) || (r_err_tail_r != '0);
+  assign rf_err_hold = (r_err_cnt_r != '0) || (r_err_tail_r != '0) || (wr_err_tail_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -370,6 +374,20 @@ module sht_dram_arb
     end else begin
       r_err_cnt_r  <= r_err_cnt_r + BUF_CNT_W'(r_err_in) - BUF_CNT_W'(r_err_out);
       r_err_tail_r <= {r_err_tail_r[0], r_err_out};
+    end
+  end
+
+  // Only the spill engine knows the queue of a failing spill write. It sends the queue to
+  // refill, which cancels the queue's reads three cycles after the response, and until then
+  // no refill read is shown for the first time.
+  assign wr_err_in = i_axi_bvalid && o_axi_bready && (i_axi_bid != AXI_RING_ID)
+      && (i_axi_bresp != 2'b00);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_err_tail_r <= '0;
+    end else begin
+      wr_err_tail_r <= {wr_err_tail_r[WR_ERR_LAT-2:0], wr_err_in};
     end
   end
 
@@ -465,6 +483,12 @@ module sht_dram_arb
   a_w_order_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_order_push |-> w_order_count < W_ORDER_CNT_W'(W_ORDER_DEPTH));
+  // a refill read leaves the buffer unseen when cancelled, and waits out a failing write
+  a_rf_first_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid && (o_axi_arid != AXI_RING_ID) && !ar_shown_r |->
+      !i_rf_ar_cancel[rd_tag_t'(o_axi_arid)] && (wr_err_tail_r == '0))
+  else $error("sht_dram_arb: refill read %0d shown for the first time while withdrawn", o_axi_arid);
   a_idle_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_init_done |-> !o_axi_awvalid && !o_axi_arvalid && !o_axi_wvalid && !o_axi_bready &&

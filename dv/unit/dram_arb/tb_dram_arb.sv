@@ -510,7 +510,7 @@ module tb_dram_arb;
     foreach (rf_tag_doom[t]) rf_tag_doom[t] = -1;
     foreach (bh_fail_at[q]) begin
       bh_fail_at[q] = -1;
-      bh_until[q] = -1;
+      bh_until[q]   = -1;
     end
     bh_cancel_due.delete();
     bh_cancel_q.delete();
@@ -759,7 +759,7 @@ module tb_dram_arb;
       q = sp_id_q[bid];
       n_bh_fail++;
       bh_fail_at[q] = cycle;
-      bh_until[q] = cycle + $urandom_range(200, 20);
+      bh_until[q]   = cycle + $urandom_range(200, 20);
       bh_cancel_due.push_back(cycle + BH_CANCEL_LAT);
       bh_cancel_q.push_back(q);
       foreach (rf_tag_busy[t]) begin
@@ -836,6 +836,10 @@ module tb_dram_arb;
         bid <= AXI_ID_W'(s_b_ids[i]);
         if (bhold_on) begin
           bresp <= ($urandom_range(99) < 8) ? 2'b10 : 2'b00;
+        end else if (withdraw_on) begin
+          // a failing write holds new refill reads for three cycles, so failures are kept
+          // rare to leave reads waiting on the bus for the cancels
+          bresp <= ($urandom_range(7) == 0) ? 2'b10 : 2'b00;
         end else begin
           bresp <= 2'($urandom_range(3));
         end

@@ -584,6 +584,11 @@ module tb_refill;
         used_grants++;
       end
     end
+    // a queue withdrawn after a failed write takes no grant until its abandon ends
+    if (wr_err_test && withdraw_from[abandon_q] >= 0 && cycle > withdraw_from[abandon_q]
+        && rf_work[abandon_q]) begin
+      fail($sformatf("work bit of queue %0d after its failed write", abandon_q));
+    end
     for (int q = nq; q < NUM_QUEUES; q++) begin
       if (rf_work[q]) begin
         fail($sformatf("work bit of idle queue %0d", q));

@@ -481,3 +481,61 @@ was reviewed in the same way, before the change was built.
      - spill abort_held (seeds 1 and 2, passed); qm mig_random (stopped
        pops, passed); header_read_error in the simulator and the coverage
        build (passed)
+
+Refill reads after a failing write
+----------------------------------
+
+The cases below were found when the plan to withdraw a queue's refill reads at
+a failing spill write was reviewed in the same way, before the change was built.
+W1 is the failure that the plan set out to close.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A spill write of queue q fails while a refill read of q waits behind a
+       read that is on the bus. Only the spill engine knows the queue of a
+       write, and refill withdrew q's reads only when the abandon arrived,
+       which waits for the spill turn in progress. The waiting read was
+       presented two or more cycles after the failing response, and its data
+       was discarded.
+     - medium
+     - The spill engine sends the queue of the first failed write of a live
+       segment to refill three cycles after the response, and refill cancels
+       the queue's reads as for a header read that failed twice. The arbiter
+       shows no refill read for the first time in those three cycles
+       (Errors). Holding every refill read until the abandon was rejected,
+       because a ring read queued behind a held refill read stops the block
+       manager's allocation, so a turn waiting for a block never ends and the
+       abandon is never taken.
+     - dram_arb bresp_hold (seeds 1 and 2, failed before the change, passed
+       after it); refill write_error (seeds 1 and 2, passed); spill
+       bresp_error (seeds 1 and 2, passed, with the queue sent two cycles
+       after each failing response); random_mix 4, bresp_stale_block,
+       spill_abandon_mcast (passed)
+   * - W2
+     - From the withdrawal until the spill engine takes the abandon, q still
+       takes refill grants. Each burst it issues is cancelled but holds its
+       tag and reserved cells until the abandon's flush. The turn engine took
+       an abandon only when idle with no kept grant, so with other queues
+       spilling the abandon could wait without bound. With
+       ``REFILL_POOL_SIZE`` 288, q's 16 bursts hold about 127 of the 128
+       ordinary cells and refill of every queue stops.
+     - high
+     - A withdrawn queue asks for no grant. A picked abandon goes ahead of a
+       kept grant when a turn is stored, so it waits behind at most one turn,
+       and one more for each abandon taken before it. This also bounds the
+       wait after a header read that failed twice.
+     - refill write_error (no work bit of q after its failed write, seeds 1
+       and 2, passed); spill bresp_error and abort_held (seeds 1 and 2,
+       passed, at most 3 turns and 327 cycles from a failed write to its
+       abandon, checked against 4 turns and 2 more per abandon of another
+       queue; with the change removed from a copy of the design, bresp_error
+       seed 1 fails with 61 turns and 4,923 cycles). No top-level test drives a failing write under a
+       spill load with the minimum refill pool.

@@ -2005,7 +2005,9 @@ A segment that is abandoned ends at once, in the following steps.
    of the failing response, and a read that was waiting then is withdrawn. A
    read whose ``ARVALID`` is already high in that cycle stays presented until
    it is accepted, because AXI does not let ``ARVALID`` fall before
-   ``ARREADY``, and its data is discarded as for a read in flight.
+   ``ARREADY``, and its data is discarded as for a read in flight. In the three
+   cycles after a failing write response of a spill burst, no refill read of
+   any queue is presented for the first time.
 #. The packets that the spill engine has popped and not yet staged are
    dropped with the segment. Their cells that were not yet staged are still
    read by the spill engine and discarded, so each drops one reference as a spill read does, and a cell

@@ -638,6 +638,12 @@ latency), so no unit waits for another.
      - a header read failed twice; the spill engine abandons the segment and
        tells refill to flush the queue, with the packets it has popped since
        the queue's last abandon
+   * - ``wr_err`` (qid)
+     - spill to refill
+     - the first failed write of a live segment, three cycles after its
+       response on the bus. The spill engine finds the queue from the write
+       ID. It is sent ahead of the abandon, which waits for the turn in
+       progress
    * - ``rf_work``, ``sp_work`` (bit per queue)
      - refill, spill, arbiter
      - the queue has a burst that can be issued, or may take a spill turn.
@@ -653,10 +659,11 @@ latency), so no unit waits for another.
        clears DQ_q and a pop of the new segment must come after it
    * - ``ar_cancel`` (bit per tag), ``ar_drop`` (tag)
      - refill to arbiter, arbiter to refill
-     - the tags of a queue whose abandon has been asked for or reported, and of
-       bursts issued for it until the abandon ends. The arbiter drops such a
-       read at the head of its AR buffer unless ``ARVALID`` is already high for
-       it, and refill takes the 16 beats of a dropped read off its tag
+     - the tags of a queue whose abandon has been asked for or reported, or
+       one of whose writes has failed, and of bursts issued for it until the
+       abandon ends. Such a queue asks for no grant meanwhile. The arbiter drops
+       such a read at the head of its AR buffer unless ``ARVALID`` is already
+       high for it, and refill takes the 16 beats of a dropped read off its tag
    * - grant, result
      - arbiter, refill or spill
      - a granted queue is served once; the result says whether a burst was
@@ -698,7 +705,8 @@ two-entry buffers and R through a two-beat buffer, so no ready at the AXI ports
 depends on a valid. A refill read is not shown for the first time while a
 failing refill beat is in the R buffer or left it less than three cycles
 before, which is when refill has marked the tags of a queue whose header read
-failed twice.
+failed twice. Nor is one shown in the three cycles after a failing response to
+a spill write, which is when refill has marked the tags of the write's queue.
 
 Refill keeps its per-queue issue state and each queue's open packet in two
 1,024-entry RAMs and its 64 tags in flops. A grant is checked in two cycles,
@@ -738,7 +746,11 @@ staged in two 2 KB buffers, and up to eight blocks (32 bursts) are tracked in
 flight. A block is reported written in the order blocks were handed to the
 write side, which keeps each queue's order. A grant for another queue that
 arrives during a turn is accepted and kept, and that queue's turn starts as
-soon as the current turn is stored. The queue flags and commands
+soon as the current turn is stored. An abandon that has been picked goes ahead
+of a kept grant when a turn is stored, unless the grant is for the same queue,
+whose turn is then aborted. An abandon therefore waits behind at most one turn,
+and one more for each abandon taken before it, while refill holds the queue's
+reads and cells. The queue flags and commands
 (``sht_spill_flags``) are written through per-group copies of the queue number
 and flag values, so they land four cycles after a store, and the stored
 queue's work bit is held off until then. A spill read leaves in the cycle

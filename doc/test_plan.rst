@@ -1690,6 +1690,16 @@ Design review findings
        spill_refill_mixed and respill_during_refill (refill appends to an
        empty H)
      - pass
+   * - W1
+     - DRAM arbiter unit test bresp_hold, refill unit test write_error, spill
+       unit test bresp_error; random_mix 4, bresp_stale_block,
+       spill_abandon_mcast
+     - pass
+   * - W2
+     - refill unit test write_error, spill unit tests bresp_error and
+       abort_held
+     - pass, without a top-level run under a spill load with the minimum
+       refill pool
 
 Multicast tests
 ---------------
@@ -1866,9 +1876,6 @@ R4 by incast_lossless_mcast_spill and incast_lossless_mcast7.
      - in the test list as a known failure: a design assertion fires after a
        one-cycle reset while ``COMMIT_BUSY`` is set, and every testbench check
        passes
-   * - random_mix at seed 4 (written)
-     - in the test list as a known failure: refill reads of a segment are
-       presented after the write response that abandons it
    * - multicast to a group that names a spilling queue twice
      - not judged, because the bus does not show which of the two copies
        reached DRAM when the queue starts to spill between them

@@ -347,10 +347,10 @@ module sht_spill_turn
           handed: handed_r
       };
 
-  assign o_pick_take = ((state_r == S_IDLE) && !pend_valid_r && !grant_take
-      && i_abandon_valid) || abandon_first;
-  assign o_abandon_take = o_pick_take || ((state_r == S_STORE) && i_op_ready && aborting_r);
+  assign o_abandon_take = ((state_r == S_IDLE) && !pend_valid_r && !grant_take && i_abandon_valid)
+      || abandon_first || ((state_r == S_STORE) && i_op_ready && aborting_r);
   assign o_abandon_take_qid = ((state_r == S_STORE) && aborting_r) ? qid_r : i_abandon_qid;
+  assign o_pick_take = o_abandon_take && !((state_r == S_STORE) && aborting_r);
 
   assign o_free_valid = state_r == S_AB_FREE;
   assign o_free_ring = ring_r;

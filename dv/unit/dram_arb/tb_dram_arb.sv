@@ -260,7 +260,7 @@ module tb_dram_arb;
 
   // failing spill writes: each burst and read belongs to one of a few queues, and refill
   // withdraws the reads of a failing write's queue until its abandon ends
-  localparam int unsigned BH_QUEUES = 4;
+  localparam int unsigned BH_QUEUES = 2;
   localparam int unsigned BH_CANCEL_LAT = 3;
   bit bhold_on;
   int unsigned sp_id_q[MAX_WRITE_BURSTS];

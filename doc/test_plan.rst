@@ -1668,6 +1668,16 @@ Design review findings
    * - S6
      - bresp_stale_block
      - passes
+   * - W1
+     - DRAM arbiter unit test bresp_hold, refill unit test write_error, spill
+       unit test bresp_error; random_mix 4, bresp_stale_block,
+       spill_abandon_mcast
+     - pass
+   * - W2
+     - refill unit test write_error, spill unit tests bresp_error and
+       abort_held
+     - pass, without a top-level run under a spill load with the minimum
+       refill pool
    * - S2
      - xoff_xon; admission unit test xon_after_headroom
      - written, without the pause path
@@ -1690,16 +1700,6 @@ Design review findings
        spill_refill_mixed and respill_during_refill (refill appends to an
        empty H)
      - pass
-   * - W1
-     - DRAM arbiter unit test bresp_hold, refill unit test write_error, spill
-       unit test bresp_error; random_mix 4, bresp_stale_block,
-       spill_abandon_mcast
-     - pass
-   * - W2
-     - refill unit test write_error, spill unit tests bresp_error and
-       abort_held
-     - pass, without a top-level run under a spill load with the minimum
-       refill pool
 
 Multicast tests
 ---------------

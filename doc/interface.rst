@@ -1658,10 +1658,12 @@ addresses. Their responses are ignored, except that an error still counts in
 those left to the counter, in the head cache (with a ring read in flight), in
 the ring and in the tail cache (with a ring write in flight). It is N after a
 start, falls by one at each allocation and by 128 when a ring burst's indices
-are discarded, and rises by one for each block returned. When no segment exists
-and nothing is in flight, ``DRAM_FREE_BLOCKS`` plus every block counted in
-``DRAM_LOST_BLOCKS`` since the start equals N. It reads 0 while ``DRAM_BLOCKS``
-is 0, and N from the cycle after a start.
+are discarded, and rises by one for each block returned. Each change shows in
+the cycle after the allocation, the free handshake or the failing response.
+When no segment exists and nothing is in flight, ``DRAM_FREE_BLOCKS`` plus
+every block counted in ``DRAM_LOST_BLOCKS`` since the start equals N. It reads
+0 while ``DRAM_BLOCKS`` is 0 and during the five cycles in which the manager
+starts after a reset or a region change, and N from then on.
 
 The DRAM pool is empty when the counter, the head cache, the ring and the tail
 cache are all empty. An

@@ -690,8 +690,10 @@ beat of 16 indices per row. Freed indices collect in a 15-entry staging row in
 flops. Allocation takes the counter first, then the head cache, and, with the
 ring empty and no ring read in flight, the staging row or the newest tail row
 moved back into it. A ring write reads the eight oldest tail rows, which stay
-in the cache until the write response. The arbiter keeps its deficits in a
-1,024 x 10 RAM with a flop per queue that is cleared while the queue has no
+in the cache until the write response. The free count behind
+``DRAM_FREE_BLOCKS`` is a flop counter that adds, in one adder, a step looked up
+from the cycle's free, allocation and discarded ring bursts. The arbiter keeps
+its deficits in a 1,024 x 10 RAM with a flop per queue that is cleared while the queue has no
 work, and it searches the work bitmaps with a two-stage rotating find-first-set
 that runs ahead of the current queue. Its AW, W and AR outputs pass through
 two-entry buffers and R through a two-beat buffer, so no ready at the AXI ports

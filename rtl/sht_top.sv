@@ -369,6 +369,7 @@ module sht_top
   logic bk_bresp_err;
   logic bk_rresp_err;
   logic [7:0] bk_lost_blocks;
+  logic [DRAM_BLK_W:0] bk_free_blocks;
 
   // dram error sources summed for the registers
   logic [1:0] bresp_err;
@@ -422,6 +423,7 @@ module sht_top
       .i_iclass_hdrm        (iclass_hdrm),
       .i_desc_used          (desc_used),
       .i_free_cells         (free_cells),
+      .i_dram_free_blocks   (bk_free_blocks),
       .i_len_err            (len_err),
       .i_qid_err            (qid_err),
       .i_mcast_discard      (mcast_discard),
@@ -889,7 +891,8 @@ module sht_top
       .o_pool_empty   (bk_pool_empty),
       .o_bresp_err    (bk_bresp_err),
       .o_rresp_err    (bk_rresp_err),
-      .o_lost_blocks  (bk_lost_blocks)
+      .o_lost_blocks  (bk_lost_blocks),
+      .o_free_blocks  (bk_free_blocks)
   );
 
   sht_dram_arb u_dram_arb (

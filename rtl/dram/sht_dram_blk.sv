@@ -38,7 +38,8 @@ module sht_dram_blk
     output logic                       o_pool_empty,
     output logic                       o_bresp_err,
     output logic                       o_rresp_err,
-    output logic      [           7:0] o_lost_blocks
+    output logic      [           7:0] o_lost_blocks,
+    output logic      [  DRAM_BLK_W:0] o_free_blocks
 );
 
   localparam int unsigned COUNT_W = DRAM_BLK_W + 1;
@@ -61,6 +62,18 @@ module sht_dram_blk
   localparam logic [HEAD_CNT_W-1:0] HEAD_READ_LIMIT = HEAD_CNT_W'(CACHE_ENTRIES - BURST_ENTRIES);
 
   typedef logic [ROW_ENTRIES-1:0][DRAM_BLK_W-1:0] row_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // steps of the free count, indexed by {free, allocation, ring write lost, ring read lost}
+  function automatic logic [15:0][COUNT_W-1:0] free_steps();
+    logic [15:0][COUNT_W-1:0] steps;
+    for (int e = 0; e < 16; e++) begin
+      steps[e] = COUNT_W'(int'(e[3]) - int'(e[2]) - int'(BURST_ENTRIES) * (int'(e[1]) + int'(e[0])));
+    end
+    return steps;
+  endfunction
+
+  localparam logic [15:0][COUNT_W-1:0] FREE_STEPS = free_steps();
 
   typedef enum logic [1:0] {
     A_IDLE    = 2'd0,
@@ -179,6 +192,11 @@ module sht_dram_blk
   logic rd_live;
   logic rd_ok;
   logic rd_lost;
+
+  // blocks that can be handed out
+  count_t free_blocks_r;
+  count_t free_blocks_nxt;
+  count_t free_step;
 
   // status
   logic [1:0] lost_pending_r;
@@ -581,6 +599,20 @@ module sht_dram_blk
   end
 
   assign o_room = room_r;
+
+  // free count, one step a cycle from a constant table
+  assign free_step = FREE_STEPS[{free_push, alloc_ok_nxt, wr_lost, rd_lost}];
+  assign free_blocks_nxt = free_blocks_r + free_step;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || setup_busy) begin
+      free_blocks_r <= (setup_step_r == 3'(SETUP_LAST)) ? data_blocks_r : '0;
+    end else begin
+      free_blocks_r <= free_blocks_nxt;
+    end
+  end
+
+  assign o_free_blocks = free_blocks_r;
   assign o_lost_blocks = (lost_pending_r != '0) ? 8'(BURST_ENTRIES) : 8'd0;
 
 `ifndef SYNTHESIS
@@ -608,6 +640,10 @@ module sht_dram_blk
       !i_init_done |-> !o_aw_valid && !o_ar_valid && !o_w_valid);
   a_stage_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_stage |-> stage_count_r != '0);
+  a_free_blocks_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || setup_busy)
+      free_blocks_r <= data_blocks_r)
+  else $error("sht_dram_blk: %0d free blocks in a region of %0d", free_blocks_r, data_blocks_r);
   a_lost_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_pending_r != 2'd3);
 `endif

@@ -45,12 +45,13 @@ module sht_regs
     output logic                      o_init_done,
 
     // status
-    input cell_cnt_t                  i_pool_used    [ NUM_POOLS],
+    input cell_cnt_t                  i_pool_used       [ NUM_POOLS],
     input cell_cnt_t                  i_refill_used,
-    input logic      [          15:0] i_iclass_shared[NUM_ICLASS],
-    input logic      [          15:0] i_iclass_hdrm  [NUM_ICLASS],
+    input logic      [          15:0] i_iclass_shared   [NUM_ICLASS],
+    input logic      [          15:0] i_iclass_hdrm     [NUM_ICLASS],
     input logic      [CELL_CNT_W-1:0] i_desc_used,
     input cell_cnt_t                  i_free_cells,
+    input logic      [  DRAM_BLK_W:0] i_dram_free_blocks,
 
     // events
     input logic       i_len_err,
@@ -324,6 +325,7 @@ module sht_regs
       .i_refill_used     (i_refill_used),
       .i_desc_used       (i_desc_used),
       .i_free_cells      (i_free_cells),
+      .i_dram_free_blocks(i_dram_free_blocks),
       .i_lossless_drop   (i_lossless_drop),
       .i_len_err         (i_len_err),
       .i_qid_err         (i_qid_err),

@@ -29,10 +29,11 @@ module sht_regs_status
     input  logic                      i_tables_cleared,
     output logic                      o_init_done,
 
-    input cell_cnt_t                  i_pool_used  [NUM_POOLS],
+    input cell_cnt_t                  i_pool_used       [NUM_POOLS],
     input cell_cnt_t                  i_refill_used,
     input logic      [CELL_CNT_W-1:0] i_desc_used,
     input cell_cnt_t                  i_free_cells,
+    input logic      [  DRAM_BLK_W:0] i_dram_free_blocks,
 
     input logic       i_lossless_drop,
     input logic       i_len_err,
@@ -65,6 +66,7 @@ module sht_regs_status
   localparam logic [WORD_W-1:0] ADDR_ERR_COUNT = WORD_W'('h040 >> 2);
   localparam logic [WORD_W-1:0] ADDR_FREE_CELLS = WORD_W'('h05C >> 2);
   localparam logic [WORD_W-1:0] ADDR_DESC_USED = WORD_W'('h060 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_DRAM_FREE_BLOCKS = WORD_W'('h064 >> 2);
   localparam logic [WORD_W-1:0] ADDR_POOL_USED = WORD_W'('h090 >> 2);
   localparam logic [WORD_W-1:0] ADDR_POOL_WMARK = WORD_W'('h0A0 >> 2);
   localparam logic [WORD_W-1:0] ADDR_REFILL_USED = WORD_W'('h0B4 >> 2);
@@ -92,6 +94,7 @@ module sht_regs_status
     SEL_ERR_COUNT,
     SEL_FREE_CELLS,
     SEL_DESC_USED,
+    SEL_DRAM_FREE_BLOCKS,
     SEL_POOL_USED,
     SEL_POOL_WMARK,
     SEL_REFILL_USED
@@ -157,6 +160,8 @@ module sht_regs_status
       select = SEL_FREE_CELLS;
     end else if (word == ADDR_DESC_USED) begin
       select = SEL_DESC_USED;
+    end else if (word == ADDR_DRAM_FREE_BLOCKS) begin
+      select = SEL_DRAM_FREE_BLOCKS;
     end else if (word[WORD_W-1:2] == ADDR_POOL_USED[WORD_W-1:2]) begin
       select = SEL_POOL_USED;
     end else if (word[WORD_W-1:2] == ADDR_POOL_WMARK[WORD_W-1:2]) begin
@@ -206,6 +211,7 @@ module sht_regs_status
       SEL_IRQ_ENABLE: o_rdata = APB_DATA_W'(irq_enable_r);
       SEL_FREE_CELLS: o_rdata = APB_DATA_W'(i_free_cells);
       SEL_DESC_USED: o_rdata = APB_DATA_W'(i_desc_used);
+      SEL_DRAM_FREE_BLOCKS: o_rdata = APB_DATA_W'(i_dram_free_blocks);
       SEL_POOL_USED: o_rdata = APB_DATA_W'(i_pool_used[pool_index]);
       SEL_POOL_WMARK: o_rdata = APB_DATA_W'(wmark_r[pool_index]);
       SEL_REFILL_USED: o_rdata = APB_DATA_W'(i_refill_used);

@@ -42,6 +42,7 @@ module tb_dram_blk;
   logic bresp_err;
   logic rresp_err;
   logic [7:0] lost_blocks;
+  logic [DRAM_BLK_W:0] free_blocks;
 
   initial begin
     clk = 1'b0;
@@ -84,7 +85,8 @@ module tb_dram_blk;
       .o_pool_empty   (pool_empty),
       .o_bresp_err    (bresp_err),
       .o_rresp_err    (rresp_err),
-      .o_lost_blocks  (lost_blocks)
+      .o_lost_blocks  (lost_blocks),
+      .o_free_blocks  (free_blocks)
   );
 
   // test knobs
@@ -128,6 +130,8 @@ module tb_dram_blk;
   int unsigned alloc_list[$];
   bit freeing[int];
   int unsigned lost_region;
+  int m_free;
+  int m_free_later;
   int unsigned avail_hist[3];
 
   // expected and seen status
@@ -173,6 +177,7 @@ module tb_dram_blk;
   int unsigned n_ring_rd;
   int unsigned n_wraps;
   int unsigned room_checks;
+  int unsigned free_checks;
 
   task automatic fail(string what);
     errors++;
@@ -215,6 +220,8 @@ module tb_dram_blk;
     m_alloc.delete();
     alloc_list.delete();
     lost_region = 0;
+    m_free = data_blocks;
+    m_free_later = 0;
     if (m_wr_out) begin
       m_wr_stale = 1'b1;
     end
@@ -354,6 +361,7 @@ module tb_dram_blk;
     m_alloc[blk] = 1'b1;
     alloc_list.push_back(blk);
     n_alloc++;
+    m_free--;
   endtask
 
   // ring write beats: every entry comes from the tail cache
@@ -486,6 +494,7 @@ module tb_dram_blk;
           bresp_expected++;
           lost_expected += RING_ENTRIES;
           lost_region += RING_ENTRIES;
+          m_free_later -= RING_ENTRIES;
         end
         m_wr_fly.delete();
         m_wr_out   = 1'b0;
@@ -524,6 +533,7 @@ module tb_dram_blk;
           rresp_expected++;
           lost_expected += RING_ENTRIES;
           lost_region += RING_ENTRIES;
+          m_free_later -= RING_ENTRIES;
         end else begin
           foreach (m_rd_fly[i]) begin
             m_head[m_rd_fly[i]] = 1;
@@ -541,12 +551,25 @@ module tb_dram_blk;
         m_tail[free_sp_blk] = 1;
         freeing.delete(free_sp_blk);
         n_frees++;
+        m_free_later++;
       end
       if (free_rf_valid && free_rf_ready) begin
         m_tail[free_rf_blk] = 1;
         freeing.delete(free_rf_blk);
         n_frees++;
+        m_free_later++;
       end
+
+      // DRAM_FREE_BLOCKS shows an answer's allocation with the answer, and a free or a
+      // discarded ring burst one cycle after its handshake
+      if (cycle > last_commit_cycle + 12) begin
+        if (free_blocks != (DRAM_BLK_W + 1)'(m_free)) begin
+          fail($sformatf("DRAM_FREE_BLOCKS %0d, expected %0d", free_blocks, m_free));
+        end
+        free_checks++;
+      end
+      m_free += m_free_later;
+      m_free_later = 0;
 
       // sources seen empty while a request waits
       if (m_fresh == data_blocks && m_head.num() == 0 && m_ring_bursts == 0 &&
@@ -660,6 +683,18 @@ module tb_dram_blk;
       @(posedge clk);
       wait_cycles++;
     end
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    if (free_blocks != (DRAM_BLK_W + 1)'(data_blocks - lost_region) || m_free != int'(available())) begin
+      fail($sformatf(
+           "quiet pool: DRAM_FREE_BLOCKS %0d, model %0d, %0d available, %0d data blocks, %0d lost",
+           free_blocks,
+           m_free,
+           available(),
+           data_blocks,
+           lost_region
+           ));
+    end
     got = 0;
     forever begin
       @(negedge clk);
@@ -679,6 +714,11 @@ module tb_dram_blk;
         fail("drain handed out more blocks than the region holds");
         break;
       end
+    end
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    if (free_blocks != 0) begin
+      fail($sformatf("DRAM_FREE_BLOCKS %0d after the pool answered empty", free_blocks));
     end
     if (got != data_blocks - lost_region) begin
       fail($sformatf(
@@ -926,6 +966,7 @@ module tb_dram_blk;
     s_r_active = 1'b0;
     avail_hist = '{default: 0};
     room_checks = 0;
+    free_checks = 0;
     model_restart();
     reset_dut();
 
@@ -956,7 +997,7 @@ module tb_dram_blk;
     if (rresp_seen != rresp_expected) begin
       fail($sformatf("RRESP_ERR %0d, expected %0d", rresp_seen, rresp_expected));
     end
-    if (n_alloc == 0 || n_frees == 0) begin
+    if (n_alloc == 0 || n_frees == 0 || free_checks == 0) begin
       fail("no traffic");
     end
     if (test_name == "ring_wrap" && (n_wraps == 0 || n_tail == 0 || n_head == 0)) begin

@@ -24,6 +24,7 @@ module tb_regs;
     RK_WMARK,
     RK_FREE_CELLS,
     RK_DESC_USED,
+    RK_DRAM_FREE_BLOCKS,
     RK_POOL_USED,
     RK_REFILL_USED,
     RK_USAGE,
@@ -99,6 +100,7 @@ module tb_regs;
   logic [15:0] iclass_hdrm[NUM_ICLASS];
   logic [CELL_CNT_W-1:0] desc_used;
   cell_cnt_t free_cells;
+  logic [DRAM_BLK_W:0] dram_free_blocks;
   logic len_err;
   logic qid_err;
   logic mcast_discard;
@@ -170,6 +172,7 @@ module tb_regs;
       .i_iclass_hdrm        (iclass_hdrm),
       .i_desc_used          (desc_used),
       .i_free_cells         (free_cells),
+      .i_dram_free_blocks   (dram_free_blocks),
       .i_len_err            (len_err),
       .i_qid_err            (qid_err),
       .i_mcast_discard      (mcast_discard),
@@ -301,6 +304,7 @@ module tb_regs;
     for (int c = 0; c < 7; c++) add_reg(20'h040 + 20'(4 * c), RK_COR, 32'hFFFF_FFFF, 0, c);
     add_reg(20'h05C, RK_FREE_CELLS, 32'h0001_FFFF, 0);
     add_reg(20'h060, RK_DESC_USED, 32'h0001_FFFF, 0);
+    add_reg(20'h064, RK_DRAM_FREE_BLOCKS, 32'h001F_FFFF, 0);
     for (int p = 0; p < NUM_POOLS; p++) begin
       add_reg(20'h080 + 20'(4 * p), RK_SHADOW, 32'h0001_FFFF, 32'h3000);
       add_reg(20'h090 + 20'(4 * p), RK_POOL_USED, 32'h0001_FFFF, 0, p);
@@ -557,6 +561,7 @@ module tb_regs;
           end
           RK_FREE_CELLS: x.rdata = 32'(free_cells);
           RK_DESC_USED: x.rdata = 32'(desc_used);
+          RK_DRAM_FREE_BLOCKS: x.rdata = 32'(dram_free_blocks);
           RK_POOL_USED: x.rdata = 32'(pool_used[info.index]);
           RK_REFILL_USED: x.rdata = 32'(refill_used);
           RK_USAGE: x.rdata = {iclass_hdrm[info.index], iclass_shared[info.index]};
@@ -933,8 +938,9 @@ module tb_regs;
     if (status_walk_on) begin
       for (int p = 0; p < NUM_POOLS; p++) pool_used[p] <= 17'($urandom);
       refill_used <= 17'($urandom);
-      desc_used   <= 17'($urandom);
-      free_cells  <= 17'($urandom);
+      desc_used <= 17'($urandom);
+      free_cells <= 17'($urandom);
+      dram_free_blocks <= 21'($urandom);
       for (int k = 0; k < NUM_ICLASS; k++) begin
         iclass_shared[k] <= 16'($urandom);
         iclass_hdrm[k]   <= 16'($urandom);
@@ -1478,6 +1484,12 @@ module tb_regs;
       else
         apb_xfer(random_address(), 1'($urandom_range(0, 1)), $urandom, random_strobe(), data, err);
     end
+
+    // status inputs still change every cycle
+    for (int i = 0; i < 32; i++) begin
+      apb_read(20'h064, data);
+      apb_read(20'h05C + 20'(4 * $urandom_range(0, 1)), data);
+    end
     events_on = 0;
     status_walk_on = 0;
     read_port_on = 0;
@@ -1515,8 +1527,9 @@ module tb_regs;
     dram_lost = 1'b0;
     for (int p = 0; p < NUM_POOLS; p++) pool_used[p] = 17'(100 * p);
     refill_used = 17'd7;
-    desc_used   = 17'd11;
-    free_cells  = 17'd65000;
+    desc_used = 17'd11;
+    free_cells = 17'd65000;
+    dram_free_blocks = 21'd1046528;
     for (int k = 0; k < NUM_ICLASS; k++) begin
       iclass_shared[k] = 16'(k);
       iclass_hdrm[k] = 16'(3 * k);

@@ -405,6 +405,7 @@ module sht_spill
       .i_job_valid    (job_valid),
       .o_job_ready    (job_ready),
       .i_job          (job),
+      .i_job_stale    (abort),
       .i_mark_valid   (mark_valid),
       .i_mark_qid     (mark_qid),
       .o_written_valid(written_valid),

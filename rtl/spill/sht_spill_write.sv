@@ -19,6 +19,8 @@ module sht_spill_write
     input  logic     i_job_valid,
     output logic     o_job_ready,
     input  blk_job_t i_job,
+    // the job's queue waits for an abandon
+    input  logic     i_job_stale,
 
     // abandoned queue, its blocks in flight are never reported
     input logic i_mark_valid,
@@ -59,6 +61,8 @@ module sht_spill_write
   // block tracker, in hand-off order
   logic [TRACK_DEPTH-1:0] trk_stale_r;
   logic [TRACK_DEPTH-1:0] trk_stale_nxt;
+  logic [TRACK_DEPTH-1:0] trk_skip_r;
+  logic [TRACK_DEPTH-1:0] trk_skip_nxt;
   logic [TRACK_DEPTH-1:0][2:0] trk_bcnt_r;
   logic [TRACK_DEPTH-1:0][2:0] trk_bcnt_nxt;
   blk_job_t [TRACK_DEPTH-1:0] trk_job_r;
@@ -136,12 +140,14 @@ module sht_spill_write
     end
   end
 
-  // address channel
+  // address channel; a stale block with no burst issued is skipped and never written
   logic aw_load;
+  logic aw_skip;
   logic aw_valid_r;
   logic [AXI_ID_W-1:0] aw_id_r;
   logic [AXI_ADDR_W-1:0] aw_addr_r;
-  assign aw_load = (aw_ptr_r != alloc_ptr_r) && id_found && (!aw_valid_r || i_aw_ready);
+  assign aw_skip = (aw_ptr_r != alloc_ptr_r) && (aw_burst_r == '0) && trk_stale_r[aw_idx];
+  assign aw_load = (aw_ptr_r != alloc_ptr_r) && !aw_skip && id_found && (!aw_valid_r || i_aw_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -157,6 +163,9 @@ module sht_spill_write
         end
       end else if (i_aw_ready) begin
         aw_valid_r <= 1'b0;
+      end
+      if (aw_skip) begin
+        aw_ptr_r <= aw_ptr_r + 1'b1;
       end
     end
   end
@@ -199,9 +208,12 @@ module sht_spill_write
   logic [$clog2(WQ_DEPTH+1)-1:0] wq_count;
   logic [AXI_DATA_W:0] wq_out;
   logic w_fire;
+  logic w_skip;
 
+  // no later address can be taken before the skip is seen here, so no credit is taken by mistake
+  assign w_skip = (w_ptr_r != alloc_ptr_r) && (w_slot_r == '0) && trk_skip_r[w_idx];
   assign w_burst_start = w_re && (w_slot_r[2:0] == 3'd0);
-  assign w_re = (w_ptr_r != alloc_ptr_r)
+  assign w_re = (w_ptr_r != alloc_ptr_r) && !w_skip
       && ((w_slot_r[2:0] != 3'd0) || (aw_credit_r != '0))
       && ((32'(wq_count) + 32'(wq_push_r)) < WQ_DEPTH);
   assign w_raddr = {trk_job_r[w_idx].buffer, w_slot_r};
@@ -218,6 +230,9 @@ module sht_spill_write
         if (w_slot_r == SLOT_W'(DRAM_BLOCK_SLOTS - 1)) begin
           w_ptr_r <= w_ptr_r + 1'b1;
         end
+      end
+      if (w_skip) begin
+        w_ptr_r <= w_ptr_r + 1'b1;
       end
     end
   end
@@ -250,7 +265,7 @@ module sht_spill_write
   // buffers
   always_comb begin
     buf_busy_nxt = buf_busy_r;
-    if (w_re && (w_slot_r == SLOT_W'(DRAM_BLOCK_SLOTS - 1))) begin
+    if ((w_re && (w_slot_r == SLOT_W'(DRAM_BLOCK_SLOTS - 1))) || w_skip) begin
       buf_busy_nxt[trk_job_r[w_idx].buffer] = 1'b0;
     end
     if (job_fire) begin
@@ -286,6 +301,23 @@ module sht_spill_write
   assign o_err_valid = b_bad && !trk_stale_r[b_entry];
   assign o_err_qid = trk_job_r[b_entry].qid;
 
+  // the queue flags show a failed write two cycles after it, so a block handed in between
+  // is matched against the error here
+  logic err_d_r;
+  qid_t err_qid_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_d_r <= 1'b0;
+    end else begin
+      err_d_r <= o_err_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_qid_d_r <= o_err_qid;
+  end
+
   always_comb begin
     id_busy_nxt = id_busy_r;
     if (aw_load) begin
@@ -300,7 +332,8 @@ module sht_spill_write
   logic ret_ready;
   logic ret_fire;
 
-  assign ret_ready = (alloc_ptr_r != ret_ptr_r) && (trk_bcnt_r[ret_idx] == 3'd4);
+  assign ret_ready = (alloc_ptr_r != ret_ptr_r)
+      && ((trk_bcnt_r[ret_idx] == 3'd4) || (trk_skip_r[ret_idx] && (ret_ptr_r != w_ptr_r)));
   assign o_written_valid = ret_ready && !trk_stale_r[ret_idx];
   assign o_written_qid = trk_job_r[ret_idx].qid;
   assign ret_fire = ret_ready && (trk_stale_r[ret_idx] || i_written_ready);
@@ -308,6 +341,10 @@ module sht_spill_write
   always_comb begin
     trk_stale_nxt = trk_stale_r;
     trk_bcnt_nxt  = trk_bcnt_r;
+    trk_skip_nxt  = trk_skip_r;
+    if (aw_skip) begin
+      trk_skip_nxt[aw_idx] = 1'b1;
+    end
     // entries outside the live window are cleared again at hand-off
     for (int i = 0; i < TRACK_DEPTH; i++) begin
       if (i_mark_valid && (trk_job_r[i].qid == i_mark_qid)) begin
@@ -322,8 +359,10 @@ module sht_spill_write
     end
     if (job_fire) begin
       trk_stale_nxt[alloc_idx] = (i_mark_valid && (i_job.qid == i_mark_qid))
-          || (o_err_valid && (i_job.qid == o_err_qid));
+          || (o_err_valid && (i_job.qid == o_err_qid)) || (err_d_r && (i_job.qid == err_qid_d_r))
+          || i_job_stale;
       trk_bcnt_nxt[alloc_idx] = '0;
+      trk_skip_nxt[alloc_idx] = 1'b0;
     end
   end
 
@@ -333,6 +372,7 @@ module sht_spill_write
       ret_ptr_r   <= '0;
       trk_stale_r <= '0;
       trk_bcnt_r  <= '0;
+      trk_skip_r  <= '0;
       id_busy_r   <= '0;
       buf_busy_r  <= '0;
     end else begin
@@ -344,6 +384,7 @@ module sht_spill_write
       end
       trk_stale_r <= trk_stale_nxt;
       trk_bcnt_r  <= trk_bcnt_nxt;
+      trk_skip_r  <= trk_skip_nxt;
       id_busy_r   <= id_busy_nxt;
       buf_busy_r  <= buf_busy_nxt;
     end
@@ -376,6 +417,13 @@ module sht_spill_write
   ) && $stable(
       o_w_last
   ));
+  a_no_stale_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_load && (aw_burst_r == '0) |-> !trk_stale_r[aw_idx])
+  else $error("sht_spill_write: first burst of a stale block");
+  a_skip_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_skip |-> trk_stale_r[w_idx] && (trk_bcnt_r[w_idx] == '0));
   a_job_buffer_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> !buf_busy_r[i_job.buffer])
   else $error("sht_spill_write: block handed in a busy buffer");

@@ -5,6 +5,8 @@ module tb_spill;
 
   localparam int unsigned MAX_BLOCKS = 512;
   localparam int unsigned BURST_SLOTS = DRAM_BURST_BEATS;
+  // an abandon keeps reading cells and returning blocks after its queue is normal again
+  localparam int unsigned QUIET_CYCLES = 200;
 
   logic clk;
   logic rst_n;
@@ -208,6 +210,7 @@ module tb_spill;
     logic [5:0] last_bytes;
     int unsigned read_n;
     bit popped;
+    bit lost;
   } pkt_t;
 
   pkt_t pkts[int];
@@ -216,6 +219,12 @@ module tb_spill;
   int cell_owner[cell_id_t];
   cell_id_t cell_free[$];
   int unsigned live_cells;
+
+  // admitted cells: they leave the model, stay in it, or are lost with a segment
+  longint cells_admitted;
+  longint cells_left;
+  longint cells_lost;
+  int unsigned packets_lost;
 
   function automatic desc_t desc_of(int id);
     desc_t d;
@@ -260,6 +269,7 @@ module tb_spill;
     p.last_bytes = (fixed_last_bytes >= 0) ? 6'(fixed_last_bytes) : 6'($urandom);
     p.read_n = 0;
     p.popped = 0;
+    p.lost = 0;
     for (int i = 0; i < n; i++) begin
       cell_id_t c;
       c = cell_free.pop_front();
@@ -268,6 +278,7 @@ module tb_spill;
       cell_owner[c] = id;
     end
     live_cells += n;
+    cells_admitted += n;
     pkts[id] = p;
     return id;
   endfunction
@@ -279,6 +290,7 @@ module tb_spill;
       cell_free.push_back(pkts[id].cid[i]);
     end
     live_cells -= pkts[id].cells;
+    cells_left += pkts[id].cells;
     pkts.delete(id);
   endfunction
 
@@ -286,8 +298,9 @@ module tb_spill;
   mig_state_e qstate[NUM_QUEUES];
   int tq[NUM_QUEUES][$];
   int s_expect[NUM_QUEUES][$];
-  // pops since the last abandon of the queue, through segment starts and splices
+  // pops and appends since the last abandon of the queue, through segment starts and splices
   int unsigned popped_since_abandon[NUM_QUEUES];
+  int unsigned appended_since_abandon[NUM_QUEUES];
   mig_evt_t evt_fifo[$];
   int unsigned sp_gap;
   sp_ack_t ack_pipe[$];
@@ -309,6 +322,7 @@ module tb_spill;
   longint pop_cells;
   longint pop_cells_mark;
   int unsigned lossless_blocked;
+  longint dut_active_at;
 
   function automatic bit lossless_now(int id);
     iclass_t k;
@@ -350,6 +364,10 @@ module tb_spill;
 
   int seg_blocks[NUM_QUEUES][$];
   bit seg_live[NUM_QUEUES];
+  // refill presents no read of a segment after the cycle of its failing write response
+  bit seg_failed[NUM_QUEUES];
+  longint seg_failed_at[NUM_QUEUES];
+  longint aw_shown_at;
   bit seg_chain_end[NUM_QUEUES];
   int unsigned seg_written[NUM_QUEUES];
   int rf_pending[NUM_QUEUES][$];
@@ -514,6 +532,7 @@ module tb_spill;
           void'(s_expect[q].pop_front());
           rf_partial[q] = -1;
           delivered++;
+          appended_since_abandon[q]++;
           if (pkts[id].read_n != pkts[id].cells) fail($sformatf("packet %0d delivered unread", id));
           retire_packet(id);
         end
@@ -535,7 +554,8 @@ module tb_spill;
   endtask
 
   task automatic end_segment(qid_t q);
-    seg_live[q] = 0;
+    seg_live[q]   = 0;
+    seg_failed[q] = 0;
     seg_blocks[q].delete();
     rf_pending[q].delete();
     rf_due[q].delete();
@@ -694,6 +714,7 @@ module tb_spill;
       if (qstate[q] == MIG_NORMAL) fail($sformatf("segment start of normal queue %0d", q));
       if (seg_live[q]) fail($sformatf("second segment start of queue %0d", q));
       seg_live[q] = 1;
+      seg_failed[q] = 0;
       seg_chain_end[q] = 0;
       seg_written[q] = 0;
       seg_blocks[q].delete();
@@ -742,8 +763,11 @@ module tb_spill;
     end
 
     // axi write slave
+    if (!aw_valid) aw_shown_at = -1;
+    else if (aw_shown_at < 0) aw_shown_at = cycle;
     if (aw_valid && aw_ready) begin
       aw_t a;
+      qid_t q;
       logic [AXI_ADDR_W-1:0] offset;
       offset = aw_addr - dram_base;
       a.id = aw_id;
@@ -758,12 +782,25 @@ module tb_spill;
       end else begin
         if (a.burst != blk_next_burst[a.blk])
           fail($sformatf("block %0d burst %0d out of order", a.blk, a.burst));
+        // the engine sees a failing response a cycle late and stops first bursts a cycle later
+        q = blk_queue[a.blk];
+        if (a.burst == 0 && seg_failed[q] && (a.blk inside {seg_blocks[q]})
+            && aw_shown_at > seg_failed_at[q] + 2) begin
+          fail($sformatf(
+               "block %0d of queue %0d: first burst shown at %0d, the failing response came at %0d",
+               a.blk,
+               q,
+               aw_shown_at,
+               seg_failed_at[q]
+               ));
+        end
         blk_next_burst[a.blk] = a.burst + 1;
         blk_aw_seen[a.blk] = 1;
         id_busy[a.id] = 1;
         id_blk[a.id] = a.blk;
         aw_fifo.push_back(a);
       end
+      aw_shown_at = -1;
     end
     if (w_valid && w_ready) begin
       if (aw_fifo.size() == 0) begin
@@ -787,6 +824,11 @@ module tb_spill;
       id_busy[b_id] = 0;
       blk_b_all[b]++;
       if (b_resp == 2'b00) blk_b_ok[b]++;
+      else if (seg_live[blk_queue[b]] && (b inside {seg_blocks[blk_queue[b]]})
+               && !seg_failed[blk_queue[b]]) begin
+        seg_failed[blk_queue[b]] = 1;
+        seg_failed_at[blk_queue[b]] = cycle;
+      end
     end
     if (bresp_err) bresp_seen++;
     begin
@@ -794,6 +836,13 @@ module tb_spill;
       n = 0;
       for (int i = 0; i < MAX_WRITE_BURSTS; i++) n += id_busy[i];
       if (n > max_outstanding) max_outstanding = n;
+    end
+
+    // the engine is busy while it moves a pop, a cell, a block or a command
+    if (sp_req_valid || spr_valid || spd_valid || (rd_cell_q.size() != 0) || alloc_req || alloc_busy
+        || free_valid || aw_valid || w_valid || seg_start_valid || blk_written_valid
+        || abandon_valid || (lost_blocks != 0) || mig_cmd_valid) begin
+      dut_active_at = cycle;
     end
 
     // abandon and its counts
@@ -815,7 +864,23 @@ module tb_spill;
              undelivered
              ));
       end
-      popped_since_abandon[q] = 0;
+      // packets lost with the segment are its pops less refill's appends
+      if (abandon_pkts - cell_cnt_t'(appended_since_abandon[q]) != cell_cnt_t'(undelivered)) begin
+        fail($sformatf(
+             "queue %0d abandons with %0d pops and %0d appends, but %0d packets are undelivered",
+             q,
+             abandon_pkts,
+             appended_since_abandon[q],
+             undelivered
+             ));
+      end
+      foreach (s_expect[q][i]) begin
+        pkts[s_expect[q][i]].lost = 1;
+        cells_lost += pkts[s_expect[q][i]].cells;
+        packets_lost++;
+      end
+      popped_since_abandon[q]   = 0;
+      appended_since_abandon[q] = 0;
       s_expect[q].delete();
       end_segment(q);
       abandon_left[int'(q)] = $urandom_range(200, 1);
@@ -975,7 +1040,7 @@ module tb_spill;
       q = queues[i];
       // a failed header of the queue whose pop is waiting for the queue manager
       at_held = abort_at_held && sp_req_valid && !sp_req_ready && (sp_req.qid == q) && chance(10);
-      if (rf_pending[q].size() != 0 && (rf_due[q][0] <= cycle || at_held)) begin
+      if (rf_pending[q].size() != 0 && !seg_failed[q] && (rf_due[q][0] <= cycle || at_held)) begin
         int b;
         if (at_held || (p_abandon_req != 0 && chance(p_abandon_req))) begin
           abandon_req_valid <= 1'b1;
@@ -1141,9 +1206,14 @@ module tb_spill;
       qstate[q] = MIG_NORMAL;
       tq[q].delete();
       s_expect[q].delete();
-      popped_since_abandon[q] = 0;
+      popped_since_abandon[q]   = 0;
+      appended_since_abandon[q] = 0;
       end_segment(q);
     end
+    cells_admitted = 0;
+    cells_left = 0;
+    cells_lost = 0;
+    packets_lost = 0;
     evt_fifo.delete();
     sp_pipe.delete();
     sp_due.delete();
@@ -1155,6 +1225,7 @@ module tb_spill;
     rd_due_q.delete();
     rd_last_due = 0;
     aw_fifo.delete();
+    aw_shown_at = -1;
     b_ids.delete();
     b_due.delete();
     for (int i = 0; i < MAX_WRITE_BURSTS; i++) id_busy[i] = 0;
@@ -1209,6 +1280,7 @@ module tb_spill;
 
   task automatic final_checks();
     int unsigned held;
+    longint cells_held;
     held = 0;
     for (int b = 0; b < pool_blocks; b++) begin
       if (blk_state[b] == B_ALLOC) begin
@@ -1219,8 +1291,38 @@ module tb_spill;
         end
       end
     end
-    if (held != lost_total)
-      fail($sformatf("%0d blocks held at the end, %0d counted lost", held, lost_total));
+
+    // every block is free, or held and counted lost
+    if (pool.size() + held != pool_blocks || held != lost_total) begin
+      fail($sformatf(
+           "of %0d blocks %0d are free and %0d held at the end, %0d counted lost",
+           pool_blocks,
+           pool.size(),
+           held,
+           lost_total
+           ));
+    end
+
+    // every admitted cell left the model or was lost with a segment, since every queue is normal
+    cells_held = 0;
+    foreach (pkts[id]) begin
+      if (!pkts[id].lost) begin
+        cells_held += pkts[id].cells;
+        if (cells_held == pkts[id].cells) begin
+          $display("  packet %0d of queue %0d held, popped %0d", id, pkts[id].q, pkts[id].popped);
+        end
+      end
+    end
+    if (cells_admitted != cells_left + cells_lost + cells_held || cells_held != 0) begin
+      fail($sformatf(
+           "%0d cells admitted, %0d left, %0d lost in %0d packets, %0d held at the end",
+           cells_admitted,
+           cells_left,
+           cells_lost,
+           packets_lost,
+           cells_held
+           ));
+    end
     foreach (queues[i]) begin
       qid_t q;
       q = queues[i];
@@ -1391,6 +1493,7 @@ module tb_spill;
     b_id = '0;
     b_resp = '0;
     rd_last_due = 0;
+    aw_shown_at = -1;
 
     for (int c = 0; c < NUM_CELLS; c++) cell_free.push_back(cell_id_t'(c));
     cell_free.shuffle();
@@ -1472,6 +1575,7 @@ module tb_spill;
         bit idle;
         idle = evt_fifo.size() == 0 && b_ids.size() == 0 && aw_fifo.size() == 0;
         foreach (queues[i]) idle &= qstate[queues[i]] == MIG_NORMAL;
+        idle &= cycle - dut_active_at > QUIET_CYCLES;
         if (idle && cycle > traffic_cycles + 400) break;
       end
       if (cycle > traffic_cycles + 60000) begin
@@ -1495,6 +1599,8 @@ module tb_spill;
              test_name, seed, pops, delivered, blocks_done, full_blocks, short_blocks, closes);
     $display("  splices %0d refused %0d abandons %0d lost %0d alloc fails %0d no-ahead %0d",
              splices, refusals, abandons, lost_total, alloc_fails, ahead_invalid);
+    $display("  cells admitted %0d, left %0d, lost %0d in %0d packets", cells_admitted, cells_left,
+             cells_lost, packets_lost);
     $display("  write errors %0d, most bursts outstanding %0d, commits at a pop %0d",
              bresp_injected, max_outstanding, commit_windows);
     $display("  pop allocations %0d, resumed packets %0d, aborted turns %0d, dropped reads %0d",

@@ -481,3 +481,69 @@ was reviewed in the same way, before the change was built.
      - spill abort_held (seeds 1 and 2, passed); qm mig_random (stopped
        pops, passed); header_read_error in the simulator and the coverage
        build (passed)
+
+DRAM write errors
+-----------------
+
+The cases below were found when two runs that failed only in the coverage build
+were traced. Both failures came from the random numbers of that build, not from
+its random start state, because each run failed the same way with every
+Verilator start state tried, all-zero included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A block handed to the spill writer in the cycle after a failing write
+       response of its queue, or while the queue waited for its abandon, was
+       not marked stale. It was reported written past the failed block, so
+       refill could read the segment beyond the lost block.
+     - high
+     - The writer matches the failing queue for one more cycle and takes the
+       queue's abandon flag at hand-off (Errors).
+     - spill abort_held 37 (passed; before the fix a block was reported
+       written with three of its four responses); random_mix 1 in the
+       coverage build (passed; before the fix block 147 of queue 264 was
+       written 8 cycles after the failing response)
+   * - W2
+     - A stale block whose first burst had not been issued was still written
+       after the failing response.
+     - medium
+     - The writer skips such a block: no burst is issued, its staging buffer
+       is released and it is counted lost with the segment (Errors).
+     - spill bresp_error 27 and abort_held 7 (passed; before the fix a first
+       burst was shown 3 cycles after the failing response)
+   * - W3
+     - An abandon is taken only when the spill turn engine is idle with no
+       grant kept for the next turn, so turns of other queues can hold it
+       off. In spill bresp_error seed 1 under Verilator it waited 860 cycles,
+       in which the queue popped nothing and its blocks stayed allocated.
+     - medium
+     - Not fixed. It needs a change to the order in which the turn engine
+       takes grants and abandons. Until the abandon reaches refill, refill can
+       still present reads of the segment, so the wait also widens the window
+       in which such reads break the Errors rules.
+     - no test bounds the wait
+   * - W4
+     - The spill unit testbench ended a run while an abandon still read the
+       cells of its dropped packets, before the blocks allocated ahead were
+       returned and the failed block was counted lost (testbench).
+     - low
+     - The drain waits for 200 cycles in which the engine shows no activity,
+       and the end checks count every block and admitted cell (Spill unit
+       accounting in the test plan).
+     - spill bresp_error 1 in the coverage build (passed)
+   * - W5
+     - The spill unit testbench's refill model read a block of a segment
+       after its failing write response, so the block was both freed and
+       counted lost (testbench).
+     - low
+     - The model reads no block of a segment after its failing response
+       (Errors).
+     - spill bresp_error 39 (passed)

@@ -2002,7 +2002,10 @@ A segment that is abandoned ends at once, in the following steps.
    ``DRAM_LOST_BLOCKS``. Writes of these blocks that were issued before the
    abandon are completed with all four bursts, and no burst of a block whose
    first burst was not issued is issued after it. Responses of its outstanding
-   writes are ignored apart from error counting.
+   writes are ignored apart from error counting. The spill engine sees a
+   failing write response two cycles after the block receives it, so a first
+   burst that it issues in those two cycles counts as issued before the
+   abandon. Such a burst can reach the AXI port a few cycles later.
 #. No refill read of the queue is presented for the first time after the cycle
    of the failing response, and a read that was waiting then is withdrawn. A
    read whose ``ARVALID`` is already high in that cycle stays presented until

@@ -373,6 +373,9 @@ each counts once in the model's ``STATS_DROPS`` of its queue.
 A block whose staging had ended may finish its writes after the abandon. The
 slave cannot see staging, so a block belongs to the abandoned segment when
 the AW of its first burst was presented in or before the cycle of the abandon.
+The rule does not allow for the two cycles in which the spill engine may still
+issue a first burst (Errors), nor for the cycles that burst then waits in the
+arbiter, so such a block can be taken for the next segment.
 Its packets count as lost, and its last packet may be left unfinished without
 error. A refill read of a block of the abandoned segment that is presented
 after the abandon is an error, because such a block is lost and its contents
@@ -1489,6 +1492,47 @@ harness at depth 16. The step is the first failing cycle of the proof.
      - fails at step 11
 
 ``a_lists_fit`` guards the shadow lists and has no planted fault.
+
+Spill unit accounting
+---------------------
+
+The spill unit testbench models the queue manager, the cell buffer, the block
+manager, refill and the DRAM slave around the spill engine. Its refill model
+reads no block of a segment after the cycle of that segment's failing write
+response, and the first burst of any further block of that segment must be
+shown no later than two cycles after the response.
+
+At each abandon the packets lost with the segment, taken as the engine's pops
+less the model's appends since the queue's last abandon, must equal the popped
+packets that the model has not delivered. A test ends after a drain in which
+every queue returns to ``NORMAL`` and the engine then shows no pop, cell read,
+allocation, free, write, lost count or command for 200 cycles, because an
+abandon still reads the cells of its dropped packets and returns its blocks
+after its queue is normal again. At the end every block of the pool must be
+free, or held and counted lost, and every admitted cell must have left the
+model (spliced to H or refilled) or been lost with a segment. Every popped
+packet must have been read whole.
+
+The end checks were run against deliberate test bugs, each applied to a copy
+of the spill engine under ``build/`` and run as ``spill bresp_error 1`` in the
+simulator.
+
+.. list-table:: Deliberate test bugs of the spill unit testbench
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Deliberate test bug
+     - Result
+   * - an abandon goes from its dropped reads straight to the lost count, so
+       the blocks allocated ahead are never returned (a leaked block)
+     - failed: 162 blocks free and 94 held at the end against 18 counted lost
+   * - an abandon whose popped packet still has cells to read skips the
+       dropped reads (lost cells)
+     - failed: a splice of a queue with a popped packet not read whole, first
+       at cycle 2,948, and the run stopped after 21 errors
+   * - the pop count of each abandon is one short
+     - failed: the lost packets by the rule differ from the undelivered ones
+       at the first abandon
 
 Coverage
 --------

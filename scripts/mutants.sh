@@ -7,8 +7,8 @@ enabled=dv/mutants/enabled.txt
 waived=dv/mutants/waived.txt
 removed=dv/mutants/removed.tsv
 build=${BUILD:-build}/mutants
-units=(ingress admit cellbuf qm sched deq regs spill refill dram stats mcast)
-shares=(4 5 5 4 4 4 4 3 3 3 2 3)
+units=(ingress admit cellbuf qm sched deq regs spill refill dram stats mcast ram)
+shares=(4 5 5 4 4 4 4 3 3 3 2 3 2)
 
 # fixed operator list, first match wins
 operators=('==|!=' '!=|==' '&&|||' '|||&&' ' + | - ' ' - | + ' ' < | <= ' ' > | >= ' ' >= | > ' "1'b1|1'b0" "1'b0|1'b1" ' & | | ' ' | | & ')
@@ -72,6 +72,58 @@ draw() {
   done
 }
 
+# one row in each module file that holds none; FILE:FIRST-LAST draws from those lines only.
+# Without arguments every module of the units is taken. The kind that has fewer rows in this
+# draw is tried first, so about half are control.
+draw_files() {
+  local next targets target file range first last unit kind order count status=0 pick line old new
+  local -A drawn=([control]=0 [data]=0)
+  [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' > "$table"
+  next=$(awk -F'\t' 'FNR > 1 && $1 > max { max = $1 } END { print max + 1 }' "$table" "$removed" 2> /dev/null)
+  if [ $# -gt 0 ]; then
+    targets=("$@")
+  else
+    targets=()
+    for unit in "${units[@]}"; do
+      for file in rtl/"$unit"/*.sv; do
+        [[ "$file" == *_pkg.sv ]] || targets+=("$file")
+      done
+    done
+  fi
+  for target in "${targets[@]}"; do
+    file=${target%%:*}
+    range=
+    [ "$file" != "$target" ] && range=${target#*:}
+    first=${range%-*}
+    last=${range#*-}
+    unit=$(basename "$(dirname "$file")")
+    [ -f "$file" ] || { echo "mutants: no file $file" >&2; status=1; continue; }
+    [[ " ${units[*]} " == *" $unit "* ]] || { echo "mutants: $file is in no unit" >&2; status=1; continue; }
+    cut -f4 "$table" | grep -q -x -F "$file" && continue
+    if [ "${drawn[data]}" -lt "${drawn[control]}" ]; then order=(data control); else order=(control data); fi
+    pick=
+    for kind in "${order[@]}"; do
+      pick=$(candidates "$kind" "$file" \
+        | awk -F: -v first="${first:-0}" -v last="${last:-0}" '!first || ($2 >= first && $2 <= last)' \
+        | shuf --random-source=<(yes "$file:$next") -n 1)
+      [ -n "$pick" ] && break
+    done
+    if [ -z "$pick" ]; then
+      echo "mutants: no line of $target holds an operator of the list" >&2
+      status=1
+      continue
+    fi
+    line=${pick##*:}
+    old=$(sed -n "${line}p" "$file")
+    new=$(mutate "$old")
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$kind" "$file" "$line" \
+      "$old" "$new" "$(default_test "$unit" "$file")" >> "$table"
+    drawn[$kind]=$((drawn[$kind] + 1))
+    next=$((next + 1))
+  done
+  return $status
+}
+
 # the broadest unit test of each unit
 default_test() {
   case "$1" in
@@ -79,6 +131,7 @@ default_test() {
     qm) echo "qm:random:1" ;;
     spill) echo "spill:multi_queue:1" ;;
     refill) echo "refill:ooo_random:1" ;;
+    ram) echo "ram:random:1" ;;
     dram) [[ "$2" == *arb* ]] && echo "dram_arb:random:1" || echo "dram_blk:random:1" ;;
     mcast) [[ "$2" == *count* ]] && echo "mcast_count:random:1" || echo "mcast:random:1" ;;
     *) echo "$1:random:1" ;;
@@ -118,13 +171,18 @@ run_row() {
   fi
 }
 
-# rows of enabled units run JOBS at a time, proofs one at a time after them
+# rows of enabled units, or the rows given by id, run JOBS at a time, proofs one at a time after them
 run() {
   [ -f "$table" ] || { echo "mutants: $table is missing" >&2; return 1; }
   [ -f "$enabled" ] || { echo "mutants: $enabled is missing" >&2; return 1; }
   local jobs=${JOBS:-$(nproc)} rows=$build/rows.tsv results=$build/results.txt
   mkdir -p "$build"
-  awk -F'\t' 'NR == FNR { on[$1] = 1; next } FNR > 1 && on[$2]' "$enabled" "$table" > "$rows"
+  if [ $# -gt 0 ]; then
+    awk -F'\t' -v ids=" $* " 'FNR > 1 && index(ids, " " $1 " ")' "$table" > "$rows"
+    [ "$(wc -l < "$rows")" -eq $# ] || { echo "mutants: a row of $* is not in $table" >&2; return 1; }
+  else
+    awk -F'\t' 'NR == FNR { on[$1] = 1; next } FNR > 1 && on[$2]' "$enabled" "$table" > "$rows"
+  fi
   export -f run_row
   export build waived
   # a proof runs eqy on every core, so rows with a proof run after the others
@@ -139,7 +197,11 @@ run() {
   errors=$(grep -c '^error' "$results")
   proved=$(grep -c '^proved' "$results")
   skipped=$(($(tail -n +2 "$table" | wc -l) - $(wc -l < "$rows")))
-  echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $errors errors, $skipped not enabled"
+  if [ $# -gt 0 ]; then
+    echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $errors errors, $skipped not selected"
+  else
+    echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $errors errors, $skipped not enabled"
+  fi
   [ "$(wc -l < "$results")" -eq "$(wc -l < "$rows")" ] && [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ] && [ "$killed" -gt 0 ]
 }
 
@@ -174,6 +236,13 @@ case "${1:-}" in
     shift
     draw "$@"
     ;;
-  run) run ;;
-  *) echo "usage: $0 draw|run|relocate" >&2; exit 2 ;;
+  draw-files)
+    shift
+    draw_files "$@"
+    ;;
+  run)
+    shift
+    run "$@"
+    ;;
+  *) echo "usage: $0 draw [UNIT...]|draw-files [FILE[:FIRST-LAST]...]|run [ID...]|relocate" >&2; exit 2 ;;
 esac

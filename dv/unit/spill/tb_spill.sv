@@ -389,6 +389,9 @@ module tb_spill;
   qid_t occ_pipe[$];
   longint occ_pipe_due[$];
   longint closed_at[NUM_QUEUES];
+  // stop is set only while the queue is leaving SPILLING or its segment is abandoned
+  localparam longint STOP_BOUND = 3000;
+  longint stopped_at[NUM_QUEUES];
   bit exit_wanted[NUM_QUEUES];
   longint exit_wanted_at[NUM_QUEUES];
   longint exit_cleared_at[NUM_QUEUES];
@@ -554,6 +557,7 @@ module tb_spill;
             fail($sformatf("close of queue %0d in state %0d", q, qstate[q]));
           else begin
             qstate[q] = MIG_CLOSING;
+            stopped_at[q] = -1;
             closes++;
             closed_at[q] = cycle;
             push_evt(MEV_CLOSED, q, -1);
@@ -577,6 +581,7 @@ module tb_spill;
           if (qstate[q] == MIG_NORMAL) fail($sformatf("abandon of normal queue %0d", q));
           if (seg_live[q]) fail($sformatf("abandon command for queue %0d before o_abandon", q));
           splice(q);
+          stopped_at[q] = -1;
           abandons++;
           push_evt(MEV_SPLICED, q, -1);
         end
@@ -603,6 +608,7 @@ module tb_spill;
       if (sp_stop) begin
         a.stopped = 1'b1;
         refused_stop++;
+        if (qstate[q] == MIG_SPILLING && stopped_at[q] < 0) stopped_at[q] = cycle;
         if (req_waiting && (u_dut.u_turn.aborting_r || u_dut.u_turn.i_abort)) held_aborts++;
       end else if (tq[q].size() == 0) begin
         a.empty = 1'b1;
@@ -1139,6 +1145,7 @@ module tb_spill;
       qid_t q;
       q = queues[i];
       qstate[q] = MIG_NORMAL;
+      stopped_at[q] = -1;
       tq[q].delete();
       s_expect[q].delete();
       popped_since_abandon[q] = 0;
@@ -1207,6 +1214,18 @@ module tb_spill;
     end
   endtask
 
+  task automatic check_stops();
+    foreach (queues[i]) begin
+      qid_t q;
+      q = queues[i];
+      if (stopped_at[q] >= 0 && cycle - stopped_at[q] > STOP_BOUND) begin
+        fail($sformatf("pop of queue %0d stopped at cycle %0d, and the queue neither closed nor %s",
+                       q, stopped_at[q], "was abandoned"));
+        stopped_at[q] = -1;
+      end
+    end
+  endtask
+
   task automatic final_checks();
     int unsigned held;
     held = 0;
@@ -1226,6 +1245,10 @@ module tb_spill;
       q = queues[i];
       if (qstate[q] != MIG_NORMAL) fail($sformatf("queue %0d not normal at the end", q));
       if (s_expect[q].size() != 0) fail($sformatf("queue %0d has packets left in S", q));
+      if (stopped_at[q] >= 0) begin
+        fail($sformatf("pop of queue %0d stopped at cycle %0d, and the queue stayed SPILLING", q,
+                       stopped_at[q]));
+      end
     end
     foreach (pkts[id]) begin
       if (pkts[id].popped && pkts[id].read_n != pkts[id].cells) begin
@@ -1401,6 +1424,7 @@ module tb_spill;
       rf_partial[q] = -1;
       q_spill_en[q] = 1'b1;
       q_spill_exit[q] = 16'd200;
+      stopped_at[q] = -1;
       occ_o[q] = 17'd5000;
       occ_dq[q] = 17'd100;
     end
@@ -1416,6 +1440,7 @@ module tb_spill;
       cycle++;
       step();
       cover_internal();
+      check_stops();
       drive();
       drive_commit();
       if (test_name != "exit_scan" && !keep_spilling) begin

@@ -72,6 +72,11 @@ draw() {
   done
 }
 
+# a line whose text left the table with a row is not drawn again
+retired() {
+  awk -F'\t' -v file="$1" -v old="$2" '$4 == file && $6 == old { found = 1 } END { exit !found }' "$removed"
+}
+
 # one row in each module file that holds none; FILE:FIRST-LAST draws from those lines only.
 # Without arguments every module of the units is taken. The kind that has fewer rows in this
 # draw is tried first, so about half are control.
@@ -105,6 +110,9 @@ draw_files() {
     for kind in "${order[@]}"; do
       pick=$(candidates "$kind" "$file" \
         | awk -F: -v first="${first:-0}" -v last="${last:-0}" '!first || ($2 >= first && $2 <= last)' \
+        | while IFS=: read -r _ line; do
+          retired "$file" "$(sed -n "${line}p" "$file")" || echo "$file:$line"
+        done \
         | shuf --random-source=<(yes "$file:$next") -n 1)
       [ -n "$pick" ] && break
     done

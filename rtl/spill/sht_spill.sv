@@ -115,6 +115,7 @@ module sht_spill
   logic turn_busy;
   logic pend_valid;
   qid_t pend_qid;
+  logic cont_want;
   logic active_valid;
   qid_t active_qid;
   logic turn_close;
@@ -225,6 +226,7 @@ module sht_spill
       .i_active_qid       (active_qid),
       .i_pend_valid       (pend_valid),
       .i_pend_qid         (pend_qid),
+      .i_cont_want        (cont_want),
       .i_turn_close       (turn_close),
       .o_may_pop          (may_pop),
       .o_abort            (abort),
@@ -338,6 +340,7 @@ module sht_spill
       .o_busy            (turn_busy),
       .o_pend_valid      (pend_valid),
       .o_pend_qid        (pend_qid),
+      .o_cont_want       (cont_want),
       .o_active_valid    (active_valid),
       .o_active_qid      (active_qid),
       .i_may_pop         (may_pop),

@@ -19,6 +19,7 @@ module sht_spill_flags
     input qid_t i_active_qid,
     input logic i_pend_valid,
     input qid_t i_pend_qid,
+    input logic i_cont_want,
     input logic i_turn_close,
     output logic o_may_pop,
     output logic o_abort,
@@ -447,21 +448,35 @@ module sht_spill_flags
   end
 
   // arbiter work
+  logic [NUM_QUEUES-1:0] work_ok;
   logic [NUM_QUEUES-1:0] work;
+  logic [NUM_QUEUES-1:0] cont_hit;
 
   // A new segment pops nothing until refill has reported the abandon of the old one to
   // admission, because that report clears DQ_q and would take the new cells with it.
-  assign work = seg_ready_r & ~abandoning_r & ~abandon_want_r & ~splice_sent_r & ~i_abandon_pend
+  assign work_ok = seg_ready_r & ~abandoning_r & ~abandon_want_r & ~splice_sent_r & ~i_abandon_pend;
+  assign work = work_ok
       & ((spilling_r & ~close_want_r & ~close_sent_r & (i_big | (i_any_cells & i_refill_idle)))
       | ((spilling_r | closing_r) & i_popped));
+
+  // the queue in its turn shows work when its turn can go on into a further block
+  sht_spill_qhit u_cont_hit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_cont_want && i_active_valid),
+      .i_qid  (i_active_qid),
+      .i_data (1'b0),
+      .o_hit  (cont_hit),
+      .o_data ()
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_sp_work <= '0;
       o_sp_pend <= '0;
     end else begin
-      o_sp_work <= i_pend_valid ? '0 : (work & ~work_mask);
-      o_sp_pend <= work;
+      o_sp_work <= i_pend_valid ? '0 : ((work & ~work_mask) | (cont_hit & work_ok));
+      o_sp_pend <= work | (cont_hit & work_ok);
     end
   end
 

@@ -15,6 +15,7 @@ module sht_spill_turn
     output logic                  o_busy,
     output logic                  o_pend_valid,
     output qid_t                  o_pend_qid,
+    output logic                  o_cont_want,
 
     // queue in a turn or an abandon
     output logic o_active_valid,
@@ -35,7 +36,7 @@ module sht_spill_turn
     output op_e         o_op_kind,
     output turn_store_t o_op_store,
     input  logic        i_load_valid,
-    // the counts shared with other ops stay in the state ram
+    // only the t count of the counts shared with other ops is read
     /* verilator lint_off UNUSEDSIGNAL */
     input  qstate_t     i_load_entry,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -145,6 +146,11 @@ module sht_spill_turn
   logic [1:0] resp_wait_r;
   pkt_cells_t claimed_r;
   pkt_cells_t claimed_nxt;
+  cell_cnt_t t_low_r;
+  logic cont_r;
+  logic cont_want_r;
+  logic cont_use;
+  logic store_done;
 
   // walk
   logic walk;
@@ -156,6 +162,8 @@ module sht_spill_turn
   logic [SLOT_W-1:0] issued;
   logic [POPPED_CNT_W-1:0] popped_count;
   logic open_block;
+  logic ack_taken;
+  logic ack_refused;
 
   assign o_busy = state_r != S_IDLE;
   assign o_active_valid = state_r != S_IDLE;
@@ -168,17 +176,24 @@ module sht_spill_turn
   logic grant_take;
   logic pend_start;
 
-  assign grant_take = i_grant_valid && i_work[i_grant_qid] && !pend_valid_r
-      && ((state_r == S_IDLE) || (i_grant_qid != qid_r));
+  // A grant of the queue in its turn continues the turn into its next block. The
+  // turn asks for one only while a lower bound of T holds a further block.
+  logic cont_take;
+
+  assign cont_take = (state_r == S_RUN) && (i_grant_qid == qid_r) && cont_want_r && !aborting_r
+      && !broken_r;
+  assign grant_take = i_grant_valid && i_work[i_grant_qid] && !pend_valid_r && !cont_r
+      && ((state_r == S_IDLE) || (i_grant_qid != qid_r) || cont_take);
   assign pend_start = ((state_r == S_IDLE) || ((state_r == S_STORE) && i_op_ready && !aborting_r))
       && pend_valid_r;
-  assign o_pend_valid = pend_valid_r;
-  assign o_pend_qid = pend_qid_r;
+  assign o_pend_valid = pend_valid_r || cont_r;
+  assign o_pend_qid = cont_r ? qid_r : pend_qid_r;
+  assign o_cont_want = cont_want_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= 1'b0;
-    end else if (grant_take && (state_r != S_IDLE)) begin
+    end else if (grant_take && (state_r != S_IDLE) && (i_grant_qid != qid_r)) begin
       pend_valid_r <= 1'b1;
     end else if (pend_start) begin
       pend_valid_r <= 1'b0;
@@ -188,6 +203,45 @@ module sht_spill_turn
   always_ff @(posedge i_clk) begin
     if (grant_take && (state_r != S_IDLE)) begin
       pend_qid_r <= i_grant_qid;
+    end
+  end
+
+  // a continuation is used at the store of a full block, and dropped at any other store
+  assign store_done = (state_r == S_STORE) && i_op_ready;
+  assign cont_use = cont_r && (issued == SLOT_W'(BLOCK_CELLS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cont_r <= 1'b0;
+    end else if (grant_take && (state_r != S_IDLE) && (i_grant_qid == qid_r)) begin
+      cont_r <= 1'b1;
+    end else if (store_done) begin
+      cont_r <= 1'b0;
+    end
+  end
+
+  // T less the cells taken since the load, with the appends since left out
+  logic [CELL_CNT_W:0] cont_cells;
+  logic cont_want_nxt;
+
+  assign cont_cells = (CELL_CNT_W + 1)'(t_low_r) + (CELL_CNT_W + 1)'(claimed_r);
+  assign cont_want_nxt = (state_r == S_RUN) && !cont_r && !pend_valid_r && !aborting_r && !i_abort
+      && !broken_r && i_may_pop && (cont_cells >= (CELL_CNT_W + 1)'(2 * BLOCK_CELLS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cont_want_r <= 1'b0;
+    end else begin
+      cont_want_r <= cont_want_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == S_LOAD_WAIT) && i_load_valid) begin
+      t_low_r <= i_load_entry.t_cells;
+    end else if (ack_taken) begin
+      t_low_r <= (t_low_r > CELL_CNT_W'(i_sp_ack.cells)) ? t_low_r - CELL_CNT_W'(i_sp_ack.cells)
+          : '0;
     end
   end
 
@@ -205,8 +259,7 @@ module sht_spill_turn
   // Pops of the turn. A request is held until the queue manager accepts it, whatever
   // happens to the turn meanwhile. The next one is raised in the cycle that the answer
   // to the previous one arrives, so its room counts every packet taken before it.
-  logic ack_taken;
-  logic ack_refused;
+  // With a continuation the pops go on into the next block.
   logic may_raise;
   logic pop_raise;
   logic block_taken;
@@ -215,7 +268,8 @@ module sht_spill_turn
   assign ack_taken = i_sp_ack_valid && i_sp_ack.taken;
   assign ack_refused = i_sp_ack_valid && !i_sp_ack.taken;
   assign claimed_nxt = claimed_r + (ack_taken ? i_sp_ack.cells : '0);
-  assign block_taken = claimed_nxt >= pkt_cells_t'(BLOCK_CELLS);
+  assign block_taken = claimed_nxt >= (cont_r ? pkt_cells_t'(2 * BLOCK_CELLS)
+      : pkt_cells_t'(BLOCK_CELLS));
   assign ring_cells = {ring_n_r, 5'd0} - 8'(ring_n_r);
   assign may_raise = (state_r == S_RUN) && (pop_state_r == P_IDLE) && !pop_valid_r
       && (!ack_wait_r || ack_taken);
@@ -258,11 +312,18 @@ module sht_spill_turn
   logic run_end;
   logic early_want;
   logic alloc_pend_r;
+  logic cont_end;
+  logic block_end;
 
   assign run_end = (pop_state_r == P_STOP) && !pop_valid_r && !ack_wait_r && (resp_wait_r == '0)
       && (popped_count == '0) && walk_idle
       && ((unstaged == '0) || (!walk_drop && (issued == SLOT_W'(BLOCK_CELLS))));
-  assign early_want = (state_r == S_RUN) && !run_end && !aborting_r && !broken_r
+
+  // a continued block ends when its cells have landed, with later pops still in flight
+  assign cont_end = cont_r && !walk_drop && (issued == SLOT_W'(BLOCK_CELLS)) && walk_idle
+      && (pop_state_r != P_ALLOC);
+  assign block_end = run_end || cont_end;
+  assign early_want = (state_r == S_RUN) && !block_end && !aborting_r && !broken_r
       && (ring_n_r <= RING_W'(BLK_AHEAD));
   assign o_alloc_want = (pop_state_r == P_ALLOC) || (state_r == S_ALLOC_HDR) || early_want;
 
@@ -340,7 +401,7 @@ module sht_spill_turn
       };
 
   assign o_abandon_take = ((state_r == S_IDLE) && !pend_valid_r && !grant_take && i_abandon_valid)
-      || ((state_r == S_STORE) && i_op_ready && aborting_r);
+      || (store_done && aborting_r && !cont_use);
   assign o_abandon_take_qid = (state_r == S_IDLE) ? i_abandon_qid : qid_r;
 
   assign o_free_valid = state_r == S_AB_FREE;
@@ -410,7 +471,7 @@ module sht_spill_turn
             o_close_valid = 1'b1;
           end
         end
-        if (run_end && !alloc_pend_r) begin
+        if (block_end && !alloc_pend_r) begin
           // no allocation is pending here, so the ring is settled
           if (aborting_r || (issued == '0)) begin
             state_nxt = S_STORE;
@@ -446,7 +507,12 @@ module sht_spill_turn
       end
       S_STORE: begin
         if (i_op_ready) begin
-          if (aborting_r) begin
+          t_popped_nxt = '0;
+          pkts_popped_nxt = '0;
+          handed_nxt = 1'b0;
+          if (cont_use) begin
+            state_nxt = S_OPEN;
+          end else if (aborting_r) begin
             abandon_job_nxt = 1'b1;
             state_nxt = S_LOAD;
           end else if (pend_valid_r) begin
@@ -492,8 +558,14 @@ module sht_spill_turn
 
     // answers to the pops of the turn
     if (ack_taken) begin
-      t_popped_nxt = t_popped_r + CELL_CNT_W'(i_sp_ack.cells);
-      pkts_popped_nxt = pkts_popped_r + 1'b1;
+      t_popped_nxt = t_popped_nxt + CELL_CNT_W'(i_sp_ack.cells);
+      pkts_popped_nxt = pkts_popped_nxt + 1'b1;
+    end
+
+    // A refusal outside S_RUN answers a pop of a continuation. A lossless head closes
+    // the queue at once, and any other refused pop is raised again in the next block.
+    if ((state_r != S_RUN) && ack_refused && i_sp_ack.lossless && !aborting_r) begin
+      o_close_valid = 1'b1;
     end
     if (state_r == S_RUN) begin
       case (pop_state_r)
@@ -531,10 +603,11 @@ module sht_spill_turn
     end
   end
 
-  // claimed cells of the open block, starting with those carried from the last turn
+  // claimed cells of the open block, starting with those carried from the last block
   always_ff @(posedge i_clk) begin
     if (open_block) begin
-      claimed_r <= (state_r == S_OPEN) ? unstaged : i_load_entry.unstaged;
+      claimed_r <= (state_r == S_OPEN) ? claimed_nxt - pkt_cells_t'(issued)
+          : i_load_entry.unstaged;
     end else begin
       claimed_r <= claimed_nxt;
     end
@@ -596,6 +669,24 @@ module sht_spill_turn
   else $error("sht_spill_turn: the queue manager took an empty or lossless head");
   a_one_pop_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_valid_r |-> !ack_wait_r);
+  a_turn_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (store_done && !cont_use) |-> !pop_valid_r && !ack_wait_r && (resp_wait_r == '0)
+      && (popped_count == '0))
+  else $error("sht_spill_turn: turn stored with a popped packet not staged");
+  a_one_straddle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!walk_drop && (issued == SLOT_W'(BLOCK_CELLS)) && (unstaged != '0) && (popped_count != '0))
+      |-> cont_r || (state_r == S_OPEN))
+  else $error("sht_spill_turn: a packet waits behind a full block with no continuation");
+  a_cont_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cont_r |-> !pend_valid_r)
+  else $error("sht_spill_turn: continuation and a pending grant together");
+  a_cont_full_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cont_r && (claimed_r > pkt_cells_t'(BLOCK_CELLS)) && (state_r == S_STORE)
+      && (popped_count != '0)) |-> cont_use)
+  else $error("sht_spill_turn: pops past a block that was not filled");
 `endif
 
 endmodule

@@ -330,10 +330,6 @@ module sht_spill_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_desc_valid |-> (o_popped_count < POPPED_CNT_W'(POPPED_DEPTH)))
   else $error("sht_spill_walk: popped packet with no room to wait");
-  a_one_straddle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!i_drop && (issued_r == SLOT_W'(BLOCK_CELLS)) && (unstaged_r != '0)) |-> popped_empty)
-  else $error("sht_spill_walk: a packet waits behind the one that crosses the block");
 `endif
 
 endmodule

@@ -444,6 +444,12 @@ module sht_spill
       (o_mig_cmd_valid && i_mig_cmd_ready && (o_mig_cmd.kind == MCMD_SPLICE)
       && o_sp_req_valid && i_sp_req_ready) |-> (o_mig_cmd.qid != o_sp_req.qid))
   else $error("sht_spill: splice and pop of one queue in one cycle");
+  // the bound a turn keeps on T never exceeds the count in the state ram
+  a_cont_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (u_state.s1_valid_r && (u_state.s1_kind_r == OP_STORE) && (u_state.s1_qid_r == active_qid)
+      && active_valid) |-> (u_state.wdata.t_cells >= u_turn.t_low_r))
+  else $error("sht_spill: a turn's lower bound of T exceeds T");
 `endif
 
 endmodule

@@ -151,6 +151,7 @@ module sht_spill_turn
   logic cont_want_r;
   logic cont_use;
   logic store_done;
+  logic stop_seen_r;
 
   // walk
   logic walk;
@@ -226,13 +227,24 @@ module sht_spill_turn
 
   assign cont_cells = (CELL_CNT_W + 1)'(t_low_r) + (CELL_CNT_W + 1)'(claimed_r);
   assign cont_want_nxt = (state_r == S_RUN) && !cont_r && !pend_valid_r && !aborting_r && !i_abort
-      && !broken_r && i_may_pop && (cont_cells >= (CELL_CNT_W + 1)'(2 * BLOCK_CELLS));
+      && !broken_r && !stop_seen_r && i_may_pop
+      && (cont_cells >= (CELL_CNT_W + 1)'(2 * BLOCK_CELLS));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cont_want_r <= 1'b0;
     end else begin
       cont_want_r <= cont_want_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_seen_r <= 1'b0;
+    end else if ((state_r == S_LOAD_WAIT) && i_load_valid) begin
+      stop_seen_r <= 1'b0;
+    end else if (o_close_valid || ((state_r == S_RUN) && !i_may_pop)) begin
+      stop_seen_r <= 1'b1;
     end
   end
 
@@ -545,8 +557,9 @@ module sht_spill_turn
       default: state_nxt = S_IDLE;
     endcase
 
+    // a continued block after a close only finishes the packets already popped
     if (open_block) begin
-      pop_state_nxt = P_IDLE;
+      pop_state_nxt = ((state_r == S_OPEN) && stop_seen_r) ? P_STOP : P_IDLE;
       if (open_ring_n == '0) begin
         o_close_valid = 1'b1;
         state_nxt = S_STORE;
@@ -679,6 +692,16 @@ module sht_spill_turn
       (!walk_drop && (issued == SLOT_W'(BLOCK_CELLS)) && (unstaged != '0) && (popped_count != '0))
       |-> cont_r || (state_r == S_OPEN))
   else $error("sht_spill_turn: a packet waits behind a full block with no continuation");
+  a_claimed_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r == S_OPEN) && !aborting_r && !pop_valid_r && !ack_wait_r && (resp_wait_r == '0)
+      && (popped_count == '0)) |-> (claimed_nxt - pkt_cells_t'(issued) == unstaged))
+  else $error("sht_spill_turn: cells carried into the next block differ from those unstaged");
+  a_open_holds_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (open_block && (open_ring_n == '0) && (state_r == S_OPEN)) |-> (unstaged == '0)
+      && (popped_count == '0) && (resp_wait_r == '0) && !ack_wait_r)
+  else $error("sht_spill_turn: popped cells with no block allocated to hold them");
   a_cont_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cont_r |-> !pend_valid_r)
   else $error("sht_spill_turn: continuation and a pending grant together");

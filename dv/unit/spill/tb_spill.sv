@@ -172,6 +172,7 @@ module tb_spill;
   int unsigned p_respill;
   int unsigned p_abandon_req;
   bit abort_at_held;
+  bit at_block_end;
   int unsigned pool_blocks;
   int unsigned max_live_cells;
   int unsigned traffic_cycles;
@@ -975,6 +976,7 @@ module tb_spill;
       q = queues[i];
       // a failed header of the queue whose pop is waiting for the queue manager
       at_held = abort_at_held && sp_req_valid && !sp_req_ready && (sp_req.qid == q) && chance(10);
+      at_held |= at_block_end && cont_block_end(q) && chance(20);
       if (rf_pending[q].size() != 0 && (rf_due[q][0] <= cycle || at_held)) begin
         int b;
         if (at_held || (p_abandon_req != 0 && chance(p_abandon_req))) begin
@@ -1059,6 +1061,13 @@ module tb_spill;
     if (!drain && chance(p_arrive)) arrive();
   endtask
 
+  // Stimulus timing only: the turn of queue q has filled its block and holds a grant to
+  // go on into the next one.
+  function automatic bit cont_block_end(qid_t q);
+    return u_dut.u_turn.cont_r && (u_dut.u_turn.qid_r == q)
+        && (u_dut.u_turn.issued == 5'(DRAM_BLOCK_SLOTS - 1));
+  endfunction
+
   // a lossless mode flipped at a commit, now and then while a pop waits or just after one
   int unsigned commit_hold;
   int unsigned commit_windows;
@@ -1070,7 +1079,15 @@ module tb_spill;
       return;
     end
     // a pop waiting for ready meets a commit that makes its class lossless
-    if (sp_req_valid && !sp_req_ready && tq[sp_req.qid].size() != 0 && chance(
+    if (at_block_end && sp_req_valid && cont_block_end(sp_req.qid)
+        && tq[sp_req.qid].size() != 0 && chance(20)) begin
+      iclass_t k;
+      k = pkts[tq[sp_req.qid][0]].iclass;
+      glb_cfg.lossless[k[5:3]][k[2:0]] <= 1'b1;
+      commit <= 1'b1;
+      commit_hold = 2;
+      commit_windows++;
+    end else if (sp_req_valid && !sp_req_ready && tq[sp_req.qid].size() != 0 && chance(
             commit_lossless
         )) begin
       iclass_t k;
@@ -1247,6 +1264,7 @@ module tb_spill;
     p_respill = 20;
     p_abandon_req = 0;
     abort_at_held = 0;
+    at_block_end = 0;
     pool_blocks = 256;
     max_live_cells = 6000;
     traffic_cycles = 20000;
@@ -1293,6 +1311,26 @@ module tb_spill;
       "alloc_fail": begin
         num_queues = 4;
         pool_blocks = 14;
+        traffic_cycles = 25000;
+      end
+      // turns that run on into further blocks meet abandons, lossless heads and an
+      // empty pool
+      "cont_corner": begin
+        num_queues = 2;
+        small_packets = 1;
+        keep_spilling = 1;
+        p_arrive = 100;
+        p_grant = 100;
+        p_respill = 100;
+        p_bresp_err = 1;
+        p_abandon_req = 1;
+        abort_at_held = 1;
+        p_lossless = 5;
+        commit_lossless = 10;
+        at_block_end = 1;
+        pool_blocks = 20;
+        p_sp_ready = 40;
+        max_live_cells = 3000;
         traffic_cycles = 25000;
       end
       "exit_scan": begin

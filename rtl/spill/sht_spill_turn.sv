@@ -209,7 +209,7 @@ module sht_spill_turn
 
   // a continuation is used at the store of a full block, and dropped at any other store
   assign store_done = (state_r == S_STORE) && i_op_ready;
-  assign cont_use = cont_r && (issued == SLOT_W'(BLOCK_CELLS));
+  assign cont_use   = cont_r && (issued == SLOT_W'(BLOCK_CELLS));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -619,8 +619,7 @@ module sht_spill_turn
   // claimed cells of the open block, starting with those carried from the last block
   always_ff @(posedge i_clk) begin
     if (open_block) begin
-      claimed_r <= (state_r == S_OPEN) ? claimed_nxt - pkt_cells_t'(issued)
-          : i_load_entry.unstaged;
+      claimed_r <= (state_r == S_OPEN) ? claimed_nxt - pkt_cells_t'(issued) : i_load_entry.unstaged;
     end else begin
       claimed_r <= claimed_nxt;
     end

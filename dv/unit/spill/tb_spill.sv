@@ -1072,15 +1072,17 @@ module tb_spill;
   int unsigned commit_hold;
   int unsigned commit_windows;
   task automatic drive_commit();
+    bit at_end;
     commit <= 1'b0;
     if (commit_lossless == 0) return;
     if (commit_hold != 0) begin
       commit_hold--;
       return;
     end
-    // a pop waiting for ready meets a commit that makes its class lossless
-    if (at_block_end && sp_req_valid && cont_block_end(sp_req.qid)
-        && tq[sp_req.qid].size() != 0 && chance(20)) begin
+    // a pop at the end of a continued block, or one waiting for ready, meets a commit
+    // that makes its class lossless
+    at_end = at_block_end && sp_req_valid && cont_block_end(sp_req.qid);
+    if (at_end && tq[sp_req.qid].size() != 0 && chance(20)) begin
       iclass_t k;
       k = pkts[tq[sp_req.qid][0]].iclass;
       glb_cfg.lossless[k[5:3]][k[2:0]] <= 1'b1;

@@ -481,3 +481,83 @@ was reviewed in the same way, before the change was built.
      - spill abort_held (seeds 1 and 2, passed); qm mig_random (stopped
        pops, passed); header_read_error in the simulator and the coverage
        build (passed)
+
+Spill turns across blocks
+-------------------------
+
+The cases below were found when the plan to continue a spill turn into the
+next block of its queue was reviewed in the same way, before the change was
+built, and while it was first run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Pops raised before a continued block ends are answered in the
+       hand-off, store or open cycles, where the turn's counts restart and
+       the claimed cells are reloaded. An answer lost there leaves T in the
+       state RAM high for good, and claimed cells short, so a later pop's
+       room can exceed the blocks allocated and a popped cell is left with
+       no block once the pool is empty.
+     - high
+     - At the store the counts restart with the answer of that cycle, and the
+       next block opens with the claimed cells, that cycle's answer included,
+       less the cells already staged. Assertions check the carried cells
+       against the unstaged ones when no pop is in flight, that no block
+       opens without a ring block for popped cells, and that no turn ends
+       with a pop in flight.
+     - spill stream 3, 5, 6 and 7, cont_corner 1 and 2 (passed)
+   * - C2
+     - The continuation request stays up after its grant, so the arbiter
+       grants the queue again for the same block and charges it twice.
+     - medium
+     - The request falls once a continuation is held, and a grant of the
+       turn's queue is taken only while none is held. The engine shows no
+       spill work while it holds any grant (DRAM arbitration). A queue gets
+       one block per arbiter visit, as before.
+     - the spill testbench's check that a used grant had work, in every
+       spill unit run (passed)
+   * - C3
+     - A bound of T that restarts with the turn's counts at each store
+       overstates T after the first continuation, so a turn asks for a
+       further block that T cannot fill.
+     - medium
+     - The bound is its own register, loaded with the state and lowered by
+       every taken pop, and never restarted within the turn. An assertion
+       checks it against T at every store of the turn.
+     - every spill unit run (passed)
+   * - C4
+     - The specification still said that a turn fills at most one block,
+       that pops stop at a full block and that every block costs about 22
+       cycles.
+     - medium
+     - Spill and DRAM arbitration state the continuation, its work condition,
+       the two-block claim and the rates per packet and per cell.
+     - spill stream 3, 5 and 7 (passed, the figures of Spill)
+   * - C5
+     - A queue that closes and is re-spilled while a continued block stages
+       the packets already popped would resume pops in that block, which the
+       specification writes at once as a short block.
+     - low
+     - A turn that sees its queue leave ``SPILLING`` pops no more, also in a
+       continued block, and asks for no further continuation (Spill).
+     - spill cont_corner 1 and 2, lossless_head (passed)
+   * - C6
+     - A refill commit of a written block that reaches the spill engine
+       within about three cycles after an abandon has read the queue's
+       state is counted in ``DRAM_LOST_BLOCKS`` although refill returns the
+       block. Seen in an early run of spill cont_corner (seed 1: 18 blocks
+       counted lost, 17 held), where a write error abandoned the queue two
+       cycles before the commit.
+     - medium
+     - Not fixed. The abandon path and the commit order are outside this
+       change, and the case is the same without a continuation. No listed
+       run shows it at present.
+     - spill cont_corner 1 (failed at an earlier state of the change, passes
+       now)

@@ -1437,20 +1437,34 @@ spliced.
 Spill
 ~~~~~
 
-The spill engine works on one queue at a time in turns. A turn fills at most
-one block. A turn of a ``SPILLING`` queue may start when T, together with the
-unstaged cells of a popped packet, holds at least 31 cells (a block's worth), or
-when T or a popped packet is not empty and refill has no written block of the
-segment left to read.
+The spill engine works on one queue at a time in turns. A turn fills one
+block and continues into further blocks of the same queue while the DRAM
+arbiter grants the queue again during the turn. A turn of a ``SPILLING`` queue
+may start when T, together with the unstaged cells of a popped packet, holds at
+least 31 cells (a block's worth), or when T or a popped packet is not empty and
+refill has no written block of the segment left to read.
 
 In a turn the engine first stages the rest of the packet it has popped, then
 pops whole packets from the head of T and stages their cells in order into the
 segment's current block. A packet may continue from one block into the next,
-and then its remaining cells are staged in the next turn. The turn ends when
-the block is full, when T is empty and no popped cell is left, or when the
-queue has left ``SPILLING`` and no popped cell is left. At its end the block is
-written, with a valid count below 31 when it is not full (a short block). The
-next turn starts a new block.
+and then its remaining cells are staged in the next block. A block ends when
+it is full, when T is empty and no popped cell is left, or when the queue has
+left ``SPILLING`` and no popped cell is left. At its end the block is written,
+with a valid count below 31 when it is not full (a short block). A full block
+is followed at once by the next block of the turn when a continuation grant is
+held. Otherwise the turn ends, and the next turn starts a new block.
+
+While a turn runs, its queue has spill work for the arbiter (a continuation)
+when all of these hold: no grant of any queue is held by the engine, the queue
+has not left ``SPILLING`` during the turn, its segment is not being abandoned
+and can still take blocks, and the cells of T at the start of the turn less
+the cells taken since, together with the cells claimed for the current block,
+are at least 62 (two blocks). Appends during the turn are not counted, so this
+bound never exceeds T. The grant of a continuation is charged as a spill
+block. A continuation held when the block ends short is dropped, and its
+charge is kept. Once the queue has left ``SPILLING`` during a turn, the turn
+pops no further packet, and a continued block only finishes the packets
+already popped.
 
 Every pop is checked by the queue manager in the cycle in which it takes the
 head of T. The engine sends with each pop its room, the cells that the rest of
@@ -1478,10 +1492,14 @@ whether the head was taken and its cells, and sends the descriptor of a taken
 packet ``QM_LAUNCH_LAT`` cycles after accepting it. The engine raises the next
 pop of its turn in the cycle of the answer to the one before, so every room
 counts every packet taken before it. The engine stops popping when the cells
-it has popped fill the current block, when T is empty, at a lossless head,
-when the queue is leaving ``SPILLING``, or when its segment is abandoned. The
-turn ends only after every pop it raised has been answered and every packet
-it took has reached the staging buffer or, at an abandon, has been dropped.
+it has popped fill the current block (the current and the next block while a
+continuation is held), when T is empty, at a lossless head, when the queue is
+leaving ``SPILLING``, or when its segment is abandoned. At most one popped
+packet therefore continues past the end of a block. With a continuation held,
+a full block is written as soon as its cells have been staged, and pops still
+in flight belong to the next block. A turn ends only after every pop it raised
+has been answered and every packet it took has reached the staging buffer or,
+at an abandon, has been dropped.
 
 The queue manager accepts a pop in a cycle without a launch, at least three
 cycles after the last pop of the same queue. A launch of the queue may come
@@ -1496,13 +1514,35 @@ Within a turn the engine takes at most one packet every three cycles (0.333
 packets per cycle) and stages at most one cell per cycle. The next packet is
 taken in the cycle of the last read of the one before. The cells of a packet
 past its first pair follow its links, one cell buffer round trip of about four
-cycles per pair. Each block also costs about 22 cycles between the last pop of
-one turn and the first pop of the next, for the last pop's cells, the block
-hand-off, the arbiter's next grant and the load of the queue's state. One
-queue of one-cell packets is spilled at about 0.27 cells per cycle. A pop
-waits for a cycle without a launch, so launches of other queues lower these
-rates, and a queue that is launched while it spills is popped at most once
-between two of its launches.
+cycles per pair. Between two blocks of a continued turn the staging pauses for
+about ten cycles, for the last cells to land, the hand-off, the store of the
+queue's state and the opening of the next block, and pops pause for about
+three. A block that ends a turn costs about 22 cycles more, for the arbiter's
+next grant and the load of the queue's state. The table gives the rate of one
+queue whose T holds more than two blocks, measured over 15,000 cycles with the
+queue manager always ready. A pop waits for a cycle without a launch, so
+launches of other queues lower these rates, and a queue that is launched while
+it spills is popped at most once between two of its launches.
+
+.. list-table:: Spill rate of one queue
+   :header-rows: 1
+
+   * - Packet
+     - Cells per cycle
+     - Packets per cycle
+     - Measured by
+   * - 64 bytes (one cell)
+     - 0.326
+     - 0.326
+     - ``make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1``
+   * - 65 bytes (two cells)
+     - 0.629
+     - 0.315
+     - ``make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"``
+   * - 129 bytes (three cells)
+     - 0.491
+     - 0.164
+     - ``make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"``
 
 A segment is a chain of blocks. The spill engine allocates four blocks when the
 segment starts and allocates block i + 4 before it writes the header of block i,
@@ -1680,7 +1720,11 @@ while its deficit covers the queue's next operation, serving refill bursts
 before spill blocks. When the deficit does not cover it, the deficit grows by
 the quantum and the arbiter moves on. A queue with no DRAM work has its deficit
 cleared, and a queue whose work only waits for a busy engine keeps its deficit. One grant is outstanding at a time, and the arbiter stays on a queue
-until the unit it granted answers. A grant answered as unused is not charged,
+until the unit it granted answers. The queue in a spill turn has spill work
+only while the turn can take a continuation (see Spill), and a grant of it
+continues the turn into the next block. The spill engine holds at most one
+grant beside its turn, of another queue or a continuation, and shows no spill
+work while it holds one. A grant answered as unused is not charged,
 that unit is not granted again in the same visit, and the arbiter moves on
 unless the queue's other operation is covered.
 

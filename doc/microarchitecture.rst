@@ -738,7 +738,21 @@ staged in two 2 KB buffers, and up to eight blocks (32 bursts) are tracked in
 flight. A block is reported written in the order blocks were handed to the
 write side, which keeps each queue's order. A grant for another queue that
 arrives during a turn is accepted and kept, and that queue's turn starts as
-soon as the current turn is stored. The queue flags and commands
+soon as the current turn is stored.
+
+A turn keeps a lower bound of its queue's T, loaded with the state and lowered
+by every taken pop, and raises its continuation request from it. The request
+is registered and decoded into the work bits through the same one-hot register
+as the active queue, so the arbiter sees it two cycles later, and a grant that
+finds the request gone is answered unused. With a continuation held, the pop
+stage goes on to claim a second block, and the block ends once its 31 cells
+have landed. The hand-off and a store of the queue's state follow as at the
+end of a turn, the turn's counts restart with the answers of that cycle, and
+the next block opens with the claimed cells less the cells already staged.
+Answers and descriptors of pops raised before the end keep arriving through
+the hand-off, the store and the open. A refused answer there is acted on only
+when the head is lossless, and any other refused pop is raised again in the
+next block. The queue flags and commands
 (``sht_spill_flags``) are written through per-group copies of the queue number
 and flag values, so they land four cycles after a store, and the stored
 queue's work bit is held off until then. A spill read leaves in the cycle

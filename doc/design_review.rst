@@ -441,11 +441,12 @@ was reviewed in the same way, before the change was built.
        one before, and appends to T no longer keep a turn from its load and
        store. Pops stay three cycles apart and each block still costs about
        22 cycles more, so one queue of 65-byte packets is spilled at 0.447
-       cells per cycle, short of its arrival rate. Taking two packets per pop or chaining the turns of
-       a queue was not built (Spill).
-     - spill stream 5 +CELLS=2 +LAST=1 (failed, 0.447 of 0.512 cells per
-       cycle, listed as a known failure); spill stream 3 +CELLS=1 and
-       split_tail (passed)
+       cells per cycle, short of its arrival rate. A turn now continues into
+       the next block of its queue, so a block costs about ten cycles of
+       staging instead (Spill, and Spill turns across blocks below).
+     - spill stream 5 +CELLS=2 +LAST=1 (passed, 0.629 of 0.512 cells per
+       cycle); spill stream 3 +CELLS=1 and split_tail (passed);
+       spill_100g_staging seeds 2 and 3 (passed, T rose by 22 and 15 cells)
    * - P2
      - A spilled queue that is also launched at 100 Gb/s finds every pop
        refused in the cycles of its own launches and the two after them, so
@@ -465,11 +466,11 @@ was reviewed in the same way, before the change was built.
        cycle a turn of one-cell packets loses about 11 cycles and falls to
        about 0.24 cells per cycle.
      - high
-     - Not fixed. Every pop still needs a cycle without a launch, and only
-       several packets per request would cover it. The rate with launches is
-       stated as lower (Spill).
-     - spill stream 6 +CELLS=1 +SPREADY=74 (failed, 0.246 of 0.259 cells
-       per cycle, listed as a known failure)
+     - Every pop still needs a cycle without a launch, and the rate with
+       launches is stated as lower (Spill). The continuation of a turn across
+       blocks makes up the loss at this share of launches.
+     - spill stream 6 +CELLS=1 +SPREADY=74 (passed, 0.292 of 0.259 cells
+       per cycle)
    * - P4
      - A pop held across an abandon is accepted after it and takes a packet
        that was still in T, so the abandon drops one packet more than those

@@ -388,7 +388,9 @@ module sht_spill
       .o_free_ring_n     (turn_free_ring_n),
       .o_lost_blocks     (o_lost_blocks),
       .o_abandoned       (abandoned),
-      .o_abandoned_pkts  (abandoned_pkts)
+      .o_abandoned_pkts  (abandoned_pkts),
+      .i_done_valid      (i_blk_done_valid),
+      .i_done_qid        (i_blk_done_qid)
   );
 
   assign o_abandon_valid = abandoned;

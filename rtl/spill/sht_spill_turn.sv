@@ -85,7 +85,11 @@ module sht_spill_turn
     output logic      [    RING_W-1:0] o_free_ring_n,
     output logic      [           7:0] o_lost_blocks,
     output logic                       o_abandoned,
-    output cell_cnt_t                  o_abandoned_pkts
+    output cell_cnt_t                  o_abandoned_pkts,
+
+    // refill commits
+    input logic i_done_valid,
+    input qid_t i_done_qid
 );
 
   typedef enum logic [3:0] {
@@ -135,6 +139,8 @@ module sht_spill_turn
   logic buffer_nxt;
   logic [WD_W:0] lost_r;
   logic [WD_W:0] lost_nxt;
+  logic ab_cross;
+  logic [2:0] cross_r;
   cell_cnt_t ab_pkts_r;
 
   // pop stage
@@ -416,6 +422,20 @@ module sht_spill_turn
       || (store_done && aborting_r && !cont_use);
   assign o_abandon_take_qid = (state_r == S_IDLE) ? i_abandon_qid : qid_r;
 
+  // Refill commits that reach the engine after the abandon has read the queue's state
+  // return their blocks, so they are taken off the blocks counted lost.
+  assign ab_cross = abandon_job_r && i_done_valid && (i_done_qid == qid_r)
+      && (((state_r == S_LOAD) && i_op_ready) || (state_r == S_LOAD_WAIT)
+      || (state_r == S_AB_START) || (state_r == S_AB_DROP) || (state_r == S_AB_FREE));
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == S_LOAD) begin
+      cross_r <= 3'(ab_cross);
+    end else if (state_r == S_LOAD_WAIT) begin
+      cross_r <= cross_r + 3'(ab_cross);
+    end
+  end
+
   assign o_free_valid = state_r == S_AB_FREE;
   assign o_free_ring = ring_r;
   assign o_free_ring_n = ring_n_r;
@@ -468,7 +488,8 @@ module sht_spill_turn
           t_popped_nxt = '0;
           pkts_popped_nxt = '0;
           handed_nxt = 1'b0;
-          lost_nxt = (WD_W + 1)'(i_load_entry.wd) + (WD_W + 1)'(i_load_entry.inflight);
+          lost_nxt = (WD_W + 1)'(i_load_entry.wd) + (WD_W + 1)'(i_load_entry.inflight)
+              - (WD_W + 1)'(cross_r) - (WD_W + 1)'(ab_cross);
           state_nxt = abandon_job_r ? S_AB_START : S_OPEN;
         end
       end
@@ -536,14 +557,17 @@ module sht_spill_turn
         end
       end
       S_AB_START: begin
+        lost_nxt  = lost_r - (WD_W + 1)'(ab_cross);
         state_nxt = S_AB_DROP;
       end
       S_AB_DROP: begin
+        lost_nxt = lost_r - (WD_W + 1)'(ab_cross);
         if ((unstaged == '0) && walk_idle) begin
           state_nxt = (ring_n_r != '0) ? S_AB_FREE : S_AB_LOST;
         end
       end
       S_AB_FREE: begin
+        lost_nxt = lost_r - (WD_W + 1)'(ab_cross);
         if (i_free_ready) begin
           state_nxt = S_AB_LOST;
         end
@@ -701,6 +725,15 @@ module sht_spill_turn
       (open_block && (open_ring_n == '0) && (state_r == S_OPEN)) |-> (unstaged == '0)
       && (popped_count == '0) && (resp_wait_r == '0) && !ack_wait_r)
   else $error("sht_spill_turn: popped cells with no block allocated to hold them");
+  a_cross_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ab_cross && (state_r != S_LOAD) && (state_r != S_LOAD_WAIT)) |-> (lost_r != '0))
+  else $error("sht_spill_turn: a refill commit after an abandon with no block counted lost");
+  a_cross_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r == S_LOAD_WAIT) && i_load_valid && abandon_job_r)
+      |-> ((WD_W + 1)'(i_load_entry.wd) >= (WD_W + 1)'(cross_r) + (WD_W + 1)'(ab_cross)))
+  else $error("sht_spill_turn: more refill commits after an abandon than written blocks");
   a_cont_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cont_r |-> !pend_valid_r)
   else $error("sht_spill_turn: continuation and a pending grant together");

@@ -1081,7 +1081,8 @@ module tb_spill;
     end
     // a pop at the end of a continued block, or one waiting for ready, meets a commit
     // that makes its class lossless
-    at_end = at_block_end && sp_req_valid && cont_block_end(sp_req.qid);
+    at_end = at_block_end && sp_req_valid && cont_block_end(sp_req.qid)
+        && u_dut.u_turn.walk_idle;
     if (at_end && tq[sp_req.qid].size() != 0 && chance(20)) begin
       iclass_t k;
       k = pkts[tq[sp_req.qid][0]].iclass;

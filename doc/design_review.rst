@@ -551,14 +551,15 @@ built, and while it was first run.
      - spill cont_corner 1 and 2, lossless_head (passed)
    * - C6
      - A refill commit of a written block that reaches the spill engine
-       within about three cycles after an abandon has read the queue's
-       state is counted in ``DRAM_LOST_BLOCKS`` although refill returns the
-       block. Seen in an early run of spill cont_corner (seed 1: 18 blocks
-       counted lost, 17 held), where a write error abandoned the queue two
-       cycles before the commit.
+       within a few cycles after an abandon has read the queue's state is
+       counted in ``DRAM_LOST_BLOCKS`` although refill returns the block.
+       Seen in spill cont_corner seed 1 (18 blocks counted lost, 17 held),
+       where the commit came two cycles after the abandon's read. The case
+       does not depend on the continuation.
      - medium
-     - Not fixed. The abandon path and the commit order are outside this
-       change, and the case is the same without a continuation. No listed
-       run shows it at present.
-     - spill cont_corner 1 (failed at an earlier state of the change, passes
-       now)
+     - Commits of the queue that arrive from the cycle the abandon's read is
+       accepted until its blocks are freed are taken off the count (Errors).
+       Assertions check that every such commit finds a written block
+       counted.
+     - spill cont_corner 1 (failed before the fix, passes), bresp_error,
+       abort_held (passed)

@@ -752,7 +752,12 @@ the next block opens with the claimed cells less the cells already staged.
 Answers and descriptors of pops raised before the end keep arriving through
 the hand-off, the store and the open. A refused answer there is acted on only
 when the head is lossless, and any other refused pop is raised again in the
-next block. The queue flags and commands
+next block.
+
+An abandon reads the queue's written and in-flight block counts from the state
+RAM as the blocks lost. A refill commit of the queue that arrives after that
+read has been accepted, and before the blocks ahead are freed, finds the count
+already cleared in the RAM, so the turn takes it off the lost count itself. The queue flags and commands
 (``sht_spill_flags``) are written through per-group copies of the queue number
 and flag values, so they land four cycles after a store, and the stored
 queue's work bit is held off until then. A spill read leaves in the cycle

@@ -512,8 +512,11 @@ built, and while it was first run.
        less the cells already staged. Assertions check the carried cells
        against the unstaged ones when no pop is in flight, that no block
        opens without a ring block for popped cells, and that no turn ends
-       with a pop in flight.
-     - spill stream 3, 5, 6 and 7, cont_corner 1 and 2 (passed)
+       with a pop in flight. A lossless refusal that arrives after the block
+       end closes the queue.
+     - spill stream 3, 5, 6 and 7, cont_corner 1 and 2 (passed; in the
+       coverage build cont_corner 1 and 2 reach the lossless refusal after a
+       block end twice)
    * - C2
      - The continuation request stays up after its grant, so the arbiter
        grants the queue again for the same block and charges it twice.

@@ -461,11 +461,12 @@ was reviewed in the same way, before the change was built.
        one before, and appends to T no longer keep a turn from its load and
        store. Pops stay three cycles apart and each block still costs about
        22 cycles more, so one queue of 65-byte packets is spilled at 0.447
-       cells per cycle, short of its arrival rate. Taking two packets per pop or chaining the turns of
-       a queue was not built (Spill).
-     - spill stream 5 +CELLS=2 +LAST=1 (failed, 0.447 of 0.512 cells per
-       cycle, listed as a known failure); spill stream 3 +CELLS=1 and
-       split_tail (passed)
+       cells per cycle, short of its arrival rate. A turn now continues into
+       the next block of its queue, so a block costs about ten cycles of
+       staging instead (Spill, and Spill turns across blocks below).
+     - spill stream 5 +CELLS=2 +LAST=1 (passed, 0.629 of 0.512 cells per
+       cycle); spill stream 3 +CELLS=1 and split_tail (passed);
+       spill_100g_staging seeds 2 and 3 (passed, T rose by 22 and 15 cells)
    * - P2
      - A spilled queue that is also launched at 100 Gb/s finds every pop
        refused in the cycles of its own launches and the two after them, so
@@ -485,11 +486,11 @@ was reviewed in the same way, before the change was built.
        cycle a turn of one-cell packets loses about 11 cycles and falls to
        about 0.24 cells per cycle.
      - high
-     - Not fixed. Every pop still needs a cycle without a launch, and only
-       several packets per request would cover it. The rate with launches is
-       stated as lower (Spill).
-     - spill stream 6 +CELLS=1 +SPREADY=74 (failed, 0.246 of 0.259 cells
-       per cycle, listed as a known failure)
+     - Every pop still needs a cycle without a launch, and the rate with
+       launches is stated as lower (Spill). The continuation of a turn across
+       blocks makes up the loss at this share of launches.
+     - spill stream 6 +CELLS=1 +SPREADY=74 (passed, 0.292 of 0.259 cells
+       per cycle)
    * - P4
      - A pop held across an abandon is accepted after it and takes a packet
        that was still in T, so the abandon drops one packet more than those
@@ -626,3 +627,99 @@ W1 is the failure that the plan set out to close.
        queue; with the change removed from a copy of the design, bresp_error
        seed 1 fails with 61 turns and 4,923 cycles). No top-level test drives a failing write under a
        spill load with the minimum refill pool.
+
+Spill turns across blocks
+-------------------------
+
+The cases below were found when the plan to continue a spill turn into the
+next block of its queue was reviewed in the same way, before the change was
+built, and while it was first run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Pops raised before a continued block ends are answered in the
+       hand-off, store or open cycles, where the turn's counts restart and
+       the claimed cells are reloaded. An answer lost there leaves T in the
+       state RAM high for good, and claimed cells short, so a later pop's
+       room can exceed the blocks allocated and a popped cell is left with
+       no block once the pool is empty.
+     - high
+     - At the store the counts restart with the answer of that cycle, and the
+       next block opens with the claimed cells, that cycle's answer included,
+       less the cells already staged. Assertions check the carried cells
+       against the unstaged ones when no pop is in flight, that no block
+       opens without a ring block for popped cells, and that no turn ends
+       with a pop in flight. A lossless refusal that arrives after the block
+       end closes the queue.
+     - spill stream 3, 5, 6 and 7, cont_corner 1 and 2 (passed; in the
+       coverage build cont_corner 1 and 2 reach the lossless refusal after a
+       block end twice)
+   * - C2
+     - The continuation request stays up after its grant, so the arbiter
+       grants the queue again for the same block and charges it twice.
+     - medium
+     - The request falls once a continuation is held, and a grant of the
+       turn's queue is taken only while none is held. The engine shows no
+       spill work while it holds any grant (DRAM arbitration). A queue gets
+       one block per arbiter visit, as before.
+     - the spill testbench's check that a used grant had work, in every
+       spill unit run (passed)
+   * - C3
+     - A bound of T that restarts with the turn's counts at each store
+       overstates T after the first continuation, so a turn asks for a
+       further block that T cannot fill.
+     - medium
+     - The bound is its own register, loaded with the state and lowered by
+       every taken pop, and never restarted within the turn. An assertion
+       checks it against T at every store of the turn.
+     - every spill unit run (passed)
+   * - C4
+     - The specification still said that a turn fills at most one block,
+       that pops stop at a full block and that every block costs about 22
+       cycles.
+     - medium
+     - Spill and DRAM arbitration state the continuation, its work condition,
+       the two-block claim and the rates per packet and per cell.
+     - spill stream 3, 5 and 7 (passed, the figures of Spill)
+   * - C5
+     - A queue that closes and is re-spilled while a continued block stages
+       the packets already popped would resume pops in that block, which the
+       specification writes at once as a short block.
+     - low
+     - A turn that sees its queue leave ``SPILLING`` pops no more, also in a
+       continued block, and asks for no further continuation (Spill).
+     - spill cont_corner 1 and 2, lossless_head (passed)
+   * - C6
+     - A refill commit of a written block that reaches the spill engine
+       within a few cycles after an abandon has read the queue's state is
+       counted in ``DRAM_LOST_BLOCKS`` although refill returns the block.
+       Seen in spill cont_corner seed 1 (18 blocks counted lost, 17 held),
+       where the commit came two cycles after the abandon's read. The case
+       does not depend on the continuation.
+     - medium
+     - Commits of the queue that arrive from the cycle the abandon's read is
+       accepted until its blocks are freed are taken off the count (Errors).
+       Assertions check that every such commit finds a written block
+       counted.
+     - spill cont_corner 1 (failed before the fix, passes), bresp_error,
+       abort_held (passed)
+   * - C7
+     - A picked abandon goes ahead of a kept grant only when a turn ends (W2),
+       and a continued turn does not end at its block's store, so a queue
+       spilling long runs of short packets could keep taking continuations
+       and hold another queue's abandon for many blocks while refill holds
+       that queue's reads.
+     - medium
+     - A turn neither asks for nor takes a continuation while an abandon
+       waits, so the wait grows by at most the one block of a continuation
+       granted before the abandon was picked.
+     - spill bresp_error and abort_held (turns from a failed write to its
+       abandon checked)

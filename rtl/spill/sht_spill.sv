@@ -116,6 +116,7 @@ module sht_spill
   // turn engine wiring
   logic pend_valid;
   qid_t pend_qid;
+  logic cont_want;
   logic active_valid;
   qid_t active_qid;
   logic turn_close;
@@ -227,6 +228,7 @@ module sht_spill
       .i_active_qid       (active_qid),
       .i_pend_valid       (pend_valid),
       .i_pend_qid         (pend_qid),
+      .i_cont_want        (cont_want),
       .i_turn_close       (turn_close),
       .o_may_pop          (may_pop),
       .o_abort            (abort),
@@ -340,6 +342,7 @@ module sht_spill
       .o_busy            (),
       .o_pend_valid      (pend_valid),
       .o_pend_qid        (pend_qid),
+      .o_cont_want       (cont_want),
       .o_active_valid    (active_valid),
       .o_active_qid      (active_qid),
       .i_may_pop         (may_pop),
@@ -388,7 +391,9 @@ module sht_spill
       .o_free_ring_n     (turn_free_ring_n),
       .o_lost_blocks     (o_lost_blocks),
       .o_abandoned       (abandoned),
-      .o_abandoned_pkts  (abandoned_pkts)
+      .o_abandoned_pkts  (abandoned_pkts),
+      .i_done_valid      (i_blk_done_valid),
+      .i_done_qid        (i_blk_done_qid)
   );
 
   assign o_abandon_valid = abandoned;
@@ -465,6 +470,12 @@ module sht_spill
       (o_mig_cmd_valid && i_mig_cmd_ready && (o_mig_cmd.kind == MCMD_SPLICE)
       && o_sp_req_valid && i_sp_req_ready) |-> (o_mig_cmd.qid != o_sp_req.qid))
   else $error("sht_spill: splice and pop of one queue in one cycle");
+  // the bound a turn keeps on T never exceeds the count in the state ram
+  a_cont_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (u_state.s1_valid_r && (u_state.s1_kind_r == OP_STORE) && (u_state.s1_qid_r == active_qid)
+      && active_valid) |-> (u_state.wdata.t_cells >= u_turn.t_low_r))
+  else $error("sht_spill: a turn's lower bound of T exceeds T");
 `endif
 
 endmodule

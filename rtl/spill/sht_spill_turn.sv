@@ -15,6 +15,7 @@ module sht_spill_turn
     output logic                  o_busy,
     output logic                  o_pend_valid,
     output qid_t                  o_pend_qid,
+    output logic                  o_cont_want,
 
     // queue in a turn or an abandon
     output logic o_active_valid,
@@ -36,7 +37,7 @@ module sht_spill_turn
     output op_e         o_op_kind,
     output turn_store_t o_op_store,
     input  logic        i_load_valid,
-    // the counts shared with other ops stay in the state ram
+    // only the t count of the counts shared with other ops is read
     /* verilator lint_off UNUSEDSIGNAL */
     input  qstate_t     i_load_entry,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -85,7 +86,11 @@ module sht_spill_turn
     output logic      [    RING_W-1:0] o_free_ring_n,
     output logic      [           7:0] o_lost_blocks,
     output logic                       o_abandoned,
-    output cell_cnt_t                  o_abandoned_pkts
+    output cell_cnt_t                  o_abandoned_pkts,
+
+    // refill commits
+    input logic i_done_valid,
+    input qid_t i_done_qid
 );
 
   typedef enum logic [3:0] {
@@ -135,6 +140,8 @@ module sht_spill_turn
   logic buffer_nxt;
   logic [WD_W:0] lost_r;
   logic [WD_W:0] lost_nxt;
+  logic ab_cross;
+  logic [2:0] cross_r;
   cell_cnt_t ab_pkts_r;
 
   // pop stage
@@ -146,6 +153,12 @@ module sht_spill_turn
   logic [1:0] resp_wait_r;
   pkt_cells_t claimed_r;
   pkt_cells_t claimed_nxt;
+  cell_cnt_t t_low_r;
+  logic cont_r;
+  logic cont_want_r;
+  logic cont_use;
+  logic store_done;
+  logic stop_seen_r;
 
   // walk
   logic walk;
@@ -157,6 +170,8 @@ module sht_spill_turn
   logic [SLOT_W-1:0] issued;
   logic [POPPED_CNT_W-1:0] popped_count;
   logic open_block;
+  logic ack_taken;
+  logic ack_refused;
 
   assign o_busy = state_r != S_IDLE;
   assign o_active_valid = state_r != S_IDLE;
@@ -171,22 +186,31 @@ module sht_spill_turn
   logic store_end;
   logic abandon_first;
 
-  assign grant_take = i_grant_valid && i_work[i_grant_qid] && !pend_valid_r
-      && ((state_r == S_IDLE) || (i_grant_qid != qid_r));
+  // A grant of the queue in its turn continues the turn into its next block. The
+  // turn asks for one only while a lower bound of T holds a further block, and takes
+  // none while an abandon waits, so the abandon still waits for one turn at most.
+  logic cont_take;
+
+  assign cont_take = (state_r == S_RUN) && (i_grant_qid == qid_r) && cont_want_r && !aborting_r
+      && !broken_r && !i_abandon_valid;
+  assign grant_take = i_grant_valid && i_work[i_grant_qid] && !pend_valid_r && !cont_r
+      && ((state_r == S_IDLE) || (i_grant_qid != qid_r) || cont_take);
+
   // A picked abandon goes ahead of a kept grant when a turn ends, so it waits for one turn
   // at most while refill holds the queue's reads. A kept grant of the same queue goes first,
   // and its turn is aborted.
-  assign store_end = (state_r == S_STORE) && i_op_ready && !aborting_r;
+  assign store_end = store_done && !aborting_r && !cont_use;
   assign abandon_first = store_end && i_abandon_valid
       && !(pend_valid_r && (pend_qid_r == i_abandon_qid));
   assign pend_start = ((state_r == S_IDLE) || (store_end && !abandon_first)) && pend_valid_r;
-  assign o_pend_valid = pend_valid_r;
-  assign o_pend_qid = pend_qid_r;
+  assign o_pend_valid = pend_valid_r || cont_r;
+  assign o_pend_qid = cont_r ? qid_r : pend_qid_r;
+  assign o_cont_want = cont_want_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= 1'b0;
-    end else if (grant_take && (state_r != S_IDLE)) begin
+    end else if (grant_take && (state_r != S_IDLE) && (i_grant_qid != qid_r)) begin
       pend_valid_r <= 1'b1;
     end else if (pend_start) begin
       pend_valid_r <= 1'b0;
@@ -196,6 +220,56 @@ module sht_spill_turn
   always_ff @(posedge i_clk) begin
     if (grant_take && (state_r != S_IDLE)) begin
       pend_qid_r <= i_grant_qid;
+    end
+  end
+
+  // a continuation is used at the store of a full block, and dropped at any other store
+  assign store_done = (state_r == S_STORE) && i_op_ready;
+  assign cont_use   = cont_r && (issued == SLOT_W'(BLOCK_CELLS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cont_r <= 1'b0;
+    end else if (grant_take && (state_r != S_IDLE) && (i_grant_qid == qid_r)) begin
+      cont_r <= 1'b1;
+    end else if (store_done) begin
+      cont_r <= 1'b0;
+    end
+  end
+
+  // T less the cells taken since the load, with the appends since left out
+  logic [CELL_CNT_W:0] cont_cells;
+  logic cont_want_nxt;
+
+  assign cont_cells = (CELL_CNT_W + 1)'(t_low_r) + (CELL_CNT_W + 1)'(claimed_r);
+  assign cont_want_nxt = (state_r == S_RUN) && !cont_r && !pend_valid_r && !aborting_r && !i_abort
+      && !broken_r && !stop_seen_r && i_may_pop && !i_abandon_valid
+      && (cont_cells >= (CELL_CNT_W + 1)'(2 * BLOCK_CELLS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cont_want_r <= 1'b0;
+    end else begin
+      cont_want_r <= cont_want_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_seen_r <= 1'b0;
+    end else if ((state_r == S_LOAD_WAIT) && i_load_valid) begin
+      stop_seen_r <= 1'b0;
+    end else if (o_close_valid || ((state_r == S_RUN) && !i_may_pop)) begin
+      stop_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == S_LOAD_WAIT) && i_load_valid) begin
+      t_low_r <= i_load_entry.t_cells;
+    end else if (ack_taken) begin
+      t_low_r <= (t_low_r > CELL_CNT_W'(i_sp_ack.cells)) ? t_low_r - CELL_CNT_W'(i_sp_ack.cells)
+          : '0;
     end
   end
 
@@ -213,8 +287,7 @@ module sht_spill_turn
   // Pops of the turn. A request is held until the queue manager accepts it, whatever
   // happens to the turn meanwhile. The next one is raised in the cycle that the answer
   // to the previous one arrives, so its room counts every packet taken before it.
-  logic ack_taken;
-  logic ack_refused;
+  // With a continuation the pops go on into the next block.
   logic may_raise;
   logic pop_raise;
   logic block_taken;
@@ -223,7 +296,8 @@ module sht_spill_turn
   assign ack_taken = i_sp_ack_valid && i_sp_ack.taken;
   assign ack_refused = i_sp_ack_valid && !i_sp_ack.taken;
   assign claimed_nxt = claimed_r + (ack_taken ? i_sp_ack.cells : '0);
-  assign block_taken = claimed_nxt >= pkt_cells_t'(BLOCK_CELLS);
+  assign block_taken = claimed_nxt >= (cont_r ? pkt_cells_t'(2 * BLOCK_CELLS)
+      : pkt_cells_t'(BLOCK_CELLS));
   assign ring_cells = {ring_n_r, 5'd0} - 8'(ring_n_r);
   assign may_raise = (state_r == S_RUN) && (pop_state_r == P_IDLE) && !pop_valid_r
       && (!ack_wait_r || ack_taken);
@@ -266,11 +340,18 @@ module sht_spill_turn
   logic run_end;
   logic early_want;
   logic alloc_pend_r;
+  logic cont_end;
+  logic block_end;
 
   assign run_end = (pop_state_r == P_STOP) && !pop_valid_r && !ack_wait_r && (resp_wait_r == '0)
       && (popped_count == '0) && walk_idle
       && ((unstaged == '0) || (!walk_drop && (issued == SLOT_W'(BLOCK_CELLS))));
-  assign early_want = (state_r == S_RUN) && !run_end && !aborting_r && !broken_r
+
+  // a continued block ends when its cells have landed, with later pops still in flight
+  assign cont_end = cont_r && !walk_drop && (issued == SLOT_W'(BLOCK_CELLS)) && walk_idle
+      && (pop_state_r != P_ALLOC);
+  assign block_end = run_end || cont_end;
+  assign early_want = (state_r == S_RUN) && !block_end && !aborting_r && !broken_r
       && (ring_n_r <= RING_W'(BLK_AHEAD));
   assign o_alloc_want = (pop_state_r == P_ALLOC) || (state_r == S_ALLOC_HDR) || early_want;
 
@@ -348,9 +429,23 @@ module sht_spill_turn
       };
 
   assign o_abandon_take = ((state_r == S_IDLE) && !pend_valid_r && !grant_take && i_abandon_valid)
-      || abandon_first || ((state_r == S_STORE) && i_op_ready && aborting_r);
+      || abandon_first || (store_done && aborting_r && !cont_use);
   assign o_abandon_take_qid = ((state_r == S_STORE) && aborting_r) ? qid_r : i_abandon_qid;
   assign o_pick_take = o_abandon_take && !((state_r == S_STORE) && aborting_r);
+
+  // Refill commits that reach the engine after the abandon has read the queue's state
+  // return their blocks, so they are taken off the blocks counted lost.
+  assign ab_cross = abandon_job_r && i_done_valid && (i_done_qid == qid_r)
+      && (((state_r == S_LOAD) && i_op_ready) || (state_r == S_LOAD_WAIT)
+      || (state_r == S_AB_START) || (state_r == S_AB_DROP) || (state_r == S_AB_FREE));
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == S_LOAD) begin
+      cross_r <= 3'(ab_cross);
+    end else if (state_r == S_LOAD_WAIT) begin
+      cross_r <= cross_r + 3'(ab_cross);
+    end
+  end
 
   assign o_free_valid = state_r == S_AB_FREE;
   assign o_free_ring = ring_r;
@@ -404,7 +499,8 @@ module sht_spill_turn
           t_popped_nxt = '0;
           pkts_popped_nxt = '0;
           handed_nxt = 1'b0;
-          lost_nxt = (WD_W + 1)'(i_load_entry.wd) + (WD_W + 1)'(i_load_entry.inflight);
+          lost_nxt = (WD_W + 1)'(i_load_entry.wd) + (WD_W + 1)'(i_load_entry.inflight)
+              - (WD_W + 1)'(cross_r) - (WD_W + 1)'(ab_cross);
           state_nxt = abandon_job_r ? S_AB_START : S_OPEN;
         end
       end
@@ -419,7 +515,7 @@ module sht_spill_turn
             o_close_valid = 1'b1;
           end
         end
-        if (run_end && !alloc_pend_r) begin
+        if (block_end && !alloc_pend_r) begin
           // no allocation is pending here, so the ring is settled
           if (aborting_r || (issued == '0)) begin
             state_nxt = S_STORE;
@@ -455,7 +551,12 @@ module sht_spill_turn
       end
       S_STORE: begin
         if (i_op_ready) begin
-          if (aborting_r) begin
+          t_popped_nxt = '0;
+          pkts_popped_nxt = '0;
+          handed_nxt = 1'b0;
+          if (cont_use) begin
+            state_nxt = S_OPEN;
+          end else if (aborting_r) begin
             abandon_job_nxt = 1'b1;
             state_nxt = S_LOAD;
           end else if (abandon_first) begin
@@ -471,14 +572,17 @@ module sht_spill_turn
         end
       end
       S_AB_START: begin
+        lost_nxt  = lost_r - (WD_W + 1)'(ab_cross);
         state_nxt = S_AB_DROP;
       end
       S_AB_DROP: begin
+        lost_nxt = lost_r - (WD_W + 1)'(ab_cross);
         if ((unstaged == '0) && walk_idle) begin
           state_nxt = (ring_n_r != '0) ? S_AB_FREE : S_AB_LOST;
         end
       end
       S_AB_FREE: begin
+        lost_nxt = lost_r - (WD_W + 1)'(ab_cross);
         if (i_free_ready) begin
           state_nxt = S_AB_LOST;
         end
@@ -492,8 +596,9 @@ module sht_spill_turn
       default: state_nxt = S_IDLE;
     endcase
 
+    // a continued block after a close only finishes the packets already popped
     if (open_block) begin
-      pop_state_nxt = P_IDLE;
+      pop_state_nxt = ((state_r == S_OPEN) && stop_seen_r) ? P_STOP : P_IDLE;
       if (open_ring_n == '0) begin
         o_close_valid = 1'b1;
         state_nxt = S_STORE;
@@ -505,8 +610,14 @@ module sht_spill_turn
 
     // answers to the pops of the turn
     if (ack_taken) begin
-      t_popped_nxt = t_popped_r + CELL_CNT_W'(i_sp_ack.cells);
-      pkts_popped_nxt = pkts_popped_r + 1'b1;
+      t_popped_nxt = t_popped_nxt + CELL_CNT_W'(i_sp_ack.cells);
+      pkts_popped_nxt = pkts_popped_nxt + 1'b1;
+    end
+
+    // A refusal outside S_RUN answers a pop of a continuation. A lossless head closes
+    // the queue at once, and any other refused pop is raised again in the next block.
+    if ((state_r != S_RUN) && ack_refused && i_sp_ack.lossless && !aborting_r) begin
+      o_close_valid = 1'b1;
     end
     if (state_r == S_RUN) begin
       case (pop_state_r)
@@ -544,10 +655,10 @@ module sht_spill_turn
     end
   end
 
-  // claimed cells of the open block, starting with those carried from the last turn
+  // claimed cells of the open block, starting with those carried from the last block
   always_ff @(posedge i_clk) begin
     if (open_block) begin
-      claimed_r <= (state_r == S_OPEN) ? unstaged : i_load_entry.unstaged;
+      claimed_r <= (state_r == S_OPEN) ? claimed_nxt - pkt_cells_t'(issued) : i_load_entry.unstaged;
     end else begin
       claimed_r <= claimed_nxt;
     end
@@ -609,6 +720,43 @@ module sht_spill_turn
   else $error("sht_spill_turn: the queue manager took an empty or lossless head");
   a_one_pop_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_valid_r |-> !ack_wait_r);
+  a_turn_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (store_done && !cont_use) |-> !pop_valid_r && !ack_wait_r && (resp_wait_r == '0)
+      && (popped_count == '0))
+  else $error("sht_spill_turn: turn stored with a popped packet not staged");
+  a_one_straddle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!walk_drop && (issued == SLOT_W'(BLOCK_CELLS)) && (unstaged != '0) && (popped_count != '0))
+      |-> cont_r || (state_r == S_OPEN))
+  else $error("sht_spill_turn: a packet waits behind a full block with no continuation");
+  a_claimed_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r == S_OPEN) && !aborting_r && !pop_valid_r && !ack_wait_r && (resp_wait_r == '0)
+      && (popped_count == '0)) |-> (claimed_nxt - pkt_cells_t'(issued) == unstaged))
+  else $error("sht_spill_turn: cells carried into the next block differ from those unstaged");
+  a_open_holds_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (open_block && (open_ring_n == '0) && (state_r == S_OPEN)) |-> (unstaged == '0)
+      && (popped_count == '0) && (resp_wait_r == '0) && !ack_wait_r)
+  else $error("sht_spill_turn: popped cells with no block allocated to hold them");
+  a_cross_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ab_cross && (state_r != S_LOAD) && (state_r != S_LOAD_WAIT)) |-> (lost_r != '0))
+  else $error("sht_spill_turn: a refill commit after an abandon with no block counted lost");
+  a_cross_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r == S_LOAD_WAIT) && i_load_valid && abandon_job_r)
+      |-> ((WD_W + 1)'(i_load_entry.wd) >= (WD_W + 1)'(cross_r) + (WD_W + 1)'(ab_cross)))
+  else $error("sht_spill_turn: more refill commits after an abandon than written blocks");
+  a_cont_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cont_r |-> !pend_valid_r)
+  else $error("sht_spill_turn: continuation and a pending grant together");
+  a_cont_full_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cont_r && (claimed_r > pkt_cells_t'(BLOCK_CELLS)) && (state_r == S_STORE)
+      && (popped_count != '0)) |-> cont_use)
+  else $error("sht_spill_turn: pops past a block that was not filled");
 `endif
 
 endmodule

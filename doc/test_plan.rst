@@ -544,9 +544,13 @@ Features and tests
      - dwrr_shares, dwrr_shares_class, dwrr_shares_port, sched_small_quantum
      - byte shares of backlogged weighted children within 2% of their quanta
        in every 200,000-cycle window
+   * - queue ranges at a commit
+     - sched_range_commit
+     - a queue moved between classes and a range cut while backlogged, shares
+       and strict precedence from the commit, no launch outside the ranges
    * - strict priority
      - strict_priority, strict_priority_port, sched_mode_commit,
-       sched_mode_flip
+       sched_mode_flip, sched_range_commit
      - no launch of a lower child while a strict child is backlogged, beyond
        the held selections, and none from cycle t + 2 of the commit that made
        it strict
@@ -986,6 +990,22 @@ The results below are from the first design with the three-level scheduler.
        from cycle t + 1. Seeds 1 and 2
      - fails, 22 launches of lower queues of class 39 in the 260 cycles after
        the commit, shares pass
+   * - sched_range_commit
+     - Weighted classes 32, 33 and 34 of port 4 with class quanta of 3,000,
+       2,000 and 4,000 bytes, 40 packets of 64 to 512 bytes in flight on each
+       fed queue. Queue 263, strict, is last in class 32 and starves queues
+       256 to 258 (quanta 1,000, 2,000 and 3,000). With every queue
+       backlogged, one commit moves queue 263 to the start of class 33's range
+       (queues 264 to 267 behind it) and cuts class 34 from queues 272 to 279
+       to 272 to 275 (quanta 500 to 2,000). From cycle t + 1 of the commit,
+       over 220,000 cycles: class shares of port 4 and queue shares of classes
+       32 and 34 in every window, no launch of queues 264 to 267 from cycle
+       t + 2 while queue 263 is backlogged, and no launch of queues 276 to
+       279 until a second commit gives class 34 its range back, after which
+       they drain. Seeds 1 to 3
+     - passes at seeds 1 to 3, class shares 0.998 to 1.001 of their weights,
+       queue shares 0.995 to 1.006, 3,388 to 3,456 launches judged against
+       queue 263's precedence, no launch outside the ranges
    * - sched_small_quantum
      - Queue quanta of 64, 128 and 256 bytes on port 0 and class quanta of 100,
        200 and 300 bytes on port 4, with packets of 64 to 1,500 bytes. Queue
@@ -1176,7 +1196,8 @@ Port rules checked in every test
 * An egress beat and its sideband stay unchanged until accepted.
 * ``o_eg_tkeep`` is all ones except on the last beat, where it is a contiguous
   low mask. ``o_eg_tuser`` is constant over a packet, and ``o_eg_tdest`` is
-  the port of the queue's egress class.
+  the port of the queue's egress class in a configuration active at some
+  cycle from the packet's earliest launch to its first beat.
 * The beats of one port form whole packets, and the packets of one queue leave
   in ingress order with their bytes unchanged.
 * The beats sent to a port never exceed its initial credit plus the credits

@@ -1403,6 +1403,19 @@ static void take_landing(packet_t *p) {
   }
 }
 
+/* The port is the one of the queue's class in the configuration that selected
+   the launch, which came somewhere from launch_lo to the first beat. A launch
+   in cycle t was selected under the configuration the model has for t. */
+static int port_possible(int qid, int port, long long from, long long to) {
+  int i;
+  for (i = 0; i < config_count; i++) {
+    long long end = i + 1 < config_count ? configs[i + 1].start : NEVER;
+    if ((i == 0 || configs[i].start <= to) && end > from && configs[i].qport[qid] == port)
+      return 1;
+  }
+  return 0;
+}
+
 void sht_model_egress_start(int id, long long first, int port, int qid,
                             int mark, int err) {
   packet_t *p;
@@ -1457,9 +1470,9 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
              p->cells);
     report(first, text, p);
   }
-  if (sht_model_egress_port(p->qid) != port) {
+  if (!port_possible(p->qid, port, p->launch_lo, first)) {
     snprintf(text, sizeof(text), "egress port %d, expected %d", port,
-             sht_model_egress_port(p->qid));
+             config_at(first)->qport[p->qid]);
     report(first, text, p);
   }
 

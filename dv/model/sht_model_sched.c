@@ -728,6 +728,24 @@ long long sht_sched_bytes(int level, int index, long long from, long long to) {
   return sum;
 }
 
+/* packets of one queue that left before first_before and whose launch came
+   certainly at or after launched_from */
+int sht_sched_queue_launches(int qid, long long launched_from, long long first_before) {
+  int found = 0;
+  int i;
+  for (i = 0; i < packet_count; i++) {
+    const sched_packet_t *p = &packets[i];
+    if (p->qid != qid || p->first >= first_before || p->launch_floor < launched_from) continue;
+    found++;
+    if (found <= MAX_PRINTED)
+      printf("SCHED-ERROR queue %d: packet %d launched at or after cycle %lld (first egress beat "
+             "at %lld), from cycle %lld on\n",
+             qid, p->id, p->launch_floor, p->first, launched_from);
+  }
+  fflush(stdout);
+  return found;
+}
+
 /* Pause high from cycle rise to fall - 1 forbids launches of the class from
    rise + PAUSE_LAT to fall + PAUSE_LAT - 1. Returns the packets whose launch
    certainly fell in that span, and counts in launched the packets seen after

@@ -37,6 +37,7 @@ long long sht_sched_in_queue_from(int id);
 long long sht_sched_launch_floor(int id);
 long long sht_sched_bytes(int level, int index, long long from, long long to);
 int sht_sched_class_of(int qid, long long cycle);
+int sht_sched_queue_launches(int qid, long long launched_from, long long first_before);
 
 #ifdef __cplusplus
 }

@@ -74,6 +74,11 @@ package sht_tb_sched_pkg;
     longint from,
     longint to
   );
+  import "DPI-C" function int sht_sched_queue_launches(
+    int qid,
+    longint launched_from,
+    longint first_before
+  );
 
   localparam int LEVEL_QUEUE = 0;
   localparam int LEVEL_CLASS = 1;
@@ -976,6 +981,84 @@ package sht_tb_sched_pkg;
     endtask
   endclass
 
+  // Weighted classes 32, 33 and 34 of port 4 have backlogged queues when one
+  // commit moves queue 263, which is strict, from the end of class 32's range
+  // to the start of class 33's, and cuts class 34's range from eight queues to
+  // four. From the commit on, queues 256 to 258 share class 32 by their
+  // quanta, queue 263 holds off the other queues of class 33, the classes keep
+  // their shares and queues 276 to 279 are never launched. A later commit
+  // gives class 34 its eight queues back, so they drain.
+  class test_sched_range_commit extends sht_sched_test;
+    localparam int PORT = 4;
+    localparam int MOVED_QUEUE = 263;
+    localparam int CUT_FIRST = 276;
+    localparam int CUT_QUEUES = 4;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 6_000_000;
+    endfunction
+
+    virtual task body();
+      int class_quanta[3] = '{3000, 2000, 4000};
+      int quanta_32[3] = '{1000, 2000, 3000};
+      int quanta_34[4] = '{500, 1000, 1500, 2000};
+      longint from;
+      longint to;
+      longint restored;
+      int cut_launches = 0;
+      setup_standard(12000);
+      for (int c = 0; c < 3; c++) set_class(32 + c, 1'b0, 1'b0, class_quanta[c]);
+      for (int i = 0; i < 3; i++) set_queue_mode(256 + i, 1'b0, quanta_32[i]);
+      set_queue_mode(MOVED_QUEUE, 1'b1, 0);
+      for (int i = 0; i < 4; i++) set_queue_mode(264 + i, 1'b0, 1000);
+      for (int i = 0; i < 8; i++) set_queue_mode(272 + i, 1'b0, i < 4 ? quanta_34[i] : 1000);
+      env.firmware.commit();
+      for (int i = 0; i < 3; i++) feed(256 + i, 40, 64, 512);
+      feed(MOVED_QUEUE, 40, 64, 512);
+      for (int i = 0; i < 4; i++) feed(264 + i, 40, 64, 512);
+      for (int i = 0; i < 8; i++) feed(272 + i, 40, 64, 512);
+      start_feeder();
+      env.wait_cycles(int'(WARMUP));
+
+      // one commit moves queue 263 and shrinks class 34, every queue backlogged
+      env.firmware.set_eclass(PORT, 0, 256, 7);
+      env.firmware.set_eclass(PORT, 1, MOVED_QUEUE, 9);
+      env.firmware.set_eclass(PORT, 2, 272, 4);
+      for (int i = 0; i < CUT_QUEUES; i++) feed(CUT_FIRST + i, 0);
+      env.firmware.commit();
+      from = env.apb.last_commit_cycle + 1;
+      env.wait_until(from + SHARE_WINDOW + SHARE_WINDOW / 10);
+      to = cycle;
+      env.wait_cycles(int'(SPAN_TAIL));
+
+      // class 34 whole again, so the queues left out of it drain
+      env.firmware.set_eclass(PORT, 2, 272, 8);
+      env.firmware.commit();
+      restored = env.apb.last_commit_cycle;
+
+      // the model knows a packet once it has left, so judge after the drain
+      stop_feeding();
+      env.settle();
+      check_shares("class shares, port 4, after the range commit", LEVEL_CLASS, PORT, from, to);
+      check_shares("queue shares, class 32 without queue 263", LEVEL_QUEUE, 32, from, to);
+      check_shares("queue shares, class 34 cut to four queues", LEVEL_QUEUE, 34, from, to);
+      check_strict_launched("queue 263 strict in class 33", LEVEL_QUEUE, 33, from, to);
+      for (int q = CUT_FIRST; q < CUT_FIRST + CUT_QUEUES; q++)
+        cut_launches += sht_sched_queue_launches(q, from, restored);
+      $display("queues %0d to %0d outside every range from cycle %0d to %0d: %0d launches",
+               CUT_FIRST, CUT_FIRST + CUT_QUEUES - 1, from, restored, cut_launches);
+      tb_check(cut_launches == 0, $sformatf(
+               "%0d packets of queues outside every range launched after the commit", cut_launches));
+      for (int q = CUT_FIRST; q < CUT_FIRST + CUT_QUEUES; q++)
+        tb_check(sht_sched_bytes(LEVEL_QUEUE, q, restored, cycle) > 0, $sformatf(
+                 "queue %0d sent nothing once its range was restored", q));
+      tb_check(sht_sched_bytes(LEVEL_QUEUE, MOVED_QUEUE, from, to) > 0, $sformatf(
+               "queue %0d sent nothing after it moved to class 33", MOVED_QUEUE));
+      finish();
+    endtask
+  endclass
+
   // quanta far below the packet sizes, at queue level on port 0 and at
   // class level on port 4
   class test_sched_small_quantum extends sht_sched_test;
@@ -1178,6 +1261,7 @@ package sht_tb_sched_pkg;
     test_sched_small_quantum sched_small_quantum;
     test_sched_1024_queues sched_1024_queues;
     test_sched_reset sched_reset;
+    test_sched_range_commit sched_range_commit;
     case (name)
       "dwrr_shares": begin
         dwrr_shares = new(name, env);
@@ -1226,6 +1310,10 @@ package sht_tb_sched_pkg;
       "sched_1024_queues": begin
         sched_1024_queues = new(name, env);
         return sched_1024_queues;
+      end
+      "sched_range_commit": begin
+        sched_range_commit = new(name, env);
+        return sched_range_commit;
       end
       "sched_reset": begin
         sched_reset = new(name, env);

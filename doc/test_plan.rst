@@ -393,6 +393,25 @@ must be 0, ``FREE_CELLS`` must be 65,536, no burst may be outstanding, and
 without injected errors every written block must have been read back and no
 packet lost.
 
+Every top-level test whose active configuration has a DRAM region ends with a
+conservation check, run by the testbench after the test's own last step. The
+ports are freed, the block is left to fall quiet, and every queue that ever had
+spill enabled must read ``NORMAL`` with no cell in DRAM, otherwise the check
+fails without adding up. The APB driver adds up every read of
+``DRAM_LOST_BLOCKS``, by the test or by the check, from reset or from the last
+commit that changed the region (the driver reads the counter just before such a
+commit and starts again from zero after it). ``DRAM_FREE_BLOCKS`` plus that sum
+must equal N, the data blocks of the region. For the copies, the sum of
+``STATS_DROPS`` over every queue that had a request, less the model's admission
+drops, gives the copies that the design counted lost. Every copy the model
+admitted must have left on the egress stream, as counted by the egress
+monitor, been counted lost or still be held, and the lost copies must be those
+that the model counts lost by the abandon rule. With nothing held, which is
+required once every port is free, ``FREE_CELLS`` must read 65,536 and
+``DESC_USED`` 0. Both sums were seen to fail on a scratch copy of the
+testbench, one that added one block too few from ``DRAM_LOST_BLOCKS`` and one
+that missed one copy on egress, both in bresp_stale_block at seed 1.
+
 .. list-table:: DRAM slave settings
    :header-rows: 1
    :widths: 30 70

@@ -1990,6 +1990,36 @@ int sht_model_stat(int kind) {
   return 0;
 }
 
+/* Every decided copy since reset, by its fate: dropped by admission, or
+   admitted and then sent on egress, lost with a segment, or still held. A
+   copy's cells are those it was queued with. */
+long long sht_model_tally(int kind) {
+  long long sum = 0;
+  int j;
+  for (j = 0; j < packet_count; j++) {
+    const packet_t *p = &packets[j];
+    int fate;
+    if (p->kind != KIND_REQUEST) continue;
+    if (!p->processed)
+      fate = SHT_TALLY_UNDECIDED;
+    else if (!p->admit)
+      fate = SHT_TALLY_DROPPED;
+    else if (p->egressed)
+      fate = SHT_TALLY_LEFT;
+    else if (p->lost)
+      fate = SHT_TALLY_LOST;
+    else
+      fate = SHT_TALLY_HELD;
+    if (kind == fate) sum++;
+    if (kind == SHT_TALLY_ADMITTED && p->processed && p->admit) sum++;
+    if (fate >= SHT_TALLY_LEFT && fate <= SHT_TALLY_HELD &&
+        kind == fate + SHT_TALLY_LEFT_CELLS - SHT_TALLY_LEFT)
+      sum += p->cells;
+    if (kind == SHT_TALLY_ADMITTED_CELLS && p->processed && p->admit) sum += p->cells;
+  }
+  return sum;
+}
+
 int sht_model_errors(void) { return error_count; }
 
 long long sht_model_bytes(int kind, int index, long long from, long long to) {

@@ -55,6 +55,20 @@ enum {
   SHT_STAT_DROP_REASON = 16 /* + drop_reason_e */
 };
 
+/* copy and cell tallies for sht_model_tally */
+enum {
+  SHT_TALLY_ADMITTED = 0,
+  SHT_TALLY_DROPPED = 1,
+  SHT_TALLY_LEFT = 2,
+  SHT_TALLY_LOST = 3,
+  SHT_TALLY_HELD = 4,
+  SHT_TALLY_UNDECIDED = 5,
+  SHT_TALLY_ADMITTED_CELLS = 6,
+  SHT_TALLY_LEFT_CELLS = 7,
+  SHT_TALLY_LOST_CELLS = 8,
+  SHT_TALLY_HELD_CELLS = 9
+};
+
 /* byte bookkeeping kinds for sht_model_bytes */
 enum { SHT_BYTES_QUEUE = 0, SHT_BYTES_ECLASS = 1, SHT_BYTES_PORT = 2 };
 
@@ -96,6 +110,7 @@ void sht_model_drained(long long now);
 int sht_model_counter(int kind, int index);
 int sht_model_counter_exact(int kind, int index);
 int sht_model_stat(int kind);
+long long sht_model_tally(int kind);
 int sht_model_errors(void);
 int sht_model_egress_port(int qid);
 int sht_model_at_drain(void);

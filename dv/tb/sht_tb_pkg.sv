@@ -94,6 +94,7 @@ package sht_tb_pkg;
     int index
   );
   import "DPI-C" function int sht_model_stat(int kind);
+  import "DPI-C" function longint sht_model_tally(int kind);
   import "DPI-C" function int sht_model_errors();
   import "DPI-C" function int sht_model_egress_port(int qid);
   import "DPI-C" function int sht_model_at_drain();
@@ -158,6 +159,17 @@ package sht_tb_pkg;
   localparam int STAT_COPIES = 15;
   localparam int STAT_DROP_REASON = 16;
 
+  localparam int TALLY_ADMITTED = 0;
+  localparam int TALLY_DROPPED = 1;
+  localparam int TALLY_LEFT = 2;
+  localparam int TALLY_LOST = 3;
+  localparam int TALLY_HELD = 4;
+  localparam int TALLY_UNDECIDED = 5;
+  localparam int TALLY_ADMITTED_CELLS = 6;
+  localparam int TALLY_LEFT_CELLS = 7;
+  localparam int TALLY_LOST_CELLS = 8;
+  localparam int TALLY_HELD_CELLS = 9;
+
   localparam int UNKNOWN = -1;
 
   // register map
@@ -183,6 +195,7 @@ package sht_tb_pkg;
   localparam bit [19:0] REG_LOSSLESS_DROP_CNT = 20'h04C;
   localparam bit [19:0] REG_FREE_CELLS = 20'h05C;
   localparam bit [19:0] REG_DESC_USED = 20'h060;
+  localparam bit [19:0] REG_DRAM_FREE_BLOCKS = 20'h064;
   localparam bit [19:0] REG_POOL_SIZE = 20'h080;
   localparam bit [19:0] REG_POOL_USED = 20'h090;
   localparam bit [19:0] REG_POOL_WMARK = 20'h0A0;
@@ -518,6 +531,7 @@ package sht_tb_pkg;
     bit tables_ready;
     int last_wait;
     longint last_commit_cycle;
+    longint lost_blocks_read;
 
     function new(virtual sht_apb_if bus);
       vif = bus;
@@ -566,6 +580,7 @@ package sht_tb_pkg;
       @(negedge vif.clk);
       idle();
       if (!write && addr >= REG_QSTAT && addr < REG_MCAST) sht_model_qstat_read(cycle - 1);
+      if (!write && !err && addr == REG_DRAM_LOST_BLOCKS) lost_blocks_read += rdata;
       if (write && !err && mirror) begin
         sht_model_apb_write(int'(addr), int'(wdata), int'(strb));
         if (addr == REG_COMMIT && wdata[0] && strb[0]) begin
@@ -605,6 +620,8 @@ package sht_tb_pkg;
     longint lossless_from[$];
     bit [31:0] group_shadow[256][7];
     bit [31:0] group_active[256][7];
+    bit [31:0] region_shadow[3];
+    bit [31:0] region_active[3];
 
     function new(sht_apb_driver driver);
       apb = driver;
@@ -630,6 +647,16 @@ package sht_tb_pkg;
         group_shadow[g][i] = 0;
         group_active[g][i] = 0;
       end
+      foreach (region_shadow[i]) begin
+        region_shadow[i] = 0;
+        region_active[i] = 0;
+      end
+      apb.lost_blocks_read = 0;
+    endfunction
+
+    function int data_blocks();
+      int blocks = int'(region_active[2][20:0]);
+      return blocks - (blocks + 511) / 512;
     endfunction
 
     // member queues of a group in the active configuration, in entry order
@@ -763,6 +790,7 @@ package sht_tb_pkg;
       apb.write(REG_DRAM_BASE_LO, 32'(base) & 32'hFFFF_F800);
       apb.write(REG_DRAM_BASE_HI, 32'(base >> 32) & 32'hFF);
       apb.write(REG_DRAM_BLOCKS, 32'(blocks));
+      region_shadow = '{32'(base) & 32'hFFFF_F800, 32'(base >> 32) & 32'hFF, 32'(blocks)};
     endtask
 
     task automatic set_refill_pool(int cells);
@@ -778,7 +806,12 @@ package sht_tb_pkg;
     task automatic commit(int limit = 50000);
       bit [31:0] value;
       int polls = 0;
+      bit restart = region_shadow != region_active;
+      // blocks lost before a restart of the block manager belong to the old region
+      if (restart) apb.read(REG_DRAM_LOST_BLOCKS, value);
       apb.write(REG_COMMIT, 32'h1);
+      if (restart) apb.lost_blocks_read = 0;
+      region_active = region_shadow;
       last_commit  = cycle;
       group_active = group_shadow;
       lossless_active.push_back(lossless_mask());
@@ -933,6 +966,7 @@ package sht_tb_pkg;
     bit open_known[6];
 
     longint packets_received;
+    longint copies_seen;
     longint last_activity;
     longint port_beats[6];
     longint port_credit_base[6];
@@ -962,6 +996,7 @@ package sht_tb_pkg;
         port_packets[p] = 0;
         port_bytes[p] = 0;
       end
+      copies_seen = 0;
       vif.credit_return = '0;
       vif.tready = 1'b0;
       vif.pfc_pause = '0;
@@ -1032,6 +1067,7 @@ package sht_tb_pkg;
           end
           ledger.received[id] = 1;
           ledger.copies_received[id]++;
+          copies_seen++;
           sht_model_egress_start(int'(id), now, port, int'(vif.tuser[9:0]), int'(vif.tuser[10]),
                                  int'(vif.tuser[11]));
           last_started_id = id;

@@ -324,6 +324,94 @@ package sht_tb_tests_pkg;
       counters.check(where, list);
     endtask
 
+    // End of a test whose active configuration has a DRAM region. With the
+    // block quiet and no segment left, the free data blocks and the blocks
+    // counted lost since the manager's start make up the region, and every
+    // admitted copy has left on egress, is still held or was counted lost.
+    task automatic check_conservation();
+      bit [31:0] value;
+      int segments = 0;
+      int data_blocks = firmware.data_blocks();
+      longint free_blocks;
+      longint drops = 0;
+      longint lost;
+      longint admitted;
+      longint held;
+      if (firmware.region_active[2] == 0) return;
+      for (int p = 0; p < 6; p++) unblock_port(p);
+      egress.tready_low_percent = 0;
+      settle(DRAIN_IDLE_CYCLES, 400_000);
+      sht_model_quiescent(cycle);
+      if (ports_free()) sht_model_drained(cycle);
+      for (int q = 0; q < 1024; q++) begin
+        int state;
+        int in_dram;
+        if (!firmware.spill_ever[q]) continue;
+        apb.read(REG_QSTAT + 20'(16 * q + 12), value);
+        state = value[1:0];
+        apb.read(REG_QSTAT + 20'(16 * q + 8), value);
+        in_dram = value[16:0];
+        if (state != 0 || in_dram != 0) begin
+          segments++;
+          $display("conservation: queue %0d in state %0d with %0d cells in DRAM", q, state,
+                   in_dram);
+        end
+      end
+      if (segments > 0) begin
+        tb_error($sformatf(
+                 "DRAM blocks and cells not added up: %0d queues still hold a segment", segments));
+        return;
+      end
+
+      // blocks
+      apb.read(REG_DRAM_LOST_BLOCKS, value);
+      apb.read(REG_DRAM_FREE_BLOCKS, value);
+      free_blocks = value[20:0];
+      $display("conservation: %0d data blocks, DRAM_FREE_BLOCKS %0d, %0d counted lost since the start",
+               data_blocks, free_blocks, apb.lost_blocks_read);
+      tb_check(free_blocks + apb.lost_blocks_read == data_blocks, $sformatf(
+               "DRAM_FREE_BLOCKS %0d plus %0d blocks lost makes %0d, the region has %0d data blocks",
+               free_blocks,
+               apb.lost_blocks_read,
+               free_blocks + apb.lost_blocks_read,
+               data_blocks
+               ));
+
+      // copies: the design's lost ones are its drops less those of admission
+      for (int q = 0; q < 1024; q++) begin
+        if (sht_model_counter(CNT_REQUESTS, q) <= 0) continue;
+        apb.read(REG_STATS + 20'(32 * q + 16), value);
+        drops += value;
+      end
+      lost = drops - sht_model_tally(TALLY_DROPPED);
+      admitted = sht_model_tally(TALLY_ADMITTED);
+      held = sht_model_tally(TALLY_HELD);
+      $display(
+          "conservation: %0d copies admitted (%0d cells), %0d left on egress, %0d counted lost (%0d by the model, %0d cells), %0d held",
+          admitted, sht_model_tally(TALLY_ADMITTED_CELLS), egress.copies_seen, lost, sht_model_tally(
+          TALLY_LOST), sht_model_tally(TALLY_LOST_CELLS), held);
+      tb_check(sht_model_tally(TALLY_UNDECIDED) == 0, $sformatf(
+               "%0d copies still undecided at the end", sht_model_tally(TALLY_UNDECIDED)));
+      tb_check(admitted == egress.copies_seen + lost + held, $sformatf(
+               "%0d copies admitted, %0d left, %0d counted lost in STATS_DROPS, %0d held",
+               admitted,
+               egress.copies_seen,
+               lost,
+               held
+               ));
+      tb_check(lost == sht_model_tally(TALLY_LOST), $sformatf(
+               "STATS_DROPS counts %0d lost copies, %0d lost with abandoned segments", lost,
+               sht_model_tally(TALLY_LOST)));
+      if (ports_free())
+        tb_check(held == 0, $sformatf("%0d admitted copies neither left nor were lost", held));
+      if (held == 0) begin
+        apb.read(REG_FREE_CELLS, value);
+        tb_check(value == 65536, $sformatf("FREE_CELLS is %0d with nothing held", value));
+        apb.read(REG_DESC_USED, value);
+        tb_check(value == 0, $sformatf("DESC_USED is %0d with nothing held", value));
+      end
+    endtask
+
     // end of a test: everything out, model told, last counter check
     task automatic finish_traffic();
       for (int p = 0; p < 6; p++) unblock_port(p);

@@ -210,6 +210,7 @@ module tb_top;
       begin
         env.bring_up();
         test.body();
+        env.check_conservation();
         test.summary();
       end
       begin

@@ -376,7 +376,13 @@ the AW of its first burst was presented in or before the cycle of the abandon.
 Its packets count as lost, and its last packet may be left unfinished without
 error. A refill read of a block of the abandoned segment that is presented
 after the abandon is an error, because such a block is lost and its contents
-must never reach H.
+must never reach H. The cycle in which ``ARVALID`` first rose is the one judged.
+When the failing write response comes before the last write beat of its block,
+the slave learns the block's queue only from that beat. It therefore keeps the
+refill reads of the last 20,000 cycles and judges those of the queue's segment
+when the abandon is reported, so a read taken in between is not missed. The
+check runs in every top-level test, and fails only where a segment is
+abandoned.
 
 A failed header is read once more under the tag of its first read. The read
 again may be issued before the other beats of the failed burst have arrived,

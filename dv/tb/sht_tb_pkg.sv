@@ -1180,6 +1180,9 @@ package sht_tb_pkg;
     sht_firmware firmware;
 
     int latency = 288;
+
+    // an abandon is known to the slave at most this long after its response
+    localparam longint RECENT_READ_CYCLES = 20_000;
     int latency_jitter = 0;
     real bytes_per_cycle = 44.5;
     real budget;
@@ -1254,9 +1257,17 @@ package sht_tb_pkg;
       longint pop_floor;
     } block_t;
 
+    typedef struct {
+      int block;
+      int qid;
+      longint started;
+      longint presented;
+    } read_seen_t;
+
     burst_t aw_queue[$];
     burst_t b_queue[$];
     burst_t r_queue[$];
+    read_seen_t recent_reads[$];
     block_t block_of[int];
     bit discarded[int];
     int ring_write_indices[$];
@@ -1322,6 +1333,7 @@ package sht_tb_pkg;
       aw_queue.delete();
       b_queue.delete();
       r_queue.delete();
+      recent_reads.delete();
       block_of.delete();
       foreach (partial_id[q]) begin
         partial_id[q] = -1;
@@ -1453,6 +1465,18 @@ package sht_tb_pkg;
       partial_abandoned[q] = 1;
       abandoned_at[q] = when;
       sht_model_abandon(q, when);
+
+      // reads taken before the abandon was known here, when the failing
+      // response came before the block's last write beat
+      foreach (recent_reads[i])
+      if (recent_reads[i].qid == q && recent_reads[i].started <= when &&
+          recent_reads[i].presented > when)
+        tb_error($sformatf(
+                 "refill read of block %0d presented at cycle %0d, after its segment was abandoned at cycle %0d",
+                 recent_reads[i].block,
+                 recent_reads[i].presented,
+                 when
+                 ));
       $display("dram cycle %0d: segment of queue %0d abandoned (%s)", when, q, why);
     endfunction
 
@@ -1923,6 +1947,9 @@ package sht_tb_pkg;
                      r.block,
                      k.parts_answered
                      ));
+          while (recent_reads.size() > 0 && recent_reads[0].presented < cycle - RECENT_READ_CYCLES)
+            void'(recent_reads.pop_front());
+          recent_reads.push_back('{r.block, k.qid, k.started, ar_presented});
           if (k.abandoned && k.qid >= 0 && ar_presented > abandoned_at[k.qid])
             tb_error($sformatf(
                      "refill read of block %0d presented at cycle %0d, after its segment was abandoned at cycle %0d",

@@ -380,9 +380,10 @@ must never reach H. The cycle in which ``ARVALID`` first rose is the one judged.
 When the failing write response comes before the last write beat of its block,
 the slave learns the block's queue only from that beat. It therefore keeps the
 refill reads of the last 20,000 cycles and judges those of the queue's segment
-when the abandon is reported, so a read taken in between is not missed. The
-check runs in every top-level test, and fails only where a segment is
-abandoned.
+when the abandon is reported, so a read taken in between is not missed. A
+refill read of any queue first presented in the three cycles after a failing
+spill write response is an error too. Both checks run in every top-level test,
+and can fail only where a spill write fails.
 
 A failed header is read once more under the tag of its first read. The read
 again may be issued before the other beats of the failed burst have arrived,

@@ -1268,6 +1268,7 @@ package sht_tb_pkg;
     burst_t b_queue[$];
     burst_t r_queue[$];
     read_seen_t recent_reads[$];
+    longint spill_write_failed[$];
     block_t block_of[int];
     bit discarded[int];
     int ring_write_indices[$];
@@ -1334,6 +1335,7 @@ package sht_tb_pkg;
       b_queue.delete();
       r_queue.delete();
       recent_reads.delete();
+      spill_write_failed.delete();
       block_of.delete();
       foreach (partial_id[q]) begin
         partial_id[q] = -1;
@@ -1872,6 +1874,7 @@ package sht_tb_pkg;
       if (w.id < 32) begin
         write_busy[w.id] = 0;
         spill_writes_out--;
+        if (w.resp != 2'b00) spill_write_failed.push_back(cycle);
         if (w.block >= 0 && block_of.exists(w.block)) begin
           block_of[w.block].parts_answered++;
           if (w.resp != 2'b00 && !block_of[w.block].failed) begin
@@ -1946,6 +1949,14 @@ package sht_tb_pkg;
                      "refill read of block %0d with %0d of its write responses back",
                      r.block,
                      k.parts_answered
+                     ));
+          foreach (spill_write_failed[i])
+          if (ar_presented > spill_write_failed[i] && ar_presented <= spill_write_failed[i] + 3)
+            tb_error($sformatf(
+                     "refill read of block %0d presented at cycle %0d, %0d cycles after a failing spill write response",
+                     r.block,
+                     ar_presented,
+                     ar_presented - spill_write_failed[i]
                      ));
           while (recent_reads.size() > 0 && recent_reads[0].presented < cycle - RECENT_READ_CYCLES)
             void'(recent_reads.pop_front());

@@ -1174,15 +1174,15 @@ package sht_tb_pkg;
 
   // DRAM behind the AXI4 master
   class sht_dram_model;
+    // an abandon is known to the slave at most this long after its response
+    localparam longint RECENT_READ_CYCLES = 20_000;
+
     virtual sht_axi_if vif;
     virtual sht_ctl_if ctl;
     sht_ledger ledger;
     sht_firmware firmware;
 
     int latency = 288;
-
-    // an abandon is known to the slave at most this long after its response
-    localparam longint RECENT_READ_CYCLES = 20_000;
     int latency_jitter = 0;
     real bytes_per_cycle = 44.5;
     real budget;

@@ -1251,7 +1251,11 @@ Port rules checked in every test
 * A block is read only after its four write responses have returned, never
   after a failed write, and never after its segment was abandoned. Its bursts
   are read in order, and burst 0 may be read once more, under the same tag,
-  after a failed header.
+  after a failed header. No refill read is first presented in the three cycles
+  after a failing spill write response.
+* At the end of a test with a DRAM region, ``DRAM_FREE_BLOCKS`` plus the blocks
+  counted in ``DRAM_LOST_BLOCKS`` equals the region's data blocks, and every
+  admitted copy has left, been counted lost or is still held.
 * No lossless packet is written to DRAM, and no packet of a class that was
   lossless in every configuration from its last ingress beat to its write.
 * ``o_axi_bready`` is high from the read of ``INIT_DONE`` on until the next

@@ -1794,7 +1794,9 @@ standard setup (port p, class c owns queues 64p + 8c to 64p + 8c + 7).
        lossless queue and both spilling queues
      - order and bytes on every queue, no lossless cell in DRAM, the DRAM
        checks after the drain. Fails when either spilling queue had no
-       multicast copy written to DRAM
+       multicast copy written to DRAM. At seed 1 the testbench gives two
+       blocks that start segments with multicast copies only to queue 8
+       instead of queue 9, and the run fails (listed as a known failure)
    * - mcast_reset
      - reset for 10 cycles while an egress beat is offered with multicast
        copies queued, with a multicast first beat in the first cycle after it

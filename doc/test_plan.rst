@@ -379,7 +379,14 @@ arbiter, so such a block can be taken for the next segment.
 Its packets count as lost, and its last packet may be left unfinished without
 error. A refill read of a block of the abandoned segment that is presented
 after the abandon is an error, because such a block is lost and its contents
-must never reach H.
+must never reach H. The cycle in which ``ARVALID`` first rose is the one judged.
+When the failing write response comes before the last write beat of its block,
+the slave learns the block's queue only from that beat. It therefore keeps the
+refill reads of the last 20,000 cycles and judges those of the queue's segment
+when the abandon is reported, so a read taken in between is not missed. A
+refill read of any queue first presented in the three cycles after a failing
+spill write response is an error too. Both checks run in every top-level test,
+and can fail only where a spill write fails.
 
 A failed header is read once more under the tag of its first read. The read
 again may be issued before the other beats of the failed burst have arrived,
@@ -395,6 +402,25 @@ the counter check adds ``QSTAT_DRAM`` of every configured queue and
 must be 0, ``FREE_CELLS`` must be 65,536, no burst may be outstanding, and
 without injected errors every written block must have been read back and no
 packet lost.
+
+Every top-level test whose active configuration has a DRAM region ends with a
+conservation check, run by the testbench after the test's own last step. The
+ports are freed, the block is left to fall quiet, and every queue that ever had
+spill enabled must read ``NORMAL`` with no cell in DRAM, otherwise the check
+fails without adding up. The APB driver adds up every read of
+``DRAM_LOST_BLOCKS``, by the test or by the check, from reset or from the last
+commit that changed the region (the driver reads the counter just before such a
+commit and starts again from zero after it). ``DRAM_FREE_BLOCKS`` plus that sum
+must equal N, the data blocks of the region. For the copies, the sum of
+``STATS_DROPS`` over every queue that had a request, less the model's admission
+drops, gives the copies that the design counted lost. Every copy the model
+admitted must have left on the egress stream, as counted by the egress
+monitor, been counted lost or still be held, and the lost copies must be those
+that the model counts lost by the abandon rule. With nothing held, which is
+required once every port is free, ``FREE_CELLS`` must read 65,536 and
+``DESC_USED`` 0. Both sums were seen to fail on a scratch copy of the
+testbench, one that added one block too few from ``DRAM_LOST_BLOCKS`` and one
+that missed one copy on egress, both in bresp_stale_block at seed 1.
 
 .. list-table:: DRAM slave settings
    :header-rows: 1
@@ -547,9 +573,13 @@ Features and tests
      - dwrr_shares, dwrr_shares_class, dwrr_shares_port, sched_small_quantum
      - byte shares of backlogged weighted children within 2% of their quanta
        in every 200,000-cycle window
+   * - queue ranges at a commit
+     - sched_range_commit
+     - a queue moved between classes and a range cut while backlogged, shares
+       and strict precedence from the commit, no launch outside the ranges
    * - strict priority
      - strict_priority, strict_priority_port, sched_mode_commit,
-       sched_mode_flip
+       sched_mode_flip, sched_range_commit
      - no launch of a lower child while a strict child is backlogged, beyond
        the held selections, and none from cycle t + 2 of the commit that made
        it strict
@@ -989,6 +1019,22 @@ The results below are from the first design with the three-level scheduler.
        from cycle t + 1. Seeds 1 and 2
      - fails, 22 launches of lower queues of class 39 in the 260 cycles after
        the commit, shares pass
+   * - sched_range_commit
+     - Weighted classes 32, 33 and 34 of port 4 with class quanta of 3,000,
+       2,000 and 4,000 bytes, 40 packets of 64 to 512 bytes in flight on each
+       fed queue. Queue 263, strict, is last in class 32 and starves queues
+       256 to 258 (quanta 1,000, 2,000 and 3,000). With every queue
+       backlogged, one commit moves queue 263 to the start of class 33's range
+       (queues 264 to 267 behind it) and cuts class 34 from queues 272 to 279
+       to 272 to 275 (quanta 500 to 2,000). From cycle t + 1 of the commit,
+       over 220,000 cycles: class shares of port 4 and queue shares of classes
+       32 and 34 in every window, no launch of queues 264 to 267 from cycle
+       t + 2 while queue 263 is backlogged, and no launch of queues 276 to
+       279 until a second commit gives class 34 its range back, after which
+       they drain. Seeds 1 to 3
+     - passes at seeds 1 to 3, class shares 0.998 to 1.001 of their weights,
+       queue shares 0.995 to 1.006, 3,388 to 3,456 launches judged against
+       queue 263's precedence, no launch outside the ranges
    * - sched_small_quantum
      - Queue quanta of 64, 128 and 256 bytes on port 0 and class quanta of 100,
        200 and 300 bytes on port 4, with packets of 64 to 1,500 bytes. Queue
@@ -1179,7 +1225,8 @@ Port rules checked in every test
 * An egress beat and its sideband stay unchanged until accepted.
 * ``o_eg_tkeep`` is all ones except on the last beat, where it is a contiguous
   low mask. ``o_eg_tuser`` is constant over a packet, and ``o_eg_tdest`` is
-  the port of the queue's egress class.
+  the port of the queue's egress class in a configuration active at some
+  cycle from the packet's earliest launch to its first beat.
 * The beats of one port form whole packets, and the packets of one queue leave
   in ingress order with their bytes unchanged.
 * The beats sent to a port never exceed its initial credit plus the credits
@@ -1207,7 +1254,11 @@ Port rules checked in every test
 * A block is read only after its four write responses have returned, never
   after a failed write, and never after its segment was abandoned. Its bursts
   are read in order, and burst 0 may be read once more, under the same tag,
-  after a failed header.
+  after a failed header. No refill read is first presented in the three cycles
+  after a failing spill write response.
+* At the end of a test with a DRAM region, ``DRAM_FREE_BLOCKS`` plus the blocks
+  counted in ``DRAM_LOST_BLOCKS`` equals the region's data blocks, and every
+  admitted copy has left, been counted lost or is still held.
 * No lossless packet is written to DRAM, and no packet of a class that was
   lossless in every configuration from its last ingress beat to its write.
 * ``o_axi_bready`` is high from the read of ``INIT_DONE`` on until the next
@@ -1805,7 +1856,9 @@ standard setup (port p, class c owns queues 64p + 8c to 64p + 8c + 7).
        lossless queue and both spilling queues
      - order and bytes on every queue, no lossless cell in DRAM, the DRAM
        checks after the drain. Fails when either spilling queue had no
-       multicast copy written to DRAM
+       multicast copy written to DRAM. At seed 1 the testbench gives two
+       blocks that start segments with multicast copies only to queue 8
+       instead of queue 9, and the run fails (listed as a known failure)
    * - mcast_reset
      - reset for 10 cycles while an egress beat is offered with multicast
        copies queued, with a multicast first beat in the first cycle after it

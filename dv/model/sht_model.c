@@ -1403,6 +1403,19 @@ static void take_landing(packet_t *p) {
   }
 }
 
+/* The port is the one of the queue's class in the configuration that selected
+   the launch, which came somewhere from launch_lo to the first beat. A launch
+   in cycle t was selected under the configuration the model has for t. */
+static int port_possible(int qid, int port, long long from, long long to) {
+  int i;
+  for (i = 0; i < config_count; i++) {
+    long long end = i + 1 < config_count ? configs[i + 1].start : NEVER;
+    if ((i == 0 || configs[i].start <= to) && end > from && configs[i].qport[qid] == port)
+      return 1;
+  }
+  return 0;
+}
+
 void sht_model_egress_start(int id, long long first, int port, int qid,
                             int mark, int err) {
   packet_t *p;
@@ -1457,9 +1470,9 @@ void sht_model_egress_start(int id, long long first, int port, int qid,
              p->cells);
     report(first, text, p);
   }
-  if (sht_model_egress_port(p->qid) != port) {
+  if (!port_possible(p->qid, port, p->launch_lo, first)) {
     snprintf(text, sizeof(text), "egress port %d, expected %d", port,
-             sht_model_egress_port(p->qid));
+             config_at(first)->qport[p->qid]);
     report(first, text, p);
   }
 
@@ -1975,6 +1988,36 @@ int sht_model_stat(int kind) {
   if (kind == SHT_STAT_ERRORS) return error_count;
   if (kind >= 0 && kind < 32) return stats[kind];
   return 0;
+}
+
+/* Every decided copy since reset, by its fate: dropped by admission, or
+   admitted and then sent on egress, lost with a segment, or still held. A
+   copy's cells are those it was queued with. */
+long long sht_model_tally(int kind) {
+  long long sum = 0;
+  int j;
+  for (j = 0; j < packet_count; j++) {
+    const packet_t *p = &packets[j];
+    int fate;
+    if (p->kind != KIND_REQUEST) continue;
+    if (!p->processed)
+      fate = SHT_TALLY_UNDECIDED;
+    else if (!p->admit)
+      fate = SHT_TALLY_DROPPED;
+    else if (p->egressed)
+      fate = SHT_TALLY_LEFT;
+    else if (p->lost)
+      fate = SHT_TALLY_LOST;
+    else
+      fate = SHT_TALLY_HELD;
+    if (kind == fate) sum++;
+    if (kind == SHT_TALLY_ADMITTED && p->processed && p->admit) sum++;
+    if (fate >= SHT_TALLY_LEFT && fate <= SHT_TALLY_HELD &&
+        kind == fate + SHT_TALLY_LEFT_CELLS - SHT_TALLY_LEFT)
+      sum += p->cells;
+    if (kind == SHT_TALLY_ADMITTED_CELLS && p->processed && p->admit) sum += p->cells;
+  }
+  return sum;
 }
 
 int sht_model_errors(void) { return error_count; }

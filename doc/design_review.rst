@@ -341,7 +341,8 @@ Scheduler and egress
 
 The cases below were found when the egress window, the strict-port rule and the
 queue modes taken at a commit were reviewed in the same way, before their RTL
-was written. E7 was found later by a failing top-level run.
+was written. E7 was found later by a failing top-level run, and E8 by a failing
+unit test.
 
 .. list-table::
    :header-rows: 1
@@ -435,6 +436,24 @@ was written. E7 was found later by a failing top-level run.
        0.249 with the refused catch); the assertion a_catch_at_pointer, which
        fired in relaunch_busy and mcast_rate on a copy of the RTL that again
        refuses the catch while any port is eligible
+   * - E8
+     - A queue-level selection can be under way when a commit flips
+       ``STRICT``. At seed 3 of the scheduler's mode_flip test, class 16 had
+       passed over queue 17 (deficit 3,422 bytes, head 7,181) in the commit
+       cycle, which added its quantum and moved the pointer to queue 18. After
+       the next commit made queue 17 weighted again, queue 18 was selected
+       from the pointer. The testbench's loop ran each selection only at the
+       launch, so it never made the step that the dropped selection had kept,
+       and it expected queue 17.
+     - low
+     - None in the design, which keeps the steps made up to the commit cycle
+       as Commit and the scheduler states. That rule now says that a
+       selection may have made any number of its steps by the commit. The
+       testbench runs the old-mode loop of every searching class at each
+       commit and accepts, at the class's first weighted launch after it,
+       the outcome of any number of those steps.
+     - scheduler unit test mode_flip, seeds 1 to 12 (passed; seeds 3, 6 and 9
+       need the steps kept from before a commit)
 
 Spill pop pipeline
 ------------------

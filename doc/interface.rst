@@ -1864,7 +1864,11 @@ Commit and the scheduler
 A commit drops every candidate and held selection with no charge, and keeps the
 deficits and bucket values. Every field, the queue ranges and every queue's
 ``STRICT`` and ``QUANTUM`` included, takes effect in cycle t + 1 (see Commit), so
-no selection made from t + 1 on uses an old value. A packet launched in cycle
+no selection made from t + 1 on uses an old value. A queue-level selection that
+is under way at the commit keeps the quanta it has added and the pointer it has
+moved up to cycle t, and the next selection of its class goes on from there with
+the new values. A selection may have made any number of its steps by cycle t,
+including none or all of them. A packet launched in cycle
 t + 1 was selected in cycle t and is charged as it was selected. Two departures
 from the kept deficits are allowed. A quantum that the deficit round robin adds
 to a queue passed over before the commit may be its old or its new ``QUANTUM``,

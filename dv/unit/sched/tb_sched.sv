@@ -185,6 +185,14 @@ module tb_sched;
   int m_pointer[NUM_ECLASS];
   int unsigned selection_steps_max;
 
+  // A selection under way at a commit keeps the steps it made with the old modes, and a class
+  // may have made none, some or all of them, so the first weighted launch after the commit may
+  // follow any. Strict launches leave the choice open.
+  bit fork_open[NUM_ECLASS];
+  qid_t fork_passed[NUM_ECLASS][$];
+  qid_t fork_pick[NUM_ECLASS];
+  int unsigned fork_launches;
+
   // pause history, newest first
   bit [NUM_ECLASS-1:0] pause_hist[PAUSE_LAT+1];
 
@@ -909,6 +917,104 @@ module tb_sched;
     end
   endfunction
 
+  // the old-mode selection of every class that may be searching at a commit
+  task automatic open_forks();
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      int unsigned count;
+      int unsigned base;
+      int c;
+      bit searching;
+      longint deficit[NUM_QUEUES];
+      count = class_queues[e].size();
+      searching = count != 0 && !fork_open[e];
+      for (int i = 0; i < count; i++) begin
+        qid_t q;
+        q = class_queues[e][i];
+        if (!vis_backlog[q] || pending[q] || q_strict[q]) begin
+          searching = 1'b0;
+        end
+      end
+      if (!searching) begin
+        continue;
+      end
+      fork_passed[e].delete();
+      base = class_queues[e][0];
+      for (int i = 0; i < count; i++) begin
+        deficit[class_queues[e][i]] = m_deficit[class_queues[e][i]];
+      end
+      c = m_pointer[e];
+      forever begin
+        qid_t q;
+        q = qid_t'(base + ((c - base) % count));
+        if (deficit[q] >= longint'(vis_bytes[q])) begin
+          fork_pick[e] = q;
+          break;
+        end
+        deficit[q] += quantum_model(q_quantum[q]);
+        fork_passed[e].push_back(q);
+        c = base + ((q - base + 1) % count);
+      end
+      fork_open[e] = 1'b1;
+    end
+  endtask
+
+  // the queue-level choice after a commit: the whole old-mode selection first, then fewer steps
+  function automatic qid_t expected_after_fork(int e, qid_t launched, output int unsigned steps);
+    longint saved_deficit[NUM_QUEUES];
+    longint kept_deficit[NUM_QUEUES];
+    int saved_pointer;
+    int kept_pointer;
+    int unsigned kept_steps;
+    int unsigned count;
+    int unsigned passed;
+    qid_t want;
+    qid_t kept_want;
+    bit found;
+    count = class_queues[e].size();
+    passed = fork_passed[e].size();
+    saved_pointer = m_pointer[e];
+    for (int i = 0; i < count; i++) begin
+      saved_deficit[class_queues[e][i]] = m_deficit[class_queues[e][i]];
+    end
+    found = 1'b0;
+    for (int k = passed + 1; k >= 0; k--) begin
+      int unsigned taken;
+      taken = (k > passed) ? passed : k;
+      for (int i = 0; i < count; i++) begin
+        m_deficit[class_queues[e][i]] = saved_deficit[class_queues[e][i]];
+      end
+      m_pointer[e] = saved_pointer;
+      for (int i = 0; i < taken; i++) begin
+        qid_t q;
+        q = fork_passed[e][i];
+        m_deficit[q] += quantum_model(q_quantum[q]);
+        m_pointer[e] = int'(class_queues[e][0] + ((q - class_queues[e][0] + 1) % count));
+      end
+      if (k > passed) begin
+        m_pointer[e] = int'(fork_pick[e]);
+      end
+      want = expected_queue(e, steps);
+      if ((!found && want == launched) || (k == 0 && !found)) begin
+        found = want == launched;
+        kept_want = want;
+        kept_steps = steps;
+        kept_pointer = m_pointer[e];
+        for (int i = 0; i < count; i++) begin
+          kept_deficit[class_queues[e][i]] = m_deficit[class_queues[e][i]];
+        end
+      end
+      if (k == 0 && want != launched && found) begin
+        fork_launches++;
+      end
+    end
+    for (int i = 0; i < count; i++) begin
+      m_deficit[class_queues[e][i]] = kept_deficit[class_queues[e][i]];
+    end
+    m_pointer[e] = kept_pointer;
+    steps = kept_steps;
+    return kept_want;
+  endfunction
+
   // one cycle: drive, settle, check, update
   task automatic step();
     bit arr_valid;
@@ -1074,7 +1180,12 @@ module tb_sched;
                  ));
           end
         end
-        want = expected_queue(e, steps);
+        if (fork_open[e] && !q_strict[q]) begin
+          want = expected_after_fork(e, q, steps);
+          fork_open[e] = 1'b0;
+        end else begin
+          want = expected_queue(e, steps);
+        end
         if (steps > selection_steps_max) begin
           selection_steps_max = steps;
         end
@@ -1242,6 +1353,7 @@ module tb_sched;
 
     // the active table follows the commit, so reads from the next edge see it
     if (commit) begin
+      open_forks();
       for (int i = 0; i < NUM_QUEUES; i++) begin
         q_strict[i]  = s_strict[i];
         q_quantum[i] = s_quantum[i];
@@ -1340,6 +1452,8 @@ module tb_sched;
     end
     for (int e = 0; e < NUM_ECLASS; e++) begin
       m_pointer[e] = (class_queues[e].size() != 0) ? int'(class_queues[e][0]) : 0;
+      fork_open[e] = 1'b0;
+      fork_passed[e].delete();
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit[p] = credit_init[p];
@@ -1589,6 +1703,8 @@ module tb_sched;
     if (exact) begin
       $display("tb_sched: longest queue-level search of the specification %0d visits",
                selection_steps_max);
+      $display("tb_sched: %0d launches after a commit need old-mode selection steps",
+               fork_launches);
     end
     $display(
         "tb_sched: longest queue-level selection %0d cycles, longest class-level run of rounds %0d cycles",

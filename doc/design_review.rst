@@ -453,7 +453,9 @@ unit test.
        commit and accepts, at the class's first weighted launch after it,
        the outcome of any number of those steps.
      - scheduler unit test mode_flip, seeds 1 to 12 (passed; seeds 3, 6 and 9
-       need the steps kept from before a commit)
+       need the steps kept from before a commit). On a copy of the RTL that
+       lets a visit started before the commit finish after it, seeds 1 and 5
+       of the six run fail
 
 Spill pop pipeline
 ------------------

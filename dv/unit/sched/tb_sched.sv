@@ -79,6 +79,8 @@ module tb_sched;
   bit s_strict[NUM_QUEUES];
   int unsigned s_quantum[NUM_QUEUES];
   qid_t mode_todo[$];
+  bit flip_small;
+  int unsigned flips;
   bit mode_commit_due;
   bit modes_loaded;
   logic mode_valid;
@@ -190,6 +192,8 @@ module tb_sched;
   // follow any. Strict launches leave the choice open.
   bit fork_open[NUM_ECLASS];
   qid_t fork_passed[NUM_ECLASS][$];
+  int unsigned fork_quantum[NUM_ECLASS][$];
+  bit fork_old_first[NUM_ECLASS];
   qid_t fork_pick[NUM_ECLASS];
   int unsigned fork_launches;
 
@@ -446,6 +450,30 @@ module tb_sched;
         for (int q = 0; q < NUM_QUEUES; q++) begin
           s_quantum[q] = $urandom_range(9216, 40000);
         end
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 4096;
+        end
+      end
+      // odd queues of each class fail with small quanta, turn strict, take big quanta at a
+      // commit of their own and turn weighted again, so heads that grew while strict meet the
+      // cover flags left by the failed steps
+      "mode_flip_quantum": begin
+        commit_cycle = 1500;
+        cycles = 12000;
+        keep_backlog = 24;
+        prefill = 24;
+        exact = 1;
+        per_class = 4;
+        sparse = 0;
+        classes = 2;
+        ready_pct = 100;
+        return_pct = 100;
+        stall_limit = 100000;
+        // classes hold four queues from queue 0 on, so the odd queues are the ones that flip
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          s_quantum[q] = (q % 2 == 1) ? $urandom_range(1000, 4000) : $urandom_range(9216, 40000);
+        end
+        flip_small = 1'b1;
         for (int p = 0; p < NUM_PORTS; p++) begin
           credit_init[p] = 4096;
         end
@@ -938,7 +966,14 @@ module tb_sched;
         continue;
       end
       fork_passed[e].delete();
+      fork_quantum[e].delete();
+      fork_old_first[e] = 1'b0;
       base = class_queues[e][0];
+      for (int i = 0; i < count; i++) begin
+        if (quantum_model(q_quantum[class_queues[e][i]]) < MAX_PKT_BYTES) begin
+          fork_old_first[e] = 1'b1;
+        end
+      end
       for (int i = 0; i < count; i++) begin
         deficit[class_queues[e][i]] = m_deficit[class_queues[e][i]];
       end
@@ -952,13 +987,17 @@ module tb_sched;
         end
         deficit[q] += quantum_model(q_quantum[q]);
         fork_passed[e].push_back(q);
+        fork_quantum[e].push_back(q_quantum[q]);
         c = base + ((q - base + 1) % count);
       end
       fork_open[e] = 1'b1;
     end
   endtask
 
-  // the queue-level choice after a commit: the whole old-mode selection first, then fewer steps
+  // the queue-level choice after a commit: the whole old-mode selection first, then fewer steps.
+  // A passed queue may gain its old or its new quantum. When both give the launched queue, the
+  // old one is kept for a class with a quantum below a packet, whose steps go one queue at a
+  // time, and the new one otherwise.
   function automatic qid_t expected_after_fork(int e, qid_t launched, output int unsigned steps);
     longint saved_deficit[NUM_QUEUES];
     longint kept_deficit[NUM_QUEUES];
@@ -977,34 +1016,38 @@ module tb_sched;
       saved_deficit[class_queues[e][i]] = m_deficit[class_queues[e][i]];
     end
     found = 1'b0;
-    for (int k = passed + 1; k >= 0; k--) begin
-      int unsigned taken;
-      taken = (k > passed) ? passed : k;
-      for (int i = 0; i < count; i++) begin
-        m_deficit[class_queues[e][i]] = saved_deficit[class_queues[e][i]];
-      end
-      m_pointer[e] = saved_pointer;
-      for (int i = 0; i < taken; i++) begin
-        qid_t q;
-        q = fork_passed[e][i];
-        m_deficit[q] += quantum_model(q_quantum[q]);
-        m_pointer[e] = int'(class_queues[e][0] + ((q - class_queues[e][0] + 1) % count));
-      end
-      if (k > passed) begin
-        m_pointer[e] = int'(fork_pick[e]);
-      end
-      want = expected_queue(e, steps);
-      if ((!found && want == launched) || (k == 0 && !found)) begin
-        found = want == launched;
-        kept_want = want;
-        kept_steps = steps;
-        kept_pointer = m_pointer[e];
+    for (int pass = 0; pass < 2; pass++) begin
+      bit old;
+      old = (pass == 0) == fork_old_first[e];
+      for (int k = passed + 1; k >= 0; k--) begin
+        int unsigned taken;
+        taken = (k > passed) ? passed : k;
         for (int i = 0; i < count; i++) begin
-          kept_deficit[class_queues[e][i]] = m_deficit[class_queues[e][i]];
+          m_deficit[class_queues[e][i]] = saved_deficit[class_queues[e][i]];
         end
-      end
-      if (k == 0 && want != launched && found) begin
-        fork_launches++;
+        m_pointer[e] = saved_pointer;
+        for (int i = 0; i < taken; i++) begin
+          qid_t q;
+          q = fork_passed[e][i];
+          m_deficit[q] += quantum_model(old ? fork_quantum[e][i] : q_quantum[q]);
+          m_pointer[e] = int'(class_queues[e][0] + ((q - class_queues[e][0] + 1) % count));
+        end
+        if (k > passed) begin
+          m_pointer[e] = int'(fork_pick[e]);
+        end
+        want = expected_queue(e, steps);
+        if ((!found && want == launched) || (k == 0 && pass == 1 && !found)) begin
+          found = want == launched;
+          kept_want = want;
+          kept_steps = steps;
+          kept_pointer = m_pointer[e];
+          for (int i = 0; i < count; i++) begin
+            kept_deficit[class_queues[e][i]] = m_deficit[class_queues[e][i]];
+          end
+        end
+        if (k == 0 && pass == 1 && want != launched && found) begin
+          fork_launches++;
+        end
       end
     end
     for (int i = 0; i < count; i++) begin
@@ -1403,11 +1446,17 @@ module tb_sched;
       for (int i = 1; i < class_queues[e].size(); i += 2) begin
         qid_t q;
         q = class_queues[e][i];
-        s_strict[q] = !s_strict[q];
+        // the second commit of mode_flip_quantum keeps the queue strict and makes its quantum big
+        if (flip_small && flips == 1) begin
+          s_quantum[q] = $urandom_range(9216, 40000);
+        end else begin
+          s_strict[q] = !s_strict[q];
+        end
         mode_todo.push_back(q);
         flipped++;
       end
     end
+    flips++;
     mode_commit_due = 1'b1;
     $display("tb_sched: cycle %0d, %0d queues change mode at the next commit", cycle, flipped);
   endtask
@@ -1454,6 +1503,7 @@ module tb_sched;
       m_pointer[e] = (class_queues[e].size() != 0) ? int'(class_queues[e][0]) : 0;
       fork_open[e] = 1'b0;
       fork_passed[e].delete();
+      fork_quantum[e].delete();
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit[p] = credit_init[p];
@@ -1671,8 +1721,9 @@ module tb_sched;
       if (reset_cycle != 0 && cycle == SETTLE + reset_cycle) begin
         mid_reset();
       end
-      if (test_name == "mode_flip") begin
-        if (cycle > SETTLE && (cycle - SETTLE) % commit_cycle == 0) begin
+      if (test_name == "mode_flip" || test_name == "mode_flip_quantum") begin
+        if (cycle > SETTLE && (cycle - SETTLE) % commit_cycle == 0 && (!flip_small || flips < 3))
+        begin
           flip_modes();
         end
       end else if (commit_cycle != 0 && cycle == SETTLE + commit_cycle) begin

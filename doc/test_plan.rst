@@ -1061,6 +1061,22 @@ The results below are from the first design with the three-level scheduler.
      - fails, the shaper bound after reset passes, the strict class gets no
        precedence
 
+The scheduler unit test ``mode_flip_quantum`` (``make test UNIT=sched
+TEST=mode_flip_quantum``) gives each class four backlogged queues, the odd ones
+with quanta of 1,000 to 4,000 bytes and the even ones with quanta of 9,216 to
+40,000 bytes, packets of 64 to 8,192 bytes and three commits 1,500 cycles
+apart. The first makes the odd queues strict, the second gives them quanta of
+9,216 to 40,000 bytes while they stay strict, and the third makes them weighted
+again. A queue passed over with a small quantum thus comes back with a big
+one, after its head has changed while it was strict. Every launch is checked
+against the testbench's deficit round robin, with every queue backlogged, over
+12,000 cycles. A selection under way at a commit may have added the old or
+the new quantum to the queues it passed, and the model tries both. The test
+passes at seeds 1 to 4. On a copy of the RTL whose queue level keeps a
+queue's known flag when its ``STRICT`` flips at a commit, it fails at seeds 1
+to 4 (at seed 1, cycle 8,104, class 1 launched queue 5 where the specification
+selects queue 6).
+
 Migration tests
 ---------------
 

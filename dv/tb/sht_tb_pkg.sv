@@ -1213,6 +1213,16 @@ package sht_tb_pkg;
     int fail_ring_writes;
     int fail_ring_reads;
 
+    // failing write responses aimed at the blocks of one queue, and the
+    // refill reads of that queue in flight and waiting at each
+    int fail_queue = -1;
+    int fail_queue_writes;
+    int window_in_flight[$];
+    int window_waiting[$];
+    int window_block[$];
+    longint window_cycle[$];
+    int refill_reads_of[1024];
+
     logic [511:0] memory[longint];
 
     typedef struct {
@@ -1341,6 +1351,7 @@ package sht_tb_pkg;
         partial_id[q] = -1;
         partial_abandoned[q] = 0;
         abandoned_at[q] = -1;
+        refill_reads_of[q] = 0;
       end
       foreach (class_cells[k]) begin
         class_cells[k] = 0;
@@ -1419,6 +1430,49 @@ package sht_tb_pkg;
       end
       if (ready.size() == 0) return -1;
       return ready[$urandom_range(ready.size()-1)];
+    endfunction
+
+    // the queue writing block b: its own decode, else the header four blocks back
+    function int writer_of(int b);
+      if (b < 0 || !block_of.exists(b)) return -1;
+      if (block_of[b].decoded) return block_of[b].qid;
+      return chain_queue.exists(b) ? chain_queue[b] : -1;
+    endfunction
+
+    function int reads_in_flight(int q);
+      int count = 0;
+      foreach (r_queue[i])
+      if (r_queue[i].id < 64 && r_queue[i].block >= 0 && block_of.exists(r_queue[i].block) &&
+          block_of[r_queue[i].block].qid == q)
+        count++;
+      return count;
+    endfunction
+
+    function void aim_write_error();
+      burst_t w = b_queue[b_current];
+      if (fail_queue_writes <= 0 || w.id >= 32 || w.resp != 2'b00 || w.block < 0) return;
+      if (writer_of(w.block) != fail_queue || block_of[w.block].failed ||
+          block_of[w.block].abandoned)
+        return;
+      b_queue[b_current].resp = 2'b10;
+      fail_queue_writes--;
+    endfunction
+
+    function void note_window(burst_t w);
+      int q = writer_of(w.block);
+      int waiting = 0;
+      int b = block_index(vif.araddr);
+      if (q < 0) return;
+      if (vif.arvalid === 1'b1 && vif.arid < 64 && b >= 0 && block_of.exists(b) &&
+          block_of[b].qid == q)
+        waiting = 1;
+      window_in_flight.push_back(reads_in_flight(q));
+      window_waiting.push_back(waiting);
+      window_block.push_back(w.block);
+      window_cycle.push_back(cycle);
+      $display(
+          "dram cycle %0d: spill write of block %0d (burst %0d) of queue %0d failed with %0d refill reads of the queue in flight and %0d waiting",
+          cycle, w.block, w.part, q, window_in_flight[$], waiting);
     endfunction
 
     function int random_latency();
@@ -1875,6 +1929,7 @@ package sht_tb_pkg;
         write_busy[w.id] = 0;
         spill_writes_out--;
         if (w.resp != 2'b00) spill_write_failed.push_back(cycle);
+        if (w.resp != 2'b00 && fail_queue >= 0) note_window(w);
         if (w.block >= 0 && block_of.exists(w.block)) begin
           block_of[w.block].parts_answered++;
           if (w.resp != 2'b00 && !block_of[w.block].failed) begin
@@ -1961,6 +2016,7 @@ package sht_tb_pkg;
           while (recent_reads.size() > 0 && recent_reads[0].presented < cycle - RECENT_READ_CYCLES)
             void'(recent_reads.pop_front());
           recent_reads.push_back('{r.block, k.qid, k.started, ar_presented});
+          if (k.qid >= 0) refill_reads_of[k.qid]++;
           if (k.abandoned && k.qid >= 0 && ar_presented > abandoned_at[k.qid])
             tb_error($sformatf(
                      "refill read of block %0d presented at cycle %0d, after its segment was abandoned at cycle %0d",
@@ -2071,7 +2127,10 @@ package sht_tb_pkg;
         vif.wready  = budget >= 64.0;
 
         // a response stays offered until it is taken
-        if (b_current < 0) b_current = pick(b_queue);
+        if (b_current < 0) begin
+          b_current = pick(b_queue);
+          if (b_current >= 0) aim_write_error();
+        end
         vif.bvalid = b_current >= 0;
         if (b_current >= 0) begin
           vif.bid   = b_queue[b_current].id;

@@ -1395,6 +1395,178 @@ package sht_tb_tests_pkg;
     endtask
   endclass
 
+  // Failing spill write responses aimed at a queue whose head is being
+  // refilled, with three queues spilling and the smallest refill pool.
+  class test_bresp_refill_window extends sht_test;
+    localparam longint REGION_BASE = 40'h10_0000_0000;
+    localparam int REGION_BLOCKS = 8192;
+    localparam int SMALLEST_REFILL_POOL = 288;
+    localparam int ABANDON_WAIT = 10000;
+    localparam int READ_WAIT = 20000;
+    int queues[$] = '{256, 0, 64};
+    real load_gbps[$] = '{110.0, 32.0, 32.0};
+    int rounds = 6;
+    bit flooding;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 2_000_000;
+    endfunction
+
+    function sht_packet lossy_packet(int q);
+      return env.make($urandom_range(5), $urandom_range(7), q, $urandom_range(1500, 64));
+    endfunction
+
+    task automatic flood(int q, real gbps);
+      real tokens = 0.0;
+      sht_packet next = lossy_packet(q);
+      while (flooding) begin
+        @(negedge env.ctl.clk);
+        tokens += gbps * 1.0e9 / 8.0 / CLOCK_HZ;
+        if (tokens >= real'(next.length + WIRE_OVERHEAD)) begin
+          tokens -= real'(next.length + WIRE_OVERHEAD);
+          env.send(next);
+          next = lossy_packet(q);
+        end
+      end
+    endtask
+
+    task automatic setup_region();
+      env.firmware.standard_setup(30000);
+      env.firmware.set_refill_pool(SMALLEST_REFILL_POOL);
+      env.firmware.set_dram(REGION_BASE, REGION_BLOCKS);
+      env.firmware.set_spill_global(1'b1);
+      foreach (queues[i]) env.firmware.set_spill(queues[i], 1'b1, 32, 16, 64, 1 + i);
+      env.dram.expect_idle = 0;
+      env.dram.errors_expected = 1;
+      env.firmware.commit();
+      env.dram.set_region(REGION_BASE, REGION_BLOCKS);
+      env.counters.migration = 1;
+    endtask
+
+    // one failing response on the victim's blocks, armed just after an AR
+    // of its segment
+    task automatic fail_after_read(int round, int victim, ref int reached);
+      int reads_before[$];
+      int seen = env.dram.refill_reads_of[victim];
+      int first = env.dram.window_cycle.size();
+      int abandoned = env.dram.abandoned_segments;
+      longint armed = cycle;
+      longint failed;
+      bit [31:0] value;
+      while (env.dram.refill_reads_of[victim] == seen && cycle - armed < READ_WAIT)
+        @(negedge env.ctl.clk);
+      tb_check(env.dram.refill_reads_of[victim] > seen, $sformatf(
+               "round %0d: no refill read of queue %0d within %0d cycles", round, victim, READ_WAIT));
+      foreach (queues[j]) reads_before.push_back(env.dram.refill_reads_of[queues[j]]);
+      env.dram.fail_queue = victim;
+      env.dram.fail_queue_writes = 1;
+      armed = cycle;
+      while (env.dram.window_cycle.size() == first && cycle - armed < READ_WAIT)
+        @(negedge env.ctl.clk);
+      env.dram.fail_queue_writes = 0;
+      if (env.dram.window_cycle.size() == first) begin
+        tb_error($sformatf("round %0d: no spill write of queue %0d answered within %0d cycles",
+                           round, victim, READ_WAIT));
+        return;
+      end
+      failed = env.dram.window_cycle[first];
+      if (env.dram.window_in_flight[first] + env.dram.window_waiting[first] > 0) reached++;
+
+      // the abandon ends with DRAM_LOST
+      do env.apb.read(REG_IRQ_STATUS, value);
+      while (!value[IRQ_DRAM_LOST] && cycle - failed < ABANDON_WAIT);
+      tb_check(value[IRQ_DRAM_LOST], $sformatf(
+               "round %0d: IRQ_STATUS.DRAM_LOST not set %0d cycles after the failing response",
+               round, cycle - failed));
+      tb_check(env.dram.abandoned_segments == abandoned + 1, $sformatf(
+               "round %0d: %0d segments abandoned after one failing response", round,
+               env.dram.abandoned_segments - abandoned));
+      $display(
+          "round %0d: queue %0d, armed at cycle %0d, response failed at %0d, DRAM_LOST seen by cycle %0d",
+          round, victim, armed, failed, cycle);
+      env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DRAM_LOST) | 32'(1 << IRQ_BRESP_ERR));
+
+      // the other queues keep being refilled meanwhile
+      env.wait_cycles(3000);
+      foreach (queues[j])
+      if (queues[j] != victim) begin
+        int state;
+        int in_dram;
+        env.apb.read(REG_QSTAT + 20'(16 * queues[j] + 12), value);
+        state = value[1:0];
+        env.apb.read(REG_QSTAT + 20'(16 * queues[j] + 8), value);
+        in_dram = value[16:0];
+        tb_check(env.dram.refill_reads_of[queues[j]] > reads_before[j] || in_dram == 0, $sformatf(
+                 "round %0d: no refill read of queue %0d (state %0d, %0d cells in DRAM, %0d reads before) in the %0d cycles after queue %0d failed",
+                 round, queues[j], state, in_dram, reads_before[j], cycle - armed, victim));
+      end
+    endtask
+
+    virtual task body();
+      int reached = 0;
+      int state;
+      int in_dram;
+      bit [31:0] value;
+      void'($value$plusargs("ROUNDS=%d", rounds));
+      setup_region();
+      flooding = 1;
+      foreach (queues[i])
+        fork
+          automatic int k = i;
+          flood(queues[k], load_gbps[k]);
+        join_none
+      // every queue spilling and refilled before the first round
+      begin
+        longint start = cycle;
+        bit all_read = 0;
+        while (!all_read && cycle - start < 60000) begin
+          @(negedge env.ctl.clk);
+          all_read = 1;
+          foreach (queues[i]) if (env.dram.refill_reads_of[queues[i]] == 0) all_read = 0;
+        end
+        tb_check(all_read, "not every flooded queue was refilled from DRAM within 60000 cycles");
+        $display("cycle %0d: every flooded queue has been refilled from DRAM", cycle);
+      end
+      for (int round = 0; round < rounds; round++)
+        fail_after_read(round, queues[round % queues.size()], reached);
+      flooding = 0;
+
+      env.settle(DRAIN_IDLE_CYCLES, 400_000);
+      env.check_counters("flood drained");
+      foreach (queues[i]) begin
+        env.apb.read(REG_QSTAT + 20'(16 * queues[i] + 12), value);
+        state = value[1:0];
+        env.apb.read(REG_QSTAT + 20'(16 * queues[i] + 8), value);
+        in_dram = value[16:0];
+        tb_check(state == 0 && in_dram == 0, $sformatf(
+                 "queue %0d in state %0d with %0d cells in DRAM after the drain", queues[i], state,
+                 in_dram));
+      end
+      tb_check(env.dram.outstanding() == 0, $sformatf(
+               "%0d AXI bursts outstanding after the drain", env.dram.outstanding()));
+      env.apb.read(REG_REFILL_POOL_USED, value);
+      tb_check(value == 0, $sformatf("REFILL_POOL_USED is %0d after the drain", value));
+      env.apb.read(REG_STATUS, value);
+      tb_check(!value[2], "STATUS.DRAM_LOST still set after the drain");
+      env.apb.read(REG_BRESP_ERR_CNT, value);
+      tb_check(value == env.dram.write_errors && value == rounds, $sformatf(
+               "BRESP_ERR_CNT %0d after %0d failing responses in %0d rounds", value,
+               env.dram.write_errors, rounds));
+      tb_check(env.dram.abandoned_segments == rounds, $sformatf(
+               "%0d segments abandoned in %0d rounds", env.dram.abandoned_segments, rounds));
+      $display("refill window: %0d of %0d failing responses with refill reads of their queue in flight or waiting",
+               reached, env.dram.window_cycle.size());
+      tb_check(2 * reached >= rounds, $sformatf(
+               "only %0d of %0d failing responses came with refill reads of their queue", reached,
+               rounds));
+      $display("dram: %0d blocks written, %0d read, at most %0d refill reads outstanding, %0d packets lost",
+               env.dram.blocks_written, env.dram.blocks_read, env.dram.max_refill_reads_out,
+               sht_model_stat(STAT_LOST));
+      env.finish_traffic();
+    endtask
+  endclass
+
   function automatic sht_test create_test(string name, sht_env env);
     test_smoke smoke;
     test_line_rate line_rate;
@@ -1414,6 +1586,7 @@ package sht_tb_tests_pkg;
     test_commit_in_traffic commit_in_traffic;
     test_stats_counters stats_counters;
     test_incast_lossless incast_lossless;
+    test_bresp_refill_window bresp_refill_window;
     int size;
     case (name)
       "smoke": begin
@@ -1479,6 +1652,10 @@ package sht_tb_tests_pkg;
       "commit_in_traffic": begin
         commit_in_traffic = new(name, env);
         return commit_in_traffic;
+      end
+      "bresp_refill_window": begin
+        bresp_refill_window = new(name, env);
+        return bresp_refill_window;
       end
       "xoff_xon": begin
         xoff_xon = new(name, env);

@@ -1505,6 +1505,7 @@ package sht_tb_tests_pkg;
 
     virtual task body();
       int reached = 0;
+      int extra;
       int state;
       int in_dram;
       bit [31:0] value;
@@ -1530,6 +1531,7 @@ package sht_tb_tests_pkg;
       end
       for (int round = 0; round < rounds; round++)
         fail_after_read(round, queues[round % queues.size()], reached);
+      if ($value$plusargs("FLOOD=%d", extra)) env.wait_cycles(extra);
       flooding = 0;
 
       env.settle(DRAIN_IDLE_CYCLES, 400_000);

@@ -1217,6 +1217,8 @@ package sht_tb_pkg;
     // refill reads of that queue in flight and waiting at each
     int fail_queue = -1;
     int fail_queue_writes;
+    bit fail_on_waiting_read;
+    int waiting_hold;
     int window_in_flight[$];
     int window_waiting[$];
     int window_block[$];
@@ -1448,14 +1450,42 @@ package sht_tb_pkg;
       return count;
     endfunction
 
+    function bit aimable(burst_t w);
+      if (w.id >= 32 || w.resp != 2'b00 || w.block < 0) return 0;
+      return writer_of(w.block) == fail_queue && !block_of[w.block].failed &&
+          !block_of[w.block].abandoned;
+    endfunction
+
     function void aim_write_error();
-      burst_t w = b_queue[b_current];
-      if (fail_queue_writes <= 0 || w.id >= 32 || w.resp != 2'b00 || w.block < 0) return;
-      if (writer_of(w.block) != fail_queue || block_of[w.block].failed ||
-          block_of[w.block].abandoned)
-        return;
+      if (fail_queue_writes <= 0 || fail_on_waiting_read || !aimable(b_queue[b_current])) return;
       b_queue[b_current].resp = 2'b10;
       fail_queue_writes--;
+    endfunction
+
+    // With fail_on_waiting_read, ARREADY is held low while a refill read of
+    // the queue is presented, for up to 64 cycles, and a ready response of
+    // the queue's spill writes is failed in one of those cycles.
+    function bit hold_read_for_error();
+      int b = block_index(vif.araddr);
+      if (!fail_on_waiting_read || fail_queue_writes <= 0 || vif.arvalid !== 1'b1 ||
+          vif.arid >= 64 || b < 0 || !block_of.exists(b) || block_of[b].qid != fail_queue) begin
+        waiting_hold = 0;
+        return 0;
+      end
+      waiting_hold++;
+      if (waiting_hold > 64) return 0;
+      if (b_current >= 0) return 1;
+      foreach (b_queue[i]) begin
+        bit oldest = 1;
+        for (int j = 0; j < i; j++) if (b_queue[j].id == b_queue[i].id) oldest = 0;
+        if (oldest && b_queue[i].ready_at <= cycle && aimable(b_queue[i])) begin
+          b_current = i;
+          b_queue[i].resp = 2'b10;
+          fail_queue_writes--;
+          break;
+        end
+      end
+      return 1;
     endfunction
 
     function void note_window(burst_t w);
@@ -2125,6 +2155,8 @@ package sht_tb_pkg;
         vif.awready = ($urandom_range(99) < ready_percent);
         vif.arready = ($urandom_range(99) < ready_percent);
         vif.wready  = budget >= 64.0;
+
+        if (hold_read_for_error()) vif.arready = 1'b0;
 
         // a response stays offered until it is taken
         if (b_current < 0) begin

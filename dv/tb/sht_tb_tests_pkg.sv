@@ -1405,7 +1405,8 @@ package sht_tb_tests_pkg;
     localparam int READ_WAIT = 20000;
     int queues[$] = '{256, 0, 64};
     real load_gbps[$] = '{110.0, 32.0, 32.0};
-    int rounds = 6;
+    int rounds = 9;
+    int waiting_from = 6;
     bit flooding;
 
     function new(string test_name, sht_env environment);
@@ -1444,9 +1445,11 @@ package sht_tb_tests_pkg;
       env.counters.migration = 1;
     endtask
 
-    // one failing response on the victim's blocks, armed just after an AR
-    // of its segment
-    task automatic fail_after_read(int round, int victim, ref int reached);
+    // One failing response on the victim's blocks, armed just after an AR of
+    // its segment. With waiting set it is given while a later AR of the
+    // victim is held waiting on ARREADY.
+    task automatic fail_after_read(int round, int victim, bit waiting, ref int reached,
+                                   ref int reached_waiting);
       int reads_before[$];
       int seen = env.dram.refill_reads_of[victim];
       int first = env.dram.window_cycle.size();
@@ -1460,11 +1463,13 @@ package sht_tb_tests_pkg;
                "round %0d: no refill read of queue %0d within %0d cycles", round, victim, READ_WAIT));
       foreach (queues[j]) reads_before.push_back(env.dram.refill_reads_of[queues[j]]);
       env.dram.fail_queue = victim;
+      env.dram.fail_on_waiting_read = waiting;
       env.dram.fail_queue_writes = 1;
       armed = cycle;
       while (env.dram.window_cycle.size() == first && cycle - armed < READ_WAIT)
         @(negedge env.ctl.clk);
       env.dram.fail_queue_writes = 0;
+      env.dram.fail_on_waiting_read = 0;
       if (env.dram.window_cycle.size() == first) begin
         tb_error($sformatf("round %0d: no spill write of queue %0d answered within %0d cycles",
                            round, victim, READ_WAIT));
@@ -1472,6 +1477,7 @@ package sht_tb_tests_pkg;
       end
       failed = env.dram.window_cycle[first];
       if (env.dram.window_in_flight[first] + env.dram.window_waiting[first] > 0) reached++;
+      if (env.dram.window_waiting[first] > 0) reached_waiting++;
 
       // the abandon ends with DRAM_LOST
       do env.apb.read(REG_IRQ_STATUS, value);
@@ -1505,6 +1511,7 @@ package sht_tb_tests_pkg;
 
     virtual task body();
       int reached = 0;
+      int reached_waiting = 0;
       int extra;
       int state;
       int in_dram;
@@ -1530,7 +1537,8 @@ package sht_tb_tests_pkg;
         $display("cycle %0d: every flooded queue has been refilled from DRAM", cycle);
       end
       for (int round = 0; round < rounds; round++)
-        fail_after_read(round, queues[round % queues.size()], reached);
+        fail_after_read(round, queues[round % queues.size()], round >= waiting_from, reached,
+                        reached_waiting);
       if ($value$plusargs("FLOOD=%d", extra)) env.wait_cycles(extra);
       flooding = 0;
 
@@ -1562,6 +1570,10 @@ package sht_tb_tests_pkg;
       tb_check(2 * reached >= rounds, $sformatf(
                "only %0d of %0d failing responses came with refill reads of their queue", reached,
                rounds));
+      $display("refill window: %0d failing responses with a refill read of their queue waiting on AR",
+               reached_waiting);
+      tb_check(rounds <= waiting_from || reached_waiting > 0,
+               "no failing response came with a refill read of its queue waiting on AR");
       $display("dram: %0d blocks written, %0d read, at most %0d refill reads outstanding, %0d packets lost",
                env.dram.blocks_written, env.dram.blocks_read, env.dram.max_refill_reads_out,
                sht_model_stat(STAT_LOST));

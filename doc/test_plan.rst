@@ -462,6 +462,11 @@ that missed one copy on egress, both in bresp_stale_block at seed 1.
        Blocks already failed or abandoned are passed over. At each failing
        response the slave prints how many refill reads of that queue are in
        flight and whether one is presented on AR
+   * - ``fail_on_waiting_read``
+     - with ``fail_queue``, ``ARREADY`` is held low for up to 64 cycles while
+       a refill read of that queue is presented, and a ready write response
+       of the queue's spill bursts is failed in one of those cycles, so the
+       read is waiting when the response fails
    * - ``keep_on_write_error``
      - a write answered with an error leaves the memory unchanged
    * - ``errors_expected``
@@ -1178,21 +1183,25 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
      - queues 256, 0 and 64 spill at once (``SPILL_TH`` 32, ``SPILL_EXIT``
        16, ``REFILL_TARGET`` 64) with ``REFILL_POOL_SIZE`` 288, flooded at
        110, 32 and 32 Gb/s so that every queue stays in DRAM and is refilled
-       while its port drains. Once every queue has been refilled, six rounds
+       while its port drains. Once every queue has been refilled, nine rounds
        take the queues in turn. A round waits for a refill read of the
        victim to be accepted on AR and then fails the next write response of
-       a spill burst of the victim's blocks. The failing response must come
-       with at least one refill read of the victim in flight in half of the
-       rounds, and the number in flight is printed. ``IRQ_STATUS.DRAM_LOST``
+       a spill burst of the victim's blocks. In the last three rounds the
+       response is failed while a refill read of the victim is held waiting
+       on ``ARREADY`` (``fail_on_waiting_read``). At least half of the
+       failing responses must come with a refill read of the victim in
+       flight or waiting, and one at least with a read waiting. The numbers
+       are printed for every failing response. ``IRQ_STATUS.DRAM_LOST``
        must be set within 10,000 cycles of the failing response, exactly one
        segment is abandoned per round, and in the 3,000 cycles that follow
        every other queue that still holds cells in DRAM must have a refill
        read accepted. After the drain every queue is ``NORMAL`` with nothing
        in DRAM, ``REFILL_POOL_USED`` is 0, ``STATUS.DRAM_LOST`` is clear and
-       ``BRESP_ERR_CNT`` is 6. The slave's abandon checks (no refill read of
+       ``BRESP_ERR_CNT`` is 9. The slave's abandon checks (no refill read of
        the queue first presented after the failing response, none of any
-       queue in the three cycles after it), the model's count of lost copies
-       and the end-of-test conservation judge the rest. ``+ROUNDS=N`` sets
+       queue in the three cycles after it), the AXI assertion that a
+       presented read stays presented, the model's count of lost copies and
+       the end-of-test conservation judge the rest. ``+ROUNDS=N`` sets
        the number of rounds and ``+FLOOD=N`` floods N more cycles after them
    * - header_read_error
      - three refill bursts with one failed data beat each count 3 in

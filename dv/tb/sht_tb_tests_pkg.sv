@@ -1480,8 +1480,9 @@ package sht_tb_tests_pkg;
       if (env.dram.window_waiting[first] > 0) reached_waiting++;
 
       // the abandon ends with DRAM_LOST
-      do env.apb.read(REG_IRQ_STATUS, value);
-      while (!value[IRQ_DRAM_LOST] && cycle - failed < ABANDON_WAIT);
+      do begin
+        env.apb.read(REG_IRQ_STATUS, value);
+      end while (!value[IRQ_DRAM_LOST] && cycle - failed < ABANDON_WAIT);
       tb_check(value[IRQ_DRAM_LOST], $sformatf(
                "round %0d: IRQ_STATUS.DRAM_LOST not set %0d cycles after the failing response",
                round, cycle - failed));
@@ -1519,11 +1520,12 @@ package sht_tb_tests_pkg;
       void'($value$plusargs("ROUNDS=%d", rounds));
       setup_region();
       flooding = 1;
-      foreach (queues[i])
+      foreach (queues[i]) begin
+        automatic int k = i;
         fork
-          automatic int k = i;
           flood(queues[k], load_gbps[k]);
         join_none
+      end
       // every queue spilling and refilled before the first round
       begin
         longint start = cycle;

@@ -1195,7 +1195,9 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        must be set within 10,000 cycles of the failing response, exactly one
        segment is abandoned per round, and in the 3,000 cycles that follow
        every other queue that still holds cells in DRAM must have a refill
-       read accepted. After the drain every queue is ``NORMAL`` with nothing
+       read accepted. Both waits are the test's own margins, since the
+       specification gives no cycle bound for the abandon or for refill
+       service. After the drain every queue is ``NORMAL`` with nothing
        in DRAM, ``REFILL_POOL_USED`` is 0, ``STATUS.DRAM_LOST`` is clear and
        ``BRESP_ERR_CNT`` is 9. The slave's abandon checks (no refill read of
        the queue first presented after the failing response, none of any

@@ -68,6 +68,13 @@ foreach macro $macros {
 read_liberty {*}$cells
 file mkdir $out/cache
 set_build_cache $out/cache
+
+# With SYNTH_UNIT_BORDERS set, the units keep their borders, where the layout cuts the block, and
+# the cell usage is given unit by unit. Each is built in place with the times of the whole block.
+if {[info exists ::env(SYNTH_UNIT_BORDERS)] && $::env(SYNTH_UNIT_BORDERS)} {
+  set_keep_hierarchy -in_place sht_regs sht_ingress sht_mcast sht_admit sht_cellbuf sht_qm sht_mcast_count \
+    sht_spill sht_refill sht_dram_blk sht_dram_arb sht_sched sht_deq sht_stats
+}
 read_rtl -top $top -ignore_assertions {*}[file_list $root/rtl/sht.f]
 set_thread_count 8
 set_design_rules -same_polarity

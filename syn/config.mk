@@ -34,8 +34,23 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
-export CORE_UTILIZATION ?= 45
-export CORE_ASPECT_RATIO = 1
+export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(UNIT)),45)
+export CORE_ASPECT_RATIO = $(or $(CORE_ASPECT_RATIO_$(UNIT)),1)
 export PLACE_DENSITY_LB_ADDON = 0.10
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
+
+# Units whose macros stand in columns, each facing a channel of cells on its left. A core can be
+# made taller than wide so that fewer columns hold every macro. No port is placed on the right edge,
+# which the last column takes.
+MACRO_COLUMN_UNITS = dram_blk cellbuf mcast_count stats ingress dram_arb
+CORE_ASPECT_RATIO_dram_blk = 1.4
+CORE_ASPECT_RATIO_mcast_count = 1.3
+CORE_UTILIZATION_mcast_count = 35
+CORE_ASPECT_RATIO_stats = 1.15
+CORE_UTILIZATION_stats = 35
+CORE_UTILIZATION_ingress = 35
+ifneq ($(filter $(UNIT),$(MACRO_COLUMN_UNITS)),)
+export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)/macro_columns.tcl)
+export PLACE_PINS_ARGS = -exclude right:*
+endif

@@ -1262,8 +1262,9 @@ layout buffers it and times it like any other input.
 Flow
 ~~~~
 
-A unit is synthesized at the slow corner, placed with its macros 2 um apart,
-given a clock tree and routed, with timing repaired at both corners. The slow
+A unit is synthesized at the slow corner, floorplanned with its macros placed
+as described below, given a clock tree and routed, with timing repaired at both
+corners. The slow
 corner (WC) is the SS library at 0.63 V and 100 C and the fast corner (BC) the
 FF library at 0.77 V and 25 C. The fakeram and fakeregfile macros have one
 timing model, which serves both corners. The run stops at the final report, and
@@ -1273,6 +1274,218 @@ the routed netlist is proved equal to the unit's sources at the same
 parameters. ``scripts/pnr_check.py`` reads these figures from the flow's
 reports and fails on a report or figure that is missing, on a line it cannot
 read, and on any miss.
+
+Macro placement
+~~~~~~~~~~~~~~~
+
+The fakeram and fakeregfile macros have every signal pin on their left edge,
+as an M4 square of the wire width on the M4 track pitch. Their own M4 power
+straps run across the macro and end 0.048 um inside that edge, and a strap is
+wide enough to ask for 0.072 um of spacing. No via may therefore land on a pin
+or reach past its inner edge, and a pin is reached only from outside the macro.
+
+In the units listed in ``MACRO_COLUMN_UNITS`` of ``syn/config.mk``, the macros
+are placed by ``syn/macro_columns.tcl`` before the macro placer runs, which
+then leaves them in place. The macros stand in columns, tallest first and in
+name order, each column filling the core height before the next begins. Every
+macro stays in orientation R0, with its pins facing a channel of standard cells
+on its left, and the columns share the core width with their channels equally.
+Each macro is placed with its pin centres on the M4 tracks and half an M5 pitch
+off the M5 tracks, and with the nearest M3 track 0.003 um outside the outer
+edge of its pins, where the router puts its access point. The script stops the
+floorplan when a column does not fit the core or a channel would be narrower
+than 10 um. The right edge of the core, which the last column takes, has no
+ports. These units have their own core utilization and aspect ratio in
+``syn/config.mk``, chosen so that the columns hold every macro.
+
+Each of these rules was found on the DRAM block manager and the multicast
+counters. Placed by the macro placer, turned R180 and MX off the routing grid,
+the DRAM block manager's macros left 1,311 router violations, 95% of them
+within 1.5 um of a pin edge. With the pin centres on the M5 tracks, a via landed
+on each pin and the escapes of a column shared one M5 track. Columns turned MY,
+and columns whose M3 tracks crossed the pins, kept hundreds of violations at
+their pins, while the columns placed as above had none. The multicast
+counters, with all 32 macros placed so, routed with no violation.
+
+Unit sizes
+~~~~~~~~~~
+
+The table gives each unit of ``sht_top`` at full size, as synthesized by
+``make synth`` with ``SYNTH_UNIT_BORDERS=1``, which keeps the borders where the
+layout cuts the block. Cells include the macros, and the area is that of the
+cells and macros. Without the borders, ``make synth`` gives 942,558 cells,
+130,409 registers and 2,117,887 um\ :sup:`2`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 14 30 24
+
+   * - Unit
+     - Cells
+     - Registers
+     - Macros
+     - Area (um\ :sup:`2`)
+   * - Multicast counters
+     - 1,957
+     - 153
+     - 32 fakeregfile
+     - 8,997
+   * - DRAM block manager
+     - 5,965
+     - 1,448
+     - 10 fakeregfile
+     - 3,529
+   * - Multicast
+     - 6,009
+     - 1,539
+     - none
+     - 810
+   * - Statistics
+     - 7,581
+     - 1,493
+     - 56 fakeregfile
+     - 16,346
+   * - Ingress
+     - 9,517
+     - 2,664
+     - 17 fakeregfile
+     - 5,999
+   * - Dequeue
+     - 15,723
+     - 5,112
+     - none
+     - 2,342
+   * - DRAM arbiter
+     - 25,132
+     - 3,818
+     - 2 fakeregfile
+     - 3,245
+   * - Admission
+     - 43,510
+     - 5,370
+     - 35 fakeregfile
+     - 14,539
+   * - Queue manager
+     - 76,799
+     - 4,844
+     - 1,207 fakeregfile
+     - 339,645
+   * - Register block
+     - 84,892
+     - 20,463
+     - 5 fakeram 256 x 256, 166 fakeregfile
+     - 70,391
+   * - Refill
+     - 86,832
+     - 17,605
+     - 52 fakeregfile
+     - 24,872
+   * - Spill engine
+     - 127,461
+     - 24,352
+     - 48 fakeregfile
+     - 28,025
+   * - Cell buffer
+     - 220,042
+     - 5,648
+     - 512 fakeram 256 x 256, 544 fakeregfile
+     - 1,579,014
+   * - Scheduler
+     - 272,840
+     - 36,250
+     - 8 fakeregfile
+     - 31,497
+   * - Whole block
+     - 984,345
+     - 130,759
+     - 517 fakeram 256 x 256, 2,177 fakeregfile
+     - 2,129,259
+
+Three units are past 100,000 cells. In the scheduler, the state of the 1,024
+queues takes about a third of the cells, the 54 shapers a quarter, and the
+class level a sixth. In the cell buffer, the wrappers of the 32 data RAMs take
+38%, each with an eight-way read select of 512 bits over its eight rows of
+256 x 256 macros, and the select of one bank's 512-bit read data out of 32 and
+the per-bank write-data selects take most of the remainder. In the spill
+engine, the per-queue flags of the 1,024 queues take about half. These shares
+come from a synthesis of each of these units alone with every module kept,
+which no make target runs.
+
+Timing at full size
+~~~~~~~~~~~~~~~~~~~
+
+``make synth`` misses the 1,739 ps clock by 75 ps by its estimate of the
+layout (wires, clock tree and port buffers), on the scheduler's path from the
+held class selection (``u_sched.u_class.hold_class_r``) to the launch queue
+number (``u_sched.launch_qid_r``). With ideal wires, before any buffering, the
+worst slack is -7,230 ps, at the write masks of the multicast table's
+register-file macros (``u_regs.u_mcast``), driven from one register through a
+fan-out of 26 to 112 per net. Of the 5,000 worst endpoints by ideal wires, 2,330
+lie in the register block, 1,800 in the cell buffer, 610 in the scheduler, 220
+in the queue manager and 40 in admission.
+
+The estimate lists the four latest paths of each kind, below. With the unit
+borders kept it misses by 205 ps, on the same scheduler path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 42 24
+
+   * - Slack (ps)
+     - Kind
+     - Path
+     - Unit
+   * - -75
+     - register to register
+     - ``u_class.hold_class_r[1][1]`` to ``launch_qid_r[1]``
+     - Scheduler
+   * - -75
+     - register to register
+     - ``u_class.hold_class_r[1][1]`` to ``launch_qid_r[3]``
+     - Scheduler
+   * - -74
+     - register to register
+     - ``u_class.hold_class_r[1][1]`` to ``launch_qid_r[7]``
+     - Scheduler
+   * - -74
+     - register to register
+     - ``u_class.hold_class_r[1][1]`` to ``launch_qid_r[9]``
+     - Scheduler
+   * - 11
+     - port to register
+     - ``i_apb_paddr[6]`` to ``u_apb.prdata_r[1]``
+     - Register block
+   * - 26
+     - port to register
+     - ``i_in_tuser[26]`` to the beat RAM's write data
+     - Ingress
+   * - 34
+     - port to register
+     - ``i_apb_paddr[6]`` to ``u_apb.prdata_r[10]``
+     - Register block
+   * - 38
+     - port to register
+     - ``i_apb_paddr[6]`` to ``u_apb.prdata_r[16]``
+     - Register block
+   * - 42
+     - register to port
+     - ``u_ar_buf.rd_ptr_r`` to ``o_axi_arvalid``
+     - DRAM arbiter
+   * - 97
+     - register to port
+     - ``u_skid_meta.rd_ptr_r[0]`` to ``o_eg_tkeep[87]``
+     - Dequeue
+   * - 103
+     - register to port
+     - ``u_skid_meta.rd_ptr_r[0]`` to ``o_eg_tkeep[96]``
+     - Dequeue
+   * - 111
+     - register to port
+     - ``u_skid_meta.rd_ptr_r[0]`` to ``o_eg_tkeep[73]``
+     - Dequeue
+
+The ten worst endpoints by ideal wires all lie in the multicast table of the
+register block, at -7,230 ps.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

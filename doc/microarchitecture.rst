@@ -1221,7 +1221,12 @@ same sources with one flow configuration (``syn/config.mk``) and one set of
 constraints (``syn/sht.sdc``), which synthesis reads too. Each unit keeps the
 parameters it has at the top, except the three below, whose arrays are built
 smaller. Their logic per bank, queue or row is the same as at full size, and
-only the depth of the arrays and the widths of their pointers shrink.
+only the depth of the arrays and the widths of their pointers shrink. The cell
+buffer keeps 512 rows per bank so that its count and free-list RAMs, like its
+data and link RAMs, still map to macros. With 256 rows they fall under the
+4,096 bits at which the RAM wrapper takes a macro, and become arrays of
+registers (42,139 registers in 183,198 cells) that exist at no full size and
+congested the global route past repair.
 
 .. list-table::
    :header-rows: 1
@@ -1233,7 +1238,7 @@ only the depth of the arrays and the widths of their pointers shrink.
      - Reason
    * - Cell buffer
      - 32 banks of 2,048 rows
-     - ``NUM_BANKS`` 8, ``BANK_ROWS`` 256
+     - ``NUM_BANKS`` 8, ``BANK_ROWS`` 512
      - 512 macros of 256 x 256 at full size
    * - Queue manager
      - 1,024 queues, 65,536 descriptors

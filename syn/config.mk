@@ -43,14 +43,22 @@ export TNS_END_PERCENT = 100
 # Units whose macros stand in columns, each facing a channel of cells on its left. A core can be
 # made taller than wide so that fewer columns hold every macro. No port is placed on the right edge,
 # which the last column takes.
-MACRO_COLUMN_UNITS = dram_blk cellbuf mcast_count stats ingress dram_arb
+MACRO_COLUMN_UNITS = dram_blk cellbuf mcast_count stats ingress dram_arb admit regs refill
 CORE_ASPECT_RATIO_dram_blk = 1.4
 CORE_ASPECT_RATIO_mcast_count = 1.3
 CORE_UTILIZATION_mcast_count = 35
 CORE_ASPECT_RATIO_stats = 1.15
 CORE_UTILIZATION_stats = 35
 CORE_UTILIZATION_ingress = 35
+CORE_UTILIZATION_admit = 35
+CORE_UTILIZATION_regs = 35
+CORE_UTILIZATION_refill = 35
+
+# The DRAM arbiter has 7,823 port bits, for the two 512-bit AXI data paths, so its core is sized
+# by its perimeter: ports take every track of three edges.
+CORE_UTILIZATION_dram_arb = 18
+PLACE_PINS_ARGS_dram_arb = -min_distance 1 -min_distance_in_tracks
 ifneq ($(filter $(UNIT),$(MACRO_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)/macro_columns.tcl)
-export PLACE_PINS_ARGS = -exclude right:*
+export PLACE_PINS_ARGS = -exclude right:* $(PLACE_PINS_ARGS_$(UNIT))
 endif

@@ -14,7 +14,7 @@ export VERILOG_FILES = $(call rtl_files,$(RTL_DIR)/sht.f)
 export SDC_FILE = $(abspath $(SYN_DIR)/sht.sdc)
 
 # sizes: the units that are built smaller than at the top, as their parameters allow
-UNIT_PARAMS_cellbuf = NUM_BANKS=8 BANK_ROWS=512
+UNIT_PARAMS_cellbuf = NUM_BANKS=8 BANK_ROWS=256
 UNIT_PARAMS_qm = QUEUE_COUNT=1024 DESC_COUNT=4096
 UNIT_PARAMS_regs = NUM_INIT_UNITS=4
 UNIT_PARAMS_dram_blk = CACHE_ENTRIES=256
@@ -43,7 +43,7 @@ export TNS_END_PERCENT = 100
 # Units whose macros stand in columns, each facing a channel of cells on its left. A core can be
 # made taller than wide so that fewer columns hold every macro. No port is placed on the right edge,
 # which the last column takes.
-MACRO_COLUMN_UNITS = dram_blk cellbuf mcast_count stats ingress dram_arb admit regs refill
+MACRO_COLUMN_UNITS = dram_blk mcast_count stats ingress dram_arb admit regs refill
 CORE_ASPECT_RATIO_dram_blk = 1.4
 CORE_ASPECT_RATIO_mcast_count = 1.3
 CORE_UTILIZATION_mcast_count = 35

@@ -1221,12 +1221,10 @@ same sources with one flow configuration (``syn/config.mk``) and one set of
 constraints (``syn/sht.sdc``), which synthesis reads too. Each unit keeps the
 parameters it has at the top, except the three below, whose arrays are built
 smaller. Their logic per bank, queue or row is the same as at full size, and
-only the depth of the arrays and the widths of their pointers shrink. The cell
-buffer keeps 512 rows per bank so that its count and free-list RAMs, like its
-data and link RAMs, still map to macros. With 256 rows they fall under the
-4,096 bits at which the RAM wrapper takes a macro, and become arrays of
-registers (42,139 registers in 183,198 cells) that exist at no full size and
-congested the global route past repair.
+only the depth of the arrays and the widths of their pointers shrink. At 256
+rows per bank, the cell buffer's count and free-list RAMs fall under the 4,096
+bits at which the RAM wrapper takes a macro, and become arrays of registers
+(42,139 registers in 183,198 cells) that exist at no full size.
 
 .. list-table::
    :header-rows: 1
@@ -1238,7 +1236,7 @@ congested the global route past repair.
      - Reason
    * - Cell buffer
      - 32 banks of 2,048 rows
-     - ``NUM_BANKS`` 8, ``BANK_ROWS`` 512
+     - ``NUM_BANKS`` 8, ``BANK_ROWS`` 256
      - 512 macros of 256 x 256 at full size
    * - Queue manager
      - 1,024 queues, 65,536 descriptors
@@ -1301,7 +1299,11 @@ edge of its pins, where the router puts its access point. The script stops the
 floorplan when a column does not fit the core or a channel would be narrower
 than 10 um. The right edge of the core, which the last column takes, has no
 ports. These units have their own core utilization and aspect ratio in
-``syn/config.mk``, chosen so that the columns hold every macro.
+``syn/config.mk``, chosen so that the columns hold every macro. The cell buffer
+is left to the macro placer. In columns, the 512-bit buses of its fakeram
+macros crowded the channels. The global route failed at 512 rows per bank, with
+361,455 tracks of overflow, and at 256 rows it still had 40,371 after thirty
+extra iterations, when it was stopped.
 
 Each of these rules was found on the DRAM block manager and the multicast
 counters. Placed by the macro placer, turned R180 and MX off the routing grid,

@@ -109,8 +109,6 @@ module sht_cellbuf
   logic [NUM_CANDS-1:0] inw_slot1;
   logic [NUM_CANDS-1:0] rfw_slot;
   logic inw_one_bank;
-  logic inw_ready;
-  logic rfw_ready;
   logic inw_fire;
   logic rfw_fire;
   logic [NUM_BANKS-1:0] sel_in0;
@@ -292,8 +290,7 @@ module sht_cellbuf
     one_bank_second = |(cand_onehot[0] & second_valid & ~wb_next);
   end
 
-  // late select drops the banks read this cycle. It waits on init_done_r rather than the reset,
-  // whose buffer tree would otherwise lie on its paths, and the reset only gates the port readies.
+  // late select drops the banks read this cycle
   sht_cellbuf_sel u_sel (
       .i_cand_valid     (cand_valid),
       .i_cand_bank      (cand_bank),
@@ -306,23 +303,21 @@ module sht_cellbuf
       .i_read1_bank     (i_dqr_pair.c1.bank),
       .i_read2_valid    (second_read_r),
       .i_read2_bank     (second_cell_r.bank),
-      .i_hold_busy      (hold_valid_r || !init_done_r),
+      .i_hold_busy      (hold_valid_r || !i_rst_n),
       .i_inw_valid      (i_inw_valid),
       .i_inw_two        (i_inw_two),
       .i_rfw_mate_valid (i_rfw_mate_valid),
       .i_rfw_mate_bank  (i_rfw_mate.bank),
-      .o_inw_ready      (inw_ready),
-      .o_rfw_ready      (rfw_ready),
+      .o_inw_ready      (o_inw_ready),
+      .o_rfw_ready      (o_rfw_ready),
       .o_inw_slot0      (inw_slot0),
       .o_inw_slot1      (inw_slot1),
       .o_inw_one_bank   (inw_one_bank),
       .o_rfw_slot       (rfw_slot)
   );
 
-  assign o_inw_ready = i_rst_n && inw_ready;
-  assign o_rfw_ready = i_rst_n && rfw_ready;
-  assign inw_fire = i_inw_valid && inw_ready;
-  assign rfw_fire = i_rfw_valid && rfw_ready;
+  assign inw_fire = i_inw_valid && o_inw_ready;
+  assign rfw_fire = i_rfw_valid && o_rfw_ready;
 
   // cells taken, rows from the live heads
   always_comb begin

@@ -943,6 +943,10 @@ package sht_tb_pkg;
     x_port_interleaved: cross cp_port, cp_interleaved;
   endgroup
 
+  typedef class sht_dram_model;
+  // the DRAM slave of the environment, told of every copy that leaves
+  sht_dram_model dram_decoder;
+
   // egress reassembly per port, payload checks, TREADY and credit pulses
   class sht_egress_env;
     sht_egress_cg coverage;
@@ -1068,6 +1072,7 @@ package sht_tb_pkg;
           ledger.received[id] = 1;
           ledger.copies_received[id]++;
           copies_seen++;
+          if (dram_decoder != null) dram_decoder.copy_leaves(int'(id), int'(vif.tuser[9:0]));
           sht_model_egress_start(int'(id), now, port, int'(vif.tuser[9:0]), int'(vif.tuser[10]),
                                  int'(vif.tuser[11]));
           last_started_id = id;
@@ -1255,6 +1260,9 @@ package sht_tb_pkg;
       bit abandoned;
       longint started;
       longint pop_floor;
+      bit [3:0] landed_parts;
+      longint landed_at[4];
+      bit [7:0] beats_failed[4];
     } block_t;
 
     typedef struct {
@@ -1296,6 +1304,10 @@ package sht_tb_pkg;
     int chain_queue[int];
     longint spill_last[1024];
     int ambiguous_blocks;
+    // blocks whose queue is not yet known, with their candidate queues
+    bit [1023:0] undecided[int];
+    int undecided_blocks;
+    int decided_later;
     bit trace = $test$plusargs("DRAM_TRACE");
 
     // statistics
@@ -1328,6 +1340,7 @@ package sht_tb_pkg;
 
     function new(virtual sht_axi_if bus);
       vif = bus;
+      dram_decoder = this;
     endfunction
 
     function void clear_tracking();
@@ -1366,6 +1379,7 @@ package sht_tb_pkg;
       ar_presented = -1;
       staged_last = -1;
       chain_queue.delete();
+      undecided.delete();
       foreach (spill_last[q]) spill_last[q] = -1;
       fail_header_block = -1;
     endfunction
@@ -1545,8 +1559,20 @@ package sht_tb_pkg;
             candidates.push_back(k);
         end
       end
-      // A choice between candidates is not trusted: their copies of the
-      // block's packets are marked unsure for the watermarks.
+      // A block of whole packets that no header names waits for evidence of
+      // its queue, with the model told of its spill only when it is known.
+      // Other choices between candidates are not trusted: their copies of
+      // the block's packets are marked unsure for the watermarks.
+      if (candidates.size() > 1 && !continued && named < 0 && !errors_expected &&
+          block_of[b].data[0][15*count+17]) begin
+        bit [1023:0] set = '0;
+        foreach (candidates[i]) set[candidates[i]] = 1'b1;
+        undecided[b] = set;
+        undecided_blocks++;
+        $display("dram cycle %0d: block %0d could belong to %0d queues, left undecided", cycle, b,
+                 candidates.size());
+        return -2;
+      end
       if (candidates.size() > 1) begin
         int pick = named >= 0 && named inside {candidates} ? named : candidates[0];
         ambiguous_blocks++;
@@ -1557,6 +1583,99 @@ package sht_tb_pkg;
         return pick;
       end
       return candidates.size() > 0 ? candidates[0] : -1;
+    endfunction
+
+    // the model's spill of the packet starting in slot s, on queue q
+    function void spill_on(int b, int s, int q);
+      sht_packet p = ledger.sent[block_of[b].slot_id[s]];
+      sht_model_spill(int'(p.id), q, block_of[b].slot_cycle[s], block_of[b].pop_floor);
+      if (p.last_cycle > spill_last[q]) spill_last[q] = p.last_cycle;
+      if (p.mcast) mcast_spilled_on[q] = mcast_spilled_on.exists(q) ? mcast_spilled_on[q] + 1 : 1;
+    endfunction
+
+    // the model's landing of one refill burst of block b on queue q
+    function void land_cells(int b, int part, int q);
+      int first = part == 0 ? 1 : 8 * part;
+      int cells_of[int];
+      for (int s = first; s < 8 * part + 8; s++) begin
+        int id = block_of[b].slot_id[s];
+        if (s > block_of[b].count || id < 0) continue;
+        cells_of[id] = cells_of.exists(id) ? cells_of[id] + 1 : 1;
+        if (block_of[b].beats_failed[part][s%8]) sht_model_dram_error(id, q);
+      end
+      foreach (cells_of[id]) sht_model_refill(id, q, cells_of[id], block_of[b].landed_at[part]);
+    endfunction
+
+    // An undecided block takes its queue here. Its spills and the landings so
+    // far reach the model at their own cycles. A guess is marked unsure.
+    function void decide(int b, int q, bit sure, string why);
+      undecided.delete(b);
+      block_of[b].qid = q;
+      if (sure) decided_later++;
+      else ambiguous_blocks++;
+      for (int s = 1; s <= block_of[b].count && s < 32; s++) begin
+        if (block_of[b].slot_id[s] < 0 || block_of[b].slot_cell[s] != 0) continue;
+        if (!sure) sht_model_spill_unsure(block_of[b].slot_id[s]);
+        spill_on(b, s, q);
+      end
+      if (block_of[b].ahead_valid && !chain_queue.exists(block_of[b].ahead) &&
+          !(block_of.exists(block_of[b].ahead) && block_of[block_of[b].ahead].decoded &&
+            block_of[block_of[b].ahead].started > block_of[b].started))
+        chain_queue[block_of[b].ahead] = q;
+      for (int part = 0; part < 4; part++) if (block_of[b].landed_parts[part]) land_cells(b, part, q);
+      $display("dram cycle %0d: block %0d %s queue %0d, %s", cycle, b,
+               sure ? "belongs to" : "taken as", q, why);
+    endfunction
+
+    // The copy of packet id on queue q starts on egress. It cannot come from
+    // a block whose cells of the packet are not all back, so q is struck
+    // from such a block. A copy that could have come from the block when
+    // another candidate remains decides it by guess.
+    function void copy_leaves(int id, int q);
+      int blocks_of[$];
+      foreach (undecided[b]) if (undecided[b][q]) blocks_of.push_back(b);
+      foreach (blocks_of[i]) begin
+        int b = blocks_of[i];
+        bit held = 0;
+        bit back = 1;
+        for (int s = 1; s <= block_of[b].count && s < 32; s++) begin
+          if (block_of[b].slot_id[s] != id) continue;
+          held = 1;
+          if (!block_of[b].landed_parts[s/8]) back = 0;
+        end
+        if (!held) continue;
+        if (back) begin
+          decide(b, q, 1'b0, $sformatf("the copy of packet %0d on it left after the block was read",
+                                       id));
+          continue;
+        end
+        undecided[b][q] = 1'b0;
+        if (undecided[b] == '0) begin
+          tb_error($sformatf(
+                   "block %0d: the copy of packet %0d on queue %0d left before the block was read, and so did every other candidate's",
+                   b,
+                   id,
+                   q
+                   ));
+          undecided.delete(b);
+        end else if ($countones(undecided[b]) == 1) begin
+          decide(b, first_candidate(b), 1'b1, $sformatf(
+                 "the copy of packet %0d on queue %0d left before the block was read", id, q));
+        end
+      end
+    endfunction
+
+    function int first_candidate(int b);
+      for (int k = 0; k < 1024; k++) if (undecided[b][k]) return k;
+      return -1;
+    endfunction
+
+    // at a quiescent point every block still undecided is guessed
+    function void settle_undecided();
+      int blocks_of[$];
+      foreach (undecided[b]) blocks_of.push_back(b);
+      foreach (blocks_of[i])
+      decide(blocks_of[i], first_candidate(blocks_of[i]), 1'b0, "no evidence by the quiescent point");
     endfunction
 
     function void decode(int b);
@@ -1584,6 +1703,7 @@ package sht_tb_pkg;
             "block %0d: AHEAD_BLOCK %0d outside the %0d data blocks", b, header[25:6], data_blocks
             ));
       if (count >= 1 && count <= 31) block_queue = block_owner(b, count);
+      if (block_queue == -2) block_queue = first_candidate(b);
 
       for (int s = 1; s < 32; s++) begin
         logic [14:0] entry = header[15*s+17+:15];
@@ -1677,18 +1797,18 @@ package sht_tb_pkg;
           cells_spilled++;
           if (cell_number == 0) begin
             check_lossy(p, block_of[b].slot_cycle[s]);
-            sht_model_spill(int'(p.id), q, block_of[b].slot_cycle[s], block_of[b].pop_floor);
             if (p.last_cycle > staged_last) staged_last = p.last_cycle;
-            if (p.last_cycle > spill_last[q]) spill_last[q] = p.last_cycle;
             packets_spilled++;
-            if (p.mcast) begin
-              mcast_packets_spilled++;
-              mcast_spilled_on[q] = mcast_spilled_on.exists(q) ? mcast_spilled_on[q] + 1 : 1;
-            end
+            if (p.mcast) mcast_packets_spilled++;
+            if (!undecided.exists(b)) spill_on(b, s, q);
           end
           if (eop) id = -1;
           else cell_number++;
         end
+      end
+      if (undecided.exists(b)) begin
+        tb_check(id < 0, $sformatf("block %0d: undecided block ends inside packet %0d", b, id));
+        return;
       end
       block_of[b].qid = q;
       if (q >= 0 && header[5]) chain_queue[int'(header[25:6])] = q;
@@ -1726,21 +1846,19 @@ package sht_tb_pkg;
     function void land(burst_t r);
       int b = r.block;
       int first = r.part == 0 ? 1 : 8 * r.part;
-      int cells_of[int];
       if (!block_of.exists(b)) return;
       if (r.part == 0 && r.beat_failed[0]) begin
         header_errors++;
         block_of[b].header_failures++;
         return;
       end
-      for (int s = first; s < 8 * r.part + 8; s++) begin
-        int id = block_of[b].slot_id[s];
-        if (s > block_of[b].count || id < 0) continue;
-        cells_of[id] = cells_of.exists(id) ? cells_of[id] + 1 : 1;
+      for (int s = first; s < 8 * r.part + 8; s++)
+      if (s <= block_of[b].count && block_of[b].slot_id[s] >= 0)
         class_cells[block_of[b].slot_class[s]]--;
-        if (r.beat_failed[s%8]) sht_model_dram_error(id, block_of[b].qid);
-      end
-      foreach (cells_of[id]) sht_model_refill(id, block_of[b].qid, cells_of[id], cycle);
+      block_of[b].landed_parts[r.part] = 1'b1;
+      block_of[b].landed_at[r.part] = cycle;
+      block_of[b].beats_failed[r.part] = r.beat_failed;
+      if (!undecided.exists(b)) land_cells(b, r.part, block_of[b].qid);
       block_of[b].parts_read++;
       if (block_of[b].parts_read == 4) begin
         blocks_read++;
@@ -1787,6 +1905,8 @@ package sht_tb_pkg;
           tb_error($sformatf("spill write to 0x%010h outside the data blocks", addr));
         else if (w.part == 0) begin
           block_t fresh;
+          if (undecided.exists(w.block))
+            decide(w.block, first_candidate(w.block), 1'b0, "written again while undecided");
           if (discarded.exists(w.block))
             tb_error($sformatf(
                      "block %0d handed out after a failed ring burst discarded its index", w.block
@@ -2230,6 +2350,7 @@ package sht_tb_pkg;
       int mcast;
       int qid_err;
       int lossless_drop;
+      if (dram_decoder != null) dram_decoder.settle_undecided();
       sht_model_quiescent(cycle);
       points++;
       if (sht_model_stat(STAT_PENDING) != 0) begin

@@ -330,11 +330,25 @@ newer than those, and whose unfinished packet, if any, the block's first slot
 continues. A single candidate owns the block. A block that starts a segment
 and holds only multicast copies can fit two candidates, for example when one
 packet starts segments on two queues at once, or when one copy spills and the
-other stays in H. Such a block is given to the queue whose header named it,
-else to the first candidate, and every copy of its packets is taken as unsure.
-An unsure copy counts in no certain watermark span and in its widest possible
-one. A name is only a preference, because the blocks allocated ahead by an
-ended segment return to the free list and can start another queue's segment.
+other stays in H.
+
+A block with several candidates that no header names, that starts with a
+packet and ends with the end of one, is left undecided. The model hears of its
+spills and of its landed bursts only once its queue is known, and then at the
+cycles at which they were seen on the bus. A copy of one of its packets that
+starts on egress on candidate q before the block's cells of that packet have
+all been read back cannot have come from the block, so q is struck. When one
+candidate is left, it owns the block and the block's copies are judged as
+certain. When such a copy leaves after those cells were read back, or a counter
+check comes first, or the block is written again, the block is given to that
+queue (or the first candidate), and every copy of its packets is taken as
+unsure. A copy that leaves before the block was read on every candidate is an
+error. Any other block with several candidates is given to the queue whose
+header named it, else to the first candidate, and is taken as unsure in the
+same way. An unsure copy counts in no certain watermark span and in its widest
+possible one. A name is only a preference, because the blocks allocated ahead
+by an ended segment return to the free list and can start another queue's
+segment.
 A spilled copy that leaves short of its cells takes the landed cells of a
 sibling still held, with their counters. A group that names a spilling queue
 twice is not judged. Its two copies are queued back to back, and when the

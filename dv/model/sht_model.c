@@ -1577,6 +1577,29 @@ int sht_model_copy_queue(int id, int copy, int *held) {
   return base->qid;
 }
 
+/* copies on queue qid between those of two packets that were certainly
+   admitted, or -1 when either packet has no copy on the queue */
+int sht_model_admitted_between(int qid, int first_id, int second_id) {
+  const vector_t *v = &queue_requests[qid & (NUM_QUEUES - 1)];
+  int from = -1, to = -1, count = 0, i, j;
+  for (i = 0; i < 2; i++) {
+    int id = i == 0 ? first_id : second_id;
+    const packet_t *base;
+    if (id < 0 || id >= index_of_id.count || index_of_id.items[id] < 0) return -1;
+    base = &packets[index_of_id.items[id]];
+    for (j = 0; j < base->copies; j++)
+      if (base[j].qid == (qid & (NUM_QUEUES - 1))) break;
+    if (j == base->copies) return -1;
+    if (i == 0) from = base[j].qpos;
+    else to = base[j].qpos;
+  }
+  for (i = from + 1; i < to && i < v->count; i++) {
+    const packet_t *r = &packets[v->items[i]];
+    if (r->kind == KIND_REQUEST && r->processed && r->admit && !r->either) count++;
+  }
+  return count;
+}
+
 /* the copies of a packet whose block could belong to more than one of its
    queues; their watermark spans are taken as unknown */
 void sht_model_spill_unsure(int id) {

@@ -97,6 +97,7 @@ void sht_model_xoff_edge(int iclass, long long cycle, int value);
    packet */
 void sht_model_spill(int id, int qid, long long bound, long long floor);
 int sht_model_copy_queue(int id, int copy, int *held);
+int sht_model_admitted_between(int qid, int first_id, int second_id);
 void sht_model_spill_unsure(int id);
 void sht_model_refill(int id, int qid, int cells, long long cycle);
 void sht_model_dram_error(int id, int qid);

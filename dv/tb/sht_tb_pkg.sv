@@ -70,6 +70,11 @@ package sht_tb_pkg;
     int copy,
     output int held
   );
+  import "DPI-C" function int sht_model_admitted_between(
+    int qid,
+    int first_id,
+    int second_id
+  );
   import "DPI-C" function void sht_model_spill_unsure(int id);
   import "DPI-C" function void sht_model_refill(
     int id,
@@ -1260,6 +1265,7 @@ package sht_tb_pkg;
       bit abandoned;
       longint started;
       longint pop_floor;
+      bit guessed;
       bit [3:0] landed_parts;
       longint landed_at[4];
       bit [7:0] beats_failed[4];
@@ -1306,6 +1312,10 @@ package sht_tb_pkg;
     int ambiguous_blocks;
     // blocks whose queue is not yet known, with their candidate queues
     bit [1023:0] undecided[int];
+    int chain_namer[int];
+    int link_up[int];
+    int link_down[int];
+    bit last_guess;
     int undecided_blocks;
     int decided_later;
     bit trace = $test$plusargs("DRAM_TRACE");
@@ -1380,6 +1390,9 @@ package sht_tb_pkg;
       staged_last = -1;
       chain_queue.delete();
       undecided.delete();
+      chain_namer.delete();
+      link_up.delete();
+      link_down.delete();
       foreach (spill_last[q]) spill_last[q] = -1;
       fail_header_block = -1;
     endfunction
@@ -1517,6 +1530,8 @@ package sht_tb_pkg;
         sht_packet p = ledger.sent[starts[i]];
         bit found = 0;
         if (p.last_cycle < spill_last[k]) return 0;
+        // packets that follow each other in a block follow each other on the queue
+        if (i > 0 && sht_model_admitted_between(k, starts[i-1], starts[i]) > 0) return 0;
         if (!p.mcast) begin
           if (p.qid != k) return 0;
           continue;
@@ -1538,11 +1553,12 @@ package sht_tb_pkg;
     // copy of every packet starting in the block, in order, are candidates.
     // A named block whose content no candidate explains was freed by an
     // earlier segment and reallocated.
-    function int block_owner(int b, int count);
+    function int owner_of(int b, int count, int sure_name);
       int starts[$];
       int candidates[$];
       bit continued = !starts_packet(block_of[b].data[1]);
       int named = chain_queue.exists(b) ? chain_queue[b] : -1;
+      last_guess = 0;
       if (named >= 0) chain_queue.delete(b);
       for (int s = 1; s <= count && s < 32; s++)
       if (starts_packet(block_of[b].data[s])) starts.push_back(int'(block_of[b].data[s][63:32]));
@@ -1559,6 +1575,7 @@ package sht_tb_pkg;
             candidates.push_back(k);
         end
       end
+      if (sure_name >= 0 && sure_name inside {candidates}) return sure_name;
       // A block of whole packets that no header names waits for evidence of
       // its queue, with the model told of its spill only when it is known.
       // Other choices between candidates are not trusted: their copies of
@@ -1576,6 +1593,7 @@ package sht_tb_pkg;
       if (candidates.size() > 1) begin
         int pick = named >= 0 && named inside {candidates} ? named : candidates[0];
         ambiguous_blocks++;
+        last_guess = 1;
         foreach (starts[i]) sht_model_spill_unsure(starts[i]);
         if (continued) sht_model_spill_unsure(partial_id[pick]);
         $display("dram cycle %0d: block %0d could belong to %0d queues, taken as queue %0d", cycle,
@@ -1585,12 +1603,39 @@ package sht_tb_pkg;
       return candidates.size() > 0 ? candidates[0] : -1;
     endfunction
 
+    // A header names the block four places later in its segment. Until the
+    // naming block has been read back its segment cannot have drained, so
+    // the named block is still its own and both share a queue.
+    function int block_owner(int b, int count);
+      int namer = chain_namer.exists(b) ? chain_namer[b] : -1;
+      int sure_name = -1;
+      int owner;
+      bit live;
+      chain_namer.delete(b);
+      live = namer >= 0 && namer != b && block_of.exists(namer) && block_of[namer].decoded &&
+          block_of[namer].ahead_valid && block_of[namer].ahead == b &&
+          block_of[namer].landed_parts != 4'hF && !block_of[namer].abandoned;
+      if (live && !undecided.exists(namer) && block_of[namer].qid >= 0 && !block_of[namer].guessed)
+        sure_name = block_of[namer].qid;
+      owner = owner_of(b, count, sure_name);
+      if (live && undecided.exists(namer)) begin
+        if (owner >= 0 && !last_guess && undecided[namer][owner])
+          decide(namer, owner, 1'b1, $sformatf("the block %0d that it names belongs to it", b));
+        else if (owner == -2) begin
+          link_up[b] = namer;
+          link_down[namer] = b;
+        end
+      end
+      return owner;
+    endfunction
+
     // the model's spill of the packet starting in slot s, on queue q
     function void spill_on(int b, int s, int q);
       sht_packet p = ledger.sent[block_of[b].slot_id[s]];
       sht_model_spill(int'(p.id), q, block_of[b].slot_cycle[s], block_of[b].pop_floor);
       if (p.last_cycle > spill_last[q]) spill_last[q] = p.last_cycle;
       if (p.mcast) mcast_spilled_on[q] = mcast_spilled_on.exists(q) ? mcast_spilled_on[q] + 1 : 1;
+      if (p.mcast && !block_of[b].guessed && undecided.size() > 0) strike_spilled(b, int'(p.id), q);
     endfunction
 
     // the model's landing of one refill burst of block b on queue q
@@ -1611,6 +1656,7 @@ package sht_tb_pkg;
     function void decide(int b, int q, bit sure, string why);
       undecided.delete(b);
       block_of[b].qid = q;
+      block_of[b].guessed = !sure;
       if (sure) decided_later++;
       else ambiguous_blocks++;
       for (int s = 1; s <= block_of[b].count && s < 32; s++) begin
@@ -1625,6 +1671,22 @@ package sht_tb_pkg;
       for (int part = 0; part < 4; part++) if (block_of[b].landed_parts[part]) land_cells(b, part, q);
       $display("dram cycle %0d: block %0d %s queue %0d, %s", cycle, b,
                sure ? "belongs to" : "taken as", q, why);
+
+      // a block linked by its header shares the queue
+      if (link_up.exists(b)) begin
+        int other = link_up[b];
+        link_up.delete(b);
+        link_down.delete(other);
+        if (undecided.exists(other) && undecided[other][q])
+          decide(other, q, sure, $sformatf("as the block %0d that it names", b));
+      end
+      if (link_down.exists(b)) begin
+        int other = link_down[b];
+        link_down.delete(b);
+        link_up.delete(other);
+        if (undecided.exists(other) && undecided[other][q])
+          decide(other, q, sure, $sformatf("as the block %0d that names it", b));
+      end
     endfunction
 
     // The copy of packet id on queue q starts on egress. It cannot come from
@@ -1649,18 +1711,32 @@ package sht_tb_pkg;
                                        id));
           continue;
         end
-        undecided[b][q] = 1'b0;
-        if (undecided[b] == '0) begin
-          tb_error($sformatf(
-                   "block %0d: the copy of packet %0d on queue %0d left before the block was read, and so did every other candidate's",
-                   b,
-                   id,
-                   q
-                   ));
-          undecided.delete(b);
-        end else if ($countones(undecided[b]) == 1) begin
-          decide(b, first_candidate(b), 1'b1, $sformatf(
-                 "the copy of packet %0d on queue %0d left before the block was read", id, q));
+        strike(b, q, $sformatf("the copy of packet %0d on queue %0d left before the block was read",
+                               id, q));
+      end
+    endfunction
+
+    // queue q cannot own undecided block b
+    function void strike(int b, int q, string why);
+      undecided[b][q] = 1'b0;
+      if (undecided[b] == '0) begin
+        tb_error($sformatf("block %0d fits no queue: %s", b, why));
+        undecided.delete(b);
+      end else if ($countones(undecided[b]) == 1) decide(b, first_candidate(b), 1'b1, why);
+    endfunction
+
+    // A copy is written to DRAM once, so the queue of a spilled copy is
+    // struck from every other undecided block that starts the same packet.
+    function void strike_spilled(int b, int id, int q);
+      int blocks_of[$];
+      foreach (undecided[u]) if (u != b && undecided[u][q]) blocks_of.push_back(u);
+      foreach (blocks_of[i]) begin
+        int u = blocks_of[i];
+        if (!undecided.exists(u) || !undecided[u][q]) continue;
+        for (int s = 1; s <= block_of[u].count && s < 32; s++)
+        if (block_of[u].slot_id[s] == id && block_of[u].slot_cell[s] == 0) begin
+          strike(u, q, $sformatf("the copy of packet %0d on queue %0d is in block %0d", id, q, b));
+          break;
         end
       end
     endfunction
@@ -1703,6 +1779,8 @@ package sht_tb_pkg;
             "block %0d: AHEAD_BLOCK %0d outside the %0d data blocks", b, header[25:6], data_blocks
             ));
       if (count >= 1 && count <= 31) block_queue = block_owner(b, count);
+      block_of[b].guessed = last_guess;
+      if (header[5]) chain_namer[int'(header[25:6])] = b;
       if (block_queue == -2) block_queue = first_candidate(b);
 
       for (int s = 1; s < 32; s++) begin

@@ -179,6 +179,8 @@ package sht_tb_mig_pkg;
           "dram: at most %0d spill writes and %0d refill reads outstanding, %0d blocks in use, %0d reads out of order, %0d interleaved beats",
           env.dram.max_spill_writes_out, env.dram.max_refill_reads_out, env.dram.max_blocks_in_use,
           env.dram.out_of_order_reads, env.dram.interleaved_beats);
+      $display("dram: %0d blocks left undecided, %0d decided from the bus, %0d blocks guessed",
+               env.dram.undecided_blocks, env.dram.decided_later, env.dram.ambiguous_blocks);
       $display("model: %0d spilled, %0d refilled, %0d lost (%0d never staged)", sht_model_stat(
                STAT_SPILLED), sht_model_stat(STAT_REFILLED), sht_model_stat(STAT_LOST),
                sht_model_stat(STAT_LOST_UNSTAGED));

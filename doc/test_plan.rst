@@ -337,7 +337,14 @@ packet and ends with the end of one, is left undecided. The model hears of its
 spills and of its landed bursts only once its queue is known, and then at the
 cycles at which they were seen on the bus. A copy of one of its packets that
 starts on egress on candidate q before the block's cells of that packet have
-all been read back cannot have come from the block, so q is struck. When one
+all been read back cannot have come from the block, so q is struck. A queue
+is struck too when its copy of one of the block's packets is in another block,
+when an admitted copy of the queue lies between two packets that follow each
+other in the block, or when the first read of the block comes before that of
+an earlier written block of the queue that has not been read (a queue has one
+segment at a time and reads its blocks in the order written). A header names
+the block four places later in its segment, and until the naming block has
+been read back the two share a queue. When one
 candidate is left, it owns the block and the block's copies are judged as
 certain. When such a copy leaves after those cells were read back, or a counter
 check comes first, or the block is written again, the block is given to that

@@ -1716,6 +1716,40 @@ package sht_tb_pkg;
       end
     endfunction
 
+    // A queue has one segment at a time, writes its blocks in segment order
+    // and reads them in that order. When the first read of block b is issued,
+    // a queue that has an earlier written block not yet read cannot own b,
+    // and b, when its queue is known, cannot follow an undecided block
+    // written before it and not yet read.
+    function void read_order(int b);
+      int blocks_of[$];
+      if (undecided.exists(b)) begin
+        foreach (block_of[x])
+        if (x != b && block_of[x].decoded && !undecided.exists(x) && !block_of[x].guessed &&
+            block_of[x].qid >= 0 && undecided[b][block_of[x].qid] && block_of[x].next_issue == 0 &&
+            !block_of[x].abandoned && block_of[x].started < block_of[b].started)
+          blocks_of.push_back(x);
+        foreach (blocks_of[i]) begin
+          int x = blocks_of[i];
+          if (!undecided.exists(b)) break;
+          if (undecided[b][block_of[x].qid])
+            strike(b, block_of[x].qid, $sformatf(
+                   "its first read came before that of block %0d of queue %0d, written earlier", x,
+                   block_of[x].qid));
+        end
+      end else if (block_of[b].qid >= 0 && !block_of[b].guessed) begin
+        int q = block_of[b].qid;
+        foreach (undecided[u])
+        if (u != b && undecided[u][q] && block_of[u].next_issue == 0 &&
+            block_of[u].started < block_of[b].started)
+          blocks_of.push_back(u);
+        foreach (blocks_of[i])
+        if (undecided.exists(blocks_of[i]) && undecided[blocks_of[i]][q])
+          strike(blocks_of[i], q, $sformatf(
+                 "block %0d of queue %0d, written later, was read first", b, q));
+      end
+    endfunction
+
     // queue q cannot own undecided block b
     function void strike(int b, int q, string why);
       undecided[b][q] = 1'b0;
@@ -2187,6 +2221,7 @@ package sht_tb_pkg;
                      r.part,
                      k.next_issue
                      ));
+          if (!r.reread && r.part == 0 && undecided.size() > 0) read_order(r.block);
           if (!r.reread) block_of[r.block].next_issue = r.part + 1;
           if (r.part == 0 && !r.reread) block_of[r.block].header_tag = id;
           if (fail_header > 0 && r.part == 0 && (fail_header_block < 0 ||

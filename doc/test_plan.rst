@@ -326,36 +326,42 @@ four blocks allocated when a segment starts are named by no header. A unicast
 packet starting in a block names the block's queue. Otherwise the candidates
 are the queues that have had spill enabled, that hold an unsent, unspilled
 copy of every packet starting in the block, whose last spilled packet is not
-newer than those, and whose unfinished packet, if any, the block's first slot
-continues. A single candidate owns the block. A block that starts a segment
-and holds only multicast copies can fit two candidates, for example when one
-packet starts segments on two queues at once, or when one copy spills and the
-other stays in H.
+newer than those, that hold no admitted copy between two packets that follow
+each other in the block, and whose unfinished packet, if any, the block's
+first slot continues. A single candidate owns the block. A block that starts a
+segment and holds only multicast copies can fit two candidates, for example
+when one packet starts segments on two queues at once, or when one copy spills
+and the other stays in H. A header whose block has not yet been read back
+names a block of the same queue, because the segment cannot have drained, so
+such a name settles a block with several candidates.
 
 A block with several candidates that no header names, that starts with a
 packet and ends with the end of one, is left undecided. The model hears of its
 spills and of its landed bursts only once its queue is known, and then at the
-cycles at which they were seen on the bus. A copy of one of its packets that
-starts on egress on candidate q before the block's cells of that packet have
-all been read back cannot have come from the block, so q is struck. A queue
-is struck too when its copy of one of the block's packets is in another block,
-when an admitted copy of the queue lies between two packets that follow each
-other in the block, or when the first read of the block comes before that of
-an earlier written block of the queue that has not been read (a queue has one
-segment at a time and reads its blocks in the order written). A header names
-the block four places later in its segment, and until the naming block has
-been read back the two share a queue. When one
-candidate is left, it owns the block and the block's copies are judged as
-certain. When such a copy leaves after those cells were read back, or a counter
-check comes first, or the block is written again, the block is given to that
-queue (or the first candidate), and every copy of its packets is taken as
-unsure. A copy that leaves before the block was read on every candidate is an
-error. Any other block with several candidates is given to the queue whose
+cycles at which they were seen on the bus. A candidate is struck when any of
+these is seen:
+
+* its copy of one of the block's packets starts on egress before the block's
+  cells of that packet have all been read back,
+* its copy of one of the block's packets is in a block of certain queue,
+* the first read of the block comes before that of an earlier written block of
+  the candidate that has not been read, since a queue has one segment at a time
+  and reads its blocks in the order written,
+* a block of the candidate written later is read first.
+
+A block named by the undecided block's header, or naming it, shares its queue
+while the naming block is unread. When one candidate is left, it owns the block
+and the block's copies are judged as certain, and when none is left the test
+fails. When a copy of the block leaves after those cells were read back, or a
+counter check comes first, or the block is written again, the block is given to
+that queue (or the first candidate), and every copy of its packets is taken as
+unsure. Any other block with several candidates is given to the queue whose
 header named it, else to the first candidate, and is taken as unsure in the
 same way. An unsure copy counts in no certain watermark span and in its widest
-possible one. A name is only a preference, because the blocks allocated ahead
-by an ended segment return to the free list and can start another queue's
-segment.
+possible one. A name from a block already read back is only a preference,
+because the blocks allocated ahead by an ended segment return to the free list
+and can start another queue's segment. The migration summary of a test prints
+the blocks left undecided, those decided from the bus and those guessed.
 A spilled copy that leaves short of its cells takes the landed cells of a
 sibling still held, with their counters. A group that names a spilling queue
 twice is not judged. Its two copies are queued back to back, and when the

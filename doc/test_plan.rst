@@ -362,6 +362,7 @@ possible one. A name from a block already read back is only a preference,
 because the blocks allocated ahead by an ended segment return to the free list
 and can start another queue's segment. The migration summary of a test prints
 the blocks left undecided, those decided from the bus and those guessed.
+
 A spilled copy that leaves short of its cells takes the landed cells of a
 sibling still held, with their counters. A group that names a spilling queue
 twice is not judged. Its two copies are queued back to back, and when the

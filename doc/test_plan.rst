@@ -347,7 +347,7 @@ these is seen:
 * the first read of the block comes before that of an earlier written block of
   the candidate that has not been read, since a queue has one segment at a time
   and reads its blocks in the order written,
-* a block of the candidate written later is read first.
+* a block of the candidate, of certain queue and written later, is read first.
 
 A block named by the undecided block's header, or naming it, shares its queue
 while the naming block is unread. When one candidate is left, it owns the block

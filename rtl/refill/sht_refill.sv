@@ -178,6 +178,15 @@ module sht_refill
   logic commit_rfe_valid;
   logic commit_rfe_ready;
   typedef enum logic [1:0] {
+    RFF_SRC_NONE = 2'd0,
+    RFF_SRC_ABANDON = 2'd1,
+    RFF_SRC_DROP = 2'd2,
+    RFF_SRC_COMMIT = 2'd3
+  } rff_source_e;
+  rff_source_e rff_source;
+  rff_source_e rff_lock_r;
+  logic ab_rff_ready;
+  typedef enum logic [1:0] {
     RFE_SRC_NONE = 2'd0,
     RFE_SRC_RSV = 2'd1,
     RFE_SRC_ABANDON = 2'd2,
@@ -522,12 +531,12 @@ module sht_refill
         end
         A_LAND_RD: astate_r <= A_LAND_FREE;
         A_LAND_FREE: begin
-          if (i_rff_ready) begin
+          if (ab_rff_ready) begin
             astate_r <= walk_more ? A_LAND_RD : A_LAND_PICK;
           end
         end
         A_CHAIN_C0: begin
-          if (i_rff_ready && rff_out_r == '0) begin
+          if (ab_rff_ready) begin
             astate_r <= (ab_cur_r == ab_cs_r.prev) ? A_CHAIN_C1 : A_CHAIN_LINK;
           end
         end
@@ -537,12 +546,12 @@ module sht_refill
           end
         end
         A_CHAIN_C1: begin
-          if (!ab_cur_r.two || i_rff_ready) begin
+          if (!ab_cur_r.two || ab_rff_ready) begin
             astate_r <= (ab_cur_r == ab_cs_r.prev) ? A_PEND : A_CHAIN_C0;
           end
         end
         A_PEND: begin
-          if (!(ab_cs_r.open && ab_cs_r.pend_valid) || i_rff_ready) begin
+          if (!(ab_cs_r.open && ab_cs_r.pend_valid) || ab_rff_ready) begin
             astate_r <= A_EVT;
           end
         end
@@ -566,7 +575,7 @@ module sht_refill
     if (astate_r == A_LAND_PICK) begin
       ab_lost_r <= ab_popped - ab_cs_r.appended;
     end
-    if (astate_r == A_CHAIN_C1 && (!ab_cur_r.two || i_rff_ready) && ab_cur_r != ab_cs_r.prev) begin
+    if (astate_r == A_CHAIN_C1 && (!ab_cur_r.two || ab_rff_ready) && ab_cur_r != ab_cs_r.prev) begin
       ab_cur_r <= ab_link_r;
     end
   end
@@ -604,23 +613,55 @@ module sht_refill
   end
 
   // frees: abandon first, then flushed landings, then cells past COUNT
+  // A free shown and not taken keeps the port until it is taken, because a landing of a
+  // withdrawn read can be flushed while the abandon walk runs and the walk would otherwise
+  // take the port from it.
+  always_comb begin
+    rff_source = RFF_SRC_NONE;
+    if (rff_lock_r != RFF_SRC_NONE) begin
+      rff_source = rff_lock_r;
+    end else if (ab_rff_valid) begin
+      rff_source = RFF_SRC_ABANDON;
+    end else if (astate_r == A_CHAIN_LINK || astate_r == A_CHAIN_C0) begin
+      rff_source = RFF_SRC_NONE;
+    end else if (drop_valid) begin
+      rff_source = RFF_SRC_DROP;
+    end else if (commit_rff_valid) begin
+      rff_source = RFF_SRC_COMMIT;
+    end
+  end
+
   always_comb begin
     o_rff_valid = 1'b0;
     o_rff_cell = ab_rff_cell;
     drop_ready = 1'b0;
     commit_rff_ready = 1'b0;
-    if (ab_rff_valid) begin
-      o_rff_valid = 1'b1;
-    end else if (astate_r == A_CHAIN_LINK || astate_r == A_CHAIN_C0) begin
-      o_rff_valid = 1'b0;
-    end else if (drop_valid) begin
-      o_rff_valid = 1'b1;
-      o_rff_cell  = drop_cell;
-      drop_ready  = i_rff_ready;
-    end else if (commit_rff_valid) begin
-      o_rff_valid = 1'b1;
-      o_rff_cell = commit_rff_cell;
-      commit_rff_ready = i_rff_ready;
+    ab_rff_ready = 1'b0;
+    case (rff_source)
+      RFF_SRC_ABANDON: begin
+        o_rff_valid  = 1'b1;
+        ab_rff_ready = i_rff_ready;
+      end
+      RFF_SRC_DROP: begin
+        o_rff_valid = 1'b1;
+        o_rff_cell  = drop_cell;
+        drop_ready  = i_rff_ready;
+      end
+      RFF_SRC_COMMIT: begin
+        o_rff_valid = 1'b1;
+        o_rff_cell = commit_rff_cell;
+        commit_rff_ready = i_rff_ready;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rff_lock_r <= RFF_SRC_NONE;
+    end else begin
+      rff_lock_r <= (o_rff_valid && !i_rff_ready) ? rff_source : RFF_SRC_NONE;
     end
   end
 
@@ -707,6 +748,12 @@ module sht_refill
   else $error("sht_refill: abandon lost");
   a_rff_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rff_next_valid |-> rff_out_r != '0);
+  a_rff_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (o_rff_valid && !i_rff_ready) |=> o_rff_valid && $stable(
+      o_rff_cell
+  ))
+  else $error("sht_refill: free dropped or changed while waiting");
   a_withdrawn_read_cancelled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ar_valid && withdraw_r[tag_qid[rd_tag_t'(o_ar_id)]] |-> o_ar_cancel[rd_tag_t'(o_ar_id)])

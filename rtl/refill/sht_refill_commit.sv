@@ -140,6 +140,7 @@ module sht_refill_commit
   qid_t init_qid_r;
   logic rfa_empty;
   logic [RFA_CNT_W-1:0] rfa_allowed_r;
+  logic rfa_hold_r;
   logic rff_empty;
   logic rfe_empty;
   logic done_empty;
@@ -500,7 +501,8 @@ module sht_refill_commit
   assign o_lnk_valid = !lnk_empty;
   // an append waits for the links of its packet, which were queued before it
   // and for admission to take its commit, whose descriptor count must be in before the launch
-  assign o_rfa_valid = !rfa_empty && lnk_empty && (rfa_allowed_r != '0);
+  // Once shown, an append stays up while links of later packets queue behind it.
+  assign o_rfa_valid = !rfa_empty && (lnk_empty || rfa_hold_r) && (rfa_allowed_r != '0);
   assign o_rff_valid = !rff_empty;
   // a commit event shown and not taken keeps the port ahead of later class events
   assign show_commit = !rfe_empty && (cls_empty || commit_lock_r);
@@ -514,6 +516,14 @@ module sht_refill_commit
       commit_lock_r <= 1'b0;
     end else begin
       commit_lock_r <= show_commit && !i_rfe_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rfa_hold_r <= 1'b0;
+    end else begin
+      rfa_hold_r <= o_rfa_valid && !i_rfa_ready;
     end
   end
 
@@ -540,6 +550,12 @@ module sht_refill_commit
   a_append_committed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rfa_allowed_r <= RFA_CNT_W'(RFA_DEPTH))
   else $error("sht_refill_commit: more appends released than queued");
+  a_rfa_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (o_rfa_valid && !i_rfa_ready) |=> o_rfa_valid && $stable(
+      o_rfa
+  ))
+  else $error("sht_refill_commit: append dropped or changed while waiting");
   a_class_in_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) class_push |-> class_cells != '0);
 `endif

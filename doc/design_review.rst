@@ -648,6 +648,38 @@ W1 is the failure that the plan set out to close.
        queue; with the change removed from a copy of the design, bresp_error
        seed 1 fails with 61 turns and 4,923 cycles). No top-level test drives a failing write under a
        spill load with the minimum refill pool.
+   * - W3
+     - The refill free port to the cell buffer takes the abandon walk's
+       frees ahead of flushed landings and cells past COUNT, and chose again
+       every cycle. A landing of a withdrawn read is flushed after the walk's
+       quiet wait, so its free can be shown while the walk reads its next
+       landed cell. When the buffer did not take it, the walk's free replaced
+       it in the next cycle (and the walk's link wait hid it). In
+       bresp_refill_window seed 2 the cell buffer's hold assertion failed at
+       cycle 30,971, 88 cycles after a failed write of queue 0 with six of its
+       reads in flight.
+     - medium
+     - A free shown and not taken keeps the port until it is taken, and the
+       walk advances only on a free of its own. An assertion in refill checks
+       the port's hold.
+     - bresp_refill_window 2 (failed before the change, passed after it);
+       refill abandon_mid_flight 3 +READY=15 and abandon_withdraw 1
+       +READY=15, with the testbench's new hold checks on the free, append
+       and link ports (each failed before the change, passed after it)
+   * - W4
+     - A refill append was shown only while no link waited in the commit
+       stage, so that a packet's links go out ahead of it. A link of a later
+       packet queued behind a shown append that the queue manager had not
+       taken pulled the append down. This does not depend on a failed write
+       (bresp_refill_window seed 3 failed at cycle 27,702, long after the
+       abandon of queue 64), and the unit testbench had no check of it.
+     - medium
+     - An append once shown stays up until it is taken. Its own links were
+       out when it was first shown. An assertion in the commit stage checks
+       the hold.
+     - bresp_refill_window 3 (failed before the change, passed after it);
+       refill write_error 1 and header_abandon 1 with the testbench's hold
+       checks (failed before the change, passed after it)
 
 Spill turns across blocks
 -------------------------

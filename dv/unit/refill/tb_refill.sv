@@ -323,6 +323,44 @@ module tb_refill;
     $error("tb_refill: cycle %0d: %s", cycle, text);
   endfunction
 
+  // handshake holds on the outputs to the cell buffer and queue manager
+  bit rff_wait;
+  cell_id_t rff_cell_held;
+  bit rfa_wait;
+  qm_enq_t rfa_held;
+  bit lnk_wait;
+  pair_t lnk_pair_held;
+  pair_t lnk_next_held;
+  int rff_waits;
+  int rfa_waits;
+
+  function automatic void check_holds();
+    if (!rst_n) begin
+      rff_wait = 0;
+      rfa_wait = 0;
+      lnk_wait = 0;
+      return;
+    end
+    if (rff_wait && (!rff_valid || rff_cell != rff_cell_held)) begin
+      fail($sformatf("free of cell %h dropped or changed before it was taken", rff_cell_held));
+    end
+    if (rfa_wait && (!rfa_valid || rfa != rfa_held)) begin
+      fail($sformatf("append of queue %0d dropped or changed before it was taken", rfa_held.qid));
+    end
+    if (lnk_wait && (!lnk_valid || lnk_pair != lnk_pair_held || lnk_next != lnk_next_held)) begin
+      fail($sformatf("link of cell %h dropped or changed before it was taken", lnk_pair_held.c0));
+    end
+    rff_wait = rff_valid && !rff_ready;
+    rff_cell_held = rff_cell;
+    rfa_wait = rfa_valid && !rfa_ready;
+    rfa_held = rfa;
+    lnk_wait = lnk_valid && !lnk_ready;
+    lnk_pair_held = lnk_pair;
+    lnk_next_held = lnk_next;
+    rff_waits += int'(rff_wait);
+    rfa_waits += int'(rfa_wait);
+  endfunction
+
   function automatic bit chance(int pct);
     return $urandom_range(99) < pct;
   endfunction
@@ -1168,6 +1206,7 @@ module tb_refill;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    check_holds();
     observe();
     drive();
   end
@@ -1503,8 +1542,8 @@ module tb_refill;
       fail($sformatf("%0d reads withdrawn, at least %0d expected", withdrawn, withdrawn_min));
     end
     $display(
-        "tb_refill: %0d packets appended, %0d grants, %0d used, %0d loan reservations, %0d read error pulses, %0d reads withdrawn",
-        appended, grants, used_grants, loans, rresp_pulses, withdrawn);
+        "tb_refill: %0d packets appended, %0d grants, %0d used, %0d loan reservations, %0d read error pulses, %0d reads withdrawn, %0d free and %0d append cycles waited",
+        appended, grants, used_grants, loans, rresp_pulses, withdrawn, rff_waits, rfa_waits);
     if (errors != 0) begin
       $error("tb_refill: %0d errors", errors);
       $fatal(1, "tb_refill: FAIL");

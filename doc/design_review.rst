@@ -646,8 +646,9 @@ W1 is the failure that the plan set out to close.
        passed, at most 3 turns and 327 cycles from a failed write to its
        abandon, checked against 4 turns and 2 more per abandon of another
        queue; with the change removed from a copy of the design, bresp_error
-       seed 1 fails with 61 turns and 4,923 cycles). No top-level test drives a failing write under a
-       spill load with the minimum refill pool.
+       seed 1 fails with 61 turns and 4,923 cycles); bresp_refill_window seeds
+       1 to 7 (passed, failing writes with refill reads in flight under a
+       three-queue spill load with the minimum refill pool).
    * - W3
      - The refill free port to the cell buffer takes the abandon walk's
        frees ahead of flushed landings and cells past COUNT, and chose again

@@ -1867,9 +1867,17 @@ Design review findings
      - pass
    * - W2
      - refill unit test write_error, spill unit tests bresp_error and
-       abort_held
-     - pass, without a top-level run under a spill load with the minimum
-       refill pool
+       abort_held, bresp_refill_window (a spill load with the minimum refill
+       pool)
+     - pass
+   * - W3
+     - bresp_refill_window seed 2; refill unit tests abandon_mid_flight 3 and
+       abandon_withdraw 1 with +READY=15 (port hold check)
+     - pass
+   * - W4
+     - bresp_refill_window seed 3; refill unit tests write_error 1 and
+       header_abandon 1 (port hold check)
+     - pass
    * - S2
      - xoff_xon; admission unit test xon_after_headroom
      - written, without the pause path

@@ -2077,10 +2077,6 @@ R4 by incast_lossless_mcast_spill and incast_lossless_mcast7.
    * - incast_then_steady at 24 Gb/s (written)
      - in the test list as a known failure, with the reason given in
        ``dv/tests/known_failures.txt``
-   * - reset_pulse_commit (written)
-     - in the test list as a known failure: a design assertion fires after a
-       one-cycle reset while ``COMMIT_BUSY`` is set, and every testbench check
-       passes
    * - multicast to a group that names a spilling queue twice
      - not judged, because the bus does not show which of the two copies
        reached DRAM when the queue starts to spill between them

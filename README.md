@@ -51,13 +51,15 @@ one 575 MHz clock, and the reference flow is ASAP7.
 - Queue manager with 65,536 descriptors, the H and T lists of every queue, conditional spill pops
   checked against the engine's room and the active lossless modes, close, splice and abandon, refill
   appends, and same-queue bypass on both sides.
-- Migration to DRAM: the spill engine keeps several popped packets of a turn in flight and writes 2 KB
+- Migration to DRAM: the spill engine keeps several popped packets of a turn in flight, continues a
+  turn into the next block of its queue on a further grant, and writes 2 KB
   blocks as four 512-byte bursts with up to 32 writes in flight, refill keeps 64 reads in flight,
   reorders them in the cell buffer and commits in order, the block manager keeps its free list in DRAM
   behind two 1,024-entry caches, and the arbiter shares DRAM among queues by weight. Re-spill while
   refill is in flight, closing on a lossless class at the pop, COMMIT_DONE waiting on DRAM cells of
-  classes made lossless, BRESP and RRESP errors with segment abandon (reads of the abandoned queue
-  withdrawn), and an empty DRAM pool all work.
+  classes made lossless, BRESP and RRESP errors with segment abandon (the queue's refill reads
+  withdrawn three cycles after a failing write response, and no block of the segment written after
+  it), and an empty DRAM pool all work. `DRAM_FREE_BLOCKS` gives the blocks the manager can hand out.
 - Three-level scheduler: strict priority and deficit round robin over queues, classes and ports, PFC
   pause gating of lossless classes within two cycles, CIR and PIR token buckets for 48 classes and 6
   ports, and exact credit check with the head packet's beats. Per-queue STRICT and QUANTUM and the
@@ -96,45 +98,63 @@ design, seed 1 unless the command names another.
 | Queue below its guarantee | never drops | no drop | `make test UNIT=top TEST=guarantee_under_aggressor` |
 | Queue below its guarantee, multicast and spill running | never drops | no drop | `make test UNIT=top TEST=guarantee_under_aggressor_mcast_spill` |
 | Dynamic-threshold settling | within 1% of the pool | every point settles within its tolerance | `make test UNIT=top TEST=dt_settle` |
-| Multicast packet rate, 64 bytes | the specification's budget, one packet per c decision cycles | 82.18 Mpps with 7 copies (575.2 million copies per second), 143.75 with 4, 287.50 with 2, 575.00 with 1 | `make test UNIT=top TEST=mcast_rate` |
-| Multicast egress, 64-byte copies | 200 Gb/s | 199.61 Gb/s with groups of seven, 199.56 with groups of two, 197.62 with groups of one (a miss, see the known issues) | `make test UNIT=top TEST=mcast_rate` |
+| Multicast packet rate, 64 bytes | the specification's budget, one packet per c decision cycles | 82.18 Mpps with 7 copies (575.2 million copies per second), 143.75 with 4, 287.55 with 2, 575.00 with 1 | `make test UNIT=top TEST=mcast_rate` |
+| Multicast egress, 64-byte copies | 200 Gb/s | 200.00 Gb/s with groups of one, 199.36 with groups of two, 199.85 with groups of seven | `make test UNIT=top TEST=mcast_rate` |
 | DWRR queue shares | within 2% in every 200,000-cycle window | 0.9946 to 1.0044 of weight | `make test UNIT=top TEST=dwrr_shares` |
 | DWRR queue shares, 1,024 queues backlogged | within 2% in every window | 0.9871 to 1.0128 of weight, seeds 1 and 2 | `make test UNIT=top TEST=sched_1024_queues` |
 | DWRR port shares, egress throttled, 1:2:4:8 and 3:1 | within 2% in every window | 0.9974 to 1.0022 (1:2:4:8) and 0.9997 to 1.0003 (3:1) of weight, about 7,000 windows each, seeds 1 to 3 | `make test UNIT=top TEST=dwrr_shares_port` |
 | Strict port, egress throttled | served first; a waking strict port behind at most 95 lower beats | no lower packet between two strict packets; at most 66 lower beats ahead of a waking one, seeds 1 to 3 | `make test UNIT=top TEST=strict_priority_port` |
 | Port CIR and PIR, class CIR and PIR, egress throttled | within 1% | port CIR 0.9974 to 1.0050, port PIR 0.9980 to 1.0026, class CIR 0.9981 to 1.0019, class PIR 0.9994 to 1.0007 of the rate, seeds 1 to 3 | `make test UNIT=top TEST=shaper_rates` |
 | Queue STRICT and QUANTUM at a commit | from the next cycle | strict precedence and DWRR shares judged from the commit, seeds 1 and 2 | `make test UNIT=top TEST=sched_mode_flip` |
+| Queue ranges (QBASE, QCOUNT) moved at a commit with queues backlogged | shares within 2% in every window, strict precedence and ranges from the cycle after the commit | class shares 0.9982 to 1.0012, queue shares 0.9953 to 1.0056 of weight, 3,388 to 3,456 launches judged against the moved strict queue, no launch of the queues cut from a range, seeds 1 to 3 | `make test UNIT=top TEST=sched_range_commit` |
 | Pause gating | no launch from 2 cycles after pause | 0 late launches | `make test UNIT=top TEST=pause_gating` |
 | Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
-| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 28.6 bytes per cycle, 64.3% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
-| Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.270 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
+| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 29.0 bytes per cycle, 65.2% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
+| Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.326 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
+| Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.629 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
+| Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.491 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
+| Spill rate, one-cell packets, queue manager ready low in 26% of cycles | 0.259 cells per cycle | 0.292 | `make test UNIT=spill TEST=stream SEED=6 SIM_ARGS="+CELLS=1 +SPREADY=74"` |
 | T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 5 cells | `make test UNIT=top TEST=spill_100g_staging` |
+| T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 22 and 15 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
 | Spilled 25 Gb/s queue at 500 ns DRAM latency | no egress gap | 24.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_25g_no_gap` |
 | Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
 | Spilled 100 Gb/s queue of 64-byte packets at 500 ns | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns SEED=2 SIM_ARGS=+LENGTH=64` |
-| Long random test (unicast and multicast, lossless, spill, DRAM errors, commits) | judged by the model | passes at seeds 1 to 5 | `make test UNIT=top TEST=random_mix` |
+| Long random test (unicast and multicast, lossless, spill, DRAM errors, commits) | judged by the model | passes at seeds 1 to 5, and at seed 1 from start states 2 and 3 | `make test UNIT=top TEST=random_mix` |
+| Failing spill writes with refill reads of the queue in flight, three queues spilling, `REFILL_POOL_SIZE` 288 | abandon as the Errors section says, no hang, every other spilling queue still refilled | passes at seeds 1 to 7; at seed 1, 9 of 9 failing responses came with 2 to 7 refill reads of the queue in flight (3 with one waiting on AR), and 171 blocks and 439 copies were lost as the model counts | `make test UNIT=top TEST=bresp_refill_window` |
+| No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
+| Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 230 cycles, seed 1 | `make test UNIT=spill TEST=bresp_error` |
+| DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
 | Line and branch coverage of `rtl/` | 90% | 98.89% of lines, 92.60% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast` and `deq` pass; `dram_blk` and `cellbuf` fail on router DRC at the macro pins; the other units were not laid out | `make pnr` |
-| Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks | `make gate-smoke` |
-| Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles | `make gate-xcheck` |
-| Full-size synthesis, slow corner | 1.739 ns | missed by 65 ps by the layout estimate, 934,327 cells, 129,221 registers | `make synth` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast_count`, `stats`, `ingress`, `dram_arb`, `admit` and `refill` pass every check (and `mcast` and `deq` in an earlier run); `qm` misses WC setup by 20.5 ps; `dram_blk` has 152 router DRC violations; `cellbuf` and `regs` fail in global route on congestion; `spill` and `sched` were not laid out | `make pnr` |
+| Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks, on the netlist of an earlier state (not rerun on this one) | `make gate-smoke` |
+| Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles, on the netlist of an earlier state (not rerun on this one) | `make gate-xcheck` |
+| Full-size synthesis, slow corner | 1.739 ns | met with 21 ps to spare by the layout estimate (latest path from the queue manager's dequeue event to a class deficit of the scheduler), 947,447 cells, 130,472 registers, 2,118,268 um2 | `make synth` |
 | RAM macros at full size | | 517 fakeram7 256 x 256 and 2,069 fakeregfile 128 x 64 (4,687 register-file macros without packing) | `make synth` |
 
 | Unit laid out | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|
-| `mcast` | 3,547 | 497 | +515.8 / +810.3 | +19.6 / +17.6 | 0 | equal |
-| `deq` | 26,136 | 3,381 | +322.9 / +684.5 | +22.7 / +7.4 | 0 | equal |
+| `mcast_count` | 4,005 | 9,673 | +326.2 / +781.7 | +36.5 / +27.5 | 0 | equal |
+| `stats` | 13,551 | 17,725 | +279.7 / +619.3 | +41.3 / +9.8 | 0 | equal |
+| `ingress` | 22,118 | 7,348 | +170.3 / +570.2 | +22.6 / +12.4 | 0 | equal |
+| `dram_arb` | 43,254 | 5,330 | +135.3 / +576.0 | +31.2 / +12.0 | 0 | equal |
+| `admit` | 72,353 | 18,039 | +8.4 / +458.0 | +46.6 / +15.3 | 0 | equal |
+| `refill` | 137,913 | 31,107 | +91.6 / +476.4 | +13.4 / +13.9 | 0 | equal |
+| `qm` (4,096 descriptors) | 54,715 | 59,972 | -20.5 / +373.3 | +32.1 / +11.9 | 0 | equal |
+| `mcast` (earlier run) | 3,547 | 497 | +515.8 / +810.3 | +19.6 / +17.6 | 0 | equal |
+| `deq` (earlier run) | 26,136 | 3,381 | +322.9 / +684.5 | +22.7 / +7.4 | 0 | equal |
 
-The synthesis figure is the tool's estimate with wires, clock tree and port buffers, on the design
-before the last scheduler and refill changes. Its latest paths run from the scheduler's held class
-selection to the launch queue number. The gate-level runs use the same netlist. `make pnr` lays the
+The synthesis figure is the tool's estimate with wires, clock tree and port buffers, on the merged
+design before its last refill port fix. The gate-level runs use an earlier netlist and were not rerun. `make pnr` lays the
 block out unit by unit from `syn/config.mk` and `syn/sht.sdc`, each unit at the parameters it has in
 the top, except that the cell buffer (8 banks of 256 rows instead of 32 of 2,048, which would need 512
 macros), the queue manager (4,096 descriptors instead of 65,536) and the DRAM block manager (caches of
-256 entries instead of 1,024) are built smaller. The whole block, about 934,000 cells, is only
-synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass and some targets
-are missed (see the known issues).
+256 entries instead of 1,024) are built smaller. Units with macros are placed in macro columns by
+`syn/macro_columns.tcl`, with every macro in R0 and its pins off the M3 and M5 tracks, which is what
+routes clean at the macros' pin edges. The layout figures are of the RTL before this round of spill,
+refill and scheduler changes. The whole block, about 942,000 cells, is only
+synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass
+(see the known issues).
 
 ## Running
 
@@ -181,18 +201,11 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 
 | Item | Reason |
 |---|---|
-| Test `incast_then_steady` (top, seed 1) fails | at 24 Gb/s a queue is still SPILLING 300,000 cycles after the incast; spill plus refill of the four queues needs about as much DRAM bandwidth as the block sustains and the backlog drains at 1 Gb/s per queue, so the result depends on the seed (it passes at 18 Gb/s) |
-| Spill rate of 65 and 129-byte packets: tests `spill stream 5` (spill unit) and `spill_100g_staging` seeds 2 and 3 (top) fail | one queue of 65-byte packets is spilled at 0.447 cells per cycle against the 0.512 that a 100GbE port brings, and 129-byte packets at about 0.41 against 0.44, so T grows (by 3,514 and 1,476 cells in the top-level runs against a bound of 124); pops of one queue are three cycles apart and every 31-cell block costs about 22 cycles more for the end of the turn, the next grant and the load of the queue's state. One-cell packets meet their rate (0.270 against 0.259) |
-| Test `mcast_rate` (top, seed 1) fails | 64-byte copies to groups of one queue leave at 197.62 Gb/s on ports 0 to 4 (port 4 at 97.62 of its 100 Gb/s) against 200 Gb/s within 0.5%; groups of two and seven reach 199.56 and 199.61 Gb/s, and the decision-slot rates meet the budget. The miss appeared when the egress window and the overlapped multicast setup were combined, and its cause has not been found |
-| Test `spill stream 6` (spill unit) fails | when launches of other queues hold the queue manager's spill ready low in 26% of cycles, one-cell packets are spilled at 0.246 cells per cycle against 0.259 |
-| Runs that fail in the coverage build only | under Verilator's random start, the spill unit test `bresp_error` (seed 1) ends with 33 DRAM blocks held against 28 counted lost and one packet read back with 89 of its 91 cells, and the top-level `random_mix` (seed 1) finds a packet of queue 264 starting in a block while an earlier packet of that queue, from a segment abandoned on a write error, is unfinished. Both pass in the simulator. The causes have not been found, so a block leak or lost cells after a write error are not ruled out; both runs are listed in `dv/coverage/known_failures.txt` |
-| Refill reads after a failing spill write | a refill read of the queue can still be presented for the first time between the failing BRESP and the arrival of the spill engine's abandon at refill, which waits for a spill turn in progress, because only the spill engine knows the queue of a failing write; the read's data is discarded, but the specification's Errors section allows no such read |
+| Test `incast_then_steady` (top, seed 1) fails | at 24 Gb/s the four queues are still SPILLING with 490 to 660 cells each in DRAM 300,000 cycles after the incast; spill plus refill of the four queues needs about as much DRAM bandwidth as the block sustains and the backlog drains at only 1 Gb/s per queue, so the result depends on the seed and on small timing changes (it passes at 18 Gb/s) |
 | Queue order proof is bounded | `make formal` proves queue order, descriptor conservation and backlog reporting for the first 16 cycles after reset, a depth that holds a whole spill, close and splice of one queue while another is served; k-induction does not close without invariants that tie the shadow lists to the link RAM. Descriptor reuse and a third launch of a queue are checked in simulation only, and the stop flag, lossless modes and partial room of a spill pop are not driven by the harness |
-| Murphi model run times | after the spill pops were pipelined, `make model` took 536 s (migration) and 872 s (queue manager pipeline) on a loaded machine, past the five-minute budget; no unloaded run was made, and the models were not cut down |
 | Mutant 4 (ingress) waived | equivalent: the reset value it changes is never read, but its eqy proof no longer finishes within 20 minutes since the beat FIFO moved to RAM |
-| Scheduler mode change of row 43 | the mutant row's line left with the configuration sweep. The same fault applied by hand to the replacing line (`known_nxt = known_r \| ~mode_changed`) survives the scheduler's mode_flip unit test; it looks equivalent, but no proof was run |
-| Queue ranges moved at a commit | `QBASE` and `QCOUNT` take effect at the commit by range compares, but no test moves a range at a commit while its queues are backlogged |
-| Multicast blocks in the testbench | a DRAM block that starts a segment and holds only multicast copies can fit two spilling queues of one group; the testbench cannot tell which from the bus, so those copies get a weaker check and are left out of the certain part of the watermark bounds. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |
-| `make pnr` fails | units are laid out one at a time; `mcast` and `deq` pass every check, but units with register-file or SRAM macros fail on router DRC violations at the macro pin edges (`dram_blk` 841 after two attempts, `cellbuf` 2,385, with a setup slack of -185 ps after global route), and `qm`, `ingress`, `stats`, `admit`, `dram_arb`, `refill`, `regs`, `spill`, `sched` and `mcast_count` have not been laid out. Several units are past 40,000 cells even alone (`sched` about 300,000) |
-| Synthesis timing | the full-size layout estimate misses 1.739 ns by 65 ps, on the scheduler's path from the held class selection to the launch queue number; the ideal-wire report before buffering is worst at -9.9 ns, on the spill engine's state flags behind the packed state RAM, and admission's credit-RAM write addresses are at -4.3 ns. The launch path of the scheduler was restructured; the number is an estimate, and no full layout was run |
+| Multicast blocks in the testbench | a DRAM block of whole multicast packets that fits two spilling queues of one group is left undecided until the bus shows its queue (a candidate's copy leaving before the block is read back, its copy in another block, the block read out of a candidate's segment order, an admitted copy between two of the block's packets, or a header chain while the naming block is unread). When a copy leaves after the block was read, or a counter check comes first, the queue is guessed, and those copies get a weaker check and are left out of the certain part of the watermark bounds (10 of 14 such blocks in `make test UNIT=top TEST=mcast_lossless_spilling SEED=2`, 3 of 6 with seed 1, 1 of 8 with seed 3). Blocks that continue a packet are still guessed at once. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |
+| Testbench rule for late first bursts | the top-level DRAM slave counts a block as part of an abandoned segment only if its first write burst was presented no later than the failing response, but the specification lets the spill engine present a first burst up to 2 cycles after it, and such a burst can wait in the arbiter; a block of that kind would be taken for the next segment and give a false testbench error. No run has shown it |
+| `make pnr` fails | units are laid out one at a time. `mcast_count`, `stats`, `ingress`, `dram_arb`, `admit` and `refill` pass every check, and `mcast` and `deq` passed in an earlier run. `dram_blk` ends with 152 router DRC violations at the pins of macros turned MY, the best of two attempts; the all-R0 column placement found afterwards (now in `syn/`) has not been run on it. `cellbuf` does not route: in macro columns the 512-bit buses of its 256 x 256 macros overflow global route (40,371 tracks), and under the macro placer the last figures are 2,385 DRC violations and -185 ps, with the reset reaching `o_rfw_ready` through the combinational gating of the readies (-258 ps after clock tree). `regs` overflows global route by 31,922 tracks (setup -530 ps and hold -161 ps at global route on the `o_eclass_cfg` outputs). `qm` misses WC setup by 20.5 ps on the port-to-port path from `i_launch_valid` to `o_sp_req_ready`. `spill` and `sched` were not laid out; `sched` is 272,840 cells at full size and has no size parameter |
+| Synthesis timing | the full-size layout estimate meets 1.739 ns by 21 ps (an earlier run of this session, before the spill, refill and scheduler merges, missed by 75 ps), but the ideal-wire report before buffering is worst at -6,951 ps, at the write masks of the register block's multicast table macros driven from one clear flag, and no full layout of the block was run. The synthesized run did not include the last refill port fix |
 | CI time | a full run of `.ci/run` took 51 minutes on the 8-core build machine (the regression about 30 of them), against the aim of about half an hour, after the random tests went to three seeds or more and `random_mix` to five |

@@ -124,7 +124,7 @@ design, seed 1 unless the command names another.
 | No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 230 cycles, seed 1 | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
-| Line and branch coverage of `rtl/` | 90% | 98.89% of lines, 92.60% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.2% of lines, 93.0% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast_count`, `stats`, `ingress`, `dram_arb`, `admit` and `refill` pass every check (and `mcast` and `deq` in an earlier run); `qm` misses WC setup by 20.5 ps; `dram_blk` has 152 router DRC violations; `cellbuf` and `regs` fail in global route on congestion; `spill` and `sched` were not laid out | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks, on the netlist of an earlier state (not rerun on this one) | `make gate-smoke` |
@@ -185,8 +185,12 @@ The top-level testbench in `dv/tb/` drives the ports only and checks against the
 reference model in `dv/model/` (admission with the exact counter table and LFSR, per-queue order and
 bytes across migration, DRAM and refill counters, scheduler shares and rates, statistics), which is
 written from the specification. A DRAM slave model checks the AXI4 rules, returns reads out of order
-across IDs and injects BRESP and RRESP errors. Tests run from a random start state in two-state
-simulation, and a few listed runs start in four-state simulation. The random tests run at three seeds or
+across IDs and injects BRESP and RRESP errors, and it flags a refill read of an abandoned segment
+presented after the failing response. At the end of every test with a DRAM region the testbench checks
+that `DRAM_FREE_BLOCKS` and the blocks counted lost add up to the pool and that every admitted copy
+left, was counted lost or is still held. Tests run from a random start state in two-state
+simulation, and a few listed runs start in four-state simulation. The DRAM error tests also run from
+two more start states (`+START=` in the lists). The random tests run at three seeds or
 more, and every reset test checks that no port accepts a transfer in reset and that the block leaves
 reset as specified, including resets of one cycle in traffic, in spill and in a commit. The test plan
 is `doc/test_plan.rst`, and the design review table is `doc/design_review.rst`. The migration protocol

@@ -79,19 +79,19 @@ one 575 MHz clock, and the reference flow is ASAP7.
 
 Throughput is measured at the egress stream with one MAC model per port draining at its line rate
 (ports 0 to 3 at 25 Gb/s, port 4 at 100 Gb/s) and counting 20 bytes of wire overhead per packet. The
-DRAM model serves 44.5 bytes per cycle. The figures are from the regression run of this state of the
-design, seed 1 unless the command names another.
+DRAM model serves 44.5 bytes per cycle. The simulation figures are from the regression of this state
+of the design in one run of `.ci/run`, seed 1 unless the command names another.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Throughput, 64-byte packets | 200 Gb/s, no drops | 199.91 Gb/s, no drops | `make test UNIT=top TEST=line_rate_64` |
-| Throughput, 65-byte packets | 200 Gb/s, no drops | 199.90 Gb/s, no drops | `make test UNIT=top TEST=line_rate_65` |
-| Throughput, 66-byte packets | 200 Gb/s, no drops | 199.95 Gb/s, no drops | `make test UNIT=top TEST=line_rate_66` |
-| Throughput, 129-byte packets | 200 Gb/s, no drops | 199.99 Gb/s, no drops | `make test UNIT=top TEST=line_rate_129` |
+| Throughput, 64-byte packets | 200 Gb/s, no drops | 199.93 Gb/s, no drops | `make test UNIT=top TEST=line_rate_64` |
+| Throughput, 65-byte packets | 200 Gb/s, no drops | 199.93 Gb/s, no drops | `make test UNIT=top TEST=line_rate_65` |
+| Throughput, 66-byte packets | 200 Gb/s, no drops | 199.97 Gb/s, no drops | `make test UNIT=top TEST=line_rate_66` |
+| Throughput, 129-byte packets | 200 Gb/s, no drops | 200.02 Gb/s, no drops | `make test UNIT=top TEST=line_rate_129` |
 | Throughput, 1,500-byte packets | 200 Gb/s, no drops | 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_1500` |
 | Throughput, 9,216-byte packets | 200 Gb/s, no drops | 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_9216` |
 | Throughput, size mix | 200 Gb/s, no drops | 199.57 Gb/s, no drops | `make test UNIT=top TEST=line_rate_mix` |
-| Throughput, 64, 65 and 66-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | passes, no drops, 4,619, 9,232 and 9,064 cells written to DRAM in the window | `make test UNIT=top TEST=line_rate_64_spill` (and `_65_spill`, `_66_spill`) |
+| Throughput, 64, 65 and 66-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | passes, no drops, 4,619, 9,229 and 9,120 cells written to DRAM in the window | `make test UNIT=top TEST=line_rate_64_spill` (and `_65_spill`, `_66_spill`) |
 | Lossless 5-to-1 incast | no lossless drop | 0 drops, 34 XOFF edges timed against the model | `make test UNIT=top TEST=incast_lossless` |
 | Headroom for 65-byte packets at 100 Gb/s | no lossless drop | 592 cells needed and held | `make test UNIT=admit TEST=headroom_65b` |
 | Lossless 5-to-1 incast with multicast and spill running | no lossless drop, XOFF within 8 cycles | 0 drops in 1,205 lossless copies, 24 XOFF crossings, XOFF at most 0 cycles after the counter update | `make test UNIT=top TEST=incast_lossless_mcast_spill` |
@@ -100,31 +100,33 @@ design, seed 1 unless the command names another.
 | Dynamic-threshold settling | within 1% of the pool | every point settles within its tolerance | `make test UNIT=top TEST=dt_settle` |
 | Multicast packet rate, 64 bytes | the specification's budget, one packet per c decision cycles | 82.18 Mpps with 7 copies (575.2 million copies per second), 143.75 with 4, 287.55 with 2, 575.00 with 1 | `make test UNIT=top TEST=mcast_rate` |
 | Multicast egress, 64-byte copies | 200 Gb/s | 200.00 Gb/s with groups of one, 199.36 with groups of two, 199.85 with groups of seven | `make test UNIT=top TEST=mcast_rate` |
-| DWRR queue shares | within 2% in every 200,000-cycle window | 0.9946 to 1.0044 of weight | `make test UNIT=top TEST=dwrr_shares` |
+| DWRR queue shares | within 2% in every 200,000-cycle window | 0.9913 to 1.0100 of weight | `make test UNIT=top TEST=dwrr_shares` |
 | DWRR queue shares, 1,024 queues backlogged | within 2% in every window | 0.9871 to 1.0128 of weight, seeds 1 and 2 | `make test UNIT=top TEST=sched_1024_queues` |
-| DWRR port shares, egress throttled, 1:2:4:8 and 3:1 | within 2% in every window | 0.9974 to 1.0022 (1:2:4:8) and 0.9997 to 1.0003 (3:1) of weight, about 7,000 windows each, seeds 1 to 3 | `make test UNIT=top TEST=dwrr_shares_port` |
+| DWRR port shares, egress throttled, 1:2:4:8 and 3:1 | within 2% in every window | 0.9976 to 1.0064 of weight over both weight sets, seeds 1 to 3 | `make test UNIT=top TEST=dwrr_shares_port` |
 | Strict port, egress throttled | served first; a waking strict port behind at most 95 lower beats | no lower packet between two strict packets; at most 66 lower beats ahead of a waking one, seeds 1 to 3 | `make test UNIT=top TEST=strict_priority_port` |
 | Port CIR and PIR, class CIR and PIR, egress throttled | within 1% | port CIR 0.9974 to 1.0050, port PIR 0.9980 to 1.0026, class CIR 0.9981 to 1.0019, class PIR 0.9994 to 1.0007 of the rate, seeds 1 to 3 | `make test UNIT=top TEST=shaper_rates` |
 | Queue STRICT and QUANTUM at a commit | from the next cycle | strict precedence and DWRR shares judged from the commit, seeds 1 and 2 | `make test UNIT=top TEST=sched_mode_flip` |
 | Queue ranges (QBASE, QCOUNT) moved at a commit with queues backlogged | shares within 2% in every window, strict precedence and ranges from the cycle after the commit | class shares 0.9982 to 1.0012, queue shares 0.9953 to 1.0056 of weight, 3,388 to 3,456 launches judged against the moved strict queue, no launch of the queues cut from a range, seeds 1 to 3 | `make test UNIT=top TEST=sched_range_commit` |
 | Pause gating | no launch from 2 cycles after pause | 0 late launches | `make test UNIT=top TEST=pause_gating` |
 | Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
-| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 29.0 bytes per cycle, 65.2% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
+| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 33.9 bytes per cycle, 76.3% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
 | Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.326 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
 | Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.629 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
 | Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.491 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
 | Spill rate, one-cell packets, queue manager ready low in 26% of cycles | 0.259 cells per cycle | 0.292 | `make test UNIT=spill TEST=stream SEED=6 SIM_ARGS="+CELLS=1 +SPREADY=74"` |
 | T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 5 cells | `make test UNIT=top TEST=spill_100g_staging` |
-| T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 22 and 15 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
+| T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 16 and 15 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
 | Spilled 25 Gb/s queue at 500 ns DRAM latency | no egress gap | 24.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_25g_no_gap` |
 | Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
 | Spilled 100 Gb/s queue of 64-byte packets at 500 ns | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns SEED=2 SIM_ARGS=+LENGTH=64` |
 | Long random test (unicast and multicast, lossless, spill, DRAM errors, commits) | judged by the model | passes at seeds 1 to 5, and at seed 1 from start states 2 and 3 | `make test UNIT=top TEST=random_mix` |
 | Failing spill writes with refill reads of the queue in flight, three queues spilling, `REFILL_POOL_SIZE` 288 | abandon as the Errors section says, no hang, every other spilling queue still refilled | passes at seeds 1 to 7; at seed 1, 9 of 9 failing responses came with 2 to 7 refill reads of the queue in flight (3 with one waiting on AR), and 171 blocks and 439 copies were lost as the model counts | `make test UNIT=top TEST=bresp_refill_window` |
 | No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
-| Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 230 cycles, seed 1 | `make test UNIT=spill TEST=bresp_error` |
+| Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 267 cycles over 32 failing writes, seed 1 | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
 | Line and branch coverage of `rtl/` | 90% | 99.2% of lines, 93.0% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
+| Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 63 killed, 10 proved equivalent with eqy, 1 waived (row 4), 0 survived | `make mutants` |
+| Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast_count`, `stats`, `ingress`, `dram_arb`, `admit` and `refill` pass every check (and `mcast` and `deq` in an earlier run); `qm` misses WC setup by 20.5 ps; `dram_blk` has 152 router DRC violations; `cellbuf` and `regs` fail in global route on congestion; `spill` and `sched` were not laid out | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks, on the netlist of an earlier state (not rerun on this one) | `make gate-smoke` |
@@ -173,6 +175,12 @@ synthesized and timed (`make synth`). No release is stated: `make pnr` does not 
 | `make coverage` | line and branch coverage of `rtl/` under Verilator over `dv/coverage/tests.txt`, `JOBS` at a time |
 | `make model` | the Murphi models of the migration protocol and the queue manager pipeline (needs rumur) |
 
+A full run of `.ci/run` (lint, elaboration, the regression, mutants, proofs and coverage, with lint,
+elaboration and the proofs beside the regression) took 31 minutes on the 8-core build machine, from a
+clean clone with an empty `HOME`. It prints the time of each step. The regression starts its longest runs
+first, by `dv/tests/durations.txt`, which `scripts/regress.sh` writes after each run to
+`build/sim/durations.txt`.
+
 The commands of the simulator, synthesis, layout and equivalence tools are kept in `tools/`, whose
 README gives their versions and which tool runs each step. The specification is `doc/interface.rst`,
 the unit structure is in `doc/microarchitecture.rst`, and the register header is
@@ -212,4 +220,3 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Testbench rule for late first bursts | the top-level DRAM slave counts a block as part of an abandoned segment only if its first write burst was presented no later than the failing response, but the specification lets the spill engine present a first burst up to 2 cycles after it, and such a burst can wait in the arbiter; a block of that kind would be taken for the next segment and give a false testbench error. No run has shown it |
 | `make pnr` fails | units are laid out one at a time. `mcast_count`, `stats`, `ingress`, `dram_arb`, `admit` and `refill` pass every check, and `mcast` and `deq` passed in an earlier run. `dram_blk` ends with 152 router DRC violations at the pins of macros turned MY, the best of two attempts; the all-R0 column placement found afterwards (now in `syn/`) has not been run on it. `cellbuf` does not route: in macro columns the 512-bit buses of its 256 x 256 macros overflow global route (40,371 tracks), and under the macro placer the last figures are 2,385 DRC violations and -185 ps, with the reset reaching `o_rfw_ready` through the combinational gating of the readies (-258 ps after clock tree). `regs` overflows global route by 31,922 tracks (setup -530 ps and hold -161 ps at global route on the `o_eclass_cfg` outputs). `qm` misses WC setup by 20.5 ps on the port-to-port path from `i_launch_valid` to `o_sp_req_ready`. `spill` and `sched` were not laid out; `sched` is 272,840 cells at full size and has no size parameter |
 | Synthesis timing | the full-size layout estimate meets 1.739 ns by 21 ps (an earlier run of this session, before the spill, refill and scheduler merges, missed by 75 ps), but the ideal-wire report before buffering is worst at -6,951 ps, at the write masks of the register block's multicast table macros driven from one clear flag, and no full layout of the block was run. The synthesized run did not include the last refill port fix |
-| CI time | a full run of `.ci/run` took 51 minutes on the 8-core build machine (the regression about 30 of them), against the aim of about half an hour, after the random tests went to three seeds or more and `random_mix` to five |

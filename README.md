@@ -219,4 +219,4 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Multicast blocks in the testbench | a DRAM block of whole multicast packets that fits two spilling queues of one group is left undecided until the bus shows its queue (a candidate's copy leaving before the block is read back, its copy in another block, the block read out of a candidate's segment order, an admitted copy between two of the block's packets, or a header chain while the naming block is unread). When a copy leaves after the block was read, or a counter check comes first, the queue is guessed, and those copies get a weaker check and are left out of the certain part of the watermark bounds (10 of 14 such blocks in `make test UNIT=top TEST=mcast_lossless_spilling SEED=2`, 3 of 6 with seed 1, 1 of 8 with seed 3). Blocks that continue a packet are still guessed at once. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |
 | Testbench rule for late first bursts | the top-level DRAM slave counts a block as part of an abandoned segment only if its first write burst was presented no later than the failing response, but the specification lets the spill engine present a first burst up to 2 cycles after it, and such a burst can wait in the arbiter; a block of that kind would be taken for the next segment and give a false testbench error. No run has shown it |
 | `make pnr` fails | units are laid out one at a time. `mcast_count`, `stats`, `ingress`, `dram_arb`, `admit` and `refill` pass every check, and `mcast` and `deq` passed in an earlier run. `dram_blk` ends with 152 router DRC violations at the pins of macros turned MY, the best of two attempts; the all-R0 column placement found afterwards (now in `syn/`) has not been run on it. `cellbuf` does not route: in macro columns the 512-bit buses of its 256 x 256 macros overflow global route (40,371 tracks), and under the macro placer the last figures are 2,385 DRC violations and -185 ps, with the reset reaching `o_rfw_ready` through the combinational gating of the readies (-258 ps after clock tree). `regs` overflows global route by 31,922 tracks (setup -530 ps and hold -161 ps at global route on the `o_eclass_cfg` outputs). `qm` misses WC setup by 20.5 ps on the port-to-port path from `i_launch_valid` to `o_sp_req_ready`. `spill` and `sched` were not laid out; `sched` is 272,840 cells at full size and has no size parameter |
-| Synthesis timing | the full-size layout estimate meets 1.739 ns by 21 ps (an earlier run of this session, before the spill, refill and scheduler merges, missed by 75 ps), but the ideal-wire report before buffering is worst at -6,951 ps, at the write masks of the register block's multicast table macros driven from one clear flag, and no full layout of the block was run. The synthesized run did not include the last refill port fix |
+| Synthesis timing | the full-size layout estimate meets 1.739 ns by 21 ps (a run on the RTL before the latest spill, refill and scheduler changes missed by 75 ps), but the ideal-wire report before buffering is worst at -6,951 ps, at the write masks of the register block's multicast table macros driven from one clear flag, and no full layout of the block was run. The synthesized run did not include the last refill port fix |

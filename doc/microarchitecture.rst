@@ -1298,8 +1298,14 @@ clock has a maximum delay of 30% of the period and a minimum delay of 20 ps,
 both against the virtual clock ``core_clk_ports``. After the floorplan the
 layout gives that virtual clock the arrival of ``core_clk`` at the registers,
 as a neighbouring unit on the same tree would see it, so the port paths are
-not charged with the whole insertion delay. The clock uncertainty is 50 ps for
-setup and 10 ps for hold.
+not charged with the whole insertion delay. During the layout that latency is
+one range over both corners, from the earliest arrival at the fast corner to
+the latest at the slow one, which charges a path between two ports with the
+difference of the corners at setup and again at hold. The final report
+(``syn/corners.tcl``) therefore reads each corner with the earliest and latest
+arrival of that corner's own tree, registers and macro clock pins included,
+and takes the worst path of every path group, paths between ports among them.
+The clock uncertainty is 50 ps for setup and 10 ps for hold.
 
 The reset is the only timing exception. Before placement it has no buffer
 tree and fans out to every register, so synthesis leaves it untimed. The

@@ -8,6 +8,7 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 SLACK_LINE = re.compile(r"^slack (\w+) (setup|hold) (-?\d+(?:\.\d+)?)$")
 UNROUTED_LINE = re.compile(r"^unrouted (\d+)$")
+LATENCY_LINE = re.compile(r"^latency (\w+) (-?\d+(?:\.\d+)?) (-?\d+(?:\.\d+)?)$")
 
 
 class Miss(Exception):
@@ -30,8 +31,13 @@ def corners(path):
     except OSError as err:
         raise Miss(str(err))
     slack = {}
+    latency = {}
     unrouted = None
     for line in lines:
+        match = LATENCY_LINE.match(line)
+        if match:
+            latency[match[1]] = (float(match[2]), float(match[3]))
+            continue
         match = SLACK_LINE.match(line)
         if match:
             slack[(match[1], match[2])] = float(match[3])
@@ -42,6 +48,8 @@ def corners(path):
             continue
         raise Miss(f"{path}: cannot read '{line}'")
     for corner in CORNERS:
+        if corner not in latency:
+            raise Miss(f"{path}: no port clock latency at {corner}")
         for check in CHECKS:
             if (corner, check) not in slack:
                 raise Miss(f"{path}: no {check} slack at {corner}")

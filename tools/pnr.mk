@@ -26,6 +26,7 @@ define PNR_UNIT_RUN
 	  $(PNR_WORK)/logs/asap7/$(1)/base/6_report.log $(PNR_WORK)/results/asap7/$(1)/base/6_final.sdc \
 	  > $(PNR_WORK)/$(1)/flow.log 2>&1 || echo "layout failed, see $(PNR_WORK)/$(1)/flow.log" >&2
 	$(call PNR_FLOW,$(1)) OPENROAD_EXE=$$(command -v laypnr) RUN_SCRIPT=$(abspath syn/corners.tcl) \
+	  PNR_REPORT_HOOK=$(abspath tools/pnr_report_hook.tcl) \
 	  RUN_LOG_NAME_STEM=corners run > $(PNR_WORK)/$(1)/corners.log 2>&1 || echo "no corner report" >&2
 	cp $(PNR_WORK)/results/asap7/$(1)/base/6_final.v $(PNR_WORK)/$(1)/eq/in/final.v
 	{ echo "input_paths:"; \

@@ -398,16 +398,42 @@ never reached the bus, up to 175 cells per abandon (the block being staged and
 one maximum packet). Lost packets release their refill and DRAM cells, and
 each counts once in the model's ``STATS_DROPS`` of its queue.
 
-A block whose staging had ended may finish its writes after the abandon. The
-slave cannot see staging, so a block belongs to the abandoned segment when
-the AW of its first burst was presented in or before the cycle of the abandon.
-The rule does not allow for the two cycles in which the spill engine may still
-issue a first burst (Errors), nor for the cycles that burst then waits in the
-arbiter, so such a block can be taken for the next segment.
-Its packets count as lost, and its last packet may be left unfinished without
-error. A refill read of a block of the abandoned segment that is presented
-after the abandon is an error, because such a block is lost and its contents
-must never reach H. The cycle in which ``ARVALID`` first rose is the one judged.
+A block whose staging had ended may finish its writes after the abandon. A
+block of the queue whose first burst was presented in or before the cycle of
+the abandon belongs to the abandoned segment. The spill engine can still issue
+a first burst in the two cycles after a failing write response (Errors), and
+that burst can then wait in the arbiter, so a block of the queue whose first
+burst is presented after the abandon (a late block) can belong to either
+segment. The slave cannot see staging and places a late block by its
+contents, because a segment holds consecutive packets of its queue and a new
+segment starts with a packet queued after the abandon.
+
+* A late block whose first slot continues the abandoned segment's unfinished
+  packet belongs to the abandoned segment.
+* A late block starts the next segment when it starts a packet while that
+  packet is unfinished, when an admitted copy of the queue lies between the
+  segment's last packet and its first, or, after a failing write response,
+  when the last ingress beat of its first packet came after the response.
+* Any other late block is undecided. A later block of the queue settles it
+  as part of the abandoned segment when that block starts a packet while the
+  undecided block's last packet is unfinished, or starts after an admitted
+  copy of the queue while no undecided block has been read. A block that
+  continues an undecided one is undecided with it. Otherwise the block stays
+  undecided to the end of the test.
+
+The slave prints every late block with its decision and reason, and the
+end-of-test summary gives the number of each kind. The packets of a block of
+the abandoned segment count as lost, and its last packet may be left
+unfinished without error. A refill read of a block of the abandoned segment
+that is presented after the abandon is an error, because such a block is
+lost and its contents must never reach H. After a failing write response, a
+late block of the abandoned segment that holds a packet whose last ingress
+beat came after the response is an error too, since the spill engine learns
+of the response two cycles after it and cannot have staged that packet by
+then. A late block of the next segment must have been read back by the end of
+the test unless its own segment was abandoned as well. An undecided block is
+judged neither way, so a design that read a late block of the abandoned
+segment as the first block of the next segment would pass there unseen. The cycle in which ``ARVALID`` first rose is the one judged.
 When the failing write response comes before the last write beat of its block,
 the slave learns the block's queue only from that beat. It therefore keeps the
 refill reads of the last 20,000 cycles and judges those of the queue's segment
@@ -439,7 +465,12 @@ fails without adding up. The APB driver adds up every read of
 ``DRAM_LOST_BLOCKS``, by the test or by the check, from reset or from the last
 commit that changed the region (the driver reads the counter just before such a
 commit and starts again from zero after it). ``DRAM_FREE_BLOCKS`` plus that sum
-must equal N, the data blocks of the region. For the copies, the sum of
+must equal N, the data blocks of the region. The sum must also be at least the
+blocks of abandoned segments that had no refill read presented by their
+abandon, plus 128 for each failed ring burst. It may be larger, because a block
+whose bursts had all been read may or may not have been committed when its
+segment was abandoned. Every block whose first write burst was accepted must
+have had all four accepted. For the copies, the sum of
 ``STATS_DROPS`` over every queue that had a request, less the model's admission
 drops, gives the copies that the design counted lost. Every copy the model
 admitted must have left on the egress stream, as counted by the egress
@@ -495,6 +526,13 @@ that missed one copy on egress, both in bresp_stale_block at seed 1.
        a refill read of that queue is presented, and a ready write response
        of the queue's spill bursts is failed in one of those cycles, so the
        read is waiting when the response fails
+   * - ``fail_on_held_write``, ``held_write_cycles``
+     - with ``fail_queue``, ``AWREADY`` is held low while the last burst of a
+       block of that queue is presented, and after ``held_write_cycles`` a
+       ready write response of the queue's spill bursts is failed. The hold
+       ends after the failure or 64 cycles later, so that the queue's next
+       first burst can wait behind the held one and be presented after the
+       failing response
    * - ``keep_on_write_error``
      - a write answered with an error leaves the memory unchanged
    * - ``errors_expected``

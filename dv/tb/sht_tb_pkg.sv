@@ -1229,6 +1229,9 @@ package sht_tb_pkg;
     int fail_queue_writes;
     bit fail_on_waiting_read;
     int waiting_hold;
+    bit fail_on_held_write;
+    int held_write_cycles;
+    int write_hold;
     int window_in_flight[$];
     int window_waiting[$];
     int window_block[$];
@@ -1251,6 +1254,13 @@ package sht_tb_pkg;
       int part;
       bit reread;
     } burst_t;
+
+    typedef enum {
+      LATE_NONE,
+      LATE_OLD,
+      LATE_NEW,
+      LATE_UNDECIDED
+    } late_e;
 
     typedef struct {
       int qid;
@@ -1281,6 +1291,11 @@ package sht_tb_pkg;
       bit [3:0] landed_parts;
       longint landed_at[4];
       bit [7:0] beats_failed[4];
+      longint first_read;
+      bit lost;
+      late_e late;
+      bit read_undecided;
+      longint newest;
     } block_t;
 
     typedef struct {
@@ -1330,6 +1345,19 @@ package sht_tb_pkg;
     bit last_guess;
     int undecided_blocks;
     int decided_later;
+
+    // blocks of a queue whose first burst came after the failing response of
+    // its segment, and the last packet of each queue's latest decoded block
+    bit late_open[1024];
+    bit abandon_by_write[1024];
+    int late_waiting[1024][$];
+    int last_started[1024];
+    bit last_unfinished[1024];
+    int late_blocks;
+    int late_old_blocks;
+    int late_new_blocks;
+    int lost_certain;
+    int ring_lost;
     bit trace = $test$plusargs("DRAM_TRACE");
 
     // statistics
@@ -1377,7 +1405,17 @@ package sht_tb_pkg;
         partial_abandoned[q] = 0;
         abandoned_at[q] = -1;
         refill_reads_of[q] = 0;
+        late_open[q] = 0;
+        abandon_by_write[q] = 0;
+        late_waiting[q].delete();
+        last_started[q] = -1;
+        last_unfinished[q] = 0;
       end
+      lost_certain = 0;
+      ring_lost = 0;
+      late_blocks = 0;
+      late_old_blocks = 0;
+      late_new_blocks = 0;
       foreach (class_cells[k]) begin
         class_cells[k] = 0;
         class_written_at[k] = -1;
@@ -1431,6 +1469,8 @@ package sht_tb_pkg;
       base = region_base;
       blocks = region_blocks;
       data_blocks = region_blocks - (region_blocks + 511) / 512;
+      lost_certain = 0;
+      ring_lost = 0;
     endfunction
 
     function int outstanding();
@@ -1515,6 +1555,35 @@ package sht_tb_pkg;
       return 1;
     endfunction
 
+    // With fail_on_held_write, AWREADY is held low while the last burst of a
+    // block of the queue is presented, and after held_write_cycles a ready
+    // write response of the queue's spill bursts is failed. The queue's next
+    // first burst may then wait behind the held one and reach the port after
+    // the failing response.
+    function bit hold_write_for_error();
+      int b = block_index(vif.awaddr);
+      if (!fail_on_held_write || fail_queue_writes <= 0 || vif.awvalid !== 1'b1 ||
+          vif.awid >= 32 || b < 0 || (vif.awaddr - base) % 2048 != 1536 ||
+          writer_of(b) != fail_queue) begin
+        write_hold = 0;
+        return 0;
+      end
+      write_hold++;
+      if (write_hold > held_write_cycles + 64) return 0;
+      if (write_hold < held_write_cycles || b_current >= 0) return 1;
+      foreach (b_queue[i]) begin
+        bit oldest = 1;
+        for (int j = 0; j < i; j++) if (b_queue[j].id == b_queue[i].id) oldest = 0;
+        if (oldest && b_queue[i].ready_at <= cycle && aimable(b_queue[i])) begin
+          b_current = i;
+          b_queue[i].resp = 2'b10;
+          fail_queue_writes--;
+          break;
+        end
+      end
+      return 1;
+    endfunction
+
     function void note_window(burst_t w);
       int q = writer_of(w.block);
       int waiting = 0;
@@ -1574,10 +1643,20 @@ package sht_tb_pkg;
       abandoned_segments++;
       if (!errors_expected) tb_error($sformatf("block %0d: %s, no error was injected", b, why));
       if (q < 0) return;
-      foreach (block_of[i]) if (block_of[i].qid == q) block_of[i].abandoned = 1;
+      foreach (block_of[i])
+      if (block_of[i].qid == q) begin
+        block_of[i].abandoned = 1;
+        count_lost(i, when);
+      end
       partial_abandoned[q] = 1;
       abandoned_at[q] = when;
       sht_model_abandon(q, when);
+
+      // blocks of the queue whose first burst comes later are judged by
+      // judge_late, and earlier ones still undecided stay so
+      late_open[q] = 1;
+      abandon_by_write[q] = why == "write response error";
+      late_waiting[q].delete();
 
       // reads taken before the abandon was known here, when the failing
       // response came before the block's last write beat
@@ -1591,6 +1670,130 @@ package sht_tb_pkg;
                  when
                  ));
       $display("dram cycle %0d: segment of queue %0d abandoned (%s)", when, q, why);
+    endfunction
+
+    // A block of an abandoned segment is counted in DRAM_LOST_BLOCKS unless it
+    // was committed. Its first read presented after the abandon never counts,
+    // so with none by then the block is certainly lost.
+    function void count_lost(int b, longint when);
+      if (block_of[b].lost) return;
+      if (block_of[b].first_read >= 0 && block_of[b].first_read <= when) return;
+      block_of[b].lost = 1;
+      lost_certain++;
+    endfunction
+
+    function void late_note(int b, int q, string what);
+      $display("dram cycle %0d: block %0d of queue %0d, first burst presented at cycle %0d after the failing response at cycle %0d, %s",
+               cycle, b, q, block_of[b].started, abandoned_at[q], what);
+    endfunction
+
+    // A late block of the abandoned segment: its first burst counted as issued
+    // before the abandon, so it is lost and never read. The spill engine
+    // learns of a failing write response two cycles after it, so a packet
+    // that came in after the response cannot be staged in such a block.
+    function void late_old(int b, int q, string why);
+      block_of[b].late = LATE_OLD;
+      block_of[b].abandoned = 1;
+      count_lost(b, abandoned_at[q]);
+      late_old_blocks++;
+      late_note(b, q, {"belongs to the abandoned segment: ", why});
+      if (block_of[b].first_read >= 0)
+        tb_error($sformatf(
+                 "refill read of block %0d of queue %0d presented at cycle %0d, the block belongs to the segment abandoned at cycle %0d",
+                 b, q, block_of[b].first_read, abandoned_at[q]));
+      if (abandon_by_write[q] && block_of[b].newest > abandoned_at[q])
+        tb_error($sformatf(
+                 "block %0d of the segment of queue %0d abandoned at cycle %0d holds a packet whose last beat came in at cycle %0d, so its first burst was issued after the spill engine learnt of the failing response",
+                 b, q, abandoned_at[q], block_of[b].newest));
+    endfunction
+
+    function void late_new(int b, int q, string why);
+      block_of[b].late = LATE_NEW;
+      late_new_blocks++;
+      late_open[q] = 0;
+      late_note(b, q, {"starts the next segment: ", why});
+      for (int i = 0; i < late_waiting[q].size(); i++)
+      late_note(late_waiting[q][i], q, "left undecided");
+      late_waiting[q].delete();
+    endfunction
+
+    // Block b of queue q has its first burst after the failing response of
+    // q's segment. The spill engine may have issued that burst in the two
+    // cycles after the response, and the arbiter may have held it since, so
+    // only the contents place the block. The segment's packets follow each
+    // other on the queue, and a new segment starts with a new packet queued
+    // after the abandon. A block that neither settles stays undecided until
+    // a later block of q settles it, and otherwise to the end.
+    function void judge_late(int b, int q, bit continued, int first, int previous,
+                             bit unfinished);
+      bit waiting = late_waiting[q].size() > 0;
+      bit gap = !unfinished && first >= 0 && previous >= 0 &&
+          sht_model_admitted_between(q, previous, first) > 0;
+      bit unread = 1;
+      late_blocks++;
+      for (int i = 0; i < late_waiting[q].size(); i++)
+      if (block_of[late_waiting[q][i]].first_read >= 0) unread = 0;
+
+      // a later block of q breaks the order of the undecided ones, which
+      // therefore ended with their segment
+      if (waiting && !continued && (unfinished || (gap && unread))) begin
+        string why = unfinished ?
+            $sformatf("block %0d of the queue starts a packet while its last packet is unfinished", b) :
+            $sformatf("block %0d of the queue starts after copies queued since its last packet, and none of them was read", b);
+        for (int i = 0; i < late_waiting[q].size(); i++) late_old(late_waiting[q][i], q, why);
+        late_waiting[q].delete();
+        waiting = 0;
+      end
+
+      if (continued && !waiting) begin
+        late_old(b, q, "its first slot continues the segment's unfinished packet");
+        partial_abandoned[q] = 1;
+      end
+      else if (continued) begin
+        block_of[b].late = LATE_UNDECIDED;
+        partial_abandoned[q] = 1;
+        late_waiting[q].push_back(b);
+        late_note(b, q, "undecided, it continues an undecided block");
+      end else if (unfinished && !waiting) late_new(b, q, "it starts a packet while the segment's last packet is unfinished");
+      else if (gap) late_new(b, q, "copies were queued between the last packet before it and its first");
+      else if (abandon_by_write[q] && first >= 0 &&
+               ledger.sent[first].last_cycle > abandoned_at[q])
+        late_new(b, q, $sformatf("its first packet came in at cycle %0d, after the failing response",
+                                 ledger.sent[first].last_cycle));
+      else begin
+        block_of[b].late = LATE_UNDECIDED;
+        partial_abandoned[q] = 1;
+        late_waiting[q].push_back(b);
+        late_note(b, q, "undecided, its contents fit both segments");
+      end
+    endfunction
+
+    // at the end every late block of the next segment was read back, unless
+    // its segment was abandoned too, and every block started was written whole
+    function void check_blocks_at_end(longint lost_counted);
+      int undecided_left = 0;
+      foreach (block_of[b]) begin
+        if (block_of[b].next_write < 4)
+          tb_error($sformatf("block %0d: %0d of its four write bursts issued", b,
+                             block_of[b].next_write));
+        if (block_of[b].late == LATE_NEW && !block_of[b].abandoned &&
+            block_of[b].landed_parts != 4'hF)
+          tb_error($sformatf(
+                   "block %0d, which starts the next segment of queue %0d, was never read back",
+                   b, block_of[b].qid));
+        if (block_of[b].late == LATE_UNDECIDED) begin
+          undecided_left++;
+          $display("dram: late block %0d of queue %0d left undecided%s", b, block_of[b].qid,
+                   block_of[b].read_undecided ? ", it was read back" : ", never read");
+        end
+      end
+      $display("dram: %0d blocks with a first burst after their queue's failing response, %0d of the abandoned segment, %0d of the next, %0d undecided",
+               late_blocks, late_old_blocks, late_new_blocks, undecided_left);
+      $display("dram: DRAM_LOST_BLOCKS counted %0d, at least %0d expected (%0d unread blocks of abandoned segments, %0d ring indices)",
+               lost_counted, lost_certain + ring_lost, lost_certain, ring_lost);
+      tb_check(lost_counted >= lost_certain + ring_lost, $sformatf(
+               "DRAM_LOST_BLOCKS counted %0d, but %0d blocks of abandoned segments were never read and %0d indices of failed ring bursts were discarded",
+               lost_counted, lost_certain, ring_lost));
     endfunction
 
     // decode a block once its four bursts are written: header, slot entries,
@@ -1879,6 +2082,10 @@ package sht_tb_pkg;
       int cell_number = 0;
       int q = -1;
       int block_queue = -1;
+      bit continued = 0;
+      int first_start = -1;
+      int last_start = -1;
+      longint newest = -1;
       sht_packet p;
       block_of[b].decoded = 1;
       block_of[b].count = count;
@@ -1922,6 +2129,7 @@ package sht_tb_pkg;
               cell_number = partial_cell[k];
               q = k;
               partial_id[k] = -1;
+              continued = 1;
             end
           end
         end
@@ -1991,7 +2199,10 @@ package sht_tb_pkg;
           class_cells[p.port*8+p.prio]++;
           class_written_at[p.port*8+p.prio] = block_of[b].slot_cycle[s];
           cells_spilled++;
+          if (p.last_cycle > newest) newest = p.last_cycle;
           if (cell_number == 0) begin
+            if (first_start < 0) first_start = id;
+            last_start = id;
             check_lossy(p, block_of[b].slot_cycle[s]);
             if (p.last_cycle > staged_last) staged_last = p.last_cycle;
             packets_spilled++;
@@ -2012,13 +2223,23 @@ package sht_tb_pkg;
         $display("dram cycle %0d: block %0d of queue %0d, %0d cells, ahead %0d valid %0b", cycle, b, q,
                  count, header[25:6], header[5]);
 
-      // a block whose first burst was presented by the abandon belongs to the
-      // old segment even when its writes finish after it
+      // a block whose first burst was presented by the failing response belongs
+      // to the abandoned segment even when its writes finish after it
       if (q >= 0) begin
+        int previous = last_started[q];
+        bit unfinished = last_unfinished[q];
         partial_id[q] = id;
         partial_cell[q] = cell_number;
-        partial_abandoned[q] = block_of[b].started <= abandoned_at[q];
-        if (partial_abandoned[q]) block_of[b].abandoned = 1;
+        partial_abandoned[q] = 0;
+        last_started[q] = last_start >= 0 ? last_start : previous;
+        last_unfinished[q] = id >= 0;
+        block_of[b].newest = newest;
+        if (block_of[b].started <= abandoned_at[q]) begin
+          partial_abandoned[q] = 1;
+          block_of[b].abandoned = 1;
+          count_lost(b, abandoned_at[q]);
+        end else if (late_open[q] && !block_of[b].failed)
+          judge_late(b, q, continued, first_start, previous, unfinished);
       end
       if (block_of[b].failed) abandon(b, "write response error", block_of[b].failed_at);
     endfunction
@@ -2117,6 +2338,7 @@ package sht_tb_pkg;
               ) && block_of[w.block].decoded && block_of[w.block].parts_read < 4)
             blocks_in_use--;
           fresh.qid = -1;
+          fresh.first_read = -1;
           fresh.next_write = 1;
           fresh.started = aw_presented;
           fresh.pop_floor = staged_last;
@@ -2204,6 +2426,7 @@ package sht_tb_pkg;
         ring_writes_out--;
         if (w.resp != 2'b00) begin
           ring_write_errors++;
+          ring_lost += 128;
           foreach (ring_write_indices[i]) discarded[ring_write_indices[i]] = 1;
         end
       end
@@ -2309,6 +2532,13 @@ package sht_tb_pkg;
                      ));
           if (!r.reread && r.part == 0 && undecided.size() > 0) read_order(r.block);
           if (!r.reread) block_of[r.block].next_issue = r.part + 1;
+          if (!r.reread && r.part == 0 && k.first_read < 0) begin
+            block_of[r.block].first_read = ar_presented;
+            if (k.late == LATE_UNDECIDED) begin
+              block_of[r.block].read_undecided = 1;
+              late_note(r.block, k.qid, "read while undecided");
+            end
+          end
           if (r.part == 0 && !r.reread) block_of[r.block].header_tag = id;
           if (fail_header > 0 && r.part == 0 && (fail_header_block < 0 ||
                                                  fail_header_block == r.block)) begin
@@ -2372,7 +2602,10 @@ package sht_tb_pkg;
           if (r.block >= 0) land(r);
         end else begin
           ring_reads_out--;
-          if (r.beat_failed != 0) ring_read_errors++;
+          if (r.beat_failed != 0) begin
+            ring_read_errors++;
+            ring_lost += 128;
+          end
         end
       end
       r_current = -1;
@@ -2390,6 +2623,7 @@ package sht_tb_pkg;
         vif.wready  = budget >= 64.0;
 
         if (hold_read_for_error()) vif.arready = 1'b0;
+        if (hold_write_for_error()) vif.awready = 1'b0;
 
         // a response stays offered until it is taken
         if (b_current < 0) begin

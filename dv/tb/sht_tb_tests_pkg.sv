@@ -376,6 +376,7 @@ package sht_tb_tests_pkg;
                free_blocks + apb.lost_blocks_read,
                data_blocks
                ));
+      dram.check_blocks_at_end(apb.lost_blocks_read);
 
       // copies: the design's lost ones are its drops less those of admission
       for (int q = 0; q < 1024; q++) begin
@@ -1583,6 +1584,91 @@ package sht_tb_tests_pkg;
     endtask
   endclass
 
+  // Failing spill write responses given while the last burst of a block of
+  // the victim is held on AW, so that the victim's next first burst can wait
+  // behind it and reach the port after the response.
+  class test_bresp_late_block extends test_bresp_refill_window;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      rounds = 12;
+    endfunction
+
+    virtual task body();
+      bit [31:0] value;
+      int state;
+      int in_dram;
+      void'($value$plusargs("ROUNDS=%d", rounds));
+      setup_region();
+      flooding = 1;
+      foreach (queues[i]) begin
+        automatic int k = i;
+        fork
+          flood(queues[k], load_gbps[k]);
+        join_none
+      end
+      env.wait_cycles(20000);
+
+      for (int round = 0; round < rounds; round++) begin
+        int victim = queues[round%queues.size()];
+        int first = env.dram.window_cycle.size();
+        int abandoned = env.dram.abandoned_segments;
+        longint armed = cycle;
+        longint failed;
+        env.dram.fail_queue = victim;
+        env.dram.held_write_cycles = $urandom_range(40, 160);
+        env.dram.fail_on_held_write = 1;
+        env.dram.fail_queue_writes = 1;
+        while (env.dram.window_cycle.size() == first && cycle - armed < READ_WAIT)
+          @(negedge env.ctl.clk);
+        env.dram.fail_queue_writes = 0;
+        env.dram.fail_on_held_write = 0;
+        if (env.dram.window_cycle.size() == first) begin
+          tb_error($sformatf("round %0d: no spill write of queue %0d failed within %0d cycles",
+                             round, victim, READ_WAIT));
+          continue;
+        end
+        failed = env.dram.window_cycle[first];
+        do begin
+          env.apb.read(REG_IRQ_STATUS, value);
+        end while (!value[IRQ_DRAM_LOST] && cycle - failed < ABANDON_WAIT);
+        tb_check(value[IRQ_DRAM_LOST], $sformatf(
+                 "round %0d: IRQ_STATUS.DRAM_LOST not set %0d cycles after the failing response",
+                 round, cycle - failed));
+        tb_check(env.dram.abandoned_segments == abandoned + 1, $sformatf(
+                 "round %0d: %0d segments abandoned after one failing response", round,
+                 env.dram.abandoned_segments - abandoned));
+        $display("round %0d: queue %0d, AW held %0d cycles, response failed at %0d", round,
+                 victim, env.dram.held_write_cycles, failed);
+        env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DRAM_LOST) | 32'(1 << IRQ_BRESP_ERR));
+        env.wait_cycles(3000);
+      end
+      flooding = 0;
+
+      env.settle(DRAIN_IDLE_CYCLES, 400_000);
+      env.check_counters("flood drained");
+      foreach (queues[i]) begin
+        env.apb.read(REG_QSTAT + 20'(16 * queues[i] + 12), value);
+        state = value[1:0];
+        env.apb.read(REG_QSTAT + 20'(16 * queues[i] + 8), value);
+        in_dram = value[16:0];
+        tb_check(state == 0 && in_dram == 0, $sformatf(
+                 "queue %0d in state %0d with %0d cells in DRAM after the drain", queues[i], state,
+                 in_dram));
+      end
+      tb_check(env.dram.outstanding() == 0, $sformatf(
+               "%0d AXI bursts outstanding after the drain", env.dram.outstanding()));
+      env.apb.read(REG_BRESP_ERR_CNT, value);
+      tb_check(value == env.dram.write_errors && value == rounds, $sformatf(
+               "BRESP_ERR_CNT %0d after %0d failing responses in %0d rounds", value,
+               env.dram.write_errors, rounds));
+      tb_check(env.dram.abandoned_segments == rounds, $sformatf(
+               "%0d segments abandoned in %0d rounds", env.dram.abandoned_segments, rounds));
+      $display("late blocks: %0d blocks of a victim with a first burst after its failing response, %0d of the abandoned segment, %0d of the next",
+               env.dram.late_blocks, env.dram.late_old_blocks, env.dram.late_new_blocks);
+      env.finish_traffic();
+    endtask
+  endclass
+
   function automatic sht_test create_test(string name, sht_env env);
     test_smoke smoke;
     test_line_rate line_rate;
@@ -1603,6 +1689,7 @@ package sht_tb_tests_pkg;
     test_stats_counters stats_counters;
     test_incast_lossless incast_lossless;
     test_bresp_refill_window bresp_refill_window;
+    test_bresp_late_block bresp_late_block;
     int size;
     case (name)
       "smoke": begin
@@ -1672,6 +1759,10 @@ package sht_tb_tests_pkg;
       "bresp_refill_window": begin
         bresp_refill_window = new(name, env);
         return bresp_refill_window;
+      end
+      "bresp_late_block": begin
+        bresp_late_block = new(name, env);
+        return bresp_late_block;
       end
       "xoff_xon": begin
         xoff_xon = new(name, env);

@@ -1676,7 +1676,7 @@ package sht_tb_pkg;
     // was committed. Its first read presented after the abandon never counts,
     // so with none by then the block is certainly lost.
     function void count_lost(int b, longint when);
-      if (block_of[b].lost) return;
+      if (block_of[b].lost || block_of[b].guessed) return;
       if (block_of[b].first_read >= 0 && block_of[b].first_read <= when) return;
       block_of[b].lost = 1;
       lost_certain++;
@@ -1731,6 +1731,14 @@ package sht_tb_pkg;
           sht_model_admitted_between(q, previous, first) > 0;
       bit unread = 1;
       late_blocks++;
+
+      // a block whose queue was guessed is placed no way
+      if (block_of[b].guessed) begin
+        block_of[b].late = LATE_UNDECIDED;
+        partial_abandoned[q] = 1;
+        late_note(b, q, "undecided, its queue is a guess");
+        return;
+      end
       for (int i = 0; i < late_waiting[q].size(); i++)
       if (block_of[late_waiting[q][i]].first_read >= 0) unread = 0;
 

@@ -419,28 +419,50 @@ segment starts with a packet queued after the abandon.
   undecided block's last packet is unfinished, or starts after an admitted
   copy of the queue while no undecided block has been read. A block that
   continues an undecided one is undecided with it. Otherwise the block stays
-  undecided to the end of the test.
+  undecided to the end of the test, and so does a late block whose queue was
+  guessed.
 
 The slave prints every late block with its decision and reason, and the
 end-of-test summary gives the number of each kind. The packets of a block of
 the abandoned segment count as lost, and its last packet may be left
 unfinished without error. A refill read of a block of the abandoned segment
 that is presented after the abandon is an error, because such a block is
-lost and its contents must never reach H. After a failing write response, a
-late block of the abandoned segment that holds a packet whose last ingress
-beat came after the response is an error too, since the spill engine learns
-of the response two cycles after it and cannot have staged that packet by
-then. A late block of the next segment must have been read back by the end of
-the test unless its own segment was abandoned as well. An undecided block is
-judged neither way, so a design that read a late block of the abandoned
-segment as the first block of the next segment would pass there unseen. The cycle in which ``ARVALID`` first rose is the one judged.
-When the failing write response comes before the last write beat of its block,
-the slave learns the block's queue only from that beat. It therefore keeps the
-refill reads of the last 20,000 cycles and judges those of the queue's segment
-when the abandon is reported, so a read taken in between is not missed. A
-refill read of any queue first presented in the three cycles after a failing
-spill write response is an error too. Both checks run in every top-level test,
-and can fail only where a spill write fails.
+lost and its contents must never reach H. The cycle in which ``ARVALID``
+first rose is the one judged. When the failing write response comes before
+the last write beat of its block, the slave learns the block's queue only
+from that beat. It therefore keeps the refill reads of the last 20,000 cycles
+and judges those of the queue's segment when the abandon is reported, so a
+read taken in between is not missed. A refill read of any queue first
+presented in the three cycles after a failing spill write response is an
+error too. Both checks run in every top-level test, and can fail only where a
+spill write fails.
+
+After a failing write response, a late block of the abandoned segment that
+holds a packet whose last ingress beat came after the response is an error,
+since the spill engine learns of the response two cycles after it and cannot
+have staged that packet by then. A late block of the next segment must have
+been read back by the end of the test unless its own segment was abandoned as
+well. An undecided block is judged neither way, so a design that read a late
+block of the abandoned segment as the first block of the next segment would
+pass there unseen. The specification does not bound how long a late first
+burst may wait in the arbiter, so a late block of the abandoned segment that
+was issued too late is caught only when it holds a packet that came in after
+the response, or when it is read.
+
+bresp_late_block shows late blocks of both kinds. At seeds 1 and 3 the first
+burst of a block that continues the abandoned segment's unfinished packet was
+presented two cycles after the failing response. On a scratch copy of the
+testbench that placed blocks by the cycle of their first burst alone, both
+runs failed at the queue's next block, which started a packet while that
+packet was unfinished. The checks were seen to fail on a copy of the
+testbench top that hands every write response to the block 200 cycles after
+the slave's handshake, a deliberate test bug that stands for a spill engine
+that learns of a failing response late. In bresp_late_block at seeds 1, 2 and
+3, eight or nine late blocks of that copy were placed in abandoned segments,
+with first bursts up to 193 cycles after the response. At seeds 1 and 3 one of
+them held a packet that came in after the response and failed the check. At
+seed 2 none did, and the abandon checks alone failed the run, as they did at
+every seed with 26 to 28 refill reads of abandoned segments.
 
 A failed header is read once more under the tag of its first read. The read
 again may be issued before the other beats of the failed burst have arrived,
@@ -530,9 +552,9 @@ that missed one copy on egress, both in bresp_stale_block at seed 1.
      - with ``fail_queue``, ``AWREADY`` is held low while the last burst of a
        block of that queue is presented, and after ``held_write_cycles`` a
        ready write response of the queue's spill bursts is failed. The hold
-       ends after the failure or 64 cycles later, so that the queue's next
-       first burst can wait behind the held one and be presented after the
-       failing response
+       ends with the failure, or 64 cycles later when no response of the
+       queue is ready, so that the queue's next first burst can wait behind
+       the held one and be presented after the failing response
    * - ``keep_on_write_error``
      - a write answered with an error leaves the memory unchanged
    * - ``errors_expected``
@@ -1287,6 +1309,20 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        presented read stays presented, the model's count of lost copies and
        the end-of-test conservation judge the rest. ``+ROUNDS=N`` sets
        the number of rounds and ``+FLOOD=N`` floods N more cycles after them
+   * - bresp_late_block
+     - the queues, thresholds and flood of bresp_refill_window. After 20,000
+       cycles twelve rounds take the queues in turn. A round holds
+       ``AWREADY`` low for 40 to 160 cycles while the last burst of one of the
+       victim's blocks is presented, then fails a ready write response of the
+       victim's spill bursts and ends the hold (``fail_on_held_write``), so
+       that the victim's next first burst can wait behind the held one and be
+       presented after the failing response. ``IRQ_STATUS.DRAM_LOST`` must be
+       set within 10,000 cycles of the failing response and exactly one
+       segment is abandoned per round. After the drain every queue is
+       ``NORMAL`` with nothing in DRAM, no burst is outstanding and
+       ``BRESP_ERR_CNT`` is 12. The slave's placement of late blocks and its
+       checks judge the rest, and the test prints the late blocks of each
+       kind. ``+ROUNDS=N`` sets the number of rounds
    * - header_read_error
      - three refill bursts with one failed data beat each count 3 in
        ``RRESP_ERR_CNT``, and every packet with a cell in a failed beat leaves

@@ -55,8 +55,10 @@ module sht_admit_credit
   logic rfe_take;
   logic rfe_valid_r;
   rf_evt_t rfe_r;
-  thr_t rsv_limit_r;
-  thr_t rsv_limit;
+  cell_cnt_t rsv_pool_r;
+  thr_t rsv_need_r;
+  thr_t rsv_need_nxt;
+  thr_t rsv_room;
   logic rsv_grant;
   logic op_valid;
   credit_op_t op;
@@ -107,16 +109,8 @@ module sht_admit_credit
 
   assign op_valid = rel_valid || (rfe_take && i_rfe.kind != RFE_CLASS);
 
-  // reservation limit, ordinary or with the landing reserve lent
-  always_comb begin
-    thr_t cells;
-    cells = thr_t'(i_rfe.cells);
-    if (i_rfe.loan) begin
-      rsv_limit = thr_t'(i_refill_pool_size) - cells;
-    end else begin
-      rsv_limit = thr_t'(i_refill_pool_size) - (cells + thr_t'(LANDING_RESERVE));
-    end
-  end
+  // cells a reservation needs, with or without the landing reserve
+  assign rsv_need_nxt = i_rfe.loan ? thr_t'(i_rfe.cells) : thr_t'(i_rfe.cells) + thr_t'(LANDING_RESERVE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -141,14 +135,15 @@ module sht_admit_credit
     end
     if (rfe_take) begin
       rfe_r <= i_rfe;
-      rsv_limit_r <= rsv_limit;
+      rsv_pool_r <= i_refill_pool_size;
+      rsv_need_r <= rsv_need_nxt;
     end
   end
 
-  // a reservation is answered in the cycle it is applied
-  assign rsv_grant = rfe_valid_r && rfe_r.kind == RFE_RESERVE && $signed(
-      {{(THR_W - CELL_CNT_W) {1'b0}}, i_refill_used}
-  ) <= rsv_limit_r;
+  // A reservation is answered in the cycle it is applied. The pool size is registered with the
+  // event and the subtraction is done here, to keep it off the input path.
+  assign rsv_room = thr_t'(rsv_pool_r) - thr_t'(i_refill_used) - rsv_need_r;
+  assign rsv_grant = rfe_valid_r && rfe_r.kind == RFE_RESERVE && !rsv_room[THR_W-1];
   assign o_rsv_resp_valid = rfe_valid_r && rfe_r.kind == RFE_RESERVE;
 
   // refill pool and descriptor changes of the applied event

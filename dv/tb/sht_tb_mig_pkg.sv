@@ -117,6 +117,85 @@ package sht_tb_mig_pkg;
       lost_blocks_read += value;
     endtask
 
+    // +MIG_TRACE=N: every N cycles until stop, the DRAM bus rates and, per
+    // queue, its egress rate and blocks read back. +MIG_TRACE_REGS adds the
+    // state and counters of each queue, read over APB, which moves decision
+    // slots and so changes the run.
+    task automatic trace_migration(int queues[$], longint stop);
+      int period = 0;
+      longint last_cycle = cycle;
+      longint last_w = env.dram.w_beats;
+      longint last_r = env.dram.r_beats;
+      real last_unused = env.dram.budget_unused;
+      longint last_bytes[1024];
+      longint last_idle[6];
+      longint last_wire[6];
+      longint last_blocks[1024];
+      longint last_cells[1024];
+      bit registers = $test$plusargs("MIG_TRACE_REGS");
+      if (!$value$plusargs("MIG_TRACE=%d", period) || period <= 0) return;
+      foreach (queues[i]) begin
+        last_bytes[queues[i]] = env.egress.queue_bytes[queues[i]];
+        last_blocks[queues[i]] = env.dram.queue_blocks_read[queues[i]];
+        last_cells[queues[i]] = env.dram.queue_cells_read[queues[i]];
+      end
+      foreach (last_idle[p]) begin
+        last_idle[p] = env.egress.mac[p].idle_cycles;
+        last_wire[p] = env.egress.mac[p].drained_wire_bytes;
+      end
+      while (cycle + period < stop) begin
+        string line;
+        longint span;
+        env.wait_cycles(period);
+        span = cycle - last_cycle;
+        line = $sformatf(
+            "trace %0d: dram write %.1f read %.1f unused %.1f B/cycle, %0d writes %0d reads out",
+            cycle,
+            64.0 * real'(env.dram.w_beats - last_w) / real'(span),
+            64.0 * real'(env.dram.r_beats - last_r) / real'(span),
+            (env.dram.budget_unused - last_unused) / real'(span),
+            env.dram.spill_writes_out,
+            env.dram.refill_reads_out
+        );
+        foreach (queues[i]) begin
+          int q = queues[i];
+          int port = q / 64;
+          int state;
+          int in_dram;
+          bit [31:0] onchip;
+          if (registers) begin
+            env.apb.read(REG_QSTAT + 20'(16 * q), onchip);
+            read_state(q, state, in_dram);
+            line = {line, $sformatf(" | q%0d s%0d O %0d DQ %0d", q, state, onchip[16:0], in_dram)};
+          end else begin
+            line = {line, $sformatf(" | q%0d", q)};
+          end
+          line = {line, $sformatf(
+                  " eg %.2f wire %.2f idle %.1f%% blk %0d of %.1f",
+                  gbps_of(real'(env.egress.queue_bytes[q] - last_bytes[q]), span),
+                  gbps_of(real'(env.egress.mac[port].drained_wire_bytes - last_wire[port]), span),
+                  100.0 * real'(env.egress.mac[port].idle_cycles - last_idle[port]) / real'(span),
+                  env.dram.queue_blocks_read[q] - last_blocks[q],
+                  env.dram.queue_blocks_read[q] == last_blocks[q] ? 0.0 :
+                  real'(env.dram.queue_cells_read[q] - last_cells[q]) /
+                  real'(env.dram.queue_blocks_read[q] - last_blocks[q])
+                  )};
+          last_bytes[q] = env.egress.queue_bytes[q];
+          last_blocks[q] = env.dram.queue_blocks_read[q];
+          last_cells[q] = env.dram.queue_cells_read[q];
+        end
+        $display("%s", line);
+        last_cycle = cycle;
+        last_w = env.dram.w_beats;
+        last_r = env.dram.r_beats;
+        last_unused = env.dram.budget_unused;
+        foreach (last_idle[p]) begin
+          last_idle[p] = env.egress.mac[p].idle_cycles;
+          last_wire[p] = env.egress.mac[p].drained_wire_bytes;
+        end
+      end
+    endtask
+
     function void expect_spill(string where);
       tb_check(env.dram.packets_spilled > 0, $sformatf("%s: no packet was written to DRAM", where));
       tb_check(env.dram.blocks_read > 0, $sformatf("%s: no block was read back from DRAM", where));
@@ -1100,6 +1179,7 @@ package sht_tb_mig_pkg;
         incast_then(queues[2], steady);
         incast_then(queues[3], steady);
         offer(bystander, 50.0, 5000 + steady, 64, 1500);
+        trace_migration({queues, bystander}, cycle + 5000 + 300000 - 200);
       join_none
       env.wait_cycles(5000 + 300000);
       quiet_from = env.dram.last_activity;

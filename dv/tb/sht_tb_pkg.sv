@@ -860,6 +860,7 @@ package sht_tb_pkg;
     longint drained_beats;
     longint received_beats;
     longint credits_returned;
+    longint idle_cycles;
     int max_depth;
 
     function new(int index);
@@ -878,6 +879,7 @@ package sht_tb_pkg;
       drained_beats = 0;
       received_beats = 0;
       credits_returned = 0;
+      idle_cycles = 0;
       max_depth = 0;
     endfunction
 
@@ -911,6 +913,7 @@ package sht_tb_pkg;
     function bit tick();
       budget += bytes_per_cycle;
       if (fifo_bytes.size() == 0) begin
+        idle_cycles++;
         if (budget > bytes_per_cycle) budget = bytes_per_cycle;
       end else begin
         int need = fifo_bytes[0] + (fifo_last[0] ? WIRE_OVERHEAD : 0);
@@ -1359,10 +1362,20 @@ package sht_tb_pkg;
     int interleaved_beats;
     int max_spill_writes_out;
     int max_refill_reads_out;
+    real budget_unused;
+    longint queue_blocks_read[1024];
+    longint queue_cells_read[1024];
 
+    // +DRAM_GBPS=N sets the peak in Gb/s, for runs that ask how much
+    // bandwidth a case needs
     function new(virtual sht_axi_if bus);
+      int gbps;
       vif = bus;
       dram_decoder = this;
+      if ($value$plusargs("DRAM_GBPS=%d", gbps) && gbps > 0) begin
+        bytes_per_cycle = real'(gbps) * 1.0e9 / 8.0 / CLOCK_HZ;
+        $display("DRAM peak %0d Gb/s, %.2f bytes per cycle", gbps, bytes_per_cycle);
+      end
     endfunction
 
     function void clear_tracking();
@@ -2059,6 +2072,10 @@ package sht_tb_pkg;
       if (block_of[b].parts_read == 4) begin
         blocks_read++;
         blocks_in_use--;
+        if (block_of[b].qid >= 0) begin
+          queue_blocks_read[block_of[b].qid]++;
+          queue_cells_read[block_of[b].qid] += block_of[b].count;
+        end
       end
     endfunction
 
@@ -2384,7 +2401,10 @@ package sht_tb_pkg;
       forever begin
         @(negedge vif.clk);
         budget += bytes_per_cycle;
-        if (budget > 4 * 64.0) budget = 4 * 64.0;
+        if (budget > 4 * 64.0) begin
+          budget_unused += budget - 4 * 64.0;
+          budget = 4 * 64.0;
+        end
         vif.awready = ($urandom_range(99) < ready_percent);
         vif.arready = ($urandom_range(99) < ready_percent);
         vif.wready  = budget >= 64.0;

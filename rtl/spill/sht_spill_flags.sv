@@ -455,9 +455,12 @@ module sht_spill_flags
   // A new segment pops nothing until refill has reported the abandon of the old one to
   // admission, because that report clears DQ_q and would take the new cells with it.
   assign work_ok = seg_ready_r & ~abandoning_r & ~abandon_want_r & ~splice_sent_r & ~i_abandon_pend;
+  // A popped packet alone gives a turn only once the queue is leaving SPILLING. While it
+  // spills, its unstaged cells count with T towards a block, or wait for refill to go
+  // idle, because a turn for them alone writes a short block at every split packet.
   assign work = work_ok
       & ((spilling_r & ~close_want_r & ~close_sent_r & (i_big | (i_any_cells & i_refill_idle)))
-      | ((spilling_r | closing_r) & i_popped));
+      | ((closing_r | (spilling_r & (close_want_r | close_sent_r))) & i_popped));
 
   // the queue in its turn shows work when its turn can go on into a further block
   sht_spill_qhit u_cont_hit (

@@ -1878,6 +1878,24 @@ package sht_tb_pkg;
     endfunction
 
     // at a quiescent point every block still undecided is guessed
+    // cells of packets split across blocks whose rest is not yet written, which
+    // stay on chip while their queue spills (Spill); multicast copies may share them
+    function void unwritten_cells(output int unicast, output int multicast);
+      unicast = 0;
+      multicast = 0;
+      foreach (partial_id[q]) begin
+        sht_packet p;
+        int rest;
+        if (partial_id[q] < 0 || partial_abandoned[q] || !ledger.sent.exists(partial_id[q]))
+          continue;
+        p = ledger.sent[partial_id[q]];
+        rest = (p.length + 63) / 64 - partial_cell[q];
+        if (rest <= 0) continue;
+        if (p.mcast) multicast += rest;
+        else unicast += rest;
+      end
+    endfunction
+
     function void settle_undecided();
       int blocks_of[$];
       foreach (undecided[b]) blocks_of.push_back(b);
@@ -2558,6 +2576,8 @@ package sht_tb_pkg;
     task automatic check(string where, int queues[$]);
       bit [31:0] value;
       longint free_expected = 65536;
+      int unwritten;
+      int unwritten_shared;
       int before_compared = compared;
       int before_skipped = skipped;
       int onchip[$];
@@ -2637,8 +2657,23 @@ package sht_tb_pkg;
       end
       apb.read(REG_DESC_USED, value);
       compare("DESC_USED", desc, value);
+      // the model frees a packet's cells at its spill pop, but the rest of a
+      // packet split across blocks stays on chip until it is written
       apb.read(REG_FREE_CELLS, value);
-      compare("FREE_CELLS", int'(free_expected), value);
+      if (dram_decoder != null) dram_decoder.unwritten_cells(unwritten, unwritten_shared);
+      if (unwritten_shared == 0) begin
+        compare("FREE_CELLS", int'(free_expected) - unwritten, value);
+      end else begin
+        compared++;
+        tb_check(value <= 32'(free_expected - unwritten) &&
+                 value >= 32'(free_expected - unwritten - unwritten_shared), $sformatf(
+                 "FREE_CELLS is %0d, model expects %0d less %0d to %0d cells not yet written",
+                 value,
+                 free_expected,
+                 unwritten,
+                 unwritten + unwritten_shared
+                 ));
+      end
       apb.read(REG_LEN_ERR_CNT, value);
       compare("LEN_ERR_CNT", len_err - int'(len_err_read), value);
       len_err_read += value;

@@ -96,10 +96,17 @@ Architecture
      - A spill-exit threshold on total occupancy closes the queue, and a
        re-spill before S drains continues the same segment (Migration
        transitions).
-     - incast_then_steady at 18 Gb/s (passed); at 24 Gb/s (fails: three
-       queues return to ``NORMAL``, but 300,000 cycles after the incast queue
-       0 still holds 596 cells, 375 of them in DRAM, above its ``SPILL_EXIT``
-       of 500, so it stays ``SPILLING``)
+     - incast_then_steady at 18 Gb/s (passed) and at 24 Gb/s with seed 1
+       (passed, also from start states 2 and 3 and with ``+DRAM_GBPS=225``)
+       and seed 4 (fails: queue 0 holds 506 cells 300,000 cycles after the
+       incast and closes 10,000 cycles later). No packet dropped in any run.
+       At 24 Gb/s the four queues' steady traffic takes 98% of the DRAM
+       model's peak in full blocks, so until a first queue exits the backlog
+       drains only through the 2% left, and the time to that exit depends on
+       the seed. The case also failed at first because the spill engine gave
+       a spilling queue a turn for the rest of a packet split across blocks,
+       which wrote a short block and turned any spare DRAM bandwidth into
+       padding (Spill, fixed in the RTL)
    * - R8
      - Refill counted a block at its reservation, again at landing and again
        when DRAM counts moved on chip at commit, so an empty queue could sit at

@@ -155,7 +155,11 @@ spill engine. In the view with every possible release, a copy frees the class
 only when every other copy still held is in the same view. A correction
 releases u cells per admitted copy from the queue and its charge, and u once
 from the class. ``FREE_CELLS`` counts the cells of a multicast packet once
-while two or more of its copies hold them.
+while two or more of its copies hold them. The model frees a packet's cells at
+its spill pop, while the spill engine frees each cell as it stages it, so the
+rest of a packet split across blocks, which waits with T while its queue
+spills, is taken off ``FREE_CELLS`` by the cells of it that the DRAM slave has
+not yet seen (as a range when the packet is multicast).
 
 A packet number leaves once per admitted copy. A copy is matched to the first
 copy of that number on the queue given in ``o_eg_tuser`` that has not yet
@@ -462,6 +466,8 @@ that missed one copy on egress, both in bresp_stale_block at seed 1.
        that read it)
    * - ``bytes_per_cycle``
      - 44.5, the 25.6 GB/s of the DRAM at 575 MHz, shared by W and R beats
+       (``+DRAM_GBPS=N`` sets another peak in any test). When W and R beats
+       both wait, each gets half
    * - ``ready_percent``
      - chance of ``AWREADY`` and ``ARREADY`` in a cycle
    * - ``interleave``
@@ -1290,11 +1296,23 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
      - four 25 Gb/s queues at 100 Gb/s for 5,000 cycles, then at 24 Gb/s (96%
        of their ports, seed 1) or 18 Gb/s (seed 2, ``+STEADY_GBPS=18``), with a
        100 Gb/s queue at 50 Gb/s beside them. The four queues have equal
-       ``DRAM_WEIGHT``. At 24 Gb/s the four spilling queues need 192 Gb/s of
-       DRAM, 94% of its peak, and at 18 Gb/s 144 Gb/s. ``SPILL_EXIT`` is 500 cells, above
+       ``DRAM_WEIGHT``. At 24 Gb/s the steady traffic of the four spilling
+       queues, written in full blocks and read back, takes 43.7 bytes per cycle
+       of DRAM (the header slot and the unused part of each packet's last cell
+       included), 98% of its peak, and at 18 Gb/s 32.8 bytes, 74%. While all
+       four spill, the backlog therefore drains only through the 2% left, and
+       once DRAM has room, through the 1 Gb/s left on each port. ``SPILL_EXIT`` is 500 cells, above
        what a queue holds while its steady traffic loops through DRAM (about
        180 cells at 500 ns with a ``REFILL_TARGET`` of 200). 300,000 cycles after the incast every queue
-       must be ``NORMAL``, DRAM must fall quiet, and no packet may drop
+       must be ``NORMAL``, DRAM must fall quiet, and no packet may drop. The
+       list also runs seed 4 at 24 Gb/s, and seed 1 with ``+DRAM_GBPS=225``,
+       which fails when a spill turn starts without its start condition and
+       writes a short block, because such blocks take up any spare bandwidth.
+       ``+MIG_TRACE=N`` prints the DRAM rates, each port's rate and idle
+       cycles and the fill of the blocks read back every N cycles, and
+       ``dv/tb/sht_tb_spill_watch.sv`` added to the run prints every migration
+       state change, what the exit scan reads and the condition behind each
+       spill turn, without touching the ports
 
 Port rules checked in every test
 --------------------------------
@@ -2074,9 +2092,10 @@ R4 by incast_lossless_mcast_spill and incast_lossless_mcast7.
 
    * - Test
      - Reason
-   * - incast_then_steady at 24 Gb/s (written)
+   * - incast_then_steady at 24 Gb/s, seed 4 (written)
      - in the test list as a known failure, with the reason given in
-       ``dv/tests/known_failures.txt``
+       ``dv/tests/known_failures.txt``. Seeds 1, 3, 5 and 6 pass, and seed 1
+       also with ``+DRAM_GBPS=225``, which is in the list
    * - multicast to a group that names a spilling queue twice
      - not judged, because the bus does not show which of the two copies
        reached DRAM when the queue starts to spill between them

@@ -860,6 +860,7 @@ package sht_tb_pkg;
     longint drained_beats;
     longint received_beats;
     longint credits_returned;
+    longint idle_cycles;
     int max_depth;
 
     function new(int index);
@@ -878,6 +879,7 @@ package sht_tb_pkg;
       drained_beats = 0;
       received_beats = 0;
       credits_returned = 0;
+      idle_cycles = 0;
       max_depth = 0;
     endfunction
 
@@ -911,6 +913,7 @@ package sht_tb_pkg;
     function bit tick();
       budget += bytes_per_cycle;
       if (fifo_bytes.size() == 0) begin
+        idle_cycles++;
         if (budget > bytes_per_cycle) budget = bytes_per_cycle;
       end else begin
         int need = fifo_bytes[0] + (fifo_last[0] ? WIRE_OVERHEAD : 0);
@@ -1387,10 +1390,20 @@ package sht_tb_pkg;
     int interleaved_beats;
     int max_spill_writes_out;
     int max_refill_reads_out;
+    real budget_unused;
+    longint queue_blocks_read[1024];
+    longint queue_cells_read[1024];
 
+    // +DRAM_GBPS=N sets the peak in Gb/s, for runs that ask how much
+    // bandwidth a case needs
     function new(virtual sht_axi_if bus);
+      int gbps;
       vif = bus;
       dram_decoder = this;
+      if ($value$plusargs("DRAM_GBPS=%d", gbps) && gbps > 0) begin
+        bytes_per_cycle = real'(gbps) * 1.0e9 / 8.0 / CLOCK_HZ;
+        $display("DRAM peak %0d Gb/s, %.2f bytes per cycle", gbps, bytes_per_cycle);
+      end
     endfunction
 
     function void clear_tracking();
@@ -2076,6 +2089,24 @@ package sht_tb_pkg;
     endfunction
 
     // at a quiescent point every block still undecided is guessed
+    // cells of packets split across blocks whose rest is not yet written, which
+    // stay on chip while their queue spills (Spill); multicast copies may share them
+    function void unwritten_cells(output int unicast, output int multicast);
+      unicast = 0;
+      multicast = 0;
+      foreach (partial_id[q]) begin
+        sht_packet p;
+        int rest;
+        if (partial_id[q] < 0 || partial_abandoned[q] || !ledger.sent.exists(partial_id[q]))
+          continue;
+        p = ledger.sent[partial_id[q]];
+        rest = (p.length + 63) / 64 - partial_cell[q];
+        if (rest <= 0) continue;
+        if (p.mcast) multicast += rest;
+        else unicast += rest;
+      end
+    endfunction
+
     function void settle_undecided();
       int blocks_of[$];
       foreach (undecided[b]) blocks_of.push_back(b);
@@ -2288,6 +2319,10 @@ package sht_tb_pkg;
       if (block_of[b].parts_read == 4) begin
         blocks_read++;
         blocks_in_use--;
+        if (block_of[b].qid >= 0) begin
+          queue_blocks_read[block_of[b].qid]++;
+          queue_cells_read[block_of[b].qid] += block_of[b].count;
+        end
       end
     endfunction
 
@@ -2625,7 +2660,10 @@ package sht_tb_pkg;
       forever begin
         @(negedge vif.clk);
         budget += bytes_per_cycle;
-        if (budget > 4 * 64.0) budget = 4 * 64.0;
+        if (budget > 4 * 64.0) begin
+          budget_unused += budget - 4 * 64.0;
+          budget = 4 * 64.0;
+        end
         vif.awready = ($urandom_range(99) < ready_percent);
         vif.arready = ($urandom_range(99) < ready_percent);
         vif.wready  = budget >= 64.0;
@@ -2780,6 +2818,8 @@ package sht_tb_pkg;
     task automatic check(string where, int queues[$]);
       bit [31:0] value;
       longint free_expected = 65536;
+      int unwritten;
+      int unwritten_shared;
       int before_compared = compared;
       int before_skipped = skipped;
       int onchip[$];
@@ -2859,8 +2899,23 @@ package sht_tb_pkg;
       end
       apb.read(REG_DESC_USED, value);
       compare("DESC_USED", desc, value);
+      // the model frees a packet's cells at its spill pop, but the rest of a
+      // packet split across blocks stays on chip until it is written
       apb.read(REG_FREE_CELLS, value);
-      compare("FREE_CELLS", int'(free_expected), value);
+      if (dram_decoder != null) dram_decoder.unwritten_cells(unwritten, unwritten_shared);
+      if (unwritten_shared == 0) begin
+        compare("FREE_CELLS", int'(free_expected) - unwritten, value);
+      end else begin
+        compared++;
+        tb_check(value <= 32'(free_expected - unwritten) &&
+                 value >= 32'(free_expected - unwritten - unwritten_shared), $sformatf(
+                 "FREE_CELLS is %0d, model expects %0d less %0d to %0d cells not yet written",
+                 value,
+                 free_expected,
+                 unwritten,
+                 unwritten + unwritten_shared
+                 ));
+      end
       apb.read(REG_LEN_ERR_CNT, value);
       compare("LEN_ERR_CNT", len_err - int'(len_err_read), value);
       len_err_read += value;

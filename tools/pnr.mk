@@ -25,9 +25,20 @@ define PNR_UNIT_RUN
 	$(call PNR_FLOW,$(1)) OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(PNR_WORK)/$(1)/netlist.v \
 	  $(PNR_WORK)/logs/asap7/$(1)/base/6_report.log $(PNR_WORK)/results/asap7/$(1)/base/6_final.sdc \
 	  > $(PNR_WORK)/$(1)/flow.log 2>&1 || echo "layout failed, see $(PNR_WORK)/$(1)/flow.log" >&2
+	$(call PNR_UNIT_CORNERS,$(1))
+	$(call PNR_UNIT_EQ,$(1))
+endef
+
+# $(1) unit: report of both corners
+define PNR_UNIT_CORNERS
 	$(call PNR_FLOW,$(1)) OPENROAD_EXE=$$(command -v laypnr) RUN_SCRIPT=$(abspath syn/corners.tcl) \
 	  PNR_REPORT_HOOK=$(abspath tools/pnr_report_hook.tcl) \
 	  RUN_LOG_NAME_STEM=corners run > $(PNR_WORK)/$(1)/corners.log 2>&1 || echo "no corner report" >&2
+endef
+comma := ,
+
+# $(1) unit: the routed netlist against a reference of the sources as they are now
+define PNR_UNIT_EQ
 	cp $(PNR_WORK)/results/asap7/$(1)/base/6_final.v $(PNR_WORK)/$(1)/eq/in/final.v
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -46,7 +57,17 @@ define PNR_UNIT_RUN
 	cd $(PNR_WORK)/$(1)/eq && { status=0; eqcheck --config job.yaml > eq.log 2>&1 || status=$$?; \
 	  echo "$$status" > exit_code; }
 endef
-comma := ,
+
+# $(1) unit: an earlier layout read again, its corners by the present report and its routed netlist
+# against the present sources
+define PNR_UNIT_RECHECK
+	test -f $(PNR_WORK)/results/asap7/$(1)/base/6_final.v || { echo "no routed netlist of $(1)" >&2; exit 1; }
+	rm -rf $(PNR_WORK)/$(1)/eq/in/ref.v $(PNR_WORK)/$(1)/eq/report.json $(PNR_WORK)/$(1)/eq/exit_code
+	$(call PNR_UNIT_CORNERS,$(1))
+	$(call PNR_FLOW,$(1)) YOSYS_EXE=gatesyn RUN_YOSYS_ARGS="--orfs -ref $(PNR_WORK)/$(1)/eq/in/ref.v" \
+	  run-yosys > $(PNR_WORK)/$(1)/ref.log 2>&1
+	$(call PNR_UNIT_EQ,$(1))
+endef
 
 .PHONY: tools-check-pnr
 tools-check-pnr:

@@ -15,7 +15,7 @@ include tools/tools.mk
 include tools/pnr.mk
 -include models/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth coverage formal formal-proof formal-sim mutants model pnr pnr-unit gate-smoke gate-xcheck clean
+.PHONY: all lint lint-verilator lint-slang test elab synth coverage formal formal-proof formal-sim mutants model pnr pnr-unit pnr-recheck pnr-recheck-unit gate-smoke gate-xcheck clean
 
 all: lint test elab
 
@@ -98,6 +98,19 @@ pnr: tools-check-pnr
 
 pnr-unit:
 	$(call PNR_UNIT_RUN,$(PNR_UNIT))
+
+# layouts of an earlier make pnr in $(BUILD)/pnr read again against the present sources and
+# constraints: the corner report, equivalence of the routed netlist, and the check
+pnr-recheck: tools-check-pnr
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-recheck-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	scripts/pnr_check.py $(BUILD)/pnr $(PNR_UNITS) | tee $(BUILD)/pnr/check.txt || status=1; \
+	exit $$status
+
+pnr-recheck-unit:
+	$(call PNR_UNIT_RECHECK,$(PNR_UNIT))
 
 # the synthesized netlist of make synth: one top-level test, and the control outputs known from the
 # first cycle after a reset that starts from unknown values

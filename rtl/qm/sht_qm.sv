@@ -89,6 +89,8 @@ module sht_qm
   desc_t rfa_hold_desc_r;
   logic mig_take;
   logic rfa_take;
+  logic mig_load;
+  logic rfa_load;
 
   // a refill append goes to H whatever admission flagged
   logic rfa_spill_unused;
@@ -187,10 +189,10 @@ module sht_qm
     if (i_stat_rd_valid) begin
       stat_qid_r <= i_stat_rd_qid;
     end
-    if (mig_take) begin
+    if (mig_load) begin
       mig_hold_r <= i_mig_cmd;
     end
-    if (rfa_take) begin
+    if (rfa_load) begin
       rfa_hold_qid_r  <= i_rfa.qid;
       rfa_hold_desc_r <= i_rfa.desc;
     end
@@ -209,6 +211,11 @@ module sht_qm
   assign mig_take = i_mig_cmd_valid && o_mig_cmd_ready;
   assign rfa_take = i_rfa_valid && o_rfa_ready;
   assign rfa_spill_unused = i_rfa.spill;
+
+  // The holding registers load without the reset and init terms of the readies, which keeps
+  // the reset net off their wide enables. They are read only while their valid is set.
+  assign mig_load = i_mig_cmd_valid && (!mig_hold_valid_r || mig_go);
+  assign rfa_load = i_rfa_valid && (!rfa_hold_valid_r || rfa_go);
 
   always_comb begin
     enq_op_valid = mig_go || rfa_go || enq_fire;

@@ -109,7 +109,6 @@ module sht_qm
   logic deq_op_valid;
   deq_op_e deq_op;
   qid_t deq_qid;
-  logic [LAUNCH_COPIES-1:0] ram_re;
   qid_t [LAUNCH_COPIES-1:0] ram_qid;
   logic same_launch_r;
   logic same_pop_r;
@@ -257,10 +256,11 @@ module sht_qm
   end
 
   // The RAM read ports take their address from their own copy of the launch register, so that
-  // no launch net fans out to every macro of the dequeue side.
+  // no launch net fans out to every macro of the dequeue side. The read enables come from the
+  // operation valid instead of the copies: a copy's valid then only selects the address, and the
+  // hold buffers that the layout puts on the enable cone stay off its setup path.
   always_comb begin
     for (int k = 0; k < LAUNCH_COPIES; k++) begin
-      ram_re[k]  = i_launch_copy_valid[k] || sp_fire;
       ram_qid[k] = i_launch_copy_valid[k] ? i_launch_copy_qid[k] : i_sp_req.qid;
     end
   end
@@ -347,7 +347,6 @@ module sht_qm
       .i_room         (i_sp_req.room),
       .i_stop         (i_sp_stop),
       .i_lossless     (i_lossless),
-      .i_ram_re       (ram_re),
       .i_ram_qid      (ram_qid),
       .i_same_queue   (same_queue_r),
       .i_enq_x_h_add  (enq_x_h_add),

@@ -23,8 +23,7 @@ module sht_qm_deq
     // active lossless modes, checked at every spill pop
     input logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] i_lossless,
 
-    // the same operation for each group of read ports
-    input logic [LAUNCH_COPIES-1:0] i_ram_re,
+    // the queue of the operation for each group of read ports
     input qid_t [LAUNCH_COPIES-1:0] i_ram_qid,
 
     // enqueue-side operation of the same queue in the state stage
@@ -214,7 +213,7 @@ module sht_qm_deq
       .WIDTH(DEQ_W)
   ) u_state (
       .i_clk  (i_clk),
-      .i_re   (i_ram_re[COPY_STATE]),
+      .i_re   (i_op_valid),
       .i_raddr(i_ram_qid[COPY_STATE]),
       .o_rdata(ram_state),
       .i_we   (i_init_busy || wr_valid_r),
@@ -227,7 +226,7 @@ module sht_qm_deq
       .WIDTH(EVIEW_W)
   ) u_enq_view (
       .i_clk  (i_clk),
-      .i_re   (i_ram_re[COPY_VIEW]),
+      .i_re   (i_op_valid),
       .i_raddr(i_ram_qid[COPY_VIEW]),
       .o_rdata(ram_view),
       .i_we   (i_init_busy || i_enq_wr_valid),
@@ -243,7 +242,7 @@ module sht_qm_deq
         .WIDTH(REF_W)
     ) u_first (
         .i_clk  (i_clk),
-        .i_re   (i_ram_re[COPY_FIRST]),
+        .i_re   (i_op_valid),
         .i_raddr(i_ram_qid[COPY_FIRST]),
         .o_rdata(ram_first[s]),
         .i_we   (i_enq_wr_first && (i_enq_wr_slot == 1'(s))),
@@ -256,7 +255,7 @@ module sht_qm_deq
         .WIDTH(REF_W)
     ) u_second (
         .i_clk  (i_clk),
-        .i_re   (i_ram_re[COPY_SECOND]),
+        .i_re   (i_op_valid),
         .i_raddr(i_ram_qid[COPY_SECOND]),
         .o_rdata(ram_second[s]),
         .i_we   (i_enq_wr_second && (i_enq_wr_slot == 1'(s))),
@@ -269,7 +268,7 @@ module sht_qm_deq
         .WIDTH(REF_W)
     ) u_next (
         .i_clk  (i_clk),
-        .i_re   (i_ram_re[COPY_NEXT]),
+        .i_re   (i_op_valid),
         .i_raddr(i_ram_qid[COPY_NEXT]),
         .o_rdata(ram_next[s]),
         .i_we   (next_we && (rd_slot_r == 1'(s))),
@@ -540,8 +539,7 @@ module sht_qm_deq
   else $error("sht_qm_deq: spill pop of queue %0d within two cycles of another", i_qid);
   a_ram_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ram_re == {LAUNCH_COPIES{i_op_valid}}
-      && (!i_op_valid || i_ram_qid == {LAUNCH_COPIES{i_qid}}))
+      !i_op_valid || i_ram_qid == {LAUNCH_COPIES{i_qid}})
   else $error("sht_qm_deq: read port copies differ from the operation");
   a_op_not_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !i_init_busy);

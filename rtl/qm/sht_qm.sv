@@ -98,8 +98,10 @@ module sht_qm
   logic base_ready;
   logic mig_go;
   logic rfa_go;
-  logic enq_fire;
-  logic sp_fire;
+  logic enq_open;
+  logic enq_go;
+  logic sp_open;
+  logic sp_go;
   logic sp_blocked;
 
   logic enq_op_valid;
@@ -179,7 +181,7 @@ module sht_qm
         rfa_hold_valid_r <= 1'b0;
       end
       same_launch_r <= enq_op_valid && i_launch_valid && (enq_qid == i_launch_qid);
-      same_pop_r <= enq_op_valid && sp_fire && (enq_qid == i_sp_req.qid);
+      same_pop_r <= enq_op_valid && sp_go && (enq_qid == i_sp_req.qid);
       same_queue_r <= enq_op_valid && deq_op_valid && (enq_qid == deq_qid);
     end
   end
@@ -202,14 +204,19 @@ module sht_qm
   assign base_ready = init_done_r && !stat_rd_r;
   assign mig_go = mig_hold_valid_r && base_ready;
   assign rfa_go = rfa_hold_valid_r && !mig_hold_valid_r && base_ready && alloc_valid;
-  assign o_enq_ready = i_rst_n && base_ready && alloc_valid && !mig_hold_valid_r &&
-      !rfa_hold_valid_r;
+  assign enq_open = base_ready && alloc_valid && !mig_hold_valid_r && !rfa_hold_valid_r;
+  assign o_enq_ready = i_rst_n && enq_open;
   assign o_mig_cmd_ready = i_rst_n && init_done_r && (!mig_hold_valid_r || mig_go);
   assign o_rfa_ready = i_rst_n && init_done_r && (!rfa_hold_valid_r || rfa_go);
-  assign enq_fire = i_enq_valid && o_enq_ready;
   assign mig_take = i_mig_cmd_valid && o_mig_cmd_ready;
   assign rfa_take = i_rfa_valid && o_rfa_ready;
   assign rfa_spill_unused = i_rfa.spill;
+
+  // An enqueue goes ahead on the ready without its reset term, which keeps the buffered reset
+  // off the allocation and RAM enable cones. The port's ready stays low in reset. A go in a
+  // reset cycle reaches only registers that the reset clears, RAM reads, and entries of the
+  // free ring, which are written again before they are read.
+  assign enq_go = i_enq_valid && enq_open;
 
   // The holding registers load without the reset and init terms of the readies, which keeps
   // the reset net off their wide enables. They are read only while their valid is set.
@@ -217,7 +224,7 @@ module sht_qm
   assign rfa_load = i_rfa_valid && (!rfa_hold_valid_r || rfa_go);
 
   always_comb begin
-    enq_op_valid = mig_go || rfa_go || enq_fire;
+    enq_op_valid = mig_go || rfa_go || enq_go;
     if (mig_go) begin
       case (mig_hold_r.kind)
         MCMD_CLOSE:  enq_op = ENQ_CLOSE;
@@ -241,11 +248,14 @@ module sht_qm
   assign sp_blocked = (deq_x_pop && (deq_x_qid == i_sp_req.qid)) ||
       (deq_wr_pop && (deq_wr_qid == i_sp_req.qid)) ||
       (mig_hold_valid_r && (mig_hold_r.kind != MCMD_CLOSE) && (mig_hold_r.qid == i_sp_req.qid));
-  assign o_sp_req_ready = i_rst_n && init_done_r && !i_launch_valid && !sp_blocked;
-  assign sp_fire = i_sp_req_valid && o_sp_req_ready;
+  assign sp_open = init_done_r && !i_launch_valid && !sp_blocked;
+  assign o_sp_req_ready = i_rst_n && sp_open;
+
+  // a spill pop goes ahead like an enqueue, without the reset term of its ready
+  assign sp_go = i_sp_req_valid && sp_open;
 
   always_comb begin
-    deq_op_valid = i_launch_valid || sp_fire;
+    deq_op_valid = i_launch_valid || sp_go;
     if (i_launch_valid) begin
       deq_op  = DEQ_LAUNCH;
       deq_qid = i_launch_qid;
@@ -272,7 +282,7 @@ module sht_qm
       .i_rst_n      (i_rst_n),
       .o_alloc_valid(alloc_valid),
       .o_alloc_id   (alloc_id),
-      .i_alloc      (enq_fire || rfa_go),
+      .i_alloc      (enq_go || rfa_go),
       .i_free       (free_valid),
       .i_free_id    (free_id),
       .o_free_count (o_desc_free)
@@ -432,12 +442,12 @@ module sht_qm
   a_one_stat_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_rd_valid |-> !stat_rd_r);
   a_one_enq_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({mig_go, rfa_go, enq_fire}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({mig_go, rfa_go, enq_go}));
   a_one_deq_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_launch_valid && sp_fire));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_launch_valid && sp_go));
   a_sp_req_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sp_fire |-> !(deq_x_pop && (deq_x_qid == i_sp_req.qid)) &&
+      sp_go |-> !(deq_x_pop && (deq_x_qid == i_sp_req.qid)) &&
       !(deq_wr_pop && (deq_wr_qid == i_sp_req.qid)))
   else $error("sht_qm: spill pop of queue %0d within two cycles of another", i_sp_req.qid);
   a_splice_not_with_pop :
@@ -452,8 +462,7 @@ module sht_qm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_launch_valid |-> ##QM_LAUNCH_LAT (o_launch_valid && o_rel_valid));
   a_sp_ack_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && sp_fire |-> ##2 o_sp_ack_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && sp_go |-> ##2 o_sp_ack_valid);
   a_sp_resp_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && (o_sp_ack_valid && o_sp_ack.taken) |-> ##(QM_LAUNCH_LAT - 2) (o_sp_resp_valid

@@ -86,6 +86,7 @@ module sht_cellbuf
   logic [NUM_BANKS-1:0] excluded;
 
   // read ports
+  logic dqr_ready;
   logic dq_fire;
   logic dq_one_bank;
   logic second_read_r;
@@ -109,6 +110,8 @@ module sht_cellbuf
   logic [NUM_CANDS-1:0] inw_slot1;
   logic [NUM_CANDS-1:0] rfw_slot;
   logic inw_one_bank;
+  logic inw_ready;
+  logic rfw_ready;
   logic inw_fire;
   logic rfw_fire;
   logic [NUM_BANKS-1:0] sel_in0;
@@ -181,10 +184,12 @@ module sht_cellbuf
   pair_t spd_next_r;
   logic init_done_r;
 
-  // no port takes a transfer in reset, and dequeue reads wait only behind the second cell of
-  // a one-bank pair, read or written
-  assign o_dqr_ready = i_rst_n && !second_read_r && !hold_valid_r;
-  assign dq_fire = i_dqr_valid && o_dqr_ready;
+  // The reset gates the dequeue, ingress and refill readies only at the ports, to keep it off
+  // the late select. Inside, a transfer may then start in reset, and it changes only state that
+  // the reset clears or that is written again before it is read.
+  assign dqr_ready = !second_read_r && !hold_valid_r;
+  assign o_dqr_ready = i_rst_n && dqr_ready;
+  assign dq_fire = i_dqr_valid && dqr_ready;
   assign dq_one_bank = i_dqr_pair.two && (i_dqr_pair.c0.bank == i_dqr_pair.c1.bank);
 
   always_ff @(posedge i_clk) begin
@@ -303,21 +308,23 @@ module sht_cellbuf
       .i_read1_bank     (i_dqr_pair.c1.bank),
       .i_read2_valid    (second_read_r),
       .i_read2_bank     (second_cell_r.bank),
-      .i_hold_busy      (hold_valid_r || !i_rst_n),
+      .i_hold_busy      (hold_valid_r),
       .i_inw_valid      (i_inw_valid),
       .i_inw_two        (i_inw_two),
       .i_rfw_mate_valid (i_rfw_mate_valid),
       .i_rfw_mate_bank  (i_rfw_mate.bank),
-      .o_inw_ready      (o_inw_ready),
-      .o_rfw_ready      (o_rfw_ready),
+      .o_inw_ready      (inw_ready),
+      .o_rfw_ready      (rfw_ready),
       .o_inw_slot0      (inw_slot0),
       .o_inw_slot1      (inw_slot1),
       .o_inw_one_bank   (inw_one_bank),
       .o_rfw_slot       (rfw_slot)
   );
 
-  assign inw_fire = i_inw_valid && o_inw_ready;
-  assign rfw_fire = i_rfw_valid && o_rfw_ready;
+  assign o_inw_ready = i_rst_n && inw_ready;
+  assign o_rfw_ready = i_rst_n && rfw_ready;
+  assign inw_fire = i_inw_valid && inw_ready;
+  assign rfw_fire = i_rfw_valid && rfw_ready;
 
   // cells taken, rows from the live heads
   always_comb begin
@@ -381,11 +388,11 @@ module sht_cellbuf
 
   // inw_pair_r keeps the last pair, the link source of the next beat
   always_ff @(posedge i_clk) begin
-    if (inw_fire) begin
+    if (inw_fire && i_rst_n) begin
       inw_pair_r <= '{two: i_inw_two, c1: i_inw_two ? pick_c1 : '0, c0: pick_c0};
       link_wb_cell_r <= inw_pair_r.c0;
     end
-    if (rfw_fire) begin
+    if (rfw_fire && i_rst_n) begin
       rfw_cell_r <= pick_rfw;
     end
   end

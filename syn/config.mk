@@ -14,7 +14,7 @@ export VERILOG_FILES = $(call rtl_files,$(RTL_DIR)/sht.f)
 export SDC_FILE = $(abspath $(SYN_DIR)/sht.sdc)
 
 # sizes: the units that are built smaller than at the top, as their parameters allow
-UNIT_PARAMS_cellbuf = NUM_BANKS=8 BANK_ROWS=256
+UNIT_PARAMS_cellbuf = NUM_BANKS=8 BANK_ROWS=512
 UNIT_PARAMS_qm = QUEUE_COUNT=1024 DESC_COUNT=4096
 UNIT_PARAMS_regs = NUM_INIT_UNITS=4
 UNIT_PARAMS_dram_blk = CACHE_ENTRIES=256
@@ -43,7 +43,7 @@ export TNS_END_PERCENT = 100
 # Units whose macros stand in columns, each facing a channel of cells on its left. A core can be
 # made taller than wide so that fewer columns hold every macro. No port is placed on the right edge,
 # which the last column takes.
-MACRO_COLUMN_UNITS = dram_blk mcast_count stats ingress dram_arb admit regs refill qm
+MACRO_COLUMN_UNITS = dram_blk mcast_count stats ingress dram_arb admit regs refill qm cellbuf
 CORE_ASPECT_RATIO_dram_blk = 1.4
 CORE_ASPECT_RATIO_mcast_count = 1.3
 CORE_UTILIZATION_mcast_count = 35
@@ -55,11 +55,19 @@ CORE_UTILIZATION_regs = 35
 CORE_UTILIZATION_refill = 35
 CORE_UTILIZATION_qm = 35
 
+# The cell buffer's macros stand in rows instead, with eight 256 x 256 macros to a row. Its ports
+# take the top and bottom edges, so that its read data gathers from the rows on M5 and M7.
+MACRO_ROWS_cellbuf = 16
+CORE_UTILIZATION_cellbuf = 40.4
+CORE_ASPECT_RATIO_cellbuf = 1.625
+PLACE_PINS_ARGS_cellbuf = -exclude left:*
+
 # The DRAM arbiter has 7,823 port bits, for the two 512-bit AXI data paths, so its core is sized
 # by its perimeter: ports take every track of three edges.
 CORE_UTILIZATION_dram_arb = 18
 PLACE_PINS_ARGS_dram_arb = -min_distance 1 -min_distance_in_tracks
 ifneq ($(filter $(UNIT),$(MACRO_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)/macro_columns.tcl)
+export MACRO_ROWS = $(MACRO_ROWS_$(UNIT))
 export PLACE_PINS_ARGS = -exclude right:* $(PLACE_PINS_ARGS_$(UNIT))
 endif

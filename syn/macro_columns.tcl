@@ -56,6 +56,21 @@ proc pin_centre {master} {
   error "macro [$master getName] has no signal pin on M4"
 }
 
+# highest x at or below $left that puts the pin centre half an M5 pitch off the M5 tracks and the
+# nearest M3 track just outside the pin's outer edge
+proc pin_x_place {left pin_x pin_half grid_x grid_x3 clearance step} {
+  lassign $grid_x origin pitch
+  lassign $grid_x3 origin3 pitch3
+  for {set x $left} {$x > $left - $pitch * $pitch3} {incr x -$step} {
+    set centre [expr {$x + $pin_x}]
+    if {($centre - $origin) % $pitch == $pitch / 2
+        && ($centre - $pin_half - $clearance - $origin3) % $pitch3 == 0} {
+      return $x
+    }
+  }
+  error "no macro origin near [ord::dbu_to_microns $left] um meets both track grids"
+}
+
 set named {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
@@ -83,6 +98,70 @@ set macros [lsort -decreasing -command {apply {{a b} {
 set core [$block getCoreArea]
 set core_width [expr {[$core xMax] - [$core xMin]}]
 set core_height [expr {[$core yMax] - [$core yMin]}]
+
+set grid_y [track_grid $block $tech M4 y]
+set grid_x [track_grid $block $tech M5 x]
+set grid_x3 [track_grid $block $tech M3 x]
+set clearance [ord::microns_to_dbu 0.003]
+set step [ord::microns_to_dbu 0.001]
+
+# With MACRO_ROWS set to a channel width in microns, the macros stand in rows instead, each R0
+# with a channel of at least that width on its left, and as many to a row as the core width
+# holds. A row shares the width left over among its channels, and the rows share the height left
+# over among the gaps between them and at the core edges. Rows let the buses of wide macros cross
+# them on M5 and M7, where a column is crossed on M6 alone.
+if {[info exists ::env(MACRO_ROWS)] && $::env(MACRO_ROWS) ne ""} {
+  set row_channel [ord::microns_to_dbu $::env(MACRO_ROWS)]
+  set rows {}
+  set row {}
+  set used 0
+  foreach inst $macros {
+    set width [[$inst getMaster] getWidth]
+    if {[llength $row] > 0 && $used + $row_channel + $width > $core_width} {
+      lappend rows $row
+      set row {}
+      set used 0
+    }
+    lappend row $inst
+    set used [expr {$used + $row_channel + $width}]
+  }
+  lappend rows $row
+
+  set heights [lmap row $rows {
+    tcl::mathfunc::max 0 {*}[lmap inst $row { [$inst getMaster] getHeight }]
+  }]
+  set gap [expr {($core_height - [tcl::mathop::+ {*}$heights]) / ([llength $rows] + 1)}]
+  if {$gap < $stack_gap} {
+    error "[llength $macros] macros in [llength $rows] rows do not fit the core height"
+  }
+
+  set y [$core yMin]
+  foreach row $rows height $heights {
+    set y [expr {$y + $gap}]
+    set row_width [tcl::mathop::+ {*}[lmap inst $row { [$inst getMaster] getWidth }]]
+    set channel [expr {($core_width - $row_width) / [llength $row]}]
+    set left [$core xMin]
+    foreach inst $row {
+      set master [$inst getMaster]
+      lassign [pin_centre $master] pin_x pin_y pin_half
+      set left [expr {$left + $channel}]
+      set x [pin_x_place $left $pin_x $pin_half $grid_x $grid_x3 $clearance $step]
+      set row_y [snap_up $y $pin_y $grid_y]
+      if {$row_y + [$master getHeight] > [$core yMax] || $x + [$master getWidth] > [$core xMax]} {
+        error "macro row of [$inst getName] does not fit the core"
+      }
+      $inst setOrient R0
+      $inst setLocation $x $row_y
+      $inst setPlacementStatus FIRM
+      set left [expr {$left + [$master getWidth]}]
+    }
+    set y [expr {$y + $height}]
+  }
+  puts "macro rows: [llength $macros] macros in [llength $rows] rows, gaps of\
+    [ord::dbu_to_microns $gap] um"
+  return
+}
+
 set stacks {}
 set stack {}
 set used 0
@@ -109,27 +188,6 @@ set channel [expr {($core_width - [tcl::mathop::+ {*}$widths]) / $columns}]
 if {$channel < $min_channel} {
   error "[llength $macros] macros in $columns columns leave channels of\
     [ord::dbu_to_microns $channel] um, below [ord::dbu_to_microns $min_channel] um"
-}
-
-set grid_y [track_grid $block $tech M4 y]
-set grid_x [track_grid $block $tech M5 x]
-set grid_x3 [track_grid $block $tech M3 x]
-set clearance [ord::microns_to_dbu 0.003]
-set step [ord::microns_to_dbu 0.001]
-
-# highest x at or below $left that puts the pin centre half an M5 pitch off the M5 tracks and the
-# nearest M3 track just outside the pin's outer edge
-proc pin_x_place {left pin_x pin_half grid_x grid_x3 clearance step} {
-  lassign $grid_x origin pitch
-  lassign $grid_x3 origin3 pitch3
-  for {set x $left} {$x > $left - $pitch * $pitch3} {incr x -$step} {
-    set centre [expr {$x + $pin_x}]
-    if {($centre - $origin) % $pitch == $pitch / 2
-        && ($centre - $pin_half - $clearance - $origin3) % $pitch3 == 0} {
-      return $x
-    }
-  }
-  error "no macro origin near [ord::dbu_to_microns $left] um meets both track grids"
 }
 
 # Every column stays R0, with its pins to the left, where its channel lies, and is aligned on its

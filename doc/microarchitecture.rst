@@ -353,6 +353,13 @@ bank is read in T and T+1, and ``o_dqr_ready`` is low in T+1. It is also low in
 the cycle after a one-bank ingress pair is written, because the second cell is
 written then.
 
+The reset holds ``o_dqr_ready``, ``o_inw_ready`` and ``o_rfw_ready`` low at the
+ports only, and the late select does not see it. This keeps the reset's buffer
+tree off the select's paths to the refill ready and to the macros. In a reset
+cycle the select may therefore start a read or write that no port took. It
+changes only state that the reset clears or that is written again before it is
+read, and ``o_inw_pair`` and ``o_rfw_cell`` keep their values.
+
 Queue manager
 -------------
 
@@ -1264,10 +1271,17 @@ same sources with one flow configuration (``syn/config.mk``) and one set of
 constraints (``syn/sht.sdc``), which synthesis reads too. Each unit keeps the
 parameters it has at the top, except the three below, whose arrays are built
 smaller. Their logic per bank, queue or row is the same as at full size, and
-only the depth of the arrays and the widths of their pointers shrink. At 256
-rows per bank, the cell buffer's count and free-list RAMs fall under the 4,096
-bits at which the RAM wrapper takes a macro, and become arrays of registers
-(42,139 registers in 183,198 cells) that exist at no full size.
+only the depth of the arrays and the widths of their pointers shrink.
+
+The cell buffer is laid out with 8 banks of 512 rows. Eight is the fewest banks
+that the bank pick takes, since it needs a power of two no smaller than its
+five candidates. At 512 rows the count RAM (11 bits) and the free-list RAM
+(9 bits) of a bank still pass the 4,096 bits at which the RAM wrapper takes a
+macro, so every bank has the same RAMs as at full size, each with fewer
+macros: four 256 x 256 data macros instead of sixteen, three link macros
+instead of nine, and one count and one free-list macro instead of four each.
+At 256 rows the count and free lists became arrays of registers (42,139
+registers in 183,198 cells) that exist at no full size.
 
 .. list-table::
    :header-rows: 1
@@ -1279,7 +1293,7 @@ bits at which the RAM wrapper takes a macro, and become arrays of registers
      - Reason
    * - Cell buffer
      - 32 banks of 2,048 rows
-     - ``NUM_BANKS`` 8, ``BANK_ROWS`` 256
+     - ``NUM_BANKS`` 8, ``BANK_ROWS`` 512
      - 512 macros of 256 x 256 at full size
    * - Queue manager
      - 1,024 queues, 65,536 descriptors
@@ -1342,11 +1356,40 @@ edge of its pins, where the router puts its access point. The script stops the
 floorplan when a column does not fit the core or a channel would be narrower
 than 10 um. The right edge of the core, which the last column takes, has no
 ports. These units have their own core utilization and aspect ratio in
-``syn/config.mk``, chosen so that the columns hold every macro. The cell buffer
-is left to the macro placer. In columns, the 512-bit buses of its fakeram
-macros crowded the channels. The global route failed at 512 rows per bank, with
-361,455 tracks of overflow, and at 256 rows it still had 40,371 after thirty
-extra iterations, when it was stopped.
+``syn/config.mk``, chosen so that the columns hold every macro.
+
+The macros of the cell buffer stand in rows instead, set by
+``MACRO_ROWS_cellbuf``, the least channel width in microns. The macros are
+taken in the same order, and a row takes as many as the core width holds with a
+channel of that width on the left of each. A row shares the width left over
+among its channels, and the rows share the height left over among the gaps
+between them and at the core edges. Every macro is R0 and on the grid above.
+The macros block M1 to M4, so a column of macros is crossed only on M6, while a
+row is crossed on M5 and M7 as well. The ports of the cell buffer take the top
+and bottom edges, so that the read data of the banks gathers across the rows.
+
+The cell buffer did not route in columns, where the 512-bit buses of its
+fakeram macros overflowed the global route on M6. It had 361,455 tracks of
+overflow at 512 rows per bank in a square core, 364,938 after the first extra
+iteration in six columns of a core twice as tall as wide, and 40,371 at 256
+rows after thirty extra iterations. The macro placer left 663 tracks of
+overflow, but it turned the macros every way off the routing grid and set
+register-file macros side by side 2.4 um apart, and the router still had 2,299
+violations after its fourth iteration, 88% of them within 1.5 um of a macro's
+pin edge. In rows with gaps of 22 um and the ports on the left edge, the read
+data gathered at the left and 16,014 tracks of overflow remained. With gaps of
+27 um and the ports on the top and bottom edges, 10,276 tracks remained, spread
+over the core, and the router ended with no violation. With
+eleven fakeram macros to a row, in a core wider than tall, the first global
+route had 817,652 tracks of overflow against 502,544 with eight, and the worst
+setup slack after the clock tree fell from -298 ps to -407 ps, so a row holds
+eight.
+
+A macro turned MY or R180 cannot meet both track offsets above. With M5 tracks
+every 0.048 um and M3 tracks every 0.036 um, the two offsets of a pin on the
+left edge fix where the M3 grid lies against the M5 grid, modulo 0.012 um, and a
+pin edge facing right needs the opposite phase. A mirrored macro therefore has
+an M5 track or an M3 track across its pins.
 
 Each of these rules was found on the DRAM block manager and the multicast
 counters. Placed by the macro placer, turned R180 and MX off the routing grid,

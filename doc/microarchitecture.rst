@@ -552,6 +552,20 @@ at once and does not wait.
      - the counter read port, then the statistics read port with the queue's
        occupancy as the restart value
 
+Every read port of a table has its own copy of both banks, and the two banks of
+one port are instantiated together (``g_port[*].g_bank[*]``), so they stand side
+by side in the macro columns. The banks take their writes a cycle ahead
+(``WRITE_AHEAD`` of the 1R1W wrapper, under RAMs below), so each copy's write
+enable, address, data and mask come from registers beside its own macros. To
+form the write data that early, an access reads its entry from the APB copy in
+the last cycle of ``ACC_TABLE_WAIT``, announced by ``o_qcfg_op_prep`` or
+``o_mcast_op_prep``, instead of in ``ACC_TABLE_ISSUE``, and the copy holds the
+word until the write. The refresh reads the copy one entry ahead of its bank
+write, starting in the cycle of the commit, in which the APB slave is answering
+the commit write and makes no table access. An access still writes the banks in
+``ACC_TABLE_READ``, and the refresh writes entry n in the cycle n + 2 after the
+commit.
+
 ``COMMIT_BUSY`` is the OR of the refresh flags of the per-queue and multicast
 tables. It is high for 1,025 cycles from the cycle after the commit, which are
 the 1,024 reads of the per-queue active bank and the write of the last entry.
@@ -817,6 +831,14 @@ that cycle, and a read and a write of one entry return the old entry as
 without packing. The macro models take a set bit of ``wmask_in`` as a bit to
 write, which the Liberty pin list does not state.
 
+With ``WRITE_AHEAD`` set, the 1R1W wrapper takes a write one cycle before it is
+made and holds it in registers of its own: the word address and data once per
+slice, the write enable once per row of tiles, and the entry select of a packed
+slice once per row and group of 16 bits. No gate then stands between a register
+and a write pin of a macro, and no register drives more than one slice's macros.
+A read and a write of one address still return the old word when the write is
+made in the read's cycle. The register tables use it for their banks.
+
 The fakeram7 macros have no write mask, so a packed single-port array would
 need a read-modify-write, which takes the port for two cycles per write. The
 single-port wrapper therefore does not pack. Of its arrays only the register
@@ -827,7 +849,7 @@ The table gives every array on macros at the configuration of ``sht_top``, as
 counted by ``make synth``. A slice is written as its width times the entries
 per word, and a slice of whole columns as its width alone. Bits used are those
 of each slice's word, across its columns. Four copies of the queue table
-(``g_port[2]`` and ``g_port[3]`` of each bank) are read only in their low 64
+(both banks of ``g_port[2]`` and ``g_port[3]``) are read only in their low 64
 bits, so synthesis removes their upper column, and the ten copies take 128
 macros instead of 160.
 The block uses 517 fakeram7 256 x 256 macros and 2,069 fakeregfile macros in
@@ -1093,7 +1115,7 @@ all.
      - 128, 26 x 2
      - 20
      - 128 of 128, 52 of 64
-   * - ``u_regs.u_mcast.g_bank[*].g_port[*].u_bank``
+   * - ``u_regs.u_mcast.g_port[*].g_bank[*].u_bank``
      - 256
      - 77
      - 2
@@ -1109,7 +1131,7 @@ all.
      - unpacked, no write mask
      - 1
      - 77 of 256
-   * - ``u_regs.u_qcfg.g_bank[*].g_port[*].u_bank``
+   * - ``u_regs.u_qcfg.g_port[*].g_bank[*].u_bank``
      - 1,024
      - 113
      - 10

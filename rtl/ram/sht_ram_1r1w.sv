@@ -1,6 +1,7 @@
 module sht_ram_1r1w #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32,
+    parameter bit WRITE_AHEAD = 1'b0,
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             i_clk,
@@ -23,6 +24,7 @@ module sht_ram_1r1w #(
   localparam int unsigned MACRO_AW = 7;
   localparam int unsigned MAX_PACK_STEPS = 6;
   localparam int unsigned SLICES = 3;
+  localparam int unsigned MASK_GROUP_W = 16;
 
   // entries per macro word, a power of two, no more than one row of tiles needs
   function automatic int unsigned pack_of(int unsigned width);
@@ -72,27 +74,56 @@ module sht_ram_1r1w #(
         logic [WORD_AW-1:0] raddr_word;
         logic [WORD_AW-1:0] waddr_word;
         logic [MACRO_AW-1:0] raddr_low;
-        logic [MACRO_AW-1:0] waddr_low;
-        logic [SLICE_BITS-1:0] wdata_word;
-        logic [SLICE_BITS-1:0] wmask_word;
+        logic [PACK*SW-1:0] wdata_entries;
+        logic [MACRO_AW-1:0] waddr_pin;
+        logic [SLICE_BITS-1:0] wdata_pin;
+        logic [ROW_TILES-1:0][SLICE_BITS-1:0] wmask_pin;
         logic [(1<<ROW_W)-1:0][SLICE_BITS-1:0] rdata_tile;
         logic [ROW_W-1:0] row_r;
 
         assign raddr_word = i_raddr[AW-1:PACK_AW];
         assign waddr_word = i_waddr[AW-1:PACK_AW];
         assign raddr_low  = MACRO_AW'(raddr_word);
-        assign waddr_low  = MACRO_AW'(waddr_word);
+
+        // A write given a cycle ahead is held in registers of this slice, so every write pin of
+        // the macros is driven by a register of the slice and not by the caller's logic.
+        if (WRITE_AHEAD) begin : g_ahead
+          localparam int unsigned PIN_AW = (WORD_AW < MACRO_AW) ? WORD_AW : MACRO_AW;
+          logic [PIN_AW-1:0] waddr_r;
+          logic [PACK*SW-1:0] wdata_r;
+
+          always_ff @(posedge i_clk) begin
+            waddr_r <= waddr_word[PIN_AW-1:0];
+            wdata_r <= wdata_entries;
+          end
+
+          assign waddr_pin = MACRO_AW'(waddr_r);
+          assign wdata_pin = SLICE_BITS'(wdata_r);
+        end else begin : g_now
+          assign waddr_pin = MACRO_AW'(waddr_word);
+          assign wdata_pin = SLICE_BITS'(wdata_entries);
+        end
 
         // tiles
         for (genvar r = 0; r < ROW_TILES; r++) begin : g_row
           logic tile_re;
           logic tile_we;
+          logic tile_wen;
           if (ROW_TILES > 1) begin : g_dec
             assign tile_re = i_re && (raddr_word[WORD_AW-1:MACRO_AW] == (WORD_AW - MACRO_AW)'(r));
             assign tile_we = i_we && (waddr_word[WORD_AW-1:MACRO_AW] == (WORD_AW - MACRO_AW)'(r));
           end else begin : g_one
             assign tile_re = i_re;
             assign tile_we = i_we;
+          end
+          if (WRITE_AHEAD) begin : g_we_ahead
+            logic tile_we_r;
+            always_ff @(posedge i_clk) begin
+              tile_we_r <= tile_we;
+            end
+            assign tile_wen = tile_we_r;
+          end else begin : g_we_now
+            assign tile_wen = tile_we;
           end
           for (genvar c = 0; c < COL_TILES; c++) begin : g_col
             fakeregfile_128x64 u_macro (
@@ -101,10 +132,10 @@ module sht_ram_1r1w #(
                 .ren_in   (tile_re),
                 .raddr_in (raddr_low),
                 .rdata_out(rdata_tile[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wen_in   (tile_we),
-                .waddr_in (waddr_low),
-                .wdata_in (wdata_word[c*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in (wmask_word[c*MACRO_WIDTH+:MACRO_WIDTH])
+                .wen_in   (tile_wen),
+                .waddr_in (waddr_pin),
+                .wdata_in (wdata_pin[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in (wmask_pin[r][c*MACRO_WIDTH+:MACRO_WIDTH])
             );
           end
         end
@@ -126,17 +157,44 @@ module sht_ram_1r1w #(
 
         if (PACK > 1) begin : g_packed
           logic [PACK-1:0][SW-1:0] wdata_entry;
-          logic [PACK-1:0][SW-1:0] wmask_entry;
           logic [PACK-1:0][SW-1:0] rdata_entry;
           logic [PACK_AW-1:0] entry_r;
 
           // every entry of the word carries the data, the mask picks the one written
           for (genvar e = 0; e < PACK; e++) begin : g_entry
             assign wdata_entry[e] = i_wdata[LSB+:SW];
-            assign wmask_entry[e] = {SW{i_waddr[PACK_AW-1:0] == PACK_AW'(e)}};
           end
-          assign wdata_word = SLICE_BITS'(wdata_entry);
-          assign wmask_word = SLICE_BITS'(wmask_entry);
+          assign wdata_entries = wdata_entry;
+
+          // ahead, each row keeps its own copy of the entry select, one register per group of bits
+          if (WRITE_AHEAD) begin : g_mask_ahead
+            localparam int unsigned GROUPS = (SW + MASK_GROUP_W - 1) / MASK_GROUP_W;
+            for (genvar r = 0; r < ROW_TILES; r++) begin : g_row_mask
+              logic [PACK-1:0][GROUPS-1:0] select_r;
+              logic [PACK-1:0][SW-1:0] mask_entry;
+              for (genvar e = 0; e < PACK; e++) begin : g_entry_mask
+                for (genvar g = 0; g < GROUPS; g++) begin : g_group
+                  always_ff @(posedge i_clk) begin
+                    select_r[e][g] <= (i_waddr[PACK_AW-1:0] == PACK_AW'(e));
+                  end
+                end
+                for (genvar k = 0; k < SW; k++) begin : g_bit
+                  assign mask_entry[e][k] = select_r[e][k/MASK_GROUP_W];
+                end
+              end
+              assign wmask_pin[r] = SLICE_BITS'(mask_entry);
+            end
+          end else begin : g_mask_now
+            logic [PACK-1:0][SW-1:0] wmask_entry;
+            logic [SLICE_BITS-1:0] wmask_word;
+            for (genvar e = 0; e < PACK; e++) begin : g_entry_mask
+              assign wmask_entry[e] = {SW{i_waddr[PACK_AW-1:0] == PACK_AW'(e)}};
+            end
+            assign wmask_word = SLICE_BITS'(wmask_entry);
+            for (genvar r = 0; r < ROW_TILES; r++) begin : g_row_mask
+              assign wmask_pin[r] = wmask_word;
+            end
+          end
 
           // entry select taken with the read, like the row select
           always_ff @(posedge i_clk) begin
@@ -148,8 +206,10 @@ module sht_ram_1r1w #(
           assign rdata_entry = (PACK * SW)'(rdata_tile[row_r]);
           assign o_rdata[LSB+:SW] = rdata_entry[entry_r];
         end else begin : g_plain
-          assign wdata_word = SLICE_BITS'(i_wdata[LSB+:SW]);
-          assign wmask_word = '1;
+          assign wdata_entries = i_wdata[LSB+:SW];
+          for (genvar r = 0; r < ROW_TILES; r++) begin : g_row_mask
+            assign wmask_pin[r] = '1;
+          end
           assign o_rdata[LSB+:SW] = SW'(rdata_tile[row_r]);
         end
       end
@@ -157,14 +217,37 @@ module sht_ram_1r1w #(
   end else begin : g_flop
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_r;
+    logic mem_we;
+    logic [AW-1:0] mem_waddr;
+    logic [WIDTH-1:0] mem_wdata;
+
+    if (WRITE_AHEAD) begin : g_ahead
+      logic we_r;
+      logic [AW-1:0] waddr_r;
+      logic [WIDTH-1:0] wdata_r;
+
+      always_ff @(posedge i_clk) begin
+        we_r <= i_we;
+        waddr_r <= i_waddr;
+        wdata_r <= i_wdata;
+      end
+
+      assign mem_we = we_r;
+      assign mem_waddr = waddr_r;
+      assign mem_wdata = wdata_r;
+    end else begin : g_now
+      assign mem_we = i_we;
+      assign mem_waddr = i_waddr;
+      assign mem_wdata = i_wdata;
+    end
 
     // read before write on the same address
     always_ff @(posedge i_clk) begin
       if (i_re) begin
         rdata_r <= mem[i_raddr];
       end
-      if (i_we) begin
-        mem[i_waddr] <= i_wdata;
+      if (mem_we) begin
+        mem[mem_waddr] <= mem_wdata;
       end
     end
 

@@ -121,6 +121,8 @@ module sht_regs
   logic tables_cleared;
   logic init_done;
 
+  logic qcfg_op_prep;
+  logic mcast_op_prep;
   logic qcfg_op_valid;
   logic mcast_op_valid;
   logic table_write;
@@ -249,6 +251,8 @@ module sht_regs
       .i_status_rdata       (status_rdata),
       .i_init_done          (init_done),
       .i_commit_busy        (commit_busy),
+      .o_qcfg_op_prep       (qcfg_op_prep),
+      .o_mcast_op_prep      (mcast_op_prep),
       .o_qcfg_op_valid      (qcfg_op_valid),
       .o_mcast_op_valid     (mcast_op_valid),
       .o_table_write        (table_write),
@@ -365,6 +369,7 @@ module sht_regs
       .o_cleared     (qcfg_cleared),
       .i_commit      (commit_copy),
       .o_busy        (qcfg_busy),
+      .i_op_prep     (qcfg_op_prep),
       .i_op_valid    (qcfg_op_valid),
       .i_op_write    (table_write),
       .i_op_index    (table_index),
@@ -391,6 +396,7 @@ module sht_regs
       .o_cleared     (mcast_cleared),
       .i_commit      (commit_copy),
       .o_busy        (mcast_busy),
+      .i_op_prep     (mcast_op_prep),
       .i_op_valid    (mcast_op_valid),
       .i_op_write    (table_write),
       .i_op_index    (table_index[GROUP_W-1:0]),

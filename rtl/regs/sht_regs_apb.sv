@@ -32,6 +32,8 @@ module sht_regs_apb
     input logic i_commit_busy,
 
     // shadow tables
+    output logic                    o_qcfg_op_prep,
+    output logic                    o_mcast_op_prep,
     output logic                    o_qcfg_op_valid,
     output logic                    o_mcast_op_valid,
     output logic                    o_table_write,
@@ -317,6 +319,9 @@ module sht_regs_apb
   assign o_pready = pready_r;
   assign o_pslverr = pslverr_r && pready_r;
 
+  // a table access is announced in the cycle before it is issued
+  assign o_qcfg_op_prep = (state_r == ACC_TABLE_WAIT) && table_ready && (kind_r == KIND_QCFG);
+  assign o_mcast_op_prep = (state_r == ACC_TABLE_WAIT) && table_ready && (kind_r == KIND_MCAST);
   assign o_qcfg_op_valid = (state_r == ACC_TABLE_ISSUE) && (kind_r == KIND_QCFG);
   assign o_mcast_op_valid = (state_r == ACC_TABLE_ISSUE) && (kind_r == KIND_MCAST);
   assign o_table_write = write_r;

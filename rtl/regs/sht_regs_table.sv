@@ -12,6 +12,7 @@ module sht_regs_table #(
     output logic o_busy,
 
     // apb side, reads and writes the shadow copy
+    input  logic             i_op_prep,
     input  logic             i_op_valid,
     input  logic             i_op_write,
     input  logic [   AW-1:0] i_op_index,
@@ -47,24 +48,30 @@ module sht_regs_table #(
   logic [AW-1:0] refresh_index_nxt;
   logic refresh_write_r;
   logic refresh_write_nxt;
-  logic [AW-1:0] refresh_write_index_r;
-  logic [AW-1:0] refresh_write_index_nxt;
+  logic copy_ahead_r;
+  logic copy_ahead_nxt;
+  logic [AW-1:0] copy_ahead_index_r;
+  logic [AW-1:0] copy_ahead_index_nxt;
   logic op_phase_r;
   logic op_phase_nxt;
+  logic [WIDTH-1:0] copy_wdata_r;
+  logic [WIDTH-1:0] copy_wdata_nxt;
 
   logic op_write;
   logic [WIDTH-1:0] merged;
+  logic refresh_start;
 
   logic copy_en;
   logic copy_we;
   logic [AW-1:0] copy_addr;
-  logic [WIDTH-1:0] copy_wdata;
   logic [WIDTH-1:0] copy_rdata;
 
+  logic clear_ahead;
+  logic [AW-1:0] clear_index_ahead;
   logic [NUM_RD-1:0] bank_re[NUM_BANKS];
-  logic [NUM_BANKS-1:0] bank_we;
-  logic [AW-1:0] bank_waddr;
-  logic [WIDTH-1:0] bank_wdata;
+  logic [NUM_BANKS-1:0] bank_we_ahead;
+  logic [AW-1:0] bank_waddr_ahead;
+  logic [WIDTH-1:0] bank_wdata_ahead;
   logic [WIDTH-1:0] bank_rdata[NUM_BANKS][NUM_RD];
 
   // sequencing
@@ -76,7 +83,8 @@ module sht_regs_table #(
     refresh_read_nxt = refresh_read_r;
     refresh_index_nxt = refresh_index_r;
     refresh_write_nxt = refresh_read_r;
-    refresh_write_index_nxt = refresh_index_r;
+    copy_ahead_nxt = copy_ahead_r;
+    copy_ahead_index_nxt = copy_ahead_index_r;
     op_phase_nxt = i_op_valid;
 
     if (clearing_r) begin
@@ -93,13 +101,23 @@ module sht_regs_table #(
       end
     end
 
+    // the copy is read one entry ahead of the refresh
+    if (copy_ahead_r) begin
+      copy_ahead_index_nxt = copy_ahead_index_r + 1'b1;
+      if (copy_ahead_index_r == AW'(DEPTH - 1)) begin
+        copy_ahead_nxt = 1'b0;
+      end
+    end
+
     // a commit during the clear flips the bank only, both banks end up zero
     if (i_commit) begin
       active_bank_nxt = !active_bank_r;
-      if (!clearing_r) begin
-        refresh_read_nxt  = 1'b1;
-        refresh_index_nxt = '0;
-      end
+    end
+    if (refresh_start) begin
+      refresh_read_nxt = 1'b1;
+      refresh_index_nxt = '0;
+      copy_ahead_nxt = 1'b1;
+      copy_ahead_index_nxt = AW'(1);
     end
 
     for (int r = 0; r < NUM_RD; r++) begin
@@ -118,8 +136,10 @@ module sht_regs_table #(
       refresh_read_r <= 1'b0;
       refresh_index_r <= '0;
       refresh_write_r <= 1'b0;
-      refresh_write_index_r <= '0;
+      copy_ahead_r <= 1'b0;
+      copy_ahead_index_r <= '0;
       op_phase_r <= 1'b0;
+      copy_wdata_r <= '0;
     end else begin
       clearing_r <= clearing_nxt;
       clear_index_r <= clear_index_nxt;
@@ -128,13 +148,16 @@ module sht_regs_table #(
       refresh_read_r <= refresh_read_nxt;
       refresh_index_r <= refresh_index_nxt;
       refresh_write_r <= refresh_write_nxt;
-      refresh_write_index_r <= refresh_write_index_nxt;
+      copy_ahead_r <= copy_ahead_nxt;
+      copy_ahead_index_r <= copy_ahead_index_nxt;
       op_phase_r <= op_phase_nxt;
+      copy_wdata_r <= copy_wdata_nxt;
     end
   end
 
   assign o_cleared = !clearing_r;
   assign o_busy = refresh_read_r || refresh_write_r;
+  assign refresh_start = i_commit && !clearing_r;
 
   // read-modify-write of one entry
   assign op_write = op_phase_r && i_op_write;
@@ -146,18 +169,23 @@ module sht_regs_table #(
   assign o_shadow_wdata = merged;
 
   // apb copy
+  // An access reads its entry in the cycle before it is issued, and the refresh reads each
+  // entry in the cycle before its bank write, so the write data of the banks and of the copy
+  // can be registered a cycle ahead. Both reads are held in the copy's output until used.
   always_comb begin
-    copy_en = clearing_r || i_op_valid || op_write || refresh_read_r;
+    copy_en = clearing_r || i_op_prep || op_write || refresh_start || copy_ahead_r;
     copy_we = clearing_r || op_write;
     copy_addr = i_op_index;
-    copy_wdata = merged;
     if (clearing_r) begin
-      copy_addr  = clear_index_r;
-      copy_wdata = '0;
-    end else if (refresh_read_r) begin
-      copy_addr = refresh_index_r;
+      copy_addr = clear_index_r;
+    end else if (copy_ahead_r) begin
+      copy_addr = copy_ahead_index_r;
+    end else if (refresh_start) begin
+      copy_addr = '0;
     end
   end
+
+  assign copy_wdata_nxt = clear_ahead ? '0 : merged;
 
   sht_ram_sp #(
       .DEPTH(DEPTH),
@@ -167,43 +195,51 @@ module sht_regs_table #(
       .i_en   (copy_en),
       .i_we   (copy_we),
       .i_addr (copy_addr),
-      .i_wdata(copy_wdata),
+      .i_wdata(copy_wdata_r),
       .o_rdata(copy_rdata)
   );
 
-  // shadow and active banks
+  // bank writes, given a cycle ahead to registers beside the macros of every bank and port
+  assign clear_ahead = !i_rst_n || clearing_nxt;
+  assign clear_index_ahead = i_rst_n ? clear_index_nxt : '0;
+
   always_comb begin
-    bank_waddr = i_op_index;
-    bank_wdata = merged;
-    if (clearing_r) begin
-      bank_waddr = clear_index_r;
-      bank_wdata = '0;
-    end else if (refresh_write_r) begin
-      bank_waddr = refresh_write_index_r;
-      bank_wdata = copy_rdata;
+    bank_waddr_ahead = i_op_index;
+    bank_wdata_ahead = merged;
+    if (clear_ahead) begin
+      bank_waddr_ahead = clear_index_ahead;
+      bank_wdata_ahead = '0;
+    end else if (refresh_read_r) begin
+      bank_waddr_ahead = refresh_index_r;
+      bank_wdata_ahead = copy_rdata;
     end
   end
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic is_active;
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_write
+    assign bank_we_ahead[b] = clear_ahead ||
+        ((active_bank_nxt != 1'(b)) && ((i_op_valid && i_op_write) || refresh_read_r));
+  end
 
-    assign is_active  = (active_bank_r == 1'(b));
-    assign bank_we[b] = clearing_r || (!is_active && (op_write || refresh_write_r));
+  // both banks of a read port are placed together, so its read select stays short
+  for (genvar r = 0; r < NUM_RD; r++) begin : g_port
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      logic is_active;
 
-    for (genvar r = 0; r < NUM_RD; r++) begin : g_port
+      assign is_active = (active_bank_r == 1'(b));
       assign bank_re[b][r] = i_rd_valid[r] && is_active;
 
       sht_ram_1r1w #(
           .DEPTH(DEPTH),
-          .WIDTH(WIDTH)
+          .WIDTH(WIDTH),
+          .WRITE_AHEAD(1'b1)
       ) u_bank (
           .i_clk  (i_clk),
           .i_re   (bank_re[b][r]),
           .i_raddr(i_rd_index[r]),
           .o_rdata(bank_rdata[b][r]),
-          .i_we   (bank_we[b]),
-          .i_waddr(bank_waddr),
-          .i_wdata(bank_wdata)
+          .i_we   (bank_we_ahead[b]),
+          .i_waddr(bank_waddr_ahead),
+          .i_wdata(bank_wdata_ahead)
       );
     end
   end
@@ -214,10 +250,24 @@ module sht_regs_table #(
 
 `ifndef SYNTHESIS
   a_op_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> o_cleared && !o_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_op_prep || i_op_valid) |-> o_cleared && !o_busy)
   else $error("sht_regs_table: access during clear or refresh");
   a_op_one_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> !op_phase_r);
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
+  a_prep_then_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_op_prep |=> i_op_valid);
+  a_op_after_prep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && i_op_valid |-> $past(
+      i_op_prep
+  ) && $stable(
+      i_op_index
+  ));
+  a_prep_not_with_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !i_op_prep && !i_op_valid);
   // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset,
   // and $past(i_rst_n) one that looks back to that edge
   a_op_held :
@@ -239,7 +289,8 @@ module sht_regs_table #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_rd_valid & ~(bank_re[0] | bank_re[1])) == '0);
   a_active_bank_read_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !clearing_r |-> !bank_we[active_bank_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !clear_ahead |-> !bank_we_ahead[active_bank_nxt]);
   a_refresh_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
       i_rst_n

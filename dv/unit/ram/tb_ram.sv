@@ -18,6 +18,10 @@ module tb_ram;
       64
   };
   localparam int unsigned WIDTHS[CONFIGS] = '{3, 3, 11, 33, 38, 59, 70, 150, 17, 20, 25, 1072, 32};
+  // wrappers whose write is given a cycle ahead, as in the register tables
+  localparam int unsigned AHEAD_CONFIGS = 3;
+  localparam int unsigned AHEAD_DEPTHS[AHEAD_CONFIGS] = '{256, 1024, 64};
+  localparam int unsigned AHEAD_WIDTHS[AHEAD_CONFIGS] = '{77, 113, 20};
   localparam int unsigned SP_CONFIGS = 6;
   localparam int unsigned SP_DEPTHS[SP_CONFIGS] = '{2048, 256, 1024, 4096, 3000, 64};
   localparam int unsigned SP_WIDTHS[SP_CONFIGS] = '{512, 77, 113, 20, 50, 32};
@@ -26,6 +30,8 @@ module tb_ram;
   logic clk;
   logic [CONFIGS-1:0] done;
   int errors[CONFIGS];
+  logic [AHEAD_CONFIGS-1:0] ahead_done;
+  int ahead_errors[AHEAD_CONFIGS];
   logic [SP_CONFIGS-1:0] sp_done;
   int sp_errors[SP_CONFIGS];
   longint cycle;
@@ -47,6 +53,19 @@ module tb_ram;
         .i_clk   (clk),
         .o_done  (done[c]),
         .o_errors(errors[c])
+    );
+  end
+
+  for (genvar c = 0; c < AHEAD_CONFIGS; c++) begin : g_ahead_config
+    tb_ram_check #(
+        .DEPTH(AHEAD_DEPTHS[c]),
+        .WIDTH(AHEAD_WIDTHS[c]),
+        .INDEX(CONFIGS + SP_CONFIGS + c),
+        .WRITE_AHEAD(1'b1)
+    ) u_check (
+        .i_clk   (clk),
+        .o_done  (ahead_done[c]),
+        .o_errors(ahead_errors[c])
     );
   end
 
@@ -75,13 +94,16 @@ module tb_ram;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    wait (&done && &sp_done);
+    wait (&done && &sp_done && &ahead_done);
     total_errors = 0;
     for (int c = 0; c < CONFIGS; c++) begin
       total_errors += errors[c];
     end
     for (int c = 0; c < SP_CONFIGS; c++) begin
       total_errors += sp_errors[c];
+    end
+    for (int c = 0; c < AHEAD_CONFIGS; c++) begin
+      total_errors += ahead_errors[c];
     end
     $display("tb_ram: test %s seed %0d cycles %0d", test_name, seed, cycle);
     if (total_errors != 0) $fatal(1, "tb_ram: FAIL, %0d errors", total_errors);

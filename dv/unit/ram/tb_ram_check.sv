@@ -2,6 +2,7 @@ module tb_ram_check #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32,
     parameter int unsigned INDEX = 0,
+    parameter bit WRITE_AHEAD = 1'b0,
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic i_clk,
@@ -21,7 +22,8 @@ module tb_ram_check #(
 
   sht_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .WRITE_AHEAD(WRITE_AHEAD)
   ) u_dut (
       .i_clk  (i_clk),
       .i_re   (re),
@@ -37,6 +39,11 @@ module tb_ram_check #(
   bit written[DEPTH];
   logic [WIDTH-1:0] expect_data;
   bit expect_known;
+
+  // a write given ahead reaches the array one edge later than it is given
+  bit pending_we;
+  logic [AW-1:0] pending_waddr;
+  logic [WIDTH-1:0] pending_wdata;
 
   string test_name;
   int unsigned seed;
@@ -167,7 +174,15 @@ module tb_ram_check #(
       expect_known = written[raddr];
       read_issued  = 1'b1;
     end
-    if (we) begin
+    if (WRITE_AHEAD) begin
+      if (pending_we) begin
+        model[pending_waddr]   = pending_wdata;
+        written[pending_waddr] = 1'b1;
+      end
+      pending_we    = we;
+      pending_waddr = waddr;
+      pending_wdata = wdata;
+    end else if (we) begin
       model[waddr]   = wdata;
       written[waddr] = 1'b1;
     end
@@ -190,6 +205,9 @@ module tb_ram_check #(
     read_issued = 1'b0;
     read_last = 1'b0;
     expect_known = 1'b0;
+    pending_we = 1'b0;
+    pending_waddr = '0;
+    pending_wdata = '0;
     re = 1'b0;
     we = 1'b0;
     raddr = '0;

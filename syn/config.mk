@@ -52,6 +52,9 @@ CORE_UTILIZATION_stats = 35
 CORE_UTILIZATION_ingress = 35
 CORE_UTILIZATION_admit = 35
 CORE_UTILIZATION_regs = 35
+# The register block's ports stay off the left edge, which its column of 256 x 256 macros walls off
+# from the cells, and fill the top and bottom edges at one per track.
+PLACE_PINS_ARGS_regs = -exclude left:* -min_distance 1 -min_distance_in_tracks
 CORE_UTILIZATION_refill = 35
 CORE_UTILIZATION_qm = 35
 

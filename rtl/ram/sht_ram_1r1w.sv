@@ -86,11 +86,13 @@ module sht_ram_1r1w #(
         assign raddr_low  = MACRO_AW'(raddr_word);
 
         // A write given a cycle ahead is held in registers of this slice, so every write pin of
-        // the macros is driven by a register of the slice and not by the caller's logic.
+        // the macros is driven by a register of the slice and not by the caller's logic. They are
+        // kept apart from the equal registers of other wrappers so that synthesis does not join
+        // them back into one wide fan-out.
         if (WRITE_AHEAD) begin : g_ahead
           localparam int unsigned PIN_AW = (WORD_AW < MACRO_AW) ? WORD_AW : MACRO_AW;
-          logic [PIN_AW-1:0] waddr_r;
-          logic [PACK*SW-1:0] wdata_r;
+          (* keep *) logic [PIN_AW-1:0] waddr_r;
+          (* keep *) logic [PACK*SW-1:0] wdata_r;
 
           always_ff @(posedge i_clk) begin
             waddr_r <= waddr_word[PIN_AW-1:0];
@@ -117,7 +119,7 @@ module sht_ram_1r1w #(
             assign tile_we = i_we;
           end
           if (WRITE_AHEAD) begin : g_we_ahead
-            logic tile_we_r;
+            (* keep *) logic tile_we_r;
             always_ff @(posedge i_clk) begin
               tile_we_r <= tile_we;
             end
@@ -170,7 +172,7 @@ module sht_ram_1r1w #(
           if (WRITE_AHEAD) begin : g_mask_ahead
             localparam int unsigned GROUPS = (SW + MASK_GROUP_W - 1) / MASK_GROUP_W;
             for (genvar r = 0; r < ROW_TILES; r++) begin : g_row_mask
-              logic [PACK-1:0][GROUPS-1:0] select_r;
+              (* keep *) logic [PACK-1:0][GROUPS-1:0] select_r;
               logic [PACK-1:0][SW-1:0] mask_entry;
               for (genvar e = 0; e < PACK; e++) begin : g_entry_mask
                 for (genvar g = 0; g < GROUPS; g++) begin : g_group

@@ -1486,18 +1486,24 @@ which no make target runs.
 Timing at full size
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` misses the 1,739 ps clock by 75 ps by its estimate of the
+``make synth`` misses the 1,739 ps clock by 126 ps by its estimate of the
 layout (wires, clock tree and port buffers), on the scheduler's path from the
 held class selection (``u_sched.u_class.hold_class_r``) to the launch queue
 number (``u_sched.launch_qid_r``). With ideal wires, before any buffering, the
-worst slack is -7,230 ps, at the write masks of the multicast table's
-register-file macros (``u_regs.u_mcast``), driven from one register through a
-fan-out of 26 to 112 per net. Of the 5,000 worst endpoints by ideal wires, 2,330
-lie in the register block, 1,800 in the cell buffer, 610 in the scheduler, 220
-in the queue manager and 40 in admission.
+worst slack is -5,827 ps, at the write pointer of a free-list FIFO of the cell
+buffer (``u_cellbuf.u_free.g_bank[7].u_fifo.wr_ptr_r``). Of the 5,000 worst
+endpoints by ideal wires, 3,010 lie in the cell buffer, 1,149 in refill, 449 in
+the scheduler, 224 in the queue manager, 80 in admission, 64 in the register
+block and 24 in the spill engine. Those of the register block are the read
+address pins of one read port of the queue table (-4,036 ps at worst), whose
+address comes from the scheduler's queue visit and reaches the 32 macros of that
+port.
+The write pins of the register tables' macros are driven from registers beside
+them and are not among the 5,000.
 
-The estimate lists the four latest paths of each kind, below. With the unit
-borders kept it misses by 205 ps, on the same scheduler path.
+The table below lists the four latest paths of each kind by the estimate of an
+earlier run, which missed by 75 ps on the same scheduler path, and by 205 ps
+with the unit borders kept.
 
 .. list-table::
    :header-rows: 1

@@ -1366,8 +1366,8 @@ than 10 um. The right edge of the core, which the last column takes, has no
 ports. The register block keeps its 13,595 port bits off the left edge too,
 where the column of its 256 x 256 macros would leave only M6 to cross it, and
 places them one per M5 track on the top and bottom edges. With ports on the
-left, global route overflowed by 23,768 tracks, almost all on M6, and without
-them by 392, which detailed routing cleared. These units have their own core utilization and aspect ratio in
+left, the global route of ``make pnr`` overflowed by 23,768 tracks, almost all
+on M6, and without them by 392, which detailed routing cleared. These units have their own core utilization and aspect ratio in
 ``syn/config.mk``, chosen so that the columns hold every macro. The cell buffer
 is left to the macro placer. In columns, the 512-bit buses of its fakeram
 macros crowded the channels. The global route failed at 512 rows per bank, with

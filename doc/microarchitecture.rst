@@ -559,6 +559,20 @@ at once and does not wait.
      - the counter read port, then the statistics read port with the queue's
        occupancy as the restart value
 
+Every read port of a table has its own copy of both banks, and the two banks of
+one port are instantiated together (``g_port[*].g_bank[*]``), so they stand side
+by side in the macro columns. The banks take their writes a cycle ahead
+(``WRITE_AHEAD`` of the 1R1W wrapper, under RAMs below), so each copy's write
+enable, address, data and mask come from registers beside its own macros. To
+form the write data that early, an access reads its entry from the APB copy in
+the last cycle of ``ACC_TABLE_WAIT``, announced by ``o_qcfg_op_prep`` or
+``o_mcast_op_prep``, instead of in ``ACC_TABLE_ISSUE``, and the copy holds the
+word until the write. The refresh reads the copy one entry ahead of its bank
+write, starting in the cycle of the commit, in which the APB slave is answering
+the commit write and makes no table access. An access still writes the banks in
+``ACC_TABLE_READ``, and the refresh writes entry n in the cycle n + 2 after the
+commit.
+
 ``COMMIT_BUSY`` is the OR of the refresh flags of the per-queue and multicast
 tables. It is high for 1,025 cycles from the cycle after the commit, which are
 the 1,024 reads of the per-queue active bank and the write of the last entry.
@@ -824,6 +838,14 @@ that cycle, and a read and a write of one entry return the old entry as
 without packing. The macro models take a set bit of ``wmask_in`` as a bit to
 write, which the Liberty pin list does not state.
 
+With ``WRITE_AHEAD`` set, the 1R1W wrapper takes a write one cycle before it is
+made and holds it in registers of its own: the word address and data once per
+slice, the write enable once per row of tiles, and the entry select of a packed
+slice once per row and group of 16 bits. No gate then stands between a register
+and a write pin of a macro, and no register drives more than one slice's macros.
+A read and a write of one address still return the old word when the write is
+made in the read's cycle. The register tables use it for their banks.
+
 The fakeram7 macros have no write mask, so a packed single-port array would
 need a read-modify-write, which takes the port for two cycles per write. The
 single-port wrapper therefore does not pack. Of its arrays only the register
@@ -834,7 +856,7 @@ The table gives every array on macros at the configuration of ``sht_top``, as
 counted by ``make synth``. A slice is written as its width times the entries
 per word, and a slice of whole columns as its width alone. Bits used are those
 of each slice's word, across its columns. Four copies of the queue table
-(``g_port[2]`` and ``g_port[3]`` of each bank) are read only in their low 64
+(both banks of ``g_port[2]`` and ``g_port[3]``) are read only in their low 64
 bits, so synthesis removes their upper column, and the ten copies take 128
 macros instead of 160.
 The block uses 517 fakeram7 256 x 256 macros and 2,069 fakeregfile macros in
@@ -1100,7 +1122,7 @@ all.
      - 128, 26 x 2
      - 20
      - 128 of 128, 52 of 64
-   * - ``u_regs.u_mcast.g_bank[*].g_port[*].u_bank``
+   * - ``u_regs.u_mcast.g_port[*].g_bank[*].u_bank``
      - 256
      - 77
      - 2
@@ -1116,7 +1138,7 @@ all.
      - unpacked, no write mask
      - 1
      - 77 of 256
-   * - ``u_regs.u_qcfg.g_bank[*].g_port[*].u_bank``
+   * - ``u_regs.u_qcfg.g_port[*].g_bank[*].u_bank``
      - 1,024
      - 113
      - 10
@@ -1361,7 +1383,11 @@ off the M5 tracks, and with the nearest M3 track 0.003 um outside the outer
 edge of its pins, where the router puts its access point. The script stops the
 floorplan when a column does not fit the core or a channel would be narrower
 than 10 um. The right edge of the core, which the last column takes, has no
-ports. These units have their own core utilization and aspect ratio in
+ports. The register block keeps its 13,595 port bits off the left edge too,
+where the column of its 256 x 256 macros would leave only M6 to cross it, and
+places them one per M5 track on the top and bottom edges. With ports on the
+left, the global route of ``make pnr`` overflowed by 23,768 tracks, almost all
+on M6, and without them by 392, which detailed routing cleared. These units have their own core utilization and aspect ratio in
 ``syn/config.mk``, chosen so that the columns hold every macro.
 
 The macros of the cell buffer stand in rows instead, set by
@@ -1513,18 +1539,24 @@ which no make target runs.
 Timing at full size
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` misses the 1,739 ps clock by 75 ps by its estimate of the
+``make synth`` misses the 1,739 ps clock by 126 ps by its estimate of the
 layout (wires, clock tree and port buffers), on the scheduler's path from the
 held class selection (``u_sched.u_class.hold_class_r``) to the launch queue
 number (``u_sched.launch_qid_r``). With ideal wires, before any buffering, the
-worst slack is -7,230 ps, at the write masks of the multicast table's
-register-file macros (``u_regs.u_mcast``), driven from one register through a
-fan-out of 26 to 112 per net. Of the 5,000 worst endpoints by ideal wires, 2,330
-lie in the register block, 1,800 in the cell buffer, 610 in the scheduler, 220
-in the queue manager and 40 in admission.
+worst slack is -5,827 ps, at the write pointer of a free-list FIFO of the cell
+buffer (``u_cellbuf.u_free.g_bank[7].u_fifo.wr_ptr_r``). Of the 5,000 worst
+endpoints by ideal wires, 3,010 lie in the cell buffer, 1,149 in refill, 449 in
+the scheduler, 224 in the queue manager, 80 in admission, 64 in the register
+block and 24 in the spill engine. Those of the register block are the read
+address pins of one read port of the queue table (-4,036 ps at worst), whose
+address comes from the scheduler's queue visit and reaches the 32 macros of that
+port.
+The write pins of the register tables' macros are driven from registers beside
+them and are not among the 5,000.
 
-The estimate lists the four latest paths of each kind, below. With the unit
-borders kept it misses by 205 ps, on the same scheduler path.
+The table below lists the four latest paths of each kind by the estimate of an
+earlier run, which missed by 75 ps on the same scheduler path, and by 205 ps
+with the unit borders kept.
 
 .. list-table::
    :header-rows: 1

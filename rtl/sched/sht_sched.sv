@@ -2,7 +2,8 @@ module sht_sched
   import sht_pkg::*;
   import sht_sched_pkg::*;
 #(
-    parameter int unsigned LAUNCH_COPIES = 5
+    parameter int unsigned LAUNCH_COPIES = 5,
+    parameter int unsigned QUEUE_COUNT   = sht_pkg::NUM_QUEUES
 ) (
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
@@ -32,6 +33,7 @@ module sht_sched
 );
 
   localparam int unsigned CREDIT_S_W = CREDIT_W + 2;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_COUNT);
 
   // cycles the port level waits for a port's next selection before the round goes on without it
   localparam int unsigned WAIT_CYCLES = 8;
@@ -43,6 +45,11 @@ module sht_sched
   typedef logic [$clog2(EG_PASS_BEATS+1)-1:0] pass_t;
   typedef logic [NUM_PORTS-1:0] port_set_t;
   typedef logic [NUM_ECLASS-1:0] class_set_t;
+
+  // queue numbers of the inputs, below QUEUE_COUNT
+  qid_t mode_qid;
+  qm_evt_t evt_enq;
+  qm_evt_t evt_deq;
 
   // queue level
   class_set_t cand_valid;
@@ -162,18 +169,30 @@ module sht_sched
   logic [CREDIT_W-1:0] credit_init_r[NUM_PORTS];
   logic commit_d1_r;
 
-  sht_sched_queue u_queue (
+  // A queue number at or past QUEUE_COUNT is taken modulo QUEUE_COUNT, as the queue manager's
+  // tables take it, so every queue number inside and at the outputs is below QUEUE_COUNT.
+  always_comb begin
+    mode_qid = qid_t'(i_mode_qid[QUEUE_W-1:0]);
+    evt_enq = i_evt_enq;
+    evt_enq.qid = qid_t'(i_evt_enq.qid[QUEUE_W-1:0]);
+    evt_deq = i_evt_deq;
+    evt_deq.qid = qid_t'(i_evt_deq.qid[QUEUE_W-1:0]);
+  end
+
+  sht_sched_queue #(
+      .QUEUE_COUNT(QUEUE_COUNT)
+  ) u_queue (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_eclass_cfg   (i_eclass_cfg),
       .i_commit       (i_commit),
       .i_mode_valid   (i_mode_valid),
-      .i_mode_qid     (i_mode_qid),
+      .i_mode_qid     (mode_qid),
       .i_mode         (i_mode),
       .i_evt_enq_valid(i_evt_enq_valid),
-      .i_evt_enq      (i_evt_enq),
+      .i_evt_enq      (evt_enq),
       .i_evt_deq_valid(i_evt_deq_valid),
-      .i_evt_deq      (i_evt_deq),
+      .i_evt_deq      (evt_deq),
       .o_qcfg_rd_valid(o_qcfg_rd_valid),
       .o_qcfg_rd_qid  (o_qcfg_rd_qid),
       .i_qcfg         (i_qcfg),
@@ -200,7 +219,7 @@ module sht_sched
       .i_lossless       (i_lossless),
       .i_pause          (i_pause),
       .i_commit         (i_commit),
-      .i_evt_qid        (i_evt_deq.qid),
+      .i_evt_qid        (evt_deq.qid),
       .i_evt_bytes      (i_evt_deq.head_bytes),
       .i_cand_valid     (cand_valid),
       .i_cand_qid       (cand_qid),
@@ -270,7 +289,7 @@ module sht_sched
       logic fits_held;
       logic covered;
       current_class[p] = hold_valid[p] ? hold_class[p] : caught_index[p];
-      current_qid[p] = hold_valid[p] ? hold_qid[p] : i_evt_deq.qid;
+      current_qid[p] = hold_valid[p] ? hold_qid[p] : evt_deq.qid;
       current_bytes[p] = hold_valid[p] ? hold_bytes[p] : i_evt_deq.head_bytes;
       current_beats[p] = beats_of(current_bytes[p]);
 
@@ -365,8 +384,8 @@ module sht_sched
   // it held a cycle instead, a lone queue of a port would wait a fourth cycle for every relaunch
   // while other ports are busy.
   always_comb begin
-    apart_event = !(launch_valid_r && launch_qid_r == i_evt_deq.qid)
-        && !(history_valid_r && history_qid_r == i_evt_deq.qid);
+    apart_event = !(launch_valid_r && launch_qid_r == evt_deq.qid)
+        && !(history_valid_r && history_qid_r == evt_deq.qid);
     search_idle = !search_launch && !search_changed;
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic ahead;
@@ -574,6 +593,12 @@ module sht_sched
   assign o_launch_copy_qid = copy_qid_r;
 
 `ifndef SYNTHESIS
+  initial begin
+    a_queue_count :
+    assert (QUEUE_COUNT == 2 ** QUEUE_W && QUEUE_COUNT >= 64 && QUEUE_COUNT <= NUM_QUEUES)
+    else $fatal(1, "sht_sched: QUEUE_COUNT is a power of two from 64 to NUM_QUEUES");
+  end
+
   port_set_t lowered_r;
 
   always_ff @(posedge i_clk) begin

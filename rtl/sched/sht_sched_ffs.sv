@@ -1,18 +1,19 @@
-module sht_sched_ffs
-  import sht_pkg::*;
-(
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_valid,
-    input  qid_t                  i_last,
-    input  logic [NUM_QUEUES-1:0] i_candidate,
-    output logic                  o_valid,
-    output logic                  o_found,
-    output qid_t                  o_qid
+module sht_sched_ffs #(
+    parameter  int unsigned QUEUE_COUNT = sht_pkg::NUM_QUEUES,
+    localparam int unsigned QUEUE_W     = $clog2(QUEUE_COUNT)
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_valid,
+    input  logic [    QUEUE_W-1:0] i_last,
+    input  logic [QUEUE_COUNT-1:0] i_candidate,
+    output logic                   o_valid,
+    output logic                   o_found,
+    output logic [    QUEUE_W-1:0] o_qid
 );
 
   localparam int unsigned BLOCK_SIZE = 32;
-  localparam int unsigned BLOCKS = NUM_QUEUES / BLOCK_SIZE;
+  localparam int unsigned BLOCKS = QUEUE_COUNT / BLOCK_SIZE;
   localparam int unsigned BLOCK_W = $clog2(BLOCKS);
   localparam int unsigned MEMBER_W = $clog2(BLOCK_SIZE);
 
@@ -57,8 +58,8 @@ module sht_sched_ffs
       logic [BLOCK_SIZE-1:0] upper;
       block = i_candidate[g*BLOCK_SIZE+:BLOCK_SIZE];
       for (int b = 0; b < BLOCK_SIZE; b++) begin
-        upper[b] = block[b] && ((BLOCK_W'(g) > i_last[QID_W-1:MEMBER_W])
-            || (BLOCK_W'(g) == i_last[QID_W-1:MEMBER_W] && MEMBER_W'(b) > i_last[MEMBER_W-1:0]));
+        upper[b] = block[b] && ((BLOCK_W'(g) > i_last[QUEUE_W-1:MEMBER_W])
+            || (BLOCK_W'(g) == i_last[QUEUE_W-1:MEMBER_W] && MEMBER_W'(b) > i_last[MEMBER_W-1:0]));
       end
       upper_any[g] = |upper;
       all_any[g] = |block;
@@ -101,7 +102,7 @@ module sht_sched_ffs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (upper_any_r & ~all_any_r) == '0)
   else $error("sht_sched_ffs: block above the last queue without a candidate");
 
-  logic [NUM_QUEUES-1:0] candidate_r;
+  logic [QUEUE_COUNT-1:0] candidate_r;
 
   always_ff @(posedge i_clk) begin
     candidate_r <= i_candidate;

@@ -1,21 +1,24 @@
 module sht_sched_mode
   import sht_pkg::*;
   import sht_sched_pkg::*;
-(
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_write_valid,
-    input  qid_t                  i_write_qid,
-    input  logic                  i_write_strict,
-    input  logic [ QUANTUM_W-1:0] i_write_quantum,
-    input  logic                  i_commit,
-    output logic [NUM_QUEUES-1:0] o_strict,
-    output logic [NUM_QUEUES-1:0] o_strict_next,
-    output logic [NUM_QUEUES-1:0] o_big,
-    output logic [NUM_QUEUES-1:0] o_changed
+#(
+    parameter  int unsigned QUEUE_COUNT = sht_pkg::NUM_QUEUES,
+    localparam int unsigned QUEUE_W     = $clog2(QUEUE_COUNT)
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_write_valid,
+    input  logic [    QUEUE_W-1:0] i_write_qid,
+    input  logic                   i_write_strict,
+    input  logic [  QUANTUM_W-1:0] i_write_quantum,
+    input  logic                   i_commit,
+    output logic [QUEUE_COUNT-1:0] o_strict,
+    output logic [QUEUE_COUNT-1:0] o_strict_next,
+    output logic [QUEUE_COUNT-1:0] o_big,
+    output logic [QUEUE_COUNT-1:0] o_changed
 );
 
-  typedef logic [NUM_QUEUES-1:0] queue_set_t;
+  typedef logic [QUEUE_COUNT-1:0] queue_set_t;
 
   // shadow copies follow every write of the register table's shadow bank
   queue_set_t shadow_strict_r;

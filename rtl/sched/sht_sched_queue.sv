@@ -1,7 +1,9 @@
 module sht_sched_queue
   import sht_pkg::*;
   import sht_sched_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_COUNT = sht_pkg::NUM_QUEUES
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  eclass_cfg_t                  i_eclass_cfg   [NUM_ECLASS],
@@ -32,20 +34,33 @@ module sht_sched_queue
     output logic        [NUM_ECLASS-1:0] o_empty
 );
 
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_COUNT);
+
   typedef logic [NUM_ECLASS-1:0] class_set_t;
-  typedef logic [NUM_QUEUES-1:0] queue_set_t;
+  typedef logic [QUEUE_COUNT-1:0] queue_set_t;
+  typedef logic [QUEUE_W-1:0] queue_t;
+
+  // queue numbers of the inputs, within the per-queue state
+  queue_t mode_queue;
+  queue_t enq_queue;
+  queue_t deq_queue;
+  queue_t launch_queue;
+  queue_t enq_d1_queue;
+  queue_t deq_d1_queue;
 
   // per-queue modes, flipped at the commit
-  logic [NUM_QUEUES-1:0] strict_r;
-  logic [NUM_QUEUES-1:0] strict_nxt;
-  logic [NUM_QUEUES-1:0] big_r;
-  logic [NUM_QUEUES-1:0] mode_changed;
+  queue_set_t strict_r;
+  queue_set_t strict_nxt;
+  queue_set_t big_r;
+  queue_set_t mode_changed;
 
-  sht_sched_mode u_mode (
+  sht_sched_mode #(
+      .QUEUE_COUNT(QUEUE_COUNT)
+  ) u_mode (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_write_valid  (i_mode_valid),
-      .i_write_qid    (i_mode_qid),
+      .i_write_qid    (mode_queue),
       .i_write_strict (i_mode.strict),
       .i_write_quantum(i_mode.quantum),
       .i_commit       (i_commit),
@@ -72,26 +87,26 @@ module sht_sched_queue
   // per-class state
   class_set_t cand_valid_r;
   class_set_t cand_valid_nxt;
-  qid_t cand_qid_r[NUM_ECLASS];
-  qid_t cand_qid_nxt[NUM_ECLASS];
+  queue_t cand_qid_r[NUM_ECLASS];
+  queue_t cand_qid_nxt[NUM_ECLASS];
   pkt_bytes_t cand_bytes_r[NUM_ECLASS];
   pkt_bytes_t cand_bytes_nxt[NUM_ECLASS];
   class_set_t cand_strict_r;
   class_set_t cand_strict_nxt;
-  qid_t pointer_r[NUM_ECLASS];
-  qid_t pointer_nxt[NUM_ECLASS];
+  queue_t pointer_r[NUM_ECLASS];
+  queue_t pointer_nxt[NUM_ECLASS];
   class_set_t cache_valid_r;
   class_set_t cache_valid_nxt;
-  qid_t cache_qid_r[NUM_ECLASS];
-  qid_t cache_qid_nxt[NUM_ECLASS];
+  queue_t cache_qid_r[NUM_ECLASS];
+  queue_t cache_qid_nxt[NUM_ECLASS];
   deficit_t cache_def_r[NUM_ECLASS];
   deficit_t cache_def_nxt[NUM_ECLASS];
   qbytes_t cache_quantum_r[NUM_ECLASS];
   qbytes_t cache_quantum_nxt[NUM_ECLASS];
   class_set_t wait_valid_r;
   class_set_t wait_valid_nxt;
-  qid_t wait_qid_r[NUM_ECLASS];
-  qid_t wait_qid_nxt[NUM_ECLASS];
+  queue_t wait_qid_r[NUM_ECLASS];
+  queue_t wait_qid_nxt[NUM_ECLASS];
   class_set_t idle_r;
   class_set_t idle_nxt;
   class_set_t dirty_r;
@@ -109,7 +124,7 @@ module sht_sched_queue
 
   // deficit clear after reset
   logic clearing_r;
-  qid_t clear_qid_r;
+  queue_t clear_qid_r;
 
   // visit pipeline
   class_set_t request;
@@ -118,16 +133,16 @@ module sht_sched_queue
   logic v1_valid_r;
   eclass_t v1_class_r;
   queue_set_t v1_weighted_r;
-  qid_t v1_pointer_r;
+  queue_t v1_pointer_r;
   logic v1_seen;
   visit_e v1_kind;
-  qid_t v1_qid;
+  queue_t v1_qid;
 
   logic v2_valid_r;
   eclass_t v2_class_r;
   visit_e v2_kind_r;
-  qid_t v2_qid_r;
-  qid_t v2_pointer_r;
+  queue_t v2_qid_r;
+  queue_t v2_pointer_r;
   queue_set_t v2_weighted_r;
   pkt_bytes_t enq_bytes_rd;
   pkt_bytes_t deq_bytes_rd;
@@ -137,7 +152,7 @@ module sht_sched_queue
   qbytes_t v2_quantum;
   logic v2_cached;
   logic v2_cache_valid;
-  qid_t v2_cache_qid;
+  queue_t v2_cache_qid;
   deficit_t v2_cache_def;
   qbytes_t v2_cache_quantum;
   deficit_t v2_deficit;
@@ -147,7 +162,7 @@ module sht_sched_queue
   logic cache_passed;
 
   logic def_we;
-  qid_t def_waddr;
+  queue_t def_waddr;
   deficit_t def_wdata;
   logic evt_enq_d1_r;
   qm_evt_t evt_enq_d1_data_r;
@@ -174,9 +189,20 @@ module sht_sched_queue
                          i_mode.wred_en, i_mode.spill_en, i_mode.spill_th, i_mode.spill_exit,
                          i_mode.refill_target, i_mode.dram_weight};
 
+  function automatic logic passed_over(queue_t queue, visit_e kind, queue_t pointer,
+                                       queue_t chosen);
+    if (kind == VISIT_ROUND) begin
+      return queue != chosen;
+    end
+    if (pointer <= chosen) begin
+      return queue >= pointer && queue < chosen;
+    end
+    return queue >= pointer || queue < chosen;
+  endfunction
+
   // head bytes, one table per event source, newest_deq_r picks the live copy
   sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUE_COUNT),
       .WIDTH(PKT_BYTES_W)
   ) u_enq_bytes (
       .i_clk  (i_clk),
@@ -184,12 +210,12 @@ module sht_sched_queue
       .i_raddr(v1_qid),
       .o_rdata(enq_bytes_rd),
       .i_we   (i_evt_enq_valid),
-      .i_waddr(i_evt_enq.qid),
+      .i_waddr(enq_queue),
       .i_wdata(i_evt_enq.head_bytes)
   );
 
   sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUE_COUNT),
       .WIDTH(PKT_BYTES_W)
   ) u_deq_bytes (
       .i_clk  (i_clk),
@@ -197,13 +223,13 @@ module sht_sched_queue
       .i_raddr(v1_qid),
       .o_rdata(deq_bytes_rd),
       .i_we   (i_evt_deq_valid),
-      .i_waddr(i_evt_deq.qid),
+      .i_waddr(deq_queue),
       .i_wdata(i_evt_deq.head_bytes)
   );
 
   // deficits of the queues that are not held in a class cache
   sht_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUE_COUNT),
       .WIDTH(DEFICIT_W)
   ) u_deficit (
       .i_clk  (i_clk),
@@ -215,9 +241,16 @@ module sht_sched_queue
       .i_wdata(def_wdata)
   );
 
+  assign mode_queue      = i_mode_qid[QUEUE_W-1:0];
+  assign enq_queue       = i_evt_enq.qid[QUEUE_W-1:0];
+  assign deq_queue       = i_evt_deq.qid[QUEUE_W-1:0];
+  assign launch_queue    = i_launch_qid[QUEUE_W-1:0];
+  assign enq_d1_queue    = evt_enq_d1_data_r.qid[QUEUE_W-1:0];
+  assign deq_d1_queue    = evt_deq_d1_data_r.qid[QUEUE_W-1:0];
+
   // quanta come from the active table through the scheduler's read port
   assign o_qcfg_rd_valid = v1_seen;
-  assign o_qcfg_rd_qid   = v1_qid;
+  assign o_qcfg_rd_qid   = qid_t'(v1_qid);
   assign quantum_rd      = i_qcfg.quantum;
 
   // the deficit RAM is not reset, so it is cleared before the first visit
@@ -227,7 +260,7 @@ module sht_sched_queue
       clear_qid_r <= '0;
     end else if (clearing_r) begin
       clear_qid_r <= clear_qid_r + 1'b1;
-      if (clear_qid_r == qid_t'(NUM_QUEUES - 1)) begin
+      if (clear_qid_r == queue_t'(QUEUE_COUNT - 1)) begin
         clearing_r <= 1'b0;
       end
     end
@@ -240,30 +273,34 @@ module sht_sched_queue
     deq_mapped = 1'b0;
     deq_class  = '0;
     for (int e = 0; e < NUM_ECLASS; e++) begin
-      if ((QID_W + 1)'(i_evt_enq.qid) >= (QID_W + 1)'(base_r[e])
-          && (QID_W + 1)'(i_evt_enq.qid) < limit_r[e]) begin
+      if ((QID_W + 1)'(enq_queue) >= (QID_W + 1)'(base_r[e])
+          && (QID_W + 1)'(enq_queue) < limit_r[e]) begin
         enq_mapped = 1'b1;
         enq_class  = enq_class | eclass_t'(e);
       end
-      if ((QID_W + 1)'(i_evt_deq.qid) >= (QID_W + 1)'(base_r[e])
-          && (QID_W + 1)'(i_evt_deq.qid) < limit_r[e]) begin
+      if ((QID_W + 1)'(deq_queue) >= (QID_W + 1)'(base_r[e])
+          && (QID_W + 1)'(deq_queue) < limit_r[e]) begin
         deq_mapped = 1'b1;
         deq_class  = deq_class | eclass_t'(e);
       end
     end
   end
 
-  // visit requests: classes with neither a candidate nor a launch in flight, that may have work
+  // Visit requests: classes with neither a candidate nor a launch in flight, that may have work.
+  // A visit started in the cycle of a commit is dropped in the visit pipeline and by the commit's
+  // own clear of visiting_r, so the commit is kept off the request and its search path.
   always_comb begin
     for (int e = 0; e < NUM_ECLASS; e++) begin
       request[e] = !cand_valid_r[e] && !wait_valid_r[e] && !idle_r[e] && !visiting_r[e];
     end
-    if (clearing_r || i_commit) begin
+    if (clearing_r) begin
       request = '0;
     end
   end
 
-  sht_sched_visit u_visit (
+  sht_sched_visit #(
+      .QUEUE_COUNT(QUEUE_COUNT)
+  ) u_visit (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_request    (request),
@@ -291,16 +328,16 @@ module sht_sched_queue
   // visit stage 2: head bytes with bypass of the last two cycles of events, and the deficit
   always_comb begin
     v2_bytes = newest_deq_r[v2_qid_r] ? deq_bytes_rd : enq_bytes_rd;
-    if (evt_enq_d1_r && evt_enq_d1_data_r.qid == v2_qid_r) begin
+    if (evt_enq_d1_r && enq_d1_queue == v2_qid_r) begin
       v2_bytes = evt_enq_d1_data_r.head_bytes;
     end
-    if (evt_deq_d1_r && evt_deq_d1_data_r.qid == v2_qid_r) begin
+    if (evt_deq_d1_r && deq_d1_queue == v2_qid_r) begin
       v2_bytes = evt_deq_d1_data_r.head_bytes;
     end
-    if (i_evt_enq_valid && i_evt_enq.qid == v2_qid_r) begin
+    if (i_evt_enq_valid && enq_queue == v2_qid_r) begin
       v2_bytes = i_evt_enq.head_bytes;
     end
-    if (i_evt_deq_valid && i_evt_deq.qid == v2_qid_r) begin
+    if (i_evt_deq_valid && deq_queue == v2_qid_r) begin
       v2_bytes = i_evt_deq.head_bytes;
     end
     v2_quantum = quantum_bytes(quantum_rd);
@@ -325,20 +362,15 @@ module sht_sched_queue
     v2_covers = v2_deficit >= DEFICIT_W'(v2_bytes);
 
     // queues passed over by a one-step search: from the pointer up to the chosen queue, or all
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic after_pointer;
-      logic before_chosen;
-      after_pointer = qid_t'(q) >= v2_pointer_r;
-      before_chosen = qid_t'(q) < v2_qid_r;
-      if (v2_kind_r == VISIT_ROUND) begin
-        v2_passed[q] = v2_weighted_r[q] && qid_t'(q) != v2_qid_r;
-      end else if (v2_pointer_r <= v2_qid_r) begin
-        v2_passed[q] = v2_weighted_r[q] && after_pointer && before_chosen;
-      end else begin
-        v2_passed[q] = v2_weighted_r[q] && (after_pointer || before_chosen);
-      end
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
+      v2_passed[q] = v2_weighted_r[q] &&
+          passed_over(queue_t'(q), v2_kind_r, v2_pointer_r, v2_qid_r);
     end
-    cache_passed = v2_cache_valid && v2_passed[v2_cache_qid];
+
+    // The cached queue's bit is formed on its own and not picked from v2_passed, which would put
+    // the compares of every queue ahead of the deficit write.
+    cache_passed = v2_cache_valid && v2_weighted_r[v2_cache_qid] &&
+        passed_over(v2_cache_qid, v2_kind_r, v2_pointer_r, v2_qid_r);
   end
 
   // per-queue bitmaps, the deficit RAM write and per-class state
@@ -389,11 +421,11 @@ module sht_sched_queue
     if (i_launch_valid) begin
       cand_valid_nxt[i_launch_class] = 1'b0;
       wait_valid_nxt[i_launch_class] = 1'b1;
-      wait_qid_nxt[i_launch_class] = i_launch_qid;
-      busy_nxt[i_launch_qid] = 1'b1;
+      wait_qid_nxt[i_launch_class] = launch_queue;
+      busy_nxt[launch_queue] = 1'b1;
       for (int e = 0; e < NUM_ECLASS; e++) begin
         if (i_launch_class == eclass_t'(e) && !cand_strict_r[e] && cache_valid_r[e]
-            && cache_qid_r[e] == i_launch_qid) begin
+            && cache_qid_r[e] == launch_queue) begin
           cache_def_nxt[e] = cache_def_r[e] - DEFICIT_W'(i_launch_bytes);
         end
       end
@@ -401,11 +433,11 @@ module sht_sched_queue
 
     // events
     if (i_evt_enq_valid) begin
-      backlog_nxt[i_evt_enq.qid] = i_evt_enq.backlog;
-      newest_deq_nxt[i_evt_enq.qid] = 1'b0;
+      backlog_nxt[enq_queue] = i_evt_enq.backlog;
+      newest_deq_nxt[enq_queue] = 1'b0;
       if (i_evt_enq.backlog) begin
-        cover_nxt[i_evt_enq.qid] = 1'b0;
-        owed_nxt[i_evt_enq.qid]  = 1'b0;
+        cover_nxt[enq_queue] = 1'b0;
+        owed_nxt[enq_queue]  = 1'b0;
         if (enq_mapped) begin
           dirty_nxt[enq_class] = 1'b1;
           idle_nxt[enq_class]  = 1'b0;
@@ -413,12 +445,12 @@ module sht_sched_queue
       end
     end
     if (i_evt_deq_valid) begin
-      backlog_nxt[i_evt_deq.qid] = i_evt_deq.backlog;
-      newest_deq_nxt[i_evt_deq.qid] = 1'b1;
-      busy_nxt[i_evt_deq.qid] = 1'b0;
+      backlog_nxt[deq_queue] = i_evt_deq.backlog;
+      newest_deq_nxt[deq_queue] = 1'b1;
+      busy_nxt[deq_queue] = 1'b0;
       if (!i_evt_deq.backlog) begin
-        cover_nxt[i_evt_deq.qid] = 1'b0;
-        owed_nxt[i_evt_deq.qid]  = 1'b0;
+        cover_nxt[deq_queue] = 1'b0;
+        owed_nxt[deq_queue]  = 1'b0;
       end else if (deq_mapped) begin
         // after a commit the queue may have moved to a class that is not waiting for it
         dirty_nxt[deq_class] = 1'b1;
@@ -436,8 +468,8 @@ module sht_sched_queue
       end
     end
     if ((deq_hit & cache_hit) != '0 && i_evt_deq.backlog) begin
-      cover_nxt[i_evt_deq.qid] = hit_covers;
-      known_nxt[i_evt_deq.qid] = !strict_r[i_evt_deq.qid];
+      cover_nxt[deq_queue] = hit_covers;
+      known_nxt[deq_queue] = !strict_r[deq_queue];
     end
     if (i_catch_valid) begin
       cand_valid_nxt[i_catch_class] = 1'b1;
@@ -501,10 +533,10 @@ module sht_sched_queue
         end
         default: begin
           // one-step search over quanta that cover every packet
-          for (int q = 0; q < NUM_QUEUES; q++) begin
+          for (int q = 0; q < QUEUE_COUNT; q++) begin
             if (v2_passed[q]) begin
               cover_nxt[q] = 1'b1;
-              if (!v2_cache_valid || qid_t'(q) != v2_cache_qid) begin
+              if (!v2_cache_valid || queue_t'(q) != v2_cache_qid) begin
                 owed_nxt[q] = 1'b1;
               end
             end
@@ -538,7 +570,7 @@ module sht_sched_queue
       dirty_nxt = '1;
       for (int e = 0; e < NUM_ECLASS; e++) begin
         if (i_eclass_cfg[e].qbase != base_r[e] || i_eclass_cfg[e].qcount != count_r[e]) begin
-          pointer_nxt[e] = i_eclass_cfg[e].qbase;
+          pointer_nxt[e] = i_eclass_cfg[e].qbase[QUEUE_W-1:0];
         end
       end
     end
@@ -551,8 +583,8 @@ module sht_sched_queue
   always_comb begin
     hit_covers = 1'b0;
     for (int e = 0; e < NUM_ECLASS; e++) begin
-      deq_hit[e]   = i_evt_deq_valid && wait_valid_r[e] && wait_qid_r[e] == i_evt_deq.qid;
-      cache_hit[e] = cache_valid_r[e] && cache_qid_r[e] == i_evt_deq.qid;
+      deq_hit[e]   = i_evt_deq_valid && wait_valid_r[e] && wait_qid_r[e] == deq_queue;
+      cache_hit[e] = cache_valid_r[e] && cache_qid_r[e] == deq_queue;
       if (deq_hit[e] && cache_hit[e] && cache_def_r[e] >= DEFICIT_W'(i_evt_deq.head_bytes)) begin
         hit_covers = 1'b1;
       end
@@ -571,9 +603,14 @@ module sht_sched_queue
     end
   end
 
+  always_comb begin
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      o_cand_qid[e] = qid_t'(cand_qid_r[e]);
+    end
+  end
+
   assign o_catch_hit = deq_hit & {NUM_ECLASS{i_evt_deq.backlog}};
   assign o_cand_valid = cand_valid_r;
-  assign o_cand_qid = cand_qid_r;
   assign o_cand_bytes = cand_bytes_r;
   assign o_cache_deficit = cache_def_r;
   assign o_live = cand_valid_r | wait_valid_r | ~idle_r | visiting_r;
@@ -670,7 +707,7 @@ module sht_sched_queue
 
   a_launch_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_launch_valid |-> cand_valid_r[i_launch_class] && cand_qid_r[i_launch_class] == i_launch_qid)
+      i_launch_valid |-> cand_valid_r[i_launch_class] && cand_qid_r[i_launch_class] == launch_queue)
   else
     $error(
         "sht_sched_queue: launch of queue %0d is not the candidate of class %0d",
@@ -680,13 +717,13 @@ module sht_sched_queue
 
   a_launch_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_launch_valid |-> backlog_r[i_launch_qid] && !busy_r[i_launch_qid])
+      i_launch_valid |-> backlog_r[launch_queue] && !busy_r[launch_queue])
   else $error("sht_sched_queue: launch of queue %0d without a known head", i_launch_qid);
 
   a_weighted_charge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_launch_valid && !cand_strict_r[i_launch_class]
-      |-> cache_qid_r[i_launch_class] == i_launch_qid
+      |-> cache_qid_r[i_launch_class] == launch_queue
       && cache_def_r[i_launch_class] >= DEFICIT_W'(i_launch_bytes))
   else
     $error(
@@ -694,7 +731,7 @@ module sht_sched_queue
     );
 
   a_deq_event_after_launch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_deq_valid |-> busy_r[i_evt_deq.qid])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_deq_valid |-> busy_r[deq_queue])
   else $error("sht_sched_queue: deq event for queue %0d that was not launched", i_evt_deq.qid);
 
   a_one_wait :

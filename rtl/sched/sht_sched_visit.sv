@@ -1,33 +1,37 @@
 module sht_sched_visit
   import sht_pkg::*;
   import sht_sched_pkg::*;
-(
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic    [NUM_ECLASS-1:0] i_request,
-    input  logic                     i_commit,
-    input  qid_t                     i_pointer    [NUM_ECLASS],
-    input  qid_t                     i_base       [NUM_ECLASS],
-    input  logic    [       QID_W:0] i_limit      [NUM_ECLASS],
-    input  logic    [NUM_QUEUES-1:0] i_backlog,
-    input  logic    [NUM_QUEUES-1:0] i_busy,
-    input  logic    [NUM_QUEUES-1:0] i_strict,
-    input  logic    [NUM_QUEUES-1:0] i_cover,
-    input  logic    [NUM_QUEUES-1:0] i_big,
-    input  logic    [NUM_QUEUES-1:0] i_known,
-    output logic                     o_start,
-    output eclass_t                  o_start_class,
-    output logic                     o_valid,
-    output eclass_t                  o_class,
-    output visit_e                   o_kind,
-    output qid_t                     o_qid,
-    output logic                     o_seen,
-    output logic    [NUM_QUEUES-1:0] o_weighted,
-    output qid_t                     o_pointer
+#(
+    parameter  int unsigned QUEUE_COUNT = sht_pkg::NUM_QUEUES,
+    localparam int unsigned QUEUE_W     = $clog2(QUEUE_COUNT)
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic    [ NUM_ECLASS-1:0] i_request,
+    input  logic                      i_commit,
+    input  logic    [    QUEUE_W-1:0] i_pointer    [NUM_ECLASS],
+    input  qid_t                      i_base       [NUM_ECLASS],
+    input  logic    [        QID_W:0] i_limit      [NUM_ECLASS],
+    input  logic    [QUEUE_COUNT-1:0] i_backlog,
+    input  logic    [QUEUE_COUNT-1:0] i_busy,
+    input  logic    [QUEUE_COUNT-1:0] i_strict,
+    input  logic    [QUEUE_COUNT-1:0] i_cover,
+    input  logic    [QUEUE_COUNT-1:0] i_big,
+    input  logic    [QUEUE_COUNT-1:0] i_known,
+    output logic                      o_start,
+    output eclass_t                   o_start_class,
+    output logic                      o_valid,
+    output eclass_t                   o_class,
+    output visit_e                    o_kind,
+    output logic    [    QUEUE_W-1:0] o_qid,
+    output logic                      o_seen,
+    output logic    [QUEUE_COUNT-1:0] o_weighted,
+    output logic    [    QUEUE_W-1:0] o_pointer
 );
 
   typedef logic [NUM_ECLASS-1:0] class_set_t;
-  typedef logic [NUM_QUEUES-1:0] queue_set_t;
+  typedef logic [QUEUE_COUNT-1:0] queue_set_t;
+  typedef logic [QUEUE_W-1:0] queue_t;
 
   function automatic class_set_t rr_grant(class_set_t request, class_set_t above_last);
     class_set_t masked;
@@ -59,23 +63,23 @@ module sht_sched_visit
   queue_set_t v0_weighted;
   queue_set_t v0_cover;
   logic v0_slow;
-  qid_t v0_from;
+  queue_t v0_from;
   logic [QID_W:0] v0_base;
   logic [QID_W:0] v0_limit;
   logic v1_valid_r;
   eclass_t v1_class_r;
   logic v1_slow_r;
   queue_set_t v1_weighted_r;
-  qid_t v1_pointer_r;
+  queue_t v1_pointer_r;
   logic strict_found;
-  qid_t strict_qid;
+  queue_t strict_qid;
   logic weighted_found;
-  qid_t weighted_qid;
+  queue_t weighted_qid;
   logic cover_found;
-  qid_t cover_qid;
+  queue_t cover_qid;
   logic v1_seen;
   visit_e v1_kind;
-  qid_t v1_qid;
+  queue_t v1_qid;
 
   // visit stage 0: one class, its queue sets and three find-first-set searches
   always_comb begin
@@ -97,7 +101,7 @@ module sht_sched_visit
         v0_limit = v0_limit | i_limit[e];
       end
     end
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       v0_eligible[q] = (QID_W + 1)'(q) >= v0_base && (QID_W + 1)'(q) < v0_limit && i_backlog[q]
           && !i_busy[q];
     end
@@ -107,7 +111,9 @@ module sht_sched_visit
     v0_slow     = |(v0_weighted & ~(i_big & i_known));
   end
 
-  sht_sched_ffs u_ffs_strict (
+  sht_sched_ffs #(
+      .QUEUE_COUNT(QUEUE_COUNT)
+  ) u_ffs_strict (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_valid    (v0_valid),
@@ -118,7 +124,9 @@ module sht_sched_visit
       .o_qid      (strict_qid)
   );
 
-  sht_sched_ffs u_ffs_weighted (
+  sht_sched_ffs #(
+      .QUEUE_COUNT(QUEUE_COUNT)
+  ) u_ffs_weighted (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_valid    (v0_valid),
@@ -129,7 +137,9 @@ module sht_sched_visit
       .o_qid      (weighted_qid)
   );
 
-  sht_sched_ffs u_ffs_cover (
+  sht_sched_ffs #(
+      .QUEUE_COUNT(QUEUE_COUNT)
+  ) u_ffs_cover (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_valid    (v0_valid),
@@ -163,7 +173,7 @@ module sht_sched_visit
       above_r <= '1;
       v1_valid_r <= 1'b0;
     end else begin
-      if (v0_valid) begin
+      if (v0_valid && !i_commit) begin
         above_r <= rr_above(grant);
       end
       v1_valid_r <= v0_valid && !i_commit;

@@ -1,7 +1,10 @@
-module tb_sched;
+module tb_sched
   import sht_pkg::*;
   import sht_sched_pkg::EG_WINDOW_BEATS;
   import sht_sched_pkg::EG_PASS_BEATS;
+#(
+    parameter int unsigned QUEUE_COUNT = NUM_QUEUES
+);
 
   localparam int unsigned SETTLE = 1200;
   localparam int unsigned PAUSE_LAT = 2;
@@ -42,7 +45,8 @@ module tb_sched;
   end
 
   sht_sched #(
-      .LAUNCH_COPIES(LAUNCH_COPIES)
+      .LAUNCH_COPIES(LAUNCH_COPIES),
+      .QUEUE_COUNT  (QUEUE_COUNT)
   ) u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
@@ -72,12 +76,12 @@ module tb_sched;
   );
 
   // per-queue table with the read latency of the register unit
-  bit q_strict[NUM_QUEUES];
-  int unsigned q_quantum[NUM_QUEUES];
+  bit q_strict[QUEUE_COUNT];
+  int unsigned q_quantum[QUEUE_COUNT];
 
   // shadow copy written through the mode port, active from the commit
-  bit s_strict[NUM_QUEUES];
-  int unsigned s_quantum[NUM_QUEUES];
+  bit s_strict[QUEUE_COUNT];
+  int unsigned s_quantum[QUEUE_COUNT];
   qid_t mode_todo[$];
   bit flip_small;
   int unsigned flips;
@@ -104,10 +108,10 @@ module tb_sched;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int e = 0; e < NUM_ECLASS; e++) begin
-        if (u_dut.u_queue.request[e] && search_from[e] < 0) begin
+        if (u_dut.u_queue.request[e] && !commit && search_from[e] < 0) begin
           search_from[e] = cycle;
         end
-        if (u_dut.u_queue.cand_valid_r[e] || !u_dut.u_queue.request[e]
+        if (u_dut.u_queue.cand_valid_r[e] || !(u_dut.u_queue.request[e] && !commit)
             && !u_dut.u_queue.visiting_r[e]) begin
           if (search_from[e] >= 0 && u_dut.u_queue.cand_valid_r[e]
               && cycle - search_from[e] > int'(search_max)) begin
@@ -160,19 +164,19 @@ module tb_sched;
   int unsigned tready_pct;
 
   // queue manager stand-in: packet lengths per queue
-  int unsigned qm_list[NUM_QUEUES][$];
-  int qm_pending_launch[NUM_QUEUES];
+  int unsigned qm_list[QUEUE_COUNT][$];
+  int qm_pending_launch[QUEUE_COUNT];
   qid_t evt_due_qid[$];
   int unsigned evt_due_cycle[$];
 
   // what the scheduler has been told, and the class of every queue
-  int model_class[NUM_QUEUES];
+  int model_class[QUEUE_COUNT];
   qid_t class_queues[NUM_ECLASS][$];
   qid_t port_queues[NUM_PORTS][$];
-  bit vis_backlog[NUM_QUEUES];
-  int unsigned vis_bytes[NUM_QUEUES];
-  bit pending[NUM_QUEUES];
-  int last_launch[NUM_QUEUES];
+  bit vis_backlog[QUEUE_COUNT];
+  int unsigned vis_bytes[QUEUE_COUNT];
+  bit pending[QUEUE_COUNT];
+  int last_launch[QUEUE_COUNT];
   int credit[NUM_PORTS];
   int unsigned credit_init[NUM_PORTS];
   int unsigned owed[NUM_PORTS];
@@ -183,7 +187,7 @@ module tb_sched;
   int unsigned span_passed;
 
   // queue-level deficit round robin from the specification, per class
-  longint m_deficit[NUM_QUEUES];
+  longint m_deficit[QUEUE_COUNT];
   int m_pointer[NUM_ECLASS];
   int unsigned selection_steps_max;
 
@@ -221,7 +225,7 @@ module tb_sched;
   int strict_lower;
 
   // measurement window
-  longint q_bytes[NUM_QUEUES];
+  longint q_bytes[QUEUE_COUNT];
   longint c_bytes[NUM_ECLASS];
   longint p_bytes[NUM_PORTS];
   longint c_launches[NUM_ECLASS];
@@ -294,7 +298,7 @@ module tb_sched;
                               int last_port, int classes_per_port);
     int unsigned next_q;
     next_q = 0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       model_class[q] = -1;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -318,7 +322,7 @@ module tb_sched;
       end else begin
         count = per_class_queues;
       end
-      if (next_q + count > NUM_QUEUES) begin
+      if (next_q + count > QUEUE_COUNT) begin
         count = 0;
       end
       eclass_cfg[e].qbase  = qid_t'(next_q);
@@ -373,7 +377,7 @@ module tb_sched;
     last_port = NUM_PORTS - 1;
     classes = NUM_PRIOS;
     lossless = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       s_strict[q]  = 1'b0;
       s_quantum[q] = 0;
     end
@@ -386,7 +390,7 @@ module tb_sched;
       "random": begin
         pause_pct = 3;
         lossless  = {$urandom, $urandom};
-        for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int q = 0; q < QUEUE_COUNT; q++) begin
           s_strict[q]  = $urandom_range(9) == 0;
           s_quantum[q] = $urandom_range(3) == 0 ? 0 : $urandom_range(20000, 1);
         end
@@ -425,7 +429,7 @@ module tb_sched;
         ready_pct = 100;
         return_pct = 100;
         stall_limit = 100000;
-        for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int q = 0; q < QUEUE_COUNT; q++) begin
           s_strict[q]  = $urandom_range(5) == 0;
           s_quantum[q] = $urandom_range(3000, 9216);
         end
@@ -447,7 +451,7 @@ module tb_sched;
         return_pct = 100;
         stall_limit = 100000;
         // quanta of at least one packet, so the one-step search and its flags are used
-        for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int q = 0; q < QUEUE_COUNT; q++) begin
           s_quantum[q] = $urandom_range(9216, 40000);
         end
         for (int p = 0; p < NUM_PORTS; p++) begin
@@ -470,7 +474,7 @@ module tb_sched;
         return_pct = 100;
         stall_limit = 100000;
         // classes hold four queues from queue 0 on, so the odd queues are the ones that flip
-        for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int q = 0; q < QUEUE_COUNT; q++) begin
           s_quantum[q] = (q % 2 == 1) ? $urandom_range(1000, 4000) : $urandom_range(9216, 40000);
         end
         flip_small = 1'b1;
@@ -552,7 +556,7 @@ module tb_sched;
         classes = 2;
         ready_pct = 100;
         return_pct = 100;
-        for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int q = 0; q < QUEUE_COUNT; q++) begin
           s_strict[q]  = (test_name == "strict_queue") && $urandom_range(3) == 0;
           s_quantum[q] = 9216 * (1 + q % 5);
         end
@@ -682,7 +686,7 @@ module tb_sched;
         ready_pct = 100;
         return_pct = 100;
         stall_limit = 100000;
-        for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int q = 0; q < QUEUE_COUNT; q++) begin
           s_quantum[q] = 64 * (1 + q % 8);
         end
         for (int p = 0; p < NUM_PORTS; p++) begin
@@ -700,11 +704,11 @@ module tb_sched;
         return_pct = 100;
         max_bytes = 256;
         stall_limit = 100000;
-        for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int q = 0; q < QUEUE_COUNT; q++) begin
           s_quantum[q] = (q % 4 == 3) ? 0 : 9216 * (1 + q % 4);
         end
         if (test_name == "queues_1024") begin
-          per_class = 1024;
+          per_class = QUEUE_COUNT;
           first_port = 4;
           last_port = 4;
           classes = 1;
@@ -827,11 +831,11 @@ module tb_sched;
     valid = 1'b0;
     qid   = '0;
     extra = 0;
-    if (prefill_next < NUM_QUEUES && prefill != 0) begin
-      while (prefill_next < NUM_QUEUES && model_class[prefill_next] < 0) begin
+    if (prefill_next < QUEUE_COUNT && prefill != 0) begin
+      while (prefill_next < QUEUE_COUNT && model_class[prefill_next] < 0) begin
         prefill_next++;
       end
-      if (prefill_next < NUM_QUEUES) begin
+      if (prefill_next < QUEUE_COUNT) begin
         valid = 1'b1;
         qid   = qid_t'(prefill_next);
         extra = prefill - 1;
@@ -861,10 +865,10 @@ module tb_sched;
         return;
       end
       least = keep_backlog;
-      start = $urandom_range(NUM_QUEUES - 1);
-      for (int i = 0; i < NUM_QUEUES; i++) begin
+      start = $urandom_range(QUEUE_COUNT - 1);
+      for (int i = 0; i < QUEUE_COUNT; i++) begin
         qid_t q;
-        q = qid_t'((start + i) % NUM_QUEUES);
+        q = qid_t'((start + i) % QUEUE_COUNT);
         if (trickle_pct != 0 && model_class[q] >= 0) begin
           if (class_port(model_class[q]) != rate_port) begin
             continue;
@@ -881,12 +885,12 @@ module tb_sched;
     if ($urandom_range(99) < arrive_pct) begin
       valid = 1'b1;
       if ($urandom_range(19) == 0) begin
-        qid = qid_t'($urandom_range(NUM_QUEUES - 1));
+        qid = qid_t'($urandom_range(QUEUE_COUNT - 1));
       end else begin
         port_t p;
         p = port_t'($urandom_range(NUM_PORTS - 1));
         if (port_queues[p].size() == 0) begin
-          qid = qid_t'($urandom_range(NUM_QUEUES - 1));
+          qid = qid_t'($urandom_range(QUEUE_COUNT - 1));
         end else begin
           qid = port_queues[p][$urandom_range(port_queues[p].size()-1)];
         end
@@ -952,7 +956,7 @@ module tb_sched;
       int unsigned base;
       int c;
       bit searching;
-      longint deficit[NUM_QUEUES];
+      longint deficit[QUEUE_COUNT];
       count = class_queues[e].size();
       searching = count != 0 && !fork_open[e];
       for (int i = 0; i < count; i++) begin
@@ -999,8 +1003,8 @@ module tb_sched;
   // old one is kept for a class with a quantum below a packet, whose steps go one queue at a
   // time, and the new one otherwise.
   function automatic qid_t expected_after_fork(int e, qid_t launched, output int unsigned steps);
-    longint saved_deficit[NUM_QUEUES];
-    longint kept_deficit[NUM_QUEUES];
+    longint saved_deficit[QUEUE_COUNT];
+    longint kept_deficit[QUEUE_COUNT];
     int saved_pointer;
     int kept_pointer;
     int unsigned kept_steps;
@@ -1397,7 +1401,7 @@ module tb_sched;
     // the active table follows the commit, so reads from the next edge see it
     if (commit) begin
       open_forks();
-      for (int i = 0; i < NUM_QUEUES; i++) begin
+      for (int i = 0; i < QUEUE_COUNT; i++) begin
         q_strict[i]  = s_strict[i];
         q_quantum[i] = s_quantum[i];
       end
@@ -1481,7 +1485,7 @@ module tb_sched;
 
     // the block starts with the cleared table, and firmware writes and commits the modes again
     mode_todo.delete();
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       q_strict[q]  = 1'b0;
       q_quantum[q] = 0;
       if (model_class[q] >= 0 && (s_strict[q] || s_quantum[q] != 0)) begin
@@ -1490,7 +1494,7 @@ module tb_sched;
     end
     mode_commit_due = 1'b1;
     modes_loaded = 1'b0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       qm_list[q].delete();
       vis_backlog[q] = 1'b0;
       vis_bytes[q] = 0;
@@ -1692,7 +1696,7 @@ module tb_sched;
       c_bytes[e] = 0;
       c_launches[e] = 0;
     end
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
       q_bytes[q] = 0;
     end
     live_from = SETTLE;
@@ -1717,7 +1721,7 @@ module tb_sched;
       @(posedge clk);
       #1;
       traffic_on = modes_loaded
-          && (cycle >= SETTLE || (prefill != 0 && prefill_next >= NUM_QUEUES));
+          && (cycle >= SETTLE || (prefill != 0 && prefill_next >= QUEUE_COUNT));
       if (reset_cycle != 0 && cycle == SETTLE + reset_cycle) begin
         mid_reset();
       end
@@ -1784,7 +1788,7 @@ module tb_sched;
         cycle++;
         waited++;
         left = 0;
-        for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int q = 0; q < QUEUE_COUNT; q++) begin
           if (model_class[q] >= 0) begin
             left += qm_list[q].size();
           end

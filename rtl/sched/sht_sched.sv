@@ -85,6 +85,17 @@ module sht_sched
   pkt_beats_t current_beats[NUM_PORTS];
   port_set_t ready_held;
   port_set_t ready;
+  logic launch_open;
+  port_set_t open_held;
+  port_set_t open_pending;
+  port_set_t open_waiting;
+  port_set_t open_ready;
+  logic open_launch;
+  logic open_changed;
+  port_set_t open_touched;
+  port_set_t port_shaper_r;
+  port_set_t port_strict_r;
+  qbytes_t port_quantum_r[NUM_PORTS];
   port_set_t blocked;
   port_set_t brief;
   port_set_t waiting;
@@ -99,7 +110,6 @@ module sht_sched
   port_set_t strict_passed_r;
   port_set_t strict_passed_nxt;
   logic apart_event;
-  logic fits_first;
   logic deq_room;
   window_t window_r;
   window_t window_used;
@@ -298,8 +308,8 @@ module sht_sched
           && (CREDIT_S_W + 7)'(hold_bytes[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
       // A held queue is past its relaunch gap: it is selected only after its dequeue event,
       // QM_EVT_LAT cycles after its launch, and held a cycle before it goes. a_relaunch_gap checks it.
-      ready_held[p] = hold_valid[p] && fits_held && deq_room && window_room && !drop[p] && !spent[p]
-          && !i_commit;
+      open_held[p] = hold_valid[p] && fits_held && window_room && !drop[p] && !spent[p];
+      ready_held[p] = open_held[p] && launch_open;
       pass_fit[p] = (PKT_BYTES_W + 1)'(hold_bytes[p]) <= (PKT_BYTES_W + 1)'({pass_slack_r, 7'd0});
 
       // room and pass allowance of the next cycle should this port launch now
@@ -310,10 +320,10 @@ module sht_sched
           && window_base < window_t'(EG_PASS_BEATS) - window_t'(current_beats[p])) begin
         pass_if[p] = pass_t'(window_t'(EG_PASS_BEATS) - window_t'(current_beats[p]) - window_base);
       end
-      port_pass1[p] = !i_port_cfg[p].shaper_en || (port_cir_ok[p] && port_pir_ok[p]);
-      port_pass2[p] = i_port_cfg[p].shaper_en && port_pir_ok[p] && !port_cir_ok[p];
-      port_strict[p] = i_port_cfg[p].strict;
-      port_quantum[p] = quantum_bytes(i_port_cfg[p].quantum);
+      port_pass1[p] = !port_shaper_r[p] || (port_cir_ok[p] && port_pir_ok[p]);
+      port_pass2[p] = port_shaper_r[p] && port_pir_ok[p] && !port_cir_ok[p];
+      port_strict[p] = port_strict_r[p];
+      port_quantum[p] = port_quantum_r[p];
 
       // ports that launched last cycle, wait for their queue's relaunch gap or wait for their next
       // selection keep their place
@@ -326,34 +336,53 @@ module sht_sched
         covered = !credit_r[p][CREDIT_S_W-1]
             && (CREDIT_S_W + 7)'(hold_bytes[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
       end
-      strict_pending[p] = port_strict[p] && (hold_valid[p] || port_work[p]) && covered && !i_commit;
+      open_pending[p]   = port_strict[p] && (hold_valid[p] || port_work[p]) && covered;
+      strict_pending[p] = open_pending[p] && !i_commit;
     end
   end
 
   // A strict port that has work but cannot launch now lets at most one packet of a port below it
   // go while it waits, and only one that leaves the window within EG_PASS_BEATS.
-  always_comb begin
-    fits_first = (ready_held & port_pass1) != '0;
+  function automatic port_set_t strict_waits(port_set_t held, port_set_t pending, port_set_t pass1,
+                                             port_set_t pass2);
+    logic fits_first;
+    port_set_t waits;
+    fits_first = (held & pass1) != '0;
     for (int s = 0; s < NUM_PORTS; s++) begin
-      logic in_pass;
-      in_pass = port_pass1[s] || (port_pass2[s] && !fits_first);
-      strict_waiting[s] = strict_pending[s] && in_pass && !ready_held[s];
+      waits[s] = pending[s] && (pass1[s] || (pass2[s] && !fits_first)) && !held[s];
     end
+    return waits;
+  endfunction
+
+  function automatic port_set_t strict_blocks(port_set_t waits, port_set_t strict,
+                                              port_set_t passed, port_set_t fit);
+    port_set_t blocks;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      strict_held[p] = 1'b0;
+      blocks[p] = 1'b0;
       for (int s = 0; s < NUM_PORTS; s++) begin
-        if (strict_waiting[s] && p != s && (!port_strict[p] || p > s)
-            && (strict_passed_r[s] || !pass_fit[p])) begin
-          strict_held[p] = 1'b1;
+        if (waits[s] && p != s && (!strict[p] || p > s) && (passed[s] || !fit[p])) begin
+          blocks[p] = 1'b1;
         end
       end
     end
-    ready = ready_held & ~strict_held;
+    return blocks;
+  endfunction
+
+  // The search runs on the ports as they stand should the dequeue have room and no commit come.
+  // Without either no port is ready and the search does nothing, so both only gate its result,
+  // which keeps these late inputs off the search.
+  always_comb begin
+    launch_open = deq_room && !i_commit;
+    strict_waiting = strict_waits(ready_held, strict_pending, port_pass1, port_pass2);
+    open_waiting = strict_waits(open_held, open_pending, port_pass1, port_pass2);
+    strict_held = strict_blocks(open_waiting, port_strict, strict_passed_r, pass_fit);
+    open_ready = open_held & ~strict_held;
+    ready = launch_open ? open_ready : '0;
     ready_pass = ready & (port_pass1 | port_pass2);
   end
 
   sht_sched_port u_port (
-      .i_ready  (ready),
+      .i_ready  (open_ready),
       .i_blocked(blocked),
       .i_brief  (brief),
       .i_pass1  (port_pass1),
@@ -364,13 +393,17 @@ module sht_sched
       .i_size   (pick_bytes),
       .i_pointer(port_pointer_r),
       .o_any    (),
-      .o_launch (search_launch),
+      .o_launch (open_launch),
       .o_port   (search_port),
-      .o_changed(search_changed),
+      .o_changed(open_changed),
       .o_deficit(search_deficit),
-      .o_touched(search_touched),
+      .o_touched(open_touched),
       .o_pointer(search_pointer)
   );
+
+  assign search_launch  = launch_open && open_launch;
+  assign search_changed = launch_open && open_changed;
+  assign search_touched = launch_open ? open_touched : '0;
 
   // A packet caught from the queue manager's event is launched in the event's cycle when the search
   // leaves the cycle idle and its port would be picked there: a strict port, or a weighted port
@@ -522,6 +555,17 @@ module sht_sched
     end
   end
 
+  // Port modes on the launch path, one cycle behind the ports. The configuration changes only in
+  // the cycle of i_commit, in which no port is searched, launched or charged, so these copies are
+  // current whenever they count. a_config_at_commit checks it.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_shaper_r[p]  <= i_port_cfg[p].shaper_en;
+      port_strict_r[p]  <= i_port_cfg[p].strict;
+      port_quantum_r[p] <= quantum_bytes(i_port_cfg[p].quantum);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       port_pointer_r <= '0;
@@ -593,6 +637,12 @@ module sht_sched
   assign o_launch_copy_qid = copy_qid_r;
 
 `ifndef SYNTHESIS
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= i_rst_n;
+  end
+
   initial begin
     a_queue_count :
     assert (QUEUE_COUNT == 2 ** QUEUE_W && QUEUE_COUNT >= 64 && QUEUE_COUNT <= NUM_QUEUES)
@@ -675,6 +725,16 @@ module sht_sched
   else $error("sht_sched: port %0d launched below a waiting strict port", launch_port);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
+    qbytes_t quantum_now;
+    logic modes_kept;
+    assign quantum_now = quantum_bytes(i_port_cfg[p].quantum);
+    assign modes_kept = i_port_cfg[p].shaper_en == port_shaper_r[p]
+        && i_port_cfg[p].strict == port_strict_r[p] && quantum_now == port_quantum_r[p];
+
+    a_config_at_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && !i_commit |-> modes_kept)
+    else $error("sht_sched: port %0d mode changed outside a commit", p);
+
     a_launch_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         launch_grant[p] |-> credit_r[p] >= credit_t'(current_beats[p]))

@@ -40,6 +40,9 @@ module sht_sched_class
   typedef logic [NUM_ECLASS-1:0] class_set_t;
 
   class_set_t paused_r;
+  class_set_t shaper_r;
+  class_set_t strict_r;
+  qbytes_t quantum_r[NUM_ECLASS];
   class_set_t held_r;
   class_set_t held_nxt;
   class_set_t class_cir_ok;
@@ -107,8 +110,8 @@ module sht_sched_class
   // class eligibility
   always_comb begin
     for (int e = 0; e < NUM_ECLASS; e++) begin
-      class_pass1[e] = !i_eclass_cfg[e].shaper_en || (class_cir_ok[e] && class_pir_ok[e]);
-      class_pass2[e] = i_eclass_cfg[e].shaper_en && class_pir_ok[e] && !class_cir_ok[e];
+      class_pass1[e] = !shaper_r[e] || (class_cir_ok[e] && class_pir_ok[e]);
+      class_pass2[e] = shaper_r[e] && class_pir_ok[e] && !class_cir_ok[e];
       class_ready[e] = i_cand_valid[e] && !held_r[e] && !paused_r[e];
     end
   end
@@ -119,7 +122,7 @@ module sht_sched_class
       eclass_t held_class;
       held_class = eclass_t'({port_t'(p), hold_class_r[p]});
       drop[p] = hold_valid_r[p] && (paused_r[held_class]
-          || (i_eclass_cfg[held_class].shaper_en && !class_pir_ok[held_class]));
+          || (shaper_r[held_class] && !class_pir_ok[held_class]));
       select_need[p] = !(hold_valid_r[p] && look_valid_r[p]) && !drop[p] && !i_commit;
     end
   end
@@ -146,9 +149,9 @@ module sht_sched_class
       for (int c = 0; c < NUM_PRIOS; c++) begin
         first[c]   = class_ready[p*NUM_PRIOS+c] && class_pass1[p*NUM_PRIOS+c];
         second[c]  = class_ready[p*NUM_PRIOS+c] && class_pass2[p*NUM_PRIOS+c];
-        strict[c]  = i_eclass_cfg[p*NUM_PRIOS+c].strict;
+        strict[c]  = strict_r[p*NUM_PRIOS+c];
         deficit[c] = class_def_r[p*NUM_PRIOS+c];
-        quantum[c] = quantum_bytes(i_eclass_cfg[p*NUM_PRIOS+c].quantum);
+        quantum[c] = quantum_r[p*NUM_PRIOS+c];
       end
       // The held class stays in the round with its next packet still unknown. It is counted as at
       // least 64 bytes beyond the held one, so it is passed over only when that packet cannot fit.
@@ -413,6 +416,17 @@ module sht_sched_class
     end
   end
 
+  // Class modes on the selection and catch paths, one cycle behind the ports. The configuration
+  // changes only in the cycle of i_commit, in which no class is selected, caught or dropped, so
+  // these copies are current whenever they count. a_config_at_commit checks it.
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      shaper_r[e]  <= i_eclass_cfg[e].shaper_en;
+      strict_r[e]  <= i_eclass_cfg[e].strict;
+      quantum_r[e] <= quantum_bytes(i_eclass_cfg[e].quantum);
+    end
+  end
+
   // datapath registers
   always_ff @(posedge i_clk) begin
     hold_class_r <= hold_class_nxt;
@@ -436,9 +450,11 @@ module sht_sched_class
 
 `ifndef SYNTHESIS
   class_set_t paused_prev_r;
+  logic started_r;
 
   always_ff @(posedge i_clk) begin
     paused_prev_r <= paused_r;
+    started_r <= i_rst_n;
   end
 
   // a lossless class paused in cycle t launches nothing from t + 2 on; the $past(i_rst_n)
@@ -477,6 +493,18 @@ module sht_sched_class
       i_launch_valid && i_launch_weighted |-> class_def_r[i_launch_class] >= DEFICIT_W'(
       i_launch_bytes))
   else $error("sht_sched_class: class %0d launched beyond its deficit", i_launch_class);
+
+  for (genvar e = 0; e < NUM_ECLASS; e++) begin : g_class_checks
+    qbytes_t quantum_now;
+    logic modes_kept;
+    assign quantum_now = quantum_bytes(i_eclass_cfg[e].quantum);
+    assign modes_kept = i_eclass_cfg[e].shaper_en == shaper_r[e]
+        && i_eclass_cfg[e].strict == strict_r[e] && quantum_now == quantum_r[e];
+
+    a_config_at_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && !i_commit |-> modes_kept)
+    else $error("sht_sched_class: class %0d mode changed outside a commit", e);
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
     a_strict_class_first :

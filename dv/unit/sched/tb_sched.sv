@@ -1765,18 +1765,12 @@ module tb_sched
         "tb_sched: longest queue-level selection %0d cycles, longest class-level run of rounds %0d cycles",
         search_max, round_max);
 
-    // drain: every backlogged queue must empty
+    // drain: every backlogged queue must empty, with the shapers turned off by a commit
     traffic_on   = 1'b0;
     keep_backlog = 0;
     exact        = 0;
     pause_pct    = 0;
     pause        = '0;
-    for (int e = 0; e < NUM_ECLASS; e++) begin
-      eclass_cfg[e].shaper_en = 1'b0;
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_cfg[p].shaper_en = 1'b0;
-    end
     begin
       int unsigned left;
       int unsigned waited;
@@ -1784,6 +1778,15 @@ module tb_sched
       do begin
         @(posedge clk);
         #1;
+        if (waited == 0) begin
+          commit_due = 1'b1;
+          for (int e = 0; e < NUM_ECLASS; e++) begin
+            eclass_cfg[e].shaper_en = 1'b0;
+          end
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            port_cfg[p].shaper_en = 1'b0;
+          end
+        end
         step();
         cycle++;
         waited++;

@@ -58,6 +58,9 @@ module sht_sched_class
   deficit_t class_reach_r[NUM_ECLASS];
   deficit_t class_def_nxt[NUM_ECLASS];
   deficit_t class_spend[NUM_ECLASS];
+  deficit_t class_kept[NUM_ECLASS];
+  deficit_t class_grown[NUM_ECLASS];
+  class_set_t class_short;
   prio_t class_pointer_r[NUM_PORTS];
   prio_t class_pointer_nxt[NUM_PORTS];
   port_set_t select_need;
@@ -334,33 +337,38 @@ module sht_sched_class
   end
 
 
-  // class deficits and pointers
+  // Class deficits and pointers. Every candidate value is formed with the launch's charge
+  // already taken off, so the catch and the search only steer the final select.
   always_comb begin
-    eclass_t e;
-    e = '0;
-    class_def_nxt = class_def_r;
-    class_pointer_nxt = class_pointer_r;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      e = eclass_t'({port_t'(p), caught_index[p]});
-      if (select_changed[p]) begin
-        for (int c = 0; c < NUM_PRIOS; c++) begin
-          class_def_nxt[p*NUM_PRIOS+c] = select_deficit[p][c];
-        end
-        class_pointer_nxt[p] = select_pointer[p];
-      end
-      if (caught[p] && !i_eclass_cfg[e].strict) begin
-        class_pointer_nxt[p] = caught_index[p];
-        if (class_def_r[e] < DEFICIT_W'(i_evt_bytes)) begin
-          class_def_nxt[e] = class_def_r[e] + DEFICIT_W'(quantum_bytes(i_eclass_cfg[e].quantum));
-        end
-      end
-    end
     for (int c = 0; c < NUM_ECLASS; c++) begin
       class_spend[c] = '0;
       if (i_launch_valid && i_launch_weighted && i_launch_class == eclass_t'(c)) begin
         class_spend[c] = DEFICIT_W'(i_launch_bytes);
       end
-      class_def_nxt[c] = class_def_nxt[c] - class_spend[c];
+      class_kept[c]  = class_def_r[c] - class_spend[c];
+      class_grown[c] = class_def_r[c] + DEFICIT_W'(quantum_r[c]) - class_spend[c];
+      class_short[c] = class_def_r[c] < DEFICIT_W'(i_evt_bytes);
+    end
+    class_def_nxt = class_kept;
+    class_pointer_nxt = class_pointer_r;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (select_changed[p]) begin
+        for (int c = 0; c < NUM_PRIOS; c++) begin
+          class_def_nxt[p*NUM_PRIOS+c] = select_deficit[p][c] - class_spend[p*NUM_PRIOS+c];
+        end
+        class_pointer_nxt[p] = select_pointer[p];
+      end
+      if (caught[p] && !strict_r[{port_t'(p), caught_index[p]}]) begin
+        class_pointer_nxt[p] = caught_index[p];
+      end
+      for (int c = 0; c < NUM_PRIOS; c++) begin
+        if (caught[p] && caught_index[p] == prio_t'(c) && !strict_r[p*NUM_PRIOS+c]
+            && class_short[p*NUM_PRIOS+c]) begin
+          class_def_nxt[p*NUM_PRIOS+c] = class_grown[p*NUM_PRIOS+c];
+        end
+      end
+    end
+    for (int c = 0; c < NUM_ECLASS; c++) begin
       if (i_empty[c]) begin
         class_def_nxt[c] = '0;
       end

@@ -164,6 +164,9 @@ module sht_sched_queue
   logic def_we;
   queue_t def_waddr;
   deficit_t def_wdata;
+  logic def_we_r;
+  queue_t def_waddr_r;
+  deficit_t def_wdata_r;
   logic evt_enq_d1_r;
   qm_evt_t evt_enq_d1_data_r;
   logic evt_deq_d1_r;
@@ -236,10 +239,26 @@ module sht_sched_queue
       .i_re   (v1_seen),
       .i_raddr(v1_qid),
       .o_rdata(deficit_rd),
-      .i_we   (def_we),
-      .i_waddr(def_waddr),
-      .i_wdata(def_wdata)
+      .i_we   (def_we_r),
+      .i_waddr(def_waddr_r),
+      .i_wdata(def_wdata_r)
   );
+
+  // The deficit write is registered, off the path from the RAM read through the visit's compare.
+  // Its queue is not read in the next cycle: the next visit of the same class reads two cycles
+  // after its last stage at the earliest, and the ranges of other classes do not overlap.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      def_we_r <= 1'b0;
+    end else begin
+      def_we_r <= def_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    def_waddr_r <= def_waddr;
+    def_wdata_r <= def_wdata;
+  end
 
   assign mode_queue      = i_mode_qid[QUEUE_W-1:0];
   assign enq_queue       = i_evt_enq.qid[QUEUE_W-1:0];
@@ -746,6 +765,10 @@ module sht_sched_queue
   a_one_def_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> !v2_valid_r)
   else $error("sht_sched_queue: visit during the deficit clear");
+
+  a_def_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) def_we_r && v1_seen |-> v1_qid != def_waddr_r)
+  else $error("sht_sched_queue: deficit of queue %0d read in the cycle of its write", v1_qid);
 `endif
 
 endmodule

@@ -822,8 +822,8 @@ module tb_sched
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_cfg[p].credit_init = CREDIT_W'(credit_init[p]);
     end
-    $display("tb_sched: test %s, event latency %0d, dequeue latency %0d, cycles %0d", test_name,
-             evt_lat, deq_model_lat, cycles);
+    $display("tb_sched: test %s, %0d queues, event latency %0d, dequeue latency %0d, cycles %0d",
+             test_name, QUEUE_COUNT, evt_lat, deq_model_lat, cycles);
   endtask
 
   // pick an arriving packet; keep_backlog tops up mapped queues instead

@@ -260,7 +260,8 @@ module sht_sched_class
     end
   end
 
-  // held selection and look-ahead: pop on launch, push a selection or an unlaunched catch
+  // Held selection and look-ahead: pop on launch, push a selection or an unlaunched catch. Both
+  // outcomes of the port's grant are formed, and the grant, which comes last, only picks one.
   always_comb begin
     hold_valid_nxt = hold_valid_r;
     hold_class_nxt = hold_class_r;
@@ -277,47 +278,72 @@ module sht_sched_class
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic push;
+      logic [1:0] hold_valid_if;
+      prio_t hold_class_if[2];
+      qid_t hold_qid_if[2];
+      pkt_bytes_t hold_bytes_if[2];
+      logic [1:0] look_valid_if;
+      prio_t look_class_if[2];
+      qid_t look_qid_if[2];
+      pkt_bytes_t look_bytes_if[2];
       prio_t push_class;
       qid_t push_qid;
       pkt_bytes_t push_bytes;
 
-      if (i_grant[p] && hold_valid_r[p]) begin
-        hold_valid_nxt[p] = look_valid_r[p];
-        hold_class_nxt[p] = look_class_r[p];
-        hold_qid_nxt[p]   = look_qid_r[p];
-        hold_bytes_nxt[p] = look_bytes_r[p];
-        look_valid_nxt[p] = 1'b0;
-      end
-
-      push = 1'b0;
       push_class = select_index[p];
-      push_qid = i_cand_qid[{port_t'(p), select_index[p]}];
+      push_qid   = i_cand_qid[{port_t'(p), select_index[p]}];
       push_bytes = i_cand_bytes[{port_t'(p), select_index[p]}];
       if (select_valid[p]) begin
-        push = 1'b1;
         held_nxt[{port_t'(p), select_index[p]}] = 1'b1;
       end
       if (caught[p]) begin
         held_nxt[{port_t'(p), caught_index[p]}] = 1'b1;
-        push = !i_grant[p];
         push_class = caught_index[p];
         push_qid = i_evt_qid;
         push_bytes = i_evt_bytes;
       end
-      if (push) begin
-        if (!hold_valid_nxt[p]) begin
-          hold_valid_nxt[p] = 1'b1;
-          hold_class_nxt[p] = push_class;
-          hold_qid_nxt[p]   = push_qid;
-          hold_bytes_nxt[p] = push_bytes;
-        end else begin
-          look_valid_nxt[p] = 1'b1;
-          look_class_nxt[p] = push_class;
-          look_qid_nxt[p]   = push_qid;
-          look_bytes_nxt[p] = push_bytes;
+
+      for (int g = 0; g < 2; g++) begin
+        logic push;
+        hold_valid_if[g] = hold_valid_r[p];
+        hold_class_if[g] = hold_class_r[p];
+        hold_qid_if[g]   = hold_qid_r[p];
+        hold_bytes_if[g] = hold_bytes_r[p];
+        look_valid_if[g] = look_valid_r[p];
+        look_class_if[g] = look_class_r[p];
+        look_qid_if[g]   = look_qid_r[p];
+        look_bytes_if[g] = look_bytes_r[p];
+        if (g == 1 && hold_valid_r[p]) begin
+          hold_valid_if[g] = look_valid_r[p];
+          hold_class_if[g] = look_class_r[p];
+          hold_qid_if[g]   = look_qid_r[p];
+          hold_bytes_if[g] = look_bytes_r[p];
+          look_valid_if[g] = 1'b0;
+        end
+        push = caught[p] ? g == 0 : select_valid[p];
+        if (push) begin
+          if (!hold_valid_if[g]) begin
+            hold_valid_if[g] = 1'b1;
+            hold_class_if[g] = push_class;
+            hold_qid_if[g]   = push_qid;
+            hold_bytes_if[g] = push_bytes;
+          end else begin
+            look_valid_if[g] = 1'b1;
+            look_class_if[g] = push_class;
+            look_qid_if[g]   = push_qid;
+            look_bytes_if[g] = push_bytes;
+          end
         end
       end
+
+      hold_valid_nxt[p] = hold_valid_if[i_grant[p]];
+      hold_class_nxt[p] = hold_class_if[i_grant[p]];
+      hold_qid_nxt[p]   = hold_qid_if[i_grant[p]];
+      hold_bytes_nxt[p] = hold_bytes_if[i_grant[p]];
+      look_valid_nxt[p] = look_valid_if[i_grant[p]];
+      look_class_nxt[p] = look_class_if[i_grant[p]];
+      look_qid_nxt[p]   = look_qid_if[i_grant[p]];
+      look_bytes_nxt[p] = look_bytes_if[i_grant[p]];
 
       if (drop[p]) begin
         hold_valid_nxt[p] = 1'b0;

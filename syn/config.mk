@@ -18,6 +18,7 @@ UNIT_PARAMS_cellbuf = NUM_BANKS=8 BANK_ROWS=256
 UNIT_PARAMS_qm = QUEUE_COUNT=1024 DESC_COUNT=4096
 UNIT_PARAMS_regs = NUM_INIT_UNITS=4
 UNIT_PARAMS_dram_blk = CACHE_ENTRIES=256
+UNIT_PARAMS_sched = QUEUE_COUNT=256
 export VERILOG_TOP_PARAMS = $(subst =, ,$(UNIT_PARAMS_$(UNIT)))
 
 # corners: slow for setup, fast for hold
@@ -43,7 +44,7 @@ export TNS_END_PERCENT = 100
 # Units whose macros stand in columns, each facing a channel of cells on its left. A core can be
 # made taller than wide so that fewer columns hold every macro. No port is placed on the right edge,
 # which the last column takes.
-MACRO_COLUMN_UNITS = dram_blk mcast_count stats ingress dram_arb admit regs refill qm
+MACRO_COLUMN_UNITS = dram_blk mcast_count stats ingress dram_arb admit regs refill qm sched
 CORE_ASPECT_RATIO_dram_blk = 1.4
 CORE_ASPECT_RATIO_mcast_count = 1.3
 CORE_UTILIZATION_mcast_count = 35
@@ -59,6 +60,9 @@ CORE_UTILIZATION_qm = 35
 # by its perimeter: ports take every track of three edges.
 CORE_UTILIZATION_dram_arb = 18
 PLACE_PINS_ARGS_dram_arb = -min_distance 1 -min_distance_in_tracks
+# The scheduler has 7,770 port bits, more than every second track of three edges holds at its
+# reduced size.
+PLACE_PINS_ARGS_sched = -min_distance 1 -min_distance_in_tracks
 ifneq ($(filter $(UNIT),$(MACRO_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)/macro_columns.tcl)
 export PLACE_PINS_ARGS = -exclude right:* $(PLACE_PINS_ARGS_$(UNIT))

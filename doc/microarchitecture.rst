@@ -445,18 +445,24 @@ at most one packet per cycle from a register. Token buckets are kept by
      - bypass queue events and decide the candidate
 
 Queue deficits are held in a 1R1W RAM, except for the pointer queue of each
-class, which is cached in flops. The RAM is cleared in the 1,024 cycles after
-reset, before the first visit. The class of an event's queue is found by
-comparing its number with the 48 registered ranges, so a range takes effect with
-the commit like every other field. ``sht_sched_mode`` keeps per queue the
-``STRICT`` bit and whether the quantum covers every packet, in a shadow and an
+class, which is cached in flops. The RAM is cleared in the ``QUEUE_COUNT``
+cycles after reset (1,024 at full size), before the first visit. A deficit is
+written a cycle after the V2 stage that forms it, which keeps the write off the
+path through the RAM read and the V2 compare. No visit reads that queue in the
+cycle of the write, because the next visit of the same class reads two cycles
+after V2 at the earliest and class ranges do not overlap. The class of an
+event's queue is found by comparing its number with the 48 registered ranges,
+so a range takes effect with the commit like every other field.
+``sht_sched_mode`` keeps per queue the ``STRICT`` bit and whether the quantum
+covers every packet, in a shadow and an
 active bitmap. The register table reports every write into its shadow bank, and
 the shadow bitmaps take the same write. The commit loads the active bitmaps from
-the shadow ones at the end of the scheduler's commit cycle, in which no visit
-starts, and a queue whose ``STRICT`` bit changes takes the slow path at its next
-visit. The table then refreshes its new shadow bank from the new active one,
-which is the former shadow bank, and the shadow bitmaps already hold it, so they
-need no refresh. A class whose candidate was launched waits for that queue's
+the shadow ones at the end of the scheduler's commit cycle, in which a visit
+that starts is dropped, and a queue whose ``STRICT`` bit changes takes the slow
+path at its next visit. The table then refreshes its new shadow bank from the
+new active one, which is the former shadow bank, and the shadow bitmaps
+already hold it, so they need no refresh. A class whose candidate was launched
+waits for that queue's
 dequeue event, which can make the next selection directly, so a lone queue is
 launched every three cycles. When every backlogged weighted queue's quantum is 0
 or at least 9,216 bytes, one search step settles the whole deficit loop of the
@@ -502,6 +508,20 @@ ports, which is 143.75 Mpps against the 148.8 Mpps of 64-byte packets at
 100 Gb/s. The path from the event to the port deficits is the compares of the
 event's queue and bytes, the catch decision and one select, and the search's
 launch and change flags add one gate to that select.
+
+The class and port modes that the selection, the catch and the search read
+(``SHAPER_EN``, ``STRICT`` and the quantum) are registered copies of the active
+configuration, one cycle behind it. The active configuration changes only in
+the cycle of the commit pulse, in which no class is selected, caught or
+dropped and no port is searched or launched, so the copies are current in
+every cycle in which they count. The shapers' charge and the reach of each
+class take the configuration directly. The port search also runs as if the
+dequeue had room and no commit were under way, and these two inputs only gate
+its launch, change and deficit write, because without them no port is ready
+and the search does nothing. Both keep the configuration and these late inputs
+off the path from the held selection to the launch register. Each class deficit
+is formed with the launch's charge already taken off, so the catch only steers
+its final select.
 
 Dequeue
 -------
@@ -1262,12 +1282,15 @@ and is laid out unit by unit by ``make pnr``, because at about 940,000 cells it
 is far past the 40,000 cells of a single layout. Every unit is taken from the
 same sources with one flow configuration (``syn/config.mk``) and one set of
 constraints (``syn/sht.sdc``), which synthesis reads too. Each unit keeps the
-parameters it has at the top, except the three below, whose arrays are built
+parameters it has at the top, except the four below, whose arrays are built
 smaller. Their logic per bank, queue or row is the same as at full size, and
 only the depth of the arrays and the widths of their pointers shrink. At 256
 rows per bank, the cell buffer's count and free-list RAMs fall under the 4,096
 bits at which the RAM wrapper takes a macro, and become arrays of registers
-(42,139 registers in 183,198 cells) that exist at no full size.
+(42,139 registers in 183,198 cells) that exist at no full size. At 256 queues
+the scheduler's two head-byte tables (256 x 14 bits) become registers in the
+same way, and its deficit table takes one register-file macro. The scheduler's
+unit testbench takes the same ``QUEUE_COUNT`` parameter.
 
 .. list-table::
    :header-rows: 1
@@ -1289,6 +1312,15 @@ bits at which the RAM wrapper takes a macro, and become arrays of registers
      - caches of 1,024 pointers
      - ``CACHE_ENTRIES`` 256
      - the release lays out the block cache at a reduced size
+   * - Scheduler
+     - 1,024 queues
+     - ``QUEUE_COUNT`` 256
+     - at full size (243,635 cells in the layout's synthesis, a third of them
+       per-queue state) setup missed by 429 ps after global route and the
+       router left 447 DRC violations. The ports keep 10-bit queue numbers,
+       and a number at or past ``QUEUE_COUNT`` is taken modulo
+       ``QUEUE_COUNT`` (its low bits), as the queue manager's tables take it,
+       so no launched queue number reaches ``QUEUE_COUNT``
 
 Constraints
 ~~~~~~~~~~~

@@ -35,26 +35,27 @@ module sht_shaper
     cap[PIR]  = bucket_t'({i_pbs, FRACTION_W'(0)});
   end
 
-  // fill, cap and charge in one cycle; the cap test compares against cap minus rate, so the add
-  // and the compare run side by side
+  // Fill, cap and charge in one cycle. The cap test compares against cap minus rate, so the add
+  // and the compare run side by side, and the level is formed with and without the charge, so
+  // the enable and the charge's valid only pick one.
   always_comb begin
-    charge = '0;
-    if (i_charge_valid && i_enable) begin
-      charge = bucket_t'({i_charge_bytes, FRACTION_W'(0)});
-    end
+    charge = bucket_t'({i_charge_bytes, FRACTION_W'(0)});
     for (int b = 0; b < BUCKETS; b++) begin
-      bucket_t spend;
-      spend = charge;
+      bucket_t filled;
+      bucket_t charged;
+      if (level_r[b] > cap_less_rate_r[b]) begin
+        filled  = cap_r[b];
+        charged = cap_r[b] - charge;
+      end else begin
+        filled  = level_r[b] + rate_r[b];
+        charged = level_r[b] + rate_r[b] - charge;
+      end
+      level_nxt[b] = filled;
 
       // A bucket more than 2^24 bytes in debt takes no further charge. It can only get there in
       // the second pass with a CIR far below the PIR, and the floor keeps it from wrapping.
-      if (level_r[b][BUCKET_W-1:BUCKET_W-2] == 2'b10) begin
-        spend = '0;
-      end
-      if (level_r[b] > cap_less_rate_r[b]) begin
-        level_nxt[b] = cap_r[b] - spend;
-      end else begin
-        level_nxt[b] = level_r[b] + rate_r[b] - spend;
+      if (i_charge_valid && i_enable && level_r[b][BUCKET_W-1:BUCKET_W-2] != 2'b10) begin
+        level_nxt[b] = charged;
       end
     end
   end

@@ -40,6 +40,9 @@ module sht_sched_class
   typedef logic [NUM_ECLASS-1:0] class_set_t;
 
   class_set_t paused_r;
+  class_set_t shaper_r;
+  class_set_t strict_r;
+  qbytes_t quantum_r[NUM_ECLASS];
   class_set_t held_r;
   class_set_t held_nxt;
   class_set_t class_cir_ok;
@@ -55,6 +58,9 @@ module sht_sched_class
   deficit_t class_reach_r[NUM_ECLASS];
   deficit_t class_def_nxt[NUM_ECLASS];
   deficit_t class_spend[NUM_ECLASS];
+  deficit_t class_kept[NUM_ECLASS];
+  deficit_t class_grown[NUM_ECLASS];
+  class_set_t class_short;
   prio_t class_pointer_r[NUM_PORTS];
   prio_t class_pointer_nxt[NUM_PORTS];
   port_set_t select_need;
@@ -107,8 +113,8 @@ module sht_sched_class
   // class eligibility
   always_comb begin
     for (int e = 0; e < NUM_ECLASS; e++) begin
-      class_pass1[e] = !i_eclass_cfg[e].shaper_en || (class_cir_ok[e] && class_pir_ok[e]);
-      class_pass2[e] = i_eclass_cfg[e].shaper_en && class_pir_ok[e] && !class_cir_ok[e];
+      class_pass1[e] = !shaper_r[e] || (class_cir_ok[e] && class_pir_ok[e]);
+      class_pass2[e] = shaper_r[e] && class_pir_ok[e] && !class_cir_ok[e];
       class_ready[e] = i_cand_valid[e] && !held_r[e] && !paused_r[e];
     end
   end
@@ -119,7 +125,7 @@ module sht_sched_class
       eclass_t held_class;
       held_class = eclass_t'({port_t'(p), hold_class_r[p]});
       drop[p] = hold_valid_r[p] && (paused_r[held_class]
-          || (i_eclass_cfg[held_class].shaper_en && !class_pir_ok[held_class]));
+          || (shaper_r[held_class] && !class_pir_ok[held_class]));
       select_need[p] = !(hold_valid_r[p] && look_valid_r[p]) && !drop[p] && !i_commit;
     end
   end
@@ -146,9 +152,9 @@ module sht_sched_class
       for (int c = 0; c < NUM_PRIOS; c++) begin
         first[c]   = class_ready[p*NUM_PRIOS+c] && class_pass1[p*NUM_PRIOS+c];
         second[c]  = class_ready[p*NUM_PRIOS+c] && class_pass2[p*NUM_PRIOS+c];
-        strict[c]  = i_eclass_cfg[p*NUM_PRIOS+c].strict;
+        strict[c]  = strict_r[p*NUM_PRIOS+c];
         deficit[c] = class_def_r[p*NUM_PRIOS+c];
-        quantum[c] = quantum_bytes(i_eclass_cfg[p*NUM_PRIOS+c].quantum);
+        quantum[c] = quantum_r[p*NUM_PRIOS+c];
       end
       // The held class stays in the round with its next packet still unknown. It is counted as at
       // least 64 bytes beyond the held one, so it is passed over only when that packet cannot fit.
@@ -254,7 +260,8 @@ module sht_sched_class
     end
   end
 
-  // held selection and look-ahead: pop on launch, push a selection or an unlaunched catch
+  // Held selection and look-ahead: pop on launch, push a selection or an unlaunched catch. Both
+  // outcomes of the port's grant are formed, and the grant, which comes last, only picks one.
   always_comb begin
     hold_valid_nxt = hold_valid_r;
     hold_class_nxt = hold_class_r;
@@ -271,47 +278,72 @@ module sht_sched_class
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic push;
+      logic [1:0] hold_valid_if;
+      prio_t hold_class_if[2];
+      qid_t hold_qid_if[2];
+      pkt_bytes_t hold_bytes_if[2];
+      logic [1:0] look_valid_if;
+      prio_t look_class_if[2];
+      qid_t look_qid_if[2];
+      pkt_bytes_t look_bytes_if[2];
       prio_t push_class;
       qid_t push_qid;
       pkt_bytes_t push_bytes;
 
-      if (i_grant[p] && hold_valid_r[p]) begin
-        hold_valid_nxt[p] = look_valid_r[p];
-        hold_class_nxt[p] = look_class_r[p];
-        hold_qid_nxt[p]   = look_qid_r[p];
-        hold_bytes_nxt[p] = look_bytes_r[p];
-        look_valid_nxt[p] = 1'b0;
-      end
-
-      push = 1'b0;
       push_class = select_index[p];
-      push_qid = i_cand_qid[{port_t'(p), select_index[p]}];
+      push_qid   = i_cand_qid[{port_t'(p), select_index[p]}];
       push_bytes = i_cand_bytes[{port_t'(p), select_index[p]}];
       if (select_valid[p]) begin
-        push = 1'b1;
         held_nxt[{port_t'(p), select_index[p]}] = 1'b1;
       end
       if (caught[p]) begin
         held_nxt[{port_t'(p), caught_index[p]}] = 1'b1;
-        push = !i_grant[p];
         push_class = caught_index[p];
         push_qid = i_evt_qid;
         push_bytes = i_evt_bytes;
       end
-      if (push) begin
-        if (!hold_valid_nxt[p]) begin
-          hold_valid_nxt[p] = 1'b1;
-          hold_class_nxt[p] = push_class;
-          hold_qid_nxt[p]   = push_qid;
-          hold_bytes_nxt[p] = push_bytes;
-        end else begin
-          look_valid_nxt[p] = 1'b1;
-          look_class_nxt[p] = push_class;
-          look_qid_nxt[p]   = push_qid;
-          look_bytes_nxt[p] = push_bytes;
+
+      for (int g = 0; g < 2; g++) begin
+        logic push;
+        hold_valid_if[g] = hold_valid_r[p];
+        hold_class_if[g] = hold_class_r[p];
+        hold_qid_if[g]   = hold_qid_r[p];
+        hold_bytes_if[g] = hold_bytes_r[p];
+        look_valid_if[g] = look_valid_r[p];
+        look_class_if[g] = look_class_r[p];
+        look_qid_if[g]   = look_qid_r[p];
+        look_bytes_if[g] = look_bytes_r[p];
+        if (g == 1 && hold_valid_r[p]) begin
+          hold_valid_if[g] = look_valid_r[p];
+          hold_class_if[g] = look_class_r[p];
+          hold_qid_if[g]   = look_qid_r[p];
+          hold_bytes_if[g] = look_bytes_r[p];
+          look_valid_if[g] = 1'b0;
+        end
+        push = caught[p] ? g == 0 : select_valid[p];
+        if (push) begin
+          if (!hold_valid_if[g]) begin
+            hold_valid_if[g] = 1'b1;
+            hold_class_if[g] = push_class;
+            hold_qid_if[g]   = push_qid;
+            hold_bytes_if[g] = push_bytes;
+          end else begin
+            look_valid_if[g] = 1'b1;
+            look_class_if[g] = push_class;
+            look_qid_if[g]   = push_qid;
+            look_bytes_if[g] = push_bytes;
+          end
         end
       end
+
+      hold_valid_nxt[p] = hold_valid_if[i_grant[p]];
+      hold_class_nxt[p] = hold_class_if[i_grant[p]];
+      hold_qid_nxt[p]   = hold_qid_if[i_grant[p]];
+      hold_bytes_nxt[p] = hold_bytes_if[i_grant[p]];
+      look_valid_nxt[p] = look_valid_if[i_grant[p]];
+      look_class_nxt[p] = look_class_if[i_grant[p]];
+      look_qid_nxt[p]   = look_qid_if[i_grant[p]];
+      look_bytes_nxt[p] = look_bytes_if[i_grant[p]];
 
       if (drop[p]) begin
         hold_valid_nxt[p] = 1'b0;
@@ -331,33 +363,38 @@ module sht_sched_class
   end
 
 
-  // class deficits and pointers
+  // Class deficits and pointers. Every candidate value is formed with the launch's charge
+  // already taken off, so the catch and the search only steer the final select.
   always_comb begin
-    eclass_t e;
-    e = '0;
-    class_def_nxt = class_def_r;
-    class_pointer_nxt = class_pointer_r;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      e = eclass_t'({port_t'(p), caught_index[p]});
-      if (select_changed[p]) begin
-        for (int c = 0; c < NUM_PRIOS; c++) begin
-          class_def_nxt[p*NUM_PRIOS+c] = select_deficit[p][c];
-        end
-        class_pointer_nxt[p] = select_pointer[p];
-      end
-      if (caught[p] && !i_eclass_cfg[e].strict) begin
-        class_pointer_nxt[p] = caught_index[p];
-        if (class_def_r[e] < DEFICIT_W'(i_evt_bytes)) begin
-          class_def_nxt[e] = class_def_r[e] + DEFICIT_W'(quantum_bytes(i_eclass_cfg[e].quantum));
-        end
-      end
-    end
     for (int c = 0; c < NUM_ECLASS; c++) begin
       class_spend[c] = '0;
       if (i_launch_valid && i_launch_weighted && i_launch_class == eclass_t'(c)) begin
         class_spend[c] = DEFICIT_W'(i_launch_bytes);
       end
-      class_def_nxt[c] = class_def_nxt[c] - class_spend[c];
+      class_kept[c]  = class_def_r[c] - class_spend[c];
+      class_grown[c] = class_def_r[c] + DEFICIT_W'(quantum_r[c]) - class_spend[c];
+      class_short[c] = class_def_r[c] < DEFICIT_W'(i_evt_bytes);
+    end
+    class_def_nxt = class_kept;
+    class_pointer_nxt = class_pointer_r;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (select_changed[p]) begin
+        for (int c = 0; c < NUM_PRIOS; c++) begin
+          class_def_nxt[p*NUM_PRIOS+c] = select_deficit[p][c] - class_spend[p*NUM_PRIOS+c];
+        end
+        class_pointer_nxt[p] = select_pointer[p];
+      end
+      if (caught[p] && !strict_r[{port_t'(p), caught_index[p]}]) begin
+        class_pointer_nxt[p] = caught_index[p];
+      end
+      for (int c = 0; c < NUM_PRIOS; c++) begin
+        if (caught[p] && caught_index[p] == prio_t'(c) && !strict_r[p*NUM_PRIOS+c]
+            && class_short[p*NUM_PRIOS+c]) begin
+          class_def_nxt[p*NUM_PRIOS+c] = class_grown[p*NUM_PRIOS+c];
+        end
+      end
+    end
+    for (int c = 0; c < NUM_ECLASS; c++) begin
       if (i_empty[c]) begin
         class_def_nxt[c] = '0;
       end
@@ -413,6 +450,17 @@ module sht_sched_class
     end
   end
 
+  // Class modes on the selection and catch paths, one cycle behind the ports. The configuration
+  // changes only in the cycle of i_commit, in which no class is selected, caught or dropped, so
+  // these copies are current whenever they count. a_config_at_commit checks it.
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      shaper_r[e]  <= i_eclass_cfg[e].shaper_en;
+      strict_r[e]  <= i_eclass_cfg[e].strict;
+      quantum_r[e] <= quantum_bytes(i_eclass_cfg[e].quantum);
+    end
+  end
+
   // datapath registers
   always_ff @(posedge i_clk) begin
     hold_class_r <= hold_class_nxt;
@@ -436,9 +484,11 @@ module sht_sched_class
 
 `ifndef SYNTHESIS
   class_set_t paused_prev_r;
+  logic started_r;
 
   always_ff @(posedge i_clk) begin
     paused_prev_r <= paused_r;
+    started_r <= i_rst_n;
   end
 
   // a lossless class paused in cycle t launches nothing from t + 2 on; the $past(i_rst_n)
@@ -477,6 +527,18 @@ module sht_sched_class
       i_launch_valid && i_launch_weighted |-> class_def_r[i_launch_class] >= DEFICIT_W'(
       i_launch_bytes))
   else $error("sht_sched_class: class %0d launched beyond its deficit", i_launch_class);
+
+  for (genvar e = 0; e < NUM_ECLASS; e++) begin : g_class_checks
+    qbytes_t quantum_now;
+    logic modes_kept;
+    assign quantum_now = quantum_bytes(i_eclass_cfg[e].quantum);
+    assign modes_kept = i_eclass_cfg[e].shaper_en == shaper_r[e]
+        && i_eclass_cfg[e].strict == strict_r[e] && quantum_now == quantum_r[e];
+
+    a_config_at_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && !i_commit |-> modes_kept)
+    else $error("sht_sched_class: class %0d mode changed outside a commit", e);
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
     a_strict_class_first :

@@ -54,6 +54,7 @@ module sht_spill_walk
 
   localparam int unsigned RD_MAX = 7;
   localparam int unsigned RD_W = 3;
+  localparam int unsigned CELL_ID_W = $bits(cell_id_t);
 
   // tag of each outstanding spill read
   typedef struct packed {
@@ -173,8 +174,24 @@ module sht_spill_walk
     end
   end
 
-  assign o_spr_valid = spr_valid_r || rd_load;
-  assign o_spr_cell = spr_valid_r ? spr_cell_r : rd_cell;
+  // The cell buffer's read data reaches the read request through one level of logic, the
+  // selects coming from registers alone, because this path runs from port to port. The ready
+  // is left out of the valid, which a waiting read holds anyway.
+  logic rd_want;
+  (* keep *) logic link_c0;
+  (* keep *) logic link_c1;
+  (* keep *) cell_id_t held_cell;
+
+  assign rd_want = i_walk && (unstaged_r != '0) && (rd_out_r < (RD_W + 1)'(RD_MAX))
+      && (i_drop || (issued_r != SLOT_W'(BLOCK_CELLS)));
+  assign link_c0 = !spr_valid_r && link_wait_r && !half_r;
+  assign link_c1 = !spr_valid_r && link_wait_r && half_r;
+  assign held_cell = spr_valid_r ? spr_cell_r : (half_r ? pair_r.c1 : pair_r.c0);
+
+  assign o_spr_valid = spr_valid_r || (rd_want && (!link_wait_r || link_arrive));
+  assign o_spr_cell = ({CELL_ID_W{link_c0}} & i_spd_meta.next.c0)
+      | ({CELL_ID_W{link_c1}} & i_spd_meta.next.c1)
+      | ({CELL_ID_W{!link_wait_r || spr_valid_r}} & held_cell);
   assign o_idle = (rd_out_r == '0) && !spr_valid_r;
 
   sht_fifo #(

@@ -788,6 +788,10 @@ queue's work bit is held off until then. A spill read leaves in the cycle
 the walk forms it and is held in a register only while the cell buffer is not
 ready. The link of a pair comes back with its first cell, so the walk of a
 packet takes one cell buffer round trip, about four cycles, per pair of cells.
+A link that arrives is sent on as the next read in the same cycle, so the read
+request depends on the read data port. That path passes one level of logic,
+whose selects come from registers, and the read valid does not look at the
+ready.
 
 RAMs
 ----
@@ -1355,7 +1359,20 @@ within 1.5 um of a pin edge. With the pin centres on the M5 tracks, a via landed
 on each pin and the escapes of a column shared one M5 track. Columns turned MY,
 and columns whose M3 tracks crossed the pins, kept hundreds of violations at
 their pins, while the columns placed as above had none. The multicast
-counters, with all 32 macros placed so, routed with no violation.
+counters, with all 32 macros placed so, routed with no violation, and so did
+the DRAM block manager, with its 10 macros in four columns.
+
+The spill engine is laid out at full size, with its 48 macros in seven
+columns. Its spill read runs from an input port to an output port (the link
+returned by the cell buffer to the next read request). The ports' virtual
+clock takes the earliest arrival of the clock tree over both corners and the
+latest, so such a path must be longer at the fast corner than about that
+spread and shorter at the slow corner than 40% of the period less the spread.
+The spread grows with the depth of the tree, which is why the spill engine's
+core utilization is 45%. In the layouts of ``make pnr`` at 35% the tree had
+seven levels, and the path, then three levels of logic deep, missed setup by
+24.9 ps and hold by 34.9 ps (read over every path group). At 50% the tree had
+five levels, but the route kept 1,610 violations.
 
 Unit sizes
 ~~~~~~~~~~

@@ -43,7 +43,7 @@ export TNS_END_PERCENT = 100
 # Units whose macros stand in columns, each facing a channel of cells on its left. A core can be
 # made taller than wide so that fewer columns hold every macro. No port is placed on the right edge,
 # which the last column takes.
-MACRO_COLUMN_UNITS = dram_blk mcast_count stats ingress dram_arb admit regs refill qm
+MACRO_COLUMN_UNITS = dram_blk mcast_count stats ingress dram_arb admit regs refill qm spill
 CORE_ASPECT_RATIO_dram_blk = 1.4
 CORE_ASPECT_RATIO_mcast_count = 1.3
 CORE_UTILIZATION_mcast_count = 35
@@ -54,6 +54,11 @@ CORE_UTILIZATION_admit = 35
 CORE_UTILIZATION_regs = 35
 CORE_UTILIZATION_refill = 35
 CORE_UTILIZATION_qm = 35
+
+# The spill read of the spill engine runs from port to port, and its slack falls as the clock tree
+# deepens, so the core is kept small enough for a tree of six levels. At 35% the tree had seven and
+# the path missed (with its logic still three levels deep), and at 50% the route did not close.
+CORE_UTILIZATION_spill = 45
 
 # The DRAM arbiter has 7,823 port bits, for the two 512-bit AXI data paths, so its core is sized
 # by its perimeter: ports take every track of three edges.

@@ -44,7 +44,7 @@ export TNS_END_PERCENT = 100
 # Units whose macros stand in columns, each facing a channel of cells on its left. A core can be
 # made taller than wide so that fewer columns hold every macro. No port is placed on the right edge,
 # which the last column takes.
-MACRO_COLUMN_UNITS = dram_blk mcast_count stats ingress dram_arb admit regs refill qm cellbuf sched
+MACRO_COLUMN_UNITS = dram_blk mcast_count stats ingress dram_arb admit regs refill qm cellbuf sched spill
 CORE_ASPECT_RATIO_dram_blk = 1.4
 CORE_ASPECT_RATIO_mcast_count = 1.3
 CORE_UTILIZATION_mcast_count = 35
@@ -65,6 +65,11 @@ MACRO_ROWS_cellbuf = 16
 CORE_UTILIZATION_cellbuf = 40.4
 CORE_ASPECT_RATIO_cellbuf = 1.625
 PLACE_PINS_ARGS_cellbuf = -exclude left:*
+
+# The spill read of the spill engine runs from port to port, and its slack falls as the clock tree
+# deepens, so the core is kept small enough for a tree of six levels. At 35% the tree had seven and
+# the path missed (with its logic still three levels deep), and at 50% the route did not close.
+CORE_UTILIZATION_spill = 45
 
 # The DRAM arbiter has 7,823 port bits, for the two 512-bit AXI data paths, so its core is sized
 # by its perimeter: ports take every track of three edges.

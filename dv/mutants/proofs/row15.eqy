@@ -45,6 +45,10 @@ gold-nomatch g_slot*.u_next.i_wdata
 gate-nomatch g_slot*.u_next.i_wdata
 gold-nomatch g_slot*.u_next.i_we
 gate-nomatch g_slot*.u_next.i_we
+gold-nomatch g_slot*.u_next.g_flop.mem_wdata
+gate-nomatch g_slot*.u_next.g_flop.mem_wdata
+gold-nomatch g_slot*.u_next.g_flop.mem_we
+gate-nomatch g_slot*.u_next.g_flop.mem_we
 gold-nomatch next_we
 gate-nomatch next_we
 gold-nomatch next_bypass_r

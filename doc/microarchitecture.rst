@@ -1590,17 +1590,17 @@ which no make target runs.
 Timing at full size
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` misses the 1,739 ps clock by 126 ps by its estimate of the
-layout (wires, clock tree and port buffers), on the scheduler's path from the
-held class selection (``u_sched.u_class.hold_class_r``) to the launch queue
-number (``u_sched.launch_qid_r``). With ideal wires, before any buffering, the
-worst slack is -5,827 ps, at the write pointer of a free-list FIFO of the cell
-buffer (``u_cellbuf.u_free.g_bank[7].u_fifo.wr_ptr_r``). Of the 5,000 worst
-endpoints by ideal wires, 3,010 lie in the cell buffer, 1,149 in refill, 449 in
-the scheduler, 224 in the queue manager, 80 in admission, 64 in the register
-block and 24 in the spill engine. Those of the register block are the read
-address pins of one read port of the queue table (-4,036 ps at worst), whose
-address comes from the scheduler's queue visit and reaches the 32 macros of that
+``make synth`` misses the 1,739 ps clock by 163 ps by its estimate of the
+layout (wires, clock tree and port buffers), on the scheduler's path from a
+held class byte count (``u_sched.u_class.hold_bytes_r``) to the launch queue
+number (``u_sched.out_qid_r``). With ideal wires, before any buffering, the
+worst slack is -5,632 ps, at the write pointer of a free-list FIFO of the cell
+buffer (``u_cellbuf.u_free.g_bank[9].u_fifo.wr_ptr_r``). Of the 5,000 worst
+endpoints by ideal wires, 2,867 lie in the cell buffer, 1,481 in the scheduler,
+304 in refill, 232 in the queue manager, 80 in admission, 32 in the register
+block and 4 in the spill engine. Those of the register block are the read
+address pins of one read port of the queue table (-4,111 ps at worst), whose
+address comes from the scheduler's queue visit and reaches the macros of that
 port.
 The write pins of the register tables' macros are driven from registers beside
 them and are not among the 5,000.

@@ -91,7 +91,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Throughput, 1,500-byte packets | 200 Gb/s, no drops | 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_1500` |
 | Throughput, 9,216-byte packets | 200 Gb/s, no drops | 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_9216` |
 | Throughput, size mix | 200 Gb/s, no drops | 199.57 Gb/s, no drops | `make test UNIT=top TEST=line_rate_mix` |
-| Throughput, 64, 65 and 66-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | passes, no drops, 4,619, 9,229 and 9,120 cells written to DRAM in the window | `make test UNIT=top TEST=line_rate_64_spill` (and `_65_spill`, `_66_spill`) |
+| Throughput, 64, 65 and 66-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | passes, no drops, 4,619, 9,176 and 9,114 cells written to DRAM in the window | `make test UNIT=top TEST=line_rate_64_spill` (and `_65_spill`, `_66_spill`) |
 | Lossless 5-to-1 incast | no lossless drop | 0 drops, 34 XOFF edges timed against the model | `make test UNIT=top TEST=incast_lossless` |
 | Headroom for 65-byte packets at 100 Gb/s | no lossless drop | 592 cells needed and held | `make test UNIT=admit TEST=headroom_65b` |
 | Lossless 5-to-1 incast with multicast and spill running | no lossless drop, XOFF within 8 cycles | 0 drops in 1,205 lossless copies, 24 XOFF crossings, XOFF at most 0 cycles after the counter update | `make test UNIT=top TEST=incast_lossless_mcast_spill` |
@@ -120,42 +120,59 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
 | Spilled 100 Gb/s queue of 64-byte packets at 500 ns | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns SEED=2 SIM_ARGS=+LENGTH=64` |
 | Long random test (unicast and multicast, lossless, spill, DRAM errors, commits) | judged by the model | passes at seeds 1 to 5, and at seed 1 from start states 2 and 3 | `make test UNIT=top TEST=random_mix` |
-| Failing spill writes with refill reads of the queue in flight, three queues spilling, `REFILL_POOL_SIZE` 288 | abandon as the Errors section says, no hang, every other spilling queue still refilled | passes at seeds 1 to 7; at seed 1, 9 of 9 failing responses came with 2 to 7 refill reads of the queue in flight (3 with one waiting on AR), and 171 blocks and 439 copies were lost as the model counts | `make test UNIT=top TEST=bresp_refill_window` |
+| Failing spill writes with refill reads of the queue in flight, three queues spilling, `REFILL_POOL_SIZE` 288 | abandon as the Errors section says, no hang, every other spilling queue still refilled | passes at seeds 1 to 7; at seed 1, 9 of 9 failing responses came with 1 to 6 refill reads of the queue in flight (3 with one waiting on AR), and 186 blocks and 480 copies were lost as the model counts | `make test UNIT=top TEST=bresp_refill_window` |
+| DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; on this state every one of the 12 late blocks per seed started the next segment, and none was undecided (a late block of the abandoned segment was seen at seeds 1 and 3 only on the design before the last spill turn change) | `make test UNIT=top TEST=bresp_late_block SEED=3` |
+| Incast, then four 25 Gb/s queues at 24 Gb/s (18 Gb/s at seed 2) | every queue `NORMAL`, DRAM quiet and no drop 300,000 cycles after the incast | passes at seeds 1 and 2, and at seed 1 with the DRAM model at 225 Gb/s; seed 4 fails (see the known issues) | `make test UNIT=top TEST=incast_then_steady SEED=1` |
 | No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 267 cycles over 32 failing writes, seed 1 | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
-| Line and branch coverage of `rtl/` | 90% | 99.2% of lines, 93.0% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.2% of lines, 93.1% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
 | Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 63 killed, 10 proved equivalent with eqy, 1 waived (row 4), 0 survived | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast_count`, `stats`, `ingress`, `dram_arb`, `admit` and `refill` pass every check (and `mcast` and `deq` in an earlier run); `qm` misses WC setup by 20.5 ps; `dram_blk` has 152 router DRC violations; `cellbuf` and `regs` fail in global route on congestion; `spill` and `sched` were not laid out | `make pnr` |
-| Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks, on the netlist of an earlier state (not rerun on this one) | `make gate-smoke` |
-| Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles, on the netlist of an earlier state (not rerun on this one) | `make gate-xcheck` |
-| Full-size synthesis, slow corner | 1.739 ns | met with 21 ps to spare by the layout estimate (latest path from the queue manager's dequeue event to a class deficit of the scheduler), 947,447 cells, 130,472 registers, 2,118,268 um2 | `make synth` |
-| RAM macros at full size | | 517 fakeram7 256 x 256 and 2,069 fakeregfile 128 x 64 (4,687 register-file macros without packing) | `make synth` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk`, `admit` and `qm` pass every check; `spill` ends its route with 1,508 DRC violations on this state, and `cellbuf` misses WC setup by 130.3 ps, `regs` by 461.8 ps and `sched` by 121.1 ps (see the table below and the known issues) | `make pnr` |
+| Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks at cycle 68,551 | `make gate-smoke` |
+| Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
+| Full-size synthesis, slow corner | 1.739 ns | missed by 163 ps by the layout estimate, 950,671 cells, 133,220 registers, 2,119,150 um2; of the ten latest paths, four run in the scheduler from a held class byte count to the launch queue number, two from `i_credit_return` to the scheduler's port credits, two from `i_apb_paddr` to the register block's read data, one from the DRAM arbiter's read address buffer to `o_axi_arvalid`, and one (+28 ps) from the dequeue skid buffer to `o_eg_tkeep` | `make synth` |
+| RAM macros at full size | | 517 fakeram7 256 x 256 and 2,145 fakeregfile 128 x 64 | `make synth` |
 
 | Unit laid out | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|
-| `mcast_count` | 4,005 | 9,673 | +326.2 / +781.7 | +36.5 / +27.5 | 0 | equal |
-| `stats` | 13,551 | 17,725 | +279.7 / +619.3 | +41.3 / +9.8 | 0 | equal |
-| `ingress` | 22,118 | 7,348 | +170.3 / +570.2 | +22.6 / +12.4 | 0 | equal |
-| `dram_arb` | 43,254 | 5,330 | +135.3 / +576.0 | +31.2 / +12.0 | 0 | equal |
-| `admit` | 72,353 | 18,039 | +8.4 / +458.0 | +46.6 / +15.3 | 0 | equal |
-| `refill` | 137,913 | 31,107 | +91.6 / +476.4 | +13.4 / +13.9 | 0 | equal |
-| `qm` (4,096 descriptors) | 54,715 | 59,972 | -20.5 / +373.3 | +32.1 / +11.9 | 0 | equal |
-| `mcast` (earlier run) | 3,547 | 497 | +515.8 / +810.3 | +19.6 / +17.6 | 0 | equal |
-| `deq` (earlier run) | 26,136 | 3,381 | +322.9 / +684.5 | +22.7 / +7.4 | 0 | equal |
+| `mcast` | 7,601 | 1,032 | +290.2 / +474.9 | +56.8 / +19.9 | 0 | equal |
+| `mcast_count` | 4,005 | 9,673 | +326.2 / +498.0 | +76.6 / +27.5 | 0 | equal |
+| `deq` | 24,998 | 3,280 | +158.0 / +409.6 | +36.2 / +9.7 | 0 | equal |
+| `stats` | 13,551 | 17,725 | +257.6 / +714.7 | +41.3 / +9.8 | 0 | equal |
+| `ingress` | 22,118 | 7,348 | +78.2 / +365.1 | +63.5 / +12.4 | 0 | equal |
+| `dram_arb` | 42,767 | 5,294 | +137.2 / +423.7 | +40.4 / +7.8 | 0 | equal |
+| `refill` | 140,106 | 31,442 | +41.5 / +392.4 | +68.7 / +11.8 | 0 | equal |
+| `dram_blk` (caches of 256) | 10,898 | 4,133 | +209.6 / +477.2 | +68.1 / +11.6 | 0 | equal |
+| `admit` | 65,736 | 17,517 | +55.8 / +404.3 | +46.6 / +14.0 | 0 | equal |
+| `qm` (4,096 descriptors) | 52,305 | 59,764 | +53.6 / +372.0 | +42.8 / +10.2 | 0 | equal |
+| `spill` | | | not read | not read | 1,508 | not run |
+| `spill` (before the last spill turn change) | 186,029 | 35,462 | +9.0 / +405.2 | +27.3 / +3.9 | 0 | equal |
+| `cellbuf` (8 banks of 512 rows) | 102,667 | 112,740 | -130.3 / +246.3 | +43.1 / +11.8 | 0 | equal |
+| `regs` (4 init units) | 212,190 | 86,158 | -461.8 / +233.5 | +53.2 / +2.7 | 0 | equal |
+| `sched` (256 queues, earlier report) | 301,791 | 36,501 | -121.1 / +403.3 | +18.7 / -1.1 | 0 | equal |
 
-The synthesis figure is the tool's estimate with wires, clock tree and port buffers, on the merged
-design before its last refill port fix. The gate-level runs use an earlier netlist and were not rerun. `make pnr` lays the
-block out unit by unit from `syn/config.mk` and `syn/sht.sdc`, each unit at the parameters it has in
-the top, except that the cell buffer (8 banks of 256 rows instead of 32 of 2,048, which would need 512
-macros), the queue manager (4,096 descriptors instead of 65,536) and the DRAM block manager (caches of
-256 entries instead of 1,024) are built smaller. Units with macros are placed in macro columns by
-`syn/macro_columns.tcl`, with every macro in R0 and its pins off the M3 and M5 tracks, which is what
-routes clean at the macros' pin edges. The layout figures are of the RTL before this round of spill,
-refill and scheduler changes. The whole block, about 942,000 cells, is only
-synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass
+The synthesis figure is the tool's estimate with wires, clock tree and port buffers, and the gate-level
+runs use the netlist of that run, all on this state. `make pnr` lays the block out unit by unit from
+`syn/config.mk` and `syn/sht.sdc`, each unit at the parameters it has in the top, except that the cell
+buffer (8 banks of 512 rows instead of 32 of 2,048, the smallest size at which its count and free-list
+RAMs stay macros as at full size), the queue manager (4,096 descriptors instead of 65,536), the DRAM
+block manager (caches of 256 entries instead of 1,024) and the scheduler (256 queues instead of 1,024)
+are built smaller. Units with macros are placed in macro columns, and the cell buffer in macro rows, by
+`syn/macro_columns.tcl`, with every macro in R0 and its pins off the M3 and M5 tracks. The corner
+report reads the worst path of every path group, paths between ports among them, and gives the ports'
+virtual clock the span of each corner's own clock tree (see the microarchitecture document, Constraints).
+The rows are of layouts whose sources equal this state, except the second `spill` row and the `sched`
+row: `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill` and the first `spill` row
+were laid out on it, and the routed netlists of `dram_blk`,
+`admit`, `qm`, `cellbuf` and `regs`, laid out on states that differ from it only in other units, were
+read again by `make pnr-recheck` (corner report and equivalence with the present sources). The second `spill` row is
+of a run on the spill engine before its last turn change, read again with the corner report of this state. The `sched`
+row is of a run on the scheduler before its last shaper change, read by the earlier corner report,
+which took the first path group only, and its run folder was not kept. The whole block, about 950,000
+cells, is only synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass
 (see the known issues).
 
 ## Running
@@ -168,6 +185,7 @@ synthesized and timed (`make synth`). No release is stated: `make pnr` does not 
 | `make elab` | elaboration lint: no latch, combinational loop, undriven or multiply driven net |
 | `make synth` | full-size synthesis and timing at the slow corner |
 | `make pnr` | synthesis, layout, slack at both corners and equivalence of each unit in `PNR_UNITS`, then the check of their reports |
+| `make pnr-recheck` | the corner report, the equivalence with the present sources and the check, again, of the layouts of an earlier `make pnr` in `build/pnr` |
 | `make gate-smoke` | the smoke test on the netlist of `make synth` |
 | `make gate-xcheck` | the netlist of `make synth` started from X, with every control output checked from the first cycle after reset |
 | `make mutants` | the mutant table (see `dv/mutants/README.rst`) |
@@ -213,10 +231,11 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 
 | Item | Reason |
 |---|---|
-| Test `incast_then_steady` (top, seed 1) fails | at 24 Gb/s the four queues are still SPILLING with 490 to 660 cells each in DRAM 300,000 cycles after the incast; spill plus refill of the four queues needs about as much DRAM bandwidth as the block sustains and the backlog drains at only 1 Gb/s per queue, so the result depends on the seed and on small timing changes (it passes at 18 Gb/s) |
+| Test `incast_then_steady` (top, seed 4) fails | at 24 Gb/s queue 0 still holds 506 cells (208 on chip, 298 in DRAM) 300,000 cycles after the incast, above its `SPILL_EXIT` of 500, and closes about 10,000 cycles later. The four queues' steady traffic alone takes 43.7 of the DRAM model's 44.5 bytes per cycle in full blocks (98% of its peak, against the 60% that the statement of work asks for spill plus refill), so the DRAM is busy in every cycle until the first exit and the backlog drains through what is left. Seeds 1, 3, 5 and 6 pass, and seed 4 passes with the DRAM model at 225 Gb/s (`+DRAM_GBPS=225`). The random start state does not change the result |
+| Split packet held on chip while its queue spills | the rest of a packet split across spill blocks stays on chip, already released from its queue and pool at the spill pop, until T holds a block's worth or refill has no written block of the segment left to read, as the specification's Spill section allows. While a spilling queue's port is held, up to one packet per spilling queue is outside the buffer budget of the specification (8 cells in `make test UNIT=top TEST=spill_refill_mixed SEED=1` with port 4 held). If the buffer runs out, ingress is held back and nothing is lost; the budget has not been changed to count these cells |
 | Queue order proof is bounded | `make formal` proves queue order, descriptor conservation and backlog reporting for the first 16 cycles after reset, a depth that holds a whole spill, close and splice of one queue while another is served; k-induction does not close without invariants that tie the shadow lists to the link RAM. Descriptor reuse and a third launch of a queue are checked in simulation only, and the stop flag, lossless modes and partial room of a spill pop are not driven by the harness |
 | Mutant 4 (ingress) waived | equivalent: the reset value it changes is never read, but its eqy proof no longer finishes within 20 minutes since the beat FIFO moved to RAM |
 | Multicast blocks in the testbench | a DRAM block of whole multicast packets that fits two spilling queues of one group is left undecided until the bus shows its queue (a candidate's copy leaving before the block is read back, its copy in another block, the block read out of a candidate's segment order, an admitted copy between two of the block's packets, or a header chain while the naming block is unread). When a copy leaves after the block was read, or a counter check comes first, the queue is guessed, and those copies get a weaker check and are left out of the certain part of the watermark bounds (10 of 14 such blocks in `make test UNIT=top TEST=mcast_lossless_spilling SEED=2`, 3 of 6 with seed 1, 1 of 8 with seed 3). Blocks that continue a packet are still guessed at once. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |
-| Testbench rule for late first bursts | the top-level DRAM slave counts a block as part of an abandoned segment only if its first write burst was presented no later than the failing response, but the specification lets the spill engine present a first burst up to 2 cycles after it, and such a burst can wait in the arbiter; a block of that kind would be taken for the next segment and give a false testbench error. No run has shown it |
-| `make pnr` fails | units are laid out one at a time. `mcast_count`, `stats`, `ingress`, `dram_arb`, `admit` and `refill` pass every check, and `mcast` and `deq` passed in an earlier run. `dram_blk` ends with 152 router DRC violations at the pins of macros turned MY, the best of two attempts; the all-R0 column placement found afterwards (now in `syn/`) has not been run on it. `cellbuf` does not route: in macro columns the 512-bit buses of its 256 x 256 macros overflow global route (40,371 tracks), and under the macro placer the last figures are 2,385 DRC violations and -185 ps, with the reset reaching `o_rfw_ready` through the combinational gating of the readies (-258 ps after clock tree). `regs` overflows global route by 31,922 tracks (setup -530 ps and hold -161 ps at global route on the `o_eclass_cfg` outputs). `qm` misses WC setup by 20.5 ps on the port-to-port path from `i_launch_valid` to `o_sp_req_ready`. `spill` and `sched` were not laid out; `sched` is 272,840 cells at full size and has no size parameter |
-| Synthesis timing | the full-size layout estimate meets 1.739 ns by 21 ps (a run on the RTL before the latest spill, refill and scheduler changes missed by 75 ps), but the ideal-wire report before buffering is worst at -6,951 ps, at the write masks of the register block's multicast table macros driven from one clear flag, and no full layout of the block was run. The synthesized run did not include the last refill port fix |
+| Late DRAM blocks in the testbench | a block whose first write burst reaches the port after its queue's failing response is placed by its contents. A block that fits both segments stays undecided and is judged neither way (none in the DRAM error tests), and because the specification bounds the arbiter's wait only as "a few cycles", a block of the abandoned segment issued after the two-cycle window is caught only when it holds a packet that came in after the response or is read. On this state `bresp_late_block` produces late blocks of the next segment only |
+| `make pnr` fails | units are laid out one at a time. Ten units pass every check. `spill` at full size, at 45% core utilization, passed every check before its last turn change (WC setup +9.0 ps, BC hold +3.9 ps), but on this state its route ended with 1,508 DRC violations, as it did at 50% before; a second run on this state had not finished its route when this state was recorded. `cellbuf` (8 banks of 512 rows, macros in rows) routes with no DRC violation and is proved equal, but misses WC setup by 130.3 ps from `i_dqr_pair` through the late bank select to the data macros' write data, and by 68.5 ps from port to port (`i_dqr_pair` to `o_rfw_ready`). Closing it needs the dequeue read taken out of the same cycle's bank select (read data one cycle later), an interface change between the cell buffer and the dequeue, which was not made. `regs` (4 init units) routes clean and is proved equal but misses WC setup by 461.8 ps from `i_apb_paddr` through the read select of about 13,000 flop-register bits to `u_apb.prdata_r`; the fix needs a wait state on flop-register reads, which changes the APB timing of the specification. `sched` (256 queues) misses WC setup by 121.1 ps on a class shaper's 42-bit bucket update and BC hold by 1.1 ps at its deficit macro's write address, on the state before its last shaper change, which was not laid out. At full size the scheduler missed setup by 429 ps after global route and left 447 router DRC violations. Two or more attempts were made at each of these |
+| Synthesis timing | the full-size layout estimate misses 1.739 ns by 163 ps, on the scheduler's path from a held class byte count (`u_sched.u_class.hold_bytes_r`) to the launch queue number (`u_sched.out_qid_r`); earlier runs of the block missed by 39.5 to 314 ps or met by 21 ps as the scheduler changed. With ideal wires, before any buffering, the worst path is -5,632 ps, at the write pointers of the cell buffer's per-bank free FIFOs, and nine of the ten worst endpoints are there |

@@ -85,6 +85,9 @@ copies.
    * - ``PAUSE_LAT``
      - 2 cycles
      - pause input to the last launch of a paused class
+   * - ``CREDIT_LAT``
+     - 3 cycles
+     - credit return to the first launch that counts it
    * - ``INTERNAL_RESPONSE``
      - 16 cycles
      - the block's share of the PFC response, used in the headroom formula
@@ -377,7 +380,9 @@ Each egress port has a credit counter in beats. It starts at the port's
 packet's beats, and each cycle in which ``i_credit_return[p]`` is high adds one.
 A port is launched only when its counter is at least the beats of the packet to
 be sent, so the beats sent to a port and not yet returned never exceed its
-initial credit. ``i_credit_return`` and ``i_pfc_pause`` are sampled every
+initial credit. A return in cycle t counts for packets launched from cycle
+t + ``CREDIT_LAT`` on, and a launch in cycle t is subtracted for every packet
+launched after it. ``i_credit_return`` and ``i_pfc_pause`` are sampled every
 cycle. A COMMIT that changes ``PORT_CREDIT_INIT`` adds the new value
 minus the old one to the counter, which may then be negative. Note that a port
 whose initial credit is below 72 beats can never send a 9,216-byte packet.
@@ -1885,11 +1890,24 @@ Shapers
 Every egress class and every port has a CIR bucket and a PIR bucket. A bucket
 holds a signed byte count in 8.16 fixed point. Each cycle it gains its rate
 (``CIR`` or ``PIR``) and is then capped at its burst (``CBS`` or ``PBS``)
-times 65,536. A launch subtracts the packet's bytes times 65,536 in the same
-cycle. A bucket is non-negative when its sign bit is clear. Buckets start at 0
+times 65,536. A launch in cycle t subtracts the packet's bytes times 65,536
+from the buckets' values of cycle t + 2 on, so their value of cycle t + 1 has
+gained the rate only. A class or port is within its shaper for a launch in
+cycle t when its buckets are non-negative in cycle t - 1. A bucket is non-negative
+when its sign bit is clear. Buckets start at 0
 after reset. While a shaper is disabled, its buckets still fill but are not
 charged. At a commit the new rates and bursts apply from the next cycle, and a
 bucket above its new cap is cut to it.
+
+A port can launch again two cycles after a launch, before that launch's charge
+has reached its buckets, so a shaped port may launch one packet on buckets that
+its previous packet has already made negative. A class launches again only
+after its queue's dequeue event, by which time the charge has reached its
+buckets. Over any span a shaped port therefore launches at most its rate times
+the span, plus its burst, plus two packets, and a shaped class at most the same
+with one packet. The long-term rate is unchanged, and a window over which a rate
+is measured holds at most one packet more of a shaped port than with the charge
+in the launch cycle.
 
 A shaped weighted port holds its rates within 1% only while its buckets do not
 reach their caps as it waits for its turn. With the egress stream as the

@@ -530,6 +530,86 @@ off the path from the held selection to the launch register. Each class deficit
 is formed with the launch's charge already taken off, so the catch only steers
 its final select.
 
+Registered credits, fits and charges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler is laid out at its full size of 1,024 queues. Three kinds of
+register keep the port level and the shapers within one cycle there. They are
+listed below with the cycle of the launch, in which ``o_launch_valid`` is high,
+and the grant, which is the cycle before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Register
+     - Contents
+     - Timing
+   * - ``credit_return_r``
+     - ``i_credit_return``, one bit per port
+     - A return in cycle t is added to the counter in t + 1, reaches
+       ``credit_r`` in t + 2 and counts for a grant in t + 2, that is for a
+       launch in t + 3 (``CREDIT_LAT``). It was t + 2 with the input taken
+       straight into the counter.
+   * - ``fit_r``, one per port
+     - the held packet's beats are at most the port's credits, and the credits
+       are not negative
+     - Formed in cycle t from the next value of the held selection and the next
+       value of ``credit_r``, and used in t + 1 by the port's eligibility and
+       by its strict pending state. It is exact, so no figure changes.
+   * - ``charge_valid_r``, ``charge_bytes_r``, one pair per shaper
+     - the bytes of a launch through the shaper's class or port
+     - A launch in cycle t is taken into the shaper's own register in t,
+       subtracted from both buckets in t + 1, and shown by the buckets from
+       t + 2, one cycle later than before.
+
+The fit replaces the 25-bit compare of the held byte count with the credit
+counter that stood at the head of the port search. Its next value has one
+source for each way the held selection can change, and each is compared in
+the class level beside the held selection's own next-value select, with the
+credit counter's next value from the port level, which comes from registers
+only (the launch register, ``credit_return_r`` and the commit's delayed pulse):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Next held selection
+     - Compare
+   * - kept
+     - ``hold_bytes_r`` of the port
+   * - look-ahead taken up at a grant
+     - ``look_bytes_r`` of the port
+   * - a selection put into an empty hold register
+     - the candidate bytes of each of the port's eight classes, picked by the
+       class select's index
+   * - a caught packet put into an empty hold register
+     - the byte count of the dequeue event
+
+The grant, a drop and a commit then pick among these as they pick the held
+selection's next value, so ``fit_r`` always matches ``hold_bytes_r`` and
+``credit_r`` of its cycle. The catch still compares the event's bytes with
+``credit_r`` directly, because the event arrives in the cycle of the catch.
+
+Each shaper takes its charge from its own pair of registers. The launch
+register drives the 54 shapers' charge registers, which stand beside their
+buckets, so the wide fan-out of the launch's class, port and byte count ends
+at a register, and the bucket's add, cap compare and select start from local
+flops. The conformance seen by the class and port selections is the sign of the
+registered buckets, as before. A port's next launch can follow two cycles after
+its last, so its grant in between sees its buckets without that last charge,
+and a shaped port may launch once more on buckets that the last launch would
+have made negative. A class launches again no earlier than its queue's dequeue
+event, ``QM_EVT_LAT`` cycles after the launch, and its grant then sees the
+charge, so the class buckets allow no extra packet. The overshoot this allows
+is stated with the shapers in the interface specification and is inside the
+1% rate check.
+
+At 1,024 queues the layout keeps the core at 35% utilization, because at 45%
+the router left 447 DRC violations, and it repairs hold with a 20 ps margin,
+because the deficit macro's write address missed BC hold by 1.1 ps at 256
+queues with none (``syn/config.mk``).
+
 Dequeue
 -------
 
@@ -1315,7 +1395,7 @@ and is laid out unit by unit by ``make pnr``, because at about 940,000 cells it
 is far past the 40,000 cells of a single layout. Every unit is taken from the
 same sources with one flow configuration (``syn/config.mk``) and one set of
 constraints (``syn/sht.sdc``), which synthesis reads too. Each unit keeps the
-parameters it has at the top, except the four below, whose arrays are built
+parameters it has at the top, except the three below, whose arrays are built
 smaller. Their logic per bank, queue or row is the same as at full size, and
 only the depth of the arrays and the widths of their pointers shrink.
 
@@ -1328,11 +1408,6 @@ macros: four 256 x 256 data macros instead of sixteen, three link macros
 instead of nine, and one count and one free-list macro instead of four each.
 At 256 rows the count and free lists became arrays of registers (42,139
 registers in 183,198 cells) that exist at no full size.
-
-At 256 queues the scheduler's two head-byte tables (256 x 14 bits) become
-registers, which exist at no full size, and its deficit table takes one
-register-file macro. The scheduler's unit testbench takes the same
-``QUEUE_COUNT`` parameter.
 
 .. list-table::
    :header-rows: 1
@@ -1354,15 +1429,6 @@ register-file macro. The scheduler's unit testbench takes the same
      - caches of 1,024 pointers
      - ``CACHE_ENTRIES`` 256
      - the release lays out the block cache at a reduced size
-   * - Scheduler
-     - 1,024 queues
-     - ``QUEUE_COUNT`` 256
-     - at full size (243,635 cells in the layout's synthesis, a third of them
-       per-queue state) setup missed by 429 ps after global route and the
-       router left 447 DRC violations. The ports keep 10-bit queue numbers,
-       and a number at or past ``QUEUE_COUNT`` is taken modulo
-       ``QUEUE_COUNT`` (its low bits), as the queue manager's tables take it,
-       so no launched queue number reaches ``QUEUE_COUNT``
 
 Constraints
 ~~~~~~~~~~~

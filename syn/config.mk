@@ -18,7 +18,6 @@ UNIT_PARAMS_cellbuf = NUM_BANKS=8 BANK_ROWS=512
 UNIT_PARAMS_qm = QUEUE_COUNT=1024 DESC_COUNT=4096
 UNIT_PARAMS_regs = NUM_INIT_UNITS=4
 UNIT_PARAMS_dram_blk = CACHE_ENTRIES=256
-UNIT_PARAMS_sched = QUEUE_COUNT=256
 export VERILOG_TOP_PARAMS = $(subst =, ,$(UNIT_PARAMS_$(UNIT)))
 
 # corners: slow for setup, fast for hold
@@ -75,9 +74,15 @@ CORE_UTILIZATION_spill = 45
 # by its perimeter: ports take every track of three edges.
 CORE_UTILIZATION_dram_arb = 18
 PLACE_PINS_ARGS_dram_arb = -min_distance 1 -min_distance_in_tracks
-# The scheduler has 7,770 port bits, more than every second track of three edges holds at its
-# reduced size.
+# The scheduler has 7,770 port bits, placed at one per track. Its 1,024 queues' flop state
+# left 447 router DRC violations at 45% utilization, so its core is sized at 35%. Its deficit
+# macro's write address missed BC hold by 1.1 ps after hold repair, which gets a margin.
 PLACE_PINS_ARGS_sched = -min_distance 1 -min_distance_in_tracks
+CORE_UTILIZATION_sched = 35
+HOLD_SLACK_MARGIN_sched = 20
+ifneq ($(HOLD_SLACK_MARGIN_$(UNIT)),)
+export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN_$(UNIT))
+endif
 ifneq ($(filter $(UNIT),$(MACRO_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)/macro_columns.tcl)
 export MACRO_ROWS = $(MACRO_ROWS_$(UNIT))

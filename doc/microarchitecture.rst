@@ -595,7 +595,14 @@ Each shaper takes its charge from its own pair of registers. The launch
 register drives the 54 shapers' charge registers, which stand beside their
 buckets, so the wide fan-out of the launch's class, port and byte count ends
 at a register, and the bucket's add, cap compare and select start from local
-flops. The conformance seen by the class and port selections is the sign of the
+flops. The charge stage also forms, for each bucket, the rate's integer byte
+part less the charge and the burst less the charge, both over the upper 26
+bits of the bucket, because the charge has no fraction bits. The bucket cycle
+is then a 16-bit add of the rate's fraction, two 13-bit carry-select segments
+for the upper bits, and a cap compare in three 14-bit segments beside them.
+A synthesis of the scheduler alone at full size with the former single-cycle
+form built the 42-bit add, charge and cap select as one ripple chain, and the
+floorplan repair left it at -121 ps (``make pnr``, floorplan report). The conformance seen by the class and port selections is the sign of the
 registered buckets, as before. A port's next launch can follow two cycles after
 its last, so its grant in between sees its buckets without that last charge,
 and a shaped port may launch once more on buckets that the last launch would

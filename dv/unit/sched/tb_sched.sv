@@ -13,6 +13,8 @@ module tb_sched
   // packets of other classes allowed in one backlog span of the strict class: the launch
   // register, the held selection and the look-ahead
   localparam int unsigned STRICT_SPAN_WAIT = 3;
+  localparam int unsigned CREDIT_LAT = 3;
+  localparam int unsigned BUCKET_FRACTION = 65536;
 
   logic clk;
   logic rst_n;
@@ -244,6 +246,25 @@ module tb_sched
   int live_from;
   int unsigned prefill_next;
 
+  // credit returns of the last CREDIT_LAT cycles, newest first
+  bit [NUM_PORTS-1:0] return_hist[CREDIT_LAT];
+  int unsigned credit_lat_hits;
+
+  // Buckets of the specification: a launch in cycle t is charged to the values of t + 2 on, and
+  // a launch in t needs a non-negative PIR bucket in t - 1. Index 0 is CIR, 1 is PIR.
+  bit check_buckets;
+  longint class_bucket[NUM_ECLASS][2];
+  longint class_bucket_prev[NUM_ECLASS][2];
+  longint port_bucket[NUM_PORTS][2];
+  longint port_bucket_prev[NUM_PORTS][2];
+  int unsigned class_charge_due[NUM_ECLASS];
+  int unsigned port_charge_due[NUM_PORTS];
+  int unsigned class_charge_now[NUM_ECLASS];
+  int unsigned port_charge_now[NUM_PORTS];
+  int unsigned port_charge_last[NUM_PORTS];
+  int unsigned bucket_checks;
+  int unsigned stale_launches;
+
   function automatic int beats_model(int unsigned bytes);
     return (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
   endfunction
@@ -279,6 +300,39 @@ module tb_sched
       slot_port[slot] = wait_port.pop_front();
       slot_free_at[slot] = start + 2 * (wait_beats.pop_front() - 1) + 1;
       void'(wait_from.pop_front());
+    end
+  endtask
+
+  function automatic longint bucket_next(longint level, int unsigned rate, int unsigned burst,
+                                         int unsigned charge);
+    longint filled;
+    filled = level + longint'(rate);
+    if (filled > longint'(burst) * BUCKET_FRACTION) begin
+      filled = longint'(burst) * BUCKET_FRACTION;
+    end
+    return filled - longint'(charge) * BUCKET_FRACTION;
+  endfunction
+
+  // every bucket takes one cycle; the charges of the launch two cycles back are taken off
+  task automatic bucket_step();
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      class_bucket_prev[e] = class_bucket[e];
+      class_bucket[e][0] = bucket_next(class_bucket[e][0], eclass_cfg[e].cir, eclass_cfg[e].cbs,
+                                       eclass_cfg[e].shaper_en ? class_charge_due[e] : 0);
+      class_bucket[e][1] = bucket_next(class_bucket[e][1], eclass_cfg[e].pir, eclass_cfg[e].pbs,
+                                       eclass_cfg[e].shaper_en ? class_charge_due[e] : 0);
+      class_charge_due[e] = class_charge_now[e];
+      class_charge_now[e] = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_bucket_prev[p] = port_bucket[p];
+      port_charge_last[p] = port_charge_due[p];
+      port_bucket[p][0] = bucket_next(port_bucket[p][0], port_cfg[p].cir, port_cfg[p].cbs,
+                                      port_cfg[p].shaper_en ? port_charge_due[p] : 0);
+      port_bucket[p][1] = bucket_next(port_bucket[p][1], port_cfg[p].pir, port_cfg[p].pbs,
+                                      port_cfg[p].shaper_en ? port_charge_due[p] : 0);
+      port_charge_due[p] = port_charge_now[p];
+      port_charge_now[p] = 0;
     end
   endtask
 
@@ -370,6 +424,7 @@ module tb_sched
     strict_port = -1;
     check_span = 0;
     check_slots = 0;
+    check_buckets = test_name inside {"shaper_pir", "shaper_two_pass", "shaper_throttle", "shaper_lat"};
     tready_pct = 100;
     per_class = 6;
     sparse = 1;
@@ -655,7 +710,23 @@ module tb_sched
           credit_init[p] = 4096;
         end
       end
-      "shaper_pir", "shaper_two_pass": begin
+      "credit_lat": begin
+        cycles = 20000;
+        keep_backlog = 8;
+        prefill = 8;
+        sparse = 0;
+        per_class = 2;
+        classes = 2;
+        ready_pct = 100;
+        return_pct = 60;
+        max_bytes = 256;
+        small_pct = 50;
+        stall_limit = 100000;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = 2;
+        end
+      end
+      "shaper_pir", "shaper_two_pass", "shaper_lat": begin
         cycles = 100000;
         window_from = 10000;
         keep_backlog = 16;
@@ -787,6 +858,20 @@ module tb_sched
         port_cfg[4].pir = 24'h06_0000;
         port_cfg[4].cbs = 24'd16000;
         port_cfg[4].pbs = 24'd16000;
+      end
+      "shaper_lat": begin
+        // 64-byte packets, port 4 at 20 bytes per cycle and class 3.0 at 5.4348, small bursts
+        max_bytes = MIN_PKT_BYTES;
+        eclass_cfg[3*NUM_PRIOS].shaper_en = 1'b1;
+        eclass_cfg[3*NUM_PRIOS].cir = 24'h05_6F4E;
+        eclass_cfg[3*NUM_PRIOS].pir = 24'h05_6F4E;
+        eclass_cfg[3*NUM_PRIOS].cbs = 24'd512;
+        eclass_cfg[3*NUM_PRIOS].pbs = 24'd512;
+        port_cfg[4].shaper_en = 1'b1;
+        port_cfg[4].cir = 24'h14_0000;
+        port_cfg[4].pir = 24'h14_0000;
+        port_cfg[4].cbs = 24'd512;
+        port_cfg[4].pbs = 24'd512;
       end
       "shaper_pir": begin
         // class 3.0 at 5.4348 bytes per cycle, class 3.1 free, port 4 at 12.5 bytes per cycle
@@ -1074,6 +1159,8 @@ module tb_sched
     qid_t q;
     int e;
 
+    bucket_step();
+
     // deq event due this cycle
     deq_valid = 1'b0;
     deq_qid   = '0;
@@ -1208,7 +1295,40 @@ module tb_sched
       end
       if (credit[p] < beats) begin
         fail($sformatf("launch of %0d beats on port %0d with %0d credits", beats, p, credit[p]));
+      end else begin
+        int counted;
+        counted = credit[p];
+        for (int h = 0; h < CREDIT_LAT - 1; h++) begin
+          counted -= int'(return_hist[h][p]);
+        end
+        if (counted < beats) begin
+          fail($sformatf("launch of %0d beats on port %0d with %0d credits returned %0d or more cycles ago",
+                         beats, p, counted, CREDIT_LAT));
+        end else if (return_hist[CREDIT_LAT-1][p] && counted - 1 < beats) begin
+          credit_lat_hits++;
+        end
       end
+
+      // shapers against the buckets of the previous cycle
+      if (check_buckets && e >= 0) begin
+        bucket_checks++;
+        if (eclass_cfg[e].shaper_en && class_bucket_prev[e][1] < 0) begin
+          fail($sformatf("launch of class %0d with its PIR bucket at %0d", e,
+                         class_bucket_prev[e][1]));
+        end
+        if (port_cfg[p].shaper_en && port_bucket_prev[p][1] < 0) begin
+          fail($sformatf("launch on port %0d with its PIR bucket at %0d", p,
+                         port_bucket_prev[p][1]));
+        end
+        if (port_cfg[p].shaper_en
+            && port_bucket_prev[p][1] - longint'(port_charge_last[p]) * BUCKET_FRACTION < 0) begin
+          stale_launches++;
+        end
+      end
+      if (e >= 0) begin
+        class_charge_now[e] += vis_bytes[q];
+      end
+      port_charge_now[p] += vis_bytes[q];
       if (qm_list[q].size() == 0) begin
         fail($sformatf("queue %0d launched while the queue manager holds nothing", q));
       end else begin
@@ -1359,6 +1479,10 @@ module tb_sched
         owed[i]--;
       end
     end
+    for (int h = CREDIT_LAT - 1; h > 0; h--) begin
+      return_hist[h] = return_hist[h-1];
+    end
+    return_hist[0] = credit_return;
     for (int h = PAUSE_LAT; h > 0; h--) begin
       pause_hist[h] = pause_hist[h-1];
     end
@@ -1536,6 +1660,22 @@ module tb_sched
     strict_passed = 0;
     span_passed   = 0;
     prefill_next  = 0;
+    for (int h = 0; h < CREDIT_LAT; h++) begin
+      return_hist[h] = '0;
+    end
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      class_bucket[e] = '{0, 0};
+      class_bucket_prev[e] = '{0, 0};
+      class_charge_due[e] = 0;
+      class_charge_now[e] = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_bucket[p] = '{0, 0};
+      port_bucket_prev[p] = '{0, 0};
+      port_charge_due[p] = 0;
+      port_charge_now[p] = 0;
+      port_charge_last[p] = 0;
+    end
   endtask
 
   // byte shares of a set of children against their weights
@@ -1623,6 +1763,34 @@ module tb_sched
         fail($sformatf("strict port %0d took only %0.3f of the launches", strict_port, rate));
       end
     end
+    if (check_buckets) begin
+      $display("tb_sched: %0d launches checked against the buckets, %0d of them before the port's last charge",
+               bucket_checks, stale_launches);
+      if (bucket_checks == 0) begin
+        fail("no launch was checked against the buckets");
+      end
+    end
+    if (test_name == "credit_lat") begin
+      $display("tb_sched: %0d launches made possible by a credit returned %0d cycles before",
+               credit_lat_hits, CREDIT_LAT);
+      if (credit_lat_hits == 0) begin
+        fail($sformatf("no launch followed its credit return by exactly %0d cycles", CREDIT_LAT));
+      end
+    end
+    if (test_name == "shaper_lat") begin
+      real class_rate;
+      real port_rate;
+      class_rate = real'(c_bytes[3*NUM_PRIOS]) / window;
+      port_rate  = real'(p_bytes[4]) / window;
+      $display("tb_sched: class 24 at %0.4f bytes per cycle (PIR 5.4348), port 4 at %0.4f (PIR 20)",
+               class_rate, port_rate);
+      if (class_rate < 0.99 * 5.4348 || class_rate > 1.01 * 5.4348) begin
+        fail($sformatf("class 24 rate %0.4f outside 1%% of its PIR", class_rate));
+      end
+      if (port_rate < 0.99 * 20.0 || port_rate > 1.01 * 20.0) begin
+        fail($sformatf("port 4 rate %0.4f outside 1%% of its PIR", port_rate));
+      end
+    end
     if (test_name == "shaper_pir") begin
       real class_rate;
       real port_rate;
@@ -1675,6 +1843,9 @@ module tb_sched
     rate_port_launches = 0;
     window_start = 0;
     selection_steps_max = 0;
+    credit_lat_hits = 0;
+    bucket_checks = 0;
+    stale_launches = 0;
     search_max = 0;
     round_max = 0;
     for (int e = 0; e < NUM_ECLASS; e++) begin
@@ -1769,6 +1940,7 @@ module tb_sched
     traffic_on   = 1'b0;
     keep_backlog = 0;
     exact        = 0;
+    check_buckets = 0;
     pause_pct    = 0;
     pause        = '0;
     begin

@@ -612,6 +612,27 @@ charge, so the class buckets allow no extra packet. The overshoot this allows
 is stated with the shapers in the interface specification and is inside the
 1% rate check.
 
+The credit counters are reset to zero, and the first cycle after reset adds
+``PORT_CREDIT_INIT`` through the same path as a commit that changes it, so the
+reset does not select the counter's next value ahead of its adder. Launches are
+held off far longer than that by the deficit clear after reset.
+
+The per-queue bitmaps (backlog, busy, the newest head-byte table, cover, owed
+and known) are the widest fan-out of the queue level, because an event's queue
+number is decoded over all 1,024 queues. The enqueue event is registered where
+it enters the scheduler and goes to the queue level one cycle later. No hazard
+follows, because the queue manager sends an enqueue event only for a queue with
+an empty H and no launch in flight, so no dequeue event of that queue can fall
+in the cycle of delay. The dequeue event keeps its direct path to the class
+level, where the catch compares it with the 48 waiting queues and may launch
+in the event's cycle, but its writes to the per-queue bitmaps are made a cycle
+later from a register. Every reader of the bitmaps (the visit's search sets,
+the V2 stage, the strict-backlog flag and the next values) reads them through
+one layer that applies the registered event, so the bitmaps read as current
+in every cycle and no visit sees a stale bit. The decode of the event's queue
+then starts from a register. The second stage of each find-first-set search
+picks its block with a one-hot priority select instead of a chain.
+
 At 1,024 queues the layout keeps the core at 35% utilization, because at 45%
 the router left 447 DRC violations, and it repairs hold with a 20 ps margin,
 because the deficit macro's write address missed BC hold by 1.1 ps at 256

@@ -464,6 +464,84 @@ unit test.
        lets a visit started before the commit finish after it, seeds 1 and 5
        of the six run fail
 
+Scheduler at full size
+----------------------
+
+The scheduler's pipeline at 1,024 queues (registered credit returns, per-port
+credit fits, shaper charge registers, the registered enqueue event and the
+deferred bitmap writes of the dequeue event) was reviewed from its written plan
+and the specification, before its RTL was written. The reviewer read no RTL
+and ran nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Port 2 shaped at 8 Gb/s with two classes of 2,000-byte packets. With
+       the charge a cycle late, the look-ahead is granted in the cycle after a
+       launch on buckets without that launch's charge, so the port launches in
+       pairs and a 200,000-cycle window holds 1.15% over the rate.
+     - medium
+     - A port with its shaper enabled is not granted in the second cycle after
+       a launch either, and keeps its place in the round, so every grant sees
+       the last charge (Port level, Shapers). The extra packet of the plan is
+       gone.
+     - scheduler unit test shaper_lat (64-byte packets at 20 bytes per cycle),
+       which checks every launch against the buckets of the specification
+   * - S2
+     - A commit lowers a port's rates while its PIR bucket is just below 0. If
+       the charge stage's integer part came from the rate of the cycle before,
+       the first update after the commit would mix old and new rates.
+     - medium
+     - The charge stage forms its terms in every cycle from the same
+       configuration inputs as the registered fraction and cap, so the rate
+       and burst change together (Registered credits, fits and charges).
+     - scheduler unit test shaper_commit, a commit that lowers the rates in
+       traffic, checked against the buckets of the specification
+   * - S3
+     - The compare of the port deficit with the held packet and the held
+       class's pause and PIR terms stay at the head of the port search, so
+       removing the credit compare may gain little on the path from
+       ``u_class.hold_bytes_r`` to ``out_qid_r``.
+     - medium
+     - The drop reads a one-hot copy of the held class. The deficit compare is
+       not moved, and the path is judged by the scheduler's layout.
+     - ``make pnr PNR_UNITS=sched``, its worst paths read
+   * - S4
+     - Strict port 0 holds a 4-beat packet with 3 credits, and a return comes
+       in t. The plan did not say whether its pending state in t + 1 counts
+       that return, so a 72-beat packet of a lower port could pass it.
+     - low
+     - Port level states that eligibility and the pending state of a launch in
+       t read the counter with returns up to t - ``CREDIT_LAT``.
+     - scheduler unit test credit_lat, which checks every launch against that
+       counter; the pending case itself has no directed test
+   * - S5
+     - A charge applied after one more cap loses up to one cycle of rate per
+       launch near the cap, so the burst rule for a shaped weighted port is
+       short.
+     - low
+     - The rule asks for two more cycles of rate (Shapers).
+     - wording only, no test
+   * - S6
+     - The debt floor of the buckets (no charge past 2^24 bytes of debt) was
+       not in the specification, and a CIR bucket held in the second pass
+       reaches it after about 788,000 cycles.
+     - low
+     - Shapers states the floor. The floor was in the RTL before this change.
+     - no test; the reference model does not hold the floor
+   * - S7
+     - The README still listed the scheduler as laid out at 256 queues.
+     - low
+     - The scheduler is removed from the list of reduced layouts.
+     - README
+
 Spill pop pipeline
 ------------------
 

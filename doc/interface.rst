@@ -1803,13 +1803,16 @@ Port level
 ~~~~~~~~~~
 
 A port is eligible when it holds a selection, its credit counter is at least
-the beats of the held packet, the queue's ``RELAUNCH_GAP`` has passed, the port
+the beats of the held packet, its shaper is disabled or it did not launch in the
+two previous cycles, the queue's ``RELAUNCH_GAP`` has passed, the port
 did not launch in the previous cycle, its shaper allows it, and the egress
 window has room. The port shaper passes are the same as the class passes, with
 ``PORT_CFG.SHAPER_EN`` and the port buckets. Among eligible ports, the first
 pass is served before the second. In each pass strict ports
 (``PORT_CFG.STRICT``) come first, lowest index first, and weighted ports share
-by deficit round robin with ``PORT_CFG.QUANTUM``.
+by deficit round robin with ``PORT_CFG.QUANTUM``. For a launch in cycle t, both
+the eligibility of a port and the pending state below read its credit counter
+with the returns up to cycle t - ``CREDIT_LAT`` and every launch before t.
 
 The egress window holds the beats of every packet launched and not yet sent on
 the egress stream, whatever its port. It has room while it holds fewer than
@@ -1826,7 +1829,8 @@ A strict port is pending while it has a backlogged class that is not paused and
 is within its shapers, and its credit counter covers its held packet, or is
 positive when it holds none. A port below it is a weighted port or a strict port
 of higher index. While a strict port is pending but not eligible, because it
-launched in the previous cycle, waits for its next selection or for its queue's
+launched in the previous cycle (or in either of the two previous cycles when its
+shaper is enabled), waits for its next selection or for its queue's
 ``RELAUNCH_GAP``, or the window has no room, at most one packet of the ports
 below it is launched, and only when the window holds at most ``EG_PASS_BEATS``
 beats with that packet. The wait ends when the strict port launches or is no
@@ -1876,7 +1880,7 @@ set stays within its range, and a commit that moves the range restarts it at
 ``QBASE``.
 
 A child whose next packet is not yet known, because it is held, was launched in
-the previous cycle, waits for its queue's ``RELAUNCH_GAP`` or waits for its next
+the previous cycle (a shaped port also in the cycle before), waits for its queue's ``RELAUNCH_GAP`` or waits for its next
 candidate, keeps its place in the round. When the loop reaches it, the first
 eligible child that already covers its packet is selected, no quantum is added
 and the pointer stays. When no eligible child covers, a port that launched in
@@ -1899,21 +1903,20 @@ after reset. While a shaper is disabled, its buckets still fill but are not
 charged. At a commit the new rates and bursts apply from the next cycle, and a
 bucket above its new cap is cut to it.
 
-A port can launch again two cycles after a launch, before that launch's charge
-has reached its buckets, so a shaped port may launch one packet on buckets that
-its previous packet has already made negative. A class launches again only
-after its queue's dequeue event, by which time the charge has reached its
-buckets. Over any span a shaped port therefore launches at most its rate times
-the span, plus its burst, plus two packets, and a shaped class at most the same
-with one packet. The long-term rate is unchanged, and a window over which a rate
-is measured holds at most one packet more of a shaped port than with the charge
-in the launch cycle.
+A port whose shaper is enabled does not launch in the two cycles after a
+launch, and a class launches again only after its queue's dequeue event, so
+every launch through a shaper sees the charges of all earlier launches through
+it. Over any span a shaped class or port therefore launches at most its rate
+times the span, plus its burst, plus one packet. A charge is skipped while the
+bucket is more than 2^24 bytes in debt (its two upper bits are 10) in the cycle
+of the launch, which a CIR bucket can reach only when a port or class is held
+in the second pass for over 700,000 cycles with its CIR far below its PIR.
 
 A shaped weighted port holds its rates within 1% only while its buckets do not
 reach their caps as it waits for its turn. With the egress stream as the
-bottleneck, its ``CBS`` and ``PBS`` must be at least its rate times the cycles
-the stream takes to send the other weighted ports' quanta, one 9,216-byte packet
-of each of them and ``EG_WINDOW_BEATS`` + 71 beats. The same holds for a shaped
+bottleneck, its ``CBS`` and ``PBS`` must be at least its rate times two more
+cycles than the stream takes to send the other weighted ports' quanta, one
+9,216-byte packet of each of them and ``EG_WINDOW_BEATS`` + 71 beats. The same holds for a shaped
 weighted class with the quanta of the other weighted classes of its port.
 
 For example, a class limited to 25 Gb/s needs a rate of

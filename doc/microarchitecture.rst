@@ -557,14 +557,23 @@ and the grant, which is the cycle before it.
      - Formed in cycle t from the next value of the held selection and the next
        value of ``credit_r``, and used in t + 1 by the port's eligibility and
        by its strict pending state. It is exact, so no figure changes.
-   * - ``charge_valid_r``, ``charge_bytes_r``, one pair per shaper
-     - the bytes of a launch through the shaper's class or port
-     - A launch in cycle t is taken into the shaper's own register in t,
+   * - charge registers, one set per shaper
+     - the rate's integer part and the burst, each less the bytes of a launch
+       through the shaper's class or port
+     - A launch in cycle t is taken into the shaper's own registers in t,
        subtracted from both buckets in t + 1, and shown by the buckets from
        t + 2, one cycle later than before.
+   * - ``spent_r``, one per port
+     - the port launched two cycles ago
+     - A port with its shaper enabled is not granted in the cycle after
+       ``spent_r`` would have let it, so its grant sees its last charge.
 
 The fit replaces the 25-bit compare of the held byte count with the credit
-counter that stood at the head of the port search. Its next value has one
+counter that stood at the head of the port search. The drop of a held selection
+reads a one-hot copy of the held class, so its pause and PIR terms are an AND
+and OR of eight bits. The compare of the port deficit with the held packet
+still heads the port search beside them, and the scheduler's layout shows
+whether that path is met. Its next value has one
 source for each way the held selection can change, and each is compared in
 the class level beside the held selection's own next-value select, with the
 credit counter's next value from the port level, which comes from registers
@@ -597,20 +606,28 @@ buckets, so the wide fan-out of the launch's class, port and byte count ends
 at a register, and the bucket's add, cap compare and select start from local
 flops. The charge stage also forms, for each bucket, the rate's integer byte
 part less the charge and the burst less the charge, both over the upper 26
-bits of the bucket, because the charge has no fraction bits. The bucket cycle
+bits of the bucket, because the charge has no fraction bits. It forms them in
+every cycle, with or without a charge, from the same configuration inputs of
+the same cycle as the registered rate fraction and cap, so at a commit the
+whole rate and burst change together, from the bucket update of the cycle
+after the commit pulse as before. The bucket cycle
 is then a 16-bit add of the rate's fraction, two 13-bit carry-select segments
 for the upper bits, and a cap compare in three 14-bit segments beside them.
 A synthesis of the scheduler alone at full size with the former single-cycle
 form built the 42-bit add, charge and cap select as one ripple chain, and the
 floorplan repair left it at -121 ps (``make pnr``, floorplan report). The conformance seen by the class and port selections is the sign of the
 registered buckets, as before. A port's next launch can follow two cycles after
-its last, so its grant in between sees its buckets without that last charge,
-and a shaped port may launch once more on buckets that the last launch would
-have made negative. A class launches again no earlier than its queue's dequeue
-event, ``QM_EVT_LAT`` cycles after the launch, and its grant then sees the
-charge, so the class buckets allow no extra packet. The overshoot this allows
-is stated with the shapers in the interface specification and is inside the
-1% rate check.
+its last, and its grant in between would see its buckets without that last
+charge, so a port with its shaper enabled also waits in the second cycle after a
+launch (``spent_r``), like a port in the cycle after its launch, and keeps its
+place in the round. That is one launch in three cycles, above the 0.259 per
+cycle of 64-byte packets at 100 Gb/s. A class launches again no earlier than
+its queue's dequeue event, ``QM_EVT_LAT`` cycles after the launch, and its
+grant then sees the charge. A charge is skipped while the bucket is past its
+debt floor (2^24 bytes), tested on the bucket in the cycle the charge is
+registered. Ports launch at least two cycles apart and classes three, so no
+other charge of the shaper is in flight at that test, and the bucket ends at
+most one packet below the floor.
 
 The credit counters are reset to zero, and the first cycle after reset adds
 ``PORT_CREDIT_INIT`` through the same path as a commit that changes it, so the
@@ -629,7 +646,14 @@ in the event's cycle, but its writes to the per-queue bitmaps are made a cycle
 later from a register. Every reader of the bitmaps (the visit's search sets,
 the V2 stage, the strict-backlog flag and the next values) reads them through
 one layer that applies the registered event, so the bitmaps read as current
-in every cycle and no visit sees a stale bit. The decode of the event's queue
+in every cycle and no visit sees a stale bit. The next values are formed from
+that layer too, so writes of the same edge keep their order (the event first,
+then a launch, a visit result and a commit). The commit loads only the mode
+bitmaps (``STRICT`` and whether the quantum covers every packet) and clears the
+known flags of queues whose ``STRICT`` flips, after the deferred event has been
+applied. A deferred event that lands in the cycle after a commit sets no known
+flag, so its queue takes the slow path at its next visit, because the
+``STRICT`` value that the event saw is no longer held. The decode of the event's queue
 then starts from a register. The second stage of each find-first-set search
 picks its block with a one-hot priority select instead of a chain.
 

@@ -158,9 +158,8 @@ The synthesis figure is the tool's estimate with wires, clock tree and port buff
 runs use the netlist of that run, all on this state. `make pnr` lays the block out unit by unit from
 `syn/config.mk` and `syn/sht.sdc`, each unit at the parameters it has in the top, except that the cell
 buffer (8 banks of 512 rows instead of 32 of 2,048, the smallest size at which its count and free-list
-RAMs stay macros as at full size), the queue manager (4,096 descriptors instead of 65,536), the DRAM
-block manager (caches of 256 entries instead of 1,024) and the scheduler (256 queues instead of 1,024)
-are built smaller. Units with macros are placed in macro columns, and the cell buffer in macro rows, by
+RAMs stay macros as at full size), the queue manager (4,096 descriptors instead of 65,536) and the DRAM
+block manager (caches of 256 entries instead of 1,024) are built smaller. Units with macros are placed in macro columns, and the cell buffer in macro rows, by
 `syn/macro_columns.tcl`, with every macro in R0 and its pins off the M3 and M5 tracks. The corner
 report reads the worst path of every path group, paths between ports among them, and gives the ports'
 virtual clock the span of each corner's own clock tree (see the microarchitecture document, Constraints).

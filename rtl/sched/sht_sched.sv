@@ -32,7 +32,6 @@ module sht_sched
     input  logic        [   NUM_ECLASS-1:0]                i_pause
 );
 
-  localparam int unsigned CREDIT_S_W = CREDIT_W + 2;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_COUNT);
 
   // cycles the port level waits for a port's next selection before the round goes on without it
@@ -40,7 +39,6 @@ module sht_sched
   localparam int unsigned WAIT_W = $clog2(WAIT_CYCLES + 1);
   localparam logic [WAIT_W-1:0] WAIT_LIMIT = WAIT_W'(WAIT_CYCLES);
 
-  typedef logic signed [CREDIT_S_W-1:0] credit_t;
   typedef logic [WAIT_W-1:0] wait_count_t;
   typedef logic [$clog2(EG_PASS_BEATS+1)-1:0] pass_t;
   typedef logic [NUM_PORTS-1:0] port_set_t;
@@ -50,6 +48,8 @@ module sht_sched
   qid_t mode_qid;
   qm_evt_t evt_enq;
   qm_evt_t evt_deq;
+  logic evt_enq_valid_r;
+  qm_evt_t evt_enq_r;
 
   // queue level
   class_set_t cand_valid;
@@ -69,6 +69,7 @@ module sht_sched
 
   // held selection and look-ahead per port
   port_set_t hold_valid;
+  port_set_t hold_fit;
   prio_t hold_class[NUM_PORTS];
   qid_t hold_qid[NUM_PORTS];
   pkt_bytes_t hold_bytes[NUM_PORTS];
@@ -172,11 +173,18 @@ module sht_sched
   logic history_valid_r;
   qid_t history_qid_r;
   port_set_t spent;
+  port_set_t spent_r;
+  port_set_t waits;
 
   // credits
   credit_t credit_r[NUM_PORTS];
   credit_t credit_nxt[NUM_PORTS];
   logic [CREDIT_W-1:0] credit_init_r[NUM_PORTS];
+  credit_t credit_delta_r[NUM_PORTS];
+  logic [CREDIT_W-1:0] credit_init_nxt[NUM_PORTS];
+  credit_t credit_start_r[NUM_PORTS];
+  port_set_t credit_return_r;
+  logic credit_load_r;
   logic commit_d1_r;
 
   // A queue number at or past QUEUE_COUNT is taken modulo QUEUE_COUNT, as the queue manager's
@@ -199,8 +207,8 @@ module sht_sched
       .i_mode_valid   (i_mode_valid),
       .i_mode_qid     (mode_qid),
       .i_mode         (i_mode),
-      .i_evt_enq_valid(i_evt_enq_valid),
-      .i_evt_enq      (evt_enq),
+      .i_evt_enq_valid(evt_enq_valid_r),
+      .i_evt_enq      (evt_enq_r),
       .i_evt_deq_valid(i_evt_deq_valid),
       .i_evt_deq      (evt_deq),
       .o_qcfg_rd_valid(o_qcfg_rd_valid),
@@ -244,11 +252,13 @@ module sht_sched
       .i_launch_class   (launch_class_r),
       .i_launch_bytes   (launch_bytes_r),
       .i_launch_weighted(launch_class_weighted_r),
+      .i_credit_next    (credit_nxt),
       .o_catch_valid    (catch_valid),
       .o_catch_class    (catch_class),
       .o_caught         (caught),
       .o_caught_index   (caught_index),
       .o_hold_valid     (hold_valid),
+      .o_hold_fit       (hold_fit),
       .o_hold_class     (hold_class),
       .o_hold_qid       (hold_qid),
       .o_hold_bytes     (hold_bytes),
@@ -280,6 +290,7 @@ module sht_sched
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       spent[p] = launch_valid_r && launch_port_r == port_t'(p);
+      waits[p] = spent[p] || (spent_r[p] && port_shaper_r[p]);
     end
     deq_room = i_deq_room;
     window_used = window_r + (launch_valid_r ? window_t'(launch_beats_r) : '0);
@@ -296,19 +307,15 @@ module sht_sched
   // port eligibility of the held selections
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic fits_held;
       logic covered;
       current_class[p] = hold_valid[p] ? hold_class[p] : caught_index[p];
       current_qid[p] = hold_valid[p] ? hold_qid[p] : evt_deq.qid;
       current_bytes[p] = hold_valid[p] ? hold_bytes[p] : i_evt_deq.head_bytes;
       current_beats[p] = beats_of(current_bytes[p]);
 
-      // bytes against credits times 128 is the beat compare without the rounding adder
-      fits_held = !credit_r[p][CREDIT_S_W-1]
-          && (CREDIT_S_W + 7)'(hold_bytes[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
       // A held queue is past its relaunch gap: it is selected only after its dequeue event,
       // QM_EVT_LAT cycles after its launch, and held a cycle before it goes. a_relaunch_gap checks it.
-      open_held[p] = hold_valid[p] && fits_held && window_room && !drop[p] && !spent[p];
+      open_held[p] = hold_valid[p] && hold_fit[p] && window_room && !drop[p] && !waits[p];
       ready_held[p] = open_held[p] && launch_open;
       pass_fit[p] = (PKT_BYTES_W + 1)'(hold_bytes[p]) <= (PKT_BYTES_W + 1)'({pass_slack_r, 7'd0});
 
@@ -329,12 +336,11 @@ module sht_sched
       // selection keep their place
       pick_bytes[p] = hold_valid[p] ? hold_bytes[p] : pkt_bytes_t'(MIN_PKT_BYTES);
       waiting[p] = !hold_valid[p] && class_live[p*NUM_PRIOS+:NUM_PRIOS] != '0;
-      brief[p] = (hold_valid[p] && spent[p]) || (waiting[p] && wait_count_r[p] != WAIT_LIMIT);
+      brief[p] = (hold_valid[p] && waits[p]) || (waiting[p] && wait_count_r[p] != WAIT_LIMIT);
       blocked[p] = brief[p] || waiting[p];
       covered = !credit_r[p][CREDIT_S_W-1] && credit_r[p] != '0;
       if (hold_valid[p]) begin
-        covered = !credit_r[p][CREDIT_S_W-1]
-            && (CREDIT_S_W + 7)'(hold_bytes[p]) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0});
+        covered = hold_fit[p];
       end
       open_pending[p]   = port_strict[p] && (hold_valid[p] || port_work[p]) && covered;
       strict_pending[p] = open_pending[p] && !i_commit;
@@ -440,7 +446,7 @@ module sht_sched
       end
       catch_ok[p] = caught[p] && search_idle && !above && apart_event && deq_room && window_room
           && (port_pass1[p] || (ready & port_pass1) == '0)
-          && !spent[p] && !i_commit && (port_pass1[p] || port_pass2[p])
+          && !waits[p] && !i_commit && (port_pass1[p] || port_pass2[p])
           && !credit_r[p][CREDIT_S_W-1]
           && (CREDIT_S_W + 7)'(i_evt_deq.head_bytes) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0})
           && (port_strict[p] || port_def_r[p] >= DEFICIT_W'(i_evt_deq.head_bytes));
@@ -538,19 +544,27 @@ module sht_sched
     end
   end
 
-  // credits, charged one cycle after the grant from the launch registers
+  // Credits, charged one cycle after the grant from the launch registers. Returns arrive through
+  // a register. The counters reset to zero and take PORT_CREDIT_INIT in the first cycle after
+  // reset as a commit would, which keeps the reset off the adder.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      credit_nxt[p] = credit_r[p];
+      credit_t spend;
+      credit_t load;
+      spend = '0;
       if (launch_fire && launch_port_r == port_t'(p)) begin
-        credit_nxt[p] = credit_nxt[p] - credit_t'(launch_beats_r);
+        spend = credit_t'(launch_beats_r);
       end
-      if (i_credit_return[p]) begin
-        credit_nxt[p] = credit_nxt[p] + credit_t'(1);
+      load = commit_d1_r ? credit_delta_r[p] : '0;
+      if (credit_load_r) begin
+        load = credit_start_r[p];
       end
-      if (commit_d1_r) begin
-        credit_nxt[p] = credit_nxt[p] + credit_t'(i_port_cfg[p].credit_init)
-            - credit_t'(credit_init_r[p]);
+      credit_nxt[p] = credit_r[p] - spend + load + credit_t'(credit_return_r[p]);
+
+      // the difference for a commit is formed against the value the counter will have taken in
+      credit_init_nxt[p] = credit_init_r[p];
+      if (commit_d1_r || credit_load_r) begin
+        credit_init_nxt[p] = i_port_cfg[p].credit_init;
       end
     end
   end
@@ -581,10 +595,14 @@ module sht_sched
       launch_valid_r <= 1'b0;
       history_valid_r <= 1'b0;
       commit_d1_r <= 1'b0;
+      credit_load_r <= 1'b1;
+      credit_return_r <= '0;
+      spent_r <= '0;
+      evt_enq_valid_r <= 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         port_def_r[p] <= '0;
-        credit_r[p] <= credit_t'(i_port_cfg[p].credit_init);
-        credit_init_r[p] <= i_port_cfg[p].credit_init;
+        credit_r[p] <= '0;
+        credit_init_r[p] <= '0;
       end
     end else begin
       port_pointer_r <= port_pointer_nxt;
@@ -604,12 +622,14 @@ module sht_sched
       launch_valid_r <= launch;
       history_valid_r <= launch_fire;
       commit_d1_r <= i_commit;
+      credit_load_r <= 1'b0;
+      credit_return_r <= i_credit_return;
+      spent_r <= spent;
+      evt_enq_valid_r <= i_evt_enq_valid;
       port_def_r <= port_def_nxt;
       for (int p = 0; p < NUM_PORTS; p++) begin
         credit_r[p] <= credit_nxt[p];
-        if (commit_d1_r) begin
-          credit_init_r[p] <= i_port_cfg[p].credit_init;
-        end
+        credit_init_r[p] <= credit_init_nxt[p];
       end
     end
   end
@@ -628,6 +648,11 @@ module sht_sched
     end
     history_qid_r <= launch_qid_r;
     copy_qid_r    <= {LAUNCH_COPIES{launch_qid}};
+    evt_enq_r     <= evt_enq;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      credit_delta_r[p] <= credit_t'(i_port_cfg[p].credit_init) - credit_t'(credit_init_nxt[p]);
+      credit_start_r[p] <= credit_t'(i_port_cfg[p].credit_init);
+    end
   end
 
   assign o_launch_valid = out_valid_r;
@@ -666,8 +691,8 @@ module sht_sched
   end
 
   a_launch_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (launch_grant & spent) == '0)
-  else $error("sht_sched: port %0d launched in two consecutive cycles", launch_port);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (launch_grant & waits) == '0)
+  else $error("sht_sched: port %0d launched too soon after its last launch", launch_port);
 
   a_relaunch_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -748,7 +773,7 @@ module sht_sched
     a_catch_at_pointer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         caught[p] && brief[p] && port_pointer_r == port_t'(p) && !port_strict[p] && port_pass1[p]
-        && strict_pending == '0 && apart_event && deq_room && window_room && !spent[p] && !i_commit
+        && strict_pending == '0 && apart_event && deq_room && window_room && !waits[p] && !i_commit
         && !credit_r[p][CREDIT_S_W-1]
         && (CREDIT_S_W + 7)'(i_evt_deq.head_bytes) <= (CREDIT_S_W + 7)'({credit_r[p], 7'd0})
         && port_def_r[p] >= DEFICIT_W'(i_evt_deq.head_bytes) |-> launch)

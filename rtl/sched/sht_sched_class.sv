@@ -23,11 +23,13 @@ module sht_sched_class
     input  eclass_t                                     i_launch_class,
     input  pkt_bytes_t                                  i_launch_bytes,
     input  logic                                        i_launch_weighted,
+    input  credit_t                                     i_credit_next    [ NUM_PORTS],
     output logic                                        o_catch_valid,
     output eclass_t                                     o_catch_class,
     output logic        [ NUM_PORTS-1:0]                o_caught,
     output prio_t                                       o_caught_index   [ NUM_PORTS],
     output logic        [ NUM_PORTS-1:0]                o_hold_valid,
+    output logic        [ NUM_PORTS-1:0]                o_hold_fit,
     output prio_t                                       o_hold_class     [ NUM_PORTS],
     output qid_t                                        o_hold_qid       [ NUM_PORTS],
     output pkt_bytes_t                                  o_hold_bytes     [ NUM_PORTS],
@@ -78,6 +80,12 @@ module sht_sched_class
   // held selection and look-ahead per port
   port_set_t hold_valid_r;
   port_set_t hold_valid_nxt;
+  port_set_t hold_fit_r;
+  port_set_t hold_fit_nxt;
+  logic [NUM_PRIOS-1:0] hold_onehot_r[NUM_PORTS];
+  logic [NUM_PRIOS-1:0] hold_onehot_nxt[NUM_PORTS];
+  logic [NUM_PRIOS-1:0] look_onehot_r[NUM_PORTS];
+  logic [NUM_PRIOS-1:0] look_onehot_nxt[NUM_PORTS];
   prio_t hold_class_r[NUM_PORTS];
   prio_t hold_class_nxt[NUM_PORTS];
   qid_t hold_qid_r[NUM_PORTS];
@@ -122,10 +130,12 @@ module sht_sched_class
   // a held selection goes when its class is paused or out of peak rate
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      eclass_t held_class;
-      held_class = eclass_t'({port_t'(p), hold_class_r[p]});
-      drop[p] = hold_valid_r[p] && (paused_r[held_class]
-          || (shaper_r[held_class] && !class_pir_ok[held_class]));
+      logic [NUM_PRIOS-1:0] stopped;
+      for (int c = 0; c < NUM_PRIOS; c++) begin
+        stopped[c] = paused_r[p*NUM_PRIOS+c]
+            || (shaper_r[p*NUM_PRIOS+c] && !class_pir_ok[p*NUM_PRIOS+c]);
+      end
+      drop[p] = hold_valid_r[p] && (hold_onehot_r[p] & stopped) != '0;
       select_need[p] = !(hold_valid_r[p] && look_valid_r[p]) && !drop[p] && !i_commit;
     end
   end
@@ -264,6 +274,9 @@ module sht_sched_class
   // outcomes of the port's grant are formed, and the grant, which comes last, only picks one.
   always_comb begin
     hold_valid_nxt = hold_valid_r;
+    hold_fit_nxt   = hold_fit_r;
+    hold_onehot_nxt = hold_onehot_r;
+    look_onehot_nxt = look_onehot_r;
     hold_class_nxt = hold_class_r;
     hold_qid_nxt   = hold_qid_r;
     hold_bytes_nxt = hold_bytes_r;
@@ -279,6 +292,12 @@ module sht_sched_class
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic [1:0] hold_valid_if;
+      logic [1:0] hold_fit_if;
+      logic [NUM_PRIOS-1:0] hold_onehot_if[2];
+      logic [NUM_PRIOS-1:0] look_onehot_if[2];
+      logic [NUM_PRIOS-1:0] cand_fit;
+      logic push_fit;
+      logic [NUM_PRIOS-1:0] push_onehot;
       prio_t hold_class_if[2];
       qid_t hold_qid_if[2];
       pkt_bytes_t hold_bytes_if[2];
@@ -290,9 +309,18 @@ module sht_sched_class
       qid_t push_qid;
       pkt_bytes_t push_bytes;
 
+      // Credit fit of every packet that can be held next, against the next credit count. The
+      // grant and the selects below pick one, so the fit register matches the held packet.
+      for (int c = 0; c < NUM_PRIOS; c++) begin
+        cand_fit[c] = credit_covers(i_cand_bytes[p*NUM_PRIOS+c], i_credit_next[p]);
+      end
+
       push_class = select_index[p];
       push_qid   = i_cand_qid[{port_t'(p), select_index[p]}];
       push_bytes = i_cand_bytes[{port_t'(p), select_index[p]}];
+      push_fit   = cand_fit[select_index[p]];
+      push_onehot = '0;
+      push_onehot[select_index[p]] = 1'b1;
       if (select_valid[p]) begin
         held_nxt[{port_t'(p), select_index[p]}] = 1'b1;
       end
@@ -301,11 +329,17 @@ module sht_sched_class
         push_class = caught_index[p];
         push_qid = i_evt_qid;
         push_bytes = i_evt_bytes;
+        push_fit = credit_covers(i_evt_bytes, i_credit_next[p]);
+        push_onehot = '0;
+        push_onehot[caught_index[p]] = 1'b1;
       end
 
       for (int g = 0; g < 2; g++) begin
         logic push;
         hold_valid_if[g] = hold_valid_r[p];
+        hold_fit_if[g]   = credit_covers(hold_bytes_r[p], i_credit_next[p]);
+        hold_onehot_if[g] = hold_onehot_r[p];
+        look_onehot_if[g] = look_onehot_r[p];
         hold_class_if[g] = hold_class_r[p];
         hold_qid_if[g]   = hold_qid_r[p];
         hold_bytes_if[g] = hold_bytes_r[p];
@@ -315,6 +349,8 @@ module sht_sched_class
         look_bytes_if[g] = look_bytes_r[p];
         if (g == 1 && hold_valid_r[p]) begin
           hold_valid_if[g] = look_valid_r[p];
+          hold_fit_if[g]   = credit_covers(look_bytes_r[p], i_credit_next[p]);
+          hold_onehot_if[g] = look_onehot_r[p];
           hold_class_if[g] = look_class_r[p];
           hold_qid_if[g]   = look_qid_r[p];
           hold_bytes_if[g] = look_bytes_r[p];
@@ -324,11 +360,14 @@ module sht_sched_class
         if (push) begin
           if (!hold_valid_if[g]) begin
             hold_valid_if[g] = 1'b1;
+            hold_fit_if[g]   = push_fit;
+            hold_onehot_if[g] = push_onehot;
             hold_class_if[g] = push_class;
             hold_qid_if[g]   = push_qid;
             hold_bytes_if[g] = push_bytes;
           end else begin
             look_valid_if[g] = 1'b1;
+            look_onehot_if[g] = push_onehot;
             look_class_if[g] = push_class;
             look_qid_if[g]   = push_qid;
             look_bytes_if[g] = push_bytes;
@@ -337,6 +376,9 @@ module sht_sched_class
       end
 
       hold_valid_nxt[p] = hold_valid_if[i_grant[p]];
+      hold_fit_nxt[p]   = hold_fit_if[i_grant[p]];
+      hold_onehot_nxt[p] = hold_onehot_if[i_grant[p]];
+      look_onehot_nxt[p] = look_onehot_if[i_grant[p]];
       hold_class_nxt[p] = hold_class_if[i_grant[p]];
       hold_qid_nxt[p]   = hold_qid_if[i_grant[p]];
       hold_bytes_nxt[p] = hold_bytes_if[i_grant[p]];
@@ -464,6 +506,9 @@ module sht_sched_class
   // datapath registers
   always_ff @(posedge i_clk) begin
     hold_class_r <= hold_class_nxt;
+    hold_fit_r   <= hold_fit_nxt;
+    hold_onehot_r <= hold_onehot_nxt;
+    look_onehot_r <= look_onehot_nxt;
     hold_qid_r   <= hold_qid_nxt;
     hold_bytes_r <= hold_bytes_nxt;
     look_class_r <= look_class_nxt;
@@ -476,6 +521,7 @@ module sht_sched_class
   assign o_caught = caught;
   assign o_caught_index = caught_index;
   assign o_hold_valid = hold_valid_r;
+  assign o_hold_fit = hold_fit_r;
   assign o_hold_class = hold_class_r;
   assign o_hold_qid = hold_qid_r;
   assign o_hold_bytes = hold_bytes_r;
@@ -483,7 +529,13 @@ module sht_sched_class
   assign o_drop = drop;
 
 `ifndef SYNTHESIS
+  credit_t credit_seen_r[NUM_PORTS];
   class_set_t paused_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    credit_seen_r <= i_credit_next;
+  end
+
   logic started_r;
 
   always_ff @(posedge i_clk) begin
@@ -545,6 +597,12 @@ module sht_sched_class
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         select_valid[p] |-> !class_stop[p*NUM_PRIOS+int'(select_index[p])])
     else $error("sht_sched_class: port %0d selected a class below a waiting strict class", p);
+
+    a_hold_fit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hold_valid_r[p] |-> hold_fit_r[p] == credit_covers(hold_bytes_r[p], credit_seen_r[p])
+        && hold_onehot_r[p] == NUM_PRIOS'(1) << hold_class_r[p])
+    else $error("sht_sched_class: port %0d fit or class copy differs from its held packet", p);
 
     a_look_needs_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) look_valid_r[p] |-> hold_valid_r[p])

@@ -7,6 +7,7 @@ package sht_sched_pkg;
   localparam int unsigned RATE_W = 24;
   localparam int unsigned BUCKET_W = 42;
   localparam int unsigned FRACTION_W = 16;
+  localparam int unsigned CREDIT_S_W = CREDIT_W + 2;
 
   // egress window, in beats launched and not yet sent
   localparam int unsigned EG_WINDOW_BEATS = 16;
@@ -18,6 +19,7 @@ package sht_sched_pkg;
   typedef logic [QBYTES_W-1:0] qbytes_t;
   typedef logic signed [BUCKET_W-1:0] bucket_t;
   typedef logic [WINDOW_W-1:0] window_t;
+  typedef logic signed [CREDIT_S_W-1:0] credit_t;
 
   typedef enum logic [2:0] {
     VISIT_NONE   = 3'd0,
@@ -35,6 +37,12 @@ package sht_sched_pkg;
   // covers every packet after one quantum, from a deficit of zero
   function automatic logic quantum_big(logic [QUANTUM_W-1:0] quantum);
     return quantum == '0 || quantum >= QUANTUM_W'(MAX_PKT_BYTES);
+  endfunction
+
+  // the packet's beats are at most the credits, compared as bytes against credits times 128
+  function automatic logic credit_covers(pkt_bytes_t bytes, credit_t credit);
+    return !credit[CREDIT_S_W-1]
+        && (CREDIT_S_W + 7)'(bytes) <= (CREDIT_S_W + 7)'({credit, 7'd0});
   endfunction
 
 endpackage

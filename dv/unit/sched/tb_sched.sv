@@ -14,7 +14,7 @@ module tb_sched
   // register, the held selection and the look-ahead
   localparam int unsigned STRICT_SPAN_WAIT = 3;
   localparam int unsigned CREDIT_LAT = 3;
-  localparam int unsigned BUCKET_FRACTION = 65536;
+  localparam longint BUCKET_FRACTION = 65536;
 
   logic clk;
   logic rst_n;
@@ -262,6 +262,10 @@ module tb_sched
   int unsigned class_charge_now[NUM_ECLASS];
   int unsigned port_charge_now[NUM_PORTS];
   int unsigned port_charge_last[NUM_PORTS];
+  eclass_cfg_t eclass_cfg_prev[NUM_ECLASS];
+  port_cfg_t port_cfg_prev[NUM_PORTS];
+  eclass_cfg_t eclass_cfg_prev2[NUM_ECLASS];
+  port_cfg_t port_cfg_prev2[NUM_PORTS];
   int unsigned bucket_checks;
   int unsigned stale_launches;
 
@@ -313,26 +317,33 @@ module tb_sched
     return filled - longint'(charge) * BUCKET_FRACTION;
   endfunction
 
-  // every bucket takes one cycle; the charges of the launch two cycles back are taken off
+  // Every bucket takes one cycle with the active rates and bursts of the cycle before, and the
+  // charges of the launch two cycles back are taken off. The configuration driven in the cycle
+  // of a commit is active from the next cycle. A launch is charged when its shaper is enabled
+  // in the launch's cycle.
   task automatic bucket_step();
     for (int e = 0; e < NUM_ECLASS; e++) begin
       class_bucket_prev[e] = class_bucket[e];
-      class_bucket[e][0] = bucket_next(class_bucket[e][0], eclass_cfg[e].cir, eclass_cfg[e].cbs,
-                                       eclass_cfg[e].shaper_en ? class_charge_due[e] : 0);
-      class_bucket[e][1] = bucket_next(class_bucket[e][1], eclass_cfg[e].pir, eclass_cfg[e].pbs,
-                                       eclass_cfg[e].shaper_en ? class_charge_due[e] : 0);
+      class_bucket[e][0] = bucket_next(class_bucket[e][0], eclass_cfg_prev2[e].cir,
+                                       eclass_cfg_prev2[e].cbs, class_charge_due[e]);
+      class_bucket[e][1] = bucket_next(class_bucket[e][1], eclass_cfg_prev2[e].pir,
+                                       eclass_cfg_prev2[e].pbs, class_charge_due[e]);
       class_charge_due[e] = class_charge_now[e];
       class_charge_now[e] = 0;
+      eclass_cfg_prev2[e] = eclass_cfg_prev[e];
+      eclass_cfg_prev[e] = eclass_cfg[e];
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_bucket_prev[p] = port_bucket[p];
       port_charge_last[p] = port_charge_due[p];
-      port_bucket[p][0] = bucket_next(port_bucket[p][0], port_cfg[p].cir, port_cfg[p].cbs,
-                                      port_cfg[p].shaper_en ? port_charge_due[p] : 0);
-      port_bucket[p][1] = bucket_next(port_bucket[p][1], port_cfg[p].pir, port_cfg[p].pbs,
-                                      port_cfg[p].shaper_en ? port_charge_due[p] : 0);
+      port_bucket[p][0] = bucket_next(port_bucket[p][0], port_cfg_prev2[p].cir,
+                                      port_cfg_prev2[p].cbs, port_charge_due[p]);
+      port_bucket[p][1] = bucket_next(port_bucket[p][1], port_cfg_prev2[p].pir,
+                                      port_cfg_prev2[p].pbs, port_charge_due[p]);
       port_charge_due[p] = port_charge_now[p];
       port_charge_now[p] = 0;
+      port_cfg_prev2[p] = port_cfg_prev[p];
+      port_cfg_prev[p] = port_cfg[p];
     end
   endtask
 
@@ -424,7 +435,8 @@ module tb_sched
     strict_port = -1;
     check_span = 0;
     check_slots = 0;
-    check_buckets = test_name inside {"shaper_pir", "shaper_two_pass", "shaper_throttle", "shaper_lat"};
+    check_buckets = test_name inside {"shaper_pir", "shaper_two_pass", "shaper_throttle", "shaper_lat",
+                                      "shaper_commit"};
     tready_pct = 100;
     per_class = 6;
     sparse = 1;
@@ -726,9 +738,13 @@ module tb_sched
           credit_init[p] = 2;
         end
       end
-      "shaper_pir", "shaper_two_pass", "shaper_lat": begin
+      "shaper_pir", "shaper_two_pass", "shaper_lat", "shaper_commit": begin
         cycles = 100000;
         window_from = 10000;
+        if (test_name == "shaper_commit") begin
+          commit_cycle = 30000;
+          window_from = 40000;
+        end
         keep_backlog = 16;
         prefill = 16;
         exact = 1;
@@ -859,19 +875,25 @@ module tb_sched
         port_cfg[4].cbs = 24'd16000;
         port_cfg[4].pbs = 24'd16000;
       end
-      "shaper_lat": begin
-        // 64-byte packets, port 4 at 20 bytes per cycle and class 3.0 at 5.4348, small bursts
+      "shaper_lat", "shaper_commit": begin
+        // 64-byte packets, port 4 at 14 bytes per cycle and class 3.0 at 5.4348, with quanta of
+        // two packets so that the bursts cover every wait for a turn
         max_bytes = MIN_PKT_BYTES;
+        for (int e = 3 * NUM_PRIOS; e < 5 * NUM_PRIOS; e++) begin
+          eclass_cfg[e].quantum = 16'd128;
+        end
+        port_cfg[3].quantum = 16'd128;
+        port_cfg[4].quantum = 16'd128;
         eclass_cfg[3*NUM_PRIOS].shaper_en = 1'b1;
         eclass_cfg[3*NUM_PRIOS].cir = 24'h05_6F4E;
         eclass_cfg[3*NUM_PRIOS].pir = 24'h05_6F4E;
-        eclass_cfg[3*NUM_PRIOS].cbs = 24'd512;
-        eclass_cfg[3*NUM_PRIOS].pbs = 24'd512;
+        eclass_cfg[3*NUM_PRIOS].cbs = 24'd2048;
+        eclass_cfg[3*NUM_PRIOS].pbs = 24'd2048;
         port_cfg[4].shaper_en = 1'b1;
-        port_cfg[4].cir = 24'h14_0000;
-        port_cfg[4].pir = 24'h14_0000;
-        port_cfg[4].cbs = 24'd512;
-        port_cfg[4].pbs = 24'd512;
+        port_cfg[4].cir = 24'h0E_0000;
+        port_cfg[4].pir = 24'h0E_0000;
+        port_cfg[4].cbs = 24'd2048;
+        port_cfg[4].pbs = 24'd2048;
       end
       "shaper_pir": begin
         // class 3.0 at 5.4348 bytes per cycle, class 3.1 free, port 4 at 12.5 bytes per cycle
@@ -1325,10 +1347,12 @@ module tb_sched
           stale_launches++;
         end
       end
-      if (e >= 0) begin
+      if (e >= 0 && eclass_cfg[e].shaper_en) begin
         class_charge_now[e] += vis_bytes[q];
       end
-      port_charge_now[p] += vis_bytes[q];
+      if (port_cfg[p].shaper_en) begin
+        port_charge_now[p] += vis_bytes[q];
+      end
       if (qm_list[q].size() == 0) begin
         fail($sformatf("queue %0d launched while the queue manager holds nothing", q));
       end else begin
@@ -1553,6 +1577,20 @@ module tb_sched
         port_cfg[p].pbs = 24'd12000;
       end
     end
+    if (test_name == "shaper_commit") begin
+      // lower rates while the buckets swing around zero, and a smaller burst
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_cfg[p].credit_init = CREDIT_W'(4096);
+      end
+      port_cfg[4].cir = 24'h09_4000;
+      port_cfg[4].pir = 24'h09_4000;
+      port_cfg[4].cbs = 24'd1500;
+      port_cfg[4].pbs = 24'd1500;
+      eclass_cfg[3*NUM_PRIOS].cir = 24'h02_8000;
+      eclass_cfg[3*NUM_PRIOS].pir = 24'h02_8000;
+      eclass_cfg[3*NUM_PRIOS].cbs = 24'd1000;
+      eclass_cfg[3*NUM_PRIOS].pbs = 24'd1000;
+    end
     if (test_name == "commit_modes") begin
       for (int e = 0; e < NUM_ECLASS; e++) begin
         eclass_cfg[e].strict = $urandom_range(3) == 0;
@@ -1675,6 +1713,12 @@ module tb_sched
       port_charge_due[p] = 0;
       port_charge_now[p] = 0;
       port_charge_last[p] = 0;
+      port_cfg_prev[p] = port_cfg[p];
+      port_cfg_prev2[p] = port_cfg[p];
+    end
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      eclass_cfg_prev[e] = eclass_cfg[e];
+      eclass_cfg_prev2[e] = eclass_cfg[e];
     end
   endtask
 
@@ -1777,17 +1821,31 @@ module tb_sched
         fail($sformatf("no launch followed its credit return by exactly %0d cycles", CREDIT_LAT));
       end
     end
+    if (test_name == "shaper_commit") begin
+      real class_rate;
+      real port_rate;
+      class_rate = real'(c_bytes[3*NUM_PRIOS]) / window;
+      port_rate  = real'(p_bytes[4]) / window;
+      $display("tb_sched: after the commit class 24 at %0.4f bytes per cycle (PIR 2.5), port 4 at %0.4f (PIR 9.25)",
+               class_rate, port_rate);
+      if (class_rate < 0.99 * 2.5 || class_rate > 1.01 * 2.5) begin
+        fail($sformatf("class 24 rate %0.4f outside 1%% of its PIR", class_rate));
+      end
+      if (port_rate < 0.99 * 9.25 || port_rate > 1.01 * 9.25) begin
+        fail($sformatf("port 4 rate %0.4f outside 1%% of its PIR", port_rate));
+      end
+    end
     if (test_name == "shaper_lat") begin
       real class_rate;
       real port_rate;
       class_rate = real'(c_bytes[3*NUM_PRIOS]) / window;
       port_rate  = real'(p_bytes[4]) / window;
-      $display("tb_sched: class 24 at %0.4f bytes per cycle (PIR 5.4348), port 4 at %0.4f (PIR 20)",
+      $display("tb_sched: class 24 at %0.4f bytes per cycle (PIR 5.4348), port 4 at %0.4f (PIR 14)",
                class_rate, port_rate);
       if (class_rate < 0.99 * 5.4348 || class_rate > 1.01 * 5.4348) begin
         fail($sformatf("class 24 rate %0.4f outside 1%% of its PIR", class_rate));
       end
-      if (port_rate < 0.99 * 20.0 || port_rate > 1.01 * 20.0) begin
+      if (port_rate < 0.99 * 14.0 || port_rate > 1.01 * 14.0) begin
         fail($sformatf("port 4 rate %0.4f outside 1%% of its PIR", port_rate));
       end
     end

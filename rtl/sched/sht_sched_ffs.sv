@@ -20,23 +20,32 @@ module sht_sched_ffs #(
   function automatic logic [MEMBER_W-1:0] first_member(logic [BLOCK_SIZE-1:0] bits);
     logic [MEMBER_W-1:0] index;
     index = '0;
-    for (int i = BLOCK_SIZE - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        index = MEMBER_W'(i);
+    for (int i = 0; i < BLOCK_SIZE; i++) begin
+      if (bits[i] && (bits & BLOCK_SIZE'((64'd1 << i) - 1)) == '0) begin
+        index = index | MEMBER_W'(i);
       end
     end
     return index;
   endfunction
 
-  function automatic logic [BLOCK_W-1:0] first_block(logic [BLOCKS-1:0] bits);
-    logic [BLOCK_W-1:0] index;
-    index = '0;
-    for (int i = BLOCKS - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        index = BLOCK_W'(i);
-      end
+  // Lowest set bit as one-hot. Each bit reduces the bits below it on its own, so the select is a
+  // tree rather than a chain through all blocks.
+  function automatic logic [BLOCKS-1:0] first_block(logic [BLOCKS-1:0] bits);
+    logic [BLOCKS-1:0] first;
+    for (int i = 0; i < BLOCKS; i++) begin
+      first[i] = bits[i] && ((bits & BLOCKS'((64'd1 << i) - 1)) == '0);
     end
-    return index;
+    return first;
+  endfunction
+
+  function automatic logic [QUEUE_W-1:0] pick(logic [BLOCKS-1:0] first,
+                                              logic [MEMBER_W-1:0] member[BLOCKS]);
+    logic [QUEUE_W-1:0] qid;
+    qid = '0;
+    for (int i = 0; i < BLOCKS; i++) begin
+      qid = qid | ({QUEUE_W{first[i]}} & {BLOCK_W'(i), member[i]});
+    end
+    return qid;
   endfunction
 
   logic [BLOCKS-1:0] upper_any;
@@ -48,8 +57,8 @@ module sht_sched_ffs #(
   logic [BLOCKS-1:0] all_any_r;
   logic [MEMBER_W-1:0] upper_member_r[BLOCKS];
   logic [MEMBER_W-1:0] all_member_r[BLOCKS];
-  logic [BLOCK_W-1:0] upper_block;
-  logic [BLOCK_W-1:0] all_block;
+  logic [BLOCKS-1:0] upper_block;
+  logic [BLOCKS-1:0] all_block;
 
   // stage 1: per block of 32, any candidate and the first one, above the last queue and overall
   always_comb begin
@@ -89,9 +98,9 @@ module sht_sched_ffs #(
     all_block = first_block(all_any_r);
     o_found = |all_any_r;
     if (|upper_any_r) begin
-      o_qid = {upper_block, upper_member_r[upper_block]};
+      o_qid = pick(upper_block, upper_member_r);
     end else begin
-      o_qid = {all_block, all_member_r[all_block]};
+      o_qid = pick(all_block, all_member_r);
     end
   end
 

@@ -83,6 +83,15 @@ module sht_sched_queue
   queue_set_t known_nxt;
   queue_set_t cover_nxt;
   queue_set_t owed_nxt;
+  queue_set_t backlog_cur;
+  queue_set_t busy_cur;
+  queue_set_t newest_deq_cur;
+  queue_set_t known_cur;
+  queue_set_t cover_cur;
+  queue_set_t owed_cur;
+  logic deq_d1_hit_r;
+  logic deq_d1_covers_r;
+  logic commit_d1_r;
 
   // per-class state
   class_set_t cand_valid_r;
@@ -327,12 +336,12 @@ module sht_sched_queue
       .i_pointer    (pointer_r),
       .i_base       (base_r),
       .i_limit      (limit_r),
-      .i_backlog    (backlog_r),
-      .i_busy       (busy_r),
+      .i_backlog    (backlog_cur),
+      .i_busy       (busy_cur),
       .i_strict     (strict_r),
-      .i_cover      (cover_r),
+      .i_cover      (cover_cur),
       .i_big        (big_r),
-      .i_known      (known_r),
+      .i_known      (known_cur),
       .o_start      (v0_valid),
       .o_start_class(v0_class),
       .o_valid      (v1_valid_r),
@@ -346,7 +355,7 @@ module sht_sched_queue
 
   // visit stage 2: head bytes with bypass of the last two cycles of events, and the deficit
   always_comb begin
-    v2_bytes = newest_deq_r[v2_qid_r] ? deq_bytes_rd : enq_bytes_rd;
+    v2_bytes = newest_deq_cur[v2_qid_r] ? deq_bytes_rd : enq_bytes_rd;
     if (evt_enq_d1_r && enq_d1_queue == v2_qid_r) begin
       v2_bytes = evt_enq_d1_data_r.head_bytes;
     end
@@ -373,7 +382,7 @@ module sht_sched_queue
       end
     end
     v2_cached  = v2_cache_valid && v2_cache_qid == v2_qid_r;
-    v2_deficit = deficit_rd + (owed_r[v2_qid_r] ? DEFICIT_W'(v2_quantum) : '0);
+    v2_deficit = deficit_rd + (owed_cur[v2_qid_r] ? DEFICIT_W'(v2_quantum) : '0);
     if (v2_cached) begin
       v2_deficit = v2_cache_def;
     end
@@ -392,14 +401,40 @@ module sht_sched_queue
         passed_over(v2_cache_qid, v2_kind_r, v2_pointer_r, v2_qid_r);
   end
 
+  // The dequeue event's writes to the per-queue bitmaps are made a cycle late from its register,
+  // so that its queue is decoded from a flop. Every reader takes the bitmaps with that write
+  // applied. A write that lands in the cycle after a commit sets no known flag, because the
+  // STRICT value it was formed for may have changed, and its queue then takes the slow path.
+  always_comb begin
+    backlog_cur = backlog_r;
+    busy_cur = busy_r;
+    newest_deq_cur = newest_deq_r;
+    known_cur = known_r;
+    cover_cur = cover_r;
+    owed_cur = owed_r;
+    if (evt_deq_d1_r) begin
+      backlog_cur[deq_d1_queue] = evt_deq_d1_data_r.backlog;
+      newest_deq_cur[deq_d1_queue] = 1'b1;
+      busy_cur[deq_d1_queue] = 1'b0;
+      if (!evt_deq_d1_data_r.backlog) begin
+        cover_cur[deq_d1_queue] = 1'b0;
+        owed_cur[deq_d1_queue]  = 1'b0;
+      end
+      if (deq_d1_hit_r) begin
+        cover_cur[deq_d1_queue] = deq_d1_covers_r;
+        known_cur[deq_d1_queue] = !strict_r[deq_d1_queue] && !commit_d1_r;
+      end
+    end
+  end
+
   // per-queue bitmaps, the deficit RAM write and per-class state
   always_comb begin
-    backlog_nxt = backlog_r;
-    busy_nxt = busy_r;
-    newest_deq_nxt = newest_deq_r;
-    known_nxt = known_r;
-    cover_nxt = cover_r;
-    owed_nxt = owed_r;
+    backlog_nxt = backlog_cur;
+    busy_nxt = busy_cur;
+    newest_deq_nxt = newest_deq_cur;
+    known_nxt = known_cur;
+    cover_nxt = cover_cur;
+    owed_nxt = owed_cur;
     cand_valid_nxt = cand_valid_r;
     cand_qid_nxt = cand_qid_r;
     cand_bytes_nxt = cand_bytes_r;
@@ -427,7 +462,7 @@ module sht_sched_queue
 
     // a queue whose STRICT flips at the commit takes the slow path at its next visit
     if (i_commit) begin
-      known_nxt = known_r & ~mode_changed;
+      known_nxt = known_cur & ~mode_changed;
     end
 
     // visit start; an event in the same cycle is not in the search, so it marks the class again
@@ -464,13 +499,7 @@ module sht_sched_queue
       end
     end
     if (i_evt_deq_valid) begin
-      backlog_nxt[deq_queue] = i_evt_deq.backlog;
-      newest_deq_nxt[deq_queue] = 1'b1;
-      busy_nxt[deq_queue] = 1'b0;
-      if (!i_evt_deq.backlog) begin
-        cover_nxt[deq_queue] = 1'b0;
-        owed_nxt[deq_queue]  = 1'b0;
-      end else if (deq_mapped) begin
+      if (i_evt_deq.backlog && deq_mapped) begin
         // after a commit the queue may have moved to a class that is not waiting for it
         dirty_nxt[deq_class] = 1'b1;
         idle_nxt[deq_class]  = 1'b0;
@@ -485,10 +514,6 @@ module sht_sched_queue
           cache_def_nxt[e] = '0;
         end
       end
-    end
-    if ((deq_hit & cache_hit) != '0 && i_evt_deq.backlog) begin
-      cover_nxt[deq_queue] = hit_covers;
-      known_nxt[deq_queue] = !strict_r[deq_queue];
     end
     if (i_catch_valid) begin
       cand_valid_nxt[i_catch_class] = 1'b1;
@@ -651,6 +676,8 @@ module sht_sched_queue
       v2_valid_r <= 1'b0;
       evt_enq_d1_r <= 1'b0;
       evt_deq_d1_r <= 1'b0;
+      deq_d1_hit_r <= 1'b0;
+      commit_d1_r <= 1'b0;
       strict_backlog_r <= 1'b0;
       cache_valid_r <= '0;
       for (int e = 0; e < NUM_ECLASS; e++) begin
@@ -673,6 +700,8 @@ module sht_sched_queue
       v2_valid_r <= v1_valid_r && !i_commit;
       evt_enq_d1_r <= i_evt_enq_valid;
       evt_deq_d1_r <= i_evt_deq_valid;
+      deq_d1_hit_r <= (deq_hit & cache_hit) != '0 && i_evt_deq.backlog;
+      commit_d1_r <= i_commit;
       strict_backlog_r <= |(backlog_nxt & strict_nxt);
       pointer_r <= pointer_nxt;
       cache_valid_r <= cache_valid_nxt;
@@ -695,6 +724,7 @@ module sht_sched_queue
     v2_weighted_r <= v1_weighted_r;
     evt_enq_d1_data_r <= i_evt_enq;
     evt_deq_d1_data_r <= i_evt_deq;
+    deq_d1_covers_r <= hit_covers;
     for (int e = 0; e < NUM_ECLASS; e++) begin
       base_r[e]  <= i_eclass_cfg[e].qbase;
       count_r[e] <= i_eclass_cfg[e].qcount;
@@ -705,7 +735,7 @@ module sht_sched_queue
 `ifndef SYNTHESIS
   a_owed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      v2_valid_r && v2_kind_r inside {VISIT_COVER, VISIT_ROUND} |-> (v2_passed & owed_r) == '0)
+      v2_valid_r && v2_kind_r inside {VISIT_COVER, VISIT_ROUND} |-> (v2_passed & owed_cur) == '0)
   else $error("sht_sched_queue: queue passed over twice without a visit");
 
   a_fast_covers :
@@ -736,7 +766,7 @@ module sht_sched_queue
 
   a_launch_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_launch_valid |-> backlog_r[launch_queue] && !busy_r[launch_queue])
+      i_launch_valid |-> backlog_cur[launch_queue] && !busy_cur[launch_queue])
   else $error("sht_sched_queue: launch of queue %0d without a known head", i_launch_qid);
 
   a_weighted_charge :
@@ -750,7 +780,7 @@ module sht_sched_queue
     );
 
   a_deq_event_after_launch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_deq_valid |-> busy_r[deq_queue])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_deq_valid |-> busy_cur[deq_queue])
   else $error("sht_sched_queue: deq event for queue %0d that was not launched", i_evt_deq.qid);
 
   a_one_wait :

@@ -136,7 +136,7 @@ module sht_sched_class
             || (shaper_r[p*NUM_PRIOS+c] && !class_pir_ok[p*NUM_PRIOS+c]);
       end
       drop[p] = hold_valid_r[p] && (hold_onehot_r[p] & stopped) != '0;
-      select_need[p] = !(hold_valid_r[p] && look_valid_r[p]) && !drop[p] && !i_commit;
+      select_need[p] = !(hold_valid_r[p] && look_valid_r[p]) && !drop[p];
     end
   end
 
@@ -254,7 +254,7 @@ module sht_sched_class
     catch_class = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic port_quiet;
-      port_quiet = !hold_valid_r[p] && !look_valid_r[p] && !i_commit
+      port_quiet = !hold_valid_r[p] && !look_valid_r[p]
           && (class_ready[p*NUM_PRIOS+:NUM_PRIOS] & ~class_stop[p*NUM_PRIOS+:NUM_PRIOS]) == '0;
       caught[p] = port_quiet && (catch_class_set[p*NUM_PRIOS+:NUM_PRIOS] != '0);
       caught_index[p] = '0;
@@ -435,6 +435,12 @@ module sht_sched_class
           class_def_nxt[p*NUM_PRIOS+c] = class_grown[p*NUM_PRIOS+c];
         end
       end
+    end
+    // A commit cycle selects and catches nothing. The search still runs and only its result is
+    // dropped here, which keeps the commit input off the search.
+    if (i_commit) begin
+      class_def_nxt = class_kept;
+      class_pointer_nxt = class_pointer_r;
     end
     for (int c = 0; c < NUM_ECLASS; c++) begin
       if (i_empty[c]) begin

@@ -492,8 +492,9 @@ and ran nothing.
        a launch either, and keeps its place in the round, so every grant sees
        the last charge (Port level, Shapers). The extra packet of the plan is
        gone.
-     - scheduler unit test shaper_lat (64-byte packets at 20 bytes per cycle),
-       which checks every launch against the buckets of the specification
+     - scheduler unit test shaper_lat (64-byte packets, port 4 at 14 bytes per
+       cycle), which checks every launch against the buckets of the
+       specification (passed, seed 1)
    * - S2
      - A commit lowers a port's rates while its PIR bucket is just below 0. If
        the charge stage's integer part came from the rate of the cycle before,
@@ -503,7 +504,8 @@ and ran nothing.
        configuration inputs as the registered fraction and cap, so the rate
        and burst change together (Registered credits, fits and charges).
      - scheduler unit test shaper_commit, a commit that lowers the rates in
-       traffic, checked against the buckets of the specification
+       traffic, checked against the buckets of the specification (passed,
+       seed 1)
    * - S3
      - The compare of the port deficit with the held packet and the held
        class's pause and PIR terms stay at the head of the port search, so
@@ -521,7 +523,8 @@ and ran nothing.
      - Port level states that eligibility and the pending state of a launch in
        t read the counter with returns up to t - ``CREDIT_LAT``.
      - scheduler unit test credit_lat, which checks every launch against that
-       counter; the pending case itself has no directed test
+       counter and that launches follow a return by exactly ``CREDIT_LAT``
+       (passed, seed 1); the pending case itself has no directed test
    * - S5
      - A charge applied after one more cap loses up to one cycle of rate per
        launch near the cap, so the burst rule for a shaped weighted port is

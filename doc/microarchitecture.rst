@@ -629,6 +629,11 @@ registered. Ports launch at least two cycles apart and classes three, so no
 other charge of the shaper is in flight at that test, and the bucket ends at
 most one packet below the floor.
 
+The class search runs in a commit cycle like in any other, and the commit only
+drops its result (the held selections, deficits and pointers that it would
+write), so the commit input joins the class level at its registers and not
+ahead of its search.
+
 The credit counters are reset to zero, and the first cycle after reset adds
 ``PORT_CREDIT_INIT`` through the same path as a commit that changes it, so the
 reset does not select the counter's next value ahead of its adder. Launches are

@@ -95,10 +95,10 @@ copies.
      - 1,024 cycles
      - clear of the per-queue tables after reset
    * - ``LAUNCH_EG_MIN``
-     - 8 cycles
+     - 9 cycles
      - launch to the first beat of the packet on the egress stream, at least
    * - ``LAUNCH_EG_MAX``
-     - 12 cycles
+     - 13 cycles
      - launch to the first beat on an idle egress stream, at most
    * - ``EG_WINDOW_BEATS``
      - 16 beats
@@ -365,9 +365,14 @@ first takes every beat it has ready, and the other is sent only in cycles in
 which the first has none. The beats of one port always form whole packets in
 order, the packets of one port leave in the order they were launched, and the
 packets of one queue appear in the order they were enqueued. A single packet is
-sent at up to one beat every two cycles, so ``o_eg_tvalid`` may drop between two
-beats of a packet, and packets of n beats of one port alone are sent at up to n
-beats every 2n - 1 cycles.
+sent at up to one beat every three cycles, so ``o_eg_tvalid`` may drop between
+two beats of a packet, and packets of n beats of one port alone are sent at up
+to n beats every 3n - 2 cycles.
+
+Every egress output is driven from a register except ``o_eg_tvalid``, which is
+its register ANDed with ``i_rst_n``. The register alone would still be high in
+the first cycle of a reset, and ``o_eg_tvalid`` must be low in every cycle in
+which ``i_rst_n`` is low (see Reset and initialization).
 
 Credits
 ~~~~~~~
@@ -1830,8 +1835,9 @@ first packet that a strict port launches after the first cycle t of a span in
 which it stays pending is preceded on the egress stream by at most the beats in
 the window in cycle t, which are at most ``EG_WINDOW_BEATS`` + 71, and
 ``EG_PASS_BEATS`` more, of packets of the ports below it. A packet in progress is
-sent at one beat every two cycles or faster while ``i_eg_tready`` is high, so
-with ``i_eg_tready`` high these beats leave within twice their number of cycles.
+sent at one beat every three cycles or faster while ``i_eg_tready`` is high, so
+with ``i_eg_tready`` high these beats leave within three times their number of
+cycles.
 
 A launch charges the packet's bytes to the deficits of its queue, class and
 port, and to the CIR and PIR buckets of its class and of its port where their

@@ -38,9 +38,9 @@ Units
        class and descriptor counters in flops, XOFF hysteresis, WRED datapath
    * - cell buffer
      - ``sht_cellbuf``, ``sht_cellfree``
-     - 32 banks of data, link and count RAMs, per-bank free FIFOs, early
-       five-candidate bank pick and late five-to-three select, reference
-       counts with write-back bypass
+     - 32 banks of data, link and count RAMs, per-bank free FIFOs, read input
+       register, early six-candidate bank pick and late six-to-three select,
+       reference counts with write-back bypass
    * - queue manager
      - ``sht_qm``
      - descriptor pool of 65,536 with its free ring, per-queue state tables for
@@ -53,7 +53,8 @@ Units
    * - dequeue
      - ``sht_deq``
      - descriptor reservation queue, per-port counts of open packets, two
-       walking slots, four-entry skid store, egress stream
+       walking slots, five-entry skid store ending in the egress output
+       register
    * - registers
      - ``sht_regs``
      - APB slave, flop shadow and active registers, banked per-queue and
@@ -101,7 +102,7 @@ Latencies between units
      - 4
      - admission request accepted to decision
    * - ``CB_RD_LAT``
-     - 2
+     - 3
      - cell-pair read accepted to data, link and tag
    * - ``QM_LAUNCH_LAT``
      - 4
@@ -341,24 +342,51 @@ Copies of the charge and credit RAMs serve the spill engine's occupancy reads.
 Cell buffer
 -----------
 
-An ingress pair accepted in cycle Y was given five candidate banks in Y-1
-(banks with a free row, not read two cycles earlier, with no queued spill read).
-In Y the banks read in Y are dropped, the first two survivors take the pair and
-the next one takes a refill cell. The pair is returned in Y+1, and the link of
-the previous pair of the packet is written then. A dequeue read accepted in T
-reads data, link and count RAMs in T, decrements the count through the
-write-back bypass in T+1, and returns data, link and tag in T+2, when the count
-is written back or the row returns to its bank's free FIFO. A pair held in one
-bank is read in T and T+1, and ``o_dqr_ready`` is low in T+1. It is also low in
-the cycle after a one-bank ingress pair is written, because the second cell is
-written then.
+A dequeue read accepted in cycle A is held in an input register and executes
+in A+1, when it reads the data, link and count RAMs of its banks. The count is
+decremented through the write-back bypass in A+2, and data, link and tag return
+in A+3 (``CB_RD_LAT``), when the count is written back or the row returns to its
+bank's free FIFO. A pair held in one bank reads its first cell in A+1 and its
+second in A+2, and ``o_dqr_ready`` is low in A+1. Because the read is held in a
+register, no path runs from the read port to the bank select, the RAMs or a
+ready output.
 
-The reset holds ``o_dqr_ready``, ``o_inw_ready`` and ``o_rfw_ready`` low at the
-ports only, and the late select does not see it. This keeps the reset's buffer
-tree off the select's paths to the refill ready and to the macros. In a reset
-cycle the select may therefore start a read or write that no port took. It
-changes only state that the reset clears or that is written again before it is
-read, and ``o_inw_pair`` and ``o_rfw_cell`` keep their values.
+Write banks are chosen around the reads. An ingress pair accepted in cycle Y
+was given six candidate banks in Y-1 (banks with a free row, no count
+write-back due in Y and no queued spill read). In Y the select drops the banks
+of the registered read that executes in Y and of the second cell of a one-bank
+read pair. The first two survivors take the ingress pair, and the refill cell
+takes the first later survivor that is not its mate's bank. The pair is
+returned in Y+1, and the link of the previous pair of the packet is written
+then. A spill read issues only in a cycle in which no read of that cycle uses
+its bank, so every read executes in the cycle after it was accepted and none
+waits for a write.
+
+Every ready output is formed from registers, so no path runs from an input of
+the cell buffer to one of its outputs. ``o_inw_ready`` is high when the select
+has room for a pair, whatever ``i_inw_two`` says, and ``o_rfw_ready`` is high
+when at least two survivors remain after the first two. The refill cell then
+finds a bank whatever the ingress takes and whichever bank its mate is in. A
+single-cell ingress beat is therefore refused in a cycle with one survivor,
+which needs most candidate banks to be read or excluded at once.
+
+A pair goes to one bank only when a single bank has free rows, and its second
+cell is written in the cycle after it is accepted. That cycle is kept free:
+the ingress and refill writes wait, the spill read yields, and the pair is
+taken only when no count write-back is due. A dequeue read accepted in the
+pair's own cycle would execute in that next cycle, and its banks are not known
+in time. While a single bank has free rows, ``o_dqr_ready`` is therefore low
+in every other cycle (a toggle register), and a one-bank ingress pair is taken
+only in those cycles. The dequeue then reads at up to half rate, which happens
+only when the buffer is within one bank's rows of full.
+
+The ready outputs are low in every cycle of a reset after the first and in
+the first cycle after it (``run_r``). In the first cycle of a reset they still
+show their value from before, and a transfer taken then is dropped, because the
+cell buffer and every unit on its ports clear their state at the end of that
+cycle. An operation started in that cycle changes only state that the reset
+clears or that is written again before it is read, and ``o_inw_pair`` and
+``o_rfw_cell`` keep their values.
 
 Queue manager
 -------------
@@ -543,12 +571,39 @@ first reads whenever it has a read ready and the skid store has room, and the
 other slot reads only in the cycles it leaves, so a throttled stream carries the
 packets nearly one after the other in launch order. A packet of a port whose
 earlier packet is still walking issues no read until that packet has issued its
-last. A slot takes its packet even while the cell buffer holds reads off (the
-second cycle of a one-bank pair), so both slots can hold a packet that has not
-read yet. The packet taken later then waits for the first read of the other.
-Read data returns in order into the skid store, which drives the egress stream,
-and packets therefore start there in launch order. The dequeue sends the
-scheduler a registered pulse for every beat accepted on the egress stream.
+last. A slot takes its packet even while the cell buffer holds reads off, so
+both slots can hold a packet that has not read yet. The packet taken later then
+waits for the first read of the other.
+
+A link returns ``CB_RD_LAT`` (3) cycles after its read and is sent on as the
+next read in the same cycle, so one packet reads at most once every three
+cycles. Packets of n beats of one port alone are read at up to n beats every
+3n - 2 cycles, and two packets of different ports fill the gaps of each
+other.
+
+Read data returns in order into the skid store of five entries, whose first
+entry is the egress output register. A slot reads only while the beats held
+in the store and the reads in flight are fewer than five, which covers the
+four cycles from a read to the cycle in which its beat can leave, so the stream
+can take a beat in every cycle. The output register loads when it is empty or
+its beat is accepted, from the next stored entry or, when none is stored, from
+the data returning in that cycle. A returning beat therefore reaches the
+stream in the cycle after its return, as it did through the store alone.
+``o_eg_tdata``, ``o_eg_tkeep``, ``o_eg_tlast``, ``o_eg_tdest`` and
+``o_eg_tuser`` are register outputs, with the keep mask formed before the
+register. ``o_eg_tvalid`` is its register ANDed with ``i_rst_n``, because the
+specification requires it low in every cycle of a reset and a register cleared
+by a synchronous reset is still high in the first. ``i_eg_tready`` reaches
+only the load enables of the output register and the store's read pointer.
+
+A descriptor that arrives in cycle F (the launch plus ``QM_LAUNCH_LAT``) is in
+the queue head in F+1, where a free slot takes it and issues its first read.
+The read returns in F+4 and the beat is on the stream in F+5, nine cycles after
+the launch (``LAUNCH_EG_MIN``). The dequeue sends the scheduler a registered
+pulse for every beat accepted on the egress stream, and the scheduler's count
+of beats launched and not yet sent includes every beat read into the skid
+store, so the longer read changes the egress window only by the time a beat
+spends in it.
 
 Registers
 ---------
@@ -1321,7 +1376,7 @@ only the depth of the arrays and the widths of their pointers shrink.
 
 The cell buffer is laid out with 8 banks of 512 rows. Eight is the fewest banks
 that the bank pick takes, since it needs a power of two no smaller than its
-five candidates. At 512 rows the count RAM (11 bits) and the free-list RAM
+six candidates. At 512 rows the count RAM (11 bits) and the free-list RAM
 (9 bits) of a bank still pass the 4,096 bits at which the RAM wrapper takes a
 macro, so every bank has the same RAMs as at full size, each with fewer
 macros: four 256 x 256 data macros instead of sixteen, three link macros

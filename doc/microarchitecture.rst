@@ -355,33 +355,60 @@ Write banks are chosen around the reads. An ingress pair accepted in cycle Y
 was given six candidate banks in Y-1 (banks with a free row, no count
 write-back due in Y and no queued spill read). In Y the select drops the banks
 of the registered read that executes in Y and of the second cell of a one-bank
-read pair. The first two survivors take the ingress pair, and the refill cell
-takes the first later survivor that is not its mate's bank. The pair is
-returned in Y+1, and the link of the previous pair of the packet is written
-then. A spill read issues only in a cycle in which no read of that cycle uses
-its bank, so every read executes in the cycle after it was accepted and none
-waits for a write.
+read pair, and the rest are the survivors. The first two survivors take the
+ingress pair, and the refill cell takes the first later survivor that is not
+its mate's bank, or the first later survivor when every one is in the mate's
+bank. The pair is returned in Y+1, and the link of the previous pair of the
+packet is written then. A spill read issues only in a cycle in which no read of
+that cycle uses its bank, so every read executes in the cycle after it was
+accepted and none waits for a write.
 
 Every ready output is formed from registers, so no path runs from an input of
-the cell buffer to one of its outputs. ``o_inw_ready`` is high when the select
-has room for a pair, whatever ``i_inw_two`` says, and ``o_rfw_ready`` is high
-when at least two survivors remain after the first two. The refill cell then
-finds a bank whatever the ingress takes and whichever bank its mate is in. A
-single-cell ingress beat is therefore refused in a cycle with one survivor,
-which needs most candidate banks to be read or excluded at once.
+the cell buffer to one of its outputs. The select counts the survivors, which
+needs only registers, and sets the readies from the count alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Survivors
+     - ``o_inw_ready``
+     - ``o_rfw_ready``
+   * - three or more
+     - high
+     - high
+   * - two
+     - high in turn cycles
+     - high in the other cycles
+   * - one, the only bank with free rows
+     - high in turn cycles, for a pair in that bank
+     - high in the other cycles
+   * - one, other banks with free rows
+     - low
+     - high
+   * - none
+     - low
+     - low
+
+``o_inw_ready`` means room for a pair, whatever ``i_inw_two`` says, so a
+single-cell beat waits in a cycle with one survivor. The turn is a register
+that toggles every cycle. With three survivors the refill cell finds one
+whatever the ingress takes, and where the ingress can take every survivor the
+two writers are ready in alternate cycles. The mate rule does not decide the
+ready, so a refill cell whose only survivors are in its mate's bank is written
+there and its pair is read in two cycles. Before, such a cell waited.
 
 A pair goes to one bank only when a single bank has free rows, and its second
 cell is written in the cycle after it is accepted. That cycle is kept free:
 the ingress and refill writes wait, the spill read yields, and the pair is
 taken only when no count write-back is due. A dequeue read accepted in the
 pair's own cycle would execute in that next cycle, and its banks are not known
-in time. While a single bank has free rows, ``o_dqr_ready`` is therefore low
-in every other cycle (a toggle register), and a one-bank ingress pair is taken
-only in those cycles. The dequeue then reads at up to half rate, which happens
-only when the buffer is within one bank's rows of full.
+in time, so ``o_dqr_ready`` is low in the turn cycles while a single bank has
+free rows. The dequeue then reads at up to half rate, which happens only when
+the buffer is within one bank's rows of full.
 
 The ready outputs are low in every cycle of a reset after the first and in
-the first cycle after it (``run_r``). In the first cycle of a reset they still
+the first cycle after it, through the register behind ``o_init_done``. In the first cycle of a reset they still
 show their value from before, and a transfer taken then is dropped, because the
 cell buffer and every unit on its ports clear their state at the end of that
 cycle. An operation started in that cycle changes only state that the reset

@@ -357,8 +357,7 @@ write-back due in Y and no queued spill read). In Y the select drops the banks
 of the registered read that executes in Y and of the second cell of a one-bank
 read pair, and the rest are the survivors. The first two survivors take the
 ingress pair, and the refill cell takes the first later survivor that is not
-its mate's bank, or the first later survivor when every one is in the mate's
-bank. The pair is returned in Y+1, and the link of the previous pair of the
+in its mate's bank. The pair is returned in Y+1, and the link of the previous pair of the
 packet is written then. A spill read issues only in a cycle in which no read of
 that cycle uses its bank, so every read executes in the cycle after it was
 accepted and none waits for a write.
@@ -374,10 +373,10 @@ needs only registers, and sets the readies from the count alone:
    * - Survivors
      - ``o_inw_ready``
      - ``o_rfw_ready``
-   * - three or more
+   * - four or more
      - high
      - high
-   * - two
+   * - two or three
      - high in turn cycles
      - high in the other cycles
    * - one, the only bank with free rows
@@ -392,11 +391,12 @@ needs only registers, and sets the readies from the count alone:
 
 ``o_inw_ready`` means room for a pair, whatever ``i_inw_two`` says, so a
 single-cell beat waits in a cycle with one survivor. The turn is a register
-that toggles every cycle. With three survivors the refill cell finds one
-whatever the ingress takes, and where the ingress can take every survivor the
-two writers are ready in alternate cycles. The mate rule does not decide the
-ready, so a refill cell whose only survivors are in its mate's bank is written
-there and its pair is read in two cycles. Before, such a cell waited.
+that toggles every cycle. With four survivors the refill cell finds one outside
+its mate's bank whatever the ingress takes, and with two or three the two
+writers are ready in alternate cycles, so the refill cell again has two
+survivors to choose from. With a single survivor the mate is not looked at, and
+a refill cell whose mate is in that bank is written there, and its pair is read
+in two cycles. Before, such a cell waited.
 
 A pair goes to one bank only when a single bank has free rows, and its second
 cell is written in the cycle after it is accepted. That cycle is kept free:

@@ -784,3 +784,89 @@ built, and while it was first run.
        granted before the abandon was picked.
      - spill bresp_error and abort_held (turns from a failed write to its
        abandon checked)
+
+
+Cell buffer read register
+-------------------------
+
+The cases below were found when the plan to hold the dequeue read in a
+register at the cell buffer's input, to form every cell buffer ready from
+registers and to drive the egress stream from registers was reviewed in the
+same way, before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - With the link returned with the data three cycles after its read, one
+       port's run of 129-byte packets takes four cycles per packet (143.75
+       Mpps). Ports 0 to 3 at 25 Gb/s and port 4 at 100 Gb/s with port quanta
+       of 2,048 and 8,192 bytes, all backlogged after ``i_eg_tready`` was low,
+       launch long runs of port 4, and the stream falls to about 176 Gb/s.
+     - high
+     - The link leaves the link RAM in the cycle after the read executes and
+       goes out through the bank select without a register, two cycles after
+       the read was accepted (``CB_LINK_LAT``), while data and tag keep three.
+       A packet reads once every two cycles again, n beats every 2n - 1
+       cycles (Egress stream).
+     - deq hol129 and hol257 (one port, back to back) and stream; a top-level
+       run of this case is not in the regression
+   * - K2
+     - A single survivor is counted as one survivor whether its bank holds one
+       free row or two, so an ingress pair can be taken into a bank with one
+       row. A candidate picked before a pop of the last cycle can also have
+       run dry.
+     - high
+     - A candidate survives only while its bank's free FIFO shows a head row
+       after the pops of the last cycle, and a one-bank pair also needs the
+       second row (Cell buffer). Both are read from the free FIFOs' registers.
+     - cellbuf one_bank_last_row and one_bank_pairs
+   * - K3
+     - The ready table left out the cycle after a one-bank ingress pair, so a
+       refill cell could be written into the pair's bank beside its second
+       cell.
+     - medium
+     - Both write readies are low in that cycle, the spill read of the bank
+       yields, and the pair is taken only with no count write-back due then
+       (the first row of the write-ready table).
+     - cellbuf one_bank_last_row, one_bank_pairs and the per-bank access
+       assertions
+   * - K4
+     - The plan did not say what the refill free, spill read and commit link
+       readies are formed from, and a free ready that looks at the free's own
+       bank would be a path from input to output.
+     - medium
+     - Each of them is a one-entry register, whose ready is its empty flag or
+       its own departure, formed from registered state. Every ready is listed
+       with its registers (Cell buffer).
+     - cellbuf layout, port-to-port group of the corner report
+   * - K5
+     - ``o_eg_tvalid`` is a register ANDed with ``i_rst_n``, a path from input to
+       output that synthesis of the unplaced netlist leaves untimed.
+     - low
+     - Named as the one exception in Egress stream and Dequeue, timed by the
+       layout.
+     - deq layout, port-to-port group of the corner report
+   * - K6
+     - The strict-port rule said the lower beats ahead of a waking strict port
+       leave within a multiple of their number of cycles, which leaves out
+       the launch latency of the last of them.
+     - low
+     - The time sentence is replaced by the launch bounds (Port level). The
+       bound stays in beats.
+     - strict_priority_port, seeds 1 to 3
+   * - K7
+     - After ``i_eg_tready`` was low, beats leave the skid store in read order,
+       so a beat of the later packet can leave ahead of one of the earlier
+       packet, against the rule that the earlier packet takes every beat it
+       has ready. This was so before this change.
+     - low
+     - The rule now says that the earlier packet reads first and that beats
+       are sent in read order (Egress stream).
+     - dwrr_shares_port and strict_priority_port under throttling

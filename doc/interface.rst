@@ -361,13 +361,15 @@ of a packet. The block does not change packet bytes.
 Packets start on the egress stream in the order they were launched. Up to two
 packets are in progress at once, and they are always for different ports, so a
 receiver must demultiplex by ``o_eg_tdest``. Of the two, the packet launched
-first takes every beat it has ready, and the other is sent only in cycles in
-which the first has none. The beats of one port always form whole packets in
+first reads a beat out of the buffer whenever it has one ready, and the other
+reads only in cycles in which the first has none. Beats are sent in the order
+they were read, so after ``i_eg_tready`` was low a beat of the later packet can
+be sent ahead of a beat of the earlier one. The beats of one port always form whole packets in
 order, the packets of one port leave in the order they were launched, and the
 packets of one queue appear in the order they were enqueued. A single packet is
-sent at up to one beat every three cycles, so ``o_eg_tvalid`` may drop between
-two beats of a packet, and packets of n beats of one port alone are sent at up
-to n beats every 3n - 2 cycles.
+sent at up to one beat every two cycles, so ``o_eg_tvalid`` may drop between two
+beats of a packet, and packets of n beats of one port alone are sent at up to n
+beats every 2n - 1 cycles.
 
 Every egress output is driven from a register except ``o_eg_tvalid``, which is
 its register ANDed with ``i_rst_n``. The register alone would still be high in
@@ -1834,10 +1836,10 @@ longer pending. Because packets start on the egress stream in launch order, the
 first packet that a strict port launches after the first cycle t of a span in
 which it stays pending is preceded on the egress stream by at most the beats in
 the window in cycle t, which are at most ``EG_WINDOW_BEATS`` + 71, and
-``EG_PASS_BEATS`` more, of packets of the ports below it. A packet in progress is
-sent at one beat every three cycles or faster while ``i_eg_tready`` is high, so
-with ``i_eg_tready`` high these beats leave within three times their number of
-cycles.
+``EG_PASS_BEATS`` more, of packets of the ports below it. The bound is in beats
+only. The time these beats take also depends on the launch of the last of them,
+whose first beat is sent ``LAUNCH_EG_MIN`` to ``LAUNCH_EG_MAX`` cycles after it
+on an idle stream.
 
 A launch charges the packet's bytes to the deficits of its queue, class and
 port, and to the CIR and PIR buckets of its class and of its port where their

@@ -101,9 +101,12 @@ Latencies between units
    * - ``ADM_LAT``
      - 4
      - admission request accepted to decision
+   * - ``CB_LINK_LAT``
+     - 2
+     - cell-pair read accepted to its link
    * - ``CB_RD_LAT``
      - 3
-     - cell-pair read accepted to data, link and tag
+     - cell-pair read accepted to data and tag
    * - ``QM_LAUNCH_LAT``
      - 4
      - scheduler launch to popped descriptor and release
@@ -343,49 +346,81 @@ Cell buffer
 -----------
 
 A dequeue read accepted in cycle A is held in an input register and executes
-in A+1, when it reads the data, link and count RAMs of its banks. The count is
-decremented through the write-back bypass in A+2, and data, link and tag return
-in A+3 (``CB_RD_LAT``), when the count is written back or the row returns to its
-bank's free FIFO. A pair held in one bank reads its first cell in A+1 and its
-second in A+2, and ``o_dqr_ready`` is low in A+1. Because the read is held in a
-register, no path runs from the read port to the bank select, the RAMs or a
-ready output.
+in A+1, when it reads the data, link and count RAMs of its banks. The link of
+the pair leaves the link RAM in A+2 and goes out through the bank select
+without a register (``CB_LINK_LAT``), so the dequeue can send it on as its next
+read in A+2. The count is decremented through the write-back bypass in A+2,
+and data and tag return from a register in A+3 (``CB_RD_LAT``), when the count
+is written back or the row returns to its bank's free FIFO. A pair held in one
+bank reads its first cell in A+1 and its second in A+2, and ``o_dqr_ready`` is
+low in A+1. The second cell of such a pair leaves its RAM in A+3 and joins the
+returned data there. Because the read is held in a register, no path runs from
+the read port to the bank select, the RAMs or a ready output.
 
 Write banks are chosen around the reads. An ingress pair accepted in cycle Y
 was given six candidate banks in Y-1 (banks with a free row, no count
-write-back due in Y and no queued spill read). In Y the select drops the banks
-of the registered read that executes in Y and of the second cell of a one-bank
-read pair, and the rest are the survivors. The first two survivors take the
-ingress pair, and the refill cell takes the first later survivor that is not
-in its mate's bank. The pair is returned in Y+1, and the link of the previous pair of the
-packet is written then. A spill read issues only in a cycle in which no read of
-that cycle uses its bank, so every read executes in the cycle after it was
-accepted and none waits for a write.
+write-back due in Y and no queued spill read). In Y the select drops a
+candidate whose free FIFO no longer shows a head row after the pops of Y-1,
+and the banks of the registered read that executes in Y and of the second cell
+of a one-bank read pair. The rest are the survivors. The first two survivors
+take the ingress pair, and the refill cell takes the first later survivor that
+is not in its mate's bank. The pair is returned in Y+1, and the link of the
+previous pair of the packet is written then. A spill read issues only in a
+cycle in which no read of that cycle uses its bank, so every read executes in
+the cycle after it was accepted and none waits for a write.
 
 Every ready output is formed from registers, so no path runs from an input of
-the cell buffer to one of its outputs. The select counts the survivors, which
-needs only registers, and sets the readies from the count alone:
+the cell buffer to one of its outputs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Ready
+     - Formed from
+   * - ``o_dqr_ready``
+     - the registered read (low when it is a one-bank pair), the one-bank flag
+       of the bank pick and the turn
+   * - ``o_inw_ready``
+     - the survivors, the live free FIFO heads, the pending second cell of a
+       one-bank ingress pair and the turn, as in the table below
+   * - ``o_rfw_ready``
+     - the same, as in the table below
+   * - ``o_spr_ready``
+     - the last entry of the spill queue
+   * - ``o_lnk_ready``
+     - the held commit link, which is written unless the ingress link write
+       of the last cycle uses its bank
+   * - ``o_rff_ready``
+     - the held refill free, which is carried out unless its bank has a
+       registered read, a spill read or a returned row in that cycle
+
+The write readies follow the number of survivors, which needs only registers:
 
 .. list-table::
    :header-rows: 1
    :widths: 30 35 35
 
-   * - Survivors
+   * - Cycle
      - ``o_inw_ready``
      - ``o_rfw_ready``
-   * - four or more
+   * - after a one-bank ingress pair
+     - low
+     - low
+   * - four or more survivors
      - high
      - high
-   * - two or three
+   * - two or three survivors
      - high in turn cycles
      - high in the other cycles
-   * - one, the only bank with free rows
-     - high in turn cycles, for a pair in that bank
+   * - one survivor, the only bank with free rows, with a second free row and
+       no count write-back due in the next cycle
+     - high in turn cycles
      - high in the other cycles
-   * - one, other banks with free rows
+   * - one survivor, otherwise
      - low
      - high
-   * - none
+   * - no survivor
      - low
      - low
 
@@ -396,24 +431,25 @@ its mate's bank whatever the ingress takes, and with two or three the two
 writers are ready in alternate cycles, so the refill cell again has two
 survivors to choose from. With a single survivor the mate is not looked at, and
 a refill cell whose mate is in that bank is written there, and its pair is read
-in two cycles. Before, such a cell waited.
+in two cycles.
 
 A pair goes to one bank only when a single bank has free rows, and its second
 cell is written in the cycle after it is accepted. That cycle is kept free:
-the ingress and refill writes wait, the spill read yields, and the pair is
-taken only when no count write-back is due. A dequeue read accepted in the
-pair's own cycle would execute in that next cycle, and its banks are not known
-in time, so ``o_dqr_ready`` is low in the turn cycles while a single bank has
-free rows. The dequeue then reads at up to half rate, which happens only when
-the buffer is within one bank's rows of full.
+the ingress and refill writes wait, the spill read of that bank yields, and
+the pair is taken only when the bank holds a second row and no count
+write-back is due in that cycle. A dequeue read accepted in the pair's own
+cycle would execute in that next cycle, and its banks are not known in time,
+so ``o_dqr_ready`` is low in the turn cycles while a single bank has free rows.
+The dequeue then reads at up to half rate, which happens only when the buffer
+is within one bank's rows of full.
 
 The ready outputs are low in every cycle of a reset after the first and in
-the first cycle after it, through the register behind ``o_init_done``. In the first cycle of a reset they still
-show their value from before, and a transfer taken then is dropped, because the
-cell buffer and every unit on its ports clear their state at the end of that
-cycle. An operation started in that cycle changes only state that the reset
-clears or that is written again before it is read, and ``o_inw_pair`` and
-``o_rfw_cell`` keep their values.
+the first cycle after it, through the register behind ``o_init_done``. In the
+first cycle of a reset they still show their value from before, and a transfer
+taken then is dropped, because the cell buffer and every unit on its ports
+clear their state at the end of that cycle. An operation started in that cycle
+changes only state that the reset clears or that is written again before it is
+read, and ``o_inw_pair`` and ``o_rfw_cell`` keep their values.
 
 Queue manager
 -------------
@@ -602,11 +638,11 @@ last. A slot takes its packet even while the cell buffer holds reads off, so
 both slots can hold a packet that has not read yet. The packet taken later then
 waits for the first read of the other.
 
-A link returns ``CB_RD_LAT`` (3) cycles after its read and is sent on as the
-next read in the same cycle, so one packet reads at most once every three
-cycles. Packets of n beats of one port alone are read at up to n beats every
-3n - 2 cycles, and two packets of different ports fill the gaps of each
-other.
+A link returns ``CB_LINK_LAT`` (2) cycles after its read and is sent on as
+the next read in the same cycle, so one packet reads at most once every two
+cycles, and packets of n beats of one port alone are read at up to n beats
+every 2n - 1 cycles. The link comes straight from the cell buffer's link RAMs
+through its bank select, and the path ends in the cell buffer's read register.
 
 Read data returns in order into the skid store of five entries, whose first
 entry is the egress output register. A slot reads only while the beats held
@@ -620,8 +656,15 @@ stream in the cycle after its return, as it did through the store alone.
 ``o_eg_tuser`` are register outputs, with the keep mask formed before the
 register. ``o_eg_tvalid`` is its register ANDed with ``i_rst_n``, because the
 specification requires it low in every cycle of a reset and a register cleared
-by a synchronous reset is still high in the first. ``i_eg_tready`` reaches
+by a synchronous reset is still high in the first. This AND is the one egress
+path from an input, and its input should be buffered from the port apart from
+the reset tree. Synthesis of the unplaced netlist leaves ``i_rst_n`` untimed
+(see Constraints), so only the layout times this path. ``i_eg_tready`` reaches
 only the load enables of the output register and the store's read pointer.
+
+Beats leave in the order they were read. After ``i_eg_tready`` was low, the
+store can hold a beat of the newer packet ahead of a later beat of the older
+one, and the newer beat leaves first.
 
 A descriptor that arrives in cycle F (the launch plus ``QM_LAUNCH_LAT``) is in
 the queue head in F+1, where a free slot takes it and issues its first read.
@@ -629,7 +672,7 @@ The read returns in F+4 and the beat is on the stream in F+5, nine cycles after
 the launch (``LAUNCH_EG_MIN``). The dequeue sends the scheduler a registered
 pulse for every beat accepted on the egress stream, and the scheduler's count
 of beats launched and not yet sent includes every beat read into the skid
-store, so the longer read changes the egress window only by the time a beat
+store, so the read latency changes the egress window only by the time a beat
 spends in it.
 
 Registers

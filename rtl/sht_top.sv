@@ -181,7 +181,8 @@ module sht_top
   logic [3:0] dqr_tag;
   logic dqd_valid;
   logic [BEAT_DATA_W-1:0] dqd_data;
-  pair_t dqd_next;
+  logic dql_valid;
+  pair_t dql_next;
   logic [3:0] dqd_tag;
   cell_cnt_t free_cells;
   logic cellbuf_init_done;
@@ -611,7 +612,8 @@ module sht_top
       .i_dqr_tag       (dqr_tag),
       .o_dqd_valid     (dqd_valid),
       .o_dqd_data      (dqd_data),
-      .o_dqd_next      (dqd_next),
+      .o_dql_valid     (dql_valid),
+      .o_dql_next      (dql_next),
       .o_dqd_tag       (dqd_tag),
       .i_spr_valid     (spr_valid),
       .o_spr_ready     (spr_ready),
@@ -1038,7 +1040,8 @@ module sht_top
       .o_dqr_tag           (dqr_tag),
       .i_dqd_valid         (dqd_valid),
       .i_dqd_data          (dqd_data),
-      .i_dqd_next          (dqd_next),
+      .i_dql_valid         (dql_valid),
+      .i_dql_next          (dql_next),
       .i_dqd_tag           (dqd_tag),
       .o_eg_tvalid         (o_eg_tvalid),
       .i_eg_tready         (i_eg_tready),

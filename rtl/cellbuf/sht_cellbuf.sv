@@ -29,8 +29,9 @@ module sht_cellbuf
     input  logic       [    DQ_TAG_W-1:0] i_dqr_tag,
     output logic                          o_dqd_valid,
     output logic       [ BEAT_DATA_W-1:0] o_dqd_data,
-    output pair_t                         o_dqd_next,
     output logic       [    DQ_TAG_W-1:0] o_dqd_tag,
+    output logic                          o_dql_valid,
+    output pair_t                         o_dql_next,
     // spill read
     input  logic                          i_spr_valid,
     output logic                          o_spr_ready,
@@ -85,8 +86,15 @@ module sht_cellbuf
   logic [NUM_BANKS-1:0] eligible;
   logic [NUM_BANKS-1:0] excluded;
 
-  // read ports
+  // read register and read ports
   logic dqr_ready;
+  logic dq_accept;
+  logic dqr_valid_r;
+  pair_t dqr_pair_r;
+  logic [DQ_TAG_W-1:0] dqr_tag_r;
+  logic dqr_one_bank_r;
+  logic turn_r;
+  logic single_wait_r;
   logic dq_fire;
   logic dq_one_bank;
   logic second_read_r;
@@ -177,20 +185,43 @@ module sht_cellbuf
   logic [CELL_DATA_W-1:0] dqd_high_r;
   logic dqd_high_late_r;
   bank_t dqd_high_bank_r;
-  pair_t dqd_next_r;
   logic [DQ_TAG_W-1:0] dqd_tag_r;
   logic spd_valid_r;
   logic [CELL_DATA_W-1:0] spd_data_r;
   pair_t spd_next_r;
   logic init_done_r;
 
-  // The reset gates the dequeue, ingress and refill readies only at the ports, to keep it off
-  // the late select. Inside, a transfer may then start in reset, and it changes only state that
-  // the reset clears or that is written again before it is read.
-  assign dqr_ready = !second_read_r && !hold_valid_r;
-  assign o_dqr_ready = i_rst_n && dqr_ready;
-  assign dq_fire = i_dqr_valid && dqr_ready;
-  assign dq_one_bank = i_dqr_pair.two && (i_dqr_pair.c0.bank == i_dqr_pair.c1.bank);
+  // Readies are formed from registers only. They come up with init_done_r, so a transfer taken in
+  // the first cycle of a reset is dropped by the reset of both sides.
+  // A one-bank ingress pair is taken only in turn cycles, where no read is accepted, because its
+  // second cell is written in the cycle the read would execute.
+  assign dqr_ready = init_done_r && !(dqr_valid_r && dqr_one_bank_r) && !(one_bank_ok && turn_r);
+  assign o_dqr_ready = dqr_ready;
+  assign dq_accept = i_dqr_valid && dqr_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dqr_valid_r <= 1'b0;
+      turn_r <= 1'b0;
+      single_wait_r <= 1'b0;
+    end else begin
+      dqr_valid_r <= dq_accept;
+      turn_r <= !turn_r;
+      single_wait_r <= i_inw_valid && !i_inw_two && !inw_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dq_accept) begin
+      dqr_pair_r <= i_dqr_pair;
+      dqr_tag_r <= i_dqr_tag;
+      dqr_one_bank_r <= i_dqr_pair.two && (i_dqr_pair.c0.bank == i_dqr_pair.c1.bank);
+    end
+  end
+
+  // the registered read executes now
+  assign dq_fire = dqr_valid_r;
+  assign dq_one_bank = dqr_one_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -202,14 +233,14 @@ module sht_cellbuf
 
   always_ff @(posedge i_clk) begin
     if (dq_fire) begin
-      second_cell_r <= i_dqr_pair.c1;
+      second_cell_r <= dqr_pair_r.c1;
     end
   end
 
   assign rd_valid[RD_DQ0] = dq_fire;
-  assign rd_cell[RD_DQ0] = i_dqr_pair.c0;
-  assign rd_valid[RD_DQ1] = second_read_r || (dq_fire && i_dqr_pair.two && !dq_one_bank);
-  assign rd_cell[RD_DQ1] = second_read_r ? second_cell_r : i_dqr_pair.c1;
+  assign rd_cell[RD_DQ0] = dqr_pair_r.c0;
+  assign rd_valid[RD_DQ1] = second_read_r || (dq_fire && dqr_pair_r.two && !dq_one_bank);
+  assign rd_cell[RD_DQ1] = second_read_r ? second_cell_r : dqr_pair_r.c1;
 
   // spill reads wait a cycle in the queue so the pick can avoid their banks
   assign sp_fire = spq_valid_r[0] && spq_armed_r
@@ -219,7 +250,7 @@ module sht_cellbuf
   assign rd_valid[RD_SPILL] = sp_fire;
   assign rd_cell[RD_SPILL] = spq_cell_r[0];
 
-  assign o_spr_ready = i_rst_n && !spq_valid_r[SPILL_QUEUE_DEPTH-1];
+  assign o_spr_ready = init_done_r && !spq_valid_r[SPILL_QUEUE_DEPTH-1];
   assign spr_fire = i_spr_valid && o_spr_ready;
 
   // an entry already queued in this cycle may issue from the head in the next
@@ -304,11 +335,14 @@ module sht_cellbuf
       .i_one_bank_second(one_bank_second),
       .i_read0_valid    (rd_valid[RD_DQ0]),
       .i_read0_bank     (rd_cell[RD_DQ0].bank),
-      .i_read1_valid    (dq_fire && i_dqr_pair.two),
-      .i_read1_bank     (i_dqr_pair.c1.bank),
+      .i_read1_valid    (dq_fire && dqr_pair_r.two),
+      .i_read1_bank     (dqr_pair_r.c1.bank),
       .i_read2_valid    (second_read_r),
       .i_read2_bank     (second_cell_r.bank),
       .i_hold_busy      (hold_valid_r),
+      .i_open           (init_done_r),
+      .i_turn           (turn_r),
+      .i_single_wait    (single_wait_r),
       .i_inw_valid      (i_inw_valid),
       .i_inw_two        (i_inw_two),
       .i_rfw_mate_valid (i_rfw_mate_valid),
@@ -321,8 +355,8 @@ module sht_cellbuf
       .o_rfw_slot       (rfw_slot)
   );
 
-  assign o_inw_ready = i_rst_n && inw_ready;
-  assign o_rfw_ready = i_rst_n && rfw_ready;
+  assign o_inw_ready = inw_ready;
+  assign o_rfw_ready = rfw_ready;
   assign inw_fire = i_inw_valid && inw_ready;
   assign rfw_fire = i_rfw_valid && rfw_ready;
 
@@ -422,7 +456,7 @@ module sht_cellbuf
 
   // commit link writes yield to the ingress link of the same bank
   assign lnk_fire = lnk_valid_r && !(link_wb_r && (link_wb_cell_r.bank == lnk_cell_r.bank));
-  assign o_lnk_ready = i_rst_n && (!lnk_valid_r || lnk_fire);
+  assign o_lnk_ready = init_done_r && (!lnk_valid_r || lnk_fire);
   assign lnk_accept = i_lnk_valid && o_lnk_ready;
 
   always_ff @(posedge i_clk) begin
@@ -444,7 +478,7 @@ module sht_cellbuf
   assign rff_fire = rff_valid_r && !push_busy[rff_cell_r.bank[BW-1:0]]
       && !(rd_valid[RD_DQ0] && (rd_cell[RD_DQ0].bank == rff_cell_r.bank))
       && !(rd_valid[RD_SPILL] && (rd_cell[RD_SPILL].bank == rff_cell_r.bank));
-  assign o_rff_ready = i_rst_n && (!rff_valid_r || rff_fire);
+  assign o_rff_ready = init_done_r && (!rff_valid_r || rff_fire);
   assign rff_accept = i_rff_valid && o_rff_ready;
 
   always_ff @(posedge i_clk) begin
@@ -627,11 +661,11 @@ module sht_cellbuf
   end
 
   always_ff @(posedge i_clk) begin
-    dq_s1_tag_r <= i_dqr_tag;
-    dq_s1_two_r <= i_dqr_pair.two;
+    dq_s1_tag_r <= dqr_tag_r;
+    dq_s1_two_r <= dqr_pair_r.two;
     dq_s1_one_bank_r <= dq_one_bank;
-    dq_s1_bank0_r <= i_dqr_pair.c0.bank;
-    dq_s1_bank1_r <= i_dqr_pair.c1.bank;
+    dq_s1_bank0_r <= dqr_pair_r.c0.bank;
+    dq_s1_bank1_r <= dqr_pair_r.c1.bank;
     sp_s1_bank_r <= spq_cell_r[0].bank;
 
     dqd_tag_r <= dq_s1_tag_r;
@@ -639,7 +673,6 @@ module sht_cellbuf
     dqd_high_r <= (dq_s1_two_r && !dq_s1_one_bank_r) ? data_rdata[dq_s1_bank1_r[BW-1:0]] : '0;
     dqd_high_late_r <= dq_s1_two_r && dq_s1_one_bank_r;
     dqd_high_bank_r <= dq_s1_bank1_r;
-    dqd_next_r <= link_rdata[dq_s1_bank0_r[BW-1:0]];
 
     spd_data_r <= data_rdata[sp_s1_bank_r[BW-1:0]];
     spd_next_r <= link_rdata[sp_s1_bank_r[BW-1:0]];
@@ -652,8 +685,11 @@ module sht_cellbuf
   assign o_dqd_data = {
     dqd_high_late_r ? data_rdata[dqd_high_bank_r[BW-1:0]] : dqd_high_r, dqd_low_r
   };
-  assign o_dqd_next = dqd_next_r;
   assign o_dqd_tag = dqd_tag_r;
+
+  // the link leaves its ram a cycle ahead of the data, so a packet reads every two cycles
+  assign o_dql_valid = dq_s1_valid_r;
+  assign o_dql_next = link_rdata[dq_s1_bank0_r[BW-1:0]];
   assign o_spd_valid = spd_valid_r;
   assign o_spd_data = spd_data_r;
   assign o_spd_meta = '{next: spd_next_r, eop: spd_eop_r, last_bytes: spd_last_bytes_r};
@@ -665,12 +701,16 @@ module sht_cellbuf
   a_read_wait_only_second :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && $past(
       i_rst_n
-  ) && !o_dqr_ready) |-> $past(
-      dq_fire && dq_one_bank
-  ) || $past(
-      inw_one_bank
-  ))
+  ) && init_done_r && !o_dqr_ready) |-> $past(
+      dq_accept && i_dqr_pair.two && (i_dqr_pair.c0.bank == i_dqr_pair.c1.bank)
+  ) || (one_bank_ok && turn_r))
   else $error("sht_cellbuf: dequeue read held off");
+  a_one_bank_pair_in_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inw_one_bank |-> turn_r && !dqr_ready)
+  else $error("sht_cellbuf: one-bank ingress pair taken with the dequeue ready");
+  a_hold_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_valid_r |-> !dqr_valid_r)
+  else $error("sht_cellbuf: read executes beside the second cell of a one-bank pair");
   a_hold_bank_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hold_valid_r |-> !(rd_valid[RD_DQ1] && (rd_cell[RD_DQ1].bank == hold_cell_r.bank)))
@@ -682,8 +722,9 @@ module sht_cellbuf
       (o_inw_pair_valid && o_inw_pair.two) |-> (o_inw_pair.c0 != o_inw_pair.c1));
   a_refill_avoids_mate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (rfw_fire && i_rfw_mate_valid) |-> (pick_rfw.bank != i_rfw_mate.bank))
-  else $error("sht_cellbuf: refill cell placed in its mate's bank");
+      (rfw_fire && i_rfw_mate_valid) |-> (pick_rfw.bank != i_rfw_mate.bank)
+      || ($countones(u_sel.alive) == 1))
+  else $error("sht_cellbuf: refill cell placed in its mate's bank beside another survivor");
   // packet sequence seen by the link logic
   logic pkt_open_r;
 
@@ -712,7 +753,9 @@ module sht_cellbuf
   else $error("sht_cellbuf: beat breaks the packet sequence");
   a_inw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rst_n && i_inw_valid && !o_inw_ready) |=> i_inw_valid);
+      (i_rst_n && i_inw_valid && !o_inw_ready) |=> i_inw_valid && $stable(
+      i_inw_two
+  ));
   a_rfw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_rst_n && i_rfw_valid && !o_rfw_ready) |=> i_rfw_valid);

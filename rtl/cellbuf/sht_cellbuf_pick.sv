@@ -91,9 +91,18 @@ module sht_cellbuf_pick
         o_cand_onehot[k]
     ) && (o_cand_valid[k] == (|o_cand_onehot[k])));
   end
+  logic [NUM_BANKS-1:0] cand_any;
+
+  always_comb begin
+    cand_any = '0;
+    for (int k = 0; k < NUM_CANDS; k++) begin
+      cand_any = cand_any | o_cand_onehot[k];
+    end
+  end
+
   a_cands_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      o_cand_onehot[0] | o_cand_onehot[1] | o_cand_onehot[2] | o_cand_onehot[3] | o_cand_onehot[4]
+      cand_any
   ) == $countones(
       o_cand_valid
   ));

@@ -5,7 +5,7 @@ package sht_cellbuf_pkg;
   localparam int unsigned DQ_TAG_W = 4;
 
   // late select and read ports
-  localparam int unsigned NUM_CANDS = 5;
+  localparam int unsigned NUM_CANDS = 6;
   localparam int unsigned NUM_RD_PORTS = 3;
   localparam int unsigned RD_DQ0 = 0;
   localparam int unsigned RD_DQ1 = 1;

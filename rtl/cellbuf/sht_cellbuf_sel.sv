@@ -8,7 +8,7 @@ module sht_cellbuf_sel
     input  logic  [NUM_CANDS-1:0] i_cand_head,
     input  logic                  i_one_bank_ok,
     input  logic                  i_one_bank_second,
-    // dequeue reads of this cycle
+    // registered dequeue reads executing this cycle
     input  logic                  i_read0_valid,
     input  bank_t                 i_read0_bank,
     input  logic                  i_read1_valid,
@@ -17,6 +17,10 @@ module sht_cellbuf_sel
     input  bank_t                 i_read2_bank,
     // writers
     input  logic                  i_hold_busy,
+    input  logic                  i_open,
+    input  logic                  i_turn,
+    // the beat offered now is a single cell that was refused last cycle
+    input  logic                  i_single_wait,
     input  logic                  i_inw_valid,
     input  logic                  i_inw_two,
     input  logic                  i_rfw_mate_valid,
@@ -34,6 +38,12 @@ module sht_cellbuf_sel
   logic [NUM_CANDS-1:0] second;
   logic [NUM_CANDS-1:0] mate;
   logic [NUM_CANDS-1:0] left;
+  logic [NUM_CANDS-1:0] far;
+  logic [NUM_CANDS-1:0] pick;
+  logic [$clog2(NUM_CANDS+1)-1:0] survivors;
+  logic plenty;
+  logic pair_room;
+  logic cell_room;
   logic inw_fits;
   logic inw_fire;
   logic two_banks;
@@ -61,10 +71,14 @@ module sht_cellbuf_sel
     end
   end
 
-  // ingress pair first, a single bank only when it is the sole one with free rows
+  // The readies look at registers only. With four survivors both writers fit, and with fewer the
+  // ingress and refill take turns, so neither ready waits on the other's valid or the mate.
+  assign survivors = $bits(survivors)'($countones(alive));
+  assign plenty = survivors >= 4;
   assign two_banks = |second;
-  assign inw_fits = !i_hold_busy && (i_inw_two ? (two_banks || (i_one_bank_ok && i_one_bank_second && alive[0]))
-                                              : (|first));
+  assign pair_room = two_banks || (i_one_bank_ok && i_one_bank_second && alive[0] && i_turn);
+  assign cell_room = i_single_wait && (|first);
+  assign inw_fits = i_open && !i_hold_busy && (pair_room || cell_room) && (plenty || i_turn);
   assign inw_fire = i_inw_valid && inw_fits;
 
   assign o_inw_ready = inw_fits;
@@ -72,18 +86,20 @@ module sht_cellbuf_sel
   assign o_inw_slot1 = (inw_fire && i_inw_two && two_banks) ? second : '0;
   assign o_inw_one_bank = inw_fire && i_inw_two && !two_banks;
 
-  // refill takes the next bank, never its landed mate's
+  // refill takes the next bank outside its landed mate's, or the lone survivor
   always_comb begin
-    left = alive & ~mate & ~o_inw_slot0 & ~o_inw_slot1;
+    left = alive & ~o_inw_slot0 & ~o_inw_slot1;
+    far = left & ~mate;
+    pick = (|far) ? far : left;
     o_rfw_slot = '0;
     for (int k = NUM_CANDS - 1; k >= 0; k--) begin
-      if (left[k]) begin
+      if (pick[k]) begin
         o_rfw_slot = '0;
         o_rfw_slot[k] = 1'b1;
       end
     end
   end
 
-  assign o_rfw_ready = !i_hold_busy && (|left);
+  assign o_rfw_ready = i_open && !i_hold_busy && (survivors != '0) && (plenty || !inw_fits);
 
 endmodule

@@ -72,7 +72,8 @@ package sht_pkg;
   // fixed latencies seen between units
   localparam int unsigned ADM_LAT = 4;
   localparam int unsigned REL_LAT_MAX = 8;
-  localparam int unsigned CB_RD_LAT = 2;
+  localparam int unsigned CB_LINK_LAT = 2;
+  localparam int unsigned CB_RD_LAT = 3;
   localparam int unsigned QM_EVT_LAT = 2;
   localparam int unsigned QM_LAUNCH_LAT = 4;
   localparam int unsigned RELAUNCH_GAP = 3;
@@ -80,8 +81,8 @@ package sht_pkg;
   localparam int unsigned MCAST_TABLE_LAT = 1;
   localparam int unsigned UCAST_DEC_OFFSET = 1;
   localparam int unsigned MCAST_DEC_OFFSET = 2;
-  localparam int unsigned LAUNCH_EG_MIN = 8;
-  localparam int unsigned LAUNCH_EG_MAX = 12;
+  localparam int unsigned LAUNCH_EG_MIN = 9;
+  localparam int unsigned LAUNCH_EG_MAX = 13;
 
   // apb windows
   localparam logic [APB_ADDR_W-1:0] APB_QCFG_BASE = 20'h1_0000;

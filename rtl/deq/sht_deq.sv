@@ -3,7 +3,7 @@ module sht_deq
 #(
     parameter int unsigned LAUNCH_LAT = 4,
     parameter int unsigned RES_DEPTH = 8,
-    parameter int unsigned SKID_DEPTH = 4,
+    parameter int unsigned SKID_DEPTH = 5,
     localparam int unsigned TAG_W = 4
 ) (
     input  logic                         i_clk,
@@ -20,8 +20,9 @@ module sht_deq
     output logic       [      TAG_W-1:0] o_dqr_tag,
     input  logic                         i_dqd_valid,
     input  logic       [BEAT_DATA_W-1:0] i_dqd_data,
-    input  pair_t                        i_dqd_next,
     input  logic       [      TAG_W-1:0] i_dqd_tag,
+    input  logic                         i_dql_valid,
+    input  pair_t                        i_dql_next,
     output logic                         o_eg_tvalid,
     input  logic                         i_eg_tready,
     output logic       [BEAT_DATA_W-1:0] o_eg_tdata,
@@ -38,6 +39,8 @@ module sht_deq
   localparam int unsigned SEQ_W = TAG_W - 1;
   localparam int unsigned REM_W = $clog2(BEAT_BYTES);
   localparam int unsigned SKID_CW = $clog2(SKID_DEPTH + 1);
+  localparam int unsigned STORE_DEPTH = SKID_DEPTH - 1;
+  localparam int unsigned STORE_CW = $clog2(STORE_DEPTH + 1);
   localparam int unsigned FLIGHT_W = $clog2(CB_RD_LAT + 1);
 
   // what travels with a read and waits in the skid store
@@ -108,22 +111,37 @@ module sht_deq
   beat_meta_t flight_meta_r[CB_RD_LAT];
   beat_meta_t issue_meta;
   logic [FLIGHT_W-1:0] in_flight;
+  logic link_last;
   beat_meta_t return_meta;
-  logic return_slot;
+  logic link_slot;
 
-  // skid store
-  logic skid_push;
+  // skid store: the egress register and a fifo behind it
   logic skid_pop;
   logic skid_empty;
   logic [SKID_CW-1:0] skid_count;
+  logic out_load;
+  logic store_push;
+  logic store_pop;
+  logic [BEAT_DATA_W-1:0] store_data;
+  beat_meta_t store_meta;
+  logic [STORE_CW-1:0] store_count;
+  logic [BEAT_DATA_W-1:0] load_data;
+  beat_meta_t load_meta;
+  logic [BEAT_KEEP_W-1:0] load_keep;
+  logic eg_valid_r;
+  logic [BEAT_DATA_W-1:0] eg_data_r;
+  logic [BEAT_KEEP_W-1:0] eg_keep_r;
+  // the byte remainder has already made the keep mask
+  /* verilator lint_off UNUSEDSIGNAL */
   beat_meta_t head_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // fifo status seen by assertions only
   /* verilator lint_off UNUSEDSIGNAL */
   logic skid_full;
   logic meta_full;
   logic meta_empty;
-  logic [SKID_CW-1:0] meta_count;
+  logic [STORE_CW-1:0] meta_count;
   logic [TAG_W-1:0] return_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -174,13 +192,14 @@ module sht_deq
       in_flight = in_flight + FLIGHT_W'(flight_valid_r[i]);
     end
     space_ok = (SKID_CW + 1)'(skid_count) + (SKID_CW + 1)'(in_flight) < (SKID_CW + 1)'(SKID_DEPTH);
+    link_last = flight_meta_r[CB_LINK_LAT-1].last;
+    link_slot = flight_tag_r[CB_LINK_LAT-1][0];
     return_meta = flight_meta_r[CB_RD_LAT-1];
     return_tag = i_dqd_tag;
-    return_slot = return_tag[0];
 
     for (int s = 0; s < SLOTS; s++) begin
       fresh[s] = take && take_slot == 1'(s);
-      return_hit[s] = i_dqd_valid && return_slot == 1'(s) && wait_r[s] && !return_meta.last;
+      return_hit[s] = i_dql_valid && link_slot == 1'(s) && wait_r[s] && !link_last;
       start_pending[s] = fresh[s] || (busy_r[s] && unstarted_r[s]);
       if (fresh[s]) begin
         candidate[s]  = space_ok && !head_behind;
@@ -191,7 +210,7 @@ module sht_deq
         cand_port[s]  = head_port;
       end else begin
         candidate[s]  = space_ok && busy_r[s] && !behind_r[s] && (link_valid_r[s] || return_hit[s]);
-        cand_pair[s]  = link_valid_r[s] ? link_r[s] : i_dqd_next;
+        cand_pair[s]  = link_valid_r[s] ? link_r[s] : i_dql_next;
         cand_left[s]  = left_r[s];
         cand_user[s]  = user_r[s];
         cand_bytes[s] = bytes_r[s];
@@ -269,7 +288,7 @@ module sht_deq
 
       if (return_hit[s]) begin
         wait_nxt[s] = 1'b0;
-        link_nxt[s] = i_dqd_next;
+        link_nxt[s] = i_dql_next;
         link_valid_nxt[s] = 1'b1;
       end
 
@@ -300,6 +319,7 @@ module sht_deq
       flight_valid_r <= '0;
       pkt_valid_r <= 1'b0;
       beat_sent_r <= 1'b0;
+      eg_valid_r <= 1'b0;
     end else begin
       busy_r <= busy_nxt;
       link_valid_r <= link_valid_nxt;
@@ -313,6 +333,9 @@ module sht_deq
       flight_valid_r <= {flight_valid_r[CB_RD_LAT-2:0], accept};
       pkt_valid_r <= skid_pop && head_meta.last;
       beat_sent_r <= skid_pop;
+      if (out_load) begin
+        eg_valid_r <= !skid_empty || i_dqd_valid;
+      end
     end
   end
 
@@ -332,49 +355,68 @@ module sht_deq
     pkt_bytes_r <= head_meta.bytes;
   end
 
-  // skid store, data and metadata in lockstep
-  assign skid_push = i_dqd_valid;
-  assign skid_pop  = o_eg_tvalid && i_eg_tready;
+  // Skid store. The egress register is its head and loads when empty or accepted, from the fifo
+  // or, with the fifo empty, straight from the returning beat, so no cycle is added.
+  assign skid_pop = o_eg_tvalid && i_eg_tready;
+  assign out_load = !eg_valid_r || skid_pop;
+  assign store_pop = out_load && !skid_empty;
+  assign store_push = i_dqd_valid && !(out_load && skid_empty);
+  assign skid_count = SKID_CW'(store_count) + SKID_CW'(eg_valid_r);
 
   sht_fifo #(
-      .DEPTH(SKID_DEPTH),
+      .DEPTH(STORE_DEPTH),
       .WIDTH(BEAT_DATA_W)
   ) u_skid_data (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (skid_push),
+      .i_push (store_push),
       .i_data (i_dqd_data),
       .o_full (skid_full),
-      .i_pop  (skid_pop),
-      .o_data (o_eg_tdata),
+      .i_pop  (store_pop),
+      .o_data (store_data),
       .o_empty(skid_empty),
-      .o_count(skid_count)
+      .o_count(store_count)
   );
 
   sht_fifo #(
-      .DEPTH(SKID_DEPTH),
+      .DEPTH(STORE_DEPTH),
       .WIDTH(META_W)
   ) u_skid_meta (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (skid_push),
+      .i_push (store_push),
       .i_data (return_meta),
       .o_full (meta_full),
-      .i_pop  (skid_pop),
-      .o_data (head_meta),
+      .i_pop  (store_pop),
+      .o_data (store_meta),
       .o_empty(meta_empty),
       .o_count(meta_count)
   );
 
-  // egress
   always_comb begin
-    o_eg_tvalid = i_rst_n && !skid_empty;
+    load_data = skid_empty ? i_dqd_data : store_data;
+    load_meta = skid_empty ? return_meta : store_meta;
+    for (int i = 0; i < BEAT_KEEP_W; i++) begin
+      load_keep[i] = !load_meta.last || load_meta.rem == '0 || REM_W'(i) < load_meta.rem;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      eg_data_r <= load_data;
+      eg_keep_r <= load_keep;
+      head_meta <= load_meta;
+    end
+  end
+
+  // egress, from registers except for the reset term of TVALID
+  always_comb begin
+    o_eg_tvalid = i_rst_n && eg_valid_r;
+    o_eg_tdata  = eg_data_r;
+    o_eg_tkeep  = eg_keep_r;
     o_eg_tlast  = head_meta.last;
     o_eg_tdest  = head_meta.port;
     o_eg_tuser  = head_meta.user;
-    for (int i = 0; i < BEAT_KEEP_W; i++) begin
-      o_eg_tkeep[i] = !head_meta.last || head_meta.rem == '0 || REM_W'(i) < head_meta.rem;
-    end
   end
 
   assign o_pkt_valid = pkt_valid_r;
@@ -427,13 +469,22 @@ module sht_deq
   else $error("sht_deq: skid store can overflow");
 
   a_skid_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_full && !meta_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_push |-> !skid_full && !meta_full)
   else $error("sht_deq: skid store overflow");
 
   a_skid_lockstep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      skid_count == meta_count && skid_empty == meta_empty)
+      store_count == meta_count && skid_empty == meta_empty)
   else $error("sht_deq: skid lanes out of step");
+
+  a_skid_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eg_valid_r || skid_empty)
+  else $error("sht_deq: egress register empty with beats stored behind it");
+
+  a_link_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dql_valid == flight_valid_r[CB_LINK_LAT-1])
+  else $error("sht_deq: link without a read, or a read without its link");
 
   a_return_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dqd_valid == flight_valid_r[CB_RD_LAT-1])

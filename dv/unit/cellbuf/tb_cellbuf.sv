@@ -37,8 +37,9 @@ module tb_cellbuf;
   logic [DQ_TAG_W-1:0] dqr_tag;
   logic dqd_valid;
   logic [BEAT_DATA_W-1:0] dqd_data;
-  pair_t dqd_next;
   logic [DQ_TAG_W-1:0] dqd_tag;
+  logic dql_valid;
+  pair_t dql_next;
   logic spr_valid;
   logic spr_ready;
   cell_id_t spr_cell;
@@ -85,8 +86,9 @@ module tb_cellbuf;
       .i_dqr_tag       (dqr_tag),
       .o_dqd_valid     (dqd_valid),
       .o_dqd_data      (dqd_data),
-      .o_dqd_next      (dqd_next),
       .o_dqd_tag       (dqd_tag),
+      .o_dql_valid     (dql_valid),
+      .o_dql_next      (dql_next),
       .i_spr_valid     (spr_valid),
       .o_spr_ready     (spr_ready),
       .i_spr_cell      (spr_cell),
@@ -193,9 +195,14 @@ module tb_cellbuf;
   logic [CELL_DATA_W-1:0] exp_high[$];
   bit exp_two[$];
   logic [DQ_TAG_W-1:0] exp_tag[$];
+  longint link_due[$];
   bit exp_check_next[$];
   pair_t exp_next[$];
   bit expect_second;
+  bit turn_low_prev;
+  bit rst_prev;
+  bit init_cycle;
+  bit pend_dqr_low[$];
 
   logic [CELL_DATA_W-1:0] sp_exp_data[$];
   bit sp_exp_next[$];
@@ -219,6 +226,8 @@ module tb_cellbuf;
   int rf_fired_slot;
   cell_id_t rf_fired_mate;
   bit rf_fired_mate_valid;
+  bit rf_fired_single;
+  int beside_mate;
   int lnk_order[$];
 
   // refill packets freed through the free port once linked
@@ -287,6 +296,7 @@ module tb_cellbuf;
     pend_data.delete();
     pend_two.delete();
     pend_eop.delete();
+    pend_dqr_low.delete();
     open_pkts.delete();
     walkers.delete();
     dq_walker = null;
@@ -298,6 +308,7 @@ module tb_cellbuf;
     exp_high.delete();
     exp_two.delete();
     exp_tag.delete();
+    link_due.delete();
     exp_check_next.delete();
     exp_next.delete();
     sp_exp_data.delete();
@@ -426,23 +437,35 @@ module tb_cellbuf;
 
   // what the design must have done in the cycle that just ended
   task automatic observe();
+    // readies come from registers, so they may still be high in the first cycle of a reset
     if (rst_n !== 1'b1) begin
-      if (inw_ready || dqr_ready || spr_ready || rfw_ready || lnk_ready || rff_ready) begin
-        fail("a port is ready during reset");
+      if ((inw_ready || dqr_ready || spr_ready || rfw_ready || lnk_ready || rff_ready)
+          && rst_prev !== 1'b1) begin
+        fail("a port is ready during reset after its first cycle");
       end
+      rst_prev = rst_n;
       return;
     end
+    rst_prev = rst_n;
 
-    // reads wait only for the second cell of a one-bank pair, read or written
-    if (inw_pair_valid && inw_pair.two && inw_pair.c0.bank == inw_pair.c1.bank) begin
-      expect_second = 1;
-    end
-    if (expect_second) begin
+    // Reads wait for the second cell of a one-bank read pair, and in every other cycle while a
+    // single bank has free rows. The free count allows for frees the bank pick has not seen yet.
+    if (init_cycle) begin
+      turn_low_prev = 0;
+    end else if (expect_second) begin
       if (dqr_ready) begin
         fail("dequeue ready in the second cycle of a one-bank pair");
       end
+      turn_low_prev = 0;
     end else if (!dqr_ready) begin
-      fail("dequeue read held off");
+      if (turn_low_prev) begin
+        fail("dequeue read held off in two cycles running");
+      end else if (exp_free > int'(BANK_ROWS) + 8) begin
+        fail($sformatf("dequeue read held off with %0d free cells", exp_free));
+      end
+      turn_low_prev = 1;
+    end else begin
+      turn_low_prev = 0;
     end
     expect_second = 0;
 
@@ -479,10 +502,12 @@ module tb_cellbuf;
         logic [BEAT_DATA_W-1:0] beat;
         bit two;
         bit eop;
+        bit dqr_low;
         pkt  = pend_pkt.pop_front();
         beat = pend_data.pop_front();
         two  = pend_two.pop_front();
         eop  = pend_eop.pop_front();
+        dqr_low = pend_dqr_low.pop_front();
         if (inw_pair.two != two) begin
           fail($sformatf("pair two %0d, written %0d", inw_pair.two, two));
         end
@@ -499,6 +524,10 @@ module tb_cellbuf;
           end
           if (inw_pair.c0.bank == inw_pair.c1.bank) begin
             one_bank_writes++;
+            // its second cell is written in the next cycle, where no new read may execute
+            if (!dqr_low) begin
+              fail($sformatf("one-bank pair %h taken in a cycle with the dequeue ready", inw_pair));
+            end
             if (wr_expect_split) begin
               fail($sformatf("pair %h in one bank while two banks have rows", inw_pair));
             end
@@ -524,6 +553,7 @@ module tb_cellbuf;
       pend_data.push_back(inw_data);
       pend_two.push_back(inw_two);
       pend_eop.push_back(inw_eop);
+      pend_dqr_low.push_back(!dqr_ready);
       if (inw_sop) begin
         open_pkts.push_back(in_pkt);
       end
@@ -543,9 +573,14 @@ module tb_cellbuf;
       hold_reads(rfw_cell, 1);
       if (rf_fired_mate_valid) begin
         refill_mate_checks++;
+        // beside its mate only when the select had one surviving bank
         if (rfw_cell.bank == rf_fired_mate.bank) begin
-          fail($sformatf("refill cell %h in the bank of its landed mate %h", rfw_cell, rf_fired_mate
-               ));
+          if (rf_fired_single) begin
+            beside_mate++;
+          end else begin
+            fail($sformatf("refill cell %h in the bank of its landed mate %h", rfw_cell,
+                           rf_fired_mate));
+          end
         end
       end
       if (!bank_in(rf_expect_mask, rfw_cell)) begin
@@ -563,6 +598,7 @@ module tb_cellbuf;
       rf_fired_slot = rf_slot_now;
       rf_fired_mate = rfw_mate;
       rf_fired_mate_valid = rfw_mate_valid;
+      rf_fired_single = $countones(dut.u_sel.alive) == 1;
       shift_free(cycle + 2, -1);
       void'(rf_order.pop_front());
       last_progress = cycle;
@@ -622,11 +658,12 @@ module tb_cellbuf;
       pair_t pair;
       w = dq_walker;
       pair = w.pair();
-      exp_due.push_back(cycle + 2);
+      exp_due.push_back(cycle + 3);
       exp_low.push_back(model.contents(pair.c0));
       exp_high.push_back(pair.two ? model.contents(pair.c1) : '0);
       exp_two.push_back(pair.two);
       exp_tag.push_back(dqr_tag);
+      link_due.push_back(cycle + 2);
       exp_check_next.push_back(w.index + 1 < w.pkt.pairs.size());
       exp_next.push_back((w.index + 1 < w.pkt.pairs.size()) ? w.pkt.pairs[w.index+1] : '0);
       foreach (recent_c0[i]) begin
@@ -638,12 +675,12 @@ module tb_cellbuf;
       if (recent_c0.size() > 2) begin
         void'(recent_c0.pop_front());
       end
+      // the read executes in the next cycle, the second cell of a one-bank pair a cycle later
       void'(model.drop(pair.c0));
-      design_read(pair.c0, cycle);
+      design_read(pair.c0, cycle + 1);
       if (pair.two) begin
         void'(model.drop(pair.c1));
-        // the second cell of a one-bank pair is read a cycle later
-        design_read(pair.c1, (pair.c0.bank == pair.c1.bank) ? cycle + 1 : cycle);
+        design_read(pair.c1, (pair.c0.bank == pair.c1.bank) ? cycle + 2 : cycle + 1);
       end
       if (pair.two && pair.c0.bank == pair.c1.bank) begin
         expect_second = 1;
@@ -669,15 +706,11 @@ module tb_cellbuf;
         logic [CELL_DATA_W-1:0] high;
         bit two;
         logic [DQ_TAG_W-1:0] tag;
-        bit check_next;
-        pair_t next;
         due = exp_due.pop_front();
         low = exp_low.pop_front();
         high = exp_high.pop_front();
         two = exp_two.pop_front();
         tag = exp_tag.pop_front();
-        check_next = exp_check_next.pop_front();
-        next = exp_next.pop_front();
         if (due != cycle) begin
           fail($sformatf("read data at cycle %0d, due %0d", cycle, due));
         end
@@ -690,9 +723,6 @@ module tb_cellbuf;
         if (dqd_tag !== tag) begin
           fail($sformatf("tag %h, expected %h", dqd_tag, tag));
         end
-        if (check_next && (dqd_next !== next)) begin
-          fail($sformatf("next pair %h, expected %h", dqd_next, next));
-        end
       end
     end else if (exp_due.size() != 0 && exp_due[0] <= cycle) begin
       fail("read data missing");
@@ -701,6 +731,29 @@ module tb_cellbuf;
       void'(exp_high.pop_front());
       void'(exp_two.pop_front());
       void'(exp_tag.pop_front());
+    end
+
+    // the link of a read, a cycle ahead of its data
+    if (dql_valid) begin
+      if (link_due.size() == 0) begin
+        fail("link without a read");
+      end else begin
+        longint due;
+        bit check_next;
+        pair_t next;
+        due = link_due.pop_front();
+        check_next = exp_check_next.pop_front();
+        next = exp_next.pop_front();
+        if (due != cycle) begin
+          fail($sformatf("link at cycle %0d, due %0d", cycle, due));
+        end
+        if (check_next && (dql_next !== next)) begin
+          fail($sformatf("next pair %h, expected %h", dql_next, next));
+        end
+      end
+    end else if (link_due.size() != 0 && link_due[0] <= cycle) begin
+      fail("link missing");
+      void'(link_due.pop_front());
       void'(exp_check_next.pop_front());
       void'(exp_next.pop_front());
     end
@@ -1000,10 +1053,10 @@ module tb_cellbuf;
       model.reset();
       clear_traffic();
       rst_n <= 1'b1;
+      first_after_reset = 1;
       if (cycle < 16) begin
         return;
       end
-      first_after_reset = 1;
       if (write_after_reset) begin
         in_pkt = new(next_id, 0, 2);
         next_id++;
@@ -1039,10 +1092,12 @@ module tb_cellbuf;
                dut.second_valid, dut.cand_valid, dut.one_bank_ok, dut.hold_valid_r);
       $fatal(1, "tb_cellbuf: FAIL");
     end
+    init_cycle = 0;
     if (first_after_reset && rst_n) begin
       first_after_reset = 0;
-      if (!dqr_ready || !spr_ready || !lnk_ready) begin
-        fail("read port not ready in the first cycle after reset");
+      init_cycle = 1;
+      if (inw_ready || dqr_ready || spr_ready || rfw_ready || lnk_ready || rff_ready) begin
+        fail("a port is ready in the first cycle after reset");
       end
     end
     observe();
@@ -1058,7 +1113,8 @@ module tb_cellbuf;
   endtask
 
   function automatic bit idle();
-    return pend_pkt.size() == 0 && exp_due.size() == 0 && sp_exp_data.size() == 0
+    return pend_pkt.size() == 0 && exp_due.size() == 0 && link_due.size() == 0
+        && sp_exp_data.size() == 0
         && !inw_valid && !dqr_valid && !spr_valid && !rfw_valid && !lnk_valid && !rf_fired
         && !rff_valid && rff_check.size() == 0 && rff_pending == 0;
   endfunction
@@ -1252,6 +1308,47 @@ module tb_cellbuf;
     drain("two banks");
   endtask
 
+  // reads of bank 0 only, one cell each, until the budget is spent
+  task automatic free_in_bank0(int cells);
+    rd_mask = 32'h1;
+    rd_budget = cells;
+    rd_on = 1;
+    while (rd_budget != 0 || dqr_valid || exp_due.size() != 0) begin
+      @(posedge clk);
+    end
+    rd_on = 0;
+    rd_budget = -1;
+    rd_mask = ALL_BANKS;
+  endtask
+
+  task automatic test_one_bank_last_row();
+    // one free row in the buffer: an ingress pair waits
+    fill_then_free(32'h0);
+    free_in_bank0(1);
+    wr_on = 1;
+    pair_cells = 1;
+    fill_exact = 0;
+    repeat (60) begin
+      @(posedge clk);
+      if (inw_valid && inw_ready) begin
+        fail("pair taken with one free row in the buffer");
+      end
+    end
+    if (!inw_valid) begin
+      fail("no pair waiting on the last free row");
+    end
+    // a second row in that bank, with refill cells offered beside the pair
+    rf_on = 1;
+    rf_rate = 100;
+    rf_pairs_max = 1;
+    free_in_bank0(1);
+    run(100);
+    rf_on = 0;
+    wr_on = 0;
+    pair_cells = 0;
+    drain("one bank last row");
+  endtask
+
   task automatic test_refill_mate();
     // refill traffic with mixed landing orders
     rf_on = 1;
@@ -1266,13 +1363,14 @@ module tb_cellbuf;
     check_state("refill traffic");
     drain("refill traffic end");
 
-    // mate landed in the only bank with rows: the cell waits
+    // mate landed in the only bank with rows: the single survivor takes the cell beside it
     fill_then_free(32'h2);
     rf_expect_mask = 32'h2;
     rf_wait_landed = 1;
     rf_pairs_max = 1;
     rf_rate = 100;
     rf_on = 1;
+    beside_mate = 0;
     while (!(rf_pkt != null && rf_order.size() == 1 && !rf_fired)) begin
       @(posedge clk);
     end
@@ -1280,28 +1378,23 @@ module tb_cellbuf;
     begin
       int waited;
       waited = 0;
-      while (waited < 40) begin
+      while (rf_pkt != null && rf_order.size() == 1 && waited < 40) begin
         @(posedge clk);
-        if (rf_pkt == null || rf_order.size() != 1) begin
-          fail("refill cell landed beside its mate");
-          break;
-        end
         waited++;
       end
+      if (waited >= 40) begin
+        fail("refill cell did not land in the only bank with rows");
+      end
     end
-    // free one cell of bank 5, where the cell must go
-    rf_expect_mask = 32'h20;
-    rd_mask = 32'h20;
-    rd_budget = 1;
-    rd_on = 1;
-    while (rf_pkt != null) begin
+    while (rf_fired) begin
       @(posedge clk);
     end
-    rd_on = 0;
-    rd_budget = -1;
+    if (beside_mate == 0) begin
+      fail("refill cell not seen beside its mate in the only bank with rows");
+    end
     rf_expect_mask = ALL_BANKS;
     rf_wait_landed = 0;
-    drain("mate waits");
+    drain("mate beside");
 
     // mate not yet landed: both cells may share the bank with rows
     fill_then_free(32'h2);
@@ -1438,6 +1531,11 @@ module tb_cellbuf;
     snap = 0;
     exp_free = TOTAL_CELLS;
     rst_n = 1'b0;
+    rst_prev = 1'b1;
+    init_cycle = 0;
+    turn_low_prev = 0;
+    beside_mate = 0;
+    rf_fired_single = 0;
     reset_left = 5;
     write_after_reset = 0;
     first_after_reset = 0;
@@ -1483,6 +1581,7 @@ module tb_cellbuf;
     case (name)
       "random": test_random(packets);
       "one_bank_pairs": test_one_bank_pairs();
+      "one_bank_last_row": test_one_bank_last_row();
       "refill_mate": test_refill_mate();
       "full_buffer": test_full_buffer();
       "reset_mid_traffic": test_reset_mid_traffic();
@@ -1492,8 +1591,9 @@ module tb_cellbuf;
     $display(
         "tb_cellbuf: %0d packets, %0d one-bank writes, %0d one-bank reads, %0d same-cell reads",
         packets_done, one_bank_writes, one_bank_reads, same_cell_reads);
-    $display("tb_cellbuf: %0d spill reads, %0d mate checks, %0d refilled one-bank pairs",
-             spill_reads, refill_mate_checks, refill_one_bank);
+    $display(
+        "tb_cellbuf: %0d spill reads, %0d mate checks (%0d beside it), %0d refilled one-bank pairs",
+        spill_reads, refill_mate_checks, beside_mate, refill_one_bank);
     $display("tb_cellbuf: %0d free-port frees, %0d links returned", refill_frees,
              refill_links_back);
     if (errors != 0 || model.errors != 0) begin

@@ -14,6 +14,7 @@ module tb_deq #(
   // 200 Gb/s of 64-byte and of 129-byte frames, with 20 bytes of line overhead each
   localparam int unsigned LINE_64_PKTS_MILLI = 518;
   localparam int unsigned LINE_129_PKTS_MILLI = 292;
+  localparam int unsigned LINE_257_PKTS_MILLI = 157;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -31,8 +32,9 @@ module tb_deq #(
   logic [TAG_W-1:0] dqr_tag;
   logic dqd_valid;
   logic [BEAT_DATA_W-1:0] dqd_data;
-  pair_t dqd_next;
   logic [TAG_W-1:0] dqd_tag;
+  logic dql_valid;
+  pair_t dql_next;
   logic eg_tvalid;
   logic eg_tready;
   logic [BEAT_DATA_W-1:0] eg_tdata;
@@ -64,8 +66,9 @@ module tb_deq #(
       .o_dqr_tag           (dqr_tag),
       .i_dqd_valid         (dqd_valid),
       .i_dqd_data          (dqd_data),
-      .i_dqd_next          (dqd_next),
       .i_dqd_tag           (dqd_tag),
+      .i_dql_valid         (dql_valid),
+      .i_dql_next          (dql_next),
       .o_eg_tvalid         (eg_tvalid),
       .i_eg_tready         (eg_tready),
       .o_eg_tdata          (eg_tdata),
@@ -111,6 +114,7 @@ module tb_deq #(
   int unsigned min_pkts_milli;
   int unsigned reset_cycle;
   int unsigned reset_lost;
+  int unsigned dqr_low_pct;
   int unsigned launch_gap;
   bit port_round_robin;
   bit expect_shared;
@@ -123,9 +127,11 @@ module tb_deq #(
   bit ret_valid[$];
   beat_t ret_unused[$];
   logic [BEAT_DATA_W-1:0] ret_data[$];
-  pair_t ret_next[$];
   logic [TAG_W-1:0] ret_tag[$];
+  bit link_valid_q[$];
+  pair_t link_next_q[$];
   bit second_read;
+  bit dqr_low_prev;
 
   // queue manager stand-in
   launch_t desc_due[$];
@@ -277,6 +283,7 @@ module tb_deq #(
     min_beats_milli = 0;
     min_pkts_milli = 0;
     reset_cycle = 0;
+    dqr_low_pct = 0;
     launch_gap = 0;
     port_round_robin = 1'b0;
     expect_shared = 1'b1;
@@ -294,8 +301,10 @@ module tb_deq #(
         ready_pct  = 15;
         launch_pct = 90;
       end
+      // the cell buffer also holds reads off in every other cycle when one bank has free rows
       "onebank": begin
         one_bank_pct = 60;
+        dqr_low_pct  = 30;
       end
       "stream": begin
         launch_pct = 100;
@@ -308,6 +317,18 @@ module tb_deq #(
         port_round_robin = 1'b1;
         expect_shared = 1'b0;
         min_beats_milli = 900;
+      end
+      // long packets with TREADY high in half the cycles, which the stream must fill
+      "toggle": begin
+        launch_pct = 100;
+        ready_pct = 50;
+        one_bank_pct = 0;
+        small_pct = 0;
+        max_bytes = MAX_PKT_BYTES;
+        packets_wanted = 300;
+        port_round_robin = 1'b1;
+        expect_shared = 1'b0;
+        min_beats_milli = 470;
       end
       "reset": begin
         reset_cycle = 3000;
@@ -374,6 +395,15 @@ module tb_deq #(
         port_mask = 1 << 4;
         min_pkts_milli = LINE_129_PKTS_MILLI;
       end
+      // three beats per packet on one port, so every read after the first follows a link
+      "hol257": begin
+        launch_pct = 100;
+        ready_pct = 100;
+        one_bank_pct = 0;
+        fixed_bytes = 2 * BEAT_BYTES + 1;
+        port_mask = 1 << 4;
+        min_pkts_milli = LINE_257_PKTS_MILLI;
+      end
       // one-beat packets of two cells, many in one bank, so a slot often takes its packet in
       // the cycle of a second read
       "onebank65": begin
@@ -397,23 +427,48 @@ module tb_deq #(
     bit gap_ok;
     bit want;
     port_t port;
+    logic eg_valid_before;
+    logic [BEAT_DATA_W-1:0] eg_data_before;
+    logic [BEAT_KEEP_W-1:0] eg_keep_before;
+    logic eg_last_before;
+    port_t eg_dest_before;
+    eg_user_t eg_user_before;
 
-    // cell buffer returns
+    // the egress outputs come from registers, so no input of this cycle may move them
+    eg_valid_before = eg_tvalid;
+    eg_data_before = eg_tdata;
+    eg_keep_before = eg_tkeep;
+    eg_last_before = eg_tlast;
+    eg_dest_before = eg_tdest;
+    eg_user_before = eg_tuser;
+
+    // cell buffer returns, the link a cycle ahead of the data
     dqd_valid = 1'b0;
     dqd_data  = 'x;
-    dqd_next  = 'x;
     dqd_tag   = 'x;
+    dql_valid = 1'b0;
+    dql_next  = 'x;
     if (ret_valid.size() != 0) begin
       bit valid;
       valid = ret_valid.pop_front();
       if (valid) begin
         dqd_valid = 1'b1;
         dqd_data  = ret_data.pop_front();
-        dqd_next  = ret_next.pop_front();
         dqd_tag   = ret_tag.pop_front();
       end
     end
-    dqr_ready = !second_read;
+    if (link_valid_q.size() != 0) begin
+      bit valid;
+      pair_t next;
+      valid = link_valid_q.pop_front();
+      next  = link_next_q.pop_front();
+      if (valid) begin
+        dql_valid = 1'b1;
+        dql_next  = next;
+      end
+    end
+    dqr_ready = !second_read && !(dqr_low_prev == 1'b0 && $urandom_range(99) < dqr_low_pct);
+    dqr_low_prev = !second_read && !dqr_ready;
 
     // descriptor due
     launch_valid = 1'b0;
@@ -480,6 +535,12 @@ module tb_deq #(
 
     #1;
 
+    if (eg_tvalid !== eg_valid_before || eg_tdata !== eg_data_before || eg_tkeep !== eg_keep_before
+        || eg_tlast !== eg_last_before || eg_tdest !== eg_dest_before
+        || eg_tuser !== eg_user_before) begin
+      fail("an egress output moved with an input in mid-cycle");
+    end
+
     // read requests
     second_read = 1'b0;
     if (dqr_valid && dqr_ready) begin
@@ -522,20 +583,31 @@ module tb_deq #(
             port_order[port_index].delete(0);
           end
         end
-        // the stand-in returns CB_RD_LAT cycles after the accept
+        // the stand-in returns the link CB_LINK_LAT and the data CB_RD_LAT cycles after the accept
         while (ret_valid.size() < CB_RD_LAT - 1) begin
           ret_valid.push_back(1'b0);
         end
         ret_valid.push_back(1'b1);
         ret_data.push_back(entry_pair.data);
-        ret_next.push_back(entry_pair.next);
         ret_tag.push_back(dqr_tag);
+        while (link_valid_q.size() < CB_LINK_LAT - 1) begin
+          link_valid_q.push_back(1'b0);
+          link_next_q.push_back('x);
+        end
+        link_valid_q.push_back(1'b1);
+        link_next_q.push_back(entry_pair.next);
       end
     end else begin
       while (ret_valid.size() < CB_RD_LAT - 1) begin
         ret_valid.push_back(1'b0);
       end
       ret_valid.push_back(1'b0);
+      while (link_valid_q.size() < CB_LINK_LAT - 1) begin
+        link_valid_q.push_back(1'b0);
+        link_next_q.push_back('x);
+      end
+      link_valid_q.push_back(1'b0);
+      link_next_q.push_back('x);
     end
 
     // egress stream rules
@@ -641,13 +713,15 @@ module tb_deq #(
     beat_sent_due = 1'b0;
     launch_valid = 1'b0;
     dqd_valid = 1'b0;
+    dql_valid = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     reset_lost = launched - pkts_out;
     ret_valid.delete();
     ret_data.delete();
-    ret_next.delete();
     ret_tag.delete();
+    link_valid_q.delete();
+    link_next_q.delete();
     desc_due.delete();
     desc_cycle.delete();
     sent_pkts.delete();
@@ -692,6 +766,7 @@ module tb_deq #(
     last_launch = 0;
     next_port = 0;
     second_read = 1'b0;
+    dqr_low_prev = 1'b0;
     hold_check = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_packets[p] = 0;
@@ -707,8 +782,9 @@ module tb_deq #(
     dqr_ready = 1'b1;
     dqd_valid = 1'b0;
     dqd_data = '0;
-    dqd_next = '0;
     dqd_tag = '0;
+    dql_valid = 1'b0;
+    dql_next = '0;
     eg_tready = 1'b0;
     repeat (4) @(posedge clk);
     #1;

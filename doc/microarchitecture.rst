@@ -418,14 +418,18 @@ The write readies follow the number of survivors, which needs only registers:
      - high in turn cycles
      - high in the other cycles
    * - one survivor, otherwise
-     - low
-     - high
+     - high in turn cycles for a single-cell beat refused in the cycle
+       before, else low
+     - high, or in the other cycles where ``o_inw_ready`` can be high
    * - no survivor
      - low
      - low
 
-``o_inw_ready`` means room for a pair, whatever ``i_inw_two`` says, so a
-single-cell beat waits in a cycle with one survivor. The turn is a register
+``o_inw_ready`` means room for a pair, whatever ``i_inw_two`` says. A
+single-cell beat refused in one cycle is still offered in the next (the
+ingress holds its beat until it is taken), so a register that saw the refusal
+tells the select that the waiting beat needs one cell, and with one survivor
+the beat is taken in the next turn cycle. The turn is a register
 that toggles every cycle. With four survivors the refill cell finds one outside
 its mate's bank whatever the ingress takes, and with two or three the two
 writers are ready in alternate cycles, so the refill cell again has two

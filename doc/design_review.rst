@@ -815,8 +815,10 @@ same way, before its RTL was written.
        the read was accepted (``CB_LINK_LAT``), while data and tag keep three.
        A packet reads once every two cycles again, n beats every 2n - 1
        cycles (Egress stream).
-     - deq hol129 and hol257 (one port, back to back) and stream; a top-level
-       run of this case is not in the regression
+     - deq hol129 (0.333 packets per cycle) and hol257 (0.199) with one port
+       back to back, and stream (0.966 beats per cycle), all passed;
+       line_rate_129 and line_rate_mix passed. The top-level case above
+       with throttling and unequal port quanta is not in the regression
    * - K2
      - A single survivor is counted as one survivor whether its bank holds one
        free row or two, so an ingress pair can be taken into a bank with one
@@ -826,7 +828,8 @@ same way, before its RTL was written.
      - A candidate survives only while its bank's free FIFO shows a head row
        after the pops of the last cycle, and a one-bank pair also needs the
        second row (Cell buffer). Both are read from the free FIFOs' registers.
-     - cellbuf one_bank_last_row and one_bank_pairs
+     - cellbuf one_bank_last_row 1 and 2, one_bank_pairs 1 and 2 and
+       full_buffer at every size (passed)
    * - K3
      - The ready table left out the cycle after a one-bank ingress pair, so a
        refill cell could be written into the pair's bank beside its second
@@ -835,8 +838,8 @@ same way, before its RTL was written.
      - Both write readies are low in that cycle, the spill read of the bank
        yields, and the pair is taken only with no count write-back due then
        (the first row of the write-ready table).
-     - cellbuf one_bank_last_row, one_bank_pairs and the per-bank access
-       assertions
+     - cellbuf one_bank_last_row and one_bank_pairs with the per-bank access
+       assertions (passed)
    * - K4
      - The plan did not say what the refill free, spill read and commit link
        readies are formed from, and a free ready that looks at the free's own
@@ -845,14 +848,17 @@ same way, before its RTL was written.
      - Each of them is a one-entry register, whose ready is its empty flag or
        its own departure, formed from registered state. Every ready is listed
        with its registers (Cell buffer).
-     - cellbuf layout, port-to-port group of the corner report
+     - the cell buffer layout's port-to-port group (not yet read, see the
+       known issues)
    * - K5
      - ``o_eg_tvalid`` is a register ANDed with ``i_rst_n``, a path from input to
        output that synthesis of the unplaced netlist leaves untimed.
      - low
      - Named as the one exception in Egress stream and Dequeue, timed by the
        layout.
-     - deq layout, port-to-port group of the corner report
+     - the dequeue layout's port-to-port group (not yet read, see the known
+       issues); deq unit tests check that no other egress output moves with
+       an input within a cycle (passed)
    * - K6
      - The strict-port rule said the lower beats ahead of a waking strict port
        leave within a multiple of their number of cycles, which leaves out
@@ -860,7 +866,8 @@ same way, before its RTL was written.
      - low
      - The time sentence is replaced by the launch bounds (Port level). The
        bound stays in beats.
-     - strict_priority_port, seeds 1 to 3
+     - strict_priority_port, seeds 1 to 3 (passed, at most 65 lower beats
+       ahead of a waking strict packet against 95)
    * - K7
      - After ``i_eg_tready`` was low, beats leave the skid store in read order,
        so a beat of the later packet can leave ahead of one of the earlier
@@ -869,4 +876,5 @@ same way, before its RTL was written.
      - low
      - The rule now says that the earlier packet reads first and that beats
        are sent in read order (Egress stream).
-     - dwrr_shares_port and strict_priority_port under throttling
+     - dwrr_shares_port and strict_priority_port, seeds 1 to 3, under
+       throttling (passed)

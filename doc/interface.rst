@@ -450,18 +450,59 @@ The APB4 slave has 32-bit data and a 20-bit byte address. ``i_apb_paddr[1:0]``
 and ``i_apb_pprot`` are ignored. A transfer completes in the access phase cycle
 in which ``o_apb_pready`` is high.
 
-Registers below offset 0x10000 are held in flops and complete with no wait state
-(``o_apb_pready`` high in the first access cycle) from the first cycle after
-reset. Accesses to the RAM windows at 0x10000 to 0x4FFFF hold ``o_apb_pready``
-low while ``INIT_DONE`` is clear and while ``COMMIT_BUSY`` is set. Otherwise
-they complete within 16 cycles. ``o_apb_pready`` is low while ``i_rst_n`` is
-low.
+The wait states of a transfer depend on its register class, as the table gives.
+Cycle s is the setup phase (``i_apb_psel`` high, ``i_apb_penable`` low), the
+access phase starts in cycle s + 1, and the transfer completes in the first
+access cycle in which ``o_apb_pready`` is high. Flop registers are those below
+offset 0x10000. The RAM windows are the per-queue and multicast tables at
+0x10000 to 0x4FFFF.
 
-``o_apb_pslverr`` is set, together with ``o_apb_pready`` and with no wait
-state, for an access to an unmapped address (including the gaps inside a
-register window), for a write to a read-only register and for a COMMIT that is
-refused (see Commit). Such a write has no effect and such a read returns 0.
+.. list-table:: APB completion by register class
+   :header-rows: 1
+   :widths: 46 18 12 24
 
+   * - Transfer
+     - ``o_apb_pready`` high
+     - Wait states
+     - ``o_apb_pslverr``
+   * - read of a flop register (every access type)
+     - cycle s + 3
+     - 2
+     - low
+   * - accepted write of a flop register
+     - cycle s + 1
+     - 0
+     - low
+   * - write of a read-only flop register, refused COMMIT
+     - cycle s + 1
+     - 0
+     - high
+   * - read or write of an unmapped address, write to ``QSTAT`` or
+       ``STATS``
+     - cycle s + 1
+     - 0
+     - high
+   * - read or write in a RAM window
+     - at most 16 cycles after s + 1, once ``INIT_DONE`` is set and
+       ``COMMIT_BUSY`` is clear
+     - at least 1
+     - low
+
+A RAM-window access holds ``o_apb_pready`` low while ``INIT_DONE`` is clear and
+while ``COMMIT_BUSY`` is set. The slave takes one transfer at a time. A setup
+phase may follow in the cycle after a completing access cycle, and the wait
+states of back-to-back transfers are those of the table. ``o_apb_pready`` is low
+while ``i_rst_n`` is low and outside the completing access cycle.
+
+A read of a flop register takes its value in cycle s + 1. It returns the value
+that the register holds in that cycle, so an event counted in cycle s or earlier
+is in the value and one counted in cycle s + 1 or later is not. A clear-on-read
+counter is cleared and a clear-on-read watermark restarts in cycle s + 1, as
+described under Registers. A write of a flop register takes effect in cycle
+s + 1, so a read whose setup phase follows the write's completing cycle returns
+the written value.
+
+An erroneous transfer has no effect and a read that ends with PSLVERR returns 0.
 For writes, byte lanes with ``i_apb_pstrb`` low keep their value, and this also
 holds for W1C and COMMIT. Reserved bits read as 0 and ignore writes. A read of a
 shadowed register returns the shadow copy.
@@ -498,8 +539,10 @@ access types are listed below.
      - shadowed, the write goes to the shadow copy and a read returns the
        shadow copy, the active copy changes only at a COMMIT
 
-Counters marked CoR are 32 bits and saturate at 0xFFFF_FFFF. A read returns the
-value before any increment of the same cycle, and that increment is kept. A
+Counters marked CoR are 32 bits and saturate at 0xFFFF_FFFF. A read takes the
+counter in the first cycle of its access phase (cycle s + 1 under APB). It
+returns the value before any increment of that cycle, and that increment and
+every later one are kept. A
 watermark marked CoR restarts from the current usage when read. A watermark follows
 the counter it tracks. A charge made by a decision in cycle t is in the watermark
 by cycle t + ``ADM_LAT``, and a release leaves the counter no later than the
@@ -508,7 +551,8 @@ cycle from which decisions see it.
 Global registers
 ~~~~~~~~~~~~~~~~
 
-These registers are held in flops and answer from the first cycle after reset.
+These registers are held in flops and take a transfer from the first cycle
+after reset.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -1965,8 +2009,9 @@ outcome is as follows.
      - Waits until the refresh is done.
    * - APB read of a counter while it is updated
      - Returns the value before or after the update.
-   * - APB read of a CoR counter or watermark while it is updated
-     - Returns the value before the update, and the update is kept.
+   * - APB read of a CoR counter or watermark updated in the read's first
+       access cycle or in its wait states
+     - Returns the value before those updates, and they are kept.
    * - W1C write and a new event on one ``IRQ_STATUS`` bit
      - The bit stays set.
    * - re-spill while refill of the same segment is in flight
@@ -2094,8 +2139,9 @@ While ``i_rst_n`` is low no port accepts a transfer. ``o_in_tready``,
 ``o_eg_tvalid``, ``o_apb_pready``, every AXI valid and ready output,
 ``o_pfc_xoff`` and ``o_irq`` are low.
 
-In the first cycle after reset, accesses to flop registers complete, accesses
-to the RAM windows wait, ``o_in_tready`` is low and the AXI master is idle. The
+A setup phase in the first cycle after reset is taken. An access to a flop
+register then completes with the wait states given under APB, an access to a
+RAM window waits, ``o_in_tready`` is low and the AXI master is idle. The
 block then clears its per-queue and multicast tables in ``INIT_CYCLES``.
 ``STATUS.INIT_DONE`` rises within 1,100 cycles of the end of reset. From then
 on ``o_in_tready`` may rise, RAM-window accesses complete and commits are

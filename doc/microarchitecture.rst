@@ -554,8 +554,51 @@ Registers
 ---------
 
 The APB slave (``sht_regs_apb``) takes a transfer in its setup phase. Flop
-registers in ``sht_regs_cfg`` and ``sht_regs_status`` answer in the first access
-cycle. An access to one of the RAM windows waits in ``ACC_TABLE_WAIT`` while
+registers in ``sht_regs_cfg`` and ``sht_regs_status`` hold about 13,000 readable
+bits, and their read select is too deep to run from ``i_apb_paddr`` to the read
+data register in one cycle, so a read is spread over three cycles.
+
+.. list-table:: Read of a flop register
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Cycle
+     - State
+     - Work
+   * - s (setup)
+     - ``ACC_IDLE``
+     - The hit decode runs from ``i_apb_paddr`` (a few gates) and decides
+       between a flop read, a PSLVERR answer and a table access. The offset is
+       registered (``read_offset_r``, one copy in ``sht_regs_cfg`` and one in
+       ``sht_regs_status``).
+   * - s + 1
+     - ``ACC_FLOP_SELECT``
+     - Each register group selects its word from the registered offset and
+       registers it (``group_rdata_r``), together with the group that is hit
+       (``read_group_r``). Clear-on-read counters are cleared and pool
+       watermarks restart in this cycle, from the same registered offset.
+   * - s + 2
+     - ``ACC_FLOP_MERGE``
+     - The hit group's word is taken by the registered group and the words of
+       ``sht_regs_cfg`` and ``sht_regs_status`` are ORed into ``prdata_r``.
+   * - s + 3
+     - ``ACC_RESP``
+     - ``o_apb_pready`` is high and the transfer completes.
+
+The first level selects among at most 288 words (the egress class group, 48
+classes of six words) and the second among eight group words. Writes stay in the
+setup phase, as before. Their decode from ``i_apb_paddr`` reaches only the
+write enables, not a wide select, and a write with PSLVERR, an unmapped access
+and a write to ``QSTAT`` or ``STATS`` still answer in cycle s + 1. A read with
+PSLVERR never enters ``ACC_FLOP_SELECT``, so it clears no counter.
+
+A clear-on-read counter returns the value it holds in cycle s + 1 and is loaded
+with that cycle's increment. The read's registered offset and the state
+``ACC_FLOP_SELECT`` form the clear, so no path from ``i_apb_paddr`` reaches the
+counters. Since the slave takes one transfer at a time, no write and no other
+read can meet a flop read between cycles s and s + 3.
+
+An access to one of the RAM windows waits in ``ACC_TABLE_WAIT`` while
 ``INIT_DONE`` is clear or ``COMMIT_BUSY`` is set, and it is then sent to the port
 that serves its window. A write to ``QSTAT`` or ``STATS`` is refused with PSLVERR
 at once and does not wait.

@@ -670,6 +670,12 @@ after reset.
      - RO
      - 0
      - [20:0] data blocks the DRAM block manager can hand out (see DRAM blocks)
+   * - 0x068
+     - ``BUF_STALL_CNT``
+     - CoR
+     - 0
+     - cycles in which ingress cells wait for the cell buffer while it has
+       fewer than two free cells
 
 Pool and port registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2057,7 +2063,7 @@ Errors
      - ``STATS_DROPS``
    * - no free cell in the buffer
      - ``o_in_tready`` low until cells are freed, nothing lost
-     -
+     - ``BUF_STALL_CNT``
    * - RRESP not OKAY on a data beat (any beat but the first of burst 0)
      - cells land, every packet with a cell from that beat has ``err`` set
      - ``RRESP_ERR_CNT``, ``RRESP_ERR``

@@ -132,6 +132,9 @@
 #define SHT_DRAM_FREE_BLOCKS 0x064u
 #define SHT_DRAM_FREE_BLOCKS_MASK 0x001FFFFFu
 
+/* cycles of ingress held by a buffer with fewer than two free cells, clear on read */
+#define SHT_BUF_STALL_CNT 0x068u
+
 /* pools */
 #define SHT_POOL_SIZE(pool) (0x080u + 4u * (pool))
 #define SHT_POOL_SIZE_RESET 0x3000u

@@ -425,6 +425,8 @@ module sht_top
       .i_iclass_hdrm        (iclass_hdrm),
       .i_desc_used          (desc_used),
       .i_free_cells         (free_cells),
+      .i_cbw_valid          (cbw_valid),
+      .i_cbw_ready          (cbw_ready),
       .i_dram_free_blocks   (bk_free_blocks),
       .i_len_err            (len_err),
       .i_qid_err            (qid_err),

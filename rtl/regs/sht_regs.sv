@@ -51,6 +51,8 @@ module sht_regs
     input logic      [          15:0] i_iclass_hdrm     [NUM_ICLASS],
     input logic      [CELL_CNT_W-1:0] i_desc_used,
     input cell_cnt_t                  i_free_cells,
+    input logic                       i_cbw_valid,
+    input logic                       i_cbw_ready,
     input logic      [  DRAM_BLK_W:0] i_dram_free_blocks,
 
     // events
@@ -120,6 +122,7 @@ module sht_regs
   logic commit_busy;
   logic tables_cleared;
   logic init_done;
+  logic buf_stall_r;
 
   logic qcfg_op_prep;
   logic mcast_op_prep;
@@ -342,8 +345,18 @@ module sht_regs
       .i_dram_lost_blocks(i_dram_lost_blocks),
       .i_watermark       (i_watermark),
       .i_counter_wrap    (i_counter_wrap),
+      .i_buf_stall       (buf_stall_r),
       .o_irq             (o_irq)
   );
+
+  // an ingress cell write held at the cell buffer while it has fewer than two free cells
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_stall_r <= 1'b0;
+    end else begin
+      buf_stall_r <= i_cbw_valid && !i_cbw_ready && (i_free_cells < CELL_CNT_W'(2));
+    end
+  end
 
   assign commit_busy = qcfg_busy || mcast_busy;
   assign tables_cleared = qcfg_cleared && mcast_cleared;

@@ -47,6 +47,7 @@ module sht_regs_status
     input logic [8:0] i_dram_lost_blocks,
     input logic       i_watermark,
     input logic       i_counter_wrap,
+    input logic       i_buf_stall,
 
     output logic o_irq
 );
@@ -67,6 +68,7 @@ module sht_regs_status
   localparam logic [WORD_W-1:0] ADDR_FREE_CELLS = WORD_W'('h05C >> 2);
   localparam logic [WORD_W-1:0] ADDR_DESC_USED = WORD_W'('h060 >> 2);
   localparam logic [WORD_W-1:0] ADDR_DRAM_FREE_BLOCKS = WORD_W'('h064 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_BUF_STALL = WORD_W'('h068 >> 2);
   localparam logic [WORD_W-1:0] ADDR_POOL_USED = WORD_W'('h090 >> 2);
   localparam logic [WORD_W-1:0] ADDR_POOL_WMARK = WORD_W'('h0A0 >> 2);
   localparam logic [WORD_W-1:0] ADDR_REFILL_USED = WORD_W'('h0B4 >> 2);
@@ -95,6 +97,7 @@ module sht_regs_status
     SEL_FREE_CELLS,
     SEL_DESC_USED,
     SEL_DRAM_FREE_BLOCKS,
+    SEL_BUF_STALL,
     SEL_POOL_USED,
     SEL_POOL_WMARK,
     SEL_REFILL_USED
@@ -124,6 +127,8 @@ module sht_regs_status
   logic [ERR_COUNT_W-1:0] err_count_nxt[NUM_ERR_COUNTERS];
   logic [ERR_STEP_W-1:0] err_step[NUM_ERR_COUNTERS];
   logic [ERR_COUNT_W:0] err_sum[NUM_ERR_COUNTERS];
+  logic [ERR_COUNT_W-1:0] stall_count_r;
+  logic [ERR_COUNT_W-1:0] stall_count_nxt;
   cell_cnt_t wmark_r[NUM_POOLS];
   cell_cnt_t wmark_nxt[NUM_POOLS];
   logic commit_done_r;
@@ -162,6 +167,8 @@ module sht_regs_status
       select = SEL_DESC_USED;
     end else if (word == ADDR_DRAM_FREE_BLOCKS) begin
       select = SEL_DRAM_FREE_BLOCKS;
+    end else if (word == ADDR_BUF_STALL) begin
+      select = SEL_BUF_STALL;
     end else if (word[WORD_W-1:2] == ADDR_POOL_USED[WORD_W-1:2]) begin
       select = SEL_POOL_USED;
     end else if (word[WORD_W-1:2] == ADDR_POOL_WMARK[WORD_W-1:2]) begin
@@ -212,6 +219,7 @@ module sht_regs_status
       SEL_FREE_CELLS: o_rdata = APB_DATA_W'(i_free_cells);
       SEL_DESC_USED: o_rdata = APB_DATA_W'(i_desc_used);
       SEL_DRAM_FREE_BLOCKS: o_rdata = APB_DATA_W'(i_dram_free_blocks);
+      SEL_BUF_STALL: o_rdata = stall_count_r;
       SEL_POOL_USED: o_rdata = APB_DATA_W'(i_pool_used[pool_index]);
       SEL_POOL_WMARK: o_rdata = APB_DATA_W'(wmark_r[pool_index]);
       SEL_REFILL_USED: o_rdata = APB_DATA_W'(i_refill_used);
@@ -240,6 +248,17 @@ module sht_regs_status
       if (read_access && select == SEL_ERR_COUNT && counter_index == 3'(c)) begin
         err_count_nxt[c] = ERR_COUNT_W'(err_step[c]);
       end
+    end
+  end
+
+  // buffer stall cycles, saturating, cleared by a read
+  always_comb begin
+    stall_count_nxt = stall_count_r;
+    if (i_buf_stall && stall_count_r != '1) begin
+      stall_count_nxt = stall_count_r + 1'b1;
+    end
+    if (read_access && select == SEL_BUF_STALL) begin
+      stall_count_nxt = ERR_COUNT_W'(i_buf_stall);
     end
   end
 
@@ -307,6 +326,7 @@ module sht_regs_status
       for (int p = 0; p < NUM_POOLS; p++) begin
         wmark_r[p] <= '0;
       end
+      stall_count_r <= '0;
       commit_done_r <= 1'b1;
       commit_copy_r <= 1'b0;
       commit_r <= 1'b0;
@@ -315,6 +335,7 @@ module sht_regs_status
       irq_enable_r <= irq_enable_nxt;
       err_count_r <= err_count_nxt;
       wmark_r <= wmark_nxt;
+      stall_count_r <= stall_count_nxt;
       commit_done_r <= commit_done_nxt;
       commit_copy_r <= commit_start;
       commit_r <= commit_copy_r;

@@ -101,6 +101,8 @@ module tb_regs;
   logic [CELL_CNT_W-1:0] desc_used;
   cell_cnt_t free_cells;
   logic [DRAM_BLK_W:0] dram_free_blocks;
+  logic cbw_valid;
+  logic cbw_ready;
   logic len_err;
   logic qid_err;
   logic mcast_discard;
@@ -172,6 +174,8 @@ module tb_regs;
       .i_iclass_hdrm        (iclass_hdrm),
       .i_desc_used          (desc_used),
       .i_free_cells         (free_cells),
+      .i_cbw_valid          (cbw_valid),
+      .i_cbw_ready          (cbw_ready),
       .i_dram_free_blocks   (dram_free_blocks),
       .i_len_err            (len_err),
       .i_qid_err            (qid_err),
@@ -236,7 +240,9 @@ module tb_regs;
   bit [31:0] m_mcast_active[NUM_MCAST_GROUPS][MAX_COPIES];
   bit [10:0] m_irq_status;
   bit [10:0] m_irq_enable;
-  bit [31:0] m_err_count[7];
+  // counters 0 to 6 are the error counters, 7 is BUF_STALL_CNT
+  bit [31:0] m_err_count[8];
+  bit m_stall_seen;
   bit [16:0] m_wmark[NUM_POOLS];
   bit m_commit_done;
   bit m_dram_lost;
@@ -302,6 +308,7 @@ module tb_regs;
     add_reg(20'h024, RK_SHADOW, 32'h0000_00FF, 32'h0);
     add_reg(20'h028, RK_SHADOW, 32'h001F_FFFF, 32'h0);
     for (int c = 0; c < 7; c++) add_reg(20'h040 + 20'(4 * c), RK_COR, 32'hFFFF_FFFF, 0, c);
+    add_reg(20'h068, RK_COR, 32'hFFFF_FFFF, 0, 7);
     add_reg(20'h05C, RK_FREE_CELLS, 32'h0001_FFFF, 0);
     add_reg(20'h060, RK_DESC_USED, 32'h0001_FFFF, 0);
     add_reg(20'h064, RK_DRAM_FREE_BLOCKS, 32'h001F_FFFF, 0);
@@ -492,7 +499,8 @@ module tb_regs;
     end
     m_irq_status = 0;
     m_irq_enable = 0;
-    for (int c = 0; c < 7; c++) m_err_count[c] = 0;
+    for (int c = 0; c < 8; c++) m_err_count[c] = 0;
+    m_stall_seen = 0;
     for (int p = 0; p < NUM_POOLS; p++) m_wmark[p] = 0;
     m_commit_done = 1;
     m_dram_lost = 0;
@@ -510,7 +518,7 @@ module tb_regs;
   endfunction
 
   // one clock edge of the model, in the order the specification gives
-  bit [6:0] cor_read;
+  bit [7:0] cor_read;
   bit [3:0] wmark_read;
   bit [10:0] irq_clear;
   bit commit_now;
@@ -710,7 +718,7 @@ module tb_regs;
       model_reset();
     end else begin
       bit [10:0] irq_event;
-      bit [8:0] err_step[7];
+      bit [8:0] err_step[8];
       bit settled;
       bit [NUM_ICLASS-1:0] dram_nonzero;
 
@@ -744,9 +752,12 @@ module tb_regs;
           9'(lossless_drop),
           9'(bresp_err),
           9'(rresp_err),
-          dram_lost_blocks
+          dram_lost_blocks,
+          9'(m_stall_seen)
       };
-      for (int c = 0; c < 7; c++) begin
+      // the stall of a cycle is counted one cycle later
+      m_stall_seen = cbw_valid && !cbw_ready && free_cells < 2;
+      for (int c = 0; c < 8; c++) begin
         if (cor_read[c]) m_err_count[c] = 32'(err_step[c]);
         else if (longint'(m_err_count[c]) + longint'(err_step[c]) > 64'hFFFF_FFFF)
           m_err_count[c] = '1;
@@ -922,6 +933,8 @@ module tb_regs;
       dram_lost_blocks <= ($urandom_range(0, 3) == 0) ? 9'($urandom_range(1, 256)) : 9'd0;
       watermark <= ($urandom_range(0, 39) == 0);
       counter_wrap <= ($urandom_range(0, 59) == 0);
+      cbw_valid <= ($urandom_range(0, 1) == 0);
+      cbw_ready <= ($urandom_range(0, 2) == 0);
     end else begin
       len_err <= 1'b0;
       qid_err <= 1'b0;
@@ -934,12 +947,14 @@ module tb_regs;
       dram_lost_blocks <= 9'd0;
       watermark <= 1'b0;
       counter_wrap <= 1'b0;
+      cbw_valid <= 1'b0;
+      cbw_ready <= 1'b1;
     end
     if (status_walk_on) begin
       for (int p = 0; p < NUM_POOLS; p++) pool_used[p] <= 17'($urandom);
       refill_used <= 17'($urandom);
       desc_used <= 17'($urandom);
-      free_cells <= 17'($urandom);
+      free_cells <= ($urandom_range(0, 2) == 0) ? 17'($urandom_range(0, 3)) : 17'($urandom);
       dram_free_blocks <= 21'($urandom);
       for (int k = 0; k < NUM_ICLASS; k++) begin
         iclass_shared[k] <= 16'($urandom);
@@ -1468,6 +1483,49 @@ module tb_regs;
     end
   endtask
 
+  // stall cycles counted only with valid high, ready low and fewer than two free cells
+  task automatic test_buf_stall();
+    bit [31:0] data;
+    int stalls;
+    manual_events = 1;
+    wait_init();
+    apb_read(20'h068, data);
+    check32("BUF_STALL_CNT after init", 0, data);
+    for (int round = 0; round < 40; round++) begin
+      stalls = 0;
+      idle(1);
+      for (int i = 0; i < 200; i++) begin
+        @(negedge clk);
+        cbw_valid = ($urandom_range(0, 1) == 0);
+        cbw_ready = ($urandom_range(0, 2) == 0);
+        free_cells = 17'($urandom_range(0, 4));
+        if (cbw_valid && !cbw_ready && free_cells < 2) stalls++;
+      end
+      @(negedge clk);
+      cbw_valid = 1'b0;
+      cbw_ready = 1'b1;
+      free_cells = 17'd65000;
+      idle(2);
+      apb_read(20'h068, data);
+      check32("BUF_STALL_CNT after a quiet stretch", 32'(stalls), data);
+    end
+
+    // reads while stalls go on, against the model
+    events_on = 1;
+    status_walk_on = 1;
+    manual_events = 0;
+    for (int i = 0; i < 1500; i++) begin
+      if ($urandom_range(0, 3) == 0) idle($urandom_range(0, 4));
+      else apb_read(20'h068, data);
+    end
+    events_on = 0;
+    status_walk_on = 0;
+    idle(3);
+    apb_read(20'h068, data);
+    apb_read(20'h068, data);
+    check32("BUF_STALL_CNT read twice when quiet", 0, data);
+  endtask
+
   task automatic test_random();
     bit [31:0] data;
     bit err;
@@ -1542,6 +1600,8 @@ module tb_regs;
     cnt_rd_dram = '0;
     dram_lost_set = 1'b0;
     counter_wrap = 1'b0;
+    cbw_valid = 1'b0;
+    cbw_ready = 1'b1;
     at_falling = 0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1566,6 +1626,7 @@ module tb_regs;
         test_reset_values_late();
       end
       "random": test_random();
+      "buf_stall": test_buf_stall();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     idle(10);

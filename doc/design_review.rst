@@ -138,7 +138,8 @@ Architecture
        AXI responses or a partial ingress packet from before the reset can
        arrive after it.
      - medium
-     - Flop registers answer at once and RAM windows wait for ``INIT_DONE``.
+     - Flop registers answer from the first cycle after reset (reads with the
+       wait states of APB) and RAM windows wait for ``INIT_DONE``.
        The DRAM controller and the forwarding pipeline are reset with the block
        (Reset and initialization).
      - reset_mid_traffic (passed)
@@ -784,3 +785,73 @@ built, and while it was first run.
        granted before the abandon was picked.
      - spill bresp_error and abort_held (turns from a failed write to its
        abandon checked)
+
+APB read wait states
+--------------------
+
+The cases below were found when the plan to give reads of flop registers two
+wait states, and the new ``BUF_STALL_CNT``, were reviewed in the same way,
+before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - A reset that cuts a transfer leaves the requester in its access phase
+       while the slave waits in ``ACC_IDLE`` for a setup phase, so
+       ``o_apb_pready`` never rises. A flop read is now open for four cycles,
+       so a reset under polling firmware lands in one most of the time.
+     - medium
+     - The APB requester is reset with the block and drops a transfer that a
+       reset cuts (Reset and initialization). An answer with PSLVERR to an
+       access phase with no setup was not taken, because it would add a
+       PSLVERR case to the specification.
+     - regs reset_mid, with a flop read cut in each of its four cycles
+   * - A2
+     - ``BUF_STALL_CNT`` counts while the configured totals meet the buffer
+       budget. A launch releases the pool charge while the packet's cells
+       stay in the buffer until the dequeue reads them, up to 174 cells of
+       the egress window, so ingress can wait for cells with the rule met.
+     - medium
+     - The buffer budget keeps 174 cells for the egress window, a change made
+       with the spill read releases. The register is defined by what it
+       counts and promises no value.
+     - regs buf_stall (the count); no top-level test was run for the case
+   * - A3
+     - A read answered with PSLVERR after a flop read could show the earlier
+       read's data if ``prdata_r`` were loaded only in ``ACC_FLOP_MERGE``.
+     - low
+     - ``prdata_r`` is cleared in the setup cycle of every transfer (APB,
+       Registers in the microarchitecture). The unit testbench now checks
+       that every read answered with PSLVERR returns 0.
+     - regs wait_states, ro_unmapped and random
+   * - A4
+     - ``BUF_STALL_CNT`` counts a one-cell write held by a bank conflict while
+       one cell is free, and its cycle was given by internal signals only.
+     - low
+     - No change to the condition, which is the one asked for (a write waits
+       while fewer than two cells are free). The register row now names
+       ``FREE_CELLS`` and the one-cycle delay.
+     - regs buf_stall
+   * - A5
+     - Unmapped words inside 0x10000 to 0x4FFFF were both RAM-window accesses,
+       held until ``INIT_DONE``, and unmapped accesses answered at once, and
+       the RAM-window row gave no exact figure.
+     - low
+     - RAM windows are the mapped table words. Unmapped words answer in
+       s + 1 with PSLVERR in every state. ``QCFG`` and ``MCAST`` complete in
+       h + 3 and ``QSTAT`` and ``STATS`` in h + 3 to h + 16 (APB).
+     - regs wait_states (unmapped words before ``INIT_DONE``),
+       commit_busy_windows
+   * - A6
+     - The test plan (port rules, reset tests) and R11 still gave flop
+       registers no wait state.
+     - low
+     - Both are updated to the APB table.
+     - the top-level testbench, once it follows the APB table

@@ -453,9 +453,11 @@ in which ``o_apb_pready`` is high.
 The wait states of a transfer depend on its register class, as the table gives.
 Cycle s is the setup phase (``i_apb_psel`` high, ``i_apb_penable`` low), the
 access phase starts in cycle s + 1, and the transfer completes in the first
-access cycle in which ``o_apb_pready`` is high. Flop registers are those below
-offset 0x10000. The RAM windows are the per-queue and multicast tables at
-0x10000 to 0x4FFFF.
+access cycle in which ``o_apb_pready`` is high. Flop registers are the mapped
+words below offset 0x10000. The RAM windows are the mapped words of the
+per-queue and multicast tables (``QCFG``, ``QSTAT``, ``MCAST`` and ``STATS``)
+at 0x10000 to 0x4FFFF. Cycle h is the first cycle from s + 1 on in which
+``INIT_DONE`` is set and ``COMMIT_BUSY`` is clear.
 
 .. list-table:: APB completion by register class
    :header-rows: 1
@@ -477,19 +479,25 @@ offset 0x10000. The RAM windows are the per-queue and multicast tables at
      - cycle s + 1
      - 0
      - high
-   * - read or write of an unmapped address, write to ``QSTAT`` or
-       ``STATS``
+   * - read or write of an unmapped address (also inside 0x10000 to
+       0x4FFFF), write to ``QSTAT`` or ``STATS``
      - cycle s + 1
      - 0
      - high
-   * - read or write in a RAM window
-     - at most 16 cycles after s + 1, once ``INIT_DONE`` is set and
-       ``COMMIT_BUSY`` is clear
-     - at least 1
+   * - read or write of ``QCFG`` or ``MCAST``
+     - cycle h + 3
+     - h - s + 2
+     - low
+   * - read of ``QSTAT`` or ``STATS``
+     - cycle h + 3 to h + 16
+     - h - s + 2 to h - s + 15
      - low
 
 A RAM-window access holds ``o_apb_pready`` low while ``INIT_DONE`` is clear and
-while ``COMMIT_BUSY`` is set. The slave takes one transfer at a time. A setup
+while ``COMMIT_BUSY`` is set. A read of ``QSTAT`` or ``STATS`` then waits for the
+read port of the unit that holds the value (admission, the queue manager or the
+statistics unit). Answers with PSLVERR are never held. The slave takes one
+transfer at a time. A setup
 phase may follow in the cycle after a completing access cycle, and the wait
 states of back-to-back transfers are those of the table. ``o_apb_pready`` is low
 while ``i_rst_n`` is low and outside the completing access cycle.
@@ -503,6 +511,8 @@ s + 1, so a read whose setup phase follows the write's completing cycle returns
 the written value.
 
 An erroneous transfer has no effect and a read that ends with PSLVERR returns 0.
+The read data of every transfer is cleared in its setup cycle, so no earlier
+read's data can appear on ``o_apb_prdata`` when the transfer completes.
 For writes, byte lanes with ``i_apb_pstrb`` low keep their value, and this also
 holds for W1C and COMMIT. Reserved bits read as 0 and ignore writes. A read of a
 shadowed register returns the shadow copy.
@@ -674,8 +684,8 @@ after reset.
      - ``BUF_STALL_CNT``
      - CoR
      - 0
-     - cycles in which ingress cells wait for the cell buffer while it has
-       fewer than two free cells
+     - cycles in which a cell write of ingress waits at the cell buffer while
+       ``FREE_CELLS`` is below 2, counted one cycle later
 
 Pool and port registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -844,7 +854,8 @@ Per-queue tables
 
 The per-queue tables and the multicast table are held in RAM. The configuration
 tables have a shadow bank and an active bank. All accesses in these windows
-wait while ``INIT_DONE`` is clear or ``COMMIT_BUSY`` is set. Every entry reads 0
+wait while ``INIT_DONE`` is clear or ``COMMIT_BUSY`` is set, and unmapped words
+in their ranges are answered at once with PSLVERR (see APB). Every entry reads 0
 after reset.
 
 .. list-table:: Per-queue and multicast tables (q < 1,024, g < 256, i < 7)
@@ -2153,8 +2164,9 @@ block then clears its per-queue and multicast tables in ``INIT_CYCLES``.
 on ``o_in_tready`` may rise, RAM-window accesses complete and commits are
 accepted.
 
-The forwarding pipeline, the MACs and the DRAM controller must be reset
-together with the block. Then no partial ingress packet, credit or AXI response
+The forwarding pipeline, the MACs, the DRAM controller and the APB requester
+must be reset together with the block, and the APB requester drops a transfer
+that a reset cuts. Then no partial ingress packet, credit or AXI response
 from before a reset arrives after it, and each MAC restarts its credit count at
 the reset value of ``PORT_CREDIT_INIT``. A packet cut on egress by a reset is
 discarded by the MAC.

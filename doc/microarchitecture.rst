@@ -568,19 +568,22 @@ data register in one cycle, so a read is spread over three cycles.
    * - s (setup)
      - ``ACC_IDLE``
      - The hit decode runs from ``i_apb_paddr`` (a few gates) and decides
-       between a flop read, a PSLVERR answer and a table access. The offset is
-       registered (``read_offset_r``, one copy in ``sht_regs_cfg`` and one in
-       ``sht_regs_status``).
+       between a flop read, a PSLVERR answer and a table access. The decoded
+       address of a read (group, element and word in ``sht_regs_cfg``, the
+       register select in ``sht_regs_status``) is registered, and
+       ``prdata_r`` is cleared, as it is in the setup of every transfer.
    * - s + 1
      - ``ACC_FLOP_SELECT``
-     - Each register group selects its word from the registered offset and
-       registers it (``group_rdata_r``), together with the group that is hit
-       (``read_group_r``). Clear-on-read counters are cleared and pool
-       watermarks restart in this cycle, from the same registered offset.
+     - Each register group of ``sht_regs_cfg`` selects its word from the
+       registered address and registers it (``group_rdata_r``), and
+       ``sht_regs_status`` registers its word (``read_data_r``). Clear-on-read
+       counters are cleared and pool watermarks restart in this cycle, from
+       the same registered select.
    * - s + 2
      - ``ACC_FLOP_MERGE``
-     - The hit group's word is taken by the registered group and the words of
-       ``sht_regs_cfg`` and ``sht_regs_status`` are ORed into ``prdata_r``.
+     - The hit group's word is taken by the registered group (``read_group_r``)
+       and the words of ``sht_regs_cfg`` and ``sht_regs_status`` are ORed
+       into ``prdata_r``.
    * - s + 3
      - ``ACC_RESP``
      - ``o_apb_pready`` is high and the transfer completes.
@@ -593,9 +596,10 @@ and a write to ``QSTAT`` or ``STATS`` still answer in cycle s + 1. A read with
 PSLVERR never enters ``ACC_FLOP_SELECT``, so it clears no counter.
 
 A clear-on-read counter returns the value it holds in cycle s + 1 and is loaded
-with that cycle's increment. The read's registered offset and the state
+with that cycle's increment. The read's registered select and the state
 ``ACC_FLOP_SELECT`` form the clear, so no path from ``i_apb_paddr`` reaches the
-counters. Since the slave takes one transfer at a time, no write and no other
+counters. A reset that cuts a read returns the slave to ``ACC_IDLE``, where it
+waits for a new setup phase, so the APB requester must be reset with the block. Since the slave takes one transfer at a time, no write and no other
 read can meet a flop read between cycles s and s + 3.
 
 An access to one of the RAM windows waits in ``ACC_TABLE_WAIT`` while

@@ -1407,8 +1407,9 @@ Port rules checked in every test
   returned.
 * ``o_pfc_xoff`` is low for every lossy class from 16 cycles after a commit,
   and follows the model's crossings of XOFF and XON within the windows above.
-* Flop registers answer with no wait state, and table accesses within 16 cycles
-  outside initialization and refresh.
+* Reads of flop registers answer with two wait states, and writes and PSLVERR
+  answers with none. Table accesses answer within 16 cycles outside
+  initialization and refresh.
 * The DRAM master keeps every valid low while spill is disabled, which
   includes the time before ``INIT_DONE``.
 * Every burst is INCR with eight beats of 64 bytes at a 512-byte aligned
@@ -2077,8 +2078,8 @@ APB read of a flop register (taken in turn from ``ID``, ``STATUS``,
 ``FREE_CELLS``, ``DESC_USED``, ``GLOBAL_CFG``, ``DESC_RESERVE``,
 ``POOL_SIZE[0]``, ``REFILL_POOL_SIZE``, ``PORT_CREDIT_INIT[1]`` and
 ``LEN_ERR_CNT``) starts in the first cycle after reset. The beat must be
-refused in that cycle and the read must complete in its first access cycle
-with the reset value. Until a read of ``STATUS`` shows ``INIT_DONE``, which
+refused in that cycle and the read must complete in its third access cycle
+(two wait states) with the reset value. Until a read of ``STATUS`` shows ``INIT_DONE``, which
 must come within 1,100 cycles, ``o_in_tready`` and every AXI valid stay low and
 ``STATUS`` reads 0x2. On alternate resets a read of a random entry of the
 ``QCFG``, ``QSTAT``, ``MCAST`` or statistics window follows, which must wait,

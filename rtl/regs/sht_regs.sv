@@ -112,6 +112,7 @@ module sht_regs
 
   logic flop_access;
   logic [OFFSET_W-1:0] flop_offset;
+  logic flop_read_take;
   logic cfg_hit;
   logic cfg_read_only;
   logic [APB_DATA_W-1:0] cfg_rdata;
@@ -246,6 +247,7 @@ module sht_regs
       .o_pslverr            (o_apb_pslverr),
       .o_flop_access        (flop_access),
       .o_flop_offset        (flop_offset),
+      .o_flop_read_take     (flop_read_take),
       .i_cfg_hit            (cfg_hit),
       .i_cfg_read_only      (cfg_read_only),
       .i_cfg_rdata          (cfg_rdata),
@@ -295,6 +297,7 @@ module sht_regs
       .i_wstrb           (i_apb_pstrb),
       .o_hit             (cfg_hit),
       .o_read_only       (cfg_read_only),
+      .i_read_take       (flop_read_take),
       .o_rdata           (cfg_rdata),
       .i_commit          (commit_copy),
       .i_iclass_shared   (i_iclass_shared),
@@ -319,6 +322,7 @@ module sht_regs
       .i_wstrb           (i_apb_pstrb),
       .o_hit             (status_hit),
       .o_write_error     (status_write_error),
+      .i_read_take       (flop_read_take),
       .o_rdata           (status_rdata),
       .o_commit_copy     (commit_copy),
       .o_commit          (o_commit),

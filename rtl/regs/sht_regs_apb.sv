@@ -21,6 +21,7 @@ module sht_regs_apb
     // flop registers
     output logic                  o_flop_access,
     output logic [  OFFSET_W-1:0] o_flop_offset,
+    output logic                  o_flop_read_take,
     input  logic                  i_cfg_hit,
     input  logic                  i_cfg_read_only,
     input  logic [APB_DATA_W-1:0] i_cfg_rdata,
@@ -83,6 +84,8 @@ module sht_regs_apb
   typedef enum logic [3:0] {
     ACC_IDLE,
     ACC_RESP,
+    ACC_FLOP_SELECT,
+    ACC_FLOP_MERGE,
     ACC_TABLE_WAIT,
     ACC_TABLE_ISSUE,
     ACC_TABLE_READ,
@@ -145,6 +148,7 @@ module sht_regs_apb
   assign capture = (state_r == ACC_IDLE) && i_psel;
   assign o_flop_access = capture && flop_window;
   assign o_flop_offset = i_paddr[OFFSET_W-1:0];
+  assign o_flop_read_take = (state_r == ACC_FLOP_SELECT);
 
   assign table_ready = i_init_done && !i_commit_busy;
 
@@ -171,11 +175,15 @@ module sht_regs_apb
           pslverr_nxt = 1'b0;
           state_nxt = ACC_RESP;
           if (flop_window && i_cfg_hit) begin
-            prdata_nxt  = i_pwrite ? '0 : i_cfg_rdata;
             pslverr_nxt = i_pwrite && i_cfg_read_only;
+            if (!i_pwrite) begin
+              state_nxt = ACC_FLOP_SELECT;
+            end
           end else if (flop_window && i_status_hit) begin
-            prdata_nxt  = i_pwrite ? '0 : i_status_rdata;
             pslverr_nxt = i_pwrite && i_status_write_error;
+            if (!i_pwrite) begin
+              state_nxt = ACC_FLOP_SELECT;
+            end
           end else if (qcfg_hit) begin
             kind_nxt  = KIND_QCFG;
             state_nxt = ACC_TABLE_WAIT;
@@ -204,6 +212,16 @@ module sht_regs_apb
             pslverr_nxt = 1'b1;
           end
         end
+      end
+
+      // the first level of the select is registered in the units, the second is merged here
+      ACC_FLOP_SELECT: begin
+        state_nxt = ACC_FLOP_MERGE;
+      end
+
+      ACC_FLOP_MERGE: begin
+        prdata_nxt = i_cfg_rdata | i_status_rdata;
+        state_nxt  = ACC_RESP;
       end
 
       ACC_TABLE_WAIT: begin
@@ -373,6 +391,16 @@ module sht_regs_apb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
   a_error_with_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+  // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
+  a_flop_read_two_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && state_r == ACC_FLOP_SELECT |=> state_r == ACC_FLOP_MERGE ##1 state_r == ACC_RESP && o_pready && !o_pslverr)
+  else $error("sht_regs_apb: flop read not answered two cycles after its select");
+  a_flop_read_from_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && state_r == ACC_FLOP_SELECT |-> $past(
+      capture && !i_pwrite
+  ));
   a_cnt_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_cnt_rd_valid && !i_cnt_rd_ready |=> o_cnt_rd_valid && $stable(

@@ -15,6 +15,7 @@ module sht_regs_cfg
     input  logic [    STRB_W-1:0] i_wstrb,
     output logic                  o_hit,
     output logic                  o_read_only,
+    input  logic                  i_read_take,
     output logic [APB_DATA_W-1:0] o_rdata,
 
     input logic        i_commit,
@@ -31,6 +32,7 @@ module sht_regs_cfg
 
   localparam int unsigned INDEX_W = 6;
   localparam int unsigned WORD_W = 3;
+  localparam int unsigned NUM_GROUPS = 9;
 
   localparam logic [CELL_CNT_W-1:0] DESC_RESERVE_RESET = CELL_CNT_W'(1024);
   localparam logic [CELL_CNT_W-1:0] POOL_SIZE_RESET = CELL_CNT_W'(16'h3000);
@@ -82,6 +84,13 @@ module sht_regs_cfg
   logic [INDEX_W-1:0] eclass_index;
   logic [WORD_W-1:0] global_word;
   logic write_en;
+  logic read_capture;
+
+  group_e read_group_r;
+  logic [INDEX_W-1:0] read_index_r;
+  logic [WORD_W-1:0] read_word_r;
+  logic [APB_DATA_W-1:0] group_rdata_nxt[NUM_GROUPS];
+  logic [APB_DATA_W-1:0] group_rdata_r[NUM_GROUPS];
 
   glb_cfg_t glb_shadow_r;
   glb_cfg_t glb_shadow_nxt;
@@ -373,50 +382,78 @@ module sht_regs_cfg
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // read image of the shadow copy, an and-or select over the elements of each group
+  // read address, decoded in the setup phase
+  assign read_capture = i_access && !i_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_group_r <= GRP_NONE;
+      read_index_r <= '0;
+      read_word_r  <= '0;
+    end else if (read_capture) begin
+      read_group_r <= group;
+      read_index_r <= index;
+      read_word_r  <= word;
+    end
+  end
+
+  // first level of the read select, one word per group from the shadow copy
   always_comb begin
-    o_rdata = '0;
-    unique case (group)
-      GRP_GLOBAL: o_rdata = glb_image(glb_shadow_r, word);
-      GRP_REFILL: o_rdata = APB_DATA_W'(refill_shadow_r);
-      default: begin
-      end
-    endcase
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_rdata_nxt[g] = '0;
+    end
+    group_rdata_nxt[GRP_GLOBAL] = glb_image(glb_shadow_r, read_word_r);
+    group_rdata_nxt[GRP_REFILL] = APB_DATA_W'(refill_shadow_r);
 
     for (int p = 0; p < NUM_POOLS; p++) begin
-      if (group == GRP_POOL && index == INDEX_W'(p)) begin
-        o_rdata = o_rdata | APB_DATA_W'(glb_shadow_r.pool_size[p]);
+      if (read_index_r == INDEX_W'(p)) begin
+        group_rdata_nxt[GRP_POOL] |= APB_DATA_W'(glb_shadow_r.pool_size[p]);
       end
     end
 
     for (int x = 0; x < NUM_PORTS; x++) begin
-      if (group == GRP_CLASS_MODE && index == INDEX_W'(x)) begin
-        o_rdata = o_rdata | APB_DATA_W'(glb_shadow_r.lossless[x]);
-      end
-      if (group == GRP_PORT && index == INDEX_W'(x)) begin
-        o_rdata = o_rdata | port_image(port_shadow_r[x], word);
+      if (read_index_r == INDEX_W'(x)) begin
+        group_rdata_nxt[GRP_CLASS_MODE] |= APB_DATA_W'(glb_shadow_r.lossless[x]);
+        group_rdata_nxt[GRP_PORT] |= port_image(port_shadow_r[x], read_word_r);
       end
     end
 
     for (int k = 0; k < NUM_ICLASS; k++) begin
-      if (group == GRP_ICLASS && index == INDEX_W'(k)) begin
-        if (word == ICLASS_USAGE) begin
-          o_rdata = o_rdata | {i_iclass_hdrm[k], i_iclass_shared[k]};
+      if (read_index_r == INDEX_W'(k)) begin
+        if (read_word_r == ICLASS_USAGE) begin
+          group_rdata_nxt[GRP_ICLASS] |= {i_iclass_hdrm[k], i_iclass_shared[k]};
         end else begin
-          o_rdata = o_rdata | iclass_image(iclass_shadow_r[k], word);
+          group_rdata_nxt[GRP_ICLASS] |= iclass_image(iclass_shadow_r[k], read_word_r);
         end
       end
     end
 
     for (int e = 0; e < NUM_ECLASS; e++) begin
-      if (group == GRP_ECLASS && index == INDEX_W'(e)) begin
-        o_rdata = o_rdata | eclass_image(eclass_shadow_r[e], word);
+      if (read_index_r == INDEX_W'(e)) begin
+        group_rdata_nxt[GRP_ECLASS] |= eclass_image(eclass_shadow_r[e], read_word_r);
       end
     end
 
     for (int w = 0; w < NUM_WRED_PROFILES; w++) begin
-      if (group == GRP_WRED && index == INDEX_W'(w)) begin
-        o_rdata = o_rdata | wred_image(wred_shadow_r[w], word);
+      if (read_index_r == INDEX_W'(w)) begin
+        group_rdata_nxt[GRP_WRED] |= wred_image(wred_shadow_r[w], read_word_r);
+      end
+    end
+  end
+
+  // the words are taken in the select cycle only, so that they hold for the merge
+  always_ff @(posedge i_clk) begin
+    if (i_read_take) begin
+      group_rdata_r <= group_rdata_nxt;
+    end
+  end
+
+  // second level, the group hit by the read
+  always_comb begin
+    o_rdata = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (read_group_r == group_e'(g)) begin
+        o_rdata = o_rdata | group_rdata_r[g];
       end
     end
   end
@@ -551,6 +588,9 @@ module sht_regs_cfg
   assign o_refill_pool_size = refill_active_r;
 
 `ifndef SYNTHESIS
+  a_read_take_after_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && read_capture && o_hit |=> i_read_take);
   a_commit_not_with_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_commit && write_en));
   a_iclass_index_range :

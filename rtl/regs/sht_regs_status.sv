@@ -16,6 +16,7 @@ module sht_regs_status
     input  logic [    STRB_W-1:0] i_wstrb,
     output logic                  o_hit,
     output logic                  o_write_error,
+    input  logic                  i_read_take,
     output logic [APB_DATA_W-1:0] o_rdata,
 
     // commit sequencing
@@ -107,7 +108,13 @@ module sht_regs_status
   logic [WORD_W-1:0] word;
   logic [2:0] counter_index;
   logic [1:0] pool_index;
-  logic read_access;
+  logic read_capture;
+  logic read_take;
+  select_e read_select_r;
+  logic [2:0] read_counter_r;
+  logic [1:0] read_pool_r;
+  logic [APB_DATA_W-1:0] read_data_nxt;
+  logic [APB_DATA_W-1:0] read_data_r;
   logic write_access;
   logic [APB_DATA_W-1:0] write_mask;
   logic commit_request;
@@ -179,7 +186,8 @@ module sht_regs_status
   end
 
   assign o_hit = (select != SEL_NONE);
-  assign read_access = i_access && !i_write;
+  assign read_capture = i_access && !i_write;
+  assign read_take = i_read_take;
   assign write_access = i_access && i_write;
 
   for (genvar b = 0; b < STRB_W; b++) begin : g_mask
@@ -208,29 +216,52 @@ module sht_regs_status
   assign init_done   = (&i_init_done_units) && i_tables_cleared;
   assign o_init_done = init_done;
 
-  // read data
+  // read address, decoded in the setup phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_select_r  <= SEL_NONE;
+      read_counter_r <= '0;
+      read_pool_r    <= '0;
+    end else if (read_capture) begin
+      read_select_r  <= select;
+      read_counter_r <= counter_index;
+      read_pool_r    <= pool_index;
+    end
+  end
+
+  // read data, taken in the select cycle together with the clear of a counter
   always_comb begin
-    o_rdata = '0;
-    unique case (select)
-      SEL_ID: o_rdata = BLOCK_ID;
-      SEL_STATUS: o_rdata = {28'd0, i_commit_busy, i_dram_lost, commit_done_r, init_done};
-      SEL_IRQ_STATUS: o_rdata = APB_DATA_W'(irq_status_r);
-      SEL_IRQ_ENABLE: o_rdata = APB_DATA_W'(irq_enable_r);
-      SEL_FREE_CELLS: o_rdata = APB_DATA_W'(i_free_cells);
-      SEL_DESC_USED: o_rdata = APB_DATA_W'(i_desc_used);
-      SEL_DRAM_FREE_BLOCKS: o_rdata = APB_DATA_W'(i_dram_free_blocks);
-      SEL_BUF_STALL: o_rdata = stall_count_r;
-      SEL_POOL_USED: o_rdata = APB_DATA_W'(i_pool_used[pool_index]);
-      SEL_POOL_WMARK: o_rdata = APB_DATA_W'(wmark_r[pool_index]);
-      SEL_REFILL_USED: o_rdata = APB_DATA_W'(i_refill_used);
-      default: o_rdata = '0;
+    read_data_nxt = '0;
+    unique case (read_select_r)
+      SEL_ID: read_data_nxt = BLOCK_ID;
+      SEL_STATUS: read_data_nxt = {28'd0, i_commit_busy, i_dram_lost, commit_done_r, init_done};
+      SEL_IRQ_STATUS: read_data_nxt = APB_DATA_W'(irq_status_r);
+      SEL_IRQ_ENABLE: read_data_nxt = APB_DATA_W'(irq_enable_r);
+      SEL_FREE_CELLS: read_data_nxt = APB_DATA_W'(i_free_cells);
+      SEL_DESC_USED: read_data_nxt = APB_DATA_W'(i_desc_used);
+      SEL_DRAM_FREE_BLOCKS: read_data_nxt = APB_DATA_W'(i_dram_free_blocks);
+      SEL_BUF_STALL: read_data_nxt = stall_count_r;
+      SEL_POOL_USED: read_data_nxt = APB_DATA_W'(i_pool_used[read_pool_r]);
+      SEL_POOL_WMARK: read_data_nxt = APB_DATA_W'(wmark_r[read_pool_r]);
+      SEL_REFILL_USED: read_data_nxt = APB_DATA_W'(i_refill_used);
+      default: read_data_nxt = '0;
     endcase
     for (int c = 0; c < NUM_ERR_COUNTERS; c++) begin
-      if (select == SEL_ERR_COUNT && counter_index == 3'(c)) begin
-        o_rdata = o_rdata | err_count_r[c];
+      if (read_select_r == SEL_ERR_COUNT && read_counter_r == 3'(c)) begin
+        read_data_nxt = read_data_nxt | err_count_r[c];
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_data_r <= '0;
+    end else if (read_take) begin
+      read_data_r <= read_data_nxt;
+    end
+  end
+
+  assign o_rdata = read_data_r;
 
   // error counters, saturating, cleared by a read
   assign err_step[0] = ERR_STEP_W'(i_len_err);
@@ -245,7 +276,7 @@ module sht_regs_status
     for (int c = 0; c < NUM_ERR_COUNTERS; c++) begin
       err_sum[c] = {1'b0, err_count_r[c]} + (ERR_COUNT_W + 1)'(err_step[c]);
       err_count_nxt[c] = err_sum[c][ERR_COUNT_W] ? '1 : err_sum[c][ERR_COUNT_W-1:0];
-      if (read_access && select == SEL_ERR_COUNT && counter_index == 3'(c)) begin
+      if (read_take && read_select_r == SEL_ERR_COUNT && read_counter_r == 3'(c)) begin
         err_count_nxt[c] = ERR_COUNT_W'(err_step[c]);
       end
     end
@@ -257,7 +288,7 @@ module sht_regs_status
     if (i_buf_stall && stall_count_r != '1) begin
       stall_count_nxt = stall_count_r + 1'b1;
     end
-    if (read_access && select == SEL_BUF_STALL) begin
+    if (read_take && read_select_r == SEL_BUF_STALL) begin
       stall_count_nxt = ERR_COUNT_W'(i_buf_stall);
     end
   end
@@ -266,7 +297,7 @@ module sht_regs_status
   always_comb begin
     for (int p = 0; p < NUM_POOLS; p++) begin
       wmark_nxt[p] = (i_pool_used[p] > wmark_r[p]) ? i_pool_used[p] : wmark_r[p];
-      if (read_access && select == SEL_POOL_WMARK && pool_index == 2'(p)) begin
+      if (read_take && read_select_r == SEL_POOL_WMARK && read_pool_r == 2'(p)) begin
         wmark_nxt[p] = i_pool_used[p];
       end
     end

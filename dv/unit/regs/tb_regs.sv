@@ -54,7 +54,11 @@ module tb_regs;
     bit is_table;
     window_kind_e window;
     bit [19:0] addr;
+    int waits;
   } expect_t;
+
+  // wait states of a flop-register read
+  localparam int FLOP_READ_WAITS = 2;
 
   // dut ports
   logic clk;
@@ -257,6 +261,8 @@ module tb_regs;
   bit m_mcast_check;
   bit [31:0] m_mcast_expect[MAX_COPIES];
   expect_t exp_q[$];
+  bit m_flop_read;
+  bit [19:0] m_flop_read_addr;
   expect_t m_transfer;
   bit m_in_transfer;
   int m_ready_cycles;
@@ -511,6 +517,7 @@ module tb_regs;
     m_qcfg_check = 0;
     m_mcast_check = 0;
     exp_q.delete();
+    m_flop_read = 0;
     m_in_transfer = 0;
     m_ready_cycles = 0;
     m_held = 0;
@@ -537,48 +544,36 @@ module tb_regs;
     x.err = 0;
     x.check_rdata = !pwrite;
     x.is_table = 0;
+    x.waits = 0;
     case (x.window)
       WK_FLOP: begin
         reg_info_t info;
         info = regmap[a];
         case (info.kind)
-          RK_CONST: x.rdata = info.reset;
-          RK_STATUS: x.rdata = model_status();
           RK_COMMIT: begin
             if (pwrite && pstrb[0] && pwdata[0]) begin
               if (model_busy() || m_commit_stage || !model_init_done()) x.err = 1;
               else commit_now = 1;
             end
           end
-          RK_W1C: begin
-            x.rdata = 32'(m_irq_status);
-            if (pwrite) irq_clear = 11'(pwdata & mask);
-          end
+          RK_W1C: if (pwrite) irq_clear = 11'(pwdata & mask);
           RK_RW: begin
-            x.rdata = 32'(m_irq_enable);
             if (pwrite)
               m_irq_enable = 11'(((pwdata & mask) | (32'(m_irq_enable) & ~mask)) & info.mask);
           end
-          RK_COR: begin
-            x.rdata = m_err_count[info.index];
-            if (!pwrite) cor_read[info.index] = 1;
-          end
-          RK_WMARK: begin
-            x.rdata = 32'(m_wmark[info.index]);
-            if (!pwrite) wmark_read[info.index] = 1;
-          end
-          RK_FREE_CELLS: x.rdata = 32'(free_cells);
-          RK_DESC_USED: x.rdata = 32'(desc_used);
-          RK_DRAM_FREE_BLOCKS: x.rdata = 32'(dram_free_blocks);
-          RK_POOL_USED: x.rdata = 32'(pool_used[info.index]);
-          RK_REFILL_USED: x.rdata = 32'(refill_used);
-          RK_USAGE: x.rdata = {iclass_hdrm[info.index], iclass_shared[info.index]};
-          default: begin
-            x.rdata = m_shadow[a];
+          RK_SHADOW: begin
             if (pwrite) m_shadow[a] = ((pwdata & mask) | (m_shadow[a] & ~mask)) & info.mask;
+          end
+          default: begin
           end
         endcase
         if (pwrite && !(info.kind inside {RK_COMMIT, RK_W1C, RK_RW, RK_SHADOW})) x.err = 1;
+        // a read takes its value one cycle later
+        if (!pwrite) begin
+          m_flop_read = 1;
+          m_flop_read_addr = a;
+          x.waits = FLOP_READ_WAITS;
+        end
       end
       WK_QCFG: begin
         q = int'(a[13:4]);
@@ -622,17 +617,50 @@ module tb_regs;
           x.rdata = stats_of(q, w);
         end
       end
-      default: begin
-        x.err = 1;
-        x.check_rdata = 0;
-      end
+      default: x.err = 1;
     endcase
-    if (x.err) x.check_rdata = 0;
+    // a read answered with PSLVERR returns 0
+    if (x.err) begin
+      x.rdata = 0;
+      x.is_table = 0;
+    end
     exp_q.push_back(x);
     m_transfer = x;
     m_in_transfer = 1;
     m_ready_cycles = 0;
     m_held = 0;
+  endfunction
+
+  // the first access cycle of a flop-register read: its value, and the clear of a CoR register
+  function automatic void model_flop_read();
+    reg_info_t info;
+    bit [31:0] value;
+    info = regmap[m_flop_read_addr];
+    case (info.kind)
+      RK_CONST: value = info.reset;
+      RK_STATUS: value = model_status();
+      RK_W1C: value = 32'(m_irq_status);
+      RK_RW: value = 32'(m_irq_enable);
+      RK_COR: begin
+        value = m_err_count[info.index];
+        cor_read[info.index] = 1;
+      end
+      RK_WMARK: begin
+        value = 32'(m_wmark[info.index]);
+        wmark_read[info.index] = 1;
+      end
+      RK_FREE_CELLS: value = 32'(free_cells);
+      RK_DESC_USED: value = 32'(desc_used);
+      RK_DRAM_FREE_BLOCKS: value = 32'(dram_free_blocks);
+      RK_POOL_USED: value = 32'(pool_used[info.index]);
+      RK_REFILL_USED: value = 32'(refill_used);
+      RK_USAGE: value = {iclass_hdrm[info.index], iclass_shared[info.index]};
+      RK_SHADOW: value = m_shadow[m_flop_read_addr];
+      default: value = 0;
+    endcase
+    if (exp_q.size() == 0) fail("flop read with no transfer");
+    else exp_q[exp_q.size()-1].rdata = value;
+    m_flop_read = 0;
   endfunction
 
   // pready of a RAM window access against INIT_DONE and COMMIT_BUSY of the same cycle
@@ -651,6 +679,9 @@ module tb_regs;
            model_busy(),
            model_init_done()
            ));
+    end else if ((m_transfer.window inside {WK_QCFG, WK_MCAST}) && m_ready_cycles != 4) begin
+      fail($sformatf("access 0x%05h completed %0d cycles after the first ready cycle, 3 expected",
+                     m_transfer.addr, m_ready_cycles - 1));
     end else if (quick_answers && m_ready_cycles > TABLE_ACCESS_CYCLES) begin
       fail($sformatf("access 0x%05h took %0d cycles after the wait", m_transfer.addr, m_ready_cycles
            ));
@@ -740,6 +771,7 @@ module tb_regs;
       wmark_read = 0;
       irq_clear = 0;
       commit_now = 0;
+      if (m_flop_read) model_flop_read();
       if (psel && !penable) begin
         if (m_reset_cycles == 0) m_first_cycle_accesses++;
         model_access();
@@ -847,8 +879,9 @@ module tb_regs;
     if (x.is_table) begin
       if (!model_init_done() || model_busy())
         fail($sformatf("table access 0x%05h answered early", addr));
-    end else if (last_waits != 0) begin
-      fail($sformatf("access 0x%05h took %0d wait states", addr, last_waits));
+    end else if (last_waits != x.waits) begin
+      fail($sformatf("%s 0x%05h took %0d wait states, %0d expected", write ? "write" : "read", addr,
+                     last_waits, x.waits));
     end
   endtask
 
@@ -1459,7 +1492,8 @@ module tb_regs;
       psel = 1'b1;
       penable = 1'b0;
       paddr = (round % 2 == 0) ? 20'h10000 : 20'h014;
-      pwrite = 1'b1;
+      // round 5 is a read of a flop register, reset in its wait states
+      pwrite = (round != 5);
       pwdata = $urandom;
       pstrb = 4'hF;
       @(negedge clk);
@@ -1480,6 +1514,74 @@ module tb_regs;
         apb_read(20'h014, data);
       end
       apb_read(20'h004, data);
+    end
+  endtask
+
+  // wait states of every register class, back to back, and a CoR read against an event placed in
+  // each cycle around it; the transfer checks the wait states against the class
+  task automatic test_wait_states();
+    bit [31:0] data;
+    bit [31:0] later;
+    bit err;
+    manual_events = 1;
+    events_quiet();
+    // unmapped words of the table ranges answer at once, also before INIT_DONE
+    for (int i = 0; i < 2; i++) begin
+      apb_xfer(20'h14000, 1'(i), $urandom, 4'hF, data, err);
+      apb_xfer(20'h3001C, 1'(i), $urandom, 4'hF, data, err);
+      apb_xfer(20'h4001C, 1'(i), $urandom, 4'hF, data, err);
+      apb_xfer(20'h24000, 1'(i), $urandom, 4'hF, data, err);
+      apb_xfer(20'h48000, 1'(i), $urandom, 4'hF, data, err);
+    end
+    wait_init();
+    apb_write(20'h008, 32'h1, 4'h1);
+    apb_xfer(20'h14000, 1'b0, 0, 0, data, err);
+    apb_xfer(20'h3001C, 1'b1, $urandom, 4'hF, data, err);
+    apb_read(20'h004, data);
+    check32("STATUS while the refresh runs", 32'h0000_0009, data);
+    wait_commit_done();
+    foreach (reg_addrs[i]) begin
+      apb_read(reg_addrs[i], data);
+      apb_xfer(reg_addrs[i], 1'b1, $urandom, 4'hF, data, err);
+      apb_read(reg_addrs[i], data);
+      apb_read(reg_addrs[i], data);
+    end
+    apb_xfer(20'h068 + 20'(4 * $urandom_range(1, 4)), 1'b0, 0, 0, data, err);
+    apb_xfer(20'h614 + 20'(32 * $urandom_range(0, 47)), 1'b0, 0, 0, data, err);
+    apb_xfer(20'h20000, 1'b1, $urandom, 4'hF, data, err);
+    apb_xfer(20'h40000, 1'b1, $urandom, 4'hF, data, err);
+    apb_xfer(20'hFFFF0, 1'b0, 0, 0, data, err);
+
+    // one event of LEN_ERR in cycle s + k of a read whose setup phase is cycle s
+    for (int k = -2; k <= 4; k++) begin
+      apb_read(20'h040, data);
+      idle(3);
+      to_falling();
+      if (k < 0) begin
+        len_err = 1'b1;
+        @(negedge clk);
+        len_err = 1'b0;
+        repeat (-k - 1) @(negedge clk);
+      end
+      at_falling = 1;
+      // the bus is released after the answer, not after the event
+      fork
+        begin
+          apb_read(20'h040, data);
+          idle(0);
+        end
+        if (k >= 0) begin
+          repeat (k) @(negedge clk);
+          len_err = 1'b1;
+          @(negedge clk);
+          len_err = 1'b0;
+        end
+      join
+      idle(6);
+      apb_read(20'h040, later);
+      check32($sformatf("LEN_ERR_CNT read with its event in cycle s%+0d", k), (k <= 0) ? 1 : 0,
+              data);
+      check32($sformatf("LEN_ERR_CNT kept from cycle s%+0d", k), (k <= 0) ? 0 : 1, later);
     end
   endtask
 
@@ -1524,6 +1626,31 @@ module tb_regs;
     apb_read(20'h068, data);
     apb_read(20'h068, data);
     check32("BUF_STALL_CNT read twice when quiet", 0, data);
+  endtask
+
+  // a flop read cut by a reset in each of its four cycles; the requester drops it
+  task automatic test_reset_read();
+    bit [31:0] data;
+    wait_init();
+    for (int k = 0; k < 4; k++) begin
+      to_falling();
+      psel = 1'b1;
+      penable = 1'b0;
+      paddr = 20'h040;
+      pwrite = 1'b0;
+      pstrb = 4'h0;
+      if (k > 0) begin
+        @(negedge clk);
+        penable = 1'b1;
+        repeat (k - 1) @(negedge clk);
+      end
+      // reset low from cycle s + k
+      at_falling = 1;
+      do_reset(1);
+      apb_read(20'h040, data);
+      apb_read(20'h014, data);
+      wait_init();
+    end
   endtask
 
   task automatic test_random();
@@ -1619,7 +1746,10 @@ module tb_regs;
       "qstat": test_qstat();
       "stats": test_stats();
       "commit_busy_windows": test_commit_busy_windows();
-      "reset_mid": test_reset_mid();
+      "reset_mid": begin
+        test_reset_mid();
+        test_reset_read();
+      end
       "init_units": begin
         init_done_units <= 3'b101;
         idle(1500);
@@ -1627,6 +1757,7 @@ module tb_regs;
       end
       "random": test_random();
       "buf_stall": test_buf_stall();
+      "wait_states": test_wait_states();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     idle(10);

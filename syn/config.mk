@@ -56,6 +56,12 @@ CORE_UTILIZATION_regs = 35
 # The register block's ports stay off the left edge, which its column of 256 x 256 macros walls off
 # from the cells, and fill the top and bottom edges at one per track.
 PLACE_PINS_ARGS_regs = -exclude left:* -min_distance 1 -min_distance_in_tracks
+# The write enables of the register block's table macros come from registers beside them, and one
+# ended at -1.0 ps of hold at BC after routing, so hold is repaired with a margin in this unit.
+HOLD_SLACK_MARGIN_regs = 20
+ifdef HOLD_SLACK_MARGIN_$(UNIT)
+export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN_$(UNIT))
+endif
 CORE_UTILIZATION_refill = 35
 CORE_UTILIZATION_qm = 35
 

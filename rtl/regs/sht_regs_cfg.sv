@@ -32,7 +32,7 @@ module sht_regs_cfg
 
   localparam int unsigned INDEX_W = 6;
   localparam int unsigned WORD_W = 3;
-  localparam int unsigned NUM_GROUPS = 9;
+  localparam int unsigned NUM_GROUPS = 10;
 
   localparam logic [CELL_CNT_W-1:0] DESC_RESERVE_RESET = CELL_CNT_W'(1024);
   localparam logic [CELL_CNT_W-1:0] POOL_SIZE_RESET = CELL_CNT_W'(16'h3000);
@@ -51,7 +51,8 @@ module sht_regs_cfg
     GRP_PORT,
     GRP_ICLASS,
     GRP_ECLASS,
-    GRP_WRED
+    GRP_WRED,
+    GRP_USAGE
   } group_e;
 
   // word numbers inside a group
@@ -87,7 +88,7 @@ module sht_regs_cfg
   logic read_capture;
 
   group_e read_group_r;
-  logic [INDEX_W-1:0] read_index_r;
+  logic [NUM_ICLASS-1:0] read_element_r;
   logic [WORD_W-1:0] read_word_r;
   logic [APB_DATA_W-1:0] group_rdata_nxt[NUM_GROUPS];
   logic [APB_DATA_W-1:0] group_rdata_r[NUM_GROUPS];
@@ -382,22 +383,25 @@ module sht_regs_cfg
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // read address, decoded in the setup phase
+  // read address, decoded in the setup phase, with the element as a one-hot select
+  // class usage comes from admission's ports with their input delay, so it is a group of its own
   assign read_capture = i_access && !i_write;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_group_r <= GRP_NONE;
-      read_index_r <= '0;
-      read_word_r  <= '0;
+      read_group_r   <= GRP_NONE;
+      read_element_r <= '0;
+      read_word_r    <= '0;
     end else if (read_capture) begin
-      read_group_r <= group;
-      read_index_r <= index;
-      read_word_r  <= word;
+      read_group_r <= (group == GRP_ICLASS && word == ICLASS_USAGE) ? GRP_USAGE : group;
+      for (int k = 0; k < NUM_ICLASS; k++) begin
+        read_element_r[k] <= (index == INDEX_W'(k));
+      end
+      read_word_r <= word;
     end
   end
 
-  // first level of the read select, one word per group from the shadow copy
+  // first level of the read select, one word per group
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       group_rdata_nxt[g] = '0;
@@ -406,36 +410,33 @@ module sht_regs_cfg
     group_rdata_nxt[GRP_REFILL] = APB_DATA_W'(refill_shadow_r);
 
     for (int p = 0; p < NUM_POOLS; p++) begin
-      if (read_index_r == INDEX_W'(p)) begin
+      if (read_element_r[p]) begin
         group_rdata_nxt[GRP_POOL] |= APB_DATA_W'(glb_shadow_r.pool_size[p]);
       end
     end
 
     for (int x = 0; x < NUM_PORTS; x++) begin
-      if (read_index_r == INDEX_W'(x)) begin
+      if (read_element_r[x]) begin
         group_rdata_nxt[GRP_CLASS_MODE] |= APB_DATA_W'(glb_shadow_r.lossless[x]);
         group_rdata_nxt[GRP_PORT] |= port_image(port_shadow_r[x], read_word_r);
       end
     end
 
     for (int k = 0; k < NUM_ICLASS; k++) begin
-      if (read_index_r == INDEX_W'(k)) begin
-        if (read_word_r == ICLASS_USAGE) begin
-          group_rdata_nxt[GRP_ICLASS] |= {i_iclass_hdrm[k], i_iclass_shared[k]};
-        end else begin
-          group_rdata_nxt[GRP_ICLASS] |= iclass_image(iclass_shadow_r[k], read_word_r);
-        end
+      if (read_element_r[k]) begin
+        group_rdata_nxt[GRP_ICLASS] |= iclass_image(iclass_shadow_r[k], read_word_r);
+        group_rdata_nxt[GRP_USAGE] |= {i_iclass_hdrm[k], i_iclass_shared[k]};
       end
     end
 
     for (int e = 0; e < NUM_ECLASS; e++) begin
-      if (read_index_r == INDEX_W'(e)) begin
+      if (read_element_r[e]) begin
         group_rdata_nxt[GRP_ECLASS] |= eclass_image(eclass_shadow_r[e], read_word_r);
       end
     end
 
     for (int w = 0; w < NUM_WRED_PROFILES; w++) begin
-      if (read_index_r == INDEX_W'(w)) begin
+      if (read_element_r[w]) begin
         group_rdata_nxt[GRP_WRED] |= wred_image(wred_shadow_r[w], read_word_r);
       end
     end
@@ -588,6 +589,8 @@ module sht_regs_cfg
   assign o_refill_pool_size = refill_active_r;
 
 `ifndef SYNTHESIS
+  a_read_element_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(read_element_r));
   a_read_take_after_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && read_capture && o_hit |=> i_read_take);

@@ -51,6 +51,8 @@ module sht_regs
     input logic      [          15:0] i_iclass_hdrm     [NUM_ICLASS],
     input logic      [CELL_CNT_W-1:0] i_desc_used,
     input cell_cnt_t                  i_free_cells,
+    input logic                       i_cbw_valid,
+    input logic                       i_cbw_ready,
     input logic      [  DRAM_BLK_W:0] i_dram_free_blocks,
 
     // events
@@ -110,6 +112,7 @@ module sht_regs
 
   logic flop_access;
   logic [OFFSET_W-1:0] flop_offset;
+  logic flop_read_take;
   logic cfg_hit;
   logic cfg_read_only;
   logic [APB_DATA_W-1:0] cfg_rdata;
@@ -120,6 +123,7 @@ module sht_regs
   logic commit_busy;
   logic tables_cleared;
   logic init_done;
+  logic buf_stall_r;
 
   logic qcfg_op_prep;
   logic mcast_op_prep;
@@ -243,6 +247,7 @@ module sht_regs
       .o_pslverr            (o_apb_pslverr),
       .o_flop_access        (flop_access),
       .o_flop_offset        (flop_offset),
+      .o_flop_read_take     (flop_read_take),
       .i_cfg_hit            (cfg_hit),
       .i_cfg_read_only      (cfg_read_only),
       .i_cfg_rdata          (cfg_rdata),
@@ -292,6 +297,7 @@ module sht_regs
       .i_wstrb           (i_apb_pstrb),
       .o_hit             (cfg_hit),
       .o_read_only       (cfg_read_only),
+      .i_read_take       (flop_read_take),
       .o_rdata           (cfg_rdata),
       .i_commit          (commit_copy),
       .i_iclass_shared   (i_iclass_shared),
@@ -316,6 +322,7 @@ module sht_regs
       .i_wstrb           (i_apb_pstrb),
       .o_hit             (status_hit),
       .o_write_error     (status_write_error),
+      .i_read_take       (flop_read_take),
       .o_rdata           (status_rdata),
       .o_commit_copy     (commit_copy),
       .o_commit          (o_commit),
@@ -342,8 +349,18 @@ module sht_regs
       .i_dram_lost_blocks(i_dram_lost_blocks),
       .i_watermark       (i_watermark),
       .i_counter_wrap    (i_counter_wrap),
+      .i_buf_stall       (buf_stall_r),
       .o_irq             (o_irq)
   );
+
+  // an ingress cell write held at the cell buffer while it has fewer than two free cells
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_stall_r <= 1'b0;
+    end else begin
+      buf_stall_r <= i_cbw_valid && !i_cbw_ready && (i_free_cells < CELL_CNT_W'(2));
+    end
+  end
 
   assign commit_busy = qcfg_busy || mcast_busy;
   assign tables_cleared = qcfg_cleared && mcast_cleared;

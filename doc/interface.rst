@@ -1006,7 +1006,7 @@ Counters
      - Register
    * - O_q
      - on-chip cells of queue q, whatever they are charged to, including refill
-       reservations
+       reservations and popped cells that the spill engine has not yet read
      - ``QSTAT_ONCHIP[q]``
    * - M_q
      - cells of queue q charged to its minimum
@@ -1027,7 +1027,7 @@ Counters
      - descriptors in use
      - ``DESC_USED``
    * - DQ_q
-     - cells of queue q in DRAM
+     - cells of queue q in DRAM, counted from their spill pop
      - ``QSTAT_DRAM[q]``
    * - DK_k
      - cells of ingress class k in DRAM
@@ -1127,9 +1127,11 @@ Counter transitions
 The counters change only by the events of the table below. Each cell names the
 change to that counter, and an empty cell means no change. Here n is the cells
 of the packet, u the cells of a packet that were never received, r the cells
-reserved by a refill burst, m the cells that landed in it with a valid slot, and
-a the packets whose last cell is in it. X_c is the counter the copy was charged
-to at admission (M_q, P_p, nothing for ``HDRM``, R for ``REFILL``). Every
+reserved by a refill burst, m the cells that landed in it with a valid slot,
+a the packets whose last cell is in it, and s the cells of popped copies that
+the spill engine has read from the cell buffer for one block (see Spill
+reads below). X_c is the counter the copy was charged to at admission (M_q,
+P_p, nothing for ``HDRM``, R for ``REFILL``). Every
 release uses the queue, class, pool and charge recorded at admission, whatever
 the configuration has become.
 
@@ -1178,13 +1180,21 @@ the configuration has become.
      -
      -
    * - spill pop
-     - -n
-     - -n
+     -
+     -
      -
      - release n, last copy only
      - -1
      - +n
      - +n
+   * - spill read, per block
+     - -s
+     - -s, by each copy's charge
+     -
+     -
+     -
+     -
+     -
    * - refill reserve, per burst
      - +r
      -
@@ -1218,6 +1228,30 @@ packet is the last of its copies to be launched or popped by the spill engine.
 A refilled copy never releases class counters, because its class was released
 at its spill pop. A drop changes no counter.
 
+Spill reads
+~~~~~~~~~~~
+
+A copy popped by the spill engine stays on chip until the engine reads its
+cells, and it stays charged to O_q and to its minimum or pool until then. The
+pop itself moves the copy to DQ_q and DK_k, frees its descriptor and, for the
+last copy, releases its class, so a popped cell that has not been read counts
+in both O_q and DQ_q. Every spill read of a cell, whether the cell is staged or
+dropped at an abandon, releases one cell of that copy from O_q and from the
+counter it was charged to. A spilled copy is always charged to ``MIN`` or
+``POOL``, because a lossless packet is never popped.
+
+The reads are released in one event per block. The event of a block that is
+written carries the cells read for it, which are the cells staged into it, and
+it is made after the block's last read and before the block's first write
+burst is issued. A packet that continues from one block into the next is
+therefore released in parts, each with the block that holds it, and the cells
+of a packet whose rest waits for a later turn stay charged until that turn
+reads them. The cells that a turn reads and drops because its segment is
+abandoned, the cells it staged into a block that is never written, and the
+cells of popped packets that the abandon reads and drops are released in one
+more such event, made before the spill engine reports the abandon, so before
+``STATUS.DRAM_LOST`` is set and before DQ_q is cleared.
+
 Release visibility
 ~~~~~~~~~~~~~~~~~~
 
@@ -1229,8 +1263,13 @@ release of a packet launched in cycle t - ``REL_LAT_MAX`` or earlier. Releases
 of packets launched in the last ``REL_LAT_MAX`` - 1 cycles before t may or may
 not be seen. This holds for the class release of a multicast packet too, which
 is made by the launch or spill pop of its last copy. Every other counter event
-(spill pop, refill reserve and commit, abandoned segment) is seen by the
-decisions made ``REL_LAT_MAX`` cycles or more after it. A reference model checks
+(spill pop, spill read, refill reserve and commit, abandoned segment) is seen
+by the decisions made ``REL_LAT_MAX`` cycles or more after it. The spill read
+event of a written block is seen by every decision made in or after the cycle
+in which the write address of the block's first burst is accepted on the AXI
+port, and the one of an abandon by every decision made in or after the cycle
+in which ``STATUS.DRAM_LOST`` is set by that abandon. Either may be seen from
+the spill pop of the first packet whose cells it releases. A reference model checks
 every decision that does not depend on a release inside this window and, where
 it does, accepts either outcome and follows the design.
 
@@ -1311,7 +1350,9 @@ Firmware must keep the configured totals within the buffer:
 
 Each charge type is bounded by its own term, because rule 4 checks the pool in
 both threshold modes, a minimum can be overshot by at most one packet less one
-cell, and refill reserves within its pool. When the rule holds, every admitted
+cell, and refill reserves within its pool. A copy popped by the spill engine
+keeps its charge until its cells are read (see Spill reads), so the rest of a
+packet that waits on chip for a later spill turn stays inside its term. When the rule holds, every admitted
 cell finds a free cell. Note that the reset values of ``POOL_SIZE`` and
 ``REFILL_POOL_SIZE`` do not meet this rule, so firmware must program them before
 traffic starts. When the rule is broken and the buffer runs out of cells,
@@ -2064,7 +2105,9 @@ A segment that is abandoned ends at once, in the following steps.
 #. The packets that the spill engine has popped and not yet staged are
    dropped with the segment. Their cells that were not yet staged are still
    read by the spill engine and discarded, so each drops one reference as a spill read does, and a cell
-   shared with another multicast copy stays with that copy.
+   shared with another multicast copy stays with that copy. These reads are
+   released from O_q and the copies' charges before ``STATUS.DRAM_LOST`` is
+   set (see Spill reads).
 #. Every packet of S that is not appended to H is counted once in
    ``STATS_DROPS`` of the queue, including the packets the spill engine has
    popped and a packet whose cells span blocks, and DQ_q is cleared. A burst

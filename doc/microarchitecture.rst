@@ -334,8 +334,20 @@ is kept apart in synthesis.
 
 A release reads the credit RAM in its first cycle and writes both credit RAMs
 and the flop counters in the next, which gives the release visibility above.
-The credit word also holds DQ_q, so launch releases, refill events and early
-TLAST corrections share its read-modify-write, one per cycle and in that order.
+The credit word also holds DQ_q, so launch releases, the spill engine's read
+releases, refill events and early TLAST corrections share its
+read-modify-write, one per cycle and in that order. Only the launch release
+has no ready, and the others wait behind it.
+
+A spill pop arrives as a launch release with ``spill`` set. It adds its cells
+to DQ_q and DK_k, frees the descriptor and releases the class of a last copy,
+but it leaves O_q, M_q and the pool alone. The spill engine sends the cells it
+has read from the cell buffer as one read release per block (``spill_rel_t``),
+with the queue, the cells for O_q, the cells for M_q and the cells for each
+pool. It takes the credit slot like a launch release, with its own amount for
+M_q, and the pool flops subtract the four pool amounts in parallel. At most one
+such event comes per block, so the spill engine adds about one slot in 31 cells
+of spill traffic.
 Copies of the charge and credit RAMs serve the spill engine's occupancy reads.
 
 Cell buffer
@@ -726,6 +738,12 @@ latency), so no unit waits for another.
      - refill, statistics
      - packets lost with an abandoned segment, sent when admission takes the
        abandon event
+   * - ``sp_rel`` (``spill_rel_t``: qid, cells, min cells, cells per pool), ready
+     - spill, admission
+     - the cells of popped copies read from the cell buffer for one block, by
+       each copy's charge, sent from a register before the block is handed to
+       the write side; an abandon sends the cells it read and dropped before it
+       is reported. Ready is low in a cycle with a launch release
    * - ``occ_rd``
      - spill, admission
      - O_q and DQ_q of one queue, two cycles after acceptance, from copies of
@@ -779,7 +797,7 @@ response appends its packets to H and they are not counted. A packet whose
 cells span blocks is counted once, because only its append is counted.
 
 The spill engine keeps its per-queue state (T cells, the popped packet's place
-in its chain, the blocks allocated ahead, blocks written and not done, blocks
+in its chain and its charge, the blocks allocated ahead, blocks written and not done, blocks
 in flight, packets popped since the last abandon) in one 1,024-entry RAM with one update per cycle,
 and its queue flags in 1,024-bit bitmaps. The update chosen in a cycle is
 registered before the RAM is read, with a copy of its queue number for each
@@ -804,6 +822,21 @@ and one more for each abandon taken before it, while refill holds the queue's
 reads and cells. A continuation is not taken while an abandon waits, so a
 continued turn adds at most the one block granted before the abandon was
 picked.
+
+The turn tallies the cells it reads for the read release (``sht_spill_tally``).
+It keeps the charge and pool of each taken packet's descriptor in a queue in
+pop order, beside the walk's own queue, and counts every spill read that the
+cell buffer accepts against the packet whose cells are being read, whether the
+read stages or drops the cell. The charge and pool of a packet that is left
+part read at a store are kept in the queue's state with its chain, and loaded
+with it. A block's sums are sent once its staging has ended, while the header
+block is allocated or in the hand-off, and the block is not handed to the
+write side until admission has taken them, which costs one cycle per block
+when no allocation is waiting. A turn that is stored without a block sends
+its sums before the store. An abandon job first reads and drops the popped
+cells kept in the queue's state, sends their sums, and only then reports the
+abandon to refill and sets ``DRAM_LOST``, so the read releases of an abandoned
+segment are all made before its DQ_q is cleared.
 
 A turn keeps a lower bound of its queue's T, loaded with the state and lowered
 by every taken pop, and raises its continuation request from it. The request

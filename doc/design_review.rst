@@ -784,3 +784,72 @@ built, and while it was first run.
        granted before the abandon was picked.
      - spill bresp_error and abort_held (turns from a failed write to its
        abandon checked)
+
+Spill read releases
+-------------------
+
+A spilled copy stays charged to its queue and to its minimum or pool until the
+spill engine reads its cells, with one read release per block (Spill reads).
+The plan was reviewed by working cases through it before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A block whose staging ends after a failing write response of an
+       earlier block of its queue (continued turn) is handed off but never
+       written. The text made a block's event at its write and put the cells
+       of a block never written into the abandon's event, so such a block was
+       released twice, up to 248 cells of pool per abandon.
+     - high
+     - A block's event is made before the hand-off, whether or not the block
+       is written. The abandon's events carry only cells read and not handed
+       off, in up to two events (the aborted turn's and the abandon's own).
+     - spill unit tests, which compare every read release with the cells read
+       since the one before and require each block's release before its
+       first write address (bresp_error, abort_held, cont_corner);
+       bresp_refill_window and bresp_late_block at the top
+   * - B2
+     - The abandon's events were bounded by the cycle in which the abandon
+       sets ``STATUS.DRAM_LOST``, which an abandon does not change while the
+       flag is already set, so a model has no cycle that closes the window.
+       No gap was given between the take and the flag.
+     - medium
+     - The bound names the set of both ``STATUS.DRAM_LOST`` and
+       ``IRQ_STATUS.DRAM_LOST`` by each abandon, which a testbench that clears
+       ``IRQ_STATUS.DRAM_LOST`` sees on ``o_irq``, and the flag comes at least
+       two cycles after admission takes the last event. A model that does
+       not clear the bit still has no end to the window; no register that
+       counts abandons was added.
+     - spill unit tests (no read release owed when the abandon is reported)
+   * - B3
+     - The budget omitted launched cells that the dequeue has not read. With
+       ``i_eg_tready`` low, the egress window holds 87 beats (174 cells)
+       released at their launch, so a configuration that meets the rule
+       exactly runs out of cells.
+     - high
+     - The rule holds back 174 cells, 2 x (``EG_WINDOW_BEATS`` + 71), for the
+       egress window (Buffer budget).
+     - not run: needs a top test with ``i_eg_tready`` held low and the totals
+       at the new limit
+   * - B4
+     - Counters said the class is released by the last copy to leave the
+       on-chip buffer, which a popped copy now does only when read, while the
+       transition table releases it at the launch or pop of the last copy.
+     - low
+     - Counters names the last copy to be launched or popped.
+     - admission class_release and spill_pop (the class leaves at the pop)
+   * - B5
+     - The ready of refill events and corrections was still given as low
+       only with a launch release, which would let a read release and a
+       refill event share the credit slot.
+     - low
+     - Their ready is low with a launch or a read release, and an assertion
+       allows one credit change per cycle.
+     - admission random, migration and migration_errors

@@ -1036,8 +1036,8 @@ Counters
 Queue, pool and refill counters are charged per copy, so a multicast packet
 with three admitted copies of n cells adds 3n to the pools. Class counters S_k
 and H_k count physical cells. They are charged once per packet, at its first
-admitted copy, and released once, by the last of its copies to leave the
-on-chip buffer.
+admitted copy, and released once, by the last of its copies to be launched or
+popped by the spill engine.
 
 Decision rules
 ~~~~~~~~~~~~~~
@@ -1240,17 +1240,24 @@ dropped at an abandon, releases one cell of that copy from O_q and from the
 counter it was charged to. A spilled copy is always charged to ``MIN`` or
 ``POOL``, because a lossless packet is never popped.
 
-The reads are released in one event per block. The event of a block that is
-written carries the cells read for it, which are the cells staged into it, and
-it is made after the block's last read and before the block's first write
-burst is issued. A packet that continues from one block into the next is
+The reads are released in one event per block. The event of a block carries
+the cells staged into it. It is made after the block's last read and before
+the block is handed to the write side, whether or not the block is written
+afterwards, so a block handed off and then lost with its segment has already
+been released. A packet that continues from one block into the next is
 therefore released in parts, each with the block that holds it, and the cells
 of a packet whose rest waits for a later turn stay charged until that turn
-reads them. The cells that a turn reads and drops because its segment is
-abandoned, the cells it staged into a block that is never written, and the
-cells of popped packets that the abandon reads and drops are released in one
-more such event, made before the spill engine reports the abandon, so before
-``STATUS.DRAM_LOST`` is set and before DQ_q is cleared.
+reads them.
+
+When a segment is abandoned, the cells read and not handed off are released in
+up to two more events, both made before the spill engine reports the abandon,
+so before ``STATUS.DRAM_LOST`` is set and before DQ_q is cleared. A turn that
+is aborted by the abandon reads and drops every packet it popped, and its
+event carries those cells together with the cells it had staged into the
+block it was filling, which is never handed off. The rest of a packet left
+part read by an earlier turn is then read and dropped by the abandon itself,
+in its own event. No cell is read twice, because an aborted turn leaves no
+part-read packet behind it.
 
 Release visibility
 ~~~~~~~~~~~~~~~~~~
@@ -1267,9 +1274,15 @@ is made by the launch or spill pop of its last copy. Every other counter event
 by the decisions made ``REL_LAT_MAX`` cycles or more after it. The spill read
 event of a written block is seen by every decision made in or after the cycle
 in which the write address of the block's first burst is accepted on the AXI
-port, and the one of an abandon by every decision made in or after the cycle
-in which ``STATUS.DRAM_LOST`` is set by that abandon. Either may be seen from
-the spill pop of the first packet whose cells it releases. A reference model checks
+port, because at least one register lies between the hand-off and the AXI
+write address. The events of an abandon are seen by every decision made in or
+after the cycle in which that abandon sets ``STATUS.DRAM_LOST`` and
+``IRQ_STATUS.DRAM_LOST``, which comes at least two cycles after admission
+takes the last of them. Every abandon sets both bits, also when they are
+already set, so an abandon is seen on ``o_irq`` when ``IRQ_STATUS.DRAM_LOST``
+has been cleared before it and is the only enabled cause pending. Any of these
+events may be seen from the spill pop of the first packet whose cells it
+releases. A reference model checks
 every decision that does not depend on a release inside this window and, where
 it does, accepts either outcome and follows the design.
 
@@ -1346,13 +1359,18 @@ Buffer budget
 Firmware must keep the configured totals within the buffer:
 
    sum of ``POOL_SIZE`` + ``REFILL_POOL_SIZE`` + sum over queues with
-   ``MIN`` > 0 of (``MIN`` + 143) + sum of ``HEADROOM`` <= 65,536
+   ``MIN`` > 0 of (``MIN`` + 143) + sum of ``HEADROOM`` <= 65,536 - 174
 
 Each charge type is bounded by its own term, because rule 4 checks the pool in
 both threshold modes, a minimum can be overshot by at most one packet less one
 cell, and refill reserves within its pool. A copy popped by the spill engine
 keeps its charge until its cells are read (see Spill reads), so the rest of a
-packet that waits on chip for a later spill turn stays inside its term. When the rule holds, every admitted
+packet that waits on chip for a later spill turn stays inside its term. A
+launch releases a copy before the dequeue reads its cells, and the 174 cells
+held back from the buffer cover those cells. They are the cells of the egress
+window, 2 x (``EG_WINDOW_BEATS`` + 71), because a cell is freed when it is
+read, before its beat is sent, and the window never holds more than
+``EG_WINDOW_BEATS`` + 71 launched beats that have not been sent. When the rule holds, every admitted
 cell finds a free cell. Note that the reset values of ``POOL_SIZE`` and
 ``REFILL_POOL_SIZE`` do not meet this rule, so firmware must program them before
 traffic starts. When the rule is broken and the buffer runs out of cells,

@@ -751,7 +751,8 @@ latency), so no unit waits for another.
    * - ``rf_evt`` (``rf_evt_t``), ready
      - refill, admission
      - reservation (answered the next cycle), commit, class DRAM release,
-       abandon. Ready is low in a cycle with a launch release. The class
+       abandon. Ready is low in a cycle with a launch release or a read
+       release. The class
        releases of a burst are sent before its commit
    * - AXI sub-channels
      - spill, refill, block manager, arbiter
@@ -827,7 +828,12 @@ The turn tallies the cells it reads for the read release (``sht_spill_tally``).
 It keeps the charge and pool of each taken packet's descriptor in a queue in
 pop order, beside the walk's own queue, and counts every spill read that the
 cell buffer accepts against the packet whose cells are being read, whether the
-read stages or drops the cell. The charge and pool of a packet that is left
+read stages or drops the cell. Every popped cell is read exactly once: a turn
+aborted by an abandon reads and drops all it has popped before its store, so
+only a turn that ended normally leaves a part-read packet for the abandon.
+One event carries at most the block being filled and five popped packets
+(the current one and four waiting for the walk), 751 cells, within the
+10-bit fields. The charge and pool of a packet that is left
 part read at a store are kept in the queue's state with its chain, and loaded
 with it. A block's sums are sent once its staging has ended, while the header
 block is allocated or in the hand-off, and the block is not handed to the
@@ -836,7 +842,9 @@ when no allocation is waiting. A turn that is stored without a block sends
 its sums before the store. An abandon job first reads and drops the popped
 cells kept in the queue's state, sends their sums, and only then reports the
 abandon to refill and sets ``DRAM_LOST``, so the read releases of an abandoned
-segment are all made before its DQ_q is cleared.
+segment are all made before its DQ_q is cleared. The job leaves its drop state
+in the cycle after admission takes the sums and reports in the next, so
+``DRAM_LOST`` is set at least two cycles after the take.
 
 A turn keeps a lower bound of its queue's T, loaded with the state and lowered
 by every taken pop, and raises its continuation request from it. The request

@@ -102,6 +102,9 @@ module sht_top
   adm_rel_t launch_rel;
   logic cls_rel_valid;
   cls_rel_t cls_rel;
+  logic spill_rel_valid;
+  logic spill_rel_ready;
+  spill_rel_t spill_rel;
   logic [NUM_ICLASS-1:0] xoff;
   cell_cnt_t pool_used[NUM_POOLS];
   cell_cnt_t refill_used;
@@ -551,6 +554,9 @@ module sht_top
       .i_rel_misc_valid   (mcast_rel_valid),
       .i_rel_misc         (mcast_rel),
       .o_rel_misc_ready   (mcast_rel_ready),
+      .i_rel_spill_valid  (spill_rel_valid),
+      .i_rel_spill        (spill_rel),
+      .o_rel_spill_ready  (spill_rel_ready),
       .i_rfe_valid        (rfe_valid),
       .o_rfe_ready        (rfe_ready),
       .i_rfe              (rfe),
@@ -778,7 +784,10 @@ module sht_top
       .i_b_resp           (sp_b_resp),
       .o_bresp_err        (sp_bresp_err),
       .o_lost_blocks      (sp_lost_blocks),
-      .o_dram_lost        (sp_dram_lost)
+      .o_dram_lost        (sp_dram_lost),
+      .o_rel_valid        (spill_rel_valid),
+      .i_rel_ready        (spill_rel_ready),
+      .o_rel              (spill_rel)
   );
 
   sht_refill u_refill (

@@ -24,6 +24,9 @@ module sht_admit
     input  logic                             i_rel_misc_valid,
     input  adm_rel_t                         i_rel_misc,
     output logic                             o_rel_misc_ready,
+    input  logic                             i_rel_spill_valid,
+    input  spill_rel_t                       i_rel_spill,
+    output logic                             o_rel_spill_ready,
     input  logic                             i_rfe_valid,
     output logic                             o_rfe_ready,
     input  rf_evt_t                          i_rfe,
@@ -256,6 +259,8 @@ module sht_admit
   // releases and refill events share one credit change per cycle
   logic rel_apply_valid_r;
   adm_rel_t rel_apply_r;
+  logic spill_apply_valid_r;
+  spill_rel_t spill_apply_r;
   logic [NUM_ICLASS-1:0] rel_class_hit_r;
   logic [NUM_ICLASS-1:0] cls_class_hit_r;
   pkt_cells_t cls_cells_r;
@@ -710,6 +715,9 @@ module sht_admit
       .i_rel_misc_valid  (i_rel_misc_valid),
       .i_rel_misc        (i_rel_misc),
       .o_rel_misc_ready  (o_rel_misc_ready),
+      .i_rel_spill_valid (i_rel_spill_valid),
+      .i_rel_spill       (i_rel_spill),
+      .o_rel_spill_ready (o_rel_spill_ready),
       .i_rfe_valid       (i_rfe_valid),
       .o_rfe_ready       (o_rfe_ready),
       .i_rfe             (i_rfe),
@@ -719,6 +727,8 @@ module sht_admit
       .o_op              (op),
       .o_rel_valid       (rel_apply_valid_r),
       .o_rel             (rel_apply_r),
+      .o_spill_valid     (spill_apply_valid_r),
+      .o_spill           (spill_apply_r),
       .o_rel_class_hit   (rel_class_hit_r),
       .o_cls_class_hit   (cls_class_hit_r),
       .o_cls_cells       (cls_cells_r),
@@ -813,6 +823,8 @@ module sht_admit
       .i_chg_cells    (dec_r.cells),
       .i_rel_valid    (rel_apply_valid_r),
       .i_rel          (rel_apply_r),
+      .i_spill_valid  (spill_apply_valid_r),
+      .i_spill        (spill_apply_r),
       .i_rel_class_hit(rel_class_hit_r),
       .i_cls_class_hit(cls_class_hit_r),
       .i_cls_cells    (cls_cells_r),

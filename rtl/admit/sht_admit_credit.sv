@@ -9,18 +9,21 @@ module sht_admit_credit
     input cell_cnt_t i_refill_used,
 
     // releases and refill events
-    input  logic     i_rel_launch_valid,
-    input  adm_rel_t i_rel_launch,
-    input  logic     i_cls_rel_valid,
-    input  cls_rel_t i_cls_rel,
-    input  logic     i_rel_misc_valid,
-    input  adm_rel_t i_rel_misc,
-    output logic     o_rel_misc_ready,
-    input  logic     i_rfe_valid,
-    output logic     o_rfe_ready,
-    input  rf_evt_t  i_rfe,
-    output logic     o_rsv_resp_valid,
-    output logic     o_rsv_grant,
+    input  logic       i_rel_launch_valid,
+    input  adm_rel_t   i_rel_launch,
+    input  logic       i_cls_rel_valid,
+    input  cls_rel_t   i_cls_rel,
+    input  logic       i_rel_misc_valid,
+    input  adm_rel_t   i_rel_misc,
+    output logic       o_rel_misc_ready,
+    input  logic       i_rel_spill_valid,
+    input  spill_rel_t i_rel_spill,
+    output logic       o_rel_spill_ready,
+    input  logic       i_rfe_valid,
+    output logic       o_rfe_ready,
+    input  rf_evt_t    i_rfe,
+    output logic       o_rsv_resp_valid,
+    output logic       o_rsv_grant,
 
     // change of the per-queue credit word, in its first cycle
     output logic       o_op_valid,
@@ -29,6 +32,8 @@ module sht_admit_credit
     // the change applied one cycle later to the flop counters
     output logic                          o_rel_valid,
     output adm_rel_t                      o_rel,
+    output logic                          o_spill_valid,
+    output spill_rel_t                    o_spill,
     output logic         [NUM_ICLASS-1:0] o_rel_class_hit,
     output logic         [NUM_ICLASS-1:0] o_cls_class_hit,
     output pkt_cells_t                    o_cls_cells,
@@ -43,6 +48,9 @@ module sht_admit_credit
 
   logic rel_valid;
   logic misc_take;
+  logic spill_take;
+  logic spill_apply_valid_r;
+  spill_rel_t spill_apply_r;
   adm_rel_t rel_pick;
   logic rel_apply_valid_r;
   adm_rel_t rel_apply_r;
@@ -67,10 +75,13 @@ module sht_admit_credit
   cell_cnt_t refill_cells;
   burst_cells_t commit_pkts;
 
-  // launch releases first, then refill events, then corrections
-  assign o_rfe_ready = i_init_done && i_rst_n && !i_rel_launch_valid;
+  // launch releases first, then the spill engine's read releases, refill events and corrections
+  assign o_rel_spill_ready = i_init_done && i_rst_n && !i_rel_launch_valid;
+  assign spill_take = i_rel_spill_valid && o_rel_spill_ready;
+  assign o_rfe_ready = i_init_done && i_rst_n && !i_rel_launch_valid && !i_rel_spill_valid;
   assign rfe_take = i_rfe_valid && o_rfe_ready;
-  assign o_rel_misc_ready = i_init_done && i_rst_n && !i_rel_launch_valid && !i_rfe_valid;
+  assign o_rel_misc_ready = i_init_done && i_rst_n && !i_rel_launch_valid && !i_rel_spill_valid
+      && !i_rfe_valid;
   assign misc_take = i_rel_misc_valid && o_rel_misc_ready;
   assign rel_valid = i_rel_launch_valid || misc_take;
   assign rel_pick = i_rel_launch_valid ? i_rel_launch : i_rel_misc;
@@ -85,10 +96,16 @@ module sht_admit_credit
   always_comb begin
     op = '0;
     if (rel_valid) begin
+      // a spill pop moves the copy to dram and leaves its cells to the read release
       op.qid = rel_pick.qid;
-      op.cells = CELL_CNT_W'(rel_pick.cells);
-      op.min = rel_pick.charge == CHG_MIN;
+      op.cells = rel_pick.spill ? '0 : CELL_CNT_W'(rel_pick.cells);
+      op.min_cells = (rel_pick.charge == CHG_MIN && !rel_pick.spill) ?
+          CELL_CNT_W'(rel_pick.cells) : '0;
       op.dram_cells = rel_pick.spill ? CELL_CNT_W'(rel_pick.cells) : '0;
+    end else if (i_rel_spill_valid) begin
+      op.qid = i_rel_spill.qid;
+      op.cells = CELL_CNT_W'(i_rel_spill.cells);
+      op.min_cells = CELL_CNT_W'(i_rel_spill.min_cells);
     end else begin
       op.qid   = i_rfe.qid;
       op.cells = CELL_CNT_W'(i_rfe.cells);
@@ -107,7 +124,7 @@ module sht_admit_credit
     end
   end
 
-  assign op_valid = rel_valid || (rfe_take && i_rfe.kind != RFE_CLASS);
+  assign op_valid = rel_valid || spill_take || (rfe_take && i_rfe.kind != RFE_CLASS);
 
   // cells a reservation needs, with or without the landing reserve
   assign rsv_need_nxt = i_rfe.loan ? thr_t'(i_rfe.cells) : thr_t'(i_rfe.cells) + thr_t'(LANDING_RESERVE);
@@ -115,17 +132,22 @@ module sht_admit_credit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rel_apply_valid_r <= 1'b0;
+      spill_apply_valid_r <= 1'b0;
       rel_class_hit_r <= '0;
       cls_class_hit_r <= '0;
       rfe_valid_r <= 1'b0;
     end else begin
       rel_apply_valid_r <= rel_valid;
+      spill_apply_valid_r <= spill_take;
       rel_class_hit_r <= rel_class_hit_nxt;
       cls_class_hit_r <= cls_class_hit_nxt;
       rfe_valid_r <= rfe_take;
     end
     if (rel_valid) begin
       rel_apply_r <= rel_pick;
+    end
+    if (spill_take) begin
+      spill_apply_r <= i_rel_spill;
     end
 
     // two releases of one class are summed here, ahead of the headroom split
@@ -177,6 +199,8 @@ module sht_admit_credit
   assign o_op = op;
   assign o_rel_valid = rel_apply_valid_r;
   assign o_rel = rel_apply_r;
+  assign o_spill_valid = spill_apply_valid_r;
+  assign o_spill = spill_apply_r;
   assign o_rel_class_hit = rel_class_hit_r;
   assign o_cls_class_hit = cls_class_hit_r;
   assign o_cls_cells = cls_cells_r;
@@ -212,7 +236,19 @@ module sht_admit_credit
   a_rfe_not_with_launch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rfe_take && i_rel_launch_valid));
   a_one_credit_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rfe_take && misc_take));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_rel_launch_valid, spill_take, rfe_take, misc_take}
+  ));
+  a_spill_read_visible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && spill_take |=> o_spill_valid && o_spill == $past(
+      i_rel_spill
+  ));
+  a_spill_read_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_rel_spill_valid && !o_rel_spill_ready |=> i_rel_spill_valid && $stable(
+      i_rel_spill
+  ));
   a_rsv_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && rfe_take && i_rfe.kind == RFE_RESERVE |=> o_rsv_resp_valid);

@@ -12,6 +12,8 @@ module sht_admit_flops
     input  pkt_cells_t                    i_chg_cells,
     input  logic                          i_rel_valid,
     input  adm_rel_t                      i_rel,
+    input  logic                          i_spill_valid,
+    input  spill_rel_t                    i_spill,
     input  logic         [NUM_ICLASS-1:0] i_rel_class_hit,
     input  logic         [NUM_ICLASS-1:0] i_cls_class_hit,
     input  pkt_cells_t                    i_cls_cells,
@@ -54,15 +56,23 @@ module sht_admit_flops
   assign rel_cells = CELL_CNT_W'(i_rel.cells);
   assign lossless  = i_lossless;
 
-  // pools, refill pool and descriptors
+  // pools, refill pool and descriptors; a spill pop leaves its pool to the read release
+  logic [NUM_POOLS-1:0] rel_pool_hit;
+  cell_cnt_t pool_sub[NUM_POOLS];
+
   always_comb begin
     for (int p = 0; p < NUM_POOLS; p++) begin
-      pool_nxt[p] = pool_r[p];
+      rel_pool_hit[p] = i_rel_valid && !i_rel.spill && i_rel.charge == CHG_POOL
+          && i_rel.pool == pool_t'(p);
+      pool_sub[p] = '0;
+      if (rel_pool_hit[p]) begin
+        pool_sub[p] = rel_cells;
+      end else if (i_spill_valid) begin
+        pool_sub[p] = CELL_CNT_W'(i_spill.pool_cells[p]);
+      end
+      pool_nxt[p] = pool_r[p] - pool_sub[p];
       if (i_chg_valid && i_chg_charge == CHG_POOL && i_chg_pool == pool_t'(p)) begin
         pool_nxt[p] = pool_nxt[p] + chg_cells;
-      end
-      if (i_rel_valid && i_rel.charge == CHG_POOL && i_rel.pool == pool_t'(p)) begin
-        pool_nxt[p] = pool_nxt[p] - rel_cells;
       end
     end
 
@@ -163,7 +173,8 @@ module sht_admit_flops
   end
 
   logic unused_rel;
-  assign unused_rel = ^{i_rel.qid, i_rel.iclass, i_rel.class_release, i_rel.lossless, i_rel.spill};
+  assign unused_rel = ^{i_rel.qid, i_rel.iclass, i_rel.class_release, i_rel.lossless, i_spill.qid,
+      i_spill.cells, i_spill.min_cells};
 
   assign o_pool_used = pool_r;
   assign o_refill_used = refill_r;
@@ -176,8 +187,7 @@ module sht_admit_flops
   for (genvar p = 0; p < NUM_POOLS; p++) begin : g_pool_check
     a_pool_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rel_valid && i_rel.charge == CHG_POOL && i_rel.pool == pool_t'(p)
-        |-> pool_r[p] >= rel_cells)
+        (rel_pool_hit[p] || i_spill_valid) |-> pool_r[p] >= pool_sub[p])
     else $error("sht_admit_flops: pool %0d released below zero", p);
   end
 
@@ -223,6 +233,8 @@ module sht_admit_flops
   a_desc_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rel_valid && i_rel.desc && !i_chg_valid |-> desc_r != '0);
+  a_one_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rel_valid && i_spill_valid));
   a_refill_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_rel_valid && i_refill_valid) && (i_commit_pkts == '0 || i_refill_valid));

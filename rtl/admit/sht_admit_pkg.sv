@@ -52,7 +52,7 @@ package sht_admit_pkg;
   typedef struct packed {
     qid_t qid;
     cell_cnt_t cells;
-    logic min;
+    cell_cnt_t min_cells;
     logic reserve;
     logic dram_clear;
     logic dram_sub;

@@ -126,9 +126,7 @@ module sht_admit_qcnt
     end else if (i_op_grant) begin
       credit_new.onchip = onchip_reserved;
     end
-    if (op_r.min) begin
-      credit_new.min = credit_base.min + op_r.cells;
-    end
+    credit_new.min = credit_base.min + op_r.min_cells;
     if (op_r.dram_clear) begin
       credit_new.dram = '0;
     end else if (op_r.dram_sub) begin

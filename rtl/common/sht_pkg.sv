@@ -358,6 +358,18 @@ package sht_pkg;
     dram_blk_t [BLK_AHEAD-1:0] blocks;
   } seg_start_t;
 
+  // cells of popped copies that the spill engine read for one block, by charge
+  localparam int unsigned SPILL_REL_W = 10;
+
+  typedef logic [SPILL_REL_W-1:0] spill_rel_cnt_t;
+
+  typedef struct packed {
+    qid_t qid;
+    spill_rel_cnt_t cells;
+    spill_rel_cnt_t min_cells;
+    spill_rel_cnt_t [NUM_POOLS-1:0] pool_cells;
+  } spill_rel_t;
+
   // refill and spill to admission
   typedef enum logic [1:0] {
     RFE_RESERVE = 2'd0,

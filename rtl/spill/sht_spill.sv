@@ -95,7 +95,12 @@ module sht_spill
     // status
     output logic       o_bresp_err,
     output logic [7:0] o_lost_blocks,
-    output logic       o_dram_lost
+    output logic       o_dram_lost,
+
+    // cells read from the cell buffer, released to admission
+    output logic       o_rel_valid,
+    input  logic       i_rel_ready,
+    output spill_rel_t o_rel
 );
 
   // queue flags
@@ -392,6 +397,9 @@ module sht_spill
       .o_lost_blocks     (o_lost_blocks),
       .o_abandoned       (abandoned),
       .o_abandoned_pkts  (abandoned_pkts),
+      .o_rel_valid       (o_rel_valid),
+      .i_rel_ready       (i_rel_ready),
+      .o_rel             (o_rel),
       .i_done_valid      (i_blk_done_valid),
       .i_done_qid        (i_blk_done_qid)
   );

@@ -30,6 +30,12 @@ package sht_spill_pkg;
     iclass_t iclass;
   } pkt_info_t;
 
+  // charge of a popped packet, released as its cells are read
+  typedef struct packed {
+    logic  min;
+    pool_t pool;
+  } owed_t;
+
   // a popped packet waiting for the walk
   typedef struct packed {
     pair_t head;
@@ -46,6 +52,7 @@ package sht_spill_pkg;
     pkt_cells_t unstaged;
     chain_t chain;
     pkt_info_t info;
+    owed_t owed;
     dram_blk_t [RING_SLOTS-1:0] ring;
     logic [RING_W-1:0] ring_n;
     logic broken;
@@ -72,6 +79,7 @@ package sht_spill_pkg;
     pkt_cells_t unstaged;
     chain_t chain;
     pkt_info_t info;
+    owed_t owed;
     dram_blk_t [RING_SLOTS-1:0] ring;
     logic [RING_W-1:0] ring_n;
     logic broken;

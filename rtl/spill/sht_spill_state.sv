@@ -346,6 +346,7 @@ module sht_spill_state
         wdata.unstaged = s1_store_r.unstaged;
         wdata.chain = s1_store_r.chain;
         wdata.info = s1_store_r.info;
+        wdata.owed = s1_store_r.owed;
         wdata.ring = s1_store_r.ring;
         wdata.ring_n = s1_store_r.ring_n;
         wdata.broken = s1_store_r.broken;

@@ -88,6 +88,11 @@ module sht_spill_turn
     output logic                       o_abandoned,
     output cell_cnt_t                  o_abandoned_pkts,
 
+    // cells read for a block, released to admission before its hand-off
+    output logic       o_rel_valid,
+    input  logic       i_rel_ready,
+    output spill_rel_t o_rel,
+
     // refill commits
     input logic i_done_valid,
     input qid_t i_done_qid
@@ -173,6 +178,12 @@ module sht_spill_turn
   logic ack_taken;
   logic ack_refused;
 
+  // read release
+  logic rel_flush;
+  logic rel_pending;
+  owed_t owed;
+  pkt_cells_t tally_left;
+
   assign o_busy = state_r != S_IDLE;
   assign o_active_valid = state_r != S_IDLE;
   assign o_active_qid = qid_r;
@@ -224,7 +235,7 @@ module sht_spill_turn
   end
 
   // a continuation is used at the store of a full block, and dropped at any other store
-  assign store_done = (state_r == S_STORE) && i_op_ready;
+  assign store_done = (state_r == S_STORE) && i_op_ready && !rel_pending;
   assign cont_use   = cont_r && (issued == SLOT_W'(BLOCK_CELLS));
 
   always_ff @(posedge i_clk) begin
@@ -410,11 +421,37 @@ module sht_spill_turn
       .o_stage_data   (o_stage_data)
   );
 
-  assign o_job_valid = state_r == S_HAND;
+  // a block leaves only once admission has taken the release of its cells
+  assign o_job_valid = (state_r == S_HAND) && !rel_pending;
   assign o_job = '{qid: qid_r, blk: ring_r[0], buffer: buffer_r, count: issued};
 
+  // The sums go out once the block's reads are over: while its header block is
+  // allocated or in the hand-off, at a store without a block, or at the end of an
+  // abandon's drop. No read is made in those states.
+  assign rel_flush = (state_r == S_ALLOC_HDR) || (state_r == S_HAND) || (state_r == S_STORE)
+      || ((state_r == S_AB_DROP) && (unstaged == '0) && walk_idle);
+
+  sht_spill_tally u_tally (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_load         ((state_r == S_LOAD_WAIT) && i_load_valid),
+      .i_load_unstaged(i_load_entry.unstaged),
+      .i_load_owed    (i_load_entry.owed),
+      .i_desc_valid   (i_sp_resp_valid),
+      .i_desc         (i_sp_resp.desc),
+      .i_read         (o_spr_valid && i_spr_ready),
+      .i_qid          (qid_r),
+      .i_flush        (rel_flush),
+      .o_rel_valid    (o_rel_valid),
+      .i_rel_ready    (i_rel_ready),
+      .o_rel          (o_rel),
+      .o_pending      (rel_pending),
+      .o_owed         (owed),
+      .o_left         (tally_left)
+  );
+
   // segment state ops
-  assign o_op_valid = (state_r == S_LOAD) || (state_r == S_STORE);
+  assign o_op_valid = (state_r == S_LOAD) || ((state_r == S_STORE) && !rel_pending);
   assign o_op_kind = (state_r == S_STORE) ? OP_STORE : (abandon_job_r ? OP_ABANDON : OP_LOAD);
   assign o_op_store = '{
           unstaged: unstaged,
@@ -425,7 +462,8 @@ module sht_spill_turn
           broken: broken_r,
           t_popped: t_popped_r,
           pkts_popped: pkts_popped_r,
-          handed: handed_r
+          handed: handed_r,
+          owed: owed
       };
 
   assign o_abandon_take = ((state_r == S_IDLE) && !pend_valid_r && !grant_take && i_abandon_valid)
@@ -501,7 +539,7 @@ module sht_spill_turn
           handed_nxt = 1'b0;
           lost_nxt = (WD_W + 1)'(i_load_entry.wd) + (WD_W + 1)'(i_load_entry.inflight)
               - (WD_W + 1)'(cross_r) - (WD_W + 1)'(ab_cross);
-          state_nxt = abandon_job_r ? S_AB_START : S_OPEN;
+          state_nxt = abandon_job_r ? S_AB_DROP : S_OPEN;
         end
       end
       S_OPEN:  ;
@@ -539,7 +577,7 @@ module sht_spill_turn
         end
       end
       S_HAND: begin
-        if (i_job_ready) begin
+        if (i_job_ready && !rel_pending) begin
           for (int i = 0; i < RING_SLOTS - 1; i++) begin
             ring_nxt[i] = ring_r[i+1];
           end
@@ -550,7 +588,7 @@ module sht_spill_turn
         end
       end
       S_STORE: begin
-        if (i_op_ready) begin
+        if (store_done) begin
           t_popped_nxt = '0;
           pkts_popped_nxt = '0;
           handed_nxt = 1'b0;
@@ -571,15 +609,16 @@ module sht_spill_turn
           end
         end
       end
-      S_AB_START: begin
-        lost_nxt  = lost_r - (WD_W + 1)'(ab_cross);
-        state_nxt = S_AB_DROP;
-      end
+      // the rest of a part-read packet is read, dropped and released before the report
       S_AB_DROP: begin
         lost_nxt = lost_r - (WD_W + 1)'(ab_cross);
-        if ((unstaged == '0) && walk_idle) begin
-          state_nxt = (ring_n_r != '0) ? S_AB_FREE : S_AB_LOST;
+        if ((unstaged == '0) && walk_idle && !rel_pending) begin
+          state_nxt = S_AB_START;
         end
+      end
+      S_AB_START: begin
+        lost_nxt  = lost_r - (WD_W + 1)'(ab_cross);
+        state_nxt = (ring_n_r != '0) ? S_AB_FREE : S_AB_LOST;
       end
       S_AB_FREE: begin
         lost_nxt = lost_r - (WD_W + 1)'(ab_cross);
@@ -749,6 +788,13 @@ module sht_spill_turn
       ((state_r == S_LOAD_WAIT) && i_load_valid && abandon_job_r)
       |-> ((WD_W + 1)'(i_load_entry.wd) >= (WD_W + 1)'(cross_r) + (WD_W + 1)'(ab_cross)))
   else $error("sht_spill_turn: more refill commits after an abandon than written blocks");
+  a_tally_follows_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == S_STORE) |-> (tally_left == unstaged))
+  else $error("sht_spill_turn: read tally and walk disagree on the cells left");
+  a_released_at_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_done |-> !rel_pending)
+  else $error("sht_spill_turn: turn stored with reads not released");
   a_cont_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cont_r |-> !pend_valid_r)
   else $error("sht_spill_turn: continuation and a pending grant together");

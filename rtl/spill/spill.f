@@ -6,6 +6,7 @@ sht_spill_exit.sv
 sht_spill_write.sv
 sht_spill_flags.sv
 sht_spill_walk.sv
+sht_spill_tally.sv
 sht_spill_turn.sv
 sht_spill_blocks.sv
 sht_spill.sv

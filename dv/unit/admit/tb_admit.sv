@@ -28,6 +28,9 @@ module tb_admit;
   logic rel_misc_valid;
   adm_rel_t rel_misc;
   logic rel_misc_ready;
+  logic rel_spill_valid;
+  spill_rel_t rel_spill;
+  logic rel_spill_ready;
   logic [NUM_ICLASS-1:0] xoff;
   cell_cnt_t pool_used[NUM_POOLS];
   cell_cnt_t refill_used;
@@ -85,6 +88,9 @@ module tb_admit;
       .i_rel_misc_valid   (rel_misc_valid),
       .i_rel_misc         (rel_misc),
       .o_rel_misc_ready   (rel_misc_ready),
+      .i_rel_spill_valid  (rel_spill_valid),
+      .i_rel_spill        (rel_spill),
+      .o_rel_spill_ready  (rel_spill_ready),
       .i_rfe_valid        (rfe_valid),
       .o_rfe_ready        (rfe_ready),
       .i_rfe              (rfe),
@@ -236,6 +242,20 @@ module tb_admit;
   int occ_percent;
   int abandon_percent;
   chunk_t seg[NUM_QUEUES][$];
+
+  // popped cells the spill engine has not yet read, by charge
+  typedef struct {
+    int cells;
+    bit min;
+    pool_t pool;
+  } owed_t;
+
+  owed_t owed[NUM_QUEUES][$];
+  qid_t owed_queues[$];
+  bit read_hold;
+  int read_percent;
+  int reads_sent;
+  int reads_before_rfe;
   longint agent_dq[NUM_QUEUES];
   int bursts[NUM_QUEUES][$];
   int partial[NUM_QUEUES];
@@ -371,6 +391,11 @@ module tb_admit;
     r = r_in;
     if (r.is_rfe) begin
       apply_rfe(r);
+      return;
+    end
+    if (r.is_read) begin
+      model.credit_read(r.read);
+      recent_rel.push_back(r);
       return;
     end
     // a headroom split next to a headroom charge of the same class may be
@@ -593,9 +618,14 @@ module tb_admit;
         if (r.rfe.kind == RFE_COMMIT) o += r.rfe.cells;
         if (r.rfe.kind == RFE_ABANDON) o += r.rfe.big;
         dq = r.dram_before;
-      end else if (!r.is_rfe && !r.is_cls && r.rel.qid == c.qid) begin
-        o += r.rel.cells;
-        if (r.rel.charge == CHG_MIN) m += r.rel.cells;
+      end else if (r.is_read && r.read.qid == c.qid) begin
+        o += r.read.cells;
+        m += r.read.min_cells;
+      end else if (!r.is_rfe && !r.is_cls && !r.is_read && r.rel.qid == c.qid) begin
+        if (!r.rel.spill) begin
+          o += r.rel.cells;
+          if (r.rel.charge == CHG_MIN) m += r.rel.cells;
+        end
         if (r.rel.spill) dq -= r.rel.cells;
       end
       if (dram == dram_view(dq)) dram_ok = 1;
@@ -697,6 +727,7 @@ module tb_admit;
   bit cnt_taken;
   bit rfe_taken;
   bit occ_taken;
+  bit read_taken;
 
   function automatic void add_refilled(qid_t q, int cells);
     held_t h;
@@ -745,6 +776,7 @@ module tb_admit;
     cnt_taken  = 0;
     rfe_taken  = 0;
     occ_taken  = 0;
+    read_taken = 0;
     if (rst_n) begin
       if (rfe_valid && rfe_ready) begin
         rel_rec_t r;
@@ -775,8 +807,25 @@ module tb_admit;
           for (int i = 0; i < n; i++) add_refilled(rfe.qid, commit_sizes.pop_front());
         end
       end
-      if (rfe_valid && !rfe_ready && !rel_launch_valid && init_done) begin
-        fail("refill event refused in a cycle with no launch release");
+      if (rfe_valid && !rfe_ready && !rel_launch_valid && !rel_spill_valid && init_done) begin
+        fail("refill event refused in a cycle with no launch or read release");
+      end
+      if (rel_spill_valid && !rel_spill_ready && !rel_launch_valid && init_done) begin
+        fail("read release refused in a cycle with no launch release");
+      end
+      if (rel_spill_valid && rel_spill_ready) begin
+        rel_rec_t r;
+        r.cycle = cycle;
+        r.rel = '0;
+        r.hdrm_part = 0;
+        r.is_read = 1;
+        r.read = rel_spill;
+        pending_rel.push_back(r);
+        last_rel_cycle = cycle;
+        last_touch[rel_spill.qid] = cycle;
+        read_taken = 1;
+        reads_sent++;
+        if (rfe_valid) reads_before_rfe++;
       end
       if (rsv_resp_valid) begin
         if (rsv_expect_cycle != cycle) fail("reservation answer not in the cycle after acceptance");
@@ -1138,13 +1187,40 @@ module tb_admit;
   endfunction
 
   // spill engine and refill as the testbench plays them
-  function automatic void agent_spill(qid_t q, iclass_t k, int cells);
+  function automatic void agent_spill(adm_rel_t r);
     chunk_t c;
-    c.iclass = k;
-    c.cells  = cells;
-    seg[q].push_back(c);
-    agent_dq[q] += cells;
+    owed_t  o;
+    c.iclass = r.iclass;
+    c.cells  = r.cells;
+    seg[r.qid].push_back(c);
+    agent_dq[r.qid] += r.cells;
     spill_pops++;
+    o.cells = r.cells;
+    o.min   = r.charge == CHG_MIN;
+    o.pool  = r.pool;
+    if (owed[r.qid].size() == 0) owed_queues.push_back(r.qid);
+    owed[r.qid].push_back(o);
+  endfunction
+
+  // the spill engine's read release of one block: the oldest popped cells of one queue,
+  // cutting a packet where the block ends
+  function automatic spill_rel_t read_release(qid_t q);
+    spill_rel_t r;
+    int want;
+    r = '0;
+    r.qid = q;
+    want = rng.chance(20) ? rng.range(1, 400) : rng.range(1, 31);
+    while (want > 0 && owed[q].size() > 0) begin
+      int take;
+      take = (owed[q][0].cells < want) ? owed[q][0].cells : want;
+      r.cells += spill_rel_cnt_t'(take);
+      if (owed[q][0].min) r.min_cells += spill_rel_cnt_t'(take);
+      else r.pool_cells[owed[q][0].pool] += spill_rel_cnt_t'(take);
+      owed[q][0].cells -= take;
+      if (owed[q][0].cells == 0) void'(owed[q].pop_front());
+      want -= take;
+    end
+    return r;
   endfunction
 
   function automatic rf_evt_t rfe_of(rf_evt_e kind, qid_t q);
@@ -1218,7 +1294,7 @@ module tb_admit;
   endfunction
 
   function automatic bit agent_busy();
-    if (agent_todo.size() > 0 || rsv_pending) return 1;
+    if (agent_todo.size() > 0 || rsv_pending || owed_queues.size() > 0) return 1;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (agent_dq[q] != 0 || bursts[q].size() != 0) return 1;
     end
@@ -1235,7 +1311,7 @@ module tb_admit;
       qid_t q;
       q = qid_t'((start + i) % NUM_QUEUES);
       if (agent_dq[q] == 0 && bursts[q].size() == 0) continue;
-      if (!dram_drain && pick < abandon_percent) begin
+      if (!dram_drain && pick < abandon_percent && owed[q].size() == 0) begin
         agent_abandon(q);
         return;
       end
@@ -1295,7 +1371,7 @@ module tb_admit;
                 spill_percent
             )) begin
           rel_launch.spill = 1;
-          agent_spill(rel_launch.qid, rel_launch.iclass, held[j].cells_left);
+          agent_spill(rel_launch);
         end
         // the last copy of a multicast packet may hand its class to the class release input
         if (packets[held[j].packet].copies > 1 && rel_launch.class_release && rng.chance(
@@ -1334,6 +1410,21 @@ module tb_admit;
         rel_misc_valid = 1;
         held[j].cells_left -= part;
       end
+    end
+
+    // read release of the spill engine, held until taken
+    if (rel_spill_valid && read_taken) begin
+      rel_spill_valid = 0;
+    end
+    if (!rel_spill_valid && !read_hold && owed_queues.size() > 0 &&
+        (dram_drain || (traffic_on && rng.chance(
+            read_percent
+        )))) begin
+      qid_t q;
+      q = owed_queues[0];
+      rel_spill = read_release(q);
+      rel_spill_valid = 1;
+      if (owed[q].size() == 0) void'(owed_queues.pop_front());
     end
 
     // counter read
@@ -1386,6 +1477,7 @@ module tb_admit;
       rel_launch_valid = 0;
       cls_rel_valid = 0;
       rel_misc_valid = 0;
+      rel_spill_valid = 0;
       cnt_rd_valid = 0;
       rfe_valid = 0;
       occ_rd_valid = 0;
@@ -1405,9 +1497,10 @@ module tb_admit;
     do begin
       @(posedge clk);
     end while (issued.size() != 0 || inflight.size() != 0 || cnt_inflight.size() != 0 ||
-               rel_misc_valid || rfe_valid || rsv_pending || forced_rfe.size() != 0 ||
-               forced_cls.size() != 0 || cls_rel_valid || occ_rd_valid || occ_inflight.size() !=
-               0 || forced_occ.size() != 0 || cycle - last_rel_cycle < QUIET_GAP);
+               rel_misc_valid || rel_spill_valid || rfe_valid || rsv_pending ||
+               forced_rfe.size() != 0 || forced_cls.size() != 0 || cls_rel_valid || occ_rd_valid ||
+               occ_inflight.size() != 0 || forced_occ.size() != 0 ||
+               cycle - last_rel_cycle < QUIET_GAP);
     wait_cycles(2);
   endtask
 
@@ -1448,6 +1541,7 @@ module tb_admit;
     rel_launch_valid = 0;
     cls_rel_valid = 0;
     rel_misc_valid = 0;
+    rel_spill_valid = 0;
     cnt_rd_valid = 0;
     repeat (cycles) @(negedge clk);
     issued.delete();
@@ -1476,7 +1570,9 @@ module tb_admit;
       agent_dq[q] = 0;
       partial[q] = 0;
       abandon_pending[q] = 0;
+      owed[q].delete();
     end
+    owed_queues.delete();
     rsv_pending = 0;
     agent_rsv = 0;
     rsv_expect_cycle = -1;
@@ -1944,6 +2040,16 @@ module tb_admit;
     send_rfe(e);
   endtask
 
+  // a directed pop leaves its cells owed like any other, but with no refill agent behind it
+  function automatic void agent_spill_directed(adm_rel_t r);
+    owed_t o;
+    o.cells = r.cells;
+    o.min   = r.charge == CHG_MIN;
+    o.pool  = r.pool;
+    if (owed[r.qid].size() == 0) owed_queues.push_back(r.qid);
+    owed[r.qid].push_back(o);
+  endfunction
+
   // pop every held copy of queue q to dram
   task automatic spill_queue(qid_t q);
     for (int j = held.size() - 1; j >= 0; j--) begin
@@ -1952,6 +2058,7 @@ module tb_admit;
       r = release_of(j, held[j].cells_left, 1);
       r.spill = 1;
       forced_rel.push_back(r);
+      agent_spill_directed(r);
       packets[held[j].packet].held--;
       held.delete(j);
     end
@@ -2051,6 +2158,13 @@ module tb_admit;
     longint total;
     longint left;
     int extra;
+    cell_cnt_t onchip_before;
+    cell_cnt_t min_before;
+    cell_cnt_t pool_before;
+    logic [CELL_CNT_W-1:0] desc_before;
+    int copies;
+    longint pooled;
+    cell_cnt_t pool_after;
     q = 9;
     k = 20;
     model.spill_en = 1;
@@ -2067,10 +2181,65 @@ module tb_admit;
     do @(posedge clk); while (issued.size() != 0);
     wait_quiet();
     check_status("admitted");
-    total = 0;
-    foreach (held[j]) if (held[j].req.qid == q) total += held[j].cells_left;
+    total  = 0;
+    copies = 0;
+    pooled = 0;
+    foreach (held[j]) begin
+      if (held[j].req.qid == q) begin
+        total += held[j].cells_left;
+        copies++;
+        if (held[j].dec.charge == CHG_POOL) pooled += held[j].cells_left;
+      end
+    end
+    read_counter(q);
+    wait_quiet();
+    onchip_before = read_onchip[q];
+    min_before = read_min[q];
+    pool_before = pool_used[model.pool_of(k)];
+    desc_before = desc_used;
+    read_hold = 1;
     spill_queue(q);
     expect_dram(q, k, total, total, "popped");
+    if (read_onchip[q] != onchip_before || read_min[q] != min_before || pool_used[model.pool_of(
+            k
+        )] != pool_before) begin
+      fail($sformatf(
+           "popped and unread: O %0d M %0d P %0d, expected %0d %0d %0d as before the pops",
+           read_onchip[q],
+           read_min[q],
+           pool_used[model.pool_of(
+               k
+           )],
+           onchip_before,
+           min_before,
+           pool_before
+           ));
+    end
+    if (desc_used != desc_before - CELL_CNT_W'(copies)) begin
+      fail($sformatf("descriptors %0d after %0d pops, %0d before", desc_used, copies, desc_before));
+    end
+
+    // the spill engine reads them, a block at a time
+    read_hold  = 0;
+    traffic_on = 1;
+    do @(posedge clk); while (owed_queues.size() != 0 || rel_spill_valid);
+    traffic_on = 0;
+    wait_quiet();
+    read_counter(q);
+    wait_quiet();
+    check_status("read");
+    pool_after = pool_before - cell_cnt_t'(pooled);
+    if (read_onchip[q] != 0 || read_min[q] != 0 || pool_used[model.pool_of(k)] != pool_after) begin
+      fail($sformatf(
+           "after the reads: O %0d M %0d P %0d, expected 0 0 %0d",
+           read_onchip[q],
+           read_min[q],
+           pool_used[model.pool_of(
+               k
+           )],
+           pool_after
+           ));
+    end
 
     // two bursts land, with their class releases first
     reserve(q, 7, 0, 1, "first burst");
@@ -2321,7 +2490,10 @@ module tb_admit;
              rfe_accepts[RFE_CLASS], rfe_accepts[RFE_ABANDON]);
     $display("tb_admit: reservations %0d granted %0d, occupancy reads %0d checked %0d",
              rsv_checked, rsv_grants, occ_reads, occ_checked);
-    if (spill_pops == 0 || rfe_accepts[RFE_COMMIT] == 0 || rsv_grants == 0 || occ_checked == 0) begin
+    $display("tb_admit: read releases %0d, %0d of them ahead of a waiting refill event",
+             reads_sent, reads_before_rfe);
+    if (spill_pops == 0 || rfe_accepts[RFE_COMMIT] == 0 || rsv_grants == 0 || occ_checked == 0 ||
+        reads_sent == 0 || reads_before_rfe == 0) begin
       fail("the mix did not exercise the migration events");
     end
   endtask
@@ -2843,6 +3015,12 @@ module tb_admit;
     req = '0;
     rel_launch = '0;
     rel_misc = '0;
+    rel_spill_valid = 0;
+    rel_spill = '0;
+    read_hold = 0;
+    read_percent = 30;
+    reads_sent = 0;
+    reads_before_rfe = 0;
     cls_rel_valid = 0;
     cls_rel = '0;
     cls_percent = 50;

@@ -50,18 +50,20 @@ package tb_admit_pkg;
     longint desc;
   } view_t;
 
-  // a release, with is_cls the class release of a multicast packet only, or with is_rfe a
-  // refill or spill event
+  // a release, with is_cls the class release of a multicast packet only, with is_rfe a
+  // refill or spill event, or with is_read the spill engine's read release of a block
   typedef struct {
-    longint   cycle;
-    adm_rel_t rel;
-    longint   hdrm_part;
-    bit       is_cls;
-    bit       is_rfe;
-    rf_evt_t  rfe;
-    int       seq;
-    bit       granted;
-    longint   dram_before;
+    longint     cycle;
+    adm_rel_t   rel;
+    longint     hdrm_part;
+    bit         is_cls;
+    bit         is_read;
+    spill_rel_t read;
+    bit         is_rfe;
+    rf_evt_t    rfe;
+    int         seq;
+    bit         granted;
+    longint     dram_before;
   } rel_rec_t;
 
   // the admission rules and the counter transitions, as the contract gives them
@@ -166,12 +168,22 @@ package tb_admit_pkg;
         end
         return;
       end
-      if (r.rel.qid == req.qid && queue_part) begin
+      if (r.is_read) begin
+        if (r.read.qid == req.qid && queue_part) begin
+          v.onchip += r.read.cells;
+          v.minimum += r.read.min_cells;
+        end
+        if (rest_part) v.pool += r.read.pool_cells[pool_of(req.iclass)];
+        return;
+      end
+      // a spill pop leaves the queue and its charge to the reads of its cells
+      if (r.rel.qid == req.qid && queue_part && !r.rel.spill) begin
         v.onchip += n;
         if (r.rel.charge == CHG_MIN) v.minimum += n;
       end
       if (!rest_part) return;
-      if (r.rel.charge == CHG_POOL && r.rel.pool == pool_t'(pool_of(req.iclass))) v.pool += n;
+      if (r.rel.charge == CHG_POOL && r.rel.pool == pool_t'(pool_of(req.iclass)) && !r.rel.spill)
+        v.pool += n;
       if (r.rel.class_release && r.rel.iclass == req.iclass) begin
         v.hdrm += r.hdrm_part;
         v.shared += n - r.hdrm_part;
@@ -326,10 +338,12 @@ package tb_admit_pkg;
       longint h;
       n = r.cells;
       h = 0;
-      onchip[r.qid] -= n;
-      if (r.charge == CHG_MIN) min_used[r.qid] -= n;
-      if (r.charge == CHG_POOL) pool_used[r.pool] -= n;
-      if (r.charge == CHG_REFILL) refill_used -= n;
+      if (!r.spill) begin
+        onchip[r.qid] -= n;
+        if (r.charge == CHG_MIN) min_used[r.qid] -= n;
+        if (r.charge == CHG_POOL) pool_used[r.pool] -= n;
+        if (r.charge == CHG_REFILL) refill_used -= n;
+      end
       if (r.class_release) h = credit_class(r.iclass, n);
       if (r.desc) desc_used -= 1;
       if (r.spill) begin
@@ -339,6 +353,13 @@ package tb_admit_pkg;
       end
       settle_lost();
       return h;
+    endfunction
+
+    // cells of popped copies read by the spill engine for one block
+    function void credit_read(spill_rel_t r);
+      onchip[r.qid] -= r.cells;
+      min_used[r.qid] -= r.min_cells;
+      for (int p = 0; p < NUM_POOLS; p++) pool_used[p] -= r.pool_cells[p];
     endfunction
 
     // the class counts restart once no queue has cells in dram

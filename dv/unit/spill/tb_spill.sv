@@ -84,6 +84,9 @@ module tb_spill;
   logic [7:0] lost_blocks;
   logic dram_lost;
   cell_cnt_t abandon_pkts;
+  logic rel_valid;
+  logic rel_ready;
+  spill_rel_t rel;
 
   sht_spill u_dut (
       .i_clk              (clk),
@@ -157,7 +160,10 @@ module tb_spill;
       .i_b_resp           (b_resp),
       .o_bresp_err        (bresp_err),
       .o_lost_blocks      (lost_blocks),
-      .o_dram_lost        (dram_lost)
+      .o_dram_lost        (dram_lost),
+      .o_rel_valid        (rel_valid),
+      .i_rel_ready        (rel_ready),
+      .o_rel              (rel)
   );
 
   initial clk = 1'b0;
@@ -212,6 +218,8 @@ module tb_spill;
     iclass_t iclass;
     bit mark;
     bit err;
+    bit charge_min;
+    pool_t pool;
     logic [5:0] last_bytes;
     int unsigned read_n;
     bit popped;
@@ -244,7 +252,8 @@ module tb_spill;
     d.lossless = pkts[id].lossless;
     d.mark = pkts[id].mark;
     d.err = pkts[id].err;
-    d.pool = pool_t'($urandom);
+    d.charge = pkts[id].charge_min ? CHG_MIN : CHG_POOL;
+    d.pool = pkts[id].pool;
     return d;
   endfunction
 
@@ -271,6 +280,8 @@ module tb_spill;
     p.iclass = iclass_t'({3'($urandom_range(NUM_PORTS - 1, 0)), 3'($urandom)});
     p.mark = 1'($urandom);
     p.err = 1'($urandom);
+    p.charge_min = chance(30);
+    p.pool = pool_t'($urandom);
     p.last_bytes = (fixed_last_bytes >= 0) ? 6'(fixed_last_bytes) : 6'($urandom);
     p.read_n = 0;
     p.popped = 0;
@@ -437,6 +448,18 @@ module tb_spill;
   bit grant_wait;
   qid_t grant_q;
   bit grant_expect_used;
+
+  // cells read and not yet released to admission, by charge
+  int unsigned owed_cells;
+  int unsigned owed_min;
+  int unsigned owed_pool[NUM_POOLS];
+  int owed_q;
+  int unsigned blocks_started_all;
+  int unsigned rel_count;
+  int unsigned rel_waits;
+  bit rel_waiting;
+  spill_rel_t rel_seen;
+  longint rel_cells;
 
   // spill reads
   cell_id_t rd_cell_q[$];
@@ -683,6 +706,47 @@ module tb_spill;
     req_waiting = sp_req_valid && !sp_req_ready;
     req_seen = sp_req;
 
+    // read releases: each carries every cell read since the one before, by charge
+    if (rel_waiting && (!rel_valid || rel != rel_seen)) begin
+      fail("read release withdrawn or changed before it was taken");
+    end
+    if (rel_valid && rel_ready) begin
+      bit same;
+      same = (owed_cells != 0) && (int'(rel.qid) == owed_q)
+          && (rel.cells == spill_rel_cnt_t'(owed_cells))
+          && (rel.min_cells == spill_rel_cnt_t'(owed_min));
+      for (int p = 0; p < NUM_POOLS; p++) begin
+        same &= rel.pool_cells[p] == spill_rel_cnt_t'(owed_pool[p]);
+      end
+      if (!same) begin
+        fail($sformatf(
+             "read release of queue %0d: %0d cells, %0d min, pools %0d %0d %0d %0d; read: queue %0d %0d cells, %0d min, pools %0d %0d %0d %0d",
+             rel.qid,
+             rel.cells,
+             rel.min_cells,
+             rel.pool_cells[0],
+             rel.pool_cells[1],
+             rel.pool_cells[2],
+             rel.pool_cells[3],
+             owed_q,
+             owed_cells,
+             owed_min,
+             owed_pool[0],
+             owed_pool[1],
+             owed_pool[2],
+             owed_pool[3]
+             ));
+      end
+      rel_count++;
+      rel_cells += rel.cells;
+      owed_cells = 0;
+      owed_min   = 0;
+      foreach (owed_pool[p]) owed_pool[p] = 0;
+    end
+    if (rel_valid && !rel_ready) rel_waits++;
+    rel_waiting = rel_valid && !rel_ready;
+    rel_seen = rel;
+
     // spill reads of the cell buffer
     if (spd_valid) begin
       void'(rd_cell_q.pop_front());
@@ -704,6 +768,18 @@ module tb_spill;
                "spill read of cell %h, packet %0d expects cell %0d", c, id, pkts[id].read_n));
         end
         pkts[id].read_n++;
+        if (owed_cells != 0 && owed_q != int'(pkts[id].q)) begin
+          fail($sformatf(
+               "queue %0d read with %0d cells of queue %0d not yet released",
+               pkts[id].q,
+               owed_cells,
+               owed_q
+               ));
+        end
+        owed_q = int'(pkts[id].q);
+        owed_cells++;
+        if (pkts[id].charge_min) owed_min++;
+        else owed_pool[pkts[id].pool]++;
       end
       due = cycle + 3 + $urandom_range(2, 0);
       if (due <= rd_last_due) due = rd_last_due + 1;
@@ -819,6 +895,14 @@ module tb_spill;
                seg_failed_at[q]
                ));
         end
+        // the queue of an allocated-ahead block is known only once the header naming it is
+        // written, so the releases are counted over every queue
+        if (a.burst == 0) begin
+          blocks_started_all++;
+          if (rel_count < blocks_started_all) begin
+            fail($sformatf("block %0d written before the release of its cells", a.blk));
+          end
+        end
         blk_next_burst[a.blk] = a.burst + 1;
         blk_aw_seen[a.blk] = 1;
         id_busy[a.id] = 1;
@@ -899,6 +983,9 @@ module tb_spill;
       q = abandon_qid;
       if (!seg_live[q]) fail($sformatf("abandon of queue %0d with no segment", q));
       if (!dram_lost) fail("abandon without its status");
+      if (owed_cells != 0) begin
+        fail($sformatf("queue %0d abandoned with %0d cells read and not released", q, owed_cells));
+      end
       undelivered = s_expect[q].size();
       if (abandon_pkts != cell_cnt_t'(popped_since_abandon[q]) || undelivered > popped_since_abandon[q])
       begin
@@ -1006,6 +1093,7 @@ module tb_spill;
       mig_evt <= mig_evt_t'($urandom);
     end
     mig_cmd_ready <= chance(p_ready);
+    rel_ready <= chance(p_ready);
 
     // refill reports each abandon to admission some cycles later
     foreach (abandon_left[q]) begin
@@ -1212,8 +1300,7 @@ module tb_spill;
     end
     // a pop at the end of a continued block, or one waiting for ready, meets a commit
     // that makes its class lossless
-    at_end = at_block_end && sp_req_valid && cont_block_end(sp_req.qid)
-        && u_dut.u_turn.walk_idle;
+    at_end = at_block_end && sp_req_valid && cont_block_end(sp_req.qid) && u_dut.u_turn.walk_idle;
     if (at_end && tq[sp_req.qid].size() != 0 && chance(20)) begin
       iclass_t k;
       k = pkts[tq[sp_req.qid][0]].iclass;
@@ -1330,6 +1417,14 @@ module tb_spill;
     wr_err_turns_max = 0;
     wr_err_wait_max = 0;
     commit_hold = 0;
+    owed_cells = 0;
+    owed_min = 0;
+    foreach (owed_pool[p]) owed_pool[p] = 0;
+    owed_q = -1;
+    rel_waiting = 0;
+    rel_cells = pop_cells;
+    rel_count = 0;
+    blocks_started_all = 0;
   endtask
 
   task automatic drive_idle();
@@ -1345,6 +1440,7 @@ module tb_spill;
     occ_resp_valid <= 1'b0;
     commit <= 1'b0;
     abandon_pend <= '0;
+    rel_ready <= 1'b0;
   endtask
 
   task automatic reset_under_traffic();
@@ -1375,8 +1471,12 @@ module tb_spill;
       qid_t q;
       q = queues[i];
       if (stopped_at[q] >= 0 && cycle - stopped_at[q] > STOP_BOUND) begin
-        fail($sformatf("pop of queue %0d stopped at cycle %0d, and the queue neither closed nor %s",
-                       q, stopped_at[q], "was abandoned"));
+        fail($sformatf(
+             "pop of queue %0d stopped at cycle %0d, and the queue neither closed nor %s",
+             q,
+             stopped_at[q],
+             "was abandoned"
+             ));
         stopped_at[q] = -1;
       end
     end
@@ -1433,14 +1533,20 @@ module tb_spill;
       if (qstate[q] != MIG_NORMAL) fail($sformatf("queue %0d not normal at the end", q));
       if (s_expect[q].size() != 0) fail($sformatf("queue %0d has packets left in S", q));
       if (stopped_at[q] >= 0) begin
-        fail($sformatf("pop of queue %0d stopped at cycle %0d, and the queue stayed SPILLING", q,
-                       stopped_at[q]));
+        fail(
+            $sformatf(
+            "pop of queue %0d stopped at cycle %0d, and the queue stayed SPILLING", q, stopped_at[q]
+            ));
       end
     end
     foreach (pkts[id]) begin
       if (pkts[id].popped && pkts[id].read_n != pkts[id].cells) begin
         fail($sformatf("packet %0d read %0d of %0d cells", id, pkts[id].read_n, pkts[id].cells));
       end
+    end
+    if (owed_cells != 0) fail($sformatf("%0d cells read and never released", owed_cells));
+    if (rel_cells != pop_cells) begin
+      fail($sformatf("%0d cells released by reads, %0d popped", rel_cells, pop_cells));
     end
     if (bresp_seen != bresp_injected)
       fail($sformatf("%0d write errors signalled, %0d injected", bresp_seen, bresp_injected));
@@ -1626,6 +1732,8 @@ module tb_spill;
     b_valid = 1'b0;
     b_id = '0;
     b_resp = '0;
+    rel_ready = 1'b0;
+    owed_q = -1;
     rd_last_due = 0;
     aw_shown_at = -1;
 
@@ -1744,10 +1852,15 @@ module tb_spill;
     $display("  pops refused: %0d lossless, %0d room, %0d empty, %0d stopped", lossless_blocked,
              refused_room, refused_empty, refused_stop);
     $display("  aborts with a pop held %0d", held_aborts);
+    $display("  read releases %0d of %0d cells, %0d cycles waiting for admission", rel_count,
+             rel_cells, rel_waits);
     $display("  most popped packets waiting for the walk %0d", cov_popped_max);
     $display("  failed writes told %0d, at most %0d turns and %0d cycles before their abandon",
              wr_err_seen, wr_err_turns_max, wr_err_wait_max);
     if (pops == 0 || blocks_done == 0) fail("no traffic reached DRAM");
+    if (rel_count == 0 || (rel_waits == 0 && p_ready < 100)) begin
+      fail("no read release, or none waited for admission");
+    end
     if (test_name == "lossless_head" && (closes == 0 || commit_windows == 0)) begin
       fail("no queue closed on a lossless head or no commit met a pop");
     end

@@ -42,6 +42,8 @@
 /* cells an abandoned segment may hold that never reached the bus: the block
    being staged and the rest of the packet popped into it */
 #define UNSTAGED_MAX (31 + 144)
+/* a minimum can be overshot by one packet less one cell */
+#define BUDGET_MIN_OVERSHOOT 143
 
 enum { CHG_MIN = 0, CHG_POOL = 1, CHG_HDRM = 2, CHG_REFILL = 3 };
 enum {
@@ -61,6 +63,7 @@ typedef struct {
   long long desc_reserve;
   int prio_pool[8];
   long long pool_size[NUM_POOLS];
+  long long refill_pool_size;
   int lossless[NUM_PORTS];
   int credit_init[NUM_PORTS];
   int xoff[NUM_ICLASS];
@@ -339,6 +342,7 @@ static void decode(config_t *c) {
   c->desc_reserve = raw_global[0x018 / 4] & 0x1FFFFu;
   for (i = 0; i < 8; i++) c->prio_pool[i] = (int)((raw_global[0x01C / 4] >> (2 * i)) & 3u);
   for (i = 0; i < NUM_POOLS; i++) c->pool_size[i] = raw_global[(0x080 + 4 * i) / 4] & 0x1FFFFu;
+  c->refill_pool_size = raw_global[0x0B0 / 4] & 0x1FFFFu;
   for (i = 0; i < NUM_PORTS; i++) {
     c->lossless[i] = (int)(raw_global[(0x100 + 4 * i) / 4] & 0xFFu);
     c->credit_init[i] = (int)(raw_global[(0x140 + 4 * i) / 4] & 0xFFFFu);
@@ -536,6 +540,30 @@ void sht_model_apb_write(int addr, int data, int strb) {
 void sht_model_commit(long long cycle) {
   add_config(cycle + 1);
   sht_sched_commit(cycle);
+}
+
+/* buffer budget of one configuration: pools, refill pool, every minimum with
+   its one-packet overshoot, and every headroom */
+static long long budget_total(const config_t *c) {
+  long long total = c->refill_pool_size;
+  int i;
+  for (i = 0; i < NUM_POOLS; i++) total += c->pool_size[i];
+  for (i = 0; i < NUM_QUEUES; i++)
+    if (c->qmin[i] > 0) total += c->qmin[i] + BUDGET_MIN_OVERSHOOT;
+  for (i = 0; i < NUM_ICLASS; i++) total += c->headroom[i];
+  return total;
+}
+
+int sht_model_budget_configs(void) { return config_count; }
+
+long long sht_model_budget_total(int index) {
+  if (index < 0 || index >= config_count) return -1;
+  return budget_total(&configs[index]);
+}
+
+long long sht_model_budget_start(int index) {
+  if (index < 0 || index >= config_count) return -1;
+  return configs[index].start;
 }
 
 int sht_model_egress_port(int qid) {

@@ -114,6 +114,12 @@ int sht_model_stat(int kind);
 long long sht_model_tally(int kind);
 int sht_model_errors(void);
 int sht_model_egress_port(int qid);
+
+/* configurations made active since the last reset, with the buffer budget
+   total of each and the cycle from which it applies */
+int sht_model_budget_configs(void);
+long long sht_model_budget_total(int index);
+long long sht_model_budget_start(int index);
 int sht_model_at_drain(void);
 
 /* lowest (upper 0) or highest (upper 1) value a watermark read in cycle may

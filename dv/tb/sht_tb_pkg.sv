@@ -102,6 +102,9 @@ package sht_tb_pkg;
   import "DPI-C" function longint sht_model_tally(int kind);
   import "DPI-C" function int sht_model_errors();
   import "DPI-C" function int sht_model_egress_port(int qid);
+  import "DPI-C" function int sht_model_budget_configs();
+  import "DPI-C" function longint sht_model_budget_total(int index);
+  import "DPI-C" function longint sht_model_budget_start(int index);
   import "DPI-C" function int sht_model_at_drain();
   import "DPI-C" function int sht_model_wmark_bound(
     int kind,
@@ -201,6 +204,7 @@ package sht_tb_pkg;
   localparam bit [19:0] REG_FREE_CELLS = 20'h05C;
   localparam bit [19:0] REG_DESC_USED = 20'h060;
   localparam bit [19:0] REG_DRAM_FREE_BLOCKS = 20'h064;
+  localparam bit [19:0] REG_BUF_STALL_CNT = 20'h068;
   localparam bit [19:0] REG_POOL_SIZE = 20'h080;
   localparam bit [19:0] REG_POOL_USED = 20'h090;
   localparam bit [19:0] REG_POOL_WMARK = 20'h0A0;
@@ -229,11 +233,14 @@ package sht_tb_pkg;
 
   localparam int CREDIT_INIT_RESET = 128;
   localparam int INIT_DONE_MAX = 1100;
+  localparam int BUFFER_CELLS = 65536;
   localparam int RAM_WINDOW_WAIT_MAX = 16;
 
   longint cycle;
   // reset cycles in which the ports were checked
   int tb_reset_cycles_checked;
+  // cycles in which an ingress beat was offered and refused, since the last reset
+  longint tb_in_wait_cycles;
   int unsigned error_count;
   int unsigned check_count;
 

@@ -14,6 +14,14 @@ package sht_tb_tests_pkg;
   import sht_pkg::*;
   import sht_tb_pkg::*;
 
+  // Tests whose configuration breaks the buffer budget on purpose, with the
+  // reason. Every other test must meet it and end with BUF_STALL_CNT at 0.
+  function automatic string budget_broken_reason(string test_name);
+    case (test_name)
+      default: return "";
+    endcase
+  endfunction
+
   class sht_env;
     virtual sht_ctl_if ctl;
     virtual sht_in_if in_vif;
@@ -410,6 +418,54 @@ package sht_tb_tests_pkg;
         tb_check(value == 65536, $sformatf("FREE_CELLS is %0d with nothing held", value));
         apb.read(REG_DESC_USED, value);
         tb_check(value == 0, $sformatf("DESC_USED is %0d with nothing held", value));
+      end
+    endtask
+
+    // End of every test. BUF_STALL_CNT must read 0 when every configuration
+    // made active since the last reset meets the buffer budget. A test that
+    // breaks the budget on purpose is named in budget_broken_reason, and the
+    // name must agree with the configurations it made.
+    task automatic check_buffer_budget(string test_name);
+      bit [31:0] stalls;
+      longint worst = 0;
+      longint worst_start = 0;
+      int configs = sht_model_budget_configs();
+      string reason = budget_broken_reason(test_name);
+      bit meets;
+      if (configs <= 0) begin
+        tb_error("buffer budget: the model holds no configuration");
+        return;
+      end
+      for (int i = 0; i < configs; i++) begin
+        longint total = sht_model_budget_total(i);
+        if (total > worst) begin
+          worst = total;
+          worst_start = sht_model_budget_start(i);
+        end
+      end
+      meets = worst <= BUFFER_CELLS;
+      apb.read(REG_BUF_STALL_CNT, stalls);
+      $display(
+          "buffer budget: largest total %0d of %0d cells (configuration from cycle %0d, %0d configurations since the reset at %0d), BUF_STALL_CNT %0d, ingress beats refused %0d cycles",
+          worst, BUFFER_CELLS, worst_start, configs, reset_release_cycle, stalls, tb_in_wait_cycles);
+      if (reason == "") begin
+        tb_check(meets, $sformatf(
+                 "buffer budget: the configuration from cycle %0d totals %0d cells, above %0d, and the test is not listed as breaking it",
+                 worst_start,
+                 worst,
+                 BUFFER_CELLS
+                 ));
+        if (meets)
+          tb_check(stalls == 0, $sformatf(
+                   "buffer budget met (%0d cells) but BUF_STALL_CNT reads %0d", worst, stalls));
+      end else begin
+        tb_check(!meets, $sformatf(
+                 "test listed as breaking the buffer budget (%s), but every configuration meets it (largest %0d cells)",
+                 reason,
+                 worst
+                 ));
+        $display("buffer budget broken on purpose: %s; BUF_STALL_CNT %0d not judged", reason,
+                 stalls);
       end
     endtask
 

@@ -121,6 +121,13 @@ module tb_top;
     end
   end
 
+  // refused ingress beats
+  always @(posedge clk) begin
+    if (ctl.rst_n !== 1'b1) tb_in_wait_cycles <= 0;
+    else if (in_bus.tvalid === 1'b1 && in_bus.tready !== 1'b1 && env != null && env.dram.init_done)
+      tb_in_wait_cycles <= tb_in_wait_cycles + 1;
+  end
+
   // XOFF edges, timed against the model
   logic [47:0] xoff_previous;
 
@@ -211,6 +218,7 @@ module tb_top;
         env.bring_up();
         test.body();
         env.check_conservation();
+        env.check_buffer_budget(name);
         test.summary();
       end
       begin

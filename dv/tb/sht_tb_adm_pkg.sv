@@ -1498,6 +1498,185 @@ package sht_tb_adm_pkg;
     endtask
   endclass
 
+
+  // Budget met exactly: 64 lossy queues of ports 0 to 3 spill 9,216-byte
+  // packets while their ports are held, and a lossless incast from five ports
+  // runs into port 4. Pools, refill pool and headroom add up to the buffer.
+  class test_spill_held_budget extends sht_adm_test;
+    int prio = 3;
+    int xoff_cells = 1000;
+    int xon_cells = 800;
+    int refill_pool = 4096;
+    int flood_cycles = 60000;
+    real flood_gbps = 360.0;
+    int pause_cycles = 575;
+    int held_ports[$] = '{0, 1, 2, 3};
+    int incast_ports[$] = '{0, 1, 2, 3, 5};
+    int incast_queues[$] = '{280, 281, 282, 283, 284, 285, 286, 287};
+    int lossy_queues[$];
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 3_000_000;
+      void'($value$plusargs("FLOOD_CYCLES=%d", flood_cycles));
+    endfunction
+
+    // 9,216-byte lossy packets over the spilling queues, from ingress port 4
+    task automatic flood(longint stop);
+      real tokens = 0.0;
+      int turn = 0;
+      while (cycle < stop) begin
+        @(negedge env.ctl.clk);
+        tokens += bytes_per_cycle(flood_gbps);
+        if (tokens >= real'(9216 + WIRE_OVERHEAD)) begin
+          tokens -= real'(9216 + WIRE_OVERHEAD);
+          send_unicast(4, $urandom_range(2), lossy_queues[turn], 9216);
+          turn = (turn + 1) % lossy_queues.size();
+        end
+      end
+    endtask
+
+    // each peer at its line rate, stopping one pause delay after its XOFF
+    task automatic incast(longint stop);
+      int sizes[$] = '{64, 65, 129, 1500, 4000, 9216};
+      real tokens[6] = '{0.0, 0.0, 0.0, 0.0, 0.0, 0.0};
+      int next_length[6];
+      foreach (next_length[p]) next_length[p] = sizes[$urandom_range(sizes.size()-1)];
+      while (cycle < stop) begin
+        @(negedge env.ctl.clk);
+        foreach (incast_ports[i]) begin
+          int port = incast_ports[i];
+          bit paused = cycle >= pause_cycles &&
+              xoff_history[(cycle-pause_cycles)%1024][port*8+prio];
+          tokens[port] += env.egress.mac[port].bytes_per_cycle;
+          if (paused) tokens[port] = 0.0;
+          else if (tokens[port] >= real'(next_length[port] + WIRE_OVERHEAD)) begin
+            tokens[port] -= real'(next_length[port] + WIRE_OVERHEAD);
+            send_unicast(port, prio, incast_queues[$urandom_range(incast_queues.size()-1)],
+                         next_length[port]);
+            next_length[port] = sizes[$urandom_range(sizes.size()-1)];
+          end
+        end
+      end
+    endtask
+
+    virtual task body();
+      int headroom[6];
+      int headroom_sum = 0;
+      int lossless_pool;
+      int lossy_pool;
+      int lossless_drops = 0;
+      int least_free = BUFFER_CELLS;
+      int most_pool[2] = '{0, 0};
+      int most_refill = 0;
+      int lost;
+      int copies = 0;
+      longint refused_before;
+      longint refused_flood;
+      longint spilled_before;
+      longint stop;
+      longint total;
+      real dram_rate = env.dram.bytes_per_cycle;
+      foreach (held_ports[i])
+        for (int c = 0; c < 2; c++)
+          for (int j = 0; j < 8; j++) lossy_queues.push_back(held_ports[i] * 64 + c * 8 + j);
+
+      // class 3 lossless on every port, with its headroom by the formula and
+      // pool 1 by the lossless pool rule; pool 0 takes the rest of the buffer
+      for (int port = 0; port < 6; port++) begin
+        headroom[port] = spec_headroom(port_rate_gbps(port), pause_cycles);
+        headroom_sum += headroom[port];
+      end
+      lossless_pool = 6 * (xoff_cells + 144);
+      lossy_pool = BUFFER_CELLS - lossless_pool - refill_pool - headroom_sum;
+      setup_spill(lossy_queues, 64, 32, 96, DRAM_REGION_BLOCKS, refill_pool);
+      env.firmware.set_prio_pool(prio, 1);
+      env.firmware.set_pool(0, lossy_pool);
+      env.firmware.set_pool(1, lossless_pool);
+      env.firmware.set_pool(2, 0);
+      env.firmware.set_pool(3, 0);
+      for (int port = 0; port < 6; port++) begin
+        env.firmware.set_class_mode(port, 8'(1 << prio));
+        env.firmware.set_iclass(port * 8 + prio, xoff_cells, xon_cells, headroom[port]);
+      end
+      env.firmware.commit();
+      total = sht_model_budget_total(sht_model_budget_configs() - 1);
+      tb_check(total == BUFFER_CELLS, $sformatf(
+               "budget of the configuration is %0d cells, the test needs exactly %0d", total,
+               BUFFER_CELLS));
+      $display(
+          "held budget: pool 0 %0d, pool 1 %0d, refill pool %0d, headroom %0d (%0d per 25G port), total %0d",
+          lossy_pool, lossless_pool, refill_pool, headroom_sum, headroom[0], total);
+      start_monitor();
+      foreach (held_ports[i]) env.block_port(held_ports[i]);
+
+      // DRAM at half its rate, so that pool 0 fills in the flood
+      env.dram.bytes_per_cycle = dram_rate / 2.0;
+      foreach (xoff_history[i]) xoff_history[i] = '0;
+      refused_before = tb_in_wait_cycles;
+      spilled_before = env.dram.packets_spilled;
+      stop = cycle + flood_cycles;
+      fork
+        record_xoff(stop + 2000);
+        flood(stop);
+        incast(stop);
+
+        // egress class 3 of port 4 paused now and then, so the incast reaches XOFF
+        while (cycle < stop) begin
+          env.egress.pause_vector[4*8+prio] = 1'b1;
+          env.wait_cycles(4000);
+          env.egress.pause_vector[4*8+prio] = 1'b0;
+          env.wait_cycles(6000);
+        end
+
+        // flop registers only, so no decision slot is taken
+        while (cycle < stop) begin
+          bit [31:0] value;
+          env.wait_cycles(250);
+          read_lossless_drops(lossless_drops);
+          env.apb.read(REG_FREE_CELLS, value);
+          if (int'(value) < least_free) least_free = value;
+          for (int pool = 0; pool < 2; pool++) begin
+            env.apb.read(REG_POOL_USED + 20'(4 * pool), value);
+            if (int'(value) > most_pool[pool]) most_pool[pool] = value;
+          end
+          env.apb.read(REG_REFILL_POOL_USED, value);
+          if (int'(value) > most_refill) most_refill = value;
+        end
+      join
+      env.egress.pause_vector[4*8+prio] = 1'b0;
+      refused_flood = tb_in_wait_cycles - refused_before;
+      tb_check(env.dram.packets_spilled > spilled_before, "no lossy packet was written to DRAM");
+      $display(
+          "held budget: flood of %0d cycles, ingress beats refused in %0d cycles, FREE_CELLS at least %0d, POOL_USED at most %0d and %0d, REFILL_POOL_USED at most %0d, %0d packets written to DRAM",
+          flood_cycles, refused_flood, least_free, most_pool[0], most_pool[1], most_refill,
+          env.dram.packets_spilled - spilled_before);
+
+      // quiescent with the ports still held
+      env.dram.bytes_per_cycle = dram_rate;
+      settle_migration("ports held");
+
+      // the held ports drain at four times their line rate, to keep the run short
+      foreach (held_ports[i]) env.egress.mac[held_ports[i]].bytes_per_cycle *= 4.0;
+      read_lossless_drops(lossless_drops);
+      finish_migration();
+      monitor.finish();
+
+      // no lossless copy dropped or lost
+      lost = lossless_copies_lost(incast_ports, prio, copies);
+      tb_check(copies > 0, "no lossless packet was sent");
+      tb_check(lost == 0, $sformatf("%0d of %0d lossless copies lost", lost, copies));
+      tb_check(lossless_drops == 0 && env.counters.lossless_drop_read == 0, $sformatf(
+               "LOSSLESS_DROP_CNT counted %0d", env.counters.lossless_drop_read));
+      tb_check(
+          sht_model_stat(STAT_DROP_REASON + 5) == 0, $sformatf(
+          "the model dropped %0d lossless copies for lack of headroom", sht_model_stat(
+          STAT_DROP_REASON + 5)));
+      $display("held budget: %0d lossless packets, %0d lossy drops by the pool", copies,
+               sht_model_stat(STAT_DROP_REASON + 2));
+    endtask
+  endclass
+
   function automatic sht_test create_adm_test(string name, sht_env env);
     test_dt_settle dt_settle;
     test_guarantee_under_aggressor_mcast_spill guarantee_mcast_spill;
@@ -1506,6 +1685,7 @@ package sht_tb_adm_pkg;
     test_spill_abandon_mcast spill_abandon;
     test_mcast_slot_budget slot_budget;
     test_desc_exhaust_mcast desc_exhaust;
+    test_spill_held_budget held_budget;
     case (name)
       "dt_settle": begin
         dt_settle = new(name, env);
@@ -1534,6 +1714,10 @@ package sht_tb_adm_pkg;
       "desc_exhaust_mcast": begin
         desc_exhaust = new(name, env);
         return desc_exhaust;
+      end
+      "spill_held_budget": begin
+        held_budget = new(name, env);
+        return held_budget;
       end
       default: return null;
     endcase

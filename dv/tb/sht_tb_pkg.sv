@@ -1196,6 +1196,9 @@ package sht_tb_pkg;
   class sht_dram_model;
     // an abandon is known to the slave at most this long after its response
     localparam longint RECENT_READ_CYCLES = 20_000;
+    // of the spill bursts first presented after a segment's failing write
+    // response, a first burst of that segment comes no later than this place
+    localparam int LATE_FIRST_BURST_PLACES = 4;
 
     virtual sht_axi_if vif;
     virtual sht_ctl_if ctl;
@@ -1306,6 +1309,8 @@ package sht_tb_pkg;
       late_e late;
       bit read_undecided;
       longint newest;
+      int place;
+      bit by_bound;
     } block_t;
 
     typedef struct {
@@ -1366,6 +1371,14 @@ package sht_tb_pkg;
     int late_blocks;
     int late_old_blocks;
     int late_new_blocks;
+
+    // first-presentation cycles of the spill bursts, in order, for the place
+    // of a late first burst after its segment's failing response
+    longint spill_aw_first[$];
+    int bound_checked;
+    int bound_max_place;
+    int bound_placed_new;
+    int bound_unconfirmed;
     int lost_certain;
     int ring_lost;
     bit trace = $test$plusargs("DRAM_TRACE");
@@ -1436,6 +1449,11 @@ package sht_tb_pkg;
       late_blocks = 0;
       late_old_blocks = 0;
       late_new_blocks = 0;
+      spill_aw_first.delete();
+      bound_checked = 0;
+      bound_max_place = 0;
+      bound_placed_new = 0;
+      bound_unconfirmed = 0;
       foreach (class_cells[k]) begin
         class_cells[k] = 0;
         class_written_at[k] = -1;
@@ -1702,6 +1720,15 @@ package sht_tb_pkg;
       lost_certain++;
     endfunction
 
+    // place of block b's first burst among the spill bursts first presented
+    // after cycle failed
+    function int first_burst_place(int b, longint failed);
+      int place = 0;
+      for (int i = spill_aw_first.size() - 1; i >= 0 && spill_aw_first[i] > failed; i--)
+      if (spill_aw_first[i] <= block_of[b].started) place++;
+      return place;
+    endfunction
+
     function void late_note(int b, int q, string what);
       $display("dram cycle %0d: block %0d of queue %0d, first burst presented at cycle %0d after the failing response at cycle %0d, %s",
                cycle, b, q, block_of[b].started, abandoned_at[q], what);
@@ -1717,6 +1744,18 @@ package sht_tb_pkg;
       count_lost(b, abandoned_at[q]);
       late_old_blocks++;
       late_note(b, q, {"belongs to the abandoned segment: ", why});
+      if (abandon_by_write[q]) begin
+        bound_checked++;
+        if (block_of[b].place > bound_max_place) bound_max_place = block_of[b].place;
+        tb_check(block_of[b].place <= LATE_FIRST_BURST_PLACES, $sformatf(
+                 "block %0d of the segment of queue %0d abandoned at cycle %0d: its first burst is spill burst %0d presented after the failing response, later than place %0d",
+                 b,
+                 q,
+                 abandoned_at[q],
+                 block_of[b].place,
+                 LATE_FIRST_BURST_PLACES
+                 ));
+      end
       if (block_of[b].first_read >= 0)
         tb_error($sformatf(
                  "refill read of block %0d of queue %0d presented at cycle %0d, the block belongs to the segment abandoned at cycle %0d",
@@ -1725,6 +1764,16 @@ package sht_tb_pkg;
         tb_error($sformatf(
                  "block %0d of the segment of queue %0d abandoned at cycle %0d holds a packet whose last beat came in at cycle %0d, so its first burst was issued after the spill engine learnt of the failing response",
                  b, q, abandoned_at[q], block_of[b].newest));
+    endfunction
+
+    // A late block past the bound that its contents do not place starts the
+    // next segment. It must then be read back, which check_blocks_at_end
+    // confirms unless that segment was abandoned too.
+    function void late_new_by_bound(int b, int q);
+      block_of[b].by_bound = 1;
+      bound_placed_new++;
+      late_new(b, q, $sformatf("its first burst is spill burst %0d presented after the failing response, past place %0d",
+                               block_of[b].place, LATE_FIRST_BURST_PLACES));
     endfunction
 
     function void late_new(int b, int q, string why);
@@ -1750,13 +1799,21 @@ package sht_tb_pkg;
       bit gap = !unfinished && first >= 0 && previous >= 0 &&
           sht_model_admitted_between(q, previous, first) > 0;
       bit unread = 1;
+      bit past_bound;
       late_blocks++;
+      block_of[b].place = abandon_by_write[q] ? first_burst_place(b, abandoned_at[q]) : 0;
+      past_bound = abandon_by_write[q] && block_of[b].place > LATE_FIRST_BURST_PLACES;
 
-      // a block whose queue was guessed is placed no way
+      // a block whose queue was guessed is placed no way, which the bound
+      // cannot accept past its last place
       if (block_of[b].guessed) begin
         block_of[b].late = LATE_UNDECIDED;
         partial_abandoned[q] = 1;
         late_note(b, q, "undecided, its queue is a guess");
+        if (past_bound)
+          tb_error($sformatf(
+                   "block %0d: first burst at place %0d after the failing response of queue %0d, past the bound, but its queue is a guess, so its segment cannot be decided",
+                   b, block_of[b].place, q));
         return;
       end
       for (int i = 0; i < late_waiting[q].size(); i++)
@@ -1777,6 +1834,7 @@ package sht_tb_pkg;
         late_old(b, q, "its first slot continues the segment's unfinished packet");
         partial_abandoned[q] = 1;
       end
+      else if (continued && past_bound) late_new_by_bound(b, q);
       else if (continued) begin
         block_of[b].late = LATE_UNDECIDED;
         partial_abandoned[q] = 1;
@@ -1788,6 +1846,7 @@ package sht_tb_pkg;
                ledger.sent[first].last_cycle > abandoned_at[q])
         late_new(b, q, $sformatf("its first packet came in at cycle %0d, after the failing response",
                                  ledger.sent[first].last_cycle));
+      else if (past_bound) late_new_by_bound(b, q);
       else begin
         block_of[b].late = LATE_UNDECIDED;
         partial_abandoned[q] = 1;
@@ -1807,8 +1866,14 @@ package sht_tb_pkg;
         if (block_of[b].late == LATE_NEW && !block_of[b].abandoned &&
             block_of[b].landed_parts != 4'hF)
           tb_error($sformatf(
-                   "block %0d, which starts the next segment of queue %0d, was never read back",
-                   b, block_of[b].qid));
+                   "block %0d, which starts the next segment of queue %0d, was never read back%s",
+                   b, block_of[b].qid, block_of[b].by_bound ?
+                   " (placed there by the bound on late first bursts, so the design issued a first burst of the abandoned segment past it)" : ""));
+        if (block_of[b].by_bound && block_of[b].abandoned && block_of[b].landed_parts != 4'hF) begin
+          bound_unconfirmed++;
+          $display("dram: block %0d of queue %0d, placed in the next segment by the bound, was not read back because that segment was abandoned too, so the bound is not confirmed for it",
+                   b, block_of[b].qid);
+        end
         if (block_of[b].late == LATE_UNDECIDED) begin
           undecided_left++;
           $display("dram: late block %0d of queue %0d left undecided%s", b, block_of[b].qid,
@@ -1817,6 +1882,9 @@ package sht_tb_pkg;
       end
       $display("dram: %0d blocks with a first burst after their queue's failing response, %0d of the abandoned segment, %0d of the next, %0d undecided",
                late_blocks, late_old_blocks, late_new_blocks, undecided_left);
+      $display("dram: late first bursts of abandoned segments: %0d checked against place %0d, latest at place %0d; %0d blocks placed in the next segment by the bound, %0d of them unconfirmed; %0d undecided blocks within the bound, where either segment is allowed",
+               bound_checked, LATE_FIRST_BURST_PLACES, bound_max_place, bound_placed_new,
+               bound_unconfirmed, undecided_left);
       $display("dram: DRAM_LOST_BLOCKS counted %0d, at least %0d expected (%0d unread blocks of abandoned segments, %0d ring indices)",
                lost_counted, lost_certain + ring_lost, lost_certain, ring_lost);
       tb_check(lost_counted >= lost_certain + ring_lost, $sformatf(
@@ -2360,6 +2428,7 @@ package sht_tb_pkg;
       end
       write_bursts++;
       if (id < 32) begin
+        spill_aw_first.push_back(aw_presented);
         tb_check(!write_busy[id], $sformatf("write ID %0d reused while outstanding", id));
         write_busy[id] = 1;
         spill_writes_out++;
@@ -2388,6 +2457,7 @@ package sht_tb_pkg;
               ) && block_of[w.block].decoded && block_of[w.block].parts_read < 4)
             blocks_in_use--;
           fresh.qid = -1;
+          fresh.place = -1;
           fresh.first_read = -1;
           fresh.next_write = 1;
           fresh.started = aw_presented;

@@ -1247,6 +1247,21 @@ package sht_tb_pkg;
     int write_hold;
     int window_in_flight[$];
     int window_waiting[$];
+
+    // Scripted write responses. While hold_responses is set and no script
+    // runs, no response is offered. A script offers one response per cycle,
+    // oldest burst first: script_okay OKAY responses, then a failure of the
+    // oldest outstanding spill burst, then OKAY until none is left. AWREADY
+    // and WREADY stay high while it runs and for fast_after cycles more, except
+    // that with script_hold_aw AWREADY is low until the last OKAY response
+    // before the failure, so the write address path fills up before it.
+    bit hold_responses;
+    bit script_run;
+    int script_okay;
+    bit script_failed;
+    bit script_hold_aw;
+    int fast_after = 8;
+    longint fast_until = -1;
     int window_block[$];
     longint window_cycle[$];
     int refill_reads_of[1024];
@@ -1527,6 +1542,31 @@ package sht_tb_pkg;
       return 2'b10;
     endfunction
 
+    function int script_pick();
+      int oldest = -1;
+      if (script_okay == 0 && !script_failed) begin
+        foreach (b_queue[i])
+        if (b_queue[i].id < 32 && b_queue[i].block >= 0 && block_of.exists(b_queue[i].block) &&
+            !block_of[b_queue[i].block].abandoned &&
+            (fail_queue < 0 || writer_of(b_queue[i].block) == fail_queue) &&
+            (oldest < 0 || b_queue[i].issued < b_queue[oldest].issued))
+          oldest = i;
+        if (oldest >= 0) begin
+          b_queue[oldest].resp = 2'b10;
+          script_failed = 1;
+          $display("dram cycle %0d: scripted failure of write ID %0d, block %0d burst %0d", cycle,
+                   b_queue[oldest].id, b_queue[oldest].block, b_queue[oldest].part);
+          return oldest;
+        end
+      end
+      foreach (b_queue[i]) if (oldest < 0 || b_queue[i].issued < b_queue[oldest].issued) oldest = i;
+      if (oldest < 0) begin
+        script_run = 0;
+        fast_until = cycle + fast_after;
+      end else if (script_okay > 0) script_okay--;
+      return oldest;
+    endfunction
+
     // a random ready burst that is the oldest of its ID, or -1
     function int pick(ref burst_t list[$]);
       int ready[$];
@@ -1730,8 +1770,8 @@ package sht_tb_pkg;
     endfunction
 
     function void late_note(int b, int q, string what);
-      $display("dram cycle %0d: block %0d of queue %0d, first burst presented at cycle %0d after the failing response at cycle %0d, %s",
-               cycle, b, q, block_of[b].started, abandoned_at[q], what);
+      $display("dram cycle %0d: block %0d of queue %0d, first burst presented at cycle %0d after the failing response at cycle %0d (spill burst %0d after it), %s",
+               cycle, b, q, block_of[b].started, abandoned_at[q], block_of[b].place, what);
     endfunction
 
     // A late block of the abandoned segment: its first burst counted as issued
@@ -2747,9 +2787,15 @@ package sht_tb_pkg;
 
         if (hold_read_for_error()) vif.arready = 1'b0;
         if (hold_write_for_error()) vif.awready = 1'b0;
+        if (script_run || cycle <= fast_until) begin
+          vif.awready = 1'b1;
+          vif.wready  = 1'b1;
+        end
+        if (script_run && script_hold_aw && !script_failed && script_okay > 1) vif.awready = 1'b0;
 
         // a response stays offered until it is taken
-        if (b_current < 0) begin
+        if (b_current < 0 && script_run) b_current = script_pick();
+        else if (b_current < 0 && !hold_responses) begin
           b_current = pick(b_queue);
           if (b_current >= 0) aim_write_error();
         end

@@ -1725,6 +1725,153 @@ package sht_tb_tests_pkg;
     endtask
   endclass
 
+
+  // Write responses held until every spill write ID is taken, then given back
+  // one per cycle with one failure after script OKAY responses, so that the
+  // spill engine issues bursts of the failing segment in the cycles around
+  // its failing response. One queue spills, with packets of up to 9,216
+  // bytes, so that a late block of the abandoned segment continues a packet
+  // of it and is placed by its contents.
+  class test_bresp_bound_place extends test_bresp_refill_window;
+    int okay_first = 4;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      queues = '{256, 0};
+      load_gbps = '{90.0, 90.0};
+      rounds = 16;
+    endfunction
+
+    task automatic flood_long(int q, real gbps);
+      real tokens = 0.0;
+      sht_packet next = env.make($urandom_range(5), $urandom_range(2), q, $urandom_range(9216, 1500));
+      while (flooding) begin
+        @(negedge env.ctl.clk);
+        tokens += gbps * 1.0e9 / 8.0 / CLOCK_HZ;
+        if (tokens >= real'(next.length + WIRE_OVERHEAD)) begin
+          tokens -= real'(next.length + WIRE_OVERHEAD);
+          env.send(next);
+          next = env.make($urandom_range(5), $urandom_range(2), q, $urandom_range(9216, 1500));
+        end
+      end
+    endtask
+
+    virtual task body();
+      bit [31:0] value;
+      int state;
+      int in_dram;
+      int reached = 0;
+      void'($value$plusargs("ROUNDS=%d", rounds));
+      void'($value$plusargs("OKAY_FIRST=%d", okay_first));
+      env.firmware.standard_setup(30000);
+      env.firmware.set_refill_pool(4096);
+      env.firmware.set_dram(REGION_BASE, REGION_BLOCKS);
+      env.firmware.set_spill_global(1'b1);
+      foreach (queues[i]) env.firmware.set_spill(queues[i], 1'b1, 64, 32, 200, 1);
+      env.dram.expect_idle = 0;
+      env.dram.errors_expected = 1;
+      env.firmware.commit();
+      env.dram.set_region(REGION_BASE, REGION_BLOCKS);
+      env.counters.migration = 1;
+      flooding = 1;
+      foreach (queues[i]) begin
+        automatic int k = i;
+        fork
+          flood_long(queues[k], load_gbps[k]);
+        join_none
+      end
+      env.wait_cycles(10000);
+
+      for (int round = 0; round < rounds; round++) begin
+        int first = env.dram.window_cycle.size();
+        int abandoned = env.dram.abandoned_segments;
+        int checked = env.dram.bound_checked;
+        int placed = env.dram.bound_placed_new;
+        int latest = env.dram.bound_max_place;
+        longint armed;
+        longint failed;
+        int okay;
+
+        // the spill engine stopped for lack of write IDs, the W channel empty,
+        // and time for the queue to stage the blocks that wait for an ID
+        env.dram.hold_responses = 1;
+        armed = cycle;
+        begin
+          int bursts = env.dram.write_bursts;
+          longint moved = cycle;
+          while (cycle - armed < READ_WAIT && (env.dram.spill_writes_out < 28 ||
+                 env.dram.aw_queue.size() > 0 || cycle - moved < 1500)) begin
+            @(negedge env.ctl.clk);
+            if (env.dram.write_bursts != bursts) begin
+              bursts = env.dram.write_bursts;
+              moved = cycle;
+            end
+          end
+        end
+        if (env.dram.spill_writes_out < 28 || env.dram.aw_queue.size() > 0) begin
+          tb_error($sformatf("round %0d: %0d spill writes outstanding after %0d cycles", round,
+                             env.dram.spill_writes_out, READ_WAIT));
+          env.dram.hold_responses = 0;
+          continue;
+        end
+
+        okay = okay_first + round % 8;
+        env.dram.fail_queue = queues[0];
+        env.dram.script_okay = okay;
+        env.dram.script_hold_aw = round < 8;
+        env.dram.script_failed = 0;
+        env.dram.script_run = 1;
+        while (env.dram.script_run) @(negedge env.ctl.clk);
+        env.dram.hold_responses = 0;
+        env.dram.fail_queue = -1;
+        if (env.dram.window_cycle.size() == first) begin
+          tb_error($sformatf("round %0d: no spill write response failed", round));
+          continue;
+        end
+        failed = env.dram.window_cycle[first];
+        do begin
+          env.apb.read(REG_IRQ_STATUS, value);
+        end while (!value[IRQ_DRAM_LOST] && cycle - failed < ABANDON_WAIT);
+        tb_check(value[IRQ_DRAM_LOST], $sformatf(
+                 "round %0d: IRQ_STATUS.DRAM_LOST not set %0d cycles after the failing response",
+                 round, cycle - failed));
+        tb_check(env.dram.abandoned_segments == abandoned + 1, $sformatf(
+                 "round %0d: %0d segments abandoned after one failing response", round,
+                 env.dram.abandoned_segments - abandoned));
+        env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DRAM_LOST) | 32'(1 << IRQ_BRESP_ERR));
+        env.wait_cycles(4000);
+        if (env.dram.bound_checked > checked) reached++;
+        $display("round %0d: %0d OKAY responses (AWREADY %s) before the failing one at cycle %0d, %0d late first bursts of the abandoned segment, %0d blocks placed by the bound, latest place so far %0d",
+                 round, okay, env.dram.script_hold_aw ? "held low" : "high", failed, env.dram.bound_checked - checked,
+                 env.dram.bound_placed_new - placed, env.dram.bound_max_place);
+      end
+      flooding = 0;
+
+      env.settle(DRAIN_IDLE_CYCLES, 400_000);
+      env.check_counters("flood drained");
+      env.apb.read(REG_QSTAT + 20'(16 * queues[0] + 12), value);
+      state = value[1:0];
+      env.apb.read(REG_QSTAT + 20'(16 * queues[0] + 8), value);
+      in_dram = value[16:0];
+      tb_check(state == 0 && in_dram == 0, $sformatf(
+               "queue %0d in state %0d with %0d cells in DRAM after the drain", queues[0], state,
+               in_dram));
+      env.apb.read(REG_BRESP_ERR_CNT, value);
+      tb_check(value == env.dram.write_errors && value == rounds, $sformatf(
+               "BRESP_ERR_CNT %0d after %0d failing responses in %0d rounds", value,
+               env.dram.write_errors, rounds));
+
+      // The case of the check is met when a first burst of an abandoned
+      // segment comes after its failing response. Place 4 itself needs two
+      // blocks issued back to back across the response, which these rounds
+      // do not produce, so the latest place is only reported.
+      $display("bound place: %0d of %0d rounds with a first burst of the abandoned segment after the failing response, latest at place %0d (bound %0d)",
+               reached, rounds, env.dram.bound_max_place, env.dram.LATE_FIRST_BURST_PLACES);
+      tb_check(reached > 0, "no first burst of an abandoned segment came after its failing response");
+      env.finish_traffic();
+    endtask
+  endclass
+
   function automatic sht_test create_test(string name, sht_env env);
     test_smoke smoke;
     test_line_rate line_rate;
@@ -1746,6 +1893,7 @@ package sht_tb_tests_pkg;
     test_incast_lossless incast_lossless;
     test_bresp_refill_window bresp_refill_window;
     test_bresp_late_block bresp_late_block;
+    test_bresp_bound_place bresp_bound_place;
     int size;
     case (name)
       "smoke": begin
@@ -1819,6 +1967,10 @@ package sht_tb_tests_pkg;
       "bresp_late_block": begin
         bresp_late_block = new(name, env);
         return bresp_late_block;
+      end
+      "bresp_bound_place": begin
+        bresp_bound_place = new(name, env);
+        return bresp_bound_place;
       end
       "xoff_xon": begin
         xoff_xon = new(name, env);

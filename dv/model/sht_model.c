@@ -147,6 +147,9 @@ typedef struct {
   int popped;
   int landed;
   int landing_applied;
+  int read_reported;
+  int read_applied;
+  long long read_bound;
   int appended;
   int dram_err;
   int lost;
@@ -196,6 +199,21 @@ static packet_t *packets;
 static int packet_count;
 static int packet_size;
 static vector_t index_of_id;
+
+/* spill reads as seen on the bus: a block's cells of one copy, released by
+   an event that decisions see from the AW handshake of the block's first
+   burst on, and may see from the copy's pop on, which the light view of a
+   decision covers */
+typedef struct {
+  int record;
+  int cells;
+  long long bound;
+} read_event_t;
+
+static read_event_t *read_events;
+static int read_event_count;
+static int read_event_size;
+static int read_ptr;
 
 static vector_t queue_requests[NUM_QUEUES];
 static int queue_observed[NUM_QUEUES];
@@ -498,6 +516,8 @@ void sht_model_reset(void) {
   memset(dram_class, 0, sizeof(dram_class));
   clear_vector(&spill_events);
   spill_ptr = 0;
+  read_event_count = 0;
+  read_ptr = 0;
   open_records = 0;
   max_egress_last = 0;
   last_stall = -1;
@@ -681,16 +701,43 @@ static void apply_pop(packet_t *p, long long now) {
     return;
   }
   p->popped = 1;
-  onchip[p->qid] -= n;
-  if (p->charge == CHG_MIN) min_used[p->qid] -= n;
-  if (p->charge == CHG_POOL) pool_used[p->pool] -= n;
   class_leave(p, now, -1, -1);
   desc_used -= 1;
   dram_cells[p->qid] += n;
   dram_class[p->iclass] += n;
-  if (onchip[p->qid] < 0 || pool_used[p->pool] < 0 || shared_used[p->iclass] < 0 ||
-      desc_used < 0)
+  if (shared_used[p->iclass] < 0 || desc_used < 0)
     report(now, "model counter below zero at a spill pop", p);
+}
+
+/* spill reads: the copy's cells leave O_q and its charge as the spill engine
+   reads them, after its pop */
+static void apply_read(packet_t *p, int cells, long long now) {
+  if (cells <= 0 || p->released) return;
+  if (!p->popped) apply_pop(p, now);
+  if (!p->popped || !p->processed || !p->admit) return;
+  if (p->read_applied + cells > p->cells) cells = p->cells - p->read_applied;
+  if (cells <= 0) return;
+  p->read_applied += cells;
+  onchip[p->qid] -= cells;
+  if (p->charge == CHG_MIN) min_used[p->qid] -= cells;
+  if (p->charge == CHG_POOL) pool_used[p->pool] -= cells;
+  if (onchip[p->qid] < 0 || min_used[p->qid] < 0 || pool_used[p->pool] < 0)
+    report(now, "model counter below zero at a spill read", p);
+}
+
+/* every cell of a copy that has left the buffer was read, whatever the bus
+   has shown of it yet */
+static void apply_all_reads(packet_t *p, long long now) {
+  apply_read(p, p->cells - p->read_applied, now);
+}
+
+static void apply_read_events(long long seen_by) {
+  while (read_ptr < read_event_count && read_events[read_ptr].bound <= seen_by) {
+    read_event_t *e = &read_events[read_ptr];
+    packet_t *p = &packets[e->record];
+    if (p->processed) apply_read(p, e->cells, e->bound);
+    read_ptr++;
+  }
 }
 
 /* cells committed by refill, charged to the queue and the refill pool; the
@@ -698,6 +745,7 @@ static void apply_pop(packet_t *p, long long now) {
 static void apply_landing(packet_t *p, int cells) {
   int delta = cells - p->landing_applied;
   if (!p->popped || delta <= 0) return;
+  apply_all_reads(p, p->landed_at);
   p->landing_applied = cells;
   onchip[p->qid] += delta;
   refill_used += delta;
@@ -716,6 +764,7 @@ static void release_launch(packet_t *p, long long now) {
   p->released = 1;
   if (p->spilled) {
     apply_pop(p, now);
+    apply_all_reads(p, now);
     apply_landing(p, n);
     onchip[p->qid] -= n;
     refill_used -= n;
@@ -1011,9 +1060,20 @@ static void migration_view(const packet_t *p, view_t *loaded, view_t *light) {
     const vector_t *f = &queue_fifo[q];
     for (i = queue_fifo_head[q]; i < f->count; i++) {
       const packet_t *r = &packets[f->items[i]];
+      int unread;
       if (r->last >= window) break;
-      if (r->released || r->popped) continue;
-      release_view(light, p, r, r->cells, 1);
+      if (r->released) continue;
+      if (!r->popped) {
+        release_view(light, p, r, r->cells, 1);
+        continue;
+      }
+      unread = r->cells - r->read_applied;
+      if (unread <= 0) continue;
+      if (r->qid == p->qid) {
+        light->onchip -= unread;
+        if (r->charge == CHG_MIN) light->min -= unread;
+      }
+      if (r->charge == CHG_POOL && r->pool == p->pool) light->pool -= unread;
     }
   }
 }
@@ -1036,6 +1096,7 @@ static int take_lost(packet_t *p, long long now) {
     stats[SHT_STAT_LOST_UNSTAGED]++;
   }
   apply_pop(p, now);
+  apply_all_reads(p, now);
   onchip[q] -= p->landing_applied;
   refill_used -= p->landing_applied;
   dram_cells[q] -= p->cells - p->landing_applied;
@@ -1126,6 +1187,7 @@ static void process_one(packet_t *p, long long now) {
     if (r->processed) apply_pop(r, r->spill_bound);
     spill_ptr++;
   }
+  apply_read_events(p->dec_lo);
   while (release_ptr < egress_all.count) {
     packet_t *r = &packets[egress_all.items[release_ptr]];
     int port = r->egress_port;
@@ -1593,6 +1655,38 @@ void sht_model_spill(int id, int qid, long long bound, long long floor) {
 
 /* queue of copy i of a packet, or -1 past its last copy; held when the copy
    may still be on chip, that is not refused, spilled or sent */
+void sht_model_spill_read(int id, int qid, int cells, long long bound) {
+  packet_t *base = packet_of(id, bound, "spill read");
+  packet_t *p = NULL;
+  int i;
+  if (!base) return;
+  for (i = 0; i < base->copies && !p; i++) {
+    packet_t *r = base + i;
+    if (r->spilled && r->qid == qid && r->read_reported < r->cells) p = r;
+  }
+  for (i = 0; i < base->copies && !p; i++) {
+    packet_t *r = base + i;
+    if (r->spilled && r->read_reported < r->cells) p = r;
+  }
+  if (!p) {
+    report(bound, "more cells read by the spill engine than the packet's spilled copies have", base);
+    return;
+  }
+  if (p->read_reported + cells > p->cells)
+    report(bound, "more cells of a copy written to DRAM than it has", p);
+  p->read_reported += cells;
+  if (bound > p->read_bound) p->read_bound = bound;
+  if (read_event_count == read_event_size) {
+    read_event_size = read_event_size ? 2 * read_event_size : 256;
+    read_events = (read_event_t *)realloc(read_events, (size_t)read_event_size * sizeof(read_event_t));
+  }
+  read_events[read_event_count].record = (int)(p - packets);
+  read_events[read_event_count].cells = cells;
+  read_events[read_event_count].bound = bound;
+  read_event_count++;
+  at_drain = 0;
+}
+
 int sht_model_copy_queue(int id, int copy, int *held) {
   const packet_t *base;
   *held = 0;
@@ -1704,7 +1798,12 @@ static void settle_migration(long long now) {
     packet_t *r = &packets[spill_events.items[i]];
     if (r->spill_bound > now - REL_LAT_MAX || !r->processed) continue;
     apply_pop(r, r->spill_bound);
-    if (!r->released) apply_landing(r, r->landed);
+  }
+  apply_read_events(now);
+  for (i = 0; i < spill_events.count; i++) {
+    packet_t *r = &packets[spill_events.items[i]];
+    if (r->spill_bound > now - REL_LAT_MAX || !r->processed || r->released) continue;
+    apply_landing(r, r->landed);
   }
 }
 
@@ -1780,21 +1879,28 @@ int sht_model_counter_exact(int kind, int index) {
   }
 }
 
-/* copies share their cells until the last of them is launched or popped */
+/* Copies share their cells, which stay until the last copy has read them:
+   a queued copy holds every cell and a popped copy its unread ones. O_q
+   counts each copy, so the cells of a packet count once here. */
 static long long free_cells(void) {
   long long used = 0;
   int q, j;
   for (q = 0; q < NUM_QUEUES; q++) used += onchip[q];
   for (j = 0; j < packet_count; j++) {
     const packet_t *parent = &packets[j];
-    int held = 0;
+    long long counted = 0;
+    long long physical = 0;
     int i;
     if (!parent->mcast || parent->copy != 0) continue;
     for (i = 0; i < parent->copies; i++) {
       const packet_t *r = parent + i;
-      if (r->processed && r->admit && !r->released && !r->popped) held++;
+      long long cells = parent->corrected ? parent->cells : parent->decided_cells;
+      if (!r->processed || !r->admit || r->released) continue;
+      if (r->popped) cells = r->cells - r->read_applied;
+      counted += cells;
+      if (cells > physical) physical = cells;
     }
-    if (held > 1) used -= (long long)(held - 1) * (parent->corrected ? parent->cells : parent->decided_cells);
+    used -= counted - physical;
   }
   return NUM_DESC - used;
 }
@@ -1956,7 +2062,7 @@ static void charge_span(const packet_t *p, int pool_side, int sure) {
   if (p->lost)
     end = abandon_cycle[p->qid] >= 0 ? release_end(abandon_cycle[p->qid]) : NEVER;
   else if (p->spilled && pool_side && !p->unsure_spill)
-    end = release_end(p->spill_bound);
+    end = p->read_reported >= p->cells ? release_end(p->read_bound) : NEVER;
   else if (p->egressed)
     end = release_end(p->egress_first - LAUNCH_EG_MIN);
   else

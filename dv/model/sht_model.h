@@ -96,6 +96,9 @@ void sht_model_xoff_edge(int iclass, long long cycle, int value);
    segment of the queue was abandoned; qid names the copy of a multicast
    packet */
 void sht_model_spill(int id, int qid, long long bound, long long floor);
+/* a spill read event: cells of the copy on qid in one written block, seen by
+   decisions from cycle bound (the AW handshake of the block's first burst) on */
+void sht_model_spill_read(int id, int qid, int cells, long long bound);
 int sht_model_copy_queue(int id, int copy, int *held);
 int sht_model_admitted_between(int qid, int first_id, int second_id);
 void sht_model_spill_unsure(int id);

@@ -1506,7 +1506,8 @@ package sht_tb_adm_pkg;
     int prio = 3;
     int xoff_cells = 1000;
     int xon_cells = 800;
-    int refill_pool = 4096;
+    int refill_pool = 12288;
+    int refill_target = 192;
     int flood_cycles = 60000;
     real flood_gbps = 360.0;
     int pause_cycles = 575;
@@ -1588,8 +1589,8 @@ package sht_tb_adm_pkg;
         headroom_sum += headroom[port];
       end
       lossless_pool = 6 * (xoff_cells + 144);
-      lossy_pool = BUFFER_CELLS - lossless_pool - refill_pool - headroom_sum;
-      setup_spill(lossy_queues, 64, 32, 96, DRAM_REGION_BLOCKS, refill_pool);
+      lossy_pool = BUDGET_CELLS - lossless_pool - refill_pool - headroom_sum;
+      setup_spill(lossy_queues, 64, 32, refill_target, DRAM_REGION_BLOCKS, refill_pool);
       env.firmware.set_prio_pool(prio, 1);
       env.firmware.set_pool(0, lossy_pool);
       env.firmware.set_pool(1, lossless_pool);
@@ -1601,9 +1602,9 @@ package sht_tb_adm_pkg;
       end
       env.firmware.commit();
       total = sht_model_budget_total(sht_model_budget_configs() - 1);
-      tb_check(total == BUFFER_CELLS, $sformatf(
+      tb_check(total == BUDGET_CELLS, $sformatf(
                "budget of the configuration is %0d cells, the test needs exactly %0d", total,
-               BUFFER_CELLS));
+               BUDGET_CELLS));
       $display(
           "held budget: pool 0 %0d, pool 1 %0d, refill pool %0d, headroom %0d (%0d per 25G port), total %0d",
           lossy_pool, lossless_pool, refill_pool, headroom_sum, headroom[0], total);
@@ -1621,12 +1622,13 @@ package sht_tb_adm_pkg;
         flood(stop);
         incast(stop);
 
-        // egress class 3 of port 4 paused now and then, so the incast reaches XOFF
+        // egress class 3 of port 4 paused for long spans, so the incast fills
+        // its pool up to XOFF and takes headroom
         while (cycle < stop) begin
           env.egress.pause_vector[4*8+prio] = 1'b1;
-          env.wait_cycles(4000);
+          env.wait_cycles(20000);
           env.egress.pause_vector[4*8+prio] = 1'b0;
-          env.wait_cycles(6000);
+          env.wait_cycles(5000);
         end
 
         // flop registers only, so no decision slot is taken

@@ -267,33 +267,55 @@ package sht_tb_mig_pkg;
   endclass
 
   class test_spill_refill_mixed extends sht_mig_test;
+    int hold_port = -1;
+
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
+      void'($value$plusargs("HOLD_PORT=%d", hold_port));
     endfunction
 
+    // cells in use against the cells the counters hold on chip, each shared
+    // cell once; the counter check compares the two exactly
+    task automatic report_cells(string where);
+      bit [31:0] value;
+      int counted = sht_model_counter(CNT_FREE_CELLS, 0);
+      env.apb.read(REG_FREE_CELLS, value);
+      $display("cells %s: %0d in use, %0d counted on chip", where, BUFFER_CELLS - int'(value),
+               counted == UNKNOWN ? -1 : BUFFER_CELLS - counted);
+    endtask
+
+    task automatic quiescent(string where);
+      settle_migration(where);
+      if (hold_port >= 0) report_cells(where);
+    endtask
+
+    // With +HOLD_PORT=p, port p is held from the start to the end, so that the
+    // rest of split packets waits on chip at every quiescent point.
     virtual task body();
       int port0[$] = '{0, 1, 8};
       int port4[$] = '{256, 257, 264};
       int all  [$] = '{0, 1, 8, 256, 257, 264};
+      int held = hold_port >= 0 ? hold_port : 4;
       setup_spill(all, 64, 32, 96);
       env.egress.tready_low_percent = 20;
+      if (hold_port >= 0) env.block_port(hold_port);
       for (int round = 0; round < 2; round++) begin
         fork
           offer(port0, 60.0, 12000, 64, round == 0 ? 1500 : 9216);
           offer(port4, 140.0, 12000, 64, round == 0 ? 1500 : 9216);
         join
-        settle_migration($sformatf("round %0d drained", round));
+        quiescent($sformatf("round %0d drained", round));
       end
 
       // port 4 held: H stops at its target and the rest stays in DRAM
-      env.block_port(4);
+      if (hold_port < 0) env.block_port(held);
       fork
         offer(port4, 120.0, 6000, 64, 4000);
         offer(port0, 40.0, 6000);
       join
-      settle_migration("port 4 held");
-      env.unblock_port(4);
-      settle_migration("port 4 released");
+      quiescent($sformatf("port %0d held", held));
+      env.unblock_port(held);
+      quiescent($sformatf("port %0d released", held));
       finish_migration();
       expect_spill("mixed traffic");
     endtask

@@ -65,6 +65,12 @@ package sht_tb_pkg;
     longint bound,
     longint floor
   );
+  import "DPI-C" function void sht_model_spill_read(
+    int id,
+    int qid,
+    int cells,
+    longint bound
+  );
   import "DPI-C" function int sht_model_copy_queue(
     int id,
     int copy,
@@ -234,6 +240,10 @@ package sht_tb_pkg;
   localparam int CREDIT_INIT_RESET = 128;
   localparam int INIT_DONE_MAX = 1100;
   localparam int BUFFER_CELLS = 65536;
+  // cells of the egress window held back from the buffer budget,
+  // 2 x (EG_WINDOW_BEATS + 71)
+  localparam int EGRESS_WINDOW_CELLS = 2 * (16 + 71);
+  localparam int BUDGET_CELLS = BUFFER_CELLS - EGRESS_WINDOW_CELLS;
   localparam int RAM_WINDOW_WAIT_MAX = 16;
 
   longint cycle;
@@ -1324,6 +1334,7 @@ package sht_tb_pkg;
       late_e late;
       bit read_undecided;
       longint newest;
+      longint accepted;
       int place;
       bit by_bound;
     } block_t;
@@ -2061,6 +2072,17 @@ package sht_tb_pkg;
       if (p.mcast && !block_of[b].guessed && undecided.size() > 0) strike_spilled(b, int'(p.id), q);
     endfunction
 
+    // the spill read event of block b: the cells of each copy in it, seen by
+    // decisions from the AW handshake of the block's first burst
+    function void read_on(int b, int q);
+      int cells_of[int];
+      for (int s = 1; s <= block_of[b].count && s < 32; s++)
+      if (block_of[b].slot_id[s] >= 0)
+        cells_of[block_of[b].slot_id[s]] = cells_of.exists(block_of[b].slot_id[s]) ?
+            cells_of[block_of[b].slot_id[s]] + 1 : 1;
+      foreach (cells_of[id]) sht_model_spill_read(id, q, cells_of[id], block_of[b].accepted);
+    endfunction
+
     // the model's landing of one refill burst of block b on queue q
     function void land_cells(int b, int part, int q);
       int first = part == 0 ? 1 : 8 * part;
@@ -2087,6 +2109,7 @@ package sht_tb_pkg;
         if (!sure) sht_model_spill_unsure(block_of[b].slot_id[s]);
         spill_on(b, s, q);
       end
+      read_on(b, q);
       if (block_of[b].ahead_valid && !chain_queue.exists(block_of[b].ahead) &&
           !(block_of.exists(block_of[b].ahead) && block_of[block_of[b].ahead].decoded &&
             block_of[block_of[b].ahead].started > block_of[b].started))
@@ -2206,21 +2229,6 @@ package sht_tb_pkg;
     // at a quiescent point every block still undecided is guessed
     // cells of packets split across blocks whose rest is not yet written, which
     // stay on chip while their queue spills (Spill); multicast copies may share them
-    function void unwritten_cells(output int unicast, output int multicast);
-      unicast = 0;
-      multicast = 0;
-      foreach (partial_id[q]) begin
-        sht_packet p;
-        int rest;
-        if (partial_id[q] < 0 || partial_abandoned[q] || !ledger.sent.exists(partial_id[q]))
-          continue;
-        p = ledger.sent[partial_id[q]];
-        rest = (p.length + 63) / 64 - partial_cell[q];
-        if (rest <= 0) continue;
-        if (p.mcast) multicast += rest;
-        else unicast += rest;
-      end
-    endfunction
 
     function void settle_undecided();
       int blocks_of[$];
@@ -2372,6 +2380,7 @@ package sht_tb_pkg;
         return;
       end
       block_of[b].qid = q;
+      if (q >= 0) read_on(b, q);
       if (q >= 0 && header[5]) chain_queue[int'(header[25:6])] = q;
       if (trace)
         $display("dram cycle %0d: block %0d of queue %0d, %0d cells, ahead %0d valid %0b", cycle, b, q,
@@ -2498,6 +2507,7 @@ package sht_tb_pkg;
             blocks_in_use--;
           fresh.qid = -1;
           fresh.place = -1;
+          fresh.accepted = cycle;
           fresh.first_read = -1;
           fresh.next_write = 1;
           fresh.started = aw_presented;
@@ -2941,8 +2951,6 @@ package sht_tb_pkg;
     task automatic check(string where, int queues[$]);
       bit [31:0] value;
       longint free_expected = 65536;
-      int unwritten;
-      int unwritten_shared;
       int before_compared = compared;
       int before_skipped = skipped;
       int onchip[$];
@@ -3022,23 +3030,10 @@ package sht_tb_pkg;
       end
       apb.read(REG_DESC_USED, value);
       compare("DESC_USED", desc, value);
-      // the model frees a packet's cells at its spill pop, but the rest of a
-      // packet split across blocks stays on chip until it is written
+      // every cell in use is counted on chip by some copy, the rest of a
+      // packet split across spill blocks included, and a shared cell once
       apb.read(REG_FREE_CELLS, value);
-      if (dram_decoder != null) dram_decoder.unwritten_cells(unwritten, unwritten_shared);
-      if (unwritten_shared == 0) begin
-        compare("FREE_CELLS", int'(free_expected) - unwritten, value);
-      end else begin
-        compared++;
-        tb_check(value <= 32'(free_expected - unwritten) &&
-                 value >= 32'(free_expected - unwritten - unwritten_shared), $sformatf(
-                 "FREE_CELLS is %0d, model expects %0d less %0d to %0d cells not yet written",
-                 value,
-                 free_expected,
-                 unwritten,
-                 unwritten + unwritten_shared
-                 ));
-      end
+      compare("FREE_CELLS", int'(free_expected), value);
       apb.read(REG_LEN_ERR_CNT, value);
       compare("LEN_ERR_CNT", len_err - int'(len_err_read), value);
       len_err_read += value;

@@ -443,17 +443,17 @@ package sht_tb_tests_pkg;
           worst_start = sht_model_budget_start(i);
         end
       end
-      meets = worst <= BUFFER_CELLS;
+      meets = worst <= BUDGET_CELLS;
       apb.read(REG_BUF_STALL_CNT, stalls);
       $display(
           "buffer budget: largest total %0d of %0d cells (configuration from cycle %0d, %0d configurations since the reset at %0d), BUF_STALL_CNT %0d, ingress beats refused %0d cycles",
-          worst, BUFFER_CELLS, worst_start, configs, reset_release_cycle, stalls, tb_in_wait_cycles);
+          worst, BUDGET_CELLS, worst_start, configs, reset_release_cycle, stalls, tb_in_wait_cycles);
       if (reason == "") begin
         tb_check(meets, $sformatf(
                  "buffer budget: the configuration from cycle %0d totals %0d cells, above %0d, and the test is not listed as breaking it",
                  worst_start,
                  worst,
-                 BUFFER_CELLS
+                 BUDGET_CELLS
                  ));
         if (meets)
           tb_check(stalls == 0, $sformatf(

@@ -65,6 +65,12 @@ package sht_tb_pkg;
     longint bound,
     longint floor
   );
+  import "DPI-C" function void sht_model_spill_read(
+    int id,
+    int qid,
+    int cells,
+    longint bound
+  );
   import "DPI-C" function int sht_model_copy_queue(
     int id,
     int copy,
@@ -102,6 +108,9 @@ package sht_tb_pkg;
   import "DPI-C" function longint sht_model_tally(int kind);
   import "DPI-C" function int sht_model_errors();
   import "DPI-C" function int sht_model_egress_port(int qid);
+  import "DPI-C" function int sht_model_budget_configs();
+  import "DPI-C" function longint sht_model_budget_total(int index);
+  import "DPI-C" function longint sht_model_budget_start(int index);
   import "DPI-C" function int sht_model_at_drain();
   import "DPI-C" function int sht_model_wmark_bound(
     int kind,
@@ -201,6 +210,7 @@ package sht_tb_pkg;
   localparam bit [19:0] REG_FREE_CELLS = 20'h05C;
   localparam bit [19:0] REG_DESC_USED = 20'h060;
   localparam bit [19:0] REG_DRAM_FREE_BLOCKS = 20'h064;
+  localparam bit [19:0] REG_BUF_STALL_CNT = 20'h068;
   localparam bit [19:0] REG_POOL_SIZE = 20'h080;
   localparam bit [19:0] REG_POOL_USED = 20'h090;
   localparam bit [19:0] REG_POOL_WMARK = 20'h0A0;
@@ -229,11 +239,18 @@ package sht_tb_pkg;
 
   localparam int CREDIT_INIT_RESET = 128;
   localparam int INIT_DONE_MAX = 1100;
+  localparam int BUFFER_CELLS = 65536;
+  // cells of the egress window held back from the buffer budget,
+  // 2 x (EG_WINDOW_BEATS + 71)
+  localparam int EGRESS_WINDOW_CELLS = 2 * (16 + 71);
+  localparam int BUDGET_CELLS = BUFFER_CELLS - EGRESS_WINDOW_CELLS;
   localparam int RAM_WINDOW_WAIT_MAX = 16;
 
   longint cycle;
   // reset cycles in which the ports were checked
   int tb_reset_cycles_checked;
+  // cycles in which an ingress beat was offered and refused, since the last reset
+  longint tb_in_wait_cycles;
   int unsigned error_count;
   int unsigned check_count;
 
@@ -1189,6 +1206,9 @@ package sht_tb_pkg;
   class sht_dram_model;
     // an abandon is known to the slave at most this long after its response
     localparam longint RECENT_READ_CYCLES = 20_000;
+    // of the spill bursts first presented after a segment's failing write
+    // response, a first burst of that segment comes no later than this place
+    localparam int LATE_FIRST_BURST_PLACES = 4;
 
     virtual sht_axi_if vif;
     virtual sht_ctl_if ctl;
@@ -1237,6 +1257,21 @@ package sht_tb_pkg;
     int write_hold;
     int window_in_flight[$];
     int window_waiting[$];
+
+    // Scripted write responses. While hold_responses is set and no script
+    // runs, no response is offered. A script offers one response per cycle,
+    // oldest burst first: script_okay OKAY responses, then a failure of the
+    // oldest outstanding spill burst, then OKAY until none is left. AWREADY
+    // and WREADY stay high while it runs and for fast_after cycles more, except
+    // that with script_hold_aw AWREADY is low until the last OKAY response
+    // before the failure, so the write address path fills up before it.
+    bit hold_responses;
+    bit script_run;
+    int script_okay;
+    bit script_failed;
+    bit script_hold_aw;
+    int fast_after = 8;
+    longint fast_until = -1;
     int window_block[$];
     longint window_cycle[$];
     int refill_reads_of[1024];
@@ -1299,6 +1334,9 @@ package sht_tb_pkg;
       late_e late;
       bit read_undecided;
       longint newest;
+      longint accepted;
+      int place;
+      bit by_bound;
     } block_t;
 
     typedef struct {
@@ -1359,6 +1397,14 @@ package sht_tb_pkg;
     int late_blocks;
     int late_old_blocks;
     int late_new_blocks;
+
+    // first-presentation cycles of the spill bursts, in order, for the place
+    // of a late first burst after its segment's failing response
+    longint spill_aw_first[$];
+    int bound_checked;
+    int bound_max_place;
+    int bound_placed_new;
+    int bound_unconfirmed;
     int lost_certain;
     int ring_lost;
     bit trace = $test$plusargs("DRAM_TRACE");
@@ -1429,6 +1475,11 @@ package sht_tb_pkg;
       late_blocks = 0;
       late_old_blocks = 0;
       late_new_blocks = 0;
+      spill_aw_first.delete();
+      bound_checked = 0;
+      bound_max_place = 0;
+      bound_placed_new = 0;
+      bound_unconfirmed = 0;
       foreach (class_cells[k]) begin
         class_cells[k] = 0;
         class_written_at[k] = -1;
@@ -1500,6 +1551,31 @@ package sht_tb_pkg;
       if (!table_of.exists(addr) || table_of[addr] <= 0) return 2'b00;
       table_of[addr]--;
       return 2'b10;
+    endfunction
+
+    function int script_pick();
+      int oldest = -1;
+      if (script_okay == 0 && !script_failed) begin
+        foreach (b_queue[i])
+        if (b_queue[i].id < 32 && b_queue[i].block >= 0 && block_of.exists(b_queue[i].block) &&
+            !block_of[b_queue[i].block].abandoned &&
+            (fail_queue < 0 || writer_of(b_queue[i].block) == fail_queue) &&
+            (oldest < 0 || b_queue[i].issued < b_queue[oldest].issued))
+          oldest = i;
+        if (oldest >= 0) begin
+          b_queue[oldest].resp = 2'b10;
+          script_failed = 1;
+          $display("dram cycle %0d: scripted failure of write ID %0d, block %0d burst %0d", cycle,
+                   b_queue[oldest].id, b_queue[oldest].block, b_queue[oldest].part);
+          return oldest;
+        end
+      end
+      foreach (b_queue[i]) if (oldest < 0 || b_queue[i].issued < b_queue[oldest].issued) oldest = i;
+      if (oldest < 0) begin
+        script_run = 0;
+        fast_until = cycle + fast_after;
+      end else if (script_okay > 0) script_okay--;
+      return oldest;
     endfunction
 
     // a random ready burst that is the oldest of its ID, or -1
@@ -1695,9 +1771,18 @@ package sht_tb_pkg;
       lost_certain++;
     endfunction
 
+    // place of block b's first burst among the spill bursts first presented
+    // after cycle failed
+    function int first_burst_place(int b, longint failed);
+      int place = 0;
+      for (int i = spill_aw_first.size() - 1; i >= 0 && spill_aw_first[i] > failed; i--)
+      if (spill_aw_first[i] <= block_of[b].started) place++;
+      return place;
+    endfunction
+
     function void late_note(int b, int q, string what);
-      $display("dram cycle %0d: block %0d of queue %0d, first burst presented at cycle %0d after the failing response at cycle %0d, %s",
-               cycle, b, q, block_of[b].started, abandoned_at[q], what);
+      $display("dram cycle %0d: block %0d of queue %0d, first burst presented at cycle %0d after the failing response at cycle %0d (spill burst %0d after it), %s",
+               cycle, b, q, block_of[b].started, abandoned_at[q], block_of[b].place, what);
     endfunction
 
     // A late block of the abandoned segment: its first burst counted as issued
@@ -1710,6 +1795,18 @@ package sht_tb_pkg;
       count_lost(b, abandoned_at[q]);
       late_old_blocks++;
       late_note(b, q, {"belongs to the abandoned segment: ", why});
+      if (abandon_by_write[q]) begin
+        bound_checked++;
+        if (block_of[b].place > bound_max_place) bound_max_place = block_of[b].place;
+        tb_check(block_of[b].place <= LATE_FIRST_BURST_PLACES, $sformatf(
+                 "block %0d of the segment of queue %0d abandoned at cycle %0d: its first burst is spill burst %0d presented after the failing response, later than place %0d",
+                 b,
+                 q,
+                 abandoned_at[q],
+                 block_of[b].place,
+                 LATE_FIRST_BURST_PLACES
+                 ));
+      end
       if (block_of[b].first_read >= 0)
         tb_error($sformatf(
                  "refill read of block %0d of queue %0d presented at cycle %0d, the block belongs to the segment abandoned at cycle %0d",
@@ -1718,6 +1815,16 @@ package sht_tb_pkg;
         tb_error($sformatf(
                  "block %0d of the segment of queue %0d abandoned at cycle %0d holds a packet whose last beat came in at cycle %0d, so its first burst was issued after the spill engine learnt of the failing response",
                  b, q, abandoned_at[q], block_of[b].newest));
+    endfunction
+
+    // A late block past the bound that its contents do not place starts the
+    // next segment. It must then be read back, which check_blocks_at_end
+    // confirms unless that segment was abandoned too.
+    function void late_new_by_bound(int b, int q);
+      block_of[b].by_bound = 1;
+      bound_placed_new++;
+      late_new(b, q, $sformatf("its first burst is spill burst %0d presented after the failing response, past place %0d",
+                               block_of[b].place, LATE_FIRST_BURST_PLACES));
     endfunction
 
     function void late_new(int b, int q, string why);
@@ -1743,13 +1850,21 @@ package sht_tb_pkg;
       bit gap = !unfinished && first >= 0 && previous >= 0 &&
           sht_model_admitted_between(q, previous, first) > 0;
       bit unread = 1;
+      bit past_bound;
       late_blocks++;
+      block_of[b].place = abandon_by_write[q] ? first_burst_place(b, abandoned_at[q]) : 0;
+      past_bound = abandon_by_write[q] && block_of[b].place > LATE_FIRST_BURST_PLACES;
 
-      // a block whose queue was guessed is placed no way
+      // a block whose queue was guessed is placed no way, which the bound
+      // cannot accept past its last place
       if (block_of[b].guessed) begin
         block_of[b].late = LATE_UNDECIDED;
         partial_abandoned[q] = 1;
         late_note(b, q, "undecided, its queue is a guess");
+        if (past_bound)
+          tb_error($sformatf(
+                   "block %0d: first burst at place %0d after the failing response of queue %0d, past the bound, but its queue is a guess, so its segment cannot be decided",
+                   b, block_of[b].place, q));
         return;
       end
       for (int i = 0; i < late_waiting[q].size(); i++)
@@ -1770,6 +1885,7 @@ package sht_tb_pkg;
         late_old(b, q, "its first slot continues the segment's unfinished packet");
         partial_abandoned[q] = 1;
       end
+      else if (continued && past_bound) late_new_by_bound(b, q);
       else if (continued) begin
         block_of[b].late = LATE_UNDECIDED;
         partial_abandoned[q] = 1;
@@ -1781,6 +1897,7 @@ package sht_tb_pkg;
                ledger.sent[first].last_cycle > abandoned_at[q])
         late_new(b, q, $sformatf("its first packet came in at cycle %0d, after the failing response",
                                  ledger.sent[first].last_cycle));
+      else if (past_bound) late_new_by_bound(b, q);
       else begin
         block_of[b].late = LATE_UNDECIDED;
         partial_abandoned[q] = 1;
@@ -1800,8 +1917,14 @@ package sht_tb_pkg;
         if (block_of[b].late == LATE_NEW && !block_of[b].abandoned &&
             block_of[b].landed_parts != 4'hF)
           tb_error($sformatf(
-                   "block %0d, which starts the next segment of queue %0d, was never read back",
-                   b, block_of[b].qid));
+                   "block %0d, which starts the next segment of queue %0d, was never read back%s",
+                   b, block_of[b].qid, block_of[b].by_bound ?
+                   " (placed there by the bound on late first bursts, so the design issued a first burst of the abandoned segment past it)" : ""));
+        if (block_of[b].by_bound && block_of[b].abandoned && block_of[b].landed_parts != 4'hF) begin
+          bound_unconfirmed++;
+          $display("dram: block %0d of queue %0d, placed in the next segment by the bound, was not read back because that segment was abandoned too, so the bound is not confirmed for it",
+                   b, block_of[b].qid);
+        end
         if (block_of[b].late == LATE_UNDECIDED) begin
           undecided_left++;
           $display("dram: late block %0d of queue %0d left undecided%s", b, block_of[b].qid,
@@ -1810,6 +1933,9 @@ package sht_tb_pkg;
       end
       $display("dram: %0d blocks with a first burst after their queue's failing response, %0d of the abandoned segment, %0d of the next, %0d undecided",
                late_blocks, late_old_blocks, late_new_blocks, undecided_left);
+      $display("dram: late first bursts of abandoned segments: %0d checked against place %0d, latest at place %0d; %0d blocks placed in the next segment by the bound, %0d of them unconfirmed; %0d undecided blocks within the bound, where either segment is allowed",
+               bound_checked, LATE_FIRST_BURST_PLACES, bound_max_place, bound_placed_new,
+               bound_unconfirmed, undecided_left);
       $display("dram: DRAM_LOST_BLOCKS counted %0d, at least %0d expected (%0d unread blocks of abandoned segments, %0d ring indices)",
                lost_counted, lost_certain + ring_lost, lost_certain, ring_lost);
       tb_check(lost_counted >= lost_certain + ring_lost, $sformatf(
@@ -1946,6 +2072,17 @@ package sht_tb_pkg;
       if (p.mcast && !block_of[b].guessed && undecided.size() > 0) strike_spilled(b, int'(p.id), q);
     endfunction
 
+    // the spill read event of block b: the cells of each copy in it, seen by
+    // decisions from the AW handshake of the block's first burst
+    function void read_on(int b, int q);
+      int cells_of[int];
+      for (int s = 1; s <= block_of[b].count && s < 32; s++)
+      if (block_of[b].slot_id[s] >= 0)
+        cells_of[block_of[b].slot_id[s]] = cells_of.exists(block_of[b].slot_id[s]) ?
+            cells_of[block_of[b].slot_id[s]] + 1 : 1;
+      foreach (cells_of[id]) sht_model_spill_read(id, q, cells_of[id], block_of[b].accepted);
+    endfunction
+
     // the model's landing of one refill burst of block b on queue q
     function void land_cells(int b, int part, int q);
       int first = part == 0 ? 1 : 8 * part;
@@ -1972,6 +2109,7 @@ package sht_tb_pkg;
         if (!sure) sht_model_spill_unsure(block_of[b].slot_id[s]);
         spill_on(b, s, q);
       end
+      read_on(b, q);
       if (block_of[b].ahead_valid && !chain_queue.exists(block_of[b].ahead) &&
           !(block_of.exists(block_of[b].ahead) && block_of[block_of[b].ahead].decoded &&
             block_of[block_of[b].ahead].started > block_of[b].started))
@@ -2091,21 +2229,6 @@ package sht_tb_pkg;
     // at a quiescent point every block still undecided is guessed
     // cells of packets split across blocks whose rest is not yet written, which
     // stay on chip while their queue spills (Spill); multicast copies may share them
-    function void unwritten_cells(output int unicast, output int multicast);
-      unicast = 0;
-      multicast = 0;
-      foreach (partial_id[q]) begin
-        sht_packet p;
-        int rest;
-        if (partial_id[q] < 0 || partial_abandoned[q] || !ledger.sent.exists(partial_id[q]))
-          continue;
-        p = ledger.sent[partial_id[q]];
-        rest = (p.length + 63) / 64 - partial_cell[q];
-        if (rest <= 0) continue;
-        if (p.mcast) multicast += rest;
-        else unicast += rest;
-      end
-    endfunction
 
     function void settle_undecided();
       int blocks_of[$];
@@ -2257,6 +2380,7 @@ package sht_tb_pkg;
         return;
       end
       block_of[b].qid = q;
+      if (q >= 0) read_on(b, q);
       if (q >= 0 && header[5]) chain_queue[int'(header[25:6])] = q;
       if (trace)
         $display("dram cycle %0d: block %0d of queue %0d, %0d cells, ahead %0d valid %0b", cycle, b, q,
@@ -2353,6 +2477,7 @@ package sht_tb_pkg;
       end
       write_bursts++;
       if (id < 32) begin
+        spill_aw_first.push_back(aw_presented);
         tb_check(!write_busy[id], $sformatf("write ID %0d reused while outstanding", id));
         write_busy[id] = 1;
         spill_writes_out++;
@@ -2381,6 +2506,8 @@ package sht_tb_pkg;
               ) && block_of[w.block].decoded && block_of[w.block].parts_read < 4)
             blocks_in_use--;
           fresh.qid = -1;
+          fresh.place = -1;
+          fresh.accepted = cycle;
           fresh.first_read = -1;
           fresh.next_write = 1;
           fresh.started = aw_presented;
@@ -2670,9 +2797,15 @@ package sht_tb_pkg;
 
         if (hold_read_for_error()) vif.arready = 1'b0;
         if (hold_write_for_error()) vif.awready = 1'b0;
+        if (script_run || cycle <= fast_until) begin
+          vif.awready = 1'b1;
+          vif.wready  = 1'b1;
+        end
+        if (script_run && script_hold_aw && !script_failed && script_okay > 1) vif.awready = 1'b0;
 
         // a response stays offered until it is taken
-        if (b_current < 0) begin
+        if (b_current < 0 && script_run) b_current = script_pick();
+        else if (b_current < 0 && !hold_responses) begin
           b_current = pick(b_queue);
           if (b_current >= 0) aim_write_error();
         end
@@ -2818,8 +2951,6 @@ package sht_tb_pkg;
     task automatic check(string where, int queues[$]);
       bit [31:0] value;
       longint free_expected = 65536;
-      int unwritten;
-      int unwritten_shared;
       int before_compared = compared;
       int before_skipped = skipped;
       int onchip[$];
@@ -2899,23 +3030,10 @@ package sht_tb_pkg;
       end
       apb.read(REG_DESC_USED, value);
       compare("DESC_USED", desc, value);
-      // the model frees a packet's cells at its spill pop, but the rest of a
-      // packet split across blocks stays on chip until it is written
+      // every cell in use is counted on chip by some copy, the rest of a
+      // packet split across spill blocks included, and a shared cell once
       apb.read(REG_FREE_CELLS, value);
-      if (dram_decoder != null) dram_decoder.unwritten_cells(unwritten, unwritten_shared);
-      if (unwritten_shared == 0) begin
-        compare("FREE_CELLS", int'(free_expected) - unwritten, value);
-      end else begin
-        compared++;
-        tb_check(value <= 32'(free_expected - unwritten) &&
-                 value >= 32'(free_expected - unwritten - unwritten_shared), $sformatf(
-                 "FREE_CELLS is %0d, model expects %0d less %0d to %0d cells not yet written",
-                 value,
-                 free_expected,
-                 unwritten,
-                 unwritten + unwritten_shared
-                 ));
-      end
+      compare("FREE_CELLS", int'(free_expected), value);
       apb.read(REG_LEN_ERR_CNT, value);
       compare("LEN_ERR_CNT", len_err - int'(len_err_read), value);
       len_err_read += value;

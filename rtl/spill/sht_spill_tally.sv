@@ -11,8 +11,10 @@ module sht_spill_tally
     input owed_t      i_load_owed,
 
     // descriptors of taken pops, in pop order
-    input logic  i_desc_valid,
-    input desc_t i_desc,
+    input logic       i_desc_valid,
+    input pkt_cells_t i_desc_cells,
+    input charge_e    i_desc_charge,
+    input pool_t      i_desc_pool,
 
     // spill reads taken by the cell buffer
     input logic i_read,
@@ -44,8 +46,8 @@ module sht_spill_tally
   logic queue_pop;
 
   assign pushed = '{
-          cells: i_desc.cells,
-          owed: '{min: i_desc.charge == CHG_MIN, pool: i_desc.pool}
+          cells: i_desc_cells,
+          owed: '{min: i_desc_charge == CHG_MIN, pool: i_desc_pool}
       };
 
   sht_fifo #(
@@ -156,7 +158,7 @@ module sht_spill_tally
   else $error("sht_spill_tally: read sums overflow");
   a_spilled_charge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_desc_valid |-> (i_desc.charge == CHG_MIN) || (i_desc.charge == CHG_POOL))
+      i_desc_valid |-> (i_desc_charge == CHG_MIN) || (i_desc_charge == CHG_POOL))
   else $error("sht_spill_tally: popped packet charged to headroom or refill");
   a_rel_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

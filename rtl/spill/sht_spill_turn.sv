@@ -182,7 +182,10 @@ module sht_spill_turn
   logic rel_flush;
   logic rel_pending;
   owed_t owed;
+  // read only by the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
   pkt_cells_t tally_left;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign o_busy = state_r != S_IDLE;
   assign o_active_valid = state_r != S_IDLE;
@@ -438,7 +441,9 @@ module sht_spill_turn
       .i_load_unstaged(i_load_entry.unstaged),
       .i_load_owed    (i_load_entry.owed),
       .i_desc_valid   (i_sp_resp_valid),
-      .i_desc         (i_sp_resp.desc),
+      .i_desc_cells   (i_sp_resp.desc.cells),
+      .i_desc_charge  (i_sp_resp.desc.charge),
+      .i_desc_pool    (i_sp_resp.desc.pool),
       .i_read         (o_spr_valid && i_spr_ready),
       .i_qid          (qid_r),
       .i_flush        (rel_flush),

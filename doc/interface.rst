@@ -1624,8 +1624,9 @@ packets per cycle) and stages at most one cell per cycle. The next packet is
 taken in the cycle of the last read of the one before. The cells of a packet
 past its first pair follow its links, one cell buffer round trip of about four
 cycles per pair. Between two blocks of a continued turn the staging pauses for
-about ten cycles, for the last cells to land, the hand-off, the store of the
-queue's state and the opening of the next block, and pops pause for about
+about eleven cycles, for the last cells to land, the read release, the
+hand-off, the store of the queue's state and the opening of the next block,
+and pops pause for about
 three. A block that ends a turn costs about 22 cycles more, for the arbiter's
 next grant and the load of the queue's state. The table gives the rate of one
 queue whose T holds more than two blocks, measured over 15,000 cycles with the
@@ -1641,16 +1642,16 @@ it spills is popped at most once between two of its launches.
      - Packets per cycle
      - Measured by
    * - 64 bytes (one cell)
-     - 0.326
-     - 0.326
+     - 0.323
+     - 0.323
      - ``make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1``
    * - 65 bytes (two cells)
-     - 0.629
-     - 0.315
+     - 0.616
+     - 0.308
      - ``make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"``
    * - 129 bytes (three cells)
-     - 0.491
-     - 0.164
+     - 0.485
+     - 0.162
      - ``make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"``
 
 A segment is a chain of blocks. The spill engine allocates four blocks when the

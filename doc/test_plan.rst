@@ -1738,6 +1738,15 @@ free, or held and counted lost, and every admitted cell must have left the
 model (spliced to H or refilled) or been lost with a segment. Every popped
 packet must have been read whole.
 
+The testbench gives each packet a charge (``MIN`` or ``POOL``) and a pool and
+counts every spill read that the cell buffer takes against the packet it
+belongs to. Each read release must carry exactly the cells read since the one
+before, by queue, minimum and pool, and it must stay unchanged until it is
+taken. Admission's ready is low at random and in runs of 5 to 40 cycles. No
+block may show its first write address before as many read releases have been
+taken as blocks have started, no abandon may be reported with a read not
+released, and at the end the released cells must equal the popped cells.
+
 The end checks were run against deliberate test bugs, each applied to a copy
 of the spill engine under ``build/`` and run as ``spill bresp_error 1`` in the
 simulator.
@@ -1758,6 +1767,15 @@ simulator.
    * - the pop count of each abandon is one short
      - failed: the lost packets by the rule differ from the undelivered ones
        at the first abandon
+   * - every read is charged to its pool, none to the minimum
+     - failed: the first read release, at cycle 306, carries no minimum cells
+       against 19 read
+   * - a block is handed to the write side while its read release waits
+     - failed: a block's first write address before its release, first at
+       cycle 142
+   * - an abandon is reported without waiting for its read release
+     - failed: the release changed before it was taken and the abandon had 10
+       cells read and not released, at cycle 2,997
 
 Coverage
 --------

@@ -457,6 +457,7 @@ module tb_spill;
   int unsigned blocks_started_all;
   int unsigned rel_count;
   int unsigned rel_waits;
+  int unsigned rel_hold;
   bit rel_waiting;
   spill_rel_t rel_seen;
   longint rel_cells;
@@ -1093,7 +1094,14 @@ module tb_spill;
       mig_evt <= mig_evt_t'($urandom);
     end
     mig_cmd_ready <= chance(p_ready);
-    rel_ready <= chance(p_ready);
+    // admission holds read releases back in runs of launch releases
+    if (rel_hold != 0) begin
+      rel_hold--;
+      rel_ready <= 1'b0;
+    end else begin
+      if (chance(2)) rel_hold = $urandom_range(40, 5);
+      rel_ready <= chance(p_ready);
+    end
 
     // refill reports each abandon to admission some cycles later
     foreach (abandon_left[q]) begin

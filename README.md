@@ -146,7 +146,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | `dram_arb` | 42,767 | 5,294 | +137.2 / +423.7 | +40.4 / +7.8 | 0 | equal |
 | `refill` | 140,106 | 31,442 | +41.5 / +392.4 | +68.7 / +11.8 | 0 | equal |
 | `dram_blk` (caches of 256) | 10,898 | 4,133 | +209.6 / +477.2 | +68.1 / +11.6 | 0 | equal |
-| `admit` | 65,736 | 17,517 | +55.8 / +404.3 | +46.6 / +14.0 | 0 | equal |
+| `admit` | 67,695 | 17,706 | +88.5 / +423.8 | +55.4 / +18.2 | 0 | equal |
 | `qm` (4,096 descriptors) | 52,305 | 59,764 | +53.6 / +372.0 | +42.8 / +10.2 | 0 | equal |
 | `spill` | | | not read | not read | 1,508 | not run |
 | `spill` (before the last spill turn change) | 186,029 | 35,462 | +9.0 / +405.2 | +27.3 / +3.9 | 0 | equal |
@@ -164,12 +164,13 @@ are built smaller. Units with macros are placed in macro columns, and the cell b
 `syn/macro_columns.tcl`, with every macro in R0 and its pins off the M3 and M5 tracks. The corner
 report reads the worst path of every path group, paths between ports among them, and gives the ports'
 virtual clock the span of each corner's own clock tree (see the microarchitecture document, Constraints).
-The rows are of layouts whose sources equal this state, except the second `spill` row and the `sched`
-row: `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill` and the first `spill` row
+The rows are of layouts whose sources equal this state, except the two `spill` rows and the `sched`
+row: `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill` and `admit`
 were laid out on it, and the routed netlists of `dram_blk`,
-`admit`, `qm`, `cellbuf` and `regs`, laid out on states that differ from it only in other units, were
-read again by `make pnr-recheck` (corner report and equivalence with the present sources). The second `spill` row is
-of a run on the spill engine before its last turn change, read again with the corner report of this state. The `sched`
+`qm`, `cellbuf` and `regs`, laid out on states that differ from it only in other units, were
+read again by `make pnr-recheck` (corner report and equivalence with the present sources). The first `spill`
+row is of a run on the spill engine before its read release of popped cells, and the second of a run
+before its last turn change, read again with the corner report of this state. The `sched`
 row is of a run on the scheduler before its last shaper change, read by the earlier corner report,
 which took the first path group only, and its run folder was not kept. The whole block, about 950,000
 cells, is only synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass

@@ -813,8 +813,8 @@ The plan was reviewed by working cases through it before the RTL was written.
        off, in up to two events (the aborted turn's and the abandon's own).
      - spill unit tests, which compare every read release with the cells read
        since the one before and require each block's release before its
-       first write address (bresp_error, abort_held, cont_corner);
-       bresp_refill_window and bresp_late_block at the top
+       first write address (bresp_error, abort_held, cont_corner, passed);
+       bresp_refill_window and bresp_late_block 1 to 3 (passed)
    * - B2
      - The abandon's events were bounded by the cycle in which the abandon
        sets ``STATUS.DRAM_LOST``, which an abandon does not change while the
@@ -827,7 +827,8 @@ The plan was reviewed by working cases through it before the RTL was written.
        two cycles after admission takes the last event. A model that does
        not clear the bit still has no end to the window; no register that
        counts abandons was added.
-     - spill unit tests (no read release owed when the abandon is reported)
+     - spill unit tests bresp_error and abort_held (passed; no read release
+       owed when the abandon is reported)
    * - B3
      - The budget omitted launched cells that the dequeue has not read. With
        ``i_eg_tready`` low, the egress window holds 87 beats (174 cells)
@@ -836,15 +837,17 @@ The plan was reviewed by working cases through it before the RTL was written.
      - high
      - The rule holds back 174 cells, 2 x (``EG_WINDOW_BEATS`` + 71), for the
        egress window (Buffer budget).
-     - not run: needs a top test with ``i_eg_tready`` held low and the totals
-       at the new limit
+     - spill_held_budget 1 to 3 (passed, totals at 65,362 with 64 spilling
+       queues held, ``BUF_STALL_CNT`` 0); the case with ``i_eg_tready`` held
+       low is not run
    * - B4
      - Counters said the class is released by the last copy to leave the
        on-chip buffer, which a popped copy now does only when read, while the
        transition table releases it at the launch or pop of the last copy.
      - low
      - Counters names the last copy to be launched or popped.
-     - admission class_release and spill_pop (the class leaves at the pop)
+     - admission class_release and spill_pop (passed, the class leaves at the
+       pop)
    * - B5
      - The ready of refill events and corrections was still given as low
        only with a launch release, which would let a read release and a
@@ -852,4 +855,4 @@ The plan was reviewed by working cases through it before the RTL was written.
      - low
      - Their ready is low with a launch or a read release, and an assertion
        allows one credit change per cycle.
-     - admission random, migration and migration_errors
+     - admission random, migration and migration_errors (passed)

@@ -51,7 +51,9 @@ one 575 MHz clock, and the reference flow is ASAP7.
 - Queue manager with 65,536 descriptors, the H and T lists of every queue, conditional spill pops
   checked against the engine's room and the active lossless modes, close, splice and abandon, refill
   appends, and same-queue bypass on both sides.
-- Migration to DRAM: the spill engine keeps several popped packets of a turn in flight, continues a
+- Migration to DRAM: a popped packet stays charged to its queue and pool until the spill engine
+  reads its cells, one read release per block, so a packet split across blocks stays inside the
+  buffer budget. The spill engine keeps several popped packets of a turn in flight, continues a
   turn into the next block of its queue on a further grant, and writes 2 KB
   blocks as four 512-byte bursts with up to 32 writes in flight, refill keeps 64 reads in flight,
   reorders them in the cell buffer and commits in order, the block manager keeps its free list in DRAM

@@ -1099,7 +1099,7 @@ module tb_spill;
       rel_hold--;
       rel_ready <= 1'b0;
     end else begin
-      if (chance(2)) rel_hold = $urandom_range(40, 5);
+      if (p_ready < 100 && chance(2)) rel_hold = $urandom_range(40, 5);
       rel_ready <= chance(p_ready);
     end
 

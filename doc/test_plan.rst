@@ -1742,11 +1742,11 @@ The testbench gives each packet a charge (``MIN`` or ``POOL``) and a pool and
 counts every spill read that the cell buffer takes against the packet it
 belongs to. Each read release must carry exactly the cells read since the one
 before, by queue, minimum and pool, and it must stay unchanged until it is
-taken. Admission's ready is low at random and in runs of 5 to 40 cycles, except in the
-rate tests, which keep every ready high. No
-block may show its first write address before as many read releases have been
-taken as blocks have started, no abandon may be reported with a read not
-released, and at the end the released cells must equal the popped cells.
+taken. Admission's ready is low at random and in runs of 5 to 40 cycles,
+except in the rate tests, which keep every ready high. No block may show its
+first write address before as many read releases have been taken as blocks
+have started, no abandon may be reported with a read not released, and at the
+end the released cells must equal the popped cells.
 
 The end checks were run against deliberate test bugs, each applied to a copy
 of the spill engine under ``build/`` and run as ``spill bresp_error 1`` in the

@@ -793,9 +793,11 @@ module sht_spill_turn
       ((state_r == S_LOAD_WAIT) && i_load_valid && abandon_job_r)
       |-> ((WD_W + 1)'(i_load_entry.wd) >= (WD_W + 1)'(cross_r) + (WD_W + 1)'(ab_cross)))
   else $error("sht_spill_turn: more refill commits after an abandon than written blocks");
+  // At the store of a continued block a descriptor may arrive that the tally takes before the
+  // walk, which takes packets only while the turn runs, so only the last store is compared.
   a_tally_follows_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == S_STORE) |-> (tally_left == unstaged))
+      (store_done && !cont_use) |-> (tally_left == unstaged))
   else $error("sht_spill_turn: read tally and walk disagree on the cells left");
   a_released_at_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) store_done |-> !rel_pending)

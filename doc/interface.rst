@@ -1079,7 +1079,7 @@ Counters
      - Register
    * - O_q
      - on-chip cells of queue q, whatever they are charged to, including refill
-       reservations
+       reservations and popped cells that the spill engine has not yet read
      - ``QSTAT_ONCHIP[q]``
    * - M_q
      - cells of queue q charged to its minimum
@@ -1100,7 +1100,7 @@ Counters
      - descriptors in use
      - ``DESC_USED``
    * - DQ_q
-     - cells of queue q in DRAM
+     - cells of queue q in DRAM, counted from their spill pop
      - ``QSTAT_DRAM[q]``
    * - DK_k
      - cells of ingress class k in DRAM
@@ -1109,8 +1109,8 @@ Counters
 Queue, pool and refill counters are charged per copy, so a multicast packet
 with three admitted copies of n cells adds 3n to the pools. Class counters S_k
 and H_k count physical cells. They are charged once per packet, at its first
-admitted copy, and released once, by the last of its copies to leave the
-on-chip buffer.
+admitted copy, and released once, by the last of its copies to be launched or
+popped by the spill engine.
 
 Decision rules
 ~~~~~~~~~~~~~~
@@ -1200,9 +1200,11 @@ Counter transitions
 The counters change only by the events of the table below. Each cell names the
 change to that counter, and an empty cell means no change. Here n is the cells
 of the packet, u the cells of a packet that were never received, r the cells
-reserved by a refill burst, m the cells that landed in it with a valid slot, and
-a the packets whose last cell is in it. X_c is the counter the copy was charged
-to at admission (M_q, P_p, nothing for ``HDRM``, R for ``REFILL``). Every
+reserved by a refill burst, m the cells that landed in it with a valid slot,
+a the packets whose last cell is in it, and s the cells of popped copies that
+the spill engine has read from the cell buffer for one block (see Spill
+reads below). X_c is the counter the copy was charged to at admission (M_q,
+P_p, nothing for ``HDRM``, R for ``REFILL``). Every
 release uses the queue, class, pool and charge recorded at admission, whatever
 the configuration has become.
 
@@ -1251,13 +1253,21 @@ the configuration has become.
      -
      -
    * - spill pop
-     - -n
-     - -n
+     -
+     -
      -
      - release n, last copy only
      - -1
      - +n
      - +n
+   * - spill read, per block
+     - -s
+     - -s, by each copy's charge
+     -
+     -
+     -
+     -
+     -
    * - refill reserve, per burst
      - +r
      -
@@ -1291,6 +1301,37 @@ packet is the last of its copies to be launched or popped by the spill engine.
 A refilled copy never releases class counters, because its class was released
 at its spill pop. A drop changes no counter.
 
+Spill reads
+~~~~~~~~~~~
+
+A copy popped by the spill engine stays on chip until the engine reads its
+cells, and it stays charged to O_q and to its minimum or pool until then. The
+pop itself moves the copy to DQ_q and DK_k, frees its descriptor and, for the
+last copy, releases its class, so a popped cell that has not been read counts
+in both O_q and DQ_q. Every spill read of a cell, whether the cell is staged or
+dropped at an abandon, releases one cell of that copy from O_q and from the
+counter it was charged to. A spilled copy is always charged to ``MIN`` or
+``POOL``, because a lossless packet is never popped.
+
+The reads are released in one event per block. The event of a block carries
+the cells staged into it. It is made after the block's last read and before
+the block is handed to the write side, whether or not the block is written
+afterwards, so a block handed off and then lost with its segment has already
+been released. A packet that continues from one block into the next is
+therefore released in parts, each with the block that holds it, and the cells
+of a packet whose rest waits for a later turn stay charged until that turn
+reads them.
+
+When a segment is abandoned, the cells read and not handed off are released in
+up to two more events, both made before the spill engine reports the abandon,
+so before ``STATUS.DRAM_LOST`` is set and before DQ_q is cleared. A turn that
+is aborted by the abandon reads and drops every packet it popped, and its
+event carries those cells together with the cells it had staged into the
+block it was filling, which is never handed off. The rest of a packet left
+part read by an earlier turn is then read and dropped by the abandon itself,
+in its own event. No cell is read twice, because an aborted turn leaves no
+part-read packet behind it.
+
 Release visibility
 ~~~~~~~~~~~~~~~~~~
 
@@ -1302,8 +1343,19 @@ release of a packet launched in cycle t - ``REL_LAT_MAX`` or earlier. Releases
 of packets launched in the last ``REL_LAT_MAX`` - 1 cycles before t may or may
 not be seen. This holds for the class release of a multicast packet too, which
 is made by the launch or spill pop of its last copy. Every other counter event
-(spill pop, refill reserve and commit, abandoned segment) is seen by the
-decisions made ``REL_LAT_MAX`` cycles or more after it. A reference model checks
+(spill pop, spill read, refill reserve and commit, abandoned segment) is seen
+by the decisions made ``REL_LAT_MAX`` cycles or more after it. The spill read
+event of a written block is seen by every decision made in or after the cycle
+in which the write address of the block's first burst is accepted on the AXI
+port, because at least one register lies between the hand-off and the AXI
+write address. The events of an abandon are seen by every decision made in or
+after the cycle in which that abandon sets ``STATUS.DRAM_LOST`` and
+``IRQ_STATUS.DRAM_LOST``, which comes at least two cycles after admission
+takes the last of them. Every abandon sets both bits, also when they are
+already set, so an abandon is seen on ``o_irq`` when ``IRQ_STATUS.DRAM_LOST``
+has been cleared before it and is the only enabled cause pending. Any of these
+events may be seen from the spill pop of the first packet whose cells it
+releases. A reference model checks
 every decision that does not depend on a release inside this window and, where
 it does, accepts either outcome and follows the design.
 
@@ -1380,11 +1432,18 @@ Buffer budget
 Firmware must keep the configured totals within the buffer:
 
    sum of ``POOL_SIZE`` + ``REFILL_POOL_SIZE`` + sum over queues with
-   ``MIN`` > 0 of (``MIN`` + 143) + sum of ``HEADROOM`` <= 65,536
+   ``MIN`` > 0 of (``MIN`` + 143) + sum of ``HEADROOM`` <= 65,536 - 174
 
 Each charge type is bounded by its own term, because rule 4 checks the pool in
 both threshold modes, a minimum can be overshot by at most one packet less one
-cell, and refill reserves within its pool. When the rule holds, every admitted
+cell, and refill reserves within its pool. A copy popped by the spill engine
+keeps its charge until its cells are read (see Spill reads), so the rest of a
+packet that waits on chip for a later spill turn stays inside its term. A
+launch releases a copy before the dequeue reads its cells, and the 174 cells
+held back from the buffer cover those cells. They are the cells of the egress
+window, 2 x (``EG_WINDOW_BEATS`` + 71), because a cell is freed when it is
+read, before its beat is sent, and the window never holds more than
+``EG_WINDOW_BEATS`` + 71 launched beats that have not been sent. When the rule holds, every admitted
 cell finds a free cell. Note that the reset values of ``POOL_SIZE`` and
 ``REFILL_POOL_SIZE`` do not meet this rule, so firmware must program them before
 traffic starts. When the rule is broken and the buffer runs out of cells,
@@ -1588,8 +1647,9 @@ packets per cycle) and stages at most one cell per cycle. The next packet is
 taken in the cycle of the last read of the one before. The cells of a packet
 past its first pair follow its links, one cell buffer round trip of about four
 cycles per pair. Between two blocks of a continued turn the staging pauses for
-about ten cycles, for the last cells to land, the hand-off, the store of the
-queue's state and the opening of the next block, and pops pause for about
+about eleven cycles, for the last cells to land, the read release, the
+hand-off, the store of the queue's state and the opening of the next block,
+and pops pause for about
 three. A block that ends a turn costs about 22 cycles more, for the arbiter's
 next grant and the load of the queue's state. The table gives the rate of one
 queue whose T holds more than two blocks, measured over 15,000 cycles with the
@@ -1605,16 +1665,16 @@ it spills is popped at most once between two of its launches.
      - Packets per cycle
      - Measured by
    * - 64 bytes (one cell)
-     - 0.326
-     - 0.326
+     - 0.323
+     - 0.323
      - ``make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1``
    * - 65 bytes (two cells)
-     - 0.629
-     - 0.315
+     - 0.616
+     - 0.308
      - ``make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"``
    * - 129 bytes (three cells)
-     - 0.491
-     - 0.164
+     - 0.485
+     - 0.162
      - ``make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"``
 
 A segment is a chain of blocks. The spill engine allocates four blocks when the
@@ -2155,7 +2215,9 @@ A segment that is abandoned ends at once, in the following steps.
 #. The packets that the spill engine has popped and not yet staged are
    dropped with the segment. Their cells that were not yet staged are still
    read by the spill engine and discarded, so each drops one reference as a spill read does, and a cell
-   shared with another multicast copy stays with that copy.
+   shared with another multicast copy stays with that copy. These reads are
+   released from O_q and the copies' charges before ``STATUS.DRAM_LOST`` is
+   set (see Spill reads).
 #. Every packet of S that is not appended to H is counted once in
    ``STATS_DROPS`` of the queue, including the packets the spill engine has
    popped and a packet whose cells span blocks, and DQ_q is cleared. A burst

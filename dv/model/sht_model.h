@@ -96,6 +96,9 @@ void sht_model_xoff_edge(int iclass, long long cycle, int value);
    segment of the queue was abandoned; qid names the copy of a multicast
    packet */
 void sht_model_spill(int id, int qid, long long bound, long long floor);
+/* a spill read event: cells of the copy on qid in one written block, seen by
+   decisions from cycle bound (the AW handshake of the block's first burst) on */
+void sht_model_spill_read(int id, int qid, int cells, long long bound);
 int sht_model_copy_queue(int id, int copy, int *held);
 int sht_model_admitted_between(int qid, int first_id, int second_id);
 void sht_model_spill_unsure(int id);
@@ -114,6 +117,12 @@ int sht_model_stat(int kind);
 long long sht_model_tally(int kind);
 int sht_model_errors(void);
 int sht_model_egress_port(int qid);
+
+/* configurations made active since the last reset, with the buffer budget
+   total of each and the cycle from which it applies */
+int sht_model_budget_configs(void);
+long long sht_model_budget_total(int index);
+long long sht_model_budget_start(int index);
 int sht_model_at_drain(void);
 
 /* lowest (upper 0) or highest (upper 1) value a watermark read in cycle may

@@ -51,7 +51,9 @@ one 575 MHz clock, and the reference flow is ASAP7.
 - Queue manager with 65,536 descriptors, the H and T lists of every queue, conditional spill pops
   checked against the engine's room and the active lossless modes, close, splice and abandon, refill
   appends, and same-queue bypass on both sides.
-- Migration to DRAM: the spill engine keeps several popped packets of a turn in flight, continues a
+- Migration to DRAM: a popped packet stays charged to its queue and pool until the spill engine
+  reads its cells, one read release per block, so a packet split across blocks stays inside the
+  buffer budget. The spill engine keeps several popped packets of a turn in flight, continues a
   turn into the next block of its queue on a further grant, and writes 2 KB
   blocks as four 512-byte bursts with up to 32 writes in flight, refill keeps 64 reads in flight,
   reorders them in the cell buffer and commits in order, the block manager keeps its free list in DRAM
@@ -110,10 +112,10 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Pause gating | no launch from 2 cycles after pause | 0 late launches | `make test UNIT=top TEST=pause_gating` |
 | Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
 | Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 33.9 bytes per cycle, 76.3% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
-| Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.326 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
-| Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.629 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
-| Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.491 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
-| Spill rate, one-cell packets, queue manager ready low in 26% of cycles | 0.259 cells per cycle | 0.292 | `make test UNIT=spill TEST=stream SEED=6 SIM_ARGS="+CELLS=1 +SPREADY=74"` |
+| Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.323 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
+| Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.616 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
+| Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.485 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
+| Spill rate, one-cell packets, queue manager ready low in 26% of cycles | 0.259 cells per cycle | 0.291 | `make test UNIT=spill TEST=stream SEED=6 SIM_ARGS="+CELLS=1 +SPREADY=74"` |
 | T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 5 cells | `make test UNIT=top TEST=spill_100g_staging` |
 | T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 16 and 15 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
 | Spilled 25 Gb/s queue at 500 ns DRAM latency | no egress gap | 24.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_25g_no_gap` |
@@ -124,7 +126,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; on this state every one of the 12 late blocks per seed started the next segment, and none was undecided (a late block of the abandoned segment was seen at seeds 1 and 3 only on the design before the last spill turn change) | `make test UNIT=top TEST=bresp_late_block SEED=3` |
 | Incast, then four 25 Gb/s queues at 24 Gb/s (18 Gb/s at seed 2) | every queue `NORMAL`, DRAM quiet and no drop 300,000 cycles after the incast | passes at seeds 1 and 2, and at seed 1 with the DRAM model at 225 Gb/s; seed 4 fails (see the known issues) | `make test UNIT=top TEST=incast_then_steady SEED=1` |
 | No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
-| Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 267 cycles over 32 failing writes, seed 1 | `make test UNIT=spill TEST=bresp_error` |
+| Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 367 cycles over 23 failing writes, seed 1 (the abandon now reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
 | Line and branch coverage of `rtl/` | 90% | 99.2% of lines, 93.1% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
 | Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 63 killed, 10 proved equivalent with eqy, 1 waived (row 4), 0 survived | `make mutants` |
@@ -146,7 +148,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | `dram_arb` | 42,767 | 5,294 | +137.2 / +423.7 | +40.4 / +7.8 | 0 | equal |
 | `refill` | 140,106 | 31,442 | +41.5 / +392.4 | +68.7 / +11.8 | 0 | equal |
 | `dram_blk` (caches of 256) | 10,898 | 4,133 | +209.6 / +477.2 | +68.1 / +11.6 | 0 | equal |
-| `admit` | 65,736 | 17,517 | +55.8 / +404.3 | +46.6 / +14.0 | 0 | equal |
+| `admit` | 67,695 | 17,706 | +88.5 / +423.8 | +55.4 / +18.2 | 0 | equal |
 | `qm` (4,096 descriptors) | 52,305 | 59,764 | +53.6 / +372.0 | +42.8 / +10.2 | 0 | equal |
 | `spill` | | | not read | not read | 1,508 | not run |
 | `spill` (before the last spill turn change) | 186,029 | 35,462 | +9.0 / +405.2 | +27.3 / +3.9 | 0 | equal |
@@ -163,12 +165,13 @@ block manager (caches of 256 entries instead of 1,024) are built smaller. Units 
 `syn/macro_columns.tcl`, with every macro in R0 and its pins off the M3 and M5 tracks. The corner
 report reads the worst path of every path group, paths between ports among them, and gives the ports'
 virtual clock the span of each corner's own clock tree (see the microarchitecture document, Constraints).
-The rows are of layouts whose sources equal this state, except the second `spill` row and the `sched`
-row: `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill` and the first `spill` row
+The rows are of layouts whose sources equal this state, except the two `spill` rows and the `sched`
+row: `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill` and `admit`
 were laid out on it, and the routed netlists of `dram_blk`,
-`admit`, `qm`, `cellbuf` and `regs`, laid out on states that differ from it only in other units, were
-read again by `make pnr-recheck` (corner report and equivalence with the present sources). The second `spill` row is
-of a run on the spill engine before its last turn change, read again with the corner report of this state. The `sched`
+`qm`, `cellbuf` and `regs`, laid out on states that differ from it only in other units, were
+read again by `make pnr-recheck` (corner report and equivalence with the present sources). The first `spill`
+row is of a run on the spill engine before its read release of popped cells, and the second of a run
+before its last turn change, read again with the corner report of this state. The `sched`
 row is of a run on the scheduler before its last shaper change, read by the earlier corner report,
 which took the first path group only, and its run folder was not kept. The whole block, about 950,000
 cells, is only synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass
@@ -231,7 +234,6 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Item | Reason |
 |---|---|
 | Test `incast_then_steady` (top, seed 4) fails | at 24 Gb/s queue 0 still holds 506 cells (208 on chip, 298 in DRAM) 300,000 cycles after the incast, above its `SPILL_EXIT` of 500, and closes about 10,000 cycles later. The four queues' steady traffic alone takes 43.7 of the DRAM model's 44.5 bytes per cycle in full blocks (98% of its peak, against the 60% that the statement of work asks for spill plus refill), so the DRAM is busy in every cycle until the first exit and the backlog drains through what is left. Seeds 1, 3, 5 and 6 pass, and seed 4 passes with the DRAM model at 225 Gb/s (`+DRAM_GBPS=225`). The random start state does not change the result |
-| Split packet held on chip while its queue spills | the rest of a packet split across spill blocks stays on chip, already released from its queue and pool at the spill pop, until T holds a block's worth or refill has no written block of the segment left to read, as the specification's Spill section allows. While a spilling queue's port is held, up to one packet per spilling queue is outside the buffer budget of the specification (8 cells in `make test UNIT=top TEST=spill_refill_mixed SEED=1` with port 4 held). If the buffer runs out, ingress is held back and nothing is lost; the budget has not been changed to count these cells |
 | Queue order proof is bounded | `make formal` proves queue order, descriptor conservation and backlog reporting for the first 16 cycles after reset, a depth that holds a whole spill, close and splice of one queue while another is served; k-induction does not close without invariants that tie the shadow lists to the link RAM. Descriptor reuse and a third launch of a queue are checked in simulation only, and the stop flag, lossless modes and partial room of a spill pop are not driven by the harness |
 | Mutant 4 (ingress) waived | equivalent: the reset value it changes is never read, but its eqy proof no longer finishes within 20 minutes since the beat FIFO moved to RAM |
 | Multicast blocks in the testbench | a DRAM block of whole multicast packets that fits two spilling queues of one group is left undecided until the bus shows its queue (a candidate's copy leaving before the block is read back, its copy in another block, the block read out of a candidate's segment order, an admitted copy between two of the block's packets, or a header chain while the naming block is unread). When a copy leaves after the block was read, or a counter check comes first, the queue is guessed, and those copies get a weaker check and are left out of the certain part of the watermark bounds (10 of 14 such blocks in `make test UNIT=top TEST=mcast_lossless_spilling SEED=2`, 3 of 6 with seed 1, 1 of 8 with seed 3). Blocks that continue a packet are still guessed at once. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |

@@ -15,7 +15,7 @@ export SDC_FILE = $(abspath $(SYN_DIR)/sht.sdc)
 
 # sizes: the units that are built smaller than at the top, as their parameters allow
 UNIT_PARAMS_cellbuf = NUM_BANKS=8 BANK_ROWS=512
-UNIT_PARAMS_qm = QUEUE_COUNT=1024 DESC_COUNT=4096
+UNIT_PARAMS_qm = QUEUE_COUNT=1024
 UNIT_PARAMS_regs = NUM_INIT_UNITS=4
 UNIT_PARAMS_dram_blk = CACHE_ENTRIES=256
 UNIT_PARAMS_sched = QUEUE_COUNT=256

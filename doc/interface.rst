@@ -2053,7 +2053,19 @@ A segment that is abandoned ends at once, in the following steps.
    writes are ignored apart from error counting. The spill engine sees a
    failing write response two cycles after the block receives it, so a first
    burst that it issues in those two cycles counts as issued before the
-   abandon. Such a burst can reach the AXI port a few cycles later.
+   abandon. Such a burst can still wait behind earlier bursts on the write
+   address channel, and its bound is counted in spill bursts (AWID 0 to 31).
+   Let F be the cycle in which the first failing response of the segment is
+   taken (``BVALID`` and ``BREADY`` high, ``BRESP`` not OKAY). Of the spill
+   bursts whose address is presented for the first time (``AWVALID`` high
+   with that address) after F, in the order in which they are presented, a
+   first burst of a block of the abandoned segment (an address at the start
+   of its 2 KB block) is never later than the fourth. The last such burst is
+   issued in cycle F+2. Ahead of it can be the burst in the second place of
+   the two-entry address buffer in F, the burst waiting in the spill
+   engine's address register in F and a burst issued in F, at most two of
+   these three because the buffer takes no burst in a cycle in which it
+   starts full, and a burst issued in F+1.
 #. No refill read of the queue is presented for the first time after the cycle
    of the failing response, and a read that was waiting then is withdrawn. A
    read whose ``ARVALID`` is already high in that cycle stays presented until

@@ -97,8 +97,8 @@ module sht_dram_arb
   localparam logic [7:0] BURST_LEN = 8'(DRAM_BURST_BEATS - 1);
   localparam logic [2:0] BURST_SIZE = 3'($clog2(AXI_DATA_W / 8));
   localparam logic [1:0] BURST_INCR = 2'b01;
-  // cycles from a failing spill write response until refill has cancelled its queue's reads
-  localparam int unsigned WR_ERR_LAT = 3;
+  // cycles from a failing spill write response until refill shows its queue's reads cancelled
+  localparam int unsigned WR_ERR_LAT = 4;
 
   typedef struct packed {
     logic ring;
@@ -172,19 +172,19 @@ module sht_dram_arb
       };
   assign aw_pop = !aw_empty && i_axi_awready;
 
-  sht_fifo #(
-      .DEPTH(BUF_DEPTH),
+  sht_dram_arb_buf #(
       .WIDTH($bits(addr_req_t))
   ) u_aw_buf (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (aw_push),
-      .i_data (aw_in),
-      .o_full (aw_full),
-      .i_pop  (aw_pop),
-      .o_data (aw_head),
-      .o_empty(aw_empty),
-      .o_count(aw_count)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (aw_push),
+      .i_data    (aw_in),
+      .o_full    (aw_full),
+      .i_pop     (aw_pop),
+      .o_data    (aw_head),
+      .o_empty   (aw_empty),
+      .o_count   (aw_count),
+      .o_full_nxt()
   );
 
   // source of each burst on the bus, in address order, so W never leads its AW
@@ -222,19 +222,19 @@ module sht_dram_arb
   assign w_order_pop = w_push && w_in.last;
   assign w_pop = !w_empty && i_axi_wready;
 
-  sht_fifo #(
-      .DEPTH(BUF_DEPTH),
+  sht_dram_arb_buf #(
       .WIDTH($bits(w_beat_t))
   ) u_w_buf (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (w_push),
-      .i_data (w_in),
-      .o_full (w_full),
-      .i_pop  (w_pop),
-      .o_data (w_head),
-      .o_empty(w_empty),
-      .o_count()
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (w_push),
+      .i_data    (w_in),
+      .o_full    (w_full),
+      .i_pop     (w_pop),
+      .o_data    (w_head),
+      .o_empty   (w_empty),
+      .o_count   (),
+      .o_full_nxt()
   );
 
   // write response by ID
@@ -266,20 +266,32 @@ module sht_dram_arb
   // read address: ring first, then refill
   ar_req_t ar_in;
   ar_req_t ar_head;
+  ar_req_t ar_out_r;
+  logic ar_valid_r;
   logic ar_full;
   logic ar_empty;
   logic ar_push;
   logic ar_shown_r;
+  logic ar_out_free;
+  logic ar_head_refill;
+  logic ar_in_refill;
+  logic ar_head_ok;
+  logic ar_in_ok;
+  logic ar_load;
+  logic ar_bypass;
+  logic ar_buf_push;
   logic ar_drop;
   logic ar_pop;
-  logic ar_hold;
   logic [BUF_CNT_W-1:0] r_err_cnt_r;
+  logic [BUF_CNT_W-1:0] r_err_cnt_nxt;
   logic [1:0] r_err_tail_r;
+  logic [1:0] r_err_tail_nxt;
   logic r_err_in;
   logic r_err_out;
   logic [WR_ERR_LAT-1:0] wr_err_tail_r;
+  logic [WR_ERR_LAT-1:0] wr_err_tail_nxt;
   logic wr_err_in;
-  logic rf_err_hold;
+  logic rf_err_hold_nxt;
 
   assign o_bk_ar_ready = i_init_done && !ar_full;
   assign o_rf_ar_ready = i_init_done && !ar_full && !i_bk_ar_valid;
@@ -295,7 +307,7 @@ module sht_dram_arb
   ) u_ar_buf (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (ar_push),
+      .i_push (ar_buf_push),
       .i_data (ar_in),
       .o_full (ar_full),
       .i_pop  (ar_pop),
@@ -304,50 +316,97 @@ module sht_dram_arb
       .o_count()
   );
 
-  // A refill read of an abandoned queue is withdrawn at the head of the buffer, unless
-  // ARVALID is already up for it, because AXI does not let ARVALID fall before ARREADY.
-  assign ar_drop = !ar_empty && (ar_head.id != AXI_RING_ID) && !ar_shown_r
-      && i_rf_ar_cancel[rd_tag_t'(ar_head.id)];
-  assign ar_pop = ar_drop || (o_axi_arvalid && i_axi_arready);
-  assign ar_hold = !ar_empty && (ar_head.id != AXI_RING_ID) && !ar_shown_r && rf_err_hold;
+  // ARVALID and the address leave from the output register. A read is loaded there only
+  // when it may be shown in the next cycle: not cancelled now, and no hold next cycle. A
+  // cancel that refill raises in the next cycle always comes with a hold in that cycle.
+  assign ar_out_free = !ar_valid_r || i_axi_arready;
+  assign ar_head_refill = !ar_empty && (ar_head.id != AXI_RING_ID);
+  assign ar_in_refill = !i_bk_ar_valid;
+  assign ar_drop = ar_head_refill && i_rf_ar_cancel[rd_tag_t'(ar_head.id)];
+  assign ar_head_ok = !ar_empty && !ar_drop && !(ar_head_refill && rf_err_hold_nxt);
+  assign ar_in_ok = ar_push
+      && !(ar_in_refill && (rf_err_hold_nxt || i_rf_ar_cancel[rd_tag_t'(i_rf_ar_id)]));
+  assign ar_bypass = ar_out_free && ar_empty && ar_in_ok;
+  assign ar_load = ar_out_free && (ar_head_ok || ar_bypass);
+  assign ar_buf_push = ar_push && !ar_bypass;
+  assign ar_pop = ar_drop || (ar_load && !ar_empty);
   assign o_rf_ar_drop = ar_drop;
   assign o_rf_ar_drop_id = rd_tag_t'(ar_head.id);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
       ar_shown_r <= 1'b0;
     end else begin
+      if (ar_out_free) begin
+        ar_valid_r <= ar_load;
+      end
       ar_shown_r <= o_axi_arvalid && !i_axi_arready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      ar_out_r <= ar_empty ? ar_in : ar_head;
+    end
+  end
+
+  // A failing refill beat may be a header read for the second time, whose queue refill
+  // abandons. Refill shows the queue's tags cancelled two cycles after the beat leaves the
+  // buffer, so no refill read is shown for the first time until then.
+  assign r_err_in  = r_push && (i_axi_rid != AXI_RING_ID) && (i_axi_rresp != 2'b00);
+  assign r_err_out = r_pop && !r_ring && (r_head.resp != 2'b00);
+  assign r_err_cnt_nxt = r_err_cnt_r + BUF_CNT_W'(r_err_in) - BUF_CNT_W'(r_err_out);
+  assign r_err_tail_nxt = {r_err_tail_r[0], r_err_out};
+
+  // Only the spill engine knows the queue of a failing spill write. It sends the queue to
+  // refill, which shows the queue's reads cancelled four cycles after the response, and until
+  // then no refill read is shown for the first time.
+  assign wr_err_in = i_axi_bvalid && o_axi_bready && (i_axi_bid != AXI_RING_ID)
+      && (i_axi_bresp != 2'b00);
+  assign wr_err_tail_nxt = {wr_err_tail_r[WR_ERR_LAT-2:0], wr_err_in};
+  assign rf_err_hold_nxt = (r_err_cnt_nxt != '0) || (r_err_tail_nxt != '0)
+      || (wr_err_tail_nxt != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_err_cnt_r   <= '0;
+      r_err_tail_r  <= '0;
+      wr_err_tail_r <= '0;
+    end else begin
+      r_err_cnt_r   <= r_err_cnt_nxt;
+      r_err_tail_r  <= r_err_tail_nxt;
+      wr_err_tail_r <= wr_err_tail_nxt;
     end
   end
 
   // read data through a two-beat buffer, so RREADY is a register
   r_beat_t r_in;
   r_beat_t r_head;
-  logic r_full;
   logic r_empty;
   logic r_push;
   logic r_pop;
   logic r_ring;
+  logic r_full_nxt;
 
   assign r_in   = '{id: i_axi_rid, data: i_axi_rdata, resp: i_axi_rresp, last: i_axi_rlast};
   assign r_push = i_axi_rvalid && o_axi_rready;
   assign r_ring = r_head.id == AXI_RING_ID;
   assign r_pop  = !r_empty && (r_ring || i_rf_r_ready);
 
-  sht_fifo #(
-      .DEPTH(BUF_DEPTH),
+  sht_dram_arb_buf #(
       .WIDTH($bits(r_beat_t))
   ) u_r_buf (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (r_push),
-      .i_data (r_in),
-      .o_full (r_full),
-      .i_pop  (r_pop),
-      .o_data (r_head),
-      .o_empty(r_empty),
-      .o_count()
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (r_push),
+      .i_data    (r_in),
+      .o_full    (),
+      .i_pop     (r_pop),
+      .o_data    (r_head),
+      .o_empty   (r_empty),
+      .o_count   (),
+      .o_full_nxt(r_full_nxt)
   );
 
   assign o_bk_r_valid = !r_empty && r_ring;
@@ -360,38 +419,22 @@ module sht_dram_arb
   assign o_rf_r_resp  = r_head.resp;
   assign o_rf_r_last  = r_head.last;
 
-  // A failing refill beat may be a header read for the second time, whose queue refill
-  // abandons. Refill marks the queue's tags two cycles after the beat leaves the buffer, so
-  // no refill read is shown for the first time until then.
-  assign r_err_in  = r_push && (i_axi_rid != AXI_RING_ID) && (i_axi_rresp != 2'b00);
-  assign r_err_out = r_pop && !r_ring && (r_head.resp != 2'b00);
-  assign rf_err_hold = (r_err_cnt_r != '0) || (r_err_tail_r != '0) || (wr_err_tail_r != '0);
+  // ready outputs from flops, a cycle after INIT_DONE
+  logic b_ready_r;
+  logic r_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      r_err_cnt_r  <= '0;
-      r_err_tail_r <= '0;
+      b_ready_r <= 1'b0;
+      r_ready_r <= 1'b0;
     end else begin
-      r_err_cnt_r  <= r_err_cnt_r + BUF_CNT_W'(r_err_in) - BUF_CNT_W'(r_err_out);
-      r_err_tail_r <= {r_err_tail_r[0], r_err_out};
+      b_ready_r <= i_init_done;
+      r_ready_r <= i_init_done && !r_full_nxt;
     end
   end
 
-  // Only the spill engine knows the queue of a failing spill write. It sends the queue to
-  // refill, which cancels the queue's reads three cycles after the response, and until then
-  // no refill read is shown for the first time.
-  assign wr_err_in = i_axi_bvalid && o_axi_bready && (i_axi_bid != AXI_RING_ID)
-      && (i_axi_bresp != 2'b00);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_err_tail_r <= '0;
-    end else begin
-      wr_err_tail_r <= {wr_err_tail_r[WR_ERR_LAT-2:0], wr_err_in};
-    end
-  end
-
-  // master ports from buffers, quiet in reset and before INIT_DONE
+  // Master ports from flops, quiet in reset and before INIT_DONE. The valids and readies are
+  // gated by the reset port as well, so that they are low in the first cycle of a reset.
   assign o_axi_awvalid = i_rst_n && !aw_empty;
   assign o_axi_awid    = aw_head.id;
   assign o_axi_awaddr  = aw_head.addr;
@@ -402,14 +445,14 @@ module sht_dram_arb
   assign o_axi_wdata   = w_head.data;
   assign o_axi_wstrb   = '1;
   assign o_axi_wlast   = w_head.last;
-  assign o_axi_bready  = i_rst_n && i_init_done;
-  assign o_axi_arvalid = i_rst_n && !ar_empty && !ar_drop && !ar_hold;
-  assign o_axi_arid    = ar_head.id;
-  assign o_axi_araddr  = ar_head.addr;
+  assign o_axi_bready  = i_rst_n && b_ready_r;
+  assign o_axi_arvalid = i_rst_n && ar_valid_r;
+  assign o_axi_arid    = ar_out_r.id;
+  assign o_axi_araddr  = ar_out_r.addr;
   assign o_axi_arlen   = BURST_LEN;
   assign o_axi_arsize  = BURST_SIZE;
   assign o_axi_arburst = BURST_INCR;
-  assign o_axi_rready  = i_rst_n && i_init_done && !r_full;
+  assign o_axi_rready  = i_rst_n && r_ready_r;
 
 `ifndef SYNTHESIS
   // outstanding bursts per user

@@ -254,6 +254,9 @@ module tb_dram_arb;
   // withdrawn reads: cancelled before the bus saw them, or held on the bus until taken
   bit withdraw_on;
   bit rf_shown[MAX_READ_TAGS];
+  bit rf_handed[MAX_READ_TAGS];
+  int rf_pend_tag;
+  longint wd_fail_at = -1;
   bit ar_held;
   int unsigned n_rf_dropped;
   int unsigned n_rf_cancel_late;
@@ -521,6 +524,13 @@ module tb_dram_arb;
     @(posedge clk);
   endtask
 
+  // the master's BREADY follows INIT_DONE through one register
+  logic init_done_q;
+
+  always @(posedge clk) begin
+    init_done_q <= rst_n && init_done;
+  end
+
   // ready outputs of the master must not follow a valid input in the same cycle
   always @(negedge clk) begin
     if (rst_n) begin
@@ -565,7 +575,7 @@ module tb_dram_arb;
     if (!init_done && (awvalid || wvalid || arvalid || bready || rready)) begin
       fail("master active before INIT_DONE");
     end
-    if (init_done && !bready) begin
+    if (init_done && init_done_q && !bready) begin
       fail("BREADY low after INIT_DONE");
     end
     if (sp_aw_valid && bk_aw_valid && sp_aw_ready) begin
@@ -793,6 +803,7 @@ module tb_dram_arb;
     end
     if (rf_ar_valid && rf_ar_ready) begin
       rf_ar_pending = 1'b0;
+      rf_handed[rf_pend_tag] = 1'b1;
     end
     if (bk_aw_valid && bk_aw_ready) begin
       bk_w_active = 1'b1;
@@ -909,6 +920,8 @@ module tb_dram_arb;
         rf_tag_addr[tag] = REFILL_BASE + 64'(rf_seq) * 512;
         rf_tag_beat[tag] = 0;
         rf_shown[tag] = 1'b0;
+        rf_handed[tag] = 1'b0;
+        rf_pend_tag = tag;
         rf_ar_cancel[tag] <= 1'b0;
         rf_tag_q[tag] = bhold_on ? $urandom_range(BH_QUEUES - 1) : 0;
         rf_tag_doom[tag] = -1;
@@ -929,11 +942,26 @@ module tb_dram_arb;
     rf_ar_valid <= rf_ar_pending;
     rf_r_ready  <= $urandom_range(99) < ready_pct;
 
-    // abandon: cancel a refill tag still outstanding
+    // Abandon: cancel a refill tag still outstanding. Refill raises the cancel bit of a read
+    // that it has handed over only in a cycle in which the arbiter holds new reads, the four
+    // cycles after a failing write response here, so outside them a read already on the bus
+    // is cancelled.
+    if (bvalid && bready && bid != AXI_RING_ID && bresp != 2'b00) begin
+      wd_fail_at = cycle;
+    end
+    if (withdraw_on && axi_on && wd_fail_at >= 0 && cycle <= wd_fail_at + 2
+        && $urandom_range(99) < 50) begin
+      foreach (rf_tag_busy[t]) begin
+        if (rf_tag_busy[t] && rf_handed[t] && !rf_shown[t]) begin
+          rf_ar_cancel[t] <= 1'b1;
+          break;
+        end
+      end
+    end
     if (withdraw_on && axi_on && $urandom_range(99) < 5) begin
       int tag;
-      tag = $urandom_range(MAX_READ_TAGS - 1);
-      if (rf_tag_busy[tag]) begin
+      tag = (arvalid && !arready && arid != AXI_RING_ID) ? int'(arid) : $urandom_range(MAX_READ_TAGS - 1);
+      if (rf_tag_busy[tag] && rf_shown[tag]) begin
         rf_ar_cancel[tag] <= 1'b1;
       end
     end

@@ -351,35 +351,6 @@ module sht_dram_arb
     end
   end
 
-  // A failing refill beat may be a header read for the second time, whose queue refill
-  // abandons. Refill shows the queue's tags cancelled two cycles after the beat leaves the
-  // buffer, so no refill read is shown for the first time until then.
-  assign r_err_in  = r_push && (i_axi_rid != AXI_RING_ID) && (i_axi_rresp != 2'b00);
-  assign r_err_out = r_pop && !r_ring && (r_head.resp != 2'b00);
-  assign r_err_cnt_nxt = r_err_cnt_r + BUF_CNT_W'(r_err_in) - BUF_CNT_W'(r_err_out);
-  assign r_err_tail_nxt = {r_err_tail_r[0], r_err_out};
-
-  // Only the spill engine knows the queue of a failing spill write. It sends the queue to
-  // refill, which shows the queue's reads cancelled four cycles after the response, and until
-  // then no refill read is shown for the first time.
-  assign wr_err_in = i_axi_bvalid && o_axi_bready && (i_axi_bid != AXI_RING_ID)
-      && (i_axi_bresp != 2'b00);
-  assign wr_err_tail_nxt = {wr_err_tail_r[WR_ERR_LAT-2:0], wr_err_in};
-  assign rf_err_hold_nxt = (r_err_cnt_nxt != '0) || (r_err_tail_nxt != '0)
-      || (wr_err_tail_nxt != '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_err_cnt_r   <= '0;
-      r_err_tail_r  <= '0;
-      wr_err_tail_r <= '0;
-    end else begin
-      r_err_cnt_r   <= r_err_cnt_nxt;
-      r_err_tail_r  <= r_err_tail_nxt;
-      wr_err_tail_r <= wr_err_tail_nxt;
-    end
-  end
-
   // read data through a two-beat buffer, so RREADY is a register
   r_beat_t r_in;
   r_beat_t r_head;
@@ -418,6 +389,35 @@ module sht_dram_arb
   assign o_rf_r_data  = r_head.data;
   assign o_rf_r_resp  = r_head.resp;
   assign o_rf_r_last  = r_head.last;
+
+  // A failing refill beat may be a header read for the second time, whose queue refill
+  // abandons. Refill shows the queue's tags cancelled two cycles after the beat leaves the
+  // buffer, so no refill read is shown for the first time until then.
+  assign r_err_in  = r_push && (i_axi_rid != AXI_RING_ID) && (i_axi_rresp != 2'b00);
+  assign r_err_out = r_pop && !r_ring && (r_head.resp != 2'b00);
+  assign r_err_cnt_nxt = r_err_cnt_r + BUF_CNT_W'(r_err_in) - BUF_CNT_W'(r_err_out);
+  assign r_err_tail_nxt = {r_err_tail_r[0], r_err_out};
+
+  // Only the spill engine knows the queue of a failing spill write. It sends the queue to
+  // refill, which shows the queue's reads cancelled four cycles after the response, and until
+  // then no refill read is shown for the first time.
+  assign wr_err_in = i_axi_bvalid && o_axi_bready && (i_axi_bid != AXI_RING_ID)
+      && (i_axi_bresp != 2'b00);
+  assign wr_err_tail_nxt = {wr_err_tail_r[WR_ERR_LAT-2:0], wr_err_in};
+  assign rf_err_hold_nxt = (r_err_cnt_nxt != '0) || (r_err_tail_nxt != '0)
+      || (wr_err_tail_nxt != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_err_cnt_r   <= '0;
+      r_err_tail_r  <= '0;
+      wr_err_tail_r <= '0;
+    end else begin
+      r_err_cnt_r   <= r_err_cnt_nxt;
+      r_err_tail_r  <= r_err_tail_nxt;
+      wr_err_tail_r <= wr_err_tail_nxt;
+    end
+  end
 
   // ready outputs from flops, a cycle after INIT_DONE
   logic b_ready_r;

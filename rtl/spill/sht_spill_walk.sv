@@ -54,13 +54,13 @@ module sht_spill_walk
 
   localparam int unsigned RD_MAX = 7;
   localparam int unsigned RD_W = 3;
-  localparam int unsigned CELL_ID_W = $bits(cell_id_t);
 
   // tag of each outstanding spill read
   typedef struct packed {
     logic first;
     logic drop;
     logic eop;
+    logic [SLOT_W-1:0] slot;
     pkt_info_t info;
   } rd_tag_t;
 
@@ -80,8 +80,13 @@ module sht_spill_walk
   pkt_info_t info_nxt;
   logic [SLOT_W-1:0] issued_r;
   logic [SLOT_W-1:0] issued_nxt;
-  logic [SLOT_W-1:0] landed_r;
-  logic [SLOT_W-1:0] landed_nxt;
+  logic tail_wait_r;
+  logic tail_wait_nxt;
+  logic tail_have_r;
+  logic tail_have_nxt;
+  cell_id_t tail_cell_r;
+  logic [SLOT_W-1:0] tail_slot_r;
+  pkt_info_t tail_info_r;
   logic [BLOCK_CELLS-1:0][SLOT_ENTRY_W-1:0] entry_r;
   logic [BLOCK_CELLS-1:0][SLOT_ENTRY_W-1:0] entry_nxt;
 
@@ -132,22 +137,39 @@ module sht_spill_walk
   logic  link_arrive;
   pair_t cur_pair;
 
-  assign link_arrive = i_spd_valid && tag_head.first && link_wait_r;
+  // The last cell of a packet that waits for its link is parked with its slot kept, and the
+  // walk goes on with the next packet, so the link wait of one packet overlaps the reads of
+  // the next. The parked cell's link is the first to arrive, and its read goes first.
+  logic tail_link;
+  logic tail_load;
+  logic park;
+  logic rd_issue;
+
+  assign tail_link = i_spd_valid && tag_head.first && tail_wait_r;
+  assign link_arrive = i_spd_valid && tag_head.first && link_wait_r && !tail_wait_r;
   assign cur_pair = link_wait_r ? i_spd_meta.next : pair_r;
-  assign rd_load = i_walk && (unstaged_r != '0) && (!link_wait_r || link_arrive)
+  assign tail_load = i_walk && tail_have_r && (rd_out_r < (RD_W + 1)'(RD_MAX))
+      && (!spr_valid_r || i_spr_ready);
+  assign rd_load = i_walk && !tail_have_r && (unstaged_r != '0) && (!link_wait_r || link_arrive)
       && (rd_out_r < (RD_W + 1)'(RD_MAX)) && (!spr_valid_r || i_spr_ready)
       && (i_drop || (issued_r != SLOT_W'(BLOCK_CELLS)));
+  assign rd_issue = rd_load || tail_load;
+  assign park = i_walk && i_take && !i_drop && !popped_empty && link_wait_r && !link_arrive
+      && last_cell && !tail_wait_r && !tail_have_r
+      && (issued_r < SLOT_W'(BLOCK_CELLS - 1));
 
-  assign take_next = i_take && !popped_empty && ((unstaged_r == '0) || (rd_load && last_cell));
+  assign take_next = i_take && !popped_empty
+      && ((unstaged_r == '0) || (rd_load && last_cell) || park);
 
   // only the first cell of a pair with a successor in the packet brings a link
   logic link_wanted;
 
   assign link_wanted = !half_r && (unstaged_r > (cur_pair.two ? pkt_cells_t'(2) : pkt_cells_t'(1)));
-  assign tag_in = '{first: link_wanted, drop: i_drop, eop: last_cell, info: info_r};
+  assign tag_in = tail_load ?
+      '{first: 1'b0, drop: i_drop, eop: 1'b1, slot: tail_slot_r, info: tail_info_r} :
+      '{first: link_wanted, drop: i_drop, eop: last_cell, slot: issued_r, info: info_r};
 
-  // A read goes out in the cycle it is loaded and waits in the register only while the
-  // cell buffer is not ready. This saves a cycle on every link, which bounds the walk.
+  // the read request leaves from registers, and a waiting read holds them until ready
   cell_id_t rd_cell;
 
   assign rd_cell = half_r ? cur_pair.c1 : cur_pair.c0;
@@ -157,42 +179,22 @@ module sht_spill_walk
       spr_valid_r <= 1'b0;
       rd_out_r <= '0;
     end else begin
-      if (spr_valid_r) begin
-        if (i_spr_ready) begin
-          spr_valid_r <= rd_load;
-        end
-      end else begin
-        spr_valid_r <= rd_load && !i_spr_ready;
+      if (!spr_valid_r || i_spr_ready) begin
+        spr_valid_r <= rd_issue;
       end
-      rd_out_r <= rd_out_r + (RD_W + 1)'(rd_load) - (RD_W + 1)'(i_spd_valid);
+      rd_out_r <= rd_out_r + (RD_W + 1)'(rd_issue) - (RD_W + 1)'(i_spd_valid);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (spr_valid_r ? i_spr_ready : !i_spr_ready) begin
-      spr_cell_r <= rd_cell;
+    if (rd_issue) begin
+      spr_cell_r <= tail_load ? tail_cell_r : rd_cell;
     end
   end
 
-  // The cell buffer's read data reaches the read request through one level of logic, the
-  // selects coming from registers alone, because this path runs from port to port. The ready
-  // is left out of the valid, which a waiting read holds anyway.
-  logic rd_want;
-  (* keep *) logic link_c0;
-  (* keep *) logic link_c1;
-  (* keep *) cell_id_t held_cell;
-
-  assign rd_want = i_walk && (unstaged_r != '0) && (rd_out_r < (RD_W + 1)'(RD_MAX))
-      && (i_drop || (issued_r != SLOT_W'(BLOCK_CELLS)));
-  assign link_c0 = !spr_valid_r && link_wait_r && !half_r;
-  assign link_c1 = !spr_valid_r && link_wait_r && half_r;
-  assign held_cell = spr_valid_r ? spr_cell_r : (half_r ? pair_r.c1 : pair_r.c0);
-
-  assign o_spr_valid = spr_valid_r || (rd_want && (!link_wait_r || link_arrive));
-  assign o_spr_cell = ({CELL_ID_W{link_c0}} & i_spd_meta.next.c0)
-      | ({CELL_ID_W{link_c1}} & i_spd_meta.next.c1)
-      | ({CELL_ID_W{!link_wait_r || spr_valid_r}} & held_cell);
-  assign o_idle = (rd_out_r == '0) && !spr_valid_r;
+  assign o_spr_valid = spr_valid_r;
+  assign o_spr_cell = spr_cell_r;
+  assign o_idle = (rd_out_r == '0) && !spr_valid_r && !tail_wait_r && !tail_have_r;
 
   sht_fifo #(
       .DEPTH(RD_MAX + 1),
@@ -200,7 +202,7 @@ module sht_spill_walk
   ) u_tags (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (rd_load),
+      .i_push (rd_issue),
       .i_data (tag_in),
       .o_full (),
       .i_pop  (i_spd_valid),
@@ -209,10 +211,10 @@ module sht_spill_walk
       .o_count()
   );
 
-  // landed cells
+  // landed cells, each in the slot taken when its read was issued
   logic [SLOT_W-1:0] land_slot;
 
-  assign land_slot = landed_r + 1'b1;
+  assign land_slot = tag_head.slot + 1'b1;
   assign o_stage_we = (i_spd_valid && !tag_head.drop) || i_hand;
   assign o_stage_addr = i_hand ? {i_buffer, SLOT_W'(0)} : {i_buffer, land_slot};
 
@@ -241,11 +243,15 @@ module sht_spill_walk
     link_wait_nxt = link_wait_r;
     info_nxt = info_r;
     issued_nxt = issued_r;
-    landed_nxt = landed_r;
     entry_nxt = entry_r;
+    tail_wait_nxt = tail_wait_r;
+    tail_have_nxt = tail_have_r;
 
     if (i_spd_valid) begin
-      if (tag_head.first) begin
+      if (tail_link) begin
+        tail_wait_nxt = 1'b0;
+        tail_have_nxt = 1'b1;
+      end else if (tag_head.first) begin
         if (link_wait_r) begin
           pair_nxt = i_spd_meta.next;
           link_wait_nxt = 1'b0;
@@ -255,9 +261,16 @@ module sht_spill_walk
         end
       end
       if (!tag_head.drop) begin
-        landed_nxt = land_slot;
-        entry_nxt[landed_r] = slot_entry(tag_head.eop, i_spd_meta.last_bytes[5:0], tag_head.info);
+        entry_nxt[tag_head.slot] = slot_entry(tag_head.eop, i_spd_meta.last_bytes[5:0],
+                                              tag_head.info);
       end
+    end
+    if (tail_load) begin
+      tail_have_nxt = 1'b0;
+    end
+    if (park) begin
+      tail_wait_nxt = 1'b1;
+      issued_nxt = issued_r + 1'b1;
     end
     if (rd_load) begin
       unstaged_nxt = unstaged_r - 1'b1;
@@ -297,7 +310,6 @@ module sht_spill_walk
     end
     if (i_open) begin
       issued_nxt = '0;
-      landed_nxt = '0;
       entry_nxt  = '0;
     end
   end
@@ -307,10 +319,14 @@ module sht_spill_walk
       link_wait_r <= 1'b0;
       link_ok_r   <= 1'b0;
       unstaged_r  <= '0;
+      tail_wait_r <= 1'b0;
+      tail_have_r <= 1'b0;
     end else begin
       link_wait_r <= link_wait_nxt;
       link_ok_r   <= link_ok_nxt;
       unstaged_r  <= unstaged_nxt;
+      tail_wait_r <= tail_wait_nxt;
+      tail_have_r <= tail_have_nxt;
     end
   end
 
@@ -320,8 +336,17 @@ module sht_spill_walk
     link_r   <= link_nxt;
     info_r   <= info_nxt;
     issued_r <= issued_nxt;
-    landed_r <= landed_nxt;
     entry_r  <= entry_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (park) begin
+      tail_slot_r <= issued_r;
+      tail_info_r <= info_r;
+    end
+    if (tail_link) begin
+      tail_cell_r <= i_spd_meta.next.c0;
+    end
   end
 
   assign o_unstaged = unstaged_r;
@@ -343,6 +368,10 @@ module sht_spill_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_spd_valid |-> (i_spd_meta.eop == tag_head.eop))
   else $error("sht_spill_walk: cell count and end of packet disagree");
+  a_tail_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tail_wait_r || tail_have_r) |-> !i_load && !i_open)
+  else $error("sht_spill_walk: block opened with a parked cell");
   a_popped_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_desc_valid |-> (o_popped_count < POPPED_CNT_W'(POPPED_DEPTH)))

@@ -434,9 +434,14 @@ between bursts, and the W beats of a burst are never presented before its AW
 
 Write responses may return in any order across IDs. Read data may return in any
 order across IDs and beats of different IDs may be interleaved. Within one ID
-the AXI order holds. ``o_axi_bready`` is high from ``INIT_DONE`` on while the
-block is out of reset. ``o_axi_rready`` may be low for a few cycles while landing cells wait
+the AXI order holds. ``o_axi_bready`` is high from the cycle after
+``INIT_DONE`` is set while the block is out of reset. ``o_axi_rready`` may be low for a few cycles while landing cells wait
 for a bank. Any response other than OKAY is an error (see Errors).
+
+Every output of the master is driven by a flop. The valid and ready outputs
+are also gated by ``i_rst_n``, the only logic between their flops and the
+ports, so that they are low from the first cycle of a reset (see Reset and
+initialization), before a synchronous reset has reached the flops.
 
 Before ``INIT_DONE``, and whenever no queue is spilling or refilling, the master
 is idle with all valids low. The DRAM controller must be reset together with the
@@ -2070,7 +2075,7 @@ A segment that is abandoned ends at once, in the following steps.
    of the failing response, and a read that was waiting then is withdrawn. A
    read whose ``ARVALID`` is already high in that cycle stays presented until
    it is accepted, because AXI does not let ``ARVALID`` fall before
-   ``ARREADY``, and its data is discarded as for a read in flight. In the three
+   ``ARREADY``, and its data is discarded as for a read in flight. In the four
    cycles after a failing write response of a spill burst, no refill read of
    any queue is presented for the first time.
 #. The packets that the spill engine has popped and not yet staged are

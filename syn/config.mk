@@ -58,7 +58,7 @@ CORE_UTILIZATION_regs = 35
 PLACE_PINS_ARGS_regs = -exclude left:* -min_distance 1 -min_distance_in_tracks
 CORE_UTILIZATION_refill = 35
 # The queue manager at 65,536 descriptors holds 1,207 register-file macros. At 35% its core was
-# over a millimetre wide, and the next-descriptor RAMs' write data missed setup by 4.4 ns after
+# about a millimetre wide, and the next-descriptor RAMs' write data missed setup by 4.4 ns after
 # placement, so the core is packed tighter to shorten the macro nets.
 CORE_UTILIZATION_qm = 55
 

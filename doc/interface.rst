@@ -1518,8 +1518,11 @@ engine sends neither for a queue in a turn.
 Within a turn the engine takes at most one packet every three cycles (0.333
 packets per cycle) and stages at most one cell per cycle. The next packet is
 taken in the cycle of the last read of the one before. The cells of a packet
-past its first pair follow its links, one cell buffer round trip of about four
-cycles per pair. Between two blocks of a continued turn the staging pauses for
+past its first pair follow its links, one cell buffer round trip per pair, and
+each read request leaves the engine from a register a cycle after it is
+formed. When the last cell of a packet waits for its link, the next packet is
+taken at once and its reads go out during the wait. The waiting cell keeps its
+slot, so cells are still staged in queue order. Between two blocks of a continued turn the staging pauses for
 about ten cycles, for the last cells to land, the hand-off, the store of the
 queue's state and the opening of the next block, and pops pause for about
 three. A block that ends a turn costs about 22 cycles more, for the arbiter's
@@ -1541,12 +1544,12 @@ it spills is popped at most once between two of its launches.
      - 0.326
      - ``make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1``
    * - 65 bytes (two cells)
-     - 0.629
-     - 0.315
+     - 0.623
+     - 0.312
      - ``make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"``
    * - 129 bytes (three cells)
-     - 0.491
-     - 0.164
+     - 0.572
+     - 0.191
      - ``make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"``
 
 A segment is a chain of blocks. The spill engine allocates four blocks when the

@@ -825,14 +825,19 @@ read has been accepted, and before the blocks ahead are freed, finds the count
 already cleared in the RAM, so the turn takes it off the lost count itself. The queue flags and commands
 (``sht_spill_flags``) are written through per-group copies of the queue number
 and flag values, so they land four cycles after a store, and the stored
-queue's work bit is held off until then. A spill read leaves in the cycle
-the walk forms it and is held in a register only while the cell buffer is not
-ready. The link of a pair comes back with its first cell, so the walk of a
-packet takes one cell buffer round trip, about four cycles, per pair of cells.
-A link that arrives is sent on as the next read in the same cycle, so the read
-request depends on the read data port. That path passes one level of logic,
-whose selects come from registers, and the read valid does not look at the
-ready.
+queue's work bit is held off until then. A spill read is formed by the walk
+and leaves from the read register in the next cycle, where it stays while the
+cell buffer is not ready, so no path runs from an input of the spill engine to
+its read request. The link of a pair comes back with its first cell, and a
+link that arrives is formed into the next read in the same cycle, so the walk
+of a packet takes one cell buffer round trip and one register cycle per pair
+of cells. When the last cell of a packet waits for its link, the walk parks
+it with its slot number and its packet's slot fields, takes the next packet
+at once and reads it meanwhile. The parked cell's link is the first link to
+arrive, and its read goes out ahead of the next packet's reads. Every read
+carries its slot in its tag and lands there, so cells are staged in queue
+order whatever order their reads took. One cell is parked at a time, and
+only when the block has a slot left after it.
 
 RAMs
 ----

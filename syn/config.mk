@@ -57,10 +57,10 @@ CORE_UTILIZATION_regs = 35
 # from the cells, and fill the top and bottom edges at one per track.
 PLACE_PINS_ARGS_regs = -exclude left:* -min_distance 1 -min_distance_in_tracks
 CORE_UTILIZATION_refill = 35
-# The queue manager at 65,536 descriptors holds 1,207 register-file macros. At 35% its core was
-# about a millimetre wide, and the next-descriptor RAMs' write data missed setup by 4.4 ns after
-# placement, so the core is packed tighter to shorten the macro nets.
-CORE_UTILIZATION_qm = 55
+# The queue manager at 65,536 descriptors holds 1,207 register-file macros in 44 columns, in a
+# core about a millimetre wide. At 55% the columns would leave channels of 6.6 um, too narrow for
+# their pin escapes.
+CORE_UTILIZATION_qm = 35
 
 # The cell buffer's macros stand in rows instead, with eight 256 x 256 macros to a row. Its ports
 # take the top and bottom edges, so that its read data gathers from the rows on M5 and M7.

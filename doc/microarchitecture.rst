@@ -1320,7 +1320,7 @@ and is laid out unit by unit by ``make pnr``, because at about 940,000 cells it
 is far past the 40,000 cells of a single layout. Every unit is taken from the
 same sources with one flow configuration (``syn/config.mk``) and one set of
 constraints (``syn/sht.sdc``), which synthesis reads too. Each unit keeps the
-parameters it has at the top, except the four below, whose arrays are built
+parameters it has at the top, except the three below, whose arrays are built
 smaller. Their logic per bank, queue or row is the same as at full size, and
 only the depth of the arrays and the widths of their pointers shrink.
 
@@ -1351,10 +1351,6 @@ register-file macro. The scheduler's unit testbench takes the same
      - 32 banks of 2,048 rows
      - ``NUM_BANKS`` 8, ``BANK_ROWS`` 512
      - 512 macros of 256 x 256 at full size
-   * - Queue manager
-     - 1,024 queues, 65,536 descriptors
-     - ``QUEUE_COUNT`` 1,024, ``DESC_COUNT`` 4,096
-     - over 0.6 mm\ :sup:`2` of macros at full size
    * - DRAM block manager
      - caches of 1,024 pointers
      - ``CACHE_ENTRIES`` 256
@@ -1368,6 +1364,18 @@ register-file macro. The scheduler's unit testbench takes the same
        and a number at or past ``QUEUE_COUNT`` is taken modulo
        ``QUEUE_COUNT`` (its low bits), as the queue manager's tables take it,
        so no launched queue number reaches ``QUEUE_COUNT``
+
+The queue manager is laid out at its full size of 1,024 queues and 65,536
+descriptors, with 1,207 register-file macros, and ``make pnr`` does not
+complete it. At 35% core utilization its core is 994,336 um\ :sup:`2`, and
+the macros stand in 44 columns with channels of 14.3 um. Global placement
+took 21 minutes, and after placement the write data of the next-descriptor
+RAMs (``u_deq.g_slot[1].u_next``) missed setup by 4,360 ps, since each write
+net reaches macros across the core. The run was ended by a kill signal from
+the host, while its memory was nearly used up, 8 minutes into the clock tree
+and about 40 minutes after synthesis began. At 55% the macro
+columns would leave channels of 6.6 um, below the 10 um that their pin
+escapes are given, so the floorplan stopped there. No routed figure exists.
 
 Constraints
 ~~~~~~~~~~~

@@ -1759,6 +1759,43 @@ simulator.
      - failed: the lost packets by the rule differ from the undelivered ones
        at the first abandon
 
+The bound on a late first burst of an abandoned segment (its place among the
+spill bursts presented after the failing response, at most the fourth) was
+tried against a deliberate test bug in the spill engine, applied to a scratch
+copy of the sources under ``build/`` with the top-level testbench that checks
+the place, and run as ``bresp_bound_place`` at the seeds below. The bug marks
+the blocks of a failing write's queue one cycle late, so a first burst may
+still be issued in the third cycle after the response. The check did not fail
+on it: both seeds reached place 4, the bug added one late first burst at
+place 4 at each seed, and none came at place 5, which needs the spill engine
+to issue in every cycle from the one before the response to the third after
+it, on an idle address path. The same copy without the bug gave the same
+testbench errors at both seeds, on the count of abandoned segments read at
+``IRQ_STATUS.DRAM_LOST``, which the testbench updates only when the failing
+block has been written whole.
+
+.. list-table:: Deliberate test bugs of the late first burst bound
+   :header-rows: 1
+   :widths: 30 16 14 40
+
+   * - Deliberate test bug (old text, new text)
+     - File and line
+     - Test and seed
+     - First failing check and cycle
+   * - ``if (o_err_valid && (trk_job_r[i].qid == o_err_qid)) begin`` becomes
+       ``if (err_d_r && (trk_job_r[i].qid == err_qid_d_r)) begin``
+     - ``rtl/spill/sht_spill_write.sv`` line 353
+     - ``bresp_bound_place`` seed 3
+     - not caught by the place check (latest place 4, two late first bursts
+       at place 4 against one without the bug); the run fails at cycle
+       41,726 on the abandoned-segment count, as it does without the bug
+   * - the same
+     - the same
+     - ``bresp_bound_place`` seed 1
+     - not caught by the place check (latest place 4, three late first
+       bursts at place 4 against two); the run fails at cycle 115,471 on the
+       abandoned-segment count, as it does without the bug
+
 Coverage
 --------
 

@@ -517,7 +517,7 @@ was reviewed in the same way, before the change was built.
      - Every pop still needs a cycle without a launch, and the rate with
        launches is stated as lower (Spill). The continuation of a turn across
        blocks makes up the loss at this share of launches.
-     - spill stream 6 +CELLS=1 +SPREADY=74 (passed, 0.292 of 0.259 cells
+     - spill stream 6 +CELLS=1 +SPREADY=74 (passed, 0.293 of 0.259 cells
        per cycle)
    * - P4
      - A pop held across an abandon is accepted after it and takes a packet
@@ -784,3 +784,16 @@ built, and while it was first run.
        granted before the abandon was picked.
      - spill bresp_error and abort_held (turns from a failed write to its
        abandon checked)
+   * - C8
+     - The specification bounded the issue of a late first burst of an
+       abandoned segment only as a few cycles after the failing response, so
+       no check could tell a late hold of the segment's blocks.
+     - medium
+     - Errors gives the bound as a place among the spill bursts presented
+       after the response (at most the fourth), derived from the spill
+       engine's response path and the arbiter's address buffer. No bound in
+       cycles is given, since it does not exist while ``AWREADY`` or
+       ``WREADY`` can be low.
+     - bresp_bound_place reaches place 4 at seeds 1 and 3 on the testbench
+       that checks the place; a deliberate test bug that holds the blocks a
+       cycle late was not caught there (see the test plan)

@@ -1766,11 +1766,11 @@ copy of the sources under ``build/`` with the top-level testbench that checks
 the place, and run as ``bresp_bound_place`` at the seeds below. The bug marks
 the blocks of a failing write's queue one cycle late, so a first burst may
 still be issued in the third cycle after the response. The check did not fail
-on it: both seeds reached place 4, the bug added one late first burst at
-place 4 at each seed, and none came at place 5, which needs the spill engine
+on it: every seed reached place 4, the bug added late first bursts at place
+4, and none came at place 5, which needs the spill engine
 to issue in every cycle from the one before the response to the third after
-it, on an idle address path. The same copy without the bug gave the same
-testbench errors at both seeds, on the count of abandoned segments read at
+it, on an idle address path. The same copy without the bug failed at
+each of these seeds, on the count of abandoned segments read at
 ``IRQ_STATUS.DRAM_LOST``, which the testbench updates only when the failing
 block has been written whole.
 
@@ -1795,6 +1795,12 @@ block has been written whole.
      - not caught by the place check (latest place 4, three late first
        bursts at place 4 against two); the run fails at cycle 115,471 on the
        abandoned-segment count, as it does without the bug
+   * - the same
+     - the same
+     - ``bresp_bound_place`` seed 2
+     - not caught: the run passes, with three late first bursts at place 4
+       against one (without the bug the run fails at cycle 75,828 on the
+       abandoned-segment count)
 
 Coverage
 --------

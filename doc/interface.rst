@@ -446,9 +446,14 @@ between bursts, and the W beats of a burst are never presented before its AW
 
 Write responses may return in any order across IDs. Read data may return in any
 order across IDs and beats of different IDs may be interleaved. Within one ID
-the AXI order holds. ``o_axi_bready`` is high from ``INIT_DONE`` on while the
-block is out of reset. ``o_axi_rready`` may be low for a few cycles while landing cells wait
+the AXI order holds. ``o_axi_bready`` is high from the cycle after
+``INIT_DONE`` is set while the block is out of reset. ``o_axi_rready`` may be low for a few cycles while landing cells wait
 for a bank. Any response other than OKAY is an error (see Errors).
+
+Every output of the master is driven by a flop. The valid and ready outputs
+are also gated by ``i_rst_n``, the only logic between their flops and the
+ports, so that they are low from the first cycle of a reset (see Reset and
+initialization), before a synchronous reset has reached the flops.
 
 Before ``INIT_DONE``, and whenever no queue is spilling or refilling, the master
 is idle with all valids low. The DRAM controller must be reset together with the
@@ -1645,11 +1650,14 @@ engine sends neither for a queue in a turn.
 Within a turn the engine takes at most one packet every three cycles (0.333
 packets per cycle) and stages at most one cell per cycle. The next packet is
 taken in the cycle of the last read of the one before. The cells of a packet
-past its first pair follow its links, one cell buffer round trip of about four
-cycles per pair. Between two blocks of a continued turn the staging pauses for
-about eleven cycles, for the last cells to land, the read release, the
-hand-off, the store of the queue's state and the opening of the next block,
-and pops pause for about
+past its first pair follow its links, one cell buffer round trip per pair, and
+each read request leaves the engine from a register a cycle after it is
+formed. When the last cell of a packet waits for its link, the next packet is
+taken at once and its reads go out during the wait. The waiting cell keeps its
+slot, so cells are still staged in queue order. Between two blocks of a
+continued turn the staging pauses for about eleven cycles, for the last cells
+to land, the read release, the hand-off, the store of the queue's state and the
+opening of the next block, and pops pause for about
 three. A block that ends a turn costs about 22 cycles more, for the arbiter's
 next grant and the load of the queue's state. The table gives the rate of one
 queue whose T holds more than two blocks, measured over 15,000 cycles with the
@@ -2204,12 +2212,24 @@ A segment that is abandoned ends at once, in the following steps.
    writes are ignored apart from error counting. The spill engine sees a
    failing write response two cycles after the block receives it, so a first
    burst that it issues in those two cycles counts as issued before the
-   abandon. Such a burst can reach the AXI port a few cycles later.
+   abandon. Such a burst can still wait behind earlier bursts on the write
+   address channel, and its bound is counted in spill bursts (AWID 0 to 31).
+   Let F be the cycle in which the first failing response of the segment is
+   taken (``BVALID`` and ``BREADY`` high, ``BRESP`` not OKAY). Of the spill
+   bursts whose address is presented for the first time (``AWVALID`` high
+   with that address) after F, in the order in which they are presented, a
+   first burst of a block of the abandoned segment (an address at the start
+   of its 2 KB block) is never later than the fourth. The last such burst is
+   issued in cycle F+2. Ahead of it can be the burst in the second place of
+   the two-entry address buffer in F, the burst waiting in the spill
+   engine's address register in F and a burst issued in F, at most two of
+   these three because the buffer takes no burst in a cycle in which it
+   starts full, and a burst issued in F+1.
 #. No refill read of the queue is presented for the first time after the cycle
    of the failing response, and a read that was waiting then is withdrawn. A
    read whose ``ARVALID`` is already high in that cycle stays presented until
    it is accepted, because AXI does not let ``ARVALID`` fall before
-   ``ARREADY``, and its data is discarded as for a read in flight. In the three
+   ``ARREADY``, and its data is discarded as for a read in flight. In the four
    cycles after a failing write response of a spill burst, no refill read of
    any queue is presented for the first time.
 #. The packets that the spill engine has popped and not yet staged are

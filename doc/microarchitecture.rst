@@ -1179,14 +1179,19 @@ read has been accepted, and before the blocks ahead are freed, finds the count
 already cleared in the RAM, so the turn takes it off the lost count itself. The queue flags and commands
 (``sht_spill_flags``) are written through per-group copies of the queue number
 and flag values, so they land four cycles after a store, and the stored
-queue's work bit is held off until then. A spill read leaves in the cycle
-the walk forms it and is held in a register only while the cell buffer is not
-ready. The link of a pair comes back with its first cell, so the walk of a
-packet takes one cell buffer round trip, about four cycles, per pair of cells.
-A link that arrives is sent on as the next read in the same cycle, so the read
-request depends on the read data port. That path passes one level of logic,
-whose selects come from registers, and the read valid does not look at the
-ready.
+queue's work bit is held off until then. A spill read is formed by the walk
+and leaves from the read register in the next cycle, where it stays while the
+cell buffer is not ready, so no path runs from an input of the spill engine to
+its read request. The link of a pair comes back with its first cell, and a
+link that arrives is formed into the next read in the same cycle, so the walk
+of a packet takes one cell buffer round trip and one register cycle per pair
+of cells. When the last cell of a packet waits for its link, the walk parks
+it with its slot number and its packet's slot fields, takes the next packet
+at once and reads it meanwhile. The parked cell's link is the first link to
+arrive, and its read goes out ahead of the next packet's reads. Every read
+carries its slot in its tag and lands there, so cells are staged in queue
+order whatever order their reads took. One cell is parked at a time, and
+only when the block has a slot left after it.
 
 RAMs
 ----
@@ -1695,14 +1700,22 @@ registers in 183,198 cells) that exist at no full size.
      - 32 banks of 2,048 rows
      - ``NUM_BANKS`` 8, ``BANK_ROWS`` 512
      - 512 macros of 256 x 256 at full size
-   * - Queue manager
-     - 1,024 queues, 65,536 descriptors
-     - ``QUEUE_COUNT`` 1,024, ``DESC_COUNT`` 4,096
-     - over 0.6 mm\ :sup:`2` of macros at full size
    * - DRAM block manager
      - caches of 1,024 pointers
      - ``CACHE_ENTRIES`` 256
      - the release lays out the block cache at a reduced size
+
+The queue manager is laid out at its full size of 1,024 queues and 65,536
+descriptors, with 1,207 register-file macros, and ``make pnr`` does not
+complete it. At 35% core utilization its core is 994,336 um\ :sup:`2`, and
+the macros stand in 44 columns with channels of 14.3 um. Global placement
+took 21 minutes, and after placement the write data of the next-descriptor
+RAMs (``u_deq.g_slot[1].u_next``) missed setup by 4,360 ps, since each write
+net reaches macros across the core. The run was ended by a kill signal from
+the host, while its memory was nearly used up, 8 minutes into the clock tree
+and about 40 minutes after synthesis began. At 55% the macro
+columns would leave channels of 6.6 um, below the 10 um that their pin
+escapes are given, so the floorplan stopped there. No routed figure exists.
 
 Constraints
 ~~~~~~~~~~~

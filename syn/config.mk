@@ -15,7 +15,7 @@ export SDC_FILE = $(abspath $(SYN_DIR)/sht.sdc)
 
 # sizes: the units that are built smaller than at the top, as their parameters allow
 UNIT_PARAMS_cellbuf = NUM_BANKS=8 BANK_ROWS=512
-UNIT_PARAMS_qm = QUEUE_COUNT=1024 DESC_COUNT=4096
+UNIT_PARAMS_qm = QUEUE_COUNT=1024
 UNIT_PARAMS_regs = NUM_INIT_UNITS=4
 UNIT_PARAMS_dram_blk = CACHE_ENTRIES=256
 export VERILOG_TOP_PARAMS = $(subst =, ,$(UNIT_PARAMS_$(UNIT)))
@@ -62,6 +62,9 @@ ifdef HOLD_SLACK_MARGIN_$(UNIT)
 export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN_$(UNIT))
 endif
 CORE_UTILIZATION_refill = 35
+# The queue manager at 65,536 descriptors holds 1,207 register-file macros in 44 columns, in a
+# core about a millimetre wide. At 55% the columns would leave channels of 6.6 um, too narrow for
+# their pin escapes.
 CORE_UTILIZATION_qm = 35
 
 # The cell buffer's macros stand in rows instead, with eight 256 x 256 macros to a row. Its ports
@@ -71,10 +74,12 @@ CORE_UTILIZATION_cellbuf = 40.4
 CORE_ASPECT_RATIO_cellbuf = 1.625
 PLACE_PINS_ARGS_cellbuf = -exclude left:*
 
-# The spill read of the spill engine runs from port to port, and its slack falls as the clock tree
-# deepens, so the core is kept small enough for a tree of six levels. At 35% the tree had seven and
-# the path missed (with its logic still three levels deep), and at 50% the route did not close.
-CORE_UTILIZATION_spill = 45
+# The spill engine's 1,024-bit queue vectors cross its macro columns, which pass horizontal wires
+# on M6 alone. At 45% the global route kept 15,962 tracks of horizontal overflow over the middle
+# columns, most of it on the abandon-pending input and the write data, so the core is larger and
+# its ports keep off the left edge, filling the top and bottom at one per track.
+CORE_UTILIZATION_spill = 35
+PLACE_PINS_ARGS_spill = -exclude left:* -min_distance 1 -min_distance_in_tracks
 
 # The DRAM arbiter has 7,823 port bits, for the two 512-bit AXI data paths, so its core is sized
 # by its perimeter: ports take every track of three edges.

@@ -1258,19 +1258,20 @@ package sht_tb_pkg;
     int window_in_flight[$];
     int window_waiting[$];
 
-    // Scripted write responses. While hold_responses is set and no script
-    // runs, no response is offered. A script offers one response per cycle,
-    // oldest burst first: script_okay OKAY responses, then a failure of the
-    // oldest outstanding spill burst, then OKAY until none is left. AWREADY
-    // and WREADY stay high while it runs and for fast_after cycles more, except
-    // that with script_hold_aw AWREADY is low until the last OKAY response
-    // before the failure, so the write address path fills up before it.
+    // Scripted write responses and AW stalls. While hold_responses is set no
+    // response is offered, except that from cycle fail_at - okay_before one
+    // response per cycle is offered, oldest burst first: OKAY until fail_at,
+    // then a failure of the oldest outstanding spill burst of fail_queue, then
+    // OKAY until none is left. While aw_held is set AWREADY is low, until cycle
+    // aw_release_at. AWREADY and WREADY are high from either release for
+    // fast_after cycles, and while the responses run.
     bit hold_responses;
+    longint fail_at = -1;
+    int okay_before;
     bit script_run;
-    int script_okay;
-    bit script_failed;
-    bit script_hold_aw;
-    int fast_after = 8;
+    bit aw_held;
+    longint aw_release_at = -1;
+    int fast_after = 16;
     longint fast_until = -1;
     int window_block[$];
     longint window_cycle[$];
@@ -1553,29 +1554,35 @@ package sht_tb_pkg;
       return 2'b10;
     endfunction
 
-    function int script_pick();
+    function int oldest_response(bit failing);
       int oldest = -1;
-      if (script_okay == 0 && !script_failed) begin
-        foreach (b_queue[i])
-        if (b_queue[i].id < 32 && b_queue[i].block >= 0 && block_of.exists(b_queue[i].block) &&
-            !block_of[b_queue[i].block].abandoned &&
-            (fail_queue < 0 || writer_of(b_queue[i].block) == fail_queue) &&
-            (oldest < 0 || b_queue[i].issued < b_queue[oldest].issued))
-          oldest = i;
-        if (oldest >= 0) begin
-          b_queue[oldest].resp = 2'b10;
-          script_failed = 1;
+      foreach (b_queue[i])
+      if (!failing || (b_queue[i].id < 32 && b_queue[i].block >= 0 &&
+                       block_of.exists(b_queue[i].block) && !block_of[b_queue[i].block].abandoned &&
+                       (fail_queue < 0 || writer_of(b_queue[i].block) == fail_queue)))
+        if (oldest < 0 || b_queue[i].issued < b_queue[oldest].issued) oldest = i;
+      return oldest;
+    endfunction
+
+    function int script_pick();
+      int next;
+      if (fail_at >= 0 && cycle >= fail_at) begin
+        next = oldest_response(1'b1);
+        if (next >= 0) begin
+          b_queue[next].resp = 2'b10;
+          fail_at = -1;
           $display("dram cycle %0d: scripted failure of write ID %0d, block %0d burst %0d", cycle,
-                   b_queue[oldest].id, b_queue[oldest].block, b_queue[oldest].part);
-          return oldest;
+                   b_queue[next].id, b_queue[next].block, b_queue[next].part);
+          return next;
         end
       end
-      foreach (b_queue[i]) if (oldest < 0 || b_queue[i].issued < b_queue[oldest].issued) oldest = i;
-      if (oldest < 0) begin
+      if (fail_at >= 0 && cycle < fail_at - okay_before) return -1;
+      next = oldest_response(1'b0);
+      if (next < 0 && fail_at < 0) begin
         script_run = 0;
         fast_until = cycle + fast_after;
-      end else if (script_okay > 0) script_okay--;
-      return oldest;
+      end
+      return next;
     endfunction
 
     // a random ready burst that is the oldest of its ID, or -1
@@ -2478,6 +2485,9 @@ package sht_tb_pkg;
       write_bursts++;
       if (id < 32) begin
         spill_aw_first.push_back(aw_presented);
+        if ($test$plusargs("AW_TRACE"))
+          $display("aw trace %0d: presented %0d id %0d block %0d part %0d", cycle, aw_presented, id,
+                   block_index(addr), int'((addr - base) % 2048 / 512));
         tb_check(!write_busy[id], $sformatf("write ID %0d reused while outstanding", id));
         write_busy[id] = 1;
         spill_writes_out++;
@@ -2797,11 +2807,16 @@ package sht_tb_pkg;
 
         if (hold_read_for_error()) vif.arready = 1'b0;
         if (hold_write_for_error()) vif.awready = 1'b0;
-        if (script_run || cycle <= fast_until) begin
+        if (aw_held && aw_release_at >= 0 && cycle >= aw_release_at) begin
+          aw_held = 0;
+          fast_until = cycle + fast_after;
+        end
+        if ((script_run && (fail_at < 0 || cycle >= fail_at - okay_before)) || cycle <= fast_until)
+        begin
           vif.awready = 1'b1;
           vif.wready  = 1'b1;
         end
-        if (script_run && script_hold_aw && !script_failed && script_okay > 1) vif.awready = 1'b0;
+        if (aw_held) vif.awready = 1'b0;
 
         // a response stays offered until it is taken
         if (b_current < 0 && script_run) b_current = script_pick();

@@ -1790,42 +1790,53 @@ package sht_tb_tests_pkg;
         int latest = env.dram.bound_max_place;
         longint armed;
         longint failed;
-        int okay;
+        bit aw_stall = round % 2 == 1;
+        int okay = aw_stall ? 0 : okay_first + (round / 2) % 8;
+        int release_offset = (round / 2) % 8 - 3;
+        int bursts = env.dram.write_bursts;
+        longint moved = cycle;
+        string how;
 
-        // the spill engine stopped for lack of write IDs, the W channel empty,
-        // and time for the queue to stage the blocks that wait for an ID
+        // Responses held until the spill engine stops, for lack of write IDs
+        // or, in odd rounds, with AWREADY low after eight bursts are out. The
+        // W channel is then empty, and the queue has time to stage blocks.
         env.dram.hold_responses = 1;
         armed = cycle;
-        begin
-          int bursts = env.dram.write_bursts;
-          longint moved = cycle;
-          while (cycle - armed < READ_WAIT && (env.dram.spill_writes_out < 28 ||
-                 env.dram.aw_queue.size() > 0 || cycle - moved < 1500)) begin
-            @(negedge env.ctl.clk);
-            if (env.dram.write_bursts != bursts) begin
-              bursts = env.dram.write_bursts;
-              moved = cycle;
-            end
+        if (aw_stall) begin
+          while (env.dram.spill_writes_out < 8 && cycle - armed < READ_WAIT) @(negedge env.ctl.clk);
+          env.dram.aw_held = 1;
+          env.dram.aw_release_at = -1;
+        end
+        while (cycle - armed < READ_WAIT && ((!aw_stall && env.dram.spill_writes_out < 28) ||
+               env.dram.aw_queue.size() > 0 || cycle - moved < 1500)) begin
+          @(negedge env.ctl.clk);
+          if (env.dram.write_bursts != bursts || env.dram.w_beats != 0 && env.dram.aw_queue.size() > 0) begin
+            bursts = env.dram.write_bursts;
+            moved = cycle;
           end
         end
-        if (env.dram.spill_writes_out < 28 || env.dram.aw_queue.size() > 0) begin
-          tb_error($sformatf("round %0d: %0d spill writes outstanding after %0d cycles", round,
-                             env.dram.spill_writes_out, READ_WAIT));
+        if (env.dram.aw_queue.size() > 0 || (!aw_stall && env.dram.spill_writes_out < 28)) begin
+          tb_error($sformatf("round %0d: the spill engine did not stop within %0d cycles (%0d writes outstanding)",
+                             round, READ_WAIT, env.dram.spill_writes_out));
           env.dram.hold_responses = 0;
+          env.dram.aw_held = 0;
           continue;
         end
 
-        okay = okay_first + round % 8;
+        // one failing response in cycle F, OKAY ones before and after it
         env.dram.fail_queue = queues[0];
-        env.dram.script_okay = okay;
-        env.dram.script_hold_aw = round < 8;
-        env.dram.script_failed = 0;
+        env.dram.okay_before = okay;
+        env.dram.fail_at = cycle + 20;
+        if (aw_stall) env.dram.aw_release_at = env.dram.fail_at + release_offset;
         env.dram.script_run = 1;
         while (env.dram.script_run) @(negedge env.ctl.clk);
         env.dram.hold_responses = 0;
+        env.dram.aw_held = 0;
         env.dram.fail_queue = -1;
+        how = aw_stall ? $sformatf("AWREADY low until F%s%0d", release_offset < 0 ? "" : "+", release_offset) :
+            $sformatf("IDs held, %0d OKAY responses before F", okay);
         if (env.dram.window_cycle.size() == first) begin
-          tb_error($sformatf("round %0d: no spill write response failed", round));
+          tb_error($sformatf("round %0d (%s): no spill write response failed", round, how));
           continue;
         end
         failed = env.dram.window_cycle[first];
@@ -1841,8 +1852,8 @@ package sht_tb_tests_pkg;
         env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DRAM_LOST) | 32'(1 << IRQ_BRESP_ERR));
         env.wait_cycles(4000);
         if (env.dram.bound_checked > checked) reached++;
-        $display("round %0d: %0d OKAY responses (AWREADY %s) before the failing one at cycle %0d, %0d late first bursts of the abandoned segment, %0d blocks placed by the bound, latest place so far %0d",
-                 round, okay, env.dram.script_hold_aw ? "held low" : "high", failed, env.dram.bound_checked - checked,
+        $display("round %0d (%s): response failed at F = %0d, %0d late first bursts of the abandoned segment, %0d blocks placed by the bound, latest place so far %0d",
+                 round, how, failed, env.dram.bound_checked - checked,
                  env.dram.bound_placed_new - placed, env.dram.bound_max_place);
       end
       flooding = 0;

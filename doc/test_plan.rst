@@ -154,12 +154,19 @@ charge, and released by the last admitted copy to be launched or popped by the
 spill engine. In the view with every possible release, a copy frees the class
 only when every other copy still held is in the same view. A correction
 releases u cells per admitted copy from the queue and its charge, and u once
-from the class. ``FREE_CELLS`` counts the cells of a multicast packet once
-while two or more of its copies hold them. The model frees a packet's cells at
-its spill pop, while the spill engine frees each cell as it stages it, so the
-rest of a packet split across blocks, which waits with T while its queue
-spills, is taken off ``FREE_CELLS`` by the cells of it that the DRAM slave has
-not yet seen (as a range when the packet is multicast).
+from the class. A popped copy frees its descriptor and its class at the pop and
+moves to the DRAM counts, but it stays charged to its queue and to its minimum
+or pool until the spill engine reads its cells. The DRAM slave gives the model
+one read event per written block, with the cells of each copy in it, and the
+event is certain for decisions from the cycle of the AW handshake of the
+block's first burst. Until then the view with every possible release takes the
+copy's unread cells as released. The rest of a packet split across blocks
+therefore stays on ``QSTAT_ONCHIP`` and ``POOL_USED`` until its later block.
+Cells of an abandoned segment are released with the loss of their copies, and
+a refilled copy has read every cell before it lands. ``FREE_CELLS`` must equal
+65,536 less the cells held on chip by the counters, where a queued copy holds
+every cell and a popped copy its unread ones, and the cells of a multicast
+packet count once.
 
 A packet number leaves once per admitted copy. A copy is matched to the first
 copy of that number on the queue given in ``o_eg_tuser`` that has not yet
@@ -448,10 +455,32 @@ have staged that packet by then. A late block of the next segment must have
 been read back by the end of the test unless its own segment was abandoned as
 well. An undecided block is judged neither way, so a design that read a late
 block of the abandoned segment as the first block of the next segment would
-pass there unseen. The specification does not bound how long a late first
-burst may wait in the arbiter, so a late block of the abandoned segment that
-was issued too late is caught only when it holds a packet that came in after
-the response, or when it is read.
+pass there unseen.
+
+The specification bounds a late first burst by its place among the spill
+bursts (write IDs 0 to 31) first presented after the cycle F of the segment's
+first failing write response: a first burst of the abandoned segment is never
+later than the fourth. The slave keeps the cycle in which each spill burst was
+first presented and gives every late block its place, counting its own first
+burst. A late block placed in the abandoned segment by its contents, or later
+by a block of the queue, fails the run when its place is above 4. A late block
+past place 4 that its contents leave undecided is placed in the next segment by
+the bound, and the end-of-test check then requires it to have been read back,
+which a design that counts it lost with the abandoned segment never does. If
+that next segment is abandoned as well before the block is read, the block is
+reported as unconfirmed. A late block past place 4 whose queue is only a guess
+fails the run, because its segment cannot be decided. Late blocks within place
+4 that fit both segments stay undecided, because the specification allows
+either there. The end-of-test summary gives the late first bursts checked, the
+latest place seen, the blocks placed by the bound and the unconfirmed ones. A
+time bound in cycles is not checked, because the specification gives none
+while ``AWREADY`` or ``WREADY`` can be low.
+
+bresp_late_block places no first burst of an abandoned segment after its
+response at seeds 1 to 3, since all its late blocks start the next segment.
+bresp_bound_place reaches the bound: at seed 3 a first burst of the abandoned
+segment came at place 4, ten cycles after the response, with ``AWREADY`` held
+low until the cycle of the response.
 
 bresp_late_block shows late blocks of both kinds. At seeds 1 and 3 the first
 burst of a block that continues the abandoned segment's unfinished packet was

@@ -1726,20 +1726,21 @@ package sht_tb_tests_pkg;
   endclass
 
 
-  // Write responses held until every spill write ID is taken, then given back
-  // one per cycle with one failure after script OKAY responses, so that the
+  // Write responses held until the spill engine stops, then one failing
+  // response with AWREADY or the write IDs given back around it, so that the
   // spill engine issues bursts of the failing segment in the cycles around
-  // its failing response. One queue spills, with packets of up to 9,216
-  // bytes, so that a late block of the abandoned segment continues a packet
-  // of it and is placed by its contents.
+  // the response. Two queues spill packets of 1,500 to 9,216 bytes, so that a
+  // late block of the abandoned segment continues a packet of it and is
+  // placed by its contents.
   class test_bresp_bound_place extends test_bresp_refill_window;
     int okay_first = 4;
+    int expect_place = 1;
 
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
       queues = '{256, 0};
       load_gbps = '{90.0, 90.0};
-      rounds = 16;
+      rounds = 24;
     endfunction
 
     task automatic flood_long(int q, real gbps);
@@ -1763,6 +1764,7 @@ package sht_tb_tests_pkg;
       int reached = 0;
       void'($value$plusargs("ROUNDS=%d", rounds));
       void'($value$plusargs("OKAY_FIRST=%d", okay_first));
+      void'($value$plusargs("EXPECT_PLACE=%d", expect_place));
       env.firmware.standard_setup(30000);
       env.firmware.set_refill_pool(4096);
       env.firmware.set_dram(REGION_BASE, REGION_BLOCKS);
@@ -1790,16 +1792,18 @@ package sht_tb_tests_pkg;
         int latest = env.dram.bound_max_place;
         longint armed;
         longint failed;
-        bit aw_stall = round % 2 == 1;
-        int okay = aw_stall ? 0 : okay_first + (round / 2) % 8;
-        int release_offset = (round / 2) % 8 - 3;
+        bit aw_stall = round % 3 != 0;
+        int okay = aw_stall ? 0 : okay_first + (round / 3) % 8;
+        int release_offset = round % 4 - 2;
         int bursts = env.dram.write_bursts;
         longint moved = cycle;
         string how;
 
         // Responses held until the spill engine stops, for lack of write IDs
-        // or, in odd rounds, with AWREADY low after eight bursts are out. The
-        // W channel is then empty, and the queue has time to stage blocks.
+        // (every third round) or with AWREADY low after eight bursts are out.
+        // The W channel is then empty, and the queues have time to stage
+        // blocks. AWREADY is released from two cycles before the failing
+        // response to one after it.
         env.dram.hold_responses = 1;
         armed = cycle;
         if (aw_stall) begin
@@ -1872,13 +1876,13 @@ package sht_tb_tests_pkg;
                "BRESP_ERR_CNT %0d after %0d failing responses in %0d rounds", value,
                env.dram.write_errors, rounds));
 
-      // The case of the check is met when a first burst of an abandoned
-      // segment comes after its failing response. Place 4 itself needs two
-      // blocks issued back to back across the response, which these rounds
-      // do not produce, so the latest place is only reported.
+      // the check meets its case when a first burst of an abandoned segment
+      // comes after its failing response, at place EXPECT_PLACE or later
       $display("bound place: %0d of %0d rounds with a first burst of the abandoned segment after the failing response, latest at place %0d (bound %0d)",
                reached, rounds, env.dram.bound_max_place, env.dram.LATE_FIRST_BURST_PLACES);
-      tb_check(reached > 0, "no first burst of an abandoned segment came after its failing response");
+      tb_check(env.dram.bound_max_place >= expect_place, $sformatf(
+               "no first burst of an abandoned segment came at place %0d or later after its failing response (latest %0d)",
+               expect_place, env.dram.bound_max_place));
       env.finish_traffic();
     endtask
   endclass

@@ -794,6 +794,40 @@ Features and tests
        descriptor or headroom drop under the budget with headroom counted
        seven times
 
+Buffer budget check
+-------------------
+
+Every top-level test ends with a read of ``BUF_STALL_CNT``, which counts the
+cycles in which an ingress cell write waits at the cell buffer while fewer than
+two cells are free. The model computes the totals of the buffer budget for
+every configuration made active since the last reset, the reset values
+included: the four ``POOL_SIZE``, ``REFILL_POOL_SIZE``, ``MIN`` + 143 for every
+queue with a minimum, and every class's ``HEADROOM``. The limit is 65,536 cells
+less the 174 cells of the egress window. When every total is within the limit,
+the counter must read 0. A test whose configuration breaks the budget on
+purpose is named, with its reason, in ``budget_broken_reason`` of
+``dv/tb/sht_tb_tests_pkg.sv``. Its counter is printed and not judged. The
+check fails when a named test meets the budget, and when a test that is not
+named breaks it, so the list follows the configurations. The summary line of
+every run gives the largest total, the counter and the cycles in which an
+ingress beat was offered and refused.
+
+A reset clears the counter and the model's configurations, so the check covers
+the time from the last reset of the test, and stalls before a reset in the
+middle of a test are not counted. Each configuration is judged alone. Cells
+charged under a configuration and still held after a commit that lowers that
+term, while another term grows, are not bounded by the check.
+
+The tests that break the budget on purpose are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+BUDGET_BREAKERS
+
 Admission tests
 ---------------
 
@@ -1238,6 +1272,39 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        back-pressure, then port 4 held while it receives 120 Gb/s, so H stops
        at its target and the rest waits in DRAM. Counters with ``QSTAT_DRAM``
        and ``REFILL_POOL_USED`` at each drain and while the port is held
+   * - spill_refill_mixed with ``+HOLD_PORT=4``
+     - the same traffic with port 4 held from the start to the end of the
+       held phase, so the rest of a packet split across spill blocks waits
+       on chip at every quiescent point. At each of them, and at the end,
+       ``QSTAT_ONCHIP`` and ``POOL_USED`` must follow the spill read rule and
+       ``FREE_CELLS`` must equal 65,536 less the cells held on chip by the
+       counters, a shared cell once. The test prints both. A cell used by the
+       buffer outside every counter, or a counter released before its cells
+       are read, fails the counter check
+   * - spill_held_budget
+     - the buffer budget met exactly (65,362 cells): pool 1 sized by the
+       lossless pool rule for class 3 of every port (XOFF 1,000), headroom by
+       the formula at a pause delay of 1 us, a refill pool of 12,288 cells
+       and pool 0 taking the rest. Ports 0 to 3 are held by their credits,
+       and 64 lossy queues of their classes 0 and 1, spill enabled with a
+       ``REFILL_TARGET`` of 192, receive 9,216-byte packets at 360 Gb/s from
+       ingress port 4 for 60,000 cycles, with the DRAM model at half its
+       rate so that pool 0 fills. Beside them a lossless 5-to-1 incast from
+       ports 0, 1, 2, 3 and 5 runs into port 4 at line rate, each peer
+       stopping one pause delay after its XOFF, with egress class 3 of port
+       4 paused for 20,000 of every 25,000 cycles. Then the counters are
+       checked with the ports still held, the ports are released at four
+       times their line rate and the traffic drains. It fails when
+       ``BUF_STALL_CNT`` is not 0 at the end, when a lossless copy is dropped
+       or never leaves (``LOSSLESS_DROP_CNT``, the model and the egress
+       monitor), and on the conservation and counter checks of every
+       migration test. It prints the cycles in which ``o_in_tready`` was low
+       while a beat waited, the lowest ``FREE_CELLS`` and the highest
+       ``POOL_USED`` and ``REFILL_POOL_USED`` polled every 250 cycles. With
+       ``REFILL_POOL_SIZE`` at 4,096, the 64 queues' partly landed 9,216-byte
+       packets filled the refill pool and its drain went through the landing
+       loan one burst at a time, about 1,000 cycles per burst, so the refill
+       pool was raised to 12,288
    * - line_rate_64_spill, line_rate_65_spill, line_rate_66_spill
      - the load of line_rate_64, 65 or 66 on ports 0 to 4 with limits of 8,000
        cells, and packets of the same size at 30 Gb/s (``+LOSSY_GBPS=N``) to
@@ -1344,6 +1411,21 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        presented read stays presented, the model's count of lost copies and
        the end-of-test conservation judge the rest. ``+ROUNDS=N`` sets
        the number of rounds and ``+FLOOD=N`` floods N more cycles after them
+   * - bresp_bound_place
+     - queues 256 and 0 spill 1,500- to 9,216-byte packets at 90 Gb/s each.
+       Each of 24 rounds holds every write response until the spill engine
+       stops, for lack of write IDs (every third round) or with ``AWREADY``
+       held low after eight bursts are out, waits 1,500 cycles so that blocks
+       are staged, and then fails the oldest outstanding burst of queue 256
+       in cycle F. The ID rounds give back 4 to 11 OKAY responses, one per
+       cycle, just before F. The ``AWREADY`` rounds release ``AWREADY`` from
+       F - 2 to F + 1. The remaining responses follow, one per cycle, and
+       ``AWREADY`` and ``WREADY`` stay high for 16 cycles after. Each round
+       must end in one abandon with ``IRQ_STATUS.DRAM_LOST``. The place bound
+       of late first bursts is checked by the slave, and the test fails when
+       no first burst of an abandoned segment came at place ``+EXPECT_PLACE``
+       (1 unless given) or later. ``+AW_TRACE`` prints every spill AW
+       handshake with the cycle its address was first presented
    * - bresp_late_block
      - the queues, thresholds and flood of bresp_refill_window. After 20,000
        cycles twelve rounds take the queues in turn. A round holds

@@ -232,10 +232,10 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Item | Reason |
 |---|---|
 | Test `incast_then_steady` (top, seed 4) fails | at 24 Gb/s queue 0 still holds 506 cells (208 on chip, 298 in DRAM) 300,000 cycles after the incast, above its `SPILL_EXIT` of 500, and closes about 10,000 cycles later. The four queues' steady traffic alone takes 43.7 of the DRAM model's 44.5 bytes per cycle in full blocks (98% of its peak, against the 60% that the statement of work asks for spill plus refill), so the DRAM is busy in every cycle until the first exit and the backlog drains through what is left. Seeds 1, 3, 5 and 6 pass, and seed 4 passes with the DRAM model at 225 Gb/s (`+DRAM_GBPS=225`). The random start state does not change the result |
-| Split packet held on chip while its queue spills | the rest of a packet split across spill blocks stays on chip, already released from its queue and pool at the spill pop, until T holds a block's worth or refill has no written block of the segment left to read, as the specification's Spill section allows. While a spilling queue's port is held, up to one packet per spilling queue is outside the buffer budget of the specification (8 cells in `make test UNIT=top TEST=spill_refill_mixed SEED=1` with port 4 held). If the buffer runs out, ingress is held back and nothing is lost; the budget has not been changed to count these cells |
+| Split packet held on chip while its queue spills | the rest of a packet split across spill blocks stays on chip, already released from its queue and pool at the spill pop, until T holds a block's worth or refill has no written block of the segment left to read, as the specification's Spill section allows. While a spilling queue's port is held, up to one packet per spilling queue is outside the buffer budget of the specification (8 cells in `make test UNIT=top TEST=spill_refill_mixed SEED=1` with port 4 held). If the buffer runs out, ingress is held back and nothing is lost; the budget has not been changed to count these cells. The testbench's model keeps a popped copy charged to its queue and pool until the read event of the block that holds its cells, so on this design the counter checks fail wherever such a rest is unread at a quiescent point (`make test UNIT=top TEST=spill_refill_mixed SEED=1`: `QSTAT_ONCHIP[256]` 134 against 138 and `POOL_USED[0]` 143 against 151 with port 4 held, while `FREE_CELLS` agrees with the model) |
 | Queue order proof is bounded | `make formal` proves queue order, descriptor conservation and backlog reporting for the first 16 cycles after reset, a depth that holds a whole spill, close and splice of one queue while another is served; k-induction does not close without invariants that tie the shadow lists to the link RAM. Descriptor reuse and a third launch of a queue are checked in simulation only, and the stop flag, lossless modes and partial room of a spill pop are not driven by the harness |
 | Mutant 4 (ingress) waived | equivalent: the reset value it changes is never read, but its eqy proof no longer finishes within 20 minutes since the beat FIFO moved to RAM |
 | Multicast blocks in the testbench | a DRAM block of whole multicast packets that fits two spilling queues of one group is left undecided until the bus shows its queue (a candidate's copy leaving before the block is read back, its copy in another block, the block read out of a candidate's segment order, an admitted copy between two of the block's packets, or a header chain while the naming block is unread). When a copy leaves after the block was read, or a counter check comes first, the queue is guessed, and those copies get a weaker check and are left out of the certain part of the watermark bounds (10 of 14 such blocks in `make test UNIT=top TEST=mcast_lossless_spilling SEED=2`, 3 of 6 with seed 1, 1 of 8 with seed 3). Blocks that continue a packet are still guessed at once. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |
-| Late DRAM blocks in the testbench | a block whose first write burst reaches the port after its queue's failing response is placed by its contents. A block that fits both segments stays undecided and is judged neither way (none in the DRAM error tests), and because the specification bounds the arbiter's wait only as "a few cycles", a block of the abandoned segment issued after the two-cycle window is caught only when it holds a packet that came in after the response or is read. On this state `bresp_late_block` produces late blocks of the next segment only |
+| Late DRAM blocks in the testbench | a block whose first write burst reaches the port after its queue's failing response is placed by its contents, and its place among the spill bursts first presented after the response is checked against the specification's bound of 4. A late block within the bound that fits both segments stays undecided, as the specification allows either there. A late block past the bound that its contents leave undecided is taken as the next segment's and must be read back; when that segment is abandoned too before the block is read, the block is reported as unconfirmed. A late block past the bound whose queue is only a guess (a multicast block that fits two queues) fails the run as undecidable. No time bound in cycles is checked. `bresp_late_block` produces late blocks of the next segment only; `bresp_bound_place` reaches place 4 at seed 1 (`make test UNIT=top TEST=bresp_bound_place SEED=1`) and places 2 and 3 at seeds 2 and 3 |
 | `make pnr` fails | units are laid out one at a time. Ten units pass every check. `spill` at full size, at 45% core utilization, passed every check before its last turn change (WC setup +9.0 ps, BC hold +3.9 ps), but on this state its route ended with 1,508 DRC violations, as it did at 50% before, and a second run with two router threads instead of four ended with the same 1,508. The route DRC report was not read for their places. `cellbuf` (8 banks of 512 rows, macros in rows) routes with no DRC violation and is proved equal, but misses WC setup by 130.3 ps from `i_dqr_pair` through the late bank select to the data macros' write data, and by 68.5 ps from port to port (`i_dqr_pair` to `o_rfw_ready`). Closing it needs the dequeue read taken out of the same cycle's bank select (read data one cycle later), an interface change between the cell buffer and the dequeue, which was not made. `regs` (4 init units) routes clean and is proved equal but misses WC setup by 461.8 ps from `i_apb_paddr` through the read select of about 13,000 flop-register bits to `u_apb.prdata_r`; the fix needs a wait state on flop-register reads, which changes the APB timing of the specification. `sched` (256 queues) misses WC setup by 121.1 ps on a class shaper's 42-bit bucket update and BC hold by 1.1 ps at its deficit macro's write address, on the state before its last shaper change, which was not laid out. At full size the scheduler missed setup by 429 ps after global route and left 447 router DRC violations. Two or more attempts were made at each of these |
 | Synthesis timing | the full-size layout estimate misses 1.739 ns by 163 ps, on the scheduler's path from a held class byte count (`u_sched.u_class.hold_bytes_r`) to the launch queue number (`u_sched.out_qid_r`); earlier runs of the block missed by 39.5 to 314 ps or met by 21 ps as the scheduler changed. With ideal wires, before any buffering, the worst path is -5,632 ps, at the write pointers of the cell buffer's per-bank free FIFOs, and nine of the ten worst endpoints are there |

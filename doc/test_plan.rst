@@ -478,9 +478,11 @@ while ``AWREADY`` or ``WREADY`` can be low.
 
 bresp_late_block places no first burst of an abandoned segment after its
 response at seeds 1 to 3, since all its late blocks start the next segment.
-bresp_bound_place reaches the bound: at seed 3 a first burst of the abandoned
-segment came at place 4, ten cycles after the response, with ``AWREADY`` held
-low until the cycle of the response.
+bresp_bound_place reaches the bound at seed 1, where three rounds put a first
+burst of the abandoned segment at place 4, ten cycles after the response, each
+with ``AWREADY`` held low until the cycle of the response. The latest places at
+seeds 2 and 3 are 3 and 2. The list runs seed 1 with ``+EXPECT_PLACE=4``, so a
+change that no longer reaches the bound fails there.
 
 bresp_late_block shows late blocks of both kinds. At seeds 1 and 3 the first
 burst of a block that continues the abandoned segment's unfinished packet was
@@ -818,15 +820,10 @@ middle of a test are not counted. Each configuration is judged alone. Cells
 charged under a configuration and still held after a commit that lowers that
 term, while another term grows, are not bounded by the check.
 
-The tests that break the budget on purpose are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-BUDGET_BREAKERS
+No test of the list breaks the budget on purpose, so ``budget_broken_reason``
+names none. Read from the set-up of each test, every configuration stays
+within the limit, and spill_held_budget meets it exactly. The reset values
+(four pools of 12,288 cells and a refill pool of 4,096) total 53,248 cells.
 
 Admission tests
 ---------------

@@ -232,7 +232,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Item | Reason |
 |---|---|
 | Test `incast_then_steady` (top, seed 4) fails | at 24 Gb/s queue 0 still holds 506 cells (208 on chip, 298 in DRAM) 300,000 cycles after the incast, above its `SPILL_EXIT` of 500, and closes about 10,000 cycles later. The four queues' steady traffic alone takes 43.7 of the DRAM model's 44.5 bytes per cycle in full blocks (98% of its peak, against the 60% that the statement of work asks for spill plus refill), so the DRAM is busy in every cycle until the first exit and the backlog drains through what is left. Seeds 1, 3, 5 and 6 pass, and seed 4 passes with the DRAM model at 225 Gb/s (`+DRAM_GBPS=225`). The random start state does not change the result |
-| Split packet held on chip while its queue spills | the rest of a packet split across spill blocks stays on chip, already released from its queue and pool at the spill pop, until T holds a block's worth or refill has no written block of the segment left to read, as the specification's Spill section allows. While a spilling queue's port is held, up to one packet per spilling queue is outside the buffer budget of the specification (8 cells in `make test UNIT=top TEST=spill_refill_mixed SEED=1` with port 4 held). If the buffer runs out, ingress is held back and nothing is lost; the budget has not been changed to count these cells. The testbench's model keeps a popped copy charged to its queue and pool until the read event of the block that holds its cells, so on this design the counter checks fail wherever such a rest is unread at a quiescent point (`make test UNIT=top TEST=spill_refill_mixed SEED=1`: `QSTAT_ONCHIP[256]` 134 against 138 and `POOL_USED[0]` 143 against 151 with port 4 held, while `FREE_CELLS` agrees with the model) |
+| Split packet held on chip while its queue spills | the rest of a packet split across spill blocks stays on chip, already released from its queue and pool at the spill pop, until T holds a block's worth or refill has no written block of the segment left to read, as the specification's Spill section allows. While a spilling queue's port is held, up to one packet per spilling queue is outside the buffer budget of the specification (8 cells in `make test UNIT=top TEST=spill_refill_mixed SEED=1` with port 4 held). If the buffer runs out, ingress is held back and nothing is lost; the budget has not been changed to count these cells |
 | Queue order proof is bounded | `make formal` proves queue order, descriptor conservation and backlog reporting for the first 16 cycles after reset, a depth that holds a whole spill, close and splice of one queue while another is served; k-induction does not close without invariants that tie the shadow lists to the link RAM. Descriptor reuse and a third launch of a queue are checked in simulation only, and the stop flag, lossless modes and partial room of a spill pop are not driven by the harness |
 | Mutant 4 (ingress) waived | equivalent: the reset value it changes is never read, but its eqy proof no longer finishes within 20 minutes since the beat FIFO moved to RAM |
 | Multicast blocks in the testbench | a DRAM block of whole multicast packets that fits two spilling queues of one group is left undecided until the bus shows its queue (a candidate's copy leaving before the block is read back, its copy in another block, the block read out of a candidate's segment order, an admitted copy between two of the block's packets, or a header chain while the naming block is unread). When a copy leaves after the block was read, or a counter check comes first, the queue is guessed, and those copies get a weaker check and are left out of the certain part of the watermark bounds (10 of 14 such blocks in `make test UNIT=top TEST=mcast_lossless_spilling SEED=2`, 3 of 6 with seed 1, 1 of 8 with seed 3). Blocks that continue a packet are still guessed at once. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |

@@ -154,12 +154,19 @@ charge, and released by the last admitted copy to be launched or popped by the
 spill engine. In the view with every possible release, a copy frees the class
 only when every other copy still held is in the same view. A correction
 releases u cells per admitted copy from the queue and its charge, and u once
-from the class. ``FREE_CELLS`` counts the cells of a multicast packet once
-while two or more of its copies hold them. The model frees a packet's cells at
-its spill pop, while the spill engine frees each cell as it stages it, so the
-rest of a packet split across blocks, which waits with T while its queue
-spills, is taken off ``FREE_CELLS`` by the cells of it that the DRAM slave has
-not yet seen (as a range when the packet is multicast).
+from the class. A popped copy frees its descriptor and its class at the pop and
+moves to the DRAM counts, but it stays charged to its queue and to its minimum
+or pool until the spill engine reads its cells. The DRAM slave gives the model
+one read event per written block, with the cells of each copy in it, and the
+event is certain for decisions from the cycle of the AW handshake of the
+block's first burst. Until then the view with every possible release takes the
+copy's unread cells as released. The rest of a packet split across blocks
+therefore stays on ``QSTAT_ONCHIP`` and ``POOL_USED`` until its later block.
+Cells of an abandoned segment are released with the loss of their copies, and
+a refilled copy has read every cell before it lands. ``FREE_CELLS`` must equal
+65,536 less the cells held on chip by the counters, where a queued copy holds
+every cell and a popped copy its unread ones, and the cells of a multicast
+packet count once.
 
 A packet number leaves once per admitted copy. A copy is matched to the first
 copy of that number on the queue given in ``o_eg_tuser`` that has not yet
@@ -448,10 +455,34 @@ have staged that packet by then. A late block of the next segment must have
 been read back by the end of the test unless its own segment was abandoned as
 well. An undecided block is judged neither way, so a design that read a late
 block of the abandoned segment as the first block of the next segment would
-pass there unseen. The specification does not bound how long a late first
-burst may wait in the arbiter, so a late block of the abandoned segment that
-was issued too late is caught only when it holds a packet that came in after
-the response, or when it is read.
+pass there unseen.
+
+The specification bounds a late first burst by its place among the spill
+bursts (write IDs 0 to 31) first presented after the cycle F of the segment's
+first failing write response: a first burst of the abandoned segment is never
+later than the fourth. The slave keeps the cycle in which each spill burst was
+first presented and gives every late block its place, counting its own first
+burst. A late block placed in the abandoned segment by its contents, or later
+by a block of the queue, fails the run when its place is above 4. A late block
+past place 4 that its contents leave undecided is placed in the next segment by
+the bound, and the end-of-test check then requires it to have been read back,
+which a design that counts it lost with the abandoned segment never does. If
+that next segment is abandoned as well before the block is read, the block is
+reported as unconfirmed. A late block past place 4 whose queue is only a guess
+fails the run, because its segment cannot be decided. Late blocks within place
+4 that fit both segments stay undecided, because the specification allows
+either there. The end-of-test summary gives the late first bursts checked, the
+latest place seen, the blocks placed by the bound and the unconfirmed ones. A
+time bound in cycles is not checked, because the specification gives none
+while ``AWREADY`` or ``WREADY`` can be low.
+
+bresp_late_block places no first burst of an abandoned segment after its
+response at seeds 1 to 3, since all its late blocks start the next segment.
+bresp_bound_place reaches the bound at seed 1, where three rounds put a first
+burst of the abandoned segment at place 4, ten cycles after the response, each
+with ``AWREADY`` held low until the cycle of the response. The latest places at
+seeds 2 and 3 are 3 and 2. The list runs seed 1 with ``+EXPECT_PLACE=4``, so a
+change that no longer reaches the bound fails there.
 
 bresp_late_block shows late blocks of both kinds. At seeds 1 and 3 the first
 burst of a block that continues the abandoned segment's unfinished packet was
@@ -764,6 +795,35 @@ Features and tests
      - lossy copies fill their pool, then lossless multicast is held. No
        descriptor or headroom drop under the budget with headroom counted
        seven times
+
+Buffer budget check
+-------------------
+
+Every top-level test ends with a read of ``BUF_STALL_CNT``, which counts the
+cycles in which an ingress cell write waits at the cell buffer while fewer than
+two cells are free. The model computes the totals of the buffer budget for
+every configuration made active since the last reset, the reset values
+included: the four ``POOL_SIZE``, ``REFILL_POOL_SIZE``, ``MIN`` + 143 for every
+queue with a minimum, and every class's ``HEADROOM``. The limit is 65,536 cells
+less the 174 cells of the egress window. When every total is within the limit,
+the counter must read 0. A test whose configuration breaks the budget on
+purpose is named, with its reason, in ``budget_broken_reason`` of
+``dv/tb/sht_tb_tests_pkg.sv``. Its counter is printed and not judged. The
+check fails when a named test meets the budget, and when a test that is not
+named breaks it, so the list follows the configurations. The summary line of
+every run gives the largest total, the counter and the cycles in which an
+ingress beat was offered and refused.
+
+A reset clears the counter and the model's configurations, so the check covers
+the time from the last reset of the test, and stalls before a reset in the
+middle of a test are not counted. Each configuration is judged alone. Cells
+charged under a configuration and still held after a commit that lowers that
+term, while another term grows, are not bounded by the check.
+
+No test of the list breaks the budget on purpose, so ``budget_broken_reason``
+names none. Read from the set-up of each test, every configuration stays
+within the limit, and spill_held_budget meets it exactly. The reset values
+(four pools of 12,288 cells and a refill pool of 4,096) total 53,248 cells.
 
 Admission tests
 ---------------
@@ -1209,6 +1269,39 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        back-pressure, then port 4 held while it receives 120 Gb/s, so H stops
        at its target and the rest waits in DRAM. Counters with ``QSTAT_DRAM``
        and ``REFILL_POOL_USED`` at each drain and while the port is held
+   * - spill_refill_mixed with ``+HOLD_PORT=4``
+     - the same traffic with port 4 held from the start to the end of the
+       held phase, so the rest of a packet split across spill blocks waits
+       on chip at every quiescent point. At each of them, and at the end,
+       ``QSTAT_ONCHIP`` and ``POOL_USED`` must follow the spill read rule and
+       ``FREE_CELLS`` must equal 65,536 less the cells held on chip by the
+       counters, a shared cell once. The test prints both. A cell used by the
+       buffer outside every counter, or a counter released before its cells
+       are read, fails the counter check
+   * - spill_held_budget
+     - the buffer budget met exactly (65,362 cells): pool 1 sized by the
+       lossless pool rule for class 3 of every port (XOFF 1,000), headroom by
+       the formula at a pause delay of 1 us, a refill pool of 12,288 cells
+       and pool 0 taking the rest. Ports 0 to 3 are held by their credits,
+       and 64 lossy queues of their classes 0 and 1, spill enabled with a
+       ``REFILL_TARGET`` of 192, receive 9,216-byte packets at 360 Gb/s from
+       ingress port 4 for 60,000 cycles, with the DRAM model at half its
+       rate so that pool 0 fills. Beside them a lossless 5-to-1 incast from
+       ports 0, 1, 2, 3 and 5 runs into port 4 at line rate, each peer
+       stopping one pause delay after its XOFF, with egress class 3 of port
+       4 paused for 20,000 of every 25,000 cycles. Then the counters are
+       checked with the ports still held, the ports are released at four
+       times their line rate and the traffic drains. It fails when
+       ``BUF_STALL_CNT`` is not 0 at the end, when a lossless copy is dropped
+       or never leaves (``LOSSLESS_DROP_CNT``, the model and the egress
+       monitor), and on the conservation and counter checks of every
+       migration test. It prints the cycles in which ``o_in_tready`` was low
+       while a beat waited, the lowest ``FREE_CELLS`` and the highest
+       ``POOL_USED`` and ``REFILL_POOL_USED`` polled every 250 cycles. With
+       ``REFILL_POOL_SIZE`` at 4,096, the 64 queues' partly landed 9,216-byte
+       packets filled the refill pool and its drain went through the landing
+       loan one burst at a time, about 1,000 cycles per burst, so the refill
+       pool was raised to 12,288
    * - line_rate_64_spill, line_rate_65_spill, line_rate_66_spill
      - the load of line_rate_64, 65 or 66 on ports 0 to 4 with limits of 8,000
        cells, and packets of the same size at 30 Gb/s (``+LOSSY_GBPS=N``) to
@@ -1315,6 +1408,21 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        presented read stays presented, the model's count of lost copies and
        the end-of-test conservation judge the rest. ``+ROUNDS=N`` sets
        the number of rounds and ``+FLOOD=N`` floods N more cycles after them
+   * - bresp_bound_place
+     - queues 256 and 0 spill 1,500- to 9,216-byte packets at 90 Gb/s each.
+       Each of 24 rounds holds every write response until the spill engine
+       stops, for lack of write IDs (every third round) or with ``AWREADY``
+       held low after eight bursts are out, waits 1,500 cycles so that blocks
+       are staged, and then fails the oldest outstanding burst of queue 256
+       in cycle F. The ID rounds give back 4 to 11 OKAY responses, one per
+       cycle, just before F. The ``AWREADY`` rounds release ``AWREADY`` from
+       F - 2 to F + 1. The remaining responses follow, one per cycle, and
+       ``AWREADY`` and ``WREADY`` stay high for 16 cycles after. Each round
+       must end in one abandon with ``IRQ_STATUS.DRAM_LOST``. The place bound
+       of late first bursts is checked by the slave, and the test fails when
+       no first burst of an abandoned segment came at place ``+EXPECT_PLACE``
+       (1 unless given) or later. ``+AW_TRACE`` prints every spill AW
+       handshake with the cycle its address was first presented
    * - bresp_late_block
      - the queues, thresholds and flood of bresp_refill_window. After 20,000
        cycles twelve rounds take the queues in turn. A round holds

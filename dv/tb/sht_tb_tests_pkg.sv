@@ -1726,20 +1726,21 @@ package sht_tb_tests_pkg;
   endclass
 
 
-  // Write responses held until every spill write ID is taken, then given back
-  // one per cycle with one failure after script OKAY responses, so that the
+  // Write responses held until the spill engine stops, then one failing
+  // response with AWREADY or the write IDs given back around it, so that the
   // spill engine issues bursts of the failing segment in the cycles around
-  // its failing response. One queue spills, with packets of up to 9,216
-  // bytes, so that a late block of the abandoned segment continues a packet
-  // of it and is placed by its contents.
+  // the response. Two queues spill packets of 1,500 to 9,216 bytes, so that a
+  // late block of the abandoned segment continues a packet of it and is
+  // placed by its contents.
   class test_bresp_bound_place extends test_bresp_refill_window;
     int okay_first = 4;
+    int expect_place = 1;
 
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
       queues = '{256, 0};
       load_gbps = '{90.0, 90.0};
-      rounds = 16;
+      rounds = 24;
     endfunction
 
     task automatic flood_long(int q, real gbps);
@@ -1763,6 +1764,7 @@ package sht_tb_tests_pkg;
       int reached = 0;
       void'($value$plusargs("ROUNDS=%d", rounds));
       void'($value$plusargs("OKAY_FIRST=%d", okay_first));
+      void'($value$plusargs("EXPECT_PLACE=%d", expect_place));
       env.firmware.standard_setup(30000);
       env.firmware.set_refill_pool(4096);
       env.firmware.set_dram(REGION_BASE, REGION_BLOCKS);
@@ -1790,42 +1792,55 @@ package sht_tb_tests_pkg;
         int latest = env.dram.bound_max_place;
         longint armed;
         longint failed;
-        int okay;
+        bit aw_stall = round % 3 != 0;
+        int okay = aw_stall ? 0 : okay_first + (round / 3) % 8;
+        int release_offset = round % 4 - 2;
+        int bursts = env.dram.write_bursts;
+        longint moved = cycle;
+        string how;
 
-        // the spill engine stopped for lack of write IDs, the W channel empty,
-        // and time for the queue to stage the blocks that wait for an ID
+        // Responses held until the spill engine stops, for lack of write IDs
+        // (every third round) or with AWREADY low after eight bursts are out.
+        // The W channel is then empty, and the queues have time to stage
+        // blocks. AWREADY is released from two cycles before the failing
+        // response to one after it.
         env.dram.hold_responses = 1;
         armed = cycle;
-        begin
-          int bursts = env.dram.write_bursts;
-          longint moved = cycle;
-          while (cycle - armed < READ_WAIT && (env.dram.spill_writes_out < 28 ||
-                 env.dram.aw_queue.size() > 0 || cycle - moved < 1500)) begin
-            @(negedge env.ctl.clk);
-            if (env.dram.write_bursts != bursts) begin
-              bursts = env.dram.write_bursts;
-              moved = cycle;
-            end
+        if (aw_stall) begin
+          while (env.dram.spill_writes_out < 8 && cycle - armed < READ_WAIT) @(negedge env.ctl.clk);
+          env.dram.aw_held = 1;
+          env.dram.aw_release_at = -1;
+        end
+        while (cycle - armed < READ_WAIT && ((!aw_stall && env.dram.spill_writes_out < 28) ||
+               env.dram.aw_queue.size() > 0 || cycle - moved < 1500)) begin
+          @(negedge env.ctl.clk);
+          if (env.dram.write_bursts != bursts || env.dram.w_beats != 0 && env.dram.aw_queue.size() > 0) begin
+            bursts = env.dram.write_bursts;
+            moved = cycle;
           end
         end
-        if (env.dram.spill_writes_out < 28 || env.dram.aw_queue.size() > 0) begin
-          tb_error($sformatf("round %0d: %0d spill writes outstanding after %0d cycles", round,
-                             env.dram.spill_writes_out, READ_WAIT));
+        if (env.dram.aw_queue.size() > 0 || (!aw_stall && env.dram.spill_writes_out < 28)) begin
+          tb_error($sformatf("round %0d: the spill engine did not stop within %0d cycles (%0d writes outstanding)",
+                             round, READ_WAIT, env.dram.spill_writes_out));
           env.dram.hold_responses = 0;
+          env.dram.aw_held = 0;
           continue;
         end
 
-        okay = okay_first + round % 8;
+        // one failing response in cycle F, OKAY ones before and after it
         env.dram.fail_queue = queues[0];
-        env.dram.script_okay = okay;
-        env.dram.script_hold_aw = round < 8;
-        env.dram.script_failed = 0;
+        env.dram.okay_before = okay;
+        env.dram.fail_at = cycle + 20;
+        if (aw_stall) env.dram.aw_release_at = env.dram.fail_at + release_offset;
         env.dram.script_run = 1;
         while (env.dram.script_run) @(negedge env.ctl.clk);
         env.dram.hold_responses = 0;
+        env.dram.aw_held = 0;
         env.dram.fail_queue = -1;
+        how = aw_stall ? $sformatf("AWREADY low until F%s%0d", release_offset < 0 ? "" : "+", release_offset) :
+            $sformatf("IDs held, %0d OKAY responses before F", okay);
         if (env.dram.window_cycle.size() == first) begin
-          tb_error($sformatf("round %0d: no spill write response failed", round));
+          tb_error($sformatf("round %0d (%s): no spill write response failed", round, how));
           continue;
         end
         failed = env.dram.window_cycle[first];
@@ -1841,8 +1856,8 @@ package sht_tb_tests_pkg;
         env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DRAM_LOST) | 32'(1 << IRQ_BRESP_ERR));
         env.wait_cycles(4000);
         if (env.dram.bound_checked > checked) reached++;
-        $display("round %0d: %0d OKAY responses (AWREADY %s) before the failing one at cycle %0d, %0d late first bursts of the abandoned segment, %0d blocks placed by the bound, latest place so far %0d",
-                 round, okay, env.dram.script_hold_aw ? "held low" : "high", failed, env.dram.bound_checked - checked,
+        $display("round %0d (%s): response failed at F = %0d, %0d late first bursts of the abandoned segment, %0d blocks placed by the bound, latest place so far %0d",
+                 round, how, failed, env.dram.bound_checked - checked,
                  env.dram.bound_placed_new - placed, env.dram.bound_max_place);
       end
       flooding = 0;
@@ -1861,13 +1876,13 @@ package sht_tb_tests_pkg;
                "BRESP_ERR_CNT %0d after %0d failing responses in %0d rounds", value,
                env.dram.write_errors, rounds));
 
-      // The case of the check is met when a first burst of an abandoned
-      // segment comes after its failing response. Place 4 itself needs two
-      // blocks issued back to back across the response, which these rounds
-      // do not produce, so the latest place is only reported.
+      // the check meets its case when a first burst of an abandoned segment
+      // comes after its failing response, at place EXPECT_PLACE or later
       $display("bound place: %0d of %0d rounds with a first burst of the abandoned segment after the failing response, latest at place %0d (bound %0d)",
                reached, rounds, env.dram.bound_max_place, env.dram.LATE_FIRST_BURST_PLACES);
-      tb_check(reached > 0, "no first burst of an abandoned segment came after its failing response");
+      tb_check(env.dram.bound_max_place >= expect_place, $sformatf(
+               "no first burst of an abandoned segment came at place %0d or later after its failing response (latest %0d)",
+               expect_place, env.dram.bound_max_place));
       env.finish_traffic();
     endtask
   endclass

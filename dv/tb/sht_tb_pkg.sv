@@ -530,11 +530,20 @@ package sht_tb_pkg;
   endclass
 
   class sht_apb_driver;
+    // wait states of a flop-register read that is not refused
+    localparam int FLOP_READ_WAITS = 2;
+
     virtual sht_apb_if vif;
     int timeout_cycles = 20000;
     bit mirror = 1;
     bit tables_ready;
     int last_wait;
+    // cycle of the last transfer's first access cycle, in which a flop
+    // register read takes its value
+    longint last_taken;
+    // the next transfer's setup phase follows the last completing cycle
+    // with no idle cycle between
+    bit chain;
     longint last_commit_cycle;
     longint lost_blocks_read;
 
@@ -552,10 +561,33 @@ package sht_tb_pkg;
       vif.pprot = '0;
     endfunction
 
+    // wait states by register class: a refused transfer and a flop write
+    // complete in the first access cycle, a flop read in the third, and a
+    // table access after at least one wait state
+    function void check_waits(bit write, bit [19:0] addr, bit err, int waited);
+      string kind = write ? "write" : "read";
+      if (err || (addr < APB_QCFG_BASE && write)) begin
+        if (waited != 0)
+          tb_error($sformatf("%s of 0x%05h answered%s after %0d wait cycles, none expected", kind,
+                             addr, err ? " PSLVERR" : "", waited));
+      end else if (addr < APB_QCFG_BASE) begin
+        if (waited != FLOP_READ_WAITS)
+          tb_error($sformatf("read of flop register 0x%05h answered after %0d wait cycles, %0d expected",
+                             addr, waited, FLOP_READ_WAITS));
+      end else begin
+        if (waited < 1)
+          tb_error($sformatf("table %s of 0x%05h answered with no wait state", kind, addr));
+        if (tables_ready && waited > RAM_WINDOW_WAIT_MAX)
+          tb_error($sformatf("table access to 0x%05h took %0d wait cycles", addr, waited));
+      end
+    endfunction
+
     task automatic access (input bit write, input bit [19:0] addr, input bit [31:0] wdata,
                            input bit [3:0] strb, output bit [31:0] rdata, output bit err);
       int waited = 0;
-      @(negedge vif.clk);
+      string kind = write ? "write" : "read";
+      if (!chain) @(negedge vif.clk);
+      chain = 0;
       vif.psel = 1'b1;
       vif.penable = 1'b0;
       vif.pwrite = write;
@@ -563,10 +595,15 @@ package sht_tb_pkg;
       vif.pwdata = write ? wdata : 32'h0;
       vif.pstrb = write ? strb : 4'h0;
       vif.pprot = 3'b000;
+      @(posedge vif.clk);
+      if (vif.pready !== 1'b0)
+        tb_error($sformatf("PREADY %b in the setup phase of a %s of 0x%05h", vif.pready, kind, addr
+                 ));
       @(negedge vif.clk);
       vif.penable = 1'b1;
       forever begin
         @(posedge vif.clk);
+        if (waited == 0) last_taken = cycle;
         if (vif.pready === 1'b1) break;
         waited++;
         if (waited > timeout_cycles) begin
@@ -578,10 +615,9 @@ package sht_tb_pkg;
       rdata = vif.prdata;
       err = vif.pslverr;
       last_wait = waited;
-      if (addr < APB_QCFG_BASE && waited != 0)
-        tb_error($sformatf("flop register 0x%05h answered after %0d wait cycles", addr, waited));
-      if (addr >= APB_QCFG_BASE && tables_ready && waited > RAM_WINDOW_WAIT_MAX)
-        tb_error($sformatf("table access to 0x%05h took %0d wait cycles", addr, waited));
+      check_waits(write, addr, err, waited);
+      if (err && !write && rdata != 0)
+        tb_error($sformatf("read of 0x%05h answered PSLVERR with data 0x%08h", addr, rdata));
       @(negedge vif.clk);
       idle();
       if (!write && addr >= REG_QSTAT && addr < REG_MCAST) sht_model_qstat_read(cycle - 1);
@@ -2809,7 +2845,7 @@ package sht_tb_pkg;
       end
       for (int p = 0; p < 4; p++) begin
         apb.read(REG_POOL_WMARK + 20'(4 * p), low);
-        compare_wmark($sformatf("POOL_WMARK[%0d]", p), WMARK_POOL, p, cycle - 1, low);
+        compare_wmark($sformatf("POOL_WMARK[%0d]", p), WMARK_POOL, p, apb.last_taken, low);
       end
       $display("statistics cycle %0d: %s: %0d queues, %0d compared", cycle, where, queues,
                compared - before_compared);

@@ -87,8 +87,8 @@ package sht_tb_tests_pkg;
 
     // Reset for hold cycles with a packet's first beat offered, then start
     // an APB read of a flop register in the first cycle after reset. The
-    // beat must be refused and the read must complete in its first access
-    // cycle with the reset value. Until INIT_DONE the stream and the AXI
+    // beat must be refused and the read must complete after its two wait
+    // states with the reset value. Until INIT_DONE the stream and the AXI
     // master stay idle and a RAM-window access waits. The testbench and the
     // model restart with the block.
     task automatic reset_pulse(int hold, sht_packet first, bit table_first, output longint released,
@@ -147,18 +147,28 @@ package sht_tb_tests_pkg;
                "ports checked in %0d of the %0d reset cycles", tb_reset_cycles_checked - reset_checks,
                hold));
       tb_check(in_vif.tready === 1'b0, "ingress beat taken in the first cycle after reset");
+      tb_check(apb.vif.pready === 1'b0, $sformatf(
+               "PREADY %b in the setup phase started in the first cycle after reset",
+               apb.vif.pready));
       ingress.gap_percent = 0;
       ingress.first_accept = -1;
       send(first);
       ingress.manual = 0;
 
-      // the first access cycle completes; a late answer is still waited for
+      // two wait states, then the third access cycle completes with the
+      // reset value; a late answer is still waited for
       @(negedge ctl.clk);
       apb.vif.penable = 1'b1;
+      for (int wait_state = 0; wait_state < 2; wait_state++) begin
+        @(posedge ctl.clk);
+        tb_check(apb.vif.pready === 1'b0, $sformatf(
+                 "read of 0x%05h started in the first cycle after reset: PREADY %b in access cycle %0d, two wait states expected",
+                 addr, apb.vif.pready, wait_state + 1));
+      end
       @(posedge ctl.clk);
       tb_check(apb.vif.pready === 1'b1 && apb.vif.pslverr === 1'b0 && apb.vif.prdata === expected,
                $sformatf(
-               "read of 0x%05h started in the first cycle after reset: PREADY %b PSLVERR %b data 0x%08h, 0x%08h expected",
+               "read of 0x%05h started in the first cycle after reset: PREADY %b PSLVERR %b data 0x%08h in access cycle 3, 0x%08h expected",
                addr,
                apb.vif.pready,
                apb.vif.pslverr,
@@ -187,7 +197,7 @@ package sht_tb_tests_pkg;
       do begin
         apb.read(REG_STATUS, value);
         if (!value[0]) begin
-          init_seen = cycle;
+          init_seen = apb.last_taken + 1;
           tb_check(value == 32'h2, $sformatf("STATUS before INIT_DONE: 0x%08h", value));
           tb_check(table_done < 0, $sformatf(
                    "table read completed at cycle %0d, STATUS.INIT_DONE still clear at %0d",
@@ -520,8 +530,8 @@ package sht_tb_tests_pkg;
       tb_check(err, "write to ID was not refused");
       env.apb.access(1'b0, REG_ID, 32'h0, 4'h0, value, err);
       tb_check(value == BLOCK_ID, $sformatf("ID changed to 0x%08h by a write", value));
-      env.apb.access(1'b0, 20'h068, 32'h0, 4'h0, value, err);
-      tb_check(err && value == 0, $sformatf("unmapped 0x068 read 0x%08h, PSLVERR %0b", value, err));
+      env.apb.access(1'b0, 20'h06C, 32'h0, 4'h0, value, err);
+      tb_check(err && value == 0, $sformatf("unmapped 0x06C read 0x%08h, PSLVERR %0b", value, err));
       env.apb.access(1'b0, REG_ICLASS + 20'h10C, 32'h0, 4'h0, value, err);
       tb_check(!err, "ICLASS_USAGE[16] read refused");
       env.apb.access(1'b1, REG_ICLASS + 20'h10C, 32'h1, 4'hF, value, err);
@@ -532,6 +542,29 @@ package sht_tb_tests_pkg;
       env.apb.write(REG_WRED, 32'h0000_AB00, 4'b0010);
       env.apb.read(REG_WRED, value);
       tb_check(value == 32'h0000_AB34, $sformatf("WRED_MIN_TH after a byte write: 0x%08h", value));
+
+      // refused writes of every kind, then transfers back to back, each with
+      // the wait states of its class
+      env.apb.access(1'b1, REG_QSTAT + 20'h10, 32'h1, 4'hF, value, err);
+      tb_check(err, "write to QSTAT was not refused");
+      env.apb.access(1'b1, REG_STATS + 20'h10, 32'h1, 4'hF, value, err);
+      tb_check(err, "write to STATS was not refused");
+      env.apb.access(1'b1, 20'h06C, 32'h1, 4'hF, value, err);
+      tb_check(err, "write to the unmapped word 0x06C was not refused");
+      env.apb.write(REG_WRED, 32'h0000_0123);
+      env.apb.chain = 1;
+      env.apb.read(REG_WRED, value);
+      tb_check(value == 32'h0000_0123, $sformatf(
+               "WRED_MIN_TH read right after its write: 0x%08h", value));
+      env.apb.chain = 1;
+      env.apb.access(1'b0, 20'h06C, 32'h0, 4'h0, value, err);
+      tb_check(err && value == 0, $sformatf(
+               "unmapped 0x06C read right after a flop read 0x%08h, PSLVERR %0b", value, err));
+      env.apb.chain = 1;
+      env.apb.read(REG_ID, value);
+      tb_check(value == BLOCK_ID, $sformatf("ID read right after a refused read: 0x%08h", value));
+      env.apb.chain = 1;
+      env.apb.read(REG_QCFG + 20'h3FF0, value);
       env.apb.write(REG_WRED, 32'h0);
       env.apb.read(REG_QCFG + 20'h3FF0, value);
       tb_check(value == 0, $sformatf("QCFG_ADM[1023] after reset: 0x%08h", value));

@@ -1,5 +1,6 @@
 #include "sht_model_sched.h"
 
+#include <limits.h>
 #include <math.h>
 #include <stdint.h>
 #include <stdio.h>
@@ -12,14 +13,18 @@
 #define QUANTUM_ZERO 65536
 
 /* A packet is certainly in H from ENQUEUE_SPAN cycles after its last ingress
-   beat. Its launch comes before its first egress beat and not before the
-   port's returned credits, less PORT_CREDIT_INIT, cover the beats of the port's
-   packets up to and including it. Where credits are set so high that they
-   bound nothing, LAUNCH_SPAN cycles before the first egress beat is taken as
-   the earliest launch instead. */
+   beat. Its launch comes at least LAUNCH_EG_MIN cycles before its first egress
+   beat and not before CREDIT_LAT cycles after the return that lets the port's
+   returned credits, plus PORT_CREDIT_INIT, cover the beats of the port's
+   packets up to and including it. The floor is taken CREDIT_SLACK cycles
+   earlier than that. Where credits are set so high that they bound nothing,
+   LAUNCH_SPAN cycles before the first egress beat is taken as the earliest
+   launch instead. */
 #define ENQUEUE_SPAN 64
 #define LAUNCH_SPAN 4096
-#define CREDIT_SLACK 2
+#define LAUNCH_EG_MIN 9
+#define CREDIT_LAT 3
+#define CREDIT_SLACK 4
 #define PAUSE_LAT 2
 #define MAX_PRINTED 12
 
@@ -30,6 +35,7 @@ typedef struct {
   int port_shaper[NUM_PORTS];
   long long port_quantum[NUM_PORTS];
   long long port_rate[NUM_PORTS][2];
+  long long port_burst[NUM_PORTS][2];
   long long credit_init[NUM_PORTS];
   int qbase[NUM_ECLASS];
   int qcount[NUM_ECLASS];
@@ -37,6 +43,7 @@ typedef struct {
   int class_shaper[NUM_ECLASS];
   long long class_quantum[NUM_ECLASS];
   long long class_rate[NUM_ECLASS][2];
+  long long class_burst[NUM_ECLASS][2];
   int queue_strict[NUM_QUEUES];
   long long queue_quantum[NUM_QUEUES];
   int queue_class[NUM_QUEUES];
@@ -82,6 +89,8 @@ static long long *credit_times[NUM_PORTS];
 static long long credit_count[NUM_PORTS];
 static long long credit_size[NUM_PORTS];
 static long long port_beats[NUM_PORTS];
+static long long checked_beats[NUM_PORTS];
+static int credit_errors;
 
 static const char *level_name(int level);
 static void print_gaps(int level, int index, const span_list_t *l, long long from, long long to);
@@ -98,6 +107,8 @@ static void decode(sched_config_t *c) {
     c->port_quantum[i] = quantum_of(cfg >> 16);
     c->port_rate[i][SHT_RATE_CIR] = raw_flop[(0x160 + 4 * i) / 4] & 0xFFFFFFu;
     c->port_rate[i][SHT_RATE_PIR] = raw_flop[(0x180 + 4 * i) / 4] & 0xFFFFFFu;
+    c->port_burst[i][SHT_RATE_CIR] = raw_flop[(0x1A0 + 4 * i) / 4] & 0xFFFFFFu;
+    c->port_burst[i][SHT_RATE_PIR] = raw_flop[(0x1C0 + 4 * i) / 4] & 0xFFFFFFu;
     c->credit_init[i] = raw_flop[(0x140 + 4 * i) / 4] & 0xFFFFu;
   }
   for (i = 0; i < NUM_ECLASS; i++) {
@@ -110,6 +121,8 @@ static void decode(sched_config_t *c) {
     c->class_quantum[i] = quantum_of(cfg >> 16);
     c->class_rate[i][SHT_RATE_CIR] = raw_flop[(0x608 + 32 * i) / 4] & 0xFFFFFFu;
     c->class_rate[i][SHT_RATE_PIR] = raw_flop[(0x60C + 32 * i) / 4] & 0xFFFFFFu;
+    c->class_burst[i][SHT_RATE_CIR] = raw_flop[(0x610 + 32 * i) / 4] & 0xFFFFFFu;
+    c->class_burst[i][SHT_RATE_PIR] = raw_flop[(0x614 + 32 * i) / 4] & 0xFFFFFFu;
   }
   for (q = 0; q < NUM_QUEUES; q++) {
     c->queue_strict[q] = (int)((raw_mode[q] >> 8) & 1u);
@@ -147,7 +160,9 @@ void sht_sched_reset(void) {
     raw_flop[(0x140 + 4 * i) / 4] = 128;
     credit_count[i] = 0;
     port_beats[i] = 0;
+    checked_beats[i] = 0;
   }
+  credit_errors = 0;
   for (i = 0; i < NUM_ECLASS; i++) raw_flop[(0x604 + 32 * i) / 4] = 0x08000000u;
   config_count = 0;
   add_config(0);
@@ -213,11 +228,52 @@ void sht_sched_egress_start(int id, long long enqueued, long long first, int por
     port_beats[port] += (bytes + 127) / 128;
     needed = port_beats[port] - c->credit_init[port];
     if (needed > 0 && needed <= credit_count[port] &&
-        credit_times[port][needed - 1] - CREDIT_SLACK > p->launch_floor)
-      p->launch_floor = credit_times[port][needed - 1] - CREDIT_SLACK;
+        credit_times[port][needed - 1] + CREDIT_LAT - CREDIT_SLACK > p->launch_floor)
+      p->launch_floor = credit_times[port][needed - 1] + CREDIT_LAT - CREDIT_SLACK;
   }
   index_of_id[id] = packet_count;
   packet_count++;
+}
+
+/* largest PORT_CREDIT_INIT of a port in the configurations active from
+   cycle from to cycle to */
+static long long credit_init_max(int port, long long from, long long to) {
+  int first_config = config_index(from);
+  long long most = configs[first_config].credit_init[port];
+  int i;
+  for (i = first_config + 1; i < config_count && configs[i].start <= to; i++)
+    if (configs[i].credit_init[port] > most) most = configs[i].credit_init[port];
+  return most;
+}
+
+/* A packet of a port whose first egress beat is in cycle first was launched
+   by first - LAUNCH_EG_MIN, so the credits returned up to CREDIT_LAT cycles
+   before that, plus PORT_CREDIT_INIT, must cover the beats of the port's
+   packets up to and including it. Called at the last beat of every packet
+   and copy, in the port's order, with the beats sent. */
+int sht_sched_credit_check(int port, int beats, long long first) {
+  long long latest = first - LAUNCH_EG_MIN - CREDIT_LAT;
+  long long needed;
+  if (port < 0 || port >= NUM_PORTS) return 0;
+  checked_beats[port] += beats;
+  needed = checked_beats[port] - credit_init_max(port, first - LAUNCH_SPAN, first - LAUNCH_EG_MIN);
+  if (needed <= 0) return 0;
+  if (needed <= credit_count[port] && credit_times[port][needed - 1] <= latest) return 0;
+  credit_errors++;
+  if (credit_errors <= MAX_PRINTED) {
+    if (needed > credit_count[port])
+      printf("SCHED-ERROR port %d: packet with its first egress beat at cycle %lld needs %lld "
+             "returned credits, only %lld were returned\n",
+             port, first, needed, credit_count[port]);
+    else
+      printf("SCHED-ERROR port %d: packet with its first egress beat at cycle %lld needs credit "
+             "return %lld, which came at cycle %lld, after cycle %lld (launch at most %d cycles "
+             "before the first beat, returns counted %d cycles after them)\n",
+             port, first, needed, credit_times[port][needed - 1], latest, LAUNCH_EG_MIN,
+             CREDIT_LAT);
+    fflush(stdout);
+  }
+  return 1;
 }
 
 void sht_sched_egress_end(int id, long long last) {
@@ -652,6 +708,57 @@ int sht_sched_check_strict_launched(int level, int parent, long long from, long 
   return check_strict(level, parent, from, to, from, allowance, checked);
 }
 
+/* Over any span a shaped class or port launches at most its rate times the
+   span, plus its burst, plus one packet. The packets of one class or port are
+   launched in the order they leave, so the launches of packets i to j lie
+   within the launch floor of i and LAUNCH_EG_MIN cycles before the first
+   beat of j. Packets with their first beat in [from, to) and their floor in
+   the configuration of from are judged. */
+static int check_overshoot(int level, int index, int bucket, int config, long long from,
+                           long long to, double rate, long long burst) {
+  int *members = (int *)malloc((size_t)(packet_count > 0 ? packet_count : 1) * sizeof(int));
+  int n = 0;
+  int failed = 0;
+  int largest = 0;
+  double worst = -1e30;
+  int i, j;
+  for (i = 0; i < packet_count; i++) {
+    const sched_packet_t *p = &packets[i];
+    if (child_of(p, level) != index || p->first < from || p->first >= to) continue;
+    if (config_index(p->launch_floor) != config) continue;
+    members[n++] = i;
+    if (p->bytes > largest) largest = p->bytes;
+  }
+  for (i = 0; i < n; i++) {
+    long long bytes = 0;
+    for (j = i; j < n; j++) {
+      const sched_packet_t *a = &packets[members[i]];
+      const sched_packet_t *b = &packets[members[j]];
+      long long span = b->first - LAUNCH_EG_MIN - a->launch_floor + 1;
+      double allowed;
+      bytes += b->bytes;
+      if (span < 1) span = 1;
+      allowed = rate * (double)span + (double)burst + (double)largest;
+      if ((double)bytes - allowed > worst) worst = (double)bytes - allowed;
+      if ((double)bytes <= allowed) continue;
+      failed++;
+      if (failed <= MAX_PRINTED)
+        printf("SCHED-ERROR %s %d: packets %d to %d, %lld bytes, launched within cycles %lld to "
+               "%lld, above %s %.4f bytes per cycle times %lld cycles plus a burst of %lld and "
+               "a packet of %d (%.0f bytes)\n",
+               level_name(level), index, a->id, b->id, bytes, a->launch_floor,
+               b->first - LAUNCH_EG_MIN, bucket == SHT_RATE_CIR ? "CIR" : "PIR", rate, span,
+               burst, largest, allowed);
+    }
+  }
+  if (n > 0)
+    printf("overshoot: %s %d, %d packets, launched bytes less rate x span, burst and one packet "
+           "at most %.0f\n",
+           level_name(level), index, n, worst);
+  free(members);
+  return failed;
+}
+
 int sht_sched_check_rate(int level, int index, int bucket, long long from,
                          long long to, long long window, int *windows,
                          int *unsteady) {
@@ -659,6 +766,8 @@ int sht_sched_check_rate(int level, int index, int bucket, long long from,
   const sched_config_t *c = &configs[config];
   long long raw = level == SHT_LEVEL_PORT ? c->port_rate[index][bucket & 1]
                                           : c->class_rate[index][bucket & 1];
+  long long burst = level == SHT_LEVEL_PORT ? c->port_burst[index][bucket & 1]
+                                            : c->class_burst[index][bucket & 1];
   double rate = (double)raw / 65536.0;
   series_t series;
   span_list_t spans = {NULL, 0, 0};
@@ -700,6 +809,7 @@ int sht_sched_check_rate(int level, int index, int bucket, long long from,
            "windows of %lld cycles\n",
            level_name(level), index, bucket == SHT_RATE_CIR ? "CIR" : "PIR", rate, low, high,
            *windows, window);
+  failed += check_overshoot(level, index, bucket, config, from, to, rate, burst);
   fflush(stdout);
   free(starts);
   free(spans.items);

@@ -19,6 +19,7 @@ void sht_sched_credit(int port, long long cycle);
 void sht_sched_egress_start(int id, long long enqueued, long long first, int port,
                             int qid, int bytes);
 void sht_sched_egress_end(int id, long long last);
+int sht_sched_credit_check(int port, int beats, long long first);
 
 /* called by the scheduler tests */
 int sht_sched_backlogged(int level, int index, long long from, long long to);

@@ -991,6 +991,12 @@ package sht_tb_pkg;
   // the DRAM slave of the environment, told of every copy that leaves
   sht_dram_model dram_decoder;
 
+  import "DPI-C" function int sht_sched_credit_check(
+    int port,
+    int beats,
+    longint first
+  );
+
   // egress reassembly per port, payload checks, TREADY and credit pulses
   class sht_egress_env;
     sht_egress_cg coverage;
@@ -1166,6 +1172,10 @@ package sht_tb_pkg;
 
       if (vif.tlast) begin
         open[port] = 0;
+        if (sht_sched_credit_check(port, open_beats[port], open_first[port]) != 0)
+          tb_error($sformatf(
+                   "port %0d: packet with its first beat at cycle %0d launched before the credits returned could cover it",
+                   port, open_first[port]));
         packets_received++;
         port_packets[port]++;
         port_bytes[port] += open_bytes[port];

@@ -17,8 +17,8 @@
 #define NUM_GROUPS 256
 #define GROUP_ENTRIES 7
 #define REL_LAT_MAX 8
-#define LAUNCH_EG_MIN 8
-#define LAUNCH_EG_MAX 12
+#define LAUNCH_EG_MIN 9
+#define LAUNCH_EG_MAX 13
 #define UCAST_DEC_OFFSET 1
 #define MCAST_DEC_OFFSET 2
 #define LFSR_SEED 0xACE1u

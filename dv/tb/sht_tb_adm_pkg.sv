@@ -20,7 +20,7 @@ package sht_tb_adm_pkg;
   localparam int SPEC_ADM_LAT = 4;
   localparam int SPEC_XOFF_LAT_MAX = 8;
   localparam int SPEC_REL_LAT_MAX = 8;
-  localparam int SPEC_LAUNCH_EG_MIN = 8;
+  localparam int SPEC_LAUNCH_EG_MIN = 9;
   localparam int SPEC_UCAST_DEC_OFFSET = 1;
   localparam int SPEC_MCAST_DEC_OFFSET = 2;
   localparam int SPEC_FIRST_DEC_MAX = 8;

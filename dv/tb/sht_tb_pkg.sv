@@ -1004,9 +1004,11 @@ package sht_tb_pkg;
     bit open_interleaved[6];
     bit open_stalled[6];
     virtual sht_eg_if vif;
+    virtual sht_ctl_if ctl;
     sht_ledger ledger;
     sht_firmware firmware;
     sht_mac_model mac[6];
+    int unregistered_outputs;
     int tready_low_percent;
     bit [47:0] pause_vector;
     bit in_reset;
@@ -1199,11 +1201,28 @@ package sht_tb_pkg;
       foreach (open[p]) open[p] = 0;
     endfunction
 
+    // Inputs change at the falling edge only, so an output driven from a
+    // register holds from there to the rising edge. Reset edges are left
+    // out, because o_eg_tvalid follows i_rst_n directly.
+    function void check_registered(logic [1168:0] held, bit held_in_reset);
+      logic [1168:0] now = {vif.tvalid, vif.tlast, vif.tdest, vif.tuser, vif.tkeep, vif.tdata};
+      if (ctl == null || held_in_reset || ctl.rst_n !== 1'b1 || now === held) return;
+      unregistered_outputs++;
+      if (unregistered_outputs <= 10)
+        tb_error($sformatf(
+                 "egress outputs changed between the falling and the rising edge (TVALID %b to %b, TDEST %0d to %0d), so they are not driven from registers",
+                 held[1168], now[1168], held[1166:1164], now[1166:1164]));
+    endfunction
+
     task automatic run();
       bit [5:0] pulses;
       bit accept;
+      logic [1168:0] held;
+      bit held_in_reset;
       forever begin
         @(negedge vif.clk);
+        held = {vif.tvalid, vif.tlast, vif.tdest, vif.tuser, vif.tkeep, vif.tdata};
+        held_in_reset = ctl == null || ctl.rst_n !== 1'b1;
         vif.tready = (tready_low_percent == 0) || ($urandom_range(99) >= tready_low_percent);
         if (!vif.tready) sht_model_egress_stall(cycle);
         vif.pfc_pause = pause_vector;
@@ -1211,6 +1230,7 @@ package sht_tb_pkg;
         for (int p = 0; p < 6; p++) pulses[p] = mac[p].tick();
         vif.credit_return = pulses;
         @(posedge vif.clk);
+        check_registered(held, held_in_reset);
         for (int p = 0; p < 6; p++) if (pulses[p]) sht_model_credit(p, cycle);
         accept = vif.tvalid === 1'b1 && vif.tready === 1'b1;
         if (accept && !in_reset) beat(cycle);

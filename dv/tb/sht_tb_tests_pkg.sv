@@ -39,6 +39,7 @@ package sht_tb_tests_pkg;
       egress = new(eg_vif, ledger, firmware);
       dram = new(axi_vif);
       dram.ctl = ctl;
+      egress.ctl = ctl;
       dram.ledger = ledger;
       dram.firmware = firmware;
       counters = new(apb, firmware, eg_vif);

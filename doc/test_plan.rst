@@ -188,12 +188,13 @@ the cycle of its last ingress beat, its first and last egress beats and its
 bytes.
 
 A packet is taken as enqueued 64 cycles after its last ingress beat. Its
-launch comes before its first egress beat and no earlier than its launch floor.
-The floor is the cycle in which the port's returned credits, plus
+launch comes at least ``LAUNCH_EG_MIN`` cycles before its first egress beat and
+no earlier than its launch floor. The floor is ``CREDIT_LAT`` cycles after the
+credit return with which the port's returned credits, plus
 ``PORT_CREDIT_INIT``, first cover the beats of the port's packets up to and
-including this one, less two cycles. It is never earlier than 4,096 cycles
-before the first egress beat, which matters only where a test sets the credits
-so high that they bound nothing. A queue is certainly backlogged in a cycle
+including this one, less four cycles of margin. It is never earlier than 4,096
+cycles before the first egress beat, which matters only where a test sets the
+credits so high that they bound nothing. A queue is certainly backlogged in a cycle
 when its packets enqueued by then outnumber those whose floor has passed. A
 class or port is certainly backlogged when one of its queues is. The model
 learns a packet only when it leaves, so a check waits until the packets queued
@@ -241,6 +242,12 @@ queues are deep.
      - For every distinct 200,000-cycle window, the bytes of a certainly
        backlogged class or port must be within 1% of its ``CIR`` or ``PIR``
        times the window. The test states which pass applies
+   * - shaper bound
+     - In the span of the rate check, for every run of consecutive packets of
+       the class or port, the bytes must not exceed the rate times the cycles
+       from the launch floor of the first packet to ``LAUNCH_EG_MIN`` cycles
+       before the first beat of the last, plus the burst (``CBS`` or ``PBS``)
+       and the largest packet of the span
    * - pause
      - With ``i_pfc_pause[e]`` high from cycle r to cycle f - 1, no packet of
        lossless class e may have its launch floor at or after r + 2 and its
@@ -674,7 +681,9 @@ Features and tests
      - see Reset tests
    * - registers
      - smoke, reset_mid_traffic
-     - reset values, PSLVERR cases, byte strobes, refused COMMIT
+     - reset values, PSLVERR cases (refused writes to ``ID``, ``QSTAT``,
+       ``STATS`` and the unmapped word 0x06C), byte strobes, refused COMMIT,
+       transfers back to back with the wait states of their classes
    * - DWRR at the three levels
      - dwrr_shares, dwrr_shares_class, dwrr_shares_port, sched_small_quantum
      - byte shares of backlogged weighted children within 2% of their quanta
@@ -1404,11 +1413,21 @@ Port rules checked in every test
 * The beats of one port form whole packets, and the packets of one queue leave
   in ingress order with their bytes unchanged.
 * The beats sent to a port never exceed its initial credit plus the credits
-  returned.
+  returned. At the last beat of every packet, the credits returned up to
+  ``LAUNCH_EG_MIN`` + ``CREDIT_LAT`` cycles before its first beat, plus the
+  largest ``PORT_CREDIT_INIT`` active in the 4,096 cycles before it, must cover
+  the beats of the port's packets up to and including it.
+* Out of reset the egress outputs hold from the falling clock edge, at which
+  the testbench changes every input, to the next rising edge, as outputs
+  driven from registers do. A path from an internal register through logic to
+  an output is not seen at the ports.
 * ``o_pfc_xoff`` is low for every lossy class from 16 cycles after a commit,
   and follows the model's crossings of XOFF and XON within the windows above.
-* Flop registers answer with no wait state, and table accesses within 16 cycles
-  outside initialization and refresh.
+* ``o_apb_pready`` is low in the setup phase. A flop-register read that is not
+  refused completes with two wait states, a flop-register write and every
+  transfer answered with PSLVERR with none, and a table access with at least
+  one, and within 16 cycles outside initialization and refresh. A read answered
+  with PSLVERR returns 0.
 * The DRAM master keeps every valid low while spill is disabled, which
   includes the time before ``INIT_DONE``.
 * Every burst is INCR with eight beats of 64 bytes at a 512-byte aligned
@@ -2077,8 +2096,9 @@ APB read of a flop register (taken in turn from ``ID``, ``STATUS``,
 ``FREE_CELLS``, ``DESC_USED``, ``GLOBAL_CFG``, ``DESC_RESERVE``,
 ``POOL_SIZE[0]``, ``REFILL_POOL_SIZE``, ``PORT_CREDIT_INIT[1]`` and
 ``LEN_ERR_CNT``) starts in the first cycle after reset. The beat must be
-refused in that cycle and the read must complete in its first access cycle
-with the reset value. Until a read of ``STATUS`` shows ``INIT_DONE``, which
+refused in that cycle. ``o_apb_pready`` must be low in the setup phase and the
+first two access cycles, and the read must complete in the third with the
+reset value. Until a read of ``STATUS`` shows ``INIT_DONE``, which
 must come within 1,100 cycles, ``o_in_tready`` and every AXI valid stay low and
 ``STATUS`` reads 0x2. On alternate resets a read of a random entry of the
 ``QCFG``, ``QSTAT``, ``MCAST`` or statistics window follows, which must wait,

@@ -1089,6 +1089,11 @@ package sht_tb_pkg;
 
       if (!open[port]) begin
         int unsigned id = data[63:32];
+        int in_progress = 1;
+        foreach (open[other]) if (open[other]) in_progress++;
+        if (in_progress > 2)
+          tb_error($sformatf("port %0d starts a packet while %0d packets are in progress on other ports",
+                             port, in_progress - 1));
         open[port] = 1;
         open_id[port] = id;
         open_first[port] = now;

@@ -1410,8 +1410,9 @@ Port rules checked in every test
   low mask. ``o_eg_tuser`` is constant over a packet, and ``o_eg_tdest`` is
   the port of the queue's egress class in a configuration active at some
   cycle from the packet's earliest launch to its first beat.
-* The beats of one port form whole packets, and the packets of one queue leave
-  in ingress order with their bytes unchanged.
+* The beats of one port form whole packets, at most two packets are in
+  progress at once, and the packets of one queue leave in ingress order with
+  their bytes unchanged.
 * The beats sent to a port never exceed its initial credit plus the credits
   returned. At the last beat of every packet, the credits returned up to
   ``LAUNCH_EG_MIN`` + ``CREDIT_LAT`` cycles before its first beat, plus the

@@ -122,12 +122,12 @@ the same queue has left or the test has drained. The mark comes from
 
 Launches are not visible at the ports, so the model bounds every launch from
 the egress stream. A launch comes after the packet's last ingress beat and at
-least ``LAUNCH_EG_MIN`` (8) cycles before its first egress beat, so its release
+least ``LAUNCH_EG_MIN`` (9) cycles before its first egress beat, so its release
 is certain for a decision in cycle t when its first egress beat came in cycle
 t or earlier. Packets start on the egress stream in launch order. A packet that
-starts more than ``LAUNCH_EG_MAX`` (12) cycles after the last beat of every
+starts more than ``LAUNCH_EG_MAX`` (13) cycles after the last beat of every
 packet that started before it, with ``i_eg_tready`` high from that beat on, was
-launched no earlier than 12 cycles before its first beat, and so was every
+launched no earlier than 13 cycles before its first beat, and so was every
 packet that starts after it. The same bound holds at the current cycle for the
 packets that have not started. A release is possible when its launch can fall
 in cycles t - 7 to t - 1 within these bounds, the port's credits and its

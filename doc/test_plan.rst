@@ -1425,10 +1425,11 @@ Port rules checked in every test
 * ``o_pfc_xoff`` is low for every lossy class from 16 cycles after a commit,
   and follows the model's crossings of XOFF and XON within the windows above.
 * ``o_apb_pready`` is low in the setup phase. A flop-register read that is not
-  refused completes with two wait states, a flop-register write and every
-  transfer answered with PSLVERR with none, and a table access with at least
-  one, and within 16 cycles outside initialization and refresh. A read answered
-  with PSLVERR returns 0.
+  refused completes with two wait states, and a flop-register write and every
+  transfer answered with PSLVERR with none. A table access waits at least three
+  cycles. Outside initialization and refresh, an access to ``QCFG`` or
+  ``MCAST`` waits exactly three and a read of ``QSTAT`` or ``STATS`` at most 16.
+  A read answered with PSLVERR returns 0.
 * The DRAM master keeps every valid low while spill is disabled, which
   includes the time before ``INIT_DONE``.
 * Every burst is INCR with eight beats of 64 bytes at a 512-byte aligned

@@ -530,8 +530,10 @@ package sht_tb_pkg;
   endclass
 
   class sht_apb_driver;
-    // wait states of a flop-register read that is not refused
+    // wait states of a flop-register read that is not refused, and the
+    // fewest of a table access
     localparam int FLOP_READ_WAITS = 2;
+    localparam int TABLE_WAITS_MIN = 3;
 
     virtual sht_apb_if vif;
     int timeout_cycles = 20000;
@@ -561,11 +563,14 @@ package sht_tb_pkg;
       vif.pprot = '0;
     endfunction
 
-    // wait states by register class: a refused transfer and a flop write
-    // complete in the first access cycle, a flop read in the third, and a
-    // table access after at least one wait state
+    // Wait states by register class. A refused transfer and a flop write
+    // complete in the first access cycle and a flop read in the third. A table
+    // access completes three cycles after the first cycle from s + 1 in which
+    // the tables are free, exactly for QCFG and MCAST and up to 16 for QSTAT
+    // and STATS, so it waits at least three cycles even when that is unknown.
     function void check_waits(bit write, bit [19:0] addr, bit err, int waited);
       string kind = write ? "write" : "read";
+      bit exact_table = addr < REG_QSTAT || (addr >= REG_MCAST && addr < REG_STATS);
       if (err || (addr < APB_QCFG_BASE && write)) begin
         if (waited != 0)
           tb_error($sformatf("%s of 0x%05h answered%s after %0d wait cycles, none expected", kind,
@@ -574,11 +579,15 @@ package sht_tb_pkg;
         if (waited != FLOP_READ_WAITS)
           tb_error($sformatf("read of flop register 0x%05h answered after %0d wait cycles, %0d expected",
                              addr, waited, FLOP_READ_WAITS));
-      end else begin
-        if (waited < 1)
-          tb_error($sformatf("table %s of 0x%05h answered with no wait state", kind, addr));
-        if (tables_ready && waited > RAM_WINDOW_WAIT_MAX)
-          tb_error($sformatf("table access to 0x%05h took %0d wait cycles", addr, waited));
+      end else if (waited < TABLE_WAITS_MIN) begin
+        tb_error($sformatf("table %s of 0x%05h answered after %0d wait cycles, at least %0d expected",
+                           kind, addr, waited, TABLE_WAITS_MIN));
+      end else if (tables_ready && exact_table && waited != TABLE_WAITS_MIN) begin
+        tb_error($sformatf("table %s of 0x%05h with the tables free answered after %0d wait cycles, %0d expected",
+                           kind, addr, waited, TABLE_WAITS_MIN));
+      end else if (tables_ready && waited > RAM_WINDOW_WAIT_MAX) begin
+        tb_error($sformatf("table %s of 0x%05h with the tables free answered after %0d wait cycles, at most %0d expected",
+                           kind, addr, waited, RAM_WINDOW_WAIT_MAX));
       end
     endfunction
 

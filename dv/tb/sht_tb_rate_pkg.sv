@@ -177,9 +177,77 @@ package sht_tb_rate_pkg;
     endtask
   endclass
 
+  // Line rate on ports 0 to 4 with the egress stream stalled for the first
+  // 2,000 cycles of traffic, so every port starts the window with a backlog
+  // and runs of its own packets. Port 4 has a quantum of 8,192 and the others
+  // 2,048.
+  class test_line_rate_stall extends sht_mig_test;
+    localparam int STALL_CYCLES = 2000;
+    int size;
+
+    function new(string test_name, sht_env environment, int bytes);
+      super.new(test_name, environment);
+      size = bytes;
+    endfunction
+
+    virtual task body();
+      real load[6] = '{1.0, 1.0, 1.0, 1.0, 1.0, 0.0};
+      int sizes[$];
+      longint warmup = 8000;
+      longint window = 60000;
+      longint start_bytes[6];
+      longint end_bytes[6];
+      longint t0;
+      longint t1;
+      real total = 0.0;
+
+      sizes.push_back(size);
+      void'($value$plusargs("CYCLES=%d", window));
+      setup_standard(8000);
+      for (int p = 0; p < 6; p++)
+        env.apb.write(20'h120 + 20'(4 * p), {16'(p == 4 ? 8192 : 2048), 16'h0});
+      env.firmware.commit();
+
+      env.egress.tready_low_percent = 100;
+      fork
+        paced_traffic(warmup + window + 2000, load, sizes);
+      join_none
+      env.wait_cycles(STALL_CYCLES);
+      env.egress.tready_low_percent = 0;
+      env.wait_cycles(int'(warmup) - STALL_CYCLES);
+
+      t0 = cycle;
+      for (int p = 0; p < 6; p++) start_bytes[p] = env.egress.mac[p].drained_wire_bytes;
+      env.wait_cycles(int'(window));
+      t1 = cycle;
+      for (int p = 0; p < 6; p++) end_bytes[p] = env.egress.mac[p].drained_wire_bytes;
+      for (int p = 0; p < 5; p++) begin
+        real gbps = gbps_of(real'(end_bytes[p] - start_bytes[p]), t1 - t0);
+        total += gbps;
+        $display("throughput port %0d: %0.2f Gb/s on the wire (line rate %0.0f)", p, gbps,
+                 port_rate_gbps(p));
+      end
+      $display("throughput ports 0 to 4 after a stall of %0d cycles: %0.2f Gb/s over %0d cycles, ingress backlog %0d packets",
+               STALL_CYCLES, total, t1 - t0, env.ingress.pending());
+      tb_check(total >= 0.995 * 200.0, $sformatf(
+               "ports 0 to 4 egress %0.2f Gb/s below 200 Gb/s after the stall (tolerance 0.5%%)",
+               total));
+      wait fork;
+      env.finish_traffic();
+      expect_no_drops();
+    endtask
+  endclass
+
   function automatic sht_test create_rate_test(string name, sht_env env);
     test_line_rate_spill line_rate_spill;
+    test_line_rate_stall line_rate_stall;
     int size;
+    if (name.len() > 16 && name.substr(0, 15) == "line_rate_stall_") begin
+      size = name.substr(16, name.len() - 1).atoi();
+      if (size < 64 || size > 9216) return null;
+      line_rate_stall = new(name, env, size);
+      return line_rate_stall;
+    end
     if (name.len() <= 16) return null;
     if (name.substr(0, 9) != "line_rate_") return null;
     if (name.substr(name.len() - 6, name.len() - 1) != "_spill") return null;

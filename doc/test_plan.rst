@@ -658,6 +658,12 @@ Features and tests
      - line_rate_64, 65, 66, 129, 1500, 9216, mix
      - at least 199 Gb/s on the wire over the window (200 Gb/s less 0.5% for
        the MAC queues at the window edges), no drop
+   * - throughput after an egress stall
+     - line_rate_stall_129, line_rate_stall_257
+     - as the throughput row, with ``i_eg_tready`` low for the first 2,000
+       cycles of traffic, so that every port enters the window with a backlog
+       and serves runs of its own packets, and port 4 with a ``QUANTUM`` of
+       8,192 beside 2,048 on ports 0 to 3
    * - throughput with spill running
      - line_rate_64_spill, line_rate_65_spill, line_rate_66_spill
      - as the throughput row on ports 0 to 4 while three queues of port 5

@@ -547,11 +547,22 @@ package sht_tb_pkg;
   endclass
 
   class sht_apb_driver;
+    // wait states of a flop-register read that is not refused, and the
+    // fewest of a table access
+    localparam int FLOP_READ_WAITS = 2;
+    localparam int TABLE_WAITS_MIN = 3;
+
     virtual sht_apb_if vif;
     int timeout_cycles = 20000;
     bit mirror = 1;
     bit tables_ready;
     int last_wait;
+    // cycle of the last transfer's first access cycle, in which a flop
+    // register read takes its value
+    longint last_taken;
+    // the next transfer's setup phase follows the last completing cycle
+    // with no idle cycle between
+    bit chain;
     longint last_commit_cycle;
     longint lost_blocks_read;
 
@@ -569,10 +580,40 @@ package sht_tb_pkg;
       vif.pprot = '0;
     endfunction
 
+    // Wait states by register class. A refused transfer and a flop write
+    // complete in the first access cycle and a flop read in the third. A table
+    // access completes three cycles after the first cycle from s + 1 in which
+    // the tables are free, exactly for QCFG and MCAST and up to 16 for QSTAT
+    // and STATS, so it waits at least three cycles even when that is unknown.
+    function void check_waits(bit write, bit [19:0] addr, bit err, int waited);
+      string kind = write ? "write" : "read";
+      bit exact_table = addr < REG_QSTAT || (addr >= REG_MCAST && addr < REG_STATS);
+      if (err || (addr < APB_QCFG_BASE && write)) begin
+        if (waited != 0)
+          tb_error($sformatf("%s of 0x%05h answered%s after %0d wait cycles, none expected", kind,
+                             addr, err ? " PSLVERR" : "", waited));
+      end else if (addr < APB_QCFG_BASE) begin
+        if (waited != FLOP_READ_WAITS)
+          tb_error($sformatf("read of flop register 0x%05h answered after %0d wait cycles, %0d expected",
+                             addr, waited, FLOP_READ_WAITS));
+      end else if (waited < TABLE_WAITS_MIN) begin
+        tb_error($sformatf("table %s of 0x%05h answered after %0d wait cycles, at least %0d expected",
+                           kind, addr, waited, TABLE_WAITS_MIN));
+      end else if (tables_ready && exact_table && waited != TABLE_WAITS_MIN) begin
+        tb_error($sformatf("table %s of 0x%05h with the tables free answered after %0d wait cycles, %0d expected",
+                           kind, addr, waited, TABLE_WAITS_MIN));
+      end else if (tables_ready && waited > RAM_WINDOW_WAIT_MAX) begin
+        tb_error($sformatf("table %s of 0x%05h with the tables free answered after %0d wait cycles, at most %0d expected",
+                           kind, addr, waited, RAM_WINDOW_WAIT_MAX));
+      end
+    endfunction
+
     task automatic access (input bit write, input bit [19:0] addr, input bit [31:0] wdata,
                            input bit [3:0] strb, output bit [31:0] rdata, output bit err);
       int waited = 0;
-      @(negedge vif.clk);
+      string kind = write ? "write" : "read";
+      if (!chain) @(negedge vif.clk);
+      chain = 0;
       vif.psel = 1'b1;
       vif.penable = 1'b0;
       vif.pwrite = write;
@@ -580,10 +621,15 @@ package sht_tb_pkg;
       vif.pwdata = write ? wdata : 32'h0;
       vif.pstrb = write ? strb : 4'h0;
       vif.pprot = 3'b000;
+      @(posedge vif.clk);
+      if (vif.pready !== 1'b0)
+        tb_error($sformatf("PREADY %b in the setup phase of a %s of 0x%05h", vif.pready, kind, addr
+                 ));
       @(negedge vif.clk);
       vif.penable = 1'b1;
       forever begin
         @(posedge vif.clk);
+        if (waited == 0) last_taken = cycle;
         if (vif.pready === 1'b1) break;
         waited++;
         if (waited > timeout_cycles) begin
@@ -595,10 +641,9 @@ package sht_tb_pkg;
       rdata = vif.prdata;
       err = vif.pslverr;
       last_wait = waited;
-      if (addr < APB_QCFG_BASE && waited != 0)
-        tb_error($sformatf("flop register 0x%05h answered after %0d wait cycles", addr, waited));
-      if (addr >= APB_QCFG_BASE && tables_ready && waited > RAM_WINDOW_WAIT_MAX)
-        tb_error($sformatf("table access to 0x%05h took %0d wait cycles", addr, waited));
+      check_waits(write, addr, err, waited);
+      if (err && !write && rdata != 0)
+        tb_error($sformatf("read of 0x%05h answered PSLVERR with data 0x%08h", addr, rdata));
       @(negedge vif.clk);
       idle();
       if (!write && addr >= REG_QSTAT && addr < REG_MCAST) sht_model_qstat_read(cycle - 1);
@@ -972,6 +1017,12 @@ package sht_tb_pkg;
   // the DRAM slave of the environment, told of every copy that leaves
   sht_dram_model dram_decoder;
 
+  import "DPI-C" function int sht_sched_credit_check(
+    int port,
+    int beats,
+    longint first
+  );
+
   // egress reassembly per port, payload checks, TREADY and credit pulses
   class sht_egress_env;
     sht_egress_cg coverage;
@@ -979,9 +1030,11 @@ package sht_tb_pkg;
     bit open_interleaved[6];
     bit open_stalled[6];
     virtual sht_eg_if vif;
+    virtual sht_ctl_if ctl;
     sht_ledger ledger;
     sht_firmware firmware;
     sht_mac_model mac[6];
+    int unregistered_outputs;
     int tready_low_percent;
     bit [47:0] pause_vector;
     bit in_reset;
@@ -1062,6 +1115,11 @@ package sht_tb_pkg;
 
       if (!open[port]) begin
         int unsigned id = data[63:32];
+        int in_progress = 1;
+        foreach (open[other]) if (open[other]) in_progress++;
+        if (in_progress > 2)
+          tb_error($sformatf("port %0d starts a packet while %0d packets are in progress on other ports",
+                             port, in_progress - 1));
         open[port] = 1;
         open_id[port] = id;
         open_first[port] = now;
@@ -1147,6 +1205,10 @@ package sht_tb_pkg;
 
       if (vif.tlast) begin
         open[port] = 0;
+        if (sht_sched_credit_check(port, open_beats[port], open_first[port]) != 0)
+          tb_error($sformatf(
+                   "port %0d: packet with its first beat at cycle %0d launched before the credits returned could cover it",
+                   port, open_first[port]));
         packets_received++;
         port_packets[port]++;
         port_bytes[port] += open_bytes[port];
@@ -1170,11 +1232,28 @@ package sht_tb_pkg;
       foreach (open[p]) open[p] = 0;
     endfunction
 
+    // Inputs change at the falling edge only, so an output driven from a
+    // register holds from there to the rising edge. Reset edges are left
+    // out, because o_eg_tvalid follows i_rst_n directly.
+    function void check_registered(logic [1168:0] held, bit held_in_reset);
+      logic [1168:0] now = {vif.tvalid, vif.tlast, vif.tdest, vif.tuser, vif.tkeep, vif.tdata};
+      if (ctl == null || held_in_reset || ctl.rst_n !== 1'b1 || now === held) return;
+      unregistered_outputs++;
+      if (unregistered_outputs <= 10)
+        tb_error($sformatf(
+                 "egress outputs changed between the falling and the rising edge (TVALID %b to %b, TDEST %0d to %0d), so they are not driven from registers",
+                 held[1168], now[1168], held[1166:1164], now[1166:1164]));
+    endfunction
+
     task automatic run();
       bit [5:0] pulses;
       bit accept;
+      logic [1168:0] held;
+      bit held_in_reset;
       forever begin
         @(negedge vif.clk);
+        held = {vif.tvalid, vif.tlast, vif.tdest, vif.tuser, vif.tkeep, vif.tdata};
+        held_in_reset = ctl == null || ctl.rst_n !== 1'b1;
         vif.tready = (tready_low_percent == 0) || ($urandom_range(99) >= tready_low_percent);
         if (!vif.tready) sht_model_egress_stall(cycle);
         vif.pfc_pause = pause_vector;
@@ -1182,6 +1261,7 @@ package sht_tb_pkg;
         for (int p = 0; p < 6; p++) pulses[p] = mac[p].tick();
         vif.credit_return = pulses;
         @(posedge vif.clk);
+        check_registered(held, held_in_reset);
         for (int p = 0; p < 6; p++) if (pulses[p]) sht_model_credit(p, cycle);
         accept = vif.tvalid === 1'b1 && vif.tready === 1'b1;
         if (accept && !in_reset) beat(cycle);
@@ -2957,7 +3037,7 @@ package sht_tb_pkg;
       end
       for (int p = 0; p < 4; p++) begin
         apb.read(REG_POOL_WMARK + 20'(4 * p), low);
-        compare_wmark($sformatf("POOL_WMARK[%0d]", p), WMARK_POOL, p, cycle - 1, low);
+        compare_wmark($sformatf("POOL_WMARK[%0d]", p), WMARK_POOL, p, apb.last_taken, low);
       end
       $display("statistics cycle %0d: %s: %0d queues, %0d compared", cycle, where, queues,
                compared - before_compared);

@@ -848,16 +848,21 @@ same way, before its RTL was written.
      - Each of them is a one-entry register, whose ready is its empty flag or
        its own departure, formed from registered state. Every ready is listed
        with its registers (Cell buffer).
-     - the cell buffer layout's port-to-port group (not yet read, see the
-       known issues)
+     - ``make pnr PNR_UNITS="cellbuf deq"`` passes for the cell buffer, with
+       the worst path of every group, paths between ports among them; a
+       search of the routed netlist for a combinational path from an input
+       to an output, with registers and RAM macros as cuts (a yosys selection
+       run by hand, no make target), found none
    * - K5
      - ``o_eg_tvalid`` is a register ANDed with ``i_rst_n``, a path from input to
        output that synthesis of the unplaced netlist leaves untimed.
      - low
      - Named as the one exception in Egress stream and Dequeue, timed by the
        layout.
-     - the dequeue layout's port-to-port group (not yet read, see the known
-       issues); deq unit tests check that no other egress output moves with
+     - ``make pnr PNR_UNITS="cellbuf deq"`` passes for the dequeue; the same
+       search of its routed netlist finds ``o_eg_tvalid`` as the one egress
+       output reached from an input, besides the read request to the cell
+       buffer; deq unit tests check that no other egress output moves with
        an input within a cycle (passed)
    * - K6
      - The strict-port rule said the lower beats ahead of a waking strict port

@@ -46,8 +46,8 @@ one 575 MHz clock, and the reference flow is ASAP7.
   pools, static and dynamic thresholds, PFC headroom with XOFF/XON hysteresis (headroom released
   first), WRED with ECN marking, the refill pool with its landing reserve, per-queue and per-class DRAM
   counts, and the whole counter transition table.
-- Cell buffer of 65,536 cells in 32 single-port banks with per-bank free FIFOs, reference counts and a
-  late five-to-three bank select, plus a spill read, a refill write, a refill free and commit links.
+- Cell buffer of 65,536 cells in 32 single-port banks with per-bank free FIFOs, reference counts, a
+  registered dequeue read and a late six-to-three bank select, plus a spill read, a refill write, a refill free and commit links.
 - Queue manager with 65,536 descriptors, the H and T lists of every queue, conditional spill pops
   checked against the engine's room and the active lossless modes, close, splice and abandon, refill
   appends, and same-queue bypass on both sides.

@@ -195,9 +195,9 @@ module sht_cellbuf
   // the first cycle of a reset is dropped by the reset of both sides.
   // A one-bank ingress pair is taken only in turn cycles, where no read is accepted, because its
   // second cell is written in the cycle the read would execute.
-  assign dqr_ready = init_done_r && !(dqr_valid_r && dqr_one_bank_r) && !(one_bank_ok && turn_r);
+  assign dqr_ready   = init_done_r && !(dqr_valid_r && dqr_one_bank_r) && !(one_bank_ok && turn_r);
   assign o_dqr_ready = dqr_ready;
-  assign dq_accept = i_dqr_valid && dqr_ready;
+  assign dq_accept   = i_dqr_valid && dqr_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -723,7 +723,9 @@ module sht_cellbuf
   a_refill_avoids_mate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (rfw_fire && i_rfw_mate_valid) |-> (pick_rfw.bank != i_rfw_mate.bank)
-      || ($countones(u_sel.alive) == 1))
+      || ($countones(
+      u_sel.alive
+  ) == 1))
   else $error("sht_cellbuf: refill cell placed in its mate's bank beside another survivor");
   // packet sequence seen by the link logic
   logic pkt_open_r;

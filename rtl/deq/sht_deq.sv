@@ -357,9 +357,9 @@ module sht_deq
 
   // Skid store. The egress register is its head and loads when empty or accepted, from the fifo
   // or, with the fifo empty, straight from the returning beat, so no cycle is added.
-  assign skid_pop = o_eg_tvalid && i_eg_tready;
-  assign out_load = !eg_valid_r || skid_pop;
-  assign store_pop = out_load && !skid_empty;
+  assign skid_pop   = o_eg_tvalid && i_eg_tready;
+  assign out_load   = !eg_valid_r || skid_pop;
+  assign store_pop  = out_load && !skid_empty;
   assign store_push = i_dqd_valid && !(out_load && skid_empty);
   assign skid_count = SKID_CW'(store_count) + SKID_CW'(eg_valid_r);
 

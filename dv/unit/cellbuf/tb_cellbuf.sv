@@ -503,10 +503,10 @@ module tb_cellbuf;
         bit two;
         bit eop;
         bit dqr_low;
-        pkt  = pend_pkt.pop_front();
+        pkt = pend_pkt.pop_front();
         beat = pend_data.pop_front();
-        two  = pend_two.pop_front();
-        eop  = pend_eop.pop_front();
+        two = pend_two.pop_front();
+        eop = pend_eop.pop_front();
         dqr_low = pend_dqr_low.pop_front();
         if (inw_pair.two != two) begin
           fail($sformatf("pair two %0d, written %0d", inw_pair.two, two));
@@ -578,8 +578,8 @@ module tb_cellbuf;
           if (rf_fired_single) begin
             beside_mate++;
           end else begin
-            fail($sformatf("refill cell %h in the bank of its landed mate %h", rfw_cell,
-                           rf_fired_mate));
+            fail($sformatf(
+                 "refill cell %h in the bank of its landed mate %h", rfw_cell, rf_fired_mate));
           end
         end
       end
@@ -706,11 +706,11 @@ module tb_cellbuf;
         logic [CELL_DATA_W-1:0] high;
         bit two;
         logic [DQ_TAG_W-1:0] tag;
-        due = exp_due.pop_front();
-        low = exp_low.pop_front();
+        due  = exp_due.pop_front();
+        low  = exp_low.pop_front();
         high = exp_high.pop_front();
-        two = exp_two.pop_front();
-        tag = exp_tag.pop_front();
+        two  = exp_two.pop_front();
+        tag  = exp_tag.pop_front();
         if (due != cycle) begin
           fail($sformatf("read data at cycle %0d, due %0d", cycle, due));
         end

@@ -444,10 +444,10 @@ module tb_deq #(
 
     // cell buffer returns, the link a cycle ahead of the data
     dqd_valid = 1'b0;
-    dqd_data  = 'x;
-    dqd_tag   = 'x;
+    dqd_data = 'x;
+    dqd_tag = 'x;
     dql_valid = 1'b0;
-    dql_next  = 'x;
+    dql_next = 'x;
     if (ret_valid.size() != 0) begin
       bit valid;
       valid = ret_valid.pop_front();
@@ -530,7 +530,7 @@ module tb_deq #(
       launched++;
     end
 
-    eg_tready = $urandom_range(99) < ready_pct;
+    eg_tready  = $urandom_range(99) < ready_pct;
     ready_prev = ready;
 
     #1;
@@ -620,11 +620,11 @@ module tb_deq #(
       end
     end
     hold_check = eg_tvalid && !eg_tready;
-    held_data  = eg_tdata;
-    held_keep  = eg_tkeep;
-    held_last  = eg_tlast;
-    held_dest  = eg_tdest;
-    held_user  = eg_tuser;
+    held_data = eg_tdata;
+    held_keep = eg_tkeep;
+    held_last = eg_tlast;
+    held_dest = eg_tdest;
+    held_user = eg_tuser;
 
     beat_sent_due = eg_tvalid && eg_tready;
     if (eg_tvalid && eg_tready) begin

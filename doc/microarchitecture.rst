@@ -569,9 +569,10 @@ data register in one cycle, so a read is spread over three cycles.
      - ``ACC_IDLE``
      - The hit decode runs from ``i_apb_paddr`` (a few gates) and decides
        between a flop read, a PSLVERR answer and a table access. The decoded
-       address of a read (group, element and word in ``sht_regs_cfg``, the
-       register select in ``sht_regs_status``) is registered, and
-       ``prdata_r`` is cleared, as it is in the setup of every transfer.
+       address of a read is registered (in ``sht_regs_cfg`` the group, a
+       one-hot element select and the word, in ``sht_regs_status`` the
+       register select), and ``prdata_r`` is cleared, as it is in the setup
+       of every transfer.
    * - s + 1
      - ``ACC_FLOP_SELECT``
      - Each register group of ``sht_regs_cfg`` selects its word from the
@@ -589,7 +590,11 @@ data register in one cycle, so a read is spread over three cycles.
      - ``o_apb_pready`` is high and the transfer completes.
 
 The first level selects among at most 288 words (the egress class group, 48
-classes of six words) and the second among eight group words. Writes stay in the
+classes of six words) and the second among ten group words. Class usage
+(``ICLASS_USAGE``) comes from admission's ports, which keep 30% of the period
+outside the unit, so it forms a group of its own with a plain 48-way select. In
+a first layout it shared the group of the class thresholds and missed WC setup
+by 20.4 ps from ``i_iclass_shared`` to ``group_rdata_r``. Writes stay in the
 setup phase, as before. Their decode from ``i_apb_paddr`` reaches only the
 write enables, not a wide select, and a write with PSLVERR, an unmapped access
 and a write to ``QSTAT`` or ``STATS`` still answer in cycle s + 1. A read with

@@ -813,6 +813,7 @@ before the RTL was written.
        access phase with no setup was not taken, because it would add a
        PSLVERR case to the specification.
      - regs reset_mid, with a flop read cut in each of its four cycles
+       (passed)
    * - A2
      - ``BUF_STALL_CNT`` counts while the configured totals meet the buffer
        budget. A launch releases the pool charge while the packet's cells
@@ -822,7 +823,8 @@ before the RTL was written.
      - The buffer budget keeps 174 cells for the egress window, a change made
        with the spill read releases. The register is defined by what it
        counts and promises no value.
-     - regs buf_stall (the count); no top-level test was run for the case
+     - regs buf_stall (passed, the count); no top-level test was run for the
+       case
    * - A3
      - A read answered with PSLVERR after a flop read could show the earlier
        read's data if ``prdata_r`` were loaded only in ``ACC_FLOP_MERGE``.
@@ -830,7 +832,7 @@ before the RTL was written.
      - ``prdata_r`` is cleared in the setup cycle of every transfer (APB,
        Registers in the microarchitecture). The unit testbench now checks
        that every read answered with PSLVERR returns 0.
-     - regs wait_states, ro_unmapped and random
+     - regs wait_states, ro_unmapped and random (passed)
    * - A4
      - ``BUF_STALL_CNT`` counts a one-cell write held by a bank conflict while
        one cell is free, and its cycle was given by internal signals only.
@@ -838,7 +840,7 @@ before the RTL was written.
      - No change to the condition, which is the one asked for (a write waits
        while fewer than two cells are free). The register row now names
        ``FREE_CELLS`` and the one-cycle delay.
-     - regs buf_stall
+     - regs buf_stall (passed)
    * - A5
      - Unmapped words inside 0x10000 to 0x4FFFF were both RAM-window accesses,
        held until ``INIT_DONE``, and unmapped accesses answered at once, and
@@ -847,11 +849,11 @@ before the RTL was written.
      - RAM windows are the mapped table words. Unmapped words answer in
        s + 1 with PSLVERR in every state. ``QCFG`` and ``MCAST`` complete in
        h + 3 and ``QSTAT`` and ``STATS`` in h + 3 to h + 16 (APB).
-     - regs wait_states (unmapped words before ``INIT_DONE``),
-       commit_busy_windows
+     - regs wait_states (unmapped words before ``INIT_DONE`` and during the
+       refresh, exact QCFG and MCAST timing), commit_busy_windows (passed)
    * - A6
      - The test plan (port rules, reset tests) and R11 still gave flop
        registers no wait state.
      - low
      - Both are updated to the APB table.
-     - the top-level testbench, once it follows the APB table
+     - the top-level testbench, once it follows the APB table (not yet run)

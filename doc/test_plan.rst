@@ -840,6 +840,42 @@ names none. Read from the set-up of each test, every configuration stays
 within the limit, and spill_held_budget meets it exactly. The reset values
 (four pools of 12,288 cells and a refill pool of 4,096) total 53,248 cells.
 
+budget_egress_hold meets the budget exactly with pool 0 at 64,850 cells and
+pool 1 (priority 1, one packet in eight) at 512, with no minimum, no headroom
+and no refill pool, so the charges never pass 65,362 cells and only the egress
+window can take the cells in use past them. Every port sends unicast packets
+back to back on the ingress stream, half of them 9,216 bytes and the rest of
+64, 65, 129, 1,500, 1,920 or 4,000 bytes, to 16 queues of 8,000 cells each.
+``i_eg_tready`` is held low for 45,000 cycles and then for four spans of
+15,000 cycles, each followed by 3,000 cycles in which it is high or low at
+random 40% of the time. The test reaches the 174-cell term for the following
+reasons. While ``i_eg_tready`` is low nothing is sent, so ports launch until the
+window holds at least ``EG_WINDOW_BEATS`` beats, and each launch releases its
+copy's charges at once. A 9,216-byte packet (72 beats) launched while the window
+holds 13 to 15 beats leaves it at 85 to 87 beats, close to its bound of 87.
+Half of the packets are of that length, and in a release span the stream drains
+the window through 16 beats one beat per cycle, so the hold that follows
+freezes the window at a level of that kind. The ingress stream brings up to two
+cells per cycle and no queue limit binds, so pool 0 fills about 33,000 cycles
+into the first hold. A release span sends at most 6,000 cells, so the pool is
+full again within about 3,000 cycles of every later hold. For most of each hold
+the pool is therefore at its size, its last packets admitted into charges that
+launches released, while the window stays frozen. The dequeue reads up to five
+beats ahead into its skid store (see Dequeue in the microarchitecture), and a
+cell is freed when it is read, so up to 10 of the 174 cells are free even with
+a full window and the highest excess the test can reach is 164 cells. The test
+takes the excess as 65,536 less ``FREE_CELLS`` and both ``POOL_USED``, polled
+every 200 cycles while the stream is held, and prints its maximum and the
+lowest ``FREE_CELLS``. It also records every cycle in which ``o_in_tready`` is
+low with a beat waiting, and after the drain bounds the cells in use in each
+of them by the cells of every packet that left on egress, counted from its
+first ingress beat to its last egress beat, plus 144 cells for the packet being
+written. A refused cycle in which that bound leaves at least two cells free
+fails the test, because the buffer cannot have been the reason. With
+``+OVER_BUDGET=n`` pool 0 is n cells larger, which breaks the budget on purpose.
+That run is not in the list, and the end-of-test check fails it as a test that
+breaks the budget without being named, while it prints ``BUF_STALL_CNT``.
+
 Admission tests
 ---------------
 

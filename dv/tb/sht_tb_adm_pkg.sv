@@ -1679,6 +1679,215 @@ package sht_tb_adm_pkg;
     endtask
   endclass
 
+  // Budget met exactly, nearly all of it in pool 0. The egress stream is held
+  // for long spans while every port sends 9,216-byte and mixed packets, so the
+  // pool fills while the egress window holds launched copies whose charges are
+  // already released. +OVER_BUDGET=n raises pool 0 by n cells and breaks the
+  // budget on purpose, to show that the end-of-test check then sees stalls.
+  class test_budget_egress_hold extends sht_adm_test;
+    int side_pool = 512;
+    int side_prio = 1;
+    int holds = 5;
+    int first_hold_cycles = 45000;
+    int hold_cycles = 15000;
+    int release_cycles = 3000;
+    int over_budget = 0;
+    int sizes[$] = '{64, 65, 129, 1500, 1920, 4000};
+    bit watching;
+    longint wait_cycles[$];
+    longint egress_last[int unsigned];
+    longint unexplained_waits = 0;
+    longint first_unexplained = -1;
+    int unexplained_bound = 0;
+    int unexplained_spans = 0;
+    int most_held_at_wait = 0;
+    int least_free = BUFFER_CELLS;
+    int most_window = 0;
+    longint hold_samples = 0;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 3_000_000;
+      void'($value$plusargs("OVER_BUDGET=%d", over_budget));
+      void'($value$plusargs("HOLDS=%d", holds));
+    endfunction
+
+    // half the packets 9,216 bytes, one in eight of them on the side pool
+    task automatic traffic(longint stop);
+      while (cycle < stop) begin
+        @(negedge env.ctl.clk);
+        while (env.ingress.pending() < 4) begin
+          int port = $urandom_range(5);
+          int prio = $urandom_range(7) == 0 ? side_prio : 0;
+          int length = $urandom_range(1) ? 9216 : sizes[$urandom_range(sizes.size()-1)];
+          send_unicast(port, prio, port * 64 + prio * 8 + $urandom_range(7), length);
+        end
+      end
+    endtask
+
+    // refused ingress beats, and the last egress beat of every packet
+    task automatic watch_streams();
+      bit open[6];
+      int unsigned open_id[6];
+      while (watching) begin
+        @(posedge env.ctl.clk);
+        if (env.in_vif.tvalid === 1'b1 && env.in_vif.tready !== 1'b1 && env.dram.init_done)
+          wait_cycles.push_back(cycle);
+        if (env.eg_vif.tvalid === 1'b1 && env.eg_vif.tready === 1'b1 && env.eg_vif.tdest < 6) begin
+          int port = env.eg_vif.tdest;
+          if (!open[port]) begin
+            open[port] = 1;
+            open_id[port] = env.eg_vif.tdata[63:32];
+          end
+          if (env.eg_vif.tlast) begin
+            open[port] = 0;
+            egress_last[open_id[port]] = cycle;
+          end
+        end
+      end
+    endtask
+
+    // the packet whose beat waits and the one before it
+    function void describe_wait(longint when, int bound);
+      int at = -1;
+      foreach (records[i]) begin
+        sht_packet p = records[i].packet;
+        if (p.last_cycle >= when && (p.first_cycle <= when || at < 0)) begin
+          at = i;
+          if (p.first_cycle <= when) break;
+        end
+      end
+      if (at < 1) begin
+        $display("egress hold: ingress beat refused in cycle %0d with at most %0d cells in use", when,
+                 bound);
+        return;
+      end
+      $display(
+          "egress hold: ingress beat refused in cycle %0d with at most %0d cells in use, packet %0d of %0d bytes (%s, first beat %0d) after packet %0d of %0d bytes (%s, last beat %0d)",
+          when, bound, records[at].packet.id, records[at].packet.length,
+          egress_last.exists(records[at].packet.id) ? "sent" : "dropped",
+          records[at].packet.first_cycle, records[at-1].packet.id, records[at-1].packet.length,
+          egress_last.exists(records[at-1].packet.id) ? "sent" : "dropped",
+          records[at-1].packet.last_cycle);
+    endfunction
+
+    // Cells that can be in use at each refused cycle: every packet that left
+    // on egress, from its first ingress beat to its last egress beat, and the
+    // packet being written whatever its fate. Where that leaves two cells
+    // free, the buffer cannot be the reason for the wait.
+    function void judge_waits();
+      int held[];
+      held = new[wait_cycles.size()];
+      foreach (records[i]) begin
+        sht_packet p = records[i].packet;
+        longint last;
+        if (!egress_last.exists(p.id)) continue;
+        last = egress_last[p.id];
+        foreach (wait_cycles[w])
+        if (wait_cycles[w] >= p.first_cycle && wait_cycles[w] < last) held[w] += records[i].cells();
+      end
+      foreach (wait_cycles[w]) begin
+        int bound = held[w] + 144;
+        if (bound > most_held_at_wait) most_held_at_wait = bound;
+        if (bound <= BUFFER_CELLS - 2) begin
+          unexplained_waits++;
+          if (first_unexplained < 0) begin
+            first_unexplained = wait_cycles[w];
+            unexplained_bound = bound;
+          end
+          if (w == 0 || wait_cycles[w-1] != wait_cycles[w] - 1) begin
+            unexplained_spans++;
+            if (unexplained_spans <= 8) describe_wait(wait_cycles[w], bound);
+          end
+        end
+      end
+    endfunction
+
+    // cells held beyond the pool charges, sampled while the stream is held
+    task automatic sample_buffer(longint stop);
+      while (cycle < stop) begin
+        bit [31:0] free_cells;
+        bit [31:0] used[2];
+        env.wait_cycles(200);
+        env.apb.read(REG_FREE_CELLS, free_cells);
+        env.apb.read(REG_POOL_USED, used[0]);
+        env.apb.read(REG_POOL_USED + 20'(4), used[1]);
+        if (int'(free_cells) < least_free) least_free = free_cells;
+        if (env.egress.tready_low_percent == 100) begin
+          int window = BUFFER_CELLS - int'(free_cells) - int'(used[0]) - int'(used[1]);
+          hold_samples++;
+          if (window > most_window) most_window = window;
+        end
+      end
+    endtask
+
+    virtual task body();
+      longint total;
+      longint stop;
+      longint traffic_start;
+      int run_cycles = first_hold_cycles + (holds - 1) * hold_cycles + holds * release_cycles;
+
+      env.firmware.standard_setup(8000);
+      env.firmware.set_global(0, 0);
+      env.firmware.set_refill_pool(0);
+      env.firmware.set_prio_pool(side_prio, 1);
+      env.firmware.set_pool(0, BUDGET_CELLS + over_budget - side_pool);
+      env.firmware.set_pool(1, side_pool);
+      env.firmware.set_pool(2, 0);
+      env.firmware.set_pool(3, 0);
+      env.firmware.commit();
+      total = sht_model_budget_total(sht_model_budget_configs() - 1);
+      tb_check(total == BUDGET_CELLS + over_budget, $sformatf(
+               "budget of the configuration is %0d cells, the test needs %0d", total,
+               BUDGET_CELLS + over_budget));
+      if (over_budget > 0)
+        $display("egress hold: budget broken on purpose by %0d cells (pool 0 %0d)", over_budget,
+                 BUDGET_CELLS + over_budget - side_pool);
+      $display("egress hold: pool 0 %0d, pool 1 %0d, budget total %0d of %0d",
+               BUDGET_CELLS + over_budget - side_pool, side_pool, total, BUDGET_CELLS);
+
+      // the stream, not the ports, limits the egress while it runs
+      for (int p = 0; p < 6; p++) env.egress.mac[p].bytes_per_cycle *= 2.0;
+
+      traffic_start = cycle;
+      stop = cycle + run_cycles;
+      watching = 1;
+      fork
+        watch_streams();
+      join_none
+      fork
+        traffic(stop);
+        sample_buffer(stop);
+        begin
+          for (int h = 0; h < holds; h++) begin
+            env.egress.tready_low_percent = 100;
+            env.wait_cycles(h == 0 ? first_hold_cycles : hold_cycles);
+            env.egress.tready_low_percent = h % 2 ? 0 : 40;
+            env.wait_cycles(release_cycles);
+          end
+        end
+      join
+      env.egress.tready_low_percent = 0;
+
+      // drain
+      env.finish_traffic();
+      watching = 0;
+      env.wait_cycles(2);
+
+      judge_waits();
+      $display(
+          "egress hold: %0d cycles of traffic, FREE_CELLS at least %0d, at most %0d cells held past the pool charges in %0d samples of a held stream, %0d drops by the pool",
+          run_cycles, least_free, most_window, hold_samples, sht_model_stat(STAT_DROP_REASON + 2));
+      $display(
+          "egress hold: ingress beats refused in %0d cycles, at most %0d cells in use at any of them, %0d of them in %0d spans with two cells certainly free",
+          wait_cycles.size(), most_held_at_wait, unexplained_waits, unexplained_spans);
+      tb_check(sht_model_stat(STAT_DROP_REASON + 2) > 0, "the pool never filled");
+      tb_check(unexplained_waits == 0, $sformatf(
+               "ingress beat refused in %0d cycles (first at %0d) with at most %0d cells in use",
+               unexplained_waits, first_unexplained, unexplained_bound));
+    endtask
+  endclass
+
   function automatic sht_test create_adm_test(string name, sht_env env);
     test_dt_settle dt_settle;
     test_guarantee_under_aggressor_mcast_spill guarantee_mcast_spill;
@@ -1688,6 +1897,7 @@ package sht_tb_adm_pkg;
     test_mcast_slot_budget slot_budget;
     test_desc_exhaust_mcast desc_exhaust;
     test_spill_held_budget held_budget;
+    test_budget_egress_hold egress_hold;
     case (name)
       "dt_settle": begin
         dt_settle = new(name, env);
@@ -1720,6 +1930,10 @@ package sht_tb_adm_pkg;
       "spill_held_budget": begin
         held_budget = new(name, env);
         return held_budget;
+      end
+      "budget_egress_hold": begin
+        egress_hold = new(name, env);
+        return egress_hold;
       end
       default: return null;
     endcase

@@ -1700,6 +1700,7 @@ package sht_tb_adm_pkg;
     longint first_unexplained = -1;
     int unexplained_bound = 0;
     int unexplained_spans = 0;
+    int free_samples[longint];
     int most_held_at_wait = 0;
     int least_free = BUFFER_CELLS;
     int most_window = 0;
@@ -1757,6 +1758,10 @@ package sht_tb_adm_pkg;
           if (p.first_cycle <= when) break;
         end
       end
+      longint sampled = when;
+      if (free_samples.prev(sampled))
+        $display("egress hold: FREE_CELLS read %0d at cycle %0d, before the refused cycle %0d",
+                 free_samples[sampled], sampled, when);
       if (at < 1) begin
         $display("egress hold: ingress beat refused in cycle %0d with at most %0d cells in use", when,
                  bound);
@@ -1813,6 +1818,7 @@ package sht_tb_adm_pkg;
         env.apb.read(REG_POOL_USED, used[0]);
         env.apb.read(REG_POOL_USED + 20'(4), used[1]);
         if (int'(free_cells) < least_free) least_free = free_cells;
+        free_samples[cycle] = free_cells;
         if (env.egress.tready_low_percent == 100) begin
           int window = BUFFER_CELLS - int'(free_cells) - int'(used[0]) - int'(used[1]);
           hold_samples++;

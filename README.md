@@ -233,6 +233,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 
 | Item | Reason |
 |---|---|
+| Test `budget_egress_hold` (top, seeds 1 to 3) fails | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets once the pool nears its size, about 2,200 to 3,000 cycles per run, while the packets sent bound the cells in use to at most 61,559 of 65,536. `BUF_STALL_CNT` reads 0, since it counts only waits with fewer than two free cells, so the end-of-test budget check does not see these waits |
 | Test `incast_then_steady` (top, seed 4) fails | at 24 Gb/s queue 0 still holds 506 cells (208 on chip, 298 in DRAM) 300,000 cycles after the incast, above its `SPILL_EXIT` of 500, and closes about 10,000 cycles later. The four queues' steady traffic alone takes 43.7 of the DRAM model's 44.5 bytes per cycle in full blocks (98% of its peak, against the 60% that the statement of work asks for spill plus refill), so the DRAM is busy in every cycle until the first exit and the backlog drains through what is left. Seeds 1, 3, 5 and 6 pass, and seed 4 passes with the DRAM model at 225 Gb/s (`+DRAM_GBPS=225`). The random start state does not change the result |
 | Queue order proof is bounded | `make formal` proves queue order, descriptor conservation and backlog reporting for the first 16 cycles after reset, a depth that holds a whole spill, close and splice of one queue while another is served; k-induction does not close without invariants that tie the shadow lists to the link RAM. Descriptor reuse and a third launch of a queue are checked in simulation only, and the stop flag, lossless modes and partial room of a spill pop are not driven by the harness |
 | Mutant 4 (ingress) waived | equivalent: the reset value it changes is never read, but its eqy proof no longer finishes within 20 minutes since the beat FIFO moved to RAM |

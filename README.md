@@ -248,6 +248,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 
 | Item | Reason |
 |---|---|
+| Test `budget_egress_hold` (top, seeds 1 to 3) fails | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets once the pool nears its size, about 2,200 to 3,000 cycles per run, while the packets sent bound the cells in use to at most 61,559 of 65,536. `BUF_STALL_CNT` reads 0, since it counts only waits with fewer than two free cells, so the end-of-test budget check does not see these waits |
 | Test `incast_then_steady` (top, seed 4) fails | at 24 Gb/s queue 0 still holds 506 cells (208 on chip, 298 in DRAM) 300,000 cycles after the incast, above its `SPILL_EXIT` of 500, and closes about 10,000 cycles later. The four queues' steady traffic alone takes 43.7 of the DRAM model's 44.5 bytes per cycle in full blocks (98% of its peak, against the 60% that the statement of work asks for spill plus refill), so the DRAM is busy in every cycle until the first exit and the backlog drains through what is left. Seeds 1, 3, 5 and 6 pass, and seed 4 passes with the DRAM model at 225 Gb/s (`+DRAM_GBPS=225`). The random start state does not change the result |
 | Queue order proof is bounded | `make formal` proves queue order, descriptor conservation and backlog reporting for the first 16 cycles after reset, a depth that holds a whole spill, close and splice of one queue while another is served; k-induction does not close without invariants that tie the shadow lists to the link RAM. Descriptor reuse and a third launch of a queue are checked in simulation only, and the stop flag, lossless modes and partial room of a spill pop are not driven by the harness |
 | Top-level testbench and the APB read wait states | the testbench still expects every flop-register access to answer with no wait state and 0x068 to be unmapped, so every top-level test fails with testbench errors against this register block until it follows the APB table and `BUF_STALL_CNT` of the specification (`make test UNIT=top TEST=lossy_to_lossless_commit SEED=1`: 2,944 testbench errors, all of them flop reads answered after 2 wait cycles, and 0 model errors). A copy of the testbench with only those checks moved to the new timing passes `smoke`, `lossy_to_lossless_commit`, `stats_counters`, `commit_in_traffic`, `reset_mid_traffic`, `reset_pulse_traffic` and `reset_pulse_commit` at seed 1; the copy is not part of the repository |

@@ -271,7 +271,6 @@ module sht_dram_arb
   logic ar_full;
   logic ar_empty;
   logic ar_push;
-  logic ar_shown_r;
   logic ar_out_free;
   logic ar_head_refill;
   logic ar_in_refill;
@@ -284,11 +283,11 @@ module sht_dram_arb
   logic ar_pop;
   logic [BUF_CNT_W-1:0] r_err_cnt_r;
   logic [BUF_CNT_W-1:0] r_err_cnt_nxt;
-  logic [1:0] r_err_tail_r;
+  logic r_err_out_r;
   logic [1:0] r_err_tail_nxt;
   logic r_err_in;
   logic r_err_out;
-  logic [WR_ERR_LAT-1:0] wr_err_tail_r;
+  logic [WR_ERR_LAT-2:0] wr_err_tail_r;
   logic [WR_ERR_LAT-1:0] wr_err_tail_nxt;
   logic wr_err_in;
   logic rf_err_hold_nxt;
@@ -336,12 +335,8 @@ module sht_dram_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_valid_r <= 1'b0;
-      ar_shown_r <= 1'b0;
-    end else begin
-      if (ar_out_free) begin
-        ar_valid_r <= ar_load;
-      end
-      ar_shown_r <= o_axi_arvalid && !i_axi_arready;
+    end else if (ar_out_free) begin
+      ar_valid_r <= ar_load;
     end
   end
 
@@ -396,26 +391,26 @@ module sht_dram_arb
   assign r_err_in  = r_push && (i_axi_rid != AXI_RING_ID) && (i_axi_rresp != 2'b00);
   assign r_err_out = r_pop && !r_ring && (r_head.resp != 2'b00);
   assign r_err_cnt_nxt = r_err_cnt_r + BUF_CNT_W'(r_err_in) - BUF_CNT_W'(r_err_out);
-  assign r_err_tail_nxt = {r_err_tail_r[0], r_err_out};
+  assign r_err_tail_nxt = {r_err_out_r, r_err_out};
 
   // Only the spill engine knows the queue of a failing spill write. It sends the queue to
   // refill, which shows the queue's reads cancelled four cycles after the response, and until
   // then no refill read is shown for the first time.
   assign wr_err_in = i_axi_bvalid && o_axi_bready && (i_axi_bid != AXI_RING_ID)
       && (i_axi_bresp != 2'b00);
-  assign wr_err_tail_nxt = {wr_err_tail_r[WR_ERR_LAT-2:0], wr_err_in};
+  assign wr_err_tail_nxt = {wr_err_tail_r, wr_err_in};
   assign rf_err_hold_nxt = (r_err_cnt_nxt != '0) || (r_err_tail_nxt != '0)
       || (wr_err_tail_nxt != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_err_cnt_r   <= '0;
-      r_err_tail_r  <= '0;
+      r_err_out_r   <= 1'b0;
       wr_err_tail_r <= '0;
     end else begin
       r_err_cnt_r   <= r_err_cnt_nxt;
-      r_err_tail_r  <= r_err_tail_nxt;
-      wr_err_tail_r <= wr_err_tail_nxt;
+      r_err_out_r   <= r_err_out;
+      wr_err_tail_r <= wr_err_tail_nxt[WR_ERR_LAT-2:0];
     end
   end
 
@@ -455,6 +450,20 @@ module sht_dram_arb
   assign o_axi_rready  = i_rst_n && r_ready_r;
 
 `ifndef SYNTHESIS
+  // hold of the current cycle, and a read already shown
+  logic rf_err_hold_r;
+  logic ar_shown_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rf_err_hold_r <= 1'b0;
+      ar_shown_r <= 1'b0;
+    end else begin
+      rf_err_hold_r <= rf_err_hold_nxt;
+      ar_shown_r <= o_axi_arvalid && !i_axi_arready;
+    end
+  end
+
   // outstanding bursts per user
   int unsigned sp_writes;
   int unsigned ring_writes;
@@ -530,7 +539,7 @@ module sht_dram_arb
   a_rf_first_shown :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_arvalid && (o_axi_arid != AXI_RING_ID) && !ar_shown_r |->
-      !i_rf_ar_cancel[rd_tag_t'(o_axi_arid)] && (wr_err_tail_r == '0))
+      !i_rf_ar_cancel[rd_tag_t'(o_axi_arid)] && !rf_err_hold_r)
   else $error("sht_dram_arb: refill read %0d shown for the first time while withdrawn", o_axi_arid);
   a_idle_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

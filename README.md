@@ -109,7 +109,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Queue ranges (QBASE, QCOUNT) moved at a commit with queues backlogged | shares within 2% in every window, strict precedence and ranges from the cycle after the commit | class shares 0.9982 to 1.0012, queue shares 0.9953 to 1.0056 of weight, 3,388 to 3,456 launches judged against the moved strict queue, no launch of the queues cut from a range, seeds 1 to 3 | `make test UNIT=top TEST=sched_range_commit` |
 | Pause gating | no launch from 2 cycles after pause | 0 late launches | `make test UNIT=top TEST=pause_gating` |
 | Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
-| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 33.9 bytes per cycle, 76.3% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
+| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 34.3 bytes per cycle, 77.0% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
 | Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.326 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
 | Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.623 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
 | Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.572 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
@@ -121,7 +121,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Spilled 100 Gb/s queue of 64-byte packets at 500 ns | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns SEED=2 SIM_ARGS=+LENGTH=64` |
 | Long random test (unicast and multicast, lossless, spill, DRAM errors, commits) | judged by the model | passes at seeds 1 to 5, and at seed 1 from start states 2 and 3 | `make test UNIT=top TEST=random_mix` |
 | Failing spill writes with refill reads of the queue in flight, three queues spilling, `REFILL_POOL_SIZE` 288 | abandon as the Errors section says, no hang, every other spilling queue still refilled | passes at seeds 1 to 7; at seed 1, 9 of 9 failing responses came with 1 to 6 refill reads of the queue in flight (3 with one waiting on AR), and 186 blocks and 480 copies were lost as the model counts | `make test UNIT=top TEST=bresp_refill_window` |
-| DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; on this state every one of the 12 late blocks per seed started the next segment, and none was undecided (a late block of the abandoned segment was seen at seeds 1 and 3 only on the design before the last spill turn change) | `make test UNIT=top TEST=bresp_late_block SEED=3` |
+| DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; 12 late blocks at seeds 1 and 2 and 13 at seed 3, all of the next segment but one at seed 3, of the abandoned segment, and none undecided | `make test UNIT=top TEST=bresp_late_block SEED=3` |
 | Incast, then four 25 Gb/s queues at 24 Gb/s (18 Gb/s at seed 2) | every queue `NORMAL`, DRAM quiet and no drop 300,000 cycles after the incast | passes at seeds 1 and 2, and at seed 1 with the DRAM model at 225 Gb/s; seed 4 fails (see the known issues) | `make test UNIT=top TEST=incast_then_steady SEED=1` |
 | No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 267 cycles over 32 failing writes, seed 1 | `make test UNIT=spill TEST=bresp_error` |

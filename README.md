@@ -114,8 +114,8 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.623 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
 | Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.572 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
 | Spill rate, one-cell packets, queue manager ready low in 26% of cycles | 0.259 cells per cycle | 0.293 | `make test UNIT=spill TEST=stream SEED=6 SIM_ARGS="+CELLS=1 +SPREADY=74"` |
-| T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 5 cells | `make test UNIT=top TEST=spill_100g_staging` |
-| T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 16 and 15 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
+| T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 25 cells | `make test UNIT=top TEST=spill_100g_staging` |
+| T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 6 and 18 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
 | Spilled 25 Gb/s queue at 500 ns DRAM latency | no egress gap | 24.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_25g_no_gap` |
 | Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
 | Spilled 100 Gb/s queue of 64-byte packets at 500 ns | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns SEED=2 SIM_ARGS=+LENGTH=64` |

@@ -1484,17 +1484,22 @@ their pins, while the columns placed as above had none. The multicast
 counters, with all 32 macros placed so, routed with no violation, and so did
 the DRAM block manager, with its 10 macros in four columns.
 
-The spill engine is laid out at full size, with its 48 macros in seven
-columns. Its spill read runs from an input port to an output port (the link
-returned by the cell buffer to the next read request). The ports' virtual
-clock takes the earliest arrival of the clock tree over both corners and the
-latest, so such a path must be longer at the fast corner than about that
-spread and shorter at the slow corner than 40% of the period less the spread.
-The spread grows with the depth of the tree, which is why the spill engine's
-core utilization is 45%. In the layouts of ``make pnr`` at 35% the tree had
-seven levels, and the path, then three levels of logic deep, missed setup by
-24.9 ps and hold by 34.9 ps (read over every path group). At 50% the tree had
-five levels, but the route kept 1,610 violations.
+The spill engine is laid out at full size, with its 48 macros in six columns,
+at 35% core utilization, and with its ports on the top and bottom edges at one
+per track. Its read request leaves from registers, so no path runs from its
+ports to the read request. While the link returned by the cell buffer passed
+straight to the request, the core was kept at 45%, so that the clock tree
+stayed at six levels and the spread of the tree's arrival over the corners
+left that path its slack (at 35% the tree had seven levels and the path
+missed). At 45%, with the read still from port to port and the present turn
+logic, the router ended with 1,508 violations, and in a later run global
+routing left 28,975 tracks of overflow, 15,962 after the repair of the
+design, almost all of it horizontal over the two middle of its seven macro
+columns, among the nets of the 1,024-bit abandon-pending input and the write
+data (that run was ended by the host during global routing). A horizontal wire crosses
+a column on M6 alone. At 35%, with the ports off the left edge, the overflow
+was 11,191 tracks (10,351 on M6) and 5,918 after the repair, and the router
+went from 12,354 violations in its first iteration to none.
 
 Unit sizes
 ~~~~~~~~~~

@@ -130,7 +130,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 63 killed, 10 proved equivalent with eqy, 1 waived (row 4), 0 survived | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk`, `admit` and `qm` pass every check; `spill` ends its route with 1,508 DRC violations on this state, and `cellbuf` misses WC setup by 130.3 ps, `regs` by 461.8 ps and `sched` by 121.1 ps (see the table below and the known issues) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` and `admit` pass every check; `spill` routes clean and is proved equal but misses WC setup by 60.9 ps, `qm` at full size does not complete, and `cellbuf` misses WC setup by 130.3 ps, `regs` by 461.8 ps and `sched` by 121.1 ps (see the table below and the known issues) | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks at cycle 68,551 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
 | Full-size synthesis, slow corner | 1.739 ns | missed by 163 ps by the layout estimate, 950,671 cells, 133,220 registers, 2,119,150 um2; of the ten latest paths, four run in the scheduler from a held class byte count to the launch queue number, two from `i_credit_return` to the scheduler's port credits, two from `i_apb_paddr` to the register block's read data, one from the DRAM arbiter's read address buffer to `o_axi_arvalid`, and one (+28 ps) from the dequeue skid buffer to `o_eg_tkeep` | `make synth` |
@@ -147,9 +147,8 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | `refill` | 140,106 | 31,442 | +41.5 / +392.4 | +68.7 / +11.8 | 0 | equal |
 | `dram_blk` (caches of 256) | 10,898 | 4,133 | +209.6 / +477.2 | +68.1 / +11.6 | 0 | equal |
 | `admit` | 65,736 | 17,517 | +55.8 / +404.3 | +46.6 / +14.0 | 0 | equal |
-| `qm` (4,096 descriptors) | 52,305 | 59,764 | +53.6 / +372.0 | +42.8 / +10.2 | 0 | equal |
-| `spill` | | | not read | not read | 1,508 | not run |
-| `spill` (before the last spill turn change) | 186,029 | 35,462 | +9.0 / +405.2 | +27.3 / +3.9 | 0 | equal |
+| `qm` (full size) | | | not reached | not reached | not reached | not run |
+| `spill` | 187,773 | 35,754 | -60.9 / +387.4 | +18.8 / +6.3 | 0 | equal |
 | `cellbuf` (8 banks of 512 rows) | 102,667 | 112,740 | -130.3 / +246.3 | +43.1 / +11.8 | 0 | equal |
 | `regs` (4 init units) | 212,190 | 86,158 | -461.8 / +233.5 | +53.2 / +2.7 | 0 | equal |
 | `sched` (256 queues, earlier report) | 301,791 | 36,501 | -121.1 / +403.3 | +18.7 / -1.1 | 0 | equal |
@@ -158,18 +157,18 @@ The synthesis figure is the tool's estimate with wires, clock tree and port buff
 runs use the netlist of that run, all on this state. `make pnr` lays the block out unit by unit from
 `syn/config.mk` and `syn/sht.sdc`, each unit at the parameters it has in the top, except that the cell
 buffer (8 banks of 512 rows instead of 32 of 2,048, the smallest size at which its count and free-list
-RAMs stay macros as at full size), the queue manager (4,096 descriptors instead of 65,536), the DRAM
+RAMs stay macros as at full size), the DRAM
 block manager (caches of 256 entries instead of 1,024) and the scheduler (256 queues instead of 1,024)
-are built smaller. Units with macros are placed in macro columns, and the cell buffer in macro rows, by
+are built smaller. The queue manager is laid out at its full size, with 1,207 register-file macros, and
+its layout does not complete (see the known issues). Units with macros are placed in macro columns, and the cell buffer in macro rows, by
 `syn/macro_columns.tcl`, with every macro in R0 and its pins off the M3 and M5 tracks. The corner
 report reads the worst path of every path group, paths between ports among them, and gives the ports'
 virtual clock the span of each corner's own clock tree (see the microarchitecture document, Constraints).
-The rows are of layouts whose sources equal this state, except the second `spill` row and the `sched`
-row: `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill` and the first `spill` row
-were laid out on it, and the routed netlists of `dram_blk`,
-`admit`, `qm`, `cellbuf` and `regs`, laid out on states that differ from it only in other units, were
-read again by `make pnr-recheck` (corner report and equivalence with the present sources). The second `spill` row is
-of a run on the spill engine before its last turn change, read again with the corner report of this state. The `sched`
+The rows are of layouts whose sources equal this state, except the `sched` row: `mcast`, `mcast_count`,
+`stats`, `ingress`, `dram_blk`, `dram_arb`, `refill` and `spill` were laid out on it, `deq` on a state that
+differs from it only in other units, and the routed netlists of `admit`, `cellbuf` and `regs`, laid out on
+such states, were read again by `make pnr-recheck` (corner report and equivalence with the present
+sources). The `sched`
 row is of a run on the scheduler before its last shaper change, read by the earlier corner report,
 which took the first path group only, and its run folder was not kept. The whole block, about 950,000
 cells, is only synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass
@@ -238,5 +237,5 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Multicast blocks in the testbench | a DRAM block of whole multicast packets that fits two spilling queues of one group is left undecided until the bus shows its queue (a candidate's copy leaving before the block is read back, its copy in another block, the block read out of a candidate's segment order, an admitted copy between two of the block's packets, or a header chain while the naming block is unread). When a copy leaves after the block was read, or a counter check comes first, the queue is guessed, and those copies get a weaker check and are left out of the certain part of the watermark bounds (10 of 14 such blocks in `make test UNIT=top TEST=mcast_lossless_spilling SEED=2`, 3 of 6 with seed 1, 1 of 8 with seed 3). Blocks that continue a packet are still guessed at once. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |
 | Late DRAM blocks in the testbench | a block whose first write burst reaches the port after its queue's failing response is placed by its contents. A block that fits both segments stays undecided and is judged neither way (none in the DRAM error tests), and because the specification bounds the arbiter's wait only as "a few cycles", a block of the abandoned segment issued after the two-cycle window is caught only when it holds a packet that came in after the response or is read. On this state `bresp_late_block` produces late blocks of the next segment only |
 | Unit test `exit_scan` (spill, seed 2) fails | queue 641 is closed at cycle 3,560, 60 cycles after its exit condition was cleared, and the testbench allows 50 cycles for a scan read made before the clear. The same check fails at seed 3 on the spill engine before its walk parked a waiting last cell, so the allowance is not a bound that the design keeps, and the specification gives none. Not resolved |
-| `make pnr` fails | units are laid out one at a time. Ten units pass every check. `spill` at full size, at 45% core utilization, passed every check before its last turn change (WC setup +9.0 ps, BC hold +3.9 ps), but on this state its route ended with 1,508 DRC violations, as it did at 50% before, and a second run with two router threads instead of four ended with the same 1,508. The route DRC report was not read for their places. `cellbuf` (8 banks of 512 rows, macros in rows) routes with no DRC violation and is proved equal, but misses WC setup by 130.3 ps from `i_dqr_pair` through the late bank select to the data macros' write data, and by 68.5 ps from port to port (`i_dqr_pair` to `o_rfw_ready`). Closing it needs the dequeue read taken out of the same cycle's bank select (read data one cycle later), an interface change between the cell buffer and the dequeue, which was not made. `regs` (4 init units) routes clean and is proved equal but misses WC setup by 461.8 ps from `i_apb_paddr` through the read select of about 13,000 flop-register bits to `u_apb.prdata_r`; the fix needs a wait state on flop-register reads, which changes the APB timing of the specification. `sched` (256 queues) misses WC setup by 121.1 ps on a class shaper's 42-bit bucket update and BC hold by 1.1 ps at its deficit macro's write address, on the state before its last shaper change, which was not laid out. At full size the scheduler missed setup by 429 ps after global route and left 447 router DRC violations. Two or more attempts were made at each of these |
+| `make pnr` fails | units are laid out one at a time. Nine units pass every check. `spill` at full size, with its spill read from registers, at 35% core utilization and with its ports on the top and bottom edges, routes with no DRC violation and is proved equal, but misses WC setup by 60.9 ps; the worst paths of its final report run from `i_sp_grant_qid` to `u_turn.aborting_r` and from port `i_occ_rd_ready` to port `o_qcfg_rd_valid`, both outside the walk. One layout of this floorplan was run, and no second in the time. At 45%, with the read from port to port, its route had ended with 1,508 DRC violations, and a later run left 15,962 tracks of global route overflow, horizontal over its middle macro columns, before the host ended it. `qm` at its full size (65,536 descriptors, 1,207 register-file macros) does not complete: at 35% its core is 994,336 um2 with 44 macro columns, global placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host ended the run (signal 9, with memory nearly used up) 8 minutes into the clock tree, about 40 minutes after it began; at 55% its columns left channels of 6.6 um, below the 10 um that the macro script gives pin escapes, and the floorplan stopped. Two attempts were made. `cellbuf` (8 banks of 512 rows, macros in rows) routes with no DRC violation and is proved equal, but misses WC setup by 130.3 ps from `i_dqr_pair` through the late bank select to the data macros' write data, and by 68.5 ps from port to port (`i_dqr_pair` to `o_rfw_ready`). Closing it needs the dequeue read taken out of the same cycle's bank select (read data one cycle later), an interface change between the cell buffer and the dequeue, which was not made. `regs` (4 init units) routes clean and is proved equal but misses WC setup by 461.8 ps from `i_apb_paddr` through the read select of about 13,000 flop-register bits to `u_apb.prdata_r`; the fix needs a wait state on flop-register reads, which changes the APB timing of the specification. `sched` (256 queues) misses WC setup by 121.1 ps on a class shaper's 42-bit bucket update and BC hold by 1.1 ps at its deficit macro's write address, on the state before its last shaper change, which was not laid out. At full size the scheduler missed setup by 429 ps after global route and left 447 router DRC violations. Two or more attempts were made at each of these |
 | Synthesis timing | the full-size layout estimate misses 1.739 ns by 163 ps, on the scheduler's path from a held class byte count (`u_sched.u_class.hold_bytes_r`) to the launch queue number (`u_sched.out_qid_r`); earlier runs of the block missed by 39.5 to 314 ps or met by 21 ps as the scheduler changed. With ideal wires, before any buffering, the worst path is -5,632 ps, at the write pointers of the cell buffer's per-bank free FIFOs, and nine of the ten worst endpoints are there |

@@ -1499,7 +1499,10 @@ columns, among the nets of the 1,024-bit abandon-pending input and the write
 data (that run was ended by the host during global routing). A horizontal wire crosses
 a column on M6 alone. At 35%, with the ports off the left edge, the overflow
 was 11,191 tracks (10,351 on M6) and 5,918 after the repair, and the router
-went from 12,354 violations in its first iteration to none.
+went from 12,354 violations in its first iteration to none. That layout is
+proved equal but misses setup at the slow corner by 60.9 ps, on paths from
+the ports further out in the larger core, such as ``i_sp_grant_qid`` to
+``u_turn.aborting_r``.
 
 Unit sizes
 ~~~~~~~~~~

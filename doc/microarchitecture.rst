@@ -1501,7 +1501,7 @@ a column on M6 alone. At 35%, with the ports off the left edge, the overflow
 was 11,191 tracks (10,351 on M6) and 5,918 after the repair, and the router
 went from 12,354 violations in its first iteration to none. That layout is
 proved equal but misses setup at the slow corner by 60.9 ps, on paths from
-the ports further out in the larger core, such as ``i_sp_grant_qid`` to
+input ports through the turn logic, such as ``i_sp_grant_qid`` to
 ``u_turn.aborting_r``.
 
 Unit sizes

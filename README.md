@@ -165,9 +165,10 @@ its layout does not complete (see the known issues). Units with macros are place
 report reads the worst path of every path group, paths between ports among them, and gives the ports'
 virtual clock the span of each corner's own clock tree (see the microarchitecture document, Constraints).
 The rows are of layouts whose sources equal this state, except the `sched` row: `mcast`, `mcast_count`,
-`stats`, `ingress`, `dram_blk`, `dram_arb`, `refill` and `spill` were laid out on it, `deq` on a state that
-differs from it only in other units, and the routed netlists of `admit`, `cellbuf` and `regs`, laid out on
-such states, were read again by `make pnr-recheck` (corner report and equivalence with the present
+`stats`, `ingress`, `dram_blk`, `refill` and `spill` were laid out on it, `deq` on a state that differs
+from it only in other units, and the routed netlists of `admit`, `cellbuf` and `regs`, laid out on such
+states, and of `dram_arb`, laid out before two of its flops that synthesis drops were taken out of its
+sources, were read again by `make pnr-recheck` (corner report and equivalence with the present
 sources). The `sched`
 row is of a run on the scheduler before its last shaper change, read by the earlier corner report,
 which took the first path group only, and its run folder was not kept. The whole block, about 950,000

@@ -113,19 +113,19 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Queue ranges (QBASE, QCOUNT) moved at a commit with queues backlogged | shares within 2% in every window, strict precedence and ranges from the cycle after the commit | class shares 0.9982 to 1.0012, queue shares 0.9953 to 1.0056 of weight, 3,388 to 3,456 launches judged against the moved strict queue, no launch of the queues cut from a range, seeds 1 to 3 | `make test UNIT=top TEST=sched_range_commit` |
 | Pause gating | no launch from 2 cycles after pause | 0 late launches | `make test UNIT=top TEST=pause_gating` |
 | Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
-| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 33.9 bytes per cycle, 76.3% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
-| Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.323 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
-| Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.616 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
-| Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.485 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
-| Spill rate, one-cell packets, queue manager ready low in 26% of cycles | 0.259 cells per cycle | 0.291 | `make test UNIT=spill TEST=stream SEED=6 SIM_ARGS="+CELLS=1 +SPREADY=74"` |
-| T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 5 cells | `make test UNIT=top TEST=spill_100g_staging` |
-| T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 16 and 15 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
+| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 34.3 bytes per cycle, 77.0% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
+| Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.326 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
+| Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.623 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
+| Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.572 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
+| Spill rate, one-cell packets, queue manager ready low in 26% of cycles | 0.259 cells per cycle | 0.293 | `make test UNIT=spill TEST=stream SEED=6 SIM_ARGS="+CELLS=1 +SPREADY=74"` |
+| T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 25 cells | `make test UNIT=top TEST=spill_100g_staging` |
+| T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 6 and 18 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
 | Spilled 25 Gb/s queue at 500 ns DRAM latency | no egress gap | 24.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_25g_no_gap` |
 | Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
 | Spilled 100 Gb/s queue of 64-byte packets at 500 ns | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns SEED=2 SIM_ARGS=+LENGTH=64` |
 | Long random test (unicast and multicast, lossless, spill, DRAM errors, commits) | judged by the model | passes at seeds 1 to 5, and at seed 1 from start states 2 and 3 | `make test UNIT=top TEST=random_mix` |
 | Failing spill writes with refill reads of the queue in flight, three queues spilling, `REFILL_POOL_SIZE` 288 | abandon as the Errors section says, no hang, every other spilling queue still refilled | passes at seeds 1 to 7; at seed 1, 9 of 9 failing responses came with 1 to 6 refill reads of the queue in flight (3 with one waiting on AR), and 186 blocks and 480 copies were lost as the model counts | `make test UNIT=top TEST=bresp_refill_window` |
-| DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; on this state every one of the 12 late blocks per seed started the next segment, and none was undecided (a late block of the abandoned segment was seen at seeds 1 and 3 only on the design before the last spill turn change) | `make test UNIT=top TEST=bresp_late_block SEED=3` |
+| DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; 12 late blocks at seeds 1 and 2 and 13 at seed 3, all of the next segment but one at seed 3, of the abandoned segment, and none undecided | `make test UNIT=top TEST=bresp_late_block SEED=3` |
 | Incast, then four 25 Gb/s queues at 24 Gb/s (18 Gb/s at seed 2) | every queue `NORMAL`, DRAM quiet and no drop 300,000 cycles after the incast | passes at seeds 1 and 2, and at seed 1 with the DRAM model at 225 Gb/s; seed 4 fails (see the known issues) | `make test UNIT=top TEST=incast_then_steady SEED=1` |
 | No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 367 cycles over 23 failing writes, seed 1 (the abandon now reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
@@ -134,9 +134,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 63 killed, 10 proved equivalent with eqy, 1 waived (row 4), 0 survived | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk`, `admit` and `qm` pass every check; `spill` ends its route with 1,508 DRC violations on this state, and `regs` misses WC setup by 461.8 ps and `sched` by 121.1 ps (see the table below and the known issues) | `make pnr` |
-
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk`, `admit` and `qm` pass every check; `spill` ends its route with 1,508 DRC violations on this state, and `cellbuf` misses WC setup by 130.3 ps, `regs` meets setup (+50.3 ps at WC) but misses hold by 16.3 ps at WC and 14.7 ps at BC, and `sched` misses WC setup by 121.1 ps (see the table below and the known issues) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` and `admit` pass every check; `spill` routes clean and is proved equal but misses WC setup by 60.9 ps, `qm` at full size does not complete, and `cellbuf` misses WC setup by 130.3 ps, `regs` by 461.8 ps and `sched` by 121.1 ps (see the table below and the known issues) | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks at cycle 68,551 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
 | Full-size synthesis, slow corner | 1.739 ns | missed by 163 ps by the layout estimate, 950,671 cells, 133,220 registers, 2,119,150 um2; of the ten latest paths, four run in the scheduler from a held class byte count to the launch queue number, two from `i_credit_return` to the scheduler's port credits, two from `i_apb_paddr` to the register block's read data, one from the DRAM arbiter's read address buffer to `o_axi_arvalid`, and one (+28 ps) from the dequeue skid buffer to `o_eg_tkeep` | `make synth` |
@@ -149,14 +147,13 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | `deq` | 29,429 | 3,978 | +193.5 / +424.3 | +33.3 / +6.7 | 0 | equal |
 | `stats` | 13,551 | 17,725 | +257.6 / +714.7 | +41.3 / +9.8 | 0 | equal |
 | `ingress` | 22,118 | 7,348 | +78.2 / +365.1 | +63.5 / +12.4 | 0 | equal |
-| `dram_arb` | 42,767 | 5,294 | +137.2 / +423.7 | +40.4 / +7.8 | 0 | equal |
+| `dram_arb` | 42,716 | 5,330 | +151.0 / +453.8 | +42.9 / +9.4 | 0 | equal |
 | `refill` | 140,106 | 31,442 | +41.5 / +392.4 | +68.7 / +11.8 | 0 | equal |
 | `dram_blk` (caches of 256) | 10,898 | 4,133 | +209.6 / +477.2 | +68.1 / +11.6 | 0 | equal |
-| `admit` | 67,695 | 17,706 | +88.5 / +423.8 | +55.4 / +18.2 | 0 | equal |
-| `qm` (4,096 descriptors) | 52,305 | 59,764 | +53.6 / +372.0 | +42.8 / +10.2 | 0 | equal |
-| `spill` | | | not read | not read | 1,508 | not run |
-| `spill` (before the last spill turn change) | 186,029 | 35,462 | +9.0 / +405.2 | +27.3 / +3.9 | 0 | equal |
-| `cellbuf` (8 banks of 512 rows) | 104,786 | 113,242 | +20.1 / +510.6 | +49.7 / +12.0 | 0 | equal |
+| `admit` | 65,736 | 17,517 | +55.8 / +404.3 | +46.6 / +14.0 | 0 | equal |
+| `qm` (full size) | | | not reached | not reached | not reached | not run |
+| `spill` | 187,773 | 35,754 | -60.9 / +387.4 | +18.8 / +6.3 | 0 | equal |
+| `cellbuf` (8 banks of 512 rows) | 102,667 | 112,740 | -130.3 / +246.3 | +43.1 / +11.8 | 0 | equal |
 | `regs` (4 init units) | 212,190 | 86,158 | -461.8 / +233.5 | +53.2 / +2.7 | 0 | equal |
 
 | `cellbuf` (8 banks of 512 rows) | 102,667 | 112,740 | -130.3 / +246.3 | +43.1 / +11.8 | 0 | equal |
@@ -168,25 +165,19 @@ The synthesis figure is the tool's estimate with wires, clock tree and port buff
 runs use the netlist of that run, all on this state. `make pnr` lays the block out unit by unit from
 `syn/config.mk` and `syn/sht.sdc`, each unit at the parameters it has in the top, except that the cell
 buffer (8 banks of 512 rows instead of 32 of 2,048, the smallest size at which its count and free-list
-RAMs stay macros as at full size), the queue manager (4,096 descriptors instead of 65,536) and the DRAM
-block manager (caches of 256 entries instead of 1,024) are built smaller. Units with macros are placed in macro columns, and the cell buffer in macro rows, by
+RAMs stay macros as at full size), the DRAM
+block manager (caches of 256 entries instead of 1,024) and the scheduler (256 queues instead of 1,024)
+are built smaller. The queue manager is laid out at its full size, with 1,207 register-file macros, and
+its layout does not complete (see the known issues). Units with macros are placed in macro columns, and the cell buffer in macro rows, by
 `syn/macro_columns.tcl`, with every macro in R0 and its pins off the M3 and M5 tracks. The corner
 report reads the worst path of every path group, paths between ports among them, and gives the ports'
 virtual clock the span of each corner's own clock tree (see the microarchitecture document, Constraints).
-The rows are of layouts whose sources equal this state, except the two `spill` rows and the `sched`
-row: `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill` and `admit`
-were laid out on it, and the routed netlists of `dram_blk`,
-`qm`, `cellbuf` and `regs`, laid out on states that differ from it only in other units, were
-read again by `make pnr-recheck` (corner report and equivalence with the present sources). The first `spill`
-row is of a run on the spill engine before its read release of popped cells, and the second of a run
-before its last turn change, read again with the corner report of this state. The `sched`
-
-The rows are of layouts whose sources equal this state, except the second `spill` row and the `sched`
-row: `mcast`, `mcast_count`, `deq`, `cellbuf`, `stats`, `ingress`, `dram_arb`, `refill` and the first `spill` row
-were laid out on it, and the routed netlists of `dram_blk`,
-`admit`, `qm` and `regs`, laid out on states that differ from it only in other units, were
-read again by `make pnr-recheck` (corner report and equivalence with the present sources). The second `spill` row is
-of a run on the spill engine before its last turn change, read again with the corner report of this state. The `sched`
+The rows are of layouts whose sources equal this state, except the `sched` row: `mcast`, `mcast_count`,
+`stats`, `ingress`, `dram_blk`, `refill` and `spill` were laid out on it, `deq` on a state that differs
+from it only in other units, and the routed netlists of `admit`, `cellbuf` and `regs`, laid out on such
+states, and of `dram_arb`, laid out before two of its flops that synthesis drops were taken out of its
+sources, were read again by `make pnr-recheck` (corner report and equivalence with the present
+sources). The `sched`
 row is of a run on the scheduler before its last shaper change, read by the earlier corner report,
 which took the first path group only, and its run folder was not kept. The whole block, about 950,000
 cells, is only synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass
@@ -254,12 +245,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Top-level testbench and the APB read wait states | the testbench still expects every flop-register access to answer with no wait state and 0x068 to be unmapped, so every top-level test fails with testbench errors against this register block until it follows the APB table and `BUF_STALL_CNT` of the specification (`make test UNIT=top TEST=lossy_to_lossless_commit SEED=1`: 2,944 testbench errors, all of them flop reads answered after 2 wait cycles, and 0 model errors). A copy of the testbench with only those checks moved to the new timing passes `smoke`, `lossy_to_lossless_commit`, `stats_counters`, `commit_in_traffic`, `reset_mid_traffic`, `reset_pulse_traffic` and `reset_pulse_commit` at seed 1; the copy is not part of the repository |
 | Mutant 4 (ingress) waived | equivalent: the reset value it changes is never read, but its eqy proof no longer finishes within 20 minutes since the beat FIFO moved to RAM |
 | Multicast blocks in the testbench | a DRAM block of whole multicast packets that fits two spilling queues of one group is left undecided until the bus shows its queue (a candidate's copy leaving before the block is read back, its copy in another block, the block read out of a candidate's segment order, an admitted copy between two of the block's packets, or a header chain while the naming block is unread). When a copy leaves after the block was read, or a counter check comes first, the queue is guessed, and those copies get a weaker check and are left out of the certain part of the watermark bounds (10 of 14 such blocks in `make test UNIT=top TEST=mcast_lossless_spilling SEED=2`, 3 of 6 with seed 1, 1 of 8 with seed 3). Blocks that continue a packet are still guessed at once. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |
-| Late DRAM blocks in the testbench | a block whose first write burst reaches the port after its queue's failing response is placed by its contents, and its place among the spill bursts first presented after the response is checked against the specification's bound of 4. A late block within the bound that fits both segments stays undecided, as the specification allows either there. A late block past the bound that its contents leave undecided is taken as the next segment's and must be read back; when that segment is abandoned too before the block is read, the block is reported as unconfirmed. A late block past the bound whose queue is only a guess (a multicast block that fits two queues) fails the run as undecidable. No time bound in cycles is checked. `bresp_late_block` produces late blocks of the next segment only; `bresp_bound_place` reaches place 4 at seed 1 (`make test UNIT=top TEST=bresp_bound_place SEED=1`) and places 2 and 3 at seeds 2 and 3 |
-| `make pnr` fails | units are laid out one at a time. Ten units pass every check. `spill` at full size, at 45% core utilization, passed every check before its last turn change (WC setup +9.0 ps, BC hold +3.9 ps), but on this state its route ended with 1,508 DRC violations, as it did at 50% before, and a second run with two router threads instead of four ended with the same 1,508. The route DRC report was not read for their places. `cellbuf` (8 banks of 512 rows, macros in rows) routes with no DRC violation and is proved equal, but misses WC setup by 130.3 ps from `i_dqr_pair` through the late bank select to the data macros' write data, and by 68.5 ps from port to port (`i_dqr_pair` to `o_rfw_ready`). Closing it needs the dequeue read taken out of the same cycle's bank select (read data one cycle later), an interface change between the cell buffer and the dequeue, which was not made. `regs` (4 init units) routes clean and is proved equal but misses WC setup by 461.8 ps from `i_apb_paddr` through the read select of about 13,000 flop-register bits to `u_apb.prdata_r`; the fix needs a wait state on flop-register reads, which changes the APB timing of the specification. `sched` (256 queues) misses WC setup by 121.1 ps on a class shaper's 42-bit bucket update and BC hold by 1.1 ps at its deficit macro's write address, on the state before its last shaper change, which was not laid out. At full size the scheduler missed setup by 429 ps after global route and left 447 router DRC violations. Two or more attempts were made at each of these |
-
 | Late DRAM blocks in the testbench | a block whose first write burst reaches the port after its queue's failing response is placed by its contents. A block that fits both segments stays undecided and is judged neither way (none in the DRAM error tests), and because the specification bounds the arbiter's wait only as "a few cycles", a block of the abandoned segment issued after the two-cycle window is caught only when it holds a packet that came in after the response or is read. On this state `bresp_late_block` produces late blocks of the next segment only |
-| `make pnr` fails | units are laid out one at a time. Eleven units pass every check. `spill` at full size, at 45% core utilization, passed every check before its last turn change (WC setup +9.0 ps, BC hold +3.9 ps), but on this state its route ended with 1,508 DRC violations, as it did at 50% before, and a second run with two router threads instead of four ended with the same 1,508. The route DRC report was not read for their places. `regs` (4 init units) routes clean and is proved equal but misses WC setup by 461.8 ps from `i_apb_paddr` through the read select of about 13,000 flop-register bits to `u_apb.prdata_r`; the fix needs a wait state on flop-register reads, which changes the APB timing of the specification. `sched` (256 queues) misses WC setup by 121.1 ps on a class shaper's 42-bit bucket update and BC hold by 1.1 ps at its deficit macro's write address, on the state before its last shaper change, which was not laid out. At full size the scheduler missed setup by 429 ps after global route and left 447 router DRC violations. Two or more attempts were made at each of these |
-
-| Late DRAM blocks in the testbench | a block whose first write burst reaches the port after its queue's failing response is placed by its contents. A block that fits both segments stays undecided and is judged neither way (none in the DRAM error tests), and because the specification bounds the arbiter's wait only as "a few cycles", a block of the abandoned segment issued after the two-cycle window is caught only when it holds a packet that came in after the response or is read. On this state `bresp_late_block` produces late blocks of the next segment only |
-| `make pnr` fails | units are laid out one at a time. Ten units pass every check. `spill` at full size, at 45% core utilization, passed every check before its last turn change (WC setup +9.0 ps, BC hold +3.9 ps), but on this state its route ended with 1,508 DRC violations, as it did at 50% before, and a second run with two router threads instead of four ended with the same 1,508. The route DRC report was not read for their places. `cellbuf` (8 banks of 512 rows, macros in rows) routes with no DRC violation and is proved equal, but misses WC setup by 130.3 ps from `i_dqr_pair` through the late bank select to the data macros' write data, and by 68.5 ps from port to port (`i_dqr_pair` to `o_rfw_ready`). Closing it needs the dequeue read taken out of the same cycle's bank select (read data one cycle later), an interface change between the cell buffer and the dequeue, which was not made. `regs` (4 init units) with two wait states on flop-register reads routes clean and is proved equal but misses WC setup by 20.4 ps from `i_iclass_shared` through the class group of the read select to `u_cfg.group_rdata_r`, and BC hold by 1.0 ps at a write enable of a queue table macro (before, without the wait states, it missed WC setup by 461.8 ps from `i_apb_paddr` to `u_apb.prdata_r`). The second attempt, on this state, gives class usage a read group of its own and repairs hold with a 20 ps margin. It meets setup at both corners (+50.3 ps at WC) but misses hold by 16.3 ps at WC and 14.7 ps at BC on the port-to-port wire from `i_cnt_rd_onchip` to `o_stats_rd_restart`, which the first attempt had padded with hold buffers and this one left with two buffers, and by 5.2 ps at BC at a write enable of a queue table macro, driven from the write-ahead register of the 1R1W RAM wrapper through two cells. The hold margin made hold worse rather than better, and no third attempt was made. `sched` (256 queues) misses WC setup by 121.1 ps on a class shaper's 42-bit bucket update and BC hold by 1.1 ps at its deficit macro's write address, on the state before its last shaper change, which was not laid out. At full size the scheduler missed setup by 429 ps after global route and left 447 router DRC violations. Two or more attempts were made at each of these |
+| Unit test `exit_scan` (spill, seed 2) fails | queue 641 is closed at cycle 3,560, 60 cycles after its exit condition was cleared, and the testbench allows 50 cycles for a scan read made before the clear. The same check fails at seed 3 on the spill engine before its walk parked a waiting last cell, so the allowance is not a bound that the design keeps, and the specification gives none. Not resolved |
+| `make pnr` fails | units are laid out one at a time. Nine units pass every check. `spill` at full size, with its spill read from registers, at 35% core utilization and with its ports on the top and bottom edges, routes with no DRC violation and is proved equal, but misses WC setup by 60.9 ps; the worst paths of its final report run from `i_sp_grant_qid` to `u_turn.aborting_r` and from port `i_occ_rd_ready` to port `o_qcfg_rd_valid`, both outside the walk. One layout of this floorplan was run, and no second in the time. At 45%, with the read from port to port, its route had ended with 1,508 DRC violations, and a later run left 15,962 tracks of global route overflow, horizontal over its middle macro columns, before the host ended it. `qm` at its full size (65,536 descriptors, 1,207 register-file macros) does not complete: at 35% its core is 994,336 um2 with 44 macro columns, global placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host ended the run (signal 9, with memory nearly used up) 8 minutes into the clock tree, about 40 minutes after it began; at 55% its columns left channels of 6.6 um, below the 10 um that the macro script gives pin escapes, and the floorplan stopped. Two attempts were made. `cellbuf` (8 banks of 512 rows, macros in rows) routes with no DRC violation and is proved equal, but misses WC setup by 130.3 ps from `i_dqr_pair` through the late bank select to the data macros' write data, and by 68.5 ps from port to port (`i_dqr_pair` to `o_rfw_ready`). Closing it needs the dequeue read taken out of the same cycle's bank select (read data one cycle later), an interface change between the cell buffer and the dequeue, which was not made. `regs` (4 init units) routes clean and is proved equal but misses WC setup by 461.8 ps from `i_apb_paddr` through the read select of about 13,000 flop-register bits to `u_apb.prdata_r`; the fix needs a wait state on flop-register reads, which changes the APB timing of the specification. `sched` (256 queues) misses WC setup by 121.1 ps on a class shaper's 42-bit bucket update and BC hold by 1.1 ps at its deficit macro's write address, on the state before its last shaper change, which was not laid out. At full size the scheduler missed setup by 429 ps after global route and left 447 router DRC violations. Two or more attempts were made at each of these |
 | Synthesis timing | the full-size layout estimate misses 1.739 ns by 163 ps, on the scheduler's path from a held class byte count (`u_sched.u_class.hold_bytes_r`) to the launch queue number (`u_sched.out_qid_r`); earlier runs of the block missed by 39.5 to 314 ps or met by 21 ps as the scheduler changed. With ideal wires, before any buffering, the worst path is -5,632 ps, at the write pointers of the cell buffer's per-bank free FIFOs, and nine of the ten worst endpoints are there |

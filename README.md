@@ -133,7 +133,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk`, `admit` and `qm` pass every check; `spill` ends its route with 1,508 DRC violations on this state, and `cellbuf` misses WC setup by 130.3 ps, `regs` by 461.8 ps and `sched` by 121.1 ps (see the table below and the known issues) | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks at cycle 68,551 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
-| Full-size synthesis, slow corner | 1.739 ns | missed by 163 ps by the layout estimate, 950,671 cells, 133,220 registers, 2,119,150 um2; of the ten latest paths, four run in the scheduler from a held class byte count to the launch queue number, two from `i_credit_return` to the scheduler's port credits, two from `i_apb_paddr` to the register block's read data, one from the DRAM arbiter's read address buffer to `o_axi_arvalid`, and one (+28 ps) from the dequeue skid buffer to `o_eg_tkeep` | `make synth` |
+| Full-size synthesis, slow corner | 1.739 ns | missed by 50 ps by the layout estimate, 963,587 cells, 134,452 registers, 2,120,882 um2; the four latest paths run in the scheduler from a class shaper's PIR sign (`u_sched.u_class.g_class_shaper[26].u_shaper.level_r[1][41]`) through the class and port selection to the launch queue number (`u_sched.launch_qid_r`, `u_sched.out_qid_r`), and the next four, which meet (+32 to +39 ps), from `i_apb_paddr` to the register block's read data | `make synth` |
 | RAM macros at full size | | 517 fakeram7 256 x 256 and 2,145 fakeregfile 128 x 64 | `make synth` |
 
 | Unit laid out | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
@@ -237,4 +237,4 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Multicast blocks in the testbench | a DRAM block of whole multicast packets that fits two spilling queues of one group is left undecided until the bus shows its queue (a candidate's copy leaving before the block is read back, its copy in another block, the block read out of a candidate's segment order, an admitted copy between two of the block's packets, or a header chain while the naming block is unread). When a copy leaves after the block was read, or a counter check comes first, the queue is guessed, and those copies get a weaker check and are left out of the certain part of the watermark bounds (10 of 14 such blocks in `make test UNIT=top TEST=mcast_lossless_spilling SEED=2`, 3 of 6 with seed 1, 1 of 8 with seed 3). Blocks that continue a packet are still guessed at once. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |
 | Late DRAM blocks in the testbench | a block whose first write burst reaches the port after its queue's failing response is placed by its contents. A block that fits both segments stays undecided and is judged neither way (none in the DRAM error tests), and because the specification bounds the arbiter's wait only as "a few cycles", a block of the abandoned segment issued after the two-cycle window is caught only when it holds a packet that came in after the response or is read. On this state `bresp_late_block` produces late blocks of the next segment only |
 | `make pnr` fails | units are laid out one at a time. Ten units pass every check. `spill` at full size, at 45% core utilization, passed every check before its last turn change (WC setup +9.0 ps, BC hold +3.9 ps), but on this state its route ended with 1,508 DRC violations, as it did at 50% before, and a second run with two router threads instead of four ended with the same 1,508. The route DRC report was not read for their places. `cellbuf` (8 banks of 512 rows, macros in rows) routes with no DRC violation and is proved equal, but misses WC setup by 130.3 ps from `i_dqr_pair` through the late bank select to the data macros' write data, and by 68.5 ps from port to port (`i_dqr_pair` to `o_rfw_ready`). Closing it needs the dequeue read taken out of the same cycle's bank select (read data one cycle later), an interface change between the cell buffer and the dequeue, which was not made. `regs` (4 init units) routes clean and is proved equal but misses WC setup by 461.8 ps from `i_apb_paddr` through the read select of about 13,000 flop-register bits to `u_apb.prdata_r`; the fix needs a wait state on flop-register reads, which changes the APB timing of the specification. `sched` (256 queues) misses WC setup by 121.1 ps on a class shaper's 42-bit bucket update and BC hold by 1.1 ps at its deficit macro's write address, on the state before its last shaper change, which was not laid out. At full size the scheduler missed setup by 429 ps after global route and left 447 router DRC violations. Two or more attempts were made at each of these |
-| Synthesis timing | the full-size layout estimate misses 1.739 ns by 163 ps, on the scheduler's path from a held class byte count (`u_sched.u_class.hold_bytes_r`) to the launch queue number (`u_sched.out_qid_r`); earlier runs of the block missed by 39.5 to 314 ps or met by 21 ps as the scheduler changed. With ideal wires, before any buffering, the worst path is -5,632 ps, at the write pointers of the cell buffer's per-bank free FIFOs, and nine of the ten worst endpoints are there |
+| Synthesis timing | the full-size layout estimate misses 1.739 ns by 50 ps, on the scheduler's path from a class shaper's PIR sign (`u_sched.u_class.g_class_shaper[26].u_shaper.level_r[1][41]`) through the class pass flags, the held selection's drop and the port search to the launch queue number (`u_sched.launch_qid_r`); before the scheduler's full-size pipeline it missed by 163 ps from a held class byte count to the same register, and earlier runs of the block missed by 39.5 to 314 ps or met by 21 ps as the scheduler changed. With ideal wires, before any buffering, the worst path is -5,632 ps, at the write pointers of the cell buffer's per-bank free FIFOs, and nine of the ten worst endpoints are there |

@@ -1713,10 +1713,14 @@ which no make target runs.
 Timing at full size
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` misses the 1,739 ps clock by 163 ps by its estimate of the
+``make synth`` misses the 1,739 ps clock by 50 ps by its estimate of the
 layout (wires, clock tree and port buffers), on the scheduler's path from a
-held class byte count (``u_sched.u_class.hold_bytes_r``) to the launch queue
-number (``u_sched.out_qid_r``). With ideal wires, before any buffering, the
+class shaper's PIR sign (``u_sched.u_class.g_class_shaper[26].u_shaper.level_r``)
+through the class pass flags, the held selection's drop and the port search to
+the launch queue number (``u_sched.launch_qid_r``). Before the scheduler's
+registered credits, fits and charges it missed by 163 ps from a held class byte
+count (``u_sched.u_class.hold_bytes_r``) to the launch queue number. The figures
+with ideal wires below are of that earlier run. With ideal wires, before any buffering, the
 worst slack is -5,632 ps, at the write pointer of a free-list FIFO of the cell
 buffer (``u_cellbuf.u_free.g_bank[9].u_fifo.wr_ptr_r``). Of the 5,000 worst
 endpoints by ideal wires, 2,867 lie in the cell buffer, 1,481 in the scheduler,

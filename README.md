@@ -130,7 +130,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 63 killed, 10 proved equivalent with eqy, 1 waived (row 4), 0 survived | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk`, `admit` and `qm` pass every check; `spill` ends its route with 1,508 DRC violations on this state, and `cellbuf` misses WC setup by 130.3 ps, `regs` by 461.8 ps and `sched` by 121.1 ps (see the table below and the known issues) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk`, `admit` and `qm` pass every check; `spill` ends its route with 1,508 DRC violations on this state, and `cellbuf` misses WC setup by 130.3 ps, `regs` by 461.8 ps and `sched` (at full size) by 131.0 ps (see the table below and the known issues) | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks at cycle 68,551 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
 | Full-size synthesis, slow corner | 1.739 ns | missed by 50 ps by the layout estimate, 963,587 cells, 134,452 registers, 2,120,882 um2; the four latest paths run in the scheduler from a class shaper's PIR sign (`u_sched.u_class.g_class_shaper[26].u_shaper.level_r[1][41]`) through the class and port selection to the launch queue number (`u_sched.launch_qid_r`, `u_sched.out_qid_r`), and the next four, which meet (+32 to +39 ps), from `i_apb_paddr` to the register block's read data | `make synth` |
@@ -152,7 +152,8 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | `spill` (before the last spill turn change) | 186,029 | 35,462 | +9.0 / +405.2 | +27.3 / +3.9 | 0 | equal |
 | `cellbuf` (8 banks of 512 rows) | 102,667 | 112,740 | -130.3 / +246.3 | +43.1 / +11.8 | 0 | equal |
 | `regs` (4 init units) | 212,190 | 86,158 | -461.8 / +233.5 | +53.2 / +2.7 | 0 | equal |
-| `sched` (256 queues, earlier report) | 301,791 | 36,501 | -121.1 / +403.3 | +18.7 / -1.1 | 0 | equal |
+| `sched` (1,024 queues) | | 49,680 | -131.0 / +508.9 | +22.9 / +12.0 | 0 | see below |
+| `sched` (1,024 queues, before its registered credits, fits and charges) | 372,409 | 45,470 | -201.6 / +477.6 | +30.8 / +10.6 | 0 | equal |
 
 The synthesis figure is the tool's estimate with wires, clock tree and port buffers, and the gate-level
 runs use the netlist of that run, all on this state. `make pnr` lays the block out unit by unit from
@@ -163,14 +164,16 @@ block manager (caches of 256 entries instead of 1,024) are built smaller. Units 
 `syn/macro_columns.tcl`, with every macro in R0 and its pins off the M3 and M5 tracks. The corner
 report reads the worst path of every path group, paths between ports among them, and gives the ports'
 virtual clock the span of each corner's own clock tree (see the microarchitecture document, Constraints).
-The rows are of layouts whose sources equal this state, except the second `spill` row and the `sched`
-row: `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill` and the first `spill` row
+The rows are of layouts whose sources equal this state, except the second `spill` row and the two `sched`
+rows: `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill` and the first `spill` row
 were laid out on it, and the routed netlists of `dram_blk`,
 `admit`, `qm`, `cellbuf` and `regs`, laid out on states that differ from it only in other units, were
 read again by `make pnr-recheck` (corner report and equivalence with the present sources). The second `spill` row is
-of a run on the spill engine before its last turn change, read again with the corner report of this state. The `sched`
-row is of a run on the scheduler before its last shaper change, read by the earlier corner report,
-which took the first path group only, and its run folder was not kept. The whole block, about 950,000
+of a run on the spill engine before its last turn change, read again with the corner report of this state. The first
+`sched` row is of the scheduler's last RTL change but one, which differs from this state only in the class level
+dropping its result in a commit cycle after its search, at 35% core utilization; its cell count and equivalence
+were not read when this was written. The second is of the scheduler before its full-size pipeline, with the same
+layout settings. The whole block, about 950,000
 cells, is only synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass
 (see the known issues).
 
@@ -236,5 +239,5 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Mutant 4 (ingress) waived | equivalent: the reset value it changes is never read, but its eqy proof no longer finishes within 20 minutes since the beat FIFO moved to RAM |
 | Multicast blocks in the testbench | a DRAM block of whole multicast packets that fits two spilling queues of one group is left undecided until the bus shows its queue (a candidate's copy leaving before the block is read back, its copy in another block, the block read out of a candidate's segment order, an admitted copy between two of the block's packets, or a header chain while the naming block is unread). When a copy leaves after the block was read, or a counter check comes first, the queue is guessed, and those copies get a weaker check and are left out of the certain part of the watermark bounds (10 of 14 such blocks in `make test UNIT=top TEST=mcast_lossless_spilling SEED=2`, 3 of 6 with seed 1, 1 of 8 with seed 3). Blocks that continue a packet are still guessed at once. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |
 | Late DRAM blocks in the testbench | a block whose first write burst reaches the port after its queue's failing response is placed by its contents. A block that fits both segments stays undecided and is judged neither way (none in the DRAM error tests), and because the specification bounds the arbiter's wait only as "a few cycles", a block of the abandoned segment issued after the two-cycle window is caught only when it holds a packet that came in after the response or is read. On this state `bresp_late_block` produces late blocks of the next segment only |
-| `make pnr` fails | units are laid out one at a time. Ten units pass every check. `spill` at full size, at 45% core utilization, passed every check before its last turn change (WC setup +9.0 ps, BC hold +3.9 ps), but on this state its route ended with 1,508 DRC violations, as it did at 50% before, and a second run with two router threads instead of four ended with the same 1,508. The route DRC report was not read for their places. `cellbuf` (8 banks of 512 rows, macros in rows) routes with no DRC violation and is proved equal, but misses WC setup by 130.3 ps from `i_dqr_pair` through the late bank select to the data macros' write data, and by 68.5 ps from port to port (`i_dqr_pair` to `o_rfw_ready`). Closing it needs the dequeue read taken out of the same cycle's bank select (read data one cycle later), an interface change between the cell buffer and the dequeue, which was not made. `regs` (4 init units) routes clean and is proved equal but misses WC setup by 461.8 ps from `i_apb_paddr` through the read select of about 13,000 flop-register bits to `u_apb.prdata_r`; the fix needs a wait state on flop-register reads, which changes the APB timing of the specification. `sched` (256 queues) misses WC setup by 121.1 ps on a class shaper's 42-bit bucket update and BC hold by 1.1 ps at its deficit macro's write address, on the state before its last shaper change, which was not laid out. At full size the scheduler missed setup by 429 ps after global route and left 447 router DRC violations. Two or more attempts were made at each of these |
+| `make pnr` fails | units are laid out one at a time. Ten units pass every check. `spill` at full size, at 45% core utilization, passed every check before its last turn change (WC setup +9.0 ps, BC hold +3.9 ps), but on this state its route ended with 1,508 DRC violations, as it did at 50% before, and a second run with two router threads instead of four ended with the same 1,508. The route DRC report was not read for their places. `cellbuf` (8 banks of 512 rows, macros in rows) routes with no DRC violation and is proved equal, but misses WC setup by 130.3 ps from `i_dqr_pair` through the late bank select to the data macros' write data, and by 68.5 ps from port to port (`i_dqr_pair` to `o_rfw_ready`). Closing it needs the dequeue read taken out of the same cycle's bank select (read data one cycle later), an interface change between the cell buffer and the dequeue, which was not made. `regs` (4 init units) routes clean and is proved equal but misses WC setup by 461.8 ps from `i_apb_paddr` through the read select of about 13,000 flop-register bits to `u_apb.prdata_r`; the fix needs a wait state on flop-register reads, which changes the APB timing of the specification. `sched` is laid out at its full size of 1,024 queues at 35% core utilization, which routes with no DRC violation and meets hold at both corners, but misses WC setup by 131.0 ps on a class shaper's bucket update (`u_class.g_class_shaper[29].u_shaper.level_r[1]`), which synthesis still builds as a carry chain over the 42 bits although the RTL splits it into a 16-bit add and carry-select segments. The layout before the scheduler's registered credits, fits and charges missed by 201.6 ps. The scheduler's own synthesis estimate also lists the catch path from `i_evt_deq` to the candidates (-213 ps with the ports' 30% input delay) and the visit's read address to `o_qcfg_rd_qid` (-160 ps); closing them needs the dequeue event registered, which slows a lone queue's relaunch from three cycles to four, or the visit's read address registered, a fourth visit stage. One layout of the new pipeline was made before this was written. Two or more attempts were made at each of these |
 | Synthesis timing | the full-size layout estimate misses 1.739 ns by 50 ps, on the scheduler's path from a class shaper's PIR sign (`u_sched.u_class.g_class_shaper[26].u_shaper.level_r[1][41]`) through the class pass flags, the held selection's drop and the port search to the launch queue number (`u_sched.launch_qid_r`); before the scheduler's full-size pipeline it missed by 163 ps from a held class byte count to the same register, and earlier runs of the block missed by 39.5 to 314 ps or met by 21 ps as the scheduler changed. With ideal wires, before any buffering, the worst path is -5,632 ps, at the write pointers of the cell buffer's per-bank free FIFOs, and nine of the ten worst endpoints are there |

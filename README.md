@@ -170,9 +170,8 @@ were laid out on it, and the routed netlists of `dram_blk`,
 `admit`, `qm`, `cellbuf` and `regs`, laid out on states that differ from it only in other units, were
 read again by `make pnr-recheck` (corner report and equivalence with the present sources). The second `spill` row is
 of a run on the spill engine before its last turn change, read again with the corner report of this state. The first
-`sched` row is of the scheduler's last RTL change but one, which differs from this state only in the class level
-dropping its result in a commit cycle after its search, at 35% core utilization; its cell count and equivalence
-were not read when this was written. The second is of the scheduler before its full-size pipeline, with the same
+`sched` row is of this state's scheduler, at 35% core utilization; its cell count and equivalence were not read
+when this was written. The second is of the scheduler before its full-size pipeline, with the same
 layout settings. The whole block, about 950,000
 cells, is only synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass
 (see the known issues).

@@ -665,7 +665,12 @@ picks its block with a one-hot priority select instead of a chain.
 At 1,024 queues the layout keeps the core at 35% utilization, because at 45%
 the router left 447 DRC violations, and it repairs hold with a 20 ps margin,
 because the deficit macro's write address missed BC hold by 1.1 ps at 256
-queues with none (``syn/config.mk``).
+queues with none (``syn/config.mk``). At full size it routes with no DRC
+violation and meets hold at both corners (WC +22.9 ps, BC +12.0 ps), and it
+misses WC setup by 131.0 ps on a class shaper's bucket update, which synthesis
+builds as one carry chain over the 42 bits whatever the segments of the RTL
+(``make pnr PNR_UNITS=sched``). Before the registers above it missed by
+201.6 ps.
 
 Dequeue
 -------

@@ -152,7 +152,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | `spill` (before the last spill turn change) | 186,029 | 35,462 | +9.0 / +405.2 | +27.3 / +3.9 | 0 | equal |
 | `cellbuf` (8 banks of 512 rows) | 102,667 | 112,740 | -130.3 / +246.3 | +43.1 / +11.8 | 0 | equal |
 | `regs` (4 init units) | 212,190 | 86,158 | -461.8 / +233.5 | +53.2 / +2.7 | 0 | equal |
-| `sched` (1,024 queues) | | 49,680 | -131.0 / +508.9 | +22.9 / +12.0 | 0 | see below |
+| `sched` (1,024 queues) | 409,019 | 49,680 | -131.0 / +508.9 | +22.9 / +12.0 | 0 | equal |
 | `sched` (1,024 queues, before its registered credits, fits and charges) | 372,409 | 45,470 | -201.6 / +477.6 | +30.8 / +10.6 | 0 | equal |
 
 The synthesis figure is the tool's estimate with wires, clock tree and port buffers, and the gate-level
@@ -170,8 +170,7 @@ were laid out on it, and the routed netlists of `dram_blk`,
 `admit`, `qm`, `cellbuf` and `regs`, laid out on states that differ from it only in other units, were
 read again by `make pnr-recheck` (corner report and equivalence with the present sources). The second `spill` row is
 of a run on the spill engine before its last turn change, read again with the corner report of this state. The first
-`sched` row is of this state's scheduler, at 35% core utilization; its cell count and equivalence were not read
-when this was written. The second is of the scheduler before its full-size pipeline, with the same
+`sched` row is of this state's scheduler, at 35% core utilization. The second is of the scheduler before its full-size pipeline, with the same
 layout settings. The whole block, about 950,000
 cells, is only synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass
 (see the known issues).

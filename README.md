@@ -137,7 +137,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` and `admit` pass every check; `spill` routes clean and is proved equal but misses WC setup by 60.9 ps, `qm` at full size does not complete, and `cellbuf` misses WC setup by 130.3 ps, `regs` by 461.8 ps and `sched` by 121.1 ps (see the table below and the known issues) | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks at cycle 68,551 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
-| Full-size synthesis, slow corner | 1.739 ns | missed by 163 ps by the layout estimate, 950,671 cells, 133,220 registers, 2,119,150 um2; of the ten latest paths, four run in the scheduler from a held class byte count to the launch queue number, two from `i_credit_return` to the scheduler's port credits, two from `i_apb_paddr` to the register block's read data, one from the DRAM arbiter's read address buffer to `o_axi_arvalid`, and one (+28 ps) from the dequeue skid buffer to `o_eg_tkeep` | `make synth` |
+| Full-size synthesis, slow corner | 1.739 ns | missed by 50 ps by the layout estimate, 963,587 cells, 134,452 registers, 2,120,882 um2; the four latest paths run in the scheduler from a class shaper's PIR sign (`u_sched.u_class.g_class_shaper[26].u_shaper.level_r[1][41]`) through the class and port selection to the launch queue number (`u_sched.launch_qid_r`, `u_sched.out_qid_r`), and the next four, which meet (+32 to +39 ps), from `i_apb_paddr` to the register block's read data | `make synth` |
 | RAM macros at full size | | 517 fakeram7 256 x 256 and 2,145 fakeregfile 128 x 64 | `make synth` |
 
 | Unit laid out | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |

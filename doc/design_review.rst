@@ -869,7 +869,19 @@ built, and while it was first run.
        granted before the abandon was picked.
      - spill bresp_error and abort_held (turns from a failed write to its
        abandon checked)
-
+   * - C8
+     - The specification bounded the issue of a late first burst of an
+       abandoned segment only as a few cycles after the failing response, so
+       no check could tell a late hold of the segment's blocks.
+     - medium
+     - Errors gives the bound as a place among the spill bursts presented
+       after the response (at most the fourth), derived from the spill
+       engine's response path and the arbiter's address buffer. No bound in
+       cycles is given, since it does not exist while ``AWREADY`` or
+       ``WREADY`` can be low.
+     - bresp_bound_place reaches place 4 at seeds 1 and 3 on the testbench
+       that checks the place; a deliberate test bug that holds the blocks a
+       cycle late was not caught there (see the test plan)
 
 Cell buffer read register
 -------------------------
@@ -878,20 +890,6 @@ The cases below were found when the plan to hold the dequeue read in a
 register at the cell buffer's input, to form every cell buffer ready from
 registers and to drive the egress stream from registers was reviewed in the
 same way, before its RTL was written.
-
-APB read wait states
---------------------
-
-The cases below were found when the plan to give reads of flop registers two
-wait states, and the new ``BUF_STALL_CNT``, were reviewed in the same way,
-before the RTL was written.
-
-Spill read releases
--------------------
-
-A spilled copy stays charged to its queue and to its minimum or pool until the
-spill engine reads its cells, with one read release per block (Spill reads).
-The plan was reviewed by working cases through it before the RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -983,6 +981,22 @@ The plan was reviewed by working cases through it before the RTL was written.
      - dwrr_shares_port and strict_priority_port, seeds 1 to 3, under
        throttling (passed)
 
+APB read wait states
+--------------------
+
+The cases below were found when the plan to give reads of flop registers two
+wait states, and the new ``BUF_STALL_CNT``, were reviewed in the same way,
+before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - A1
      - A reset that cuts a transfer leaves the requester in its access phase
        while the slave waits in ``ACC_IDLE`` for a setup phase, so
@@ -1037,8 +1051,24 @@ The plan was reviewed by working cases through it before the RTL was written.
        registers no wait state.
      - low
      - Both are updated to the APB table.
-     - the top-level testbench, once it follows the APB table
+     - the top-level testbench, once it follows the APB table (not yet run)
 
+Spill read releases
+-------------------
+
+A spilled copy stays charged to its queue and to its minimum or pool until the
+spill engine reads its cells, with one read release per block (Spill reads).
+The plan was reviewed by working cases through it before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - B1
      - A block whose staging ends after a failing write response of an
        earlier block of its queue (continued turn) is handed off but never
@@ -1094,19 +1124,3 @@ The plan was reviewed by working cases through it before the RTL was written.
      - Their ready is low with a launch or a read release, and an assertion
        allows one credit change per cycle.
      - admission random, migration and migration_errors (passed)
-
-   * - C8
-     - The specification bounded the issue of a late first burst of an
-       abandoned segment only as a few cycles after the failing response, so
-       no check could tell a late hold of the segment's blocks.
-     - medium
-     - Errors gives the bound as a place among the spill bursts presented
-       after the response (at most the fourth), derived from the spill
-       engine's response path and the arbiter's address buffer. No bound in
-       cycles is given, since it does not exist while ``AWREADY`` or
-       ``WREADY`` can be low.
-     - bresp_bound_place reaches place 4 at seeds 1 and 3 on the testbench
-       that checks the place; a deliberate test bug that holds the blocks a
-       cycle late was not caught there (see the test plan)
-
-     - the top-level testbench, once it follows the APB table (not yet run)

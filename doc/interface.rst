@@ -1449,9 +1449,9 @@ held back from the buffer cover those cells. They are the cells of the egress
 window, 2 x (``EG_WINDOW_BEATS`` + 71), because a cell is freed when it is
 read, before its beat is sent, and the window never holds more than
 ``EG_WINDOW_BEATS`` + 71 launched beats that have not been sent. When the rule holds, every admitted
-cell finds a free cell. Note that the reset values of ``POOL_SIZE`` and
-``REFILL_POOL_SIZE`` do not meet this rule, so firmware must program them before
-traffic starts. When the rule is broken and the buffer runs out of cells,
+cell finds a free cell. The reset values of ``POOL_SIZE`` and
+``REFILL_POOL_SIZE`` meet the rule (53,248 cells), but firmware that sets
+minimums or headroom must check it again. When the rule is broken and the buffer runs out of cells,
 ``o_in_tready`` stays low until cells are freed and no data is lost.
 
 Multicast
@@ -1673,16 +1673,16 @@ it spills is popped at most once between two of its launches.
      - Packets per cycle
      - Measured by
    * - 64 bytes (one cell)
-     - 0.323
-     - 0.323
+     - 0.322
+     - 0.322
      - ``make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1``
    * - 65 bytes (two cells)
-     - 0.616
-     - 0.308
+     - 0.610
+     - 0.305
      - ``make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"``
    * - 129 bytes (three cells)
-     - 0.485
-     - 0.162
+     - 0.563
+     - 0.188
      - ``make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"``
 
 A segment is a chain of blocks. The spill engine allocates four blocks when the

@@ -1884,6 +1884,15 @@ package sht_tb_tests_pkg;
         tb_check(value[IRQ_DRAM_LOST], $sformatf(
                  "round %0d: IRQ_STATUS.DRAM_LOST not set %0d cycles after the failing response",
                  round, cycle - failed));
+        // the slave counts the abandon once the failing block's last burst is in, which can come
+        // after DRAM_LOST is read
+        begin
+          int unsigned waited = 0;
+          while (env.dram.abandoned_segments == abandoned && waited < ABANDON_WAIT) begin
+            @(negedge env.ctl.clk);
+            waited++;
+          end
+        end
         tb_check(env.dram.abandoned_segments == abandoned + 1, $sformatf(
                  "round %0d: %0d segments abandoned after one failing response", round,
                  env.dram.abandoned_segments - abandoned));

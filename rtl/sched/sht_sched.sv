@@ -352,21 +352,21 @@ module sht_sched
   function automatic port_set_t strict_waits(port_set_t held, port_set_t pending, port_set_t pass1,
                                              port_set_t pass2);
     logic fits_first;
-    port_set_t waits;
+    port_set_t waiters;
     fits_first = (held & pass1) != '0;
     for (int s = 0; s < NUM_PORTS; s++) begin
-      waits[s] = pending[s] && (pass1[s] || (pass2[s] && !fits_first)) && !held[s];
+      waiters[s] = pending[s] && (pass1[s] || (pass2[s] && !fits_first)) && !held[s];
     end
-    return waits;
+    return waiters;
   endfunction
 
-  function automatic port_set_t strict_blocks(port_set_t waits, port_set_t strict,
+  function automatic port_set_t strict_blocks(port_set_t waiters, port_set_t strict,
                                               port_set_t passed, port_set_t fit);
     port_set_t blocks;
     for (int p = 0; p < NUM_PORTS; p++) begin
       blocks[p] = 1'b0;
       for (int s = 0; s < NUM_PORTS; s++) begin
-        if (waits[s] && p != s && (!strict[p] || p > s) && (passed[s] || !fit[p])) begin
+        if (waiters[s] && p != s && (!strict[p] || p > s) && (passed[s] || !fit[p])) begin
           blocks[p] = 1'b1;
         end
       end

@@ -44,12 +44,14 @@ module sht_shaper
     logic [BUCKET_W-1:0] a;
     logic [BUCKET_W-1:0] b;
     logic [2:0] greater;
-    logic [2:0] equal;
+    logic [2:1] equal;
     a = {~value[BUCKET_W-1], value[BUCKET_W-2:0]};
     b = {~limit[BUCKET_W-1], limit[BUCKET_W-2:0]};
     for (int s = 0; s < 3; s++) begin
       greater[s] = a[s*COMPARE_W+:COMPARE_W] > b[s*COMPARE_W+:COMPARE_W];
-      equal[s]   = a[s*COMPARE_W+:COMPARE_W] == b[s*COMPARE_W+:COMPARE_W];
+    end
+    for (int s = 1; s < 3; s++) begin
+      equal[s] = a[s*COMPARE_W+:COMPARE_W] == b[s*COMPARE_W+:COMPARE_W];
     end
     return greater[2] || (equal[2] && greater[1]) || (equal[2] && equal[1] && greater[0]);
   endfunction

@@ -60,8 +60,8 @@ one 575 MHz clock, and the reference flow is ASAP7.
   behind two 1,024-entry caches, and the arbiter shares DRAM among queues by weight. Re-spill while
   refill is in flight, closing on a lossless class at the pop, COMMIT_DONE waiting on DRAM cells of
   classes made lossless, BRESP and RRESP errors with segment abandon (the queue's refill reads
-  withdrawn three cycles after a failing write response, and no block of the segment written after
-  it), and an empty DRAM pool all work. `DRAM_FREE_BLOCKS` gives the blocks the manager can hand out.
+  withdrawn four cycles after a failing write response, and no first burst of the segment presented
+  after the fourth spill burst that follows it), and an empty DRAM pool all work. `DRAM_FREE_BLOCKS` gives the blocks the manager can hand out.
 - Three-level scheduler: strict priority and deficit round robin over queues, classes and ports, PFC
   pause gating of lossless classes within two cycles, CIR and PIR token buckets for 48 classes and 6
   ports, and exact credit check with the head packet's beats. Per-queue STRICT and QUANTUM and the
@@ -114,10 +114,10 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Pause gating | no launch from 2 cycles after pause | 0 late launches | `make test UNIT=top TEST=pause_gating` |
 | Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
 | Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 34.3 bytes per cycle, 77.0% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
-| Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.326 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
-| Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.623 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
-| Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.572 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
-| Spill rate, one-cell packets, queue manager ready low in 26% of cycles | 0.259 cells per cycle | 0.293 | `make test UNIT=spill TEST=stream SEED=6 SIM_ARGS="+CELLS=1 +SPREADY=74"` |
+| Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.322 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
+| Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.610 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
+| Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.563 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
+| Spill rate, one-cell packets, queue manager ready low in 26% of cycles | 0.259 cells per cycle | 0.288 | `make test UNIT=spill TEST=stream SEED=6 SIM_ARGS="+CELLS=1 +SPREADY=74"` |
 | T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 25 cells | `make test UNIT=top TEST=spill_100g_staging` |
 | T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 6 and 18 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
 | Spilled 25 Gb/s queue at 500 ns DRAM latency | no egress gap | 24.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_25g_no_gap` |

@@ -1964,15 +1964,24 @@ which no make target runs.
 Timing at full size
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` misses the 1,739 ps clock by 50 ps by its estimate of the
-layout (wires, clock tree and port buffers), on the scheduler's path from a
-class shaper's PIR sign (``u_sched.u_class.g_class_shaper[26].u_shaper.level_r``)
-through the class pass flags, the held selection's drop and the port search to
-the launch queue number (``u_sched.launch_qid_r``). Before the scheduler's
-registered credits, fits and charges it missed by 163 ps from a held class byte
-count (``u_sched.u_class.hold_bytes_r``) to the launch queue number. The figures
-with ideal wires below are of that earlier run. With ideal wires, before any buffering, the
-worst slack is -5,632 ps, at the write pointer of a free-list FIFO of the cell
+``make synth`` misses the 1,739 ps clock by 64 ps by its estimate of the
+layout (wires, clock tree and port buffers), on a path of the cell buffer's
+free lists (``u_cellbuf.u_free.s2_state_r`` to ``stored_r`` of a bank's free
+FIFO, -63.7 ps). Next come admission's applied release to the class DRAM
+counters (``u_admit.u_credit.rel_apply_valid_r`` to ``u_admit.u_dram.class_r``,
+-60.2 ps) and ``i_in_tuser`` to the ingress beat RAM's write data (-12.6 ps).
+With ideal wires the worst slack is -6,132 ps, at the write pointer of a
+free-list FIFO of the cell buffer (``u_cellbuf.u_free.g_bank[5].u_fifo.wr_ptr_r``).
+A run of the same scheduler before the other units' changes of this state missed
+by 50 ps on the scheduler's path from a class shaper's PIR sign
+(``u_sched.u_class.g_class_shaper[26].u_shaper.level_r``) through the class
+pass flags, the held selection's drop and the port search to the launch queue
+number (``u_sched.launch_qid_r``), and before the scheduler's registered
+credits, fits and charges the block missed by 163 ps from a held class byte
+count (``u_sched.u_class.hold_bytes_r``) to the launch queue number. The counts
+by ideal wires below are of that earlier run.
+In that run, with ideal wires, before any buffering, the
+worst slack was -5,632 ps, at the write pointer of a free-list FIFO of the cell
 buffer (``u_cellbuf.u_free.g_bank[9].u_fifo.wr_ptr_r``). Of the 5,000 worst
 endpoints by ideal wires, 2,867 lie in the cell buffer, 1,481 in the scheduler,
 304 in refill, 232 in the queue manager, 80 in admission, 32 in the register

@@ -134,10 +134,10 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 63 killed, 10 proved equivalent with eqy, 1 waived (row 4), 0 survived | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` and `admit` pass every check; `spill` routes clean and is proved equal but misses WC setup by 60.9 ps, `qm` at full size does not complete, and `cellbuf` misses WC setup by 130.3 ps, `regs` by 461.8 ps and `sched` by 121.1 ps (see the table below and the known issues) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` (caches of 256) and `admit` pass every check; `sched` at its full 1,024 queues routes with no DRC violation and is proved equal but misses WC setup by 131.0 ps, `spill` did the same on the state before its read release with -60.9 ps and was not laid out on this state, `regs` meets setup but misses hold by 16.3 ps (WC) and 14.7 ps (BC), and `qm` at its full 65,536 descriptors does not complete (see the table below and the known issues) | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks at cycle 68,551 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
-| Full-size synthesis, slow corner | 1.739 ns | missed by 50 ps by the layout estimate, 963,587 cells, 134,452 registers, 2,120,882 um2; the four latest paths run in the scheduler from a class shaper's PIR sign (`u_sched.u_class.g_class_shaper[26].u_shaper.level_r[1][41]`) through the class and port selection to the launch queue number (`u_sched.launch_qid_r`, `u_sched.out_qid_r`), and the next four, which meet (+32 to +39 ps), from `i_apb_paddr` to the register block's read data | `make synth` |
+| Full-size synthesis, slow corner | 1.739 ns | missed by 64 ps by the layout estimate, 953,582 cells, 135,645 registers, 2,119,987 um2; the latest paths run in the cell buffer's free lists (-63.7 ps, `u_cellbuf.u_free.s2_state_r` to a bank FIFO's `stored_r`), in admission from the applied release to the class DRAM counters (-60.2 ps, `u_admit.u_credit.rel_apply_valid_r` to `u_admit.u_dram.class_r`) and from `i_in_tuser` to the ingress beat RAM's write data (-12.6 ps); no path from `i_credit_return` or `i_apb_paddr` and no path to an output is among them (the latest to an output, `o_in_tready`, has +326.7 ps) | `make synth` |
 | RAM macros at full size | | 517 fakeram7 256 x 256 and 2,145 fakeregfile 128 x 64 | `make synth` |
 
 | Unit laid out | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
@@ -145,43 +145,37 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | `mcast` | 7,601 | 1,032 | +290.2 / +474.9 | +56.8 / +19.9 | 0 | equal |
 | `mcast_count` | 4,005 | 9,673 | +326.2 / +498.0 | +76.6 / +27.5 | 0 | equal |
 | `deq` | 29,429 | 3,978 | +193.5 / +424.3 | +33.3 / +6.7 | 0 | equal |
+| `cellbuf` (8 banks of 512 rows) | 104,786 | 113,242 | +20.1 / +510.6 | +49.7 / +12.0 | 0 | equal |
 | `stats` | 13,551 | 17,725 | +257.6 / +714.7 | +41.3 / +9.8 | 0 | equal |
 | `ingress` | 22,118 | 7,348 | +78.2 / +365.1 | +63.5 / +12.4 | 0 | equal |
 | `dram_arb` | 42,716 | 5,330 | +151.0 / +453.8 | +42.9 / +9.4 | 0 | equal |
 | `refill` | 140,106 | 31,442 | +41.5 / +392.4 | +68.7 / +11.8 | 0 | equal |
 | `dram_blk` (caches of 256) | 10,898 | 4,133 | +209.6 / +477.2 | +68.1 / +11.6 | 0 | equal |
-| `admit` | 65,736 | 17,517 | +55.8 / +404.3 | +46.6 / +14.0 | 0 | equal |
-| `qm` (full size) | | | not reached | not reached | not reached | not run |
-| `spill` | 187,773 | 35,754 | -60.9 / +387.4 | +18.8 / +6.3 | 0 | equal |
-| `cellbuf` (8 banks of 512 rows) | 102,667 | 112,740 | -130.3 / +246.3 | +43.1 / +11.8 | 0 | equal |
-| `regs` (4 init units) | 212,190 | 86,158 | -461.8 / +233.5 | +53.2 / +2.7 | 0 | equal |
+| `admit` | 67,695 | 17,706 | +88.5 / +423.8 | +55.4 / +18.2 | 0 | equal |
+| `sched` (1,024 queues) | 409,019 | 49,680 | -131.0 / +508.9 | +22.9 / +12.0 | 0 | equal |
+| `spill` (before its read release) | 187,773 | 35,754 | -60.9 / +387.4 | +18.8 / +6.3 | 0 | equal to that state only |
+| `regs` | 203,678 | 85,612 | +50.3 / +405.1 | -16.3 / -14.7 | 0 | equal |
+| `qm` (65,536 descriptors) | | | not reached | not reached | not reached | not run |
 
-| `cellbuf` (8 banks of 512 rows) | 102,667 | 112,740 | -130.3 / +246.3 | +43.1 / +11.8 | 0 | equal |
-| `regs` (4 init units) | 203,678 | 85,612 | +50.3 / +405.1 | -16.3 / -14.7 | 0 | equal |
-| `regs` (4 init units, before the class usage group and the hold margin) | 207,565 | 85,724 | -20.4 / +407.1 | +57.1 / -1.0 | 0 | equal |
-| `sched` (256 queues, earlier report) | 301,791 | 36,501 | -121.1 / +403.3 | +18.7 / -1.1 | 0 | equal |
-
-The synthesis figure is the tool's estimate with wires, clock tree and port buffers, and the gate-level
-runs use the netlist of that run, all on this state. `make pnr` lays the block out unit by unit from
-`syn/config.mk` and `syn/sht.sdc`, each unit at the parameters it has in the top, except that the cell
-buffer (8 banks of 512 rows instead of 32 of 2,048, the smallest size at which its count and free-list
-RAMs stay macros as at full size), the DRAM
-block manager (caches of 256 entries instead of 1,024) and the scheduler (256 queues instead of 1,024)
-are built smaller. The queue manager is laid out at its full size, with 1,207 register-file macros, and
-its layout does not complete (see the known issues). Units with macros are placed in macro columns, and the cell buffer in macro rows, by
-`syn/macro_columns.tcl`, with every macro in R0 and its pins off the M3 and M5 tracks. The corner
-report reads the worst path of every path group, paths between ports among them, and gives the ports'
-virtual clock the span of each corner's own clock tree (see the microarchitecture document, Constraints).
-The rows are of layouts whose sources equal this state, except the `sched` row: `mcast`, `mcast_count`,
-`stats`, `ingress`, `dram_blk`, `refill` and `spill` were laid out on it, `deq` on a state that differs
-from it only in other units, and the routed netlists of `admit`, `cellbuf` and `regs`, laid out on such
-states, and of `dram_arb`, laid out before two of its flops that synthesis drops were taken out of its
-sources, were read again by `make pnr-recheck` (corner report and equivalence with the present
-sources). The `sched`
-row is of a run on the scheduler before its last shaper change, read by the earlier corner report,
-which took the first path group only, and its run folder was not kept. The whole block, about 950,000
-cells, is only synthesized and timed (`make synth`). No release is stated: `make pnr` does not pass
-(see the known issues).
+The synthesis figure is the tool's estimate with wires, clock tree and port buffers, on this state.
+`make pnr` lays the block out unit by unit from `syn/config.mk` and `syn/sht.sdc`, each unit at the
+parameters it has in the top, except that the cell buffer (8 banks of 512 rows instead of 32 of 2,048,
+the smallest size at which its count and free-list RAMs stay macros as at full size) and the DRAM block
+manager (caches of 256 entries instead of 1,024) are built smaller, as the statement of work allows. The
+scheduler and the queue manager are laid out at full size. Units with macros are placed in macro
+columns, and the cell buffer in macro rows, by `syn/macro_columns.tcl`, with every macro in R0 and its
+pins off the M3 and M5 tracks. The corner report reads the worst path of every path group, paths between
+ports among them, and gives the ports' virtual clock the span of each corner's own clock tree (see the
+microarchitecture document, Constraints). Each row is of a layout made on a state that differs from this
+one only in other units or in lines that synthesis does not change, and its routed netlist was read
+again against the sources of this state by `make pnr-recheck` (corner report and equivalence), except
+the `spill` row. The spill engine was laid out with its registered spill read but before its read
+release, and its routed netlist is not equal to this state, which adds the release ports (the recheck
+stops at the unmatched port `o_rel_valid`); the spill engine of this state was not laid out. The
+`qm` row has no figures: both runs at full size stopped before routing (see the known issues). The
+gate-level rows of the table above were run on the netlist of an earlier state and were not run again.
+The whole block, about 950,000 cells, is only synthesized and timed (`make synth`). No release is
+stated: `make pnr` does not pass (see the known issues).
 
 ## Running
 
@@ -239,13 +233,16 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 
 | Item | Reason |
 |---|---|
-| Test `budget_egress_hold` (top, seeds 1 to 3) fails | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets once the pool nears its size, about 2,200 to 3,000 cycles per run, while the packets sent bound the cells in use to at most 61,559 of 65,536. `BUF_STALL_CNT` reads 0, since it counts only waits with fewer than two free cells, so the end-of-test budget check does not see these waits |
+| `make pnr` fails | units are laid out one at a time, and ten pass every check. `sched` at its full 1,024 queues routes with no DRC violation and is proved equal, but misses WC setup by 131.0 ps on a class shaper's bucket update (`u_class.g_class_shaper[29].u_shaper.level_r[1]`), which synthesis still builds as one 42-bit carry chain; the scheduler before its registered credits, fits and charges missed by 201.6 ps at the same size. `spill`, at 35% core utilization with its ports on the top and bottom edges, routed with no DRC violation and was proved equal on the state before its read release, but missed WC setup by 60.9 ps, from `i_sp_grant_qid` to `u_turn.aborting_r` and from port `i_occ_rd_ready` to port `o_qcfg_rd_valid`; the two runs of the state before, at 45%, ended with 1,508 router DRC violations, and a third was stopped by the host in global route, whose report showed 15,962 tracks of overflow over the middle macro columns. The spill engine of this state, with its read release, was not laid out. `regs` meets setup (+50.3 ps) but misses hold by 16.3 ps (WC) and 14.7 ps (BC) on the wire from `i_cnt_rd_onchip` to `o_stats_rd_restart`, with a 20 ps hold margin that did not help; its first run missed setup by 20.4 ps and BC hold by 1.0 ps. `qm` at its full 65,536 descriptors (1,207 register-file macros) did not complete: at 35% utilization the core is 994,336 um2 in 44 macro columns, placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host stopped the run 8 minutes into the clock tree; at 55% the columns leave channels of 6.6 um, under the 10 um minimum, and the floorplan stops. Two or more attempts were made at each. No release is stated |
+| Synthesis timing | the full-size layout estimate misses 1.739 ns by 64 ps (`make synth`): the cell buffer's free lists (-63.7 ps), admission's applied release to the class DRAM counters (-60.2 ps) and `i_in_tuser` to the ingress beat RAM (-12.6 ps). The scheduler's own run of the same sources missed by 50 ps on its class shaper sign through the port search to the launch queue number, where the port deficit compare and the held class's pause and PIR terms still head the port search (design review S3). Estimates of one state differ by some tens of ps between runs |
+| Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
+| Test `spill_held_budget` (top, seed 3) fails | 303 model errors: lossy 9,216-byte packets of ingress port 4 that the model admits are dropped from cycle 29,442 on, a packet that the model drops is written to DRAM at cycle 151,209, and 64 spilling queues keep cells in DRAM at the end. Seeds 1 and 2 pass. Which side breaks the Spill reads rule is not settled. The test was also seen to pass on the design before the spill read release, so it does not show the hole it was written for; `spill_refill_mixed` with `+HOLD_PORT=4`, which compares `FREE_CELLS` with the cells counted, does |
+| Test `bresp_bound_place` (top, seed 1) fails | the run reaches place 3, not the place 4 that `+EXPECT_PLACE=4` asks for, so on this state no test shows a first burst at the bound of the Errors section. A deliberate test bug on a copy of the design that marks the queue's blocks one cycle late (see the test plan) was not caught at seeds 1 to 3: it adds late first bursts at place 4 and none at place 5, so the exact bound is checked but not shown to fail |
 | Test `incast_then_steady` (top, seed 4) fails | at 24 Gb/s queue 0 still holds 506 cells (208 on chip, 298 in DRAM) 300,000 cycles after the incast, above its `SPILL_EXIT` of 500, and closes about 10,000 cycles later. The four queues' steady traffic alone takes 43.7 of the DRAM model's 44.5 bytes per cycle in full blocks (98% of its peak, against the 60% that the statement of work asks for spill plus refill), so the DRAM is busy in every cycle until the first exit and the backlog drains through what is left. Seeds 1, 3, 5 and 6 pass, and seed 4 passes with the DRAM model at 225 Gb/s (`+DRAM_GBPS=225`). The random start state does not change the result |
+| Unit test `exit_scan` (spill, seed 2) fails | queue 641 is closed at cycle 3,560, 60 cycles after its exit condition was cleared, and the testbench allows 50 cycles for a scan read made before the clear. The same check fails at seed 3 on the spill engine before its walk parked a waiting last cell, so the allowance is not a bound that the design keeps, and the specification gives none. Not resolved |
+| Abandons while `IRQ_STATUS.DRAM_LOST` stays set | the release of an abandon's popped cells is bounded by the cycle in which the abandon sets `STATUS.DRAM_LOST` and `IRQ_STATUS.DRAM_LOST`; when software leaves the interrupt set across abandons, a later abandon shows no edge at the ports, and a model cannot tell when its release became visible |
+| Shaper debt floor in the model | the specification stops charging a bucket more than 2^24 bytes in debt; the reference model does not, and no test reaches the floor |
 | Queue order proof is bounded | `make formal` proves queue order, descriptor conservation and backlog reporting for the first 16 cycles after reset, a depth that holds a whole spill, close and splice of one queue while another is served; k-induction does not close without invariants that tie the shadow lists to the link RAM. Descriptor reuse and a third launch of a queue are checked in simulation only, and the stop flag, lossless modes and partial room of a spill pop are not driven by the harness |
-| Top-level testbench and the APB read wait states | the testbench still expects every flop-register access to answer with no wait state and 0x068 to be unmapped, so every top-level test fails with testbench errors against this register block until it follows the APB table and `BUF_STALL_CNT` of the specification (`make test UNIT=top TEST=lossy_to_lossless_commit SEED=1`: 2,944 testbench errors, all of them flop reads answered after 2 wait cycles, and 0 model errors). A copy of the testbench with only those checks moved to the new timing passes `smoke`, `lossy_to_lossless_commit`, `stats_counters`, `commit_in_traffic`, `reset_mid_traffic`, `reset_pulse_traffic` and `reset_pulse_commit` at seed 1; the copy is not part of the repository |
 | Mutant 4 (ingress) waived | equivalent: the reset value it changes is never read, but its eqy proof no longer finishes within 20 minutes since the beat FIFO moved to RAM |
 | Multicast blocks in the testbench | a DRAM block of whole multicast packets that fits two spilling queues of one group is left undecided until the bus shows its queue (a candidate's copy leaving before the block is read back, its copy in another block, the block read out of a candidate's segment order, an admitted copy between two of the block's packets, or a header chain while the naming block is unread). When a copy leaves after the block was read, or a counter check comes first, the queue is guessed, and those copies get a weaker check and are left out of the certain part of the watermark bounds (10 of 14 such blocks in `make test UNIT=top TEST=mcast_lossless_spilling SEED=2`, 3 of 6 with seed 1, 1 of 8 with seed 3). Blocks that continue a packet are still guessed at once. `random_mix` keeps one spilling member per group, and a group that names a spilling queue twice is not checked |
-| Late DRAM blocks in the testbench | a block whose first write burst reaches the port after its queue's failing response is placed by its contents. A block that fits both segments stays undecided and is judged neither way (none in the DRAM error tests), and because the specification bounds the arbiter's wait only as "a few cycles", a block of the abandoned segment issued after the two-cycle window is caught only when it holds a packet that came in after the response or is read. On this state `bresp_late_block` produces late blocks of the next segment only |
-| Unit test `exit_scan` (spill, seed 2) fails | queue 641 is closed at cycle 3,560, 60 cycles after its exit condition was cleared, and the testbench allows 50 cycles for a scan read made before the clear. The same check fails at seed 3 on the spill engine before its walk parked a waiting last cell, so the allowance is not a bound that the design keeps, and the specification gives none. Not resolved |
-| `make pnr` fails | units are laid out one at a time. Nine units pass every check. `spill` at full size, with its spill read from registers, at 35% core utilization and with its ports on the top and bottom edges, routes with no DRC violation and is proved equal, but misses WC setup by 60.9 ps; the worst paths of its final report run from `i_sp_grant_qid` to `u_turn.aborting_r` and from port `i_occ_rd_ready` to port `o_qcfg_rd_valid`, both outside the walk. One layout of this floorplan was run, and no second in the time. At 45%, with the read from port to port, its route had ended with 1,508 DRC violations, and a later run left 15,962 tracks of global route overflow, horizontal over its middle macro columns, before the host ended it. `qm` at its full size (65,536 descriptors, 1,207 register-file macros) does not complete: at 35% its core is 994,336 um2 with 44 macro columns, global placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host ended the run (signal 9, with memory nearly used up) 8 minutes into the clock tree, about 40 minutes after it began; at 55% its columns left channels of 6.6 um, below the 10 um that the macro script gives pin escapes, and the floorplan stopped. Two attempts were made. `cellbuf` (8 banks of 512 rows, macros in rows) routes with no DRC violation and is proved equal, but misses WC setup by 130.3 ps from `i_dqr_pair` through the late bank select to the data macros' write data, and by 68.5 ps from port to port (`i_dqr_pair` to `o_rfw_ready`). Closing it needs the dequeue read taken out of the same cycle's bank select (read data one cycle later), an interface change between the cell buffer and the dequeue, which was not made. `regs` (4 init units) routes clean and is proved equal but misses WC setup by 461.8 ps from `i_apb_paddr` through the read select of about 13,000 flop-register bits to `u_apb.prdata_r`; the fix needs a wait state on flop-register reads, which changes the APB timing of the specification. `sched` (256 queues) misses WC setup by 121.1 ps on a class shaper's 42-bit bucket update and BC hold by 1.1 ps at its deficit macro's write address, on the state before its last shaper change, which was not laid out. At full size the scheduler missed setup by 429 ps after global route and left 447 router DRC violations. Two or more attempts were made at each of these |
-| Synthesis timing | the full-size layout estimate misses 1.739 ns by 163 ps, on the scheduler's path from a held class byte count (`u_sched.u_class.hold_bytes_r`) to the launch queue number (`u_sched.out_qid_r`); earlier runs of the block missed by 39.5 to 314 ps or met by 21 ps as the scheduler changed. With ideal wires, before any buffering, the worst path is -5,632 ps, at the write pointers of the cell buffer's per-bank free FIFOs, and nine of the ten worst endpoints are there |
+| Late DRAM blocks in the testbench | a block whose first write burst reaches the port after its queue's failing response is placed by its contents, and its place among the spill bursts first presented after the response is checked against the specification's bound of 4. A late block within the bound that fits both segments stays undecided, as the specification allows either there. A late block past the bound that its contents leave undecided is taken as the next segment's and must be read back; when that segment is abandoned too before the block is read, the block is reported as unconfirmed. A late block past the bound whose queue is only a guess (a multicast block that fits two queues) fails the run as undecidable. No time bound in cycles is checked. `bresp_late_block` produces late blocks of the next segment only |

@@ -236,7 +236,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | `make pnr` fails | units are laid out one at a time, and ten pass every check. `sched` at its full 1,024 queues routes with no DRC violation and is proved equal, but misses WC setup by 131.0 ps on a class shaper's bucket update (`u_class.g_class_shaper[29].u_shaper.level_r[1]`), which synthesis still builds as one 42-bit carry chain; the scheduler before its registered credits, fits and charges missed by 201.6 ps at the same size. `spill`, at 35% core utilization with its ports on the top and bottom edges, routed with no DRC violation and was proved equal on the state before its read release, but missed WC setup by 60.9 ps, from `i_sp_grant_qid` to `u_turn.aborting_r` and from port `i_occ_rd_ready` to port `o_qcfg_rd_valid`; the two runs of the state before, at 45%, ended with 1,508 router DRC violations, and a third was stopped by the host in global route, whose report showed 15,962 tracks of overflow over the middle macro columns. The spill engine of this state, with its read release, was not laid out. `regs` meets setup (+50.3 ps) but misses hold by 16.3 ps (WC) and 14.7 ps (BC) on the wire from `i_cnt_rd_onchip` to `o_stats_rd_restart`, with a 20 ps hold margin that did not help; its first run missed setup by 20.4 ps and BC hold by 1.0 ps. `qm` at its full 65,536 descriptors (1,207 register-file macros) did not complete: at 35% utilization the core is 994,336 um2 in 44 macro columns, placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host stopped the run 8 minutes into the clock tree; at 55% the columns leave channels of 6.6 um, under the 10 um minimum, and the floorplan stops. Two or more attempts were made at each. No release is stated |
 | Synthesis timing | the full-size layout estimate misses 1.739 ns by 64 ps (`make synth`): the cell buffer's free lists (-63.7 ps), admission's applied release to the class DRAM counters (-60.2 ps) and `i_in_tuser` to the ingress beat RAM (-12.6 ps). The scheduler's own run of the same sources missed by 50 ps on its class shaper sign through the port search to the launch queue number, where the port deficit compare and the held class's pause and PIR terms still head the port search (design review S3). Estimates of one state differ by some tens of ps between runs |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
-| Test `spill_held_budget` (top, seed 3) fails | 303 model errors: lossy 9,216-byte packets of ingress port 4 that the model admits are dropped from cycle 29,442 on, a packet that the model drops is written to DRAM at cycle 151,209, and 64 spilling queues keep cells in DRAM at the end. Seeds 1 and 2 pass. Which side breaks the Spill reads rule is not settled. The test was also seen to pass on the design before the spill read release, so it does not show the hole it was written for; `spill_refill_mixed` with `+HOLD_PORT=4`, which compares `FREE_CELLS` with the cells counted, does |
+| Refill hangs when every read tag holds a header (test `spill_held_budget`, top, seed 3, fails) | refill keeps the tag of a block's header burst until the block's last burst is done, and this test spills on 64 queues, as many as there are read tags. From cycle 233,600 every tag holds a committed header, no queue can get a tag for its next burst, no read is outstanding and refill serves no queue again, against the Refill section's rule that refill serves every `SPILLING` or `CLOSING` queue whose segment holds written blocks. The run then reports 303 model errors, all following from the packets left in DRAM (queue 70 keeps 660 cells there); the design's counters and read releases agree with the model's until then. Seeds 1 and 2 pass. No fix was made: refill must issue a header burst only while fewer than 63 tags hold headers, or copy the header out of its tag at its commit, and the specification must state the rule. The test was also seen to pass on the design before the spill read release, so it does not show the hole it was written for; `spill_refill_mixed` with `+HOLD_PORT=4`, which compares `FREE_CELLS` with the cells counted, does |
 | Test `bresp_bound_place` (top, seed 1) fails | the run reaches place 3, not the place 4 that `+EXPECT_PLACE=4` asks for, so on this state no test shows a first burst at the bound of the Errors section. A deliberate test bug on a copy of the design that marks the queue's blocks one cycle late (see the test plan) was not caught at seeds 1 to 3: it adds late first bursts at place 4 and none at place 5, so the exact bound is checked but not shown to fail |
 | Test `incast_then_steady` (top, seed 4) fails | at 24 Gb/s queue 0 still holds 506 cells (208 on chip, 298 in DRAM) 300,000 cycles after the incast, above its `SPILL_EXIT` of 500, and closes about 10,000 cycles later. The four queues' steady traffic alone takes 43.7 of the DRAM model's 44.5 bytes per cycle in full blocks (98% of its peak, against the 60% that the statement of work asks for spill plus refill), so the DRAM is busy in every cycle until the first exit and the backlog drains through what is left. Seeds 1, 3, 5 and 6 pass, and seed 4 passes with the DRAM model at 225 Gb/s (`+DRAM_GBPS=225`). The random start state does not change the result |
 | Unit test `exit_scan` (spill, seed 2) fails | queue 641 is closed at cycle 3,560, 60 cycles after its exit condition was cleared, and the testbench allows 50 cycles for a scan read made before the clear. The same check fails at seed 3 on the spill engine before its walk parked a waiting last cell, so the allowance is not a bound that the design keeps, and the specification gives none. Not resolved |

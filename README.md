@@ -216,7 +216,9 @@ written from the specification. A DRAM slave model checks the AXI4 rules, return
 across IDs and injects BRESP and RRESP errors, and it flags a refill read of an abandoned segment
 presented after the failing response. At the end of every test with a DRAM region the testbench checks
 that `DRAM_FREE_BLOCKS` and the blocks counted lost add up to the pool and that every admitted copy
-left, was counted lost or is still held. Tests run from a random start state in two-state
+left, was counted lost or is still held. At the end of every top-level test whose configuration meets
+the buffer budget, `BUF_STALL_CNT` must read 0, and the APB driver checks the wait states of every
+access against the specification's table. Tests run from a random start state in two-state
 simulation, and a few listed runs start in four-state simulation. The DRAM error tests also run from
 two more start states (`+START=` in the lists). The random tests run at three seeds or
 more, and every reset test checks that no port accepts a transfer in reset and that the block leaves

@@ -88,45 +88,46 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Throughput, 64-byte packets | 200 Gb/s, no drops | 199.93 Gb/s, no drops | `make test UNIT=top TEST=line_rate_64` |
-| Throughput, 65-byte packets | 200 Gb/s, no drops | 199.93 Gb/s, no drops | `make test UNIT=top TEST=line_rate_65` |
-| Throughput, 66-byte packets | 200 Gb/s, no drops | 199.97 Gb/s, no drops | `make test UNIT=top TEST=line_rate_66` |
-| Throughput, 129-byte packets | 200 Gb/s, no drops | 200.02 Gb/s, no drops | `make test UNIT=top TEST=line_rate_129` |
-| Throughput, 1,500-byte packets | 200 Gb/s, no drops | 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_1500` |
+| Throughput, 64-byte packets | 200 Gb/s, no drops | 199.90 Gb/s, no drops | `make test UNIT=top TEST=line_rate_64` |
+| Throughput, 65-byte packets | 200 Gb/s, no drops | 199.92 Gb/s, no drops | `make test UNIT=top TEST=line_rate_65` |
+| Throughput, 66-byte packets | 200 Gb/s, no drops | 199.88 Gb/s, no drops | `make test UNIT=top TEST=line_rate_66` |
+| Throughput, 129-byte packets | 200 Gb/s, no drops | 199.97 Gb/s, no drops | `make test UNIT=top TEST=line_rate_129` |
+| Throughput, 1,500-byte packets | 200 Gb/s, no drops | 200.01 Gb/s, no drops | `make test UNIT=top TEST=line_rate_1500` |
 | Throughput, 9,216-byte packets | 200 Gb/s, no drops | 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_9216` |
-| Throughput, size mix | 200 Gb/s, no drops | 199.57 Gb/s, no drops | `make test UNIT=top TEST=line_rate_mix` |
+| Throughput, size mix | 200 Gb/s, no drops | 199.56 Gb/s, no drops | `make test UNIT=top TEST=line_rate_mix` |
+| Throughput, 129 and 257-byte packets, every port backlogged after a 2,000-cycle egress stall, port quanta 2,048 and 8,192 | 200 Gb/s, no drops | 200.00 Gb/s for both sizes | `make test UNIT=top TEST=line_rate_stall_129` (and `line_rate_stall_257`) |
 | Throughput, 64, 65 and 66-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | passes, no drops, 4,619, 9,176 and 9,114 cells written to DRAM in the window | `make test UNIT=top TEST=line_rate_64_spill` (and `_65_spill`, `_66_spill`) |
-| Lossless 5-to-1 incast | no lossless drop | 0 drops, 34 XOFF edges timed against the model | `make test UNIT=top TEST=incast_lossless` |
+| Lossless 5-to-1 incast | no lossless drop | 0 drops, 24 XOFF edges timed against the model | `make test UNIT=top TEST=incast_lossless` |
 | Headroom for 65-byte packets at 100 Gb/s | no lossless drop | 592 cells needed and held | `make test UNIT=admit TEST=headroom_65b` |
-| Lossless 5-to-1 incast with multicast and spill running | no lossless drop, XOFF within 8 cycles | 0 drops in 1,205 lossless copies, 24 XOFF crossings, XOFF at most 0 cycles after the counter update | `make test UNIT=top TEST=incast_lossless_mcast_spill` |
+| Lossless 5-to-1 incast with multicast and spill running | no lossless drop, XOFF within 8 cycles | 0 drops in 1,204 lossless copies, 25 XOFF and 26 XON crossings, XOFF at most 0 cycles after the counter update | `make test UNIT=top TEST=incast_lossless_mcast_spill` |
 | Queue below its guarantee | never drops | no drop | `make test UNIT=top TEST=guarantee_under_aggressor` |
 | Queue below its guarantee, multicast and spill running | never drops | no drop | `make test UNIT=top TEST=guarantee_under_aggressor_mcast_spill` |
 | Dynamic-threshold settling | within 1% of the pool | every point settles within its tolerance | `make test UNIT=top TEST=dt_settle` |
-| Multicast packet rate, 64 bytes | the specification's budget, one packet per c decision cycles | 82.18 Mpps with 7 copies (575.2 million copies per second), 143.75 with 4, 287.55 with 2, 575.00 with 1 | `make test UNIT=top TEST=mcast_rate` |
-| Multicast egress, 64-byte copies | 200 Gb/s | 200.00 Gb/s with groups of one, 199.36 with groups of two, 199.85 with groups of seven | `make test UNIT=top TEST=mcast_rate` |
+| Multicast packet rate, 64 bytes | the specification's budget, one packet per c decision cycles | 82.18 Mpps with 7 copies (575.2 million copies per second), 143.80 with 4, 287.50 with 2, 575.00 with 1 | `make test UNIT=top TEST=mcast_rate` |
+| Multicast egress, 64-byte copies | 200 Gb/s | 200.00 Gb/s with groups of one, 199.81 with groups of two, 199.77 with groups of seven | `make test UNIT=top TEST=mcast_rate` |
 | DWRR queue shares | within 2% in every 200,000-cycle window | 0.9913 to 1.0100 of weight | `make test UNIT=top TEST=dwrr_shares` |
 | DWRR queue shares, 1,024 queues backlogged | within 2% in every window | 0.9871 to 1.0128 of weight, seeds 1 and 2 | `make test UNIT=top TEST=sched_1024_queues` |
-| DWRR port shares, egress throttled, 1:2:4:8 and 3:1 | within 2% in every window | 0.9976 to 1.0064 of weight over both weight sets, seeds 1 to 3 | `make test UNIT=top TEST=dwrr_shares_port` |
-| Strict port, egress throttled | served first; a waking strict port behind at most 95 lower beats | no lower packet between two strict packets; at most 66 lower beats ahead of a waking one, seeds 1 to 3 | `make test UNIT=top TEST=strict_priority_port` |
-| Port CIR and PIR, class CIR and PIR, egress throttled | within 1% | port CIR 0.9974 to 1.0050, port PIR 0.9980 to 1.0026, class CIR 0.9981 to 1.0019, class PIR 0.9994 to 1.0007 of the rate, seeds 1 to 3 | `make test UNIT=top TEST=shaper_rates` |
+| DWRR port shares, egress throttled, 1:2:4:8 and 3:1 | within 2% in every window | 0.9977 to 1.0032 of weight over both weight sets, seeds 1 to 3 | `make test UNIT=top TEST=dwrr_shares_port` |
+| Strict port, egress throttled | served first; a waking strict port behind at most 95 lower beats | no lower packet between two strict packets; at most 63 lower beats ahead of a waking one, seeds 1 to 3 | `make test UNIT=top TEST=strict_priority_port` |
+| Port CIR and PIR, class CIR and PIR, egress throttled | within 1% | port CIR 0.9974 to 1.0058, port PIR 0.9982 to 1.0027, class CIR 0.9989 to 1.0017, class PIR 0.9994 to 1.0007 of the rate, seeds 1 to 3 | `make test UNIT=top TEST=shaper_rates` |
 | Queue STRICT and QUANTUM at a commit | from the next cycle | strict precedence and DWRR shares judged from the commit, seeds 1 and 2 | `make test UNIT=top TEST=sched_mode_flip` |
 | Queue ranges (QBASE, QCOUNT) moved at a commit with queues backlogged | shares within 2% in every window, strict precedence and ranges from the cycle after the commit | class shares 0.9982 to 1.0012, queue shares 0.9953 to 1.0056 of weight, 3,388 to 3,456 launches judged against the moved strict queue, no launch of the queues cut from a range, seeds 1 to 3 | `make test UNIT=top TEST=sched_range_commit` |
 | Pause gating | no launch from 2 cycles after pause | 0 late launches | `make test UNIT=top TEST=pause_gating` |
-| Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
-| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 34.3 bytes per cycle, 77.0% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
+| Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.4 bytes per cycle, 99.8% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
+| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 34.2 bytes per cycle, 77.0% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
 | Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.322 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
 | Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.610 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
 | Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.563 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
 | Spill rate, one-cell packets, queue manager ready low in 26% of cycles | 0.259 cells per cycle | 0.288 | `make test UNIT=spill TEST=stream SEED=6 SIM_ARGS="+CELLS=1 +SPREADY=74"` |
-| T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 25 cells | `make test UNIT=top TEST=spill_100g_staging` |
-| T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 6 and 18 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
+| T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 26 cells | `make test UNIT=top TEST=spill_100g_staging` |
+| T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 36 and 3 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
 | Spilled 25 Gb/s queue at 500 ns DRAM latency | no egress gap | 24.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_25g_no_gap` |
-| Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
-| Spilled 100 Gb/s queue of 64-byte packets at 500 ns | no egress gap | 99.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns SEED=2 SIM_ARGS=+LENGTH=64` |
+| Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 100.00 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
+| Spilled 100 Gb/s queue of 64-byte packets at 500 ns | no egress gap | 100.00 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns SEED=2 SIM_ARGS=+LENGTH=64` |
 | Long random test (unicast and multicast, lossless, spill, DRAM errors, commits) | judged by the model | passes at seeds 1 to 5, and at seed 1 from start states 2 and 3 | `make test UNIT=top TEST=random_mix` |
 | Failing spill writes with refill reads of the queue in flight, three queues spilling, `REFILL_POOL_SIZE` 288 | abandon as the Errors section says, no hang, every other spilling queue still refilled | passes at seeds 1 to 7; at seed 1, 9 of 9 failing responses came with 1 to 6 refill reads of the queue in flight (3 with one waiting on AR), and 186 blocks and 480 copies were lost as the model counts | `make test UNIT=top TEST=bresp_refill_window` |
 | DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; 12 late blocks at seeds 1 and 2 and 13 at seed 3, all of the next segment but one at seed 3, of the abandoned segment, and none undecided | `make test UNIT=top TEST=bresp_late_block SEED=3` |
-| Incast, then four 25 Gb/s queues at 24 Gb/s (18 Gb/s at seed 2) | every queue `NORMAL`, DRAM quiet and no drop 300,000 cycles after the incast | passes at seeds 1 and 2, and at seed 1 with the DRAM model at 225 Gb/s; seed 4 fails (see the known issues) | `make test UNIT=top TEST=incast_then_steady SEED=1` |
+| Incast, then four 25 Gb/s queues at 24 Gb/s (18 Gb/s at seed 2) | every queue `NORMAL`, DRAM quiet and no drop 300,000 cycles after the incast | passes at seeds 1, 2 and 4, and at seed 1 with the DRAM model at 225 Gb/s | `make test UNIT=top TEST=incast_then_steady SEED=1` |
 | No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 367 cycles over 23 failing writes, seed 1 (the abandon now reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
@@ -240,8 +241,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
 | Refill hangs when every read tag holds a header (test `spill_held_budget`, top, seed 3, fails) | refill keeps the tag of a block's header burst until the block's last burst is done, and this test spills on 64 queues, as many as there are read tags. From cycle 233,600 every tag holds a committed header, no queue can get a tag for its next burst, no read is outstanding and refill serves no queue again, against the Refill section's rule that refill serves every `SPILLING` or `CLOSING` queue whose segment holds written blocks. The run then reports 303 model errors, all following from the packets left in DRAM (queue 70 keeps 660 cells there); the design's counters and read releases agree with the model's until then. Seeds 1 and 2 pass. No fix was made: refill must issue a header burst only while fewer than 63 tags hold headers, or copy the header out of its tag at its commit, and the specification must state the rule. The test was also seen to pass on the design before the spill read release, so it does not show the hole it was written for; `spill_refill_mixed` with `+HOLD_PORT=4`, which compares `FREE_CELLS` with the cells counted, does |
 | Test `bresp_bound_place` (top, seed 1) fails | the run reaches place 3, not the place 4 that `+EXPECT_PLACE=4` asks for, so on this state no test shows a first burst at the bound of the Errors section. A deliberate test bug on a copy of the design that marks the queue's blocks one cycle late (see the test plan) was not caught at seeds 1 to 3: it adds late first bursts at place 4 and none at place 5, so the exact bound is checked but not shown to fail |
-| Test `incast_then_steady` (top, seed 4) fails | at 24 Gb/s queue 0 still holds 506 cells (208 on chip, 298 in DRAM) 300,000 cycles after the incast, above its `SPILL_EXIT` of 500, and closes about 10,000 cycles later. The four queues' steady traffic alone takes 43.7 of the DRAM model's 44.5 bytes per cycle in full blocks (98% of its peak, against the 60% that the statement of work asks for spill plus refill), so the DRAM is busy in every cycle until the first exit and the backlog drains through what is left. Seeds 1, 3, 5 and 6 pass, and seed 4 passes with the DRAM model at 225 Gb/s (`+DRAM_GBPS=225`). The random start state does not change the result |
-| Unit test `exit_scan` (spill, seed 2) fails | queue 641 is closed at cycle 3,560, 60 cycles after its exit condition was cleared, and the testbench allows 50 cycles for a scan read made before the clear. The same check fails at seed 3 on the spill engine before its walk parked a waiting last cell, so the allowance is not a bound that the design keeps, and the specification gives none. Not resolved |
+| Spill exit scan allowance | the spill unit test `exit_scan` allows 50 cycles from the clearing of a queue's exit condition to its close for a scan read made before the clear. Seed 2 on the spill engine with the registered spill read and seed 3 on the one before it were seen at 60 cycles; both pass on this state (`make test UNIT=spill TEST=exit_scan SEED=2`). The specification gives no bound, so the allowance is not one that the design is known to keep |
 | Abandons while `IRQ_STATUS.DRAM_LOST` stays set | the release of an abandon's popped cells is bounded by the cycle in which the abandon sets `STATUS.DRAM_LOST` and `IRQ_STATUS.DRAM_LOST`; when software leaves the interrupt set across abandons, a later abandon shows no edge at the ports, and a model cannot tell when its release became visible |
 | Shaper debt floor in the model | the specification stops charging a bucket more than 2^24 bytes in debt; the reference model does not, and no test reaches the floor |
 | Queue order proof is bounded | `make formal` proves queue order, descriptor conservation and backlog reporting for the first 16 cycles after reset, a depth that holds a whole spill, close and splice of one queue while another is served; k-induction does not close without invariants that tie the shadow lists to the link RAM. Descriptor reuse and a third launch of a queue are checked in simulation only, and the stop flag, lossless modes and partial room of a spill pop are not driven by the harness |

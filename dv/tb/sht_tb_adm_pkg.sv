@@ -1751,6 +1751,7 @@ package sht_tb_adm_pkg;
     // the packet whose beat waits and the one before it
     function void describe_wait(longint when, int bound);
       int at = -1;
+      longint sampled = when;
       foreach (records[i]) begin
         sht_packet p = records[i].packet;
         if (p.last_cycle >= when && (p.first_cycle <= when || at < 0)) begin
@@ -1758,7 +1759,6 @@ package sht_tb_adm_pkg;
           if (p.first_cycle <= when) break;
         end
       end
-      longint sampled = when;
       if (free_samples.prev(sampled))
         $display("egress hold: FREE_CELLS read %0d at cycle %0d, before the refused cycle %0d",
                  free_samples[sampled], sampled, when);

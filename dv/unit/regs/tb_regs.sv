@@ -1579,9 +1579,10 @@ module tb_regs;
       join
       idle(6);
       apb_read(20'h040, later);
-      check32($sformatf("LEN_ERR_CNT read with its event in cycle s%+0d", k), (k <= 0) ? 1 : 0,
-              data);
-      check32($sformatf("LEN_ERR_CNT kept from cycle s%+0d", k), (k <= 0) ? 0 : 1, later);
+      check32($sformatf("LEN_ERR_CNT read with its event in cycle s%s%0d", (k < 0) ? "-" : "+",
+                        (k < 0) ? -k : k), (k <= 0) ? 1 : 0, data);
+      check32($sformatf("LEN_ERR_CNT kept from cycle s%s%0d", (k < 0) ? "-" : "+", (k < 0) ? -k : k),
+              (k <= 0) ? 0 : 1, later);
     end
   endtask
 

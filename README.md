@@ -131,12 +131,12 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 367 cycles over 23 failing writes, seed 1 (the abandon now reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
-| Line and branch coverage of `rtl/` | 90% | 99.2% of lines, 93.1% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
-| Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 63 killed, 10 proved equivalent with eqy, 1 waived (row 4), 0 survived | `make mutants` |
+| Line and branch coverage of `rtl/` | 90% | 99.1% of lines, 93.4% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
+| Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 66 killed, 9 proved equivalent with eqy, 1 waived (row 4), 0 survived (row 51 with its new test, run alone) | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` (caches of 256) and `admit` pass every check; `sched` at its full 1,024 queues routes with no DRC violation and is proved equal but misses WC setup by 131.0 ps, `spill` did the same on the state before its read release with -60.9 ps and was not laid out on this state, `regs` meets setup but misses hold by 16.3 ps (WC) and 14.7 ps (BC), and `qm` at its full 65,536 descriptors does not complete (see the table below and the known issues) | `make pnr` |
-| Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,440 checks at cycle 68,551 | `make gate-smoke` |
+| Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,448 checks at cycle 68,975 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
 | Full-size synthesis, slow corner | 1.739 ns | missed by 64 ps by the layout estimate, 953,582 cells, 135,645 registers, 2,119,987 um2; the latest paths run in the cell buffer's free lists (-63.7 ps, `u_cellbuf.u_free.s2_state_r` to a bank FIFO's `stored_r`), in admission from the applied release to the class DRAM counters (-60.2 ps, `u_admit.u_credit.rel_apply_valid_r` to `u_admit.u_dram.class_r`) and from `i_in_tuser` to the ingress beat RAM's write data (-12.6 ps); no path from `i_credit_return` or `i_apb_paddr` and no path to an output is among them (the latest to an output, `o_in_tready`, has +326.7 ps) | `make synth` |
 | RAM macros at full size | | 517 fakeram7 256 x 256 and 2,145 fakeregfile 128 x 64 | `make synth` |
@@ -174,7 +174,8 @@ the `spill` row. The spill engine was laid out with its registered spill read bu
 release, and its routed netlist is not equal to this state, which adds the release ports (the recheck
 stops at the unmatched port `o_rel_valid`); the spill engine of this state was not laid out. The
 `qm` row has no figures: both runs at full size stopped before routing (see the known issues). The
-gate-level rows of the table above were run on the netlist of an earlier state and were not run again.
+synthesis and the gate-level rows above were run on this state before two local variables of a
+scheduler function were renamed, which changes no logic.
 The whole block, about 950,000 cells, is only synthesized and timed (`make synth`). No release is
 stated: `make pnr` does not pass (see the known issues).
 
@@ -197,8 +198,11 @@ stated: `make pnr` does not pass (see the known issues).
 | `make model` | the Murphi models of the migration protocol and the queue manager pipeline (needs rumur) |
 
 A full run of `.ci/run` (lint, elaboration, the regression, mutants, proofs and coverage, with lint,
-elaboration and the proofs beside the regression) took 31 minutes on the 8-core build machine, from a
-clean clone with an empty `HOME`. It prints the time of each step. The regression starts its longest runs
+elaboration and the proofs beside the regression) took 34 minutes on the 8-core build machine, from a
+clean clone with an empty `HOME`, while other builds shared the machine: lint 284 s, elaboration 16 s,
+the regression 1,633 s with the proofs (1,644 s) beside it, mutants 215 s. In that run the coverage
+builds of two testbenches failed and mutant row 51 survived its test; after their fixes `make coverage`
+(454 s) and row 51 were run alone and pass, and the whole of `.ci/run` was not run again. It prints the time of each step. The regression starts its longest runs
 first, by `dv/tests/durations.txt`, which `scripts/regress.sh` writes after each run to
 `build/sim/durations.txt`.
 

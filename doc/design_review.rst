@@ -1105,9 +1105,11 @@ The plan was reviewed by working cases through it before the RTL was written.
      - high
      - The rule holds back 174 cells, 2 x (``EG_WINDOW_BEATS`` + 71), for the
        egress window (Buffer budget).
-     - spill_held_budget 1 to 3 (passed, totals at 65,362 with 64 spilling
-       queues held, ``BUF_STALL_CNT`` 0); the case with ``i_eg_tready`` held
-       low is not run
+     - spill_held_budget 1 and 2 (passed, totals at 65,362 with 64 spilling
+       queues held, ``BUF_STALL_CNT`` 0; seed 3 ends in a refill hang, see the
+       known issues), and budget_egress_hold 1 to 3 with ``i_eg_tready`` held
+       low (``BUF_STALL_CNT`` 0, but the test fails on ingress refused with
+       free cells left, see the known issues)
    * - B4
      - Counters said the class is released by the last copy to leave the
        on-chip buffer, which a popped copy now does only when read, while the

@@ -99,8 +99,8 @@ pnr: tools-check-pnr
 pnr-unit:
 	$(call PNR_UNIT_RUN,$(PNR_UNIT))
 
-# layouts of an earlier make pnr in $(BUILD)/pnr read again against the present sources and
-# constraints: the corner report, equivalence of the routed netlist, and the check
+# layouts of an earlier make pnr in $(BUILD)/pnr read again against the present sources, with the
+# constraints of that run: the corner report, equivalence of the routed netlist, and the check
 pnr-recheck: tools-check-pnr
 	status=0; \
 	for unit in $(PNR_UNITS); do \

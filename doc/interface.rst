@@ -292,8 +292,9 @@ Ingress stream
 ~~~~~~~~~~~~~~
 
 A beat is transferred in a cycle where ``i_in_tvalid`` and ``o_in_tready`` are
-both high. The beats of one packet are contiguous on the stream, and the packet
-ends at the beat with ``i_in_tlast`` high. The first beat of a packet is the
+both high. The beats of one packet are contiguous on the stream, with no beat of
+another packet between them, and ``i_in_tvalid`` may be low between two beats of
+a packet. The packet ends at the beat with ``i_in_tlast`` high. The first beat of a packet is the
 first transfer after reset or after a transfer with ``i_in_tlast`` high.
 
 The sideband ``i_in_tuser`` is sampled on the first beat only and is ignored on
@@ -381,9 +382,10 @@ they were read, so after ``i_eg_tready`` was low a beat of the later packet can
 be sent ahead of a beat of the earlier one. The beats of one port always form whole packets in
 order, the packets of one port leave in the order they were launched, and the
 packets of one queue appear in the order they were enqueued. A single packet is
-sent at up to one beat every two cycles, so ``o_eg_tvalid`` may drop between two
-beats of a packet, and packets of n beats of one port alone are sent at up to n
-beats every 2n - 1 cycles.
+read out of the buffer at up to one beat every two cycles, so ``o_eg_tvalid``
+may drop between two beats of a packet, and beats held while ``i_eg_tready`` was
+low may then be sent in consecutive cycles. Packets of n beats of one port alone
+are read out at up to n beats every 2n - 1 cycles.
 
 Every egress output is driven from a register except ``o_eg_tvalid``, which is
 its register ANDed with ``i_rst_n``. The register alone would still be high in
@@ -713,7 +715,8 @@ after reset.
      - CoR
      - 0
      - cycles in which a cell write of ingress waits at the cell buffer while
-       ``FREE_CELLS`` is below 2, counted one cycle later
+       ``FREE_CELLS`` is below 2, counted one cycle later. It stays 0 while
+       ``FREE_CELLS`` does not fall below 2
 
 Pool and port registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -902,7 +905,7 @@ after reset.
    * - 0x10004 + 16q
      - ``QCFG_MODE[q]``
      - S
-     - [3:0] ``ALPHA`` (signed, -6 to 3), [5:4] ``WRED_PROFILE``,
+     - [3:0] ``ALPHA`` (signed, -8 to 7), [5:4] ``WRED_PROFILE``,
        [6] ``WRED_EN``, [7] ``SPILL_EN``, [8] ``STRICT``,
        [31:16] ``QUANTUM`` in bytes
    * - 0x10008 + 16q
@@ -1012,7 +1015,8 @@ W1C write and a new event meet on one bit in the same cycle, the bit stays set.
      - a DRAM segment is abandoned and ``STATUS.DRAM_LOST`` is set
    * - 8
      - ``WATERMARK``
-     - a pool's usage reaches its ``POOL_SIZE``
+     - ``POOL_USED[p]`` becomes at or above ``POOL_SIZE[p]``, also when a
+       COMMIT lowers ``POOL_SIZE[p]``
    * - 9
      - ``COUNTER_WRAP``
      - a per-queue statistics counter wraps
@@ -1034,8 +1038,8 @@ used by the block. After reset both copies hold the reset value. A write of 1 to
 #. The new shadow bank is refreshed from the new active bank in the background.
    ``COMMIT_BUSY`` is high for ``INIT_CYCLES`` + 1 cycles, from t + 1 to
    t + 1 + ``INIT_CYCLES``.
-#. ``COMMIT_DONE`` is set, and ``IRQ_STATUS.COMMIT_DONE`` with it, in the first
-   cycle in which ``COMMIT_BUSY`` is clear and either ``DRAM_LOST`` is set or no
+#. ``COMMIT_DONE`` is set, and ``IRQ_STATUS.COMMIT_DONE`` with it, in the cycle
+   after the first cycle in which ``COMMIT_BUSY`` is clear and either ``DRAM_LOST`` is set or no
    ingress class that is lossless in the active configuration has cells in DRAM.
 
 Because a class only reaches DRAM while it is lossy, the last condition waits
@@ -1162,8 +1166,7 @@ The queue threshold T is ``LIMIT``\ :sub:`q` when ``DYN_THRESH`` is clear.
 When it is set, T = F << ``ALPHA``\ :sub:`q` for ``ALPHA`` >= 0 and
 T = F >> -``ALPHA``\ :sub:`q` for ``ALPHA`` < 0, where
 F = max(0, ``POOL_SIZE``\ :sub:`p` - P_p) is the free space of the pool. The
-shift is done without overflow. ``ALPHA`` values below -6 are taken as -6 and
-values above 3 as 3.
+shift is done without overflow.
 
 With N queues of one ``ALPHA`` congested in one pool of B cells, their total
 settles at N x aB / (1 + Na), where a = 2^``ALPHA``, within a few packets. The
@@ -1402,7 +1405,9 @@ counter update that crosses the threshold. A charge made by a decision in cycle 
 updates the class counter in cycle t + ``ADM_LAT``, so ``o_pfc_xoff`` shows a
 crossing that the charge causes by cycle t + ``ADM_LAT`` + ``XOFF_LAT_MAX``. For a lossy class it is 0. A class
 made lossy by a commit clears its XOFF within ``XOFF_LAT_MAX`` cycles of the
-commit, and a class made lossless starts from its current S_k. ``ICLASS_XON``
+commit, and a class made lossless starts from its current S_k, and when S_k is
+at or above ``ICLASS_XOFF`` its XOFF is set within ``XOFF_LAT_MAX`` cycles of the
+commit. ``ICLASS_XON``
 must not exceed ``ICLASS_XOFF``. Because releases take headroom first, S_k does
 not fall while the class holds headroom cells, so an XOFF set by the threshold
 stays set until the headroom has drained.
@@ -1419,6 +1424,7 @@ second and a MAC pause delay of t_p, the headroom in cells is
    ``HEADROOM`` = 2 x ceil(B x (t_p + ``INTERNAL_RESPONSE``) / 85) + 2 x 144
 
 where 2 x 144 covers one maximum packet in flight at each end of the link.
+For port 5, B is the rate of the CPU port's link.
 ``INTERNAL_RESPONSE`` is 16 cycles (27.8 ns). It covers ``XOFF_LAT_MAX`` and the
 beats that the block has accepted but not yet decided.
 
@@ -1505,7 +1511,8 @@ Queues and migration
 --------------------
 
 Each queue is a FIFO of packets. Packets of a queue leave in the order they
-were enqueued, and a packet is enqueued when its last beat has been written.
+were enqueued, and a packet is enqueued when its last beat has been written
+(its declared last beat when TLAST comes late).
 The queue is held in up to three parts, in this order: the on-chip list H, the
 DRAM segment S and the on-chip staging list T. The scheduler launches only the
 head of H. A queue with an empty H has no backlog for the scheduler, even when
@@ -1854,8 +1861,8 @@ are discarded, and rises by one for each block returned. Each change shows in
 the cycle after the allocation, the free handshake or the failing response.
 When no segment exists and nothing is in flight, ``DRAM_FREE_BLOCKS`` plus
 every block counted in ``DRAM_LOST_BLOCKS`` since the start equals N. It reads
-0 while ``DRAM_BLOCKS`` is 0 and during the five cycles in which the manager
-starts after a reset or a region change, and N from then on.
+0 while ``DRAM_BLOCKS`` is 0 and, after a COMMIT that completes in cycle t and
+changes the region, from t + 2 to t + 6, and N from t + 7.
 
 The DRAM pool is empty when the counter, the head cache, the ring and the tail
 cache are all empty. An
@@ -2188,7 +2195,9 @@ Errors
      - ``RRESP_ERR_CNT``, ``RRESP_ERR``
    * - RRESP not OKAY on the header beat (first beat of burst 0)
      - burst read once more with the same tag, and when the header beat fails
-       again the segment is abandoned
+       again the segment is abandoned. Of the second read only the header beat
+       is used, and an error on another of its beats counts in
+       ``RRESP_ERR_CNT`` and sets no ``err``
      - ``RRESP_ERR_CNT`` per burst, ``RRESP_ERR``, ``DRAM_LOST``
    * - BRESP not OKAY on a spill burst
      - segment abandoned, as for an unrecoverable header
@@ -2207,6 +2216,9 @@ Errors
        refused COMMIT
      - no effect
      - PSLVERR
+
+A packet with several sideband errors is counted once, by the first of length,
+port and multicast group.
 
 A segment that is abandoned ends at once, in the following steps.
 

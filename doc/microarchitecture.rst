@@ -1758,7 +1758,7 @@ A unit is synthesized at the slow corner, floorplanned with its macros placed
 as described below, given a clock tree and routed, with timing repaired at both
 corners. The slow
 corner (WC) is the SS library at 0.63 V and 100 C and the fast corner (BC) the
-FF library at 0.77 V and 25 C. The fakeram and fakeregfile macros have one
+FF library at 0.77 V and 0 C. The fakeram and fakeregfile macros have one
 timing model, which serves both corners. The run stops at the final report, and
 no GDS is merged. A unit passes when every net is routed, the router reports
 no DRC violation, setup and hold slack are not negative at either corner, and

@@ -1518,6 +1518,18 @@ DRAM segment S and the on-chip staging list T. The scheduler launches only the
 head of H. A queue with an empty H has no backlog for the scheduler, even when
 S or T hold packets.
 
+A packet whose last beat is transferred in cycle t (the beat with TLAST, or the
+declared last beat when that comes first) is in H of a ``NORMAL`` queue by cycle
+t + 10 + c + k, and its queue is backlogged for the scheduler from cycle
+t + 12 + c + k. Here c is 0 for a unicast packet and the number of ``VALID`` group
+entries for a multicast packet, and k is the place of the copy among the
+admitted copies in entry order, from 1. The bound holds when the packet waits on
+nothing else: admission takes its requests with no counter read or earlier
+request ahead of them, the cell buffer takes its beats at once behind no
+unwritten beat of an earlier packet, every copy of earlier packets has been
+queued, and the queue manager has no migration command, refill append, status
+read or shortage of descriptors ahead of the enqueue.
+
 .. list-table:: Migration states
    :header-rows: 1
    :widths: 15 10 75

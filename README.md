@@ -189,7 +189,7 @@ stated: `make pnr` does not pass (see the known issues).
 | `make elab` | elaboration lint: no latch, combinational loop, undriven or multiply driven net |
 | `make synth` | full-size synthesis and timing at the slow corner |
 | `make pnr` | synthesis, layout, slack at both corners and equivalence of each unit in `PNR_UNITS`, then the check of their reports |
-| `make pnr-recheck` | the corner report, the equivalence with the present sources and the check, again, of the layouts of an earlier `make pnr` in `build/pnr` |
+| `make pnr-recheck` | the corner report (with the constraints of that run), the equivalence with the present sources and the check, again, of the layouts of an earlier `make pnr` in `build/pnr` |
 | `make gate-smoke` | the smoke test on the netlist of `make synth` |
 | `make gate-xcheck` | the netlist of `make synth` started from X, with every control output checked from the first cycle after reset |
 | `make mutants` | the mutant table (see `dv/mutants/README.rst`) |

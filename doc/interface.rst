@@ -278,15 +278,17 @@ On the stream and AXI channels no ready output depends combinationally on the
 valid input of the same channel.
 
 Every output is driven from a flop, except for the gates listed here. The
-valids and readies of the egress stream and the DRAM master are ANDed with
-``i_rst_n`` (see Egress stream and DRAM master). ``o_in_tready`` is formed in
-its cycle from the fill of the beat FIFO, the initialization state and, at a
-first beat, the ready of the packet request, so that a first beat is never
-taken without its request while body beats keep flowing. ``o_irq`` is the OR
-of ``IRQ_STATUS`` AND ``IRQ_ENABLE``, because it must follow either register
-within one cycle (see Interrupt). ``o_apb_pslverr`` is its flop ANDed with the
-flop of ``o_apb_pready``, so that it is low outside the completing access
-cycle.
+valids and readies of the egress stream and the DRAM master, ``o_apb_pready``
+and every bit of ``o_pfc_xoff`` are their flops ANDed with ``i_rst_n`` (see
+Egress stream, DRAM master and Reset and initialization), because a synchronous
+reset clears the flops only at the end of the first reset cycle.
+``o_in_tready`` is formed in its cycle from the fill of the beat FIFO, the
+initialization state and, at a first beat, the ready of the packet request, so
+that a first beat is never taken without its request while body beats keep
+flowing. ``o_irq`` is the OR of ``IRQ_STATUS`` AND ``IRQ_ENABLE``, ANDed with
+``i_rst_n``, because it must follow either register within one cycle (see
+Interrupt). ``o_apb_pslverr`` is its flop ANDed with ``o_apb_pready``, so that
+it is low outside the completing access cycle and in reset.
 
 Ingress stream
 ~~~~~~~~~~~~~~
@@ -548,8 +550,9 @@ shadowed register returns the shadow copy.
 Interrupt
 ~~~~~~~~~
 
-``o_irq`` is high while any bit is set in both ``IRQ_STATUS`` and
-``IRQ_ENABLE``. It follows a change of either register within one cycle.
+``o_irq`` is high while ``i_rst_n`` is high and any bit is set in both
+``IRQ_STATUS`` and ``IRQ_ENABLE``. It follows a change of either register within
+one cycle.
 
 Registers
 ---------

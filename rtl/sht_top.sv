@@ -1099,7 +1099,7 @@ module sht_top
       .o_counter_wrap  (counter_wrap)
   );
 
-  assign o_pfc_xoff = xoff;
+  assign o_pfc_xoff = xoff & {NUM_ICLASS{i_rst_n}};
 
 `ifndef SYNTHESIS
   a_no_ingress_in_init :
@@ -1109,6 +1109,8 @@ module sht_top
       !init_done |-> !o_axi_awvalid && !o_axi_wvalid && !o_axi_arvalid);
   a_axi_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_bready && !o_axi_rready && !o_in_tready);
+  a_xoff_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_pfc_xoff == '0);
 `endif
 
 endmodule

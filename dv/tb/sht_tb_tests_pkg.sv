@@ -1021,6 +1021,42 @@ package sht_tb_tests_pkg;
     endtask
   endclass
 
+  // a lossless class past XOFF and an enabled interrupt cause pending when reset falls
+  class test_reset_xoff extends test_reset_mid_traffic;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    task automatic raise_xoff(int port, int prio);
+      int k = port * 8 + prio;
+      setup_standard(4000);
+      env.firmware.set_prio_pool(prio, 1);
+      env.firmware.set_pool(1, 4000);
+      env.firmware.set_class_mode(port, 8'(1 << prio));
+      env.firmware.set_iclass(k, 10, 5, 100);
+      env.firmware.commit();
+      env.apb.write(REG_IRQ_ENABLE, 32'h7FF);
+      env.block_port(1);
+      for (int i = 0; i < 20 && env.eg_vif.pfc_xoff[k] !== 1'b1; i++) begin
+        env.send(env.make(port, prio, 64 + i % 2, 128));
+        env.wait_cycles(40);
+      end
+      tb_check(env.eg_vif.pfc_xoff[k] === 1'b1, $sformatf("XOFF of class %0d not raised", k));
+      tb_check(env.apb.vif.irq === 1'b1, "no enabled interrupt cause pending");
+    endtask
+
+    virtual task body();
+      raise_xoff(2, 3);
+      reset_hold = 1;
+      reset_in_traffic(1'b0);
+      raise_xoff(4, 5);
+      reset_hold = 12;
+      reset_in_traffic(1'b1);
+      setup_standard(2000);
+      env.finish_traffic();
+    endtask
+  endclass
+
   class test_counters_64_65_66 extends sht_test;
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
@@ -1942,6 +1978,7 @@ package sht_tb_tests_pkg;
     test_reset_mid_traffic reset_mid_traffic;
     test_reset_pulse_traffic reset_pulse_traffic;
     test_reset_pulse_commit reset_pulse_commit;
+    test_reset_xoff reset_xoff;
     test_counters_64_65_66 counters_64_65_66;
     test_release_latency release_latency;
     test_wred_ecn wred_ecn;
@@ -1989,6 +2026,10 @@ package sht_tb_tests_pkg;
       "reset_pulse_traffic": begin
         reset_pulse_traffic = new(name, env);
         return reset_pulse_traffic;
+      end
+      "reset_xoff": begin
+        reset_xoff = new(name, env);
+        return reset_xoff;
       end
       "reset_pulse_commit": begin
         reset_pulse_commit = new(name, env);

@@ -334,8 +334,9 @@ module sht_regs_apb
   end
 
   assign o_prdata = prdata_r;
-  assign o_pready = pready_r;
-  assign o_pslverr = pslverr_r && pready_r;
+  // no transfer completes in the first reset cycle, before the flops clear
+  assign o_pready = i_rst_n && pready_r;
+  assign o_pslverr = pslverr_r && o_pready;
 
   // a table access is announced in the cycle before it is issued
   assign o_qcfg_op_prep = (state_r == ACC_TABLE_WAIT) && table_ready && (kind_r == KIND_QCFG);
@@ -391,6 +392,8 @@ module sht_regs_apb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
   a_error_with_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_pslverr);
   // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset
   a_flop_read_two_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

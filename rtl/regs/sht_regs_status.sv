@@ -374,7 +374,8 @@ module sht_regs_status
   end
 
   assign o_commit = commit_r;
-  assign o_irq = |(irq_status_r & irq_enable_r);
+  // the flops clear only at the end of the first reset cycle
+  assign o_irq = i_rst_n && |(irq_status_r & irq_enable_r);
 
 `ifndef SYNTHESIS
   a_one_commit_at_a_time :
@@ -385,6 +386,8 @@ module sht_regs_status
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_commit |=> !o_commit);
   a_busy_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> !commit_done_r);
+  a_irq_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_irq);
   a_done_not_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
       i_rst_n

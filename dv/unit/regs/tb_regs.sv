@@ -743,9 +743,16 @@ module tb_regs;
     end
   endfunction
 
+  // no transfer completes and no interrupt is raised in any cycle of reset
+  int reset_checks;
+
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
+      reset_checks++;
+      if (pready !== 1'b0 || pslverr !== 1'b0 || irq !== 1'b0) begin
+        fail($sformatf("in reset: pready %b pslverr %b irq %b", pready, pslverr, irq));
+      end
       model_reset();
     end else begin
       bit [10:0] irq_event;
@@ -1654,6 +1661,47 @@ module tb_regs;
     end
   endtask
 
+  // a pending interrupt and a transfer in its answering cycle when reset falls
+  task automatic test_reset_outputs();
+    bit [31:0] data;
+    for (int round = 0; round < 8; round++) begin
+      bit write;
+      int cut;
+      wait_init();
+      apb_write(20'h010, 32'h7FF);
+      manual_events = 1;
+      @(negedge clk);
+      len_err <= 1'b1;
+      @(negedge clk);
+      len_err <= 1'b0;
+      @(negedge clk);
+      if (irq !== 1'b1) fail("o_irq not raised by an enabled cause");
+      at_falling = 1;
+      // a read of STATUS answers in s + 3, a write to it with PSLVERR in s + 1
+      write = round[0];
+      cut = write ? 1 : 3;
+      if (round >= 4) cut = $urandom_range(0, cut);
+      to_falling();
+      psel = 1'b1;
+      penable = 1'b0;
+      paddr = 20'h004;
+      pwrite = write;
+      pwdata = $urandom;
+      pstrb = write ? 4'hF : 4'h0;
+      if (cut > 0) begin
+        @(negedge clk);
+        penable = 1'b1;
+        repeat (cut - 1) @(negedge clk);
+      end
+      if (round < 4 && pready !== 1'b1) fail("transfer not in its answering cycle");
+      at_falling = 1;
+      do_reset(1 + round % 3);
+      manual_events = 0;
+      apb_read(20'h004, data);
+    end
+    if (reset_checks == 0) fail("no cycle of reset was checked");
+  endtask
+
   task automatic test_random();
     bit [31:0] data;
     bit err;
@@ -1684,6 +1732,7 @@ module tb_regs;
   initial begin
     errors = 0;
     checks = 0;
+    reset_checks = 0;
     cycle = 0;
     m_commits = 0;
     m_first_cycle_accesses = 0;
@@ -1759,6 +1808,7 @@ module tb_regs;
       "random": test_random();
       "buf_stall": test_buf_stall();
       "wait_states": test_wait_states();
+      "reset_outputs": test_reset_outputs();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     idle(10);

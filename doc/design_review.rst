@@ -1126,3 +1126,97 @@ The plan was reviewed by working cases through it before the RTL was written.
      - Their ready is low with a launch or a read release, and an assertion
        allows one credit change per cycle.
      - admission random, migration and migration_errors (passed)
+
+Commit timing and reset outputs
+-------------------------------
+
+Two faults were seen at the ports: outputs still high in the first cycle of a
+reset, and a decision in the completing cycle of a COMMIT that took the new
+flop fields with the old per-queue table. The plan to mend them was reviewed by
+working cases through it before the RTL was written, and the cases found while
+its tests were written are kept here as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - ``o_pfc_xoff``, ``o_irq`` and ``o_apb_pready`` came straight from flops
+       that a synchronous reset clears only at the end of the first reset
+       cycle. With a lossless class past XOFF and an enabled cause pending,
+       both stayed high in that cycle, and an APB access whose completing
+       cycle fell there completed inside reset.
+     - medium
+     - The three outputs and ``o_apb_pslverr`` are ANDed with ``i_rst_n``
+       (Ports, Interrupt). Every other output was checked: the stream and
+       AXI handshakes were already gated and the payloads need no gate.
+     - regs reset_outputs 1 and 2 and the reset check of every regs test,
+       top reset_xoff 1 (passed; both failed before the change in the first
+       reset cycle)
+   * - G2
+     - Admission read the per-queue table for the decision of cycle t in t,
+       and the lossless bit, pool, ``POOL_SIZE``, class thresholds, WRED
+       profile, ``DESC_RESERVE``, ``SPILL_EN``, ``DYN_THRESH`` and
+       ``ECN_MODE`` in t + 1. A COMMIT completing in t gave that decision the
+       new flop fields and the old queue fields.
+     - medium
+     - The flop fields are registered in the decision cycle with the table
+       read (Admission in the microarchitecture). An assertion compares them
+       with the active configuration of that cycle.
+     - admission commit_cycle 1 and 2, every field in both directions with
+       decisions in t - 1, t and t + 1 (passed; failed before the change at
+       the decision in t for every field)
+   * - G3
+     - The exit check of the spill engine read ``SPILL_EN`` and
+       ``SPILL_EXIT`` of the queue in cycle r and ``GLOBAL_CFG.SPILL_EN`` in
+       r + 2. A COMMIT completing in r or r + 1 could keep a queue spilling
+       that both configurations close, until the scan came back to it.
+     - low
+     - ``GLOBAL_CFG.SPILL_EN`` is registered in the cycle of the table read.
+     - spill exit_scan 1 and 2 and the other spill unit tests (passed); no
+       test places a commit in the window
+   * - G4
+     - Refill issues a burst after reading ``REFILL_TARGET`` from the table in
+       cycle c and comparing with ``REFILL_POOL_SIZE`` in c + 1, so a COMMIT
+       completing in c mixes the two configurations for one issue.
+     - low
+     - Not changed yet. The issue check should register
+       ``REFILL_POOL_SIZE`` in the cycle of its table read.
+     - none
+   * - G5
+     - No planned top-level run reset the block with an ``o_pfc_xoff`` bit
+       high, so the gate and the port check of ``o_pfc_xoff`` in reset could
+       not fail.
+     - medium
+     - A top-level test raises XOFF of one class and holds an enabled cause,
+       then resets for one cycle and for 12 cycles.
+     - top reset_xoff 1 (passed; failed before the change at cycles 11,692
+       and 23,622)
+   * - G6
+     - Interrupt had ``o_irq`` high whenever a bit was set in both
+       ``IRQ_STATUS`` and ``IRQ_ENABLE``, which contradicted Reset and
+       initialization in the first reset cycle.
+     - low
+     - Interrupt and Ports name the gate with ``i_rst_n``.
+     - regs reset_outputs 1 and 2 (passed)
+   * - G7
+     - The expected outcomes of the commit test depended on configuration
+       that was not stated. With ``MIN`` above 0, for example, rule 2 admits
+       before the pool is checked and the run cannot fail.
+     - low
+     - Each run starts from a stated base (``MIN`` 0, lossy, ``DYN_THRESH``
+       0, WRED off, ``LIMIT`` 0xFFFF, E set) and changes one field, and the
+       rule that decides the old and the new side is known.
+     - admission commit_cycle 1 and 2 (passed)
+   * - G8
+     - The admission unit model compared the descriptor count with
+       65,536 - ``DESC_RESERVE`` in unsigned arithmetic, so a reserve above
+       65,536 admitted every lossy copy instead of dropping it.
+     - low
+     - The model subtracts in signed arithmetic.
+     - admission commit_cycle 1 and 2 (passed)

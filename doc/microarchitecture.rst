@@ -314,7 +314,8 @@ Admission
    * - S0
      - A
      - read the charge RAM and the copy of the credit RAM, request the queue
-       configuration, sample and advance the LFSR
+       configuration, register the flop configuration of the request's class
+       and the WRED profiles, sample and advance the LFSR
    * - S1
      - A+1
      - occupancy as charge minus credit, bypassing decisions A-3 and A-4,
@@ -335,6 +336,17 @@ the queue configuration read and the stage registers, one each, so no net of
 the queue number drives every load of S0. A ``QSTAT`` read takes the slot with
 its own queue through a two-way select in front of each group, and each select
 is kept apart in synthesis.
+
+Every field of a decision comes from the configuration that is active in cycle
+A. The queue configuration is read from the active bank in A, and the flop
+fields are registered in A with it: the lossless bit, the pool and its
+``POOL_SIZE`` and the thresholds of the request's class, selected by the class
+in the request, and ``DESC_RESERVE``, ``SPILL_EN``, ``DYN_THRESH`` and
+``ECN_MODE``. All four WRED profiles are registered, because the profile number
+arrives with the queue configuration in A+1. A commit that completes in A
+changes both halves from the decision of A+1 on. No later stage reads the
+active configuration, except the XOFF state, which follows the class thresholds
+and modes of each cycle.
 
 A release reads the credit RAM in its first cycle and writes both credit RAMs
 and the flop counters in the next, which gives the release visibility above.
@@ -952,7 +964,10 @@ engine, and it multiplexes the AXI channels of the three DRAM users.
 
 Every unit that needs per-queue configuration has its own read port of the
 active per-queue table in the registers (``NUM_QCFG_RD`` ports, one-cycle read
-latency), so no unit waits for another.
+latency), so no unit waits for another. The exit check of the spill engine
+registers ``GLOBAL_CFG.SPILL_EN`` in the cycle of its table read, as admission
+registers its flop fields, so a commit never gives one check the queue fields
+of one configuration and the global enable of the next.
 
 .. list-table:: Connections between the migration units
    :header-rows: 1

@@ -92,6 +92,10 @@ module sht_admit
   nsum_t n_own;
   nsum_t n_next;
   nsum_t n_next2;
+  logic s0_lossless;
+  pool_t s0_pool;
+  cell_cnt_t s0_pool_size;
+  iclass_cfg_t s0_icfg;
 
   // stage 1
   slot_t s1_r;
@@ -100,11 +104,16 @@ module sht_admit
   nsum_set_t s1_sum_x_r;
   nsum_t s1_n1_r;
   nsum_t s1_n2_r;
-  pool_t s1_pool;
-  logic s1_lossless;
-  iclass_cfg_t s1_icfg;
+  logic s1_lossless_r;
+  pool_t s1_pool_r;
+  cell_cnt_t s1_pool_size_r;
+  iclass_cfg_t s1_icfg_r;
+  cell_cnt_t s1_desc_reserve_r;
+  logic s1_glb_spill_en_r;
+  logic s1_dyn_r;
+  logic s1_ecn_mode_r;
+  wred_cfg_t s1_wred_r[NUM_WRED_PROFILES];
   wred_cfg_t s1_wcfg;
-  cell_cnt_t s1_pool_size;
   qcnt_t s1_charge;
   cell_cnt_t s1_occ_onchip;
   cell_cnt_t s1_occ_min;
@@ -321,6 +330,30 @@ module sht_admit
     s0_slot.req.qid = slot_pipe_qid;
   end
 
+  // class tables padded to the index range, reading zero past port 5
+  assign lossless_class = i_glb_cfg.lossless;
+  assign lossless_span  = ICLASS_SPAN'(lossless_class);
+
+  always_comb begin
+    for (int k = 0; k < NUM_ICLASS; k++) begin
+      iclass_cfg_span[k] = i_iclass_cfg[k];
+      shared_span[k] = shared_used[k];
+      hdrm_span[k] = hdrm_used[k];
+    end
+    for (int k = NUM_ICLASS; k < ICLASS_SPAN; k++) begin
+      iclass_cfg_span[k] = '0;
+      shared_span[k] = '0;
+      hdrm_span[k] = '0;
+    end
+  end
+
+  // The flop configuration is taken in the slot cycle, with the queue table read, so
+  // that a commit completing in that cycle changes neither half of the decision.
+  assign s0_lossless = lossless_span[i_req.iclass];
+  assign s0_pool = i_glb_cfg.prio_pool[i_req.iclass[PRIO_W-1:0]*POOL_W+:POOL_W];
+  assign s0_pool_size = i_glb_cfg.pool_size[s0_pool];
+  assign s0_icfg = iclass_cfg_span[i_req.iclass];
+
   // cell sums of this request and the two ahead of it
   assign n_own   = NSUM_W'(i_req.cells);
   assign n_next  = NSUM_W'(s1_r.req.cells);
@@ -339,6 +372,15 @@ module sht_admit
       s1_lfsr_r <= lfsr_value;
       s1_n1_r   <= n_next;
       s1_n2_r   <= n_next2;
+      s1_lossless_r <= s0_lossless;
+      s1_pool_r <= s0_pool;
+      s1_pool_size_r <= s0_pool_size;
+      s1_icfg_r <= s0_icfg;
+      s1_desc_reserve_r <= i_glb_cfg.desc_reserve;
+      s1_glb_spill_en_r <= i_glb_cfg.spill_en;
+      s1_dyn_r <= i_glb_cfg.dyn_thresh;
+      s1_ecn_mode_r <= i_glb_cfg.ecn_mode;
+      s1_wred_r <= i_wred_cfg;
       for (int h2 = 0; h2 < NUM_HYP; h2++) begin
         for (int h1 = 0; h1 < NUM_HYP; h1++) begin
           s1_sum_x_r[h2][h1] <= (h2 != 0 ? n_next2 : '0) + (h1 != 0 ? n_next : '0);
@@ -350,28 +392,8 @@ module sht_admit
 
   // stage 1, counters read and thresholds for each outcome ahead
 
-  // class tables padded to the index range, reading zero past port 5
-  assign lossless_class = i_glb_cfg.lossless;
-  assign lossless_span  = ICLASS_SPAN'(lossless_class);
-
-  always_comb begin
-    for (int k = 0; k < NUM_ICLASS; k++) begin
-      iclass_cfg_span[k] = i_iclass_cfg[k];
-      shared_span[k] = shared_used[k];
-      hdrm_span[k] = hdrm_used[k];
-    end
-    for (int k = NUM_ICLASS; k < ICLASS_SPAN; k++) begin
-      iclass_cfg_span[k] = '0;
-      shared_span[k] = '0;
-      hdrm_span[k] = '0;
-    end
-  end
-
-  assign s1_lossless = lossless_span[s1_r.req.iclass];
-  assign s1_pool = i_glb_cfg.prio_pool[s1_r.req.iclass[PRIO_W-1:0]*POOL_W+:POOL_W];
-  assign s1_pool_size = i_glb_cfg.pool_size[s1_pool];
-  assign s1_icfg = iclass_cfg_span[s1_r.req.iclass];
-  assign s1_wcfg = i_wred_cfg[i_qcfg.wred_profile];
+  // the profile number comes with the queue configuration
+  assign s1_wcfg = s1_wred_r[i_qcfg.wred_profile];
 
   // charges of the two newest decisions are not in the ram yet
   always_comb begin
@@ -388,11 +410,11 @@ module sht_admit
   assign s1_occ_min = s1_charge.min - ram_credit.min;
 
   sht_admit_limits u_limits (
-      .i_lossless    (s1_lossless),
-      .i_desc_reserve(i_glb_cfg.desc_reserve),
+      .i_lossless    (s1_lossless_r),
+      .i_desc_reserve(s1_desc_reserve_r),
       .i_qcfg        (i_qcfg),
-      .i_icfg        (s1_icfg),
-      .i_pool_size   (s1_pool_size),
+      .i_icfg        (s1_icfg_r),
+      .i_pool_size   (s1_pool_size_r),
       .i_cells       (s1_r.req.cells),
       .i_cells_next  (s1_n1_r),
       .i_cells_next2 (s1_n2_r),
@@ -411,15 +433,15 @@ module sht_admit
       .o_dyn_e1      (s1_dyn_e1)
   );
 
-  assign s1_spill_en = i_glb_cfg.spill_en && i_qcfg.spill_en;
+  assign s1_spill_en = s1_glb_spill_en_r && i_qcfg.spill_en;
   assign s1_dram_view = (ram_credit.dram[DRAM_CNT_W-1:CELL_CNT_W] != '0) ? '1 :
       ram_credit.dram[CELL_CNT_W-1:0];
 
   // identities of the two decisions ahead
   assign s1_same_q1 = s2_r.valid && s2_r.req.qid == s1_r.req.qid;
   assign s1_same_q2 = s3_r.valid && s3_r.req.qid == s1_r.req.qid;
-  assign s1_same_pool1 = s2_r.valid && s2_pool_r == s1_pool;
-  assign s1_same_pool2 = s3_r.valid && s3_pool_r == s1_pool;
+  assign s1_same_pool1 = s2_r.valid && s2_pool_r == s1_pool_r;
+  assign s1_same_pool2 = s3_r.valid && s3_pool_r == s1_pool_r;
   assign s1_same_class1 = s2_r.valid && s2_r.req.iclass == s1_r.req.iclass;
   assign s1_same_class2 = s3_r.valid && s3_r.req.iclass == s1_r.req.iclass;
 
@@ -433,10 +455,10 @@ module sht_admit
     end
     if (s1_r.valid || s1_r.cnt_rd) begin
       s2_r.req <= s1_r.req;
-      s2_pool_r <= s1_pool;
-      s2_lossless_r <= s1_lossless;
-      s2_dyn_r <= i_glb_cfg.dyn_thresh;
-      s2_ecn_mode_r <= i_glb_cfg.ecn_mode;
+      s2_pool_r <= s1_pool_r;
+      s2_lossless_r <= s1_lossless_r;
+      s2_dyn_r <= s1_dyn_r;
+      s2_ecn_mode_r <= s1_ecn_mode_r;
       s2_sum_n_r <= s1_sum_n_r;
       s2_sum_x_r <= s1_sum_x_r;
       s2_charge_r <= s1_charge;
@@ -855,7 +877,7 @@ module sht_admit
   // fields kept for other units
   logic unused_inputs;
   assign unused_inputs = ^{i_req.qid, i_req.bytes, i_req.last_copy, i_qcfg.strict, i_qcfg.quantum,
-      i_qcfg.spill_exit, i_qcfg.refill_target, i_qcfg.dram_weight, s1_icfg.xon,
+      i_qcfg.spill_exit, i_qcfg.refill_target, i_qcfg.dram_weight, s1_icfg_r.xon,
       i_glb_cfg.dram_base, i_glb_cfg.dram_blocks, i_rel_launch.lossless, i_rel_misc.lossless,
       op_apply, dram_total, rfe_r};
 
@@ -937,6 +959,40 @@ module sht_admit
   a_occ_evt_covers_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_occ_evt_valid |-> o_occ_evt_cells >= CELL_CNT_W'(dec_r.cells));
+  // inputs of the previous cycle, to check that a decision takes its flop fields from
+  // the cycle of its table read
+  glb_cfg_t glb_seen_r;
+  iclass_cfg_t iclass_seen_r[NUM_ICLASS];
+  wred_cfg_t wred_seen_r[NUM_WRED_PROFILES];
+  logic qcfg_read_r;
+  logic [ICLASS_SPAN-1:0] lossless_seen;
+  pool_t pool_seen;
+
+  always_ff @(posedge i_clk) begin
+    glb_seen_r <= i_glb_cfg;
+    iclass_seen_r <= i_iclass_cfg;
+    wred_seen_r <= i_wred_cfg;
+    qcfg_read_r <= o_qcfg_rd_valid;
+  end
+
+  logic unused_seen;
+  assign unused_seen = ^{glb_seen_r.dram_base, glb_seen_r.dram_blocks};
+  assign lossless_seen = ICLASS_SPAN'(glb_seen_r.lossless);
+  assign pool_seen = glb_seen_r.prio_pool[s1_r.req.iclass[PRIO_W-1:0]*POOL_W+:POOL_W];
+
+  a_config_of_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_r.valid |-> qcfg_read_r && s1_lossless_r == lossless_seen[s1_r.req.iclass] &&
+      s1_pool_r == pool_seen && s1_pool_size_r == glb_seen_r.pool_size[pool_seen] &&
+      s1_desc_reserve_r == glb_seen_r.desc_reserve && s1_glb_spill_en_r == glb_seen_r.spill_en &&
+      s1_dyn_r == glb_seen_r.dyn_thresh && s1_ecn_mode_r == glb_seen_r.ecn_mode &&
+      s1_wcfg == wred_seen_r[i_qcfg.wred_profile])
+  else $error("sht_admit: queue %0d decided with flop fields of another cycle", s1_r.req.qid);
+  a_class_config_of_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_r.valid && s1_r.req.iclass < iclass_t'(NUM_ICLASS) |->
+      s1_icfg_r == iclass_seen_r[s1_r.req.iclass])
+  else $error("sht_admit: queue %0d decided with class fields of another cycle", s1_r.req.qid);
   a_spill_only_admitted_lossy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_valid && o_dec.spill |-> o_dec.decision != DEC_DROP && !o_dec.lossless);

@@ -39,6 +39,7 @@ module sht_spill_exit
   logic take;
   logic qcfg_fire_r;
   logic q_spill_en_r;
+  logic glb_spill_en_r;
   logic [15:0] spill_exit_r;
   logic [CELL_CNT_W:0] occupancy;
 
@@ -62,7 +63,7 @@ module sht_spill_exit
 
   // a queue that closed while its read was in flight is filtered by the top
   assign o_close_valid = (state_r == X_WAIT) && i_occ_resp_valid
-      && (!i_spill_en || !q_spill_en_r || (occupancy < (CELL_CNT_W + 1)'(spill_exit_r)));
+      && (!glb_spill_en_r || !q_spill_en_r || (occupancy < (CELL_CNT_W + 1)'(spill_exit_r)));
   assign o_close_qid = qid_r;
 
   always_ff @(posedge i_clk) begin
@@ -92,6 +93,10 @@ module sht_spill_exit
     end
     if (state_r != X_READ) begin
       cfg_qid_r <= pick_qid;
+    end
+    // global and queue fields from the cycle of the table read, so a commit never splits them
+    if (o_qcfg_rd_valid) begin
+      glb_spill_en_r <= i_spill_en;
     end
     if (qcfg_fire_r) begin
       q_spill_en_r <= i_qcfg.spill_en;

@@ -147,7 +147,26 @@ module tb_admit;
     adm_req_t req;
     int packet;
     int expect_admit;
+    qcfg_t qcfg;
+    int epoch;
   } req_rec_t;
+
+  // model configuration of one commit epoch
+  typedef struct {
+    bit lossless[NUM_ICLASS];
+    int prio_pool[NUM_PRIOS];
+    longint pool_size[NUM_POOLS];
+    longint desc_reserve;
+    bit dyn_thresh;
+    bit ecn_mode;
+    longint xoff_th[NUM_ICLASS];
+    longint xon_th[NUM_ICLASS];
+    longint hdrm_th[NUM_ICLASS];
+    longint wred_min[NUM_WRED_PROFILES];
+    longint wred_max[NUM_WRED_PROFILES];
+    longint wred_slope[NUM_WRED_PROFILES];
+    bit spill_en;
+  } model_cfg_t;
 
   typedef struct {
     longint cycle;
@@ -196,6 +215,18 @@ module tb_admit;
   qid_t last_accept_qid;
 
   req_rec_t issued[$];
+
+  // commit in the decision cycle of a packet: epoch of the inputs and of the model
+  int cfg_epoch;
+  int model_epoch;
+  model_cfg_t epoch_cfg[int];
+  bit commit_armed;
+  int commit_first;
+  longint commit_slot;
+  longint commit_accepts[$];
+  model_cfg_t commit_next;
+  qid_t commit_qids[$];
+  qcfg_t commit_qcfgs[$];
   req_rec_t inflight[$];
   cnt_rec_t cnt_inflight[$];
   rel_rec_t pending_rel[$];
@@ -463,7 +494,7 @@ module tb_admit;
 
     apply_pending(r.cycle + 1);
     v = model.view_of(r.req);
-    first = model.decide(r.req, v, model.lfsr, qcfg_table[r.req.qid]);
+    first = model.decide(r.req, v, model.lfsr, r.qcfg);
     matched = same_dec(first, got);
     all_same = 1;
     taken = first;
@@ -487,7 +518,7 @@ module tb_admit;
             model.unsee(u, r.req, recent_rel[recent_rel.size()-1-i], 1, i < whole);
           end
         end
-        cand = model.decide(r.req, u, model.lfsr, qcfg_table[r.req.qid]);
+        cand = model.decide(r.req, u, model.lfsr, r.qcfg);
         if (!same_exp(cand, first)) all_same = 0;
         if (!matched && same_dec(cand, got)) begin
           matched = 1;
@@ -864,6 +895,12 @@ module tb_admit;
         req_rec_t r;
         r = issued.pop_front();
         r.cycle = cycle;
+        r.qcfg = qcfg_table[r.req.qid];
+        r.epoch = cfg_epoch;
+        if (commit_armed && r.packet >= commit_first) begin
+          commit_accepts.push_back(cycle);
+          if (r.packet == commit_first + 1) commit_slot = cycle;
+        end
         inflight.push_back(r);
         req_taken = 1;
         last_touch[r.req.qid] = cycle;
@@ -924,6 +961,7 @@ module tb_admit;
         end else begin
           req_rec_t r;
           r = inflight.pop_front();
+          use_epoch(r.epoch);
           if (drop_valid && (drop_qid != r.req.qid || drop_lossless != model.lossless[r.req.iclass]))
           begin
             fail("drop pulse names the wrong queue or mode");
@@ -1486,6 +1524,19 @@ module tb_admit;
     end
   end
 
+  // the flop configuration becomes active in the cycle after the commit, and the table bank
+  // flips with it; both are applied at the falling edge that opens that cycle
+  always @(negedge clk) begin
+    if (rst_n && commit_armed && commit_slot >= 0 && cycle == commit_slot + 1) begin
+      load_model_cfg(commit_next);
+      push_config();
+      foreach (commit_qids[i]) qcfg_table[commit_qids[i]] = commit_qcfgs[i];
+      cfg_epoch++;
+      epoch_cfg[cfg_epoch] = commit_next;
+      model_epoch = cfg_epoch;
+    end
+  end
+
   // -------- test steps
 
   task automatic wait_cycles(int n);
@@ -1614,6 +1665,54 @@ module tb_admit;
   endtask
 
   // -------- configuration
+
+  function automatic model_cfg_t save_model_cfg();
+    model_cfg_t c;
+    c.lossless = model.lossless;
+    c.prio_pool = model.prio_pool;
+    c.pool_size = model.pool_size;
+    c.desc_reserve = model.desc_reserve;
+    c.dyn_thresh = model.dyn_thresh;
+    c.ecn_mode = model.ecn_mode;
+    c.xoff_th = model.xoff_th;
+    c.xon_th = model.xon_th;
+    c.hdrm_th = model.hdrm_th;
+    c.wred_min = model.wred_min;
+    c.wred_max = model.wred_max;
+    c.wred_slope = model.wred_slope;
+    c.spill_en = model.spill_en;
+    return c;
+  endfunction
+
+  function automatic void load_model_cfg(model_cfg_t c);
+    model.lossless = c.lossless;
+    model.prio_pool = c.prio_pool;
+    model.pool_size = c.pool_size;
+    model.desc_reserve = c.desc_reserve;
+    model.dyn_thresh = c.dyn_thresh;
+    model.ecn_mode = c.ecn_mode;
+    model.xoff_th = c.xoff_th;
+    model.xon_th = c.xon_th;
+    model.hdrm_th = c.hdrm_th;
+    model.wred_min = c.wred_min;
+    model.wred_max = c.wred_max;
+    model.wred_slope = c.wred_slope;
+    model.spill_en = c.spill_en;
+  endfunction
+
+  // a decision is checked under the configuration that was active in its decision cycle
+  function automatic void use_epoch(int epoch);
+    if (epoch == model_epoch || !epoch_cfg.exists(epoch)) return;
+    load_model_cfg(epoch_cfg[epoch]);
+    model_epoch = epoch;
+  endfunction
+
+  // the model's configuration as pushed to the inputs now
+  function automatic void new_epoch();
+    cfg_epoch++;
+    epoch_cfg[cfg_epoch] = save_model_cfg();
+    model_epoch = cfg_epoch;
+  endfunction
 
   function automatic void set_queue(qid_t q, int min_cells, int limit, int alpha, bit wred_en,
                                     int profile);
@@ -1904,6 +2003,154 @@ module tb_admit;
     wait_quiet();
     if (xoff[k]) fail("xoff still set below xon");
     check_status("hysteresis");
+  endtask
+
+  // one side of a field changed by a commit; the rest stays at the base configuration
+  localparam int COMMIT_FIELDS = 12;
+  localparam int BIG_POOL = 'h3000;
+
+  function automatic string commit_field_name(int field);
+    case (field)
+      0: return "POOL_SIZE";
+      1: return "PRIO_POOL";
+      2: return "ECN_MODE";
+      3: return "WRED profile";
+      4: return "CLASS_MODE";
+      5: return "DESC_RESERVE";
+      6: return "DYN_THRESH";
+      7: return "ICLASS_XOFF";
+      8: return "ICLASS_HDRM";
+      9: return "SPILL_EN";
+      10: return "QCFG LIMIT and POOL_SIZE";
+      default: return "QCFG LIMIT";
+    endcase
+  endfunction
+
+  // side 1 admits the copy and side 0 drops it, except for SPILL_EN (both admit, the spill
+  // flag differs) and the mixed field (both drop, with reasons THRESH and POOL)
+  function automatic void commit_side(int field, bit side, qid_t qs[3], iclass_t k);
+    int pool;
+    pool = model.pool_of(k);
+    model.pool_size[pool] = BIG_POOL;
+    foreach (qs[i]) set_queue(qs[i], 0, 'hFFFF, 0, 0, 1);
+    case (field)
+      0: model.pool_size[pool] = side ? BIG_POOL : 0;
+      1: begin
+        model.pool_size[(pool+1)%NUM_POOLS] = 0;
+        model.prio_pool[k%NUM_PRIOS] = side ? pool : (pool + 1) % NUM_POOLS;
+      end
+      2, 3: begin
+        foreach (qs[i]) qcfg_table[qs[i]].wred_en = 1'b1;
+        model.wred_min[1] = 0;
+        model.wred_max[1] = 1;
+        model.ecn_mode = (field == 2) ? side : 1'b0;
+        if (field == 3 && side) begin
+          model.wred_min[1] = 'hFFFF;
+          model.wred_max[1] = 'hFFFF;
+        end
+      end
+      4: begin
+        foreach (qs[i]) qcfg_table[qs[i]].limit_cells = 0;
+        model.lossless[k] = side;
+      end
+      5: model.desc_reserve = side ? 1024 : 'h1FFFF;
+      6: begin
+        foreach (qs[i]) qcfg_table[qs[i]].limit_cells = 0;
+        model.dyn_thresh = side;
+      end
+      7, 8: begin
+        model.lossless[k] = 1;
+        model.xon_th[k] = 0;
+        model.xoff_th[k] = (field == 7 && side) ? 'hFFFF : 0;
+        model.hdrm_th[k] = (field == 8 && side) ? 100 : 0;
+      end
+      9: begin
+        foreach (qs[i]) qcfg_table[qs[i]].spill_en = 1'b1;
+        foreach (qs[i]) qcfg_table[qs[i]].spill_th = 0;
+        model.spill_en = side;
+      end
+      10: begin
+        foreach (qs[i]) qcfg_table[qs[i]].limit_cells = side ? 16'h0 : 16'hFFFF;
+        model.pool_size[pool] = side ? BIG_POOL : 0;
+      end
+      default: foreach (qs[i]) qcfg_table[qs[i]].limit_cells = side ? 16'hFFFF : 16'h0;
+    endcase
+  endfunction
+
+  // Three one-cell copies decided in t - 1, t and t + 1 by back-to-back requests, with the
+  // commit completing in t: the first two are decided under the old side and the third
+  // under the new one. Expected outcomes follow the decision rules for an empty queue.
+  task automatic commit_round(int field, bit old_side);
+    qid_t qs[3];
+    iclass_t k;
+    qcfg_t old_q[3];
+    int expect_old;
+    int expect_new;
+    k = 1;
+    qs = '{qid_t'(40), qid_t'(41), qid_t'(42)};
+    drain_all();
+
+    base_config();
+    commit_side(field, !old_side, qs, k);
+    commit_next = save_model_cfg();
+    commit_qids.delete();
+    commit_qcfgs.delete();
+    foreach (qs[i]) begin
+      commit_qids.push_back(qs[i]);
+      commit_qcfgs.push_back(qcfg_table[qs[i]]);
+    end
+    base_config();
+    commit_side(field, old_side, qs, k);
+    // inputs change away from the clock edge, as they do after a commit
+    @(negedge clk);
+    push_config();
+    new_epoch();
+
+    // WRED tests the occupancy before the copy, so each queue holds one cell first
+    if (field inside {2, 3}) begin
+      foreach (qs[i]) begin
+        old_q[i] = qcfg_table[qs[i]];
+        qcfg_table[qs[i]].wred_en = 1'b0;
+        send(qs[i], k, 1, 1);
+      end
+      wait_quiet();
+      foreach (qs[i]) qcfg_table[qs[i]] = old_q[i];
+      foreach (qs[i]) commit_qcfgs[i].wred_en = 1'b1;
+    end else begin
+      wait_quiet();
+    end
+
+    expect_old = (field == 9) ? 1 : (field == 10) ? 0 : int'(old_side);
+    expect_new = (field == 9) ? 1 : (field == 10) ? 0 : int'(!old_side);
+    commit_accepts.delete();
+    commit_first = next_packet;
+    commit_slot = -1;
+    commit_armed = 1;
+    for (int i = 0; i < 3; i++) begin
+      queue_packet(qs[i], k, 1, 1, (i < 2) ? expect_old : expect_new);
+      issued[issued.size()-1].req.ecn_capable = 1'b1;
+    end
+    wait_quiet();
+    commit_armed = 0;
+    if (commit_accepts.size() != 3 || commit_accepts[1] != commit_accepts[0] + 1 ||
+        commit_accepts[2] != commit_accepts[1] + 1) begin
+      fail($sformatf("%s: the three requests were not accepted in consecutive cycles",
+                     commit_field_name(field)));
+    end
+    $display("tb_admit: commit of %s (side %0d to %0d) completing in cycle %0d", commit_field_name(
+             field), old_side, !old_side, commit_slot);
+    drain_all();
+  endtask
+
+  task automatic test_commit_cycle();
+    for (int field = 0; field < COMMIT_FIELDS; field++) begin
+      commit_round(field, 1'b1);
+      commit_round(field, 1'b0);
+    end
+    base_config();
+    @(negedge clk);
+    push_config();
+    new_epoch();
   endtask
 
   // directed launch release of the newest held copy
@@ -3048,6 +3295,11 @@ module tb_admit;
     dut_last_reason = DROP_NONE;
     foreach (dut_drop_reasons[i]) dut_drop_reasons[i] = 0;
     last_accept_cycle = -2;
+    cfg_epoch = 0;
+    model_epoch = 0;
+    commit_armed = 0;
+    commit_first = 0;
+    commit_slot = -1;
     last_accept_qid = '0;
     queue_span = 32;
     lossless_list_only = 0;
@@ -3103,6 +3355,7 @@ module tb_admit;
       "dram_lost": test_dram_lost();
       "rfe_window": test_rfe_window();
       "class_release": test_class_release(10);
+      "commit_cycle": test_commit_cycle();
       "migration": test_migration(12);
       "migration_errors": test_migration(12);
       default: $fatal(1, "unknown test %s", test_name);

@@ -238,7 +238,7 @@ package tb_admit_pkg;
       d.spill = 0;
       mark = 0;
 
-      if (v.desc >= NUM_DESC - (ll ? 0 : desc_reserve)) begin
+      if (v.desc >= longint'(NUM_DESC) - (ll ? 0 : desc_reserve)) begin
         d.reason = DROP_DESC;
         return d;
       end

@@ -344,9 +344,9 @@ fields are registered in A with it: the lossless bit, the pool and its
 in the request, and ``DESC_RESERVE``, ``SPILL_EN``, ``DYN_THRESH`` and
 ``ECN_MODE``. All four WRED profiles are registered, because the profile number
 arrives with the queue configuration in A+1. A commit that completes in A
-changes both halves from the decision of A+1 on. No later stage reads the
-active configuration, except the XOFF state, which follows the class thresholds
-and modes of each cycle.
+changes both halves from the decision of A+1 on. No later stage of the
+decision reads the active configuration. The XOFF state is not part of a
+decision and follows the class thresholds and modes of each cycle.
 
 A release reads the credit RAM in its first cycle and writes both credit RAMs
 and the flop counters in the next, which gives the release visibility above.

@@ -13,10 +13,12 @@ rtl_files = $(foreach word,$(shell sed -e '/^[[:space:]]*\(\/\/\|#\|$$\)/d' -e '
 export VERILOG_FILES = $(call rtl_files,$(RTL_DIR)/sht.f)
 export SDC_FILE = $(abspath $(SYN_DIR)/sht.sdc)
 
-# sizes: the units that are built smaller than at the top, as their parameters allow
-UNIT_PARAMS_cellbuf = NUM_BANKS=8 BANK_ROWS=512
-UNIT_PARAMS_qm = QUEUE_COUNT=1024
+# parameters: the values the top sets where they differ from a unit's defaults, and the units that
+# are built smaller than at the top, as their parameters allow
+UNIT_PARAMS_mcast = QID_COPIES=4
 UNIT_PARAMS_regs = NUM_INIT_UNITS=4
+UNIT_PARAMS_qm = QUEUE_COUNT=1024
+UNIT_PARAMS_cellbuf = NUM_BANKS=8 BANK_ROWS=512
 UNIT_PARAMS_dram_blk = CACHE_ENTRIES=256
 export VERILOG_TOP_PARAMS = $(subst =, ,$(UNIT_PARAMS_$(UNIT)))
 

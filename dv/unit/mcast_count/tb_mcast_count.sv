@@ -5,6 +5,8 @@ module tb_mcast_count;
   localparam int unsigned CLS_LAT = 2;
   localparam int unsigned SET_DEPTH = 4;
   localparam int unsigned SMALL_CELLS = 12;
+  localparam int unsigned CELLS_PER_WORD = 64;
+  localparam int unsigned CLEAR_WAIT = 1100;
 
   logic clk;
   logic rst_n;
@@ -76,6 +78,9 @@ module tb_mcast_count;
   int repeat_percent;
   int small_percent;
   int max_live;
+  int neighbour_percent;
+  bit full_rate;
+  longint next_set_cycle;
   bit traffic_on;
   bit drain_on;
   bit set_taken;
@@ -92,6 +97,10 @@ module tb_mcast_count;
   int resets;
   int last_packet;
   int before_last_packet;
+  int neighbours;
+  int last_head;
+  int ready_low;
+  longint traffic_cycles;
 
   function automatic int pick(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -110,7 +119,10 @@ module tb_mcast_count;
   function automatic cell_id_t free_cell();
     cell_id_t c;
     for (int tries = 0; tries < 1000; tries++) begin
-      if (chance(small_percent)) c = cell_id_t'(pick(0, SMALL_CELLS - 1) * 4099);
+      if (live.size() > 0 && chance(neighbour_percent)) begin
+        c = live[pick(0, live.size() - 1)].head;
+        c = cell_id_t'((int'(c) & ~(CELLS_PER_WORD - 1)) + pick(0, CELLS_PER_WORD - 1));
+      end else if (chance(small_percent)) c = cell_id_t'(pick(0, SMALL_CELLS - 1) * 4099);
       else c = cell_id_t'(pick(0, NUM_CELLS - 1));
       if (!busy_until.exists(c) || busy_until[c] < cycle) return c;
     end
@@ -154,6 +166,10 @@ module tb_mcast_count;
       set_taken = set_valid && set_ready;
       sets_waiting <= sets_waiting + int'(set_taken) - int'(sets_waiting > 0 && !count_down_last);
       if (set_valid && !set_ready) sets_held++;
+      if (full_rate && !set_ready) begin
+        ready_low++;
+        if (ready_low <= 4) fail($sformatf("set ready low with %0d packets counting down", live.size()));
+      end
       if (set_taken) sets_taken++;
 
       // class release of the last copy, exactly CLS_LAT cycles after it
@@ -198,6 +214,11 @@ module tb_mcast_count;
     rel_mcast = 1'b1;
     rel_head = p.head;
     rel_valid = 1'b1;
+    if (last_head >= 0 && last_head != int'(p.head) &&
+        last_head / CELLS_PER_WORD == int'(p.head) / CELLS_PER_WORD) begin
+      neighbours++;
+    end
+    last_head = int'(p.head);
     live[index].left--;
     copies_released++;
     if (live[index].left == 0) begin
@@ -229,14 +250,18 @@ module tb_mcast_count;
       p.cells  = pkt_cells_t'(pick(1, MAX_PKT_CELLS));
       live.push_back(p);
       busy_until[set_cell] = 64'h7FFF_FFFF_FFFF_FFFF;
+      // at full rate the next set is taken as many cycles later as this one has copies
+      next_set_cycle = cycle - 1 + longint'(set_copies);
       set_valid = 1'b0;
     end
-    if (!set_valid && traffic_on && live.size() < max_live && chance(set_percent)) begin
+    if (!set_valid && traffic_on && live.size() < max_live &&
+        (full_rate ? cycle >= next_set_cycle : chance(set_percent))) begin
       set_cell = free_cell();
       set_copies = refcnt_t'(pick(2, MAX_COPIES));
       busy_until[set_cell] = 64'h7FFF_FFFF_FFFF_FFFF;
       set_valid = 1'b1;
     end
+    if (traffic_on) traffic_cycles++;
 
     // one release per cycle: a copy, a unicast packet or a refilled copy
     rel_valid = 1'b0;
@@ -278,6 +303,7 @@ module tb_mcast_count;
       end
     end
     if (!rel_valid) begin
+      last_head = -1;
       last_packet = -1;
       before_last_packet = -1;
     end
@@ -354,6 +380,13 @@ module tb_mcast_count;
     repeat_percent = 30;
     small_percent = 30;
     max_live = 24;
+    neighbour_percent = 0;
+    full_rate = 0;
+    next_set_cycle = 0;
+    neighbours = 0;
+    last_head = -1;
+    ready_low = 0;
+    traffic_cycles = 0;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", plus_seed)) plus_seed = 1;
@@ -384,6 +417,19 @@ module tb_mcast_count;
         run(20, 200, 1000, 0);
       end
       "reset_mid": run(30, 50, 600, 1);
+      "full_rate": begin
+        // a set every c cycles and a count-down in every cycle
+        repeat (CLEAR_WAIT) @(negedge clk);
+        full_rate = 1;
+        rel_percent = 100;
+        unicast_percent = 0;
+        refilled_percent = 0;
+        repeat_percent = 40;
+        small_percent = 20;
+        neighbour_percent = 30;
+        max_live = 64;
+        run(10, 300, 1500, 0);
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -392,10 +438,16 @@ module tb_mcast_count;
              sets_taken, sets_held, copies_released, unicast_released, refilled_released);
     $display("tb_mcast_count: class releases %0d, back-to-back %0d, alternating %0d, resets %0d",
              class_releases, back_to_back, alternating, resets);
+    $display("tb_mcast_count: traffic cycles %0d, neighbour count-downs %0d, set ready low %0d cycles",
+             traffic_cycles, neighbours, ready_low);
     if (class_releases == 0) fail("no class release checked");
     if (test_name == "back_to_back" && back_to_back == 0) fail("no back-to-back copies");
     if (test_name == "set_busy" && sets_held == 0) fail("no set held by a write-back");
     if (test_name == "reset_mid" && resets == 0) fail("no reset in traffic");
+    if (full_rate && sets_taken * MAX_COPIES < traffic_cycles / 2) begin
+      fail($sformatf("%0d sets in %0d cycles of traffic", sets_taken, traffic_cycles));
+    end
+    if (full_rate && neighbours == 0) fail("no count-down right after one of another cell of its word");
     if (errors != 0) $fatal(1, "tb_mcast_count: FAIL, %0d errors", errors);
     $display("tb_mcast_count: PASS");
     $finish;

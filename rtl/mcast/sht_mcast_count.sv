@@ -1,8 +1,6 @@
 module sht_mcast_count
   import sht_pkg::*;
-#(
-    parameter int unsigned SET_DEPTH = 4
-) (
+(
     input  logic     i_clk,
     input  logic     i_rst_n,
     input  logic     i_set_valid,
@@ -19,39 +17,60 @@ module sht_mcast_count
     output cls_rel_t o_cls
 );
 
+  // launched table geometry, one word per clear cycle
+  localparam int unsigned LAUNCH_WORDS = 1024;
+  localparam int unsigned LAUNCH_WORD_AW = $clog2(LAUNCH_WORDS);
+  localparam int unsigned LAUNCH_ENTRIES = NUM_CELLS / LAUNCH_WORDS;
+  localparam int unsigned LAUNCH_ENTRY_AW = $clog2(LAUNCH_ENTRIES);
+  localparam int unsigned LAUNCH_W = LAUNCH_ENTRIES * REFCNT_W;
+
+  typedef logic [LAUNCH_WORD_AW-1:0] launch_word_t;
+  typedef logic [LAUNCH_ENTRY_AW-1:0] launch_entry_t;
+  typedef logic [LAUNCH_ENTRIES-1:0][REFCNT_W-1:0] launch_data_t;
+
   // release of a copy that counts down its packet
   logic count_down;
+  launch_word_t head_word;
+  launch_entry_t head_entry;
 
   // read stage
   logic dec_valid_r;
   cell_id_t dec_cell_r;
+  launch_word_t dec_word;
+  launch_entry_t dec_entry;
   cls_rel_t dec_cls_r;
-  refcnt_t ram_count;
-  refcnt_t count_old;
-  refcnt_t count_new;
+  logic new_word_hit;
+  logic old_word_hit;
+  logic new_word_hit_r;
+  logic new_entry_hit_r;
+  logic old_word_hit_r;
+  logic old_entry_hit_r;
 
-  // sets waiting for the write port, oldest at the head
-  localparam int unsigned SET_AW = $clog2(SET_DEPTH);
-  localparam int unsigned SET_CNT_W = $clog2(SET_DEPTH + 1);
-  logic [SET_DEPTH-1:0] set_live_r;
-  cell_id_t set_cell_r[SET_DEPTH];
-  refcnt_t set_copies_r[SET_DEPTH];
-  logic [SET_AW-1:0] set_head_r;
-  logic [SET_AW-1:0] set_tail_r;
-  logic [SET_CNT_W-1:0] set_count_r;
-  logic [SET_DEPTH-1:0] set_hit;
-  logic set_found;
-  refcnt_t set_found_copies;
-  logic set_drain;
+  // count stage
+  refcnt_t copies_rdata;
+  launch_data_t launched_rdata;
+  launch_data_t launched_word;
+  launch_data_t launched_new;
+  refcnt_t done_old;
+  refcnt_t done_new;
+  logic last_copy;
+  refcnt_t launched_value;
 
-  // write port and the last write, for the read in flight behind it
-  logic set_take;
-  logic wr_valid;
-  cell_id_t wr_cell;
-  refcnt_t wr_count;
-  logic last_valid_r;
-  cell_id_t last_cell_r;
-  refcnt_t last_count_r;
+  // write-backs of the last two cycles, which the read stage does not see
+  logic wb_valid_r;
+  launch_word_t wb_word_r;
+  launch_entry_t wb_entry_r;
+  refcnt_t wb_value_r;
+  launch_entry_t wb_old_entry_r;
+  refcnt_t wb_old_value_r;
+
+  // clear after reset
+  logic [LAUNCH_WORD_AW:0] clear_count_r;
+  logic clearing;
+
+  logic launched_we;
+  launch_word_t launched_waddr;
+  launch_data_t launched_wdata;
 
   logic cls_valid_r;
   cls_rel_t cls_r;
@@ -68,25 +87,61 @@ module sht_mcast_count
 
   // a refilled copy was counted at its spill pop and comes with no class release
   assign count_down = i_rel_valid && i_rel_mcast && i_rel.class_release;
+  assign head_word = i_rel_head[CELL_W-1:LAUNCH_ENTRY_AW];
+  assign head_entry = i_rel_head[LAUNCH_ENTRY_AW-1:0];
+
+  // copies of each packet, written once by its set
+  assign o_set_ready = i_rst_n;
 
   sht_ram_1r1w #(
       .DEPTH(NUM_CELLS),
       .WIDTH(REFCNT_W)
-  ) u_count (
+  ) u_copies (
       .i_clk  (i_clk),
       .i_re   (count_down),
       .i_raddr(i_rel_head),
-      .o_rdata(ram_count),
-      .i_we   (wr_valid),
-      .i_waddr(wr_cell),
-      .i_wdata(wr_count)
+      .o_rdata(copies_rdata),
+      .i_we   (i_set_valid && o_set_ready),
+      .i_waddr(i_set_cell),
+      .i_wdata(i_set_copies)
   );
+
+  // Copies counted down so far, in whole words so that the clear fits the init window.
+  // The write is registered in the wrapper to keep the count off the macro pins, so a
+  // read misses the write-backs of its own cycle and the cycle before.
+  sht_ram_1r1w #(
+      .DEPTH(LAUNCH_WORDS),
+      .WIDTH(LAUNCH_W),
+      .WRITE_AHEAD(1'b1)
+  ) u_launched (
+      .i_clk  (i_clk),
+      .i_re   (count_down),
+      .i_raddr(head_word),
+      .o_rdata(launched_rdata),
+      .i_we   (launched_we),
+      .i_waddr(launched_waddr),
+      .i_wdata(launched_wdata)
+  );
+
+  // read stage
+  assign dec_word  = dec_cell_r[CELL_W-1:LAUNCH_ENTRY_AW];
+  assign dec_entry = dec_cell_r[LAUNCH_ENTRY_AW-1:0];
+  assign new_word_hit = dec_valid_r && dec_word == head_word;
+  assign old_word_hit = wb_valid_r && wb_word_r == head_word;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dec_valid_r <= 1'b0;
+      new_word_hit_r <= 1'b0;
+      new_entry_hit_r <= 1'b0;
+      old_word_hit_r <= 1'b0;
+      old_entry_hit_r <= 1'b0;
     end else begin
       dec_valid_r <= count_down;
+      new_word_hit_r <= new_word_hit;
+      new_entry_hit_r <= new_word_hit && dec_entry == head_entry;
+      old_word_hit_r <= old_word_hit;
+      old_entry_hit_r <= old_word_hit && wb_entry_r == head_entry;
     end
     if (count_down) begin
       dec_cell_r <= i_rel_head;
@@ -95,81 +150,72 @@ module sht_mcast_count
     end
   end
 
-  // A set still waiting for the write port holds the count of its cell. Otherwise
-  // the RAM returns old data when the write of the previous cycle hits the same
-  // cell, so that write is taken over the RAM output.
+  // each missed write-back changed one entry, laid over the word read, the newer last
   always_comb begin
-    set_found = 1'b0;
-    set_found_copies = '0;
-    for (int i = 0; i < SET_DEPTH; i++) begin
-      set_hit[i] = set_live_r[i] && set_cell_r[i] == dec_cell_r;
-      if (set_hit[i]) begin
-        set_found = 1'b1;
-        set_found_copies = set_found_copies | set_copies_r[i];
-      end
+    launched_word = launched_rdata;
+    if (old_word_hit_r) begin
+      launched_word[wb_old_entry_r] = wb_old_value_r;
+    end
+    if (new_word_hit_r) begin
+      launched_word[wb_entry_r] = wb_value_r;
     end
   end
+
+  // count stage
+  always_comb begin
+    if (new_entry_hit_r) begin
+      done_old = wb_value_r;
+    end else if (old_entry_hit_r) begin
+      done_old = wb_old_value_r;
+    end else begin
+      done_old = launched_rdata[dec_entry];
+    end
+  end
+
+  assign done_new = done_old + 1'b1;
+  assign last_copy = (done_new == copies_rdata);
+  assign launched_value = last_copy ? '0 : done_new;
 
   always_comb begin
-    if (set_found) begin
-      count_old = set_found_copies;
-    end else if (last_valid_r && last_cell_r == dec_cell_r) begin
-      count_old = last_count_r;
-    end else begin
-      count_old = ram_count;
-    end
-  end
-
-  assign count_new = count_old - 1'b1;
-
-  // Sets queue ahead of the write port and take it when no write-back does, so a
-  // packet's first copy waits only for room in the queue.
-  assign o_set_ready = i_rst_n && (set_count_r != SET_CNT_W'(SET_DEPTH));
-  assign set_take = i_set_valid && o_set_ready;
-  assign set_drain = !dec_valid_r && (set_count_r != '0);
-  assign wr_valid = dec_valid_r || (set_drain && set_live_r[set_head_r]);
-  assign wr_cell = dec_valid_r ? dec_cell_r : set_cell_r[set_head_r];
-  assign wr_count = dec_valid_r ? count_new : set_copies_r[set_head_r];
-
-  // a write-back from a waiting set replaces it
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      set_live_r  <= '0;
-      set_head_r  <= '0;
-      set_tail_r  <= '0;
-      set_count_r <= '0;
-    end else begin
-      set_head_r  <= set_head_r + SET_AW'(set_drain);
-      set_tail_r  <= set_tail_r + SET_AW'(set_take);
-      set_count_r <= set_count_r + SET_CNT_W'(set_take) - SET_CNT_W'(set_drain);
-      for (int i = 0; i < SET_DEPTH; i++) begin
-        if ((dec_valid_r && set_hit[i]) || (set_drain && SET_AW'(i) == set_head_r)) begin
-          set_live_r[i] <= 1'b0;
-        end
-      end
-      if (set_take) begin
-        set_live_r[set_tail_r] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (set_take) begin
-      set_cell_r[set_tail_r]   <= i_set_cell;
-      set_copies_r[set_tail_r] <= i_set_copies;
-    end
+    launched_new = launched_word;
+    launched_new[dec_entry] = launched_value;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_valid_r <= 1'b0;
-      cls_valid_r  <= 1'b0;
+      wb_valid_r <= 1'b0;
     end else begin
-      last_valid_r <= wr_valid;
-      cls_valid_r  <= dec_valid_r && count_new == '0;
+      wb_valid_r <= dec_valid_r;
     end
-    last_cell_r  <= wr_cell;
-    last_count_r <= wr_count;
+    wb_word_r <= dec_word;
+    wb_entry_r <= dec_entry;
+    wb_value_r <= launched_value;
+    wb_old_entry_r <= wb_entry_r;
+    wb_old_value_r <= wb_value_r;
+  end
+
+  // clear
+  assign clearing = !clear_count_r[LAUNCH_WORD_AW];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_count_r <= '0;
+    end else if (clearing) begin
+      clear_count_r <= clear_count_r + 1'b1;
+    end
+  end
+
+  assign launched_we = clearing || dec_valid_r;
+  assign launched_waddr = clearing ? clear_count_r[LAUNCH_WORD_AW-1:0] : dec_word;
+  assign launched_wdata = clearing ? '0 : launched_new;
+
+  // class release of the last copy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cls_valid_r <= 1'b0;
+    end else begin
+      cls_valid_r <= dec_valid_r && last_copy;
+    end
     if (dec_valid_r) begin
       cls_r <= dec_cls_r;
     end
@@ -186,6 +232,12 @@ module sht_mcast_count
     $error("sht_mcast_count: class release misses REL_LAT_MAX");
   end
 
+  initial begin
+    a_launch_geometry :
+    assert (LAUNCH_WORDS * LAUNCH_ENTRIES == NUM_CELLS && LAUNCH_ENTRIES == 2 ** LAUNCH_ENTRY_AW)
+    else $fatal(1, "sht_mcast_count: cells do not fill the launched words");
+  end
+
   // i_rst_n in an antecedent drops an attempt that starts at the edge of a one-cycle reset,
   // and $past(i_rst_n) one that looks back to that edge
   a_cls_latency :
@@ -200,40 +252,40 @@ module sht_mcast_count
 
   a_cls_of_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && count_down ##1 (count_new == '0) |=> o_cls_valid && o_cls.iclass == $past(
+      i_rst_n && count_down ##1 last_copy |=> o_cls_valid && o_cls.iclass == $past(
       i_rel.iclass, 2
   ) && o_cls.cells == $past(
       i_rel.cells, 2
   ))
   else $error("sht_mcast_count: last copy left without its class release");
 
-  a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_valid_r |-> count_old != '0)
-  else $error("sht_mcast_count: cell %0h counted below zero", dec_cell_r);
+  a_count_below_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_valid_r |-> copies_rdata >= refcnt_t'(2) && done_old < copies_rdata)
+  else $error("sht_mcast_count: cell %0h counted %0d of %0d copies", dec_cell_r, done_new,
+               copies_rdata);
 
-  initial begin
-    a_set_depth :
-    assert (SET_DEPTH == 2 ** SET_AW)
-    else $fatal(1, "sht_mcast_count: set queue pointers wrap at a power of two");
-  end
+  a_no_count_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing |-> !count_down)
+  else $error("sht_mcast_count: copy counted down while the launched table is cleared");
 
-  a_one_waiting_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(set_hit))
-  else $error("sht_mcast_count: two waiting sets of cell %0h", dec_cell_r);
+  a_clear_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !clearing |=> !clearing)
+  else $error("sht_mcast_count: clear started again without a reset");
+
+  a_write_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(clearing && dec_valid_r))
+  else $error("sht_mcast_count: count write-back during the clear");
+
+  a_set_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_set_valid |-> o_set_ready)
+  else $error("sht_mcast_count: set held");
 
   a_set_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_set_valid |-> i_set_copies >= refcnt_t'(2))
   else $error("sht_mcast_count: set of %0d copies", i_set_copies);
-
-  a_set_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_set_valid && !o_set_ready |=> i_set_valid && $stable(
-      i_set_cell
-  ) && $stable(
-      i_set_copies
-  ))
-  else $error("sht_mcast_count: set changed while held");
 
   a_pass_through :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,7 +3,6 @@ module tb_mcast_count;
   import sht_pkg::*;
 
   localparam int unsigned CLS_LAT = 2;
-  localparam int unsigned SET_DEPTH = 4;
   localparam int unsigned SMALL_CELLS = 12;
   localparam int unsigned CELLS_PER_WORD = 64;
   localparam int unsigned CLEAR_WAIT = 1100;
@@ -67,8 +66,6 @@ module tb_mcast_count;
   packet_t live[$];
   expect_t expected[$];
   longint busy_until[cell_id_t];
-  bit count_down_last;
-  int sets_waiting;
 
   // knobs
   int set_percent;
@@ -150,7 +147,6 @@ module tb_mcast_count;
     cycle <= cycle + 1;
     if (rst_n) begin
       adm_rel_t want;
-      bit count_down;
 
       // pass-through
       want = rel;
@@ -159,18 +155,14 @@ module tb_mcast_count;
         fail("release not passed through with the class held back");
       end
 
-      // sets wait in a queue that drains in every cycle without a write-back
-      if (set_ready !== (sets_waiting < SET_DEPTH)) begin
-        fail($sformatf("set ready %0b with %0d sets waiting", set_ready, sets_waiting));
-      end
+      // a set is taken in every cycle after reset
       set_taken = set_valid && set_ready;
-      sets_waiting <= sets_waiting + int'(set_taken) - int'(sets_waiting > 0 && !count_down_last);
       if (set_valid && !set_ready) sets_held++;
-      if (full_rate && !set_ready) begin
+      if (set_taken) sets_taken++;
+      if (set_ready !== 1'b1) begin
         ready_low++;
         if (ready_low <= 4) fail($sformatf("set ready low with %0d packets counting down", live.size()));
       end
-      if (set_taken) sets_taken++;
 
       // class release of the last copy, exactly CLS_LAT cycles after it
       if (expected.size() > 0 && expected[0].due == cycle) begin
@@ -193,13 +185,8 @@ module tb_mcast_count;
         fail($sformatf("class release class %0d cells %0d with no last copy", cls.iclass, cls.cells
              ));
       end
-
-      count_down = rel_valid && rel_mcast && rel.class_release;
-      count_down_last <= count_down;
     end else begin
       set_taken = 1'b0;
-      count_down_last <= 1'b0;
-      sets_waiting <= 0;
     end
   end
 
@@ -330,8 +317,18 @@ module tb_mcast_count;
     if (expected.size() != 0) fail($sformatf("%0d class releases never came", expected.size()));
   endtask
 
+  // the launched table is cleared in the first 1,024 cycles after reset, before any copy launches
+  task automatic wait_clear();
+    bit was_on;
+    was_on = traffic_on;
+    traffic_on = 0;
+    repeat (CLEAR_WAIT) @(negedge clk);
+    traffic_on = was_on;
+  endtask
+
   task automatic mid_reset();
     @(negedge clk);
+    traffic_on = 0;
     rst_n = 1'b0;
     set_valid = 1'b0;
     rel_valid = 1'b0;
@@ -341,6 +338,7 @@ module tb_mcast_count;
     busy_until.delete();
     rst_n = 1'b1;
     resets++;
+    wait_clear();
   endtask
 
   task automatic run(int rounds, int cycles_lo, int cycles_hi, bit with_reset);
@@ -395,6 +393,7 @@ module tb_mcast_count;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    wait_clear();
 
     case (test_name)
       "random": run(20, 200, 2000, 0);
@@ -408,7 +407,7 @@ module tb_mcast_count;
         run(20, 200, 1000, 0);
       end
       "set_busy": begin
-        // sets keep arriving while write-backs hold the write port
+        // sets keep arriving while copies count down
         set_percent = 100;
         rel_percent = 95;
         unicast_percent = 5;
@@ -419,7 +418,6 @@ module tb_mcast_count;
       "reset_mid": run(30, 50, 600, 1);
       "full_rate": begin
         // a set every c cycles and a count-down in every cycle
-        repeat (CLEAR_WAIT) @(negedge clk);
         full_rate = 1;
         rel_percent = 100;
         unicast_percent = 0;
@@ -429,6 +427,17 @@ module tb_mcast_count;
         neighbour_percent = 30;
         max_live = 64;
         run(10, 300, 1500, 0);
+      end
+      "neighbours": begin
+        // packets on cells of one word of the launched table, counted down interleaved
+        rel_percent = 100;
+        unicast_percent = 10;
+        refilled_percent = 10;
+        repeat_percent = 20;
+        small_percent = 10;
+        neighbour_percent = 80;
+        max_live = 8;
+        run(20, 200, 1000, 0);
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -442,12 +451,14 @@ module tb_mcast_count;
              traffic_cycles, neighbours, ready_low);
     if (class_releases == 0) fail("no class release checked");
     if (test_name == "back_to_back" && back_to_back == 0) fail("no back-to-back copies");
-    if (test_name == "set_busy" && sets_held == 0) fail("no set held by a write-back");
+    if (sets_held != 0) fail($sformatf("sets held for %0d cycles", sets_held));
     if (test_name == "reset_mid" && resets == 0) fail("no reset in traffic");
     if (full_rate && sets_taken * MAX_COPIES < traffic_cycles / 2) begin
       fail($sformatf("%0d sets in %0d cycles of traffic", sets_taken, traffic_cycles));
     end
-    if (full_rate && neighbours == 0) fail("no count-down right after one of another cell of its word");
+    if ((full_rate || test_name == "neighbours") && neighbours == 0) begin
+      fail("no count-down right after one of another cell of its word");
+    end
     if (errors != 0) $fatal(1, "tb_mcast_count: FAIL, %0d errors", errors);
     $display("tb_mcast_count: PASS");
     $finish;

@@ -86,9 +86,9 @@ module sht_mcast_count
   end
 
   // a refilled copy was counted at its spill pop and comes with no class release
-  assign count_down = i_rel_valid && i_rel_mcast && i_rel.class_release;
-  assign head_word = i_rel_head[CELL_W-1:LAUNCH_ENTRY_AW];
-  assign head_entry = i_rel_head[LAUNCH_ENTRY_AW-1:0];
+  assign count_down  = i_rel_valid && i_rel_mcast && i_rel.class_release;
+  assign head_word   = i_rel_head[CELL_W-1:LAUNCH_ENTRY_AW];
+  assign head_entry  = i_rel_head[LAUNCH_ENTRY_AW-1:0];
 
   // copies of each packet, written once by its set
   assign o_set_ready = i_rst_n;
@@ -124,7 +124,7 @@ module sht_mcast_count
   );
 
   // read stage
-  assign dec_word  = dec_cell_r[CELL_W-1:LAUNCH_ENTRY_AW];
+  assign dec_word = dec_cell_r[CELL_W-1:LAUNCH_ENTRY_AW];
   assign dec_entry = dec_cell_r[LAUNCH_ENTRY_AW-1:0];
   assign new_word_hit = dec_valid_r && dec_word == head_word;
   assign old_word_hit = wb_valid_r && wb_word_r == head_word;
@@ -262,16 +262,17 @@ module sht_mcast_count
   a_count_below_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_valid_r |-> copies_rdata >= refcnt_t'(2) && done_old < copies_rdata)
-  else $error("sht_mcast_count: cell %0h counted %0d of %0d copies", dec_cell_r, done_new,
-               copies_rdata);
+  else
+    $error(
+        "sht_mcast_count: cell %0h counted %0d of %0d copies", dec_cell_r, done_new, copies_rdata
+    );
 
   a_no_count_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing |-> !count_down)
   else $error("sht_mcast_count: copy counted down while the launched table is cleared");
 
   a_clear_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && !clearing |=> !clearing)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !clearing |=> !clearing)
   else $error("sht_mcast_count: clear started again without a reset");
 
   a_write_owner :

@@ -117,7 +117,7 @@ module tb_mcast_count;
     cell_id_t c;
     for (int tries = 0; tries < 1000; tries++) begin
       if (live.size() > 0 && chance(neighbour_percent)) begin
-        c = live[pick(0, live.size() - 1)].head;
+        c = live[pick(0, live.size()-1)].head;
         c = cell_id_t'((int'(c) & ~(CELLS_PER_WORD - 1)) + pick(0, CELLS_PER_WORD - 1));
       end else if (chance(small_percent)) c = cell_id_t'(pick(0, SMALL_CELLS - 1) * 4099);
       else c = cell_id_t'(pick(0, NUM_CELLS - 1));
@@ -161,7 +161,8 @@ module tb_mcast_count;
       if (set_taken) sets_taken++;
       if (set_ready !== 1'b1) begin
         ready_low++;
-        if (ready_low <= 4) fail($sformatf("set ready low with %0d packets counting down", live.size()));
+        if (ready_low <= 4)
+          fail($sformatf("set ready low with %0d packets counting down", live.size()));
       end
 
       // class release of the last copy, exactly CLS_LAT cycles after it
@@ -242,7 +243,9 @@ module tb_mcast_count;
       set_valid = 1'b0;
     end
     if (!set_valid && traffic_on && live.size() < max_live &&
-        (full_rate ? cycle >= next_set_cycle : chance(set_percent))) begin
+        (full_rate ? cycle >= next_set_cycle : chance(
+            set_percent
+        ))) begin
       set_cell = free_cell();
       set_copies = refcnt_t'(pick(2, MAX_COPIES));
       busy_until[set_cell] = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -447,8 +450,9 @@ module tb_mcast_count;
              sets_taken, sets_held, copies_released, unicast_released, refilled_released);
     $display("tb_mcast_count: class releases %0d, back-to-back %0d, alternating %0d, resets %0d",
              class_releases, back_to_back, alternating, resets);
-    $display("tb_mcast_count: traffic cycles %0d, neighbour count-downs %0d, set ready low %0d cycles",
-             traffic_cycles, neighbours, ready_low);
+    $display(
+        "tb_mcast_count: traffic cycles %0d, neighbour count-downs %0d, set ready low %0d cycles",
+        traffic_cycles, neighbours, ready_low);
     if (class_releases == 0) fail("no class release checked");
     if (test_name == "back_to_back" && back_to_back == 0) fail("no back-to-back copies");
     if (sets_held != 0) fail($sformatf("sets held for %0d cycles", sets_held));

@@ -337,9 +337,8 @@ way, before replication was built.
      - The copies-left table has one write port, so the initial write of a
        new packet can meet the decrement write-back of another packet.
      - medium
-     - The write-back has priority. Initial writes wait in a four-entry queue
-       whose entries serve the count reads of their cells, and replication
-       holds its initial write only while the queue is full.
+     - Sets and count-downs write separate tables, so neither waits
+       (Multicast copy counts, N1).
      - copies-left unit test set_busy (seeds 1 and 2, passed);
        mcast_slot_budget, incast_lossless_mcast7, desc_exhaust_mcast and
        spill_abandon_mcast (passed)
@@ -1126,3 +1125,70 @@ The plan was reviewed by working cases through it before the RTL was written.
      - Their ready is low with a launch or a read release, and an assertion
        allows one credit change per cycle.
      - admission random, migration and migration_errors (passed)
+
+Multicast copy counts
+---------------------
+
+The copies-left table is split into a table of copies, written by the set of
+each replicated packet, and a table of copies counted down, written back by the
+count-downs and cleared after reset. The plan was reviewed by working cases
+through it before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - Sets and count-down write-backs shared the one write port of the
+       copies-left table, with the write-back first. 64-byte packets of c
+       copies offered back to back ask for 1 + 1/c writes per cycle, so the
+       queue of sets filled, replication held the first copy and
+       ``o_in_tready`` fell. Packets of two copies were taken every 2.3 to
+       3.3 cycles instead of 2 (Multicast).
+     - high
+     - Each table has a writer of its own. The copies are written at the set,
+       and the count of launched copies is written back by the count-down and
+       set to 0 by the last copy. The second table is kept in words of 64
+       cells and cleared in the 1,024 cycles after reset. Sets are never held,
+       and the class release keeps its two-cycle latency.
+     - copies-left unit tests full_rate 1 and 2 (failed before the fix with
+       the set ready low from cycles 1,119 and 1,120, passed after),
+       neighbours 1 and 2 and the earlier unit tests (passed); mcast_rate 1,
+       mcast_basic 1, random_mix 1 (passed); mcast_rate_launch 1 and 2
+       (passed, every group at c cycles a packet)
+   * - N2
+     - Mutant row 86 wrote its fault into a line of the queue of sets, which
+       the fix removes, so ``make mutants`` could no longer apply it.
+     - medium
+     - Row 86 left the table, and row 95 was drawn by ``draw-files`` in the
+       rewritten module.
+     - row 95 against copies-left unit test random 1 (killed)
+   * - N3
+     - A later set no longer overwrites the count of a cell, so a copy that
+       counted down twice or never would leave the count of its first cell
+       wrong until the next reset, and every later packet on that cell would
+       get its class release at the wrong copy.
+     - low
+     - None in the RTL, because every admitted copy is launched or popped
+       exactly once (Counters). An assertion flags a count-down past the
+       copies of its packet. The top-level runs that reach reset, seven
+       copies, partial drops and spill pops were added to the plan.
+     - mcast_reset 1, incast_lossless_mcast7 1, mcast_partial_drop 1,
+       mcast_lossless_spilling 1, incast_lossless_mcast_spill 1,
+       spill_abandon_mcast 1 with ``START`` 1 to 3 (passed); copies-left
+       unit test reset_mid 1 and 2 (passed)
+   * - N4
+     - The table of counted copies adds 24 fakeregfile macros (1,024 x 192,
+       three columns of eight tiles), which the macro table did not hold, and
+       a hand-made total would meet other changes of the same figure.
+     - low
+     - The rows of ``u_mcast_count`` were counted by synthesis of the unit.
+       The block totals are left at the last full synthesis and say that it
+       did not hold the new table.
+     - ``make synth TOP=sht_mcast_count`` (32 + 24 macros, clock met by the
+       layout estimate); full ``make synth`` not run

@@ -278,11 +278,78 @@ is queued as a unicast packet. The packet end is popped with the last copy.
 Before the first copy of a packet with two or more copies is sent, the packet's
 first cell and its copy count are offered to the copies-left table, and the
 first enqueue waits until that set is accepted. It may leave in the same cycle.
-The table (``sht_mcast_count``) queues up to four sets ahead of its one write
-port, and a set takes the port in a cycle without a count write-back. A count
-read of a cell whose set still waits takes the count from the queue, and the
-write-back then replaces the waiting set. A set is held only while the queue
-is full, so the write-backs of launched copies do not slow the enqueues.
+The table (``sht_mcast_count``) accepts a set in every cycle after reset, so the
+enqueues are never held by it.
+
+The table counts a copy down when its launch or spill pop is released with
+``mcast`` and ``class_release`` set, and the last copy of a packet gives the
+packet's class release. A set and a count-down can arrive in the same cycle, and
+one RAM write port cannot take both, so the state is split into two tables that
+each have a writer of their own.
+
+.. list-table:: Copies-left tables
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - RAM
+     - Entries
+     - Write
+     - Read
+   * - ``u_copies``
+     - 65,536 x 3 bits
+     - the copies of a packet, at its set, keyed by its first cell
+     - at a count-down
+   * - ``u_launched``
+     - 1,024 words of 64 cells x 3 bits
+     - the count-down's word, or a zero word of the clear
+     - at a count-down
+
+An entry of ``u_launched`` holds the copies of the cell's packet counted down so
+far, and it is 0 for a cell that heads no live multicast packet. The last copy
+writes 0 back, so a set never writes ``u_launched`` and the next packet on that
+cell starts from 0. This relies on every admitted copy counting down exactly
+once. A refilled copy was counted at its spill pop and is not counted again.
+
+.. list-table:: Count-down of a copy released in cycle t
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Stage
+     - Cycle
+     - Work
+   * - S0
+     - t
+     - read ``u_copies`` at the first cell and ``u_launched`` at its word;
+       compare the word and the cell with the write-backs of this cycle and
+       the cycle before
+   * - S1
+     - t+1
+     - counted = entry + 1; the last copy when counted equals the copies; write
+       the word back with the entry set to counted, or to 0 for the last copy
+   * - out
+     - t+2
+     - ``o_cls_valid`` and ``o_cls`` for the last copy
+
+The class release of the last copy thus reaches admission ``QM_LAUNCH_LAT`` + 2
+cycles after the launch and is seen by decisions two cycles later, 8 cycles
+after the launch, which is ``REL_LAT_MAX``.
+
+The write of ``u_launched`` is registered in the wrapper (``WRITE_AHEAD``), so
+no gate of the count stands before a macro pin, and a read misses the
+write-backs of its own cycle and of the cycle before. Each of them changed one
+entry of one word, so S1 lays both written entries over the word read when the
+words match, the newer last. This serves later copies of the same packet and
+the copies of other cells of the same word, whose write-backs must keep their
+neighbours' counts. The copies need no bypass. A set is written in its accept
+cycle and is read from the next, and no copy of a packet is launched before its
+set is accepted, so a count-down read in the cycle of a set belongs to the
+cell's previous packet and finds that packet's copies.
+
+``u_launched`` is written in whole words, so the clear writes one word per cycle
+and fills the table with zeros in the 1,024 cycles after reset, the length of
+the per-queue clears. No copy is launched before admission's initialization is
+done, which is later. ``u_copies`` is not cleared, because an entry is read only
+after its set.
 
 A packet end with unused cells (early TLAST) sends one correction per copy on
 admission's misc release input, one per cycle in entry order, with the copy's
@@ -298,7 +365,8 @@ the LFSR. It takes a slot in the walk register like a copy, pulses
 with ``admit`` clear ``ADM_LAT`` cycles later.
 
 Reset clears the load and walk registers, the claims, the shift register, the
-copy FIFO, the expansion state and the enqueue register. Admission and ingress are reset with it, so no decision or
+copy FIFO, the expansion state, the enqueue register and the count-down stages,
+and starts the clear of ``u_launched``. Admission and ingress are reset with it, so no decision or
 packet end of a packet from before the reset arrives afterwards.
 
 Admission
@@ -1256,7 +1324,9 @@ of each slice's word, across its columns. Four copies of the queue table
 bits, so synthesis removes their upper column, and the ten copies take 128
 macros instead of 160.
 The block uses 517 fakeram7 256 x 256 macros and 2,069 fakeregfile macros in
-all.
+all, by a full ``make synth`` that did not yet hold ``u_mcast_count.u_launched``.
+The two rows of ``u_mcast_count`` are counted by ``make synth
+TOP=sht_mcast_count``.
 
 .. list-table:: Arrays on macros in synthesis
    :header-rows: 1
@@ -1382,7 +1452,7 @@ all.
      - unpacked
      - 17
      - 1072 of 1088
-   * - ``u_mcast_count.u_count``
+   * - ``u_mcast_count.u_copies``
      - 65,536
      - 3
      - 1
@@ -1390,6 +1460,14 @@ all.
      - 3 x 16
      - 32
      - 48 of 64
+   * - ``u_mcast_count.u_launched``
+     - 1,024
+     - 192
+     - 1
+     - fakeregfile 128 x 64
+     - 192
+     - 24
+     - 192 of 192
    * - ``u_qm.u_deq.g_slot[*].u_first``
      - 1,024
      - 38

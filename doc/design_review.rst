@@ -1191,4 +1191,6 @@ through it before the RTL was written.
        The block totals are left at the last full synthesis and say that it
        did not hold the new table.
      - ``make synth TOP=sht_mcast_count`` (32 + 24 macros, clock met by the
-       layout estimate); full ``make synth`` not run
+       layout estimate); ``make pnr-unit PNR_UNIT=mcast_count`` (8,667 cells,
+       setup +128.8 ps WC and +414.7 ps BC, hold +75.1 ps WC and +17.2 ps BC,
+       no DRC, routed netlist equal); full ``make synth`` not run

@@ -3,8 +3,9 @@ module tb_mcast_count;
   import sht_pkg::*;
 
   localparam int unsigned CLS_LAT = 2;
-  localparam int unsigned SET_DEPTH = 4;
   localparam int unsigned SMALL_CELLS = 12;
+  localparam int unsigned CELLS_PER_WORD = 64;
+  localparam int unsigned CLEAR_WAIT = 1100;
 
   logic clk;
   logic rst_n;
@@ -65,8 +66,6 @@ module tb_mcast_count;
   packet_t live[$];
   expect_t expected[$];
   longint busy_until[cell_id_t];
-  bit count_down_last;
-  int sets_waiting;
 
   // knobs
   int set_percent;
@@ -76,6 +75,9 @@ module tb_mcast_count;
   int repeat_percent;
   int small_percent;
   int max_live;
+  int neighbour_percent;
+  bit full_rate;
+  longint next_set_cycle;
   bit traffic_on;
   bit drain_on;
   bit set_taken;
@@ -92,6 +94,10 @@ module tb_mcast_count;
   int resets;
   int last_packet;
   int before_last_packet;
+  int neighbours;
+  int last_head;
+  int ready_low;
+  longint traffic_cycles;
 
   function automatic int pick(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -110,7 +116,10 @@ module tb_mcast_count;
   function automatic cell_id_t free_cell();
     cell_id_t c;
     for (int tries = 0; tries < 1000; tries++) begin
-      if (chance(small_percent)) c = cell_id_t'(pick(0, SMALL_CELLS - 1) * 4099);
+      if (live.size() > 0 && chance(neighbour_percent)) begin
+        c = live[pick(0, live.size()-1)].head;
+        c = cell_id_t'((int'(c) & ~(CELLS_PER_WORD - 1)) + pick(0, CELLS_PER_WORD - 1));
+      end else if (chance(small_percent)) c = cell_id_t'(pick(0, SMALL_CELLS - 1) * 4099);
       else c = cell_id_t'(pick(0, NUM_CELLS - 1));
       if (!busy_until.exists(c) || busy_until[c] < cycle) return c;
     end
@@ -138,7 +147,6 @@ module tb_mcast_count;
     cycle <= cycle + 1;
     if (rst_n) begin
       adm_rel_t want;
-      bit count_down;
 
       // pass-through
       want = rel;
@@ -147,14 +155,15 @@ module tb_mcast_count;
         fail("release not passed through with the class held back");
       end
 
-      // sets wait in a queue that drains in every cycle without a write-back
-      if (set_ready !== (sets_waiting < SET_DEPTH)) begin
-        fail($sformatf("set ready %0b with %0d sets waiting", set_ready, sets_waiting));
-      end
+      // a set is taken in every cycle after reset
       set_taken = set_valid && set_ready;
-      sets_waiting <= sets_waiting + int'(set_taken) - int'(sets_waiting > 0 && !count_down_last);
       if (set_valid && !set_ready) sets_held++;
       if (set_taken) sets_taken++;
+      if (set_ready !== 1'b1) begin
+        ready_low++;
+        if (ready_low <= 4)
+          fail($sformatf("set ready low with %0d packets counting down", live.size()));
+      end
 
       // class release of the last copy, exactly CLS_LAT cycles after it
       if (expected.size() > 0 && expected[0].due == cycle) begin
@@ -177,13 +186,8 @@ module tb_mcast_count;
         fail($sformatf("class release class %0d cells %0d with no last copy", cls.iclass, cls.cells
              ));
       end
-
-      count_down = rel_valid && rel_mcast && rel.class_release;
-      count_down_last <= count_down;
     end else begin
       set_taken = 1'b0;
-      count_down_last <= 1'b0;
-      sets_waiting <= 0;
     end
   end
 
@@ -198,6 +202,11 @@ module tb_mcast_count;
     rel_mcast = 1'b1;
     rel_head = p.head;
     rel_valid = 1'b1;
+    if (last_head >= 0 && last_head != int'(p.head) &&
+        last_head / CELLS_PER_WORD == int'(p.head) / CELLS_PER_WORD) begin
+      neighbours++;
+    end
+    last_head = int'(p.head);
     live[index].left--;
     copies_released++;
     if (live[index].left == 0) begin
@@ -229,14 +238,20 @@ module tb_mcast_count;
       p.cells  = pkt_cells_t'(pick(1, MAX_PKT_CELLS));
       live.push_back(p);
       busy_until[set_cell] = 64'h7FFF_FFFF_FFFF_FFFF;
+      // at full rate the next set is taken as many cycles later as this one has copies
+      next_set_cycle = cycle - 1 + longint'(set_copies);
       set_valid = 1'b0;
     end
-    if (!set_valid && traffic_on && live.size() < max_live && chance(set_percent)) begin
+    if (!set_valid && traffic_on && live.size() < max_live &&
+        (full_rate ? cycle >= next_set_cycle : chance(
+            set_percent
+        ))) begin
       set_cell = free_cell();
       set_copies = refcnt_t'(pick(2, MAX_COPIES));
       busy_until[set_cell] = 64'h7FFF_FFFF_FFFF_FFFF;
       set_valid = 1'b1;
     end
+    if (traffic_on) traffic_cycles++;
 
     // one release per cycle: a copy, a unicast packet or a refilled copy
     rel_valid = 1'b0;
@@ -278,6 +293,7 @@ module tb_mcast_count;
       end
     end
     if (!rel_valid) begin
+      last_head = -1;
       last_packet = -1;
       before_last_packet = -1;
     end
@@ -304,8 +320,18 @@ module tb_mcast_count;
     if (expected.size() != 0) fail($sformatf("%0d class releases never came", expected.size()));
   endtask
 
+  // the launched table is cleared in the first 1,024 cycles after reset, before any copy launches
+  task automatic wait_clear();
+    bit was_on;
+    was_on = traffic_on;
+    traffic_on = 0;
+    repeat (CLEAR_WAIT) @(negedge clk);
+    traffic_on = was_on;
+  endtask
+
   task automatic mid_reset();
     @(negedge clk);
+    traffic_on = 0;
     rst_n = 1'b0;
     set_valid = 1'b0;
     rel_valid = 1'b0;
@@ -315,6 +341,7 @@ module tb_mcast_count;
     busy_until.delete();
     rst_n = 1'b1;
     resets++;
+    wait_clear();
   endtask
 
   task automatic run(int rounds, int cycles_lo, int cycles_hi, bit with_reset);
@@ -354,6 +381,13 @@ module tb_mcast_count;
     repeat_percent = 30;
     small_percent = 30;
     max_live = 24;
+    neighbour_percent = 0;
+    full_rate = 0;
+    next_set_cycle = 0;
+    neighbours = 0;
+    last_head = -1;
+    ready_low = 0;
+    traffic_cycles = 0;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", plus_seed)) plus_seed = 1;
@@ -362,6 +396,7 @@ module tb_mcast_count;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    wait_clear();
 
     case (test_name)
       "random": run(20, 200, 2000, 0);
@@ -375,7 +410,7 @@ module tb_mcast_count;
         run(20, 200, 1000, 0);
       end
       "set_busy": begin
-        // sets keep arriving while write-backs hold the write port
+        // sets keep arriving while copies count down
         set_percent = 100;
         rel_percent = 95;
         unicast_percent = 5;
@@ -384,6 +419,29 @@ module tb_mcast_count;
         run(20, 200, 1000, 0);
       end
       "reset_mid": run(30, 50, 600, 1);
+      "full_rate": begin
+        // a set every c cycles and a count-down in every cycle
+        full_rate = 1;
+        rel_percent = 100;
+        unicast_percent = 0;
+        refilled_percent = 0;
+        repeat_percent = 40;
+        small_percent = 20;
+        neighbour_percent = 30;
+        max_live = 64;
+        run(10, 300, 1500, 0);
+      end
+      "neighbours": begin
+        // packets on cells of one word of the launched table, counted down interleaved
+        rel_percent = 100;
+        unicast_percent = 10;
+        refilled_percent = 10;
+        repeat_percent = 20;
+        small_percent = 10;
+        neighbour_percent = 80;
+        max_live = 8;
+        run(20, 200, 1000, 0);
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -392,10 +450,19 @@ module tb_mcast_count;
              sets_taken, sets_held, copies_released, unicast_released, refilled_released);
     $display("tb_mcast_count: class releases %0d, back-to-back %0d, alternating %0d, resets %0d",
              class_releases, back_to_back, alternating, resets);
+    $display(
+        "tb_mcast_count: traffic cycles %0d, neighbour count-downs %0d, set ready low %0d cycles",
+        traffic_cycles, neighbours, ready_low);
     if (class_releases == 0) fail("no class release checked");
     if (test_name == "back_to_back" && back_to_back == 0) fail("no back-to-back copies");
-    if (test_name == "set_busy" && sets_held == 0) fail("no set held by a write-back");
+    if (sets_held != 0) fail($sformatf("sets held for %0d cycles", sets_held));
     if (test_name == "reset_mid" && resets == 0) fail("no reset in traffic");
+    if (full_rate && sets_taken * MAX_COPIES < traffic_cycles / 2) begin
+      fail($sformatf("%0d sets in %0d cycles of traffic", sets_taken, traffic_cycles));
+    end
+    if ((full_rate || test_name == "neighbours") && neighbours == 0) begin
+      fail("no count-down right after one of another cell of its word");
+    end
     if (errors != 0) $fatal(1, "tb_mcast_count: FAIL, %0d errors", errors);
     $display("tb_mcast_count: PASS");
     $finish;

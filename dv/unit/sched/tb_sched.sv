@@ -203,6 +203,34 @@ module tb_sched
   qid_t fork_pick[NUM_ECLASS];
   int unsigned fork_launches;
 
+  // Queue-level model of the range tests. Every class keeps, for each pointer the
+  // specification allows, the deficits each of its queues may have, so the steps a selection
+  // made before a commit, the old or new quantum of a pass before it and the pointer restart
+  // need no guess. A launch keeps what can select it and fails when nothing can.
+  localparam int unsigned RUN_MAX = 4;
+  localparam int unsigned STATE_CAP = 4096;
+  typedef struct {
+    longint deficit;
+    longint pass;
+  } queue_value_t;
+  bit state_model;
+  int unsigned pool_queues;
+  int unsigned redraw_min;
+  int unsigned redraw_span;
+  int unsigned redraw_stop;
+  int next_redraw;
+  bit ranges_due;
+  eclass_cfg_t eclass_next[NUM_ECLASS];
+  port_cfg_t port_next[NUM_PORTS];
+  bit state_valid[NUM_ECLASS][RUN_MAX];
+  queue_value_t state_values[NUM_ECLASS][RUN_MAX][RUN_MAX][$];
+  queue_value_t free_values[QUEUE_COUNT][$];
+  int unsigned state_peak;
+  int unsigned state_checks;
+  int unsigned range_commits;
+  int unsigned moved_queues;
+  int unsigned tready_phase_pct[3] = '{100, 40, 15};
+
   // pause history, newest first
   bit [NUM_ECLASS-1:0] pause_hist[PAUSE_LAT+1];
 
@@ -438,6 +466,12 @@ module tb_sched
     check_buckets = test_name inside {"shaper_pir", "shaper_two_pass", "shaper_throttle", "shaper_lat",
                                       "shaper_commit"};
     tready_pct = 100;
+    state_model = 1'b0;
+    pool_queues = 0;
+    redraw_min = 0;
+    redraw_span = 0;
+    redraw_stop = 0;
+    ranges_due = 1'b0;
     per_class = 6;
     sparse = 1;
     first_port = 0;
@@ -807,6 +841,28 @@ module tb_sched
           credit_init[p] = 4096;
         end
       end
+      // Ranges, queue modes and class and port modes redrawn at commits every few thousand
+      // cycles, with 200 queues kept backlogged whatever their class, so queues change class
+      // with their deficits in use. A third of the commits keep the ranges and change modes.
+      "range_commit": begin
+        state_model = 1'b1;
+        pool_queues = 200;
+        cycles = 60000;
+        keep_backlog = 15;
+        prefill = 15;
+        max_bytes = 3000;
+        small_pct = 40;
+        ready_pct = 100;
+        return_pct = 50;
+        stall_limit = 100000;
+        redraw_min = 2000;
+        redraw_span = 2000;
+        redraw_stop = 3000;
+        draw_queue_modes();
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          credit_init[p] = $urandom_range(400, 72);
+        end
+      end
       default: begin
         $fatal(1, "unknown test %s", test_name);
       end
@@ -818,6 +874,16 @@ module tb_sched
     void'($value$plusargs("MIN_BYTES=%d", min_bytes));
     void'($value$plusargs("MAX_BYTES=%d", max_bytes));
     build_ranges(per_class, sparse, first_port, last_port, classes);
+    if (state_model) begin
+      draw_ranges();
+      eclass_cfg = eclass_next;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_cfg[p].strict  = port_next[p].strict;
+        port_cfg[p].quantum = port_next[p].quantum;
+      end
+      map_from_cfg();
+      next_redraw = int'(SETTLE + redraw_min);
+    end
 
     // class and port modes of the tests that need them
     for (int e = 0; e < NUM_ECLASS; e++) begin
@@ -939,7 +1005,8 @@ module tb_sched
     qid   = '0;
     extra = 0;
     if (prefill_next < QUEUE_COUNT && prefill != 0) begin
-      while (prefill_next < QUEUE_COUNT && model_class[prefill_next] < 0) begin
+      while (prefill_next < QUEUE_COUNT && model_class[prefill_next] < 0
+             && prefill_next >= pool_queues) begin
         prefill_next++;
       end
       if (prefill_next < QUEUE_COUNT) begin
@@ -981,7 +1048,7 @@ module tb_sched
             continue;
           end
         end
-        if (model_class[q] >= 0 && qm_list[q].size() < least) begin
+        if ((model_class[q] >= 0 || q < pool_queues) && qm_list[q].size() < least) begin
           least = qm_list[q].size();
           valid = 1'b1;
           qid   = q;
@@ -1169,6 +1236,358 @@ module tb_sched
     return kept_want;
   endfunction
 
+  // new ranges in a random class order, runs of 0 to RUN_MAX queues with gaps, within the pool
+  task automatic draw_ranges();
+    int order[NUM_ECLASS];
+    int unsigned next_q;
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      order[e] = e;
+      eclass_next[e] = eclass_cfg[e];
+    end
+    order.shuffle();
+    next_q = 0;
+    for (int i = 0; i < NUM_ECLASS; i++) begin
+      int e;
+      int unsigned count;
+      e = order[i];
+      next_q += $urandom_range(2);
+      count = $urandom_range(RUN_MAX);
+      if (next_q + count > pool_queues) begin
+        count = 0;
+      end
+      eclass_next[e].qbase  = qid_t'((count == 0) ? $urandom_range(pool_queues - 1) : next_q);
+      eclass_next[e].qcount = (QID_W + 1)'(count);
+      eclass_next[e].strict = $urandom_range(5) == 0;
+      eclass_next[e].quantum = ($urandom_range(5) == 0) ? '0 : 16'($urandom_range(12000, 300));
+      next_q += count;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_next[p] = port_cfg[p];
+      port_next[p].strict = $urandom_range(5) == 0;
+      port_next[p].quantum = ($urandom_range(5) == 0) ? '0 : 16'($urandom_range(12000, 300));
+    end
+  endtask
+
+  // queue modes of the pool: a fifth with a quantum of 0, the rest from one packet of 3,000
+  // bytes up, so a selection passes each queue at most once
+  task automatic draw_queue_modes();
+    for (int q = 0; q < int'(pool_queues); q++) begin
+      s_strict[q]  = $urandom_range(9) == 0;
+      s_quantum[q] = ($urandom_range(4) == 0) ? 0 : $urandom_range(40000, 3000);
+    end
+  endtask
+
+  task automatic map_from_cfg();
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
+      model_class[q] = -1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_queues[p].delete();
+    end
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      class_queues[e].delete();
+      for (int i = 0; i < int'(eclass_cfg[e].qcount); i++) begin
+        qid_t q;
+        q = qid_t'(int'(eclass_cfg[e].qbase) + i);
+        model_class[q] = e;
+        class_queues[e].push_back(q);
+        port_queues[class_port(e)].push_back(q);
+      end
+    end
+  endtask
+
+  function automatic void add_value(ref queue_value_t values[$], input longint deficit,
+                                    input longint pass);
+    foreach (values[i]) begin
+      if (values[i].deficit == deficit && values[i].pass == pass) begin
+        return;
+      end
+    end
+    values.push_back('{deficit, pass});
+  endfunction
+
+  function automatic void merge_values(ref queue_value_t into[$], input queue_value_t from[$]);
+    foreach (from[i]) begin
+      add_value(into, from[i].deficit, from[i].pass);
+    end
+  endfunction
+
+  function automatic void state_reset();
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      for (int k = 0; k < int'(RUN_MAX); k++) begin
+        state_valid[e][k] = 1'b0;
+        for (int i = 0; i < int'(RUN_MAX); i++) begin
+          state_values[e][k][i].delete();
+          state_values[e][k][i].push_back('{0, 0});
+        end
+      end
+      state_valid[e][0] = class_queues[e].size() != 0;
+    end
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
+      free_values[q].delete();
+      free_values[q].push_back('{0, 0});
+    end
+  endfunction
+
+  // The selection of the specification walked from pointer offset k of class e. At each
+  // weighted queue the deficits that cover it end the walk there and the others gain its
+  // quantum and go on. Every end at the launched queue adds its deficits, less the packet, to
+  // the state at that queue. A pass is remembered until the queue is selected, because a commit
+  // may turn it into the new quantum.
+  function automatic bit state_walk(int e, int k, int launched, longint bytes,
+                                    ref bit kept_valid[RUN_MAX],
+                                    ref queue_value_t kept[RUN_MAX][RUN_MAX][$]);
+    queue_value_t walk[RUN_MAX][$];
+    int count;
+    int base;
+    int i;
+    bit hit;
+    count = class_queues[e].size();
+    base = int'(class_queues[e][0]);
+    hit = 1'b0;
+    for (int j = 0; j < count; j++) begin
+      walk[j] = state_values[e][k][j];
+    end
+    i = k;
+    for (int step = 0; step < 2 * count + 1; step++) begin
+      queue_value_t covering[$];
+      queue_value_t short_of[$];
+      int q;
+      q = base + i;
+      if (!q_strict[q] && vis_backlog[q]) begin
+        for (int v = 0; v < walk[i].size(); v++) begin
+          if (walk[i][v].deficit >= longint'(vis_bytes[q])) begin
+            covering.push_back('{walk[i][v].deficit - bytes, 0});
+          end else begin
+            short_of.push_back('{walk[i][v].deficit + quantum_model(q_quantum[q]),
+                                 quantum_model(q_quantum[q])});
+          end
+        end
+        if (covering.size() != 0 && q == launched) begin
+          hit = 1'b1;
+          kept_valid[i] = 1'b1;
+          for (int j = 0; j < count; j++) begin
+            merge_values(kept[i][j], (j == i) ? covering : walk[j]);
+          end
+        end
+        if (short_of.size() == 0) begin
+          break;
+        end
+        walk[i] = short_of;
+      end
+      i = (i + 1) % count;
+    end
+    return hit;
+  endfunction
+
+  // a launch keeps the states whose selection can be the launched queue
+  task automatic state_launch(int e, qid_t q, int unsigned bytes);
+    bit kept_valid[RUN_MAX];
+    queue_value_t kept[RUN_MAX][RUN_MAX][$];
+    int count;
+    int base;
+    bit hit;
+    int strict_first;
+    count = class_queues[e].size();
+    base = int'(class_queues[e][0]);
+    state_checks++;
+    strict_first = -1;
+    for (int i = count - 1; i >= 0; i--) begin
+      if (q_strict[base+i] && vis_backlog[base+i]) begin
+        strict_first = base + i;
+      end
+    end
+    if (strict_first >= 0) begin
+      if (strict_first != int'(q)) begin
+        fail($sformatf("class %0d launched queue %0d, the specification selects strict queue %0d",
+                       e, q, strict_first));
+      end
+      return;
+    end
+    hit = 1'b0;
+    for (int k = 0; k < int'(RUN_MAX); k++) begin
+      kept_valid[k] = 1'b0;
+    end
+    for (int k = 0; k < count; k++) begin
+      if (state_valid[e][k]) begin
+        hit |= state_walk(e, k, int'(q), longint'(bytes), kept_valid, kept);
+      end
+    end
+    if (!hit) begin
+      fail($sformatf(
+           "class %0d launched queue %0d of %0d bytes, which no deficit of the specification lets it select",
+           e, q, bytes));
+      return;
+    end
+    for (int k = 0; k < count; k++) begin
+      state_valid[e][k] = kept_valid[k];
+      for (int j = 0; j < count; j++) begin
+        state_values[e][k][j] = kept[k][j];
+        if (kept[k][j].size() > state_peak) begin
+          state_peak = kept[k][j].size();
+        end
+      end
+    end
+  endtask
+
+  task automatic state_empty(qid_t q);
+    int e;
+    e = model_class[q];
+    if (e < 0) begin
+      free_values[q].delete();
+      free_values[q].push_back('{0, 0});
+      return;
+    end
+    for (int k = 0; k < int'(RUN_MAX); k++) begin
+      state_values[e][k][int'(q)-int'(class_queues[e][0])].delete();
+      state_values[e][k][int'(q)-int'(class_queues[e][0])].push_back('{0, 0});
+    end
+  endtask
+
+  // A commit: the ranges of eclass_cfg take effect and the queue modes s_* replace q_*. A
+  // selection under way may have made any of its steps, a pass made before the commit may
+  // count its new quantum, and a class whose range changed starts at its new QBASE.
+  task automatic state_commit();
+    queue_value_t values[QUEUE_COUNT][$];
+    int pointers[NUM_ECLASS][$];
+    int old_base[NUM_ECLASS];
+    int old_count[NUM_ECLASS];
+    int old_class[QUEUE_COUNT];
+    for (int q = 0; q < int'(pool_queues); q++) begin
+      if (model_class[q] < 0) begin
+        values[q] = free_values[q];
+      end
+    end
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      int count;
+      int base;
+      bit strict_any;
+      count = class_queues[e].size();
+      old_count[e] = count;
+      old_base[e] = (count != 0) ? int'(class_queues[e][0]) : -1;
+      if (count == 0) begin
+        continue;
+      end
+      base = int'(class_queues[e][0]);
+      strict_any = 1'b0;
+      for (int j = 0; j < count; j++) begin
+        strict_any |= q_strict[base+j] && vis_backlog[base+j];
+      end
+      for (int k = 0; k < count; k++) begin
+        queue_value_t walk[RUN_MAX][$];
+        int i;
+        if (!state_valid[e][k]) begin
+          continue;
+        end
+        for (int j = 0; j < count; j++) begin
+          walk[j] = state_values[e][k][j];
+          merge_values(values[base+j], walk[j]);
+        end
+        if (!((base + k) inside {pointers[e]})) begin
+          pointers[e].push_back(base + k);
+        end
+        if (strict_any) begin
+          continue;
+        end
+        // the steps of the selection under way, with the old modes
+        i = k;
+        for (int step = 0; step < 2 * count + 1; step++) begin
+          queue_value_t short_of[$];
+          bit covers;
+          int q;
+          q = base + i;
+          covers = 1'b0;
+          if (!q_strict[q] && vis_backlog[q]) begin
+            for (int v = 0; v < walk[i].size(); v++) begin
+              if (walk[i][v].deficit >= longint'(vis_bytes[q])) begin
+                covers = 1'b1;
+              end else begin
+                short_of.push_back('{walk[i][v].deficit + quantum_model(q_quantum[q]),
+                                     quantum_model(q_quantum[q])});
+              end
+            end
+            if (covers && !(q inside {pointers[e]})) begin
+              pointers[e].push_back(q);
+            end
+            if (short_of.size() == 0) begin
+              break;
+            end
+            walk[i] = short_of;
+            merge_values(values[q], short_of);
+          end
+          i = (i + 1) % count;
+          if (!((base + i) inside {pointers[e]})) begin
+            pointers[e].push_back(base + i);
+          end
+        end
+      end
+    end
+
+    // a pass before the commit may count the new quantum instead of the old one
+    for (int q = 0; q < int'(pool_queues); q++) begin
+      int size;
+      size = values[q].size();
+      for (int v = 0; v < size; v++) begin
+        if (values[q][v].pass != 0) begin
+          longint fresh;
+          fresh = quantum_model(s_quantum[q]);
+          add_value(values[q], values[q][v].deficit - values[q][v].pass + fresh, fresh);
+        end
+      end
+      if (values[q].size() > state_peak) begin
+        state_peak = values[q].size();
+      end
+      if (values[q].size() > STATE_CAP) begin
+        fail($sformatf("queue %0d has more than %0d deficits in the model", q, STATE_CAP));
+      end
+    end
+
+    // the new map; every start of the round holds every deficit its queues may have
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
+      old_class[q] = model_class[q];
+    end
+    map_from_cfg();
+    for (int q = 0; q < QUEUE_COUNT; q++) begin
+      if (old_class[q] >= 0 && model_class[q] >= 0 && old_class[q] != model_class[q]) begin
+        moved_queues++;
+      end
+    end
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      int count;
+      int base;
+      count = class_queues[e].size();
+      for (int k = 0; k < int'(RUN_MAX); k++) begin
+        state_valid[e][k] = 1'b0;
+      end
+      if (count == 0) begin
+        continue;
+      end
+      base = int'(class_queues[e][0]);
+      if (base == old_base[e] && count == old_count[e]) begin
+        for (int p = 0; p < pointers[e].size(); p++) begin
+          state_valid[e][pointers[e][p]-base] = 1'b1;
+        end
+      end else begin
+        state_valid[e][0] = 1'b1;
+      end
+      for (int k = 0; k < count; k++) begin
+        for (int i = 0; i < count; i++) begin
+          state_values[e][k][i] = values[base+i];
+          if (state_values[e][k][i].size() == 0) begin
+            fail($sformatf("queue %0d has no deficit in the model", base + i));
+            state_values[e][k][i].push_back('{0, 0});
+          end
+        end
+      end
+    end
+    for (int q = 0; q < int'(pool_queues); q++) begin
+      if (model_class[q] < 0) begin
+        free_values[q] = values[q];
+      end
+    end
+    range_commits++;
+  endtask
+
   // one cycle: drive, settle, check, update
   task automatic step();
     bit arr_valid;
@@ -1240,6 +1659,19 @@ module tb_sched
       mode.min_cells = cell_cnt_t'($urandom);
     end
     commit = commit_due || (mode_commit_due && mode_todo.size() == 0 && !mode_valid);
+    if (commit && ranges_due) begin
+      for (int c = 0; c < NUM_ECLASS; c++) begin
+        eclass_cfg[c].qbase = eclass_next[c].qbase;
+        eclass_cfg[c].qcount = eclass_next[c].qcount;
+        eclass_cfg[c].strict = eclass_next[c].strict;
+        eclass_cfg[c].quantum = eclass_next[c].quantum;
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        port_cfg[i].strict  = port_next[i].strict;
+        port_cfg[i].quantum = port_next[i].quantum;
+      end
+      ranges_due = 1'b0;
+    end
     for (int c = 0; c < NUM_ECLASS; c++) begin
       if ($urandom_range(999) < pause_pct * 10) begin
         pause[c] = !pause[c];
@@ -1389,6 +1821,9 @@ module tb_sched
           m_deficit[q] -= longint'(vis_bytes[q]);
         end
       end
+      if (state_model && e >= 0) begin
+        state_launch(e, q, vis_bytes[q]);
+      end
 
       // a ready strict class waits behind a bounded number of packets of its port
       if (strict_class >= 0 && class_port(strict_class) == int'(p) && cycle >= live_from) begin
@@ -1495,6 +1930,9 @@ module tb_sched
       pending[evt_deq.qid] = 1'b0;
       if (!evt_deq.backlog) begin
         m_deficit[evt_deq.qid] = 0;
+        if (state_model) begin
+          state_empty(evt_deq.qid);
+        end
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -1519,6 +1957,9 @@ module tb_sched
       sent_beats++;
     end
     eg_sent = 1'b0;
+    if (state_model && cycle % 1000 == 0) begin
+      tready_pct = tready_phase_pct[$urandom_range(2)];
+    end
     if (eg_ready_at.size() != 0 && eg_ready_at[0] <= cycle && $urandom_range(99) < tready_pct) begin
       eg_sent = 1'b1;
       eg_beats[0]--;
@@ -1548,6 +1989,9 @@ module tb_sched
 
     // the active table follows the commit, so reads from the next edge see it
     if (commit) begin
+      if (state_model) begin
+        state_commit();
+      end
       open_forks();
       for (int i = 0; i < QUEUE_COUNT; i++) begin
         q_strict[i]  = s_strict[i];
@@ -1604,6 +2048,25 @@ module tb_sched
     end
   endtask
 
+  // new queue modes written through the mode port, new ranges and class and port modes driven
+  // with the commit that follows the writes
+  task automatic redraw();
+    draw_queue_modes();
+    for (int q = 0; q < int'(pool_queues); q++) begin
+      mode_todo.push_back(qid_t'(q));
+    end
+    mode_commit_due = 1'b1;
+    draw_ranges();
+    if ($urandom_range(2) == 0) begin
+      for (int e = 0; e < NUM_ECLASS; e++) begin
+        eclass_next[e].qbase  = eclass_cfg[e].qbase;
+        eclass_next[e].qcount = eclass_cfg[e].qcount;
+      end
+    end
+    ranges_due  = 1'b1;
+    next_redraw = cycle + int'(redraw_min) + int'($urandom_range(redraw_span));
+  endtask
+
   // the second and last queues of every class change between weighted and strict
   task automatic flip_modes();
     int flipped;
@@ -1650,7 +2113,8 @@ module tb_sched
     for (int q = 0; q < QUEUE_COUNT; q++) begin
       q_strict[q]  = 1'b0;
       q_quantum[q] = 0;
-      if (model_class[q] >= 0 && (s_strict[q] || s_quantum[q] != 0)) begin
+      if ((model_class[q] >= 0 || q < int'(pool_queues)) && (s_strict[q] || s_quantum[q] != 0))
+      begin
         mode_todo.push_back(qid_t'(q));
       end
     end
@@ -1720,6 +2184,7 @@ module tb_sched
       eclass_cfg_prev[e] = eclass_cfg[e];
       eclass_cfg_prev2[e] = eclass_cfg[e];
     end
+    state_reset();
   endtask
 
   // byte shares of a set of children against their weights
@@ -1959,6 +2424,11 @@ module tb_sched
         begin
           flip_modes();
         end
+      end else if (state_model) begin
+        if (cycle >= next_redraw && cycle < int'(SETTLE + cycles - redraw_stop) && !mode_commit_due
+            && !ranges_due) begin
+          redraw();
+        end
       end else if (commit_cycle != 0 && cycle == SETTLE + commit_cycle) begin
         change_modes();
       end
@@ -1993,6 +2463,14 @@ module tb_sched
     $display(
         "tb_sched: longest queue-level selection %0d cycles, longest class-level run of rounds %0d cycles",
         search_max, round_max);
+    if (state_model) begin
+      $display(
+          "tb_sched: %0d commits, %0d queues changed class, %0d launches checked against the model states, at most %0d states",
+          range_commits, moved_queues, state_checks, state_peak);
+      if (range_commits < 5 || moved_queues == 0 || state_checks == 0) begin
+        fail("the range commits did not run as the test needs");
+      end
+    end
 
     // drain: every backlogged queue must empty, with the shapers turned off by a commit
     traffic_on   = 1'b0;

@@ -1126,3 +1126,111 @@ The plan was reviewed by working cases through it before the RTL was written.
      - Their ready is low with a launch or a read release, and an assertion
        allows one credit change per cycle.
      - admission random, migration and migration_errors (passed)
+
+Scheduler deficits across a commit
+----------------------------------
+
+A commit that moves queue ranges between egress classes left a queue's deficit
+in the slot of its former class while its new class read a stale copy from the
+RAM. The fix was planned, the plan was reviewed by working cases through it
+before the RTL was written, and the cases below were found by that work, by the
+failing runs and by the review. Q7 and Q8 come from the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - A commit moves a queue held in class A's slot into class B's range. B
+       reads the queue's stale deficit from the RAM, and A's slot later writes
+       its own value back over B's updates, so the queue has two deficits and
+       is launched without cover.
+     - high
+     - V2 compares its queue with every slot. A hit in another class's slot
+       takes the deficit from there and clears that slot in the same cycle,
+       and the deficit goes to the visiting class's slot or to the RAM, so
+       each queue has one deficit (Commit and the scheduler). Assertions
+       check that no two slots hold one queue and that the RAM is never
+       written for a queue a slot holds.
+     - scheduler unit test range_commit 1 to 3 (failed before the fix with
+       a_fast_covers, a_def_write_apart and a_weighted_charge, passed after),
+       top-level sched_range_commit 1 to 3 (passed)
+   * - Q2
+     - The one-step search of B passes over such a queue and sets its owed
+       flag, or chooses it on a cover flag formed from A's slot by a dequeue
+       event, while its deficit is in A's slot (a_fast_covers,
+       a_round_covers).
+     - high
+     - The commit clears every known flag, so each queue takes the slow path
+       at its next visit, and a dequeue event sets the flags only from a
+       current slot. The one-step search then meets no slot of another class,
+       which an assertion checks.
+     - scheduler unit test range_commit 1 to 3 (passed)
+   * - Q3
+     - The registered deficit write relied on the ranges of other classes not
+       overlapping. After a commit, a slot is written back for a queue that
+       another class reads in the same or the next cycle, and the read misses
+       the write (a_def_write_apart).
+     - high
+     - V2 takes the deficit from a write that lands in the cycle of its read
+       or in its own cycle, from the write register and a delayed copy of it.
+     - scheduler unit test range_commit 1 to 3 (passed)
+   * - Q4
+     - A slot keeps the quantum from the configuration in which its queue was
+       taken. A one-step search after a commit that passes over the slot's
+       queue adds that old quantum, although the specification allows the old
+       quantum only for a pass before the commit. One selection mixes two
+       configurations.
+     - medium
+     - A visit that leaves its queue in the slot rewrites the slot's quantum
+       from the active table and makes the slot current. A slot that is not
+       current is never passed over by the one-step search, because its queue
+       is not known.
+     - scheduler unit test range_commit 1 to 3, whose model adds only the new
+       quantum for a pass after a commit (passed)
+   * - Q5
+     - A commit cuts a class's range to zero with ``QBASE`` on the queue the
+       class waits for. The class then catches that queue's next packet from
+       its dequeue event, outside every range of the class.
+     - medium
+     - A catch needs a current slot, which holds a queue of the class's own
+       range.
+     - scheduler unit test range_commit 1 to 3, which draws empty ranges at
+       random bases (passed); top-level sched_range_commit 1 to 3 (passed)
+   * - Q6
+     - A queue launched by class A just before a commit moves to class B. B's
+       first visit does not see the queue, because it is busy, and moves its
+       pointer past it or adds quanta to the next queues, against the rule
+       that a child whose next packet is unknown keeps its place.
+     - medium
+     - After a commit no queue-level selection starts until every packet
+       launched up to cycle t + 1 has had its dequeue event (Commit and the
+       scheduler). An assertion checks that no launch falls in that hold.
+     - scheduler unit test range_commit 1 to 3 (passed)
+   * - Q7
+     - The first form of the hold took the OR of the next busy flags, which
+       put the decode of the launch's queue over 1,024 flags ahead of a
+       1,024-input OR, on a block that misses setup by 131 ps.
+     - medium
+     - The hold ends when a count of launches in flight, raised by each launch
+       and lowered by each dequeue event, reaches zero, so no wide OR is
+       added. An assertion checks the count against the busy flags.
+     - synthesis of the scheduler alone (``make synth TOP=sht_sched``, layout
+       estimate): no path of the queue level is among the twelve worst, whose
+       last is at -21 ps, against -84.6 ps for the visit's first stage before
+       the change. The worst path, at -105.8 ps, is a class shaper's bucket
+       update, whose RTL the change does not touch and which was at -82.8 ps
+       before.
+   * - Q8
+     - The known flags, the hold and the catch gate act at every commit, not
+       only at range moves, and the top-level tests of commits without range
+       moves were not in the planned runs.
+     - low
+     - They are run: sched_mode_commit 1, sched_mode_flip 1 and 2,
+       sched_small_quantum 1, sched_reset 1 and sched_1024_queues 1 and 2.
+     - top-level runs listed in the fix (passed)

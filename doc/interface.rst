@@ -2077,17 +2077,24 @@ Commit and the scheduler
 A commit drops every candidate and held selection with no charge, and keeps the
 deficits and bucket values. Every field, the queue ranges and every queue's
 ``STRICT`` and ``QUANTUM`` included, takes effect in cycle t + 1 (see Commit), so
-no selection made from t + 1 on uses an old value. A queue-level selection that
-is under way at the commit keeps the quanta it has added and the pointer it has
-moved up to cycle t, and the next selection of its class goes on from there with
-the new values. A selection may have made any number of its steps by cycle t,
-including none or all of them. A packet launched in cycle
-t + 1 was selected in cycle t and is charged as it was selected. Two departures
-from the kept deficits are allowed. A quantum that the deficit round robin adds
-to a queue passed over before the commit may be its old or its new ``QUANTUM``,
-and a queue made strict loses its deficit when its H next empties, as a weighted
-queue does. The commit sets ``COMMIT_BUSY`` and ``COMMIT_DONE`` as for every
-other table.
+no selection made from t + 1 on uses an old value. Each queue keeps exactly one
+deficit, also when the commit moves it into the range of another class, and the
+selections of that class use it from t + 1 on.
+
+A queue-level selection that is under way at the commit keeps the quanta it has
+added and the pointer it has moved up to cycle t, and the next selection of its
+class goes on from there with the new values. A selection may have made any
+number of its steps by cycle t, including none or all of them. A queue-level
+selection that starts after the commit waits until every packet launched up to
+cycle t + 1 has had its dequeue event, so no selection passes over a queue whose
+next packet is not yet known. A packet launched in cycle t + 1 was selected in
+cycle t and is charged as it was selected.
+
+Two departures from the kept deficits are allowed. A quantum that the deficit
+round robin adds to a queue passed over before the commit may be its old or its
+new ``QUANTUM``, and a queue made strict loses its deficit when its H next
+empties, as a weighted queue does. The commit sets ``COMMIT_BUSY`` and
+``COMMIT_DONE`` as for every other table.
 
 Requests that meet
 ------------------

@@ -558,24 +558,50 @@ at most one packet per cycle from a register. Token buckets are kept by
    * - V2
      - bypass queue events and decide the candidate
 
-Queue deficits are held in a 1R1W RAM, except for the pointer queue of each
-class, which is cached in flops. The RAM is cleared in the ``QUEUE_COUNT``
-cycles after reset (1,024 at full size), before the first visit. A deficit is
-written a cycle after the V2 stage that forms it, which keeps the write off the
-path through the RAM read and the V2 compare. No visit reads that queue in the
-cycle of the write, because the next visit of the same class reads two cycles
-after V2 at the earliest and class ranges do not overlap. The class of an
-event's queue is found by comparing its number with the 48 registered ranges,
-so a range takes effect with the commit like every other field.
+Queue deficits are held in a 1R1W RAM, except for one queue of each class, the
+last one it selected, whose deficit and quantum are held in the class's slot of
+flops. The RAM is cleared in the ``QUEUE_COUNT`` cycles after reset (1,024 at
+full size), before the first visit. A deficit is written a cycle after the V2
+stage that forms it, which keeps the write off the path through the RAM read and
+the V2 compare. The class of an event's queue is found by comparing its number
+with the 48 registered ranges, so a range takes effect with the commit like
+every other field.
+
+A commit can move a slot's queue into the range of another class, and the slot
+then keeps its deficit until that class visits the queue. V2 therefore compares
+its queue with the queue of every slot, and a hit in any slot gives the
+deficit. A hit in another class's slot clears that slot in the same cycle, and
+the deficit goes to the visiting class's slot or, when it does not cover the
+head packet, to the RAM. Each queue has exactly one deficit, in one slot or in
+the RAM. A slot can then be written back for a queue that another class reads in
+the same or the next cycle, so V2 also takes the deficit from a RAM write that
+lands in the cycle of its read or in its own cycle. The compares, the held value
+and the select come from flops and reach the V2 compare ahead of the RAM read and
+its owed-quantum add, which still meet one 2:1 select.
+
 ``sht_sched_mode`` keeps per queue the ``STRICT`` bit and whether the quantum
-covers every packet, in a shadow and an
-active bitmap. The register table reports every write into its shadow bank, and
-the shadow bitmaps take the same write. The commit loads the active bitmaps from
-the shadow ones at the end of the scheduler's commit cycle, in which a visit
-that starts is dropped, and a queue whose ``STRICT`` bit changes takes the slow
-path at its next visit. The table then refreshes its new shadow bank from the
-new active one, which is the former shadow bank, and the shadow bitmaps
-already hold it, so they need no refresh. A class whose candidate was launched
+covers every packet, in a shadow and an active bitmap. The register table
+reports every write into its shadow bank, and the shadow bitmaps take the same
+write. The commit loads the active bitmaps from the shadow ones at the end of
+the scheduler's commit cycle, in which a visit that starts is dropped. The table
+then refreshes its new shadow bank from the new active one, which is the former
+shadow bank, and the shadow bitmaps already hold it, so they need no refresh.
+
+The commit clears the known flag of every queue, so every queue takes the slow
+path at its next visit. A slow visit reads the one queue it visits, wherever its
+deficit is held, so the one-step search never passes over a queue held in
+another class's slot and never sets the owed flag of a held queue. Each slot
+also has a current flag, which the commit clears and a visit sets when it
+leaves its queue in the slot and rewrites the slot's quantum from the active
+table. Only a current slot lets a dequeue event set its queue's flags or catch
+its next packet, because a slot that is not current may hold a queue outside
+its class's range or the quantum of the former configuration. After a commit no
+visit starts until every queue launched before it has had its dequeue event,
+which takes at most ``QM_EVT_LAT`` + 2 cycles, so no selection passes over a
+queue whose next packet is not yet known. Every launch has exactly one dequeue
+event, so a count of launches in flight tells when they have all come back, in
+place of an OR of the 1,024 busy flags beside the visit's own reads of them. No
+launch starts in the hold, so the count only falls. A class whose candidate was launched
 waits for that queue's
 dequeue event, which can make the next selection directly, so a lone queue is
 launched every three cycles. When every backlogged weighted queue's quantum is 0
@@ -761,8 +787,8 @@ one layer that applies the registered event, so the bitmaps read as current
 in every cycle and no visit sees a stale bit. The next values are formed from
 that layer too, so writes of the same edge keep their order (the event first,
 then a launch, a visit result and a commit). The commit loads only the mode
-bitmaps (``STRICT`` and whether the quantum covers every packet) and clears the
-known flags of queues whose ``STRICT`` flips, after the deferred event has been
+bitmaps (``STRICT`` and whether the quantum covers every packet) and clears
+every known flag, after the deferred event and the visit result have been
 applied. A deferred event that lands in the cycle after a commit sets no known
 flag, so its queue takes the slow path at its next visit, because the
 ``STRICT`` value that the event saw is no longer held. The decode of the event's queue

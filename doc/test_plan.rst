@@ -1294,6 +1294,27 @@ queue's known flag when its ``STRICT`` flips at a commit, it fails at seeds 1
 to 4 (at seed 1, cycle 8,104, class 1 launched queue 5 where the specification
 selects queue 6).
 
+The scheduler unit test ``range_commit`` (``make test UNIT=sched
+TEST=range_commit``) keeps queues 0 to 199 backlogged with up to 15 packets of
+64 to 3,000 bytes, whatever their class. Every class has a run of 0 to 4 queues,
+placed in a random class order with gaps, so most commits move queues between
+classes and some cut a range to zero at a random ``QBASE``. ``STRICT`` and
+``QUANTUM`` (0 included, otherwise at least 3,000 bytes) are random at the
+queue, class and port levels, credits are 72 to 400 beats and the egress
+stream is throttled in phases of 1,000 cycles. A commit every 2,000 to 4,000
+cycles redraws the queue modes, written through the mode port, and the class
+and port modes, and two commits in three also redraw the ranges. The
+testbench keeps, for every class and every pointer the specification allows,
+the deficits each queue may have, so the steps a selection made before a
+commit, the old or new quantum of a pass before it and the pointer restart at
+``QBASE`` need no guess. Every launch must be selected by one of them, and the
+scheduler's assertions must hold, over 60,000 cycles with 18 to 21 commits.
+The test reports how often a deficit was taken from another class's slot or
+from a RAM write the read missed, and the cycles of visit hold. It passes at
+seeds 1 to 3. On the RTL before slots could give up their queue, it failed at
+seeds 1 to 3 (at seed 1, ``a_fast_covers`` at cycle 3,408, at the first commit
+that moved ranges).
+
 Migration tests
 ---------------
 

@@ -14,8 +14,7 @@ module sht_sched_mode
     input  logic                   i_commit,
     output logic [QUEUE_COUNT-1:0] o_strict,
     output logic [QUEUE_COUNT-1:0] o_strict_next,
-    output logic [QUEUE_COUNT-1:0] o_big,
-    output logic [QUEUE_COUNT-1:0] o_changed
+    output logic [QUEUE_COUNT-1:0] o_big
 );
 
   typedef logic [QUEUE_COUNT-1:0] queue_set_t;
@@ -50,7 +49,6 @@ module sht_sched_mode
   assign o_strict = strict_r;
   assign o_strict_next = i_commit ? shadow_strict_r : strict_r;
   assign o_big = big_r;
-  assign o_changed = shadow_strict_r ^ strict_r;
 
 `ifndef SYNTHESIS
   a_no_write_at_commit :

@@ -39,6 +39,7 @@ module sht_sched_queue
   typedef logic [NUM_ECLASS-1:0] class_set_t;
   typedef logic [QUEUE_COUNT-1:0] queue_set_t;
   typedef logic [QUEUE_W-1:0] queue_t;
+  typedef logic [ECLASS_W:0] inflight_t;
 
   // queue numbers of the inputs, within the per-queue state
   queue_t mode_queue;
@@ -52,7 +53,6 @@ module sht_sched_queue
   queue_set_t strict_r;
   queue_set_t strict_nxt;
   queue_set_t big_r;
-  queue_set_t mode_changed;
 
   sht_sched_mode #(
       .QUEUE_COUNT(QUEUE_COUNT)
@@ -66,8 +66,7 @@ module sht_sched_queue
       .i_commit       (i_commit),
       .o_strict       (strict_r),
       .o_strict_next  (strict_nxt),
-      .o_big          (big_r),
-      .o_changed      (mode_changed)
+      .o_big          (big_r)
   );
 
   // per-queue state
@@ -122,6 +121,8 @@ module sht_sched_queue
   class_set_t dirty_nxt;
   class_set_t visiting_r;
   class_set_t visiting_nxt;
+  class_set_t current_r;
+  class_set_t current_nxt;
   class_set_t empty_nxt;
   qid_t base_r[NUM_ECLASS];
   logic [QID_W:0] count_r[NUM_ECLASS];
@@ -131,9 +132,15 @@ module sht_sched_queue
   logic deq_mapped;
   eclass_t deq_class;
 
-  // deficit clear after reset
+  // deficit clear after reset, and the visit hold after a commit
   logic clearing_r;
   queue_t clear_qid_r;
+  logic hold_r;
+  logic hold_nxt;
+  inflight_t inflight_r;
+  inflight_t inflight_nxt;
+  logic stop_r;
+  logic stop_nxt;
 
   // visit pipeline
   class_set_t request;
@@ -166,6 +173,12 @@ module sht_sched_queue
   qbytes_t v2_cache_quantum;
   deficit_t v2_deficit;
   deficit_t v2_failed;
+  class_set_t v2_held;
+  deficit_t v2_held_def;
+  logic v2_write_now;
+  logic v2_write_then;
+  logic v2_known_def;
+  deficit_t v2_known_value;
   logic v2_covers;
   queue_set_t v2_passed;
   logic cache_passed;
@@ -176,6 +189,9 @@ module sht_sched_queue
   logic def_we_r;
   queue_t def_waddr_r;
   deficit_t def_wdata_r;
+  logic def_we_d_r;
+  queue_t def_waddr_d_r;
+  deficit_t def_wdata_d_r;
   logic evt_enq_d1_r;
   qm_evt_t evt_enq_d1_data_r;
   logic evt_deq_d1_r;
@@ -254,19 +270,23 @@ module sht_sched_queue
   );
 
   // The deficit write is registered, off the path from the RAM read through the visit's compare.
-  // Its queue is not read in the next cycle: the next visit of the same class reads two cycles
-  // after its last stage at the earliest, and the ranges of other classes do not overlap.
+  // After a commit a slot can hold a queue of another class's range and be written back while
+  // that class reads the queue, so the last two writes are kept for the visit's last stage.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      def_we_r <= 1'b0;
+      def_we_r   <= 1'b0;
+      def_we_d_r <= 1'b0;
     end else begin
-      def_we_r <= def_we;
+      def_we_r   <= def_we;
+      def_we_d_r <= def_we_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    def_waddr_r <= def_waddr;
-    def_wdata_r <= def_wdata;
+    def_waddr_r   <= def_waddr;
+    def_wdata_r   <= def_wdata;
+    def_waddr_d_r <= def_waddr_r;
+    def_wdata_d_r <= def_wdata_r;
   end
 
   assign mode_queue      = i_mode_qid[QUEUE_W-1:0];
@@ -291,6 +311,27 @@ module sht_sched_queue
       if (clear_qid_r == queue_t'(QUEUE_COUNT - 1)) begin
         clearing_r <= 1'b0;
       end
+    end
+  end
+
+  // After a commit no visit starts until every queue launched before it has its dequeue event,
+  // so that no selection passes over a queue whose next packet is not yet known. Every launch
+  // has exactly one dequeue event, so a count of launches in flight stands in for an OR of the
+  // 1,024 busy bits, which would sit beside the visit's own reads of them. No launch can start
+  // in the hold, so the count only falls.
+  assign inflight_nxt = inflight_r + inflight_t'(i_launch_valid) - inflight_t'(i_evt_deq_valid);
+  assign hold_nxt = i_commit || (hold_r && inflight_r != '0);
+  assign stop_nxt = (clearing_r && clear_qid_r != queue_t'(QUEUE_COUNT - 1)) || hold_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+      inflight_r <= '0;
+      stop_r <= 1'b1;
+    end else begin
+      hold_r <= hold_nxt;
+      inflight_r <= inflight_nxt;
+      stop_r <= stop_nxt;
     end
   end
 
@@ -321,7 +362,7 @@ module sht_sched_queue
     for (int e = 0; e < NUM_ECLASS; e++) begin
       request[e] = !cand_valid_r[e] && !wait_valid_r[e] && !idle_r[e] && !visiting_r[e];
     end
-    if (clearing_r) begin
+    if (stop_r) begin
       request = '0;
     end
   end
@@ -381,10 +422,28 @@ module sht_sched_queue
         v2_cache_quantum = cache_quantum_r[e];
       end
     end
-    v2_cached  = v2_cache_valid && v2_cache_qid == v2_qid_r;
+    v2_cached   = v2_cache_valid && v2_cache_qid == v2_qid_r;
+
+    // The deficit is taken from whichever slot holds the queue, its own class's or, after a
+    // commit moved the queue, another's; else from a write the RAM read missed; else the RAM.
+    // All of it comes from flops, so the RAM read still meets a single select.
+    v2_held_def = '0;
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      v2_held[e] = cache_valid_r[e] && cache_qid_r[e] == v2_qid_r;
+      if (v2_held[e]) begin
+        v2_held_def = v2_held_def | cache_def_r[e];
+      end
+    end
+    v2_write_now   = def_we_r && def_waddr_r == v2_qid_r;
+    v2_write_then  = def_we_d_r && def_waddr_d_r == v2_qid_r;
+    v2_known_def   = v2_held != '0 || v2_write_now || v2_write_then;
+    v2_known_value = v2_write_now ? def_wdata_r : def_wdata_d_r;
+    if (v2_held != '0) begin
+      v2_known_value = v2_held_def;
+    end
     v2_deficit = deficit_rd + (owed_cur[v2_qid_r] ? DEFICIT_W'(v2_quantum) : '0);
-    if (v2_cached) begin
-      v2_deficit = v2_cache_def;
+    if (v2_known_def) begin
+      v2_deficit = v2_known_value;
     end
     v2_failed = v2_deficit + DEFICIT_W'(v2_quantum);
     v2_covers = v2_deficit >= DEFICIT_W'(v2_bytes);
@@ -449,6 +508,7 @@ module sht_sched_queue
     idle_nxt = idle_r;
     dirty_nxt = dirty_r;
     visiting_nxt = visiting_r;
+    current_nxt = current_r;
     empty_nxt = '0;
     def_we = 1'b0;
     def_waddr = '0;
@@ -458,11 +518,6 @@ module sht_sched_queue
     if (clearing_r) begin
       def_we = 1'b1;
       def_waddr = clear_qid_r;
-    end
-
-    // a queue whose STRICT flips at the commit takes the slow path at its next visit
-    if (i_commit) begin
-      known_nxt = known_cur & ~mode_changed;
     end
 
     // visit start; an event in the same cycle is not in the search, so it marks the class again
@@ -547,6 +602,19 @@ module sht_sched_queue
         VISIT_SLOW: begin
           known_nxt[v2_qid_r] = 1'b1;
           owed_nxt[v2_qid_r]  = 1'b0;
+
+          // a slot of another class gives up the queue, whose deficit moves here or to the RAM
+          for (int e = 0; e < NUM_ECLASS; e++) begin
+            if (v2_held[e] && v2_class_r != eclass_t'(e)) begin
+              cache_valid_nxt[e] = 1'b0;
+            end
+          end
+
+          // the slot that keeps its queue takes the quantum of the active table
+          if (v2_covers || v2_cached) begin
+            cache_quantum_nxt[v2_class_r] = v2_quantum;
+            current_nxt[v2_class_r] = 1'b1;
+          end
           if (v2_covers) begin
             cand_valid_nxt[v2_class_r] = 1'b1;
             cand_qid_nxt[v2_class_r] = v2_qid_r;
@@ -561,7 +629,6 @@ module sht_sched_queue
               cache_valid_nxt[v2_class_r] = 1'b1;
               cache_qid_nxt[v2_class_r] = v2_qid_r;
               cache_def_nxt[v2_class_r] = v2_deficit;
-              cache_quantum_nxt[v2_class_r] = v2_quantum;
             end
           end else begin
             pointer_nxt[v2_class_r] = v2_qid_r + 1'b1;
@@ -592,6 +659,8 @@ module sht_sched_queue
           pointer_nxt[v2_class_r] = v2_qid_r;
           cover_nxt[v2_qid_r] = 1'b1;
           owed_nxt[v2_qid_r] = 1'b0;
+          cache_quantum_nxt[v2_class_r] = v2_quantum;
+          current_nxt[v2_class_r] = 1'b1;
           if (v2_cached) begin
             cache_def_nxt[v2_class_r] = (v2_kind_r == VISIT_ROUND) ? v2_failed : v2_deficit;
           end else begin
@@ -601,17 +670,20 @@ module sht_sched_queue
             cache_valid_nxt[v2_class_r] = 1'b1;
             cache_qid_nxt[v2_class_r] = v2_qid_r;
             cache_def_nxt[v2_class_r] = (v2_kind_r == VISIT_ROUND) ? v2_failed : v2_deficit;
-            cache_quantum_nxt[v2_class_r] = v2_quantum;
           end
         end
       endcase
     end
 
-    // commit: candidates go, ranges that moved restart their pointer
+    // Commit: candidates go, ranges that moved restart their pointer. Every queue takes the slow
+    // path at its next visit, because its slot may now belong to another class and its quantum
+    // and STRICT bit may have changed, and no slot is current until a visit rewrites it.
     if (i_commit) begin
       cand_valid_nxt = '0;
       idle_nxt = '0;
       dirty_nxt = '1;
+      known_nxt = '0;
+      current_nxt = '0;
       for (int e = 0; e < NUM_ECLASS; e++) begin
         if (i_eclass_cfg[e].qbase != base_r[e] || i_eclass_cfg[e].qcount != count_r[e]) begin
           pointer_nxt[e] = i_eclass_cfg[e].qbase[QUEUE_W-1:0];
@@ -638,12 +710,13 @@ module sht_sched_queue
   // A launched queue that stays at the pointer and still covers its next packet is the class's
   // next candidate, so it can be taken straight from its event. Strict queues anywhere turn
   // this off, because the class would have to look for them first. Like a search, the catch
-  // sees enqueue events from the next cycle on.
+  // sees enqueue events from the next cycle on. A slot not rewritten since the last commit may
+  // hold a queue outside the range, so it is not caught from.
   always_comb begin
     catch_off = strict_backlog_r || clearing_r;
     for (int e = 0; e < NUM_ECLASS; e++) begin
       o_catch_ready[e] = wait_valid_r[e] && !cand_strict_r[e] && pointer_r[e] == wait_qid_r[e]
-          && cache_valid_r[e] && cache_qid_r[e] == wait_qid_r[e] && !catch_off;
+          && cache_valid_r[e] && current_r[e] && cache_qid_r[e] == wait_qid_r[e] && !catch_off;
     end
   end
 
@@ -673,6 +746,7 @@ module sht_sched_queue
       idle_r <= '0;
       dirty_r <= '1;
       visiting_r <= '0;
+      current_r <= '0;
       v2_valid_r <= 1'b0;
       evt_enq_d1_r <= 1'b0;
       evt_deq_d1_r <= 1'b0;
@@ -697,10 +771,11 @@ module sht_sched_queue
       idle_r <= idle_nxt;
       dirty_r <= dirty_nxt;
       visiting_r <= visiting_nxt;
+      current_r <= current_nxt;
       v2_valid_r <= v1_valid_r && !i_commit;
       evt_enq_d1_r <= i_evt_enq_valid;
       evt_deq_d1_r <= i_evt_deq_valid;
-      deq_d1_hit_r <= (deq_hit & cache_hit) != '0 && i_evt_deq.backlog;
+      deq_d1_hit_r <= (deq_hit & cache_hit & current_r) != '0 && i_evt_deq.backlog;
       commit_d1_r <= i_commit;
       strict_backlog_r <= |(backlog_nxt & strict_nxt);
       pointer_r <= pointer_nxt;
@@ -796,9 +871,77 @@ module sht_sched_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> !v2_valid_r)
   else $error("sht_sched_queue: visit during the deficit clear");
 
-  a_def_write_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) def_we_r && v1_seen |-> v1_qid != def_waddr_r)
-  else $error("sht_sched_queue: deficit of queue %0d read in the cycle of its write", v1_qid);
+  // one deficit per queue: in at most one slot, a held queue owes no quantum, a slot outside
+  // its class's range is not trusted by the one-step search, and the RAM is written only for a
+  // queue no slot holds
+  logic slots_apart;
+  logic slots_home;
+  logic fast_local;
+  logic write_free;
+
+  always_comb begin
+    slots_apart = 1'b1;
+    slots_home  = 1'b1;
+    fast_local  = 1'b1;
+    write_free  = 1'b1;
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      for (int f = e + 1; f < NUM_ECLASS; f++) begin
+        if (cache_valid_r[e] && cache_valid_r[f] && cache_qid_r[e] == cache_qid_r[f]) begin
+          slots_apart = 1'b0;
+        end
+      end
+      if (cache_valid_r[e]) begin
+        if (owed_cur[cache_qid_r[e]]) begin
+          slots_home = 1'b0;
+        end
+        if (((QID_W + 1)'(cache_qid_r[e]) < (QID_W + 1)'(base_r[e])
+            || (QID_W + 1)'(cache_qid_r[e]) >= limit_r[e]) && known_cur[cache_qid_r[e]]) begin
+          slots_home = 1'b0;
+        end
+        if (v2_valid_r && v2_kind_r inside {VISIT_COVER, VISIT_ROUND} && v2_class_r != eclass_t'(e)
+            && (v2_held[e] || v2_passed[cache_qid_r[e]])) begin
+          fast_local = 1'b0;
+        end
+        if (def_we_r && cache_qid_r[e] == def_waddr_r) begin
+          write_free = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_one_slot_per_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_apart)
+  else $error("sht_sched_queue: two slots hold the deficit of one queue");
+
+  a_slot_home :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_home)
+  else $error("sht_sched_queue: a slot's queue owes a quantum or is known outside its range");
+
+  a_fast_local :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fast_local)
+  else
+    $error("sht_sched_queue: one-step search of class %0d meets another class's slot", v2_class_r);
+
+  a_def_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_free)
+  else $error("sht_sched_queue: deficit of queue %0d written while a slot holds it", def_waddr_r);
+
+  a_known_def_unowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      v2_valid_r && v2_kind_r inside {VISIT_SLOW, VISIT_COVER, VISIT_ROUND} && v2_known_def
+      |-> !owed_cur[v2_qid_r])
+  else $error("sht_sched_queue: queue %0d owes a quantum beside a held deficit", v2_qid_r);
+
+  a_inflight_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(inflight_r) == $countones(busy_cur))
+  else
+    $error(
+        "sht_sched_queue: %0d launches in flight, %0d queues busy", inflight_r, $countones(busy_cur)
+    );
+
+  a_hold_no_launch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !i_launch_valid)
+  else $error("sht_sched_queue: launch while visits wait after a commit");
 `endif
 
 endmodule

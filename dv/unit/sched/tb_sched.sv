@@ -135,6 +135,28 @@ module tb_sched
     end
   end
 
+  // how often the range tests reach the cases of a commit, read from the design for the report
+  int unsigned slot_moves;
+  int unsigned write_forwards;
+  int unsigned hold_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && state_model) begin
+      if (u_dut.u_queue.v2_valid_r && u_dut.u_queue.v2_kind_r != sht_sched_pkg::VISIT_NONE) begin
+        if ((u_dut.u_queue.v2_held & ~(NUM_ECLASS'(1) << u_dut.u_queue.v2_class_r)) != '0) begin
+          slot_moves++;
+        end
+        if (u_dut.u_queue.v2_held == '0
+            && (u_dut.u_queue.v2_write_now || u_dut.u_queue.v2_write_then)) begin
+          write_forwards++;
+        end
+      end
+      if (u_dut.u_queue.hold_r) begin
+        hold_cycles++;
+      end
+    end
+  end
+
   // test knobs
   string test_name;
   int unsigned cycles;
@@ -2467,6 +2489,9 @@ module tb_sched
       $display(
           "tb_sched: %0d commits, %0d queues changed class, %0d launches checked against the model states, at most %0d states",
           range_commits, moved_queues, state_checks, state_peak);
+      $display(
+          "tb_sched: %0d deficits taken from another class's slot, %0d from a RAM write the read missed, %0d cycles of visit hold",
+          slot_moves, write_forwards, hold_cycles);
       if (range_commits < 5 || moved_queues == 0 || state_checks == 0) begin
         fail("the range commits did not run as the test needs");
       end

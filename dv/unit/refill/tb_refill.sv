@@ -2,7 +2,9 @@ module tb_refill;
 
   import sht_pkg::*;
 
-  localparam int unsigned NQ_MAX = 16;
+  localparam int unsigned NQ_MAX = 96;
+  // a commit gap this long with bursts left to commit is a hang
+  localparam int STALL_CYCLES = 20000;
   localparam logic [AXI_ADDR_W-1:0] DRAM_BASE = 40'h12_3400_0000;
 
   typedef logic [AXI_DATA_W-1:0] beat_t;
@@ -214,6 +216,7 @@ module tb_refill;
   int launch_pct;
   int refuse_pct;
   int target;
+  int target_step;
   int data_err_pct;
   int hdr_err_blocks;
   int hdr_err_times;
@@ -286,7 +289,9 @@ module tb_refill;
   rd_burst_t rd_q[int][$];
   bit beat_held;
   int enq_evt_q[$];
-  int enq_evt_h[$];
+  // packets whose append the scheduler has seen, the only ones it may launch
+  int h_shown[NQ_MAX];
+  int hcnt_now;
   int freed_blocks[int];
   int rresp_pulses;
   int rresp_expected;
@@ -527,7 +532,9 @@ module tb_refill;
     rd_q.delete();
     beat_held = 0;
     enq_evt_q.delete();
-    enq_evt_h.delete();
+    for (int q = 0; q < NQ_MAX; q++) begin
+      h_shown[q] = 0;
+    end
     freed_blocks.delete();
     rresp_pulses = 0;
     rresp_expected = 0;
@@ -910,7 +917,6 @@ module tb_refill;
     appended++;
     h_cells[q] += pk.cells;
     enq_evt_q.push_back(q);
-    enq_evt_h.push_back(h_cells[q]);
   endfunction
 
   function automatic void admission_event();
@@ -937,12 +943,12 @@ module tb_refill;
           o_q[q] += r;
           // Bursts are issued only while those in flight stay below the target. The commit event
           // of a burst may trail the commit the unit already counted, so two bursts of slack.
-          if (infl_q[q] >= target + 8 * q + 16) begin
+          if (infl_q[q] >= target + target_step * q + 16) begin
             fail($sformatf(
                  "queue %0d reserves with %0d cells in flight, target %0d",
                  q,
                  infl_q[q],
-                 target + 8 * q
+                 target + target_step * q
                  ));
           end
           infl_q[q] += r;
@@ -1040,7 +1046,8 @@ module tb_refill;
     refill_used <= cell_cnt_t'(r_pool);
     // configuration read port: a queue's own target the next cycle, noise without a read
     qcfg <= '0;
-    qcfg.refill_target <= qcfg_rd_valid ? 16'(target + 8 * int'(qcfg_rd_qid)) : 16'($urandom());
+    qcfg.refill_target <= qcfg_rd_valid ? 16'(target + target_step * int'(qcfg_rd_qid))
+        : 16'($urandom());
 
     // spill engine: the segment start, then each block written with a gap
     seg_start_valid <= 1'b0;
@@ -1173,17 +1180,26 @@ module tb_refill;
     // queue manager: appends, events and launches
     rfa_ready <= chance(ready_pct);
     hcnt_valid <= 1'b0;
+    hcnt_now = -1;
+    // An append's event carries H as it is when sent, as the queue manager's does when a launch
+    // meets the change, and the packet can be launched only after it.
     if (enq_evt_q.size() != 0) begin
+      int q;
+      q = enq_evt_q.pop_front();
+      hcnt_now = q;
       hcnt_valid <= 1'b1;
-      hcnt_qid   <= qid_t'(enq_evt_q.pop_front());
-      hcnt_cells <= cell_cnt_t'(enq_evt_h.pop_front());
+      hcnt_qid   <= qid_t'(q);
+      hcnt_cells <= cell_cnt_t'(h_cells[q]);
+      h_shown[q]++;
     end
     evt_deq_valid <= 1'b0;
     if (chance(launch_pct)) begin
       int q;
       q = $urandom_range(nq - 1);
-      if (h_pkt_cells[q].size() != 0) begin
+      // the queue manager sends one side of a queue's events in a cycle
+      if (h_shown[q] != 0 && q != hcnt_now) begin
         int n;
+        h_shown[q]--;
         n = h_pkt_cells[q].pop_front();
         for (int i = 0; i < n; i++) begin
           cell_id_t id;
@@ -1234,12 +1250,27 @@ module tb_refill;
     return n;
   endfunction
 
+  function automatic bit bursts_left();
+    for (int q = 0; q < nq; q++) begin
+      if (!abandoned[q] && blk_done_cnt[q] < blocks[q].size()) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   task automatic run_until_done(int limit);
     int waited;
+    longint quiet_from;
     waited = 0;
     while (!all_done() && waited < limit) begin
       @(posedge clk);
       waited++;
+      quiet_from = (last_commit > start_cycle) ? last_commit : start_cycle;
+      if (cycle > quiet_from + STALL_CYCLES && bursts_left()) begin
+        fail($sformatf("no burst committed since cycle %0d, with blocks left to read", quiet_from));
+        break;
+      end
     end
     repeat (50) @(posedge clk);
     if (!all_done()) begin
@@ -1349,6 +1380,7 @@ module tb_refill;
     launch_pct = 30;
     refuse_pct = 0;
     target = 400;
+    target_step = 8;
     data_err_pct = 0;
     withdrawn_min = 0;
     hdr_err_blocks = 0;
@@ -1508,6 +1540,26 @@ module tb_refill;
         grant_pct = 100;
         launch_pct = 100;
         target = 2000;
+      end
+      // more queues than read tags, each stopping after one burst until launches drain H
+      "many_queues": begin
+        nq = 80;
+        pkts_per_q = 24;
+        target = 2;
+        target_step = 0;
+        lat_min = 100;
+        lat_max = 400;
+      end
+      // more queues than read tags with up to 16 bursts each, and headers read twice
+      "many_queues_deep": begin
+        nq = 70;
+        pkts_per_q = 30;
+        target = 200;
+        target_step = 0;
+        lat_min = 100;
+        lat_max = 400;
+        hdr_err_blocks = 8;
+        hdr_err_times = 1;
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));

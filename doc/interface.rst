@@ -1792,6 +1792,10 @@ list. A header read again after a failure keeps the place of its first read in
 the block's burst order and in the commit order, and bursts issued after the
 first read are not read again.
 
+A refill tag is reused only after its burst has committed, or for a flushed
+read after its last beat. No tag waits for a burst that is not yet issued, so
+refill makes progress with any number of spilling queues.
+
 A refilled packet keeps its bytes, queue, mark and error flag. It is charged to
 the refill pool until it is launched and it is never lossless.
 

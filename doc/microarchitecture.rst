@@ -1104,13 +1104,18 @@ before, which is when refill has marked the tags of a queue whose header read
 failed twice. Nor is one shown in the three cycles after a failing response to
 a spill write, which is when refill has marked the tags of the write's queue.
 
-Refill keeps its per-queue issue state and each queue's open packet in two
-1,024-entry RAMs and its 64 tags in flops. A grant is checked in two cycles,
-reserved, and written back with its read address queued. Header beats go to a
-64-entry store and other beats to the cell buffer through an output register,
-and the cell numbers returned are kept by tag and beat. Bursts commit one slot
-per cycle, round robin over the tags that head their queue with every beat
-landed. A refill free leaves the cell buffer in the first cycle in which its
+Refill keeps its per-queue issue state, each queue's open packet and the rest
+of the header of the block each queue is committing in three 1,024-entry RAMs,
+and its 64 tags in flops. A grant is checked in two cycles, reserved, and
+written back with its read address queued. Header beats go to a 64-entry store
+by tag and other beats to the cell buffer through an output register, and the
+cell numbers returned are kept by tag and beat. Bursts commit one slot per
+cycle, round robin over the tags that head their queue with every beat landed.
+The commit of a burst 0 copies ``COUNT`` and the slot entries of bursts 1 to 3
+(365 bits) from the header store to the queue's word in the third RAM, which
+the later bursts of the block read at their commit. Every tag, that of a
+header included, is therefore freed once the issue side has applied its
+commit. Because a queue commits in issue order, one word per queue is enough. A refill free leaves the cell buffer in the first cycle in which its
 bank has no dequeue or spill link read and no returned row, and the freed
 cell's link comes back in the next cycle, which lets an abandon walk the cells
 of a packet that was not yet appended.

@@ -123,7 +123,6 @@ module sht_refill
   rd_tag_t pick_tag;
   qid_t pick_qid;
   logic [BURST_W-1:0] pick_burst;
-  rd_tag_t pick_hdr;
   logic walk_any;
   rd_tag_t walk_tag;
   logic [BEAT_W-1:0] walk_beat;
@@ -169,6 +168,7 @@ module sht_refill
   logic drop_ready;
   cell_id_t drop_cell;
   logic commit_idle;
+  logic commit_start;
   logic commit_end;
   rd_tag_t commit_end_tag;
   logic commit_out_empty;
@@ -342,8 +342,8 @@ module sht_refill
       .o_end_tag        (commit_end_tag),
       .i_pick_qid       (pick_qid),
       .i_pick_burst     (pick_burst),
-      .i_pick_hdr       (pick_hdr),
       .i_tag_blk        (tag_blk),
+      .o_start          (commit_start),
       .o_hdr_rd_valid   (hdr_rd_valid),
       .o_hdr_rd_tag     (hdr_rd_tag),
       .i_hdr_rdata      (hdr_rdata),
@@ -384,7 +384,7 @@ module sht_refill
       .i_issue_valid     (issue_valid),
       .i_issue           (issue),
       .i_issue_cancel    (issue_cancel),
-      .i_commit_start    (hdr_rd_valid),
+      .i_commit_start    (commit_start),
       .i_commit_start_tag(pick_tag),
       .i_commit_end      (commit_end),
       .i_commit_end_tag  (commit_end_tag),
@@ -422,8 +422,7 @@ module sht_refill
       .o_pick_valid      (pick_valid),
       .o_pick_tag        (pick_tag),
       .o_pick_qid        (pick_qid),
-      .o_pick_burst      (pick_burst),
-      .o_pick_hdr        (pick_hdr)
+      .o_pick_burst      (pick_burst)
   );
 
   // abandon: wait for quiet, flush the tags, free every refill cell of the queue, report

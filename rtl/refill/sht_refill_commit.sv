@@ -13,8 +13,8 @@ module sht_refill_commit
     output rd_tag_t                      o_end_tag,
     input  qid_t                         i_pick_qid,
     input  logic      [     BURST_W-1:0] i_pick_burst,
-    input  rd_tag_t                      i_pick_hdr,
     input  dram_blk_t                    i_tag_blk        [MAX_READ_TAGS],
+    output logic                         o_start,
     // stores
     output logic                         o_hdr_rd_valid,
     output rd_tag_t                      o_hdr_rd_tag,
@@ -54,6 +54,7 @@ module sht_refill_commit
 
   logic show_commit;
   logic commit_lock_r;
+  logic start;
 
   localparam int unsigned OUT_DEPTH = 4;
   // appends wait for the commit of their burst, so a whole burst of them must fit
@@ -89,7 +90,10 @@ module sht_refill_commit
   logic [3:0] class_cells;
   logic [NUM_QUEUES-1:0] open_r;
 
-  logic [HDR_W+SLOT_ENTRY_W*DRAM_BURST_BEATS-1:0] hdr_ext;
+  logic [HDR_REST_W-1:0] rest_rdata;
+  logic rest_we;
+  logic [BLOCK_BURSTS-2:0][BURST_ENTRIES_W-1:0] rest_entries;
+  logic [BURST_ENTRIES_W-1:0] rest_pick;
   logic [SLOT_ENTRY_W-1:0] entry;
   logic slot_valid;
   logic entry_eop;
@@ -148,16 +152,18 @@ module sht_refill_commit
 
   assign o_idle = (state_r == C_IDLE) && !init_r;
   // the next burst starts in the last cycle of this one, never the burst being closed
-  assign o_hdr_rd_valid = i_pick_valid && !i_hold && !init_r && ((state_r == C_IDLE)
+  assign start = i_pick_valid && !i_hold && !init_r && ((state_r == C_IDLE)
       || ((state_r == C_END) && end_room && (i_pick_tag != tag_r)));
-  assign o_hdr_rd_tag = i_pick_hdr;
+  assign o_start = start;
+  assign o_hdr_rd_valid = start && (i_pick_burst == '0);
+  assign o_hdr_rd_tag = i_pick_tag;
 
   sht_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
       .WIDTH($bits(cstate_t))
   ) u_cstate_ram (
       .i_clk  (i_clk),
-      .i_re   (o_hdr_rd_valid || i_ab_valid),
+      .i_re   (start || i_ab_valid),
       .i_raddr(i_ab_valid ? i_ab_qid : i_pick_qid),
       .o_rdata(cs_rdata),
       .i_we   (cs_we),
@@ -167,8 +173,33 @@ module sht_refill_commit
 
   assign o_ab_state = cs_rdata;
 
-  // header fields of this burst's slots
-  assign hdr_ext = {{(SLOT_ENTRY_W * DRAM_BURST_BEATS) {1'b0}}, i_hdr_rdata};
+  // COUNT and the entries of bursts 1 to 3, copied at the commit of burst 0 so that its tag is
+  // free from then on. A queue commits in order, so one block per queue is between the two.
+  assign rest_we = (state_r == C_LOAD) && (burst_r == '0);
+  assign rest_entries = rest_rdata[HDR_REST_W-1:COUNT_W];
+
+  // entries of bursts 1 to 3
+  always_comb begin
+    case (burst_r)
+      2'd1: rest_pick = rest_entries[0];
+      2'd2: rest_pick = rest_entries[1];
+      default: rest_pick = rest_entries[2];
+    endcase
+  end
+
+  sht_ram_1r1w #(
+      .DEPTH      (NUM_QUEUES),
+      .WIDTH      (HDR_REST_W),
+      .WRITE_AHEAD(1'b1)
+  ) u_rest_ram (
+      .i_clk  (i_clk),
+      .i_re   (start && (i_pick_burst != '0)),
+      .i_raddr(i_pick_qid),
+      .o_rdata(rest_rdata),
+      .i_we   (rest_we),
+      .i_waddr(qid_r),
+      .i_wdata({i_hdr_rdata[HDR_W-1:17+BURST_ENTRIES_W], i_hdr_rdata[COUNT_W-1:0]})
+  );
 
   always_comb begin
     entry = entries_r[beat_r*SLOT_ENTRY_W+:SLOT_ENTRY_W];
@@ -311,7 +342,7 @@ module sht_refill_commit
     end else begin
       case (state_r)
         C_IDLE: begin
-          if (o_hdr_rd_valid) begin
+          if (start) begin
             state_r <= C_LOAD;
           end
         end
@@ -323,7 +354,7 @@ module sht_refill_commit
         end
         C_END: begin
           if (end_room) begin
-            state_r <= o_hdr_rd_valid ? C_LOAD : C_IDLE;
+            state_r <= start ? C_LOAD : C_IDLE;
           end
         end
         default: state_r <= C_IDLE;
@@ -338,17 +369,22 @@ module sht_refill_commit
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_hdr_rd_valid) begin
+    if (start) begin
       cs_bypass_r <= (state_r == C_END) && (i_pick_qid == qid_r);
       tag_r <= i_pick_tag;
       qid_r <= i_pick_qid;
       burst_r <= i_pick_burst;
     end
     if (state_r == C_LOAD) begin
-      count_r <= i_hdr_rdata[4:0];
       ahead_valid_r <= i_hdr_rdata[5] && (burst_r == '0);
-      ahead_blk_r <= i_hdr_rdata[25:6];
-      entries_r <= hdr_ext[17+SLOT_ENTRY_W*DRAM_BURST_BEATS*burst_r+:BURST_ENTRIES_W];
+      ahead_blk_r   <= i_hdr_rdata[25:6];
+      if (burst_r == '0) begin
+        count_r   <= i_hdr_rdata[COUNT_W-1:0];
+        entries_r <= i_hdr_rdata[17+:BURST_ENTRIES_W];
+      end else begin
+        count_r   <= rest_rdata[COUNT_W-1:0];
+        entries_r <= rest_pick;
+      end
       cs_r <= cs_bypass_r ? cs_r : cs_rdata;
       beat_r <= (burst_r == '0) ? BEAT_W'(1) : '0;
       landed_cnt_r <= '0;
@@ -558,6 +594,20 @@ module sht_refill_commit
   else $error("sht_refill_commit: append dropped or changed while waiting");
   a_class_in_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) class_push |-> class_cells != '0);
+  // bursts 1 to 3 read the copy their own block's burst 0 made
+  dram_blk_t rest_blk_r[NUM_QUEUES];
+  always_ff @(posedge i_clk) begin
+    if (rest_we) begin
+      rest_blk_r[qid_r] <= i_tag_blk[tag_r];
+    end
+  end
+  a_rest_own_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == C_LOAD && burst_r != '0) |-> rest_blk_r[qid_r] == i_tag_blk[tag_r])
+  else
+    $error(
+        "sht_refill_commit: burst %0d of queue %0d read the header of another block", burst_r, qid_r
+    );
 `endif
 
 endmodule

@@ -16,6 +16,10 @@ package sht_refill_pkg;
   localparam int unsigned TAG_W = $clog2(MAX_READ_TAGS);
   localparam int unsigned HDR_W = 497;
   localparam int unsigned BURST_ENTRIES_W = SLOT_ENTRY_W * DRAM_BURST_BEATS;
+  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned BLOCK_BURSTS = DRAM_BLOCK_SLOTS / DRAM_BURST_BEATS;
+  // COUNT and the slot entries of bursts 1 to 3, kept per queue from the commit of burst 0
+  localparam int unsigned HDR_REST_W = COUNT_W + (BLOCK_BURSTS - 1) * BURST_ENTRIES_W;
   /* verilator lint_on UNUSEDPARAM */
 
   // per-queue issue state, one RAM word
@@ -28,7 +32,6 @@ package sht_refill_pkg;
     logic [1:0] ring_head;
     logic [2:0] ring_count;
     dram_blk_t cur_blk;
-    rd_tag_t hdr_tag;
     logic [BURST_W-1:0] burst;
     logic [BLOCK_CNT_W-1:0] written;
   } qstate_t;
@@ -74,7 +77,6 @@ package sht_refill_pkg;
     rd_tag_t tag;
     logic [BURST_W-1:0] burst;
     dram_blk_t blk;
-    rd_tag_t hdr_tag;
     logic head;
     rd_tag_t prev_tag;
   } issue_t;

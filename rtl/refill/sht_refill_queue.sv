@@ -392,7 +392,6 @@ module sht_refill_queue
           o_issue.tag = s1_tag_r;
           o_issue.burst = cur.burst;
           o_issue.blk = issue_blk;
-          o_issue.hdr_tag = (cur.burst == '0) ? s1_tag_r : cur.hdr_tag;
           o_issue.head = (cur.bursts == '0);
           o_issue.prev_tag = cur.tail_tag;
           if (cur.burst == '0) begin
@@ -400,7 +399,6 @@ module sht_refill_queue
             nxt.ring_count = cur.ring_count - 1'b1;
             nxt.written = cur.written - 1'b1;
             nxt.cur_blk = issue_blk;
-            nxt.hdr_tag = s1_tag_r;
           end
           nxt.burst = cur.burst + 1'b1;
           nxt.bursts = cur.bursts + 1'b1;

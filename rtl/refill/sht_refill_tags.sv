@@ -12,7 +12,7 @@ module sht_refill_tags
     input  rd_tag_t                       i_commit_start_tag,
     input  logic                          i_commit_end,
     input  rd_tag_t                       i_commit_end_tag,
-    // the tag and burst of a commit applied on the issue side
+    // the tag of a commit applied on the issue side
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                          i_done_valid,
     input  done_t                         i_done,
@@ -54,8 +54,7 @@ module sht_refill_tags
     output logic                          o_pick_valid,
     output rd_tag_t                       o_pick_tag,
     output qid_t                          o_pick_qid,
-    output logic      [      BURST_W-1:0] o_pick_burst,
-    output rd_tag_t                       o_pick_hdr
+    output logic      [      BURST_W-1:0] o_pick_burst
 );
 
   localparam int unsigned NT = MAX_READ_TAGS;
@@ -64,7 +63,6 @@ module sht_refill_tags
   qid_t tag_qid_r[NT];
   logic [BURST_W-1:0] tag_burst_r[NT];
   dram_blk_t tag_blk_r[NT];
-  rd_tag_t tag_hdr_r[NT];
   rd_tag_t next_tag_r[NT];
   logic [NT-1:0] next_valid_r;
   logic [NT-1:0] is_head_r;
@@ -89,7 +87,6 @@ module sht_refill_tags
   rd_tag_t pick_tag_r;
   qid_t pick_qid_r;
   logic [BURST_W-1:0] pick_burst_r;
-  rd_tag_t pick_hdr_r;
   logic walk_any_r;
   rd_tag_t walk_tag_r;
   rd_tag_t walk_cur_r;
@@ -159,7 +156,6 @@ module sht_refill_tags
     pick_tag_r   <= pick_tag;
     pick_qid_r   <= tag_qid_r[pick_tag];
     pick_burst_r <= tag_burst_r[pick_tag];
-    pick_hdr_r   <= tag_hdr_r[pick_tag];
     walk_tag_r   <= walk_tag;
     if (i_walk_load) begin
       walk_cur_r  <= walk_tag_r;
@@ -235,16 +231,14 @@ module sht_refill_tags
           is_head_r[next_tag_r[i_commit_end_tag]] <= 1'b1;
         end
       end
+      // A header's tag is freed at its own commit like any other, since commit keeps a copy of what
+      // the later bursts of the block need. A tag held for a later burst could wait for one that
+      // no free tag lets issue.
       if (i_done_valid) begin
         is_head_r[i_done.tag] <= 1'b0;
+        busy_r[i_done.tag] <= 1'b0;
         if (next_valid_r[i_done.tag]) begin
           is_head_r[next_tag_r[i_done.tag]] <= 1'b1;
-        end
-        if (i_done.burst != '0) begin
-          busy_r[i_done.tag] <= 1'b0;
-        end
-        if (i_done.burst == 2'd3) begin
-          busy_r[tag_hdr_r[i_done.tag]] <= 1'b0;
         end
       end
       if (i_issue_valid) begin
@@ -269,7 +263,6 @@ module sht_refill_tags
       tag_qid_r[i_issue.tag]   <= i_issue.qid;
       tag_burst_r[i_issue.tag] <= i_issue.burst;
       tag_blk_r[i_issue.tag]   <= i_issue.blk;
-      tag_hdr_r[i_issue.tag]   <= i_issue.hdr_tag;
       if (!i_issue.head) begin
         next_tag_r[i_issue.prev_tag] <= i_issue.tag;
       end
@@ -287,7 +280,6 @@ module sht_refill_tags
   assign o_pick_tag = pick_tag_r;
   assign o_pick_qid = pick_qid_r;
   assign o_pick_burst = pick_burst_r;
-  assign o_pick_hdr = pick_hdr_r;
   assign o_walk_any = walk_any_r;
   assign o_walk_tag = walk_cur_r;
   assign o_walk_beat = walk_beat;
@@ -314,6 +306,18 @@ module sht_refill_tags
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_commit_end |-> busy_r[i_commit_end_tag] && is_head_r[i_commit_end_tag])
   else $error("sht_refill_tags: commit of tag %0d out of order", i_commit_end_tag);
+  // Commits started and not yet applied: one in the engine, two queued, one being applied. Every
+  // other busy tag waits only for its own beats and the commits before it in its queue.
+  localparam int unsigned COMMIT_SPAN = 4;
+  a_committed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      busy_r & committed_r
+  ) <= COMMIT_SPAN)
+  else $error("sht_refill_tags: %0d committed tags still held", $countones(busy_r & committed_r));
+  a_done_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done_valid |-> busy_r[i_done.tag] && committed_r[i_done.tag] && !flushed_r[i_done.tag])
+  else $error("sht_refill_tags: commit applied on tag %0d that has not committed", i_done.tag);
 `endif
 
 endmodule

@@ -596,14 +596,17 @@ module sht_refill_commit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) class_push |-> class_cells != '0);
   // bursts 1 to 3 read the copy their own block's burst 0 made
   dram_blk_t rest_blk_r[NUM_QUEUES];
+  logic [HDR_REST_W-1:0] rest_word_r[NUM_QUEUES];
   always_ff @(posedge i_clk) begin
     if (rest_we) begin
-      rest_blk_r[qid_r] <= i_tag_blk[tag_r];
+      rest_blk_r[qid_r]  <= i_tag_blk[tag_r];
+      rest_word_r[qid_r] <= {i_hdr_rdata[HDR_W-1:17+BURST_ENTRIES_W], i_hdr_rdata[COUNT_W-1:0]};
     end
   end
   a_rest_own_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == C_LOAD && burst_r != '0) |-> rest_blk_r[qid_r] == i_tag_blk[tag_r])
+      (state_r == C_LOAD && burst_r != '0)
+      |-> rest_blk_r[qid_r] == i_tag_blk[tag_r] && rest_rdata == rest_word_r[qid_r])
   else
     $error(
         "sht_refill_commit: burst %0d of queue %0d read the header of another block", burst_r, qid_r

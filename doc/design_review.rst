@@ -1126,3 +1126,82 @@ The plan was reviewed by working cases through it before the RTL was written.
      - Their ready is low with a launch or a read release, and an assertion
        allows one credit change per cycle.
      - admission random, migration and migration_errors (passed)
+
+Refill read tags
+----------------
+
+Refill reads with 64 tags, and the tag of a block's burst 0 also named the
+store that held its header until the last burst of the block had committed.
+The plan to free that tag at its own commit was reviewed by working cases
+through it before the RTL was written. T1 is the failure that the plan set
+out to close.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Bursts 1 to 3 of a block read ``COUNT`` and their slot entries from the
+       header store by the tag of burst 0, so that tag stayed busy until burst
+       3 committed. With 64 or more queues each holding a committed header and
+       waiting for a tag for its next burst, no tag could be freed, and refill
+       served no queue again (a low ``REFILL_TARGET`` makes each queue stop
+       after burst 0 until H drains).
+     - high
+     - The commit of burst 0 copies ``COUNT`` and the slot entries of bursts 1
+       to 3 into a 1,024-entry RAM by queue, and every tag is freed once its
+       own commit is applied. A queue commits in issue order, so it has one
+       such block at a time. Refill states that a tag is reused only after its
+       burst has committed and never waits for a burst not yet issued.
+     - refill unit tests many_queues 1, 2 and 3 with ``+READY=15`` (80 queues,
+       target 2 cells, reads in 100 to 400 cycles; they stopped committing at
+       cycles 3,772, 6,854 and 7,409 before the fix, and pass) and
+       many_queues_deep 1 and 2 (passed); spill_held_budget 3 (passed);
+       refill_many_queues 1 to 3, 1 with ``+QUEUES=90 +REFILL_TARGET=7`` and 4
+       with ``+QUEUES=66`` (passed); the assertions that at most four tags are
+       held after their commit starts and that bursts 1 to 3 read the copy of
+       their own block, in every refill test
+   * - T2
+     - The copy needs a 1,024 x 365 RAM, 46 fakeregfile 128 x 64 macros by
+       the wrapper's packing, so refill grows from 52 to 98 macros, and its
+       layout (35% core utilization in macro columns) was sized for the
+       smaller count.
+     - medium
+     - The refill rows of the RAM table and of Unit sizes are taken from
+       ``make synth`` with ``SYNTH_UNIT_BORDERS=1`` of this state: 94,424
+       cells, 17,706 registers, 98 macros and 38,067 um\ :sup:`2`. The same
+       run counts 2,223 fakeregfile macros and 1,014,435 cells in the block
+       and misses the clock by 22 ps by its layout estimate, on a path of the
+       scheduler. The block totals and the other units' rows of both tables
+       were not recounted and predate changes outside refill. The refill
+       layout was not run again.
+     - ``make synth`` (ran, 46 macros for the RAM); ``make pnr-unit
+       PNR_UNIT=refill`` not run
+   * - T3
+     - The first text of the rule said a tag is held until its burst commits.
+       The tag is freed when the issue side applies the commit, a few cycles
+       later and after any abandon, segment start or written block waiting for
+       the same slot, so a model that frees the read ID at the append would
+       expect it sooner. The copy of the header was described in the
+       specification, where no port shows it.
+     - low
+     - Refill says a tag is reused only after its burst has committed, or for
+       a flushed read after its last beat. The copy is described in the
+       microarchitecture.
+     - text only
+   * - T4
+     - The queue manager model of the refill testbench launched packets before
+       their append event was sent and could send both event sides of one
+       queue in a cycle, which the queue manager never does. With a target of
+       2 cells the refill's count of H was left high and a queue with an open
+       packet waited for ever, a fault of the testbench and not of refill.
+     - low
+     - The model launches only packets whose append event was sent, sends H as
+       it is when the event leaves, and sends one side of a queue's events in
+       a cycle.
+     - every refill unit test (passed)

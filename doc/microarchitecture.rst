@@ -1483,6 +1483,14 @@ all.
      - 64, 32 x 2, 15 x 4
      - 14
      - 64 of 64, 64 of 64, 60 of 64
+   * - ``u_refill.u_commit.u_rest_ram``
+     - 1,024
+     - 365
+     - 1
+     - fakeregfile 128 x 64
+     - 320, 32 x 2, 13 x 4
+     - 46
+     - 320 of 320, 64 of 64, 52 of 64
    * - ``u_refill.u_land.u_hdr_ram``
      - 64
      - 497
@@ -1517,12 +1525,12 @@ all.
      - 34 of 64
    * - ``u_refill.u_queue.u_state_ram``
      - 1,024
-     - 154
+     - 148
      - 1
      - fakeregfile 128 x 64
-     - 128, 26 x 2
+     - 128, 20 x 2
      - 20
-     - 128 of 128, 52 of 64
+     - 128 of 128, 40 of 64
    * - ``u_regs.u_mcast.g_port[*].g_bank[*].u_bank``
      - 256
      - 77
@@ -1931,10 +1939,10 @@ cells and macros. Without the borders, ``make synth`` gives 942,558 cells,
      - 5 fakeram 256 x 256, 166 fakeregfile
      - 70,391
    * - Refill
-     - 86,832
-     - 17,605
-     - 52 fakeregfile
-     - 24,872
+     - 94,424
+     - 17,706
+     - 98 fakeregfile
+     - 38,067
    * - Spill engine
      - 127,461
      - 24,352

@@ -1213,13 +1213,18 @@ before, which is when refill has marked the tags of a queue whose header read
 failed twice. Nor is one shown in the three cycles after a failing response to
 a spill write, which is when refill has marked the tags of the write's queue.
 
-Refill keeps its per-queue issue state and each queue's open packet in two
-1,024-entry RAMs and its 64 tags in flops. A grant is checked in two cycles,
-reserved, and written back with its read address queued. Header beats go to a
-64-entry store and other beats to the cell buffer through an output register,
-and the cell numbers returned are kept by tag and beat. Bursts commit one slot
-per cycle, round robin over the tags that head their queue with every beat
-landed. A refill free leaves the cell buffer in the first cycle in which its
+Refill keeps its per-queue issue state, each queue's open packet and the rest
+of the header of the block each queue is committing in three 1,024-entry RAMs,
+and its 64 tags in flops. A grant is checked in two cycles, reserved, and
+written back with its read address queued. Header beats go to a 64-entry store
+by tag and other beats to the cell buffer through an output register, and the
+cell numbers returned are kept by tag and beat. Bursts commit one slot per
+cycle, round robin over the tags that head their queue with every beat landed.
+The commit of a burst 0 copies ``COUNT`` and the slot entries of bursts 1 to 3
+(365 bits) from the header store to the queue's word in the third RAM, which
+the later bursts of the block read at their commit. Every tag, that of a
+header included, is therefore freed once the issue side has applied its
+commit. Because a queue commits in issue order, one word per queue is enough. A refill free leaves the cell buffer in the first cycle in which its
 bank has no dequeue or spill link read and no returned row, and the freed
 cell's link comes back in the next cycle, which lets an abandon walk the cells
 of a packet that was not yet appended.
@@ -1597,6 +1602,14 @@ TOP=sht_mcast_count``.
      - 64, 32 x 2, 15 x 4
      - 14
      - 64 of 64, 64 of 64, 60 of 64
+   * - ``u_refill.u_commit.u_rest_ram``
+     - 1,024
+     - 365
+     - 1
+     - fakeregfile 128 x 64
+     - 320, 32 x 2, 13 x 4
+     - 46
+     - 320 of 320, 64 of 64, 52 of 64
    * - ``u_refill.u_land.u_hdr_ram``
      - 64
      - 497
@@ -1631,12 +1644,12 @@ TOP=sht_mcast_count``.
      - 34 of 64
    * - ``u_refill.u_queue.u_state_ram``
      - 1,024
-     - 154
+     - 148
      - 1
      - fakeregfile 128 x 64
-     - 128, 26 x 2
+     - 128, 20 x 2
      - 20
-     - 128 of 128, 52 of 64
+     - 128 of 128, 40 of 64
    * - ``u_regs.u_mcast.g_port[*].g_bank[*].u_bank``
      - 256
      - 77
@@ -2045,10 +2058,10 @@ cells and macros. Without the borders, ``make synth`` gives 942,558 cells,
      - 5 fakeram 256 x 256, 166 fakeregfile
      - 70,391
    * - Refill
-     - 86,832
-     - 17,605
-     - 52 fakeregfile
-     - 24,872
+     - 94,424
+     - 17,706
+     - 98 fakeregfile
+     - 38,067
    * - Spill engine
      - 127,461
      - 24,352

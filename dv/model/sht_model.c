@@ -24,9 +24,8 @@
 #define LFSR_SEED 0xACE1u
 #define NEVER (1LL << 60)
 
-/* A commit may take effect up to DECISION_WINDOW cycles after the decision
-   cycle as the testbench stamps it, so every configuration of that span is
-   tried. */
+/* cycles past the decision cycle and ADM_LAT that the XOFF timing and the
+   migration view of a decision allow */
 #define DECISION_SLACK 4
 #define ADM_LAT 4
 #define DECISION_WINDOW (DECISION_SLACK + ADM_LAT)
@@ -58,6 +57,7 @@ enum { KIND_REQUEST = 0, KIND_LEN_ERR = 1, KIND_MCAST = 2, KIND_PORT_ERR = 3 };
 
 typedef struct {
   long long start;
+  long long active;
   int dyn_thresh;
   int ecn_mode;
   long long desc_reserve;
@@ -250,6 +250,7 @@ typedef struct {
 static xoff_check_t *xoff_checks;
 static int xoff_check_count;
 static int xoff_check_size;
+static int commit_xoff_next;
 static time_vector_t xoff_edges[NUM_ICLASS];
 
 static int split_unknown[NUM_ICLASS];
@@ -386,8 +387,7 @@ static void decode(config_t *c) {
     int a = (int)(mode & 0xFu);
     c->qmin[i] = (int)(adm & 0xFFFFu);
     c->qlimit[i] = (int)(adm >> 16);
-    a = a >= 8 ? a - 16 : a;
-    c->alpha[i] = a < -6 ? -6 : (a > 3 ? 3 : a);
+    c->alpha[i] = a >= 8 ? a - 16 : a;
     c->wred_profile[i] = (int)((mode >> 4) & 3u);
     c->wred_en[i] = (int)((mode >> 6) & 1u);
     c->qport[i] = -1;
@@ -414,9 +414,10 @@ static const config_t *config_at(long long cycle) {
 }
 
 /* The testbench stamps a commit in the cycle after the one in which its
-   write completed, which is the first cycle of the new configuration. A
-   configuration's start is one cycle later still, so decisions try the
-   configurations on both sides, but a group is read exactly. */
+   write completed, which is the first cycle of the new configuration, and a
+   configuration is active from there. Its start is one cycle later, for the
+   releases and launches timed from the ports. A group is read in the cycle
+   of the first beat, and a decision takes the configuration of its cycle. */
 static const config_t *config_of_group_read(long long cycle) { return config_at(cycle + 1); }
 
 static void add_config(long long start) {
@@ -427,6 +428,7 @@ static void add_config(long long start) {
   }
   decode(&configs[config_count]);
   configs[config_count].start = start;
+  configs[config_count].active = start;
   for (i = 0; i < NUM_QUEUES; i++)
     if (configs[config_count].spill_en[i] && !spill_queue[i]) {
       spill_queue[i] = 1;
@@ -459,6 +461,7 @@ void sht_model_reset(void) {
   memset(spill_queue, 0, sizeof(spill_queue));
   clear_vector(&spill_list);
   add_config(0);
+  commit_xoff_next = 1;
 
   free(packets);
   packets = NULL;
@@ -559,6 +562,7 @@ void sht_model_apb_write(int addr, int data, int strb) {
 
 void sht_model_commit(long long cycle) {
   add_config(cycle + 1);
+  configs[config_count - 1].active = cycle;
   sht_sched_commit(cycle);
 }
 
@@ -593,6 +597,20 @@ int sht_model_egress_port(int qid) {
 
 /* counters */
 
+static void add_xoff_check(int k, int rise, long long from, long long to, int id) {
+  if (xoff_check_count == xoff_check_size) {
+    xoff_check_size = xoff_check_size ? 2 * xoff_check_size : 64;
+    xoff_checks =
+        (xoff_check_t *)realloc(xoff_checks, (size_t)xoff_check_size * sizeof(xoff_check_t));
+  }
+  xoff_checks[xoff_check_count].iclass = k;
+  xoff_checks[xoff_check_count].rise = rise;
+  xoff_checks[xoff_check_count].from = from;
+  xoff_checks[xoff_check_count].to = to;
+  xoff_checks[xoff_check_count].id = id;
+  xoff_check_count++;
+}
+
 /* a change of the model's XOFF state must show on the port somewhere in
    [from, to]; from < 0 when the cause has no known time */
 static void update_xoff(const config_t *c, int k, long long from, long long to, int id) {
@@ -605,17 +623,50 @@ static void update_xoff(const config_t *c, int k, long long from, long long to, 
   else if (shared_used[k] < c->xon[k])
     xoff_state[k] = 0;
   if (old == xoff_state[k] || from < 0 || !lossless || split_unknown[k]) return;
-  if (xoff_check_count == xoff_check_size) {
-    xoff_check_size = xoff_check_size ? 2 * xoff_check_size : 64;
-    xoff_checks =
-        (xoff_check_t *)realloc(xoff_checks, (size_t)xoff_check_size * sizeof(xoff_check_t));
+  add_xoff_check(k, xoff_state[k], from, to, id);
+}
+
+/* A commit that makes a class lossless starts it from its S_k, so its XOFF
+   rises within XOFF_LAT_MAX cycles of the commit when S_k is at XOFF. The
+   rise is timed only when the cells that no launch or spill can release by
+   then already reach XOFF. A class made lossy clears its XOFF. */
+static void commit_xoff(const config_t *old_cfg, const config_t *c) {
+  long long held[NUM_ICLASS];
+  int k, j, i;
+  memset(held, 0, sizeof(held));
+  for (j = 0; j < packet_count; j++) {
+    const packet_t *parent = &packets[j];
+    int releasable = 0;
+    if (parent->copy != 0 || !parent->class_charged || parent->class_released) continue;
+    for (i = 0; i < parent->copies; i++) {
+      const packet_t *r = parent + i;
+      if (!r->processed || !r->admit || r->released) continue;
+      if (old_cfg->qport[r->qid] >= 0 || c->qport[r->qid] >= 0 || spill_queue[r->qid] ||
+          r->spilled)
+        releasable = 1;
+    }
+    if (!releasable) held[parent->iclass] += parent->cells;
   }
-  xoff_checks[xoff_check_count].iclass = k;
-  xoff_checks[xoff_check_count].rise = xoff_state[k];
-  xoff_checks[xoff_check_count].from = from;
-  xoff_checks[xoff_check_count].to = to;
-  xoff_checks[xoff_check_count].id = id;
-  xoff_check_count++;
+  for (k = 0; k < NUM_ICLASS; k++) {
+    int was = (old_cfg->lossless[k / 8] >> (k % 8)) & 1;
+    int now = (c->lossless[k / 8] >> (k % 8)) & 1;
+    if (!now) {
+      xoff_state[k] = 0;
+      continue;
+    }
+    if (was) continue;
+    xoff_state[k] = shared_used[k] >= c->xoff[k];
+    if (hdrm_used[k] == 0 && !split_unknown[k] && held[k] >= c->xoff[k])
+      add_xoff_check(k, 1, c->active - 1, c->active + XOFF_LAT_MAX, -1);
+  }
+}
+
+/* commits whose XOFF effect is applied once every decision before them is */
+static void commits_before(long long cycle) {
+  while (commit_xoff_next < config_count && configs[commit_xoff_next].active <= cycle) {
+    commit_xoff(&configs[commit_xoff_next - 1], &configs[commit_xoff_next]);
+    commit_xoff_next++;
+  }
 }
 
 /* edges are stored as cycle * 2 + value, in time order; the level must be
@@ -645,9 +696,15 @@ static void check_xoff(long long now) {
     stats[SHT_STAT_XOFF_CHECKS]++;
     if (!xoff_seen(x->iclass, x->rise, x->from, x->to)) {
       char text[200];
-      snprintf(text, sizeof(text),
-               "o_pfc_xoff[%d] did not %s between cycles %lld and %lld (packet %d)", x->iclass,
-               x->rise ? "rise" : "fall", x->from, x->to, x->id);
+      if (x->id < 0)
+        snprintf(text, sizeof(text),
+                 "o_pfc_xoff[%d] did not rise between cycles %lld and %lld after the commit that "
+                 "made the class lossless",
+                 x->iclass, x->from + 1, x->to);
+      else
+        snprintf(text, sizeof(text),
+                 "o_pfc_xoff[%d] did not %s between cycles %lld and %lld (packet %d)", x->iclass,
+                 x->rise ? "rise" : "fall", x->from, x->to, x->id);
       report(now, text, NULL);
     }
     xoff_checks[i] = xoff_checks[--xoff_check_count];
@@ -1230,13 +1287,15 @@ static void process_one(packet_t *p, long long now) {
     compare(p, now);
     return;
   }
-  /* the decision may fall on either side of a commit, and may or may not
-     see the releases of the window */
+  commits_before(p->dec_lo);
+
+  /* the configuration of the decision cycle, of each cycle the QSTAT reads
+     leave open, and the releases of the window seen or not */
   alt_count = 0;
   for (j = 0; j < config_count; j++) {
     const config_t *cfg = &configs[j];
-    long long until = j + 1 < config_count ? configs[j + 1].start : p->dec_hi + DECISION_WINDOW + 1;
-    if (until <= p->dec_lo || cfg->start > p->dec_hi + DECISION_WINDOW) continue;
+    long long until = j + 1 < config_count ? configs[j + 1].active : NEVER;
+    if (until <= p->dec_lo || cfg->active > p->dec_hi) continue;
     p->pool = cfg->prio_pool[p->prio];
     low.onchip = onchip[p->qid];
     low.min = min_used[p->qid];
@@ -1832,7 +1891,10 @@ static void settle_releases(long long now) {
 
 void sht_model_settle(long long now) {
   process(now, 1);
-  if (next_decision == packet_count) settle_releases(now);
+  if (next_decision == packet_count) {
+    settle_releases(now);
+    commits_before(now);
+  }
 }
 
 void sht_model_quiescent(long long now) {

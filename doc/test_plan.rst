@@ -100,9 +100,16 @@ beats, in ingress order, which is the decision order. It applies the decision
 rules, the counter transitions and the LFSR of the specification, keeps the
 per-queue FIFOs and records the bytes sent per queue, egress class and port.
 Configuration reaches it as a copy of every APB write that was not refused, and
-a COMMIT starts a new active configuration from the next cycle. A decision in
-cycle t whose window of cycles t to t + 8 holds a commit is computed under both
-configurations.
+a COMMIT that completes in cycle t makes a new configuration active from cycle
+t + 1. A decision takes every field from the configuration active in its
+cycle, so a decision in t uses the old one and a decision in t + 1 the new
+one. Only when ``QSTAT`` reads leave its cycle open does a decision try the
+configuration of each cycle of its window.
+
+A commit that makes a class lossless is checked against ``o_pfc_xoff``. When
+the cells of the class that no launch, spill or early TLAST correction can
+release already reach its ``ICLASS_XOFF``, XOFF must rise within
+``XOFF_LAT_MAX`` cycles of the commit's first active cycle.
 
 A multicast packet becomes one copy for each ``VALID`` entry of its group in
 the active configuration of the cycle f of its first beat, in entry order, and
@@ -770,6 +777,60 @@ Features and tests
        Then packets offered back to back, accepted at one every max(c, b)
        cycles within 1% (c copies, b beats, a unicast packet counting as one
        copy), and every admitted copy leaves
+   * - multicast rate with launches
+     - mcast_rate_launch
+     - see Multicast tests
+   * - outputs in reset
+     - reset_outputs, and the reset check of every test
+     - see Reset tests
+   * - commit in the decision cycle
+     - commit_decision_cycle
+     - a COMMIT write completing in cycle t changes one field, with unicast
+       decisions in t - 1, t and t + 1 on three queues outside every class
+       range: ``POOL_SIZE[0]`` between 0x3000 and 0 (rule 4),
+       ``GLOBAL_CFG.ECN_MODE`` with a WRED profile that always hits (rule 6),
+       ``CLASS_MODE[0]`` bit 7 with ``LIMIT`` 0 (rules 3 and 5),
+       ``DESC_RESERVE`` between 0x1FFFF and 1,024 (rule 1) and
+       ``QCFG_ADM.LIMIT`` between 0 and 0xFFFF (rule 5), each both ways. The
+       first beats are placed so that the second falls in the COMMIT's setup
+       cycle. ``QSTAT_ONCHIP``, ``STATS_DROPS`` and ``STATS_MARKS`` of each
+       queue must show the old value's outcome in t - 1 and t and the new
+       one's in t + 1, and so must the model. The queues then drain, so the
+       model also judges every packet on egress
+   * - ``COMMIT_DONE`` timing
+     - commit_done_timing
+     - six COMMITs with no class waiting on DRAM, each with a ``STATUS`` read
+       taken in cycle t + 1,025, t + 1,026 or t + 1,027 of a COMMIT completing
+       in t: ``COMMIT_BUSY`` 1 then 0, ``COMMIT_DONE`` 0, 0 and 1. ``o_irq``
+       with only ``COMMIT_DONE`` enabled first rises in t + 1,027 (or the
+       cycle after, as it follows ``IRQ_STATUS`` within one cycle)
+   * - XOFF at a commit
+     - xoff_lossless_commit
+     - ingress class 21 with 12, 24 and 36 cells held on a queue outside every
+       class range made lossless with ``ICLASS_XOFF`` 8, 24 and 100. XOFF is
+       high from at most ``XOFF_LAT_MAX`` cycles after the commit's first
+       active cycle when S_k >= ``ICLASS_XOFF``, stays low otherwise, and is
+       low again within ``XOFF_LAT_MAX`` of the commit that makes the class
+       lossy. The model times the rise too
+   * - ``WATERMARK`` cause
+     - watermark_commit
+     - cells held in pool 0 on a queue outside every class range. The cause is
+       set by an admission that brings ``POOL_USED[0]`` to ``POOL_SIZE[0]``
+       and by commits that lower ``POOL_SIZE[0]`` to ``POOL_USED[0]`` or
+       below, and not by a drop or by a commit that leaves the size above the
+       usage
+   * - several sideband errors
+     - sideband_errors_once
+     - packets with a length error and a port or group error, and with a port
+       error and an empty group, counted once by the first of length, port and
+       group in ``LEN_ERR_CNT``, ``QID_ERR_CNT`` and ``MCAST_DISCARD_CNT``
+       (judged by the model), and setting only that cause in ``IRQ_STATUS``
+   * - header read once more with failed data beats
+     - header_reread_errors
+     - one-cell packets spilled on queue 256. The first read of a block's
+       burst 0 fails its header and beat 1, and the read once more fails beat
+       2 only. The packet of slot 1 leaves with ``err`` set and no other
+       packet does, and ``RRESP_ERR_CNT`` counts both reads
    * - scheduler scale
      - sched_1024_queues
      - line rate on every port with all 1,024 queues backlogged, every queue
@@ -897,7 +958,8 @@ passed. Then 48 samples of every congested queue's ``QSTAT_ONCHIP`` and of
 within 1% of the pool of the expected level L, and every ``POOL_USED`` sample
 within N times that of N x L for N congested queues.
 
-L is computed with the threshold's shifts and the packet size. A queue holds
+L is computed with the threshold's shifts and the packet size, and every
+``ALPHA`` from -8 to 7 is taken as it is. A queue holds
 whole packets of n cells, so L is the largest multiple of n for which a queue
 that has just sent a packet, while the other queues hold L, is admitted back to
 L by rules 4 and 5. With P = N x L - n, that is P + n <= ``POOL_SIZE`` and
@@ -983,6 +1045,15 @@ for every cell of the pool, so the feeds' fixed phases let one queue hold up to
 grow with the pool. With a pool of 2,000 cells they reach 28 cells, beyond 1%
 of that pool, and seeds 2 and 3 fail there with ``+POOL_CELLS=2000`` while the
 model accepts every decision.
+
+dt_alpha_range covers the rest of the ``ALPHA`` field on one queue outside
+every class range, so nothing leaves and each level is exact. For ``ALPHA`` 4,
+5, 6, 7, -7 and -8, and 3, -6 and 0 for reference, a new queue is given
+``DYN_THRESH`` and pool 0 is sized to leave it 200 free cells. It is offered
+230 one-cell packets back to back, and it must hold exactly the level L of one
+queue (189, 194, 197, 199, 1 and 0 cells, then 178, 3 and 100) with the rest
+counted in ``STATS_DROPS``. The model must reach the same level, and it judges
+every decision. The queues are then given a class range and drain.
 
 guarantee_under_aggressor_mcast_spill uses the setup of
 guarantee_under_aggressor (pool 0 of 6,000 cells, ``ALPHA`` 3 on the queues of
@@ -2296,14 +2367,31 @@ standard setup (port p, class c owns queues 64p + 8c to 64p + 8c + 7).
      - the ingress packet rate over 12,000 cycles against
        575 MHz / max(c, b), one more cycle per unicast packet, within 1%. The
        figure is printed
+   * - mcast_rate_launch
+     - every egress class owns 16 queues (``QBASE`` 16e, ``QCOUNT`` 16), every
+       queue has a ``LIMIT`` of 0xFFFF and the pools are at their reset sizes.
+       400 packets of 64 bytes for one group offered back to back, with
+       ``i_eg_tready`` high and each MAC draining at its line rate, first to
+       queues 300 and 600 before any range is committed, then with the ranges
+       to queues 300 and 600, 301 and 302, 5 and 700, 300, 600 and 100, and
+       seven queues on ports 0 to 5
+     - the first beats of c-copy packets: packet i >= 2 no earlier than the
+       last decision of packet i - 2, and the 400 packets over at most 399c
+       cycles and at least 398c + 1. Only the second packet may follow the
+       first sooner than c cycles, because two packets may wait for their
+       decisions, so no further tolerance is given at either end. The cycles
+       per packet and the first gap above c are printed
 
 Reset tests
 -----------
 
 Every reset test asserts ``i_rst_n`` with traffic in flight and an egress beat
 offered. The testbench checks in every reset cycle of every test that
-``o_in_tready``, ``o_eg_tvalid``, ``o_apb_pready``, ``o_pfc_xoff``, ``o_irq``
-and every AXI valid and ready output are low, and counts those cycles.
+``o_in_tready``, ``o_eg_tvalid``, ``o_apb_pready``, ``o_apb_pslverr``,
+``o_pfc_xoff``, ``o_irq`` and every AXI valid and ready output are low, and
+counts those cycles. The power-up cycle, in which the flops still hold their
+start state, is checked in reset_outputs only, because a flop-driven output
+that the reset has not yet reached may be high there.
 
 The first beat of a packet is offered through the reset and after it, and an
 APB read of a flop register (taken in turn from ``ID``, ``STATUS``,
@@ -2349,6 +2437,15 @@ the block, so every later check covers the restart.
      - ``POOL_SIZE[0]``, ``DESC_RESERVE`` and ``GLOBAL_CFG`` written and
        committed under traffic, and reset in the commit's first active cycle,
        one cycle later, and 5 to 900 cycles later while ``COMMIT_BUSY`` is set
+   * - reset_outputs
+     - 2 to 7 cycles
+     - ingress class 11 lossless in pool 3 with ``ICLASS_XOFF`` 4 and six cells
+       held on a queue outside every class range, so its ``o_pfc_xoff`` bit is
+       high, and ``o_irq`` high from ``COMMIT_DONE`` or ``LEN_ERR``. Four
+       resets, each starting in the completing cycle of an APB access (a read
+       of ``ID`` in its third access cycle, or a write of ``IRQ_ENABLE`` in its
+       first). The reset check also covers the power-up cycle. It runs at
+       three seeds, with two more random start states and once in four states
    * - sched_reset
      - 12 cycles
      - see Scheduler tests
@@ -2400,6 +2497,9 @@ R4 by incast_lossless_mcast_spill and incast_lossless_mcast7.
 
    * - Test
      - Reason
+   * - reset_outputs, commit_decision_cycle and mcast_rate_launch (written)
+     - in the test list as known failures, with the reasons given in
+       ``dv/tests/known_failures.txt``
    * - incast_then_steady at 24 Gb/s, seed 4 (written)
      - in the test list as a known failure, with the reason given in
        ``dv/tests/known_failures.txt``. Seeds 1, 3, 5 and 6 pass, and seed 1

@@ -37,12 +37,11 @@ package sht_tb_adm_pkg;
     return 2 * int'($ceil(bytes / 85.0)) + 2 * 144;
   endfunction
 
-  // dynamic threshold with the shift semantics of the decision rules
+  // dynamic threshold with the shift semantics of the decision rules, every
+  // ALPHA from -8 to 7 taken as it is
   function automatic longint spec_threshold(longint pool_size, longint pool_used, int alpha);
     longint free_cells = pool_size - pool_used;
     if (free_cells < 0) free_cells = 0;
-    if (alpha > 3) alpha = 3;
-    if (alpha < -6) alpha = -6;
     return alpha >= 0 ? free_cells << alpha : free_cells >> -alpha;
   endfunction
 
@@ -667,6 +666,60 @@ package sht_tb_adm_pkg;
       env.wait_cycles(10);
       env.finish_traffic();
       tb_check(sht_model_stat(STAT_DROP_REASON + 3) > 0, "no threshold drop was exercised");
+    endtask
+  endclass
+
+  // Dynamic thresholds over the whole ALPHA field, on a lone queue outside
+  // every class range, so nothing leaves and each level is exact. The pool
+  // gives the queue 200 free cells and one-cell packets arrive until they are
+  // dropped; the queue stops at the highest n with n <= T for the free space
+  // before its last packet (189 cells for ALPHA 4, none for -8).
+  class test_dt_alpha_range extends sht_test;
+    int free_cells = 200;
+    int offered = 230;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int alphas[$] = '{4, 5, 6, 7, -7, -8, 3, -6, 0};
+      int held = 0;
+      int next_queue = 16;
+      env.firmware.set_global(1'b1, 1'b0);
+      foreach (alphas[i]) begin
+        bit [31:0] onchip;
+        bit [31:0] drops;
+        int q = next_queue++;
+        int expected = steady_level(free_cells, 1, alphas[i], 1);
+        env.firmware.set_pool(0, free_cells + held);
+        env.firmware.set_queue(q, 0, 0, alphas[i]);
+        env.firmware.commit();
+        for (int n = 0; n < offered; n++) env.send(env.make(0, 0, q, 64));
+        env.settle(50);
+        sht_model_quiescent(cycle);
+        env.apb.read(REG_QSTAT + 20'(16 * q), onchip);
+        env.apb.read(REG_STATS + 20'(32 * q + 16), drops);
+        $display("ALPHA %0d (field %0d): queue %0d holds %0d cells with %0d drops, expected %0d cells (model %0d)",
+                 alphas[i], alphas[i] & 15, q, onchip, drops, expected,
+                 sht_model_counter(CNT_ONCHIP, q));
+        tb_check(sht_model_counter(CNT_ONCHIP, q) == expected, $sformatf(
+                 "ALPHA %0d: the model fills queue %0d to %0d cells, the decision rules give %0d",
+                 alphas[i], q, sht_model_counter(CNT_ONCHIP, q), expected));
+        tb_check(onchip == 32'(expected) && drops == 32'(offered - expected), $sformatf(
+                 "ALPHA %0d (field %0d) with %0d free cells: queue %0d holds %0d cells with %0d drops, %0d cells and %0d drops expected",
+                 alphas[i], alphas[i] & 15, free_cells, q, onchip, drops, expected,
+                 offered - expected));
+        env.counters.check($sformatf("ALPHA %0d", alphas[i]), '{q});
+        held += int'(onchip);
+      end
+
+      // the held packets leave, and the model sees each of them on egress
+      env.firmware.set_global(1'b0, 1'b0);
+      env.firmware.set_pool(0, 32'h3000);
+      env.firmware.set_eclass(0, 0, 16, next_queue - 16);
+      env.firmware.commit();
+      env.finish_traffic();
     endtask
   endclass
 
@@ -1904,6 +1957,7 @@ package sht_tb_adm_pkg;
     test_desc_exhaust_mcast desc_exhaust;
     test_spill_held_budget held_budget;
     test_budget_egress_hold egress_hold;
+    test_dt_alpha_range alpha_range;
     case (name)
       "dt_settle": begin
         dt_settle = new(name, env);
@@ -1940,6 +1994,10 @@ package sht_tb_adm_pkg;
       "budget_egress_hold": begin
         egress_hold = new(name, env);
         return egress_hold;
+      end
+      "dt_alpha_range": begin
+        alpha_range = new(name, env);
+        return alpha_range;
       end
       default: return null;
     endcase

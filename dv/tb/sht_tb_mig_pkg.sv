@@ -951,6 +951,49 @@ package sht_tb_mig_pkg;
     endtask
   endclass
 
+  // A header that fails on its first read together with beat 1 of that read,
+  // and beat 2 that fails on the read once more, with one-cell packets. The
+  // cells of burst 0 come from the first read, so the packet of slot 1 leaves
+  // with err set, and the read once more gives its header only, so the packet
+  // of slot 2 leaves without err. Both reads count in RRESP_ERR_CNT.
+  class test_header_reread_errors extends sht_mig_test;
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+    endfunction
+
+    virtual task body();
+      int queues[$] = '{256};
+      bit [31:0] value;
+      errors_injected = 1;
+      env.dram.errors_expected = 1;
+      setup_spill(queues, 32, 16, 48);
+      env.firmware.set_prio_pool(5, 2);
+      env.firmware.commit();
+
+      env.dram.fail_header = 1;
+      env.dram.fail_header_data = 1;
+      env.dram.fail_reread_data = 1;
+      env.block_port(4);
+      offer(queues, 40.0, 6000, 64, 64);
+      env.unblock_port(4);
+      settle_migration("header and data beats failed, header read once more");
+      tb_check(env.egress.errored_packets == 1, $sformatf(
+               "%0d packets left with err set, 1 expected (slot 1 of the failed header's block)",
+               env.egress.errored_packets));
+      read_error_counters();
+      tb_check(env.dram.fail_header == 0 && env.dram.fail_header_data == 0 &&
+                   env.dram.fail_reread_data == 0,
+               "the failed header and its data beats were never read");
+      tb_check(rresp_read == 2, $sformatf(
+               "RRESP_ERR_CNT is %0d after a failed header read and a read once more with a failed data beat, 2 expected",
+               rresp_read));
+      tb_check(sht_model_stat(STAT_LOST) == 0, "packets lost after a header read once more");
+      env.apb.read(REG_STATUS, value);
+      tb_check(!value[2], "DRAM_LOST set by a header that was read again");
+      finish_migration();
+    endtask
+  endclass
+
   class test_dram_pool_empty extends sht_mig_test;
     function new(string test_name, sht_env environment);
       super.new(test_name, environment);
@@ -1240,6 +1283,7 @@ package sht_tb_mig_pkg;
     test_partial_block_flush partial_block_flush;
     test_bresp_stale_block bresp_stale_block;
     test_header_read_error header_read_error;
+    test_header_reread_errors header_reread_errors;
     test_dram_pool_empty dram_pool_empty;
     test_dram_pool_return dram_pool_return;
     test_jumbo_exact_fit_spill jumbo_exact_fit_spill;
@@ -1295,6 +1339,10 @@ package sht_tb_mig_pkg;
       "bresp_stale_block": begin
         bresp_stale_block = new(name, env);
         return bresp_stale_block;
+      end
+      "header_reread_errors": begin
+        header_reread_errors = new(name, env);
+        return header_reread_errors;
       end
       "header_read_error": begin
         header_read_error = new(name, env, 1'b0);

@@ -249,6 +249,8 @@ package sht_tb_pkg;
   longint cycle;
   // reset cycles in which the ports were checked
   int tb_reset_cycles_checked;
+  // the reset check also takes the first cycle, with the flops at their power-up state
+  bit tb_reset_check_power_up;
   // cycles in which an ingress beat was offered and refused, since the last reset
   longint tb_in_wait_cycles;
   int unsigned error_count;
@@ -648,15 +650,19 @@ package sht_tb_pkg;
       idle();
       if (!write && addr >= REG_QSTAT && addr < REG_MCAST) sht_model_qstat_read(cycle - 1);
       if (!write && !err && addr == REG_DRAM_LOST_BLOCKS) lost_blocks_read += rdata;
-      if (write && !err && mirror) begin
-        sht_model_apb_write(int'(addr), int'(wdata), int'(strb));
-        if (addr == REG_COMMIT && wdata[0] && strb[0]) begin
-          sht_model_commit(cycle);
-          last_commit_cycle = cycle;
-          tables_ready = 0;
-        end
-      end
+      if (write && !err && mirror) note_write(addr, wdata, strb, cycle);
     endtask
+
+    // a write that completed in the cycle before first_active, told to the model
+    function void note_write(bit [19:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                             longint first_active);
+      sht_model_apb_write(int'(addr), int'(wdata), int'(strb));
+      if (addr == REG_COMMIT && wdata[0] && strb[0]) begin
+        sht_model_commit(first_active);
+        last_commit_cycle = first_active;
+        tables_ready = 0;
+      end
+    endfunction
 
     task automatic write(bit [19:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
       bit [31:0] unused;
@@ -872,17 +878,27 @@ package sht_tb_pkg;
 
     task automatic commit(int limit = 50000);
       bit [31:0] value;
-      int polls = 0;
       bit restart = region_shadow != region_active;
       // blocks lost before a restart of the block manager belong to the old region
       if (restart) apb.read(REG_DRAM_LOST_BLOCKS, value);
       apb.write(REG_COMMIT, 32'h1);
       if (restart) apb.lost_blocks_read = 0;
+      note_commit();
+      wait_commit_done(limit);
+    endtask
+
+    // the shadows written so far are active from the last commit on
+    function void note_commit();
       region_active = region_shadow;
       last_commit  = cycle;
       group_active = group_shadow;
       lossless_active.push_back(lossless_mask());
       lossless_from.push_back(apb.last_commit_cycle);
+    endfunction
+
+    task automatic wait_commit_done(int limit = 50000);
+      bit [31:0] value;
+      int polls = 0;
       do begin
         apb.read(REG_STATUS, value);
         polls++;
@@ -1048,6 +1064,7 @@ package sht_tb_pkg;
     bit open_known[6];
 
     longint packets_received;
+    longint errored_packets;
     longint copies_seen;
     longint last_activity;
     longint port_beats[6];
@@ -1079,6 +1096,7 @@ package sht_tb_pkg;
         port_bytes[p] = 0;
       end
       copies_seen = 0;
+      errored_packets = 0;
       vif.credit_return = '0;
       vif.tready = 1'b0;
       vif.pfc_pause = '0;
@@ -1210,6 +1228,7 @@ package sht_tb_pkg;
                    "port %0d: packet with its first beat at cycle %0d launched before the credits returned could cover it",
                    port, open_first[port]));
         packets_received++;
+        if (open_user[port][11]) errored_packets++;
         port_packets[port]++;
         port_bytes[port] += open_bytes[port];
         queue_packets[open_user[port][9:0]]++;
@@ -1322,6 +1341,10 @@ package sht_tb_pkg;
     int fail_next_reads;
     int fail_header;
     int fail_header_block = -1;
+    // a failed header also fails beat 1 of its burst, and the read once more
+    // fails beat 2 but not its header
+    int fail_header_data;
+    int fail_reread_data;
     int fail_data_beats;
     int fail_ring_writes;
     int fail_ring_reads;
@@ -1368,6 +1391,7 @@ package sht_tb_pkg;
       int done;
       bit [1:0] resp;
       int error_beat;
+      bit [7:0] error_beats;
       bit [7:0] beat_failed;
       int block;
       int part;
@@ -2509,7 +2533,9 @@ package sht_tb_pkg;
                ));
     endfunction
 
-    // refill burst complete: its cells land, or a failed header asks for a retry
+    // Refill burst complete: its cells land, or a failed header asks for a
+    // retry. The data beats of burst 0 are those of its first read, so a read
+    // once more gives its header only and its other failed beats set no err.
     function void land(burst_t r);
       int b = r.block;
       int first = r.part == 0 ? 1 : 8 * r.part;
@@ -2517,6 +2543,7 @@ package sht_tb_pkg;
       if (r.part == 0 && r.beat_failed[0]) begin
         header_errors++;
         block_of[b].header_failures++;
+        if (!r.reread) block_of[b].beats_failed[0] = r.beat_failed & 8'hFE;
         return;
       end
       for (int s = first; s < 8 * r.part + 8; s++)
@@ -2524,7 +2551,7 @@ package sht_tb_pkg;
         class_cells[block_of[b].slot_class[s]]--;
       block_of[b].landed_parts[r.part] = 1'b1;
       block_of[b].landed_at[r.part] = cycle;
-      block_of[b].beats_failed[r.part] = r.beat_failed;
+      if (!r.reread) block_of[b].beats_failed[r.part] = r.beat_failed;
       if (!undecided.exists(b)) land_cells(b, r.part, block_of[b].qid);
       block_of[b].parts_read++;
       if (block_of[b].parts_read == 4) begin
@@ -2712,6 +2739,7 @@ package sht_tb_pkg;
       r.part = -1;
       r.beat_failed = '0;
       r.error_beat = -1;
+      r.error_beats = '0;
       r.reread = 0;
       r.resp = listed(error_read_bursts, read_bursts) | by_address(error_read_addr, addr);
       read_bursts++;
@@ -2805,6 +2833,13 @@ package sht_tb_pkg;
             fail_header--;
             fail_header_block = r.block;
             r.error_beat = 0;
+            if (fail_header_data > 0) begin
+              fail_header_data--;
+              r.error_beats[1] = 1'b1;
+            end
+          end else if (fail_reread_data > 0 && r.reread) begin
+            fail_reread_data--;
+            r.error_beats[2] = 1'b1;
           end else if (fail_data_beats > 0 && r.part > 0) begin
             fail_data_beats--;
             r.error_beat = $urandom_range(7);
@@ -2916,7 +2951,7 @@ package sht_tb_pkg;
         if (r_current >= 0) begin
           b = r_queue[r_current];
           vif.rid = b.id;
-          vif.rresp = (b.error_beat == b.done) ? 2'b10 : b.resp;
+          vif.rresp = (b.error_beat == b.done || b.error_beats[b.done]) ? 2'b10 : b.resp;
           vif.rlast = (b.done == b.beats - 1);
           vif.rdata = memory.exists((b.addr >> 6) + b.done) ? memory[(b.addr>>6)+b.done] : '0;
         end

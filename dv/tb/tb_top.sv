@@ -8,6 +8,7 @@ module tb_top;
   import sht_tb_adm_pkg::*;
   import sht_tb_mcast_pkg::*;
   import sht_tb_rate_pkg::*;
+  import sht_tb_timing_pkg::*;
 
   logic clk;
 
@@ -88,18 +89,23 @@ module tb_top;
   // port rules checked every cycle
   sht_env env;
 
-  // outputs held low while in reset
+  // outputs held low while in reset; PSLVERR too, since no access completes
   always @(posedge clk) begin
-    if (ctl.rst_n === 1'b0 && cycle > 0) begin
+    if (ctl.rst_n === 1'b0 && (cycle > 0 || tb_reset_check_power_up)) begin
       tb_reset_cycles_checked++;
-      if (in_bus.tready !== 1'b0) tb_error("o_in_tready not low in reset");
-      if (eg_bus.tvalid !== 1'b0) tb_error("o_eg_tvalid not low in reset");
-      if (apb_bus.pready !== 1'b0) tb_error("o_apb_pready not low in reset");
-      if (eg_bus.pfc_xoff !== '0) tb_error("o_pfc_xoff not low in reset");
-      if (apb_bus.irq !== 1'b0) tb_error("o_irq not low in reset");
+      if (in_bus.tready !== 1'b0) tb_error($sformatf("o_in_tready %b in reset, 0 expected", in_bus.tready));
+      if (eg_bus.tvalid !== 1'b0) tb_error($sformatf("o_eg_tvalid %b in reset, 0 expected", eg_bus.tvalid));
+      if (apb_bus.pready !== 1'b0) tb_error($sformatf("o_apb_pready %b in reset, 0 expected", apb_bus.pready));
+      if (apb_bus.pslverr !== 1'b0)
+        tb_error($sformatf("o_apb_pslverr %b in reset, 0 expected", apb_bus.pslverr));
+      if (eg_bus.pfc_xoff !== '0)
+        tb_error($sformatf("o_pfc_xoff 0x%012h in reset, 0 expected", eg_bus.pfc_xoff));
+      if (apb_bus.irq !== 1'b0) tb_error($sformatf("o_irq %b in reset, 0 expected", apb_bus.irq));
       if ({axi_bus.awvalid, axi_bus.wvalid, axi_bus.bready, axi_bus.arvalid, axi_bus.rready} !==
           5'b0)
-        tb_error("AXI valid or ready output not low in reset");
+        tb_error($sformatf(
+                 "AXI AWVALID WVALID BREADY ARVALID RREADY %b in reset, 00000 expected",
+                 {axi_bus.awvalid, axi_bus.wvalid, axi_bus.bready, axi_bus.arvalid, axi_bus.rready}));
     end else if (ctl.rst_n === 1'b1 && env != null) begin
       if ($isunknown(
               in_bus.tready
@@ -113,9 +119,12 @@ module tb_top;
               eg_bus.pfc_xoff
           ))
         tb_error("control output unknown out of reset");
+      // lossy in the active configuration, not the shadow
       if (cycle > env.firmware.apb.last_commit_cycle + 16) begin
+        bit [47:0] active;
+        active = env.firmware.lossless_active[env.firmware.lossless_active.size()-1];
         for (int k = 0; k < 48; k++)
-        if (eg_bus.pfc_xoff[k] === 1'b1 && !env.firmware.lossless[k/8][k%8])
+        if (eg_bus.pfc_xoff[k] === 1'b1 && !active[k])
           tb_error($sformatf("XOFF asserted for lossy class %0d", k));
       end
     end
@@ -205,6 +214,7 @@ module tb_top;
     if (test == null) test = create_migration_test(name, env);
     if (test == null) test = create_adm_test(name, env);
     if (test == null) test = create_mcast_test(name, env);
+    if (test == null) test = create_timing_test(name, env);
     if (test == null) begin
       $display("FAIL %s: no such test", name);
       $error("unknown test %s", name);

@@ -232,6 +232,8 @@ package sht_tb_timing_pkg;
       int step = 0;
       bit taken;
       completed = -1;
+      // numbered before the beats carry their sequence words
+      foreach (packets[i]) env.ledger.number(packets[i]);
       while (env.ingress.pending() > 0) @(negedge env.ctl.clk);
       env.ingress.manual = 1;
       env.wait_cycles($urandom_range(2, 9));
@@ -266,7 +268,6 @@ package sht_tb_timing_pkg;
           if (step < 2) continue;
         end
         accepted[step] = cycle;
-        env.ledger.number(packets[step]);
         sht_model_ingress(packets[step].id, cycle, cycle, packets[step].port, packets[step].prio,
                           packets[step].qid, 0, 0, packets[step].length, packets[step].ecn, 1);
         env.ingress.last_activity = cycle;

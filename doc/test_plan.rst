@@ -260,6 +260,52 @@ queues are deep.
        lossless class e may have its launch floor at or after r + 2 and its
        first egress beat by f + 2
 
+A test whose ranges and modes change at every commit also hands the model every
+egress beat. A launch needs room in the egress window and packets start on the
+stream in launch order, so fewer than ``EG_WINDOW_BEATS`` beats of other packets
+are sent between a launch and its packet's first beat. The model therefore
+takes the beat 18 places before a first beat (two places of margin) as a
+further bound on the launch, for the checks below only. A launch in cycle L was
+selected under the configuration of cycle L - 1, and a packet is judged against
+every configuration that may have governed its launch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - ranges
+     - A packet fails when its queue was outside every range in each
+       configuration that may have governed its launch
+   * - strict precedence by configuration
+     - As strict precedence, for the packets whose launch certainly fell under
+       one configuration, with the ranges and modes of that configuration. A
+       class is backlogged while a queue of its range is, and the allowance
+       starts again in each configuration, because a commit drops every
+       candidate and held selection
+   * - deficits
+     - Every queue has one deficit D, 0 after reset and kept by a commit. D
+       never falls below 0, since a weighted queue is selected only when D
+       covers its head packet, and a quantum is added only to a queue that does
+       not cover, so D then stays below the queue's largest packet plus the
+       quantum. Strict queues and queues outside every range get no quantum and
+       are not charged, and a queue that may have emptied may have lost its
+       deficit. The weighted queues of a class that are certainly backlogged
+       through a whole configuration are passed by one pointer, so each gets r
+       or r + 1 quanta in it for a common r, less one for each of its launches
+       and one more in case the round goes on without a queue that waits for
+       its ``RELAUNCH_GAP``. The last quantum of a configuration may be the next
+       one's ``QUANTUM``. The model follows D of every queue as an interval
+       through the configurations, with each launch counted in every
+       configuration that may have governed it. A class fails when its queues
+       admit no common r, and a queue fails when no D is left for it
+
+The deficit check is weak where a class sends few packets in a configuration,
+which is the case at a commit every 2,000 cycles. On a scratch copy of the
+model that took the quantum of every third queue as a quarter of its value,
+sched_range_churn at seed 1 failed in one of 917 class configurations.
+
 Counters are compared at quiescent points, where no beat has moved on ingress
 or egress for at least 100 cycles and every MAC is empty. Every launched packet
 has then left, so a packet still held was not launched in any earlier window.
@@ -611,7 +657,10 @@ Each line of ``dv/tests/list.txt`` is one run, a test name and a seed. A run
 prints ``PASS name`` or ``FAIL name`` with its error count, and a failure ends
 with ``$error`` so that the simulator exits with status 1. A test that made no
 check fails. Every test has a cycle watchdog (3,000,000 cycles, or
-``+TIMEOUT=N``). ``+CYCLES=N`` sets the measurement window of the line-rate
+``+TIMEOUT=N``), and a test may end the run at once with its reason, which
+counts as an error (refill_many_queues does when refill stops). An assertion
+of the design that fails also makes the simulator exit with status 1, even
+where the testbench prints ``PASS``. ``+CYCLES=N`` sets the measurement window of the line-rate
 tests, and ``+TEST=line_rate +SIZE=N`` runs one at any packet size (0 for the
 random mix). ``+SEED=N`` reseeds the testbench's random numbers.
 ``+UNICAST_ONLY`` makes a multicast test send each multicast packet as one
@@ -729,6 +778,12 @@ Features and tests
      - sched_range_commit
      - a queue moved between classes and a range cut while backlogged, shares
        and strict precedence from the commit, no launch outside the ranges
+   * - queue ranges, modes and quanta at every commit
+     - sched_range_churn
+     - a commit every 2,000 cycles that redraws every range, mode and
+       quantum, with each launch judged against the configurations that may
+       have governed it: no launch outside every range, one deficit per queue
+       kept across the commits, strict precedence, then shares on port 4
    * - strict priority
      - strict_priority, strict_priority_port, sched_mode_commit,
        sched_mode_flip, sched_range_commit
@@ -1252,6 +1307,33 @@ The results below are from the first design with the three-level scheduler.
      - passes at seeds 1 to 3, class shares 0.998 to 1.001 of their weights,
        queue shares 0.995 to 1.006, 3,388 to 3,456 launches judged against
        queue 263's precedence, no launch outside the ranges
+   * - sched_range_churn
+     - Queues 0 to 199 kept backlogged with 6 to 15 packets of 64 to 3,000
+       bytes each, pool 0 at 60,000 cells and the other pools 0, each port's
+       credit drawn from 72 to 400 beats. A commit every 2,000 cycles redraws
+       the configuration: every egress class takes a run of 0 to 4 queues,
+       with gaps of 1 to 3 queues between runs, so queues move between
+       classes and ports and some wait outside every range. ``STRICT`` (15%)
+       and ``QUANTUM`` (0 in 10%, 64 to 512 bytes in 45%, 513 to 4,096 in 45%)
+       are drawn for every queue in a range, every class and every port. The
+       egress stream is throttled in phases of two commits, with
+       ``i_eg_tready`` low in 0, 25, 50, 75 or 90% of cycles. After 40
+       commits a last configuration holds every queue, all weighted with
+       quanta of 256 to 1,024 bytes, and new packets are of 64 to 512 bytes.
+       The queues of port 4 are left to empty, which clears their deficits,
+       and are then fed again. Checks over the churn: ranges, deficits and
+       strict precedence by configuration (see Scheduler bookkeeping). Then
+       the class shares of port 4 and the queue shares of its eight classes
+       in every window of the 220,000 cycles after a warm-up of 20,000. The other
+       ports send too few bytes per child in a window to judge a share within
+       2%. ``+COMMITS=N`` sets the commits of the churn and ``+STEADY=0``
+       leaves out the share windows. Seeds 1 to 3
+     - fails at seeds 1 to 3 on the design's assertions, ``a_round_covers``
+       first at cycle 8,981 at seed 1 and ``a_def_write_apart`` at 16,526
+       and 14,478 at seeds 2 and 3. The checks at the ports pass: about
+       37,000 packets against the ranges of their launch, 893 to 917 class
+       configurations in the deficit check, 598 to 840 launches for strict
+       precedence, and every share window of port 4
    * - sched_small_quantum
      - Queue quanta of 64, 128 and 256 bytes on port 0 and class quanta of 100,
        200 and 300 bytes on port 4, with packets of 64 to 1,500 bytes. Queue
@@ -1353,6 +1435,24 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        packets filled the refill pool and its drain went through the landing
        loan one burst at a time, about 1,000 cycles per burst, so the refill
        pool was raised to 12,288
+   * - refill_many_queues
+     - more spilling queues than refill tags. 120 lossy queues of ports 0 to
+       3, 30 per port spread over the classes, have spill enabled with
+       ``SPILL_TH`` 40, ``SPILL_EXIT`` 20, ``REFILL_TARGET`` 2 and
+       ``DRAM_WEIGHT`` 1. ``POOL_SIZE[0]`` is 40,000 and the other pools 0, and
+       the DRAM answers in 100 to 400 cycles. Each queue receives 50 packets
+       of 64 to 256 bytes, in rounds over the queues in random order, while
+       the egress stream runs, so every queue spills and more queues hold
+       written blocks at once than there are read tags (64). The test waits
+       until every written block has been read back and then drains. A
+       watchdog ends the run when no refill read is presented for 20,000
+       cycles while written blocks wait in DRAM and no read is outstanding,
+       and prints the queues that are not ``NORMAL`` or hold cells in DRAM
+       with their ``QSTAT_DRAM``. With more than 64 queues the test also
+       fails when no more than 64 held written blocks at once.
+       ``+QUEUES=N`` (1 to 252) and ``+REFILL_TARGET=N`` change the load, and
+       the list runs 66 queues and 90 queues with a target of 7 beside the
+       default at seeds 1 to 3
    * - line_rate_64_spill, line_rate_65_spill, line_rate_66_spill
      - the load of line_rate_64, 65 or 66 on ports 0 to 4 with limits of 8,000
        cells, and packets of the same size at 30 Gb/s (``+LOSSY_GBPS=N``) to

@@ -28,6 +28,15 @@
 #define PAUSE_LAT 2
 #define MAX_PRINTED 12
 
+/* A launch needs room in the egress window, fewer than EG_WINDOW_BEATS beats
+   launched and not sent, and packets start on the stream in launch order, so
+   at most that many beats of other packets are sent from a launch to its
+   packet's first beat. WINDOW_SLACK beats allow for the cycle in which room is
+   judged. The bound is used only where the egress beats are fed in. */
+#define EG_WINDOW_BEATS 16
+#define WINDOW_SLACK 2
+#define BEAT_RING 64
+
 typedef struct {
   long long start;
   int lossless[NUM_PORTS];
@@ -59,6 +68,12 @@ typedef struct {
   int eclass;
   int bytes;
   long long launch_floor;
+  /* the launch bound with the egress window, and the configurations that may
+     govern the launch (a launch in cycle L was selected under the
+     configuration of cycle L - 1) */
+  long long launch_lo;
+  int gov_lo;
+  int gov_hi;
 } sched_packet_t;
 
 typedef struct {
@@ -91,6 +106,8 @@ static long long credit_size[NUM_PORTS];
 static long long port_beats[NUM_PORTS];
 static long long checked_beats[NUM_PORTS];
 static int credit_errors;
+static long long beat_ring[BEAT_RING];
+static long long beat_total;
 
 static const char *level_name(int level);
 static void print_gaps(int level, int index, const span_list_t *l, long long from, long long to);
@@ -163,6 +180,7 @@ void sht_sched_reset(void) {
     checked_beats[i] = 0;
   }
   credit_errors = 0;
+  beat_total = 0;
   for (i = 0; i < NUM_ECLASS; i++) raw_flop[(0x604 + 32 * i) / 4] = 0x08000000u;
   config_count = 0;
   add_config(0);
@@ -196,10 +214,29 @@ void sht_sched_credit(int port, long long cycle) {
   credit_times[port][credit_count[port]++] = cycle;
 }
 
+void sht_sched_egress_beat(long long cycle) {
+  beat_ring[beat_total % BEAT_RING] = cycle;
+  beat_total++;
+}
+
+/* the cycle of the beat EG_WINDOW_BEATS + WINDOW_SLACK places before cycle
+   first, or -1 without a beat feed */
+static long long window_floor(long long first) {
+  long long i;
+  int seen = 0;
+  for (i = beat_total - 1; i >= 0 && i >= beat_total - BEAT_RING; i--) {
+    if (beat_ring[i % BEAT_RING] >= first) continue;
+    seen++;
+    if (seen == EG_WINDOW_BEATS + WINDOW_SLACK) return beat_ring[i % BEAT_RING];
+  }
+  return -1;
+}
+
 void sht_sched_egress_start(int id, long long enqueued, long long first, int port,
                             int qid, int bytes) {
   sched_packet_t *p;
   const sched_config_t *c = &configs[config_index(first)];
+  long long window;
   if (id < 0) return;
   if (packet_count == packet_size) {
     packet_size = packet_size ? 2 * packet_size : 4096;
@@ -219,7 +256,7 @@ void sht_sched_egress_start(int id, long long enqueued, long long first, int por
   p->last = first;
   p->port = port;
   p->qid = qid & (NUM_QUEUES - 1);
-  p->eclass = c->queue_class[p->qid];
+  p->eclass = configs[config_index(first - LAUNCH_EG_MIN - 1)].queue_class[p->qid];
   p->bytes = bytes;
   p->launch_floor = first - LAUNCH_SPAN;
   if (enqueued + 1 > p->launch_floor) p->launch_floor = enqueued + 1;
@@ -231,6 +268,11 @@ void sht_sched_egress_start(int id, long long enqueued, long long first, int por
         credit_times[port][needed - 1] + CREDIT_LAT - CREDIT_SLACK > p->launch_floor)
       p->launch_floor = credit_times[port][needed - 1] + CREDIT_LAT - CREDIT_SLACK;
   }
+  p->launch_lo = p->launch_floor;
+  window = window_floor(first);
+  if (window > p->launch_lo) p->launch_lo = window;
+  p->gov_lo = config_index(p->launch_lo - 1);
+  p->gov_hi = config_index(first - LAUNCH_EG_MIN - 1);
   index_of_id[id] = packet_count;
   packet_count++;
 }
@@ -349,8 +391,10 @@ static int compare_span(const void *a, const void *b) {
   return compare_time(&((const span_t *)a)->from, &((const span_t *)b)->from);
 }
 
-/* intervals in which one queue's H certainly holds a packet, appended to out */
-static void queue_spans(int qid, span_list_t *out) {
+/* intervals in which one queue's H certainly holds a packet, appended to out,
+   with each launch no earlier than its floor or, with by_window, its bound
+   from the egress window */
+static void queue_spans_by(int qid, span_list_t *out, int by_window) {
   long long *in_times;
   long long *out_times;
   int n = 0;
@@ -366,7 +410,7 @@ static void queue_spans(int qid, span_list_t *out) {
   for (i = 0; i < packet_count; i++)
     if (packets[i].qid == qid) {
       in_times[n] = packets[i].enqueued + ENQUEUE_SPAN;
-      out_times[n] = packets[i].launch_floor;
+      out_times[n] = by_window ? packets[i].launch_lo : packets[i].launch_floor;
       n++;
     }
   qsort(in_times, (size_t)n, sizeof(long long), compare_time);
@@ -393,6 +437,8 @@ static void queue_spans(int qid, span_list_t *out) {
   free(in_times);
   free(out_times);
 }
+
+static void queue_spans(int qid, span_list_t *out) { queue_spans_by(qid, out, 0); }
 
 /* union of the certain-backlog intervals of the child's queues */
 static void child_spans(int level, int index, span_list_t *out) {
@@ -877,6 +923,393 @@ int sht_sched_check_pause(int eclass, long long rise, long long fall, int *launc
              "launched at or after cycle %lld (first egress beat at %lld)\n",
              eclass, rise, fall - 1, p->id, p->qid, p->launch_floor, p->first);
   }
+  fflush(stdout);
+  return failed;
+}
+
+/* Configurations that may govern a packet's launch and hold its queue in a
+   class. Returns their count and the only one when there is one. */
+static int launch_configs(const sched_packet_t *p, int *only) {
+  int n = 0;
+  int k;
+  *only = -1;
+  for (k = p->gov_lo; k <= p->gov_hi; k++)
+    if (configs[k].queue_class[p->qid] >= 0) {
+      n++;
+      *only = k;
+    }
+  return n;
+}
+
+/* A queue outside every range is never launched. Packets whose first egress
+   beat is in [from, to) are judged against every configuration that may have
+   governed their launch. */
+int sht_sched_check_ranges(long long from, long long to, int *checked) {
+  int failed = 0;
+  int i, only;
+  *checked = 0;
+  for (i = 0; i < packet_count; i++) {
+    const sched_packet_t *p = &packets[i];
+    if (p->first < from || p->first >= to) continue;
+    (*checked)++;
+    if (launch_configs(p, &only) > 0) continue;
+    failed++;
+    if (failed <= MAX_PRINTED)
+      printf("SCHED-ERROR queue %d: packet %d (first egress beat at cycle %lld) was launched "
+             "within cycles %lld to %lld, while the queue was outside every range\n",
+             p->qid, p->id, p->first, p->launch_lo, p->first - LAUNCH_EG_MIN);
+  }
+  fflush(stdout);
+  return failed;
+}
+
+/* Deficit bookkeeping of the queue level across commits.
+
+   Each queue keeps one deficit D, 0 after reset, which a commit keeps. A
+   weighted queue is selected only when D covers its head packet, and its
+   launch takes the bytes from D, so D never falls below 0. A quantum is added
+   only to a queue that does not cover its head, so after an addition D is at
+   most the largest packet of the queue plus the quantum, less 1. Strict
+   queues and queues outside every range are not charged and get no quantum,
+   and a queue whose H empties may lose its deficit.
+
+   The weighted queues of one class that are certainly backlogged through a
+   whole configuration are passed by one pointer that moves round the range,
+   so each gets r or r + 1 quanta in that configuration, for one r. A queue
+   that waits for its RELAUNCH_GAP keeps its place, but in case the round goes
+   on without it, a queue may lose one quantum for each of its launches in the
+   configuration and one more. The last quantum of a configuration may be the
+   next one's QUANTUM.
+
+   D of every queue is followed as an interval through the configurations,
+   with each launch counted in every configuration that may have governed it.
+   A class whose queues admit no common r, or a queue left with no possible
+   D, has launched more or less than one deficit per queue allows. */
+
+typedef struct {
+  long long lo;
+  long long hi;
+} range_t;
+
+static long long floor_div(long long a, long long b) {
+  return a >= 0 ? a / b : -((-a + b - 1) / b);
+}
+
+static long long ceil_div(long long a, long long b) { return -floor_div(-a, b); }
+
+int sht_sched_check_deficits(long long to, int *checked, int *constrained) {
+  int segments = config_count;
+  long long *bmin = (long long *)calloc((size_t)segments * NUM_QUEUES, sizeof(long long));
+  long long *bmax = (long long *)calloc((size_t)segments * NUM_QUEUES, sizeof(long long));
+  int *launches = (int *)calloc((size_t)segments * NUM_QUEUES, sizeof(int));
+  static range_t deficit[NUM_QUEUES];
+  static range_t next[NUM_QUEUES];
+  static long long largest[NUM_QUEUES];
+  static span_list_t spans[NUM_QUEUES];
+  static int has_spans[NUM_QUEUES];
+  int failed = 0;
+  int i, k, q, e;
+
+  *checked = 0;
+  *constrained = 0;
+  memset(largest, 0, sizeof(largest));
+  memset(has_spans, 0, sizeof(has_spans));
+  for (i = 0; i < packet_count; i++) {
+    const sched_packet_t *p = &packets[i];
+    int only;
+    int n = launch_configs(p, &only);
+    if (p->bytes > largest[p->qid]) largest[p->qid] = p->bytes;
+    if (n == 0) continue;
+    for (k = p->gov_lo; k <= p->gov_hi; k++) {
+      if (configs[k].queue_class[p->qid] < 0) continue;
+      bmax[(size_t)k * NUM_QUEUES + p->qid] += p->bytes;
+      launches[(size_t)k * NUM_QUEUES + p->qid]++;
+      if (n == 1) bmin[(size_t)k * NUM_QUEUES + p->qid] += p->bytes;
+    }
+  }
+  for (q = 0; q < NUM_QUEUES; q++) {
+    deficit[q].lo = 0;
+    deficit[q].hi = 0;
+  }
+
+  for (k = 0; k < segments; k++) {
+    const sched_config_t *c = &configs[k];
+    const sched_config_t *before = &configs[k > 0 ? k - 1 : 0];
+    const sched_config_t *after = &configs[k + 1 < segments ? k + 1 : k];
+    /* launches governed by configuration k */
+    long long first_launch = c->start + 1;
+    long long last_launch = k + 1 < segments ? configs[k + 1].start : to;
+    static int member[NUM_QUEUES];
+    static long long nlo[NUM_QUEUES];
+    static long long nhi[NUM_QUEUES];
+    if (last_launch > to) last_launch = to;
+    if (first_launch > to) break;
+
+    /* every queue first, as if unconstrained */
+    for (q = 0; q < NUM_QUEUES; q++) {
+      size_t at = (size_t)k * NUM_QUEUES + q;
+      long long quantum = c->queue_quantum[q];
+      long long most = quantum;
+      long long cap;
+      int backlogged;
+      member[q] = 0;
+      next[q] = deficit[q];
+      if (c->queue_class[q] < 0) continue;
+      if (!has_spans[q]) {
+        spans[q].count = 0;
+        queue_spans_by(q, &spans[q], 1);
+        has_spans[q] = 1;
+      }
+      backlogged = covered(&spans[q], first_launch - 1, last_launch);
+      if (c->queue_strict[q]) {
+        if (!backlogged) next[q].lo = 0;
+        continue;
+      }
+      if (before->queue_quantum[q] > most) most = before->queue_quantum[q];
+      if (after->queue_quantum[q] > most) most = after->queue_quantum[q];
+      cap = largest[q] - 1 + most;
+      next[q].lo = 0;
+      next[q].hi = deficit[q].hi - bmin[at] > cap ? deficit[q].hi - bmin[at] : cap;
+      member[q] = backlogged;
+    }
+
+    /* the weighted queues of each class backlogged throughout */
+    for (e = 0; e < NUM_ECLASS; e++) {
+      int list[NUM_QUEUES];
+      int n = 0;
+      long long r_lo = 0;
+      long long r_hi = LLONG_MAX / 4;
+      int lo_by = -1;
+      int hi_by = -1;
+      int j;
+      for (q = c->qbase[e]; q < c->qbase[e] + c->qcount[e] && q < NUM_QUEUES; q++)
+        if (c->queue_class[q] == e && member[q]) list[n++] = q;
+      if (n < 2) continue;
+      (*checked)++;
+      for (j = 0; j < n; j++) {
+        size_t at;
+        long long quantum, delta_lo, delta_hi, most, cap, extra;
+        q = list[j];
+        at = (size_t)k * NUM_QUEUES + q;
+        quantum = c->queue_quantum[q];
+        delta_lo = after->queue_quantum[q] < quantum ? after->queue_quantum[q] - quantum : 0;
+        delta_hi = after->queue_quantum[q] > quantum ? after->queue_quantum[q] - quantum : 0;
+        most = quantum;
+        if (before->queue_quantum[q] > most) most = before->queue_quantum[q];
+        if (after->queue_quantum[q] > most) most = after->queue_quantum[q];
+        cap = largest[q] - 1 + most;
+        nlo[q] = deficit[q].hi - bmin[at] >= 0
+                     ? 0
+                     : ceil_div(bmin[at] - deficit[q].hi - delta_hi, quantum);
+        if (nlo[q] < 0) nlo[q] = 0;
+        if (deficit[q].hi - bmin[at] < 0 && nlo[q] < 1) nlo[q] = 1;
+        nhi[q] = floor_div(cap + bmax[at] - deficit[q].lo - delta_lo, quantum);
+        if (nhi[q] < 0) nhi[q] = 0;
+        extra = launches[at] + 1;
+        if (nlo[q] - 1 > r_lo) {
+          r_lo = nlo[q] - 1;
+          lo_by = q;
+        }
+        if (nhi[q] + extra < r_hi) {
+          r_hi = nhi[q] + extra;
+          hi_by = q;
+        }
+      }
+      if (r_lo > r_hi) {
+        failed++;
+        if (failed <= MAX_PRINTED)
+          printf("SCHED-ERROR class %d, configuration from cycle %lld to %lld: no one deficit per "
+                 "queue explains its launches. Queue %d (quantum %lld, deficit %lld to %lld "
+                 "before, %lld to %lld bytes launched) needs at least %lld quanta, while queue %d "
+                 "(quantum %lld, deficit %lld to %lld before, %lld to %lld bytes launched, %d "
+                 "launches) allows at most %lld for a queue of its round\n",
+                 e, first_launch, last_launch, lo_by, c->queue_quantum[lo_by],
+                 deficit[lo_by].lo, deficit[lo_by].hi,
+                 bmin[(size_t)k * NUM_QUEUES + lo_by], bmax[(size_t)k * NUM_QUEUES + lo_by],
+                 nlo[lo_by], hi_by, c->queue_quantum[hi_by], deficit[hi_by].lo,
+                 deficit[hi_by].hi, bmin[(size_t)k * NUM_QUEUES + hi_by],
+                 bmax[(size_t)k * NUM_QUEUES + hi_by], launches[(size_t)k * NUM_QUEUES + hi_by],
+                 r_hi + 1);
+        continue;
+      }
+      (*constrained) += n;
+      for (j = 0; j < n; j++) {
+        size_t at;
+        long long quantum, delta_lo, delta_hi, most, cap, low_n, high_n;
+        range_t got = {LLONG_MAX / 4, -1};
+        q = list[j];
+        at = (size_t)k * NUM_QUEUES + q;
+        quantum = c->queue_quantum[q];
+        delta_lo = after->queue_quantum[q] < quantum ? after->queue_quantum[q] - quantum : 0;
+        delta_hi = after->queue_quantum[q] > quantum ? after->queue_quantum[q] - quantum : 0;
+        most = quantum;
+        if (before->queue_quantum[q] > most) most = before->queue_quantum[q];
+        if (after->queue_quantum[q] > most) most = after->queue_quantum[q];
+        cap = largest[q] - 1 + most;
+        low_n = r_lo - launches[at] - 1;
+        if (low_n < nlo[q]) low_n = nlo[q];
+        high_n = r_hi + 1 < nhi[q] ? r_hi + 1 : nhi[q];
+        if (low_n == 0) {
+          long long lo0 = deficit[q].lo - bmax[at];
+          got.lo = lo0 > 0 ? lo0 : 0;
+          got.hi = deficit[q].hi - bmin[at];
+        }
+        if (high_n >= 1) {
+          long long n1 = low_n > 1 ? low_n : 1;
+          long long lo1 = deficit[q].lo + n1 * quantum + delta_lo - bmax[at];
+          long long hi1 = deficit[q].hi + high_n * quantum + delta_hi - bmin[at];
+          if (lo1 < 0) lo1 = 0;
+          if (hi1 > cap) hi1 = cap;
+          if (lo1 < got.lo) got.lo = lo1;
+          if (hi1 > got.hi) got.hi = hi1;
+        }
+        if (low_n > high_n || got.hi < got.lo) {
+          failed++;
+          if (failed <= MAX_PRINTED)
+            printf("SCHED-ERROR queue %d of class %d, configuration from cycle %lld to %lld: "
+                   "deficit %lld to %lld before, quantum %lld, %lld to %lld bytes launched, "
+                   "between %lld and %lld quanta allowed, so no deficit is left\n",
+                   q, e, first_launch, last_launch, deficit[q].lo, deficit[q].hi, quantum,
+                   bmin[at], bmax[at], low_n, high_n);
+          next[q].lo = 0;
+          next[q].hi = cap;
+          continue;
+        }
+        next[q] = got;
+      }
+    }
+    memcpy(deficit, next, sizeof(deficit));
+  }
+  for (q = 0; q < NUM_QUEUES; q++)
+    if (has_spans[q]) free(spans[q].items);
+  memset(spans, 0, sizeof(spans));
+  free(bmin);
+  free(bmax);
+  free(launches);
+  fflush(stdout);
+  return failed;
+}
+
+/* the span of l that holds [from, to], or -1 */
+static int span_holding(const span_list_t *l, long long from, long long to) {
+  int lo = 0;
+  int hi = l->count - 1;
+  while (lo <= hi) {
+    int mid = (lo + hi) / 2;
+    if (l->items[mid].from > from)
+      hi = mid - 1;
+    else if (l->items[mid].to < to)
+      lo = mid + 1;
+    else
+      return mid;
+  }
+  return -1;
+}
+
+/* Strict precedence within each configuration, where ranges and modes change
+   at every commit. Only packets whose launch certainly fell under one
+   configuration are judged, with the queues and classes of that
+   configuration. A lower child's packet fails when a strict child of its
+   class (queue level) or port (class level) was certainly backlogged through
+   the packet's whole launch window, beyond one packet per backlog span at the
+   queue level and two at the class level. A class is backlogged while a
+   queue of its range is, and a commit drops every candidate and held
+   selection, so the allowance starts again in each configuration. */
+int sht_sched_check_strict_configs(long long to, int *checked) {
+  static span_list_t spans[NUM_QUEUES];
+  static int has_spans[NUM_QUEUES];
+  int failed = 0;
+  int k, i, h, e, q;
+  *checked = 0;
+  memset(has_spans, 0, sizeof(has_spans));
+  for (k = 0; k < config_count; k++) {
+    const sched_config_t *c = &configs[k];
+    long long first_launch = c->start + 1;
+    long long last_launch = k + 1 < config_count ? configs[k + 1].start : to;
+    int level;
+    if (first_launch > to) break;
+    for (level = SHT_LEVEL_QUEUE; level <= SHT_LEVEL_CLASS; level++) {
+      for (h = 0; h < (level == SHT_LEVEL_QUEUE ? NUM_QUEUES : NUM_ECLASS); h++) {
+        span_list_t own = {NULL, 0, 0};
+        span_list_t merged = {NULL, 0, 0};
+        const span_list_t *l;
+        int *used;
+        int allowance = level == SHT_LEVEL_QUEUE ? 1 : 2;
+        int parent;
+        if (level == SHT_LEVEL_QUEUE) {
+          if (c->queue_class[h] < 0 || !c->queue_strict[h]) continue;
+          parent = c->queue_class[h];
+          if (!has_spans[h]) {
+            queue_spans_by(h, &spans[h], 1);
+            has_spans[h] = 1;
+          }
+          l = &spans[h];
+        } else {
+          if (c->qcount[h] == 0 || !c->class_strict[h]) continue;
+          parent = h / 8;
+          for (q = c->qbase[h]; q < c->qbase[h] + c->qcount[h] && q < NUM_QUEUES; q++) {
+            if (c->queue_class[q] != h) continue;
+            if (!has_spans[q]) {
+              queue_spans_by(q, &spans[q], 1);
+              has_spans[q] = 1;
+            }
+            for (i = 0; i < spans[q].count; i++)
+              if (spans[q].items[i].to >= first_launch - 1 && spans[q].items[i].from <= last_launch)
+                push_span(&own, spans[q].items[i].from, spans[q].items[i].to);
+          }
+          if (own.count > 0) {
+            qsort(own.items, (size_t)own.count, sizeof(span_t), compare_span);
+            for (i = 0; i < own.count; i++) {
+              if (merged.count > 0 && own.items[i].from <= merged.items[merged.count - 1].to) {
+                if (own.items[i].to > merged.items[merged.count - 1].to)
+                  merged.items[merged.count - 1].to = own.items[i].to;
+              } else {
+                push_span(&merged, own.items[i].from, own.items[i].to);
+              }
+            }
+          }
+          l = &merged;
+        }
+        used = (int *)calloc((size_t)(l->count > 0 ? l->count : 1), sizeof(int));
+        for (i = 0; i < packet_count && l->count > 0; i++) {
+          const sched_packet_t *p = &packets[i];
+          int child, lower, hit;
+          if (p->gov_lo != k || p->gov_hi != k) continue;
+          e = c->queue_class[p->qid];
+          if (e < 0) continue;
+          if (level == SHT_LEVEL_QUEUE) {
+            if (e != parent || p->qid == h) continue;
+            child = p->qid;
+            lower = !c->queue_strict[child] || child > h;
+          } else {
+            if (e / 8 != parent || e == h) continue;
+            child = e;
+            lower = !c->class_strict[child] || child > h;
+          }
+          hit = span_holding(l, p->launch_lo, p->first - LAUNCH_EG_MIN);
+          if (hit < 0) continue;
+          (*checked)++;
+          if (!lower) continue;
+          used[hit]++;
+          if (used[hit] <= allowance) continue;
+          failed++;
+          if (failed <= MAX_PRINTED)
+            printf("SCHED-ERROR configuration from cycle %lld: strict %s %d of parent %d "
+                   "backlogged since cycle %lld, yet %s %d launched packet %d (%d bytes, launch "
+                   "within cycles %lld to %lld)\n",
+                   c->start, level_name(level), h, parent, l->items[hit].from,
+                   level_name(level), child, p->id, p->bytes, p->launch_lo,
+                   p->first - LAUNCH_EG_MIN);
+        }
+        free(used);
+        free(own.items);
+        free(merged.items);
+      }
+    }
+  }
+  for (q = 0; q < NUM_QUEUES; q++)
+    if (has_spans[q]) free(spans[q].items);
+  memset(spans, 0, sizeof(spans));
   fflush(stdout);
   return failed;
 }

@@ -20,6 +20,7 @@ void sht_sched_egress_start(int id, long long enqueued, long long first, int por
                             int qid, int bytes);
 void sht_sched_egress_end(int id, long long last);
 int sht_sched_credit_check(int port, int beats, long long first);
+void sht_sched_egress_beat(long long cycle);
 
 /* called by the scheduler tests */
 int sht_sched_backlogged(int level, int index, long long from, long long to);
@@ -39,6 +40,9 @@ long long sht_sched_launch_floor(int id);
 long long sht_sched_bytes(int level, int index, long long from, long long to);
 int sht_sched_class_of(int qid, long long cycle);
 int sht_sched_queue_launches(int qid, long long launched_from, long long first_before);
+int sht_sched_check_ranges(long long from, long long to, int *checked);
+int sht_sched_check_deficits(long long to, int *checked, int *constrained);
+int sht_sched_check_strict_configs(long long to, int *checked);
 
 #ifdef __cplusplus
 }

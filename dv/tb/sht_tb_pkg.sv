@@ -259,6 +259,13 @@ package sht_tb_pkg;
     if (error_count <= 60) $display("TB-ERROR cycle %0d: %s", cycle, text);
   endfunction
 
+  // a test that cannot go on names the reason, and the run ends at once
+  string tb_stop_reason;
+
+  function automatic void tb_stop(string text);
+    if (tb_stop_reason == "") tb_stop_reason = text;
+  endfunction
+
   function automatic void tb_check(bit ok, string text);
     check_count++;
     if (!ok) tb_error(text);

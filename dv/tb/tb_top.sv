@@ -8,6 +8,7 @@ module tb_top;
   import sht_tb_adm_pkg::*;
   import sht_tb_mcast_pkg::*;
   import sht_tb_rate_pkg::*;
+  import sht_tb_limits_pkg::*;
 
   logic clk;
 
@@ -205,6 +206,7 @@ module tb_top;
     if (test == null) test = create_migration_test(name, env);
     if (test == null) test = create_adm_test(name, env);
     if (test == null) test = create_mcast_test(name, env);
+    if (test == null) test = create_limits_test(name, env);
     if (test == null) begin
       $display("FAIL %s: no such test", name);
       $error("unknown test %s", name);
@@ -222,8 +224,9 @@ module tb_top;
         test.summary();
       end
       begin
-        while (cycle < timeout) @(negedge clk);
-        tb_error($sformatf("watchdog: test still running after %0d cycles", timeout));
+        while (cycle < timeout && tb_stop_reason == "") @(negedge clk);
+        if (tb_stop_reason != "") tb_error(tb_stop_reason);
+        else tb_error($sformatf("watchdog: test still running after %0d cycles", timeout));
       end
     join_any
     if (sht_model_errors() > 0 || error_count > 0 || check_count == 0) begin

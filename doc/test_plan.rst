@@ -497,8 +497,8 @@ the last write beat of its block, the slave learns the block's queue only
 from that beat. It therefore keeps the refill reads of the last 20,000 cycles
 and judges those of the queue's segment when the abandon is reported, so a
 read taken in between is not missed. A refill read of any queue first
-presented in the three cycles after a failing spill write response is an
-error too. Both checks run in every top-level test, and can fail only where a
+presented in the four cycles after a failing spill write response (F + 1 to
+F + 4) is an error too. Both checks run in every top-level test, and can fail only where a
 spill write fails.
 
 After a failing write response, a late block of the abandoned segment that
@@ -645,6 +645,13 @@ that missed one copy on egress, both in bresp_stale_block at seed 1.
        ends with the failure, or 64 cycles later when no response of the
        queue is ready, so that the queue's next first burst can wait behind
        the held one and be presented after the failing response
+   * - ``ar_held``, ``ar_release_at``
+     - ``ARREADY`` low from the cycle ``ar_held`` is set until cycle
+       ``ar_release_at``
+   * - ``hold_first_bursts``
+     - ``AWREADY`` held low (``aw_held``) from the first cycle in which a
+       spill burst at the start of a block is presented, until
+       ``aw_release_at``
    * - ``keep_on_write_error``
      - a write answered with an error leaves the memory unchanged
    * - ``errors_expected``
@@ -1555,7 +1562,7 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        in DRAM, ``REFILL_POOL_USED`` is 0, ``STATUS.DRAM_LOST`` is clear and
        ``BRESP_ERR_CNT`` is 9. The slave's abandon checks (no refill read of
        the queue first presented after the failing response, none of any
-       queue in the three cycles after it), the AXI assertion that a
+       queue in the four cycles after it), the AXI assertion that a
        presented read stays presented, the model's count of lost copies and
        the end-of-test conservation judge the rest. ``+ROUNDS=N`` sets
        the number of rounds and ``+FLOOD=N`` floods N more cycles after them
@@ -1588,6 +1595,25 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        ``BRESP_ERR_CNT`` is 12. The slave's placement of late blocks and its
        checks judge the rest, and the test prints the late blocks of each
        kind. ``+ROUNDS=N`` sets the number of rounds
+   * - bresp_bound_exact
+     - each bound that follows a failing spill write response in cycle F,
+       reached exactly. Queue 256 spills packets of 1,500 to 9,216 bytes at
+       150 Gb/s, and queue 0 spills and is refilled at 40 Gb/s into its 25G
+       port. 16 place rounds hold every write response and hold ``AWREADY``
+       low from the first presentation of a first burst (``hold_first_bursts``)
+       for 1,500 cycles, so the address path fills and blocks are staged
+       behind it, then fail the oldest outstanding burst of queue 256 in F
+       and raise ``AWREADY`` in F - 2 to F + 1, in turn. 16 hold rounds hold
+       the write responses and hold ``ARREADY`` low while a refill read of
+       queue 0 is presented, fail the oldest burst of queue 256 in F and raise
+       ``ARREADY`` in F + 1 to F + 6, in turn, so that the next refill read
+       is presented as early as the hold allows. Each round must end in one
+       abandon with ``IRQ_STATUS.DRAM_LOST``. The slave's checks judge the
+       bounds (no first burst of an abandoned segment past place 4, no
+       refill read first presented in F + 1 to F + 4, none of the failing
+       queue after F), and the test fails unless a first burst of an
+       abandoned segment came at place 4 and a refill read was first
+       presented in F + 5. ``+ROUNDS=N`` sets the rounds of each kind
    * - header_read_error
      - three refill bursts with one failed data beat each count 3 in
        ``RRESP_ERR_CNT``, and every packet with a cell in a failed beat leaves
@@ -1699,7 +1725,7 @@ Port rules checked in every test
 * A block is read only after its four write responses have returned, never
   after a failed write, and never after its segment was abandoned. Its bursts
   are read in order, and burst 0 may be read once more, under the same tag,
-  after a failed header. No refill read is first presented in the three cycles
+  after a failed header. No refill read is first presented in the four cycles
   after a failing spill write response.
 * At the end of a test with a DRAM region, ``DRAM_FREE_BLOCKS`` plus the blocks
   counted in ``DRAM_LOST_BLOCKS`` equals the region's data blocks, and every
@@ -2049,20 +2075,24 @@ simulator.
      - failed: the release changed before it was taken and the abandon had 10
        cells read and not released, at cycle 2,997
 
-The bound on a late first burst of an abandoned segment (its place among the
-spill bursts presented after the failing response, at most the fourth) was
-tried against a deliberate test bug in the spill engine, applied to a scratch
-copy of the sources under ``build/`` with the top-level testbench that checks
-the place, and run as ``bresp_bound_place`` at the seeds below. The bug marks
-the blocks of a failing write's queue one cycle late, so a first burst may
-still be issued in the third cycle after the response. The check did not fail
-on it: every seed reached place 4, the bug added late first bursts at place
-4, and none came at place 5, which needs the spill engine
-to issue in every cycle from the one before the response to the third after
-it, on an idle address path. The same copy without the bug failed at
-each of these seeds, on the count of abandoned segments read at
-``IRQ_STATUS.DRAM_LOST``, which the testbench updates only when the failing
-block has been written whole.
+Two bounds follow a failing spill write response in cycle F: a first burst
+of a block of the abandoned segment comes no later than the fourth place among
+the spill bursts first presented after F, and no refill read is first
+presented in F + 1 to F + 4. Both are checked exactly by the slave, and
+bresp_bound_exact reaches each of them on this design: place 4 and a refill
+read first presented in F + 5, at seeds 1 to 3. The table below lists the
+deliberate test bugs tried against these checks. Each was applied to a scratch
+copy of the sources under ``build/``, with the top-level testbench of the same
+state. The hold one cycle shorter is caught, by the check of the four cycles
+after F. The blocks marked one cycle late are not caught: a first burst at
+place 5 needs the spill engine to issue in every cycle from F - 1 to F + 3 on
+an idle address path, with two blocks of the queue ready to write within three
+cycles. Holding ``AWREADY`` from a first burst fills the address path instead,
+so the next first burst of the queue stays at place 4. Holding every write
+response until no write ID was free, and freeing one per cycle around F,
+released the four bursts of one block and no second block within 30 cycles, so
+its late first bursts stayed at place 1 (bresp_bound_exact in an earlier form,
+16 rounds at seed 1).
 
 .. list-table:: Deliberate test bugs of the late first burst bound
    :header-rows: 1
@@ -2091,6 +2121,34 @@ block has been written whole.
      - not caught: the run passes, with three late first bursts at place 4
        against one (without the bug the run fails at cycle 75,828 on the
        abandoned-segment count)
+   * - the same
+     - the same
+     - ``bresp_bound_exact`` seeds 1 and 2
+     - not caught: both runs pass, latest place 4 (9 and 10 late first bursts
+       of abandoned segments checked), as without the bug
+   * - ``localparam int unsigned WR_ERR_LAT = 4;`` becomes
+       ``localparam int unsigned WR_ERR_LAT = 3;`` (the refill-read hold one
+       cycle shorter)
+     - ``rtl/dram/sht_dram_arb.sv`` line 101
+     - ``bresp_bound_exact`` seed 1
+     - caught at cycle 28,898: a refill read first presented 4 cycles after a
+       failing spill write response; six such reads in the run, and no read
+       in F + 5 (earliest F + 4)
+   * - the same
+     - the same
+     - ``bresp_bound_exact`` seed 2
+     - caught at cycle 38,443, the same check
+   * - the same
+     - the same
+     - ``bresp_refill_window`` seed 1
+     - caught at cycle 18,895: a refill read first presented 4 cycles after
+       a failing spill write response, which was also a read of the
+       abandoned segment after its abandon
+   * - the same
+     - the same
+     - ``bresp_refill_window`` seed 2
+     - caught at cycle 40,890: a refill read first presented in F + 4, which
+       the former check of three cycles after F did not cover
 
 Coverage
 --------

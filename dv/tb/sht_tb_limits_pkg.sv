@@ -382,9 +382,253 @@ package sht_tb_limits_pkg;
     endtask
   endclass
 
+  // The two bounds of the Errors section that follow a failing spill write
+  // response in cycle F, each reached exactly. Queue 256 spills packets of
+  // 1,500 to 9,216 bytes at 150 Gb/s, and queue 0 spills and is refilled
+  // beside it at 40 Gb/s into its 25G port.
+  //
+  // Place rounds: with the write responses held, AWREADY is held low from
+  // the first presentation of a first burst, for 1,500 cycles, so the
+  // address path fills and blocks are staged behind it. The oldest burst of
+  // queue 256 fails in F and AWREADY rises in F + offset, offset from -2 to
+  // 1, so that one offset puts the last first burst the abandoned segment
+  // may issue at its last place. The test fails unless a first burst of an
+  // abandoned segment comes at place 4.
+  //
+  // Hold rounds: with responses held, ARREADY is held low while a refill
+  // read of queue 0 is presented and more wait behind it. Queue 256's oldest
+  // burst fails in F and ARREADY rises in F + d, d from 1 to 6, so that the
+  // next refill read is presented as early as the hold allows. The test
+  // fails unless a refill read is first presented in F + 5 after some round.
+  // The slave's checks judge both bounds: no first burst of an abandoned
+  // segment later than place 4, and no refill read first presented in F + 1
+  // to F + 4. +ROUNDS=n sets the rounds of each kind.
+  class test_bresp_bound_exact extends test_bresp_refill_window;
+    localparam int VICTIM = 256;
+    localparam int REFILLED = 0;
+    localparam int RELEASE_OFFSETS = 4;
+    localparam int RELEASE_SWEEP = 6;
+    localparam int STOP_QUIET = 1500;
+
+    int place_rounds = 16;
+    int hold_rounds = 12;
+    int least_gap = 1 << 30;
+    int gap_rounds;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      queues = '{VICTIM, REFILLED};
+      load_gbps = '{150.0, 40.0};
+      timeout = 3_000_000;
+    endfunction
+
+    task automatic flood_mixed(int q, real gbps, int shortest, int longest);
+      real tokens = 0.0;
+      sht_packet next = env.make($urandom_range(5), $urandom_range(2), q,
+                                 $urandom_range(longest, shortest));
+      while (flooding) begin
+        @(negedge env.ctl.clk);
+        tokens += gbps * 1.0e9 / 8.0 / CLOCK_HZ;
+        if (tokens >= real'(next.length + WIRE_OVERHEAD)) begin
+          tokens -= real'(next.length + WIRE_OVERHEAD);
+          env.send(next);
+          next = env.make($urandom_range(5), $urandom_range(2), q,
+                          $urandom_range(longest, shortest));
+        end
+      end
+    endtask
+
+    function int block_queue(longint addr);
+      int b = env.dram.block_index(addr);
+      if (b < 0 || !env.dram.block_of.exists(b)) return -1;
+      return env.dram.block_of[b].qid;
+    endfunction
+
+    // the abandon ends with DRAM_LOST, and the slave counts it once the
+    // failing block's last burst is in
+    task automatic wait_abandon(int round, longint failed, int abandoned);
+      bit [31:0] value;
+      int unsigned waited = 0;
+      do begin
+        env.apb.read(REG_IRQ_STATUS, value);
+      end while (!value[IRQ_DRAM_LOST] && cycle - failed < ABANDON_WAIT);
+      tb_check(value[IRQ_DRAM_LOST], $sformatf(
+               "round %0d: IRQ_STATUS.DRAM_LOST not set %0d cycles after the failing response",
+               round, cycle - failed));
+      while (env.dram.abandoned_segments == abandoned && waited < ABANDON_WAIT) begin
+        @(negedge env.ctl.clk);
+        waited++;
+      end
+      tb_check(env.dram.abandoned_segments == abandoned + 1, $sformatf(
+               "round %0d: %0d segments abandoned after one failing response", round,
+               env.dram.abandoned_segments - abandoned));
+      env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DRAM_LOST) | 32'(1 << IRQ_BRESP_ERR));
+    endtask
+
+    // one failing response of the victim in cycle F, after okay OKAY ones
+    task automatic run_script(int okay, longint at, output longint failed, output bit done);
+      int first = env.dram.window_cycle.size();
+      env.dram.fail_queue = VICTIM;
+      env.dram.okay_before = okay;
+      env.dram.fail_at = at;
+      env.dram.script_run = 1;
+      while (env.dram.script_run) @(negedge env.ctl.clk);
+      env.dram.hold_responses = 0;
+      env.dram.fail_queue = -1;
+      done = env.dram.window_cycle.size() > first;
+      failed = done ? env.dram.window_cycle[first] : -1;
+    endtask
+
+    // AWREADY held low from the first presentation of a first burst, until
+    // the address path is full and blocks are staged behind it; the oldest
+    // burst of the victim fails in F and AWREADY rises in F + offset
+    task automatic place_round(int round, int offset);
+      int abandoned = env.dram.abandoned_segments;
+      int checked = env.dram.bound_checked;
+      longint armed = cycle;
+      longint failed;
+      bit done;
+
+      env.dram.hold_responses = 1;
+      env.dram.hold_first_bursts = 1;
+      while (!env.dram.aw_held && cycle - armed < READ_WAIT) @(negedge env.ctl.clk);
+      env.dram.hold_first_bursts = 0;
+      if (!env.dram.aw_held) begin
+        tb_error($sformatf("place round %0d: no first burst presented within %0d cycles", round,
+                           READ_WAIT));
+        env.dram.hold_responses = 0;
+        return;
+      end
+      env.wait_cycles(STOP_QUIET);
+      env.dram.aw_release_at = cycle + 20 + offset;
+      run_script(0, cycle + 20, failed, done);
+      env.dram.aw_held = 0;
+      if (!done) begin
+        tb_error($sformatf("place round %0d: no spill write response of queue %0d failed", round,
+                           VICTIM));
+        return;
+      end
+      wait_abandon(round, failed, abandoned);
+      env.wait_cycles(4000);
+      $display("place round %0d (AWREADY low until F%s%0d): F = %0d, %0d late first bursts of the abandoned segment, latest place so far %0d",
+               round, offset < 0 ? "" : "+", offset, failed, env.dram.bound_checked - checked,
+               env.dram.bound_max_place);
+    endtask
+
+    task automatic hold_round(int round, int release_after);
+      int abandoned = env.dram.abandoned_segments;
+      int index = env.dram.spill_write_failed.size();
+      longint armed = cycle;
+      longint failed;
+      longint held;
+      bit done;
+      bit found = 0;
+
+      // ARREADY low while a refill read of the refilled queue is presented,
+      // with the victim's write responses held
+      env.dram.hold_responses = 1;
+      while (!found && cycle - armed < READ_WAIT) begin
+        env.dram.ar_held = 1;
+        env.dram.ar_release_at = -1;
+        held = cycle;
+        while (cycle - held < 200 && !(env.dram.vif.arvalid === 1'b1 &&
+               env.dram.vif.arid < 64 && block_queue(env.dram.vif.araddr) == REFILLED))
+          @(negedge env.ctl.clk);
+        found = env.dram.vif.arvalid === 1'b1 && env.dram.vif.arid < 64 &&
+            block_queue(env.dram.vif.araddr) == REFILLED;
+        if (!found) begin
+          env.dram.ar_held = 0;
+          env.wait_cycles(50);
+        end
+      end
+      if (!found) begin
+        tb_error($sformatf("hold round %0d: no refill read of queue %0d within %0d cycles", round,
+                           REFILLED, READ_WAIT));
+        env.dram.ar_held = 0;
+        env.dram.hold_responses = 0;
+        return;
+      end
+      env.wait_cycles(40);
+      env.dram.ar_release_at = cycle + 5 + release_after;
+      run_script(0, cycle + 5, failed, done);
+      env.dram.ar_held = 0;
+      if (!done) begin
+        tb_error($sformatf("hold round %0d: no spill write response of queue %0d failed", round,
+                           VICTIM));
+        return;
+      end
+      wait_abandon(round, failed, abandoned);
+      env.wait_cycles(4000);
+      if (env.dram.read_gap_after.size() > index && env.dram.read_gap_after[index] >= 0) begin
+        gap_rounds++;
+        if (env.dram.read_gap_after[index] < least_gap) least_gap = env.dram.read_gap_after[index];
+      end
+      $display("hold round %0d (ARREADY low until F + %0d): F = %0d, next refill read first presented in F + %0d",
+               round, release_after, failed, env.dram.read_gap_after.size() > index ?
+               env.dram.read_gap_after[index] : -1);
+    endtask
+
+    virtual task body();
+      bit [31:0] value;
+      int state;
+      int in_dram;
+      int rounds_done;
+      void'($value$plusargs("ROUNDS=%d", place_rounds));
+      hold_rounds = place_rounds;
+      rounds_done = place_rounds + hold_rounds;
+      setup_region();
+      flooding = 1;
+      fork
+        flood_mixed(VICTIM, load_gbps[0], 1500, 9216);
+        flood_mixed(REFILLED, load_gbps[1], 64, 1500);
+      join_none
+      begin
+        longint start = cycle;
+        while (env.dram.refill_reads_of[REFILLED] == 0 && cycle - start < 60000)
+          @(negedge env.ctl.clk);
+        tb_check(env.dram.refill_reads_of[REFILLED] > 0, $sformatf(
+                 "queue %0d was not refilled from DRAM within 60000 cycles", REFILLED));
+      end
+      for (int round = 0; round < place_rounds || round < hold_rounds; round++) begin
+        if (round < place_rounds) place_round(round, round % RELEASE_OFFSETS - 2);
+        if (round < hold_rounds) hold_round(round, 1 + round % RELEASE_SWEEP);
+      end
+      flooding = 0;
+
+      env.settle(DRAIN_IDLE_CYCLES, 400_000);
+      env.check_counters("flood drained");
+      foreach (queues[i]) begin
+        env.apb.read(REG_QSTAT + 20'(16 * queues[i] + 12), value);
+        state = value[1:0];
+        env.apb.read(REG_QSTAT + 20'(16 * queues[i] + 8), value);
+        in_dram = value[16:0];
+        tb_check(state == 0 && in_dram == 0, $sformatf(
+                 "queue %0d in state %0d with %0d cells in DRAM after the drain", queues[i], state,
+                 in_dram));
+      end
+      env.apb.read(REG_BRESP_ERR_CNT, value);
+      tb_check(value == env.dram.write_errors && value == rounds_done, $sformatf(
+               "BRESP_ERR_CNT %0d after %0d failing responses in %0d rounds", value,
+               env.dram.write_errors, rounds_done));
+
+      // both bounds reached, not only kept
+      $display("bound exact: latest place of a first burst of an abandoned segment %0d (bound %0d), %0d checked; earliest refill read after a failing response in F + %0d over %0d hold rounds (hold of %0d cycles)",
+               env.dram.bound_max_place, env.dram.LATE_FIRST_BURST_PLACES, env.dram.bound_checked,
+               least_gap, gap_rounds, env.dram.REFILL_HOLD_CYCLES);
+      tb_check(env.dram.bound_max_place == env.dram.LATE_FIRST_BURST_PLACES, $sformatf(
+               "no first burst of an abandoned segment came at place %0d (latest %0d)",
+               env.dram.LATE_FIRST_BURST_PLACES, env.dram.bound_max_place));
+      tb_check(least_gap == env.dram.REFILL_HOLD_CYCLES + 1, $sformatf(
+               "no refill read was first presented in F + %0d after a failing response (earliest F + %0d)",
+               env.dram.REFILL_HOLD_CYCLES + 1, least_gap));
+      env.finish_traffic();
+    endtask
+  endclass
+
   function automatic sht_test create_limits_test(string name, sht_env env);
     test_refill_many_queues refill_many_queues;
     test_sched_range_churn sched_range_churn;
+    test_bresp_bound_exact bresp_bound_exact;
     case (name)
       "refill_many_queues": begin
         refill_many_queues = new(name, env);
@@ -393,6 +637,10 @@ package sht_tb_limits_pkg;
       "sched_range_churn": begin
         sched_range_churn = new(name, env);
         return sched_range_churn;
+      end
+      "bresp_bound_exact": begin
+        bresp_bound_exact = new(name, env);
+        return bresp_bound_exact;
       end
       default: return null;
     endcase

@@ -1296,6 +1296,9 @@ package sht_tb_pkg;
     // of the spill bursts first presented after a segment's failing write
     // response, a first burst of that segment comes no later than this place
     localparam int LATE_FIRST_BURST_PLACES = 4;
+    // cycles after a failing spill write response in which no refill read of
+    // any queue is presented for the first time
+    localparam int REFILL_HOLD_CYCLES = 4;
 
     virtual sht_axi_if vif;
     virtual sht_ctl_if ctl;
@@ -1358,6 +1361,12 @@ package sht_tb_pkg;
     bit script_run;
     bit aw_held;
     longint aw_release_at = -1;
+    // ARREADY held low until cycle ar_release_at
+    bit ar_held;
+    longint ar_release_at = -1;
+    // with hold_first_bursts, AWREADY is held (aw_held) from the first cycle
+    // in which a spill burst at the start of a block is presented
+    bit hold_first_bursts;
     int fast_after = 16;
     longint fast_until = -1;
     int window_block[$];
@@ -1439,6 +1448,9 @@ package sht_tb_pkg;
     burst_t r_queue[$];
     read_seen_t recent_reads[$];
     longint spill_write_failed[$];
+    // cycles from each failing spill write response to the next first
+    // presentation of a refill read, -1 until there is one
+    int read_gap_after[$];
     block_t block_of[int];
     bit discarded[int];
     int ring_write_indices[$];
@@ -1546,6 +1558,7 @@ package sht_tb_pkg;
       r_queue.delete();
       recent_reads.delete();
       spill_write_failed.delete();
+      read_gap_after.delete();
       block_of.delete();
       foreach (partial_id[q]) begin
         partial_id[q] = -1;
@@ -2679,7 +2692,10 @@ package sht_tb_pkg;
       if (w.id < 32) begin
         write_busy[w.id] = 0;
         spill_writes_out--;
-        if (w.resp != 2'b00) spill_write_failed.push_back(cycle);
+        if (w.resp != 2'b00) begin
+          spill_write_failed.push_back(cycle);
+          read_gap_after.push_back(-1);
+        end
         if (w.resp != 2'b00 && fail_queue >= 0) note_window(w);
         if (w.block >= 0 && block_of.exists(w.block)) begin
           block_of[w.block].parts_answered++;
@@ -2758,7 +2774,11 @@ package sht_tb_pkg;
                      k.parts_answered
                      ));
           foreach (spill_write_failed[i])
-          if (ar_presented > spill_write_failed[i] && ar_presented <= spill_write_failed[i] + 3)
+          if (ar_presented > spill_write_failed[i] && read_gap_after[i] < 0)
+            read_gap_after[i] = int'(ar_presented - spill_write_failed[i]);
+          foreach (spill_write_failed[i])
+          if (ar_presented > spill_write_failed[i] &&
+              ar_presented <= spill_write_failed[i] + REFILL_HOLD_CYCLES)
             tb_error($sformatf(
                      "refill read of block %0d presented at cycle %0d, %0d cycles after a failing spill write response",
                      r.block,
@@ -2893,7 +2913,14 @@ package sht_tb_pkg;
         vif.wready  = budget >= 64.0;
 
         if (hold_read_for_error()) vif.arready = 1'b0;
+        if (ar_held && ar_release_at >= 0 && cycle >= ar_release_at) ar_held = 0;
+        if (ar_held) vif.arready = 1'b0;
         if (hold_write_for_error()) vif.awready = 1'b0;
+        if (hold_first_bursts && vif.awvalid === 1'b1 && vif.awid < 32 &&
+            (vif.awaddr - base) % 2048 == 0) begin
+          aw_held = 1;
+          aw_release_at = -1;
+        end
         if (aw_held && aw_release_at >= 0 && cycle >= aw_release_at) begin
           aw_held = 0;
           fast_until = cycle + fast_after;

@@ -244,7 +244,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Refill hangs when every read tag holds a header (test `spill_held_budget`, top, seed 3, fails) | refill keeps the tag of a block's header burst until the block's last burst is done, and this test spills on 64 queues, as many as there are read tags. From cycle 233,600 every tag holds a committed header, no queue can get a tag for its next burst, no read is outstanding and refill serves no queue again, against the Refill section's rule that refill serves every `SPILLING` or `CLOSING` queue whose segment holds written blocks. The run then reports 303 model errors, all following from the packets left in DRAM (queue 70 keeps 660 cells there); the design's counters and read releases agree with the model's until then. Seeds 1 and 2 pass. No fix was made: refill must issue a header burst only while fewer than 63 tags hold headers, or copy the header out of its tag at its commit, and the specification must state the rule. The test was also seen to pass on the design before the spill read release, so it does not show the hole it was written for; `spill_refill_mixed` with `+HOLD_PORT=4`, which compares `FREE_CELLS` with the cells counted, does |
 | Refill stops with more spilling queues than read tags (test `refill_many_queues`, top, seeds 1 to 3, fails) | with 120 queues spilling packets of 64 to 256 bytes at a `REFILL_TARGET` of 2, refill presents no read from about cycle 28,000 while about 115 queues keep some 8,400 cells in DRAM, and the test's watchdog ends the run 20,000 cycles later; 90 queues at a target of 7 stop the same way, and 66 queues are served |
 | Scheduler assertions fail after range commits (test `sched_range_churn`, top, seeds 1 to 3, fails) | with a commit every 2,000 cycles that redraws every queue range and quantum, the queue level's assertions `a_round_covers` and `a_def_write_apart` fail, first between cycles 8,981 and 16,526; the launches seen at the ports pass the testbench's range, deficit, strict precedence and share checks |
-| Test `bresp_bound_place` (top, seed 1) fails | the run reaches place 3, not the place 4 that `+EXPECT_PLACE=4` asks for, so on this state no test shows a first burst at the bound of the Errors section. A deliberate test bug on a copy of the design that marks the queue's blocks one cycle late (see the test plan) was not caught at seeds 1 to 3: it adds late first bursts at place 4 and none at place 5, so the exact bound is checked but not shown to fail |
+| Test `bresp_bound_place` (top, seed 1) fails | the run reaches place 3, not the place 4 that `+EXPECT_PLACE=4` asks for. `bresp_bound_exact` reaches place 4, by holding `AWREADY` from the first presentation of a first burst. A deliberate test bug on a copy of the design that marks the queue's blocks one cycle late (see the test plan) is not caught by either test: a first burst at place 5 needs the spill engine to issue in every cycle from F - 1 to F + 3 on an idle address path, which no test produces, so the exact bound is checked but not shown to fail. The refill-read hold one cycle shorter is caught |
 | Spill exit scan allowance | the spill unit test `exit_scan` allows 50 cycles from the clearing of a queue's exit condition to its close for a scan read made before the clear. Seed 2 on the spill engine with the registered spill read and seed 3 on the one before it were seen at 60 cycles; both pass on this state (`make test UNIT=spill TEST=exit_scan SEED=2`). The specification gives no bound, so the allowance is not one that the design is known to keep |
 | Abandons while `IRQ_STATUS.DRAM_LOST` stays set | the release of an abandon's popped cells is bounded by the cycle in which the abandon sets `STATUS.DRAM_LOST` and `IRQ_STATUS.DRAM_LOST`; when software leaves the interrupt set across abandons, a later abandon shows no edge at the ports, and a model cannot tell when its release became visible |
 | Shaper debt floor in the model | the specification stops charging a bucket more than 2^24 bytes in debt; the reference model does not, and no test reaches the floor |

@@ -267,6 +267,52 @@ queues are deep.
        lossless class e may have its launch floor at or after r + 2 and its
        first egress beat by f + 2
 
+A test whose ranges and modes change at every commit also hands the model every
+egress beat. A launch needs room in the egress window and packets start on the
+stream in launch order, so fewer than ``EG_WINDOW_BEATS`` beats of other packets
+are sent between a launch and its packet's first beat. The model therefore
+takes the beat 18 places before a first beat (two places of margin) as a
+further bound on the launch, for the checks below only. A launch in cycle L was
+selected under the configuration of cycle L - 1, and a packet is judged against
+every configuration that may have governed its launch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - ranges
+     - A packet fails when its queue was outside every range in each
+       configuration that may have governed its launch
+   * - strict precedence by configuration
+     - As strict precedence, for the packets whose launch certainly fell under
+       one configuration, with the ranges and modes of that configuration. A
+       class is backlogged while a queue of its range is, and the allowance
+       starts again in each configuration, because a commit drops every
+       candidate and held selection
+   * - deficits
+     - Every queue has one deficit D, 0 after reset and kept by a commit. D
+       never falls below 0, since a weighted queue is selected only when D
+       covers its head packet, and a quantum is added only to a queue that does
+       not cover, so D then stays below the queue's largest packet plus the
+       quantum. Strict queues and queues outside every range get no quantum and
+       are not charged, and a queue that may have emptied may have lost its
+       deficit. The weighted queues of a class that are certainly backlogged
+       through a whole configuration are passed by one pointer, so each gets r
+       or r + 1 quanta in it for a common r, less one for each of its launches
+       and one more in case the round goes on without a queue that waits for
+       its ``RELAUNCH_GAP``. The last quantum of a configuration may be the next
+       one's ``QUANTUM``. The model follows D of every queue as an interval
+       through the configurations, with each launch counted in every
+       configuration that may have governed it. A class fails when its queues
+       admit no common r, and a queue fails when no D is left for it
+
+The deficit check is weak where a class sends few packets in a configuration,
+which is the case at a commit every 2,000 cycles. On a scratch copy of the
+model that took the quantum of every third queue as a quarter of its value,
+sched_range_churn at seed 1 failed in one of 917 class configurations.
+
 Counters are compared at quiescent points, where no beat has moved on ingress
 or egress for at least 100 cycles and every MAC is empty. Every launched packet
 has then left, so a packet still held was not launched in any earlier window.
@@ -458,8 +504,8 @@ the last write beat of its block, the slave learns the block's queue only
 from that beat. It therefore keeps the refill reads of the last 20,000 cycles
 and judges those of the queue's segment when the abandon is reported, so a
 read taken in between is not missed. A refill read of any queue first
-presented in the three cycles after a failing spill write response is an
-error too. Both checks run in every top-level test, and can fail only where a
+presented in the four cycles after a failing spill write response (F + 1 to
+F + 4) is an error too. Both checks run in every top-level test, and can fail only where a
 spill write fails.
 
 After a failing write response, a late block of the abandoned segment that
@@ -606,6 +652,13 @@ that missed one copy on egress, both in bresp_stale_block at seed 1.
        ends with the failure, or 64 cycles later when no response of the
        queue is ready, so that the queue's next first burst can wait behind
        the held one and be presented after the failing response
+   * - ``ar_held``, ``ar_release_at``
+     - ``ARREADY`` low from the cycle ``ar_held`` is set until cycle
+       ``ar_release_at``
+   * - ``hold_first_bursts``
+     - ``AWREADY`` held low (``aw_held``) from the first cycle in which a
+       spill burst at the start of a block is presented, until
+       ``aw_release_at``
    * - ``keep_on_write_error``
      - a write answered with an error leaves the memory unchanged
    * - ``errors_expected``
@@ -618,7 +671,10 @@ Each line of ``dv/tests/list.txt`` is one run, a test name and a seed. A run
 prints ``PASS name`` or ``FAIL name`` with its error count, and a failure ends
 with ``$error`` so that the simulator exits with status 1. A test that made no
 check fails. Every test has a cycle watchdog (3,000,000 cycles, or
-``+TIMEOUT=N``). ``+CYCLES=N`` sets the measurement window of the line-rate
+``+TIMEOUT=N``), and a test may end the run at once with its reason, which
+counts as an error (refill_many_queues does when refill stops). An assertion
+of the design that fails also makes the simulator exit with status 1, even
+where the testbench prints ``PASS``. ``+CYCLES=N`` sets the measurement window of the line-rate
 tests, and ``+TEST=line_rate +SIZE=N`` runs one at any packet size (0 for the
 random mix). ``+SEED=N`` reseeds the testbench's random numbers.
 ``+UNICAST_ONLY`` makes a multicast test send each multicast packet as one
@@ -736,6 +792,12 @@ Features and tests
      - sched_range_commit
      - a queue moved between classes and a range cut while backlogged, shares
        and strict precedence from the commit, no launch outside the ranges
+   * - queue ranges, modes and quanta at every commit
+     - sched_range_churn
+     - a commit every 2,000 cycles that redraws every range, mode and
+       quantum, with each launch judged against the configurations that may
+       have governed it: no launch outside every range, one deficit per queue
+       kept across the commits, strict precedence, then shares on port 4
    * - strict priority
      - strict_priority, strict_priority_port, sched_mode_commit,
        sched_mode_flip, sched_range_commit
@@ -1323,6 +1385,33 @@ The results below are from the first design with the three-level scheduler.
      - passes at seeds 1 to 3, class shares 0.998 to 1.001 of their weights,
        queue shares 0.995 to 1.006, 3,388 to 3,456 launches judged against
        queue 263's precedence, no launch outside the ranges
+   * - sched_range_churn
+     - Queues 0 to 199 kept backlogged with 6 to 15 packets of 64 to 3,000
+       bytes each, pool 0 at 60,000 cells and the other pools 0, each port's
+       credit drawn from 72 to 400 beats. A commit every 2,000 cycles redraws
+       the configuration: every egress class takes a run of 0 to 4 queues,
+       with gaps of 1 to 3 queues between runs, so queues move between
+       classes and ports and some wait outside every range. ``STRICT`` (15%)
+       and ``QUANTUM`` (0 in 10%, 64 to 512 bytes in 45%, 513 to 4,096 in 45%)
+       are drawn for every queue in a range, every class and every port. The
+       egress stream is throttled in phases of two commits, with
+       ``i_eg_tready`` low in 0, 25, 50, 75 or 90% of cycles. After 40
+       commits a last configuration holds every queue, all weighted with
+       quanta of 256 to 1,024 bytes, and new packets are of 64 to 512 bytes.
+       The queues of port 4 are left to empty, which clears their deficits,
+       and are then fed again. Checks over the churn: ranges, deficits and
+       strict precedence by configuration (see Scheduler bookkeeping). Then
+       the class shares of port 4 and the queue shares of its eight classes
+       in every window of the 220,000 cycles after a warm-up of 20,000. The other
+       ports send too few bytes per child in a window to judge a share within
+       2%. ``+COMMITS=N`` sets the commits of the churn and ``+STEADY=0``
+       leaves out the share windows. Seeds 1 to 3
+     - fails at seeds 1 to 3 on the design's assertions, ``a_round_covers``
+       first at cycle 8,981 at seed 1 and ``a_def_write_apart`` at 16,526
+       and 14,478 at seeds 2 and 3. The checks at the ports pass: about
+       37,000 packets against the ranges of their launch, 893 to 917 class
+       configurations in the deficit check, 598 to 840 launches for strict
+       precedence, and every share window of port 4
    * - sched_small_quantum
      - Queue quanta of 64, 128 and 256 bytes on port 0 and class quanta of 100,
        200 and 300 bytes on port 4, with packets of 64 to 1,500 bytes. Queue
@@ -1445,6 +1534,24 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        packets filled the refill pool and its drain went through the landing
        loan one burst at a time, about 1,000 cycles per burst, so the refill
        pool was raised to 12,288
+   * - refill_many_queues
+     - more spilling queues than refill tags. 120 lossy queues of ports 0 to
+       3, 30 per port spread over the classes, have spill enabled with
+       ``SPILL_TH`` 40, ``SPILL_EXIT`` 20, ``REFILL_TARGET`` 2 and
+       ``DRAM_WEIGHT`` 1. ``POOL_SIZE[0]`` is 40,000 and the other pools 0, and
+       the DRAM answers in 100 to 400 cycles. Each queue receives 50 packets
+       of 64 to 256 bytes, in rounds over the queues in random order, while
+       the egress stream runs, so every queue spills and more queues hold
+       written blocks at once than there are read tags (64). The test waits
+       until every written block has been read back and then drains. A
+       watchdog ends the run when no refill read is presented for 20,000
+       cycles while written blocks wait in DRAM and no read is outstanding,
+       and prints the queues that are not ``NORMAL`` or hold cells in DRAM
+       with their ``QSTAT_DRAM``. With more than 64 queues the test also
+       fails when no more than 64 held written blocks at once.
+       ``+QUEUES=N`` (1 to 252) and ``+REFILL_TARGET=N`` change the load, and
+       the list runs 66 queues and 90 queues with a target of 7 beside the
+       default at seeds 1 to 3
    * - line_rate_64_spill, line_rate_65_spill, line_rate_66_spill
      - the load of line_rate_64, 65 or 66 on ports 0 to 4 with limits of 8,000
        cells, and packets of the same size at 30 Gb/s (``+LOSSY_GBPS=N``) to
@@ -1547,7 +1654,7 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        in DRAM, ``REFILL_POOL_USED`` is 0, ``STATUS.DRAM_LOST`` is clear and
        ``BRESP_ERR_CNT`` is 9. The slave's abandon checks (no refill read of
        the queue first presented after the failing response, none of any
-       queue in the three cycles after it), the AXI assertion that a
+       queue in the four cycles after it), the AXI assertion that a
        presented read stays presented, the model's count of lost copies and
        the end-of-test conservation judge the rest. ``+ROUNDS=N`` sets
        the number of rounds and ``+FLOOD=N`` floods N more cycles after them
@@ -1580,6 +1687,25 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        ``BRESP_ERR_CNT`` is 12. The slave's placement of late blocks and its
        checks judge the rest, and the test prints the late blocks of each
        kind. ``+ROUNDS=N`` sets the number of rounds
+   * - bresp_bound_exact
+     - each bound that follows a failing spill write response in cycle F,
+       reached exactly. Queue 256 spills packets of 1,500 to 9,216 bytes at
+       150 Gb/s, and queue 0 spills and is refilled at 40 Gb/s into its 25G
+       port. 16 place rounds hold every write response and hold ``AWREADY``
+       low from the first presentation of a first burst (``hold_first_bursts``)
+       for 1,500 cycles, so the address path fills and blocks are staged
+       behind it, then fail the oldest outstanding burst of queue 256 in F
+       and raise ``AWREADY`` in F - 2 to F + 1, in turn. 16 hold rounds hold
+       the write responses and hold ``ARREADY`` low while a refill read of
+       queue 0 is presented, fail the oldest burst of queue 256 in F and raise
+       ``ARREADY`` in F + 1 to F + 6, in turn, so that the next refill read
+       is presented as early as the hold allows. Each round must end in one
+       abandon with ``IRQ_STATUS.DRAM_LOST``. The slave's checks judge the
+       bounds (no first burst of an abandoned segment past place 4, no
+       refill read first presented in F + 1 to F + 4, none of the failing
+       queue after F), and the test fails unless a first burst of an
+       abandoned segment came at place 4 and a refill read was first
+       presented in F + 5. ``+ROUNDS=N`` sets the rounds of each kind
    * - header_read_error
      - three refill bursts with one failed data beat each count 3 in
        ``RRESP_ERR_CNT``, and every packet with a cell in a failed beat leaves
@@ -1691,7 +1817,7 @@ Port rules checked in every test
 * A block is read only after its four write responses have returned, never
   after a failed write, and never after its segment was abandoned. Its bursts
   are read in order, and burst 0 may be read once more, under the same tag,
-  after a failed header. No refill read is first presented in the three cycles
+  after a failed header. No refill read is first presented in the four cycles
   after a failing spill write response.
 * At the end of a test with a DRAM region, ``DRAM_FREE_BLOCKS`` plus the blocks
   counted in ``DRAM_LOST_BLOCKS`` equals the region's data blocks, and every
@@ -2041,20 +2167,24 @@ simulator.
      - failed: the release changed before it was taken and the abandon had 10
        cells read and not released, at cycle 2,997
 
-The bound on a late first burst of an abandoned segment (its place among the
-spill bursts presented after the failing response, at most the fourth) was
-tried against a deliberate test bug in the spill engine, applied to a scratch
-copy of the sources under ``build/`` with the top-level testbench that checks
-the place, and run as ``bresp_bound_place`` at the seeds below. The bug marks
-the blocks of a failing write's queue one cycle late, so a first burst may
-still be issued in the third cycle after the response. The check did not fail
-on it: every seed reached place 4, the bug added late first bursts at place
-4, and none came at place 5, which needs the spill engine
-to issue in every cycle from the one before the response to the third after
-it, on an idle address path. The same copy without the bug failed at
-each of these seeds, on the count of abandoned segments read at
-``IRQ_STATUS.DRAM_LOST``, which the testbench updates only when the failing
-block has been written whole.
+Two bounds follow a failing spill write response in cycle F: a first burst
+of a block of the abandoned segment comes no later than the fourth place among
+the spill bursts first presented after F, and no refill read is first
+presented in F + 1 to F + 4. Both are checked exactly by the slave, and
+bresp_bound_exact reaches each of them on this design: place 4 and a refill
+read first presented in F + 5, at seeds 1 to 3. The table below lists the
+deliberate test bugs tried against these checks. Each was applied to a scratch
+copy of the sources under ``build/``, with the top-level testbench of the same
+state. The hold one cycle shorter is caught, by the check of the four cycles
+after F. The blocks marked one cycle late are not caught: a first burst at
+place 5 needs the spill engine to issue in every cycle from F - 1 to F + 3 on
+an idle address path, with two blocks of the queue ready to write within three
+cycles. Holding ``AWREADY`` from a first burst fills the address path instead,
+so the next first burst of the queue stays at place 4. Holding every write
+response until no write ID was free, and freeing one per cycle around F,
+released the four bursts of one block and no second block within 30 cycles, so
+its late first bursts stayed at place 1 (bresp_bound_exact in an earlier form,
+16 rounds at seed 1).
 
 .. list-table:: Deliberate test bugs of the late first burst bound
    :header-rows: 1
@@ -2083,6 +2213,34 @@ block has been written whole.
      - not caught: the run passes, with three late first bursts at place 4
        against one (without the bug the run fails at cycle 75,828 on the
        abandoned-segment count)
+   * - the same
+     - the same
+     - ``bresp_bound_exact`` seeds 1 and 2
+     - not caught: both runs pass, latest place 4 (9 and 10 late first bursts
+       of abandoned segments checked), as without the bug
+   * - ``localparam int unsigned WR_ERR_LAT = 4;`` becomes
+       ``localparam int unsigned WR_ERR_LAT = 3;`` (the refill-read hold one
+       cycle shorter)
+     - ``rtl/dram/sht_dram_arb.sv`` line 101
+     - ``bresp_bound_exact`` seed 1
+     - caught at cycle 28,898: a refill read first presented 4 cycles after a
+       failing spill write response; six such reads in the run, and no read
+       in F + 5 (earliest F + 4)
+   * - the same
+     - the same
+     - ``bresp_bound_exact`` seed 2
+     - caught at cycle 38,443, the same check
+   * - the same
+     - the same
+     - ``bresp_refill_window`` seed 1
+     - caught at cycle 18,895: a refill read first presented 4 cycles after
+       a failing spill write response, which was also a read of the
+       abandoned segment after its abandon
+   * - the same
+     - the same
+     - ``bresp_refill_window`` seed 2
+     - caught at cycle 40,890: a refill read first presented in F + 4, which
+       the former check of three cycles after F did not cover
 
 Coverage
 --------

@@ -40,7 +40,8 @@ one 575 MHz clock, and the reference flow is ASAP7.
 - Multicast replication to up to seven queues per group (256 groups): a packet of c copies takes c
   decision slots, with the group-table read and copy setup overlapped with the packet ahead, cells
   stored once with a reference count, the ingress class charged once per packet and released by the
-  last copy to leave, copies on spilling queues sent to DRAM from the shared cells, and lossless copies
+  last copy to leave through a copies-left table that takes a packet's set and a copy's count-down in
+  every cycle, copies on spilling queues sent to DRAM from the shared cells, and lossless copies
   kept on chip.
 - Admission with one decision per cycle: descriptor reserve, per-queue minimum guarantees, four service
   pools, static and dynamic thresholds, PFC headroom with XOFF/XON hysteresis (headroom released
@@ -55,7 +56,8 @@ one 575 MHz clock, and the reference flow is ASAP7.
   reads its cells, one read release per block, so a packet split across blocks stays inside the
   buffer budget. The spill engine keeps several popped packets of a turn in flight, continues a
   turn into the next block of its queue on a further grant, and writes 2 KB
-  blocks as four 512-byte bursts with up to 32 writes in flight, refill keeps 64 reads in flight,
+  blocks as four 512-byte bursts with up to 32 writes in flight, refill keeps 64 reads in flight for any number of spilling queues (a header's tag is freed at its own
+  commit),
   reorders them in the cell buffer and commits in order, the block manager keeps its free list in DRAM
   behind two 1,024-entry caches, and the arbiter shares DRAM among queues by weight. Re-spill while
   refill is in flight, closing on a lossless class at the pop, COMMIT_DONE waiting on DRAM cells of
@@ -143,8 +145,8 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 
 | Unit laid out | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|
-| `mcast` | 7,601 | 1,032 | +290.2 / +474.9 | +56.8 / +19.9 | 0 | equal |
-| `mcast_count` | 4,005 | 9,673 | +326.2 / +498.0 | +76.6 / +27.5 | 0 | equal |
+| `mcast` (four queue number copies, as in the top) | 7,626 | 1,039 | +292.9 / +476.5 | +59.7 / +21.2 | 0 | equal |
+| `mcast_count` | 8,667 | 17,006 | +128.8 / +414.7 | +75.1 / +17.2 | 0 | equal |
 | `deq` | 29,429 | 3,978 | +193.5 / +424.3 | +33.3 / +6.7 | 0 | equal |
 | `cellbuf` (8 banks of 512 rows) | 104,786 | 113,242 | +20.1 / +510.6 | +49.7 / +12.0 | 0 | equal |
 | `stats` | 13,551 | 17,725 | +257.6 / +714.7 | +41.3 / +9.8 | 0 | equal |
@@ -167,10 +169,11 @@ scheduler and the queue manager are laid out at full size. Units with macros are
 columns, and the cell buffer in macro rows, by `syn/macro_columns.tcl`, with every macro in R0 and its
 pins off the M3 and M5 tracks. The corner report reads the worst path of every path group, paths between
 ports among them, and gives the ports' virtual clock the span of each corner's own clock tree (see the
-microarchitecture document, Constraints). Each row is of a layout made on a state that differs from this
-one only in other units or in lines that synthesis does not change, and its routed netlist was read
-again against the sources of this state by `make pnr-recheck` (corner report and equivalence), except
-the `spill` row. The spill engine was laid out with its registered spill read but before its read
+microarchitecture document, Constraints). The `mcast` and `mcast_count` rows were laid out on the sources of this state. The `admit`, `regs`,
+`refill` and `sched` rows are of the sources before their last change (see the known issues). The
+other rows are of layouts made on a state that differs from this one only in other units or in lines
+that synthesis does not change, and their routed netlists were read again against those sources by
+`make pnr-recheck` (corner report and equivalence), except the `spill` row. The spill engine was laid out with its registered spill read but before its read
 release, and its routed netlist is not equal to this state, which adds the release ports (the recheck
 stops at the unmatched port `o_rel_valid`); the spill engine of this state was not laid out. The
 `qm` row has no figures: both runs at full size stopped before routing (see the known issues). The
@@ -241,10 +244,12 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | `make pnr` fails | units are laid out one at a time, and ten pass every check. `sched` at its full 1,024 queues routes with no DRC violation and is proved equal, but misses WC setup by 131.0 ps on a class shaper's bucket update (`u_class.g_class_shaper[29].u_shaper.level_r[1]`), which synthesis still builds as one 42-bit carry chain; the scheduler before its registered credits, fits and charges missed by 201.6 ps at the same size. `spill`, at 35% core utilization with its ports on the top and bottom edges, routed with no DRC violation and was proved equal on the state before its read release, but missed WC setup by 60.9 ps, from `i_sp_grant_qid` to `u_turn.aborting_r` and from port `i_occ_rd_ready` to port `o_qcfg_rd_valid`; the two runs of the state before, at 45%, ended with 1,508 router DRC violations, and a third was stopped by the host in global route, whose report showed 15,962 tracks of overflow over the middle macro columns. The spill engine of this state, with its read release, was not laid out. `regs` meets setup (+50.3 ps) but misses hold by 16.3 ps (WC) and 14.7 ps (BC) on the wire from `i_cnt_rd_onchip` to `o_stats_rd_restart`, with a 20 ps hold margin that did not help; its first run missed setup by 20.4 ps and BC hold by 1.0 ps. `qm` at its full 65,536 descriptors (1,207 register-file macros) did not complete: at 35% utilization the core is 994,336 um2 in 44 macro columns, placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host stopped the run 8 minutes into the clock tree; at 55% the columns leave channels of 6.6 um, under the 10 um minimum, and the floorplan stops. Two or more attempts were made at each. No release is stated |
 | Synthesis timing | the full-size layout estimate misses 1.739 ns by 64 ps (`make synth`): the cell buffer's free lists (-63.7 ps), admission's applied release to the class DRAM counters (-60.2 ps) and `i_in_tuser` to the ingress beat RAM (-12.6 ps). The scheduler's own run of the same sources missed by 50 ps on its class shaper sign through the port search to the launch queue number, where the port deficit compare and the held class's pause and PIR terms still head the port search (design review S3). Estimates of one state differ by some tens of ps between runs |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
-| Refill hangs when every read tag holds a header (test `spill_held_budget`, top, seed 3, fails) | refill keeps the tag of a block's header burst until the block's last burst is done, and this test spills on 64 queues, as many as there are read tags. From cycle 233,600 every tag holds a committed header, no queue can get a tag for its next burst, no read is outstanding and refill serves no queue again, against the Refill section's rule that refill serves every `SPILLING` or `CLOSING` queue whose segment holds written blocks. The run then reports 303 model errors, all following from the packets left in DRAM (queue 70 keeps 660 cells there); the design's counters and read releases agree with the model's until then. Seeds 1 and 2 pass. No fix was made: refill must issue a header burst only while fewer than 63 tags hold headers, or copy the header out of its tag at its commit, and the specification must state the rule. The test was also seen to pass on the design before the spill read release, so it does not show the hole it was written for; `spill_refill_mixed` with `+HOLD_PORT=4`, which compares `FREE_CELLS` with the cells counted, does |
-| Refill stops with more spilling queues than read tags (test `refill_many_queues`, top, seeds 1 to 3, fails) | with 120 queues spilling packets of 64 to 256 bytes at a `REFILL_TARGET` of 2, refill presents no read from about cycle 28,000 while about 115 queues keep some 8,400 cells in DRAM, and the test's watchdog ends the run 20,000 cycles later; 90 queues at a target of 7 stop the same way, and 66 queues are served |
-| Scheduler assertions fail after range commits (test `sched_range_churn`, top, seeds 1 to 3, fails) | with a commit every 2,000 cycles that redraws every queue range and quantum, the queue level's assertions `a_round_covers` and `a_def_write_apart` fail, first between cycles 8,981 and 16,526; the launches seen at the ports pass the testbench's range, deficit, strict precedence and share checks |
 | Test `bresp_bound_place` (top, seed 1) fails | the run reaches place 3, not the place 4 that `+EXPECT_PLACE=4` asks for. `bresp_bound_exact` reaches place 4, by holding `AWREADY` from the first presentation of a first burst. A deliberate test bug on a copy of the design that marks the queue's blocks one cycle late (see the test plan) is not caught by either test: a first burst at place 5 needs the spill engine to issue in every cycle from F - 1 to F + 3 on an idle address path, which no test produces, so the exact bound is checked but not shown to fail. The refill-read hold one cycle shorter is caught |
+| Layouts of the mended units not made again | admission (decision-cycle configuration registers), the register block (reset gates on `o_irq`, `o_apb_pready` and `o_apb_pslverr`), refill (per-queue header copy, 46 more register-file macros), the scheduler (one deficit per queue across a commit) and the spill engine's exit check changed after their rows in the layout table were made, so those rows are of the sources before the change and `make pnr` and `make pnr-recheck` were not run on them. Only `mcast` (at the top's four queue number copies) and `mcast_count` (with the table of copies counted down) were laid out on the present sources. The scheduler's own synthesis estimate moved from -84.6 to -105.8 ps on a class shaper path that the change does not touch. The block's macro totals in the synthesis row and the microarchitecture document predate the new refill and copies-left RAMs (a synthesis of the merged refill state counted 2,223 register-file macros) |
+| Mutant 96 (scheduler) waived | the fault cuts a dequeue event's queue number to 9 bits before the range compare of the queue level. It survives the scheduler's `random`, `queues_1024`, `queues_1024_spread` and `range_commit` tests at seed 1, no test that shows it was found, and it is not proved equivalent |
+| Scheduler commit paths not shown to be needed by a test | in trials on copies of the scheduler, removing the forwarding of a deficit write that lands in the cycle of its read, the visit hold after a commit or the current-slot gate of the catch still passed `range_commit`, and a slot that keeps its quantum across a commit failed it at one seed of three. The hold's length is reported by the unit test, not asserted, because it depends on the queue manager's event latency |
+| Early TLAST corrections of multicast copies | they wait on admission's release port for corrections, which is not ready in a cycle with a launch release, so multicast packets that end early can still hold replication at a full launch rate. Found by reading the RTL; no test offers that traffic |
+| Late DRAM block bound not shown to fail | `bresp_bound_exact` reaches place 4 and catches a refill-read hold one cycle shorter, but a deliberate test bug that marks the blocks of a failing write's queue one cycle late is not caught, because place 5 needs the spill engine to issue a first burst in every cycle from F - 1 to F + 3 on an idle address path, which no test produces |
 | Spill exit scan allowance | the spill unit test `exit_scan` allows 50 cycles from the clearing of a queue's exit condition to its close for a scan read made before the clear. Seed 2 on the spill engine with the registered spill read and seed 3 on the one before it were seen at 60 cycles; both pass on this state (`make test UNIT=spill TEST=exit_scan SEED=2`). The specification gives no bound, so the allowance is not one that the design is known to keep |
 | Abandons while `IRQ_STATUS.DRAM_LOST` stays set | the release of an abandon's popped cells is bounded by the cycle in which the abandon sets `STATUS.DRAM_LOST` and `IRQ_STATUS.DRAM_LOST`; when software leaves the interrupt set across abandons, a later abandon shows no edge at the ports, and a model cannot tell when its release became visible |
 | Shaper debt floor in the model | the specification stops charging a bucket more than 2^24 bytes in debt; the reference model does not, and no test reaches the floor |

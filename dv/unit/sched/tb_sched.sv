@@ -1389,7 +1389,11 @@ module tb_sched
           hit = 1'b1;
           kept_valid[i] = 1'b1;
           for (int j = 0; j < count; j++) begin
-            merge_values(kept[i][j], (j == i) ? covering : walk[j]);
+            if (j == i) begin
+              merge_values(kept[i][j], covering);
+            end else begin
+              merge_values(kept[i][j], walk[j]);
+            end
           end
         end
         if (short_of.size() == 0) begin

@@ -107,6 +107,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Dynamic-threshold settling | within 1% of the pool | every point settles within its tolerance | `make test UNIT=top TEST=dt_settle` |
 | Multicast packet rate, 64 bytes | the specification's budget, one packet per c decision cycles | 82.18 Mpps with 7 copies (575.2 million copies per second), 143.80 with 4, 287.50 with 2, 575.00 with 1 | `make test UNIT=top TEST=mcast_rate` |
 | Multicast egress, 64-byte copies | 200 Gb/s | 200.00 Gb/s with groups of one, 199.81 with groups of two, 199.77 with groups of seven | `make test UNIT=top TEST=mcast_rate` |
+| Multicast packet rate, 64 bytes, copies launched while packets arrive, every queue in a class range | one packet per c cycles | 1.997, 2.995 and 6.985 cycles per packet for 2, 3 and 7 copies | `make test UNIT=top TEST=mcast_rate_launch` |
 | DWRR queue shares | within 2% in every 200,000-cycle window | 0.9913 to 1.0100 of weight | `make test UNIT=top TEST=dwrr_shares` |
 | DWRR queue shares, 1,024 queues backlogged | within 2% in every window | 0.9871 to 1.0128 of weight, seeds 1 and 2 | `make test UNIT=top TEST=sched_1024_queues` |
 | DWRR port shares, egress throttled, 1:2:4:8 and 3:1 | within 2% in every window | 0.9977 to 1.0032 of weight over both weight sets, seeds 1 to 3 | `make test UNIT=top TEST=dwrr_shares_port` |
@@ -114,8 +115,9 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Port CIR and PIR, class CIR and PIR, egress throttled | within 1% | port CIR 0.9974 to 1.0058, port PIR 0.9982 to 1.0027, class CIR 0.9989 to 1.0017, class PIR 0.9994 to 1.0007 of the rate, seeds 1 to 3 | `make test UNIT=top TEST=shaper_rates` |
 | Queue STRICT and QUANTUM at a commit | from the next cycle | strict precedence and DWRR shares judged from the commit, seeds 1 and 2 | `make test UNIT=top TEST=sched_mode_flip` |
 | Queue ranges (QBASE, QCOUNT) moved at a commit with queues backlogged | shares within 2% in every window, strict precedence and ranges from the cycle after the commit | class shares 0.9982 to 1.0012, queue shares 0.9953 to 1.0056 of weight, 3,388 to 3,456 launches judged against the moved strict queue, no launch of the queues cut from a range, seeds 1 to 3 | `make test UNIT=top TEST=sched_range_commit` |
+| Commits every 2,000 cycles that redraw every queue range, STRICT and QUANTUM, 200 backlogged queues | one deficit per queue, launches as the model allows | passes, no assertion fails, seeds 1 to 3 | `make test UNIT=top TEST=sched_range_churn` |
 | Pause gating | no launch from 2 cycles after pause | 0 late launches | `make test UNIT=top TEST=pause_gating` |
-| Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.4 bytes per cycle, 99.8% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
+| Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100.0% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
 | Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 34.2 bytes per cycle, 77.0% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
 | Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.322 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
 | Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.610 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
@@ -131,6 +133,10 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; 12 late blocks at seeds 1 and 2 and 13 at seed 3, all of the next segment but one at seed 3, of the abandoned segment, and none undecided | `make test UNIT=top TEST=bresp_late_block SEED=3` |
 | Incast, then four 25 Gb/s queues at 24 Gb/s (18 Gb/s at seed 2) | every queue `NORMAL`, DRAM quiet and no drop 300,000 cycles after the incast | passes at seeds 1, 2 and 4, and at seed 1 with the DRAM model at 225 Gb/s | `make test UNIT=top TEST=incast_then_steady SEED=1` |
 | No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
+| Late first burst and refill-read hold after a failing spill write, reached exactly | place 4 at most, no refill read first presented in the four cycles after the response | latest place 4 over 7 late first bursts, earliest refill read at F + 5 over 16 hold rounds, seed 1 | `make test UNIT=top TEST=bresp_bound_exact` |
+| Refill with more spilling queues than read tags (120 queues, `REFILL_TARGET` 2) | every spilled packet refilled and sent | passes at seeds 1 to 3 and with 90 queues at a target of 7 | `make test UNIT=top TEST=refill_many_queues` |
+| Outputs in every reset cycle, from random and unknown start states | low | passes, six runs | `make test UNIT=top TEST=reset_outputs` |
+| Decisions in the cycles around a COMMIT | old configuration up to the commit's cycle, new from the next | passes for every field, seeds 1 to 3 | `make test UNIT=top TEST=commit_decision_cycle` |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 367 cycles over 23 failing writes, seed 1 (the abandon now reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
 | Line and branch coverage of `rtl/` | 90% | 99.1% of lines, 93.4% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
@@ -154,10 +160,10 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | `dram_arb` | 42,716 | 5,330 | +151.0 / +453.8 | +42.9 / +9.4 | 0 | equal |
 | `refill` | 140,106 | 31,442 | +41.5 / +392.4 | +68.7 / +11.8 | 0 | equal |
 | `dram_blk` (caches of 256) | 10,898 | 4,133 | +209.6 / +477.2 | +68.1 / +11.6 | 0 | equal |
-| `admit` | 67,695 | 17,706 | +88.5 / +423.8 | +55.4 / +18.2 | 0 | equal |
+| `admit` | 70,656 | 17,947 | +86.2 / +426.8 | +45.0 / +12.2 | 0 | equal |
 | `sched` (1,024 queues) | 409,019 | 49,680 | -131.0 / +508.9 | +22.9 / +12.0 | 0 | equal |
-| `spill` (before its read release) | 187,773 | 35,754 | -60.9 / +387.4 | +18.8 / +6.3 | 0 | equal to that state only |
-| `regs` | 203,678 | 85,612 | +50.3 / +405.1 | -16.3 / -14.7 | 0 | equal |
+| `spill` | 195,116 | 36,437 | -18.2 / +407.5 | +32.1 / +6.9 | 0 | equal |
+| `regs` | 201,252 | 85,088 | +36.1 / +386.0 | +41.9 / -11.8 | 0 | equal |
 | `qm` (65,536 descriptors) | | | not reached | not reached | not reached | not run |
 
 The synthesis figure is the tool's estimate with wires, clock tree and port buffers, on this state.
@@ -169,8 +175,8 @@ scheduler and the queue manager are laid out at full size. Units with macros are
 columns, and the cell buffer in macro rows, by `syn/macro_columns.tcl`, with every macro in R0 and its
 pins off the M3 and M5 tracks. The corner report reads the worst path of every path group, paths between
 ports among them, and gives the ports' virtual clock the span of each corner's own clock tree (see the
-microarchitecture document, Constraints). The `mcast` and `mcast_count` rows were laid out on the sources of this state. The `admit`, `regs`,
-`refill` and `sched` rows are of the sources before their last change (see the known issues). The
+microarchitecture document, Constraints). The `mcast`, `mcast_count`, `admit`, `regs` and `spill` rows were laid out on the sources of this
+state. The `refill` and `sched` rows are of the sources before their last change (see the known issues). The
 other rows are of layouts made on a state that differs from this one only in other units or in lines
 that synthesis does not change, and their routed netlists were read again against those sources by
 `make pnr-recheck` (corner report and equivalence), except the `spill` row. The spill engine was laid out with its registered spill read but before its read
@@ -241,15 +247,16 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 
 | Item | Reason |
 |---|---|
-| `make pnr` fails | units are laid out one at a time, and ten pass every check. `sched` at its full 1,024 queues routes with no DRC violation and is proved equal, but misses WC setup by 131.0 ps on a class shaper's bucket update (`u_class.g_class_shaper[29].u_shaper.level_r[1]`), which synthesis still builds as one 42-bit carry chain; the scheduler before its registered credits, fits and charges missed by 201.6 ps at the same size. `spill`, at 35% core utilization with its ports on the top and bottom edges, routed with no DRC violation and was proved equal on the state before its read release, but missed WC setup by 60.9 ps, from `i_sp_grant_qid` to `u_turn.aborting_r` and from port `i_occ_rd_ready` to port `o_qcfg_rd_valid`; the two runs of the state before, at 45%, ended with 1,508 router DRC violations, and a third was stopped by the host in global route, whose report showed 15,962 tracks of overflow over the middle macro columns. The spill engine of this state, with its read release, was not laid out. `regs` meets setup (+50.3 ps) but misses hold by 16.3 ps (WC) and 14.7 ps (BC) on the wire from `i_cnt_rd_onchip` to `o_stats_rd_restart`, with a 20 ps hold margin that did not help; its first run missed setup by 20.4 ps and BC hold by 1.0 ps. `qm` at its full 65,536 descriptors (1,207 register-file macros) did not complete: at 35% utilization the core is 994,336 um2 in 44 macro columns, placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host stopped the run 8 minutes into the clock tree; at 55% the columns leave channels of 6.6 um, under the 10 um minimum, and the floorplan stops. Two or more attempts were made at each. No release is stated |
+| `make pnr` fails | units are laid out one at a time, and ten pass every check (for `regs` and `spill` on this state see the row on the layouts of the mended units; the figures below are of their earlier layouts). `sched` at its full 1,024 queues routes with no DRC violation and is proved equal, but misses WC setup by 131.0 ps on a class shaper's bucket update (`u_class.g_class_shaper[29].u_shaper.level_r[1]`), which synthesis still builds as one 42-bit carry chain; the scheduler before its registered credits, fits and charges missed by 201.6 ps at the same size. `spill`, at 35% core utilization with its ports on the top and bottom edges, routed with no DRC violation and was proved equal on the state before its read release, but missed WC setup by 60.9 ps, from `i_sp_grant_qid` to `u_turn.aborting_r` and from port `i_occ_rd_ready` to port `o_qcfg_rd_valid`; the two runs of the state before, at 45%, ended with 1,508 router DRC violations, and a third was stopped by the host in global route, whose report showed 15,962 tracks of overflow over the middle macro columns. The spill engine of this state, with its read release, was not laid out. `regs` meets setup (+50.3 ps) but misses hold by 16.3 ps (WC) and 14.7 ps (BC) on the wire from `i_cnt_rd_onchip` to `o_stats_rd_restart`, with a 20 ps hold margin that did not help; its first run missed setup by 20.4 ps and BC hold by 1.0 ps. `qm` at its full 65,536 descriptors (1,207 register-file macros) did not complete: at 35% utilization the core is 994,336 um2 in 44 macro columns, placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host stopped the run 8 minutes into the clock tree; at 55% the columns leave channels of 6.6 um, under the 10 um minimum, and the floorplan stops. Two or more attempts were made at each. No release is stated |
 | Synthesis timing | the full-size layout estimate misses 1.739 ns by 64 ps (`make synth`): the cell buffer's free lists (-63.7 ps), admission's applied release to the class DRAM counters (-60.2 ps) and `i_in_tuser` to the ingress beat RAM (-12.6 ps). The scheduler's own run of the same sources missed by 50 ps on its class shaper sign through the port search to the launch queue number, where the port deficit compare and the held class's pause and PIR terms still head the port search (design review S3). Estimates of one state differ by some tens of ps between runs |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
 | Test `bresp_bound_place` (top, seed 1) fails | the run reaches place 3, not the place 4 that `+EXPECT_PLACE=4` asks for. `bresp_bound_exact` reaches place 4, by holding `AWREADY` from the first presentation of a first burst. A deliberate test bug on a copy of the design that marks the queue's blocks one cycle late (see the test plan) is not caught by either test: a first burst at place 5 needs the spill engine to issue in every cycle from F - 1 to F + 3 on an idle address path, which no test produces, so the exact bound is checked but not shown to fail. The refill-read hold one cycle shorter is caught |
-| Layouts of the mended units not made again | admission (decision-cycle configuration registers), the register block (reset gates on `o_irq`, `o_apb_pready` and `o_apb_pslverr`), refill (per-queue header copy, 46 more register-file macros), the scheduler (one deficit per queue across a commit) and the spill engine's exit check changed after their rows in the layout table were made, so those rows are of the sources before the change and `make pnr` and `make pnr-recheck` were not run on them. Only `mcast` (at the top's four queue number copies) and `mcast_count` (with the table of copies counted down) were laid out on the present sources. The scheduler's own synthesis estimate moved from -84.6 to -105.8 ps on a class shaper path that the change does not touch. The block's macro totals in the synthesis row and the microarchitecture document predate the new refill and copies-left RAMs (a synthesis of the merged refill state counted 2,223 register-file macros) |
+| Layouts of the mended units | `admit`, `regs`, `spill`, `mcast` and `mcast_count` were laid out again on this state's sources (before the last merge of refill, which changes none of them). `admit`, `mcast` and `mcast_count` pass every check. `regs` meets setup but misses BC hold by 11.8 ps on register-to-macro write data in a table (`g_row[1].g_col[1].u_macro/wdata_in[27]`), and `spill`, on its first layout with the read release, routes clean and is proved equal but misses WC setup by 18.2 ps from port `i_sp_grant_qid[0]` to `u_flags.abandon_want_r[811]`. `refill` (per-queue header copy, 46 more register-file macros) and `sched` (one deficit per queue across a commit) were not laid out again, so their rows are of the sources before the change. The scheduler's own synthesis estimate moved from -84.6 to -105.8 ps on a class shaper path that the change does not touch. The block's macro totals in the synthesis row and the microarchitecture document predate the new refill and copies-left RAMs (a synthesis of the merged refill state counted 2,223 register-file macros) |
 | Mutant 96 (scheduler) waived | the fault cuts a dequeue event's queue number to 9 bits before the range compare of the queue level. It survives the scheduler's `random`, `queues_1024`, `queues_1024_spread` and `range_commit` tests at seed 1, no test that shows it was found, and it is not proved equivalent |
 | Scheduler commit paths not shown to be needed by a test | in trials on copies of the scheduler, removing the forwarding of a deficit write that lands in the cycle of its read, the visit hold after a commit or the current-slot gate of the catch still passed `range_commit`, and a slot that keeps its quantum across a commit failed it at one seed of three. The hold's length is reported by the unit test, not asserted, because it depends on the queue manager's event latency |
 | Early TLAST corrections of multicast copies | they wait on admission's release port for corrections, which is not ready in a cycle with a launch release, so multicast packets that end early can still hold replication at a full launch rate. Found by reading the RTL; no test offers that traffic |
 | Late DRAM block bound not shown to fail | `bresp_bound_exact` reaches place 4 and catches a refill-read hold one cycle shorter, but a deliberate test bug that marks the blocks of a failing write's queue one cycle late is not caught, because place 5 needs the spill engine to issue a first burst in every cycle from F - 1 to F + 3 on an idle address path, which no test produces |
+| Test `refill_many_queues` (top, seed 4, 66 queues) fails | three copies of queue 136, decided at cycles 13,607, 13,760 and 13,799, are dropped where the model admits them (6 model errors). The cause, in the design or the model, was not found. Seeds 1 to 3 with 120 queues and seed 1 with 90 queues pass |
 | Spill exit scan allowance | the spill unit test `exit_scan` allows 50 cycles from the clearing of a queue's exit condition to its close for a scan read made before the clear. Seed 2 on the spill engine with the registered spill read and seed 3 on the one before it were seen at 60 cycles; both pass on this state (`make test UNIT=spill TEST=exit_scan SEED=2`). The specification gives no bound, so the allowance is not one that the design is known to keep |
 | Abandons while `IRQ_STATUS.DRAM_LOST` stays set | the release of an abandon's popped cells is bounded by the cycle in which the abandon sets `STATUS.DRAM_LOST` and `IRQ_STATUS.DRAM_LOST`; when software leaves the interrupt set across abandons, a later abandon shows no edge at the ports, and a model cannot tell when its release became visible |
 | Shaper debt floor in the model | the specification stops charging a bucket more than 2^24 bytes in debt; the reference model does not, and no test reaches the floor |

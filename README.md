@@ -139,8 +139,8 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Decisions in the cycles around a COMMIT | old configuration up to the commit's cycle, new from the next | passes for every field, seeds 1 to 3 | `make test UNIT=top TEST=commit_decision_cycle` |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 367 cycles over 23 failing writes, seed 1 (the abandon now reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
-| Line and branch coverage of `rtl/` | 90% | 99.1% of lines, 93.4% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
-| Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 66 killed, 9 proved equivalent with eqy, 1 waived (row 4), 0 survived | `make mutants` |
+| Line and branch coverage of `rtl/` | 90% | 99.10% of lines, 93.06% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
+| Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 65 killed, 9 proved equivalent with eqy, 2 waived (rows 4 and 96), 0 survived | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` (caches of 256) and `admit` pass every check; `sched` at its full 1,024 queues routes with no DRC violation and is proved equal but misses WC setup by 131.0 ps, `spill` did the same on the state before its read release with -60.9 ps and was not laid out on this state, `regs` meets setup but misses hold by 16.3 ps (WC) and 14.7 ps (BC), and `qm` at its full 65,536 descriptors does not complete (see the table below and the known issues) | `make pnr` |
@@ -207,9 +207,10 @@ stated: `make pnr` does not pass (see the known issues).
 | `make model` | the Murphi models of the migration protocol and the queue manager pipeline (needs rumur) |
 
 A full run of `.ci/run` (lint, elaboration, the regression, mutants, proofs and coverage, with lint,
-elaboration and the proofs beside the regression) took 33 minutes on the 8-core build machine, from a
-clean clone with an empty `HOME`: lint 143 s, elaboration 5 s, the regression 1,368 s with the proofs
-(1,375 s) beside it, mutants 218 s and coverage 408 s. It prints the time of each step. The regression starts its longest runs
+elaboration and the proofs beside the regression) took 28 minutes on the 8-core build machine, from a
+clean clone with an empty `HOME`: lint 144 s, elaboration 4 s, the regression 1,151 s with the proofs
+(1,022 s) beside it, mutants 165 s and coverage 372 s, "491 passed, 0 failed" with 4 known failures
+reported. It prints the time of each step. The regression starts its longest runs
 first, by `dv/tests/durations.txt`, which `scripts/regress.sh` writes after each run to
 `build/sim/durations.txt`.
 

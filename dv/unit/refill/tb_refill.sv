@@ -323,6 +323,55 @@ module tb_refill;
   localparam int CS_LANDED = 1;
   localparam int CS_IN_H = 2;
 
+  // commit_mix: queue 0 with H and R fixed, granted while the configuration changes
+  localparam int MIX_H = 148;
+  localparam int MIX_USED = 124;
+  localparam int MIX_CONFIGS = 6;
+  localparam int MIX_PAIRS = 3;
+  localparam int MIX_OFFSET_MIN = -6;
+  localparam int MIX_OFFSET_MAX = 10;
+  localparam int MIX_OFFSETS = MIX_OFFSET_MAX - MIX_OFFSET_MIN + 1;
+  localparam int MIX_PASSES = 2;
+  // the DRAM arbiter's AR output register adds one cycle to the 8 of the specification
+  localparam int MIX_AR_LATENCY_MIN = 7;
+
+  typedef enum {
+    MIX_IDLE,
+    MIX_ARM,
+    MIX_GRANT,
+    MIX_WAIT,
+    MIX_AR,
+    MIX_DONE
+  } mix_state_e;
+
+  typedef struct {
+    int from;
+    int to;
+    int offset;
+    bit accept;
+  } mix_round_t;
+
+  int mix_target[MIX_CONFIGS];
+  int mix_pool[MIX_CONFIGS];
+  int mix_first;
+  longint mix_commit_cycle[$];
+  int mix_commit_to[$];
+  mix_round_t mix_rounds[$];
+  int mix_round;
+  mix_state_e mix_state;
+  longint mix_next;
+  longint mix_grant_at;
+  longint mix_req_at;
+  longint mix_read_at;
+  bit mix_ar_allowed;
+  longint mix_ar_latency;
+  bit mix_req_loan;
+  int mix_req_cells;
+  int mix_done[MIX_CONFIGS][MIX_CONFIGS][MIX_OFFSETS];
+  int mix_requests;
+  int mix_forced;
+  int mix_repeats;
+
   function automatic void fail(string text);
     errors++;
     $error("tb_refill: cycle %0d: %s", cycle, text);
@@ -567,6 +616,317 @@ module tb_refill;
     restarts++;
   endfunction
 
+  // Issue rule of the specification (Refill) under one configuration: H plus the cells reserved
+  // for and landed from uncommitted bursts below the target, fewer than 16 bursts uncommitted,
+  // and the landing cells reservable, either ordinarily or under the loan.
+  function automatic bit spec_may_issue(int target, int pool, int h, int infl, int bursts, int used,
+                                        int cells, bit open, bit loan_taken);
+    bit below;
+    bit ordinary;
+    bit loan;
+    below = (h + infl) < target;
+    ordinary = (used + cells) <= (pool - int'(LANDING_RESERVE));
+    loan = open && !loan_taken && (used <= pool - int'(LANDING_RESERVE)) && (bursts == 0);
+    return below && (bursts < 16) && (ordinary || loan);
+  endfunction
+
+  // a commit completing in cycle t is active from cycle t + 1
+  function automatic int mix_active(longint c);
+    int cfg;
+    cfg = mix_first;
+    foreach (mix_commit_cycle[i]) begin
+      if (mix_commit_cycle[i] < c) begin
+        cfg = mix_commit_to[i];
+      end
+    end
+    return cfg;
+  endfunction
+
+  // queue 0 holds no burst and no open packet, so its next burst is burst 0 of 7 cells
+  function automatic bit mix_may_issue(int cfg);
+    return spec_may_issue(mix_target[cfg], mix_pool[cfg], MIX_H, 0, 0, MIX_USED, 7, 0, 0);
+  endfunction
+
+  function automatic string mix_name(int cfg);
+    string names[MIX_CONFIGS] = '{"A", "B", "C", "D", "E", "F"};
+    return names[cfg];
+  endfunction
+
+  // A has no room and B a target below H, so neither allows the burst. C allows it and D does
+  // not. E allows it and F, with the pool lowered, does not, so a reservation asked under E is
+  // refused under F. Each offset is run in both directions of each pair, in a random order, and
+  // a last round under C has its reservation granted.
+  function automatic void mix_build();
+    int offsets[$];
+    int pair_first[MIX_PAIRS];
+    int pair_second[MIX_PAIRS];
+    mix_target = '{500, 50, 500, 50, 500, 500};
+    mix_pool = '{288, 5000, 5000, 288, 480, 288};
+    pair_first = '{0, 2, 4};
+    pair_second = '{1, 3, 5};
+    mix_first = 0;
+    mix_commit_cycle.delete();
+    mix_commit_to.delete();
+    mix_rounds.delete();
+    for (int p = 0; p < MIX_PAIRS; p++) begin
+      for (int pass = 0; pass < MIX_PASSES; pass++) begin
+        offsets.delete();
+        for (int k = MIX_OFFSET_MIN; k <= MIX_OFFSET_MAX; k++) begin
+          offsets.push_back(k);
+        end
+        offsets.shuffle();
+        foreach (offsets[i]) begin
+          mix_rounds.push_back('{pair_first[p], pair_second[p], offsets[i], 0});
+          mix_rounds.push_back('{pair_second[p], pair_first[p], offsets[i], 0});
+        end
+      end
+    end
+    mix_rounds.push_back('{2, 2, 0, 1});
+    for (int f = 0; f < MIX_CONFIGS; f++) begin
+      for (int t = 0; t < MIX_CONFIGS; t++) begin
+        for (int k = 0; k < MIX_OFFSETS; k++) begin
+          mix_done[f][t][k] = 0;
+        end
+      end
+    end
+    mix_round = 0;
+    mix_state = MIX_IDLE;
+    mix_requests = 0;
+    mix_forced = 0;
+    mix_repeats = 0;
+    mix_ar_allowed = 0;
+  endfunction
+
+  // The decision is made in the last cycle in which the unit reads the queue's table entry for
+  // the grant, under the configuration active in that cycle. Whatever that cycle, it lies between
+  // the grant and the reservation, or the grant's result when there is no reservation.
+  function automatic void mix_judge();
+    mix_round_t round;
+    longint stop;
+    bit any_allows;
+    bit any_forbids;
+    bit expected;
+    string from_name;
+    string to_name;
+    string seen;
+    string read_name;
+    round = mix_rounds[mix_round];
+    from_name = mix_name(round.from);
+    to_name = mix_name(round.to);
+    seen = (mix_req_at >= 0) ? $sformatf("reservation in cycle %0d", mix_req_at) : "no reservation";
+    stop = (mix_req_at >= 0) ? mix_req_at : cycle;
+    any_allows = 0;
+    any_forbids = 0;
+    for (longint c = mix_grant_at; c <= stop; c++) begin
+      if (mix_may_issue(mix_active(c))) begin
+        any_allows = 1;
+      end else begin
+        any_forbids = 1;
+      end
+    end
+    if (mix_req_at >= 0 && !any_allows) begin
+      fail($sformatf(
+           "grant in cycle %0d, commit from %s to %s completing in cycle %0d: %s, which no configuration of cycles %0d to %0d allows (H %0d, R %0d, r 7, %s target %0d pool %0d, %s target %0d pool %0d)",
+           mix_grant_at,
+           from_name,
+           to_name,
+           mix_grant_at + round.offset,
+           seen,
+           mix_grant_at,
+           stop,
+           MIX_H,
+           MIX_USED,
+           from_name,
+           mix_target[round.from],
+           mix_pool[round.from],
+           to_name,
+           mix_target[round.to],
+           mix_pool[round.to]
+           ));
+    end
+    if (mix_req_at < 0 && !any_forbids) begin
+      fail($sformatf(
+           "grant in cycle %0d, commit from %s to %s completing in cycle %0d: no reservation up to cycle %0d, although every configuration of those cycles allows the burst",
+           mix_grant_at,
+           from_name,
+           to_name,
+           mix_grant_at + round.offset,
+           stop
+           ));
+    end
+    if (mix_read_at < 0) begin
+      fail($sformatf(
+           "grant in cycle %0d: no read of the queue's table entry before %s", mix_grant_at, seen));
+    end else begin
+      expected  = mix_may_issue(mix_active(mix_read_at));
+      read_name = mix_name(mix_active(mix_read_at));
+      if (expected != (mix_req_at >= 0)) begin
+        fail($sformatf(
+             "grant in cycle %0d, commit from %s to %s completing in cycle %0d: decision cycle %0d under %s %s the burst, seen %s",
+             mix_grant_at,
+             from_name,
+             to_name,
+             mix_grant_at + round.offset,
+             mix_read_at,
+             read_name,
+             expected ? "allows" : "forbids",
+             seen
+             ));
+      end
+    end
+    if (mix_req_at >= 0 && (mix_req_loan || mix_req_cells != 7)) begin
+      fail($sformatf(
+           "reservation of %0d cells, loan %0d, for burst 0 with no open packet",
+           mix_req_cells,
+           mix_req_loan
+           ));
+    end
+    // a refused reservation leaves the grant unused
+    if (result_used != (round.accept && mix_req_at >= 0)) begin
+      fail($sformatf(
+           "grant in cycle %0d answered as used %0d, with %s", mix_grant_at, result_used, seen));
+    end
+    if (debug) begin
+      $display("%0d MIX grant %0d commit %s to %s at %0d read %0d, %s", cycle, mix_grant_at,
+               from_name, to_name, mix_grant_at + round.offset, mix_read_at, seen);
+    end
+    mix_requests += int'(mix_req_at >= 0);
+    mix_done[round.from][round.to][round.offset-MIX_OFFSET_MIN]++;
+    mix_round++;
+    // the work bit takes the result a cycle late, so a few cycles pass before the next round
+    mix_next = mix_grant_at + round.offset + 2;
+    if (mix_next < cycle + 4) begin
+      mix_next = cycle + 4;
+    end
+    mix_state = round.accept ? MIX_AR : MIX_ARM;
+  endfunction
+
+  function automatic void mix_observe();
+    if (rfe_valid && rfe.kind == RFE_RESERVE) begin
+      if (mix_state != MIX_WAIT) begin
+        fail("reservation without a grant");
+      end else if (mix_req_at < 0) begin
+        mix_req_at = cycle;
+        mix_req_loan = rfe.loan;
+        mix_req_cells = int'(rfe.cells);
+      end
+    end
+    if (mix_state == MIX_WAIT && mix_req_at < 0 && qcfg_rd_valid && qcfg_rd_qid == '0) begin
+      mix_read_at = cycle;
+    end
+    // only the granted reservation of the last round leads to a read
+    if (ar_valid && !mix_ar_allowed) begin
+      fail($sformatf("read with ID %0d presented after a refused reservation", ar_id));
+    end
+    if (ar_valid && mix_state == MIX_AR) begin
+      if (cycle - mix_read_at < MIX_AR_LATENCY_MIN) begin
+        fail($sformatf(
+             "read presented in cycle %0d, %0d cycles after its decision cycle %0d",
+             cycle,
+             cycle - mix_read_at,
+             mix_read_at
+             ));
+      end
+      mix_ar_latency = cycle - mix_read_at;
+      mix_state = MIX_DONE;
+    end
+    if (result_valid && mix_state == MIX_WAIT) begin
+      mix_judge();
+    end
+  endfunction
+
+  // rounds: a grant of queue 0 twelve cycles after its work bit is seen, and a commit at an
+  // offset from the grant
+  task automatic mix_step();
+    mix_round_t round;
+    case (mix_state)
+      MIX_IDLE: begin
+        if (cycle == start_cycle) begin
+          h_cells[0] = MIX_H;
+          enq_evt_q.push_back(0);
+        end
+        if (cycle >= start_cycle + 3000) begin
+          mix_next  = cycle;
+          mix_state = MIX_ARM;
+        end
+      end
+      MIX_ARM: begin
+        if (mix_round == mix_rounds.size()) begin
+          mix_state = MIX_DONE;
+        end else if (cycle >= mix_next) begin
+          round = mix_rounds[mix_round];
+          if (mix_active(cycle + 1) != round.from) begin
+            // a pair starts from its first configuration
+            mix_commit_cycle.push_back(cycle + 1);
+            mix_commit_to.push_back(round.from);
+            mix_forced++;
+            mix_next = cycle + 20;
+          end else if (rf_work[0] && !grant_out) begin
+            mix_grant_at = cycle + 12;
+            mix_commit_cycle.push_back(mix_grant_at + round.offset);
+            mix_commit_to.push_back(round.to);
+            refuse_pct = round.accept ? 0 : 100;
+            mix_ar_allowed = round.accept;
+            mix_state = MIX_GRANT;
+          end
+        end
+      end
+      MIX_GRANT: begin
+        round = mix_rounds[mix_round];
+        if (cycle + 1 == mix_grant_at) begin
+          if (rf_work[0] && !grant_out) begin
+            grant_valid <= 1'b1;
+            grant_qid   <= '0;
+            grant_out = 1;
+            grants++;
+            mix_req_at  = -1;
+            mix_read_at = -1;
+            mix_state   = MIX_WAIT;
+          end else begin
+            // the work bit fell before the grant, so the round runs again after its commit
+            mix_repeats++;
+            mix_next  = mix_grant_at + round.offset + 2;
+            mix_state = MIX_ARM;
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // A queue whose reservation was refused holds no tag, so a leak shows as rounds that never end
+  // once more reservations have been refused than there are tags.
+  task automatic mix_finish();
+    longint limit;
+    limit = cycle + 1000000;
+    while (mix_state != MIX_DONE && cycle < limit) begin
+      @(posedge clk);
+    end
+    if (mix_state != MIX_DONE) begin
+      fail($sformatf("%0d of %0d rounds judged", mix_round, mix_rounds.size()));
+    end
+    foreach (mix_rounds[i]) begin
+      mix_round_t round;
+      string from_name;
+      string to_name;
+      round = mix_rounds[i];
+      from_name = mix_name(round.from);
+      to_name = mix_name(round.to);
+      if (mix_done[round.from][round.to][round.offset-MIX_OFFSET_MIN] == 0) begin
+        fail($sformatf(
+             "commit from %s to %s at offset %0d never judged", from_name, to_name, round.offset));
+      end
+    end
+    if (mix_requests <= MAX_READ_TAGS) begin
+      fail($sformatf("%0d reservations, too few to show that a refusal frees its tag", mix_requests
+           ));
+    end
+    $display(
+        "tb_refill: %0d rounds, %0d reservations, %0d commits to start a pair, %0d rounds repeated, read %0d cycles after its decision",
+        mix_round, mix_requests, mix_forced, mix_repeats, mix_ar_latency);
+  endtask
+
   // checks per cycle
   task automatic observe();
     if (!rst_n) begin
@@ -575,6 +935,10 @@ module tb_refill;
     end
 
     if ((rf_work & ~rf_pend) != '0) fail("work bit of a queue with nothing pending");
+
+    if (test_name == "commit_mix") begin
+      mix_observe();
+    end
 
     // a queue with no segment since reset has nothing to read
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -1046,8 +1410,14 @@ module tb_refill;
     refill_used <= cell_cnt_t'(r_pool);
     // configuration read port: a queue's own target the next cycle, noise without a read
     qcfg <= '0;
-    qcfg.refill_target <= qcfg_rd_valid ? 16'(target + target_step * int'(qcfg_rd_qid))
-        : 16'($urandom());
+    if (test_name == "commit_mix") begin
+      // the pool size as active in the next cycle, table data from the bank active at the read
+      pool_size <= cell_cnt_t'(mix_pool[mix_active(cycle+1)]);
+      qcfg.refill_target <= qcfg_rd_valid ? 16'(mix_target[mix_active(cycle)]) : 16'($urandom());
+    end else begin
+      qcfg.refill_target <= qcfg_rd_valid ? 16'(target + target_step * int'(qcfg_rd_qid))
+          : 16'($urandom());
+    end
 
     // spill engine: the segment start, then each block written with a gap
     seg_start_valid <= 1'b0;
@@ -1119,6 +1489,9 @@ module tb_refill;
         grant_out = 1;
         grants++;
       end
+    end
+    if (test_name == "commit_mix") begin
+      mix_step();
     end
 
     // admission
@@ -1561,6 +1934,14 @@ module tb_refill;
         hdr_err_blocks = 8;
         hdr_err_times = 1;
       end
+      // queue 0 granted around commits between two configurations, every reservation refused
+      // so that H, R and the queue's state stay as they are
+      "commit_mix": begin
+        nq = 1;
+        grant_pct = 0;
+        launch_pct = 0;
+        refuse_pct = 100;
+      end
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
@@ -1569,6 +1950,11 @@ module tb_refill;
     $display("tb_refill: test %s", test_name);
     reset_models();
     build_all();
+    if (test_name == "commit_mix") begin
+      mix_build();
+      r_pool = MIX_USED;
+      pool_size = cell_cnt_t'(mix_pool[mix_first]);
+    end
     for (int q = 0; q < NQ_MAX; q++) begin
       abandon_done[q]  = 0;
       withdraw_from[q] = -1;
@@ -1588,8 +1974,12 @@ module tb_refill;
         build_all();
       end
     end
-    run_until_done(400000);
-    final_checks();
+    if (test_name == "commit_mix") begin
+      mix_finish();
+    end else begin
+      run_until_done(400000);
+      final_checks();
+    end
     if (withdrawn < withdrawn_min) begin
       fail($sformatf("%0d reads withdrawn, at least %0d expected", withdrawn, withdrawn_min));
     end

@@ -1836,6 +1836,16 @@ its packet. The cells it used leave R when that packet is launched, after
 which the next queue can take the loan. ``REFILL_POOL_SIZE`` must be at least
 288 cells while any queue has spill enabled.
 
+Refill decides a burst of queue q in the cycle in which it reads
+``QCFG_REFILL[q]`` for it, and takes ``REFILL_TARGET``\ :sub:`q` and
+``REFILL_POOL_SIZE``, for the loan as well, from the configuration active in
+that cycle, also when a COMMIT completes in it. The burst's read is presented
+on the AR channel at the earliest 8 cycles after the decision. Admission checks
+the reservation under the configuration active when it takes it, so a COMMIT
+in between can refuse a burst that refill allowed. A refused burst takes no
+tag and no loan, leaves R and q's bursts unchanged, and is answered to the DRAM
+arbiter as an unused grant. q is evaluated again at its next grant.
+
 DRAM blocks
 -----------
 

@@ -1216,10 +1216,16 @@ a spill write, which is when refill has marked the tags of the write's queue.
 Refill keeps its per-queue issue state, each queue's open packet and the rest
 of the header of the block each queue is committing in three 1,024-entry RAMs,
 and its 64 tags in flops. A grant is checked in two cycles, reserved, and
-written back with its read address queued. Header beats go to a 64-entry store
-by tag and other beats to the cell buffer through an output register, and the
-cell numbers returned are kept by tag and beat. Bursts commit one slot per
-cycle, round robin over the tags that head their queue with every beat landed.
+written back with its read address queued. The first cycle reads the queue's
+state, its H and its ``QCFG_REFILL`` entry and registers ``REFILL_POOL_SIZE``.
+The second decides, and every configuration field it uses comes from the first,
+which is the decision cycle. While other state operations hold the evaluation
+back, the table is read again in every cycle, and only the last read counts. A
+refused reservation ends the grant as unused with nothing written back. Header
+beats go to a 64-entry store by tag and other beats to the cell buffer through
+an output register, and the cell numbers returned are kept by tag and beat.
+Bursts commit one slot per cycle, round robin over the tags that head their
+queue with every beat landed.
 The commit of a burst 0 copies ``COUNT`` and the slot entries of bursts 1 to 3
 (365 bits) from the header store to the queue's word in the third RAM, which
 the later bursts of the block read at their commit. Every tag, that of a

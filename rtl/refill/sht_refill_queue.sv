@@ -105,6 +105,7 @@ module sht_refill_queue
   done_t s1_done_r;
   rd_tag_t s1_tag_r;
   logic s1_loan_r;
+  logic [CELL_CNT_W:0] s1_pool_ordinary_r;
   qstate_t ram_rdata;
   qstate_t cur;
   qstate_t nxt;
@@ -132,7 +133,6 @@ module sht_refill_queue
   logic may_borrow;
   logic holder_here;
   logic want_loan;
-  logic [CELL_CNT_W:0] pool_ordinary;
   dram_blk_t issue_blk;
 
   // work bits and loan
@@ -239,8 +239,8 @@ module sht_refill_queue
     end
   end
 
-  // only the grant reads the configuration, and always for its own queue
-  assign o_qcfg_rd_valid = (gstate_r == G_EVAL) || (gstate_r == G_ISSUE);
+  // only the evaluation of a grant reads the configuration, and always for its own queue
+  assign o_qcfg_rd_valid = (gstate_r == G_EVAL);
   assign o_qcfg_rd_qid   = gqid_r;
 
   sht_ram_1r1w #(
@@ -337,6 +337,7 @@ module sht_refill_queue
     s1_done_r <= i_done;
     s1_tag_r <= i_tag_pick;
     s1_loan_r <= gloan_r;
+    s1_pool_ordinary_r <= {1'b0, i_refill_pool_size} - (CELL_CNT_W + 1)'(LANDING_RESERVE);
   end
 
   // stage 1: state with the last write-back
@@ -351,17 +352,18 @@ module sht_refill_queue
     end
   end
 
-  // next burst of the queue and whether it may go now
+  // Next burst of the queue and whether it may go now. The pool size is taken in the cycle of
+  // the table read, so a commit completing in that cycle cannot pair the old target with the
+  // new pool.
   assign burst_cells = (cur.burst == '0) ? 4'd7 : 4'd8;
   assign issue_blk = (cur.burst == '0) ? cur.ring[cur.ring_head] : cur.cur_blk;
   assign below = ({1'b0, h_cells} + (CELL_CNT_W + 1)'(cur.infl))
       < (CELL_CNT_W + 1)'(i_qcfg.refill_target);
-  assign pool_ordinary = {1'b0, i_refill_pool_size} - (CELL_CNT_W + 1)'(LANDING_RESERVE);
-  assign fits_ordinary = !pool_ordinary[CELL_CNT_W]
-      && (({1'b0, i_refill_used} + (CELL_CNT_W + 1)'(burst_cells)) <= pool_ordinary);
+  assign fits_ordinary = !s1_pool_ordinary_r[CELL_CNT_W]
+      && (({1'b0, i_refill_used} + (CELL_CNT_W + 1)'(burst_cells)) <= s1_pool_ordinary_r);
   assign holder_here = holder_valid_r && (holder_qid_r == s1_qid_r);
-  assign may_borrow = !holder_valid_r && i_open[s1_qid_r] && !pool_ordinary[CELL_CNT_W]
-      && ({1'b0, i_refill_used} <= pool_ordinary) && (cur.bursts == '0);
+  assign may_borrow = !holder_valid_r && i_open[s1_qid_r] && !s1_pool_ordinary_r[CELL_CNT_W]
+      && ({1'b0, i_refill_used} <= s1_pool_ordinary_r) && (cur.bursts == '0);
   assign want_loan = holder_here || (!fits_ordinary && may_borrow);
   assign can_issue = cur.active && (cur.bursts < NB_W'(REFILL_BURSTS_MAX)) && below && i_tag_free
       && i_ar_room && ((cur.burst != '0) || ((cur.ring_count != '0) && (cur.written != '0)))
@@ -595,6 +597,10 @@ module sht_refill_queue
   a_written_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_written_valid |-> !written_full)
   else $error("sht_refill_queue: block written lost");
+  a_eval_reads_config :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (op_valid && op_kind == QOP_EVAL) |-> o_qcfg_rd_valid && (o_qcfg_rd_qid == op_qid))
+  else $error("sht_refill_queue: evaluation without the table read of its cycle");
   a_grant_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rf_grant_valid |-> gstate_r == G_IDLE)
   else $error("sht_refill_queue: grant while a grant is served");

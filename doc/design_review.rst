@@ -1475,3 +1475,67 @@ out to close.
        it is when the event leaves, and sends one side of a queue's events in
        a cycle.
      - every refill unit test (passed)
+
+Refill decisions across a commit
+--------------------------------
+
+Refill read ``REFILL_TARGET``\ :sub:`q` from the queue table in the cycle of
+its evaluation and ``REFILL_POOL_SIZE`` one cycle later, so a COMMIT completing
+in that cycle gave a burst that neither configuration allows. F1 is that
+failure. The plan to take both from the cycle of the table read was reviewed by
+working cases through it before the RTL was written, and F2 to F4 come from the
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - One queue with H at 148 cells, ``REFILL_POOL_USED`` at 124 and
+       ``REFILL_POOL_SIZE`` 288, so 124 + 7 > 288 - 160. A COMMIT to
+       ``REFILL_TARGET`` 50 and ``REFILL_POOL_SIZE`` 5,000 completing in the
+       cycle of the evaluation's table read took the old target 500 with the
+       new pool, and a burst was read.
+     - high
+     - The pool size, less ``LANDING_RESERVE``, is registered in the cycle of
+       the table read, and the ordinary and loan checks use only that
+       register.
+     - refill unit test commit_mix 1 to 3 (failed with 10 errors at each
+       seed before the fix, pass); top-level refill_commit_mix
+   * - F2
+     - Taking every field from the table-read cycle lets a decision formed in
+       t + 1 use the configuration of t, which the Commit rule alone does not
+       allow, and the plan named no decision cycle, so no check at the ports
+       could judge the burst.
+     - medium
+     - Refill states its decision cycle (the cycle of the ``QCFG_REFILL[q]``
+       read), that every field comes from the configuration active in it, and
+       that the read reaches AR no earlier than 8 cycles later, as admission
+       states its decision cycle.
+     - refill unit test commit_mix (checks the decision against the
+       configuration of its read cycle and the read at least 7 cycles later at
+       the unit's port)
+   * - F3
+     - A top-level test that commits at phases unrelated to the evaluation can
+       miss the one cycle in which the mix occurs, and pass on the faulty
+       design.
+     - low
+     - The top-level test repeats the commit pair 30 times at random waits and
+       is shown to fail on the design before the fix.
+     - top-level refill_commit_mix 1 to 3
+   * - F4
+     - With admission checking the reservation under its own cycle's
+       configuration, a commit that lowers the pool between the two checks
+       refuses a burst that refill allowed, a path the plan's tests never ran.
+     - medium
+     - Refill states the outcome of a refused reservation: no tag, no loan,
+       R and the queue's bursts unchanged, the grant answered as unused, and
+       the queue evaluated again at its next grant.
+     - refill unit test commit_mix (69 refusals a seed, more than the 64 tags,
+       with the grant answer, the next request and the tags checked); the loan
+       case is not set up

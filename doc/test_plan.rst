@@ -316,8 +316,9 @@ sched_range_churn at seed 1 failed in one of 917 class configurations.
 Counters are compared at quiescent points, where no beat has moved on ingress
 or egress for at least 100 cycles and every MAC is empty. Every launched packet
 has then left, so a packet still held was not launched in any earlier window.
-When no port has its credits withheld, every admitted packet has left as well,
-and the packets not seen are taken as dropped. The test then reads
+When no port has its credits withheld and ``i_eg_tready`` is not held low,
+every admitted packet has left as well, and the packets not seen are taken as
+dropped. The test then reads
 ``QSTAT_ONCHIP`` and ``QSTAT_MIN`` of every configured queue, ``POOL_USED``,
 ``ICLASS_USAGE``, ``DESC_USED``, ``FREE_CELLS``, the error counters and
 ``o_pfc_xoff``. Expected values are taken before the first read, and the check
@@ -1552,6 +1553,31 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        ``+QUEUES=N`` (1 to 252) and ``+REFILL_TARGET=N`` change the load, and
        the list runs 66 queues and 90 queues with a target of 7 beside the
        default at seeds 1 to 3
+   * - refill_commit_mix
+     - a refill decision across a commit. Queue 0 of the 25 Gb/s port 0 has
+       spill enabled with ``SPILL_TH`` 600, ``SPILL_EXIT`` 1, ``REFILL_TARGET``
+       500 and ``DRAM_WEIGHT`` 1, ``POOL_SIZE[0]`` is 40,000 and the other
+       pools 0, ``REFILL_POOL_SIZE`` is 288 and the region 4,096 blocks
+       (configuration A). It receives 3,000 packets of 64 bytes back to back,
+       the port drains for 14,000 cycles, and then ``i_eg_tready`` is held low.
+       After 3,000 cycles and a quiet bus the test reads ``REFILL_POOL_USED``
+       (R), ``QSTAT_ONCHIP`` and ``QSTAT_DRAM`` and requires, by the rules of
+       Refill, that no burst can be issued under A or under B
+       (``REFILL_TARGET`` 50 and ``REFILL_POOL_SIZE`` 5,000). Under A, R + 7
+       must be above 288 - 160, and the loan cannot be taken, because a packet
+       of one cell is never partly committed. Under B, ``QSTAT_ONCHIP`` less
+       the cells of the packets after the last one written to DRAM, which
+       bounds H from below, must be at least 50. The queue must also be
+       ``SPILLING`` with cells in DRAM, and the test fails without running the
+       rounds when any of this does not hold. 30 rounds (``+ROUNDS=N``) then
+       commit B and A in turn, each followed by 2,100 to 2,600 cycles drawn
+       from the seed. No refill read may be presented on AR during the rounds,
+       and ``REFILL_POOL_USED``, read every 250 cycles, must stay at R. Every
+       refill read is printed with its cycle and the completing cycle t of the
+       COMMIT before it. The egress is then released and the drain is judged as
+       in every migration test. Counters are compared only at the end, because
+       the model learns of a launch from its first egress beat and launched
+       beats wait behind ``i_eg_tready``
    * - line_rate_64_spill, line_rate_65_spill, line_rate_66_spill
      - the load of line_rate_64, 65 or 66 on ports 0 to 4 with limits of 8,000
        cells, and packets of the same size at 30 Gb/s (``+LOSSY_GBPS=N``) to
@@ -2678,6 +2704,9 @@ R4 by incast_lossless_mcast_spill and incast_lossless_mcast7.
      - Reason
    * - reset_outputs, commit_decision_cycle and mcast_rate_launch (written)
      - in the test list as known failures, with the reasons given in
+       ``dv/tests/known_failures.txt``
+   * - refill_commit_mix, seeds 1 to 3 (written)
+     - in the test list as a known failure, with the reason given in
        ``dv/tests/known_failures.txt``
    * - incast_then_steady at 24 Gb/s, seed 4 (written)
      - in the test list as a known failure, with the reason given in

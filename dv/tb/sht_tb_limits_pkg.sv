@@ -158,6 +158,256 @@ package sht_tb_limits_pkg;
     endtask
   endclass
 
+  // One lossy queue of a 25G port spills 64-byte packets, drains for a while
+  // and is then held with TREADY low. Refill is then blocked under
+  // configuration A by the refill pool (R + 7 above the ordinary part) and
+  // under configuration B by the queue's target (H at or above it). Both
+  // blocks are worked out from the registers read before the rounds, and
+  // rounds of commits between A and B must present no refill read and leave
+  // REFILL_POOL_USED where it was. A decision that took the target of A with
+  // the pool of B would issue a burst. +ROUNDS=n sets the number of rounds.
+  class test_refill_commit_mix extends sht_mig_test;
+    localparam int QUEUE = 0;
+    localparam int PACKETS = 3000;
+    localparam int SPILL_TH = 600;
+    localparam int SPILL_EXIT = 1;
+    localparam int REGION_BLOCKS = 4096;
+    localparam int TARGET_A = 500;
+    localparam int POOL_A = 288;
+    localparam int TARGET_B = 50;
+    localparam int POOL_B = 5000;
+    localparam int LANDING_RESERVE = 160;
+    // the smallest reservation, burst 0 with the header
+    localparam int FIRST_BURST_CELLS = 7;
+    localparam int DRAIN_CYCLES = 14000;
+    localparam int HELD_CYCLES = 3000;
+    localparam int QUIET_CYCLES = 1000;
+    localparam int WAIT_MIN = 2100;
+    localparam int WAIT_MAX = 2600;
+    localparam int POLL_CYCLES = 250;
+
+    int rounds = 30;
+    bit watching;
+    longint read_cycle[$];
+    int read_tag[$];
+    longint read_addr[$];
+    longint last_refill_read = -1;
+    longint held_from;
+    longint commit_at[$];
+    bit commit_to_b[$];
+    int pool_used_start;
+    int pool_used_most;
+    longint pool_rise_at = -1;
+    int pool_used_least;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      void'($value$plusargs("ROUNDS=%d", rounds));
+    endfunction
+
+    // refill reads (ARID below 64) by the cycle of their first presentation
+    task automatic watch_reads();
+      bit waiting = 0;
+      forever begin
+        @(posedge env.ctl.clk);
+        if (env.dram.vif.arvalid === 1'b1 && env.dram.vif.arid < 64 && !waiting) begin
+          last_refill_read = cycle;
+          if (watching) begin
+            read_cycle.push_back(cycle);
+            read_tag.push_back(int'(env.dram.vif.arid));
+            read_addr.push_back(longint'(env.dram.vif.araddr));
+          end
+        end
+        waiting = env.dram.vif.arvalid === 1'b1 && env.dram.vif.arready !== 1'b1;
+      end
+    endtask
+
+    task automatic configure(int target, int pool);
+      env.apb.write(REG_QCFG + 20'(16 * QUEUE + 12), {8'h0, 8'd1, 16'(target)});
+      env.firmware.set_refill_pool(pool);
+    endtask
+
+    // wait until the given cycle, reading REFILL_POOL_USED on the way
+    task automatic hold_until(longint when);
+      bit [31:0] value;
+      while (cycle < when) begin
+        env.wait_cycles(when - cycle < POLL_CYCLES ? int'(when - cycle) : POLL_CYCLES);
+        env.apb.read(REG_REFILL_POOL_USED, value);
+        if (int'(value) > pool_used_most) pool_used_most = int'(value);
+        if (int'(value) < pool_used_least) pool_used_least = int'(value);
+        if (int'(value) > pool_used_start && pool_rise_at < 0) pool_rise_at = cycle;
+      end
+    endtask
+
+    // the last commit whose completing cycle is before the given cycle
+    function int commit_before(longint when);
+      int found = -1;
+      foreach (commit_at[i]) if (commit_at[i] < when) found = i;
+      return found;
+    endfunction
+
+    // Cells of the queue's packets after the last packet ever written to
+    // DRAM. T, and any popped cell not yet read, lie among them, because the
+    // queue is in order and its spill pops take the head of T.
+    function int cells_after_spill();
+      int last_seq = -1;
+      foreach (env.dram.block_of[b])
+      if (env.dram.block_of[b].decoded && env.dram.block_of[b].qid == QUEUE)
+        for (int s = 1; s <= env.dram.block_of[b].count && s < 32; s++) begin
+          int id = env.dram.block_of[b].slot_id[s];
+          if (id >= 0 && env.ledger.sent.exists(id) && int'(env.ledger.sent[id].seq) > last_seq)
+            last_seq = int'(env.ledger.sent[id].seq);
+        end
+      if (last_seq < 0) return -1;
+      return int'(env.ledger.next_seq[QUEUE]) - 1 - last_seq;
+    endfunction
+
+    // the case before the rounds, from the registers and the rules of Refill
+    task automatic check_case(output bit ready);
+      bit [31:0] value;
+      int onchip;
+      int in_dram;
+      int state;
+      int after_spill;
+      int held_low;
+      ready = 0;
+      tb_check(rounds > 0, $sformatf("+ROUNDS=%0d, at least one round needed", rounds));
+      env.apb.read(REG_REFILL_POOL_USED, value);
+      pool_used_start = int'(value);
+      env.apb.read(REG_QSTAT + 20'(16 * QUEUE), value);
+      onchip = int'(value[16:0]);
+      read_state(QUEUE, state, in_dram);
+      after_spill = cells_after_spill();
+      held_low = onchip - after_spill;
+      $display("refill commit mix: egress held from cycle %0d, at cycle %0d REFILL_POOL_USED %0d, QSTAT_ONCHIP %0d, QSTAT_DRAM %0d, state %0d, %0d cells after the last packet written to DRAM, so H and the uncommitted refill cells hold at least %0d",
+               held_from, cycle, pool_used_start, onchip, in_dram, state, after_spill, held_low);
+      $display("refill commit mix: the target of A with the pool of B would give QSTAT_ONCHIP %0d against REFILL_TARGET %0d and R + 8 = %0d against %0d",
+               onchip, TARGET_A, pool_used_start + 8, POOL_B - LANDING_RESERVE);
+
+      tb_check(state == 1 && in_dram > 0, $sformatf(
+               "precondition: queue %0d is in state %0d with %0d cells in DRAM, SPILLING with cells in DRAM needed",
+               QUEUE, state, in_dram));
+      tb_check(after_spill >= 0, $sformatf(
+               "precondition: no packet of queue %0d was written to DRAM", QUEUE));
+      tb_check(env.dram.refill_reads_out == 0 && env.dram.outstanding() == 0 &&
+               last_refill_read >= 0 && cycle - last_refill_read >= QUIET_CYCLES, $sformatf(
+               "precondition: refill not quiet, %0d refill reads outstanding, %0d bursts in all, last refill read presented at cycle %0d",
+               env.dram.refill_reads_out, env.dram.outstanding(), last_refill_read));
+      // every packet is one cell, so no queue holds a packet partly
+      // committed and the landing loan cannot be taken
+      tb_check(pool_used_start + FIRST_BURST_CELLS > POOL_A - LANDING_RESERVE, $sformatf(
+               "precondition: under configuration A the landing cells can be reserved, R + %0d = %0d is within REFILL_POOL_SIZE - LANDING_RESERVE = %0d",
+               FIRST_BURST_CELLS, pool_used_start + FIRST_BURST_CELLS, POOL_A - LANDING_RESERVE));
+      tb_check(after_spill >= 0 && held_low >= TARGET_B, $sformatf(
+               "precondition: under configuration B H may be below REFILL_TARGET %0d, QSTAT_ONCHIP %0d less %0d cells that may be in T leaves %0d",
+               TARGET_B, onchip, after_spill, held_low));
+      ready = rounds > 0 && state == 1 && in_dram > 0 && after_spill >= 0 && env.dram.refill_reads_out == 0 &&
+          env.dram.outstanding() == 0 && last_refill_read >= 0 &&
+          cycle - last_refill_read >= QUIET_CYCLES &&
+          pool_used_start + FIRST_BURST_CELLS > POOL_A - LANDING_RESERVE &&
+          held_low >= TARGET_B;
+    endtask
+
+    task automatic commit_rounds();
+      int to_b_with_read = 0;
+      bit read_after[$];
+      pool_used_most = pool_used_start;
+      pool_used_least = pool_used_start;
+      watching = 1;
+      for (int round = 0; round < rounds; round++) begin
+        configure(TARGET_B, POOL_B);
+        env.firmware.commit();
+        commit_at.push_back(env.apb.last_commit_cycle - 1);
+        commit_to_b.push_back(1);
+        hold_until(commit_at[$] + $urandom_range(WAIT_MAX, WAIT_MIN));
+        configure(TARGET_A, POOL_A);
+        env.firmware.commit();
+        commit_at.push_back(env.apb.last_commit_cycle - 1);
+        commit_to_b.push_back(0);
+        hold_until(commit_at[$] + $urandom_range(WAIT_MAX, WAIT_MIN));
+      end
+      watching = 0;
+
+      foreach (commit_at[i]) read_after.push_back(0);
+      foreach (read_cycle[i]) begin
+        int k = commit_before(read_cycle[i]);
+        if (k < 0) begin
+          tb_error($sformatf(
+                   "refill read ARID %0d at 0x%010h presented at cycle %0d before the first COMMIT of the rounds, none expected",
+                   read_tag[i], read_addr[i], read_cycle[i]));
+          continue;
+        end
+        read_after[k] = 1;
+        tb_error($sformatf(
+                 "refill read ARID %0d at 0x%010h presented at cycle %0d, t + %0d after the COMMIT to configuration %s completing at t = %0d; expected no refill read (A: R + %0d = %0d above %0d, B: H at least the target %0d)",
+                 read_tag[i], read_addr[i], read_cycle[i], read_cycle[i] - commit_at[k],
+                 commit_to_b[k] ? "B" : "A", commit_at[k], FIRST_BURST_CELLS,
+                 pool_used_start + FIRST_BURST_CELLS, POOL_A - LANDING_RESERVE, TARGET_B));
+      end
+      foreach (read_after[k]) if (read_after[k] && commit_to_b[k]) to_b_with_read++;
+      $display("refill commit mix: %0d commits, %0d refill reads presented, %0d of %0d commits from A to B followed by a read, REFILL_POOL_USED from %0d up to %0d (first above at cycle %0d), least %0d",
+               commit_at.size(), read_cycle.size(), to_b_with_read, rounds, pool_used_start,
+               pool_used_most, pool_rise_at, pool_used_least);
+      tb_check(read_cycle.size() == 0, $sformatf(
+               "%0d refill reads presented in %0d rounds of commits between A and B, none expected",
+               read_cycle.size(), rounds));
+      tb_check(pool_used_most <= pool_used_start, $sformatf(
+               "REFILL_POOL_USED rose from %0d to %0d during the rounds (first above at cycle %0d), no reservation expected",
+               pool_used_start, pool_used_most, pool_rise_at));
+      // with TREADY low the egress window stays full and nothing is
+      // launched, so R cannot fall either
+      tb_check(pool_used_least >= pool_used_start, $sformatf(
+               "precondition: REFILL_POOL_USED fell from %0d to %0d with the egress held, so A no longer blocks refill",
+               pool_used_start, pool_used_least));
+    endtask
+
+    virtual task body();
+      int queues[$] = '{QUEUE};
+      longint start;
+      bit ready;
+
+      // pool 0 alone, a refill pool of 288 and a region of 4,096 blocks
+      env.firmware.standard_setup(30000);
+      for (int pool = 1; pool < 4; pool++) env.firmware.set_pool(pool, 0);
+      env.firmware.set_refill_pool(POOL_A);
+      env.firmware.set_dram(DRAM_BASE, REGION_BLOCKS);
+      env.firmware.set_spill_global(1'b1);
+      env.firmware.set_spill(QUEUE, 1'b1, SPILL_TH, SPILL_EXIT, TARGET_A, 1);
+      env.dram.expect_idle = 0;
+      env.firmware.commit();
+      env.dram.set_region(DRAM_BASE, REGION_BLOCKS);
+      env.counters.migration = 1;
+      spill_queues = queues;
+      fork
+        watch_reads();
+      join_none
+
+      // back to back, then TREADY low after the drain time
+      start = cycle;
+      for (int i = 0; i < PACKETS; i++) env.send(packet_to(QUEUE, 64, 64));
+      env.wait_until(start + DRAIN_CYCLES);
+      tb_check(env.ingress.pending() == 0, $sformatf(
+               "precondition: %0d packets still waiting at ingress after %0d cycles",
+               env.ingress.pending(), DRAIN_CYCLES));
+      env.egress.tready_low_percent = 100;
+      held_from = cycle;
+      env.wait_cycles(HELD_CYCLES);
+
+      // Counters are compared only at the end, because the model learns of a
+      // launch from its first egress beat and up to a window of launched
+      // beats now waits behind TREADY.
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+
+      check_case(ready);
+      if (ready) commit_rounds();
+      else tb_error("the commit rounds were not run, because the case was not built");
+
+      env.egress.tready_low_percent = 0;
+      finish_migration();
+      expect_spill("refill commit mix");
+    endtask
+  endclass
+
   import "DPI-C" function void sht_sched_egress_beat(longint cycle);
   import "DPI-C" function int sht_sched_check_ranges(
     longint from,
@@ -629,6 +879,7 @@ package sht_tb_limits_pkg;
     test_refill_many_queues refill_many_queues;
     test_sched_range_churn sched_range_churn;
     test_bresp_bound_exact bresp_bound_exact;
+    test_refill_commit_mix refill_commit_mix;
     case (name)
       "refill_many_queues": begin
         refill_many_queues = new(name, env);
@@ -637,6 +888,10 @@ package sht_tb_limits_pkg;
       "sched_range_churn": begin
         sched_range_churn = new(name, env);
         return sched_range_churn;
+      end
+      "refill_commit_mix": begin
+        refill_commit_mix = new(name, env);
+        return refill_commit_mix;
       end
       "bresp_bound_exact": begin
         bresp_bound_exact = new(name, env);

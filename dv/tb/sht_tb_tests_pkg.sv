@@ -327,7 +327,9 @@ package sht_tb_tests_pkg;
       return list.size();
     endfunction
 
+    // a stream held by TREADY holds every port
     function bit ports_free();
+      if (egress.tready_low_percent >= 100) return 0;
       for (int p = 0; p < 6; p++)
       if (!egress.mac[p].auto_credit || egress.mac[p].owed > 0) return 0;
       return 1;

@@ -211,6 +211,7 @@ module tb_dram_arb;
   int unsigned m_def[NUM_QUEUES];
   int m_cur;
   bit m_visiting;
+  int unsigned m_quantum;
   bit m_rf_block;
   bit m_sp_block;
   int unsigned grants[NUM_QUEUES];
@@ -219,6 +220,11 @@ module tb_dram_arb;
   int last_rf_grant_cycle;
   longint unsigned rf_gap_sum;
   int unsigned rf_gap_count;
+
+  // runs of consecutive grants to one queue
+  bit runs_on;
+  int unsigned run_qid[$];
+  int unsigned run_len[$];
 
   // engines
   bit rf_busy;
@@ -328,12 +334,13 @@ module tb_dram_arb;
     return -1;
   endfunction
 
-  // leaving a queue: grows by the quantum when the deficit fell short, cleared without work
-  task automatic model_leave(int unsigned q, bit rf_block, bit sp_block);
+  // Leaving a queue: grows by the quantum of the visit when the deficit fell short, cleared
+  // without work. A visit keeps the quantum of the weight active when it began.
+  task automatic model_leave(int unsigned q, bit rf_block, bit sp_block, int unsigned quantum);
     if (!has_work(q)) begin
       m_def[q] = 0;
     end else if ((rf_work[q] && !rf_block) || (sp_work[q] && !sp_block)) begin
-      m_def[q] += quantum_of(q);
+      m_def[q] += quantum;
     end
   endtask
 
@@ -353,7 +360,7 @@ module tb_dram_arb;
                m_def[m_cur]
                ));
         end
-        model_leave(m_cur, m_rf_block, m_sp_block);
+        model_leave(m_cur, m_rf_block, m_sp_block, m_quantum);
       end
       p = (m_cur + 1) % NUM_QUEUES;
       for (int step = 0; step < 3 * NUM_QUEUES; step++) begin
@@ -377,7 +384,7 @@ module tb_dram_arb;
                  ));
             break;
           end
-          model_leave(p, 1'b0, 1'b0);
+          model_leave(p, 1'b0, 1'b0, quantum_of(p));
         end else begin
           m_def[p] = 0;
         end
@@ -385,6 +392,7 @@ module tb_dram_arb;
       end
       m_cur = q;
       m_visiting = 1'b1;
+      m_quantum = quantum_of(q);
       m_rf_block = 1'b0;
       m_sp_block = 1'b0;
     end
@@ -411,6 +419,7 @@ module tb_dram_arb;
     end
     m_cur = 0;
     m_visiting = 1'b0;
+    m_quantum = 0;
     m_rf_block = 1'b0;
     m_sp_block = 1'b0;
   endtask
@@ -457,7 +466,9 @@ module tb_dram_arb;
     axi_on = 1'b0;
     dwrr_on = 1'b1;
     case (test_name)
-      "shares", "refused", "rate", "axi", "random", "clear", "aw_stall", "withdraw", "bresp_hold": ;
+      "shares", "refused", "rate", "axi", "random", "clear", "aw_stall", "withdraw", "bresp_hold",
+          "weight_commit":
+      ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (test_name == "refused") begin
@@ -613,6 +624,16 @@ module tb_dram_arb;
       sp_grants++;
       if (model_on) begin
         model_grant(1'b1, sp_grant_qid);
+      end
+    end
+    if (runs_on && (rf_grant_valid || sp_grant_valid)) begin
+      int unsigned q;
+      q = rf_grant_valid ? rf_grant_qid : sp_grant_qid;
+      if (run_qid.size() != 0 && run_qid[run_qid.size()-1] == q) begin
+        run_len[run_len.size()-1]++;
+      end else begin
+        run_qid.push_back(q);
+        run_len.push_back(1);
       end
     end
     if (rf_result_valid && model_on) begin
@@ -1071,6 +1092,109 @@ module tb_dram_arb;
     end
   endtask
 
+  // One queue alone with DRAM work has its weight changed as by a COMMIT, and a second queue
+  // gets work later. Both are done inside a visit with grants to spare, so no visit begins
+  // near them and the model's visits stay exact.
+  task automatic wait_inside_visit(qid_t q, int start);
+    while (!(m_visiting && m_cur == int'(q) && m_def[q] >= 12) && cycle - start < 100000) begin
+      @(negedge clk);
+    end
+    if (!(m_visiting && m_cur == int'(q) && m_def[q] >= 12)) begin
+      fail($sformatf("no visit of queue %0d with 12 grants to go", q));
+    end
+  endtask
+
+  task automatic run_weight_commit(bit rising);
+    qid_t lone_q;
+    qid_t other_q;
+    logic [7:0] old_weight;
+    logic [7:0] new_weight;
+    int change_cycle;
+    int arrive_cycle;
+    int start;
+    int unsigned left_at_arrival;
+    int unsigned quantum;
+    model_reset();
+    rf_work = '0;
+    sp_work = '0;
+    lone_q  = qid_t'($urandom_range(NUM_QUEUES - 1));
+    other_q = qid_t'((lone_q + $urandom_range(NUM_QUEUES - 1, 1)) % NUM_QUEUES);
+    if (rising) begin
+      old_weight = 8'($urandom_range(12, 4));
+      new_weight = 8'($urandom_range(100, 40));
+    end else begin
+      old_weight = 8'($urandom_range(100, 40));
+      new_weight = 8'($urandom_range(12, 4));
+    end
+    weight[lone_q] = old_weight;
+    weight[other_q] = 8'($urandom_range(3, 1));
+    active_queues = '{lone_q, other_q};
+    model_on = 1'b1;
+    start = cycle;
+    @(negedge clk);
+    rf_work[lone_q] = 1'b1;
+
+    // weight change
+    repeat ($urandom_range(400, 50)) @(negedge clk);
+    wait_inside_visit(lone_q, start);
+    weight[lone_q] = new_weight;
+    change_cycle = cycle;
+    quantum = quantum_of(lone_q);
+
+    // the second queue, long after
+    repeat ($urandom_range(3000, 500)) @(negedge clk);
+    wait_inside_visit(lone_q, start);
+    rf_work[other_q] = 1'b1;
+    arrive_cycle = cycle;
+    left_at_arrival = m_def[lone_q];
+    run_qid.delete();
+    run_len.delete();
+    runs_on = 1'b1;
+    while (run_qid.size() < 4 && cycle - arrive_cycle < 20000) begin
+      @(negedge clk);
+    end
+    runs_on = 1'b0;
+
+    // The lone queue finishes its visit, and the leave that finds the second queue adds the
+    // quantum of the new weight. The second queue's first visit has no deficit, so that
+    // quantum is spent before the second queue's first grant.
+    if (run_qid.size() < 4 || run_qid[0] != lone_q || run_qid[1] != other_q) begin
+      fail($sformatf(
+           "queue %0d was not served twice after it got work in cycle %0d", other_q, arrive_cycle));
+    end else begin
+      if (run_len[0] != left_at_arrival + quantum) begin
+        fail($sformatf(
+             "queue %0d weight %0d to %0d in cycle %0d: %0d grants from cycle %0d to the first grant of queue %0d, expected %0d left plus a quantum of %0d",
+             lone_q,
+             old_weight,
+             new_weight,
+             change_cycle,
+             run_len[0],
+             arrive_cycle,
+             other_q,
+             left_at_arrival,
+             quantum
+             ));
+      end
+      if (run_len[2] != quantum) begin
+        fail($sformatf(
+             "queue %0d weight %0d to %0d in cycle %0d: %0d grants between the first runs of queue %0d, expected %0d",
+             lone_q,
+             old_weight,
+             new_weight,
+             change_cycle,
+             run_len[2],
+             other_q,
+             quantum
+             ));
+      end
+      $display(
+          "tb_dram_arb weight_commit: queue %0d weight %0d to %0d in cycle %0d, queue %0d from cycle %0d, runs %0d and %0d, expected %0d and %0d",
+          lone_q, old_weight, new_weight, change_cycle, other_q, arrive_cycle, run_len[0],
+          run_len[2], left_at_arrival + quantum, quantum);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "shares";
@@ -1079,6 +1203,7 @@ module tb_dram_arb;
     cycle = 0;
     errors = 0;
     model_on = 1'b0;
+    runs_on = 1'b0;
     last_rf_grant_cycle = -1;
     rf_work = '0;
     sp_work = '0;
@@ -1130,6 +1255,13 @@ module tb_dram_arb;
                rf_gap_sum / rf_gap_count, (100 * rf_gap_sum / rf_gap_count) % 100);
     end else if (test_name == "clear") begin
       run_clear();
+    end else if (test_name == "weight_commit") begin
+      run_weight_commit(1'b1);
+      model_on = 1'b0;
+      rf_work  = '0;
+      repeat (50) @(posedge clk);
+      reset_dut();
+      run_weight_commit(1'b0);
     end else if (dwrr_on) begin
       run_dwrr_phase(12, 3000, 1'b0);
       model_on = 1'b0;

@@ -918,6 +918,7 @@ module sht_top
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_init_done      (init_done),
+      .i_commit         (commit),
       .o_qcfg_rd_valid  (qcfg_rd_valid[QRD_ARB]),
       .o_qcfg_rd_qid    (qcfg_rd_qid[QRD_ARB]),
       .i_qcfg           (qcfg[QRD_ARB]),

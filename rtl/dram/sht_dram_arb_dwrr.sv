@@ -4,6 +4,7 @@ module sht_dram_arb_dwrr
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_init_done,
+    input  logic                   i_commit,
     output logic                   o_qcfg_rd_valid,
     output qid_t                   o_qcfg_rd_qid,
     input  qcfg_t                  i_qcfg,
@@ -42,6 +43,8 @@ module sht_dram_arb_dwrr
   deficit_t cur_def_nxt;
   deficit_t cur_quantum_r;
   deficit_t cur_quantum_nxt;
+  deficit_t quantum;
+  logic reload_r;
   logic cur_rf_r;
   logic cur_sp_r;
   logic cur_pend_r;
@@ -126,8 +129,10 @@ module sht_dram_arb_dwrr
       .o_qid  (look_qid)
   );
 
-  assign o_qcfg_rd_valid = look_valid && look_found;
-  assign o_qcfg_rd_qid   = look_qid;
+  // The first cycle of a new configuration reads the current queue's weight instead, and
+  // the look-ahead reads of the old bank are dropped through the epoch.
+  assign o_qcfg_rd_valid = i_commit || (look_valid && look_found);
+  assign o_qcfg_rd_qid   = i_commit ? cur_q_r : look_qid;
 
   sht_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
@@ -155,10 +160,13 @@ module sht_dram_arb_dwrr
     nxt_q_r   <= look_qid;
   end
 
-  // a look-ahead started before the last change of the current queue is stale
-  assign nxt_fresh = nxt_valid_r && (nxt_tag_r == epoch_r);
+  // a look-ahead started before the last change of the current queue or configuration is stale
+  assign nxt_fresh = nxt_valid_r && (nxt_tag_r == epoch_r) && !i_commit;
   assign nxt_def = def_kept_r[nxt_q_r] ? ram_rdata : '0;
   assign nxt_quantum = quantum_of(i_qcfg.dram_weight);
+
+  // quantum of the current queue, reloaded after a commit
+  assign quantum = reload_r ? quantum_of(i_qcfg.dram_weight) : cur_quantum_r;
 
   // decision on the current queue, also in the cycle its result arrives
   assign result_now = wait_r && (wait_sp_r ? i_sp_result_valid : i_rf_result_valid);
@@ -179,7 +187,7 @@ module sht_dram_arb_dwrr
     if (!cur_pend_r) begin
       def_leave = '0;
     end else if (rf_ok || sp_ok) begin
-      def_leave = def_eff + cur_quantum_r;
+      def_leave = def_eff + quantum;
     end else begin
       def_leave = def_eff;
     end
@@ -189,10 +197,10 @@ module sht_dram_arb_dwrr
     cur_valid_nxt = cur_valid_r;
     cur_q_nxt = cur_q_r;
     cur_def_nxt = def_eff;
-    cur_quantum_nxt = cur_quantum_r;
+    cur_quantum_nxt = quantum;
     rf_block_nxt = rf_blocked;
     sp_block_nxt = sp_blocked;
-    epoch_step = 1'b0;
+    epoch_step = i_commit;
     ram_we = 1'b0;
     take_nxt = 1'b0;
     if (leave) begin
@@ -204,9 +212,8 @@ module sht_dram_arb_dwrr
       if (nxt_fresh && nxt_q_r == cur_q_r) begin
         cur_def_nxt = def_leave;
       end else if (nxt_fresh) begin
-        cur_q_nxt = nxt_q_r;
+        cur_q_nxt   = nxt_q_r;
         cur_def_nxt = nxt_def;
-        cur_quantum_nxt = nxt_quantum;
       end else begin
         cur_valid_nxt = 1'b0;
       end
@@ -216,9 +223,13 @@ module sht_dram_arb_dwrr
       cur_valid_nxt = 1'b1;
       cur_q_nxt = nxt_q_r;
       cur_def_nxt = nxt_def;
-      cur_quantum_nxt = nxt_quantum;
       rf_block_nxt = 1'b0;
       sp_block_nxt = 1'b0;
+    end
+
+    // every take, of the same queue too, loads the weight read for it
+    if (take_nxt) begin
+      cur_quantum_nxt = nxt_quantum;
     end
   end
 
@@ -227,7 +238,8 @@ module sht_dram_arb_dwrr
       cur_valid_r <= 1'b0;
       cur_q_r <= '0;
       cur_def_r <= '0;
-      cur_quantum_r <= '0;
+      cur_quantum_r <= quantum_of('0);
+      reload_r <= 1'b0;
       rf_block_r <= 1'b0;
       sp_block_r <= 1'b0;
       epoch_r <= '0;
@@ -243,6 +255,7 @@ module sht_dram_arb_dwrr
       cur_q_r <= cur_q_nxt;
       cur_def_r <= cur_def_nxt;
       cur_quantum_r <= cur_quantum_nxt;
+      reload_r <= i_commit;
       rf_block_r <= rf_block_nxt;
       sp_block_r <= sp_block_nxt;
       epoch_r <= epoch_r + EPOCH_W'(epoch_step);
@@ -324,6 +337,10 @@ module sht_dram_arb_dwrr
   a_quantum_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       leave |-> def_leave >= def_eff || def_leave == '0);
+  a_quantum_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_quantum_r != '0 && quantum != '0);
+  a_no_take_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !take_nxt);
   a_no_grant_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_init_done |-> !o_rf_grant_valid && !o_sp_grant_valid);

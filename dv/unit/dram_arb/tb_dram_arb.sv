@@ -13,6 +13,7 @@ module tb_dram_arb;
   logic clk;
   logic rst_n;
   logic init_done;
+  logic commit;
   logic qcfg_rd_valid;
   qid_t qcfg_rd_qid;
   qcfg_t qcfg;
@@ -105,6 +106,7 @@ module tb_dram_arb;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_init_done      (init_done),
+      .i_commit         (commit),
       .o_qcfg_rd_valid  (qcfg_rd_valid),
       .o_qcfg_rd_qid    (qcfg_rd_qid),
       .i_qcfg           (qcfg),
@@ -203,15 +205,17 @@ module tb_dram_arb;
   bit dwrr_on;
   bit model_on;
 
-  // per-queue configuration and work, constant within a phase
+  // per-queue configuration and work, constant within a phase except at a commit
   logic [7:0] weight[NUM_QUEUES];
+  logic [7:0] weight_before[NUM_QUEUES];
+  int commit_cycle;
   qid_t active_queues[$];
 
   // DWRR model driven by the grant stream
   int unsigned m_def[NUM_QUEUES];
   int m_cur;
   bit m_visiting;
-  int unsigned m_quantum;
+  int m_leave_at;
   bit m_rf_block;
   bit m_sp_block;
   int unsigned grants[NUM_QUEUES];
@@ -319,6 +323,14 @@ module tb_dram_arb;
     return 4 * ((weight[q] == 0) ? 1 : weight[q]);
   endfunction
 
+  // the quantum a leave in cycle at adds: that of the configuration active then, except that a
+  // leave in the first cycle of a new configuration adds the old one
+  function automatic int unsigned quantum_at(int unsigned q, int at);
+    logic [7:0] value;
+    value = (commit_cycle >= 0 && at <= commit_cycle) ? weight_before[q] : weight[q];
+    return 4 * ((value == 0) ? 1 : value);
+  endfunction
+
   function automatic bit has_work(int unsigned q);
     return rf_work[q] || sp_work[q];
   endfunction
@@ -334,8 +346,7 @@ module tb_dram_arb;
     return -1;
   endfunction
 
-  // Leaving a queue: grows by the quantum of the visit when the deficit fell short, cleared
-  // without work. A visit keeps the quantum of the weight active when it began.
+  // leaving a queue: grows by the quantum when the deficit fell short, cleared without work
   task automatic model_leave(int unsigned q, bit rf_block, bit sp_block, int unsigned quantum);
     if (!has_work(q)) begin
       m_def[q] = 0;
@@ -360,7 +371,7 @@ module tb_dram_arb;
                m_def[m_cur]
                ));
         end
-        model_leave(m_cur, m_rf_block, m_sp_block, m_quantum);
+        model_leave(m_cur, m_rf_block, m_sp_block, quantum_at(m_cur, m_leave_at));
       end
       p = (m_cur + 1) % NUM_QUEUES;
       for (int step = 0; step < 3 * NUM_QUEUES; step++) begin
@@ -392,7 +403,7 @@ module tb_dram_arb;
       end
       m_cur = q;
       m_visiting = 1'b1;
-      m_quantum = quantum_of(q);
+      m_leave_at = cycle - 1;
       m_rf_block = 1'b0;
       m_sp_block = 1'b0;
     end
@@ -401,7 +412,11 @@ module tb_dram_arb;
     end
   endtask
 
+  // the arbiter leaves a queue at the latest in the cycle of a result
   task automatic model_result(bit spill, int unsigned q, bit used);
+    if (m_visiting && q == m_cur) begin
+      m_leave_at = cycle - 1;
+    end
     if (!used) begin
       m_def[q] += spill ? SPILL_COST : REFILL_COST;
       if (spill) begin
@@ -419,7 +434,7 @@ module tb_dram_arb;
     end
     m_cur = 0;
     m_visiting = 1'b0;
-    m_quantum = 0;
+    m_leave_at = 0;
     m_rf_block = 1'b0;
     m_sp_block = 1'b0;
   endtask
@@ -478,6 +493,10 @@ module tb_dram_arb;
       result_lat_min = 3;
       result_lat_max = 3;
     end
+    if (test_name == "weight_commit") begin
+      result_lat_min = 6;
+      result_lat_max = 6;
+    end
     withdraw_on = test_name == "withdraw";
     bhold_on = test_name == "bresp_hold";
     if (test_name == "axi" || test_name == "aw_stall" || withdraw_on || bhold_on) begin
@@ -503,6 +522,7 @@ module tb_dram_arb;
   task automatic reset_dut();
     rst_n <= 1'b0;
     init_done <= 1'b0;
+    commit <= 1'b0;
     rf_result_valid <= 1'b0;
     sp_result_valid <= 1'b0;
     sp_aw_valid <= 1'b0;
@@ -1092,9 +1112,18 @@ module tb_dram_arb;
     end
   endtask
 
-  // One queue alone with DRAM work has its weight changed as by a COMMIT, and a second queue
-  // gets work later. Both are done inside a visit with grants to spare, so no visit begins
-  // near them and the model's visits stay exact.
+  // A weight change as a COMMIT makes it: the commit input is high in the first cycle of the
+  // new configuration, and reads from that cycle on return the new weight. Called at a negedge.
+  task automatic commit_weight(qid_t q, logic [7:0] value);
+    weight_before = weight;
+    weight[q] = value;
+    commit = 1'b1;
+    commit_cycle = cycle;
+    @(negedge clk);
+    commit = 1'b0;
+  endtask
+
+  // a visit of q with at least 12 grants to go, so that no leave falls near what follows
   task automatic wait_inside_visit(qid_t q, int start);
     while (!(m_visiting && m_cur == int'(q) && m_def[q] >= 12) && cycle - start < 100000) begin
       @(negedge clk);
@@ -1104,20 +1133,52 @@ module tb_dram_arb;
     end
   endtask
 
-  task automatic run_weight_commit(bit rising);
+  // n-th run of grants to q that another queue's run has ended, or -1
+  function automatic int ended_run(int unsigned q, int n);
+    int seen;
+    seen = 0;
+    for (int i = 0; i + 1 < run_qid.size(); i++) begin
+      if (run_qid[i] == q) begin
+        seen++;
+        if (seen == n) begin
+          return i;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic check_run(int index, int unsigned q, int unsigned expected, string what);
+    if (index < 0) begin
+      fail($sformatf("queue %0d: no run of grants for %s", q, what));
+    end else if (run_qid[index] != q || run_len[index] != expected) begin
+      fail($sformatf(
+           "%s: %0d grants to queue %0d, expected %0d to queue %0d",
+           what,
+           run_len[index],
+           run_qid[index],
+           expected,
+           q
+           ));
+    end
+  endtask
+
+  // One queue alone with DRAM work has its weight changed inside a visit, or while it has no
+  // work (queue 0, the arbiter's queue after reset). A second queue gets work long after, inside
+  // another visit, and a commit changes the second queue's weight while the look-ahead reads it.
+  task automatic run_weight_commit(bit rising, bit idle);
     qid_t lone_q;
     qid_t other_q;
     logic [7:0] old_weight;
     logic [7:0] new_weight;
-    int change_cycle;
     int arrive_cycle;
     int start;
     int unsigned left_at_arrival;
-    int unsigned quantum;
+    string what;
     model_reset();
     rf_work = '0;
     sp_work = '0;
-    lone_q  = qid_t'($urandom_range(NUM_QUEUES - 1));
+    lone_q  = idle ? '0 : qid_t'($urandom_range(NUM_QUEUES - 1));
     other_q = qid_t'((lone_q + $urandom_range(NUM_QUEUES - 1, 1)) % NUM_QUEUES);
     if (rising) begin
       old_weight = 8'($urandom_range(12, 4));
@@ -1127,7 +1188,7 @@ module tb_dram_arb;
       new_weight = 8'($urandom_range(12, 4));
     end
     weight[lone_q] = old_weight;
-    weight[other_q] = 8'($urandom_range(3, 1));
+    weight[other_q] = 8'($urandom_range(2));
     active_queues = '{lone_q, other_q};
     model_on = 1'b1;
     start = cycle;
@@ -1136,10 +1197,21 @@ module tb_dram_arb;
 
     // weight change
     repeat ($urandom_range(400, 50)) @(negedge clk);
-    wait_inside_visit(lone_q, start);
-    weight[lone_q] = new_weight;
-    change_cycle = cycle;
-    quantum = quantum_of(lone_q);
+    if (idle) begin
+      rf_work[lone_q] = 1'b0;
+      repeat (20) @(negedge clk);
+      // the arbiter has left the queue and cleared its deficit
+      m_def[lone_q] = 0;
+      m_visiting = 1'b0;
+      commit_weight(lone_q, new_weight);
+      repeat ($urandom_range(100, 20)) @(negedge clk);
+      rf_work[lone_q] = 1'b1;
+    end else begin
+      wait_inside_visit(lone_q, start);
+      commit_weight(lone_q, new_weight);
+    end
+    what = $sformatf("queue %0d weight %0d to %0d in cycle %0d", lone_q, old_weight, new_weight,
+                     commit_cycle);
 
     // the second queue, long after
     repeat ($urandom_range(3000, 500)) @(negedge clk);
@@ -1150,49 +1222,85 @@ module tb_dram_arb;
     run_qid.delete();
     run_len.delete();
     runs_on = 1'b1;
-    while (run_qid.size() < 4 && cycle - arrive_cycle < 20000) begin
-      @(negedge clk);
-    end
+    repeat ($urandom_range(8, 4)) @(negedge clk);
+    commit_weight(other_q, 8'($urandom_range(9, 4)));
+    while (ended_run(other_q, 2) < 0 && cycle - start < 200000) @(negedge clk);
     runs_on = 1'b0;
 
     // The lone queue finishes its visit, and the leave that finds the second queue adds the
-    // quantum of the new weight. The second queue's first visit has no deficit, so that
-    // quantum is spent before the second queue's first grant.
-    if (run_qid.size() < 4 || run_qid[0] != lone_q || run_qid[1] != other_q) begin
-      fail($sformatf(
-           "queue %0d was not served twice after it got work in cycle %0d", other_q, arrive_cycle));
-    end else begin
-      if (run_len[0] != left_at_arrival + quantum) begin
-        fail($sformatf(
-             "queue %0d weight %0d to %0d in cycle %0d: %0d grants from cycle %0d to the first grant of queue %0d, expected %0d left plus a quantum of %0d",
-             lone_q,
-             old_weight,
-             new_weight,
-             change_cycle,
-             run_len[0],
-             arrive_cycle,
-             other_q,
-             left_at_arrival,
-             quantum
-             ));
-      end
-      if (run_len[2] != quantum) begin
-        fail($sformatf(
-             "queue %0d weight %0d to %0d in cycle %0d: %0d grants between the first runs of queue %0d, expected %0d",
-             lone_q,
-             old_weight,
-             new_weight,
-             change_cycle,
-             run_len[2],
-             other_q,
-             quantum
-             ));
-      end
-      $display(
-          "tb_dram_arb weight_commit: queue %0d weight %0d to %0d in cycle %0d, queue %0d from cycle %0d, runs %0d and %0d, expected %0d and %0d",
-          lone_q, old_weight, new_weight, change_cycle, other_q, arrive_cycle, run_len[0],
-          run_len[2], left_at_arrival + quantum, quantum);
+    // quantum of the new weight. The second queue's first visit has no deficit, so that quantum
+    // is spent before the second queue's first grant.
+    check_run(ended_run(lone_q, 1), lone_q, left_at_arrival + quantum_of(lone_q), $sformatf(
+              "%s, from cycle %0d to the first grant of queue %0d", what, arrive_cycle, other_q));
+    what = $sformatf("queue %0d weight %0d in cycle %0d", other_q, weight[other_q], commit_cycle);
+    check_run(ended_run(other_q, 1), other_q, quantum_of(other_q), {what, ", its first run"});
+    what = $sformatf("queue %0d weight %0d, between the runs of queue %0d", lone_q, new_weight,
+                     other_q);
+    check_run(ended_run(lone_q, 2), lone_q, quantum_of(lone_q), what);
+    $display("tb_dram_arb weight_commit: queue %0d weight %0d to %0d, queue %0d from cycle %0d",
+             lone_q, old_weight, new_weight, other_q, arrive_cycle);
+  endtask
+
+  // Two queues share the bursts, and a commit changes the first one's weight in the cycle
+  // offset from a leave: of the first queue, or of the second one, which takes the first.
+  task automatic run_commit_offset(bit at_leave, int offset, logic [7:0] old_weight,
+                                   logic [7:0] new_weight);
+    qid_t first_q;
+    qid_t second_q;
+    qid_t watch_q;
+    int start;
+    int leave_cycle;
+    int unsigned expected;
+    string what;
+    model_reset();
+    rf_work = '0;
+    sp_work = '0;
+    first_q = qid_t'($urandom_range(NUM_QUEUES - 1));
+    second_q = qid_t'((first_q + $urandom_range(NUM_QUEUES - 1, 1)) % NUM_QUEUES);
+    weight[first_q] = old_weight;
+    weight[second_q] = 8'($urandom_range(3));
+    active_queues = '{first_q, second_q};
+    model_on = 1'b1;
+    start = cycle;
+    @(negedge clk);
+    rf_work[first_q]  = 1'b1;
+    rf_work[second_q] = 1'b1;
+    repeat ($urandom_range(300, 100)) @(negedge clk);
+
+    // the last grant of a visit; every result is used, so the queue is left in the cycle of its
+    // result
+    watch_q = at_leave ? first_q : second_q;
+    while (!(m_visiting && m_cur == int'(watch_q) && m_def[watch_q] == 0 && rf_busy &&
+             rf_q == watch_q) && cycle - start < 100000) begin
+      @(negedge clk);
     end
+    leave_cycle = int'(rf_due);
+    if (cycle > leave_cycle + offset) begin
+      fail($sformatf(
+           "queue %0d left in cycle %0d, too soon for offset %0d", watch_q, leave_cycle, offset));
+    end
+    run_qid.delete();
+    run_len.delete();
+    runs_on = 1'b1;
+    while (cycle < leave_cycle + offset) @(negedge clk);
+    commit_weight(first_q, new_weight);
+    what = $sformatf(
+        "queue %0d weight %0d to %0d in cycle %0d, queue %0d left in cycle %0d",
+        first_q,
+        old_weight,
+        new_weight,
+        commit_cycle,
+        watch_q,
+        leave_cycle
+    );
+    while (ended_run(first_q, 2) < 0 && cycle - start < 200000) @(negedge clk);
+    runs_on  = 1'b0;
+
+    // the first run after the commit spends what the leave before it added
+    expected = at_leave ? quantum_at(first_q, leave_cycle) : quantum_at(first_q, start);
+    check_run(ended_run(first_q, 1), first_q, expected, what);
+    check_run(ended_run(first_q, 2), first_q, quantum_of(first_q), {what, ", second run"});
+    $display("tb_dram_arb weight_commit: %s", what);
   endtask
 
   initial begin
@@ -1204,6 +1312,8 @@ module tb_dram_arb;
     errors = 0;
     model_on = 1'b0;
     runs_on = 1'b0;
+    commit = 1'b0;
+    commit_cycle = -1;
     last_rf_grant_cycle = -1;
     rf_work = '0;
     sp_work = '0;
@@ -1256,12 +1366,36 @@ module tb_dram_arb;
     end else if (test_name == "clear") begin
       run_clear();
     end else if (test_name == "weight_commit") begin
-      run_weight_commit(1'b1);
-      model_on = 1'b0;
-      rf_work  = '0;
-      repeat (50) @(posedge clk);
-      reset_dut();
-      run_weight_commit(1'b0);
+      for (int phase = 0; phase < 14; phase++) begin
+        logic [7:0] old_weight;
+        logic [7:0] new_weight;
+        bit rising;
+        rising = phase % 2 == 0;
+        old_weight = rising ? 8'($urandom_range(12, 1)) : 8'($urandom_range(100, 40));
+        new_weight = rising ? 8'($urandom_range(100, 40)) : 8'($urandom_range(12, 1));
+        // weight 0 counts as 1, on both load paths
+        if (phase == 4 || phase == 10) begin
+          old_weight = 8'd255;
+          new_weight = 8'd0;
+        end else if (phase == 5 || phase == 11) begin
+          old_weight = 8'd0;
+          new_weight = 8'd255;
+        end
+        if (phase < 2) begin
+          run_weight_commit(rising, 1'b0);
+        end else if (phase < 8) begin
+          run_commit_offset(1'b1, phase - 5, old_weight, new_weight);
+        end else if (phase < 13) begin
+          run_commit_offset(1'b0, phase - 10, old_weight, new_weight);
+        end else begin
+          run_weight_commit(1'b1, 1'b1);
+        end
+        model_on = 1'b0;
+        rf_work  = '0;
+        repeat (50) @(posedge clk);
+        reset_dut();
+        commit_cycle = -1;
+      end
     end else if (dwrr_on) begin
       run_dwrr_phase(12, 3000, 1'b0);
       model_on = 1'b0;

@@ -1908,6 +1908,14 @@ work while it holds one. A grant answered as unused is not charged,
 that unit is not granted again in the same visit, and the arbiter moves on
 unless the queue's other operation is covered.
 
+The deficit grows by the quantum of the configuration that is active in the
+cycle in which the arbiter moves on, which is the cycle in which the visit's
+last grant is answered when the visit made one. After a COMMIT that completes
+in cycle t, moving on in cycle t + 1 still adds the old quantum, and from
+t + 2 on the new one is added. A queue that is the only one with DRAM work is
+left and taken again each time its deficit falls short, so the same holds for
+it.
+
 Protocol rules from the models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2161,6 +2169,10 @@ outcome is as follows.
    * - COMMIT while the spill engine pops a packet of a class made lossless
      - A pop before the commit's first active cycle uses the old mode. The
        popped cells count in DK_k, so ``COMMIT_DONE`` waits for them.
+   * - COMMIT that changes ``DRAM_WEIGHT`` of the queue the DRAM arbiter is on
+     - The queue keeps its deficit. When the arbiter moves on, the deficit grows
+       by the new quantum, unless that happens in the commit's first active
+       cycle (see DRAM arbitration).
    * - APB write to a flop shadow while ``COMMIT_BUSY`` is set
      - Accepted, written to the shadow only.
    * - APB access to a RAM table while ``COMMIT_BUSY`` is set

@@ -1205,7 +1205,13 @@ in the cache until the write response. The free count behind
 from the cycle's free, allocation and discarded ring bursts. The arbiter keeps
 its deficits in a 1,024 x 10 RAM with a flop per queue that is cleared while the queue has no
 work, and it searches the work bitmaps with a two-stage rotating find-first-set
-that runs ahead of the current queue. Its AW, W and AR outputs pass through
+that runs ahead of the current queue. The look-ahead reads the weight of the
+queue it finds through the arbiter's port of the per-queue table, and every
+take loads that quantum, also when the look-ahead finds the current queue
+again. In the cycle of the commit pulse the port reads the current queue's
+weight instead, which sets the quantum from the next cycle on, and the
+look-ahead results of the old configuration are dropped, so no queue is taken
+in that cycle or the three after it. The arbiter's AW, W and AR outputs pass through
 two-entry buffers and R through a two-beat buffer, so no ready at the AXI ports
 depends on a valid. A refill read is not shown for the first time while a
 failing refill beat is in the R buffer or left it less than three cycles

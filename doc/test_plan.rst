@@ -2247,7 +2247,7 @@ its late first bursts stayed at place 1 (bresp_bound_exact in an earlier form,
    * - ``localparam int unsigned WR_ERR_LAT = 4;`` becomes
        ``localparam int unsigned WR_ERR_LAT = 3;`` (the refill-read hold one
        cycle shorter)
-     - ``rtl/dram/sht_dram_arb.sv`` line 101
+     - ``rtl/dram/sht_dram_arb.sv`` line 102
      - ``bresp_bound_exact`` seed 1
      - caught at cycle 28,898: a refill read first presented 4 cycles after a
        failing spill write response; six such reads in the run, and no read
@@ -2702,16 +2702,6 @@ R4 by incast_lossless_mcast_spill and incast_lossless_mcast7.
 
    * - Test
      - Reason
-   * - reset_outputs, commit_decision_cycle and mcast_rate_launch (written)
-     - in the test list as known failures, with the reasons given in
-       ``dv/tests/known_failures.txt``
-   * - refill_commit_mix, seeds 1 to 3 (written)
-     - in the test list as a known failure, with the reason given in
-       ``dv/tests/known_failures.txt``
-   * - incast_then_steady at 24 Gb/s, seed 4 (written)
-     - in the test list as a known failure, with the reason given in
-       ``dv/tests/known_failures.txt``. Seeds 1, 3, 5 and 6 pass, and seed 1
-       also with ``+DRAM_GBPS=225``, which is in the list
    * - multicast to a group that names a spilling queue twice
      - not judged, because the bus does not show which of the two copies
        reached DRAM when the queue starts to spill between them

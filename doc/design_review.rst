@@ -1539,3 +1539,72 @@ review.
      - refill unit test commit_mix (69 refusals a seed, more than the 64 tags,
        with the grant answer, the next request and the tags checked); the loan
        case is not set up
+
+DRAM arbiter weight across a commit
+-----------------------------------
+
+The DRAM arbiter loaded a queue's quantum when it took the queue and added it
+when it moved on, and it read the weight again only when the next queue was
+another one, so a queue alone with DRAM work kept the weight of the
+configuration in force when it was first taken. H1 is that failure, found by
+reading the units for decisions that use two configurations. The plan to read
+the weight at every take was reviewed by working cases through it before the
+RTL was written, and H2 to H4 come from the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - A queue alone with DRAM work and ``DRAM_WEIGHT`` 1 (quantum 4) is
+       committed to weight 64. When a second queue gets work, the first one's
+       deficit still grows by 4 at its next leave, so it gets about 4 bursts in
+       that round where the specification gives it 256.
+     - low
+     - Every take loads the quantum read for the queue taken, the same queue
+       found again included.
+     - dram_arb unit test weight_commit 1 to 3 (failed at seed 1, cycle
+       5,538, with 17 grants where 417 were expected, before the fix; passes
+       at seeds 1 to 8)
+   * - H2
+     - The plan let a visit keep the quantum of its take read, so a leave
+       thousands of cycles after a commit would still add the old quantum
+       (q1 at weight 64 inside a 64-block visit, committed to 1, takes 64
+       more blocks while q2 gets one), against the Commit rule.
+     - medium
+     - The arbiter takes the commit pulse. In t + 1 its table port reads the
+       current queue's weight, which every leave adds from t + 2, and the
+       look-ahead reads of the old bank are dropped, so no queue is taken
+       from t + 1 to t + 4. A leave in t + 1 still adds the old quantum, as
+       DRAM arbitration states.
+     - weight_commit (commits 3 cycles before to 2 after a leave, and inside
+       a long visit of a queue alone); a copy without the reload failed at
+       seed 1, cycle 8,657
+   * - H3
+     - A look-ahead read held until a later take could carry an old weight
+       for as long as the current visit lasts.
+     - medium
+     - None needed: the look-ahead reads every cycle and a take uses the read
+       of the cycle before it, and after H2 the weight added no longer comes
+       from the take read.
+     - weight_commit (the second queue's weight committed while the
+       look-ahead reads it)
+   * - H4
+     - A take from idle, a queue retaken without its own read, or the
+       quantum register after reset could add a stale or zero quantum, and a
+       test that drives the table input or changes weight 0 to 1 could not
+       show it.
+     - low
+     - The quantum is loaded at every take and reset to the quantum of weight
+       0 (4), with an assertion that it is never 0. The unit testbench drives
+       the table data as the bank flip does (the register block's table is
+       not in the unit bench), with quanta that always differ and weight 0 on
+       both load paths.
+     - weight_commit phases with weight 0 and 255 and an idle queue 0; the
+       case of a second queue whose work comes and goes at every visit is not
+       tested

@@ -809,10 +809,11 @@ Features and tests
      - no launch of a paused lossless class from ``PAUSE_LAT`` after the pause,
        port kept at line rate, lossy class unaffected, resume
    * - shapers
-     - shaper_rates, shaper_commit, sched_reset
+     - shaper_rates, shaper_commit, shaper_enable_commit, sched_reset
      - class and port rates within 1% of ``CIR`` or ``PIR`` in every
-       200,000-cycle window, new rates and enables at a commit, buckets
-       restarted by reset
+       200,000-cycle window, new rates and enables at a commit, each launch
+       against the buckets when a commit switches ``SHAPER_EN`` next to it,
+       buckets restarted by reset
    * - multicast replication and accounting
      - mcast_basic, mcast_partial_drop
      - every copy decided and checked against the model, copies per queue in
@@ -1352,6 +1353,30 @@ The results below are from the first design with the three-level scheduler.
        on at 12.5 Gb/s, each by a commit in traffic and each rate checked in
        every window after a warm-up
      - passes
+   * - shaper_enable_commit
+     - Port 4 alone, strict at the port, class and queue levels, with a credit
+       of 72 beats and 9,216-byte packets four deep in queue 256. The test
+       withholds the port's credits and returns the 72nd for each packet in a
+       chosen cycle, so every packet starts on an idle egress stream. The
+       shaper of port 4, or of class 32 with ``+LEVEL=class``, has ``CIR`` =
+       ``PIR`` = 1 byte per cycle and bursts of 1,000 bytes. Each of 12 rounds
+       commits ``SHAPER_EN`` 1 with the next packet allowed from 2 cycles
+       before to 3 cycles after t + 1, sends two packets at random times,
+       commits ``SHAPER_EN`` 0 in the same way once the buckets are back at
+       zero, commits 1 again 800 to 12,000 cycles later with a packet allowed
+       1 to 400 cycles after t + 1, and ends once the buckets are full. The
+       enabling commit has its packet allowed in t + 1 in rounds 0 and 2 of
+       every four, the disabling one in rounds 1 and 2. Every packet is
+       judged as below, and fewer than a quarter of the commits of either kind
+       with a launch certainly in t + 1 fail the run. Seeds 1 to 3 at both
+       levels
+     - fails at both levels, in the six rounds of each kind with a launch in
+       t + 1 and in no other. The packet launched in t + 1 is charged by the
+       new ``SHAPER_EN``, so after enabling the next packet starts at cycle
+       17,506 where its first beat is due by 10,820, and after disabling the
+       packet after the next enabling commit starts at 69,940 where the
+       buckets allow it from 77,277. A packet allowed 1 to 3 cycles after t + 1
+       starts about 50 cycles after t + 1
    * - sched_mode_commit
      - Queues 0 to 3 of class 0 and classes 8 to 11 with quanta of 250, 500,
        750 and 1,000 bytes and packets of 64 to 512 bytes, then queue 3 and
@@ -1437,6 +1462,28 @@ The results below are from the first design with the three-level scheduler.
        the commit on, plus one packet, and class 8 keeps strict precedence
      - fails, the shaper bound after reset passes, the strict class gets no
        precedence
+
+shaper_enable_commit follows the buckets of the shaper it switches in 8.16
+fixed point from the commit that sets its rates. Every cycle a bucket gains its
+rate and is capped, and a launch in cycle L takes its bytes off the values
+from L + 2 on when the configuration of L - 1 has the shaper enabled, since a
+packet launched in t + 1 was selected in t. A launch in L is allowed from the
+cycle in which the 72nd credit counts (``CREDIT_LAT`` after its return), two
+cycles after the last launch (three with the port shaper enabled) and, where
+both L - 1 and L have the shaper enabled, with the buckets of L - 1
+non-negative. It must come by the first cycle in which, in addition, the
+buckets are non-negative where either cycle has the shaper enabled and the
+port holds a selection. The port holds one 8 cycles after its last launch or
+after the packet is certainly in H, and a class shaper 8 cycles after its
+buckets turn non-negative, the wait that Deficit round robin gives for a
+port's next selection. The specification gives no time for the selection
+after a commit, so a launch from t + 1 of a commit that came after the port's
+last launch has no latest cycle. A first beat in cycle F leaves the launch
+cycles F - 13 to F - 9 open, and every history the judge keeps goes on from
+each of them that it allows. After a failure the three packets before it are
+judged again with every launch next to a commit charged in a lower bucket and
+not in an upper one, so that one charge does not fail the packets after it
+too. ``+TRACE`` prints the open launch cycles and buckets of every packet.
 
 The scheduler unit test ``mode_flip_quantum`` (``make test UNIT=sched
 TEST=mode_flip_quantum``) gives each class four backlogged queues, the odd ones

@@ -1247,6 +1247,595 @@ package sht_tb_sched_pkg;
     endtask
   endclass
 
+  // a history of the toggled shaper's buckets that the launches seen so far
+  // allow, kept as an upper and a lower bucket
+  class sht_shaper_history;
+    longint launch;
+    longint base_high;
+    longint base_low;
+    bit charged_high;
+    bit charged_low;
+    bit first;
+  endclass
+
+  // Port 4 alone, strict at every level, with a credit of 72 beats and only
+  // 9,216-byte packets. Each launch waits for the 72nd credit the test returns
+  // after the last packet drained, so the test sets the cycle from which the
+  // port may launch and every packet starts on an idle egress stream, 9 to 13
+  // cycles after its launch (Block constants). Rounds of commits switch
+  // SHAPER_EN of the port (+LEVEL=port, the default) or of class 32
+  // (+LEVEL=class) with CIR = PIR = 1 byte per cycle and bursts of 1,000
+  // bytes, with launches due in cycles around t + 1 of the commits. Each
+  // packet is judged as it leaves against the bucket arithmetic of the
+  // Shapers section, in every history the egress beats leave open.
+  class test_shaper_enable_commit extends sht_sched_test;
+    localparam int PORT = 4;
+    localparam int ECLASS = 32;
+    localparam int LENGTH = 9216;
+    localparam int BEATS = 72;
+    localparam int RATE_FIELD = 32'h1_0000;
+    localparam int BURST = 1000;
+    localparam longint RATE = 65536;
+    localparam longint CAP = longint'(BURST) * 65536;
+    localparam longint CHARGE = longint'(LENGTH) * 65536;
+    localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
+    localparam int SPEC_CREDIT_LAT = 3;
+    localparam int SPEC_LAUNCH_EG_MIN = 9;
+    localparam int SPEC_LAUNCH_EG_MAX = 13;
+    // a port waits for its next selection for up to 8 cycles (Deficit round robin)
+    localparam int SELECT_WAIT = 8;
+    localparam int MAX_HISTORIES = 64;
+    localparam int RELAX_BACK = 3;
+    localparam int DRAIN_LIMIT = 40000;
+
+    bit class_level;
+    bit trace;
+    int rounds = 12;
+    bit watching;
+    bit stalled;
+    longint rates_from;
+
+    // seen on port 4
+    longint returns[$];
+    longint firsts[$];
+    longint lasts[$];
+    int ids[$];
+    int lengths[$];
+    int other_beats;
+
+    // commits of the run, the rates commit first
+    longint commit_first[$];
+    bit commit_on[$];
+
+    // commits aimed at a launch: round, direction, first active cycle, packet due
+    int aim_round[$];
+    bit aim_on[$];
+    longint aim_first[$];
+    int aim_packet[$];
+
+    // judge: open histories, those before each packet, launch cycles left
+    // open per packet, and failures
+    sht_shaper_history states[$];
+    sht_shaper_history saved[$];
+    int saved_from[$];
+    int saved_count[$];
+    int judged;
+    longint judged_lo[$];
+    longint judged_hi[$];
+    int failures;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 3_000_000;
+    endfunction
+
+    function longint max2(longint a, longint b);
+      return a > b ? a : b;
+    endfunction
+
+    function longint min2(longint a, longint b);
+      return a < b ? a : b;
+    endfunction
+
+    // monitor
+
+    task automatic watch();
+      bit open = 0;
+      int bytes = 0;
+      while (watching) begin
+        @(posedge env.ctl.clk);
+        if (env.eg_vif.credit_return[PORT] === 1'b1) returns.push_back(cycle);
+        if (env.eg_vif.tvalid !== 1'b1 || env.eg_vif.tready !== 1'b1) continue;
+        if (env.eg_vif.tdest != PORT) begin
+          other_beats++;
+          continue;
+        end
+        if (!open) begin
+          firsts.push_back(cycle);
+          ids.push_back(int'(env.eg_vif.tdata[63:32]));
+          bytes = 0;
+        end
+        bytes += $countones(env.eg_vif.tkeep);
+        open = env.eg_vif.tlast !== 1'b1;
+        if (!open) begin
+          lasts.push_back(cycle);
+          lengths.push_back(bytes);
+        end
+      end
+    endtask
+
+    // stimulus
+
+    task automatic set_enable(bit on);
+      if (class_level) set_class(ECLASS, 1'b1, on, 0);
+      else set_port(PORT, 1'b1, on, 0);
+    endtask
+
+    // the commit is noted as its write completes, before COMMIT_DONE
+    task automatic commit(bit on);
+      env.apb.write(REG_COMMIT, 32'h1);
+      env.firmware.note_commit();
+      commit_first.push_back(env.apb.last_commit_cycle);
+      commit_on.push_back(on);
+      env.firmware.wait_commit_done();
+    endtask
+
+    // the last packet has left, its 72 credits are withheld, and it is judged
+    task automatic await_drained();
+      longint from = cycle;
+      if (stalled) return;
+      while (env.egress.mac[PORT].owed < BEATS && cycle - from < DRAIN_LIMIT)
+        @(negedge env.ctl.clk);
+      if (env.egress.mac[PORT].owed < BEATS) begin
+        tb_error($sformatf("port %0d: packet %0d not drained %0d cycles after cycle %0d", PORT,
+                           firsts.size(), DRAIN_LIMIT, from));
+        stalled = 1;
+      end
+      judge_pending();
+    endtask
+
+    task automatic release_early();
+      if (stalled) return;
+      env.egress.mac[PORT].release_credits(BEATS - 1);
+      while (env.egress.mac[PORT].grants > 0) @(negedge env.ctl.clk);
+      env.wait_cycles(2);
+    endtask
+
+    // The MAC drives its pulses at the falling edge, so a credit handed over
+    // at a rising edge goes out in the cycle that edge starts.
+    task automatic return_last(longint at);
+      if (stalled) return;
+      if (at < cycle + 2) at = cycle + 2;
+      env.wait_until(at - 1);
+      @(posedge env.ctl.clk);
+      env.egress.mac[PORT].release_credits(1);
+    endtask
+
+    // COMMIT written from the falling edge of cycle k - 1 completes in k + 1,
+    // and the last credit returned in cycle k - 1 + phase lets the next
+    // packet launch from cycle k + 2 + phase, phase cycles after t + 1
+    task automatic commit_aimed(int r, bit on, int phase, longint k, output longint first_active);
+      first_active = -1;
+      if (stalled) return;
+      set_enable(on);
+      if (k < cycle + 8) k = cycle + 8;
+      aim_round.push_back(r);
+      aim_on.push_back(on);
+      aim_packet.push_back(firsts.size());
+      fork
+        begin
+          env.wait_until(k - 1);
+          commit(on);
+        end
+        return_last(k - 1 + phase);
+      join
+      first_active = env.apb.last_commit_cycle;
+      aim_first.push_back(first_active);
+      $display("round %0d: SHAPER_EN %0d from cycle %0d, packet %0d due %0d cycles after t + 1",
+               r, on, first_active, aim_packet[$], phase);
+    endtask
+
+    function int other_phase();
+      int choices[5] = '{-2, -1, 1, 2, 3};
+      return choices[$urandom_range(4)];
+    endfunction
+
+    task automatic round(int r);
+      int phase_on = (r % 4 == 0 || r % 4 == 2) ? 0 : other_phase();
+      int phase_off = (r % 4 == 1 || r % 4 == 2) ? 0 : other_phase();
+      longint spread;
+      longint first_active;
+
+      // enabled at a launch
+      await_drained();
+      release_early();
+      commit_aimed(r, 1'b1, phase_on, cycle + 8, first_active);
+
+      // next packet soon, then one at a random time, mostly with the buckets in debt
+      await_drained();
+      release_early();
+      return_last(cycle + $urandom_range(1500, 4));
+      await_drained();
+      release_early();
+      return_last(cycle + $urandom_range(9000, 4));
+
+      // disabled at a launch, with the buckets back at zero or above
+      await_drained();
+      release_early();
+      env.wait_until(settled_from(1'b0) + 20 + $urandom_range(300));
+      commit_aimed(r, 1'b0, phase_off, cycle + 8, first_active);
+
+      // enabled again after a random spread, the next packet due soon after
+      await_drained();
+      release_early();
+      spread = phase_off == 0 ? $urandom_range(7000, 800) : $urandom_range(12000, 800);
+      commit_aimed(r, 1'b1, $urandom_range(400, 1), first_active + spread - 2, first_active);
+
+      // disabled once that packet has left, then one unshaped packet
+      await_drained();
+      if (stalled) return;
+      env.wait_cycles($urandom_range(3000));
+      set_enable(1'b0);
+      commit(1'b0);
+      env.egress.mac[PORT].release_credits(BEATS);
+
+      // buckets at their cap in every open history before the next round
+      await_drained();
+      env.wait_until(settled_from(1'b1) + 20 + $urandom_range(300));
+    endtask
+
+    // specification arithmetic
+
+    function bit enabled_at(longint c);
+      bit on = 0;
+      foreach (commit_first[i]) if (commit_first[i] <= c) on = commit_on[i];
+      return on;
+    endfunction
+
+    function longint next_commit(longint c);
+      foreach (commit_first[i]) if (commit_first[i] > c) return commit_first[i];
+      return NEVER;
+    endfunction
+
+    // Each cycle a bucket gains its rate and is capped, and a launch in L
+    // takes its bytes off the values of L + 2 on (Shapers). Values are in
+    // 8.16 fixed point.
+    function longint bucket_at(sht_shaper_history h, longint c, bit low);
+      longint base = low ? h.base_low : h.base_high;
+      longint v;
+      if (c <= h.launch + 1) return base;
+      v = min2(base + RATE, CAP);
+      if (low ? h.charged_low : h.charged_high) v -= CHARGE;
+      return min2(v + (c - h.launch - 2) * RATE, CAP);
+    endfunction
+
+    function longint recovered(sht_shaper_history h, bit low);
+      longint v = bucket_at(h, h.launch + 2, low);
+      if (v >= 0) return h.launch + 2;
+      return h.launch + 2 + (RATE - 1 - v) / RATE;
+    endfunction
+
+    // Within the shaper for a launch in c when the buckets are non-negative
+    // in c - 1. The launch in t + 1 of a commit in t was selected under the
+    // old configuration, so the loose reading asks it only when both cycles
+    // have the shaper enabled and the strict one when either has. The loose
+    // reading takes the upper bucket and the strict one the lower.
+    function bit in_shaper(sht_shaper_history h, longint c, bit strict);
+      bit at_select = enabled_at(c - 1);
+      bit at_launch = enabled_at(c);
+      bit applies = strict ? (at_select || at_launch) : (at_select && at_launch);
+      return !applies || bucket_at(h, c - 1, strict) >= 0;
+    endfunction
+
+    // a port never launches in consecutive cycles, nor in the two after a
+    // launch while its shaper is enabled (Port level, Shapers)
+    function longint spacing(sht_shaper_history h, longint c, bit strict);
+      bit on = strict ? (enabled_at(c - 1) || enabled_at(c)) : (enabled_at(c - 1) && enabled_at(c));
+      if (h.first) return -NEVER;
+      return h.launch + ((!class_level && on) ? 3 : 2);
+    endfunction
+
+    function bit may_launch(sht_shaper_history h, longint c, longint credit_from);
+      return c >= credit_from && c >= spacing(h, c, 1'b0) && in_shaper(h, c, 1'b0);
+    endfunction
+
+    function longint earliest(sht_shaper_history h, longint credit_from, longint limit);
+      longint c = max2(credit_from, h.first ? rates_from : h.launch + 2);
+      for (int guard = 0; guard < 1000 && c <= limit; guard++) begin
+        if (may_launch(h, c, credit_from)) return c;
+        if (!in_shaper(h, c, 1'b0)) c = max2(c + 1, min2(recovered(h, 1'b0) + 1, next_commit(c)));
+        else c++;
+      end
+      return limit + 1;
+    endfunction
+
+    // last cycle up to x after the launch in which the class could not be
+    // selected, its shaper enabled and its lower bucket negative
+    function longint last_negative(sht_shaper_history h, longint x);
+      longint low = h.base_low < 0 ? h.launch + 1 : h.launch + 2;
+      longint c = min2(x, recovered(h, 1'b1) - 1);
+      while (c >= low) begin
+        int index = -1;
+        foreach (commit_first[i]) if (commit_first[i] <= c) index = i;
+        if (index < 0) return -1;
+        if (commit_on[index]) return c;
+        c = commit_first[index] - 1;
+      end
+      return -1;
+    endfunction
+
+    // A commit drops every held selection, and a launch in t + 1 may still
+    // come from one made before it (Commit and the scheduler). The
+    // specification gives no time for the selection after a commit, so a
+    // launch from t + 1 of a commit that came after the last launch has no
+    // latest cycle. A class whose buckets go negative loses its held
+    // selection (Class level).
+    function longint selection_ready(sht_shaper_history h, longint c, longint queued_from);
+      longint ready = queued_from + SELECT_WAIT;
+      if (!h.first) ready = max2(ready, h.launch + 1 + SELECT_WAIT);
+      foreach (commit_first[i])
+      if (commit_first[i] > h.launch && commit_first[i] <= c) return NEVER;
+      if (class_level) begin
+        longint low = last_negative(h, c - 1);
+        if (low >= 0) ready = max2(ready, low + 1 + SELECT_WAIT);
+      end
+      return ready;
+    endfunction
+
+    // first cycle in which the port is eligible and must launch, as the only
+    // backlogged port, with a held selection, credits and room in the window
+    function longint must_by(sht_shaper_history h, longint credit_from, longint queued_from,
+                             longint limit);
+      longint c = max2(credit_from, h.first ? rates_from : h.launch + 2);
+      for (int guard = 0; guard < 1000 && c <= limit; guard++) begin
+        longint ready;
+        if (c < spacing(h, c, 1'b1)) begin
+          c++;
+          continue;
+        end
+        if (!in_shaper(h, c, 1'b1)) begin
+          c = max2(c + 1, min2(recovered(h, 1'b1) + 1, next_commit(c)));
+          continue;
+        end
+        ready = selection_ready(h, c, queued_from);
+        if (c < ready) begin
+          c = ready;
+          continue;
+        end
+        return c;
+      end
+      return limit + 1;
+    endfunction
+
+    // A history holds an upper and a lower bucket, equal unless a failure
+    // was judged again. In that case a launch next to a commit is charged in
+    // the lower bucket when either cycle has the shaper enabled and in the
+    // upper one when both have.
+    function void extend(ref sht_shaper_history next[$], input sht_shaper_history h,
+                         input longint c, input bit relax);
+      sht_shaper_history n = new();
+      bit at_select = enabled_at(c - 1);
+      bit at_launch = enabled_at(c);
+      n.launch = c;
+      n.base_high = bucket_at(h, c + 1, 1'b0);
+      n.base_low = bucket_at(h, c + 1, 1'b1);
+      n.charged_high = relax ? at_select && at_launch : at_select;
+      n.charged_low = relax ? at_select || at_launch : at_select;
+      n.first = 0;
+
+      // histories of one launch cycle merge into the span of their buckets
+      foreach (next[i])
+      if (next[i].launch == n.launch && next[i].charged_high == n.charged_high &&
+          next[i].charged_low == n.charged_low) begin
+        next[i].base_high = max2(next[i].base_high, n.base_high);
+        next[i].base_low  = min2(next[i].base_low, n.base_low);
+        return;
+      end
+      next.push_back(n);
+    endfunction
+
+    function string describe(sht_shaper_history h);
+      if (h.first) return "no launch before";
+      return $sformatf("last launch %0d %s, bucket %0d bytes in cycle %0d", h.launch,
+                       h.charged_low ? "charged" : "not charged",
+                       bucket_at(h, h.launch + 2, 1'b1) / 65536, h.launch + 2);
+    endfunction
+
+    // The histories the launch of packet n leaves open. A launch that no
+    // history allows fails when told to report, and the histories go on from
+    // every cycle the first beat leaves for it.
+    function void step(int n, ref sht_shaper_history states[$], input bit tell, input bit relax,
+                       output bit ok, output longint open_low, output longint open_high);
+      sht_shaper_history next[$];
+      longint credit_from = -NEVER;
+      longint low = firsts[n] - SPEC_LAUNCH_EG_MAX;
+      longint high = firsts[n] - SPEC_LAUNCH_EG_MIN;
+      longint queued_from = sht_sched_in_queue_from(ids[n]);
+      open_low  = NEVER;
+      open_high = -NEVER;
+      if (n > 0)
+        credit_from = returns.size() >= BEATS * n ? returns[BEATS*n-1] + SPEC_CREDIT_LAT : NEVER;
+
+      foreach (states[i]) begin
+        longint must = n == 0 ? high + 1 : must_by(states[i], credit_from, queued_from, high);
+        for (longint c = low; c <= high; c++)
+        if (c <= must && may_launch(states[i], c, credit_from)) begin
+          extend(next, states[i], c, relax);
+          open_low  = min2(open_low, c);
+          open_high = max2(open_high, c);
+        end
+      end
+
+      ok = next.size() > 0;
+      if (tell)
+        tb_check(ok, $sformatf(
+                 "packet %0d (id %0d) of port %0d: first beat at cycle %0d, so launched in cycles %0d to %0d, which the specification does not allow",
+                 n, ids[n], PORT, firsts[n], low, high));
+      if (!ok) begin
+        foreach (states[i]) begin
+          if (tell && i < 3) begin
+            longint must = must_by(states[i], credit_from, queued_from, NEVER / 2);
+            longint from = earliest(states[i], credit_from, NEVER / 2);
+            string latest = must >= NEVER / 4 ? "no latest cycle" : $sformatf(
+                "by cycle %0d, first beat by %0d", must, must + SPEC_LAUNCH_EG_MAX);
+            $display("  expected: launch from cycle %0d, first beat from %0d, %s (credits from %0d, SHAPER_EN %0d in cycle %0d, %s); seen first beat %0d",
+                     from, from + SPEC_LAUNCH_EG_MIN, latest, credit_from, enabled_at(high), high,
+                     describe(states[i]), firsts[n]);
+          end
+          for (longint c = low; c <= high; c++)
+          if (c >= credit_from && (states[i].first || c >= states[i].launch + 2))
+            extend(next, states[i], c, relax);
+        end
+        if (next.size() == 0) extend(next, states[0], high, relax);
+      end
+      if (next.size() > MAX_HISTORIES) begin
+        tb_error($sformatf("%0d bucket histories open at packet %0d, more than the judge keeps",
+                           next.size(), n));
+        while (next.size() > MAX_HISTORIES) void'(next.pop_back());
+      end
+      states = next;
+    endfunction
+
+    function void judge_start();
+      sht_shaper_history start = new();
+      start.launch = rates_from - 2;
+      start.base_high = 0;
+      start.base_low = 0;
+      start.charged_high = 0;
+      start.charged_low = 0;
+      start.first = 1;
+      states.delete();
+      states.push_back(start);
+    endfunction
+
+    // Packets are judged once they have left. After a failure the launches
+    // from RELAX_BACK packets before it are judged again with either charge
+    // next to a commit, so the failure's charge does not fail the packets
+    // after it too.
+    function void judge_pending();
+      while (judged < lasts.size()) begin
+        int n = judged;
+        bit ok;
+        longint open_low;
+        longint open_high;
+        tb_check(lengths[n] == LENGTH, $sformatf(
+                 "packet %0d of port %0d has %0d bytes, %0d sent", n, PORT, lengths[n], LENGTH));
+        if (n > 0)
+          tb_check(lasts[n-1] < firsts[n] - SPEC_LAUNCH_EG_MAX, $sformatf(
+                   "packet %0d of port %0d starts at cycle %0d with the stream busy to cycle %0d",
+                   n, PORT, firsts[n], lasts[n-1]));
+        tb_check(sht_sched_in_queue_from(ids[n]) >= 0, $sformatf(
+                 "packet %0d (id %0d) unknown to the model", n, ids[n]));
+
+        saved_from.push_back(saved.size());
+        saved_count.push_back(states.size());
+        foreach (states[i]) saved.push_back(states[i]);
+
+        step(n, states, 1'b1, 1'b0, ok, open_low, open_high);
+        judged_lo.push_back(open_low);
+        judged_hi.push_back(open_high);
+        if (!ok) begin
+          int back = n > RELAX_BACK ? n - RELAX_BACK : 0;
+          failures++;
+          states.delete();
+          for (int i = 0; i < saved_count[back]; i++) begin
+            sht_shaper_history copy = new();
+            copy.launch = saved[saved_from[back]+i].launch;
+            copy.base_high = saved[saved_from[back]+i].base_high;
+            copy.base_low = saved[saved_from[back]+i].base_low;
+            copy.charged_high = saved[saved_from[back]+i].charged_high;
+            copy.charged_low = saved[saved_from[back]+i].charged_low;
+            copy.first = saved[saved_from[back]+i].first;
+            states.push_back(copy);
+          end
+          for (int m = back; m <= n; m++) step(m, states, 1'b0, 1'b1, ok, open_low, open_high);
+        end
+        if (trace) begin
+          $display("packet %0d: first beat %0d, launch %0d to %0d, %0d histories", n, firsts[n],
+                   judged_lo[n], judged_hi[n], states.size());
+          foreach (states[i])
+            $display("  launch %0d, bucket %0d to %0d bytes in cycle %0d, charged %0d %0d",
+                     states[i].launch, bucket_at(states[i], states[i].launch + 2, 1'b1) / 65536,
+                     bucket_at(states[i], states[i].launch + 2, 1'b0) / 65536,
+                     states[i].launch + 2, states[i].charged_low, states[i].charged_high);
+        end
+        judged++;
+      end
+    endfunction
+
+    // first cycle from which every open history has its buckets at zero or
+    // above, or at their cap
+    function longint settled_from(bit full);
+      longint from = 0;
+      foreach (states[i]) begin
+        sht_shaper_history h = states[i];
+        longint v = bucket_at(h, h.launch + 2, 1'b1);
+        longint at = full ? h.launch + 2 + (CAP - v + RATE - 1) / RATE : recovered(h, 1'b1);
+        from = max2(from, at);
+      end
+      return from;
+    endfunction
+
+    // launches certainly in t + 1 of an aimed commit, by direction
+    function void report(output int on_hits, output int off_hits);
+      on_hits  = 0;
+      off_hits = 0;
+      foreach (aim_first[i]) begin
+        int n = aim_packet[i];
+        bit seen = n < firsts.size();
+        longint credit_from = (seen && n > 0 && returns.size() >= BEATS * n) ?
+            returns[BEATS*n-1] + SPEC_CREDIT_LAT : -1;
+        bit hit = seen && judged_lo[n] == aim_first[i] && judged_hi[n] == aim_first[i];
+        if (hit && aim_on[i]) on_hits++;
+        if (hit && !aim_on[i]) off_hits++;
+        $display("round %0d: SHAPER_EN %0d from cycle %0d, packet %0d credited from %0d (%0d after t + 1), first beat %0d, launch judged in %0d to %0d%s",
+                 aim_round[i], aim_on[i], aim_first[i], n, credit_from,
+                 credit_from - aim_first[i], seen ? firsts[n] : -1, seen ? judged_lo[n] : -1,
+                 seen ? judged_hi[n] : -1, hit ? ", in t + 1" : "");
+      end
+    endfunction
+
+    virtual task body();
+      string level;
+      int on_hits;
+      int off_hits;
+      int shaped_queue = first_queue(ECLASS);
+      if ($value$plusargs("LEVEL=%s", level)) class_level = level == "class";
+      void'($value$plusargs("ROUNDS=%d", rounds));
+      trace = $test$plusargs("TRACE");
+      setup_standard(12000);
+      env.firmware.set_credit_init(PORT, BEATS);
+      set_port(PORT, 1'b1, 1'b0, 0);
+      set_port_shaper(PORT, RATE_FIELD, RATE_FIELD, BURST, BURST);
+      set_class(ECLASS, 1'b1, 1'b0, 0);
+      set_class_shaper(ECLASS, RATE_FIELD, RATE_FIELD, BURST, BURST);
+      set_queue_mode(shaped_queue, 1'b1, 0);
+      env.egress.mac[PORT].hold();
+      commit(1'b0);
+      rates_from = env.apb.last_commit_cycle;
+      judge_start();
+      watching = 1;
+      fork
+        watch();
+      join_none
+      feed(shaped_queue, 4, LENGTH, LENGTH);
+      start_feeder();
+      env.wait_cycles(BURST + 200);
+      for (int r = 0; r < rounds && !stalled; r++) round(r);
+      watching = 0;
+      judge_pending();
+      report(on_hits, off_hits);
+      $display("%s shaper: %0d packets of port %0d judged, %0d outside the specification; launches certainly in t + 1: %0d of %0d commits enabling the shaper, %0d of %0d disabling it",
+               class_level ? "class" : "port", firsts.size(), PORT, failures, on_hits, rounds,
+               off_hits, rounds);
+      tb_check(on_hits >= (rounds + 3) / 4, $sformatf(
+               "only %0d commits enabling the shaper had a launch certainly in t + 1", on_hits));
+      tb_check(off_hits >= (rounds + 3) / 4, $sformatf(
+               "only %0d commits disabling the shaper had a launch certainly in t + 1", off_hits));
+      finish();
+    endtask
+  endclass
+
   function automatic sht_test create_sched_test(string name, sht_env env);
     test_dwrr_shares dwrr_shares;
     test_dwrr_shares_class dwrr_shares_class;
@@ -1262,6 +1851,7 @@ package sht_tb_sched_pkg;
     test_sched_1024_queues sched_1024_queues;
     test_sched_reset sched_reset;
     test_sched_range_commit sched_range_commit;
+    test_shaper_enable_commit shaper_enable_commit;
     case (name)
       "dwrr_shares": begin
         dwrr_shares = new(name, env);
@@ -1318,6 +1908,10 @@ package sht_tb_sched_pkg;
       "sched_reset": begin
         sched_reset = new(name, env);
         return sched_reset;
+      end
+      "shaper_enable_commit": begin
+        shaper_enable_commit = new(name, env);
+        return shaper_enable_commit;
       end
       default: return null;
     endcase

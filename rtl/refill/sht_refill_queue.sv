@@ -66,7 +66,9 @@ module sht_refill_queue
 );
 
   localparam int unsigned EVT_FIFO_DEPTH = 4;
-  localparam int unsigned SEG_W = $bits(seg_start_t) + 1;
+  localparam int unsigned PEND_GROUP = 8;
+  localparam int unsigned PEND_GROUP_W = $clog2(PEND_GROUP);
+  localparam int unsigned SEG_W = $bits(seg_start_t) + PEND_GROUP;
 
   typedef enum logic [2:0] {
     G_IDLE,
@@ -78,10 +80,12 @@ module sht_refill_queue
   } grant_state_e;
 
   // input queues for the valid-only events
+  logic [NUM_QUEUES/PEND_GROUP-1:0][PEND_GROUP-1:0] pend_groups;
+  logic [PEND_GROUP-1:0] seg_in_pend;
+  logic [PEND_GROUP-1:0] seg_head_pend;
   logic seg_empty;
   seg_start_t seg_head;
   logic seg_after_abandon;
-  logic seg_in_after;
   logic seg_pop;
   logic written_empty;
   qid_t written_head;
@@ -162,8 +166,13 @@ module sht_refill_queue
   logic result_valid_r;
   logic result_used_r;
 
-  // a start that follows an abandon of its queue waits until no abandon is left
-  assign seg_in_after = i_abandon_pend[i_seg_start.qid];
+  // A start that follows an abandon of its queue waits until no abandon is left. The start
+  // carries the pending bits of its queue's group of eight, taken in its own cycle, and its own
+  // bit is picked at the head, because the whole select does not fit behind the port's input
+  // delay.
+  assign pend_groups = i_abandon_pend;
+  assign seg_in_pend = pend_groups[i_seg_start.qid[QID_W-1:PEND_GROUP_W]];
+  assign seg_after_abandon = seg_head_pend[seg_head.qid[PEND_GROUP_W-1:0]];
 
   // valid-only inputs
   sht_fifo #(
@@ -173,10 +182,10 @@ module sht_refill_queue
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_seg_start_valid),
-      .i_data ({seg_in_after, i_seg_start}),
+      .i_data ({seg_in_pend, i_seg_start}),
       .o_full (seg_full),
       .i_pop  (seg_pop),
-      .o_data ({seg_after_abandon, seg_head}),
+      .o_data ({seg_head_pend, seg_head}),
       .o_empty(seg_empty),
       .o_count()
   );

@@ -1241,6 +1241,14 @@ bank has no dequeue or spill link read and no returned row, and the freed
 cell's link comes back in the next cycle, which lets an abandon walk the cells
 of a packet that was not yet appended.
 
+Segment starts and written blocks from the spill engine wait in four-entry
+queues. A start of a queue whose abandon is still queued in refill waits until
+no abandon is left, so the abandon clears the old segment's state before the
+new segment is loaded. The start is queued with the pending bits of the group of
+eight queues that holds its own, taken in the cycle it arrives, and the head
+of the queue picks its bit from them. The full 1,024-to-1 select does not fit
+behind the input delay of the port.
+
 Packets lost with a segment are counted as the spill engine's pops less
 refill's appends. Both counts run modulo 2\ :sup:`17` from the queue's last
 abandon, through segment starts and splices, and refill keeps its count with
@@ -2000,6 +2008,30 @@ went from 12,354 violations in its first iteration to none. That layout is
 proved equal but misses setup at the slow corner by 60.9 ps, on paths from
 input ports through the turn logic, such as ``i_sp_grant_qid`` to
 ``u_turn.aborting_r``.
+
+Refill is laid out at full size, with its 98 register-file macros in columns,
+at 35% core utilization. Its hold is repaired with a 20 ps margin, because a
+write-data bit of the rest RAM's macro, driven from the register beside it,
+missed BC hold by 0.5 ps without one. With ``make pnr PNR_UNITS=refill`` it
+has 163,797 cells in 47,063 um\ :sup:`2`, routes with no DRC violation, is
+proved equal and meets timing at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20
+
+   * - Corner
+     - Setup slack (ps)
+     - Hold slack (ps)
+   * - WC
+     - 32.4
+     - 56.9
+   * - BC
+     - 392.5
+     - 9.7
+
+The worst path runs from the queue number of a segment start at the input
+port to the pending bits queued with the start.
 
 Unit sizes
 ~~~~~~~~~~

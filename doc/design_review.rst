@@ -1608,3 +1608,70 @@ RTL was written, and H2 to H4 come from the review.
      - weight_commit phases with weight 0 and 255 and an idle queue 0; the
        case of a second queue whose work comes and goes at every visit is not
        tested
+
+Refill segment starts at 575 MHz
+--------------------------------
+
+The refill layout of the sources with the header copy missed WC setup by
+25.4 ps, from the segment start's queue number at the port through the
+1,024-to-1 select of the pending abandons into the start FIFO, and BC hold by
+0.5 ps at a header-copy macro's write data. The first plan registered the
+segment starts and written blocks for one cycle. It was reviewed by working
+cases through it before the RTL was written, and the review refused it (L1). The
+select is split across the FIFO instead, with the same behaviour in every
+cycle. L2 and L3 are faults of the design as it stands, found by the review and
+not fixed here (see the README's known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - With starts delayed a cycle, a start of q arriving in the cycle q's
+       abandon is popped reaches the FIFO head when another queue's abandon
+       holds the lock, so it waits for that whole walk; a block of q's new
+       segment written and reported meanwhile is applied first and cleared by
+       the start, and q never drains.
+     - high
+     - No delay. The start's high seven queue-number bits pick the 8-bit
+       group of pending abandons that holds its queue when it arrives, the
+       group is stored with the start, and the low three bits pick the
+       queue's bit at the FIFO head, the value the one-bit flag held before.
+     - every refill unit test and the top-level refill tests (same results as
+       before the change); a harness outside the project ran the old and new
+       unit side by side for 3 x 200,000 random cycles with no mismatch. No
+       project test sends a start while its queue's abandon is pending
+   * - L2
+     - A start that waits on the lock (its own flag set, or queued behind
+       another queue's waiting start) lets a written block of its queue's new
+       segment be applied first, and the start then clears the written count,
+       so the block is never read and the queue never drains.
+     - high
+     - Not fixed (a fault of the design as it stands).
+     - none; listed in the README's known issues
+   * - L3
+     - A header read of a queue's old segment that fails again after the
+       queue's abandon is queued raises a second abandon request, which the
+       spill engine takes for the queue's new segment, so two abandons of one
+       queue are queued and the first pop clears the pending bit of the
+       second.
+     - high
+     - Not fixed (a fault of the design as it stands).
+     - none; listed in the README's known issues
+   * - L4
+     - Registering the abandon events under the names of the existing ports
+       would take the walk's flush for the spill report.
+     - low
+     - Does not apply: no new register or port.
+     - text only
+   * - L5
+     - Unreset valid flops ahead of the FIFOs would push a start held over
+       from before a reset.
+     - low
+     - Does not apply: nothing is registered ahead of the FIFOs.
+     - text only

@@ -151,7 +151,8 @@ module sht_sched
   eclass_t launch_class;
   pkt_bytes_t launch_bytes;
   pkt_beats_t launch_beats;
-  logic launch_class_weighted;
+  logic launch_class_shaped;
+  logic launch_port_shaped;
   port_set_t port_empty;
 
   // Launch registers. The output copies drive only the queue manager and the dequeue, and each
@@ -168,7 +169,10 @@ module sht_sched
   eclass_t launch_class_r;
   pkt_bytes_t launch_bytes_r;
   pkt_beats_t launch_beats_r;
-  logic launch_class_weighted_r;
+  logic launch_class_shaped_r;
+  class_set_t launch_spend;
+  class_set_t launch_spend_r;
+  logic launch_port_shaped_r;
   logic launch_fire;
   logic history_valid_r;
   qid_t history_qid_r;
@@ -180,9 +184,8 @@ module sht_sched
   credit_t credit_r[NUM_PORTS];
   credit_t credit_nxt[NUM_PORTS];
   logic [CREDIT_W-1:0] credit_init_r[NUM_PORTS];
-  credit_t credit_delta_r[NUM_PORTS];
+  credit_t credit_load_value_r[NUM_PORTS];
   logic [CREDIT_W-1:0] credit_init_nxt[NUM_PORTS];
-  credit_t credit_start_r[NUM_PORTS];
   port_set_t credit_return_r;
   logic credit_load_r;
   logic commit_d1_r;
@@ -231,55 +234,56 @@ module sht_sched
   );
 
   sht_sched_class u_class (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_eclass_cfg     (i_eclass_cfg),
-      .i_lossless       (i_lossless),
-      .i_pause          (i_pause),
-      .i_commit         (i_commit),
-      .i_evt_qid        (evt_deq.qid),
-      .i_evt_bytes      (i_evt_deq.head_bytes),
-      .i_cand_valid     (cand_valid),
-      .i_cand_qid       (cand_qid),
-      .i_cand_bytes     (cand_bytes),
-      .i_catch_ready    (catch_ready),
-      .i_catch_hit      (catch_hit),
-      .i_cache_deficit  (cache_deficit),
-      .i_live           (class_live),
-      .i_empty          (class_empty),
-      .i_grant          (launch_grant),
-      .i_launch_valid   (launch_fire),
-      .i_launch_class   (launch_class_r),
-      .i_launch_bytes   (launch_bytes_r),
-      .i_launch_weighted(launch_class_weighted_r),
-      .i_credit_next    (credit_nxt),
-      .o_catch_valid    (catch_valid),
-      .o_catch_class    (catch_class),
-      .o_caught         (caught),
-      .o_caught_index   (caught_index),
-      .o_hold_valid     (hold_valid),
-      .o_hold_fit       (hold_fit),
-      .o_hold_class     (hold_class),
-      .o_hold_qid       (hold_qid),
-      .o_hold_bytes     (hold_bytes),
-      .o_look_valid     (look_valid),
-      .o_drop           (drop),
-      .o_work           (port_work)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_eclass_cfg   (i_eclass_cfg),
+      .i_lossless     (i_lossless),
+      .i_pause        (i_pause),
+      .i_commit       (i_commit),
+      .i_evt_qid      (evt_deq.qid),
+      .i_evt_bytes    (i_evt_deq.head_bytes),
+      .i_cand_valid   (cand_valid),
+      .i_cand_qid     (cand_qid),
+      .i_cand_bytes   (cand_bytes),
+      .i_catch_ready  (catch_ready),
+      .i_catch_hit    (catch_hit),
+      .i_cache_deficit(cache_deficit),
+      .i_live         (class_live),
+      .i_empty        (class_empty),
+      .i_grant        (launch_grant),
+      .i_launch_valid (launch_fire),
+      .i_launch_class (launch_class_r),
+      .i_launch_bytes (launch_bytes_r),
+      .i_launch_shaped(launch_class_shaped_r),
+      .i_launch_spend (launch_spend_r),
+      .i_credit_next  (credit_nxt),
+      .o_catch_valid  (catch_valid),
+      .o_catch_class  (catch_class),
+      .o_caught       (caught),
+      .o_caught_index (caught_index),
+      .o_hold_valid   (hold_valid),
+      .o_hold_fit     (hold_fit),
+      .o_hold_class   (hold_class),
+      .o_hold_qid     (hold_qid),
+      .o_hold_bytes   (hold_bytes),
+      .o_look_valid   (look_valid),
+      .o_drop         (drop),
+      .o_work         (port_work)
   );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_shaper
     sht_shaper u_shaper (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_enable      (i_port_cfg[p].shaper_en),
-        .i_cir         (i_port_cfg[p].cir),
-        .i_pir         (i_port_cfg[p].pir),
-        .i_cbs         (i_port_cfg[p].cbs),
-        .i_pbs         (i_port_cfg[p].pbs),
-        .i_charge_valid(launch_fire && launch_port_r == port_t'(p)),
-        .i_charge_bytes(launch_bytes_r),
-        .o_cir_ok      (port_cir_ok[p]),
-        .o_pir_ok      (port_pir_ok[p])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_charge_enable(launch_port_shaped_r),
+        .i_cir          (i_port_cfg[p].cir),
+        .i_pir          (i_port_cfg[p].pir),
+        .i_cbs          (i_port_cfg[p].cbs),
+        .i_pbs          (i_port_cfg[p].pbs),
+        .i_charge_valid (launch_fire && launch_port_r == port_t'(p)),
+        .i_charge_bytes (launch_bytes_r),
+        .o_cir_ok       (port_cir_ok[p]),
+        .o_pir_ok       (port_pir_ok[p])
     );
   end
 
@@ -515,16 +519,22 @@ module sht_sched
     launch_class = '0;
     launch_bytes = '0;
     launch_beats = '0;
-    launch_class_weighted = 1'b0;
+    launch_class_shaped = 1'b0;
+    launch_port_shaped = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       launch_grant[p] = launch && launch_port == port_t'(p);
+      for (int c = 0; c < NUM_PRIOS; c++) begin
+        launch_spend[p*NUM_PRIOS+c] = launch_grant[p] && current_class[p] == prio_t'(c)
+            && !i_eclass_cfg[p*NUM_PRIOS+c].strict;
+      end
       if (launch_port == port_t'(p)) begin
         launch_qid = launch_qid | current_qid[p];
         launch_class = launch_class | eclass_t'({port_t'(p), current_class[p]});
         launch_bytes = launch_bytes | current_bytes[p];
         launch_beats = launch_beats | current_beats[p];
-        launch_class_weighted = launch_class_weighted
-            | !i_eclass_cfg[{port_t'(p), current_class[p]}].strict;
+        launch_class_shaped = launch_class_shaped
+            | i_eclass_cfg[{port_t'(p), current_class[p]}].shaper_en;
+        launch_port_shaped = launch_port_shaped | port_shaper_r[p];
       end
     end
   end
@@ -546,20 +556,16 @@ module sht_sched
 
   // Credits, charged one cycle after the grant from the launch registers. Returns arrive through
   // a register. The counters reset to zero and take PORT_CREDIT_INIT in the first cycle after
-  // reset as a commit would, which keeps the reset off the adder.
+  // reset as a commit would, which keeps the reset off the adder. What the first cycle after a
+  // reset or a commit adds is registered whole, so no select stands ahead of the adder.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       credit_t spend;
-      credit_t load;
       spend = '0;
       if (launch_fire && launch_port_r == port_t'(p)) begin
         spend = credit_t'(launch_beats_r);
       end
-      load = commit_d1_r ? credit_delta_r[p] : '0;
-      if (credit_load_r) begin
-        load = credit_start_r[p];
-      end
-      credit_nxt[p] = credit_r[p] - spend + load + credit_t'(credit_return_r[p]);
+      credit_nxt[p] = credit_r[p] - spend + credit_load_value_r[p] + credit_t'(credit_return_r[p]);
 
       // the difference for a commit is formed against the value the counter will have taken in
       credit_init_nxt[p] = credit_init_r[p];
@@ -593,6 +599,7 @@ module sht_sched
       copy_valid_r <= '0;
       strict_passed_r <= '0;
       launch_valid_r <= 1'b0;
+      launch_spend_r <= '0;
       history_valid_r <= 1'b0;
       commit_d1_r <= 1'b0;
       credit_load_r <= 1'b1;
@@ -620,6 +627,7 @@ module sht_sched
       copy_valid_r <= {LAUNCH_COPIES{launch}};
       strict_passed_r <= strict_passed_nxt;
       launch_valid_r <= launch;
+      launch_spend_r <= launch_spend;
       history_valid_r <= launch_fire;
       commit_d1_r <= i_commit;
       credit_load_r <= 1'b0;
@@ -644,14 +652,25 @@ module sht_sched
       launch_class_r <= launch_class;
       launch_bytes_r <= launch_bytes;
       launch_beats_r <= launch_beats;
-      launch_class_weighted_r <= launch_class_weighted;
+      launch_class_shaped_r <= launch_class_shaped;
+      launch_port_shaped_r <= launch_port_shaped;
     end
     history_qid_r <= launch_qid_r;
     copy_qid_r    <= {LAUNCH_COPIES{launch_qid}};
     evt_enq_r     <= evt_enq;
+  end
+
+  // the difference for a commit, or the whole PORT_CREDIT_INIT after a reset
+  always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      credit_delta_r[p] <= credit_t'(i_port_cfg[p].credit_init) - credit_t'(credit_init_nxt[p]);
-      credit_start_r[p] <= credit_t'(i_port_cfg[p].credit_init);
+      if (!i_rst_n) begin
+        credit_load_value_r[p] <= credit_t'(i_port_cfg[p].credit_init);
+      end else if (i_commit) begin
+        credit_load_value_r[p] <= credit_t'(i_port_cfg[p].credit_init)
+            - credit_t'(credit_init_nxt[p]);
+      end else begin
+        credit_load_value_r[p] <= '0;
+      end
     end
   end
 
@@ -689,6 +708,13 @@ module sht_sched
       end
     end
   end
+
+  a_launch_spend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      launch_spend_r
+  ) && (launch_spend_r == '0 ||
+        launch_valid_r && launch_spend_r == NUM_ECLASS'(1) << launch_class_r))
+  else $error("sht_sched: charged class differs from the launched class %0d", launch_class_r);
 
   a_launch_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (launch_grant & waits) == '0)

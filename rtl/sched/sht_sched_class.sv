@@ -22,7 +22,8 @@ module sht_sched_class
     input  logic                                        i_launch_valid,
     input  eclass_t                                     i_launch_class,
     input  pkt_bytes_t                                  i_launch_bytes,
-    input  logic                                        i_launch_weighted,
+    input  logic                                        i_launch_shaped,
+    input  logic        [NUM_ECLASS-1:0]                i_launch_spend,
     input  credit_t                                     i_credit_next    [ NUM_PORTS],
     output logic                                        o_catch_valid,
     output eclass_t                                     o_catch_class,
@@ -104,17 +105,17 @@ module sht_sched_class
   // class shapers
   for (genvar e = 0; e < NUM_ECLASS; e++) begin : g_class_shaper
     sht_shaper u_shaper (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_enable      (i_eclass_cfg[e].shaper_en),
-        .i_cir         (i_eclass_cfg[e].cir),
-        .i_pir         (i_eclass_cfg[e].pir),
-        .i_cbs         (i_eclass_cfg[e].cbs),
-        .i_pbs         (i_eclass_cfg[e].pbs),
-        .i_charge_valid(i_launch_valid && i_launch_class == eclass_t'(e)),
-        .i_charge_bytes(i_launch_bytes),
-        .o_cir_ok      (class_cir_ok[e]),
-        .o_pir_ok      (class_pir_ok[e])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_charge_enable(i_launch_shaped),
+        .i_cir          (i_eclass_cfg[e].cir),
+        .i_pir          (i_eclass_cfg[e].pir),
+        .i_cbs          (i_eclass_cfg[e].cbs),
+        .i_pbs          (i_eclass_cfg[e].pbs),
+        .i_charge_valid (i_launch_valid && i_launch_class == eclass_t'(e)),
+        .i_charge_bytes (i_launch_bytes),
+        .o_cir_ok       (class_cir_ok[e]),
+        .o_pir_ok       (class_pir_ok[e])
     );
   end
 
@@ -155,6 +156,7 @@ module sht_sched_class
     logic [NUM_PRIOS-1:0] above;
     logic [NUM_PRIOS-1:0] stop;
     deficit_t deficit[NUM_PRIOS];
+    deficit_t spend[NUM_PRIOS];
     qbytes_t quantum[NUM_PRIOS];
     pkt_bytes_t size[NUM_PRIOS];
 
@@ -164,6 +166,7 @@ module sht_sched_class
         second[c]  = class_ready[p*NUM_PRIOS+c] && class_pass2[p*NUM_PRIOS+c];
         strict[c]  = strict_r[p*NUM_PRIOS+c];
         deficit[c] = class_def_r[p*NUM_PRIOS+c];
+        spend[c]   = class_spend[p*NUM_PRIOS+c];
         quantum[c] = quantum_r[p*NUM_PRIOS+c];
       end
       // The held class stays in the round with its next packet still unknown. It is counted as at
@@ -226,6 +229,7 @@ module sht_sched_class
         .i_may_wait(1'b1),
         .i_brief   ('0),
         .i_deficit (deficit),
+        .i_spend   (spend),
         .i_quantum (quantum),
         .i_size    (size),
         .i_alt_size('0),
@@ -406,23 +410,27 @@ module sht_sched_class
 
 
   // Class deficits and pointers. Every candidate value is formed with the launch's charge
-  // already taken off, so the catch and the search only steer the final select.
+  // already taken off, so the catch and the search only steer the final select. The charged
+  // class comes one-hot from a register of the grant, so only the byte count fans out here.
   always_comb begin
     for (int c = 0; c < NUM_ECLASS; c++) begin
       class_spend[c] = '0;
-      if (i_launch_valid && i_launch_weighted && i_launch_class == eclass_t'(c)) begin
+      if (i_launch_spend[c]) begin
         class_spend[c] = DEFICIT_W'(i_launch_bytes);
       end
       class_kept[c]  = class_def_r[c] - class_spend[c];
       class_grown[c] = class_def_r[c] + DEFICIT_W'(quantum_r[c]) - class_spend[c];
       class_short[c] = class_def_r[c] < DEFICIT_W'(i_evt_bytes);
     end
+  end
+
+  always_comb begin
     class_def_nxt = class_kept;
     class_pointer_nxt = class_pointer_r;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (select_changed[p]) begin
         for (int c = 0; c < NUM_PRIOS; c++) begin
-          class_def_nxt[p*NUM_PRIOS+c] = select_deficit[p][c] - class_spend[p*NUM_PRIOS+c];
+          class_def_nxt[p*NUM_PRIOS+c] = select_deficit[p][c];
         end
         class_pointer_nxt[p] = select_pointer[p];
       end
@@ -582,7 +590,7 @@ module sht_sched_class
 
   a_launch_class_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_launch_valid && i_launch_weighted |-> class_def_r[i_launch_class] >= DEFICIT_W'(
+      i_launch_spend != '0 |-> class_def_r[i_launch_class] >= DEFICIT_W'(
       i_launch_bytes))
   else $error("sht_sched_class: class %0d launched beyond its deficit", i_launch_class);
 

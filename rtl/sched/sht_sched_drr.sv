@@ -10,6 +10,7 @@ module sht_sched_drr
     input  logic       [CHILDREN-1:0] i_strict,
     input  logic                      i_charge,
     input  deficit_t                  i_deficit [CHILDREN],
+    input  deficit_t                  i_spend   [CHILDREN],
     input  qbytes_t                   i_quantum [CHILDREN],
     input  pkt_bytes_t                i_size    [CHILDREN],
     input  pkt_bytes_t                i_alt_size,
@@ -39,7 +40,9 @@ module sht_sched_drr
   logic [CHILDREN-1:0] first_next;
   logic [CHILDREN-1:0] last_weighted;
   deficit_t plus_one[CHILDREN];
-  deficit_t plus_two[CHILDREN];
+  deficit_t kept[CHILDREN];
+  deficit_t kept_one[CHILDREN];
+  deficit_t kept_two[CHILDREN];
   deficit_t less_now[CHILDREN];
   deficit_t less_next[CHILDREN];
   deficit_t own_less_now[CHILDREN];
@@ -65,14 +68,18 @@ module sht_sched_drr
   end
 
   // Children whose deficit covers now, or after one more quantum. Both sizes are compared and
-  // charged ahead, so a late i_use_alt only steers muxes.
+  // charged ahead, so a late i_use_alt only steers muxes. The compares read the deficits as they
+  // stand, and every value written has a launch's spend taken off beside them, so no subtract
+  // follows the select.
   always_comb begin
     strict_set = i_eligible & i_strict;
     weighted   = (i_eligible | i_blocked) & ~i_strict;
     available  = i_eligible & ~i_strict;
     for (int c = 0; c < CHILDREN; c++) begin
       plus_one[c] = i_deficit[c] + DEFICIT_W'(i_quantum[c]);
-      plus_two[c] = plus_one[c] + DEFICIT_W'(i_quantum[c]);
+      kept[c] = i_deficit[c] - i_spend[c];
+      kept_one[c] = i_deficit[c] + DEFICIT_W'(i_quantum[c]) - i_spend[c];
+      kept_two[c] = i_deficit[c] + (DEFICIT_W'(i_quantum[c]) << 1) - i_spend[c];
       own_now[c] = i_deficit[c] >= DEFICIT_W'(i_size[c]);
       own_next[c] = plus_one[c] >= DEFICIT_W'(i_size[c]);
       alt_now[c] = i_deficit[c] >= DEFICIT_W'(i_alt_size);
@@ -81,8 +88,8 @@ module sht_sched_drr
       own_less_next[c] = plus_one[c] - DEFICIT_W'(i_size[c]);
       alt_less_now[c] = i_deficit[c] - DEFICIT_W'(i_alt_size);
       alt_less_next[c] = plus_one[c] - DEFICIT_W'(i_alt_size);
-      less_now[c] = i_use_alt[c] ? alt_less_now[c] : own_less_now[c];
-      less_next[c] = i_use_alt[c] ? alt_less_next[c] : own_less_next[c];
+      less_now[c] = (i_use_alt[c] ? alt_less_now[c] : own_less_now[c]) - i_spend[c];
+      less_next[c] = (i_use_alt[c] ? alt_less_next[c] : own_less_next[c]) - i_spend[c];
       cover_now[c] = weighted[c] && (i_use_alt[c] ? alt_now[c] : own_now[c]);
       cover_next[c] = weighted[c] && (i_use_alt[c] ? alt_next[c] : own_next[c]);
     end
@@ -114,7 +121,7 @@ module sht_sched_drr
     o_strict = 1'b0;
     o_changed = 1'b0;
     o_pointer = i_pointer;
-    o_deficit = i_deficit;
+    o_deficit = kept;
     chosen_blocked = 1'b0;
     if (strict_set != '0) begin
       o_select = 1'b1;
@@ -132,7 +139,7 @@ module sht_sched_drr
           o_pointer = INDEX_W'(c);
           for (int b = 0; b < CHILDREN; b++) begin
             if (weighted[b] && ahead[c][b]) begin
-              o_deficit[b] = plus_one[b];
+              o_deficit[b] = kept_one[b];
             end
           end
         end
@@ -147,7 +154,7 @@ module sht_sched_drr
           o_pointer = INDEX_W'(c);
           for (int b = 0; b < CHILDREN; b++) begin
             if (weighted[b]) begin
-              o_deficit[b] = ahead[c][b] ? plus_two[b] : plus_one[b];
+              o_deficit[b] = ahead[c][b] ? kept_two[b] : kept_one[b];
             end
           end
         end
@@ -158,7 +165,7 @@ module sht_sched_drr
       o_changed = 1'b1;
       for (int c = 0; c < CHILDREN; c++) begin
         if (weighted[c]) begin
-          o_deficit[c] = plus_one[c];
+          o_deficit[c] = kept_one[c];
         end
         if (last_weighted[c]) begin
           o_pointer = (c == CHILDREN - 1) ? '0 : INDEX_W'(c + 1);
@@ -170,7 +177,7 @@ module sht_sched_drr
     o_stalled = chosen_blocked && fill_now == '0;
     if (chosen_blocked) begin
       o_pointer = i_pointer;
-      o_deficit = i_deficit;
+      o_deficit = kept;
       for (int c = 0; c < CHILDREN; c++) begin
         if (first_fill[c]) begin
           o_select  = 1'b1;

@@ -24,6 +24,7 @@ module sht_sched_port
   logic [NUM_PORTS-1:0] eligible;
   logic [NUM_PORTS-1:0] blocked;
   logic [NUM_PORTS-1:0] first_ready;
+  deficit_t no_spend[NUM_PORTS];
 
   // First pass ahead of the second. With no port eligible the loop does not run, so blocked
   // ports alone never gain a quantum.
@@ -35,6 +36,9 @@ module sht_sched_port
     end else begin
       eligible = i_ready & i_pass2;
       blocked  = i_blocked & i_pass2;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      no_spend[p] = '0;
     end
     o_any = eligible != '0;
     if (!o_any) begin
@@ -52,6 +56,7 @@ module sht_sched_port
       .i_may_wait(1'b0),
       .i_brief   (i_brief),
       .i_deficit (i_deficit),
+      .i_spend   (no_spend),
       .i_quantum (i_quantum),
       .i_size    (i_size),
       .i_alt_size('0),

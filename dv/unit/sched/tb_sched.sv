@@ -110,11 +110,12 @@ module tb_sched
   always @(posedge clk) begin
     if (rst_n) begin
       for (int e = 0; e < NUM_ECLASS; e++) begin
-        if (u_dut.u_queue.request[e] && !commit && search_from[e] < 0) begin
+        logic asking;
+        asking = u_dut.u_queue.request[e] && !u_dut.u_queue.stop_r && !commit;
+        if (asking && search_from[e] < 0) begin
           search_from[e] = cycle;
         end
-        if (u_dut.u_queue.cand_valid_r[e] || !(u_dut.u_queue.request[e] && !commit)
-            && !u_dut.u_queue.visiting_r[e]) begin
+        if (u_dut.u_queue.cand_valid_r[e] || !asking && !u_dut.u_queue.visiting_r[e]) begin
           if (search_from[e] >= 0 && u_dut.u_queue.cand_valid_r[e]
               && cycle - search_from[e] > int'(search_max)) begin
             search_max = cycle - search_from[e];
@@ -318,6 +319,9 @@ module tb_sched
   port_cfg_t port_cfg_prev2[NUM_PORTS];
   int unsigned bucket_checks;
   int unsigned stale_launches;
+  int unsigned enable_turns;
+  int unsigned sign_checks;
+  int next_enable_turn;
 
   function automatic int beats_model(int unsigned bytes);
     return (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
@@ -370,7 +374,7 @@ module tb_sched
   // Every bucket takes one cycle with the active rates and bursts of the cycle before, and the
   // charges of the launch two cycles back are taken off. The configuration driven in the cycle
   // of a commit is active from the next cycle. A launch is charged when its shaper is enabled
-  // in the launch's cycle.
+  // in the launch's grant cycle, the cycle before the launch.
   task automatic bucket_step();
     for (int e = 0; e < NUM_ECLASS; e++) begin
       class_bucket_prev[e] = class_bucket[e];
@@ -486,7 +490,7 @@ module tb_sched
     check_span = 0;
     check_slots = 0;
     check_buckets = test_name inside {"shaper_pir", "shaper_two_pass", "shaper_throttle", "shaper_lat",
-                                      "shaper_commit"};
+                                      "shaper_commit", "shaper_enable"};
     tready_pct = 100;
     state_model = 1'b0;
     pool_queues = 0;
@@ -794,7 +798,7 @@ module tb_sched
           credit_init[p] = 2;
         end
       end
-      "shaper_pir", "shaper_two_pass", "shaper_lat", "shaper_commit": begin
+      "shaper_pir", "shaper_two_pass", "shaper_lat", "shaper_commit", "shaper_enable": begin
         cycles = 100000;
         window_from = 10000;
         if (test_name == "shaper_commit") begin
@@ -963,7 +967,7 @@ module tb_sched
         port_cfg[4].cbs = 24'd16000;
         port_cfg[4].pbs = 24'd16000;
       end
-      "shaper_lat", "shaper_commit": begin
+      "shaper_lat", "shaper_commit", "shaper_enable": begin
         // 64-byte packets, port 4 at 14 bytes per cycle and class 3.0 at 5.4348, with quanta of
         // two packets so that the bursts cover every wait for a turn
         max_bytes = MIN_PKT_BYTES;
@@ -1628,6 +1632,25 @@ module tb_sched
 
     bucket_step();
 
+    // the sign of every bucket of the shaped class and port against the block's flags
+    if (check_buckets && rst_n && cycle > 0) begin
+      int shaped_class;
+      shaped_class = 3 * NUM_PRIOS;
+      sign_checks++;
+      if ((class_bucket[shaped_class][0] < 0) == u_dut.u_class.class_cir_ok[shaped_class]
+          || (class_bucket[shaped_class][1] < 0) == u_dut.u_class.class_pir_ok[shaped_class]) begin
+        fail($sformatf("class %0d buckets %0d and %0d, block signs ok %0b and %0b", shaped_class,
+                       class_bucket[shaped_class][0], class_bucket[shaped_class][1],
+                       u_dut.u_class.class_cir_ok[shaped_class],
+                       u_dut.u_class.class_pir_ok[shaped_class]));
+      end
+      if ((port_bucket[4][0] < 0) == u_dut.port_cir_ok[4]
+          || (port_bucket[4][1] < 0) == u_dut.port_pir_ok[4]) begin
+        fail($sformatf("port 4 buckets %0d and %0d, block signs ok %0b and %0b", port_bucket[4][0],
+                       port_bucket[4][1], u_dut.port_cir_ok[4], u_dut.port_pir_ok[4]));
+      end
+    end
+
     // deq event due this cycle
     deq_valid = 1'b0;
     deq_qid   = '0;
@@ -1805,11 +1828,15 @@ module tb_sched
           stale_launches++;
         end
       end
-      if (e >= 0 && eclass_cfg[e].shaper_en) begin
+      // charged by the SHAPER_EN of the grant, the cycle before the launch
+      if (e >= 0 && eclass_cfg_prev2[e].shaper_en) begin
         class_charge_now[e] += vis_bytes[q];
       end
-      if (port_cfg[p].shaper_en) begin
+      if (port_cfg_prev2[p].shaper_en) begin
         port_charge_now[p] += vis_bytes[q];
+      end
+      if (e >= 0 && eclass_cfg_prev2[e].shaper_en != eclass_cfg[e].shaper_en) begin
+        enable_turns++;
       end
       if (qm_list[q].size() == 0) begin
         fail($sformatf("queue %0d launched while the queue manager holds nothing", q));
@@ -2029,6 +2056,18 @@ module tb_sched
       end
     end
     commit_due  = 1'b0;
+  endtask
+
+  // SHAPER_EN of the shaped class or port turned at a commit, some hundred cycles apart, so that
+  // the buckets swing around zero while enabled and the commits fall at every offset around a
+  // launch
+  task automatic turn_shapers();
+    commit_due = 1'b1;
+    if ($urandom_range(1)) begin
+      eclass_cfg[3*NUM_PRIOS].shaper_en = !eclass_cfg[3*NUM_PRIOS].shaper_en;
+    end else begin
+      port_cfg[4].shaper_en = !port_cfg[4].shaper_en;
+    end
   endtask
 
   // new class and port modes at a commit in traffic; queue ranges and queue modes stay
@@ -2301,6 +2340,11 @@ module tb_sched
     if (check_buckets) begin
       $display("tb_sched: %0d launches checked against the buckets, %0d of them before the port's last charge",
                bucket_checks, stale_launches);
+      $display("tb_sched: %0d cycles of bucket signs checked, %0d class launches across a SHAPER_EN change",
+               sign_checks, enable_turns);
+      if (test_name == "shaper_enable" && enable_turns == 0) begin
+        fail("no class launch fell across a change of its SHAPER_EN");
+      end
       if (bucket_checks == 0) begin
         fail("no launch was checked against the buckets");
       end
@@ -2395,6 +2439,9 @@ module tb_sched
     credit_lat_hits = 0;
     bucket_checks = 0;
     stale_launches = 0;
+    enable_turns = 0;
+    sign_checks = 0;
+    next_enable_turn = SETTLE + 2000;
     search_max = 0;
     round_max = 0;
     for (int e = 0; e < NUM_ECLASS; e++) begin
@@ -2454,6 +2501,11 @@ module tb_sched
         if (cycle >= next_redraw && cycle < int'(SETTLE + cycles - redraw_stop) && !mode_commit_due
             && !ranges_due) begin
           redraw();
+        end
+      end else if (test_name == "shaper_enable") begin
+        if (cycle == next_enable_turn && cycle < SETTLE + cycles - 5000) begin
+          turn_shapers();
+          next_enable_turn = cycle + int'($urandom_range(700, 100));
         end
       end else if (commit_cycle != 0 && cycle == SETTLE + commit_cycle) begin
         change_modes();

@@ -55,6 +55,8 @@ module sht_sched_ffs #(
   logic valid_r;
   logic [BLOCKS-1:0] upper_any_r;
   logic [BLOCKS-1:0] all_any_r;
+  logic upper_found_r;
+  logic all_found_r;
   logic [MEMBER_W-1:0] upper_member_r[BLOCKS];
   logic [MEMBER_W-1:0] all_member_r[BLOCKS];
   logic [BLOCKS-1:0] upper_block;
@@ -88,16 +90,19 @@ module sht_sched_ffs #(
   always_ff @(posedge i_clk) begin
     upper_any_r <= upper_any;
     all_any_r <= all_any;
+    upper_found_r <= |upper_any;
+    all_found_r <= |all_any;
     upper_member_r <= upper_member;
     all_member_r <= all_member;
   end
 
-  // stage 2: first block above the last queue, else wrap to the first block
+  // Stage 2: first block above the last queue, else wrap to the first block. Whether any block
+  // has a candidate is registered in stage 1, so the selects below start at a flop.
   always_comb begin
     upper_block = first_block(upper_any_r);
     all_block = first_block(all_any_r);
-    o_found = |all_any_r;
-    if (|upper_any_r) begin
+    o_found = all_found_r;
+    if (upper_found_r) begin
       o_qid = pick(upper_block, upper_member_r);
     end else begin
       o_qid = pick(all_block, all_member_r);
@@ -110,6 +115,11 @@ module sht_sched_ffs #(
   a_upper_within_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (upper_any_r & ~all_any_r) == '0)
   else $error("sht_sched_ffs: block above the last queue without a candidate");
+
+  a_found_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upper_found_r == |upper_any_r && all_found_r == |all_any_r)
+  else $error("sht_sched_ffs: found flags differ from their blocks");
 
   logic [QUEUE_COUNT-1:0] candidate_r;
 

@@ -182,6 +182,9 @@ module sht_sched_queue
   logic v2_covers;
   queue_set_t v2_passed;
   logic cache_passed;
+  logic v1_cache_passed;
+  logic cache_passed_r;
+  deficit_t v2_cache_def_paid;
 
   logic def_we;
   queue_t def_waddr;
@@ -357,13 +360,11 @@ module sht_sched_queue
 
   // Visit requests: classes with neither a candidate nor a launch in flight, that may have work.
   // A visit started in the cycle of a commit is dropped in the visit pipeline and by the commit's
-  // own clear of visiting_r, so the commit is kept off the request and its search path.
+  // own clear of visiting_r, so the commit is kept off the request and its search path. The clear
+  // and the commit hold likewise only drop the visit's start, which keeps stop_r off the search.
   always_comb begin
     for (int e = 0; e < NUM_ECLASS; e++) begin
       request[e] = !cand_valid_r[e] && !wait_valid_r[e] && !idle_r[e] && !visiting_r[e];
-    end
-    if (stop_r) begin
-      request = '0;
     end
   end
 
@@ -374,6 +375,7 @@ module sht_sched_queue
       .i_rst_n      (i_rst_n),
       .i_request    (request),
       .i_commit     (i_commit),
+      .i_stop       (stop_r),
       .i_pointer    (pointer_r),
       .i_base       (base_r),
       .i_limit      (limit_r),
@@ -393,6 +395,19 @@ module sht_sched_queue
       .o_weighted   (v1_weighted_r),
       .o_pointer    (v1_pointer_r)
   );
+
+  // V1 part of the cached queue's passed flag
+  always_comb begin
+    queue_t slot_queue;
+    slot_queue = '0;
+    for (int e = 0; e < NUM_ECLASS; e++) begin
+      if (v1_class_r == eclass_t'(e)) begin
+        slot_queue = cache_qid_r[e];
+      end
+    end
+    v1_cache_passed = v1_weighted_r[slot_queue] &&
+        passed_over(slot_queue, v1_kind, v1_pointer_r, v1_qid);
+  end
 
   // visit stage 2: head bytes with bypass of the last two cycles of events, and the deficit
   always_comb begin
@@ -455,9 +470,11 @@ module sht_sched_queue
     end
 
     // The cached queue's bit is formed on its own and not picked from v2_passed, which would put
-    // the compares of every queue ahead of the deficit write.
-    cache_passed = v2_cache_valid && v2_weighted_r[v2_cache_qid] &&
-        passed_over(v2_cache_qid, v2_kind_r, v2_pointer_r, v2_qid_r);
+    // the compares of every queue ahead of the deficit write. Its search terms are formed in V1,
+    // where the class's slot already holds the same queue, because only the class's own visit
+    // moves it. The slot's valid flag can still be cleared in between, so it is read here.
+    cache_passed = v2_cache_valid && cache_passed_r;
+    v2_cache_def_paid = v2_cache_def + DEFICIT_W'(v2_cache_quantum);
   end
 
   // The dequeue event's writes to the per-queue bitmaps are made a cycle late from its register,
@@ -666,7 +683,7 @@ module sht_sched_queue
           end else begin
             def_we = v2_cache_valid;
             def_waddr = v2_cache_qid;
-            def_wdata = v2_cache_def + (cache_passed ? DEFICIT_W'(v2_cache_quantum) : '0);
+            def_wdata = cache_passed ? v2_cache_def_paid : v2_cache_def;
             cache_valid_nxt[v2_class_r] = 1'b1;
             cache_qid_nxt[v2_class_r] = v2_qid_r;
             cache_def_nxt[v2_class_r] = (v2_kind_r == VISIT_ROUND) ? v2_failed : v2_deficit;
@@ -797,6 +814,7 @@ module sht_sched_queue
     v2_qid_r <= v1_qid;
     v2_pointer_r <= v1_pointer_r;
     v2_weighted_r <= v1_weighted_r;
+    cache_passed_r <= v1_cache_passed;
     evt_enq_d1_data_r <= i_evt_enq;
     evt_deq_d1_data_r <= i_evt_deq;
     deq_d1_covers_r <= hit_covers;
@@ -931,6 +949,14 @@ module sht_sched_queue
       v2_valid_r && v2_kind_r inside {VISIT_SLOW, VISIT_COVER, VISIT_ROUND} && v2_known_def
       |-> !owed_cur[v2_qid_r])
   else $error("sht_sched_queue: queue %0d owes a quantum beside a held deficit", v2_qid_r);
+
+  a_cache_passed_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      v2_valid_r && v2_cache_valid |-> cache_passed == (v2_weighted_r[v2_cache_qid]
+      && passed_over(
+      v2_cache_qid, v2_kind_r, v2_pointer_r, v2_qid_r
+  )))
+  else $error("sht_sched_queue: passed flag of class %0d's slot formed in V1 differs", v2_class_r);
 
   a_inflight_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(inflight_r) == $countones(busy_cur))

@@ -9,6 +9,7 @@ module sht_sched_visit
     input  logic                      i_rst_n,
     input  logic    [ NUM_ECLASS-1:0] i_request,
     input  logic                      i_commit,
+    input  logic                      i_stop,
     input  logic    [    QUEUE_W-1:0] i_pointer    [NUM_ECLASS],
     input  qid_t                      i_base       [NUM_ECLASS],
     input  logic    [        QID_W:0] i_limit      [NUM_ECLASS],
@@ -173,10 +174,10 @@ module sht_sched_visit
       above_r <= '1;
       v1_valid_r <= 1'b0;
     end else begin
-      if (v0_valid && !i_commit) begin
+      if (v0_valid && !i_commit && !i_stop) begin
         above_r <= rr_above(grant);
       end
-      v1_valid_r <= v0_valid && !i_commit;
+      v1_valid_r <= v0_valid && !i_commit && !i_stop;
     end
   end
 
@@ -187,7 +188,7 @@ module sht_sched_visit
     v1_pointer_r <= v0_from + 1'b1;
   end
 
-  assign o_start = v0_valid;
+  assign o_start = v0_valid && !i_stop;
   assign o_start_class = v0_class;
   assign o_valid = v1_valid_r;
   assign o_class = v1_class_r;

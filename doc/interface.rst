@@ -1036,7 +1036,9 @@ used by the block. After reset both copies hold the reset value. A write of 1 to
 
 #. In cycle t + 1 every flop shadow is copied to its active copy, and the
    per-queue configuration and multicast tables flip banks, so the former shadow
-   bank becomes active. Every unit uses the new configuration from cycle t + 1.
+   bank becomes active. Every unit uses the new configuration from cycle t + 1,
+   except the shaper buckets, whose values take the new rates and bursts from
+   cycle t + 3 (see Shapers).
 #. ``COMMIT_BUSY`` is set and ``COMMIT_DONE`` is cleared in cycle t + 1.
 #. The new shadow bank is refreshed from the new active bank in the background.
    ``COMMIT_BUSY`` is high for ``INIT_CYCLES`` + 1 cycles, from t + 1 to
@@ -2074,8 +2076,11 @@ gained the rate only. A class or port is within its shaper for a launch in
 cycle t when its buckets are non-negative in cycle t - 1. A bucket is non-negative
 when its sign bit is clear. Buckets start at 0
 after reset. While a shaper is disabled, its buckets still fill but are not
-charged. At a commit the new rates and bursts apply from the next cycle, and a
-bucket above its new cap is cut to it.
+charged. A commit's new rates are first added to the bucket values of cycle
+t + 3, where t is the cycle in which the commit completes (see Commit), and that
+value is the first capped at the new burst, so a bucket above its new cap is cut
+to it then. The shapers register their rates and bursts ahead of the bucket
+update, which keeps the configuration inputs off it.
 
 A port whose shaper is enabled does not launch in the two cycles after a
 launch, and a class launches again only after its queue's dequeue event, so

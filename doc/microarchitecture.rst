@@ -659,6 +659,14 @@ lands in the cycle of its read or in its own cycle. The compares, the held value
 and the select come from flops and reach the V2 compare ahead of the RAM read and
 its owed-quantum add, which still meet one 2:1 select.
 
+When a visit leaves its queue in the class's slot, the slot's former queue goes
+back to the RAM, with a quantum added when the search passed over it. Whether
+it was passed over is found in V1, from the slot's queue, the visit's queue and
+pointer and its queue set, because only the class's own visit moves that slot's
+queue. V2 adds only the slot's valid flag, which another class's visit can
+clear in between, and picks the deficit or the deficit plus the quantum, both
+formed beside it.
+
 ``sht_sched_mode`` keeps per queue the ``STRICT`` bit and whether the quantum
 covers every packet, in a shadow and an active bitmap. The register table
 reports every write into its shadow bank, and the shadow bitmaps take the same
@@ -681,9 +689,11 @@ which takes at most ``QM_EVT_LAT`` + 2 cycles, so no selection passes over a
 queue whose next packet is not yet known. Every launch has exactly one dequeue
 event, so a count of launches in flight tells when they have all come back, in
 place of an OR of the 1,024 busy flags beside the visit's own reads of them. No
-launch starts in the hold, so the count only falls. A class whose candidate was launched
-waits for that queue's
-dequeue event, which can make the next selection directly, so a lone queue is
+launch starts in the hold, so the count only falls. The hold and the deficit
+clear after reset let V0 search as usual and drop only the visit it would
+start, as a commit does, so they stay off the search. A class whose candidate
+was launched waits for that queue's dequeue event, which can make the next
+selection directly, so a lone queue is
 launched every three cycles. When every backlogged weighted queue's quantum is 0
 or at least 9,216 bytes, one search step settles the whole deficit loop of the
 specification. With smaller quanta each loop pass is one step of about three
@@ -734,14 +744,20 @@ The class and port modes that the selection, the catch and the search read
 configuration, one cycle behind it. The active configuration changes only in
 the cycle of the commit pulse, in which no class is selected, caught or
 dropped and no port is searched or launched, so the copies are current in
-every cycle in which they count. The shapers' charge and the reach of each
-class take the configuration directly. The port search also runs as if the
+every cycle in which they count. The reach of each class takes the
+configuration directly. A shaper charges a launch when its ``SHAPER_EN`` was
+set in the launch's grant cycle, which is registered beside the launch, so a
+commit in the launch cycle does not change the charge of a packet selected
+before it. The port search also runs as if the
 dequeue had room and no commit were under way, and these two inputs only gate
 its launch, change and deficit write, because without them no port is ready
 and the search does nothing. Both keep the configuration and these late inputs
 off the path from the held selection to the launch register. Each class deficit
-is formed with the launch's charge already taken off, so the catch only steers
-its final select.
+is formed with the launch's charge already taken off, and so is every deficit
+that the class search can write (the deficit, and the deficit plus one or two
+quanta), beside the search's compares, so the search and the catch only steer
+the final select. The charged class comes one-hot from a register loaded at the
+grant, so only the packet's byte count fans out to the 48 deficits.
 
 Registered credits, fits and charges
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -821,15 +837,29 @@ flops. The charge stage also forms, for each bucket, the rate's integer byte
 part less the charge and the burst less the charge, both over the upper 26
 bits of the bucket, because the charge has no fraction bits. It forms them in
 every cycle, with or without a charge, from the same configuration inputs of
-the same cycle as the registered rate fraction and cap, so at a commit the
-whole rate and burst change together, from the bucket update of the cycle
-after the commit pulse as before. The bucket cycle
-is then a 16-bit add of the rate's fraction, two 13-bit carry-select segments
-for the upper bits, and a cap compare in three 14-bit segments beside them.
-A synthesis of the scheduler alone at full size with the former single-cycle
-form built the 42-bit add, charge and cap select as one ripple chain, and the
-floorplan repair left it at -121 ps (``make pnr``, floorplan report). The conformance seen by the class and port selections is the sign of the
-registered buckets, as before. A port's next launch can follow two cycles after
+the same cycle as the registered rate fraction and cap limits, so at a commit
+the whole rate and burst change together, from the bucket update of the cycle
+after the commit pulse (the bucket values of t + 3 in the terms of the
+specification). In reset these registers take the rate and the burst with no
+charge, so the reset reaches them at their inputs and not ahead of the
+subtract.
+
+A bucket is held in three segments: the 16 fraction bits and the low and high
+13 bits of the byte part. The carry out of the fraction add and the carry out
+of the low add are registered and taken by the next segment in the next cycle,
+so the bucket is the sum of the three segments and the two carries, and no add
+spans more than one segment in a cycle. Synthesis builds the adds of the
+bucket as ripple chains whatever segments the RTL draws within one cycle, which
+is why the carries are registered. The cap test compares the held segments
+with the cap less the rate less the two carries. The four limits, one for each
+pair of carries, are formed in the charge stage, and the carry flops pick one,
+so the test is a compare of flops beside the adds. The conformance seen by the
+class and port selections is the sign of the bucket, and the debt test of the
+charge reads its upper two bits. Both are kept in flops of their own, formed
+from the high sum and a step of up to two, its own carry and a carry that
+fills the low half, so they are exact for the bucket of their cycle.
+
+A port's next launch can follow two cycles after
 its last, and its grant in between would see its buckets without that last
 charge, so a port with its shaper enabled also waits in the second cycle after a
 launch (``spent_r``), like a port in the cycle after its launch, and keeps its
@@ -849,7 +879,10 @@ ahead of its search.
 
 The credit counters are reset to zero, and the first cycle after reset adds
 ``PORT_CREDIT_INIT`` through the same path as a commit that changes it, so the
-reset does not select the counter's next value ahead of its adder. Launches are
+reset does not select the counter's next value ahead of its adder. What that
+cycle adds, ``PORT_CREDIT_INIT`` after a reset or its change after a commit, is
+registered whole in the cycle before, so no select stands ahead of the adder
+either. Launches are
 held off far longer than that by the deficit clear after reset.
 
 The per-queue bitmaps (backlog, busy, the newest head-byte table, cover, owed
@@ -873,17 +906,25 @@ applied. A deferred event that lands in the cycle after a commit sets no known
 flag, so its queue takes the slow path at its next visit, because the
 ``STRICT`` value that the event saw is no longer held. The decode of the event's queue
 then starts from a register. The second stage of each find-first-set search
-picks its block with a one-hot priority select instead of a chain.
+picks its block with a one-hot priority select instead of a chain, and whether
+any block holds a candidate, above the last queue or at all, is registered in
+the first stage, so the V1 select of the queue to read starts from flops.
 
 At 1,024 queues the layout keeps the core at 35% utilization, because at 45%
 the router left 447 DRC violations, and it repairs hold with a 20 ps margin,
 because the deficit macro's write address missed BC hold by 1.1 ps at 256
-queues with none (``syn/config.mk``). At full size it routes with no DRC
-violation and meets hold at both corners (WC +22.9 ps, BC +12.0 ps), and it
-misses WC setup by 131.0 ps on a class shaper's bucket update, which synthesis
-builds as one carry chain over the 42 bits whatever the segments of the RTL
-(``make pnr PNR_UNITS=sched``). Before the registers above it missed by
-201.6 ps.
+queues with none (``syn/config.mk``). At full size it has 453,293 cells,
+routes with no DRC violation, is proved equal and meets hold at both corners
+(WC +48.7 ps, BC +13.7 ps), and it misses WC setup by 124.1 ps
+(``make pnr PNR_UNITS=sched``). Read with the WC tree's own span on the port
+clock, as the corner report reads it, the latest endpoints are the cap limits
+that the class shapers form from the configuration inputs
+(``u_class.g_class_shaper[3].u_shaper.limit_high_carry_r``, -124.1 ps), which
+the constraints give 30% of the period outside the block, then the class
+search through the held packet's credit fit (``u_class.hold_fit_r``,
+-104.5 ps), the launch's shaper enable (``launch_class_shaped_r``) and the
+first stage of the queue searches. The total negative slack of the flow's
+final report is -138,521 ps, so the unit has many paths beyond these.
 
 Dequeue
 -------

@@ -76,8 +76,6 @@ module sht_sched
   port_set_t look_valid;
   port_set_t port_work;
   port_set_t drop;
-  class_set_t class_shaped;
-  class_set_t class_strict;
 
   // port level
   port_set_t port_cir_ok;
@@ -270,8 +268,6 @@ module sht_sched
       .o_hold_bytes   (hold_bytes),
       .o_look_valid   (look_valid),
       .o_drop         (drop),
-      .o_shaped       (class_shaped),
-      .o_strict       (class_strict),
       .o_work         (port_work)
   );
 
@@ -517,8 +513,7 @@ module sht_sched
   // was excluded there, which keeps the pause bound.
   assign launch_fire = launch_valid_r;
 
-  // Launched packet, one-hot over the ports. The class's modes come from the class level's
-  // registered copies, which no grant sees out of date, and its deficit charge one-hot.
+  // launched packet, one-hot over the ports
   always_comb begin
     launch_qid = '0;
     launch_class = '0;
@@ -530,14 +525,15 @@ module sht_sched
       launch_grant[p] = launch && launch_port == port_t'(p);
       for (int c = 0; c < NUM_PRIOS; c++) begin
         launch_spend[p*NUM_PRIOS+c] = launch_grant[p] && current_class[p] == prio_t'(c)
-            && !class_strict[p*NUM_PRIOS+c];
+            && !i_eclass_cfg[p*NUM_PRIOS+c].strict;
       end
       if (launch_port == port_t'(p)) begin
         launch_qid = launch_qid | current_qid[p];
         launch_class = launch_class | eclass_t'({port_t'(p), current_class[p]});
         launch_bytes = launch_bytes | current_bytes[p];
         launch_beats = launch_beats | current_beats[p];
-        launch_class_shaped = launch_class_shaped | class_shaped[{port_t'(p), current_class[p]}];
+        launch_class_shaped = launch_class_shaped
+            | i_eclass_cfg[{port_t'(p), current_class[p]}].shaper_en;
         launch_port_shaped = launch_port_shaped | port_shaper_r[p];
       end
     end

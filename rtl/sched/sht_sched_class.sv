@@ -36,8 +36,6 @@ module sht_sched_class
     output pkt_bytes_t                                  o_hold_bytes     [ NUM_PORTS],
     output logic        [ NUM_PORTS-1:0]                o_look_valid,
     output logic        [ NUM_PORTS-1:0]                o_drop,
-    output logic        [NUM_ECLASS-1:0]                o_shaped,
-    output logic        [NUM_ECLASS-1:0]                o_strict,
     output logic        [ NUM_PORTS-1:0]                o_work
 );
 
@@ -543,8 +541,6 @@ module sht_sched_class
   assign o_hold_bytes = hold_bytes_r;
   assign o_look_valid = look_valid_r;
   assign o_drop = drop;
-  assign o_shaped = shaper_r;
-  assign o_strict = strict_r;
 
 `ifndef SYNTHESIS
   credit_t credit_seen_r[NUM_PORTS];

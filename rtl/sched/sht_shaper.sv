@@ -53,6 +53,8 @@ module sht_shaper
   fraction_t limit_fraction_r[BUCKETS];
   upper_t limit_r[BUCKETS];
   upper_t limit_low_carry_r[BUCKETS];
+  high_t limit_high_carry_r[BUCKETS];
+  high_t limit_both_carries_r[BUCKETS];
   logic [RATE_W-1:0] rate[BUCKETS];
   logic [RATE_W-1:0] burst[BUCKETS];
   upper_t charge[BUCKETS];
@@ -78,23 +80,10 @@ module sht_shaper
     end
   end
 
-  // a + 1 == b over the bits, without a carry chain: a and b differ in a run of low bits, and a
-  // holds ones below the top of the run and a zero at its top, or a is all ones and b is zero
-  function automatic logic one_above(high_t a, high_t b);
-    high_t differ;
-    logic  run;
-    differ = a ^ b;
-    run = differ[0];
-    for (int i = 1; i < HIGH_W; i++) begin
-      run = run && (!differ[i] || differ[i-1]);
-    end
-    return (run && (a & differ) == (differ >> 1)) || (a == '1 && b == '0);
-  endfunction
-
   // Terms of the next update, from the configuration of this cycle, so that a commit changes the
-  // whole rate and burst at once. The cap test compares the held segments with the cap less the
-  // rate less the low carry, so there is one limit for each value of that carry. The high carry
-  // is taken in the compare of the high half.
+  // whole rate and burst at once. The cap test compares the held segments, without their
+  // carries, with the cap less the rate less those carries, so there is one limit for each pair
+  // of carries, all formed here.
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < BUCKETS; b++) begin
       upper_t rate_bytes;
@@ -115,6 +104,10 @@ module sht_shaper
       limit_fraction_r[b] <= fraction_t'(0) - rate[b][FRACTION_W-1:0];
       limit_r[b] <= upper_t'(burst[b]) - rate_bytes - fraction_any;
       limit_low_carry_r[b] <= upper_t'(burst[b]) + ~rate_bytes - fraction_any;
+      limit_high_carry_r[b] <= high_t'((upper_t'(burst[b]) - rate_bytes - fraction_any
+          - upper_t'(1 << LOW_W)) >> LOW_W);
+      limit_both_carries_r[b] <= high_t'((upper_t'(burst[b]) + ~rate_bytes - fraction_any
+          - upper_t'(1 << LOW_W)) >> LOW_W);
     end
   end
 
@@ -139,12 +132,11 @@ module sht_shaper
 
       // cap: the bucket plus the rate is above the cap
       limit = low_carry_r[b] ? limit_low_carry_r[b] : limit_r[b];
+      if (high_carry_r[b]) begin
+        limit[UPPER_W-1:LOW_W] = low_carry_r[b] ? limit_both_carries_r[b] : limit_high_carry_r[b];
+      end
       high_greater = $signed(high_r[b]) > $signed(limit[UPPER_W-1:LOW_W]);
       high_equal = high_r[b] == limit[UPPER_W-1:LOW_W];
-      if (high_carry_r[b]) begin
-        high_greater = high_greater || high_equal;
-        high_equal   = one_above(high_r[b], limit[UPPER_W-1:LOW_W]);
-      end
       low_greater = low_r[b] > limit[LOW_W-1:0];
       low_equal = low_r[b] == limit[LOW_W-1:0];
       capped = high_greater || (high_equal && low_greater)

@@ -1675,3 +1675,76 @@ not fixed here (see the README's known issues).
      - low
      - Does not apply: nothing is registered ahead of the FIFOs.
      - text only
+
+Scheduler buckets and commits at 575 MHz
+----------------------------------------
+
+The scheduler laid out on the sources with one deficit per queue across a
+commit missed WC setup by 145.0 ps, on the shaper bucket update (built as one
+42-bit carry chain), on the reset through a shaper's charge logic and on the
+queue search to ``o_qcfg_rd_qid``. Reading the units for decisions that use two
+configurations found J1 and J2 in the same shapers. The plan to hold each
+bucket in segments with registered carries, and the other changes of the
+scheduler's paths, were reviewed by working cases through them before the RTL
+was written, and J3 to J5 come from the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J1
+     - Shaper eligibility used the ``SHAPER_EN`` of the selection cycle and
+       the charge the ``SHAPER_EN`` of the launch cycle. A 9,216-byte packet
+       selected unshaped in t and launched in t + 1 under a commit that
+       enables the port shaper (1 byte a cycle, 1,000-byte bursts) was
+       charged, and the port waited about 8,200 cycles; a commit that
+       disables it left a shaped packet uncharged. The class shapers had the
+       same fault.
+     - medium
+     - The charge takes the ``SHAPER_EN`` of the grant, registered beside the
+       launch's class modes.
+     - top-level shaper_enable_commit 1 to 3 at the port and class levels
+       (failed in every round with a launch in t + 1 before the fix);
+       scheduler unit test shaper_enable 1 and 2 (a copy with the live enable
+       fails seed 1)
+   * - J2
+     - A commit's rates and bursts reach the bucket values from t + 3, where
+       the Shapers section said they apply from the next cycle.
+     - low
+     - The Shapers section and the Commit rule state t + 3. A bypass in
+       t + 1 would lengthen the bucket path.
+     - scheduler unit tests with the per-cycle check of the bucket signs
+       against the testbench's buckets; shaper_commit
+   * - J3
+     - Cap limits registered from the configuration could lag a commit by a
+       cycle behind the burst, so a raised cap lets a full bucket jump to the
+       new burst and a lowered cap with a charge leaves the bucket 401 bytes
+       richer for good.
+     - high
+     - None needed: every term of the update (rate fraction, rate less
+       charge, burst less charge and the cap limits) is registered on one
+       edge from one cycle's configuration, and the compare is signed over
+       the whole 42 bits, so a negative limit works.
+     - shaper_commit and the per-cycle sign check (shaper_pir,
+       shaper_two_pass, shaper_throttle, shaper_lat, shaper_commit,
+       shaper_enable); assertions on the segmented value against fill, cap
+       and charge; a rate changed from 0 to 0xFF_FFFF at a commit is not run
+   * - J4
+     - A port deficit plus quantum formed a cycle ahead would use the old
+       quantum in t + 1.
+     - medium
+     - Does not apply: that change was not made.
+     - text only
+   * - J5
+     - A visit request no longer gated by the stop could move the round-robin
+       pointer or load the visit's slow flag in a stopped cycle.
+     - low
+     - The pointer is gated by the stop as the start is, and the visit's data
+       registers are read only under their valid flag.
+     - scheduler unit tests reset 1 and 2 and range_commit 1 to 3;
+       sequential equivalence of the visit unit is not run

@@ -1371,12 +1371,8 @@ The results below are from the first design with the three-level scheduler.
        judged as below, and fewer than a quarter of the commits of either kind
        with a launch certainly in t + 1 fail the run. Seeds 1 to 3 at both
        levels
-     - fails at both levels, in the six rounds of each kind with a launch in
-       t + 1 and in no other. The packet launched in t + 1 is charged by the
-       new ``SHAPER_EN``, so after enabling the next packet starts at cycle
-       17,506 where its first beat is due by 10,820, and after disabling the
-       packet after the next enabling commit starts at 69,940 where the
-       buckets allow it from 77,277. A packet allowed 1 to 3 cycles after t + 1
+     - passes at both levels, with a launch in t + 1 in six rounds of each
+       kind. A packet allowed 1 to 3 cycles after t + 1
        starts about 50 cycles after t + 1
    * - sched_mode_commit
      - Queues 0 to 3 of class 0 and classes 8 to 11 with quanta of 250, 500,

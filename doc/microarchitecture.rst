@@ -919,12 +919,11 @@ routes with no DRC violation, is proved equal and meets hold at both corners
 (``make pnr PNR_UNITS=sched``). Read with the WC tree's own span on the port
 clock, as the corner report reads it, the latest endpoints are the cap limits
 that the class shapers form from the configuration inputs
-(``u_class.g_class_shaper[3].u_shaper.limit_high_carry_r``, -124.1 ps), which
-the constraints give 30% of the period outside the block, then the class
-search through the held packet's credit fit (``u_class.hold_fit_r``,
--104.5 ps), the launch's shaper enable (``launch_class_shaped_r``) and the
-first stage of the queue searches. The total negative slack of the flow's
-final report is -138,521 ps, so the unit has many paths beyond these.
+(``u_class.g_class_shaper[3].u_shaper.limit_high_carry_r``, -124.1 ps, and
+-113.7 and -104.6 ps in two more class shapers), which the constraints give 30%
+of the period outside the block. Outputs meet there (``o_qcfg_rd_qid``
++124.3 ps). The total negative slack of the flow's final report is
+-138,521 ps, so the unit has many paths beyond these.
 
 Dequeue
 -------
@@ -2080,8 +2079,8 @@ Unit sizes
 The table gives each unit of ``sht_top`` at full size, as synthesized by
 ``make synth`` with ``SYNTH_UNIT_BORDERS=1``, which keeps the borders where the
 layout cuts the block. Cells include the macros, and the area is that of the
-cells and macros. Without the borders, ``make synth`` gives 942,558 cells,
-130,409 registers and 2,117,887 um\ :sup:`2`.
+cells and macros. Without the borders, ``make synth`` gives 974,170 cells,
+141,626 registers and 2,142,205 um\ :sup:`2`.
 
 .. list-table::
    :header-rows: 1
@@ -2093,80 +2092,80 @@ cells and macros. Without the borders, ``make synth`` gives 942,558 cells,
      - Macros
      - Area (um\ :sup:`2`)
    * - Multicast counters
-     - 1,957
-     - 153
-     - 32 fakeregfile
-     - 8,997
+     - 4,237
+     - 297
+     - 56 fakeregfile
+     - 15,812
    * - DRAM block manager
-     - 5,965
-     - 1,448
+     - 6,092
+     - 1,469
      - 10 fakeregfile
-     - 3,529
+     - 3,549
    * - Multicast
-     - 6,009
+     - 6,036
      - 1,539
      - none
-     - 810
+     - 813
    * - Statistics
-     - 7,581
+     - 7,612
      - 1,493
      - 56 fakeregfile
-     - 16,346
+     - 16,347
    * - Ingress
-     - 9,517
+     - 9,514
      - 2,664
      - 17 fakeregfile
-     - 5,999
+     - 6,000
    * - Dequeue
-     - 15,723
-     - 5,112
+     - 19,094
+     - 6,327
      - none
-     - 2,342
+     - 2,865
    * - DRAM arbiter
-     - 25,132
-     - 3,818
+     - 25,778
+     - 3,864
      - 2 fakeregfile
-     - 3,245
+     - 3,293
    * - Admission
-     - 43,510
-     - 5,370
+     - 45,255
+     - 5,683
      - 35 fakeregfile
-     - 14,539
+     - 14,715
    * - Queue manager
-     - 76,799
+     - 77,330
      - 4,844
      - 1,207 fakeregfile
-     - 339,645
+     - 339,670
    * - Register block
-     - 84,892
-     - 20,463
+     - 78,508
+     - 22,482
      - 5 fakeram 256 x 256, 166 fakeregfile
-     - 70,391
+     - 70,270
    * - Refill
-     - 94,424
-     - 17,706
+     - 92,574
+     - 17,752
      - 98 fakeregfile
-     - 38,067
+     - 38,024
    * - Spill engine
-     - 127,461
-     - 24,352
+     - 133,243
+     - 24,680
      - 48 fakeregfile
-     - 28,025
+     - 28,566
    * - Cell buffer
-     - 220,042
-     - 5,648
+     - 220,919
+     - 5,689
      - 512 fakeram 256 x 256, 544 fakeregfile
-     - 1,579,014
+     - 1,579,083
    * - Scheduler
-     - 272,840
-     - 36,250
+     - 289,180
+     - 43,956
      - 8 fakeregfile
-     - 31,497
+     - 34,940
    * - Whole block
-     - 984,345
-     - 130,759
-     - 517 fakeram 256 x 256, 2,177 fakeregfile
-     - 2,129,259
+     - 1,015,493
+     - 142,739
+     - 517 fakeram 256 x 256, 2,247 fakeregfile
+     - 2,153,957
 
 Three units are past 100,000 cells. In the scheduler, the state of the 1,024
 queues takes about a third of the cells, the 54 shapers a quarter, and the
@@ -2175,43 +2174,26 @@ class level a sixth. In the cell buffer, the wrappers of the 32 data RAMs take
 256 x 256 macros, and the select of one bank's 512-bit read data out of 32 and
 the per-bank write-data selects take most of the remainder. In the spill
 engine, the per-queue flags of the 1,024 queues take about half. These shares
-come from a synthesis of each of these units alone with every module kept,
+come from an earlier synthesis of each of these units alone with every module kept,
 which no make target runs.
 
 Timing at full size
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` misses the 1,739 ps clock by 64 ps by its estimate of the
-layout (wires, clock tree and port buffers), on a path of the cell buffer's
-free lists (``u_cellbuf.u_free.s2_state_r`` to ``stored_r`` of a bank's free
-FIFO, -63.7 ps). Next come admission's applied release to the class DRAM
-counters (``u_admit.u_credit.rel_apply_valid_r`` to ``u_admit.u_dram.class_r``,
--60.2 ps) and ``i_in_tuser`` to the ingress beat RAM's write data (-12.6 ps).
-With ideal wires the worst slack is -6,132 ps, at the write pointer of a
-free-list FIFO of the cell buffer (``u_cellbuf.u_free.g_bank[5].u_fifo.wr_ptr_r``).
-A run of the same scheduler before the other units' changes of this state missed
-by 50 ps on the scheduler's path from a class shaper's PIR sign
-(``u_sched.u_class.g_class_shaper[26].u_shaper.level_r``) through the class
-pass flags, the held selection's drop and the port search to the launch queue
-number (``u_sched.launch_qid_r``), and before the scheduler's registered
-credits, fits and charges the block missed by 163 ps from a held class byte
-count (``u_sched.u_class.hold_bytes_r``) to the launch queue number. The counts
-by ideal wires below are of that earlier run.
-In that run, with ideal wires, before any buffering, the
-worst slack was -5,632 ps, at the write pointer of a free-list FIFO of the cell
-buffer (``u_cellbuf.u_free.g_bank[9].u_fifo.wr_ptr_r``). Of the 5,000 worst
-endpoints by ideal wires, 2,867 lie in the cell buffer, 1,481 in the scheduler,
-304 in refill, 232 in the queue manager, 80 in admission, 32 in the register
-block and 4 in the spill engine. Those of the register block are the read
-address pins of one read port of the queue table (-4,111 ps at worst), whose
-address comes from the scheduler's queue visit and reaches the macros of that
-port.
-The write pins of the register tables' macros are driven from registers beside
-them and are not among the 5,000.
+``make synth`` misses the 1,739 ps clock by 1 ps by its estimate of the layout
+(wires, clock tree and port buffers), on the scheduler's path from the launch
+valid flag to the launch queue number (``u_sched.launch_valid_r`` to
+``u_sched.launch_qid_r[7]``, -0.6 ps). With the unit borders kept
+(``SYNTH_UNIT_BORDERS=1``) it misses by 126 ps, from a class quantum to the
+held class's fit (``u_sched.u_class.quantum_r`` to ``hold_fit_r``). Estimates
+of one state differ by some tens of ps between runs. With ideal wires, before
+any buffering, the worst slack is -7,873 ps, at the scheduler's passed flag of
+a queue visit (``u_sched.u_queue.cache_passed_r``, from the find-first-set
+``upper_any_r``), followed by the multicast counters' hit flags and the write
+pointers of the cell buffer's free-list FIFOs.
 
-The table below lists the four latest paths of each kind by the estimate of an
-earlier run, which missed by 75 ps on the same scheduler path, and by 205 ps
-with the unit borders kept.
+The table below lists the four latest paths of each kind by the estimate of
+``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -2221,57 +2203,54 @@ with the unit borders kept.
      - Kind
      - Path
      - Unit
-   * - -75
+   * - -0.6
      - register to register
-     - ``u_class.hold_class_r[1][1]`` to ``launch_qid_r[1]``
+     - ``launch_valid_r`` to ``launch_qid_r[7]``
      - Scheduler
-   * - -75
+   * - -0.5
      - register to register
-     - ``u_class.hold_class_r[1][1]`` to ``launch_qid_r[3]``
+     - ``launch_valid_r`` to ``out_qid_r[7]``
      - Scheduler
-   * - -74
+   * - 1.0
      - register to register
-     - ``u_class.hold_class_r[1][1]`` to ``launch_qid_r[7]``
+     - ``launch_valid_r`` to ``launch_qid_r[5]``
      - Scheduler
-   * - -74
+   * - 1.1
      - register to register
-     - ``u_class.hold_class_r[1][1]`` to ``launch_qid_r[9]``
+     - ``launch_valid_r`` to ``out_qid_r[5]``
      - Scheduler
-   * - 11
+   * - 62.6
      - port to register
-     - ``i_apb_paddr[6]`` to ``u_apb.prdata_r[1]``
-     - Register block
-   * - 26
-     - port to register
-     - ``i_in_tuser[26]`` to the beat RAM's write data
+     - ``i_in_tuser[29]`` to the beat RAM's write data
      - Ingress
-   * - 34
+   * - 79.1
      - port to register
-     - ``i_apb_paddr[6]`` to ``u_apb.prdata_r[10]``
-     - Register block
-   * - 38
+     - ``i_in_tuser[29]`` to the beat RAM's write data
+     - Ingress
+   * - 89.5
      - port to register
-     - ``i_apb_paddr[6]`` to ``u_apb.prdata_r[16]``
+     - ``i_in_tuser[26]`` to ``u_status.err_count_r``
      - Register block
-   * - 42
+   * - 92.6
+     - port to register
+     - ``i_in_tuser[29]`` to ``u_ingress.out_r``
+     - Ingress
+   * - 372.5
      - register to port
-     - ``u_ar_buf.rd_ptr_r`` to ``o_axi_arvalid``
-     - DRAM arbiter
-   * - 97
+     - ``u_mcast.rest_r`` to ``o_in_tready``
+     - Multicast
+   * - 641.8
      - register to port
-     - ``u_skid_meta.rd_ptr_r[0]`` to ``o_eg_tkeep[87]``
+     - ``u_status.irq_status_r`` to ``o_irq``
+     - Register block
+   * - 765.6
+     - register to port
+     - ``eg_valid_r`` to ``o_eg_tvalid``
      - Dequeue
-   * - 103
+   * - 831.7
      - register to port
-     - ``u_skid_meta.rd_ptr_r[0]`` to ``o_eg_tkeep[96]``
+     - ``eg_data_r`` to ``o_eg_tdata``
      - Dequeue
-   * - 111
-     - register to port
-     - ``u_skid_meta.rd_ptr_r[0]`` to ``o_eg_tkeep[73]``
-     - Dequeue
-
-The ten worst endpoints by ideal wires all lie in the multicast table of the
-register block, at -7,230 ps.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

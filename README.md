@@ -137,17 +137,19 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Refill with more spilling queues than read tags (120 queues, `REFILL_TARGET` 2) | every spilled packet refilled and sent | passes at seeds 1 to 3 and with 90 queues at a target of 7 | `make test UNIT=top TEST=refill_many_queues` |
 | Outputs in every reset cycle, from random and unknown start states | low | passes, six runs | `make test UNIT=top TEST=reset_outputs` |
 | Decisions in the cycles around a COMMIT | old configuration up to the commit's cycle, new from the next | passes for every field, seeds 1 to 3 | `make test UNIT=top TEST=commit_decision_cycle` |
+| Refill issue decision across a COMMIT (target and pool size changed together) | no burst that neither configuration allows | passes at seeds 1 to 3, no refill read over 30 commit pairs | `make test UNIT=top TEST=refill_commit_mix` |
+| Shaper enable switched by a COMMIT next to a launch, port and class shapers | the launch charged as it was selected | passes at seeds 1 to 3 at both levels, with a launch in t + 1 in 6 of 12 commits of each kind | `make test UNIT=top TEST=shaper_enable_commit` (and `SIM_ARGS=+LEVEL=class`) |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 367 cycles over 23 failing writes, seed 1 (the abandon now reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
 | Line and branch coverage of `rtl/` | 90% | 99.10% of lines, 93.06% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
 | Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 65 killed, 9 proved equivalent with eqy, 2 waived (rows 4 and 96), 0 survived | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` (caches of 256) and `admit` pass every check; `sched` at its full 1,024 queues routes with no DRC violation and is proved equal but misses WC setup by 131.0 ps, `spill` did the same on the state before its read release with -60.9 ps and was not laid out on this state, `regs` meets setup but misses hold by 16.3 ps (WC) and 14.7 ps (BC), and `qm` at its full 65,536 descriptors does not complete (see the table below and the known issues) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` (caches of 256) and `admit` pass every check; `sched` at its full 1,024 queues routes with no DRC violation and is proved equal but misses WC setup by 124.1 ps, `spill` misses WC setup by 18.2 ps, `regs` meets setup but misses BC hold by 11.8 ps, and `qm` at its full 65,536 descriptors does not complete (see the table below and the known issues) | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,448 checks at cycle 68,975 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
-| Full-size synthesis, slow corner | 1.739 ns | missed by 64 ps by the layout estimate, 953,582 cells, 135,645 registers, 2,119,987 um2; the latest paths run in the cell buffer's free lists (-63.7 ps, `u_cellbuf.u_free.s2_state_r` to a bank FIFO's `stored_r`), in admission from the applied release to the class DRAM counters (-60.2 ps, `u_admit.u_credit.rel_apply_valid_r` to `u_admit.u_dram.class_r`) and from `i_in_tuser` to the ingress beat RAM's write data (-12.6 ps); no path from `i_credit_return` or `i_apb_paddr` and no path to an output is among them (the latest to an output, `o_in_tready`, has +326.7 ps) | `make synth` |
-| RAM macros at full size | | 517 fakeram7 256 x 256 and 2,145 fakeregfile 128 x 64 | `make synth` |
+| Full-size synthesis, slow corner | 1.739 ns | missed by 1 ps by the layout estimate, 974,170 cells, 141,626 registers, 2,142,205 um2; the latest path runs in the scheduler from the launch valid flag to the launch queue number (-0.6 ps, `u_sched.launch_valid_r` to `u_sched.launch_qid_r[7]`), and the next paths of other kinds are `i_in_tuser` to the ingress beat RAM's write data (+62.6 ps) and `u_mcast.rest_r` to `o_in_tready` (+372.5 ps); with the unit borders kept (`SYNTH_UNIT_BORDERS=1`) it misses by 126 ps, from a class quantum to the held class's fit in the scheduler | `make synth` |
+| RAM macros at full size | | 517 fakeram7 256 x 256 and 2,215 fakeregfile 128 x 64 (2,247 with the unit borders kept) | `make synth` |
 
 | Unit laid out | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|
@@ -157,11 +159,11 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | `cellbuf` (8 banks of 512 rows) | 104,786 | 113,242 | +20.1 / +510.6 | +49.7 / +12.0 | 0 | equal |
 | `stats` | 13,551 | 17,725 | +257.6 / +714.7 | +41.3 / +9.8 | 0 | equal |
 | `ingress` | 22,118 | 7,348 | +78.2 / +365.1 | +63.5 / +12.4 | 0 | equal |
-| `dram_arb` | 42,716 | 5,330 | +151.0 / +453.8 | +42.9 / +9.4 | 0 | equal |
-| `refill` | 140,106 | 31,442 | +41.5 / +392.4 | +68.7 / +11.8 | 0 | equal |
+| `dram_arb` | 41,965 | 5,235 | +60.2 / +445.3 | +42.2 / +11.1 | 0 | equal |
+| `refill` | 163,797 | 47,063 | +32.4 / +392.5 | +56.9 / +9.7 | 0 | equal |
 | `dram_blk` (caches of 256) | 10,898 | 4,133 | +209.6 / +477.2 | +68.1 / +11.6 | 0 | equal |
 | `admit` | 70,656 | 17,947 | +86.2 / +426.8 | +45.0 / +12.2 | 0 | equal |
-| `sched` (1,024 queues) | 409,019 | 49,680 | -131.0 / +508.9 | +22.9 / +12.0 | 0 | equal |
+| `sched` (1,024 queues) | 453,293 | 55,145 | -124.1 / +504.9 | +48.7 / +13.7 | 0 | equal |
 | `spill` | 195,116 | 36,437 | -18.2 / +407.5 | +32.1 / +6.9 | 0 | equal |
 | `regs` | 201,252 | 85,088 | +36.1 / +386.0 | +41.9 / -11.8 | 0 | equal |
 | `qm` (65,536 descriptors) | | | not reached | not reached | not reached | not run |
@@ -175,17 +177,14 @@ scheduler and the queue manager are laid out at full size. Units with macros are
 columns, and the cell buffer in macro rows, by `syn/macro_columns.tcl`, with every macro in R0 and its
 pins off the M3 and M5 tracks. The corner report reads the worst path of every path group, paths between
 ports among them, and gives the ports' virtual clock the span of each corner's own clock tree (see the
-microarchitecture document, Constraints). The `mcast`, `mcast_count`, `admit`, `regs` and `spill` rows were laid out on the sources of this
-state. The `refill` and `sched` rows are of the sources before their last change (see the known issues). The
-other rows are of layouts made on a state that differs from this one only in other units or in lines
-that synthesis does not change, and their routed netlists were read again against those sources by
-`make pnr-recheck` (corner report and equivalence), except the `spill` row. The spill engine was laid out with its registered spill read but before its read
-release, and its routed netlist is not equal to this state, which adds the release ports (the recheck
-stops at the unmatched port `o_rel_valid`); the spill engine of this state was not laid out. The
-`qm` row has no figures: both runs at full size stopped before routing (see the known issues). The
-synthesis and the gate-level rows above were run on this state before two local variables of a
-scheduler function were renamed, which changes no logic.
-The whole block, about 950,000 cells, is only synthesized and timed (`make synth`). No release is
+microarchitecture document, Constraints). The `dram_arb`, `refill` and `sched` rows were laid out on the
+sources of this state and read again by `make pnr-recheck` (corner report and equivalence with the
+present sources). The `mcast`, `mcast_count`, `admit`, `regs` and `spill` rows were laid out on sources
+whose units are unchanged in this state. The other rows are of layouts made on earlier states whose
+units are unchanged since, and their routed netlists were read again against those sources by
+`make pnr-recheck`. The `qm` row has no figures: both runs at full size stopped before routing (see the
+known issues). The gate-level rows above were run on the netlist of the synthesis row.
+The whole block, about 975,000 cells, is only synthesized and timed (`make synth`). No release is
 stated: `make pnr` does not pass (see the known issues).
 
 ## Running
@@ -248,11 +247,14 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 
 | Item | Reason |
 |---|---|
-| `make pnr` fails | units are laid out one at a time, and ten pass every check (for `regs` and `spill` on this state see the row on the layouts of the mended units; the figures below are of their earlier layouts). `sched` at its full 1,024 queues routes with no DRC violation and is proved equal, but misses WC setup by 131.0 ps on a class shaper's bucket update (`u_class.g_class_shaper[29].u_shaper.level_r[1]`), which synthesis still builds as one 42-bit carry chain; the scheduler before its registered credits, fits and charges missed by 201.6 ps at the same size. `spill`, at 35% core utilization with its ports on the top and bottom edges, routed with no DRC violation and was proved equal on the state before its read release, but missed WC setup by 60.9 ps, from `i_sp_grant_qid` to `u_turn.aborting_r` and from port `i_occ_rd_ready` to port `o_qcfg_rd_valid`; the two runs of the state before, at 45%, ended with 1,508 router DRC violations, and a third was stopped by the host in global route, whose report showed 15,962 tracks of overflow over the middle macro columns. The spill engine of this state, with its read release, was not laid out. `regs` meets setup (+50.3 ps) but misses hold by 16.3 ps (WC) and 14.7 ps (BC) on the wire from `i_cnt_rd_onchip` to `o_stats_rd_restart`, with a 20 ps hold margin that did not help; its first run missed setup by 20.4 ps and BC hold by 1.0 ps. `qm` at its full 65,536 descriptors (1,207 register-file macros) did not complete: at 35% utilization the core is 994,336 um2 in 44 macro columns, placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host stopped the run 8 minutes into the clock tree; at 55% the columns leave channels of 6.6 um, under the 10 um minimum, and the floorplan stops. Two or more attempts were made at each. No release is stated |
-| Synthesis timing | the full-size layout estimate misses 1.739 ns by 64 ps (`make synth`): the cell buffer's free lists (-63.7 ps), admission's applied release to the class DRAM counters (-60.2 ps) and `i_in_tuser` to the ingress beat RAM (-12.6 ps). The scheduler's own run of the same sources missed by 50 ps on its class shaper sign through the port search to the launch queue number, where the port deficit compare and the held class's pause and PIR terms still head the port search (design review S3). Estimates of one state differ by some tens of ps between runs |
+| `make pnr` fails | units are laid out one at a time, and ten pass every check. `sched` at its full 1,024 queues routes with no DRC violation, is proved equal and meets hold, but misses WC setup by 124.1 ps on the cap limits that the class shapers form from their configuration inputs (`u_class.g_class_shaper[3].u_shaper.limit_high_carry_r`, from `i_eclass_cfg`), which the constraints give 30% of the period outside the block; before its buckets were split into segments with registered carries it missed by 145.0 ps, and a second change of this state (the high carry in the cap compare and the launch's class modes from registered copies) gave -146.9 ps and was taken back. Closing it needs the configuration registered once more, which moves the cycle from which a commit's rates reach the buckets, or a stated exception for configuration inputs. `spill`, at 35% core utilization with its ports on the top and bottom edges, routes clean and is proved equal but misses WC setup by 18.2 ps from port `i_sp_grant_qid[0]` to `u_flags.abandon_want_r[811]`. `regs` meets setup (+36.1 ps) but misses BC hold by 11.8 ps on register-to-macro write data in a table (`g_row[1].g_col[1].u_macro/wdata_in[27]`), with a 20 ps hold margin. `qm` at its full 65,536 descriptors (1,207 register-file macros) did not complete: at 35% utilization the core is 994,336 um2 in 44 macro columns, placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host stopped the run 8 minutes into the clock tree; at 55% the columns leave channels of 6.6 um, under the 10 um minimum, and the floorplan stops. Two or more attempts were made at each. No release is stated |
+| Synthesis timing | the full-size layout estimate misses 1.739 ns by 1 ps (`make synth`), on the scheduler's launch valid flag to the launch queue number (-0.6 ps), and by 126 ps with the unit borders kept (`SYNTH_UNIT_BORDERS=1`), from a class quantum to the held class's fit. Estimates of one state differ by some tens of ps between runs, and the scheduler's layout misses by more (see `make pnr` above) |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
-| Test `bresp_bound_place` (top, seed 1) fails | the run reaches place 3, not the place 4 that `+EXPECT_PLACE=4` asks for. `bresp_bound_exact` reaches place 4, by holding `AWREADY` from the first presentation of a first burst. A deliberate test bug on a copy of the design that marks the queue's blocks one cycle late (see the test plan) is not caught by either test: a first burst at place 5 needs the spill engine to issue in every cycle from F - 1 to F + 3 on an idle address path, which no test produces, so the exact bound is checked but not shown to fail. The refill-read hold one cycle shorter is caught |
-| Layouts of the mended units | `admit`, `regs`, `spill`, `mcast` and `mcast_count` were laid out again on this state's sources (before the last merge of refill, which changes none of them). `admit`, `mcast` and `mcast_count` pass every check. `regs` meets setup but misses BC hold by 11.8 ps on register-to-macro write data in a table (`g_row[1].g_col[1].u_macro/wdata_in[27]`), and `spill`, on its first layout with the read release, routes clean and is proved equal but misses WC setup by 18.2 ps from port `i_sp_grant_qid[0]` to `u_flags.abandon_want_r[811]`. `refill` (per-queue header copy, 46 more register-file macros) and `sched` (one deficit per queue across a commit) were not laid out again, so their rows are of the sources before the change. The scheduler's own synthesis estimate moved from -84.6 to -105.8 ps on a class shaper path that the change does not touch. The block's macro totals in the synthesis row and the microarchitecture document predate the new refill and copies-left RAMs (a synthesis of the merged refill state counted 2,223 register-file macros) |
+| Segment start behind the abandon lock (refill) | a segment start whose flag says its queue's abandon was pending when it arrived waits for the whole abandon lock, and a start queued behind such a start waits too, while the spill engine may already write and report a block of that queue's new segment; the written block is applied first and the start then clears the written count, so the block is never read and the queue never drains. Found by reading the RTL while its segment start timing was reviewed; no test sends that sequence, and it is not fixed |
+| Second abandon of one queue (refill and spill) | a header read of a queue's old segment that fails again after the queue's abandon is queued raises a refill abandon request, which the spill engine takes for the queue's new segment, so two abandons of one queue are queued and the first one's pop clears the pending bit of the second. Found by reading the RTL; no test sends that sequence, and it is not fixed |
+| Refill work after a commit raises `REFILL_TARGET` | a queue whose refill work bit was cleared under the old target is asked for again by the DRAM arbiter only after the refill unit's scan reaches it, up to 1,024 cycles after the commit. Found by reading the RTL; the specification gives no bound, and no test measures it |
+| Scheduler selection after a commit | a packet of a port allowed 1 to 3 cycles after a commit's first active cycle starts about 50 cycles later (seen in `shaper_enable_commit`), because queue visits wait for every launch in flight to get its dequeue event; the specification gives no bound |
+| DRAM arbiter weight test | `weight_commit` drives the arbiter's table data as the register block's bank flip does, without the register block; a second queue whose DRAM work comes and goes at every visit of the first is not tested |
 | Mutant 96 (scheduler) waived | the fault cuts a dequeue event's queue number to 9 bits before the range compare of the queue level. It survives the scheduler's `random`, `queues_1024`, `queues_1024_spread` and `range_commit` tests at seed 1, no test that shows it was found, and it is not proved equivalent |
 | Scheduler commit paths not shown to be needed by a test | in trials on copies of the scheduler, removing the forwarding of a deficit write that lands in the cycle of its read, the visit hold after a commit or the current-slot gate of the catch still passed `range_commit`, and a slot that keeps its quantum across a commit failed it at one seed of three. The hold's length is reported by the unit test, not asserted, because it depends on the queue manager's event latency |
 | Early TLAST corrections of multicast copies | they wait on admission's release port for corrections, which is not ready in a cycle with a launch release, so multicast packets that end early can still hold replication at a full launch rate. Found by reading the RTL; no test offers that traffic |

@@ -514,10 +514,11 @@ and ran nothing.
      - medium
      - The drop reads a one-hot copy of the held class. The deficit compare is
        not moved, and the path is judged by the scheduler's layout.
-     - ``make pnr PNR_UNITS=sched``, its worst paths read: the worst path of the
-       layout is a class shaper's bucket update (-131.0 ps), and ``make synth``
-       misses by 50 ps from a class shaper's PIR sign through the drop and the
-       port search to ``u_sched.launch_qid_r``, so the fault is open
+     - ``make pnr PNR_UNITS=sched``, its worst paths read: the worst paths of
+       the layout are the class shapers' cap limits formed from their
+       configuration inputs (-124.1 ps), and ``make synth`` misses by 1 ps from
+       the launch valid flag through the port search to
+       ``u_sched.launch_qid_r``, so the fault is open
    * - S4
      - Strict port 0 holds a 4-beat packet with 3 credits, and a return comes
        in t. The plan did not say whether its pending state in t + 1 counts

@@ -146,7 +146,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` (caches of 256) and `admit` pass every check; `sched` at its full 1,024 queues routes with no DRC violation and is proved equal but misses WC setup by 124.1 ps, `spill` misses WC setup by 18.2 ps, `regs` meets setup but misses BC hold by 11.8 ps, and `qm` at its full 65,536 descriptors does not complete (see the table below and the known issues) | `make pnr` |
-| Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,448 checks at cycle 68,975 | `make gate-smoke` |
+| Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,448 checks at cycle 68,981 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
 | Full-size synthesis, slow corner | 1.739 ns | missed by 1 ps by the layout estimate, 974,170 cells, 141,626 registers, 2,142,205 um2; the latest path runs in the scheduler from the launch valid flag to the launch queue number (-0.6 ps, `u_sched.launch_valid_r` to `u_sched.launch_qid_r[7]`), and the next paths of other kinds are `i_in_tuser` to the ingress beat RAM's write data (+62.6 ps) and `u_mcast.rest_r` to `o_in_tready` (+372.5 ps); with the unit borders kept (`SYNTH_UNIT_BORDERS=1`) it misses by 126 ps, from a class quantum to the held class's fit in the scheduler | `make synth` |
 | RAM macros at full size | | 517 fakeram7 256 x 256 and 2,215 fakeregfile 128 x 64 (2,247 with the unit borders kept) | `make synth` |

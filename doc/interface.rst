@@ -1038,7 +1038,8 @@ used by the block. After reset both copies hold the reset value. A write of 1 to
    per-queue configuration and multicast tables flip banks, so the former shadow
    bank becomes active. Every unit uses the new configuration from cycle t + 1,
    except the shaper buckets, whose values take the new rates and bursts from
-   cycle t + 3 (see Shapers).
+   cycle t + 3 (see Shapers), and the DRAM arbiter, which still adds the old
+   quantum when it moves on in cycle t + 1 (see DRAM arbitration).
 #. ``COMMIT_BUSY`` is set and ``COMMIT_DONE`` is cleared in cycle t + 1.
 #. The new shadow bank is refreshed from the new active bank in the background.
    ``COMMIT_BUSY`` is high for ``INIT_CYCLES`` + 1 cycles, from t + 1 to

@@ -141,7 +141,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Shaper enable switched by a COMMIT next to a launch, port and class shapers | the launch charged as it was selected | passes at seeds 1 to 3 at both levels, with a launch in t + 1 in 6 of 12 commits of each kind | `make test UNIT=top TEST=shaper_enable_commit` (and `SIM_ARGS=+LEVEL=class`) |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 367 cycles over 23 failing writes, seed 1 (the abandon now reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
-| Line and branch coverage of `rtl/` | 90% | 99.10% of lines, 93.06% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.11% of lines, 93.16% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
 | Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 65 killed, 9 proved equivalent with eqy, 2 waived (rows 4 and 96), 0 survived | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
@@ -206,9 +206,9 @@ stated: `make pnr` does not pass (see the known issues).
 | `make model` | the Murphi models of the migration protocol and the queue manager pipeline (needs rumur) |
 
 A full run of `.ci/run` (lint, elaboration, the regression, mutants, proofs and coverage, with lint,
-elaboration and the proofs beside the regression) took 28 minutes on the 8-core build machine, from a
-clean clone with an empty `HOME`: lint 144 s, elaboration 4 s, the regression 1,151 s with the proofs
-(1,022 s) beside it, mutants 165 s and coverage 372 s, "491 passed, 0 failed" with 4 known failures
+elaboration and the proofs beside the regression) took 27 minutes on the 8-core build machine, from a
+clean clone with an empty `HOME`: lint 97 s, elaboration 3 s, the regression 1,177 s with the proofs
+(841 s) beside it, mutants 124 s and coverage 343 s, "501 passed, 0 failed" with 4 known failures
 reported. It prints the time of each step. The regression starts its longest runs
 first, by `dv/tests/durations.txt`, which `scripts/regress.sh` writes after each run to
 `build/sim/durations.txt`.

@@ -2044,10 +2044,10 @@ columns, among the nets of the 1,024-bit abandon-pending input and the write
 data (that run was ended by the host during global routing). A horizontal wire crosses
 a column on M6 alone. At 35%, with the ports off the left edge, the overflow
 was 11,191 tracks (10,351 on M6) and 5,918 after the repair, and the router
-went from 12,354 violations in its first iteration to none. That layout is
-proved equal but misses setup at the slow corner by 60.9 ps, on paths from
-input ports through the turn logic, such as ``i_sp_grant_qid`` to
-``u_turn.aborting_r``.
+went from 12,354 violations in its first iteration to none. With the read
+release, ``make pnr PNR_UNITS=spill`` routes it with no DRC violation and it is
+proved equal, but it misses setup at the slow corner by 18.2 ps, from the
+input port ``i_sp_grant_qid[0]`` to ``u_flags.abandon_want_r[811]``.
 
 Refill is laid out at full size, with its 98 register-file macros in columns,
 at 35% core utilization. Its hold is repaired with a 20 ps margin, because a

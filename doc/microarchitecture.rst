@@ -1025,8 +1025,9 @@ outside the unit, so it forms a group of its own with a plain 48-way select. In
 a first layout (``make pnr PNR_UNITS=regs``) it shared the group of the class
 thresholds and missed WC setup by 20.4 ps from ``i_iclass_shared`` to
 ``group_rdata_r``. Full-size synthesis (``make synth``) then has no path from
-``i_apb_paddr`` among its latest, and no endpoint of the register block among
-the 5,000 worst by ideal wires, of which the last is at -3,996 ps. Writes stay in the
+``i_apb_paddr`` among its latest, and the only endpoints of the register block
+among the 5,000 worst by ideal wires are the read addresses of one port of the
+queue table, which come from the scheduler's queue visit. Writes stay in the
 setup phase, as before. Their decode from ``i_apb_paddr`` reaches only the
 write enables, not a wide select, and a write with PSLVERR, an unmapped access
 and a write to ``QSTAT`` or ``STATS`` still answer in cycle s + 1. A read with

@@ -90,47 +90,47 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Throughput, 64-byte packets | 200 Gb/s, no drops | 199.90 Gb/s, no drops | `make test UNIT=top TEST=line_rate_64` |
-| Throughput, 65-byte packets | 200 Gb/s, no drops | 199.92 Gb/s, no drops | `make test UNIT=top TEST=line_rate_65` |
-| Throughput, 66-byte packets | 200 Gb/s, no drops | 199.88 Gb/s, no drops | `make test UNIT=top TEST=line_rate_66` |
-| Throughput, 129-byte packets | 200 Gb/s, no drops | 199.97 Gb/s, no drops | `make test UNIT=top TEST=line_rate_129` |
+| Throughput, 64-byte packets | 200 Gb/s, no drops | 199.96 Gb/s, no drops | `make test UNIT=top TEST=line_rate_64` |
+| Throughput, 65-byte packets | 200 Gb/s, no drops | 199.98 Gb/s, no drops | `make test UNIT=top TEST=line_rate_65` |
+| Throughput, 66-byte packets | 200 Gb/s, no drops | 199.96 Gb/s, no drops | `make test UNIT=top TEST=line_rate_66` |
+| Throughput, 129-byte packets | 200 Gb/s, no drops | 199.93 Gb/s, no drops | `make test UNIT=top TEST=line_rate_129` |
 | Throughput, 1,500-byte packets | 200 Gb/s, no drops | 200.01 Gb/s, no drops | `make test UNIT=top TEST=line_rate_1500` |
 | Throughput, 9,216-byte packets | 200 Gb/s, no drops | 200.00 Gb/s, no drops | `make test UNIT=top TEST=line_rate_9216` |
 | Throughput, size mix | 200 Gb/s, no drops | 199.56 Gb/s, no drops | `make test UNIT=top TEST=line_rate_mix` |
-| Throughput, 129 and 257-byte packets, every port backlogged after a 2,000-cycle egress stall, port quanta 2,048 and 8,192 | 200 Gb/s, no drops | 200.00 Gb/s for both sizes | `make test UNIT=top TEST=line_rate_stall_129` (and `line_rate_stall_257`) |
-| Throughput, 64, 65 and 66-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | passes, no drops, 4,619, 9,176 and 9,114 cells written to DRAM in the window | `make test UNIT=top TEST=line_rate_64_spill` (and `_65_spill`, `_66_spill`) |
+| Throughput, 129 and 257-byte packets, every port backlogged after a 2,000-cycle egress stall, port quanta 2,048 and 8,192 | 200 Gb/s, no drops | 200.01 Gb/s at 129 bytes, 199.99 at 257 bytes | `make test UNIT=top TEST=line_rate_stall_129` (and `line_rate_stall_257`) |
+| Throughput, 64, 65 and 66-byte packets, three queues spilling on port 5 | 200 Gb/s, no drops | passes, no drops, 4,650, 9,176 and 9,114 cells written to DRAM in the window | `make test UNIT=top TEST=line_rate_64_spill` (and `_65_spill`, `_66_spill`) |
 | Lossless 5-to-1 incast | no lossless drop | 0 drops, 24 XOFF edges timed against the model | `make test UNIT=top TEST=incast_lossless` |
 | Headroom for 65-byte packets at 100 Gb/s | no lossless drop | 592 cells needed and held | `make test UNIT=admit TEST=headroom_65b` |
 | Lossless 5-to-1 incast with multicast and spill running | no lossless drop, XOFF within 8 cycles | 0 drops in 1,204 lossless copies, 25 XOFF and 26 XON crossings, XOFF at most 0 cycles after the counter update | `make test UNIT=top TEST=incast_lossless_mcast_spill` |
 | Queue below its guarantee | never drops | no drop | `make test UNIT=top TEST=guarantee_under_aggressor` |
 | Queue below its guarantee, multicast and spill running | never drops | no drop | `make test UNIT=top TEST=guarantee_under_aggressor_mcast_spill` |
 | Dynamic-threshold settling | within 1% of the pool | every point settles within its tolerance | `make test UNIT=top TEST=dt_settle` |
-| Multicast packet rate, 64 bytes | the specification's budget, one packet per c decision cycles | 82.18 Mpps with 7 copies (575.2 million copies per second), 143.80 with 4, 287.50 with 2, 575.00 with 1 | `make test UNIT=top TEST=mcast_rate` |
-| Multicast egress, 64-byte copies | 200 Gb/s | 200.00 Gb/s with groups of one, 199.81 with groups of two, 199.77 with groups of seven | `make test UNIT=top TEST=mcast_rate` |
+| Multicast packet rate, 64 bytes | the specification's budget, one packet per c decision cycles | 82.13 Mpps with 7 copies (574.9 million copies per second), 143.75 with 4, 287.50 with 2, 575.00 with 1 | `make test UNIT=top TEST=mcast_rate` |
+| Multicast egress, 64-byte copies | 200 Gb/s | 200.00 Gb/s with groups of one, 199.48 with groups of two, 199.77 with groups of seven | `make test UNIT=top TEST=mcast_rate` |
 | Multicast packet rate, 64 bytes, copies launched while packets arrive, every queue in a class range | one packet per c cycles | 1.997, 2.995 and 6.985 cycles per packet for 2, 3 and 7 copies | `make test UNIT=top TEST=mcast_rate_launch` |
 | DWRR queue shares | within 2% in every 200,000-cycle window | 0.9913 to 1.0100 of weight | `make test UNIT=top TEST=dwrr_shares` |
 | DWRR queue shares, 1,024 queues backlogged | within 2% in every window | 0.9871 to 1.0128 of weight, seeds 1 and 2 | `make test UNIT=top TEST=sched_1024_queues` |
-| DWRR port shares, egress throttled, 1:2:4:8 and 3:1 | within 2% in every window | 0.9977 to 1.0032 of weight over both weight sets, seeds 1 to 3 | `make test UNIT=top TEST=dwrr_shares_port` |
-| Strict port, egress throttled | served first; a waking strict port behind at most 95 lower beats | no lower packet between two strict packets; at most 63 lower beats ahead of a waking one, seeds 1 to 3 | `make test UNIT=top TEST=strict_priority_port` |
-| Port CIR and PIR, class CIR and PIR, egress throttled | within 1% | port CIR 0.9974 to 1.0058, port PIR 0.9982 to 1.0027, class CIR 0.9989 to 1.0017, class PIR 0.9994 to 1.0007 of the rate, seeds 1 to 3 | `make test UNIT=top TEST=shaper_rates` |
+| DWRR port shares, egress throttled, 1:2:4:8 and 3:1 | within 2% in every window | 0.9977 to 1.0060 of weight over both weight sets, seeds 1 to 3 | `make test UNIT=top TEST=dwrr_shares_port` |
+| Strict port, egress throttled | served first; a waking strict port behind at most 95 lower beats | no lower packet between two strict packets; at most 71 lower beats ahead of a waking one, seeds 1 to 3 | `make test UNIT=top TEST=strict_priority_port` |
+| Port CIR and PIR, class CIR and PIR, egress throttled | within 1% | port CIR 0.9974 to 1.0043, port PIR 0.9984 to 1.0029, class CIR 0.9988 to 1.0018, class PIR 0.9994 to 1.0006 of the rate, seeds 1 to 3 | `make test UNIT=top TEST=shaper_rates` |
 | Queue STRICT and QUANTUM at a commit | from the next cycle | strict precedence and DWRR shares judged from the commit, seeds 1 and 2 | `make test UNIT=top TEST=sched_mode_flip` |
-| Queue ranges (QBASE, QCOUNT) moved at a commit with queues backlogged | shares within 2% in every window, strict precedence and ranges from the cycle after the commit | class shares 0.9982 to 1.0012, queue shares 0.9953 to 1.0056 of weight, 3,388 to 3,456 launches judged against the moved strict queue, no launch of the queues cut from a range, seeds 1 to 3 | `make test UNIT=top TEST=sched_range_commit` |
+| Queue ranges (QBASE, QCOUNT) moved at a commit with queues backlogged | shares within 2% in every window, strict precedence and ranges from the cycle after the commit | class shares 0.9986 to 1.0012, queue shares 0.9943 to 1.0057 of weight, 3,391 to 3,494 launches judged against the moved strict queue, no launch of the queues cut from a range, seeds 1 to 3 | `make test UNIT=top TEST=sched_range_commit` |
 | Commits every 2,000 cycles that redraw every queue range, STRICT and QUANTUM, 200 backlogged queues | one deficit per queue, launches as the model allows | passes, no assertion fails, seeds 1 to 3 | `make test UNIT=top TEST=sched_range_churn` |
 | Pause gating | no launch from 2 cycles after pause | 0 late launches | `make test UNIT=top TEST=pause_gating` |
 | Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100.0% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
-| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 34.2 bytes per cycle, 77.0% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
+| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 34.3 bytes per cycle, 77.1% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
 | Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.322 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
 | Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.610 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
 | Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.563 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
 | Spill rate, one-cell packets, queue manager ready low in 26% of cycles | 0.259 cells per cycle | 0.288 | `make test UNIT=spill TEST=stream SEED=6 SIM_ARGS="+CELLS=1 +SPREADY=74"` |
 | T of one queue spilling 100 Gb/s of 64-byte packets | bounded (124 cells) | rose by 26 cells | `make test UNIT=top TEST=spill_100g_staging` |
-| T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 36 and 3 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
+| T of one queue spilling 100 Gb/s of 65 and 129-byte packets | bounded (124 cells) | rose by 36 and 33 cells | `make test UNIT=top TEST=spill_100g_staging SEED=2 SIM_ARGS=+LENGTH=65` (and `SEED=3 SIM_ARGS=+LENGTH=129`) |
 | Spilled 25 Gb/s queue at 500 ns DRAM latency | no egress gap | 24.99 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_25g_no_gap` |
 | Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 100.00 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
 | Spilled 100 Gb/s queue of 64-byte packets at 500 ns | no egress gap | 100.00 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns SEED=2 SIM_ARGS=+LENGTH=64` |
 | Long random test (unicast and multicast, lossless, spill, DRAM errors, commits) | judged by the model | passes at seeds 1 to 5, and at seed 1 from start states 2 and 3 | `make test UNIT=top TEST=random_mix` |
-| Failing spill writes with refill reads of the queue in flight, three queues spilling, `REFILL_POOL_SIZE` 288 | abandon as the Errors section says, no hang, every other spilling queue still refilled | passes at seeds 1 to 7; at seed 1, 9 of 9 failing responses came with 1 to 6 refill reads of the queue in flight (3 with one waiting on AR), and 186 blocks and 480 copies were lost as the model counts | `make test UNIT=top TEST=bresp_refill_window` |
-| DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; 12 late blocks at seeds 1 and 2 and 13 at seed 3, all of the next segment but one at seed 3, of the abandoned segment, and none undecided | `make test UNIT=top TEST=bresp_late_block SEED=3` |
+| Failing spill writes with refill reads of the queue in flight, three queues spilling, `REFILL_POOL_SIZE` 288 | abandon as the Errors section says, no hang, every other spilling queue still refilled | passes at seeds 1 to 7; at seed 1, 9 of 9 failing responses came with refill reads of the queue in flight or waiting (0 to 9 in flight, 3 with one waiting on AR), 158 blocks were counted lost (at least 144 expected) and 404 copies were lost as the model counts | `make test UNIT=top TEST=bresp_refill_window` |
+| DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; 12 late blocks at each seed, all of the next segment, and none undecided | `make test UNIT=top TEST=bresp_late_block SEED=3` |
 | Incast, then four 25 Gb/s queues at 24 Gb/s (18 Gb/s at seed 2) | every queue `NORMAL`, DRAM quiet and no drop 300,000 cycles after the incast | passes at seeds 1, 2 and 4, and at seed 1 with the DRAM model at 225 Gb/s | `make test UNIT=top TEST=incast_then_steady SEED=1` |
 | No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
 | Late first burst and refill-read hold after a failing spill write, reached exactly | place 4 at most, no refill read first presented in the four cycles after the response | latest place 4 over 7 late first bursts, earliest refill read at F + 5 over 16 hold rounds, seed 1 | `make test UNIT=top TEST=bresp_bound_exact` |
@@ -139,8 +139,8 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Decisions in the cycles around a COMMIT | old configuration up to the commit's cycle, new from the next | passes for every field, seeds 1 to 3 | `make test UNIT=top TEST=commit_decision_cycle` |
 | Refill issue decision across a COMMIT (target and pool size changed together) | no burst that neither configuration allows | passes at seeds 1 to 3, no refill read over 30 commit pairs | `make test UNIT=top TEST=refill_commit_mix` |
 | Shaper enable switched by a COMMIT next to a launch, port and class shapers | the launch charged as it was selected | passes at seeds 1 to 3 at both levels, with a launch in t + 1 in 6 of 12 commits of each kind | `make test UNIT=top TEST=shaper_enable_commit` (and `SIM_ARGS=+LEVEL=class`) |
-| Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 367 cycles over 23 failing writes, seed 1 (the abandon now reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
-| DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 54 + 9 = 63 blocks and 680 = 658 + 22 copies | `make test UNIT=top TEST=bresp_stale_block` |
+| Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 409 cycles over 21 failing writes, seed 1 (the abandon now reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
+| DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 55 + 8 = 63 blocks and 680 = 660 + 20 copies | `make test UNIT=top TEST=bresp_stale_block` |
 | Line and branch coverage of `rtl/` | 90% | 99.11% of lines, 93.16% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
 | Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 65 killed, 9 proved equivalent with eqy, 2 waived (rows 4 and 96), 0 survived | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |

@@ -105,7 +105,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Queue below its guarantee | never drops | no drop | `make test UNIT=top TEST=guarantee_under_aggressor` |
 | Queue below its guarantee, multicast and spill running | never drops | no drop | `make test UNIT=top TEST=guarantee_under_aggressor_mcast_spill` |
 | Dynamic-threshold settling | within 1% of the pool | every point settles within its tolerance | `make test UNIT=top TEST=dt_settle` |
-| Multicast packet rate, 64 bytes | the specification's budget, one packet per c decision cycles | 82.13 Mpps with 7 copies (574.9 million copies per second), 143.75 with 4, 287.50 with 2, 575.00 with 1 | `make test UNIT=top TEST=mcast_rate` |
+| Multicast packet rate, 64 bytes | the specification's budget, one packet per c decision cycles | 82.13 Mpps with 7 copies (574.9 million copies per second; 1,714 packets in the 12,000-cycle window, the most that one per 7 cycles allows), 143.75 with 4, 287.50 with 2, 575.00 with 1 | `make test UNIT=top TEST=mcast_rate` |
 | Multicast egress, 64-byte copies | 200 Gb/s | 200.00 Gb/s with groups of one, 199.48 with groups of two, 199.77 with groups of seven | `make test UNIT=top TEST=mcast_rate` |
 | Multicast packet rate, 64 bytes, copies launched while packets arrive, every queue in a class range | one packet per c cycles | 1.997, 2.995 and 6.985 cycles per packet for 2, 3 and 7 copies | `make test UNIT=top TEST=mcast_rate_launch` |
 | DWRR queue shares | within 2% in every 200,000-cycle window | 0.9913 to 1.0100 of weight | `make test UNIT=top TEST=dwrr_shares` |
@@ -139,7 +139,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Decisions in the cycles around a COMMIT | old configuration up to the commit's cycle, new from the next | passes for every field, seeds 1 to 3 | `make test UNIT=top TEST=commit_decision_cycle` |
 | Refill issue decision across a COMMIT (target and pool size changed together) | no burst that neither configuration allows | passes at seeds 1 to 3, no refill read over 30 commit pairs | `make test UNIT=top TEST=refill_commit_mix` |
 | Shaper enable switched by a COMMIT next to a launch, port and class shapers | the launch charged as it was selected | passes at seeds 1 to 3 at both levels, with a launch in t + 1 in 6 of 12 commits of each kind | `make test UNIT=top TEST=shaper_enable_commit` (and `SIM_ARGS=+LEVEL=class`) |
-| Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 409 cycles over 21 failing writes, seed 1 (the abandon now reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
+| Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 409 cycles over 21 failing writes, seed 1 (the abandon reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 55 + 8 = 63 blocks and 680 = 660 + 20 copies | `make test UNIT=top TEST=bresp_stale_block` |
 | Line and branch coverage of `rtl/` | 90% | 99.11% of lines, 93.16% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
 | Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 65 killed, 9 proved equivalent with eqy, 2 waived (rows 4 and 96), 0 survived | `make mutants` |

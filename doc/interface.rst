@@ -2274,6 +2274,12 @@ Errors
 A packet with several sideband errors is counted once, by the first of length,
 port and multicast group.
 
+A segment is abandoned at most once. When a header beat of a segment whose
+abandon has already begun (by a failing write response of the segment or by
+another header that failed twice) fails again, nothing more is abandoned. Its
+read is discarded like any other read in flight of the segment, and the
+failing read still counts once in ``RRESP_ERR_CNT``.
+
 A segment that is abandoned ends at once, in the following steps.
 
 #. The queue's reads in flight are flushed. Their data is discarded on arrival

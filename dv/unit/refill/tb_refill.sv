@@ -320,6 +320,55 @@ module tb_refill;
   int ar_waiting_q;
   rd_tag_t drop_next_id;
 
+  // Abandon scenarios on queues A and B, and C for a start queued behind A's. A's segment
+  // starts again while its abandon is queued, or a header of A fails twice around its
+  // abandon. Admission holds its port so that B's abandon keeps the lock.
+  localparam int SPARE = NQ_MAX - 1;
+
+  typedef enum {
+    SCN_OFF,
+    SCN_WAIT,
+    SCN_ABANDON_A,
+    SCN_ABANDON_B,
+    SCN_WR_ERR_A,
+    SCN_START_A,
+    SCN_START_C,
+    SCN_RUN
+  } scenario_e;
+
+  bit restart_early;
+  bit start_behind;
+  bit reread_test;
+  bit reread_wr_err;
+  bit ahead_stale;
+  int written_gap_max;
+  int queue_a;
+  int queue_b;
+  int queue_c;
+  int queue_restart;
+  int q_pkts[NQ_MAX];
+  scenario_e scn_state;
+  scenario_e scn_after_b;
+  longint scn_at;
+  longint rfe_hold_until;
+  bit spare_built;
+  longint a_abandon_at;
+  longint a_wr_err_at;
+  longint a_start_at;
+  longint a_end_at;
+  longint b_end_at;
+  longint c_start_at;
+  int written_in_lock[NQ_MAX];
+  longint first_written_at[NQ_MAX];
+  bit blk_retired[int];
+  bit burst_read[longint];
+  int reread_blk;
+  int reread_reads;
+  int reread_id;
+  longint reread_fail_at;
+  bit reread_pend_at_fail;
+  int late_requests;
+
   localparam int CS_LANDED = 1;
   localparam int CS_IN_H = 2;
 
@@ -437,12 +486,13 @@ module tb_refill;
     int pos;
     int nblocks;
     int counts[$];
+    int stale[$];
     pkts[q].delete();
     cell_data[q].delete();
     cell_pkt[q].delete();
     blocks[q].delete();
     bursts_exp[q].delete();
-    for (int p = 0; p < pkts_per_q; p++) begin
+    for (int p = 0; p < q_pkts[q]; p++) begin
       pkt_t pk;
       pk.cells = $urandom_range(cells_max, cells_min);
       pk.last_bytes = $urandom_range(64, 1) % 64;
@@ -468,6 +518,13 @@ module tb_refill;
       blocks[q].push_back(next_blk_index);
       next_blk_index += $urandom_range(3, 1);
     end
+    // blocks allocated ahead and returned at the close, named by the last headers only
+    if (ahead_stale) begin
+      for (int j = 0; j < BLK_AHEAD; j++) begin
+        stale.push_back(next_blk_index);
+        next_blk_index++;
+      end
+    end
     nblocks = blocks[q].size();
     pos = 0;
     for (int k = 0; k < nblocks; k++) begin
@@ -480,6 +537,9 @@ module tb_refill;
       if (k + 4 < nblocks) begin
         hdr[5] = 1'b1;
         hdr[25:6] = blocks[q][k+4];
+      end else if (ahead_stale) begin
+        hdr[5] = 1'b1;
+        hdr[25:6] = stale[k+4-nblocks];
       end
       for (int s = 1; s <= 31; s++) begin
         mem[slot_addr(blk, s)] = '0;
@@ -614,6 +674,71 @@ module tb_refill;
     withdraw_from[q] = -1;
     seg_sent[q] = 0;
     restarts++;
+  endfunction
+
+  // counters of a segment whose start was sent; its first block is reported written no sooner
+  // than the spill engine can stage and write it
+  function automatic void segment_counters(int q);
+    written_cnt[q] = 0;
+    blk_done_cnt[q] = 0;
+    append_cnt[q] = 0;
+    burst_cnt[q] = 0;
+    abandoned[q] = 0;
+    abandon_done[q] = 0;
+    withdraw_from[q] = -1;
+    seg_sent[q] = 1;
+    written_at[q] = cycle + $urandom_range(60, 34);
+    first_written_at[q] = -1;
+    restarts++;
+  endfunction
+
+  // no read of a block of an earlier segment may follow
+  function automatic void retire_blocks(int q);
+    for (int k = 0; k < blocks[q].size(); k++) begin
+      blk_retired[blocks[q][k]] = 1;
+    end
+  endfunction
+
+  // A's abandon has ended, so the model takes the segment whose start was sent meanwhile
+  function automatic void take_spare(int q);
+    blk_info_t info;
+    retire_blocks(q);
+    freed_before[q] += blk_done_cnt[q];
+    pkts[q] = pkts[SPARE];
+    cell_data[q] = cell_data[SPARE];
+    cell_pkt[q] = cell_pkt[SPARE];
+    blocks[q] = blocks[SPARE];
+    bursts_exp[q] = bursts_exp[SPARE];
+    pkt_forced_err[q] = pkt_forced_err[SPARE];
+    for (int k = 0; k < blocks[q].size(); k++) begin
+      info = blk_of[blocks[q][k]];
+      info.qid = q;
+      blk_of[blocks[q][k]] = info;
+    end
+    segment_counters(q);
+    spare_built = 0;
+  endfunction
+
+  // a queue whose segment closed and drained starts its next one
+  function automatic void next_segment(int q);
+    retire_blocks(q);
+    freed_before[q] += blk_done_cnt[q];
+    pkt_forced_err[q].delete();
+    build_queue(q);
+    segment_counters(q);
+  endfunction
+
+  function automatic bit queue_complete(int q);
+    if (append_cnt[q] != pkts[q].size() || blk_done_cnt[q] != blocks[q].size()
+        || burst_cnt[q] != bursts_exp[q].size()) begin
+      return 0;
+    end
+    for (int k = 0; k < blocks[q].size(); k++) begin
+      if (!freed_blocks.exists(blocks[q][k])) begin
+        return 0;
+      end
+    end
+    return 1;
   endfunction
 
   // Issue rule of the specification (Refill) under one configuration: H plus the cells reserved
@@ -1050,6 +1175,8 @@ module tb_refill;
       j   = int'((off % 2048) / 512);
       if (off % 512 != 0 || !blk_of.exists(blk)) begin
         fail($sformatf("read of address %h outside the segments", ar_addr));
+      end else if (blk_retired.exists(blk)) begin
+        fail($sformatf("read of block %0d of an earlier segment of queue %0d", blk, blk_of[blk].qid));
       end else if (blk_of[blk].index >= written_cnt[blk_of[blk].qid]) begin
         fail($sformatf("read of block %0d of queue %0d before it was written", blk, blk_of[blk].qid
              ));
@@ -1073,10 +1200,29 @@ module tb_refill;
       rb.due  = cycle + $urandom_range(lat_max, lat_min);
       rb.beat = 0;
       rb.bad  = 0;
+      burst_read[longint'(blk)*4+j] = 1;
+      // the second read of the failing header is answered after the abandons
+      if (reread_test && blk == reread_blk && j == 0) begin
+        reread_reads++;
+        if (reread_reads == 2) begin
+          reread_id = int'(ar_id);
+          rb.due = cycle + $urandom_range(400, 150);
+          scn_state = SCN_ABANDON_B;
+          scn_at = cycle + 1;
+        end
+      end
       rd_q[int'(ar_id)].push_back(rb);
     end
 
     if (r_valid && r_ready) begin
+      if (reread_test && reread_reads >= 2 && reread_fail_at < 0 && int'(r_id) == reread_id
+          && rd_q[int'(r_id)][0].beat == 0 && longint'(rd_q[int'(r_id)][0].addr) == slot_addr(
+              reread_blk, 0
+          )) begin
+        reread_fail_at = cycle;
+        reread_pend_at_fail = abandon_pend_exp[queue_a];
+        rfe_hold_until = cycle + $urandom_range(200, 50);
+      end
       rd_q[int'(r_id)][0].beat++;
       if (r_resp != 2'b00) begin
         rd_q[int'(r_id)][0].bad = 1;
@@ -1175,10 +1321,21 @@ module tb_refill;
       withdraw_from[int'(abandon_qid)] = cycle;
     end
     if (wr_err_valid) begin
-      if (!wr_err_test || int'(wr_err_qid) != abandon_q) begin
+      if (!(wr_err_test && int'(wr_err_qid) == abandon_q)
+          && !(reread_wr_err && int'(wr_err_qid) == queue_a)) begin
         fail($sformatf("failed write of queue %0d", wr_err_qid));
-      end else if (withdraw_from[abandon_q] < 0) begin
-        withdraw_from[abandon_q] = cycle;
+      end else if (withdraw_from[int'(wr_err_qid)] < 0) begin
+        withdraw_from[int'(wr_err_qid)] = cycle;
+      end
+    end
+    if (blk_written_valid && int'(blk_written_qid) < NQ_MAX) begin
+      int q;
+      q = int'(blk_written_qid);
+      if (first_written_at[q] < 0) begin
+        first_written_at[q] = cycle;
+      end
+      if (abandon_pend[queue_b]) begin
+        written_in_lock[q]++;
       end
     end
     if (abandon_req_valid) begin
@@ -1187,7 +1344,16 @@ module tb_refill;
       if (q < NQ_MAX && withdraw_from[q] < 0) begin
         withdraw_from[q] = cycle;
       end
-      if (q >= nq || hdr_err_times < 2) begin
+      if (reread_test && q == queue_a && (a_abandon_at >= 0 || a_wr_err_at >= 0)) begin
+        late_requests++;
+        fail($sformatf(
+             "abandon request for queue %0d, whose segment was abandoned in cycle %0d%s; the header read that failed again in cycle %0d belongs to that segment",
+             q,
+             a_abandon_at,
+             (a_wr_err_at >= 0) ? $sformatf(" after a failed write in cycle %0d", a_wr_err_at) : "",
+             reread_fail_at
+             ));
+      end else if (q >= nq || hdr_err_times < 2) begin
         fail($sformatf("abandon request for queue %0d", q));
       end else if (!abandon_sent[q]) begin
         abandon_sent[q] = 1;
@@ -1382,16 +1548,116 @@ module tb_refill;
         r_pool -= int'(rfe.big);
         o_q[q] -= int'(rfe.big);
         abandon_done[q] = 1;
+        if (q == queue_a && a_abandon_at >= 0 && a_end_at < 0) begin
+          a_end_at = cycle;
+        end
+        if (q == queue_b && (restart_early || reread_test) && b_end_at < 0) begin
+          b_end_at = cycle;
+        end
         if (restart) begin
           restart_queue(q);
+        end else if (q == queue_restart) begin
+          queue_restart = -1;
+          retire_blocks(q);
+          restart_queue(q);
+          first_written_at[q] = -1;
+        end else if (restart_early && q == queue_a && spare_built) begin
+          take_spare(q);
+          // admission holds the abandon of B, which keeps the lock
+          rfe_hold_until = cycle + $urandom_range(2500, 1200);
         end
       end
       default: ;
     endcase
   endfunction
 
+  task automatic send_abandon(int q);
+    abandon_valid <= 1'b1;
+    abandon_qid   <= qid_t'(q);
+    abandon_pkts  <= pops_at_abandon(q);
+    abandoned[q] = 1;
+    abandon_sent[q] = 1;
+  endtask
+
+  task automatic send_start(int q, int slot);
+    seg_start_valid <= 1'b1;
+    seg_start.qid   <= qid_t'(q);
+    for (int i = 0; i < BLK_AHEAD; i++) begin
+      seg_start.blocks[i] <= dram_blk_t'((i < blocks[slot].size()) ? blocks[slot][i] : 1000000 + i);
+    end
+  endtask
+
+  // abandons of A and B, then A's next start while its abandon is queued and C's behind it, or
+  // the abandons around the second read of A's failing header
+  task automatic scenario_step(output bit used);
+    used = 0;
+    if (scn_state == SCN_OFF || scn_state == SCN_RUN || cycle < scn_at) begin
+      return;
+    end
+    case (scn_state)
+      SCN_WAIT: begin
+        if (!start_behind || queue_complete(queue_c)) begin
+          if (written_cnt[queue_a] == blocks[queue_a].size()
+              || written_cnt[queue_b] == blocks[queue_b].size()) begin
+            fail("queue A or B wrote its last block before the abandons");
+          end
+          send_abandon(queue_a);
+          a_abandon_at = cycle;
+          scn_state = SCN_ABANDON_B;
+          scn_at = cycle + $urandom_range(3, 1);
+          used = 1;
+        end
+      end
+      SCN_ABANDON_B: begin
+        send_abandon(queue_b);
+        if (reread_test) begin
+          rfe_hold_until = longint'(1) << 40;
+        end
+        scn_state = scn_after_b;
+        scn_at = cycle + $urandom_range(5, 1);
+        used = 1;
+      end
+      SCN_WR_ERR_A: begin
+        wr_err_valid <= 1'b1;
+        wr_err_qid   <= qid_t'(queue_a);
+        a_wr_err_at = cycle;
+        scn_state = SCN_ABANDON_A;
+        scn_at = cycle + $urandom_range(20, 2);
+        used = 1;
+      end
+      SCN_ABANDON_A: begin
+        send_abandon(queue_a);
+        a_abandon_at = cycle;
+        scn_state = SCN_RUN;
+        used = 1;
+      end
+      SCN_START_A: begin
+        if (!abandon_pend[queue_a]) begin
+          fail($sformatf("abandon of queue %0d ended before its next start", queue_a));
+        end
+        build_queue(SPARE);
+        spare_built = 1;
+        send_start(queue_a, SPARE);
+        a_start_at = cycle;
+        scn_state = start_behind ? SCN_START_C : SCN_RUN;
+        scn_at = cycle + $urandom_range(4, 1);
+        used = 1;
+      end
+      SCN_START_C: begin
+        next_segment(queue_c);
+        send_start(queue_c, queue_c);
+        c_start_at = cycle;
+        scn_state = SCN_RUN;
+        used = 1;
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
   // stimulus
   task automatic drive();
+    bit scenario_used;
     // the neighbours are reset with the unit
     if (!rst_n) begin
       seg_start_valid <= 1'b0;
@@ -1433,7 +1699,10 @@ module tb_refill;
       abandon_now = 1;
       abandon_at  = int'(cycle) + $urandom_range(300, 20);
     end
-    if (abandon_pending.size() != 0 && chance(30)) begin
+    scenario_step(scenario_used);
+    if (scenario_used) begin
+      // the scenario has the spill engine's ports this cycle
+    end else if (abandon_pending.size() != 0 && chance(30)) begin
       int q;
       q = abandon_pending.pop_front();
       abandon_valid <= 1'b1;
@@ -1468,7 +1737,7 @@ module tb_refill;
           blk_written_valid <= 1'b1;
           blk_written_qid   <= qid_t'(q);
           written_cnt[q]++;
-          written_at[q] = cycle + $urandom_range(40, 4);
+          written_at[q] = cycle + $urandom_range(written_gap_max, 4);
           break;
         end
       end
@@ -1500,7 +1769,7 @@ module tb_refill;
       rsv_resp_valid <= 1'b1;
       rsv_ok <= reserve_answer;
     end
-    rfe_ready <= chance(ready_pct);
+    rfe_ready <= chance(ready_pct) && (cycle >= rfe_hold_until);
 
     // read slave: a beat of any ID whose burst is due, beats of IDs interleaved
     if (!(r_valid && !r_ready)) begin
@@ -1728,6 +1997,99 @@ module tb_refill;
     end
   endtask
 
+  // blocks of queue q's segment with all four bursts read
+  function automatic int blocks_read(int q);
+    int n;
+    n = 0;
+    for (int k = 0; k < blocks[q].size(); k++) begin
+      bit all;
+      all = 1;
+      for (int j = 0; j < 4; j++) begin
+        if (!burst_read.exists(longint'(blocks[q][k]) * 4 + j)) begin
+          all = 0;
+        end
+      end
+      n += int'(all);
+    end
+    return n;
+  endfunction
+
+  function automatic void segment_served(int q, longint started_after);
+    if (blocks_read(q) != blocks[q].size() || blk_done_cnt[q] != blocks[q].size()) begin
+      fail($sformatf(
+           "queue %0d: %0d of %0d blocks of the segment started after cycle %0d read and %0d committed; its first block was reported written in cycle %0d and %0d while the abandon of queue %0d was pending (that abandon ended in cycle %0d)",
+           q,
+           blocks_read(
+               q
+           ),
+           blocks[q].size(),
+           started_after,
+           blk_done_cnt[q],
+           first_written_at[q],
+           written_in_lock[q],
+           queue_b,
+           b_end_at
+           ));
+    end
+  endfunction
+
+  // the scenarios must have reached their point, and the segments after it must be served
+  function automatic void scenario_checks();
+    if (restart_early) begin
+      if (a_start_at < 0 || a_end_at < a_start_at) begin
+        fail($sformatf(
+             "start of queue %0d in cycle %0d was not sent while its abandon was queued (ended in cycle %0d)",
+             queue_a,
+             a_start_at,
+             a_end_at
+             ));
+      end
+      if (written_in_lock[queue_a] == 0) begin
+        fail($sformatf(
+             "no block of queue %0d was reported written while the abandon of queue %0d was pending",
+             queue_a,
+             queue_b
+             ));
+      end
+      segment_served(queue_a, a_start_at);
+      if (start_behind) begin
+        if (c_start_at < 0 || written_in_lock[queue_c] == 0) begin
+          fail($sformatf(
+               "start of queue %0d in cycle %0d, %0d of its blocks reported written while the abandon of queue %0d was pending",
+               queue_c,
+               c_start_at,
+               written_in_lock[queue_c],
+               queue_b
+               ));
+        end
+        segment_served(queue_c, c_start_at);
+      end
+      $display(
+          "tb_refill: queue %0d abandoned in cycle %0d, started in cycle %0d, abandon ended in cycle %0d, %0d blocks written while queue %0d's abandon held until cycle %0d",
+          queue_a, a_abandon_at, a_start_at, a_end_at, written_in_lock[queue_a], queue_b, b_end_at);
+    end
+    if (reread_test) begin
+      if (reread_fail_at < 0 || !reread_pend_at_fail || a_abandon_at < 0
+          || reread_fail_at <= a_abandon_at) begin
+        fail($sformatf(
+             "second header read of block %0d failed in cycle %0d, not while the abandon of queue %0d from cycle %0d was queued",
+             reread_blk,
+             reread_fail_at,
+             queue_a,
+             a_abandon_at
+             ));
+      end
+      if (a_end_at < 0 || restarts == 0) begin
+        fail($sformatf("queue %0d did not start again after its abandon", queue_a));
+      end else begin
+        segment_served(queue_a, a_end_at);
+      end
+      $display(
+          "tb_refill: header of block %0d failed twice, abandon of queue %0d in cycle %0d (failed write in cycle %0d), second failure in cycle %0d, %0d abandon requests after the abandon, abandon ended in cycle %0d",
+          reread_blk, queue_a, a_abandon_at, a_wr_err_at, reread_fail_at, late_requests, a_end_at);
+    end
+  endfunction
+
   task automatic reset_dut(int cycles);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
@@ -1769,6 +2131,37 @@ module tb_refill;
     classes = 48;
     grant_pct = 70;
     pool_size = 17'd4000;
+    restart_early = 0;
+    start_behind = 0;
+    reread_test = 0;
+    reread_wr_err = 0;
+    ahead_stale = 0;
+    written_gap_max = 40;
+    queue_a = 0;
+    queue_b = 1;
+    queue_c = 2;
+    queue_restart = -1;
+    scn_state = SCN_OFF;
+    scn_after_b = SCN_RUN;
+    scn_at = 0;
+    rfe_hold_until = 0;
+    spare_built = 0;
+    a_abandon_at = -1;
+    a_wr_err_at = -1;
+    a_start_at = -1;
+    a_end_at = -1;
+    b_end_at = -1;
+    c_start_at = -1;
+    reread_blk = -1;
+    reread_reads = 0;
+    reread_id = -1;
+    reread_fail_at = -1;
+    reread_pend_at_fail = 0;
+    late_requests = 0;
+    for (int q = 0; q < NQ_MAX; q++) begin
+      written_in_lock[q]  = 0;
+      first_written_at[q] = -1;
+    end
   endfunction
 
   initial begin
@@ -1942,11 +2335,49 @@ module tb_refill;
         launch_pct = 0;
         refuse_pct = 100;
       end
+      // A's next segment starts while A's abandon is queued, and its blocks are written while
+      // B's abandon holds the lock; start_behind_start adds a start of C behind A's
+      "start_behind_abandon", "start_behind_start": begin
+        nq = 4;
+        cells_max = 60;
+        lat_min = 30;
+        lat_max = 150;
+        ahead_stale = 1;
+        written_gap_max = 120;
+        restart_early = 1;
+        start_behind = (test_name == "start_behind_start");
+        scn_after_b = SCN_START_A;
+      end
+      // the second read of a failing header of A returns after A's abandon, with B's abandon
+      // ahead of it; +WR_ERR sends a failed write of A before the abandon
+      "reread_after_abandon": begin
+        nq = 4;
+        cells_max = 60;
+        lat_min = 30;
+        lat_max = 150;
+        ahead_stale = 1;
+        written_gap_max = 120;
+        reread_test = 1;
+        reread_wr_err = $test$plusargs("WR_ERR");
+        scn_after_b = reread_wr_err ? SCN_WR_ERR_A : SCN_ABANDON_A;
+        queue_restart = queue_a;
+      end
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
     endcase
     void'($value$plusargs("READY=%d", ready_pct));
+    for (int q = 0; q < NQ_MAX; q++) begin
+      q_pkts[q] = pkts_per_q;
+    end
+    // A and B still spill when they are abandoned, C has drained before its next start
+    if (restart_early || reread_test) begin
+      q_pkts[queue_a] = 150;
+      q_pkts[queue_b] = 150;
+    end
+    if (start_behind) begin
+      q_pkts[queue_c] = 6;
+    end
     $display("tb_refill: test %s", test_name);
     reset_models();
     build_all();
@@ -1959,9 +2390,18 @@ module tb_refill;
       abandon_done[q]  = 0;
       withdraw_from[q] = -1;
     end
+    if (reread_test) begin
+      reread_blk = blocks[queue_a][$urandom_range(5, 2)];
+      hdr_fail_left[reread_blk] = 2;
+      q_pkts[queue_a] = pkts_per_q;
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     start_cycle = cycle + 1100;
+    if (restart_early) begin
+      scn_state = SCN_WAIT;
+      scn_at = start_cycle + $urandom_range(2000, 1000);
+    end
     if (test_name == "reset_mid") begin
       repeat (2500) @(posedge clk);
       reset_dut(3);
@@ -1979,6 +2419,7 @@ module tb_refill;
     end else begin
       run_until_done(400000);
       final_checks();
+      scenario_checks();
     end
     if (withdrawn < withdrawn_min) begin
       fail($sformatf("%0d reads withdrawn, at least %0d expected", withdrawn, withdrawn_min));

@@ -324,6 +324,15 @@ module tb_refill;
   // starts again while its abandon is queued, or a header of A fails twice around its
   // abandon. Admission holds its port so that B's abandon keeps the lock.
   localparam int SPARE = NQ_MAX - 1;
+  localparam int STALE = NQ_MAX - 2;
+
+  typedef enum {
+    PAIR_OFF,
+    PAIR_ARMED,
+    PAIR_HOLD,
+    PAIR_SECOND,
+    PAIR_DONE
+  } pair_e;
 
   typedef enum {
     SCN_OFF,
@@ -338,6 +347,7 @@ module tb_refill;
 
   bit restart_early;
   bit start_behind;
+  bit start_twice;
   bit reread_test;
   bit reread_wr_err;
   bit ahead_stale;
@@ -368,6 +378,16 @@ module tb_refill;
   longint reread_fail_at;
   bit reread_pend_at_fail;
   int late_requests;
+  longint a_first_start_at;
+  int requests_in_seg[NQ_MAX];
+  // two headers of A that fail twice, their second failures on consecutive beats
+  pair_e pair_state;
+  int pair_blk[2];
+  int pair_reads[2];
+  int pair_id[2];
+  longint pair_at;
+  longint pair_fail_at[2];
+  longint last_beat_at;
 
   localparam int CS_LANDED = 1;
   localparam int CS_IN_H = 2;
@@ -1176,7 +1196,8 @@ module tb_refill;
       if (off % 512 != 0 || !blk_of.exists(blk)) begin
         fail($sformatf("read of address %h outside the segments", ar_addr));
       end else if (blk_retired.exists(blk)) begin
-        fail($sformatf("read of block %0d of an earlier segment of queue %0d", blk, blk_of[blk].qid));
+        fail($sformatf("read of block %0d of an earlier segment of queue %0d", blk, blk_of[blk].qid
+             ));
       end else if (blk_of[blk].index >= written_cnt[blk_of[blk].qid]) begin
         fail($sformatf("read of block %0d of queue %0d before it was written", blk, blk_of[blk].qid
              ));
@@ -1195,11 +1216,11 @@ module tb_refill;
                 blk
             ) ? blk_of[blk].qid : -1
         );
-      rb.id   = ar_id;
+      rb.id = ar_id;
       rb.addr = ar_addr;
-      rb.due  = cycle + $urandom_range(lat_max, lat_min);
+      rb.due = cycle + $urandom_range(lat_max, lat_min);
       rb.beat = 0;
-      rb.bad  = 0;
+      rb.bad = 0;
       burst_read[longint'(blk)*4+j] = 1;
       // the second read of the failing header is answered after the abandons
       if (reread_test && blk == reread_blk && j == 0) begin
@@ -1211,10 +1232,35 @@ module tb_refill;
           scn_at = cycle + 1;
         end
       end
+      if (pair_state == PAIR_ARMED && j == 0) begin
+        for (int i = 0; i < 2; i++) begin
+          if (blk == pair_blk[i]) begin
+            pair_reads[i]++;
+            if (pair_reads[i] == 2) begin
+              pair_id[i] = int'(ar_id);
+              rb.due = longint'(1) << 40;
+            end
+          end
+        end
+        if (pair_reads[0] >= 2 && pair_reads[1] >= 2) begin
+          pair_state = PAIR_HOLD;
+          pair_at = cycle + $urandom_range(200, 100);
+        end
+      end
       rd_q[int'(ar_id)].push_back(rb);
     end
 
     if (r_valid && r_ready) begin
+      last_beat_at = cycle;
+      for (int i = 0; i < 2; i++) begin
+        if (pair_state >= PAIR_HOLD && pair_fail_at[i] < 0 && int'(r_id) == pair_id[i]
+            && rd_q[int'(r_id)][0].beat == 0
+            && longint'(rd_q[int'(r_id)][0].addr) == slot_addr(
+                pair_blk[i], 0
+            )) begin
+          pair_fail_at[i] = cycle;
+        end
+      end
       if (reread_test && reread_reads >= 2 && reread_fail_at < 0 && int'(r_id) == reread_id
           && rd_q[int'(r_id)][0].beat == 0 && longint'(rd_q[int'(r_id)][0].addr) == slot_addr(
               reread_blk, 0
@@ -1341,6 +1387,7 @@ module tb_refill;
     if (abandon_req_valid) begin
       int q;
       q = int'(abandon_req_qid);
+      if (debug) $display("%0d ABANDON REQUEST q %0d", cycle, q);
       if (q < NQ_MAX && withdraw_from[q] < 0) begin
         withdraw_from[q] = cycle;
       end
@@ -1350,14 +1397,21 @@ module tb_refill;
              "abandon request for queue %0d, whose segment was abandoned in cycle %0d%s; the header read that failed again in cycle %0d belongs to that segment",
              q,
              a_abandon_at,
-             (a_wr_err_at >= 0) ? $sformatf(" after a failed write in cycle %0d", a_wr_err_at) : "",
+             (a_wr_err_at >= 0) ? $sformatf(
+                 " after a failed write in cycle %0d", a_wr_err_at
+             ) : "",
              reread_fail_at
              ));
       end else if (q >= nq || hdr_err_times < 2) begin
         fail($sformatf("abandon request for queue %0d", q));
+      end else if (requests_in_seg[q] != 0) begin
+        fail($sformatf("second abandon request for queue %0d in one segment", q));
       end else if (!abandon_sent[q]) begin
         abandon_sent[q] = 1;
         abandon_pending.push_back(q);
+      end
+      if (q < NQ_MAX) begin
+        requests_in_seg[q]++;
       end
     end
   endtask
@@ -1548,7 +1602,8 @@ module tb_refill;
         r_pool -= int'(rfe.big);
         o_q[q] -= int'(rfe.big);
         abandon_done[q] = 1;
-        if (q == queue_a && a_abandon_at >= 0 && a_end_at < 0) begin
+        requests_in_seg[q] = 0;
+        if (q == queue_a && (a_abandon_at >= 0 || pair_state != PAIR_OFF) && a_end_at < 0) begin
           a_end_at = cycle;
         end
         if (q == queue_b && (restart_early || reread_test) && b_end_at < 0) begin
@@ -1569,6 +1624,43 @@ module tb_refill;
       end
       default: ;
     endcase
+  endfunction
+
+  // next beat of the burst at the head of an ID
+  task automatic serve_beat(int id);
+    rd_burst_t rb;
+    longint addr;
+    bit bad;
+    rb   = rd_q[id][0];
+    addr = longint'(rb.addr) + 64 * rb.beat;
+    bad  = 0;
+    if ((addr - longint'(DRAM_BASE)) % 2048 == 0) begin
+      int blk;
+      blk = int'((addr - longint'(DRAM_BASE)) / 2048);
+      if (hdr_fail_left.exists(blk) && hdr_fail_left[blk] > 0) begin
+        hdr_fail_left[blk]--;
+        bad = 1;
+      end
+    end else if (beat_err.exists(addr)) begin
+      bad = 1;
+    end
+    r_valid <= 1'b1;
+    r_id <= AXI_ID_W'(id);
+    r_data <= mem.exists(addr) ? mem[addr] : '0;
+    r_resp <= bad ? 2'b10 : 2'b00;
+    r_last <= (rb.beat == 7);
+  endtask
+
+  function automatic bit pair_heads_waiting();
+    for (int i = 0; i < 2; i++) begin
+      if (rd_q[pair_id[i]].size() == 0 || rd_q[pair_id[i]][0].beat != 0
+          || longint'(rd_q[pair_id[i]][0].addr) != slot_addr(
+              pair_blk[i], 0
+          )) begin
+        return 0;
+      end
+    end
+    return 1;
   endfunction
 
   task automatic send_abandon(int q);
@@ -1635,12 +1727,24 @@ module tb_refill;
         if (!abandon_pend[queue_a]) begin
           fail($sformatf("abandon of queue %0d ended before its next start", queue_a));
         end
-        build_queue(SPARE);
-        spare_built = 1;
-        send_start(queue_a, SPARE);
-        a_start_at = cycle;
-        scn_state = start_behind ? SCN_START_C : SCN_RUN;
-        scn_at = cycle + $urandom_range(4, 1);
+        if (start_twice && a_first_start_at < 0) begin
+          // a segment that closes and splices before any of its blocks is written
+          blocks[STALE].delete();
+          for (int i = 0; i < BLK_AHEAD; i++) begin
+            blocks[STALE].push_back(next_blk_index);
+            next_blk_index++;
+          end
+          send_start(queue_a, STALE);
+          a_first_start_at = cycle;
+          scn_at = cycle + $urandom_range(30, 10);
+        end else begin
+          build_queue(SPARE);
+          spare_built = 1;
+          send_start(queue_a, SPARE);
+          a_start_at = cycle;
+          scn_state = start_behind ? SCN_START_C : SCN_RUN;
+          scn_at = cycle + $urandom_range(4, 1);
+        end
         used = 1;
       end
       SCN_START_C: begin
@@ -1772,38 +1876,31 @@ module tb_refill;
     rfe_ready <= chance(ready_pct) && (cycle >= rfe_hold_until);
 
     // read slave: a beat of any ID whose burst is due, beats of IDs interleaved
+    // The two held retries answer their headers in consecutive cycles, after four cycles with no
+    // beat so that the landing queue is empty.
     if (!(r_valid && !r_ready)) begin
       int ids[$];
       r_valid <= 1'b0;
-      foreach (rd_q[id]) begin
-        if (rd_q[id].size() != 0 && rd_q[id][0].due <= cycle) begin
-          ids.push_back(id);
-        end
-      end
-      if (ids.size() != 0 && chance(beat_pct)) begin
-        int id;
-        rd_burst_t rb;
-        longint addr;
-        bit bad;
-        id   = ids[$urandom_range(ids.size()-1)];
-        rb   = rd_q[id][0];
-        addr = longint'(rb.addr) + 64 * rb.beat;
-        bad  = 0;
-        if ((addr - longint'(DRAM_BASE)) % 2048 == 0) begin
-          int blk;
-          blk = int'((addr - longint'(DRAM_BASE)) / 2048);
-          if (hdr_fail_left.exists(blk) && hdr_fail_left[blk] > 0) begin
-            hdr_fail_left[blk]--;
-            bad = 1;
+      if (pair_state == PAIR_HOLD && cycle >= pair_at && cycle >= last_beat_at + 4
+          && pair_heads_waiting()) begin
+        serve_beat(pair_id[0]);
+        rd_q[pair_id[0]][0].due = cycle;
+        pair_state = PAIR_SECOND;
+      end else if (pair_state == PAIR_SECOND) begin
+        serve_beat(pair_id[1]);
+        rd_q[pair_id[1]][0].due = cycle;
+        pair_state = PAIR_DONE;
+      end else begin
+        foreach (rd_q[id]) begin
+          if (rd_q[id].size() != 0 && rd_q[id][0].due <= cycle
+              && !(pair_state == PAIR_HOLD && cycle >= pair_at && id != pair_id[0]
+              && id != pair_id[1])) begin
+            ids.push_back(id);
           end
-        end else if (beat_err.exists(addr)) begin
-          bad = 1;
         end
-        r_valid <= 1'b1;
-        r_id <= AXI_ID_W'(id);
-        r_data <= mem.exists(addr) ? mem[addr] : '0;
-        r_resp <= bad ? 2'b10 : 2'b00;
-        r_last <= (rb.beat == 7);
+        if (ids.size() != 0 && chance(beat_pct)) begin
+          serve_beat(ids[$urandom_range(ids.size()-1)]);
+        end
       end
     end
     ar_ready <= chance(ready_pct) && !abandon_now;
@@ -2068,6 +2165,34 @@ module tb_refill;
           "tb_refill: queue %0d abandoned in cycle %0d, started in cycle %0d, abandon ended in cycle %0d, %0d blocks written while queue %0d's abandon held until cycle %0d",
           queue_a, a_abandon_at, a_start_at, a_end_at, written_in_lock[queue_a], queue_b, b_end_at);
     end
+    if (start_twice && (a_first_start_at < 0 || a_first_start_at >= a_start_at)) begin
+      fail($sformatf(
+           "queue %0d: first start in cycle %0d, second in cycle %0d",
+           queue_a,
+           a_first_start_at,
+           a_start_at
+           ));
+    end
+    if (pair_state != PAIR_OFF) begin
+      if (pair_state != PAIR_DONE || pair_fail_at[0] < 0 || pair_fail_at[1] != pair_fail_at[0] + 1)
+          begin
+        fail($sformatf(
+             "second header reads of blocks %0d and %0d failed in cycles %0d and %0d, not in consecutive cycles",
+             pair_blk[0],
+             pair_blk[1],
+             pair_fail_at[0],
+             pair_fail_at[1]
+             ));
+      end
+      if (a_end_at < 0 || restarts == 0) begin
+        fail($sformatf("queue %0d did not start again after its abandon", queue_a));
+      end else begin
+        segment_served(queue_a, a_end_at);
+      end
+      $display(
+          "tb_refill: headers of blocks %0d and %0d failed twice, the second time in cycles %0d and %0d, abandon of queue %0d ended in cycle %0d",
+          pair_blk[0], pair_blk[1], pair_fail_at[0], pair_fail_at[1], queue_a, a_end_at);
+    end
     if (reread_test) begin
       if (reread_fail_at < 0 || !reread_pend_at_fail || a_abandon_at < 0
           || reread_fail_at <= a_abandon_at) begin
@@ -2158,9 +2283,21 @@ module tb_refill;
     reread_fail_at = -1;
     reread_pend_at_fail = 0;
     late_requests = 0;
+    start_twice = 0;
+    a_first_start_at = -1;
+    pair_state = PAIR_OFF;
+    pair_at = 0;
+    last_beat_at = 0;
+    for (int i = 0; i < 2; i++) begin
+      pair_blk[i] = -1;
+      pair_reads[i] = 0;
+      pair_id[i] = -1;
+      pair_fail_at[i] = -1;
+    end
     for (int q = 0; q < NQ_MAX; q++) begin
       written_in_lock[q]  = 0;
       first_written_at[q] = -1;
+      requests_in_seg[q]  = 0;
     end
   endfunction
 
@@ -2337,7 +2474,7 @@ module tb_refill;
       end
       // A's next segment starts while A's abandon is queued, and its blocks are written while
       // B's abandon holds the lock; start_behind_start adds a start of C behind A's
-      "start_behind_abandon", "start_behind_start": begin
+      "start_behind_abandon", "start_behind_start", "start_replaced": begin
         nq = 4;
         cells_max = 60;
         lat_min = 30;
@@ -2346,7 +2483,19 @@ module tb_refill;
         written_gap_max = 120;
         restart_early = 1;
         start_behind = (test_name == "start_behind_start");
+        start_twice = (test_name == "start_replaced");
         scn_after_b = SCN_START_A;
+      end
+      // two headers of A fail twice, the second failures on consecutive beats; one abandon
+      // request is expected, then A's next segment
+      "reread_two_tags": begin
+        nq = 4;
+        cells_max = 60;
+        lat_min = 30;
+        lat_max = 150;
+        hdr_err_times = 2;
+        pair_state = PAIR_ARMED;
+        queue_restart = queue_a;
       end
       // the second read of a failing header of A returns after A's abandon, with B's abandon
       // ahead of it; +WR_ERR sends a failed write of A before the abandon
@@ -2394,6 +2543,12 @@ module tb_refill;
       reread_blk = blocks[queue_a][$urandom_range(5, 2)];
       hdr_fail_left[reread_blk] = 2;
       q_pkts[queue_a] = pkts_per_q;
+    end
+    if (pair_state == PAIR_ARMED) begin
+      pair_blk[0] = blocks[queue_a][$urandom_range(5, 2)];
+      pair_blk[1] = blocks[queue_a][blk_of[pair_blk[0]].index+1];
+      hdr_fail_left[pair_blk[0]] = 2;
+      hdr_fail_left[pair_blk[1]] = 2;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

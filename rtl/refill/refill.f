@@ -1,4 +1,5 @@
 sht_refill_pkg.sv
+sht_refill_starts.sv
 sht_refill_queue.sv
 sht_refill_land.sv
 sht_refill_commit.sv

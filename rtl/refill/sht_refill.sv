@@ -274,6 +274,7 @@ module sht_refill
       .i_abandon_pend     (ab_pend_r),
       .i_abandon_valid    (ab_queue_op),
       .i_abandon_qid      (ab_qid),
+      .i_abandon_end      (ab_pop),
       .o_abandon_ack      (),
       .o_abandon_infl     (abandon_infl),
       .o_idle             (queue_idle),
@@ -290,6 +291,7 @@ module sht_refill
       .i_tag_blk          (tag_blk),
       .i_tag_qid          (tag_qid),
       .i_tag_flushed      (tag_flushed),
+      .i_tag_cancel       (o_ar_cancel),
       .o_ar_valid         (o_ar_valid),
       .i_ar_ready         (i_ar_ready),
       .o_ar_id            (o_ar_id),
@@ -745,6 +747,27 @@ module sht_refill
   a_abandon_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abandon_valid |-> !ab_full)
   else $error("sht_refill: abandon lost");
+  // one abandon per segment, and nothing of a queue while its abandon is queued
+  a_abandon_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abandon_valid |-> !ab_pend_r[i_abandon_qid])
+  else $error("sht_refill: second abandon of queue %0d", i_abandon_qid);
+  a_request_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_abandon_req_valid |-> !ab_pend_r[o_abandon_req_qid])
+  else
+    $error("sht_refill: abandon request for queue %0d, whose abandon is queued", o_abandon_req_qid);
+  a_start_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_seg_start_valid && i_abandon_valid |-> i_seg_start.qid != i_abandon_qid)
+  else $error("sht_refill: start and abandon of queue %0d together", i_abandon_qid);
+  a_written_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_blk_written_valid |-> !ab_pend_r[i_blk_written_qid])
+  else $error("sht_refill: block of queue %0d written during its abandon", i_blk_written_qid);
+  a_wr_err_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_err_valid |-> !ab_pend_r[i_wr_err_qid])
+  else $error("sht_refill: failed write of queue %0d during its abandon", i_wr_err_qid);
   a_rff_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rff_next_valid |-> rff_out_r != '0);
   a_rff_hold :

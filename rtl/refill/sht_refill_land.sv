@@ -16,6 +16,7 @@ module sht_refill_land
     input  dram_blk_t                     i_tag_blk          [MAX_READ_TAGS],
     input  qid_t                          i_tag_qid          [MAX_READ_TAGS],
     input  logic      [MAX_READ_TAGS-1:0] i_tag_flushed,
+    input  logic      [MAX_READ_TAGS-1:0] i_tag_cancel,
     // read channels
     output logic                          o_ar_valid,
     input  logic                          i_ar_ready,
@@ -109,6 +110,7 @@ module sht_refill_land
   logic [BEAT_W-1:0] r_beat;
   logic r_is_hdr;
   logic r_err;
+  logic r_live;
   land_t r_entry;
   logic r_ready_r;
 
@@ -204,6 +206,12 @@ module sht_refill_land
   assign r_is_hdr = (i_tag_burst[r_tag] == '0) && (r_beat == '0);
   assign r_err = (i_r_resp != 2'b00);
 
+  // A header that fails again asks once for the abandon of its segment. A read of a segment
+  // already withdrawn, or of the one whose request leaves in this cycle, is lost like any read in
+  // flight.
+  assign r_live = !i_tag_flushed[r_tag] && !i_tag_cancel[r_tag]
+      && !(o_abandon_req_valid && (o_abandon_req_qid == i_tag_qid[r_tag]));
+
   always_comb begin
     r_entry.data = i_r_data;
     r_entry.tag  = r_tag;
@@ -255,7 +263,7 @@ module sht_refill_land
           if (!hdr_fail_r[r_tag]) begin
             hdr_fail_r[r_tag]   <= 1'b1;
             retry_pend_r[r_tag] <= 1'b1;
-          end else begin
+          end else if (r_live) begin
             o_abandon_req_valid <= 1'b1;
           end
         end
@@ -453,6 +461,14 @@ module sht_refill_land
   a_r_id_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> i_r_id < AXI_ID_W'(MAX_READ_TAGS))
   else $error("sht_refill_land: read beat with ID %0d", i_r_id);
+  logic r_withdrawn;
+  assign r_withdrawn = i_tag_cancel[r_tag] || i_tag_flushed[r_tag];
+  a_request_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abandon_req_valid |-> !$past(
+      r_withdrawn
+  ))
+  else
+    $error("sht_refill_land: abandon request for a withdrawn read of queue %0d", o_abandon_req_qid);
   a_last_on_eighth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> (i_r_last == (r_beat == '1)))
   else $error("sht_refill_land: RLAST off the eighth beat of tag %0d", r_tag);

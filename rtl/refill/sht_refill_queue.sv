@@ -59,6 +59,7 @@ module sht_refill_queue
     input  logic       [NUM_QUEUES-1:0] i_abandon_pend,
     input  logic                        i_abandon_valid,
     input  qid_t                        i_abandon_qid,
+    input  logic                        i_abandon_end,
     output logic                        o_abandon_ack,
     output logic       [    INFL_W-1:0] o_abandon_infl,
     output logic                        o_idle,
@@ -66,9 +67,6 @@ module sht_refill_queue
 );
 
   localparam int unsigned EVT_FIFO_DEPTH = 4;
-  localparam int unsigned PEND_GROUP = 8;
-  localparam int unsigned PEND_GROUP_W = $clog2(PEND_GROUP);
-  localparam int unsigned SEG_W = $bits(seg_start_t) + PEND_GROUP;
 
   typedef enum logic [2:0] {
     G_IDLE,
@@ -80,19 +78,15 @@ module sht_refill_queue
   } grant_state_e;
 
   // input queues for the valid-only events
-  logic [NUM_QUEUES/PEND_GROUP-1:0][PEND_GROUP-1:0] pend_groups;
-  logic [PEND_GROUP-1:0] seg_in_pend;
-  logic [PEND_GROUP-1:0] seg_head_pend;
-  logic seg_empty;
+  logic seg_valid;
   seg_start_t seg_head;
-  logic seg_after_abandon;
+  logic seg_empty;
   logic seg_pop;
   logic written_empty;
   qid_t written_head;
   logic written_pop;
-  // these events come far apart, so only assertions read the full flags
+  // these events come far apart, so only an assertion reads the full flag
   /* verilator lint_off UNUSEDSIGNAL */
-  logic seg_full;
   logic written_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -166,30 +160,26 @@ module sht_refill_queue
   logic result_valid_r;
   logic result_used_r;
 
-  // A start that follows an abandon of its queue waits until no abandon is left. The start
-  // carries the pending bits of its queue's group of eight, taken in its own cycle, and its own
-  // bit is picked at the head, because the whole select does not fit behind the port's input
-  // delay.
-  assign pend_groups = i_abandon_pend;
-  assign seg_in_pend = pend_groups[i_seg_start.qid[QID_W-1:PEND_GROUP_W]];
-  assign seg_after_abandon = seg_head_pend[seg_head.qid[PEND_GROUP_W-1:0]];
-
-  // valid-only inputs
-  sht_fifo #(
-      .DEPTH(EVT_FIFO_DEPTH),
-      .WIDTH(SEG_W)
-  ) u_seg_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_seg_start_valid),
-      .i_data ({seg_in_pend, i_seg_start}),
-      .o_full (seg_full),
-      .i_pop  (seg_pop),
-      .o_data ({seg_head_pend, seg_head}),
-      .o_empty(seg_empty),
-      .o_count()
+  // A start of a queue whose abandon is queued waits until that abandon ends, and starts of
+  // other queues pass it.
+  sht_refill_starts u_starts (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_seg_start_valid(i_seg_start_valid),
+      .i_seg_start      (i_seg_start),
+      .i_abandon_pend   (i_abandon_pend),
+      .i_abandon_end    (i_abandon_end),
+      .i_abandon_qid    (i_abandon_qid),
+      .o_head_valid     (seg_valid),
+      .o_head           (seg_head),
+      .i_head_take      (seg_pop),
+      .o_empty          (seg_empty),
+      .i_lock           (i_lock),
+      .i_written_take   (written_pop),
+      .i_written_qid    (written_head)
   );
 
+  // block written events
   sht_fifo #(
       .DEPTH(EVT_FIFO_DEPTH),
       .WIDTH(QID_W)
@@ -205,8 +195,7 @@ module sht_refill_queue
       .o_count()
   );
 
-  // one state operation per cycle, abandon first. A new segment of a queue waits for its abandon,
-  // and a block written after an abandon only counts into a cleared state.
+  // one state operation per cycle, abandon first
   always_comb begin
     op_valid = 1'b0;
     op_kind = QOP_EVAL;
@@ -222,7 +211,7 @@ module sht_refill_queue
       op_kind = QOP_ABANDON;
       op_qid = i_abandon_qid;
       o_abandon_ack = 1'b1;
-    end else if (!seg_empty && !(seg_after_abandon && i_lock)) begin
+    end else if (seg_valid) begin
       op_valid = 1'b1;
       op_kind  = QOP_SEG;
       op_qid   = seg_head.qid;
@@ -600,9 +589,6 @@ module sht_refill_queue
   assign o_inputs_empty = seg_empty && written_empty;
 
 `ifndef SYNTHESIS
-  a_seg_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seg_start_valid |-> !seg_full)
-  else $error("sht_refill_queue: segment start lost");
   a_written_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_written_valid |-> !written_full)
   else $error("sht_refill_queue: block written lost");

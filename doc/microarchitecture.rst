@@ -1172,9 +1172,10 @@ of one configuration and the global enable of the next.
      - the last burst of a block has committed, and refill has freed the block
    * - ``abandon_req`` (qid), ``abandon`` (qid, pops)
      - refill to spill, spill to refill
-     - a header read failed twice; the spill engine abandons the segment and
-       tells refill to flush the queue, with the packets it has popped since
-       the queue's last abandon
+     - a header read failed twice, once per segment and only while the
+       segment's reads are not withdrawn; the spill engine abandons the
+       segment and tells refill to flush the queue, with the packets it has
+       popped since the queue's last abandon
    * - ``wr_err`` (qid)
      - spill to refill
      - the first failed write of a live segment, three cycles after its
@@ -1282,13 +1283,28 @@ bank has no dequeue or spill link read and no returned row, and the freed
 cell's link comes back in the next cycle, which lets an abandon walk the cells
 of a packet that was not yet appended.
 
-Segment starts and written blocks from the spill engine wait in four-entry
-queues. A start of a queue whose abandon is still queued in refill waits until
-no abandon is left, so the abandon clears the old segment's state before the
-new segment is loaded. The start is queued with the pending bits of the group of
-eight queues that holds its own, taken in the cycle it arrives, and the head
-of the queue picks its bit from them. The full 1,024-to-1 select does not fit
-behind the input delay of the port.
+Written blocks from the spill engine wait in a four-entry queue. A segment
+start is registered with the pending-abandon bits of the group of eight queues
+that holds its own, taken in the cycle it arrives, because the full
+1,024-to-1 select does not fit behind the input delay of the port. In the next
+cycle it picks its own bit, less an abandon of its queue that ended since, and
+moves to one of six slots (``sht_refill_starts``). A slot whose queue has an
+abandon queued waits until refill's abandon of that queue ends, and the other
+slots pass it, lowest first, through a head register into the state pipeline,
+three cycles after the start arrived. The abandon therefore clears the old
+segment's state before the new segment is loaded, and the new segment is
+loaded before any of its blocks can be reported written, since the spill
+engine writes nothing of a queue while its abandon is pending. A queue can
+close, splice and start again while its abandon waits, and the later start
+then replaces the waiting one, whose blocks were returned at the splice with
+none written. The slots thus hold at most one start per queue.
+
+A header beat that fails for the second time asks for the abandon of its
+segment only when its tag is neither flushed nor withdrawn (by an abandon
+request, an abandon or a failing write of its queue), and not while a request
+for the same queue is in the output register, which the withdrawal does not
+yet show. A segment is therefore asked for once, and a read of a segment that
+is already being abandoned is discarded like any other read in flight.
 
 Packets lost with a segment are counted as the spill engine's pops less
 refill's appends. Both counts run modulo 2\ :sup:`17` from the queue's last

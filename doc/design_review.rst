@@ -1620,8 +1620,8 @@ The refill layout of the sources with the header copy missed WC setup by
 segment starts and written blocks for one cycle. It was reviewed by working
 cases through it before the RTL was written, and the review refused it (L1). The
 select is split across the FIFO instead, with the same behaviour in every
-cycle. L2 and L3 are faults of the design as it stands, found by the review and
-not fixed here (see the README's known issues).
+cycle. L2 and L3 are faults of the design of that time, found by the review
+and mended by the next redesign.
 
 .. list-table::
    :header-rows: 1
@@ -1653,8 +1653,9 @@ not fixed here (see the README's known issues).
        segment be applied first, and the start then clears the written count,
        so the block is never read and the queue never drains.
      - high
-     - Not fixed (a fault of the design as it stands).
-     - none; listed in the README's known issues
+     - Fixed later by the start slots (see Refill abandons and restarts).
+     - refill unit tests start_behind_abandon and start_behind_start;
+       top-level spill_restart_abandon
    * - L3
      - A header read of a queue's old segment that fails again after the
        queue's abandon is queued raises a second abandon request, which the
@@ -1662,8 +1663,9 @@ not fixed here (see the README's known issues).
        queue are queued and the first pop clears the pending bit of the
        second.
      - high
-     - Not fixed (a fault of the design as it stands).
-     - none; listed in the README's known issues
+     - Fixed later in the landing unit (see Refill abandons and restarts).
+     - refill unit test reread_after_abandon; top-level
+       header_reread_abandoned
    * - L4
      - Registering the abandon events under the names of the existing ports
        would take the walk's flush for the spill report.
@@ -1749,3 +1751,151 @@ was written, and J3 to J5 come from the review.
        registers are read only under their valid flag.
      - scheduler unit tests reset 1 and 2 and range_commit 1 to 3;
        sequential equivalence of the visit unit is not run
+
+Refill abandons and restarts
+----------------------------
+
+Two faults of refill's abandon handling were mended together. A segment start
+that followed an abandon of its queue waited until no abandon was queued at
+all, and a start behind it waited too, so blocks of either queue's new segment
+could be reported written and counted before the start cleared the count, and
+the queue hung (L2). A header read of an abandoned segment that failed again
+before refill flushed the queue's tags raised a further abandon request, which
+the spill engine could take for the queue's next segment (L3). The plan gave
+starts their own slots, each waiting only for its own queue's abandon, and
+raised a request only for a tag that is neither flushed nor withdrawn. It was
+reviewed from the specification and the plan, without the RTL, before the RTL
+was written. Each finding was then checked against the spill engine, the tag
+table and the landing unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A second header failure decided a few cycles around a failing write
+       response of the same segment, before the withdrawal reaches the tag,
+       still raises a request, which the spill engine might keep until the
+       queue spills again.
+     - high
+     - Does not apply: the spill engine takes a request only in the cycle it
+       arrives and drops it while the queue's abandon is wanted or in progress,
+       which lasts until the queue manager has carried out the abandon. An
+       assertion checks that no request is raised for a queue whose abandon is
+       queued in refill.
+     - assertion a_request_once in every refill and top-level run
+   * - U2
+     - Two tags of one segment whose second header failures arrive on
+       consecutive beats raise two requests, because the first request
+       withdraws the tags a cycle too late for the second.
+     - high
+     - A request is also suppressed while a request for the same queue is in
+       the output register.
+     - refill unit test reread_two_tags (failed before the fix)
+   * - U3
+     - A new segment's start could reach refill before the abandon of the old
+       one, and the later abandon would clear it.
+     - high
+     - Does not apply: the spill engine's abandon report is the event that
+       sends the queue's abandon command, so the queue is ``NORMAL`` only after
+       refill has the abandon. An assertion checks that a start and an abandon
+       of one queue never arrive together.
+     - assertion a_start_apart
+   * - U4
+     - While its abandon waits, a queue can close, splice and start again, so
+       two starts of one queue wait and several such queues overflow the
+       start buffer.
+     - high
+     - A later start of a queue replaces the one waiting in its slot, whose
+       blocks were returned at the splice with none written. The slots hold
+       at most one start per queue.
+     - refill unit test start_replaced (failed before the fix); assertions
+       a_one_per_queue and a_slot_room
+   * - U5
+     - A header retry after a failing write might clear the tag's withdrawal,
+       so the retry is presented and its failure asks for an abandon.
+     - medium
+     - Does not apply: only a new issue clears a tag's withdrawal, flush and
+       failure flags.
+     - refill unit test reread_after_abandon with the write error first
+   * - U6
+     - A withdrawn tag whose retry lands before the flush might never be
+       freed.
+     - medium
+     - Does not apply: a flushed tag is freed after its last beat and the
+       walk of its landed cells, as before.
+     - refill unit tests abandon_mid_flight and reread_after_abandon
+   * - U7
+     - A pick over the slots feeding the state RAM address would add about
+       four logic levels.
+     - medium
+     - The start goes through a landing register and a slot, and the chosen
+       slot loads a head register that the state pipeline reads, so a start
+       reaches the state three cycles after it arrives.
+     - refill layout (see the README)
+   * - U8
+     - In a compacting buffer an entry moved in the cycle of its abandon's end
+       would keep its wait bit.
+     - medium
+     - Does not apply: slots do not move. The end clears the slot of its queue
+       by a full compare, and a start landing in that cycle takes the cleared
+       bit.
+     - assertion a_wait_is_pending
+   * - U9
+     - A start taking its pending bits from a lagging copy of the abandon
+       flags could wait for ever.
+     - medium
+     - The bits are taken from the flags that the abandon's end clears, and an
+       end between the capture and the slot write clears the start's bit.
+     - assertions a_wait_is_pending and a_no_wait_unlocked
+   * - U10
+     - The plan relied on the spill engine never reporting a block written or
+       a failed write for a stale block, which the specification does not
+       state.
+     - medium
+     - Checked in the spill engine (both are gated by its stale flag) and
+       asserted in refill for every queue whose abandon is queued.
+     - assertions a_written_live and a_wr_err_live
+   * - U11
+     - The slot count rested on starts arriving several cycles apart.
+     - low
+     - Asserted instead: a landing start always finds its queue's slot or a
+       free one.
+     - assertion a_slot_room
+   * - U12
+     - The check that no block is counted written ahead of its start covered
+       only some of the slots.
+     - low
+     - The assertion compares with every slot, the landing register and the
+       head register.
+     - assertions a_written_after_start and a_written_after_landing
+   * - U13
+     - The specification did not say what a late second header failure does
+       or whether it counts.
+     - low
+     - The Errors section states that a segment is abandoned at most once, and
+       that the failing read still counts once in ``RRESP_ERR_CNT``.
+     - text; top-level header_reread_abandoned
+   * - U14
+     - A second abandon of a queue that got past the fixes would let the first
+       one's end clear the queue's pending bit.
+     - low
+     - Not changed: an assertion checks that no abandon arrives for a queue
+       whose abandon is queued.
+     - assertion a_abandon_once
+   * - U15
+     - Unreset slot fields could leave the state pipeline's select unknown.
+     - low
+     - The slots' valid and wait bits and the head's valid bit are reset.
+     - refill unit test start_behind_start with a four-state start
+   * - U16
+     - The plan left out the layout, the documents and tests of U1 to U5.
+     - medium
+     - The refill unit was laid out again, and the documents and tests above
+       were added.
+     - refill layout; the tests named in this table

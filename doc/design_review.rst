@@ -1834,9 +1834,10 @@ table and the landing unit.
      - A pick over the slots feeding the state RAM address would add about
        four logic levels.
      - medium
-     - The start goes through a landing register and a slot, and the chosen
-       slot loads a head register that the state pipeline reads, so a start
-       reaches the state three cycles after it arrives.
+     - The start is registered as it arrives and goes through a slot, and the
+       chosen slot loads a head register that the state pipeline reads, so a
+       start reaches the state three cycles after it arrives. Its pending bit
+       is selected from the registered queue number, off the input port.
      - refill layout (see the README)
    * - U8
      - In a compacting buffer an entry moved in the cycle of its abandon's end
@@ -1850,8 +1851,9 @@ table and the landing unit.
      - A start taking its pending bits from a lagging copy of the abandon
        flags could wait for ever.
      - medium
-     - The bits are taken from the flags that the abandon's end clears, and an
-       end between the capture and the slot write clears the start's bit.
+     - The bit is selected from the flags that the abandon's end clears, in
+       the cycle the start is written to its slot, less an end of its queue in
+       that cycle.
      - assertions a_wait_is_pending and a_no_wait_unlocked
    * - U10
      - The plan relied on the spill engine never reporting a block written or

@@ -1284,11 +1284,11 @@ cell's link comes back in the next cycle, which lets an abandon walk the cells
 of a packet that was not yet appended.
 
 Written blocks from the spill engine wait in a four-entry queue. A segment
-start is registered with the pending-abandon bits of the group of eight queues
-that holds its own, taken in the cycle it arrives, because the full
-1,024-to-1 select does not fit behind the input delay of the port. In the next
-cycle it picks its own bit, less an abandon of its queue that ended since, and
-moves to one of six slots (``sht_refill_starts``). A slot whose queue has an
+start is registered as it arrives, and in the next cycle it takes its queue's
+pending-abandon bit, less an abandon of its queue that ends in that cycle, and
+moves to one of six slots (``sht_refill_starts``). The bit is selected from
+the registered queue number, because the 1,024-to-1 select does not fit
+behind the input delay of the port. A slot whose queue has an
 abandon queued waits until refill's abandon of that queue ends, and the other
 slots pass it, lowest first, through a head register into the state pipeline,
 three cycles after the start arrived. The abandon therefore clears the old

@@ -24,18 +24,12 @@ module sht_refill_starts
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned PEND_GROUP = 8;
-  localparam int unsigned PEND_GROUP_W = $clog2(PEND_GROUP);
   localparam int unsigned SEG_SLOTS = 6;
   localparam int unsigned SLOT_W = $clog2(SEG_SLOTS);
 
   // landing register
-  logic [NUM_QUEUES/PEND_GROUP-1:0][PEND_GROUP-1:0] pend_groups;
   logic land_valid_r;
-  logic [PEND_GROUP-1:0] land_group_r;
   seg_start_t land_r;
-  logic end_r;
-  qid_t end_qid_r;
   logic land_wait;
   logic [SEG_SLOTS-1:0] land_match;
   logic free_any;
@@ -58,31 +52,24 @@ module sht_refill_starts
   seg_start_t head_r;
   logic head_load;
 
-  // The group of eight pending bits is taken with the start, because the select of its own bit
-  // does not fit behind the port's input delay. The bit is picked a cycle later.
-  assign pend_groups = i_abandon_pend;
-
+  // The start is registered as it arrives, so the select of its pending bit runs from registers.
+  // An abandon of its queue cannot arrive with it or after it while it waits here.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       land_valid_r <= 1'b0;
-      end_r <= 1'b0;
     end else begin
       land_valid_r <= i_seg_start_valid;
-      end_r <= i_abandon_end;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_seg_start_valid) begin
-      land_group_r <= pend_groups[i_seg_start.qid[QID_W-1:PEND_GROUP_W]];
       land_r <= i_seg_start;
     end
-    end_qid_r <= i_abandon_qid;
   end
 
-  // own bit less the abandons of the queue that ended since the group was taken
-  assign land_wait = land_group_r[land_r.qid[PEND_GROUP_W-1:0]]
-      && !(end_r && (end_qid_r == land_r.qid)) && !(i_abandon_end && (i_abandon_qid == land_r.qid));
+  // pending bit less an abandon of the queue that ends in this cycle
+  assign land_wait = i_abandon_pend[land_r.qid] && !(i_abandon_end && (i_abandon_qid == land_r.qid));
 
   // a later start of a queue replaces the one waiting for its abandon, else the lowest free slot
   always_comb begin

@@ -1270,6 +1270,316 @@ package sht_tb_mig_pkg;
     endtask
   endclass
 
+  // A header read of queue A fails, and its read once more is accepted and
+  // held by the slave. A spill write of B and then one of A fail, so both
+  // segments are abandoned while that read is in flight. A is fed at once
+  // and B no more, so A alone starts a new segment. The held read returns 60
+  // to 450 cycles after the abandons first set DRAM_LOST, with its header
+  // failing again. It belongs to A's abandoned segment, so its data must be
+  // discarded and A's new segment must go on. A takes short packets and B
+  // 9,216-byte ones, so that B's abandon frees many refill cells while A's
+  // has few popped cells to drop. Each round drains both queues before the
+  // next.
+  //
+  // IRQ_STATUS.DRAM_LOST is polled and cleared at each setting. The cause is
+  // listed as a segment abandoned and STATUS.DRAM_LOST set, which an abandon
+  // may show as two settings, so a round may see at most two per abandon. A
+  // further abandon of A adds its own settings.
+  class test_header_reread_abandoned extends sht_mig_test;
+    localparam int QUEUE_A = 256;
+    localparam int QUEUE_B = 257;
+    localparam real FEED_GBPS = 86.0;
+    localparam int WARMUP_CYCLES = 6000;
+    localparam int STEP_WAIT = 20000;
+    localparam int SETTING_WAIT = 3000;
+    localparam int SETTINGS_PER_ABANDON = 2;
+    localparam int RUSH_CYCLES = 1500;
+    localparam int RUSH_GAP = 20;
+    localparam int AFTER_ABANDON = 6000;
+    localparam int DRAIN_BUDGET = 100000;
+    int rounds = 6;
+    bit feed_on[1024];
+    sht_packet fed[$];
+    longint lost_set[$];
+    int undelivered[1024];
+
+    // one round's injection, shared with the polling thread
+    bit injecting;
+    longint failed_b;
+    longint failed_a;
+    longint first_setting;
+    longint released;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 3_000_000;
+    endfunction
+
+    function sht_packet fed_packet(int q);
+      return q == QUEUE_B ? packet_to(q, 9216, 9216) : packet_to(q, 64, 256);
+    endfunction
+
+    task automatic send_fed(sht_packet p);
+      fed.push_back(p);
+      env.send(p);
+    endtask
+
+    task automatic feed(int q, real gbps);
+      real tokens = 0.0;
+      sht_packet next = fed_packet(q);
+      while (feed_on[q]) begin
+        @(negedge env.ctl.clk);
+        tokens += bytes_per_cycle(gbps);
+        if (tokens >= real'(next.length + WIRE_OVERHEAD)) begin
+          tokens -= real'(next.length + WIRE_OVERHEAD);
+          send_fed(next);
+          next = fed_packet(q);
+        end
+      end
+    endtask
+
+    // short packets, so A passes SPILL_TH as soon as its abandon has made it NORMAL
+    task automatic rush(int q);
+      for (int i = 0; i < RUSH_CYCLES / RUSH_GAP; i++) begin
+        env.wait_cycles(RUSH_GAP);
+        send_fed(packet_to(q, 64, 256));
+      end
+    endtask
+
+    // a setting of IRQ_STATUS.DRAM_LOST is recorded and cleared
+    task automatic poll_lost();
+      bit [31:0] value;
+      env.apb.read(REG_IRQ_STATUS, value);
+      if (value[IRQ_DRAM_LOST]) begin
+        lost_set.push_back(env.apb.last_taken);
+        env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DRAM_LOST));
+      end
+    endtask
+
+    function int settings_since(longint from);
+      int count = 0;
+      foreach (lost_set[i]) if (lost_set[i] > from) count++;
+      return count;
+    endfunction
+
+    // a block of A started after its failing response and read back whole
+    function bit new_segment_read(longint failed);
+      foreach (env.dram.block_of[b])
+      if (env.dram.block_of[b].qid == QUEUE_A && env.dram.block_of[b].started > failed &&
+          env.dram.block_of[b].landed_parts == 4'hF)
+        return 1;
+      return 0;
+    endfunction
+
+    task automatic wait_failure(int answered, int q, ref longint failed);
+      longint armed = cycle;
+      env.dram.fail_queue = q;
+      env.dram.fail_queue_writes = 1;
+      while (env.dram.window_cycle.size() == answered && cycle - armed < STEP_WAIT)
+        @(negedge env.ctl.clk);
+      env.dram.fail_queue_writes = 0;
+      env.dram.fail_queue = -1;
+      if (env.dram.window_cycle.size() == answered) begin
+        tb_error($sformatf("no spill write of queue %0d answered within %0d cycles", q, STEP_WAIT));
+        return;
+      end
+      failed = env.dram.window_cycle[answered];
+    endtask
+
+    task automatic inject(int round);
+      int reads_a = env.dram.refill_reads_of[QUEUE_A];
+      int reads_b = env.dram.refill_reads_of[QUEUE_B];
+      int failures = env.dram.window_cycle.size();
+      longint start = cycle;
+      longint armed;
+
+      // both queues spill and are read back
+      while ((cycle - start < WARMUP_CYCLES || env.dram.refill_reads_of[QUEUE_A] == reads_a ||
+              env.dram.refill_reads_of[QUEUE_B] == reads_b) && cycle - start < STEP_WAIT)
+        @(negedge env.ctl.clk);
+      tb_check(env.dram.refill_reads_of[QUEUE_A] > reads_a &&
+                   env.dram.refill_reads_of[QUEUE_B] > reads_b, $sformatf(
+               "round %0d: queues %0d and %0d not both read back from DRAM within %0d cycles",
+               round, QUEUE_A, QUEUE_B, STEP_WAIT));
+
+      // the header of a block of A fails once, and its read once more is held
+      armed = cycle;
+      env.dram.fail_header = 2;
+      env.dram.fail_header_block = -1;
+      env.dram.fail_header_queue = QUEUE_A;
+      env.dram.hold_reread = 1;
+      while (env.dram.held_reread_at < armed && cycle - armed < STEP_WAIT) @(negedge env.ctl.clk);
+      if (env.dram.held_reread_at < armed) begin
+        tb_error($sformatf("round %0d: no header of queue %0d read once more within %0d cycles",
+                           round, QUEUE_A, STEP_WAIT));
+        env.dram.fail_header = 0;
+        env.dram.hold_reread = 0;
+        injecting = 0;
+        return;
+      end
+
+      // a write of B fails, then one of A; B takes no more traffic
+      wait_failure(failures, QUEUE_B, failed_b);
+      feed_on[QUEUE_B] = 0;
+      wait_failure(failures + 1, QUEUE_A, failed_a);
+      if (failed_a < 0 || failed_b < 0) begin
+        injecting = 0;
+        return;
+      end
+      fork
+        rush(QUEUE_A);
+      join_none
+
+      // the read returns 60 to 450 cycles after the abandons first set DRAM_LOST
+      armed = cycle;
+      while (first_setting < 0 && cycle - armed < SETTING_WAIT)
+        @(negedge env.ctl.clk);
+      tb_check(first_setting >= 0, $sformatf(
+               "round %0d: IRQ_STATUS.DRAM_LOST not set within %0d cycles of the failing write responses at cycles %0d and %0d",
+               round, SETTING_WAIT, failed_b, failed_a));
+      released = first_setting >= 0 ? first_setting + $urandom_range(450, 60) : cycle;
+      env.dram.release_reread(released);
+      armed = cycle;
+      while (env.dram.held_reread_done < 0 && cycle - armed < STEP_WAIT) @(negedge env.ctl.clk);
+      tb_check(env.dram.held_reread_done >= 0, $sformatf(
+               "round %0d: the held read once more never returned", round));
+      $display(
+          "round %0d: header of queue %0d read once more at cycle %0d, writes failed at %0d (queue %0d) and %0d (queue %0d), DRAM_LOST first set at %0d, held read returned at %0d",
+          round, QUEUE_A, env.dram.held_reread_at, failed_b, QUEUE_B, failed_a, QUEUE_A,
+          first_setting, env.dram.held_reread_done);
+      injecting = 0;
+    endtask
+
+    task automatic run_round(int round);
+      longint start = cycle;
+      longint traffic_end;
+      longint drain_start;
+      int first_fed = fed.size();
+      int abandoned = env.dram.abandoned_segments;
+      int waiting;
+      int round_lost[1024];
+      bit [31:0] value;
+      string settings = "";
+      env.apb.write(REG_IRQ_STATUS, 32'h7FF);
+      failed_a = -1;
+      failed_b = -1;
+      first_setting = -1;
+      released = -1;
+      injecting = 1;
+      feed_on[QUEUE_A] = 1;
+      feed_on[QUEUE_B] = 1;
+      fork
+        feed(QUEUE_A, FEED_GBPS);
+        feed(QUEUE_B, FEED_GBPS);
+        inject(round);
+      join_none
+
+      // IRQ_STATUS polled until A has taken traffic for a while after its abandon
+      while (injecting || cycle < failed_a + AFTER_ABANDON) begin
+        poll_lost();
+        if (failed_b >= 0 && first_setting < 0 && settings_since(failed_b) > 0)
+          first_setting = lost_set[$];
+      end
+      feed_on[QUEUE_A] = 0;
+      traffic_end = cycle;
+
+      // every packet of both queues leaves or was lost with its segment
+      drain_start = cycle;
+      do begin
+        poll_lost();
+        waiting = 0;
+        for (int i = first_fed; i < fed.size(); i++)
+        if (!env.ledger.received.exists(fed[i].id) &&
+            (fed[i].last_cycle == 0 ||
+             fed[i].last_cycle >= (fed[i].qid == QUEUE_A ? failed_a : failed_b)))
+          waiting++;
+      end while (waiting > 0 && cycle - drain_start < DRAIN_BUDGET);
+      settle_migration($sformatf("round %0d drained", round));
+      poll_lost();
+      check_migration_idle($sformatf("round %0d", round));
+
+      foreach (lost_set[i])
+      if (lost_set[i] > start) settings = {settings, $sformatf(" %0d", lost_set[i])};
+      $display("round %0d: IRQ_STATUS.DRAM_LOST set at%s; %0d segments abandoned by failing responses",
+               round, settings, env.dram.abandoned_segments - abandoned);
+      tb_check(env.dram.abandoned_segments - abandoned == 2, $sformatf(
+               "round %0d: %0d segments abandoned by the two failing write responses",
+               round, env.dram.abandoned_segments - abandoned));
+      tb_check(settings_since(start) <= SETTINGS_PER_ABANDON * (env.dram.abandoned_segments - abandoned),
+               $sformatf(
+               "round %0d: IRQ_STATUS.DRAM_LOST set %0d times (at cycles%s), cleared after each, for %0d abandons (queue %0d at cycle %0d, queue %0d at %0d), at most %0d expected; the held read of queue %0d's abandoned segment returned at cycle %0d with its header failing again and must change nothing",
+               round, settings_since(start), settings, env.dram.abandoned_segments - abandoned,
+               QUEUE_B, failed_b, QUEUE_A, failed_a,
+               SETTINGS_PER_ABANDON * (env.dram.abandoned_segments - abandoned), QUEUE_A,
+               env.dram.held_reread_done));
+      tb_check(new_segment_read(failed_a), $sformatf(
+               "round %0d: no block of queue %0d first written after its failing response at cycle %0d was read back",
+               round, QUEUE_A, failed_a));
+
+      // only packets in before their queue's failing response may be lost
+      round_lost[QUEUE_A] = 0;
+      round_lost[QUEUE_B] = 0;
+      for (int i = first_fed; i < fed.size(); i++) begin
+        sht_packet p = fed[i];
+        longint failed = p.qid == QUEUE_A ? failed_a : failed_b;
+        if (env.ledger.received.exists(p.id)) continue;
+        round_lost[p.qid]++;
+        tb_check(p.last_cycle > 0 && p.last_cycle < failed, $sformatf(
+                 "round %0d: packet %0d of queue %0d, in at cycle %0d after the queue's failing write response at %0d, never left (%0d cycles after the traffic ended; the held read of queue %0d returned at %0d)",
+                 round, p.id, p.qid, p.last_cycle, failed, cycle - traffic_end, QUEUE_A,
+                 env.dram.held_reread_done));
+      end
+      foreach (spill_queues[i]) begin
+        int q = spill_queues[i];
+        undelivered[q] += round_lost[q];
+        env.apb.read(REG_STATS + 20'(32 * q + 16), value);
+        tb_check(value == undelivered[q], $sformatf(
+                 "round %0d: STATS_DROPS[%0d] is %0d, %0d packets of the queue never left", round,
+                 q, value, undelivered[q]));
+      end
+      $display("round %0d: %0d and %0d packets of queues %0d and %0d lost, drained %0d cycles after the traffic ended",
+               round, round_lost[QUEUE_A], round_lost[QUEUE_B], QUEUE_A, QUEUE_B,
+               cycle - traffic_end);
+      read_error_counters();
+      tb_check(bresp_read == env.dram.write_errors, $sformatf(
+               "round %0d: BRESP_ERR_CNT counted %0d failed bursts, %0d failed", round,
+               bresp_read, env.dram.write_errors));
+      env.check_conservation();
+    endtask
+
+    virtual task body();
+      int queues[$] = '{QUEUE_A, QUEUE_B};
+      int errors_before;
+      void'($value$plusargs("ROUNDS=%d", rounds));
+      errors_injected = 1;
+      env.dram.errors_expected = 1;
+      env.dram.latency = 600;
+      env.dram.latency_jitter = 600;
+      env.dram.write_latency = 5;
+      env.dram.write_latency_jitter = 10;
+      env.firmware.standard_setup(30000);
+      for (int p = 1; p < 4; p++) env.firmware.set_pool(p, 0);
+      env.firmware.set_refill_pool(2000);
+      env.firmware.set_dram(DRAM_BASE, DRAM_REGION_BLOCKS);
+      env.firmware.set_spill_global(1'b1);
+      foreach (queues[i]) env.firmware.set_spill(queues[i], 1'b1, 320, 100, 300, 4);
+      env.dram.expect_idle = 0;
+      env.firmware.commit();
+      env.dram.set_region(DRAM_BASE, DRAM_REGION_BLOCKS);
+      env.counters.migration = 1;
+      spill_queues = queues;
+
+      for (int round = 0; round < rounds; round++) begin
+        errors_before = error_count;
+        run_round(round);
+        if (error_count > errors_before) break;
+      end
+      finish_migration();
+      expect_no_drops();
+      expect_spill("header read again in an abandoned segment");
+    endtask
+  endclass
+
   function automatic sht_test create_migration_test(string name, sht_env env);
     test_spill_refill_mixed spill_refill_mixed;
     test_spill_bandwidth spill_bandwidth;
@@ -1291,6 +1601,7 @@ package sht_tb_mig_pkg;
     test_reset_mid_spill reset_mid_spill;
     test_reset_pulse_spill reset_pulse_spill;
     test_incast_then_steady incast_then_steady;
+    test_header_reread_abandoned header_reread_abandoned;
     case (name)
       "spill_refill_mixed": begin
         spill_refill_mixed = new(name, env);
@@ -1379,6 +1690,10 @@ package sht_tb_mig_pkg;
       "incast_then_steady": begin
         incast_then_steady = new(name, env);
         return incast_then_steady;
+      end
+      "header_reread_abandoned": begin
+        header_reread_abandoned = new(name, env);
+        return header_reread_abandoned;
       end
       default: return null;
     endcase

@@ -1326,6 +1326,10 @@ package sht_tb_pkg;
 
     int latency = 288;
     int latency_jitter = 0;
+    // write responses after their own latency from the last data beat, or
+    // after the read latency while write_latency is negative
+    int write_latency = -1;
+    int write_latency_jitter = 0;
     real bytes_per_cycle = 44.5;
     real budget;
     int ready_percent = 75;
@@ -1351,6 +1355,14 @@ package sht_tb_pkg;
     int fail_next_reads;
     int fail_header;
     int fail_header_block = -1;
+    // fail_header picks only blocks of this queue when it is not negative
+    int fail_header_queue = -1;
+    // with hold_reread, the next read once more of a failed header keeps its
+    // data until release_reread gives it a time
+    bit hold_reread;
+    int held_reread_id = -1;
+    longint held_reread_at = -1;
+    longint held_reread_done = -1;
     // a failed header also fails beat 1 of its burst, and the read once more
     // fails beat 2 but not its header
     int fail_header_data;
@@ -1635,6 +1647,9 @@ package sht_tb_pkg;
       link_down.delete();
       foreach (spill_last[q]) spill_last[q] = -1;
       fail_header_block = -1;
+      held_reread_id = -1;
+      held_reread_at = -1;
+      held_reread_done = -1;
     endfunction
 
     function void reset();
@@ -1823,6 +1838,18 @@ package sht_tb_pkg;
 
     function int random_latency();
       return latency + (latency_jitter > 0 ? $urandom_range(latency_jitter) : 0);
+    endfunction
+
+    function int random_write_latency();
+      if (write_latency < 0) return random_latency();
+      return write_latency + (write_latency_jitter > 0 ? $urandom_range(write_latency_jitter) : 0);
+    endfunction
+
+    // the held read once more returns from cycle at on
+    function void release_reread(longint at);
+      foreach (r_queue[i])
+      if (r_queue[i].id == held_reread_id && r_queue[i].reread && r_queue[i].ready_at > at)
+        r_queue[i].ready_at = at;
     endfunction
 
     // block index and burst within it, or -1 outside the data blocks
@@ -2699,7 +2726,7 @@ package sht_tb_pkg;
       w_beat++;
       if (vif.wlast !== (w_beat == w.beats)) tb_error("DRAM write burst with WLAST misplaced");
       if (w_beat == w.beats) begin
-        w.ready_at = cycle + random_latency();
+        w.ready_at = cycle + random_write_latency();
         b_queue.push_back(w);
         void'(aw_queue.pop_front());
         w_beat = 0;
@@ -2855,8 +2882,16 @@ package sht_tb_pkg;
             end
           end
           if (r.part == 0 && !r.reread) block_of[r.block].header_tag = id;
+          if (r.reread && hold_reread) begin
+            hold_reread = 0;
+            held_reread_id = id;
+            held_reread_at = cycle;
+            held_reread_done = -1;
+            r.ready_at = 64'h7FFF_FFFF_FFFF_FFFF;
+          end
           if (fail_header > 0 && r.part == 0 && (fail_header_block < 0 ||
-                                                 fail_header_block == r.block)) begin
+                                                 fail_header_block == r.block) &&
+              (fail_header_queue < 0 || k.qid == fail_header_queue)) begin
             fail_header--;
             fail_header_block = r.block;
             r.error_beat = 0;
@@ -2919,6 +2954,8 @@ package sht_tb_pkg;
         r_locked   = -1;
         r_previous = -1;
         if (r.id < 64) begin
+          if (r.reread && r.id == held_reread_id && held_reread_at >= 0 && held_reread_done < 0)
+            held_reread_done = cycle;
           read_busy[r.id]--;
           refill_reads_out--;
           if (r.block >= 0) land(r);

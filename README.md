@@ -251,7 +251,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Synthesis timing | the full-size layout estimate misses 1.739 ns by 1 ps (`make synth`), on the scheduler's launch valid flag to the launch queue number (-0.6 ps), and by 126 ps with the unit borders kept (`SYNTH_UNIT_BORDERS=1`), from a class quantum to the held class's fit. Estimates of one state differ by some tens of ps between runs, and the scheduler's layout misses by more (see `make pnr` above) |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
 | Segment start behind the abandon lock (refill) | a segment start whose flag says its queue's abandon was pending when it arrived waits for the whole abandon lock, and a start queued behind such a start waits too, while the spill engine may already write and report a block of that queue's new segment; the written block is applied first and the start then clears the written count, so the block is never read and the queue never drains. Found by reading the RTL while its segment start timing was reviewed; no test sends that sequence, and it is not fixed |
-| Second abandon of one queue (refill and spill) | a header read of a queue's old segment that fails again after the queue's abandon is queued raises a refill abandon request, which the spill engine takes for the queue's new segment, so two abandons of one queue are queued and the first one's pop clears the pending bit of the second. Found by reading the RTL. `header_reread_abandoned` (top, seeds 1 to 3) sends that sequence and fails, with the abandon's settings of `IRQ_STATUS.DRAM_LOST` counted, and it is not fixed |
+| Second abandon of one queue (refill and spill) | a header read of a queue's old segment that fails again after the queue's abandon is queued raises a refill abandon request, which the spill engine takes for the queue's new segment, so two abandons of one queue are queued and the first one's pop clears the pending bit of the second. Found by reading the RTL; no test sends that sequence, and it is not fixed |
 | Refill work after a commit raises `REFILL_TARGET` | a queue whose refill work bit was cleared under the old target is asked for again by the DRAM arbiter only after the refill unit's scan reaches it, up to 1,024 cycles after the commit. Found by reading the RTL; the specification gives no bound, and no test measures it |
 | Scheduler selection after a commit | a packet of a port allowed 1 to 3 cycles after a commit's first active cycle starts about 50 cycles later (seen in `shaper_enable_commit`), because queue visits wait for every launch in flight to get its dequeue event; the specification gives no bound |
 | DRAM arbiter weight test | `weight_commit` drives the arbiter's table data as the register block's bank flip does, without the register block; a second queue whose DRAM work comes and goes at every visit of the first is not tested |

@@ -954,6 +954,652 @@ package sht_tb_mcast_pkg;
     endtask
   endclass
 
+  // Random churn of abandons on eight lossy spilling queues of ports 3 to 5.
+  // Storms, in which most queues spill and refill at once, alternate with
+  // calm phases, each ended by a pause in which every queue must drain and
+  // close within a budget, so that every storm starts new segments. During
+  // storms an episode fails write responses of two or three queues within a
+  // few hundred cycles, a header read once or twice, or data beats. In one
+  // kind of episode the header of a block of A fails on its first read, the
+  // read once more is held, the write responses of B and then A fail, and
+  // the held read returns with its header failing again 60 to 450 cycles
+  // after IRQ_STATUS.DRAM_LOST is set, so that it belongs to a segment that
+  // is already abandoned. Each group has one spilling member, because the
+  // slave can only guess the queue of a block of copies that fits two
+  // spilling members once errors are injected.
+  class test_abandon_churn extends sht_mcast_test;
+    localparam real CALM_LOAD = 0.2;
+    localparam int STORM_MIN = 20000;
+    localparam int STORM_MAX = 40000;
+    localparam int CALM_MIN = 20000;
+    localparam int CALM_MAX = 30000;
+    localparam int EPISODE_GAP_MIN = 2500;
+    localparam int EPISODE_GAP_MAX = 6000;
+    localparam int AIM_WAIT = 3000;
+    localparam int HEADER_WAIT = 20000;
+    localparam int ABANDON_WAIT = 20000;
+    localparam int REREAD_HOLD_CAP = 20000;
+    localparam int WRITING_WINDOW = 1500;
+    localparam int DRAIN_FLOOR = 50000;
+    localparam int MCAST_PERCENT = 10;
+    int churn_queues[$] = '{192, 201, 256, 257, 266, 275, 320, 330};
+    int spill_th[int];
+    int traffic_cycles = 500000;
+    bit churning;
+    bit injector_done;
+    bit apb_busy;
+    bit storm;
+    int checkpoints;
+    bit bursting[int];
+    real rate[int];
+    longint offered_bytes[6];
+    longint last_read_at[int];
+    longint last_write_at[int];
+    int group_of[int];
+    int episodes[5];
+    int fault_two_reached;
+    int abandons_waited;
+
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 3_000_000;
+      void'($value$plusargs("CYCLES=%d", traffic_cycles));
+    endfunction
+
+    task automatic setup_churn();
+      errors_injected = 1;
+      env.dram.errors_expected = 1;
+      env.dram.latency = 600;
+      env.dram.latency_jitter = 600;
+      env.dram.write_latency = 5;
+      env.dram.write_jitter = 10;
+      setup_spill(churn_queues, 320, 100, 300, DRAM_REGION_BLOCKS, 2000);
+      foreach (churn_queues[i]) begin
+        int q = churn_queues[i];
+        int exit_cells = $urandom_range(120, 80);
+        spill_th[q] = $urandom_range(400, 200);
+        env.firmware.set_spill(q, 1'b1, spill_th[q], exit_cells,
+                               spill_th[q] - $urandom_range(60, 20), $urandom_range(4, 1));
+        $display("queue %0d: SPILL_TH %0d, SPILL_EXIT %0d", q, spill_th[q], exit_cells);
+        last_read_at[q] = -1;
+        last_write_at[q] = -1;
+        bursting[q] = 0;
+        rate[q] = 0.0;
+      end
+      // one spilling member and one queue that never spills in each group
+      define_group(1, '{256, 210});
+      define_group(2, '{283, 192});
+      define_group(3, '{330, 265});
+      group_of[256] = 1;
+      group_of[192] = 2;
+      group_of[330] = 3;
+      env.firmware.commit();
+    endtask
+
+    function int churn_length();
+      int pick = $urandom_range(99);
+      if (pick < 30) return 9216;
+      if (pick < 50) return $urandom_range(9215, 257);
+      return $urandom_range(256, 64);
+    endfunction
+
+    function sht_packet churn_packet(int q);
+      int port = $urandom_range(5);
+      int prio = $urandom_range(7);
+      if (group_of.exists(q) && $urandom_range(99) < MCAST_PERCENT)
+        return make_mcast(port, prio, group_of[q], churn_length());
+      return env.make(port, prio, q, churn_length());
+    endfunction
+
+    function void count_offered(sht_packet p);
+      if (!p.mcast) offered_bytes[p.qid/64] += p.length;
+      else begin
+        int members[$] = groups[p.group];
+        foreach (members[i]) offered_bytes[members[i]/64] += p.length;
+      end
+    endfunction
+
+    // Storms alternate with calm phases. In a storm most queues of a port
+    // share 1.2 to 1.8 times its line rate, so they spill and refill at
+    // once; in a calm phase every queue takes 20% of its share of the port,
+    // so each can drain below its exit and close before the next storm.
+    task automatic churn_phases(longint stop);
+      while (cycle < stop) begin
+        int on[6];
+        real load[6];
+        longint length = $urandom_range(STORM_MAX, STORM_MIN);
+        foreach (on[p]) on[p] = 0;
+        foreach (churn_queues[i]) begin
+          int q = churn_queues[i];
+          bursting[q] = $urandom_range(99) < 75;
+          if (bursting[q]) on[q/64]++;
+        end
+        foreach (load[p]) load[p] = 0.1 * real'($urandom_range(18, 12));
+        foreach (churn_queues[i]) begin
+          int q = churn_queues[i];
+          int p = q / 64;
+          rate[q] = bursting[q] ? load[p] * env.egress.mac[p].bytes_per_cycle / real'(on[p]) : 0.0;
+        end
+        storm = 1;
+        $display("cycle %0d: churn: storm of %0d cycles, rates %p", cycle, length, rate);
+        while (cycle < stop && length-- > 0) @(negedge env.ctl.clk);
+        storm = 0;
+        length = $urandom_range(CALM_MAX, CALM_MIN);
+        foreach (churn_queues[i]) begin
+          int q = churn_queues[i];
+          int p = q / 64;
+          int sharing = 0;
+          foreach (churn_queues[j]) if (churn_queues[j] / 64 == p) sharing++;
+          bursting[q] = 0;
+          rate[q] = CALM_LOAD * env.egress.mac[p].bytes_per_cycle / real'(sharing);
+        end
+        $display("cycle %0d: churn: calm of %0d cycles", cycle, length);
+        while (cycle < stop && length-- > 0) @(negedge env.ctl.clk);
+
+        // no traffic until every queue has drained, so that each next storm
+        // starts new segments and a segment that lost a block shows here
+        foreach (churn_queues[i]) rate[churn_queues[i]] = 0.0;
+        checkpoints++;
+        drain_within(drain_budget(), $sformatf("checkpoint %0d", checkpoints));
+      end
+      churning = 0;
+    endtask
+
+    // twice the longest backlog of a port at its line rate, and a floor
+    function longint drain_budget();
+      longint budget = 0;
+      for (int p = 3; p < 6; p++) begin
+        longint backlog = offered_bytes[p] - env.egress.port_bytes[p];
+        longint need = longint'(2.0 * real'(backlog) / env.egress.mac[p].bytes_per_cycle);
+        $display("churn: port %0d offered %0d bytes, %0d left to send", p, offered_bytes[p],
+                 backlog);
+        if (need > budget) budget = need;
+      end
+      return budget + DRAIN_FLOOR;
+    endfunction
+
+    // in a storm a queue takes its rate twice over in spells of 500 to 4,000
+    // cycles with rests between, so its backlog crosses its thresholds often
+    task automatic churn_queue(int q);
+      real tokens = 0.0;
+      sht_packet next = churn_packet(q);
+      int spell = 0;
+      bit resting = 0;
+      while (churning) begin
+        @(negedge env.ctl.clk);
+        if (spell-- <= 0) begin
+          spell = $urandom_range(4000, 500);
+          resting = !resting;
+        end
+        if (!storm) tokens += rate[q];
+        else if (!resting) tokens += 2.0 * rate[q];
+        if (tokens >= real'(next.length + WIRE_OVERHEAD)) begin
+          tokens -= real'(next.length + WIRE_OVERHEAD);
+          env.send(next);
+          count_offered(next);
+          next = churn_packet(q);
+        end
+      end
+    endtask
+
+    // the last cycles in which each queue had a refill read in flight and a
+    // spill write outstanding
+    task automatic watch_queues();
+      int reads[int];
+      foreach (churn_queues[i]) reads[churn_queues[i]] = 0;
+      forever begin
+        env.wait_cycles(10);
+        foreach (churn_queues[i]) begin
+          int q = churn_queues[i];
+          if (env.dram.refill_reads_of[q] != reads[q]) last_read_at[q] = cycle;
+          reads[q] = env.dram.refill_reads_of[q];
+        end
+        foreach (env.dram.b_queue[i]) note_write(env.dram.b_queue[i].id, env.dram.b_queue[i].block);
+        foreach (env.dram.aw_queue[i]) note_write(env.dram.aw_queue[i].id, env.dram.aw_queue[i].block);
+      end
+    endtask
+
+    function void note_write(int id, int b);
+      int q;
+      if (id >= 32 || b < 0) return;
+      q = env.dram.writer_of(b);
+      if (q >= 0 && last_write_at.exists(q)) last_write_at[q] = cycle;
+    endfunction
+
+    // of the queues not in skip that wrote a block lately, one that takes a
+    // storm's traffic and has refill reads in flight when there is one
+    function int pick_queue(int candidates[$], int skip[$]);
+      int tier[3][$];
+      foreach (candidates[i]) begin
+        int q = candidates[i];
+        if (q inside {skip} || last_write_at[q] < 0 || cycle - last_write_at[q] > WRITING_WINDOW)
+          continue;
+        tier[0].push_back(q);
+        if (!bursting[q]) continue;
+        tier[1].push_back(q);
+        if (env.dram.reads_in_flight(q) > 0) tier[2].push_back(q);
+      end
+      // the queue with the most reads in flight, whose abandon takes longest
+      if (tier[2].size() > 0) begin
+        int best = tier[2][0];
+        foreach (tier[2][i])
+        if (env.dram.reads_in_flight(tier[2][i]) > env.dram.reads_in_flight(best)) best = tier[2][i];
+        return best;
+      end
+      for (int level = 1; level >= 0; level--)
+      if (tier[level].size() > 0) return tier[level][$urandom_range(tier[level].size()-1)];
+      return -1;
+    endfunction
+
+    function int writing_queue(int skip[$]);
+      return pick_queue(churn_queues, skip);
+    endfunction
+
+    // the queue of the oldest live spill write response not yet taken, of a
+    // queue not in skip, or -1
+    function int answering_queue(int skip[$]);
+      longint oldest = -1;
+      int found = -1;
+      foreach (env.dram.b_queue[i]) begin
+        int b = env.dram.b_queue[i].block;
+        int q = env.dram.writer_of(b);
+        if (env.dram.b_queue[i].id >= 32 || q < 0 || !(q inside {churn_queues}) ||
+            q inside {skip} || env.dram.block_of[b].failed || env.dram.block_of[b].abandoned)
+          continue;
+        if (oldest < 0 || env.dram.b_queue[i].issued < oldest) begin
+          oldest = env.dram.b_queue[i].issued;
+          found = q;
+        end
+      end
+      return found;
+    endfunction
+
+    // the next write response of any other queue of the set
+    task automatic fail_next_other(int skip[$], output int q, output bit failed);
+      longint start = cycle;
+      q = answering_queue(skip);
+      while (q < 0 && cycle - start < AIM_WAIT) begin
+        @(negedge env.ctl.clk);
+        q = answering_queue(skip);
+      end
+      failed = 0;
+      if (q >= 0) fail_write(q, failed);
+    endtask
+
+    // a queue with a written block whose header is not yet read, one that is
+    // also writing when there is one
+    function int reading_queue(int skip[$]);
+      int found[$];
+      int q;
+      foreach (env.dram.block_of[b]) begin
+        q = env.dram.block_of[b].qid;
+        if (!env.dram.block_of[b].decoded || q < 0 || !(q inside {churn_queues}) ||
+            q inside {skip} || q inside {found} || env.dram.block_of[b].abandoned ||
+            env.dram.block_of[b].failed || env.dram.block_of[b].next_issue != 0)
+          continue;
+        found.push_back(q);
+      end
+      q = pick_queue(found, skip);
+      if (q >= 0 || found.size() == 0) return q;
+      return found[$urandom_range(found.size()-1)];
+    endfunction
+
+    // the next ready write response of a block of q fails
+    task automatic fail_write(int q, output bit failed);
+      longint start = cycle;
+      int errors_before = env.dram.write_errors;
+      failed = 0;
+      if (q < 0) begin
+        $display("cycle %0d: churn: no queue with a spill write to fail", cycle);
+        return;
+      end
+      env.dram.fail_queue = q;
+      env.dram.fail_queue_writes = 1;
+      while (env.dram.fail_queue_writes > 0 && cycle - start < AIM_WAIT) @(negedge env.ctl.clk);
+      failed = env.dram.fail_queue_writes == 0;
+      env.dram.fail_queue_writes = 0;
+      while (failed && env.dram.write_errors == errors_before && cycle - start < AIM_WAIT + 100)
+        @(negedge env.ctl.clk);
+      env.dram.fail_queue = -1;
+      $display("cycle %0d: churn: write response of queue %0d %s", cycle, q,
+               failed ? "failed" : "not reached");
+    endtask
+
+    // the header of the next block of q read fails n times; the block, or -1
+    task automatic fail_header_of(int q, int times, output int block);
+      longint start = cycle;
+      block = -1;
+      if (q < 0) begin
+        $display("cycle %0d: churn: no queue with a block to read", cycle);
+        return;
+      end
+      env.dram.fail_header_block = -1;
+      env.dram.fail_header_queue = q;
+      env.dram.fail_header = times;
+      while (env.dram.fail_header_block < 0 && cycle - start < HEADER_WAIT) @(negedge env.ctl.clk);
+      block = env.dram.fail_header_block;
+      if (block < 0) env.dram.fail_header = 0;
+      $display("cycle %0d: churn: header of queue %0d to fail %0d times, block %0d", cycle, q,
+               times, block);
+    endtask
+
+    function void clear_header_failure();
+      env.dram.fail_header = 0;
+      env.dram.fail_header_block = -1;
+      env.dram.fail_header_queue = -1;
+    endfunction
+
+    function int reread_index(int b);
+      foreach (env.dram.r_queue[i])
+      if (env.dram.r_queue[i].block == b && env.dram.r_queue[i].reread) return i;
+      return -1;
+    endfunction
+
+    // the injector and the checkpoints share the APB driver
+    task automatic take_apb();
+      while (apb_busy) @(negedge env.ctl.clk);
+      apb_busy = 1;
+    endtask
+
+    task automatic locked_state(int q, output int state, output int in_dram);
+      take_apb();
+      read_state(q, state, in_dram);
+      apb_busy = 0;
+    endtask
+
+    // IRQ_STATUS.DRAM_LOST within ABANDON_WAIT of the last failure
+    task automatic wait_dram_lost(string what, longint from, output longint seen);
+      bit [31:0] value;
+      seen = -1;
+      do begin
+        take_apb();
+        env.apb.read(REG_IRQ_STATUS, value);
+        apb_busy = 0;
+      end while (!value[IRQ_DRAM_LOST] && cycle - from < ABANDON_WAIT);
+      tb_check(value[IRQ_DRAM_LOST], $sformatf(
+               "%s: IRQ_STATUS.DRAM_LOST not set %0d cycles after the failure at cycle %0d", what,
+               cycle - from, from));
+      if (value[IRQ_DRAM_LOST]) seen = cycle;
+      abandons_waited++;
+    endtask
+
+    task automatic clear_irq();
+      take_apb();
+      env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DRAM_LOST) | 32'(1 << IRQ_BRESP_ERR) |
+                    32'(1 << IRQ_RRESP_ERR));
+      apb_busy = 0;
+    endtask
+
+    // a few short packets right after a queue's failure, so that it can start
+    // its next segment while its abandon is still being handled
+    task automatic follow_up(int q);
+      int packets = $urandom_range(6, 2);
+      for (int i = 0; i < packets && churning; i++) begin
+        sht_packet p = env.make($urandom_range(5), $urandom_range(7), q, $urandom_range(256, 64));
+        env.wait_cycles($urandom_range(80, 10));
+        env.send(p);
+        count_offered(p);
+      end
+    endtask
+
+    // write responses of two or three queues within a few hundred cycles
+    task automatic write_error_burst();
+      int hit[$];
+      int count = $urandom_range(99) < 60 ? 3 : 2;
+      longint last = -1;
+      for (int i = 0; i < count; i++) begin
+        int q;
+        bit failed;
+        if (i > 0 && $urandom_range(99) < 25) begin
+          env.wait_cycles($urandom_range(300, 1));
+          q = writing_queue(hit);
+          fail_write(q, failed);
+        end else if (i > 0) fail_next_other(hit, q, failed);
+        else begin
+          q = writing_queue(hit);
+          fail_write(q, failed);
+        end
+        if (failed) begin
+          hit.push_back(q);
+          last = cycle;
+          fork
+            automatic int target = q;
+            follow_up(target);
+          join_none
+        end
+      end
+      if (last >= 0) begin
+        longint seen;
+        wait_dram_lost($sformatf("write errors of queues %p", hit), last, seen);
+      end
+    endtask
+
+    // a header of A fails twice, its read once more held, while B and then A
+    // lose a write
+    task automatic reread_after_abandon();
+      int a = reading_queue('{});
+      int b;
+      int block;
+      int index;
+      longint start;
+      longint last = -1;
+      longint seen;
+      bit failed;
+      fail_header_of(a, 2, block);
+      if (block < 0) begin
+        clear_header_failure();
+        return;
+      end
+      start = cycle;
+      while (!env.dram.block_of[block].header_reread && !env.dram.block_of[block].abandoned &&
+             cycle - start < HEADER_WAIT)
+        @(negedge env.ctl.clk);
+      index = reread_index(block);
+      if (index < 0) begin
+        $display("cycle %0d: churn: block %0d of queue %0d not read once more", cycle, block, a);
+        clear_header_failure();
+        return;
+      end
+      env.dram.r_queue[index].ready_at = cycle + REREAD_HOLD_CAP;
+      b = writing_queue('{a});
+      fail_write(b, failed);
+      if (failed) last = cycle;
+      if ($urandom_range(1)) env.wait_cycles($urandom_range(300, 1));
+      fail_write(a, failed);
+      if (failed) last = cycle;
+      if (last >= 0) wait_dram_lost($sformatf("write errors of queues %0d and %0d", b, a), last,
+                                    seen);
+      index = reread_index(block);
+      if (index >= 0) begin
+        int hold = $urandom_range(450, 60);
+        env.dram.r_queue[index].ready_at = cycle + hold;
+        fault_two_reached++;
+        $display("cycle %0d: churn: read once more of block %0d of queue %0d returns in %0d cycles, segment abandoned %0s",
+                 cycle, block, a, hold, env.dram.block_of[block].abandoned ? "already" : "not yet");
+      end
+      start = cycle;
+      while (reread_index(block) >= 0 && cycle - start < REREAD_HOLD_CAP) @(negedge env.ctl.clk);
+      clear_header_failure();
+      if (last < 0 && env.dram.block_of[block].abandoned)
+        wait_dram_lost($sformatf("header of queue %0d failed twice", a), cycle, seen);
+    endtask
+
+    // a header fails once (read once more) or twice, with or without a write
+    // error of another queue
+    task automatic header_error(int times);
+      int a = reading_queue('{});
+      int block;
+      longint start;
+      longint seen;
+      bit failed = 0;
+      fail_header_of(a, times, block);
+      if (block >= 0 && $urandom_range(1)) begin
+        env.wait_cycles($urandom_range(900, 100));
+        fail_write(writing_queue('{a}), failed);
+      end
+      start = cycle;
+      while (block >= 0 && env.dram.fail_header > 0 && cycle - start < HEADER_WAIT)
+        @(negedge env.ctl.clk);
+      start = cycle;
+      while (block >= 0 && reread_index(block) >= 0 && cycle - start < HEADER_WAIT)
+        @(negedge env.ctl.clk);
+      clear_header_failure();
+      env.wait_cycles(1500);
+      if (failed || (block >= 0 && env.dram.block_of.exists(block) &&
+                     env.dram.block_of[block].abandoned))
+        wait_dram_lost($sformatf("header of queue %0d failing %0d times", a, times), start, seen);
+    endtask
+
+    task automatic data_error();
+      longint start = cycle;
+      bit failed;
+      longint seen;
+      env.dram.fail_data_beats = $urandom_range(3, 1);
+      if ($urandom_range(1)) begin
+        fail_write(writing_queue('{}), failed);
+        if (failed) wait_dram_lost("write error beside failed data beats", cycle, seen);
+      end
+      while (env.dram.fail_data_beats > 0 && cycle - start < HEADER_WAIT) @(negedge env.ctl.clk);
+      env.dram.fail_data_beats = 0;
+    endtask
+
+    task automatic churn_errors(longint stop);
+      while (churning && cycle < stop) begin
+        int kind = $urandom_range(99);
+        env.wait_cycles($urandom_range(EPISODE_GAP_MAX, EPISODE_GAP_MIN));
+        while (!storm && churning && cycle < stop) @(negedge env.ctl.clk);
+        if (!churning || cycle >= stop) break;
+        clear_irq();
+        kind = kind < 55 ? 0 : kind < 75 ? 1 : kind < 83 ? 2 : kind < 91 ? 3 : 4;
+        episodes[kind]++;
+        $display("cycle %0d: churn: episode of kind %0d", cycle, kind);
+        case (kind)
+          0: write_error_burst();
+          1: reread_after_abandon();
+          2: header_error(1);
+          3: header_error(2);
+          default: data_error();
+        endcase
+        env.wait_cycles(2000);
+      end
+      clear_irq();
+      injector_done = 1;
+    endtask
+
+    // the latest blocks of a queue, for a queue that did not drain
+    function void show_blocks(int q);
+      longint started[$];
+      int list[$];
+      foreach (env.dram.block_of[b])
+      if (env.dram.block_of[b].decoded && env.dram.block_of[b].qid == q) begin
+        list.push_back(b);
+        started.push_back(env.dram.block_of[b].started);
+      end
+      started.sort();
+      foreach (list[i]) begin
+        int b = list[i];
+        if (started.size() > 8 && env.dram.block_of[b].started < started[started.size()-8]) continue;
+        $display("churn: queue %0d block %0d, first burst at cycle %0d, %0d cells, %s", q, b,
+                 env.dram.block_of[b].started, env.dram.block_of[b].count,
+                 env.dram.block_of[b].abandoned ? "abandoned" :
+                 env.dram.block_of[b].landed_parts == 4'hF ? "read back" :
+                 $sformatf("bursts %b landed", env.dram.block_of[b].landed_parts));
+      end
+    endfunction
+
+    // every queue of the set NORMAL with nothing in DRAM
+    task automatic drain_within(longint budget, string where);
+      longint start = cycle;
+      bit drained = 0;
+      while (!drained && cycle - start < budget) begin
+        drained = 1;
+        foreach (churn_queues[i]) begin
+          int state;
+          int in_dram;
+          locked_state(churn_queues[i], state, in_dram);
+          if (state != 0 || in_dram != 0) drained = 0;
+        end
+        if (!drained) env.wait_cycles(1000);
+      end
+      $display("cycle %0d: churn: %s: %s %0d cycles after the traffic stopped, budget %0d", cycle,
+               where, drained ? "every queue drained" : "not drained", cycle - start, budget);
+      if (drained) return;
+      foreach (churn_queues[i]) begin
+        int q = churn_queues[i];
+        int state;
+        int in_dram;
+        locked_state(q, state, in_dram);
+        tb_check(state == 0 && in_dram == 0, $sformatf(
+                 "%s: queue %0d in state %0d with %0d cells in DRAM %0d cycles after the traffic stopped (budget %0d); last refill read of it by cycle %0d, last abandon at cycle %0d",
+                 where, q, state, in_dram, cycle - start, budget, last_read_at[q],
+                 env.dram.abandoned_at[q]));
+        if (state != 0 || in_dram != 0) show_blocks(q);
+      end
+    endtask
+
+    // a written block that no error reached is read back
+    function void check_blocks_read();
+      int unread = 0;
+      foreach (env.dram.block_of[b]) begin
+        if (!env.dram.block_of[b].decoded || env.dram.block_of[b].qid < 0 ||
+            env.dram.block_of[b].guessed || env.dram.block_of[b].abandoned ||
+            env.dram.block_of[b].failed ||
+            env.dram.block_of[b].late == sht_dram_model::LATE_UNDECIDED)
+          continue;
+        if (env.dram.block_of[b].landed_parts == 4'hF) continue;
+        unread++;
+        tb_error($sformatf(
+                 "block %0d of queue %0d, first burst at cycle %0d, was never read back and no error reached its segment (last abandon of the queue at cycle %0d)",
+                 b, env.dram.block_of[b].qid, env.dram.block_of[b].started,
+                 env.dram.abandoned_at[env.dram.block_of[b].qid]));
+      end
+      check_count++;
+      $display("churn: %0d written blocks of live segments never read back", unread);
+    endfunction
+
+    virtual task body();
+      longint stop;
+      setup_churn();
+      churning = 1;
+      stop = cycle + traffic_cycles;
+      foreach (churn_queues[i]) begin
+        automatic int q = churn_queues[i];
+        fork
+          churn_queue(q);
+        join_none
+      end
+      fork
+        watch_queues();
+        churn_errors(stop);
+      join_none
+      // the last checkpoint is the drain at the end of the traffic
+      churn_phases(stop);
+      while (!injector_done) @(negedge env.ctl.clk);
+
+      read_error_counters();
+      tb_check(bresp_read == env.dram.write_errors, $sformatf(
+               "BRESP_ERR_CNT counted %0d, %0d write responses failed", bresp_read,
+               env.dram.write_errors));
+      tb_check(rresp_read <= env.dram.read_error_bursts &&
+                   rresp_read >= env.dram.read_error_bursts - env.dram.read_error_bursts_abandoned,
+               $sformatf(
+               "RRESP_ERR_CNT counted %0d, %0d read bursts failed, %0d of them after their segment was abandoned",
+               rresp_read, env.dram.read_error_bursts, env.dram.read_error_bursts_abandoned));
+      clear_irq();
+      finish_migration();
+      check_blocks_read();
+      check_queue_stats("end of test", churn_queues);
+      expect_spill("end of test");
+      tb_check(env.dram.abandoned_segments > 0, "no segment was abandoned");
+      $display("churn: episodes %p (write bursts, reread after abandon, header once, header twice, data beats), %0d reads once more returned after the abandon, %0d abandons waited for",
+               episodes, fault_two_reached, abandons_waited);
+      $display("churn: %0d segments abandoned, %0d write responses failed, %0d headers failed, %0d read bursts failed, DRAM_LOST_BLOCKS %0d, %0d packets lost",
+               env.dram.abandoned_segments, env.dram.write_errors, env.dram.header_errors,
+               env.dram.read_error_bursts, lost_blocks_read, sht_model_stat(STAT_LOST));
+      mcast_summary();
+    endtask
+  endclass
+
   function automatic sht_test create_mcast_test(string name, sht_env env);
     test_mcast_basic mcast_basic;
     test_mcast_partial_drop mcast_partial_drop;
@@ -962,6 +1608,7 @@ package sht_tb_mcast_pkg;
     test_mcast_rate mcast_rate;
     test_mcast_group_commit mcast_group_commit;
     test_random_mix random_mix;
+    test_abandon_churn abandon_churn;
     case (name)
       "mcast_basic": begin
         mcast_basic = new(name, env);
@@ -990,6 +1637,10 @@ package sht_tb_mcast_pkg;
       "mcast_rate": begin
         mcast_rate = new(name, env);
         return mcast_rate;
+      end
+      "abandon_churn": begin
+        abandon_churn = new(name, env);
+        return abandon_churn;
       end
       default: return null;
     endcase

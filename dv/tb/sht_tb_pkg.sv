@@ -1326,6 +1326,10 @@ package sht_tb_pkg;
 
     int latency = 288;
     int latency_jitter = 0;
+    // write responses offered write_latency to write_latency + write_jitter
+    // cycles after the last data beat; -1 takes the read latency
+    int write_latency = -1;
+    int write_jitter = 0;
     real bytes_per_cycle = 44.5;
     real budget;
     int ready_percent = 75;
@@ -1351,6 +1355,9 @@ package sht_tb_pkg;
     int fail_next_reads;
     int fail_header;
     int fail_header_block = -1;
+    // with fail_header, the first failing read is a first read of a header
+    // of this queue, -1 for any queue
+    int fail_header_queue = -1;
     // a failed header also fails beat 1 of its burst, and the read once more
     // fails beat 2 but not its header
     int fail_header_data;
@@ -1552,6 +1559,8 @@ package sht_tb_pkg;
     int cells_spilled;
     int write_errors;
     int read_error_bursts;
+    // failing bursts that completed after their block's segment was abandoned
+    int read_error_bursts_abandoned;
     int header_errors;
     int ring_write_errors;
     int ring_read_errors;
@@ -2699,7 +2708,8 @@ package sht_tb_pkg;
       w_beat++;
       if (vif.wlast !== (w_beat == w.beats)) tb_error("DRAM write burst with WLAST misplaced");
       if (w_beat == w.beats) begin
-        w.ready_at = cycle + random_latency();
+        w.ready_at = cycle + (write_latency < 0 ? random_latency() :
+                              write_latency + (write_jitter > 0 ? $urandom_range(write_jitter) : 0));
         b_queue.push_back(w);
         void'(aw_queue.pop_front());
         w_beat = 0;
@@ -2856,7 +2866,9 @@ package sht_tb_pkg;
           end
           if (r.part == 0 && !r.reread) block_of[r.block].header_tag = id;
           if (fail_header > 0 && r.part == 0 && (fail_header_block < 0 ||
-                                                 fail_header_block == r.block)) begin
+                                                 fail_header_block == r.block) &&
+              (fail_header_block >= 0 || fail_header_queue < 0 ||
+               (k.qid == fail_header_queue && !r.reread))) begin
             fail_header--;
             fail_header_block = r.block;
             r.error_beat = 0;
@@ -2915,6 +2927,9 @@ package sht_tb_pkg;
         if (i != r_current && r_queue[i].issued < r.issued && r_queue[i].id != r.id)
           out_of_order_reads++;
         if (r.beat_failed != 0) read_error_bursts++;
+        if (r.beat_failed != 0 && r.id < 64 && r.block >= 0 && block_of.exists(r.block) &&
+            block_of[r.block].abandoned)
+          read_error_bursts_abandoned++;
         r_queue.delete(r_current);
         r_locked   = -1;
         r_previous = -1;

@@ -1355,7 +1355,8 @@ package sht_tb_pkg;
     int fail_next_reads;
     int fail_header;
     int fail_header_block = -1;
-    // fail_header picks only blocks of this queue when it is not negative
+    // when not negative, fail_header starts only on a first read of a header
+    // of this queue
     int fail_header_queue = -1;
     // with hold_reread, the next read once more of a failed header keeps its
     // data until release_reread gives it a time
@@ -1564,6 +1565,8 @@ package sht_tb_pkg;
     int cells_spilled;
     int write_errors;
     int read_error_bursts;
+    // failing bursts that completed after their block's segment was abandoned
+    int read_error_bursts_abandoned;
     int header_errors;
     int ring_write_errors;
     int ring_read_errors;
@@ -2891,7 +2894,8 @@ package sht_tb_pkg;
           end
           if (fail_header > 0 && r.part == 0 && (fail_header_block < 0 ||
                                                  fail_header_block == r.block) &&
-              (fail_header_queue < 0 || k.qid == fail_header_queue)) begin
+              (fail_header_queue < 0 || (k.qid == fail_header_queue &&
+                                          (fail_header_block >= 0 || !r.reread)))) begin
             fail_header--;
             fail_header_block = r.block;
             r.error_beat = 0;
@@ -2950,6 +2954,9 @@ package sht_tb_pkg;
         if (i != r_current && r_queue[i].issued < r.issued && r_queue[i].id != r.id)
           out_of_order_reads++;
         if (r.beat_failed != 0) read_error_bursts++;
+        if (r.beat_failed != 0 && r.id < 64 && r.block >= 0 && block_of.exists(r.block) &&
+            block_of[r.block].abandoned)
+          read_error_bursts_abandoned++;
         r_queue.delete(r_current);
         r_locked   = -1;
         r_previous = -1;

@@ -1621,6 +1621,45 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        in every migration test. Counters are compared only at the end, because
        the model learns of a launch from its first egress beat and launched
        beats wait behind ``i_eg_tready``
+   * - header_reread_abandoned
+     - a header read of a segment that is already abandoned fails again.
+       Queues 256 (A) and 257 (B) of port 4 are lossy with spill enabled,
+       ``SPILL_TH`` 320, ``SPILL_EXIT`` 100, ``REFILL_TARGET`` 300 and
+       ``DRAM_WEIGHT`` 4, ``REFILL_POOL_SIZE`` 2,000 and ``POOL_SIZE[0]``
+       40,000 with the other pools 0, and write responses come 5 to 15 cycles
+       after the last data beat. In each of 6 rounds a header of A fails on
+       its first read and the slave holds the read once more; a write of B and
+       then one of A fail, A gets a stream of short packets so that it spills
+       again at once, and the held read returns with its header failing again
+       60 to 450 cycles after ``IRQ_STATUS.DRAM_LOST`` is first set. Software
+       clears ``IRQ_STATUS.DRAM_LOST`` at every setting and the test allows
+       two settings per abandon (see the README's known issues), so a third
+       abandon fails the round. Every packet of A and B that arrived after its
+       queue's failing response must leave, ``STATS_DROPS`` must count exactly
+       the packets that did not, the slave must see exactly two abandons and a
+       block of A's next segment read back, and each round must drain within
+       100,000 cycles with blocks and copies conserved
+   * - abandon_churn
+     - random abandons while other abandons are handled. Eight lossy queues of
+       ports 3 to 5 with spill enabled, ``SPILL_TH`` 200 to 400, ``SPILL_EXIT``
+       80 to 120 and ``REFILL_TARGET`` 20 to 60 below the threshold, spill,
+       close and spill again in storms of 20,000 to 40,000 cycles at 1.2 to 1.8
+       times their port's rate, with 9,216-byte, middle and short packets and
+       a few multicast copies to one spilling and one on-chip queue, followed
+       by calm traffic and a pause. The DRAM answers reads in 600 to 1,200
+       cycles out of order and write responses 5 to 15 cycles after the last
+       beat. During storms, every 2,500 to 6,000 cycles, two or three writes of
+       different queues fail (the next queue's soon after or up to 300 cycles
+       later, each followed by a few short packets so it spills again), or
+       the header_reread_abandoned sequence runs, or a header fails once or
+       twice, or data beats fail. ``IRQ_STATUS.DRAM_LOST`` must be seen within
+       20,000 cycles of each abandoning failure. After each pause every queue
+       must be ``NORMAL`` with ``QSTAT_DRAM`` 0 within 50,000 cycles plus twice
+       the largest port backlog at line rate, and at the end
+       ``BRESP_ERR_CNT``, ``RRESP_ERR_CNT``, drops and packets per queue, the
+       counters and conservation are checked, and every written block that no
+       error reached must have been read back (``+CYCLES=N`` sets the 500,000
+       cycles of traffic)
    * - line_rate_64_spill, line_rate_65_spill, line_rate_66_spill
      - the load of line_rate_64, 65 or 66 on ports 0 to 4 with limits of 8,000
        cells, and packets of the same size at 30 Gb/s (``+LOSSY_GBPS=N``) to

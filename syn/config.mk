@@ -64,10 +64,15 @@ ifdef HOLD_SLACK_MARGIN_$(UNIT)
 export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN_$(UNIT))
 endif
 CORE_UTILIZATION_refill = 35
-# The write data and enables of refill's rest RAM come from registers beside its register-file
-# macros, and they ended at up to -6.0 ps of hold at BC after routing with a 20 ps margin, so hold
-# is repaired with a wider margin here.
-HOLD_SLACK_MARGIN_refill = 40
+# The write data of refill's rest RAM comes from a register beside its register-file macro, and
+# one bit ended at -0.5 ps of hold at BC after routing, so hold is repaired with a margin here.
+HOLD_SLACK_MARGIN_refill = 20
+# Refill's 2,048 work and pending outputs used up the hold repair's buffers, which then left the
+# rest RAM's macro inputs short, so its repair leaves port hold to the corner report.
+PRE_CTS_TCL_refill = $(abspath syn/port_hold.tcl)
+ifdef PRE_CTS_TCL_$(UNIT)
+export PRE_CTS_TCL = $(PRE_CTS_TCL_$(UNIT))
+endif
 # The queue manager at 65,536 descriptors holds 1,207 register-file macros in 44 columns, in a
 # core about a millimetre wide. At 55% the columns would leave channels of 6.6 um, too narrow for
 # their pin escapes.

@@ -4,6 +4,10 @@ load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+# port hold is timed here even where the repair was told to leave it
+unset_path_exceptions -hold -from [delete_from_list [all_inputs] [get_ports i_clk]]
+unset_path_exceptions -hold -to [all_outputs]
+
 # earliest and latest arrival of core_clk at the registers of one corner
 proc tree_span {corner} {
   sta::redirect_string_begin

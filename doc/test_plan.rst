@@ -1633,8 +1633,8 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        again at once, and the held read returns with its header failing again
        60 to 450 cycles after ``IRQ_STATUS.DRAM_LOST`` is first set. Software
        clears ``IRQ_STATUS.DRAM_LOST`` at every setting and the test allows
-       two settings per abandon (see the README's known issues), so a third
-       abandon fails the round. Every packet of A and B that arrived after its
+       two settings per abandon (see the README's known issues), so any
+       abandon beyond the two fails the round. Every packet of A and B that arrived after its
        queue's failing response must leave, ``STATS_DROPS`` must count exactly
        the packets that did not, the slave must see exactly two abandons and a
        block of A's next segment read back, and each round must drain within

@@ -1270,6 +1270,357 @@ package sht_tb_mig_pkg;
     endtask
   endclass
 
+  // Failing spill write responses on queues of port 4 close together, so
+  // that a queue's abandon waits behind others while the queue restarts.
+  // Each event fails the next write response of one candidate and then of
+  // each blocker. A later abandon of a candidate would hide the blocks that
+  // its restart lost, so the candidates take the events in turn, and only
+  // the blockers and the present and next candidate get traffic. +B_FIRST
+  // also fails a header of the first blocker twice, with its second read in
+  // flight across the write errors.
+  class test_spill_restart_abandon extends sht_mig_test;
+    localparam int ROUND_CYCLES = 2000;
+    localparam int PACKETS_PER_ROUND = 8;
+    localparam int DRAIN_BUDGET = 150_000;
+    localparam int DRAIN_POLL = 1000;
+    localparam int EVENT_WAIT = 20_000;
+    localparam int LOST_WAIT = 10_000;
+    localparam int WARM_WAIT = 30_000;
+    // the queues still spill this long before the traffic ends
+    localparam int EVENT_ROOM = 8000;
+    int candidates[$];
+    int blockers[$];
+    int queues[$];
+    int rounds = 30;
+    int events = 8;
+    int spacing = 4000;
+    bit b_first;
+    int phase;
+    longint traffic_start;
+    int event_failures[$];
+
+    function new(string test_name, sht_env environment);
+      int candidate_count = 8;
+      int blocker_count = 2;
+      super.new(test_name, environment);
+      timeout = 1_000_000;
+      void'($value$plusargs("CANDIDATES=%d", candidate_count));
+      void'($value$plusargs("BLOCKERS=%d", blocker_count));
+      void'($value$plusargs("ROUNDS=%d", rounds));
+      void'($value$plusargs("EVENTS=%d", events));
+      void'($value$plusargs("SPACING=%d", spacing));
+      b_first = $test$plusargs("B_FIRST");
+      if (candidate_count < 1) candidate_count = 1;
+      if (candidate_count > 60) candidate_count = 60;
+      if (blocker_count < 1) blocker_count = 1;
+      if (blocker_count > 3) blocker_count = 3;
+      for (int i = 0; i < candidate_count + blocker_count; i++) begin
+        if (i < candidate_count) candidates.push_back(4 * 64 + i);
+        else blockers.push_back(4 * 64 + i);
+        queues.push_back(4 * 64 + i);
+      end
+    endfunction
+
+    task automatic configure();
+      env.firmware.standard_setup(30000);
+      for (int p = 1; p < 4; p++) env.firmware.set_pool(p, 0);
+      env.firmware.set_refill_pool(2000);
+      env.firmware.set_dram(DRAM_BASE, DRAM_REGION_BLOCKS);
+      env.firmware.set_spill_global(1'b1);
+      foreach (queues[i]) env.firmware.set_spill(queues[i], 1'b1, 320, 100, 300, 4);
+      env.dram.expect_idle = 0;
+      env.dram.errors_expected = 1;
+      env.dram.latency = 600;
+      env.dram.latency_jitter = 600;
+      env.dram.write_latency = 5;
+      env.dram.write_latency_jitter = 10;
+      env.firmware.commit();
+      env.dram.set_region(DRAM_BASE, DRAM_REGION_BLOCKS);
+      env.counters.migration = 1;
+      spill_queues = queues;
+      errors_injected = 1;
+    endtask
+
+    function void active_queues(ref int active[$]);
+      active = blockers;
+      active.push_back(candidates[phase%candidates.size()]);
+      if (candidates.size() > 1) active.push_back(candidates[(phase+1)%candidates.size()]);
+    endfunction
+
+    // each round, jumbo and short packets to every active queue, in random
+    // order and back to back
+    task automatic send_rounds();
+      for (int r = 0; r < rounds; r++) begin
+        sht_packet round[$];
+        int active[$];
+        int each;
+        env.wait_until(traffic_start + longint'(r) * ROUND_CYCLES);
+        active_queues(active);
+        each = (PACKETS_PER_ROUND + active.size() - 1) / active.size();
+        foreach (active[i])
+        for (int j = 0; j < each; j++) begin
+          round.push_back(packet_to(active[i], 9216, 9216));
+          round.push_back(packet_to(active[i], 64, 256));
+        end
+        round.shuffle();
+        foreach (round[i]) env.send(round[i]);
+      end
+    endtask
+
+    task automatic wait_refilled(int wanted[$], string where);
+      longint start = cycle;
+      int reads[$];
+      bit all_read = 0;
+      foreach (wanted[i]) reads.push_back(env.dram.refill_reads_of[wanted[i]]);
+      while (!all_read && cycle - start < WARM_WAIT) begin
+        env.wait_cycles(100);
+        all_read = 1;
+        foreach (wanted[i]) if (env.dram.refill_reads_of[wanted[i]] == reads[i]) all_read = 0;
+      end
+      tb_check(all_read, $sformatf(
+               "%s: not every queue refilled from DRAM within %0d cycles", where, WARM_WAIT));
+    endtask
+
+    // one failing write response of each queue of the chain, each the next
+    // aimable response after the one before
+    task automatic fail_writes(int index, int chain[$]);
+      int first = env.dram.window_cycle.size();
+      int abandoned = env.dram.abandoned_segments;
+      longint armed = cycle;
+      longint failed;
+      bit [31:0] value;
+      string line;
+      if (b_first) begin
+        env.dram.fail_header_queue = chain[1];
+        env.dram.fail_header_block = -1;
+        env.dram.fail_header = 2;
+        while (env.dram.fail_header > 0 && cycle - armed < EVENT_WAIT) @(negedge env.ctl.clk);
+        tb_check(env.dram.fail_header == 0, $sformatf(
+                 "event %0d: no header of queue %0d read and read once more within %0d cycles",
+                 index,
+                 chain[1],
+                 EVENT_WAIT
+                 ));
+        env.dram.fail_header = 0;
+        env.dram.fail_header_queue = -1;
+        $display("event %0d: header of block %0d of queue %0d failed, read once more at cycle %0d",
+                 index, env.dram.fail_header_block, chain[1], cycle);
+      end
+      armed = cycle;
+      env.dram.fail_queue_next = chain[1:$];
+      env.dram.fail_queue = chain[0];
+      env.dram.fail_queue_writes = 1;
+      while (env.dram.window_cycle.size() < first + chain.size() && cycle - armed < EVENT_WAIT)
+        @(negedge env.ctl.clk);
+      env.dram.fail_queue_writes = 0;
+      env.dram.fail_queue_next.delete();
+      env.dram.fail_queue = -1;
+      if (env.dram.window_cycle.size() < first + chain.size()) begin
+        tb_error($sformatf(
+                 "event %0d: %0d of %0d failing write responses given within %0d cycles",
+                 index,
+                 env.dram.window_cycle.size() - first,
+                 chain.size(),
+                 EVENT_WAIT
+                 ));
+        return;
+      end
+      failed = env.dram.window_cycle[first];
+      event_failures.push_back(int'(failed));
+      line = $sformatf("event %0d: write responses failed at cycle", index);
+      for (int i = first; i < env.dram.window_cycle.size(); i++)
+        line = {
+          line,
+          $sformatf(
+              " %0d (queue %0d)",
+              env.dram.window_cycle[i],
+              env.dram.writer_of(
+                  env.dram.window_block[i]
+              )
+          )
+        };
+      $display("%s", line);
+
+      do begin
+        env.apb.read(REG_IRQ_STATUS, value);
+      end while (!value[IRQ_DRAM_LOST] && cycle - failed < LOST_WAIT);
+      tb_check(value[IRQ_DRAM_LOST], $sformatf(
+               "event %0d: IRQ_STATUS.DRAM_LOST not set %0d cycles after the failing response",
+               index,
+               cycle - failed
+               ));
+      env.apb.write(REG_IRQ_STATUS,
+                    32'(1 << IRQ_DRAM_LOST) | 32'(1 << IRQ_BRESP_ERR) | 32'(1 << IRQ_RRESP_ERR));
+      if ($test$plusargs("EVENT_TRACE")) trace_event(index, cycle + 5000);
+      else env.wait_cycles(2000);
+      tb_check(
+          env.dram.abandoned_segments - abandoned >= chain.size() &&
+                   env.dram.abandoned_segments - abandoned <= chain.size() + b_first,
+          $sformatf(
+          "event %0d: %0d segments abandoned after %0d failing write responses%s",
+          index,
+          env.dram.abandoned_segments - abandoned,
+          chain.size(),
+          b_first ? " and a header that failed twice" : ""
+          ));
+    endtask
+
+    // +EVENT_TRACE: DRAM_LOST rises and the queues' state changes after an
+    // event, polled over APB, which moves the decision slots
+    task automatic trace_event(int index, longint stop);
+      int last_state[$];
+      bit [31:0] value;
+      foreach (queues[i]) last_state.push_back(-1);
+      while (cycle < stop) begin
+        env.apb.read(REG_IRQ_STATUS, value);
+        if (value[IRQ_DRAM_LOST]) begin
+          $display("event %0d trace: DRAM_LOST by cycle %0d", index, cycle);
+          env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DRAM_LOST));
+        end
+        foreach (queues[i]) begin
+          int state;
+          int in_dram;
+          read_state(queues[i], state, in_dram);
+          if (state != last_state[i])
+            $display(
+                "event %0d trace: queue %0d in state %0d by cycle %0d, %0d cells in DRAM",
+                index,
+                queues[i],
+                state,
+                cycle,
+                in_dram
+            );
+          last_state[i] = state;
+        end
+      end
+    endtask
+
+    task automatic run_events();
+      int active[$];
+      longint next_event;
+      active_queues(active);
+      wait_refilled(active, "before the first event");
+      $display("cycle %0d: every queue has been refilled from DRAM", cycle);
+      next_event = cycle;
+      for (int i = 0; i < events; i++) begin
+        int chain[$];
+        if (next_event + EVENT_ROOM > traffic_start + longint'(rounds) * ROUND_CYCLES) begin
+          tb_error($sformatf(
+                   "event %0d of %0d does not fit: it would be armed at cycle %0d, less than %0d cycles before the traffic ends",
+                   i,
+                   events,
+                   next_event,
+                   EVENT_ROOM
+                   ));
+          break;
+        end
+        env.wait_until(next_event);
+        if (candidates.size() > 1 && i > 0) begin
+          chain = {candidates[i%candidates.size()]};
+          wait_refilled(chain, $sformatf("before event %0d", i));
+        end
+        chain = {candidates[i%candidates.size()]};
+        foreach (blockers[j]) chain.push_back(blockers[j]);
+        fail_writes(i, chain);
+        phase = i + 1;
+        next_event = (event_failures.size() > 0 ? event_failures[$] : cycle) + spacing;
+      end
+    endtask
+
+    // every queue NORMAL with nothing in DRAM within the budget
+    task automatic wait_drained(longint traffic_end);
+      int reads_seen[$];
+      longint read_at[$];
+      bit all_drained = 0;
+      foreach (queues[i]) begin
+        reads_seen.push_back(env.dram.refill_reads_of[queues[i]]);
+        read_at.push_back(-1);
+      end
+      while (!all_drained && cycle - traffic_end < DRAIN_BUDGET) begin
+        env.wait_cycles(DRAIN_POLL);
+        all_drained = 1;
+        foreach (queues[i]) begin
+          int state;
+          int in_dram;
+          if (env.dram.refill_reads_of[queues[i]] != reads_seen[i]) begin
+            reads_seen[i] = env.dram.refill_reads_of[queues[i]];
+            read_at[i] = cycle;
+          end
+          read_state(queues[i], state, in_dram);
+          if (state != 0 || in_dram != 0) all_drained = 0;
+        end
+      end
+      foreach (queues[i]) begin
+        int state;
+        int in_dram;
+        read_state(queues[i], state, in_dram);
+        tb_check(state == 0 && in_dram == 0, $sformatf(
+                 "queue %0d in state %0d with QSTAT_DRAM %0d at cycle %0d, %0d cycles after the traffic ended at cycle %0d, NORMAL with 0 expected; its last refill read was presented %s",
+                 queues[i],
+                 state,
+                 in_dram,
+                 cycle,
+                 cycle - traffic_end,
+                 traffic_end,
+                 read_at[i] < 0 ? "before the traffic ended" : $sformatf(
+                     "by cycle %0d", read_at[i]
+                 )
+                 ));
+      end
+      $display("drain: every queue NORMAL and empty by cycle %0d: %0b", cycle, all_drained);
+    endtask
+
+    // a written block of a segment that was not abandoned is read back
+    function void check_blocks_read();
+      int unread = 0;
+      foreach (env.dram.block_of[b]) begin
+        int q = env.dram.block_of[b].qid;
+        if (!env.dram.block_of[b].decoded || env.dram.block_of[b].abandoned ||
+            env.dram.block_of[b].late == sht_dram_model::LATE_UNDECIDED || q < 0)
+          continue;
+        check_count++;
+        if (env.dram.block_of[b].landed_parts == 4'hF) continue;
+        unread++;
+        if (unread <= 8)
+          tb_error($sformatf(
+                   "block %0d of queue %0d, written from cycle %0d and not of an abandoned segment, has bursts %04b of 4 read back",
+                   b,
+                   q,
+                   env.dram.block_of[b].accepted,
+                   env.dram.block_of[b].landed_parts
+                   ));
+      end
+      if (unread > 8)
+        tb_error($sformatf("%0d blocks of segments that were not abandoned never read back", unread
+                 ));
+    endfunction
+
+    virtual task body();
+      longint traffic_end;
+      bit [31:0] value;
+      configure();
+      traffic_start = cycle + 16;
+      fork
+        send_rounds();
+        run_events();
+      join
+      while (env.ingress.pending() > 0) @(negedge env.ctl.clk);
+      traffic_end = cycle;
+      $display("cycle %0d: traffic ended, %0d events, %0d segments abandoned", traffic_end,
+               event_failures.size(), env.dram.abandoned_segments);
+
+      wait_drained(traffic_end);
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+      check_blocks_read();
+      env.apb.read(REG_BRESP_ERR_CNT, value);
+      tb_check(value == env.dram.write_errors, $sformatf(
+               "BRESP_ERR_CNT %0d after %0d failing write responses", value, env.dram.write_errors
+               ));
+      finish_migration();
+      expect_spill("restart after abandon");
+    endtask
+  endclass
+
   function automatic sht_test create_migration_test(string name, sht_env env);
     test_spill_refill_mixed spill_refill_mixed;
     test_spill_bandwidth spill_bandwidth;
@@ -1291,6 +1642,7 @@ package sht_tb_mig_pkg;
     test_reset_mid_spill reset_mid_spill;
     test_reset_pulse_spill reset_pulse_spill;
     test_incast_then_steady incast_then_steady;
+    test_spill_restart_abandon spill_restart_abandon;
     case (name)
       "spill_refill_mixed": begin
         spill_refill_mixed = new(name, env);
@@ -1379,6 +1731,10 @@ package sht_tb_mig_pkg;
       "incast_then_steady": begin
         incast_then_steady = new(name, env);
         return incast_then_steady;
+      end
+      "spill_restart_abandon": begin
+        spill_restart_abandon = new(name, env);
+        return spill_restart_abandon;
       end
       default: return null;
     endcase

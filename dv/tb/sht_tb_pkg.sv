@@ -1326,6 +1326,10 @@ package sht_tb_pkg;
 
     int latency = 288;
     int latency_jitter = 0;
+    // write responses after their own latency from the last data beat, or
+    // after the read latency while write_latency is negative
+    int write_latency = -1;
+    int write_latency_jitter = 0;
     real bytes_per_cycle = 44.5;
     real budget;
     int ready_percent = 75;
@@ -1351,6 +1355,8 @@ package sht_tb_pkg;
     int fail_next_reads;
     int fail_header;
     int fail_header_block = -1;
+    // fail_header picks only blocks of this queue when it is not negative
+    int fail_header_queue = -1;
     // a failed header also fails beat 1 of its burst, and the read once more
     // fails beat 2 but not its header
     int fail_header_data;
@@ -1363,6 +1369,9 @@ package sht_tb_pkg;
     // refill reads of that queue in flight and waiting at each
     int fail_queue = -1;
     int fail_queue_writes;
+    // queues whose next aimable write response fails in turn once
+    // fail_queue_writes is used up
+    int fail_queue_next[$];
     bit fail_on_waiting_read;
     int waiting_hold;
     bit fail_on_held_write;
@@ -1747,6 +1756,10 @@ package sht_tb_pkg;
       if (fail_queue_writes <= 0 || fail_on_waiting_read || !aimable(b_queue[b_current])) return;
       b_queue[b_current].resp = 2'b10;
       fail_queue_writes--;
+      if (fail_queue_writes == 0 && fail_queue_next.size() > 0) begin
+        fail_queue = fail_queue_next.pop_front();
+        fail_queue_writes = 1;
+      end
     endfunction
 
     // With fail_on_waiting_read, ARREADY is held low while a refill read of
@@ -1823,6 +1836,11 @@ package sht_tb_pkg;
 
     function int random_latency();
       return latency + (latency_jitter > 0 ? $urandom_range(latency_jitter) : 0);
+    endfunction
+
+    function int random_write_latency();
+      if (write_latency < 0) return random_latency();
+      return write_latency + (write_latency_jitter > 0 ? $urandom_range(write_latency_jitter) : 0);
     endfunction
 
     // block index and burst within it, or -1 outside the data blocks
@@ -2699,7 +2717,7 @@ package sht_tb_pkg;
       w_beat++;
       if (vif.wlast !== (w_beat == w.beats)) tb_error("DRAM write burst with WLAST misplaced");
       if (w_beat == w.beats) begin
-        w.ready_at = cycle + random_latency();
+        w.ready_at = cycle + random_write_latency();
         b_queue.push_back(w);
         void'(aw_queue.pop_front());
         w_beat = 0;
@@ -2856,7 +2874,8 @@ package sht_tb_pkg;
           end
           if (r.part == 0 && !r.reread) block_of[r.block].header_tag = id;
           if (fail_header > 0 && r.part == 0 && (fail_header_block < 0 ||
-                                                 fail_header_block == r.block)) begin
+                                                 fail_header_block == r.block) &&
+              (fail_header_queue < 0 || k.qid == fail_header_queue)) begin
             fail_header--;
             fail_header_block = r.block;
             r.error_beat = 0;

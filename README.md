@@ -250,7 +250,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | `make pnr` fails | units are laid out one at a time, and ten pass every check. `sched` at its full 1,024 queues routes with no DRC violation, is proved equal and meets hold, but misses WC setup by 124.1 ps on the cap limits that the class shapers form from their configuration inputs (`u_class.g_class_shaper[3].u_shaper.limit_high_carry_r`, from `i_eclass_cfg`), which the constraints give 30% of the period outside the block; before its buckets were split into segments with registered carries it missed by 145.0 ps, and a second change of this state (the high carry in the cap compare and the launch's class modes from registered copies) gave -146.9 ps and was taken back. Closing it needs the configuration registered once more, which moves the cycle from which a commit's rates reach the buckets, or a stated exception for configuration inputs. `spill`, at 35% core utilization with its ports on the top and bottom edges, routes clean and is proved equal but misses WC setup by 18.2 ps from port `i_sp_grant_qid[0]` to `u_flags.abandon_want_r[811]`. `regs` meets setup (+36.1 ps) but misses BC hold by 11.8 ps on register-to-macro write data in a table (`g_row[1].g_col[1].u_macro/wdata_in[27]`), with a 20 ps hold margin. `qm` at its full 65,536 descriptors (1,207 register-file macros) did not complete: at 35% utilization the core is 994,336 um2 in 44 macro columns, placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host stopped the run 8 minutes into the clock tree; at 55% the columns leave channels of 6.6 um, under the 10 um minimum, and the floorplan stops. Two or more attempts were made at each. No release is stated |
 | Synthesis timing | the full-size layout estimate misses 1.739 ns by 1 ps (`make synth`), on the scheduler's launch valid flag to the launch queue number (-0.6 ps), and by 126 ps with the unit borders kept (`SYNTH_UNIT_BORDERS=1`), from a class quantum to the held class's fit. Estimates of one state differ by some tens of ps between runs, and the scheduler's layout misses by more (see `make pnr` above) |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
-| Segment start behind the abandon lock (refill) | a segment start whose flag says its queue's abandon was pending when it arrived waits for the whole abandon lock, and a start queued behind such a start waits too, while the spill engine may already write and report a block of that queue's new segment; the written block is applied first and the start then clears the written count, so the block is never read and the queue never drains. Found by reading the RTL while its segment start timing was reviewed; `spill_restart_abandon` sends that sequence and fails at every list line, and it is not fixed |
+| Segment start behind the abandon lock (refill) | a segment start whose flag says its queue's abandon was pending when it arrived waits for the whole abandon lock, and a start queued behind such a start waits too, while the spill engine may already write and report a block of that queue's new segment; the written block is applied first and the start then clears the written count, so the block is never read and the queue never drains. Found by reading the RTL while its segment start timing was reviewed; no test sends that sequence, and it is not fixed |
 | Second abandon of one queue (refill and spill) | a header read of a queue's old segment that fails again after the queue's abandon is queued raises a refill abandon request, which the spill engine takes for the queue's new segment, so two abandons of one queue are queued and the first one's pop clears the pending bit of the second. Found by reading the RTL; no test sends that sequence, and it is not fixed |
 | Refill work after a commit raises `REFILL_TARGET` | a queue whose refill work bit was cleared under the old target is asked for again by the DRAM arbiter only after the refill unit's scan reaches it, up to 1,024 cycles after the commit. Found by reading the RTL; the specification gives no bound, and no test measures it |
 | Scheduler selection after a commit | a packet of a port allowed 1 to 3 cycles after a commit's first active cycle starts about 50 cycles later (seen in `shaper_enable_commit`), because queue visits wait for every launch in flight to get its dequeue event; the specification gives no bound |

@@ -1376,6 +1376,9 @@ package sht_tb_pkg;
     // refill reads of that queue in flight and waiting at each
     int fail_queue = -1;
     int fail_queue_writes;
+    // queues whose next aimable write response fails in turn once
+    // fail_queue_writes is used up
+    int fail_queue_next[$];
     bit fail_on_waiting_read;
     int waiting_hold;
     bit fail_on_held_write;
@@ -1765,6 +1768,10 @@ package sht_tb_pkg;
       if (fail_queue_writes <= 0 || fail_on_waiting_read || !aimable(b_queue[b_current])) return;
       b_queue[b_current].resp = 2'b10;
       fail_queue_writes--;
+      if (fail_queue_writes == 0 && fail_queue_next.size() > 0) begin
+        fail_queue = fail_queue_next.pop_front();
+        fail_queue_writes = 1;
+      end
     endfunction
 
     // With fail_on_waiting_read, ARREADY is held low while a refill read of

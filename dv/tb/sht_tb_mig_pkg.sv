@@ -1557,6 +1557,29 @@ package sht_tb_mig_pkg;
       env.dram.latency_jitter = 600;
       env.dram.write_latency = 5;
       env.dram.write_latency_jitter = 10;
+      env.firmware.standard_setup(30000);
+      for (int p = 1; p < 4; p++) env.firmware.set_pool(p, 0);
+      env.firmware.set_refill_pool(2000);
+      env.firmware.set_dram(DRAM_BASE, DRAM_REGION_BLOCKS);
+      env.firmware.set_spill_global(1'b1);
+      foreach (queues[i]) env.firmware.set_spill(queues[i], 1'b1, 320, 100, 300, 4);
+      env.dram.expect_idle = 0;
+      env.firmware.commit();
+      env.dram.set_region(DRAM_BASE, DRAM_REGION_BLOCKS);
+      env.counters.migration = 1;
+      spill_queues = queues;
+
+      for (int round = 0; round < rounds; round++) begin
+        errors_before = error_count;
+        run_round(round);
+        if (error_count > errors_before) break;
+      end
+      finish_migration();
+      expect_no_drops();
+      expect_spill("header read again in an abandoned segment");
+    endtask
+  endclass
+
   // Failing spill write responses on queues of port 4 close together, so
   // that a queue's abandon waits behind others while the queue restarts.
   // Each event fails the next write response of one candidate and then of
@@ -1625,15 +1648,6 @@ package sht_tb_mig_pkg;
       env.dram.set_region(DRAM_BASE, DRAM_REGION_BLOCKS);
       env.counters.migration = 1;
       spill_queues = queues;
-
-      for (int round = 0; round < rounds; round++) begin
-        errors_before = error_count;
-        run_round(round);
-        if (error_count > errors_before) break;
-      end
-      finish_migration();
-      expect_no_drops();
-      expect_spill("header read again in an abandoned segment");
       errors_injected = 1;
     endtask
 

@@ -1956,9 +1956,16 @@ arrival of that corner's own tree, registers and macro clock pins included,
 and takes the worst path of every path group, paths between ports among them.
 The clock uncertainty is 50 ps for setup and 10 ps for hold.
 
-The reset is the only timing exception. Before placement it has no buffer
-tree and fans out to every register, so synthesis leaves it untimed. The
-layout buffers it and times it like any other input.
+The reset is the only timing exception of the sources. Before placement it
+has no buffer tree and fans out to every register, so synthesis leaves it
+untimed. The layout buffers it and times it like any other input.
+
+In refill the hold repair leaves the outputs alone (``syn/port_hold.tcl``,
+before the clock tree), because against the range over both corners its 2,048
+work and pending outputs took the repair's whole buffer budget, and the rest
+RAM's macro inputs were left short of hold. The final report lifts that
+exception and times output hold with each corner's own span, like every other
+path.
 
 Flow
 ~~~~

@@ -2076,9 +2076,10 @@ input port ``i_sp_grant_qid[0]`` to ``u_flags.abandon_want_r[811]``.
 Refill is laid out at full size, with its 98 register-file macros in columns,
 at 35% core utilization. Its hold is repaired with a 20 ps margin, because a
 write-data bit of the rest RAM's macro, driven from the register beside it,
-missed BC hold by 0.5 ps without one. With ``make pnr PNR_UNITS=refill`` it
-has 163,797 cells in 47,063 um\ :sup:`2`, routes with no DRC violation, is
-proved equal and meets timing at both corners.
+missed BC hold by 0.5 ps without one, and its repair leaves output hold to the
+final report (see Constraints). With ``make pnr PNR_UNITS=refill`` it has
+126,397 cells in 43,637 um\ :sup:`2`, routes with no DRC violation, is proved
+equal and meets timing at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -2088,14 +2089,14 @@ proved equal and meets timing at both corners.
      - Setup slack (ps)
      - Hold slack (ps)
    * - WC
-     - 32.4
-     - 56.9
+     - 54.8
+     - 56.4
    * - BC
-     - 392.5
-     - 9.7
+     - 426.0
+     - 14.3
 
-The worst path runs from the queue number of a segment start at the input
-port to the pending bits queued with the start.
+The worst setup path runs from the read ID at the input port through the
+tag's queue number to the abandon request of a header that failed twice.
 
 Unit sizes
 ~~~~~~~~~~
@@ -2103,8 +2104,8 @@ Unit sizes
 The table gives each unit of ``sht_top`` at full size, as synthesized by
 ``make synth`` with ``SYNTH_UNIT_BORDERS=1``, which keeps the borders where the
 layout cuts the block. Cells include the macros, and the area is that of the
-cells and macros. Without the borders, ``make synth`` gives 974,170 cells,
-141,626 registers and 2,142,205 um\ :sup:`2`.
+cells and macros. Without the borders, ``make synth`` gives 965,549 cells,
+141,961 registers and 2,141,731 um\ :sup:`2`.
 
 .. list-table::
    :header-rows: 1
@@ -2116,80 +2117,80 @@ cells and macros. Without the borders, ``make synth`` gives 974,170 cells,
      - Macros
      - Area (um\ :sup:`2`)
    * - Multicast counters
-     - 4,237
+     - 4,209
      - 297
      - 56 fakeregfile
      - 15,812
    * - DRAM block manager
-     - 6,092
+     - 6,099
      - 1,469
      - 10 fakeregfile
-     - 3,549
+     - 3,551
    * - Multicast
-     - 6,036
+     - 6,092
      - 1,539
      - none
-     - 813
+     - 818
    * - Statistics
-     - 7,612
+     - 7,625
      - 1,493
      - 56 fakeregfile
-     - 16,347
+     - 16,348
    * - Ingress
-     - 9,514
+     - 9,535
      - 2,664
      - 17 fakeregfile
-     - 6,000
+     - 6,002
    * - Dequeue
-     - 19,094
+     - 19,115
      - 6,327
      - none
-     - 2,865
+     - 2,867
    * - DRAM arbiter
-     - 25,778
+     - 25,492
      - 3,864
      - 2 fakeregfile
-     - 3,293
+     - 3,290
    * - Admission
-     - 45,255
+     - 45,003
      - 5,683
      - 35 fakeregfile
-     - 14,715
+     - 14,721
    * - Queue manager
-     - 77,330
+     - 76,838
      - 4,844
      - 1,207 fakeregfile
-     - 339,670
+     - 339,648
    * - Register block
-     - 78,508
+     - 78,299
      - 22,482
      - 5 fakeram 256 x 256, 166 fakeregfile
-     - 70,270
+     - 70,248
    * - Refill
-     - 92,574
-     - 17,752
+     - 89,930
+     - 18,087
      - 98 fakeregfile
-     - 38,024
+     - 37,993
    * - Spill engine
-     - 133,243
+     - 130,542
      - 24,680
      - 48 fakeregfile
-     - 28,566
+     - 28,404
    * - Cell buffer
-     - 220,919
+     - 222,909
      - 5,689
      - 512 fakeram 256 x 256, 544 fakeregfile
-     - 1,579,083
+     - 1,579,218
    * - Scheduler
-     - 289,180
+     - 292,421
      - 43,956
      - 8 fakeregfile
-     - 34,940
+     - 35,050
    * - Whole block
-     - 1,015,493
-     - 142,739
+     - 1,014,258
+     - 143,074
      - 517 fakeram 256 x 256, 2,247 fakeregfile
-     - 2,153,957
+     - 2,153,982
 
 Three units are past 100,000 cells. In the scheduler, the state of the 1,024
 queues takes about a third of the cells, the 54 shapers a quarter, and the
@@ -2204,17 +2205,19 @@ which no make target runs.
 Timing at full size
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` misses the 1,739 ps clock by 1 ps by its estimate of the layout
-(wires, clock tree and port buffers), on the scheduler's path from the launch
-valid flag to the launch queue number (``u_sched.launch_valid_r`` to
-``u_sched.launch_qid_r[7]``, -0.6 ps). With the unit borders kept
-(``SYNTH_UNIT_BORDERS=1``) it misses by 126 ps, from a class quantum to the
-held class's fit (``u_sched.u_class.quantum_r`` to ``hold_fit_r``). Estimates
-of one state differ by some tens of ps between runs. With ideal wires, before
-any buffering, the worst slack is -7,873 ps, at the scheduler's passed flag of
-a queue visit (``u_sched.u_queue.cache_passed_r``, from the find-first-set
-``upper_any_r``), followed by the multicast counters' hit flags and the write
-pointers of the cell buffer's free-list FIFOs.
+``make synth`` misses the 1,739 ps clock by 48 ps by its estimate of the
+layout (wires, clock tree and port buffers), on the scheduler's path from a
+pass slack flag to the launch queue number (``u_sched.pass_slack_r[3]`` to
+``u_sched.launch_qid_r[1]``, -48.5 ps). With the unit borders kept
+(``SYNTH_UNIT_BORDERS=1``) it misses by 72 ps, from the launch valid flag to
+the launch queue number (``u_sched.launch_valid_r`` to
+``u_sched.launch_qid_r[8]``). Estimates of one state differ by some tens of ps
+between runs: an earlier run with the same scheduler missed by 1 ps. With ideal wires, before
+any buffering, the worst slack is -7,062 ps, at the multicast counters' hit
+flags (``u_mcast_count.old_entry_hit_r``, from the dequeue's
+``out_desc_r``), followed by the scheduler's passed flag of a queue visit
+(``u_sched.u_queue.cache_passed_r``) and the write pointers of the cell
+buffer's free-list FIFOs.
 
 The table below lists the four latest paths of each kind by the estimate of
 ``make synth``.
@@ -2227,51 +2230,51 @@ The table below lists the four latest paths of each kind by the estimate of
      - Kind
      - Path
      - Unit
-   * - -0.6
+   * - -48.5
      - register to register
-     - ``launch_valid_r`` to ``launch_qid_r[7]``
+     - ``pass_slack_r[3]`` to ``launch_qid_r[1]``
      - Scheduler
-   * - -0.5
+   * - -48.1
      - register to register
-     - ``launch_valid_r`` to ``out_qid_r[7]``
+     - ``pass_slack_r[3]`` to ``out_qid_r[1]``
      - Scheduler
-   * - 1.0
+   * - -45.1
      - register to register
-     - ``launch_valid_r`` to ``launch_qid_r[5]``
+     - ``pass_slack_r[3]`` to ``out_qid_r[7]``
      - Scheduler
-   * - 1.1
+   * - -44.5
      - register to register
-     - ``launch_valid_r`` to ``out_qid_r[5]``
+     - ``pass_slack_r[3]`` to ``launch_qid_r[7]``
      - Scheduler
-   * - 62.6
+   * - 26.9
      - port to register
-     - ``i_in_tuser[29]`` to the beat RAM's write data
+     - ``i_in_tuser[34]`` to the beat RAM's write data
      - Ingress
-   * - 79.1
+   * - 49.8
      - port to register
-     - ``i_in_tuser[29]`` to the beat RAM's write data
+     - ``i_in_tuser[34]`` to the beat RAM's write data
      - Ingress
-   * - 89.5
+   * - 56.4
      - port to register
-     - ``i_in_tuser[26]`` to ``u_status.err_count_r``
-     - Register block
-   * - 92.6
-     - port to register
-     - ``i_in_tuser[29]`` to ``u_ingress.out_r``
+     - ``i_in_tuser[34]`` to ``u_ingress.out_r``
      - Ingress
-   * - 372.5
+   * - 56.6
+     - port to register
+     - ``i_in_tuser[34]`` to ``u_ingress.out_r``
+     - Ingress
+   * - 308.0
      - register to port
-     - ``u_mcast.rest_r`` to ``o_in_tready``
-     - Multicast
-   * - 641.8
+     - ``u_apb.state_r`` to ``o_in_tready``
+     - Register block
+   * - 653.0
      - register to port
      - ``u_status.irq_status_r`` to ``o_irq``
      - Register block
-   * - 765.6
+   * - 790.6
      - register to port
-     - ``eg_valid_r`` to ``o_eg_tvalid``
-     - Dequeue
-   * - 831.7
+     - ``u_w_buf.head_r`` to ``o_axi_wdata``
+     - DRAM arbiter
+   * - 794.9
      - register to port
      - ``eg_data_r`` to ``o_eg_tdata``
      - Dequeue

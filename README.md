@@ -62,8 +62,10 @@ one 575 MHz clock, and the reference flow is ASAP7.
   behind two 1,024-entry caches, and the arbiter shares DRAM among queues by weight. Re-spill while
   refill is in flight, closing on a lossless class at the pop, COMMIT_DONE waiting on DRAM cells of
   classes made lossless, BRESP and RRESP errors with segment abandon (the queue's refill reads
-  withdrawn four cycles after a failing write response, and no first burst of the segment presented
-  after the fourth spill burst that follows it), and an empty DRAM pool all work. `DRAM_FREE_BLOCKS` gives the blocks the manager can hand out.
+  withdrawn four cycles after a failing write response, no first burst of the segment presented
+  after the fourth spill burst that follows it, each segment abandoned once, and a queue that spills
+  again while its abandon waits behind others keeps every block of its new segment), and an empty
+  DRAM pool all work. `DRAM_FREE_BLOCKS` gives the blocks the manager can hand out.
 - Three-level scheduler: strict priority and deficit round robin over queues, classes and ports, PFC
   pause gating of lossless classes within two cycles, CIR and PIR token buckets for 48 classes and 6
   ports, and exact credit check with the head packet's beats. Per-queue STRICT and QUANTUM and the
@@ -148,7 +150,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` (caches of 256) and `admit` pass every check; `sched` at its full 1,024 queues routes with no DRC violation and is proved equal but misses WC setup by 124.1 ps, `spill` misses WC setup by 18.2 ps, `regs` meets setup but misses BC hold by 11.8 ps, and `qm` at its full 65,536 descriptors does not complete (see the table below and the known issues) | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,448 checks at cycle 68,981 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
-| Full-size synthesis, slow corner | 1.739 ns | missed by 1 ps by the layout estimate, 974,170 cells, 141,626 registers, 2,142,205 um2; the latest path runs in the scheduler from the launch valid flag to the launch queue number (-0.6 ps, `u_sched.launch_valid_r` to `u_sched.launch_qid_r[7]`), and the next paths of other kinds are `i_in_tuser` to the ingress beat RAM's write data (+62.6 ps) and `u_mcast.rest_r` to `o_in_tready` (+372.5 ps); with the unit borders kept (`SYNTH_UNIT_BORDERS=1`) it misses by 126 ps, from a class quantum to the held class's fit in the scheduler | `make synth` |
+| Full-size synthesis, slow corner | 1.739 ns | missed by 48 ps by the layout estimate, 965,549 cells, 141,961 registers, 2,141,731 um2; the latest path runs in the scheduler from a pass slack flag to the launch queue number (-48.5 ps, `u_sched.pass_slack_r[3]` to `u_sched.launch_qid_r[1]`), and the next paths of other kinds are `i_in_tuser` to the ingress beat RAM's write data (+26.9 ps) and the APB state to `o_in_tready` (+308.0 ps); with the unit borders kept (`SYNTH_UNIT_BORDERS=1`) it misses by 72 ps, from the scheduler's launch valid flag to the launch queue number | `make synth` |
 | RAM macros at full size | | 517 fakeram7 256 x 256 and 2,215 fakeregfile 128 x 64 (2,247 with the unit borders kept) | `make synth` |
 
 | Unit laid out | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
@@ -160,7 +162,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | `stats` | 13,551 | 17,725 | +257.6 / +714.7 | +41.3 / +9.8 | 0 | equal |
 | `ingress` | 22,118 | 7,348 | +78.2 / +365.1 | +63.5 / +12.4 | 0 | equal |
 | `dram_arb` | 41,965 | 5,235 | +60.2 / +445.3 | +42.2 / +11.1 | 0 | equal |
-| `refill` | 163,797 | 47,063 | +32.4 / +392.5 | +56.9 / +9.7 | 0 | equal |
+| `refill` | 126,397 | 43,637 | +54.8 / +426.0 | +56.4 / +14.3 | 0 | equal |
 | `dram_blk` (caches of 256) | 10,898 | 4,133 | +209.6 / +477.2 | +68.1 / +11.6 | 0 | equal |
 | `admit` | 70,656 | 17,947 | +86.2 / +426.8 | +45.0 / +12.2 | 0 | equal |
 | `sched` (1,024 queues) | 453,293 | 55,145 | -124.1 / +504.9 | +48.7 / +13.7 | 0 | equal |
@@ -177,9 +179,9 @@ scheduler and the queue manager are laid out at full size. Units with macros are
 columns, and the cell buffer in macro rows, by `syn/macro_columns.tcl`, with every macro in R0 and its
 pins off the M3 and M5 tracks. The corner report reads the worst path of every path group, paths between
 ports among them, and gives the ports' virtual clock the span of each corner's own clock tree (see the
-microarchitecture document, Constraints). The `dram_arb`, `refill` and `sched` rows were laid out on the
-sources of this state and read again by `make pnr-recheck` (corner report and equivalence with the
-present sources). The `mcast`, `mcast_count`, `admit`, `regs` and `spill` rows were laid out on sources
+microarchitecture document, Constraints). The `refill` row was laid out on the sources of this state
+and read again by `make pnr-recheck` (corner report and equivalence with the present sources). The
+`dram_arb`, `sched`, `mcast`, `mcast_count`, `admit`, `regs` and `spill` rows were laid out on sources
 whose units are unchanged in this state. The other rows are of layouts made on earlier states whose
 units are unchanged since, and their routed netlists were read again against those sources by
 `make pnr-recheck`. The `qm` row has no figures: both runs at full size stopped before routing (see the
@@ -248,7 +250,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Item | Reason |
 |---|---|
 | `make pnr` fails | units are laid out one at a time, and ten pass every check. `sched` at its full 1,024 queues routes with no DRC violation, is proved equal and meets hold, but misses WC setup by 124.1 ps on the cap limits that the class shapers form from their configuration inputs (`u_class.g_class_shaper[3].u_shaper.limit_high_carry_r`, from `i_eclass_cfg`), which the constraints give 30% of the period outside the block; before its buckets were split into segments with registered carries it missed by 145.0 ps, and a second change of this state (the high carry in the cap compare and the launch's class modes from registered copies) gave -146.9 ps and was taken back. Closing it needs the configuration registered once more, which moves the cycle from which a commit's rates reach the buckets, or a stated exception for configuration inputs. `spill`, at 35% core utilization with its ports on the top and bottom edges, routes clean and is proved equal but misses WC setup by 18.2 ps from port `i_sp_grant_qid[0]` to `u_flags.abandon_want_r[811]`. `regs` meets setup (+36.1 ps) but misses BC hold by 11.8 ps on register-to-macro write data in a table (`g_row[1].g_col[1].u_macro/wdata_in[27]`), with a 20 ps hold margin. `qm` at its full 65,536 descriptors (1,207 register-file macros) did not complete: at 35% utilization the core is 994,336 um2 in 44 macro columns, placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host stopped the run 8 minutes into the clock tree; at 55% the columns leave channels of 6.6 um, under the 10 um minimum, and the floorplan stops. Two or more attempts were made at each. No release is stated |
-| Synthesis timing | the full-size layout estimate misses 1.739 ns by 1 ps (`make synth`), on the scheduler's launch valid flag to the launch queue number (-0.6 ps), and by 126 ps with the unit borders kept (`SYNTH_UNIT_BORDERS=1`), from a class quantum to the held class's fit. Estimates of one state differ by some tens of ps between runs, and the scheduler's layout misses by more (see `make pnr` above) |
+| Synthesis timing | the full-size layout estimate misses 1.739 ns by 48 ps (`make synth`), on the scheduler's path from a pass slack flag to the launch queue number, and by 72 ps with the unit borders kept (`SYNTH_UNIT_BORDERS=1`), from the launch valid flag to the launch queue number. Estimates of one state differ by some tens of ps between runs (an earlier run with the same scheduler missed by 1 ps), and the scheduler's layout misses by more (see `make pnr` above) |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
 | `IRQ_STATUS.DRAM_LOST` set twice per abandon | the spill engine's abandon report sets the cause when it counts the segment's lost blocks, and the abandon sets it again 300 to 600 cycles later with `STATUS.DRAM_LOST`, where the Errors section sets both bits once, together. Software that clears the cause after the first setting sees a second interrupt for the same abandon. Found by `header_reread_abandoned`, which therefore allows two settings per abandon; not fixed |
 | Refill work after a commit raises `REFILL_TARGET` | a queue whose refill work bit was cleared under the old target is asked for again by the DRAM arbiter only after the refill unit's scan reaches it, up to 1,024 cycles after the commit. Found by reading the RTL; the specification gives no bound, and no test measures it |

@@ -1621,6 +1621,29 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        in every migration test. Counters are compared only at the end, because
        the model learns of a launch from its first egress beat and launched
        beats wait behind ``i_eg_tready``
+   * - spill_restart_abandon
+     - queues that spill again while their abandon waits behind others.
+       Queues 256 to 265 of port 4 are lossy with spill enabled, ``SPILL_TH``
+       320, ``SPILL_EXIT`` 100, ``REFILL_TARGET`` 300 and ``DRAM_WEIGHT`` 4,
+       ``REFILL_POOL_SIZE`` 2,000 and ``POOL_SIZE[0]`` 40,000 with the other
+       pools 0. The DRAM answers reads in 600 to 1,200 cycles and write
+       responses 5 to 15 cycles after the last data beat. Every 2,000 cycles
+       for 30 rounds (``+ROUNDS=N``) 8 packets of 9,216 bytes and 8 of 64 to
+       256 bytes go to the active queues. In each of 8 events (``+EVENTS=N``,
+       4,000 cycles apart by ``+SPACING=N``) the next write response of one
+       of the candidate queues 256 to 263 (``+CANDIDATES=N``) fails, and then
+       the next one of each blocker queue 264 and 265 (``+BLOCKERS=N``), so the
+       candidate's abandon waits behind the blockers' while it spills again.
+       ``+B_FIRST`` also fails a header of the first blocker on its read and on
+       the read once more, in flight across the write errors. Each event's
+       abandons must set ``IRQ_STATUS.DRAM_LOST`` within 10,000 cycles, every
+       queue must read ``NORMAL`` with 0 in ``QSTAT_DRAM`` within 150,000
+       cycles of the end of the traffic, every block of a segment that was
+       not abandoned must have been read back, and ``BRESP_ERR_CNT`` and the
+       final counters are compared with the model. The list runs the default
+       at seeds 1 to 3, ``+B_FIRST`` at seeds 2 and 3, and the fault report's
+       input (one candidate, one blocker, 6 events 8,000 cycles apart) with
+       and without ``+B_FIRST``
    * - header_reread_abandoned
      - a header read of a segment that is already abandoned fails again.
        Queues 256 (A) and 257 (B) of port 4 are lossy with spill enabled,

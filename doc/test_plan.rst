@@ -1641,9 +1641,9 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        cycles of the end of the traffic, every block of a segment that was
        not abandoned must have been read back, and ``BRESP_ERR_CNT`` and the
        final counters are compared with the model. The list runs the default
-       at seeds 1 to 3, ``+B_FIRST`` at seeds 2 and 3, and the fault report's
-       input (one candidate, one blocker, 6 events 8,000 cycles apart) with
-       and without ``+B_FIRST``
+       at seeds 1 to 3, ``+B_FIRST`` at seeds 2 and 3, and one pair of queues
+       (one candidate, one blocker, 6 events 8,000 cycles apart) with and
+       without ``+B_FIRST``
    * - header_reread_abandoned
      - a header read of a segment that is already abandoned fails again.
        Queues 256 (A) and 257 (B) of port 4 are lossy with spill enabled,

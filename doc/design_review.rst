@@ -1619,9 +1619,10 @@ The refill layout of the sources with the header copy missed WC setup by
 0.5 ps at a header-copy macro's write data. The first plan registered the
 segment starts and written blocks for one cycle. It was reviewed by working
 cases through it before the RTL was written, and the review refused it (L1). The
-select is split across the FIFO instead, with the same behaviour in every
-cycle. L2 and L3 are faults of the design of that time, found by the review
-and mended by the next redesign.
+select was split across the FIFO instead, with the same behaviour in every
+cycle, and the start slots of the section Refill abandons and restarts later
+replaced that FIFO. L2 and L3 were found by this review and are closed by the
+start slots and the request check of the landing unit.
 
 .. list-table::
    :header-rows: 1
@@ -1645,17 +1646,17 @@ and mended by the next redesign.
        queue's bit at the FIFO head, the value the one-bit flag held before.
      - every refill unit test and the top-level refill tests (same results as
        before the change); a harness outside the project ran the old and new
-       unit side by side for 3 x 200,000 random cycles with no mismatch. No
-       project test sends a start while its queue's abandon is pending
+       unit side by side for 3 x 200,000 random cycles with no mismatch. Starts
+       while the queue's abandon is pending are sent by the tests of L2
    * - L2
      - A start that waits on the lock (its own flag set, or queued behind
        another queue's waiting start) lets a written block of its queue's new
        segment be applied first, and the start then clears the written count,
        so the block is never read and the queue never drains.
      - high
-     - Fixed later by the start slots (see Refill abandons and restarts).
+     - The start slots (see Refill abandons and restarts).
      - refill unit tests start_behind_abandon and start_behind_start;
-       top-level spill_restart_abandon
+       top-level spill_restart_abandon (each failed before the fix, passes)
    * - L3
      - A header read of a queue's old segment that fails again after the
        queue's abandon is queued raises a second abandon request, which the
@@ -1663,9 +1664,10 @@ and mended by the next redesign.
        queue are queued and the first pop clears the pending bit of the
        second.
      - high
-     - Fixed later in the landing unit (see Refill abandons and restarts).
+     - The request check of the landing unit (see Refill abandons and
+       restarts).
      - refill unit test reread_after_abandon; top-level
-       header_reread_abandoned
+       header_reread_abandoned (each failed before the fix, passes)
    * - L4
      - Registering the abandon events under the names of the existing ports
        would take the walk's flush for the spill report.
@@ -1755,15 +1757,10 @@ was written, and J3 to J5 come from the review.
 Refill abandons and restarts
 ----------------------------
 
-Two faults of refill's abandon handling were mended together. A segment start
-that followed an abandon of its queue waited until no abandon was queued at
-all, and a start behind it waited too, so blocks of either queue's new segment
-could be reported written and counted before the start cleared the count, and
-the queue hung (L2). A header read of an abandoned segment that failed again
-before refill flushed the queue's tags raised a further abandon request, which
-the spill engine could take for the queue's next segment (L3). The plan gave
-starts their own slots, each waiting only for its own queue's abandon, and
-raised a request only for a tag that is neither flushed nor withdrawn. It was
+The plan gives refill's segment starts their own slots, each waiting only for
+its own queue's abandon, and raises an abandon request only for a tag that is
+neither flushed nor withdrawn, which closes L2 and L3 (see Refill segment
+starts at 575 MHz). It was
 reviewed from the specification and the plan, without the RTL, before the RTL
 was written. Each finding was then checked against the spill engine, the tag
 table and the landing unit.
@@ -1788,7 +1785,9 @@ table and the landing unit.
        which lasts until the queue manager has carried out the abandon. An
        assertion checks that no request is raised for a queue whose abandon is
        queued in refill.
-     - assertion a_request_once in every refill and top-level run
+     - assertion a_request_once in every refill unit and top-level run; refill
+       unit tests reread_after_abandon (also with the write error first) and
+       reread_two_tags, top-level header_reread_abandoned
    * - U2
      - Two tags of one segment whose second header failures arrive on
        consecutive beats raise two requests, because the first request
@@ -1796,7 +1795,7 @@ table and the landing unit.
      - high
      - A request is also suppressed while a request for the same queue is in
        the output register.
-     - refill unit test reread_two_tags (failed before the fix)
+     - refill unit test reread_two_tags (failed before the fix, passes)
    * - U3
      - A new segment's start could reach refill before the abandon of the old
        one, and the later abandon would clear it.
@@ -1805,7 +1804,8 @@ table and the landing unit.
        sends the queue's abandon command, so the queue is ``NORMAL`` only after
        refill has the abandon. An assertion checks that a start and an abandon
        of one queue never arrive together.
-     - assertion a_start_apart
+     - assertion a_start_apart in every refill unit and top-level run;
+       top-level spill_restart_abandon and abandon_churn (passes)
    * - U4
      - While its abandon waits, a queue can close, splice and start again, so
        two starts of one queue wait and several such queues overflow the
@@ -1814,8 +1814,8 @@ table and the landing unit.
      - A later start of a queue replaces the one waiting in its slot, whose
        blocks were returned at the splice with none written. The slots hold
        at most one start per queue.
-     - refill unit test start_replaced (failed before the fix); assertions
-       a_one_per_queue and a_slot_room
+     - refill unit test start_replaced (failed before the fix, passes);
+       assertions a_one_per_queue and a_slot_room
    * - U5
      - A header retry after a failing write might clear the tag's withdrawal,
        so the retry is presented and its failure asks for an abandon.
@@ -1823,22 +1823,25 @@ table and the landing unit.
      - Does not apply: only a new issue clears a tag's withdrawal, flush and
        failure flags.
      - refill unit test reread_after_abandon with the write error first
+       (passes)
    * - U6
      - A withdrawn tag whose retry lands before the flush might never be
        freed.
      - medium
      - Does not apply: a flushed tag is freed after its last beat and the
-       walk of its landed cells, as before.
-     - refill unit tests abandon_mid_flight and reread_after_abandon
+       walk of its landed cells.
+     - refill unit tests abandon_mid_flight and reread_after_abandon (pass)
    * - U7
      - A pick over the slots feeding the state RAM address would add about
        four logic levels.
      - medium
      - The start is registered as it arrives and goes through a slot, and the
        chosen slot loads a head register that the state pipeline reads, so a
-       start reaches the state three cycles after it arrives. Its pending bit
+       start reaches the state three cycles after it arrives at the earliest.
+       Its pending bit
        is selected from the registered queue number, off the input port.
-     - refill layout (see the README)
+     - refill layout (see the README); the start latency in every refill
+       unit test
    * - U8
      - In a compacting buffer an entry moved in the cycle of its abandon's end
        would keep its wait bit.
@@ -1846,7 +1849,8 @@ table and the landing unit.
      - Does not apply: slots do not move. The end clears the slot of its queue
        by a full compare, and a start landing in that cycle takes the cleared
        bit.
-     - assertion a_wait_is_pending
+     - assertion a_wait_is_pending; refill unit tests start_behind_abandon,
+       start_behind_start and start_replaced (pass)
    * - U9
      - A start taking its pending bits from a lagging copy of the abandon
        flags could wait for ever.
@@ -1854,7 +1858,9 @@ table and the landing unit.
      - The bit is selected from the flags that the abandon's end clears, in
        the cycle the start is written to its slot, less an end of its queue in
        that cycle.
-     - assertions a_wait_is_pending and a_no_wait_unlocked
+     - assertions a_wait_is_pending and a_no_wait_unlocked; refill unit
+       tests start_behind_abandon, start_behind_start and start_replaced
+       (pass)
    * - U10
      - The plan relied on the spill engine never reporting a block written or
        a failed write for a stale block, which the specification does not
@@ -1862,34 +1868,40 @@ table and the landing unit.
      - medium
      - Checked in the spill engine (both are gated by its stale flag) and
        asserted in refill for every queue whose abandon is queued.
-     - assertions a_written_live and a_wr_err_live
+     - assertions a_written_live and a_wr_err_live, with the spill engine
+       present in top-level spill_restart_abandon and abandon_churn (pass)
    * - U11
      - The slot count rested on starts arriving several cycles apart.
      - low
      - Asserted instead: a landing start always finds its queue's slot or a
        free one.
-     - assertion a_slot_room
+     - assertion a_slot_room; refill unit test start_replaced, top-level
+       spill_restart_abandon (pass)
    * - U12
      - The check that no block is counted written ahead of its start covered
        only some of the slots.
      - low
      - The assertion compares with every slot, the landing register and the
        head register.
-     - assertions a_written_after_start and a_written_after_landing
+     - assertions a_written_after_start and a_written_after_landing; refill
+       unit tests start_behind_abandon and start_behind_start (pass)
    * - U13
      - The specification did not say what a late second header failure does
        or whether it counts.
      - low
      - The Errors section states that a segment is abandoned at most once, and
        that the failing read still counts once in ``RRESP_ERR_CNT``.
-     - text; top-level header_reread_abandoned
+     - text; refill unit test reread_after_abandon, which counts the read
+       error pulses exactly; top-level header_reread_abandoned for the
+       abandon count (pass)
    * - U14
      - A second abandon of a queue that got past the fixes would let the first
        one's end clear the queue's pending bit.
      - low
      - Not changed: an assertion checks that no abandon arrives for a queue
        whose abandon is queued.
-     - assertion a_abandon_once
+     - assertion a_abandon_once; top-level header_reread_abandoned and
+       abandon_churn (pass)
    * - U15
      - Unreset slot fields could leave the state pipeline's select unknown.
      - low
@@ -1900,4 +1912,7 @@ table and the landing unit.
      - medium
      - The refill unit was laid out again, and the documents and tests above
        were added.
-     - refill layout; the tests named in this table
+     - refill layout; refill unit tests start_behind_abandon,
+       start_behind_start, start_replaced, reread_after_abandon and
+       reread_two_tags, top-level header_reread_abandoned, abandon_churn and
+       spill_restart_abandon

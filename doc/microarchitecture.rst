@@ -1291,13 +1291,14 @@ the registered queue number, because the 1,024-to-1 select does not fit
 behind the input delay of the port. A slot whose queue has an
 abandon queued waits until refill's abandon of that queue ends, and the other
 slots pass it, lowest first, through a head register into the state pipeline,
-three cycles after the start arrived. The abandon therefore clears the old
-segment's state before the new segment is loaded, and the new segment is
-loaded before any of its blocks can be reported written, since the spill
-engine writes nothing of a queue while its abandon is pending. A queue can
-close, splice and start again while its abandon waits, and the later start
-then replaces the waiting one, whose blocks were returned at the splice with
-none written. The slots thus hold at most one start per queue.
+three cycles after the start arrived at the earliest. The abandon therefore
+clears the old segment's state before the new segment is loaded, and the new
+segment is loaded before any of its blocks can be reported written, since the
+spill engine takes no turn of a queue and reports no block of it written while
+its abandon is pending. A queue that starts again while its abandon waits can
+also close, splice and start once more before the abandon ends. The later
+start then replaces the waiting one, whose blocks the splice returned
+unwritten, so the slots hold at most one start per queue.
 
 A header beat that fails for the second time asks for the abandon of its
 segment only when its tag is neither flushed nor withdrawn (by an abandon
@@ -1892,7 +1893,7 @@ Physical design
 ---------------
 
 The full block is synthesized and timed at the slow corner by ``make synth``,
-and is laid out unit by unit by ``make pnr``, because at about 940,000 cells it
+and is laid out unit by unit by ``make pnr``, because at about 966,000 cells it
 is far past the 40,000 cells of a single layout. Every unit is taken from the
 same sources with one flow configuration (``syn/config.mk``) and one set of
 constraints (``syn/sht.sdc``), which synthesis reads too. Each unit keeps the
@@ -1950,22 +1951,22 @@ as a neighbouring unit on the same tree would see it, so the port paths are
 not charged with the whole insertion delay. During the layout that latency is
 one range over both corners, from the earliest arrival at the fast corner to
 the latest at the slow one, which charges a path between two ports with the
-difference of the corners at setup and again at hold. The final report
+difference of the corners at setup and again at hold. The corner report
 (``syn/corners.tcl``) therefore reads each corner with the earliest and latest
 arrival of that corner's own tree, registers and macro clock pins included,
 and takes the worst path of every path group, paths between ports among them.
 The clock uncertainty is 50 ps for setup and 10 ps for hold.
 
-The reset is the only timing exception of the sources. Before placement it
+The constraints hold one timing exception, for the reset. Before placement it
 has no buffer tree and fans out to every register, so synthesis leaves it
 untimed. The layout buffers it and times it like any other input.
 
-In refill the hold repair leaves the outputs alone (``syn/port_hold.tcl``,
-before the clock tree), because against the range over both corners its 2,048
-work and pending outputs took the repair's whole buffer budget, and the rest
-RAM's macro inputs were left short of hold. The final report lifts that
-exception and times output hold with each corner's own span, like every other
-path.
+Refill's layout adds one more. Its hold repair leaves the outputs alone
+(``syn/port_hold.tcl``, before the clock tree). Against the range over both
+corners, padding its 2,048 work and pending outputs would take the repair's
+whole buffer budget and leave the rest RAM's macro inputs short of hold. The
+corner report lifts the exception and times output hold with each corner's own
+span, like every other path.
 
 Flow
 ~~~~
@@ -2077,7 +2078,7 @@ Refill is laid out at full size, with its 98 register-file macros in columns,
 at 35% core utilization. Its hold is repaired with a 20 ps margin, because a
 write-data bit of the rest RAM's macro, driven from the register beside it,
 missed BC hold by 0.5 ps without one, and its repair leaves output hold to the
-final report (see Constraints). With ``make pnr PNR_UNITS=refill`` it has
+corner report (see Constraints). With ``make pnr PNR_UNITS=refill`` it has
 126,397 cells in 43,637 um\ :sup:`2`, routes with no DRC violation, is proved
 equal and meets timing at both corners.
 
@@ -2212,7 +2213,7 @@ pass slack flag to the launch queue number (``u_sched.pass_slack_r[3]`` to
 (``SYNTH_UNIT_BORDERS=1``) it misses by 72 ps, from the launch valid flag to
 the launch queue number (``u_sched.launch_valid_r`` to
 ``u_sched.launch_qid_r[8]``). Estimates of one state differ by some tens of ps
-between runs: an earlier run with the same scheduler missed by 1 ps. With ideal wires, before
+between runs (from 1 ps to 48 ps with this scheduler). With ideal wires, before
 any buffering, the worst slack is -7,062 ps, at the multicast counters' hit
 flags (``u_mcast_count.old_entry_hit_r``, from the dequeue's
 ``out_desc_r``), followed by the scheduler's passed flag of a queue visit

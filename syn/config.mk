@@ -67,8 +67,8 @@ CORE_UTILIZATION_refill = 35
 # The write data of refill's rest RAM comes from a register beside its register-file macro, and
 # one bit ended at -0.5 ps of hold at BC after routing, so hold is repaired with a margin here.
 HOLD_SLACK_MARGIN_refill = 20
-# Refill's 2,048 work and pending outputs used up the hold repair's buffers, which then left the
-# rest RAM's macro inputs short, so its repair leaves output hold to the corner report.
+# Padding refill's 2,048 work and pending outputs would use up the hold repair's buffers and leave
+# the rest RAM's macro inputs short, so its repair leaves output hold to the corner report.
 PRE_CTS_TCL_refill = $(abspath syn/port_hold.tcl)
 ifdef PRE_CTS_TCL_$(UNIT)
 export PRE_CTS_TCL = $(PRE_CTS_TCL_$(UNIT))

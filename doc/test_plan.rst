@@ -606,9 +606,12 @@ that missed one copy on egress, both in bresp_stale_block at seed 1.
    * - Setting
      - Effect
    * - ``latency``, ``latency_jitter``
-     - cycles from the last W beat to B and from AR to the first R beat, plus
-       a random 0 to ``latency_jitter`` per burst (``+LATENCY=N`` in tests
-       that read it)
+     - cycles from AR to the first R beat, and from the last W beat to B
+       while ``write_latency`` is negative, plus a random 0 to
+       ``latency_jitter`` per burst (``+LATENCY=N`` in tests that read it)
+   * - ``write_latency``, ``write_latency_jitter``
+     - when not negative, cycles from the last W beat to B, plus a random 0
+       to ``write_latency_jitter`` per burst
    * - ``bytes_per_cycle``
      - 44.5, the 25.6 GB/s of the DRAM at 575 MHz, shared by W and R beats
        (``+DRAM_GBPS=N`` sets another peak in any test). When W and R beats
@@ -627,6 +630,12 @@ that missed one copy on egress, both in bresp_stale_block at seed 1.
    * - ``fail_header``
      - SLVERR on the header beat of the next n refill reads of burst 0, all of
        one block
+   * - ``fail_header_queue``
+     - with ``fail_header``, the failures start only on a first read of a
+       header of this queue
+   * - ``hold_reread``, ``release_reread``
+     - the next read once more of a failed header keeps its data until
+       ``release_reread`` gives it a cycle from which it returns
    * - ``fail_ring_writes``, ``fail_ring_reads``
      - SLVERR on the next n ring writes, or on every beat of the next n ring
        reads. The indices they carry are recorded, and a later spill write to
@@ -641,6 +650,9 @@ that missed one copy on egress, both in bresp_stale_block at seed 1.
        Blocks already failed or abandoned are passed over. At each failing
        response the slave prints how many refill reads of that queue are in
        flight and whether one is presented on AR
+   * - ``fail_queue_next``
+     - queues whose next aimable write response fails in turn, one each,
+       once ``fail_queue_writes`` is used up
    * - ``fail_on_waiting_read``
      - with ``fail_queue``, ``ARREADY`` is held low for up to 64 cycles while
        a refill read of that queue is presented, and a ready write response
@@ -1629,7 +1641,8 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        pools 0. The DRAM answers reads in 600 to 1,200 cycles and write
        responses 5 to 15 cycles after the last data beat. Every 2,000 cycles
        for 30 rounds (``+ROUNDS=N``) 8 packets of 9,216 bytes and 8 of 64 to
-       256 bytes go to the active queues. In each of 8 events (``+EVENTS=N``,
+       256 bytes go to the active queues (the blockers and the present and
+       next candidate). In each of 8 events (``+EVENTS=N``,
        4,000 cycles apart by ``+SPACING=N``) the next write response of one
        of the candidate queues 256 to 263 (``+CANDIDATES=N``) fails, and then
        the next one of each blocker queue 264 and 265 (``+BLOCKERS=N``), so the
@@ -1639,9 +1652,10 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        abandons must set ``IRQ_STATUS.DRAM_LOST`` within 10,000 cycles, every
        queue must read ``NORMAL`` with 0 in ``QSTAT_DRAM`` within 150,000
        cycles of the end of the traffic, every block of a segment that was
-       not abandoned must have been read back, and ``BRESP_ERR_CNT`` and the
-       final counters are compared with the model. The list runs the default
-       at seeds 1 to 3, ``+B_FIRST`` at seeds 2 and 3, and one pair of queues
+       not abandoned must have been read back, ``BRESP_ERR_CNT`` is compared
+       with the failed responses and the final counters with the model. The
+       list runs the default at seeds 1 to 3, ``+B_FIRST`` with 36 rounds at
+       seeds 2 and 3, and one pair of queues
        (one candidate, one blocker, 6 events 8,000 cycles apart) with and
        without ``+B_FIRST``
    * - header_reread_abandoned

@@ -1678,11 +1678,13 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        twice, or data beats fail. ``IRQ_STATUS.DRAM_LOST`` must be seen within
        20,000 cycles of each abandoning failure. After each pause every queue
        must be ``NORMAL`` with ``QSTAT_DRAM`` 0 within 50,000 cycles plus twice
-       the largest port backlog at line rate, and at the end
-       ``BRESP_ERR_CNT``, ``RRESP_ERR_CNT``, drops and packets per queue, the
-       counters and conservation are checked, and every written block that no
-       error reached must have been read back (``+CYCLES=N`` sets the 500,000
-       cycles of traffic)
+       the largest port backlog at line rate. At the end ``BRESP_ERR_CNT``
+       must equal the failing write responses, and ``RRESP_ERR_CNT`` must
+       count exactly the read bursts with a failing beat, including reads
+       discarded after their segment was abandoned. Drops and packets per
+       queue, the counters and conservation are checked, and every written
+       block that no error reached must have been read back (``+CYCLES=N``
+       sets the 500,000 cycles of traffic)
    * - line_rate_64_spill, line_rate_65_spill, line_rate_66_spill
      - the load of line_rate_64, 65 or 66 on ports 0 to 4 with limits of 8,000
        cells, and packets of the same size at 30 Gb/s (``+LOSSY_GBPS=N``) to

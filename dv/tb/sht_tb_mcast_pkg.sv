@@ -1580,9 +1580,8 @@ package sht_tb_mcast_pkg;
       tb_check(bresp_read == env.dram.write_errors, $sformatf(
                "BRESP_ERR_CNT counted %0d, %0d write responses failed", bresp_read,
                env.dram.write_errors));
-      tb_check(rresp_read <= env.dram.read_error_bursts &&
-                   rresp_read >= env.dram.read_error_bursts - env.dram.read_error_bursts_abandoned,
-               $sformatf(
+      // reads discarded after their segment's abandon still count
+      tb_check(rresp_read == env.dram.read_error_bursts, $sformatf(
                "RRESP_ERR_CNT counted %0d, %0d read bursts failed, %0d of them after their segment was abandoned",
                rresp_read, env.dram.read_error_bursts, env.dram.read_error_bursts_abandoned));
       clear_irq();
@@ -1593,9 +1592,10 @@ package sht_tb_mcast_pkg;
       tb_check(env.dram.abandoned_segments > 0, "no segment was abandoned");
       $display("churn: episodes %p (write bursts, reread after abandon, header once, header twice, data beats), %0d reads once more returned after the abandon, %0d abandons waited for",
                episodes, fault_two_reached, abandons_waited);
-      $display("churn: %0d segments abandoned, %0d write responses failed, %0d headers failed, %0d read bursts failed, DRAM_LOST_BLOCKS %0d, %0d packets lost",
+      $display("churn: %0d segments abandoned, %0d write responses failed, %0d headers failed, %0d read bursts failed (%0d after their segment was abandoned), RRESP_ERR_CNT %0d, DRAM_LOST_BLOCKS %0d, %0d packets lost",
                env.dram.abandoned_segments, env.dram.write_errors, env.dram.header_errors,
-               env.dram.read_error_bursts, lost_blocks_read, sht_model_stat(STAT_LOST));
+               env.dram.read_error_bursts, env.dram.read_error_bursts_abandoned, rresp_read,
+               lost_blocks_read, sht_model_stat(STAT_LOST));
       mcast_summary();
     endtask
   endclass

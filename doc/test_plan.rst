@@ -1671,11 +1671,13 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        60 to 450 cycles after ``IRQ_STATUS.DRAM_LOST`` is first set. Software
        clears ``IRQ_STATUS.DRAM_LOST`` at every setting and the test allows
        two settings per abandon (see the README's known issues), so any
-       abandon beyond the two fails the round. Every packet of A and B that arrived after its
-       queue's failing response must leave, ``STATS_DROPS`` must count exactly
+       abandon beyond the two fails the round. Every packet of A and B that
+       arrived after its queue's failing response must leave, ``STATS_DROPS`` must count exactly
        the packets that did not, the slave must see exactly two abandons and a
-       block of A's next segment read back, and each round must drain within
-       100,000 cycles with blocks and copies conserved
+       block of A's next segment read back, ``BRESP_ERR_CNT`` and
+       ``RRESP_ERR_CNT`` must count exactly the failed write and read bursts
+       (the second failure of A's header among them), and each round must
+       drain within 100,000 cycles with blocks and copies conserved
    * - abandon_churn
      - random abandons while other abandons are handled. Eight lossy queues of
        ports 3 to 5 with spill enabled, ``SPILL_TH`` 200 to 400, ``SPILL_EXIT``

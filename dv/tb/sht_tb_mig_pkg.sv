@@ -1544,6 +1544,10 @@ package sht_tb_mig_pkg;
       tb_check(bresp_read == env.dram.write_errors, $sformatf(
                "round %0d: BRESP_ERR_CNT counted %0d failed bursts, %0d failed", round,
                bresp_read, env.dram.write_errors));
+      tb_check(rresp_read == env.dram.read_error_bursts, $sformatf(
+               "round %0d: RRESP_ERR_CNT counted %0d failed read bursts, %0d failed, %0d of them after their segment was abandoned",
+               round, rresp_read, env.dram.read_error_bursts,
+               env.dram.read_error_bursts_abandoned));
       env.check_conservation();
     endtask
 

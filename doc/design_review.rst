@@ -1892,8 +1892,9 @@ table and the landing unit.
      - The Errors section states that a segment is abandoned at most once, and
        that the failing read still counts once in ``RRESP_ERR_CNT``.
      - text; refill unit test reread_after_abandon, which counts the read
-       error pulses exactly; top-level header_reread_abandoned for the
-       abandon count (pass)
+       error pulses exactly; top-level header_reread_abandoned and
+       abandon_churn, which compare ``RRESP_ERR_CNT`` exactly with the failed
+       read bursts (pass)
    * - U14
      - A second abandon of a queue that got past the fixes would let the first
        one's end clear the queue's pending bit.

@@ -81,7 +81,7 @@ one 575 MHz clock, and the reference flow is ASAP7.
 - Per-queue statistics (packets, bytes, drops, marks, watermarks) with LO/HI capture and COUNTER_WRAP,
   and the pool WATERMARK cause.
 - RAM wrappers that pack narrow arrays several entries to a register-file word through the write mask
-  (2,069 register-file macros at full size instead of 4,687).
+  (2,215 register-file macros at full size in `make synth`).
 
 ## Measured results
 
@@ -179,14 +179,14 @@ scheduler and the queue manager are laid out at full size. Units with macros are
 columns, and the cell buffer in macro rows, by `syn/macro_columns.tcl`, with every macro in R0 and its
 pins off the M3 and M5 tracks. The corner report reads the worst path of every path group, paths between
 ports among them, and gives the ports' virtual clock the span of each corner's own clock tree (see the
-microarchitecture document, Constraints). The `refill` row was laid out on the sources of this state
+microarchitecture document, Constraints), and refill's hold repair leaves output hold to that report. The `refill` row was laid out on the sources of this state
 and read again by `make pnr-recheck` (corner report and equivalence with the present sources). The
 `dram_arb`, `sched`, `mcast`, `mcast_count`, `admit`, `regs` and `spill` rows were laid out on sources
 whose units are unchanged in this state. The other rows are of layouts made on earlier states whose
 units are unchanged since, and their routed netlists were read again against those sources by
 `make pnr-recheck`. The `qm` row has no figures: both runs at full size stopped before routing (see the
 known issues). The gate-level rows above were run on the netlist of the synthesis row.
-The whole block, about 975,000 cells, is only synthesized and timed (`make synth`). No release is
+The whole block, about 966,000 cells, is only synthesized and timed (`make synth`). No release is
 stated: `make pnr` does not pass (see the known issues).
 
 ## Running
@@ -233,8 +233,9 @@ that `DRAM_FREE_BLOCKS` and the blocks counted lost add up to the pool and that 
 left, was counted lost or is still held. At the end of every top-level test whose configuration meets
 the buffer budget, `BUF_STALL_CNT` must read 0, and the APB driver checks the wait states of every
 access against the specification's table. Tests run from a random start state in two-state
-simulation, and a few listed runs start in four-state simulation. The DRAM error tests also run from
-two more start states (`+START=` in the lists). The random tests run at three seeds or
+simulation, and a few listed runs start in four-state simulation. Four DRAM error tests
+(`spill_abandon_mcast`, `bresp_stale_block`, `header_read_error` and `random_mix`) also run from two
+more start states (`+START=` in the lists). The random tests run at three seeds or
 more, and every reset test checks that no port accepts a transfer in reset and that the block leaves
 reset as specified, including resets of one cycle in traffic, in spill and in a commit. The test plan
 is `doc/test_plan.rst`, and the design review table is `doc/design_review.rst`. The migration protocol
@@ -250,7 +251,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Item | Reason |
 |---|---|
 | `make pnr` fails | units are laid out one at a time, and ten pass every check. `sched` at its full 1,024 queues routes with no DRC violation, is proved equal and meets hold, but misses WC setup by 124.1 ps on the cap limits that the class shapers form from their configuration inputs (`u_class.g_class_shaper[3].u_shaper.limit_high_carry_r`, from `i_eclass_cfg`), which the constraints give 30% of the period outside the block; before its buckets were split into segments with registered carries it missed by 145.0 ps, and a second change of this state (the high carry in the cap compare and the launch's class modes from registered copies) gave -146.9 ps and was taken back. Closing it needs the configuration registered once more, which moves the cycle from which a commit's rates reach the buckets, or a stated exception for configuration inputs. `spill`, at 35% core utilization with its ports on the top and bottom edges, routes clean and is proved equal but misses WC setup by 18.2 ps from port `i_sp_grant_qid[0]` to `u_flags.abandon_want_r[811]`. `regs` meets setup (+36.1 ps) but misses BC hold by 11.8 ps on register-to-macro write data in a table (`g_row[1].g_col[1].u_macro/wdata_in[27]`), with a 20 ps hold margin. `qm` at its full 65,536 descriptors (1,207 register-file macros) did not complete: at 35% utilization the core is 994,336 um2 in 44 macro columns, placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host stopped the run 8 minutes into the clock tree; at 55% the columns leave channels of 6.6 um, under the 10 um minimum, and the floorplan stops. Two or more attempts were made at each. No release is stated |
-| Synthesis timing | the full-size layout estimate misses 1.739 ns by 48 ps (`make synth`), on the scheduler's path from a pass slack flag to the launch queue number, and by 72 ps with the unit borders kept (`SYNTH_UNIT_BORDERS=1`), from the launch valid flag to the launch queue number. Estimates of one state differ by some tens of ps between runs (an earlier run with the same scheduler missed by 1 ps), and the scheduler's layout misses by more (see `make pnr` above) |
+| Synthesis timing | the full-size layout estimate misses 1.739 ns by 48 ps (`make synth`), on the scheduler's path from a pass slack flag to the launch queue number, and by 72 ps with the unit borders kept (`SYNTH_UNIT_BORDERS=1`), from the launch valid flag to the launch queue number. Estimates of one state differ by some tens of ps between runs (from 1 ps to 48 ps with this scheduler), and the scheduler's layout misses by more (see `make pnr` above) |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
 | `IRQ_STATUS.DRAM_LOST` set twice per abandon | the spill engine's abandon report sets the cause when it counts the segment's lost blocks, and the abandon sets it again 300 to 600 cycles later with `STATUS.DRAM_LOST`, where the Errors section sets both bits once, together. Software that clears the cause after the first setting sees a second interrupt for the same abandon. Found by `header_reread_abandoned`, which therefore allows two settings per abandon; not fixed |
 | Refill work after a commit raises `REFILL_TARGET` | a queue whose refill work bit was cleared under the old target is asked for again by the DRAM arbiter only after the refill unit's scan reaches it, up to 1,024 cycles after the commit. Found by reading the RTL; the specification gives no bound, and no test measures it |

@@ -120,7 +120,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Commits every 2,000 cycles that redraw every queue range, STRICT and QUANTUM, 200 backlogged queues | one deficit per queue, launches as the model allows | passes, no assertion fails, seeds 1 to 3 | `make test UNIT=top TEST=sched_range_churn` |
 | Pause gating | no launch from 2 cycles after pause | 0 late launches | `make test UNIT=top TEST=pause_gating` |
 | Spill plus refill bandwidth | at least 60% of the DRAM peak | 44.5 bytes per cycle, 100.0% of the peak | `make test UNIT=top TEST=spill_bandwidth` |
-| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 34.3 bytes per cycle, 77.1% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
+| Spill plus refill bandwidth, 64-byte packets | at least 60% of the DRAM peak | 34.3 bytes per cycle, 77.0% of the peak | `make test UNIT=top TEST=spill_bandwidth_64` |
 | Spill rate of one queue, one-cell packets | 0.259 cells per cycle (100 Gb/s) | 0.322 | `make test UNIT=spill TEST=stream SEED=3 SIM_ARGS=+CELLS=1` |
 | Spill rate of one queue, 65-byte packets | 0.512 cells per cycle (100 Gb/s) | 0.610 | `make test UNIT=spill TEST=stream SEED=5 SIM_ARGS="+CELLS=2 +LAST=1"` |
 | Spill rate of one queue, 129-byte packets | 0.438 cells per cycle (100 Gb/s) | 0.563 | `make test UNIT=spill TEST=stream SEED=7 SIM_ARGS="+CELLS=3 +LAST=1"` |
@@ -131,11 +131,14 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Spilled 100 Gb/s queue at 500 ns DRAM latency | no egress gap | 100.00 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns` |
 | Spilled 100 Gb/s queue of 64-byte packets at 500 ns | no egress gap | 100.00 Gb/s, MAC empty 0 cycles | `make test UNIT=top TEST=spill_100g_500ns SEED=2 SIM_ARGS=+LENGTH=64` |
 | Long random test (unicast and multicast, lossless, spill, DRAM errors, commits) | judged by the model | passes at seeds 1 to 5, and at seed 1 from start states 2 and 3 | `make test UNIT=top TEST=random_mix` |
-| Failing spill writes with refill reads of the queue in flight, three queues spilling, `REFILL_POOL_SIZE` 288 | abandon as the Errors section says, no hang, every other spilling queue still refilled | passes at seeds 1 to 7; at seed 1, 9 of 9 failing responses came with refill reads of the queue in flight or waiting (0 to 9 in flight, 3 with one waiting on AR), 158 blocks were counted lost (at least 144 expected) and 404 copies were lost as the model counts | `make test UNIT=top TEST=bresp_refill_window` |
-| DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; 12 late blocks at each seed, all of the next segment, and none undecided | `make test UNIT=top TEST=bresp_late_block SEED=3` |
+| Failing spill writes with refill reads of the queue in flight, three queues spilling, `REFILL_POOL_SIZE` 288 | abandon as the Errors section says, no hang, every other spilling queue still refilled | passes at seeds 1 to 3; at seed 1, 9 of 9 failing responses came with refill reads of the queue in flight or waiting (3 to 9 in flight, 4 with one waiting on AR), 155 blocks were counted lost (at least 139 expected) and 406 copies were lost as the model counts | `make test UNIT=top TEST=bresp_refill_window` |
+| DRAM block whose first write burst reaches the port after its queue's failing response | placed as the Errors section allows: a block of the abandoned segment is never read and is counted lost, a block of the next segment is read back | passes at seeds 1 to 3; 13, 12 and 13 late blocks, 12 of the next segment at each seed and 1 of the abandoned segment (at place 1) at seeds 1 and 3, and none undecided | `make test UNIT=top TEST=bresp_late_block` |
 | Incast, then four 25 Gb/s queues at 24 Gb/s (18 Gb/s at seed 2) | every queue `NORMAL`, DRAM quiet and no drop 300,000 cycles after the incast | passes at seeds 1, 2 and 4, and at seed 1 with the DRAM model at 225 Gb/s | `make test UNIT=top TEST=incast_then_steady SEED=1` |
 | No refill read of a queue after its failing spill write | none presented for the first time after the failing response | none; a waiting read is withdrawn four cycles after the response, seeds 1 and 2 | `make test UNIT=dram_arb TEST=bresp_hold` |
-| Late first burst and refill-read hold after a failing spill write, reached exactly | place 4 at most, no refill read first presented in the four cycles after the response | latest place 4 over 7 late first bursts, earliest refill read at F + 5 over 16 hold rounds, seed 1 | `make test UNIT=top TEST=bresp_bound_exact` |
+| Late first burst and refill-read hold after a failing spill write, reached exactly | place 4 at most, no refill read first presented in the four cycles after the response | latest place 4 over 8 late first bursts, earliest refill read at F + 5 over 16 hold rounds, seed 1 | `make test UNIT=top TEST=bresp_bound_exact` |
+| A queue that spills again while its abandon waits behind the abandons of two other queues | every queue `NORMAL` with 0 in `QSTAT_DRAM` within 150,000 cycles of the end of the traffic, and every block of a segment not abandoned read back | passes at seeds 1 to 3, with `+B_FIRST` at seeds 2 and 3, and with one candidate and one blocker queue; 24 to 26 segments abandoned in 8 events (12 in 6 events with one pair), every queue drained 22,400 to 59,840 cycles after the traffic ended | `make test UNIT=top TEST=spill_restart_abandon` |
+| A header read that fails again after its segment is abandoned | nothing more abandoned, the queue's next segment read back, the read counted once in `RRESP_ERR_CNT` | passes at seeds 1 to 3, two abandons in each of 6 rounds, the held read returned 110 to 499 cycles after `DRAM_LOST` was first set, each round drained within 26,408 cycles | `make test UNIT=top TEST=header_reread_abandoned` |
+| Random segment abandons on eight spilling queues (failing writes, headers failing once and twice, reads once more after the abandon, failing data beats) | each segment abandoned once, every queue drained after each pause, `BRESP_ERR_CNT` and `RRESP_ERR_CNT` exact, every written block of a live segment read back | passes at seeds 1 to 8, with 52 to 65 segments abandoned and 19 to 32 failing read bursts per seed, 6 to 12 of them after their segment's abandon | `make test UNIT=top TEST=abandon_churn` |
 | Refill with more spilling queues than read tags (120 queues, `REFILL_TARGET` 2) | every spilled packet refilled and sent | passes at seeds 1 to 3 and with 90 queues at a target of 7 | `make test UNIT=top TEST=refill_many_queues` |
 | Outputs in every reset cycle, from random and unknown start states | low | passes, six runs | `make test UNIT=top TEST=reset_outputs` |
 | Decisions in the cycles around a COMMIT | old configuration up to the commit's cycle, new from the next | passes for every field, seeds 1 to 3 | `make test UNIT=top TEST=commit_decision_cycle` |
@@ -143,8 +146,8 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Shaper enable switched by a COMMIT next to a launch, port and class shapers | the launch charged as it was selected | passes at seeds 1 to 3 at both levels, with a launch in t + 1 in 6 of 12 commits of each kind | `make test UNIT=top TEST=shaper_enable_commit` (and `SIM_ARGS=+LEVEL=class`) |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 409 cycles over 21 failing writes, seed 1 (the abandon reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 55 + 8 = 63 blocks and 680 = 660 + 20 copies | `make test UNIT=top TEST=bresp_stale_block` |
-| Line and branch coverage of `rtl/` | 90% | 99.11% of lines, 93.16% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
-| Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 65 killed, 9 proved equivalent with eqy, 2 waived (rows 4 and 96), 0 survived | `make mutants` |
+| Line and branch coverage of `rtl/` | 90% | 99.13% of lines, 93.21% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
+| Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 66 killed, 9 proved equivalent with eqy, 2 waived (rows 4 and 96), 0 survived | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` (caches of 256) and `admit` pass every check; `sched` at its full 1,024 queues routes with no DRC violation and is proved equal but misses WC setup by 124.1 ps, `spill` misses WC setup by 18.2 ps, `regs` meets setup but misses BC hold by 11.8 ps, and `qm` at its full 65,536 descriptors does not complete (see the table below and the known issues) | `make pnr` |

@@ -3,6 +3,12 @@
 SIM := poppy sim
 SIM_CACHE = $(BUILD)/sim/cache
 
+# A run passes only when its log holds the pass line $(2) and no failure, error or fatal line, a
+# design assertion's included, because the exit status of the simulator is lost in the pipe.
+SIM_JUDGE = grep -q -E '$(2)' $(1) && ! grep -q -E '^(FAIL|ERROR|Error|%Error|FATAL|Fatal)|: FAIL' $(1) \
+	|| { echo "FAIL: $(1) has a failure or error line, or no pass line" >&2; exit 1; }
+SIM_PASS_LINE = ^((tb_[a-z_]+: )?PASS|TEST PASSED)
+
 # $(1) unit (top or a unit name), $(2) test, $(3) seed; START gives the random start state (the seed if unset)
 define SIM_RUN
 	@mkdir -p $(BUILD)/sim
@@ -15,6 +21,7 @@ define SIM_RUN
 	    $(if $(FOUR_STATE),,--two-state=random:$(or $(START),$(3)) --two-state-module sht_$(1)) \
 	    +TEST=$(2) +SEED=$(3) $(SIM_ARGS); \
 	fi 2>&1 | tee $(BUILD)/sim/$(1)_$(2)_$(3)$(SIM_TAG).log
+	@$(call SIM_JUDGE,$(BUILD)/sim/$(1)_$(2)_$(3)$(SIM_TAG).log,$(SIM_PASS_LINE))
 endef
 
 # formal harness in simulation: $(1) harness (formal/<name>.f, top tb_<name>_fv), $(2) design
@@ -23,6 +30,7 @@ define FORMAL_SIM_RUN
 	$(SIM) --cache $(SIM_CACHE) -F formal/$(1).f --top tb_$(1)_fv --seed $(3) \
 	  --two-state=random:$(3) --two-state-module $(2) +SEED=$(3) +CYCLES=$(4) \
 	  2>&1 | tee $(BUILD)/formal/sim_$(1)_$(3).log
+	@$(call SIM_JUDGE,$(BUILD)/formal/sim_$(1)_$(3).log,^tb_$(1)_fv: [0-9]+ cycles)
 endef
 
 ELAB_RUN = gatesyn lint --top $(TOP) --rules chip --no-latches \
@@ -62,4 +70,5 @@ define GATE_RUN
 	@test -n "$(GATE_CELLS)" || { echo "missing cell models under FLOW_HOME=$(FLOW_HOME)" >&2; exit 1; }
 	$(SIM) --cache $(BUILD)/gate/cache -nospecify $(GATE_CELLS) -F $(MACRO_F) $(GATE_PKGS) \
 	  $(GATE_NETLIST) $(2) 2>&1 | tee $(BUILD)/gate/$(1).log
+	@$(call SIM_JUDGE,$(BUILD)/gate/$(1).log,^PASS)
 endef

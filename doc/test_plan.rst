@@ -1644,6 +1644,43 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        at seeds 1 to 3, ``+B_FIRST`` at seeds 2 and 3, and one pair of queues
        (one candidate, one blocker, 6 events 8,000 cycles apart) with and
        without ``+B_FIRST``
+   * - abandon_burst
+     - write responses of eight spilling queues failing together. Queues 128
+       to 131 and 192 to 195 (class 0 of the 25 Gb/s ports 2 and 3) are lossy
+       with spill enabled, ``SPILL_TH`` 320, ``SPILL_EXIT`` 100,
+       ``REFILL_TARGET`` 300 and ``DRAM_WEIGHT`` 4, ``REFILL_POOL_SIZE`` 2,000
+       and ``POOL_SIZE[0]`` 40,000 with the other pools 0. The DRAM answers
+       reads in 600 to 1,200 cycles and write responses 5 to 15 cycles after
+       the last data beat. The queues take 80 Gb/s in turn, 9,216-byte and
+       short packets alternately, until each has been refilled and has three
+       written blocks not yet read back, and then 2,000 cycles of short packets
+       only, so that each spill turn writes one block. The slave then takes the
+       next write response of a block of each queue, sets it failing and holds
+       it, and the traffic stops. At most eight blocks are in flight, so the
+       eight held blocks must be of different queues. As soon as every queue
+       reads ``SPILLING`` and has a refill read in flight and landed cells that
+       refill must still hold, the held responses are released within 8
+       cycles of each other. Otherwise they are released OKAY and the round is
+       tried again, up to 8 times. In each of 3 rounds (``+ROUNDS=N``) every
+       failed queue must then read ``NORMAL`` with ``QSTAT_DRAM`` 0 within
+       40,000 cycles, ``IRQ_STATUS.DRAM_LOST`` must be set and, when all eight
+       failed, ``STATUS.DRAM_LOST`` clear, the slave must see one abandon per
+       failing response and ``BRESP_ERR_CNT`` must count the failed bursts.
+       After the last round the queues spill again, and within 300,000 cycles
+       of the end of the traffic every queue must be ``NORMAL`` with
+       ``QSTAT_DRAM`` 0. ``STATS_DROPS`` of each queue must count its packets
+       that never left, every block of a segment that was not abandoned must
+       have been read back, and the counters and conservation are checked as
+       in every migration test. ``+FAILING=N`` fails only the first N queues.
+       Each round prints the failing cycles, the reads in flight and landed
+       cells of each queue and when it was seen ``NORMAL`` and with
+       ``QSTAT_DRAM`` 0, and the test ends with the failures per round, the
+       failure windows, the most abandons seen open at once and the drain
+       cycle. The list runs seeds 1 to 3, and seed 4 with ``+FAILING=4``. At
+       seeds 1 to 3 only four or five of the eight abandons end, and the
+       design's own assertion that no abandon is lost fires for each of the
+       others, so those lines are known failures. Four abandons at once end
+       at seeds 1 to 4
    * - header_reread_abandoned
      - a header read of a segment that is already abandoned fails again.
        Queues 256 (A) and 257 (B) of port 4 are lossy with spill enabled,

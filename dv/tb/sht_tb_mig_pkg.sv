@@ -243,6 +243,31 @@ package sht_tb_mig_pkg;
       end
     endtask
 
+    // a written block of a segment that was not abandoned is read back
+    function void check_blocks_read();
+      int unread = 0;
+      foreach (env.dram.block_of[b]) begin
+        int q = env.dram.block_of[b].qid;
+        if (!env.dram.block_of[b].decoded || env.dram.block_of[b].abandoned ||
+            env.dram.block_of[b].late == sht_dram_model::LATE_UNDECIDED || q < 0)
+          continue;
+        check_count++;
+        if (env.dram.block_of[b].landed_parts == 4'hF) continue;
+        unread++;
+        if (unread <= 8)
+          tb_error($sformatf(
+                   "block %0d of queue %0d, written from cycle %0d and not of an abandoned segment, has bursts %04b of 4 read back",
+                   b,
+                   q,
+                   env.dram.block_of[b].accepted,
+                   env.dram.block_of[b].landed_parts
+                   ));
+      end
+      if (unread > 8)
+        tb_error($sformatf("%0d blocks of segments that were not abandoned never read back", unread
+                 ));
+    endfunction
+
     task automatic finish_migration();
       env.finish_traffic();
       check_migration_idle("end of test");
@@ -1880,31 +1905,6 @@ package sht_tb_mig_pkg;
       $display("drain: every queue NORMAL and empty by cycle %0d: %0b", cycle, all_drained);
     endtask
 
-    // a written block of a segment that was not abandoned is read back
-    function void check_blocks_read();
-      int unread = 0;
-      foreach (env.dram.block_of[b]) begin
-        int q = env.dram.block_of[b].qid;
-        if (!env.dram.block_of[b].decoded || env.dram.block_of[b].abandoned ||
-            env.dram.block_of[b].late == sht_dram_model::LATE_UNDECIDED || q < 0)
-          continue;
-        check_count++;
-        if (env.dram.block_of[b].landed_parts == 4'hF) continue;
-        unread++;
-        if (unread <= 8)
-          tb_error($sformatf(
-                   "block %0d of queue %0d, written from cycle %0d and not of an abandoned segment, has bursts %04b of 4 read back",
-                   b,
-                   q,
-                   env.dram.block_of[b].accepted,
-                   env.dram.block_of[b].landed_parts
-                   ));
-      end
-      if (unread > 8)
-        tb_error($sformatf("%0d blocks of segments that were not abandoned never read back", unread
-                 ));
-    endfunction
-
     virtual task body();
       longint traffic_end;
       bit [31:0] value;
@@ -1931,6 +1931,543 @@ package sht_tb_mig_pkg;
     endtask
   endclass
 
+  // Write responses of eight spilling queues fail together, so that their
+  // abandons overlap. In each round the next write response of a block of
+  // every queue is taken from the slave's response queue as soon as the
+  // block's queue is known, set failing and held, until every queue has one
+  // held. The traffic then stops, and when each queue reads SPILLING and has
+  // refill reads in flight and landed cells, the held responses are released
+  // within a few cycles of each other. Otherwise they return OKAY and the
+  // round is tried again. With no traffic an abandoned queue stays NORMAL, so
+  // polls of QSTAT_STATE show when each abandon has ended.
+  class test_abandon_burst extends sht_mig_test;
+    localparam int QUEUE_COUNT = 8;
+    localparam real OFFERED_GBPS = 80.0;
+    localparam longint HELD = 64'h7FFF_FFFF_FFFF_FFFF;
+    localparam int RELEASE_SPREAD = 8;
+    localparam int WINDOW = 300;
+    localparam int WARM_BLOCKS = 3;
+    localparam int WARM_WAIT = 60_000;
+    localparam int WARM_POLL = 100;
+    localparam int SMOOTH_CYCLES = 2000;
+    localparam int COLLECT_WAIT = 4000;
+    localparam int QUIET_CYCLES = 50;
+    localparam int READ_WAIT = 6000;
+    localparam int READ_POLL = 4;
+    localparam int FAIL_WAIT = 2000;
+    localparam int ABANDON_WAIT = 40_000;
+    localparam int DRAIN_BUDGET = 300_000;
+    localparam int DRAIN_POLL = 1000;
+    localparam int ATTEMPTS = 8;
+    int queues[$];
+    int rounds = 3;
+    int failing = QUEUE_COUNT;
+    bit feeding;
+    bit smooth;
+    int turn;
+    bit jumbo[QUEUE_COUNT];
+    sht_packet fed[$];
+
+    // the slave's view of each queue's refill
+    int view_reads[QUEUE_COUNT];
+    int view_unread[QUEUE_COUNT];
+    int view_landed[QUEUE_COUNT];
+    bit view_refilled[QUEUE_COUNT];
+
+    // the round's held response of each queue and what followed it
+    int held_block[QUEUE_COUNT];
+    int held_id[QUEUE_COUNT];
+    longint held_since[QUEUE_COUNT];
+    int reads_at_release[QUEUE_COUNT];
+    int landed_at_release[QUEUE_COUNT];
+    longint failed_at[QUEUE_COUNT];
+    int reads_at_failure[QUEUE_COUNT];
+    longint normal_at[QUEUE_COUNT];
+    longint done_at[QUEUE_COUNT];
+
+    // results over the rounds
+    int failed_per_round[$];
+    int windows[$];
+    int retries;
+    int most_outstanding;
+    longint bresp_counted;
+
+    // queues 0 to 3 of class 0 of the 25 Gb/s ports 2 and 3
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 2_000_000;
+      void'($value$plusargs("ROUNDS=%d", rounds));
+      void'($value$plusargs("FAILING=%d", failing));
+      if (failing < 1 || failing > QUEUE_COUNT) failing = QUEUE_COUNT;
+      for (int i = 0; i < QUEUE_COUNT; i++) queues.push_back((2 + i / 4) * 64 + i % 4);
+    endfunction
+
+    task automatic configure();
+      env.firmware.standard_setup(30000);
+      for (int p = 1; p < 4; p++) env.firmware.set_pool(p, 0);
+      env.firmware.set_refill_pool(2000);
+      env.firmware.set_dram(DRAM_BASE, DRAM_REGION_BLOCKS);
+      env.firmware.set_spill_global(1'b1);
+      foreach (queues[i]) env.firmware.set_spill(queues[i], 1'b1, 320, 100, 300, 4);
+      env.dram.expect_idle = 0;
+      env.dram.errors_expected = 1;
+      env.dram.latency = 600;
+      env.dram.latency_jitter = 600;
+      env.dram.write_latency = 5;
+      env.dram.write_latency_jitter = 10;
+      env.firmware.commit();
+      env.dram.set_region(DRAM_BASE, DRAM_REGION_BLOCKS);
+      env.counters.migration = 1;
+      spill_queues = queues;
+      errors_injected = 1;
+    endtask
+
+    function int queue_index(int q);
+      foreach (queues[i]) if (queues[i] == q) return i;
+      return -1;
+    endfunction
+
+    // to the queues in turn, each taking 9,216-byte and short packets by
+    // turns, or only short packets
+    function sht_packet next_packet();
+      turn = (turn + 1) % QUEUE_COUNT;
+      jumbo[turn] = !jumbo[turn];
+      if (jumbo[turn] && !smooth) return packet_to(queues[turn], 9216, 9216);
+      return packet_to(queues[turn], 64, 256);
+    endfunction
+
+    task automatic feed();
+      real tokens = 0.0;
+      sht_packet next = next_packet();
+      while (feeding) begin
+        @(negedge env.ctl.clk);
+        tokens += bytes_per_cycle(OFFERED_GBPS);
+        if (tokens >= real'(next.length + WIRE_OVERHEAD)) begin
+          tokens -= real'(next.length + WIRE_OVERHEAD);
+          fed.push_back(next);
+          env.send(next);
+          next = next_packet();
+        end
+      end
+    endtask
+
+    task automatic start_feed();
+      if (feeding) return;
+      feeding = 1;
+      fork
+        feed();
+      join_none
+    endtask
+
+    task automatic stop_feed();
+      feeding = 0;
+      while (env.ingress.pending() > 0) @(negedge env.ctl.clk);
+      env.wait_cycles(QUIET_CYCLES);
+    endtask
+
+    function int live_queue(int b);
+      if (!env.dram.block_of.exists(b) || !env.dram.block_of[b].decoded ||
+          env.dram.block_of[b].abandoned)
+        return -1;
+      return queue_index(env.dram.block_of[b].qid);
+    endfunction
+
+    // Per queue, from the slave: refill reads of blocks of its live segment in
+    // flight, blocks of the segment not yet read whole and whether any has
+    // been read. With cells set, also the landed cells that refill must still
+    // hold: those of packets with a cell still to land, and those of bursts
+    // after the oldest read in flight, because refill reads a segment in order
+    // and commits in issue order.
+    function void refill_views(bit cells);
+      longint oldest[QUEUE_COUNT];
+      int oldest_part[QUEUE_COUNT];
+      bit waiting[int];
+      foreach (queues[i]) begin
+        view_reads[i] = 0;
+        view_unread[i] = 0;
+        view_landed[i] = 0;
+        view_refilled[i] = 0;
+        oldest[i] = HELD;
+        oldest_part[i] = 0;
+      end
+      foreach (env.dram.r_queue[k]) begin
+        int b = env.dram.r_queue[k].block;
+        int part = env.dram.r_queue[k].part;
+        int i;
+        if (env.dram.r_queue[k].id >= 64) continue;
+        i = live_queue(b);
+        if (i < 0) continue;
+        view_reads[i]++;
+        if (env.dram.block_of[b].started < oldest[i] ||
+            (env.dram.block_of[b].started == oldest[i] && part < oldest_part[i])) begin
+          oldest[i] = env.dram.block_of[b].started;
+          oldest_part[i] = part;
+        end
+      end
+      foreach (env.dram.block_of[b]) begin
+        int i = live_queue(b);
+        if (i < 0) continue;
+        if (env.dram.block_of[b].landed_parts != 4'hF) view_unread[i]++;
+        if (env.dram.block_of[b].landed_parts != 4'h0) view_refilled[i] = 1;
+        if (cells)
+          for (int s = 1; s <= env.dram.block_of[b].count && s < 32; s++)
+          if (!env.dram.block_of[b].landed_parts[s/8] && env.dram.block_of[b].slot_id[s] >= 0)
+            waiting[env.dram.block_of[b].slot_id[s]] = 1;
+      end
+      if (!cells) return;
+      foreach (env.dram.block_of[b]) begin
+        int i = live_queue(b);
+        if (i < 0 || env.dram.block_of[b].landed_parts == 4'h0) continue;
+        for (int s = 1; s <= env.dram.block_of[b].count && s < 32; s++) begin
+          bit after = env.dram.block_of[b].started > oldest[i] ||
+              (env.dram.block_of[b].started == oldest[i] && s / 8 > oldest_part[i]);
+          if (env.dram.block_of[b].landed_parts[s/8] &&
+              (after || waiting.exists(env.dram.block_of[b].slot_id[s])))
+            view_landed[i]++;
+        end
+      end
+    endfunction
+
+    // every queue refills its present segment, with blocks to spare
+    task automatic wait_warm(string where, output bit warm);
+      longint start = cycle;
+      warm = 0;
+      while (!warm && cycle - start < WARM_WAIT) begin
+        env.wait_cycles(WARM_POLL);
+        refill_views(1'b0);
+        warm = 1;
+        foreach (queues[i]) if (!view_refilled[i] || view_unread[i] < WARM_BLOCKS) warm = 0;
+      end
+      if (!warm) begin
+        string line = "";
+        foreach (queues[i])
+          line = {line, $sformatf(" %0d (%0d blocks, %0sread)", queues[i], view_unread[i],
+                                  view_refilled[i] ? "" : "none ")};
+        tb_error($sformatf(
+                 "%s: not every queue refilled with %0d blocks to spare within %0d cycles:%s",
+                 where, WARM_BLOCKS, WARM_WAIT, line));
+      end
+    endtask
+
+    // Marks the next write response of each queue still without one failing
+    // and holds it. The response the slave has picked in this cycle is left
+    // alone, because its BRESP is already driven.
+    function int capture();
+      int caught = 0;
+      foreach (env.dram.b_queue[k]) begin
+        int b = env.dram.b_queue[k].block;
+        int i;
+        if (k == env.dram.b_current || env.dram.b_queue[k].id >= 32 ||
+            env.dram.b_queue[k].resp != 2'b00 || b < 0 || !env.dram.block_of.exists(b) ||
+            env.dram.block_of[b].failed || env.dram.block_of[b].abandoned)
+          continue;
+        i = queue_index(env.dram.writer_of(b));
+        if (i < 0 || i >= failing || held_block[i] >= 0) continue;
+        env.dram.b_queue[k].resp = 2'b10;
+        env.dram.b_queue[k].ready_at = HELD;
+        held_block[i] = b;
+        held_id[i] = env.dram.b_queue[k].id;
+        held_since[i] = cycle;
+        caught++;
+      end
+      return caught;
+    endfunction
+
+    function void release_held(bit fail);
+      foreach (env.dram.b_queue[k])
+      foreach (held_block[i])
+      if (held_block[i] >= 0 && env.dram.b_queue[k].id == held_id[i] &&
+          env.dram.b_queue[k].ready_at == HELD) begin
+        if (!fail) env.dram.b_queue[k].resp = 2'b00;
+        env.dram.b_queue[k].ready_at = cycle + $urandom_range(RELEASE_SPREAD);
+      end
+    endfunction
+
+    // One attempt. Short packets to the queues in turn keep each T below two
+    // blocks, so a spill turn writes one block and the queues take turns. At
+    // most eight blocks are in flight, so the eight blocks from the first held
+    // one on must be of eight queues.
+    task automatic arm(int round, int attempt, output bit armed);
+      longint start;
+      longint stopped;
+      int covered = 0;
+      int bursts;
+      int states[QUEUE_COUNT];
+      bit spilling = 1;
+      bit ready = 0;
+      bit warm;
+      string line = "";
+      string why = "";
+      armed = 0;
+      foreach (held_block[i]) begin
+        held_block[i] = -1;
+        held_id[i] = -1;
+        failed_at[i] = -1;
+        normal_at[i] = -1;
+        done_at[i] = -1;
+        states[i] = -1;
+        reads_at_release[i] = 0;
+        landed_at_release[i] = 0;
+      end
+      smooth = 0;
+      start_feed();
+      wait_warm($sformatf("round %0d attempt %0d", round, attempt), warm);
+      if (!warm) return;
+      smooth = 1;
+      env.wait_cycles(SMOOTH_CYCLES);
+
+      start = cycle;
+      bursts = env.dram.write_bursts;
+      while (covered < failing && cycle - start < COLLECT_WAIT) begin
+        @(negedge env.ctl.clk);
+        covered += capture();
+      end
+      bursts = env.dram.write_bursts - bursts;
+      stop_feed();
+      stopped = cycle;
+
+      // with no arrivals a SPILLING queue with blocks in DRAM stays so
+      if (covered == failing) begin
+        for (int i = 0; i < failing; i++) begin
+          int in_dram;
+          read_state(queues[i], states[i], in_dram);
+          if (states[i] != 1) spilling = 0;
+        end
+        if (!spilling) why = ", a queue not SPILLING";
+      end else why = $sformatf(", %0d of %0d queues held", covered, failing);
+
+      // released in the first poll that finds reads in flight and landed cells on every queue
+      if (why == "") begin
+        env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DRAM_LOST) | 32'(1 << IRQ_BRESP_ERR));
+        while (!ready && cycle - stopped < READ_WAIT) begin
+          env.wait_cycles(READ_POLL);
+          refill_views(1'b0);
+          ready = 1;
+          for (int i = 0; i < failing; i++) if (view_reads[i] == 0) ready = 0;
+          if (!ready) continue;
+          refill_views(1'b1);
+          for (int i = 0; i < failing; i++) if (view_landed[i] == 0) ready = 0;
+        end
+        if (!ready)
+          why = $sformatf(", not every queue with reads in flight and landed cells within %0d cycles",
+                          READ_WAIT);
+      end
+      armed = why == "";
+      if (!armed) refill_views(1'b1);
+      foreach (queues[i]) begin
+        reads_at_release[i] = view_reads[i];
+        landed_at_release[i] = view_landed[i];
+        line = {line, $sformatf(" | %0d: %s, state %0d, %0d reads, %0d landed cells", queues[i],
+                                held_block[i] < 0 ? "none held" : $sformatf(
+                                    "block %0d held from %0d", held_block[i], held_since[i]),
+                                states[i], view_reads[i], view_landed[i])};
+      end
+      $display("round %0d attempt %0d: held from cycle %0d (%0d write bursts meanwhile), traffic stopped at %0d, released %s at %0d%s%s",
+               round, attempt, start, bursts, stopped, armed ? "failing" : "OKAY", cycle, why, line);
+      release_held(armed);
+    endtask
+
+    task automatic wait_failures(int round, output bit all_failed);
+      longint start = cycle;
+      do begin
+        @(negedge env.ctl.clk);
+        all_failed = 1;
+        for (int i = 0; i < failing; i++) begin
+          if (failed_at[i] < 0 && env.dram.block_of[held_block[i]].failed) begin
+            failed_at[i] = env.dram.block_of[held_block[i]].failed_at;
+            reads_at_failure[i] = env.dram.reads_in_flight(queues[i]);
+          end
+          if (failed_at[i] < 0) all_failed = 0;
+        end
+      end while (!all_failed && cycle - start < FAIL_WAIT);
+      if (!all_failed)
+        tb_error($sformatf("round %0d: held write responses not all taken within %0d cycles",
+                           round, FAIL_WAIT));
+    endtask
+
+    // An abandon has ended once its queue reads NORMAL with QSTAT_DRAM 0.
+    // Every queue whose abandon has not been seen to end is polled.
+    task automatic poll_abandons(longint first_failure);
+      int open = failing;
+      while (open > 0 && cycle - first_failure < ABANDON_WAIT) begin
+        int still = 0;
+        for (int i = 0; i < failing; i++) begin
+          int state;
+          int in_dram;
+          if (done_at[i] >= 0) continue;
+          read_state(queues[i], state, in_dram);
+          if (state == 0 && normal_at[i] < 0) normal_at[i] = cycle;
+          if (state == 0 && in_dram == 0) done_at[i] = cycle;
+          else still++;
+        end
+        if (still > most_outstanding) most_outstanding = still;
+        open = still;
+      end
+    endtask
+
+    task automatic run_round(int round);
+      bit armed = 0;
+      bit all_failed;
+      longint first_failure = HELD;
+      longint last_failure = 0;
+      int abandoned = env.dram.abandoned_segments;
+      int failed = 0;
+      bit [31:0] value;
+      string line = "";
+
+      for (int attempt = 0; attempt < ATTEMPTS && !armed; attempt++) begin
+        if (attempt > 0) retries++;
+        arm(round, attempt, armed);
+        if (error_count > 0) return;
+      end
+      if (!armed) begin
+        tb_error($sformatf(
+                 "round %0d: case not reached in %0d attempts (a held write response of each of the %0d queues, each SPILLING with refill reads in flight and landed cells at the release)",
+                 round, ATTEMPTS, failing));
+        return;
+      end
+
+      wait_failures(round, all_failed);
+      foreach (failed_at[i])
+      if (failed_at[i] >= 0) begin
+        failed++;
+        if (failed_at[i] < first_failure) first_failure = failed_at[i];
+        if (failed_at[i] > last_failure) last_failure = failed_at[i];
+      end
+      failed_per_round.push_back(failed);
+      if (!all_failed) return;
+      windows.push_back(int'(last_failure - first_failure));
+      tb_check(last_failure - first_failure <= WINDOW, $sformatf(
+               "round %0d: failing responses spread over cycles %0d to %0d, more than %0d",
+               round, first_failure, last_failure, WINDOW));
+
+      poll_abandons(first_failure);
+      for (int i = 0; i < failing; i++) begin
+        int state;
+        int in_dram;
+        string normal = normal_at[i] < 0 ? "never NORMAL" : $sformatf(
+            "NORMAL by %0d (+%0d)", normal_at[i], normal_at[i] - failed_at[i]);
+        if (done_at[i] >= 0) begin
+          line = {line, $sformatf(" | %0d: block %0d at %0d with %0d reads in flight, %s, QSTAT_DRAM 0 by %0d (+%0d)",
+                                  queues[i], held_block[i], failed_at[i], reads_at_failure[i],
+                                  normal, done_at[i], done_at[i] - failed_at[i])};
+          continue;
+        end
+        read_state(queues[i], state, in_dram);
+        line = {line, $sformatf(" | %0d: block %0d at %0d with %0d reads in flight, %s, QSTAT_DRAM %0d at %0d",
+                                queues[i], held_block[i], failed_at[i], reads_at_failure[i],
+                                normal, in_dram, cycle)};
+        tb_error($sformatf(
+                 "round %0d: queue %0d in state %0d with QSTAT_DRAM %0d at cycle %0d (%s), %0d cycles after its write response failed at cycle %0d with %0d refill reads in flight and %0d landed cells; with no traffic its abandon must leave it NORMAL with QSTAT_DRAM 0",
+                 round, queues[i], state, in_dram, cycle, normal, cycle - failed_at[i],
+                 failed_at[i], reads_at_failure[i], landed_at_release[i]));
+      end
+      $display("round %0d: %0d write responses failed from cycle %0d to %0d%s", round, failed,
+               first_failure, last_failure, line);
+
+      env.apb.read(REG_IRQ_STATUS, value);
+      tb_check(value[IRQ_DRAM_LOST], $sformatf(
+               "round %0d: IRQ_STATUS.DRAM_LOST not set after %0d abandons", round, failed));
+      // STATUS.DRAM_LOST clears once every DQ_q is 0
+      if (error_count == 0 && failing == QUEUE_COUNT) begin
+        env.apb.read(REG_STATUS, value);
+        tb_check(!value[2], $sformatf(
+                 "round %0d: STATUS.DRAM_LOST still set with every queue NORMAL and QSTAT_DRAM 0",
+                 round));
+      end
+      tb_check(env.dram.abandoned_segments - abandoned == failing, $sformatf(
+               "round %0d: %0d segments abandoned after %0d failing write responses", round,
+               env.dram.abandoned_segments - abandoned, failed));
+      env.apb.read(REG_BRESP_ERR_CNT, value);
+      bresp_counted += value;
+      tb_check(bresp_counted == env.dram.write_errors, $sformatf(
+               "round %0d: BRESP_ERR_CNT counted %0d failed bursts, %0d failed", round,
+               bresp_counted, env.dram.write_errors));
+    endtask
+
+    // every packet that never left is counted in its queue's STATS_DROPS
+    task automatic check_drops();
+      int missing[1024];
+      bit [31:0] value;
+      foreach (fed[i]) if (!env.ledger.received.exists(fed[i].id)) missing[fed[i].qid]++;
+      foreach (queues[i]) begin
+        env.apb.read(REG_STATS + 20'(32 * queues[i] + 16), value);
+        tb_check(value == missing[queues[i]], $sformatf(
+                 "STATS_DROPS[%0d] is %0d, %0d packets of the queue never left", queues[i], value,
+                 missing[queues[i]]));
+      end
+    endtask
+
+    task automatic drain(longint traffic_end, output longint drained_at);
+      bit drained = 0;
+      drained_at = -1;
+      while (!drained && cycle - traffic_end < DRAIN_BUDGET) begin
+        env.wait_cycles(DRAIN_POLL);
+        drained = 1;
+        foreach (queues[i]) begin
+          int state;
+          int in_dram;
+          read_state(queues[i], state, in_dram);
+          if (state != 0 || in_dram != 0) drained = 0;
+        end
+      end
+      if (drained) drained_at = cycle;
+      foreach (queues[i]) begin
+        int state;
+        int in_dram;
+        read_state(queues[i], state, in_dram);
+        tb_check(state == 0 && in_dram == 0, $sformatf(
+                 "queue %0d in state %0d with QSTAT_DRAM %0d at cycle %0d, %0d cycles after the traffic ended, NORMAL with 0 expected",
+                 queues[i], state, in_dram, cycle, cycle - traffic_end));
+      end
+    endtask
+
+    virtual task body();
+      longint traffic_end;
+      longint drained_at;
+      bit warm;
+      bit [31:0] value;
+      string counts = "";
+      string spans = "";
+      configure();
+      fork
+        trace_migration(queues, timeout);
+      join_none
+      for (int round = 0; round < rounds; round++) begin
+        run_round(round);
+        if (error_count > 0) break;
+      end
+
+      // the queues spill again after the last round and then drain
+      if (error_count == 0) begin
+        smooth = 0;
+        start_feed();
+        wait_warm("after the last round", warm);
+      end
+      stop_feed();
+      traffic_end = cycle;
+      drain(traffic_end, drained_at);
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+      check_blocks_read();
+      env.apb.read(REG_BRESP_ERR_CNT, value);
+      bresp_counted += value;
+      tb_check(bresp_counted == env.dram.write_errors, $sformatf(
+               "BRESP_ERR_CNT counted %0d failed bursts, %0d failed", bresp_counted,
+               env.dram.write_errors));
+      check_drops();
+      finish_migration();
+      expect_spill("eight abandons at once");
+
+      foreach (failed_per_round[i]) counts = {counts, $sformatf(" %0d", failed_per_round[i])};
+      foreach (windows[i]) spans = {spans, $sformatf(" %0d", windows[i])};
+      $display(
+          "abandon_burst: %0d rounds of %0d, queues failed per round%s, failure windows%s cycles, %0d retries, %0d abandons seen, at most %0d outstanding at once, drained %s",
+          failed_per_round.size(), rounds, counts, spans, retries, env.dram.abandoned_segments,
+          most_outstanding, drained_at < 0 ? "never" : $sformatf(
+              "by cycle %0d (%0d after the traffic ended)", drained_at, drained_at - traffic_end));
+    endtask
+  endclass
+
   function automatic sht_test create_migration_test(string name, sht_env env);
     test_spill_refill_mixed spill_refill_mixed;
     test_spill_bandwidth spill_bandwidth;
@@ -1954,6 +2491,7 @@ package sht_tb_mig_pkg;
     test_incast_then_steady incast_then_steady;
     test_header_reread_abandoned header_reread_abandoned;
     test_spill_restart_abandon spill_restart_abandon;
+    test_abandon_burst abandon_burst;
     case (name)
       "spill_refill_mixed": begin
         spill_refill_mixed = new(name, env);
@@ -2050,6 +2588,10 @@ package sht_tb_mig_pkg;
       "spill_restart_abandon": begin
         spill_restart_abandon = new(name, env);
         return spill_restart_abandon;
+      end
+      "abandon_burst": begin
+        abandon_burst = new(name, env);
+        return abandon_burst;
       end
       default: return null;
     endcase

@@ -1690,11 +1690,7 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        cells of each queue and when it was seen ``NORMAL`` and with
        ``QSTAT_DRAM`` 0, and the test ends with the failures per round, the
        failure windows, the most abandons seen open at once and the drain
-       cycle. The list runs seeds 1 to 3, and seed 4 with ``+FAILING=4``. At
-       seeds 1 to 3 only four or five of the eight abandons end, and the
-       design's own assertion that no abandon is lost fires for each of the
-       others, so those lines are known failures. Four abandons at once end
-       at seeds 1 to 4
+       cycle. The list runs seeds 1 to 3, and seed 4 with ``+FAILING=4``
    * - header_reread_abandoned
      - a header read of a segment that is already abandoned fails again.
        Queues 256 (A) and 257 (B) of port 4 are lossy with spill enabled,

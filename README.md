@@ -235,7 +235,8 @@ presented after the failing response. At the end of every test with a DRAM regio
 that `DRAM_FREE_BLOCKS` and the blocks counted lost add up to the pool and that every admitted copy
 left, was counted lost or is still held. At the end of every top-level test whose configuration meets
 the buffer budget, `BUF_STALL_CNT` must read 0, and the APB driver checks the wait states of every
-access against the specification's table. Tests run from a random start state in two-state
+access against the specification's table. A run passes only with its pass line and no error line in its
+log, so a design assertion that fires fails it. Tests run from a random start state in two-state
 simulation, and a few listed runs start in four-state simulation. Four DRAM error tests
 (`spill_abandon_mcast`, `bresp_stale_block`, `header_read_error` and `random_mix`) also run from two
 more start states (`+START=` in the lists). The random tests run at three seeds or
@@ -257,6 +258,8 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Synthesis timing | the full-size layout estimate misses 1.739 ns by 48 ps (`make synth`), on the scheduler's path from a pass slack flag to the launch queue number, and by 72 ps with the unit borders kept (`SYNTH_UNIT_BORDERS=1`), from the launch valid flag to the launch queue number. Estimates of one state differ by some tens of ps between runs (from 1 ps to 48 ps with this scheduler), and the scheduler's layout misses by more (see `make pnr` above) |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
 | `IRQ_STATUS.DRAM_LOST` set twice per abandon | the spill engine's abandon report sets the cause when it counts the segment's lost blocks, and the abandon sets it again 300 to 600 cycles later with `STATUS.DRAM_LOST`, where the Errors section sets both bits once, together. Software that clears the cause after the first setting sees a second interrupt for the same abandon. Found by `header_reread_abandoned`, which therefore allows two settings per abandon; not fixed |
+| Test `abandon_burst` (top, seeds 1 to 3) fails: more than four abandons at once hang their queues | refill queues the spill engine's abandon reports in four entries, and the spill engine reports with no back-pressure. When the write responses of eight spilling queues, each with refill reads in flight and landed cells, fail within 8 cycles, the fifth and later reports find the queue full and are lost (assertion `sht_refill: abandon lost`, 3, 4 and 4 times at seeds 1 to 3). Each such queue reads `NORMAL` with `QSTAT_DRAM` never cleared, its refill cells are never freed, its lost packets are not counted in `STATS_DROPS`, and by reading the RTL the spill engine takes no turn of it again. Four at once pass (`+FAILING=4`), five lose one. Mending it needs the spill engine to take an abandon only while refill has room, which changes the spill engine and its layout; not fixed. The six segment start slots of refill are enough only while at most four abandons are queued |
+| Queue `NORMAL` before its DRAM count is cleared after an abandon | the Errors section lists clearing DQ_q ahead of the splice that makes the queue `NORMAL`, without saying whether the steps are ordered in time. The design splices first, and `QSTAT_DRAM` reads 0 150 to 400 cycles after `QSTAT_STATE` reads `NORMAL` (seen in `abandon_burst`). No test judges the order |
 | Refill work after a commit raises `REFILL_TARGET` | a queue whose refill work bit was cleared under the old target is asked for again by the DRAM arbiter only after the refill unit's scan reaches it, up to 1,024 cycles after the commit. Found by reading the RTL; the specification gives no bound, and no test measures it |
 | Scheduler selection after a commit | a packet of a port allowed 1 to 3 cycles after a commit's first active cycle starts about 50 cycles later (seen in `shaper_enable_commit`), because queue visits wait for every launch in flight to get its dequeue event; the specification gives no bound |
 | DRAM arbiter weight test | `weight_commit` drives the arbiter's table data as the register block's bank flip does, without the register block; a second queue whose DRAM work comes and goes at every visit of the first is not tested |

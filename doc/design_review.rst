@@ -1917,3 +1917,14 @@ table and the landing unit.
        start_behind_start, start_replaced, reread_after_abandon and
        reread_two_tags, top-level header_reread_abandoned, abandon_churn and
        spill_restart_abandon
+   * - U17
+     - A read of the RTL after it was written: six start slots suffice because
+       a waiting slot needs a queued abandon and refill queues at most four.
+       The spill engine reports abandons with no back-pressure, so a fifth
+       report while four are queued is lost and its queue hangs.
+     - high
+     - Not fixed: the spill engine must take an abandon only while refill has
+       room, which changes the spill engine and its layout (see the README's
+       known issues).
+     - top-level abandon_burst (fails at seeds 1 to 3, a known failure;
+       passes with four queues failing)

@@ -211,9 +211,9 @@ stated: `make pnr` does not pass (see the known issues).
 | `make model` | the Murphi models of the migration protocol and the queue manager pipeline (needs rumur) |
 
 A full run of `.ci/run` (lint, elaboration, the regression, mutants, proofs and coverage, with lint,
-elaboration and the proofs beside the regression) took 27 minutes on the 8-core build machine, from a
-clean clone with an empty `HOME`: lint 97 s, elaboration 3 s, the regression 1,177 s with the proofs
-(841 s) beside it, mutants 124 s and coverage 343 s, "501 passed, 0 failed" with 4 known failures
+elaboration and the proofs beside the regression) took 32 minutes on the 8-core build machine, from a
+clean clone with an empty `HOME`: lint 113 s, elaboration 4 s, the regression 1,389 s with the proofs
+(824 s) beside it, mutants 137 s and coverage 398 s, "535 passed, 0 failed" with 7 known failures
 reported. It prints the time of each step. The regression starts its longest runs
 first, by `dv/tests/durations.txt`, which `scripts/regress.sh` writes after each run to
 `build/sim/durations.txt`.

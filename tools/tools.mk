@@ -37,8 +37,13 @@ ELAB_RUN = gatesyn lint --top $(TOP) --rules chip --no-latches \
 	$(addprefix --ours rtl/ram/model/,$(shell cat $(MACRO_F))) -F $(RTL_F) \
 	2>&1 | tee $(BUILD)/elab/lint.log
 
+# The run passes only when its layout estimate (note FLOW-040) meets the clock of the constraints;
+# a miss, or a log without that note, fails.
 SYNTH_RUN = RESET_UNBUFFERED=1 TMPDIR=/tmp gatesyn tools/synth.tcl $(TOP) $(BUILD)/synth \
-	2>&1 | tee $(BUILD)/synth/synth.log
+	2>&1 | tee $(BUILD)/synth/synth.log; \
+	grep -E '\[FLOW-040\].* is met with [0-9.]+ ps to spare' $(BUILD)/synth/synth.log \
+	|| { echo "FAIL: the synthesis estimate misses the clock, or has no FLOW-040 line:" >&2; \
+	grep 'FLOW-040' $(BUILD)/synth/synth.log >&2 || true; exit 1; }
 
 SIM_ELAB = poppy elab
 

@@ -1334,9 +1334,15 @@ staged in two 2 KB buffers, and up to eight blocks (32 bursts) are tracked in
 flight. A block is reported written in the order blocks were handed to the
 write side, which keeps each queue's order. A grant for another queue that
 arrives during a turn is accepted and kept, and that queue's turn starts as
-soon as the current turn is stored. An abandon that has been picked goes ahead
+soon as the current turn is stored. An idle engine takes a picked abandon
+before a grant of the same cycle and keeps that grant, whose turn starts when
+the abandon ends, so the grant's queue number does not reach the queue flags
+or the abandon pick in that cycle. A picked queue never shows work, so such a
+grant is always for another queue. An abandon that has been picked goes ahead
 of a kept grant when a turn ends at a store, unless the grant is for the same queue,
-whose turn is then aborted. An abandon therefore waits behind at most one turn,
+whose turn is then aborted. An abort is taken only from the load of a turn on,
+because an idle engine still shows the queue of its last turn, whose segment
+may be waiting for its own abandon. An abandon therefore waits behind at most one turn,
 and one more for each abandon taken before it, while refill holds the queue's
 reads and cells. A continuation is not taken while an abandon waits, so a
 continued turn adds at most the one block granted before the abandon was

@@ -221,10 +221,17 @@ module sht_spill_turn
   assign o_pend_qid = cont_r ? qid_r : pend_qid_r;
   assign o_cont_want = cont_want_r;
 
+  // An idle engine takes a picked abandon first and keeps the grant of the same cycle, so
+  // the abandon does not wait on the grant's queue lookup.
+  logic idle_abandon;
+
+  assign idle_abandon = (state_r == S_IDLE) && i_abandon_valid;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= 1'b0;
-    end else if (grant_take && (state_r != S_IDLE) && (i_grant_qid != qid_r)) begin
+    end else if (grant_take && (((state_r != S_IDLE) && (i_grant_qid != qid_r)) || idle_abandon))
+    begin
       pend_valid_r <= 1'b1;
     end else if (pend_start) begin
       pend_valid_r <= 1'b0;
@@ -232,7 +239,7 @@ module sht_spill_turn
   end
 
   always_ff @(posedge i_clk) begin
-    if (grant_take && (state_r != S_IDLE)) begin
+    if (grant_take && ((state_r != S_IDLE) || idle_abandon)) begin
       pend_qid_r <= i_grant_qid;
     end
   end
@@ -471,7 +478,7 @@ module sht_spill_turn
           owed: owed
       };
 
-  assign o_abandon_take = ((state_r == S_IDLE) && !pend_valid_r && !grant_take && i_abandon_valid)
+  assign o_abandon_take = ((state_r == S_IDLE) && !pend_valid_r && i_abandon_valid)
       || abandon_first || (store_done && aborting_r && !cont_use);
   assign o_abandon_take_qid = ((state_r == S_STORE) && aborting_r) ? qid_r : i_abandon_qid;
   assign o_pick_take = o_abandon_take && !((state_r == S_STORE) && aborting_r);
@@ -520,12 +527,12 @@ module sht_spill_turn
         if (pend_valid_r) begin
           qid_nxt   = pend_qid_r;
           state_nxt = S_LOAD;
-        end else if (grant_take) begin
-          qid_nxt   = i_grant_qid;
-          state_nxt = S_LOAD;
         end else if (i_abandon_valid) begin
           qid_nxt = i_abandon_qid;
           abandon_job_nxt = 1'b1;
+          state_nxt = S_LOAD;
+        end else if (grant_take) begin
+          qid_nxt   = i_grant_qid;
           state_nxt = S_LOAD;
         end
       end
@@ -708,7 +715,8 @@ module sht_spill_turn
     end
   end
 
-  // the abandoned queue also ends its turn
+  // The abandoned queue also ends its turn. An idle engine still shows the queue of its last
+  // turn, so an abort is taken only from the load of the next turn on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_IDLE;
@@ -719,7 +727,7 @@ module sht_spill_turn
       pop_state_r <= pop_state_nxt;
       abandon_job_r <= abandon_job_nxt;
       state_r <= state_nxt;
-      if (state_nxt == S_IDLE || abandon_job_nxt || pend_start) begin
+      if ((state_r == S_IDLE) || (state_nxt == S_IDLE) || abandon_job_nxt || pend_start) begin
         aborting_r <= 1'b0;
       end else if (i_abort && !abandon_job_r) begin
         aborting_r <= 1'b1;
@@ -805,6 +813,11 @@ module sht_spill_turn
   a_cont_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cont_r |-> !pend_valid_r)
   else $error("sht_spill_turn: continuation and a pending grant together");
+  // a grant of the picked queue is never taken, so it is never kept beside its abandon
+  a_abandon_no_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abandon_valid |-> !i_work[i_abandon_qid])
+  else $error("sht_spill_turn: work shown for the queue of a picked abandon");
   a_cont_full_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (cont_r && (claimed_r > pkt_cells_t'(BLOCK_CELLS)) && (state_r == S_STORE)

@@ -96,11 +96,18 @@ module sht_spill_write
   localparam int unsigned BLK_ADDR_W = AXI_ADDR_W - 11;
 
   logic [TRACK_DEPTH-1:0][BLK_ADDR_W-1:0] trk_addr_r;
+  logic [BLK_ADDR_W-1:0] dram_base_r;
+
+  // The base is registered to keep the configuration off the adder's path. Firmware
+  // changes it only while spill is off, so the cycle of delay is never seen.
+  always_ff @(posedge i_clk) begin
+    dram_base_r <= i_dram_base[AXI_ADDR_W-1:11];
+  end
 
   always_ff @(posedge i_clk) begin
     if (job_fire) begin
       trk_job_r[alloc_idx]  <= i_job;
-      trk_addr_r[alloc_idx] <= i_dram_base[AXI_ADDR_W-1:11] + BLK_ADDR_W'(i_job.blk);
+      trk_addr_r[alloc_idx] <= dram_base_r + BLK_ADDR_W'(i_job.blk);
     end
   end
 

@@ -2,6 +2,7 @@ module tb_spill;
 
   import sht_pkg::*;
   import sht_cellbuf_pkg::cell_link_t;
+  import sht_spill_pkg::GROUP_BITS;
 
   localparam int unsigned MAX_BLOCKS = 512;
   localparam int unsigned BURST_SLOTS = DRAM_BURST_BEATS;
@@ -449,6 +450,23 @@ module tb_spill;
   qid_t grant_q;
   bit grant_expect_used;
 
+  // Used grants not yet answered by a turn or an abandon of their queue, oldest first. A pop
+  // raised for a queue granted later overtakes them and fails the run.
+  qid_t owed_grants[$];
+  // a used grant whose turn has not started shows no spill work from two cycles after it
+  bit quiet_wait;
+  qid_t quiet_q;
+  longint quiet_from;
+  longint quiet_cycles;
+  // grants placed in a cycle in which the idle engine takes an abandon, and grants placed
+  // while an abandon waits for the pick to reach it
+  int unsigned meetings;
+  int unsigned early_grants;
+  bit early_chosen;
+  bit early_mode;
+  // queues with an abandon request sent for their segment
+  bit abandon_req_open[NUM_QUEUES];
+
   // cells read and not yet released to admission, by charge
   int unsigned owed_cells;
   int unsigned owed_min;
@@ -469,6 +487,53 @@ module tb_spill;
 
   function automatic qid_t pick_queue();
     return queues[$urandom_range(queues.size()-1, 0)];
+  endfunction
+
+  // A turn or an abandon of queue q answers its oldest used grant. A turn of a queue whose
+  // grant came after that of another queue still owed is out of order.
+  task automatic grant_served(qid_t q, bit turn);
+    foreach (owed_grants[i]) begin
+      if (owed_grants[i] == q) begin
+        if (turn && i != 0) begin
+          fail($sformatf(
+               "turn of queue %0d before any turn of queue %0d, granted first", q, owed_grants[0]));
+        end
+        owed_grants.delete(i);
+        return;
+      end
+    end
+  endtask
+
+  // The start of a turn is not seen at the ports, so it is read from the turn engine.
+  function automatic bit turn_started(qid_t q);
+    return (u_dut.u_turn.state_r != 4'd0) && (u_dut.u_turn.qid_r == q)
+        && !u_dut.u_turn.abandon_job_r;
+  endfunction
+
+  bit load_seen;
+  function automatic bit turn_start();
+    bit load;
+    load = (u_dut.u_turn.state_r == 4'd1) && !u_dut.u_turn.abandon_job_r;
+    turn_start = load && !load_seen;
+    load_seen = load;
+  endfunction
+
+  // Stimulus timing only: the abandon pick shows a queue in the next cycle.
+  function automatic bit pick_due();
+    logic [GROUP_BITS-1:0] slice;
+    logic [4:0] first;
+    bit ok;
+    ok = !(!u_dut.u_abandon_pick.hit && u_dut.u_abandon_pick.slice_ok_r)
+        && !(u_dut.abandon_pick_take && (u_dut.u_abandon_pick.bit_index == 5'(GROUP_BITS - 1)));
+    first = u_dut.abandon_pick_take ? u_dut.u_abandon_pick.bit_index + 1'b1
+        : u_dut.u_abandon_pick.first_r;
+    slice = u_dut.abandon_cand[u_dut.u_abandon_pick.group_r*GROUP_BITS+:GROUP_BITS];
+    return ok && ((slice >> first) != '0);
+  endfunction
+
+  function automatic bit engine_idle();
+    return (u_dut.u_turn.state_r == 4'd0) && !u_dut.u_turn.pend_valid_r
+        && !u_dut.abandon_pick_valid && !sp_grant_valid;
   endfunction
 
   // arrivals routed by the queue manager
@@ -600,8 +665,9 @@ module tb_spill;
   endtask
 
   task automatic end_segment(qid_t q);
-    seg_live[q]   = 0;
+    seg_live[q] = 0;
     seg_failed[q] = 0;
+    abandon_req_open[q] = 0;
     seg_blocks[q].delete();
     rf_pending[q].delete();
     rf_due[q].delete();
@@ -652,6 +718,7 @@ module tb_spill;
     end
 
     // head of T: pops, each checked as the queue manager checks it, and held until ready
+    if (turn_start()) grant_served(u_dut.u_turn.qid_r, 1'b1);
     if (sp_resp_valid) sp_pipe.delete(0);
     if (sp_ack_valid) ack_pipe.delete(0);
     if (req_waiting && (!sp_req_valid || sp_req != req_seen)) begin
@@ -817,6 +884,7 @@ module tb_spill;
       if (seg_live[q]) fail($sformatf("second segment start of queue %0d", q));
       seg_live[q] = 1;
       seg_failed[q] = 0;
+      abandon_req_open[q] = 0;
       seg_chain_end[q] = 0;
       seg_written[q] = 0;
       seg_blocks[q].delete();
@@ -983,6 +1051,10 @@ module tb_spill;
       int unsigned undelivered;
       q = abandon_qid;
       if (!seg_live[q]) fail($sformatf("abandon of queue %0d with no segment", q));
+      if (!seg_failed[q] && !wr_err_open[q] && !abandon_req_open[q]) begin
+        fail($sformatf("abandon of queue %0d with no failed write and no abandon request", q));
+      end
+      grant_served(q, 1'b0);
       if (!dram_lost) fail("abandon without its status");
       if (owed_cells != 0) begin
         fail($sformatf("queue %0d abandoned with %0d cells read and not released", q, owed_cells));
@@ -1040,12 +1112,27 @@ module tb_spill;
 
     // arbiter result
     if ((sp_work & ~sp_pend) != '0) fail("work bit of a queue with nothing pending");
+    if (quiet_wait && turn_started(quiet_q)) quiet_wait = 0;
+    if (quiet_wait && cycle >= quiet_from) begin
+      quiet_cycles++;
+      if (sp_work != '0) begin
+        fail($sformatf("spill work shown while the grant of queue %0d is held", quiet_q));
+        quiet_wait = 0;
+      end
+    end
     if (grant_wait) begin
       if (!sp_result_valid) fail("no result one cycle after the grant");
       else if (sp_result_used && !grant_expect_used) fail("turn taken without work");
       if (sp_result_valid && sp_result_used) begin
         foreach (wr_err_open[q]) begin
           if (wr_err_open[q]) wr_err_turns[q]++;
+        end
+        // a grant of the queue in its turn continues that turn
+        if (!turn_started(grant_q)) begin
+          owed_grants.push_back(grant_q);
+          quiet_wait = 1;
+          quiet_q = grant_q;
+          quiet_from = cycle + 1;
         end
       end
       grant_wait = 0;
@@ -1054,7 +1141,16 @@ module tb_spill;
     end
     if (sp_grant_valid) begin
       grant_wait = 1;
+      grant_q = sp_grant_qid;
       grant_expect_used = sp_work[sp_grant_qid];
+      if (u_dut.abandon_pick_valid && u_dut.init_done && (u_dut.u_turn.state_r == 4'd0)
+          && !u_dut.u_turn.pend_valid_r && sp_work[sp_grant_qid]) begin
+        meetings++;
+      end
+      if (!u_dut.abandon_pick_valid && (u_dut.abandon_cand != '0) && (u_dut.u_turn.state_r == 4'd0)
+          && !u_dut.u_turn.pend_valid_r && sp_work[sp_grant_qid]) begin
+        early_grants++;
+      end
     end
 
     // occupancy reads answered two cycles after acceptance
@@ -1209,6 +1305,7 @@ module tb_spill;
         if (at_held || (p_abandon_req != 0 && chance(p_abandon_req))) begin
           abandon_req_valid <= 1'b1;
           abandon_req_qid   <= q;
+          abandon_req_open[q] = 1;
           rf_due[q][0] = cycle + 1000000;
           break;
         end
@@ -1234,7 +1331,7 @@ module tb_spill;
       if (b_due[i] <= cycle && chance(50)) begin
         b_valid <= 1'b1;
         b_id <= AXI_ID_W'(b_ids[i]);
-        if (chance(p_bresp_err)) begin
+        if (chance(p_bresp_err) || (test_name == "idle_meet" && engine_idle() && chance(50))) begin
           b_resp <= 2'b10;
           bresp_injected++;
         end
@@ -1265,11 +1362,30 @@ module tb_spill;
       qcfg <= c;
     end
 
-    // arbiter grants, now and then one without work
+    // Arbiter grants, now and then one without work. For idle_meet they pause in the last 400
+    // cycles of every 1,000, so the engine falls idle with work waiting.
     sp_grant_valid <= 1'b0;
-    if (!grant_wait && !sp_grant_valid && chance(p_grant)) begin
+    if (test_name == "idle_meet" && engine_idle() && (u_dut.abandon_cand != '0)) begin
+      // The grant of a queue with work goes in the cycle in which the abandon is picked, or,
+      // for every other abandon, before the pick has reached it.
+      if (!early_chosen) begin
+        early_chosen = 1;
+        early_mode   = chance(50);
+      end
+      if ((pick_due() != early_mode) && !grant_wait) begin
+        foreach (queues[i]) begin
+          if (sp_work[queues[i]]) begin
+            sp_grant_valid <= 1'b1;
+            sp_grant_qid   <= queues[i];
+          end
+        end
+      end
+    end else if (!grant_wait && !sp_grant_valid && chance(
+            p_grant
+        ) && (test_name != "idle_meet" || drain || cycle % 1000 < 600)) begin
       qid_t q;
-      bit   found;
+      early_chosen = 0;
+      bit found;
       found = 0;
       q = pick_queue();
       foreach (queues[i]) begin
@@ -1416,6 +1532,9 @@ module tb_spill;
     alloc_busy = 0;
     alloc_wait = 0;
     grant_wait = 0;
+    owed_grants.delete();
+    quiet_wait = 0;
+    foreach (abandon_req_open[q]) abandon_req_open[q] = 0;
     lost_total = 0;
     bresp_seen = 0;
     bresp_injected = 0;
@@ -1564,6 +1683,10 @@ module tb_spill;
     end
     if (bresp_injected != 0 && wr_err_seen == 0) fail("no failed write told to refill");
     if (max_outstanding > MAX_WRITE_BURSTS) fail("too many bursts outstanding");
+    foreach (owed_grants[i]) begin
+      fail($sformatf(
+           "used grant of queue %0d never answered by a turn or an abandon", owed_grants[i]));
+    end
   endtask
 
   task automatic configure();
@@ -1619,6 +1742,17 @@ module tb_spill;
         abort_at_held = 1;
         p_sp_ready = 15;
         traffic_cycles = 25000;
+      end
+      // failed writes while the engine is idle, with a grant placed as each abandon is picked
+      "idle_meet": begin
+        num_queues = 6;
+        keep_spilling = 1;
+        small_packets = 1;
+        p_arrive = 5;
+        p_grant = 20;
+        b_latency = 300;
+        p_respill = 100;
+        traffic_cycles = 40000;
       end
       "alloc_fail": begin
         num_queues = 4;
@@ -1860,6 +1994,8 @@ module tb_spill;
     $display("  pops refused: %0d lossless, %0d room, %0d empty, %0d stopped", lossless_blocked,
              refused_room, refused_empty, refused_stop);
     $display("  aborts with a pop held %0d", held_aborts);
+    $display("  grants met by an idle abandon %0d, ahead of its pick %0d", meetings, early_grants);
+    $display("  cycles a held grant kept work off %0d", quiet_cycles);
     $display("  read releases %0d of %0d cells, %0d cycles waiting for admission", rel_count,
              rel_cells, rel_waits);
     $display("  most popped packets waiting for the walk %0d", cov_popped_max);
@@ -1877,6 +2013,9 @@ module tb_spill;
       fail("no turn was aborted while its pop waited for the queue manager");
     end
     if (test_name == "alloc_fail" && alloc_fails == 0) fail("no allocation failed");
+    if (test_name == "idle_meet" && (meetings == 0 || early_grants == 0 || abandons == 0)) begin
+      fail("no grant met an abandon waiting or picked while the engine was idle");
+    end
     if (test_name == "split_tail") begin
       $display("  blocks opened by a last cell %0d", tail_first);
       if (tail_first == 0) fail("no block opened with the last cell of a packet");

@@ -90,6 +90,9 @@ PLACE_PINS_ARGS_cellbuf = -exclude left:*
 # columns, most of it on the abandon-pending input and the write data, so the core is larger and
 # its ports keep off the left edge, filling the top and bottom at one per track.
 CORE_UTILIZATION_spill = 35
+# One register-to-register bit ended at -0.8 ps of hold at BC after routing, so hold is repaired
+# with a margin here.
+HOLD_SLACK_MARGIN_spill = 20
 PLACE_PINS_ARGS_spill = -exclude left:* -min_distance 1 -min_distance_in_tracks
 
 # The DRAM arbiter has 7,823 port bits, for the two 512-bit AXI data paths, so its core is sized

@@ -2472,6 +2472,412 @@ package sht_tb_mig_pkg;
     endtask
   endclass
 
+  // Write responses of spilling queues fail after the turn that wrote their
+  // block has ended. Six lossy queues on ports 0 to 2 take 110 Gb/s of 64 to
+  // 256-byte packets against 75 Gb/s of egress, so that the spill engine is
+  // busy about two thirds of the time with one-block turns of every queue. In
+  // each injection the response of a fully written block of the next queue in
+  // turn (L) is held failing until the next first burst of a block of any
+  // queue is presented, which the engine issues as its turn ends, and is
+  // released a swept 0 to 31 cycles later, so that the engine sees it while
+  // idle or as it takes the next grant. Only L may lose packets or count them
+  // in STATS_DROPS, and every packet lost must belong to a segment that had a
+  // failing response of its own.
+  class test_bresp_after_turn extends sht_mig_test;
+    localparam int QUEUE_COUNT = 6;
+    localparam real OFFERED_GBPS = 110.0;
+    localparam longint HELD = 64'h7FFF_FFFF_FFFF_FFFF;
+    localparam int OFFSET_SPAN = 32;
+    localparam int WARM_CYCLES = 20000;
+    localparam int AIM_WAIT = 4000;
+    localparam int TRIGGER_WAIT = 400;
+    localparam int FAIL_WAIT = 2000;
+    localparam int ABANDON_WAIT = 20000;
+    localparam int COUNT_WAIT = 300;
+    localparam int GAP_MIN = 600;
+    localparam int GAP_MAX = 1800;
+    localparam int JUMBO_WAIT = 2000;
+    localparam int DRAIN_BUDGET = 600_000;
+    localparam int DRAIN_POLL = 1000;
+    localparam int MIN_FAILURES = 20;
+    localparam int NEAR_CYCLES = 32;
+    int write_latencies[$] = '{8, 40, 120, 260};
+    int queues[$];
+    int failures = 48;
+    bit feeding;
+    sht_packet fed[$];
+
+    // first bursts of blocks as presented on AW
+    longint first_burst_cycle[$];
+    int first_burst_block[$];
+
+    // one row per injected failure
+    int failed_queue[$];
+    longint failed_cycle[$];
+    int failed_offset[$];
+    longint burst_before[$];
+    longint burst_after[$];
+    int burst_after_queue[$];
+    int drops_of_failed[$];
+    longint abandons_of[int][$];
+    bit [31:0] drops_seen[int];
+    int not_reached;
+
+    // queues 0 and 1 of class 0 of ports 0 to 2
+    function new(string test_name, sht_env environment);
+      super.new(test_name, environment);
+      timeout = 2_500_000;
+      void'($value$plusargs("FAILURES=%d", failures));
+      for (int i = 0; i < QUEUE_COUNT; i++) queues.push_back((i / 2) * 64 + i % 2);
+      lossy_prios = '{0};
+    endfunction
+
+    task automatic configure();
+      setup_spill(queues, 320, 100, 300, DRAM_REGION_BLOCKS, 2000);
+      env.dram.errors_expected = 1;
+      env.dram.latency = 300;
+      env.dram.latency_jitter = 300;
+      env.dram.write_latency = write_latencies[0];
+      env.dram.write_latency_jitter = 16;
+      errors_injected = 1;
+      foreach (queues[i]) begin
+        drops_seen[queues[i]] = 0;
+        abandons_of[queues[i]] = {};
+      end
+    endtask
+
+    function sht_packet next_packet();
+      int length = 64 * $urandom_range(4, 1);
+      return packet_to(queues[$urandom_range(QUEUE_COUNT - 1)], length, length);
+    endfunction
+
+    task automatic feed();
+      real tokens = 0.0;
+      sht_packet next = next_packet();
+      while (feeding) begin
+        @(negedge env.ctl.clk);
+        tokens += bytes_per_cycle(OFFERED_GBPS);
+        if (tokens >= real'(next.length + WIRE_OVERHEAD)) begin
+          tokens -= real'(next.length + WIRE_OVERHEAD);
+          fed.push_back(next);
+          env.send(next);
+          next = next_packet();
+        end
+      end
+    endtask
+
+    task automatic watch_first_bursts();
+      bit was_first = 0;
+      longint was_addr = -1;
+      forever begin
+        bit first;
+        longint addr;
+        @(negedge env.ctl.clk);
+        addr = env.dram.vif.awaddr;
+        first = env.dram.vif.awvalid === 1'b1 && env.dram.vif.awid < 32 &&
+            env.dram.block_index(addr) >= 0 && (addr - env.dram.base) % 2048 == 0;
+        if (first && !(was_first && was_addr == addr)) begin
+          first_burst_cycle.push_back(cycle);
+          first_burst_block.push_back(env.dram.block_index(addr));
+        end
+        was_first = first;
+        was_addr  = addr;
+      end
+    endtask
+
+    function int queue_index(int q);
+      foreach (queues[i]) if (queues[i] == q) return i;
+      return -1;
+    endfunction
+
+    // the queue of the block whose first burst was presented at the given cycle
+    function int first_burst_queue(int index);
+      int b = first_burst_block[index];
+      if (!env.dram.block_of.exists(b)) return -1;
+      if (env.dram.block_of[b].started > first_burst_cycle[index] + 2 ||
+          env.dram.block_of[b].started < first_burst_cycle[index] - 2)
+        return -1;
+      return env.dram.writer_of(b);
+    endfunction
+
+    // A response of a block of q whose four bursts have been written, not yet
+    // offered; with q negative, of any queue of the set.
+    function int capture(int q, output int block, output int id);
+      block = -1;
+      id = -1;
+      foreach (env.dram.b_queue[k]) begin
+        int b = env.dram.b_queue[k].block;
+        int writer;
+        if (k == env.dram.b_current || env.dram.b_queue[k].id >= 32 ||
+            env.dram.b_queue[k].resp != 2'b00 || env.dram.b_queue[k].ready_at == HELD || b < 0 ||
+            !env.dram.block_of.exists(b) || env.dram.block_of[b].parts_written < 4 ||
+            !env.dram.block_of[b].decoded || env.dram.block_of[b].failed ||
+            env.dram.block_of[b].abandoned)
+          continue;
+        writer = env.dram.writer_of(b);
+        if (queue_index(writer) < 0 || (q >= 0 && writer != q)) continue;
+        env.dram.b_queue[k].resp = 2'b10;
+        env.dram.b_queue[k].ready_at = HELD;
+        block = b;
+        id = env.dram.b_queue[k].id;
+        return writer;
+      end
+      return -1;
+    endfunction
+
+    function void release_held(int id, longint at);
+      foreach (env.dram.b_queue[k])
+      if (env.dram.b_queue[k].id == id && env.dram.b_queue[k].ready_at == HELD)
+        env.dram.b_queue[k].ready_at = at;
+    endfunction
+
+    task automatic read_drops(int q, output bit [31:0] value);
+      env.apb.read(REG_STATS + 20'(32 * q + 16), value);
+    endtask
+
+    task automatic inject(int index);
+      int preferred = queues[index % QUEUE_COUNT];
+      int offset = (index * 13) % OFFSET_SPAN;
+      int victim = -1;
+      int block;
+      int id;
+      int abandoned = env.dram.abandoned_segments;
+      int bursts_seen;
+      int after;
+      longint start = cycle;
+      longint failed;
+      longint before_cycle = -1;
+      bit [31:0] value;
+      string line = "";
+
+      while (victim < 0 && cycle - start < AIM_WAIT) begin
+        @(negedge env.ctl.clk);
+        victim = capture(cycle - start < AIM_WAIT / 2 ? preferred : -1, block, id);
+      end
+      if (victim < 0) begin
+        not_reached++;
+        $display("failure %0d: no write response of a written block within %0d cycles", index,
+                 AIM_WAIT);
+        return;
+      end
+
+      // Released a swept offset after the next first burst of a block, or
+      // after the last beat of a 9,216-byte packet to another spilling queue,
+      // whose enqueue gives that queue a block's worth in T and so asks for
+      // a grant.
+      if (index % 2 == 0) begin
+        bursts_seen = first_burst_cycle.size();
+        start = cycle;
+        while (first_burst_cycle.size() == bursts_seen && cycle - start < TRIGGER_WAIT)
+          @(negedge env.ctl.clk);
+        release_held(id, cycle + offset);
+      end else begin
+        sht_packet jumbo;
+        int other = -1;
+        for (int i = 1; i < QUEUE_COUNT && other < 0; i++) begin
+          int q = queues[(queue_index(victim) + i + index / 2) % QUEUE_COUNT];
+          int state;
+          int in_dram;
+          if (q == victim) continue;
+          read_state(q, state, in_dram);
+          if (state == 1) other = q;
+        end
+        if (other < 0) other = queues[(queue_index(victim) + 1) % QUEUE_COUNT];
+        jumbo = packet_to(other, 9216, 9216);
+        fed.push_back(jumbo);
+        env.send(jumbo);
+        start = cycle;
+        while (jumbo.last_cycle == 0 && cycle - start < JUMBO_WAIT) @(negedge env.ctl.clk);
+        release_held(id, (jumbo.last_cycle == 0 ? cycle : jumbo.last_cycle) + offset);
+        line = $sformatf(", 9,216 bytes to queue %0d in by %0d", other, jumbo.last_cycle);
+      end
+      start = cycle;
+      while (!env.dram.block_of[block].failed && cycle - start < FAIL_WAIT) @(negedge env.ctl.clk);
+      if (!env.dram.block_of[block].failed) begin
+        tb_error($sformatf("failure %0d: held response of block %0d of queue %0d not taken within %0d cycles",
+                           index, block, victim, FAIL_WAIT));
+        return;
+      end
+      failed = env.dram.block_of[block].failed_at;
+      abandons_of[victim].push_back(failed);
+
+      do begin
+        env.apb.read(REG_IRQ_STATUS, value);
+      end while (!value[IRQ_DRAM_LOST] && cycle - failed < ABANDON_WAIT);
+      tb_check(value[IRQ_DRAM_LOST], $sformatf(
+               "failure %0d: IRQ_STATUS.DRAM_LOST not set %0d cycles after the failing response of queue %0d at cycle %0d",
+               index, cycle - failed, victim, failed));
+      env.wait_cycles(COUNT_WAIT);
+      tb_check(env.dram.abandoned_segments == abandoned + 1, $sformatf(
+               "failure %0d: %0d segments abandoned after one failing response", index,
+               env.dram.abandoned_segments - abandoned));
+
+      // only the failing queue counts drops
+      foreach (queues[i]) begin
+        int q = queues[i];
+        read_drops(q, value);
+        if (q == victim) drops_of_failed.push_back(int'(value - drops_seen[q]));
+        else
+          tb_check(value == drops_seen[q], $sformatf(
+                   "failure %0d: STATS_DROPS[%0d] rose from %0d to %0d by cycle %0d after the write response of queue %0d failed at cycle %0d (offset %0d), with no failing response of queue %0d",
+                   index, q, drops_seen[q], value, cycle, victim, failed, offset, q));
+        drops_seen[q] = value;
+      end
+      env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DRAM_LOST) | 32'(1 << IRQ_BRESP_ERR));
+
+      // the nearest first bursts of blocks around the failure
+      after = -1;
+      foreach (first_burst_cycle[i]) begin
+        if (first_burst_cycle[i] <= failed) before_cycle = first_burst_cycle[i];
+        else if (after < 0) after = i;
+      end
+      failed_queue.push_back(victim);
+      failed_cycle.push_back(failed);
+      failed_offset.push_back(offset);
+      burst_before.push_back(before_cycle < 0 ? -1 : failed - before_cycle);
+      burst_after.push_back(after < 0 ? -1 : first_burst_cycle[after] - failed);
+      burst_after_queue.push_back(after < 0 ? -1 : first_burst_queue(after));
+      $display("failure %0d: queue %0d block %0d failed at cycle %0d, offset %0d%s, write latency %0d, block write began %0d cycles before, next at +%0d by queue %0d, %0d drops",
+               index, victim, block, failed, offset, line, env.dram.write_latency,
+               burst_before[$], burst_after[$], burst_after_queue[$], drops_of_failed[$]);
+    endtask
+
+    // Lost packets of a queue, in its order, form runs. Each run needs a
+    // failing response of its own queue at or after its last packet's
+    // arrival, taken in order, so a run lost without one leaves a later run
+    // short of a failure.
+    function void check_lost_runs();
+      int order[int][$];
+      foreach (fed[i]) order[fed[i].qid].push_back(i);
+      foreach (queues[j]) begin
+        int q = queues[j];
+        int used = 0;
+        int runs = 0;
+        int unmatched = 0;
+        int run_start = -1;
+        string line = "";
+        for (int n = 0; n <= order[q].size(); n++) begin
+          bit lost = n < order[q].size() && !env.ledger.received.exists(fed[order[q][n]].id);
+          if (lost && run_start < 0) run_start = n;
+          if (!lost && run_start >= 0) begin
+            sht_packet first = fed[order[q][run_start]];
+            sht_packet last = fed[order[q][n-1]];
+            runs++;
+            while (used < abandons_of[q].size() && abandons_of[q][used] + 2 < last.last_cycle)
+              used++;
+            line = {line, $sformatf(" | %0d packets in by %0d to %0d: ", n - run_start,
+                                    first.last_cycle, last.last_cycle)};
+            if (used < abandons_of[q].size()) begin
+              line = {line, $sformatf("failure at %0d", abandons_of[q][used])};
+              used++;
+            end else begin
+              line = {line, "none"};
+              unmatched++;
+            end
+            run_start = -1;
+          end
+        end
+        check_count++;
+        $display("queue %0d: %0d runs of lost packets, %0d failing responses of its own%s", q,
+                 runs, abandons_of[q].size(), line);
+        tb_check(unmatched == 0, $sformatf(
+                 "queue %0d: %0d of its %0d runs of lost packets have no failing write response of its own to match, with %0d failures",
+                 q, unmatched, runs, abandons_of[q].size()));
+      end
+    endfunction
+
+    function void check_drops(ref bit [31:0] drops[int]);
+      int missing[int];
+      foreach (queues[i]) missing[queues[i]] = 0;
+      foreach (fed[i]) if (!env.ledger.received.exists(fed[i].id)) missing[fed[i].qid]++;
+      foreach (queues[i])
+        tb_check(drops[queues[i]] == missing[queues[i]], $sformatf(
+                 "STATS_DROPS[%0d] is %0d, %0d packets of the queue never left", queues[i],
+                 drops[queues[i]], missing[queues[i]]));
+    endfunction
+
+    task automatic drain(longint traffic_end);
+      bit drained = 0;
+      while (!drained && cycle - traffic_end < DRAIN_BUDGET) begin
+        env.wait_cycles(DRAIN_POLL);
+        drained = 1;
+        foreach (queues[i]) begin
+          int state;
+          int in_dram;
+          read_state(queues[i], state, in_dram);
+          if (state != 0 || in_dram != 0) drained = 0;
+        end
+      end
+      $display("cycle %0d: %s %0d cycles after the traffic ended", cycle,
+               drained ? "every queue drained" : "not drained", cycle - traffic_end);
+    endtask
+
+    virtual task body();
+      int injected;
+      int near = 0;
+      int per_queue[int];
+      longint traffic_end;
+      bit [31:0] value;
+      bit [31:0] drops[int];
+      string counts = "";
+      configure();
+      feeding = 1;
+      fork
+        feed();
+        watch_first_bursts();
+      join_none
+      env.wait_cycles(WARM_CYCLES);
+      expect_spill("warm-up");
+
+      for (int index = 0; index < failures; index++) begin
+        env.dram.write_latency = write_latencies[index * write_latencies.size() / failures];
+        inject(index);
+        env.wait_cycles($urandom_range(GAP_MAX, GAP_MIN));
+      end
+      feeding = 0;
+      while (env.ingress.pending() > 0) @(negedge env.ctl.clk);
+      traffic_end = cycle;
+      drain(traffic_end);
+      env.settle(DRAIN_IDLE_CYCLES, MIG_SETTLE_LIMIT);
+      check_blocks_read();
+
+      injected = failed_cycle.size();
+      tb_check(injected >= MIN_FAILURES, $sformatf(
+               "%0d write responses failed after their turn, at least %0d needed (%0d not reached)",
+               injected, MIN_FAILURES, not_reached));
+      tb_check(env.dram.write_errors == injected, $sformatf(
+               "the slave failed %0d write responses, %0d were injected", env.dram.write_errors,
+               injected));
+      tb_check(env.dram.abandoned_segments == injected, $sformatf(
+               "%0d segments abandoned after %0d failing write responses",
+               env.dram.abandoned_segments, injected));
+      env.apb.read(REG_BRESP_ERR_CNT, value);
+      tb_check(value == injected, $sformatf("BRESP_ERR_CNT is %0d after %0d failing responses",
+                                            value, injected));
+      env.apb.read(REG_RRESP_ERR_CNT, value);
+      tb_check(value == 0 && env.dram.read_error_bursts == 0, $sformatf(
+               "RRESP_ERR_CNT is %0d with %0d failing reads", value, env.dram.read_error_bursts));
+      tb_check(sht_model_stat(STAT_DROPS) == 0, $sformatf(
+               "%0d copies dropped at admission, where the setup expects none",
+               sht_model_stat(STAT_DROPS)));
+      foreach (queues[i]) begin
+        read_drops(queues[i], drops[queues[i]]);
+        per_queue[queues[i]] = abandons_of[queues[i]].size();
+      end
+      check_drops(drops);
+      check_lost_runs();
+      finish_migration();
+
+      foreach (failed_cycle[i]) begin
+        if (burst_before[i] >= 0 && burst_before[i] <= NEAR_CYCLES) near++;
+      end
+      foreach (queues[i]) counts = {counts, $sformatf(" %0d", per_queue[queues[i]])};
+      $display("bresp_after_turn: %0d write responses failed after their turn (per queue%s), %0d within %0d cycles after a block write began, %0d not reached, %0d packets lost",
+               injected, counts, near, NEAR_CYCLES, not_reached,
+               sht_model_stat(STAT_LOST));
+    endtask
+  endclass
+
   function automatic sht_test create_migration_test(string name, sht_env env);
     test_spill_refill_mixed spill_refill_mixed;
     test_spill_bandwidth spill_bandwidth;
@@ -2496,6 +2902,7 @@ package sht_tb_mig_pkg;
     test_header_reread_abandoned header_reread_abandoned;
     test_spill_restart_abandon spill_restart_abandon;
     test_abandon_burst abandon_burst;
+    test_bresp_after_turn bresp_after_turn;
     case (name)
       "spill_refill_mixed": begin
         spill_refill_mixed = new(name, env);
@@ -2596,6 +3003,10 @@ package sht_tb_mig_pkg;
       "abandon_burst": begin
         abandon_burst = new(name, env);
         return abandon_burst;
+      end
+      "bresp_after_turn": begin
+        bresp_after_turn = new(name, env);
+        return bresp_after_turn;
       end
       default: return null;
     endcase

@@ -1928,3 +1928,72 @@ table and the landing unit.
        known issues).
      - top-level abandon_burst (fails at seeds 1 to 3, a known failure;
        passes with four queues failing)
+
+Spill grants and abandons at 575 MHz
+------------------------------------
+
+The spill engine's layout missed setup on the path from the DRAM arbiter's grant
+queue number through the 1,024-way work select and the idle abandon take to the
+enables of 2,048 queue flags. The plan takes a picked abandon ahead of a grant
+that arrives in the same idle cycle and keeps that grant for after the abandon,
+so the grant no longer reaches the flags. Reading the turn engine for the plan
+found that an idle engine still showed the queue of its last turn to the abort
+test (V0 below). The plan was reviewed from the specification, the plan and the
+turn engine before the RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V0
+     - Queue L's turn is stored and the engine is idle. A write response of L
+       then fails, and before the abandon pick reaches L a grant of another
+       queue G is taken. The abort test reads L's abandon flag, so G's turn
+       is aborted and G's segment is abandoned with no failed write or read of
+       its own.
+     - high
+     - The abort flag is cleared while the engine is idle.
+     - spill unit test idle_meet and the bench's check that every abandon has
+       a failed write or an abandon request behind it (72 unexplained abandons
+       at seeds 1 to 6 on the sources before the fix, none after); top-level
+       bresp_after_turn (a queue with no failing response dropped packets on
+       the sources before the fix)
+   * - V1
+     - The edits move the lines of mutant rows 31, 32 and 79, and the mutant
+       run stops on a row whose line no longer holds its text.
+     - medium
+     - Row 32 follows the new abandon take line with the same fault, and rows
+       31 and 79 follow their lines.
+     - mutant rows 31, 32, 74 and 79, each killed
+   * - V2
+     - A test that aims grants only at the idle cycle after an abandon job
+       never reaches V0, because the queue shown then is the one just
+       abandoned. The pick's lap is about 66 cycles, not 33.
+     - medium
+     - idle_meet also places grants while the pick is still groups away from
+       the failing queue.
+     - spill unit test idle_meet, which failed on the sources before the fix
+   * - V3
+     - A check that a used grant is followed by a pop of its queue fails on a
+       closing queue, whose kept turn pops nothing.
+     - low
+     - A grant counts as served when its turn starts or its queue is
+       abandoned.
+     - spill unit test idle_meet (pass)
+   * - V4
+     - The abandon_burst figures in the known issues could change once idle
+       abandons go first.
+     - low
+     - abandon_burst was run again at seeds 1 to 3: "sht_refill: abandon
+       lost" fires 3, 4 and 4 times, as before.
+     - top-level abandon_burst (known failure at seeds 1 to 3)
+   * - V5
+     - The plan's runs left out the full-size synthesis, whose figures the
+       README gives.
+     - low
+     - make synth was run on the changed sources.
+     - make synth

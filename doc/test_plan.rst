@@ -1691,6 +1691,25 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        ``QSTAT_DRAM`` 0, and the test ends with the failures per round, the
        failure windows, the most abandons seen open at once and the drain
        cycle. The list runs seeds 1 to 3, and seed 4 with ``+FAILING=4``
+   * - bresp_after_turn
+     - write responses that fail after the spill turn that wrote their block
+       has ended. Six lossy queues (queues 0 and 1 of class 0 on ports 0 to
+       2) spill with ``SPILL_TH`` 320, ``SPILL_EXIT`` 100, ``REFILL_TARGET``
+       300 and ``REFILL_POOL_SIZE`` 2,000, and take 110 Gb/s of 64 to 256-byte
+       packets against 75 Gb/s of egress, so that the spill engine writes
+       one-block turns of every queue about two thirds of the time. In each of
+       48 injections the slave holds the response of a fully written block of
+       the next queue in turn failing until the next first burst of any block
+       is presented, which the engine issues as its turn ends, and releases it
+       0 to 31 cycles later, swept over the run, with write latencies of 8,
+       40, 120 and 260 cycles in turn. At least 20 failures must be reached.
+       Only a queue with a failing response of its own may lose packets or
+       raise its ``STATS_DROPS``, every lost packet must belong to such a
+       segment. Every queue must read ``NORMAL`` with ``QSTAT_DRAM`` 0
+       within 600,000 cycles of the end of the traffic, the slave's failed
+       responses and abandoned segments and ``BRESP_ERR_CNT`` must equal the
+       injections, ``RRESP_ERR_CNT`` must be 0, and the counters and blocks
+       are checked as in every migration test. The list runs seeds 1 to 3
    * - header_reread_abandoned
      - a header read of a segment that is already abandoned fails again.
        Queues 256 (A) and 257 (B) of port 4 are lossy with spill enabled,

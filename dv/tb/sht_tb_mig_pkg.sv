@@ -2810,6 +2810,8 @@ package sht_tb_mig_pkg;
       end
       $display("cycle %0d: %s %0d cycles after the traffic ended", cycle,
                drained ? "every queue drained" : "not drained", cycle - traffic_end);
+      tb_check(drained, $sformatf("a queue is not NORMAL with QSTAT_DRAM 0 %0d cycles after the traffic",
+                                  DRAIN_BUDGET));
     endtask
 
     virtual task body();

@@ -60,6 +60,11 @@ PLACE_PINS_ARGS_regs = -exclude left:* -min_distance 1 -min_distance_in_tracks
 # The write enables of the register block's table macros come from registers beside them, and one
 # ended at -1.0 ps of hold at BC after routing, so hold is repaired with a margin in this unit.
 HOLD_SLACK_MARGIN_regs = 20
+# Its thousands of outputs take the hold repair's default budget of buffers, so a second hold pass
+# with a larger budget follows the repair after the clock tree and after global routing, and setup
+# repair follows the latter.
+POST_CTS_TCL_regs = $(abspath syn/hold_repair.tcl)
+POST_GLOBAL_ROUTE_TCL_regs = $(abspath syn/hold_repair_grt.tcl)
 ifdef HOLD_SLACK_MARGIN_$(UNIT)
 export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN_$(UNIT))
 endif
@@ -72,6 +77,12 @@ HOLD_SLACK_MARGIN_refill = 20
 PRE_CTS_TCL_refill = $(abspath syn/port_hold.tcl)
 ifdef PRE_CTS_TCL_$(UNIT)
 export PRE_CTS_TCL = $(PRE_CTS_TCL_$(UNIT))
+endif
+ifdef POST_CTS_TCL_$(UNIT)
+export POST_CTS_TCL = $(POST_CTS_TCL_$(UNIT))
+endif
+ifdef POST_GLOBAL_ROUTE_TCL_$(UNIT)
+export POST_GLOBAL_ROUTE_TCL = $(POST_GLOBAL_ROUTE_TCL_$(UNIT))
 endif
 # The queue manager at 65,536 descriptors holds 1,207 register-file macros in 44 columns, in a
 # core about a millimetre wide. At 55% the columns would leave channels of 6.6 um, too narrow for

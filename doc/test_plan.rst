@@ -1692,24 +1692,34 @@ back. The DRAM latency is 288 cycles (500 ns) unless stated.
        failure windows, the most abandons seen open at once and the drain
        cycle. The list runs seeds 1 to 3, and seed 4 with ``+FAILING=4``
    * - bresp_after_turn
-     - write responses that fail after the spill turn that wrote their block
-       has ended. Six lossy queues (queues 0 and 1 of class 0 on ports 0 to
-       2) spill with ``SPILL_TH`` 320, ``SPILL_EXIT`` 100, ``REFILL_TARGET``
-       300 and ``REFILL_POOL_SIZE`` 2,000, and take 110 Gb/s of 64 to 256-byte
-       packets against 75 Gb/s of egress, so that the spill engine writes
-       one-block turns of every queue about two thirds of the time. In each of
-       48 injections the slave holds the response of a fully written block of
-       the next queue in turn failing until the next first burst of any block
-       is presented, which the engine issues as its turn ends, and releases it
-       0 to 31 cycles later, swept over the run, with write latencies of 8,
-       40, 120 and 260 cycles in turn. At least 20 failures must be reached.
-       Only a queue with a failing response of its own may lose packets or
-       raise its ``STATS_DROPS``, every lost packet must belong to such a
-       segment. Every queue must read ``NORMAL`` with ``QSTAT_DRAM`` 0
-       within 600,000 cycles of the end of the traffic, the slave's failed
-       responses and abandoned segments and ``BRESP_ERR_CNT`` must equal the
-       injections, ``RRESP_ERR_CNT`` must be 0, and the counters and blocks
-       are checked as in every migration test. The list runs seeds 1 to 3
+     - a spill write response that fails after the turn that wrote its block
+       has ended, while other queues take spill turns. Queues 0, 1, 64, 65,
+       128 and 129 (class 0 of the 25 Gb/s ports 0 to 2) are lossy with spill
+       enabled, ``SPILL_TH`` 320, ``SPILL_EXIT`` 100, ``REFILL_TARGET`` 300,
+       ``REFILL_POOL_SIZE`` 2,000, and take 110 Gb/s of 64 to 256-byte
+       packets, so that each spill turn writes one block and the engine is
+       idle between turns. Reads return in 300 to 600 cycles. The write
+       response latency is 8, 40, 120 and 260 cycles (plus 0 to 16) in four
+       quarters of the run. After 20,000 cycles, 48 failures
+       (``+FAILURES=N``) take the queues in turn. Each holds the next response
+       of a fully written block of that queue (L) as failing, and releases it
+       a swept 0 to 31 cycles after a trigger, which is the next first burst
+       of a block (the end of a turn) at even failures and the last beat of a
+       9,216-byte packet sent to another ``SPILLING`` queue (the start of its
+       turn) at odd ones. ``IRQ_STATUS.DRAM_LOST`` must be set within 20,000
+       cycles, the slave must see exactly one abandon, and 300 cycles later
+       ``STATS_DROPS`` of every queue but L must be unchanged. After the drain
+       every queue must be ``NORMAL`` with ``QSTAT_DRAM`` 0, every block of a
+       segment that was not abandoned must have been read back,
+       ``BRESP_ERR_CNT`` must equal the failures, ``RRESP_ERR_CNT`` must be 0,
+       no copy may be dropped at admission and ``STATS_DROPS`` of each queue
+       must count its packets that never left. The lost packets of a queue
+       form runs in its order, and each run must be matched, in order, by a
+       failure of the same queue at or after the last beat of the run's last
+       packet. At least 20 failures must be injected, and the counters and
+       conservation are checked as in every migration test. The model alone
+       would not catch a wrong abandon, because it takes every spilled packet
+       of a queue that has had any abandon as lost. The list runs seeds 1 to 3
    * - header_reread_abandoned
      - a header read of a segment that is already abandoned fails again.
        Queues 256 (A) and 257 (B) of port 4 are lossy with spill enabled,

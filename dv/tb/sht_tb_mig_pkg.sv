@@ -2474,15 +2474,15 @@ package sht_tb_mig_pkg;
 
   // Write responses of spilling queues fail after the turn that wrote their
   // block has ended. Six lossy queues on ports 0 to 2 take 110 Gb/s of 64 to
-  // 256-byte packets against 75 Gb/s of egress, so that the spill engine is
-  // busy about two thirds of the time with one-block turns of every queue. In
-  // each injection the response of a fully written block of the next queue in
-  // turn (L) is held failing until the next first burst of a block of any
-  // queue is presented, which the engine issues as its turn ends, and is
-  // released a swept 0 to 31 cycles later, so that the engine sees it while
-  // idle or as it takes the next grant. Only L may lose packets or count them
-  // in STATS_DROPS, and every packet lost must belong to a segment that had a
-  // failing response of its own.
+  // 256-byte packets against 75 Gb/s of egress, so that the spill engine runs
+  // one-block turns of every queue and is idle between them. In each
+  // injection the response of a fully written block of the next queue in
+  // turn (L) is held failing and released a swept 0 to 31 cycles after a
+  // trigger: the next first burst of a block, which the engine issues as a
+  // turn ends, or the last beat of a 9,216-byte packet to another spilling
+  // queue, whose enqueue gives that queue a block's worth in T and so a
+  // grant. Only L may lose packets or count them in STATS_DROPS, and every
+  // packet lost must belong to a segment with a failing response of its own.
   class test_bresp_after_turn extends sht_mig_test;
     localparam int QUEUE_COUNT = 6;
     localparam real OFFERED_GBPS = 110.0;
@@ -2500,7 +2500,6 @@ package sht_tb_mig_pkg;
     localparam int DRAIN_BUDGET = 600_000;
     localparam int DRAIN_POLL = 1000;
     localparam int MIN_FAILURES = 20;
-    localparam int NEAR_CYCLES = 32;
     int write_latencies[$] = '{8, 40, 120, 260};
     int queues[$];
     int failures = 48;
@@ -2519,6 +2518,7 @@ package sht_tb_mig_pkg;
     longint burst_after[$];
     int burst_after_queue[$];
     int drops_of_failed[$];
+    int after_jumbo;
     longint abandons_of[int][$];
     bit [31:0] drops_seen[int];
     int not_reached;
@@ -2690,6 +2690,7 @@ package sht_tb_mig_pkg;
         while (jumbo.last_cycle == 0 && cycle - start < JUMBO_WAIT) @(negedge env.ctl.clk);
         release_held(id, (jumbo.last_cycle == 0 ? cycle : jumbo.last_cycle) + offset);
         line = $sformatf(", 9,216 bytes to queue %0d in by %0d", other, jumbo.last_cycle);
+        after_jumbo++;
       end
       start = cycle;
       while (!env.dram.block_of[block].failed && cycle - start < FAIL_WAIT) @(negedge env.ctl.clk);
@@ -2816,7 +2817,6 @@ package sht_tb_mig_pkg;
 
     virtual task body();
       int injected;
-      int near = 0;
       int per_queue[int];
       longint traffic_end;
       bit [31:0] value;
@@ -2870,12 +2870,9 @@ package sht_tb_mig_pkg;
       check_lost_runs();
       finish_migration();
 
-      foreach (failed_cycle[i]) begin
-        if (burst_before[i] >= 0 && burst_before[i] <= NEAR_CYCLES) near++;
-      end
       foreach (queues[i]) counts = {counts, $sformatf(" %0d", per_queue[queues[i]])};
-      $display("bresp_after_turn: %0d write responses failed after their turn (per queue%s), %0d within %0d cycles after a block write began, %0d not reached, %0d packets lost",
-               injected, counts, near, NEAR_CYCLES, not_reached,
+      $display("bresp_after_turn: %0d write responses failed after their turn (per queue%s), %0d released after a 9,216-byte packet to another queue and the rest after a block's first burst, %0d not reached, %0d packets lost",
+               injected, counts, after_jumbo, not_reached,
                sht_model_stat(STAT_LOST));
     endtask
   endclass

@@ -145,12 +145,13 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Refill issue decision across a COMMIT (target and pool size changed together) | no burst that neither configuration allows | passes at seeds 1 to 3, no refill read over 30 commit pairs | `make test UNIT=top TEST=refill_commit_mix` |
 | Shaper enable switched by a COMMIT next to a launch, port and class shapers | the launch charged as it was selected | passes at seeds 1 to 3 at both levels, with a launch in t + 1 in 6 of 12 commits of each kind | `make test UNIT=top TEST=shaper_enable_commit` (and `SIM_ARGS=+LEVEL=class`) |
 | Wait of an abandon after a failing spill write | one turn, and one more per abandon taken first | at most 2 turns and 409 cycles over 21 failing writes, seed 1 (the abandon reads and releases a part-read packet before it is reported) | `make test UNIT=spill TEST=bresp_error` |
+| Spill write responses failing after their turn, other queues granted meanwhile (48 failures) | only the failing queue's segment abandoned, every other queue's packets sent | passes at seeds 1 and 2; seed 3 is a known failure (see the known issues) | `make test UNIT=top TEST=bresp_after_turn` |
 | DRAM blocks and copies at the end of every top-level test with a DRAM region | `DRAM_FREE_BLOCKS` plus the blocks counted lost equals the data blocks; every admitted copy left, was counted lost or is held | holds in every such run of the regression, for example 55 + 8 = 63 blocks and 680 = 660 + 20 copies | `make test UNIT=top TEST=bresp_stale_block` |
 | Line and branch coverage of `rtl/` | 90% | 99.13% of lines, 93.21% of branches, 86 of 86 cover points (4 ignored with reasons) | `make coverage` |
 | Mutants, one-line faults drawn across every unit and module | each killed by its test, proved equivalent or waived (two at most) | 66 killed, 9 proved equivalent with eqy, 2 waived (rows 4 and 96), 0 survived | `make mutants` |
 | Protocol models | each within five minutes, no error | migration 1,224,289 states in 255 s, queue manager pipeline 1,987,298 states in 167 s, no error or deadlock, on the 8-core machine under a load average near 45 | `make model` |
 | Queue order proof | a whole migration | bounded at 16 cycles after reset, which holds a spill, close and splice of one queue while another is served | `make formal` |
-| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` (caches of 256) and `admit` pass every check; `sched` at its full 1,024 queues routes with no DRC violation and is proved equal but misses WC setup by 124.1 ps, `spill` misses WC setup by 18.2 ps, `regs` meets setup but misses BC hold by 11.8 ps, and `qm` at its full 65,536 descriptors does not complete (see the table below and the known issues) | `make pnr` |
+| Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` (caches of 256), `admit`, `spill` and `regs` pass every check; `sched` at its full 1,024 queues routes with no DRC violation and is proved equal but misses WC setup by 124.1 ps, and `qm` at its full 65,536 descriptors stops in global routing (see the table below and the known issues) | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,448 checks at cycle 68,981 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
 | Full-size synthesis, slow corner | 1.739 ns | missed by 48 ps by the layout estimate, 965,549 cells, 141,961 registers, 2,141,731 um2; the latest path runs in the scheduler from a pass slack flag to the launch queue number (-48.5 ps, `u_sched.pass_slack_r[3]` to `u_sched.launch_qid_r[1]`), and the next paths of other kinds are `i_in_tuser` to the ingress beat RAM's write data (+26.9 ps) and the APB state to `o_in_tready` (+308.0 ps); with the unit borders kept (`SYNTH_UNIT_BORDERS=1`) it misses by 72 ps, from the scheduler's launch valid flag to the launch queue number | `make synth` |
@@ -169,9 +170,9 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | `dram_blk` (caches of 256) | 10,898 | 4,133 | +209.6 / +477.2 | +68.1 / +11.6 | 0 | equal |
 | `admit` | 70,656 | 17,947 | +86.2 / +426.8 | +45.0 / +12.2 | 0 | equal |
 | `sched` (1,024 queues) | 453,293 | 55,145 | -124.1 / +504.9 | +48.7 / +13.7 | 0 | equal |
-| `spill` | 195,116 | 36,437 | -18.2 / +407.5 | +32.1 / +6.9 | 0 | equal |
-| `regs` | 201,252 | 85,088 | +36.1 / +386.0 | +41.9 / -11.8 | 0 | equal |
-| `qm` (65,536 descriptors) | | | not reached | not reached | not reached | not run |
+| `spill` | 188,722 | 35,788 | +46.8 / +394.9 | +45.7 / +15.3 | 0 | equal |
+| `regs` | 235,971 | 87,978 | +28.4 / +371.8 | +60.5 / +16.0 | 0 | equal |
+| `qm` (65,536 descriptors) | | | stops in global routing | | | not run |
 
 The synthesis figure is the tool's estimate with wires, clock tree and port buffers, on this state.
 `make pnr` lays the block out unit by unit from `syn/config.mk` and `syn/sht.sdc`, each unit at the
@@ -182,13 +183,17 @@ scheduler and the queue manager are laid out at full size. Units with macros are
 columns, and the cell buffer in macro rows, by `syn/macro_columns.tcl`, with every macro in R0 and its
 pins off the M3 and M5 tracks. The corner report reads the worst path of every path group, paths between
 ports among them, and gives the ports' virtual clock the span of each corner's own clock tree (see the
-microarchitecture document, Constraints), and refill's hold repair leaves output hold to that report. The `refill` row was laid out on the sources of this state
-and read again by `make pnr-recheck` (corner report and equivalence with the present sources). The
-`dram_arb`, `sched`, `mcast`, `mcast_count`, `admit`, `regs` and `spill` rows were laid out on sources
-whose units are unchanged in this state. The other rows are of layouts made on earlier states whose
-units are unchanged since, and their routed netlists were read again against those sources by
-`make pnr-recheck`. The `qm` row has no figures: both runs at full size stopped before routing (see the
-known issues). The gate-level rows above were run on the netlist of the synthesis row.
+microarchitecture document, Constraints), and refill's hold repair leaves output hold to that report.
+The register block's hold repair gets a second pass with a larger buffer budget after the clock tree and
+after global routing (`syn/hold_repair.tcl`, `syn/hold_repair_grt.tcl`). The `spill` and `regs` rows
+were laid out on the sources and settings of this state, and `sched` and `qm` were laid out again on
+sources whose units are unchanged in this state, with the same `sched` figures as before. Only the
+spill engine's RTL changed in this state, so the other units were not laid out again after that change.
+The `refill`, `dram_arb`, `mcast`, `mcast_count` and `admit` rows were laid out on sources whose units
+are unchanged in this state. The other rows are of layouts made on earlier states whose units are
+unchanged since, and their routed netlists were read again against those sources by
+`make pnr-recheck`. The `qm` row has no figures: its runs at full size stopped in global routing (see
+the known issues). The gate-level rows above were run on the netlist of the synthesis row.
 The whole block, about 966,000 cells, is only synthesized and timed (`make synth`). No release is
 stated: `make pnr` does not pass (see the known issues).
 
@@ -254,7 +259,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 
 | Item | Reason |
 |---|---|
-| `make pnr` fails | units are laid out one at a time, and ten pass every check. `sched` at its full 1,024 queues routes with no DRC violation, is proved equal and meets hold, but misses WC setup by 124.1 ps on the cap limits that the class shapers form from their configuration inputs (`u_class.g_class_shaper[3].u_shaper.limit_high_carry_r`, from `i_eclass_cfg`), which the constraints give 30% of the period outside the block; before its buckets were split into segments with registered carries it missed by 145.0 ps, and a second change of this state (the high carry in the cap compare and the launch's class modes from registered copies) gave -146.9 ps and was taken back. Closing it needs the configuration registered once more, which moves the cycle from which a commit's rates reach the buckets, or a stated exception for configuration inputs. `spill`, at 35% core utilization with its ports on the top and bottom edges, routes clean and is proved equal but misses WC setup by 18.2 ps from port `i_sp_grant_qid[0]` to `u_flags.abandon_want_r[811]`. `regs` meets setup (+36.1 ps) but misses BC hold by 11.8 ps on register-to-macro write data in a table (`g_row[1].g_col[1].u_macro/wdata_in[27]`), with a 20 ps hold margin. `qm` at its full 65,536 descriptors (1,207 register-file macros) did not complete: at 35% utilization the core is 994,336 um2 in 44 macro columns, placement took 21 minutes, the next-descriptor RAMs' write data missed setup by 4,360 ps after placement, and the host stopped the run 8 minutes into the clock tree; at 55% the columns leave channels of 6.6 um, under the 10 um minimum, and the floorplan stops. Two or more attempts were made at each. No release is stated |
+| `make pnr` fails | units are laid out one at a time, and twelve pass every check. `sched` at its full 1,024 queues routes with no DRC violation, is proved equal and meets hold, but misses WC setup by 124.1 ps on the cap limits that the class shapers form from their configuration inputs (`u_class.g_class_shaper[3].u_shaper.limit_high_carry_r`, from `i_eclass_cfg`), which the constraints give 30% of the period outside the block. Its 100 worst WC endpoints also hold register-to-register paths missing by 80 to 103 ps (class deficits to the hold fit and look-ahead bytes, queue idle flags to the weighted first-set search, the launch queue number), so registering the configuration alone would not close it; no scheduler change was made in this state, and its layout, run again on unchanged sources, gave the same figures. `qm` at its full 65,536 descriptors (1,207 register-file macros in 44 columns of a 999 um core) stops in global routing with congestion (GRT-0116) on M6, the only horizontal layer over the macro columns, after about 41 minutes; after the clock tree its WC setup was -1,253 ps with 2,283 failing ends, on the read gathers of the deep RAMs, on state stages whose tables stand up to 975 um apart and on ports placed far apart. A floorplan with the columns ordered by RAM group, the ports in a band under the tables and a placement density of 0.35 also stopped in global routing and was not kept. Registered row selects in the RAM wrapper, a next-pointer write one cycle later and a free list decoupled from the enqueue valid were planned and reviewed but not built. Two or more attempts were made at each. No release is stated |
 | Synthesis timing | the full-size layout estimate misses 1.739 ns by 48 ps (`make synth`), on the scheduler's path from a pass slack flag to the launch queue number, and by 72 ps with the unit borders kept (`SYNTH_UNIT_BORDERS=1`), from the launch valid flag to the launch queue number. Estimates of one state differ by some tens of ps between runs (from 1 ps to 48 ps with this scheduler), and the scheduler's layout misses by more (see `make pnr` above) |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
 | `IRQ_STATUS.DRAM_LOST` set twice per abandon | the spill engine's abandon report sets the cause when it counts the segment's lost blocks, and the abandon sets it again 300 to 600 cycles later with `STATUS.DRAM_LOST`, where the Errors section sets both bits once, together. Software that clears the cause after the first setting sees a second interrupt for the same abandon. Found by `header_reread_abandoned`, which therefore allows two settings per abandon; not fixed |
@@ -268,6 +273,8 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Early TLAST corrections of multicast copies | they wait on admission's release port for corrections, which is not ready in a cycle with a launch release, so multicast packets that end early can still hold replication at a full launch rate. Found by reading the RTL; no test offers that traffic |
 | Late DRAM block bound not shown to fail | `bresp_bound_exact` reaches place 4 and catches a refill-read hold one cycle shorter, but a deliberate test bug that marks the blocks of a failing write's queue one cycle late is not caught, because place 5 needs the spill engine to issue a first burst in every cycle from F - 1 to F + 3 on an idle address path, which no test produces |
 | Test `refill_many_queues` (top, seed 4, 66 queues) fails | three copies of queue 136, decided at cycles 13,607, 13,760 and 13,799, are dropped where the model admits them (6 model errors). The cause, in the design or the model, was not found. Seeds 1 to 3 with 120 queues and seed 1 with 90 queues pass |
+| Test `bresp_after_turn` (top, seed 3) fails | `STATS_DROPS` of queue 0 rises from 16 to 257 by cycle 61429, 314 cycles after queue 1's write response failed, and the test allows that rise only to queue 1. Queue 0's own response had failed at cycle 58195 with no drop counted 300 cycles later, the lost-run check matches its lost packets to its own failures, and the model reports no error, so the drops may be its own abandon counted late. Whether the design or the test's window is at fault was not settled. Seeds 1 and 2 pass; before the spill engine stopped taking an abort from the queue of its last turn while idle, all of seeds 1 to 6 failed |
+| Reference model and wrong abandons | the model takes every spilled packet of a queue that has had any abandon as lost, and judges a missing packet only when a later one of its queue leaves, so it alone does not catch a segment abandoned without a failure of its own; `bresp_after_turn` checks that with `STATS_DROPS` and the lost runs |
 | Spill exit scan allowance | the spill unit test `exit_scan` allows 50 cycles from the clearing of a queue's exit condition to its close for a scan read made before the clear. Seed 2 on the spill engine with the registered spill read and seed 3 on the one before it were seen at 60 cycles; both pass on this state (`make test UNIT=spill TEST=exit_scan SEED=2`). The specification gives no bound, so the allowance is not one that the design is known to keep |
 | Abandons while `IRQ_STATUS.DRAM_LOST` stays set | the release of an abandon's popped cells is bounded by the cycle in which the abandon sets `STATUS.DRAM_LOST` and `IRQ_STATUS.DRAM_LOST`; when software leaves the interrupt set across abandons, a later abandon shows no edge at the ports, and a model cannot tell when its release became visible |
 | Shaper debt floor in the model | the specification stops charging a bucket more than 2^24 bytes in debt; the reference model does not, and no test reaches the floor |

@@ -1899,7 +1899,7 @@ Physical design
 ---------------
 
 The full block is synthesized and timed at the slow corner by ``make synth``,
-and is laid out unit by unit by ``make pnr``, because at about 966,000 cells it
+and is laid out unit by unit by ``make pnr``, because at about 970,000 cells it
 is far past the 40,000 cells of a single layout. Every unit is taken from the
 same sources with one flow configuration (``syn/config.mk``) and one set of
 constraints (``syn/sht.sdc``), which synthesis reads too. Each unit keeps the
@@ -1936,15 +1936,18 @@ registers in 183,198 cells) that exist at no full size.
 
 The queue manager is laid out at its full size of 1,024 queues and 65,536
 descriptors, with 1,207 register-file macros, and ``make pnr`` does not
-complete it. At 35% core utilization its core is 994,336 um\ :sup:`2`, and
-the macros stand in 44 columns with channels of 14.3 um. Global placement
-took 21 minutes, and after placement the write data of the next-descriptor
-RAMs (``u_deq.g_slot[1].u_next``) missed setup by 4,360 ps, since each write
-net reaches macros across the core. The run was ended by a kill signal from
-the host, while its memory was nearly used up, 8 minutes into the clock tree
-and about 40 minutes after synthesis began. At 55% the macro
-columns would leave channels of 6.6 um, below the 10 um that their pin
-escapes are given, so the floorplan stopped there. No routed figure exists.
+complete it. At 35% core utilization its core is 999 um square, and the
+macros stand in 44 columns with channels of 14.3 um, in the order of their
+instance names, so the 1,024-entry tables that one state stage reads stand up
+to 975 um apart with the deep descriptor and link RAMs between them. After the
+clock tree the slow corner misses setup by 1,253 ps at 2,283 ends, on the
+read gathers of the deep RAMs, on those state stages and on ports placed far
+apart, and global routing stops with congestion on M6, the only horizontal
+layer over the columns, about 41 minutes into the run. Columns ordered by RAM
+group, with the ports in a band under the tables and a placement density of
+0.35, also stopped in global routing. At 55% the macro columns would leave
+channels of 6.6 um, below the 10 um that their pin escapes are given, so the
+floorplan stops there. No routed figure exists.
 
 Constraints
 ~~~~~~~~~~~
@@ -1973,6 +1976,17 @@ corners, padding its 2,048 work and pending outputs would take the repair's
 whole buffer budget and leave the rest RAM's macro inputs short of hold. The
 corner report lifts the exception and times output hold with each corner's own
 span, like every other path.
+
+The register block keeps its outputs in the hold repair, since leaving them
+to the corner report left them 53 ps short at WC and 23 ps at BC, and padding
+them against the range over both corners takes the repair's default budget of
+buffers (20% of the instances) with register-to-macro write data still short.
+A second hold pass with a budget of 60% follows the flow's repair after the
+clock tree (``syn/hold_repair.tcl``) and after global routing
+(``syn/hold_repair_grt.tcl``), where a setup repair then wins back what the
+hold cells took. With ``make pnr PNR_UNITS=regs`` the unit has 235,971 cells,
+routes with no DRC violation, is proved equal and meets timing at both corners
+(setup WC +28.4 ps, hold BC +16.0 ps).
 
 Flow
 ~~~~
@@ -2076,9 +2090,17 @@ data (that run was ended by the host during global routing). A horizontal wire c
 a column on M6 alone. At 35%, with the ports off the left edge, the overflow
 was 11,191 tracks (10,351 on M6) and 5,918 after the repair, and the router
 went from 12,354 violations in its first iteration to none. With the read
-release, ``make pnr PNR_UNITS=spill`` routes it with no DRC violation and it is
-proved equal, but it misses setup at the slow corner by 18.2 ps, from the
-input port ``i_sp_grant_qid[0]`` to ``u_flags.abandon_want_r[811]``.
+release, ``make pnr PNR_UNITS=spill`` routed it with no DRC violation, but it
+missed setup at the slow corner by 18.2 ps, from the input port
+``i_sp_grant_qid[0]`` through the work select and the idle abandon take to the
+enables of the queue flags. An idle engine now takes a picked abandon ahead
+of a grant of the same cycle and keeps the grant, so the grant reaches only
+the turn engine's own registers, and the writer registers the DRAM base ahead
+of its block address adder. Its hold is repaired with a 20 ps margin, because
+one register-to-register bit then missed BC hold by 0.8 ps without one. With
+``make pnr PNR_UNITS=spill`` it has 188,722 cells in 35,788 um\ :sup:`2`,
+routes with no DRC violation, is proved equal and meets timing at both
+corners (setup WC +46.8 ps, hold BC +15.3 ps).
 
 Refill is laid out at full size, with its 98 register-file macros in columns,
 at 35% core utilization. Its hold is repaired with a 20 ps margin, because a
@@ -2111,8 +2133,10 @@ Unit sizes
 The table gives each unit of ``sht_top`` at full size, as synthesized by
 ``make synth`` with ``SYNTH_UNIT_BORDERS=1``, which keeps the borders where the
 layout cuts the block. Cells include the macros, and the area is that of the
-cells and macros. Without the borders, ``make synth`` gives 965,549 cells,
-141,961 registers and 2,141,731 um\ :sup:`2`.
+cells and macros. The table was made on an earlier state, and of its units
+only the spill engine has changed since. Without the borders, ``make synth``
+gives 970,042 cells, 141,990 registers and 2,141,942 um\ :sup:`2` on this
+state.
 
 .. list-table::
    :header-rows: 1
@@ -2212,14 +2236,16 @@ which no make target runs.
 Timing at full size
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` misses the 1,739 ps clock by 48 ps by its estimate of the
+``make synth`` misses the 1,739 ps clock by 67 ps by its estimate of the
 layout (wires, clock tree and port buffers), on the scheduler's path from a
-pass slack flag to the launch queue number (``u_sched.pass_slack_r[3]`` to
-``u_sched.launch_qid_r[1]``, -48.5 ps). With the unit borders kept
-(``SYNTH_UNIT_BORDERS=1``) it misses by 72 ps, from the launch valid flag to
-the launch queue number (``u_sched.launch_valid_r`` to
-``u_sched.launch_qid_r[8]``). Estimates of one state differ by some tens of ps
-between runs (from 1 ps to 48 ps with this scheduler). With ideal wires, before
+class hold valid flag to the output queue number
+(``u_sched.u_class.hold_valid_r[5]`` to ``u_sched.out_qid_r[4]``, -66.5 ps),
+and so fails. On an earlier state of the same scheduler it missed by 48 ps
+from a pass slack flag to the launch queue number, and with the unit borders
+kept (``SYNTH_UNIT_BORDERS=1``) by 72 ps, from the launch valid flag to the
+launch queue number. Estimates of one state differ by some tens of ps between
+runs (from 1 ps to 67 ps with this scheduler). The rest of this section was
+read on that earlier state. With ideal wires, before
 any buffering, the worst slack is -7,062 ps, at the multicast counters' hit
 flags (``u_mcast_count.old_entry_hit_r``, from the dequeue's
 ``out_desc_r``), followed by the scheduler's passed flag of a queue visit

@@ -154,7 +154,7 @@ of the design in one run of `.ci/run`, seed 1 unless the command names another.
 | Layout, unit by unit | every net routed, no DRC, no negative slack at WC and BC, routed netlist equal | `mcast`, `mcast_count`, `deq`, `cellbuf` (8 banks of 512 rows), `stats`, `ingress`, `dram_arb`, `refill`, `dram_blk` (caches of 256), `admit`, `spill` and `regs` pass every check; `sched` at its full 1,024 queues routes with no DRC violation and is proved equal but misses WC setup by 124.1 ps, and `qm` at its full 65,536 descriptors stops in global routing (see the table below and the known issues) | `make pnr` |
 | Gate-level smoke test of the full-size synthesized netlist | passes | passes, 4,448 checks at cycle 68,981 | `make gate-smoke` |
 | Control outputs of the synthesized netlist started from X | known from the first cycle after reset | known in every one of 4,000 cycles after reset | `make gate-xcheck` |
-| Full-size synthesis, slow corner | 1.739 ns | missed by 48 ps by the layout estimate, 965,549 cells, 141,961 registers, 2,141,731 um2; the latest path runs in the scheduler from a pass slack flag to the launch queue number (-48.5 ps, `u_sched.pass_slack_r[3]` to `u_sched.launch_qid_r[1]`), and the next paths of other kinds are `i_in_tuser` to the ingress beat RAM's write data (+26.9 ps) and the APB state to `o_in_tready` (+308.0 ps); with the unit borders kept (`SYNTH_UNIT_BORDERS=1`) it misses by 72 ps, from the scheduler's launch valid flag to the launch queue number | `make synth` |
+| Full-size synthesis, slow corner | 1.739 ns | missed by 67 ps by the layout estimate, so `make synth` fails; 970,042 cells, 141,990 registers, 2,141,942 um2; the latest path runs in the scheduler from a class hold valid flag to the output queue number (-66.5 ps, `u_sched.u_class.hold_valid_r[5]` to `u_sched.out_qid_r[4]`), and the next path of another kind is `i_in_tuser` to the ingress beat RAM's write data (+21.1 ps) | `make synth` |
 | RAM macros at full size | | 517 fakeram7 256 x 256 and 2,215 fakeregfile 128 x 64 (2,247 with the unit borders kept) | `make synth` |
 
 | Unit laid out | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
@@ -194,7 +194,7 @@ are unchanged in this state. The other rows are of layouts made on earlier state
 unchanged since, and their routed netlists were read again against those sources by
 `make pnr-recheck`. The `qm` row has no figures: its runs at full size stopped in global routing (see
 the known issues). The gate-level rows above were run on the netlist of the synthesis row.
-The whole block, about 966,000 cells, is only synthesized and timed (`make synth`). No release is
+The whole block, about 970,000 cells, is only synthesized and timed (`make synth`). No release is
 stated: `make pnr` does not pass (see the known issues).
 
 ## Running
@@ -260,7 +260,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 | Item | Reason |
 |---|---|
 | `make pnr` fails | units are laid out one at a time, and twelve pass every check. `sched` at its full 1,024 queues routes with no DRC violation, is proved equal and meets hold, but misses WC setup by 124.1 ps on the cap limits that the class shapers form from their configuration inputs (`u_class.g_class_shaper[3].u_shaper.limit_high_carry_r`, from `i_eclass_cfg`), which the constraints give 30% of the period outside the block. Its 100 worst WC endpoints also hold register-to-register paths missing by 80 to 103 ps (class deficits to the hold fit and look-ahead bytes, queue idle flags to the weighted first-set search, the launch queue number), so registering the configuration alone would not close it; no scheduler change was made in this state, and its layout, run again on unchanged sources, gave the same figures. `qm` at its full 65,536 descriptors (1,207 register-file macros in 44 columns of a 999 um core) stops in global routing with congestion (GRT-0116) on M6, the only horizontal layer over the macro columns, after about 41 minutes; after the clock tree its WC setup was -1,253 ps with 2,283 failing ends, on the read gathers of the deep RAMs, on state stages whose tables stand up to 975 um apart and on ports placed far apart. A floorplan with the columns ordered by RAM group, the ports in a band under the tables and a placement density of 0.35 also stopped in global routing and was not kept. Registered row selects in the RAM wrapper, a next-pointer write one cycle later and a free list decoupled from the enqueue valid were planned and reviewed but not built. Two or more attempts were made at each. No release is stated |
-| Synthesis timing | the full-size layout estimate misses 1.739 ns by 48 ps (`make synth`), on the scheduler's path from a pass slack flag to the launch queue number, and by 72 ps with the unit borders kept (`SYNTH_UNIT_BORDERS=1`), from the launch valid flag to the launch queue number. Estimates of one state differ by some tens of ps between runs (from 1 ps to 48 ps with this scheduler), and the scheduler's layout misses by more (see `make pnr` above) |
+| Synthesis timing, `make synth` fails | the full-size layout estimate misses 1.739 ns by 67 ps on the scheduler's path from a class hold valid flag to the output queue number, and `make synth` fails whenever the estimate misses the clock. With the unit borders kept (`SYNTH_UNIT_BORDERS=1`) it missed by 72 ps on an earlier state of the same scheduler, which was not run again. Estimates of one state differ by some tens of ps between runs (from 1 ps to 67 ps with this scheduler), and the scheduler's layout misses by more (see `make pnr` above) |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
 | `IRQ_STATUS.DRAM_LOST` set twice per abandon | the spill engine's abandon report sets the cause when it counts the segment's lost blocks, and the abandon sets it again 300 to 600 cycles later with `STATUS.DRAM_LOST`, where the Errors section sets both bits once, together. Software that clears the cause after the first setting sees a second interrupt for the same abandon. Found by `header_reread_abandoned`, which therefore allows two settings per abandon; not fixed |
 | Test `abandon_burst` (top, seeds 1 to 3) fails: more than four abandons at once hang their queues | refill queues the spill engine's abandon reports in four entries, and the spill engine reports with no back-pressure. When the write responses of eight spilling queues, each with refill reads in flight and landed cells, fail within 8 cycles, the fifth and later reports find the queue full and are lost (assertion `sht_refill: abandon lost`, 3, 4 and 4 times at seeds 1 to 3). Each such queue reads `NORMAL` with `QSTAT_DRAM` never cleared, its refill cells are never freed, its lost packets are not counted in `STATS_DROPS`, and by reading the RTL the spill engine takes no turn of it again. Four at once pass (`+FAILING=4`), five lose one. Mending it needs the spill engine to take an abandon only while refill has room, which changes the spill engine and its layout; not fixed. The six segment start slots of refill are enough only while at most four abandons are queued |

@@ -1978,7 +1978,7 @@ corner report lifts the exception and times output hold with each corner's own
 span, like every other path.
 
 The register block keeps its outputs in the hold repair, since leaving them
-to the corner report left them 53 ps short at WC and 23 ps at BC, and padding
+to the corner report left the unit 53 ps short of hold at WC and 23 ps at BC, and padding
 them against the range over both corners takes the repair's default budget of
 buffers (20% of the instances) with register-to-macro write data still short.
 A second hold pass with a budget of 60% follows the flow's repair after the

@@ -1384,8 +1384,8 @@ module tb_spill;
             p_grant
         ) && (test_name != "idle_meet" || drain || cycle % 1000 < 600)) begin
       qid_t q;
-      early_chosen = 0;
       bit found;
+      early_chosen = 0;
       found = 0;
       q = pick_queue();
       foreach (queues[i]) begin

@@ -259,7 +259,7 @@ another is served (`make formal`). Verilator measures line and branch coverage (
 
 | Item | Reason |
 |---|---|
-| `make pnr` fails | units are laid out one at a time, and twelve pass every check. `sched` at its full 1,024 queues routes with no DRC violation, is proved equal and meets hold, but misses WC setup by 124.1 ps on the cap limits that the class shapers form from their configuration inputs (`u_class.g_class_shaper[3].u_shaper.limit_high_carry_r`, from `i_eclass_cfg`), which the constraints give 30% of the period outside the block. Its 100 worst WC endpoints also hold register-to-register paths missing by 80 to 103 ps (class deficits to the hold fit and look-ahead bytes, queue idle flags to the weighted first-set search, the launch queue number), so registering the configuration alone would not close it; no scheduler change was made in this state, and its layout, run again on unchanged sources, gave the same figures. `qm` at its full 65,536 descriptors (1,207 register-file macros in 44 columns of a 999 um core) stops in global routing with congestion (GRT-0116) on M6, the only horizontal layer over the macro columns, after about 41 minutes; after the clock tree its WC setup was -1,253 ps with 2,283 failing ends, on the read gathers of the deep RAMs, on state stages whose tables stand up to 975 um apart and on ports placed far apart. A floorplan with the columns ordered by RAM group, the ports in a band under the tables and a placement density of 0.35 also stopped in global routing and was not kept. Registered row selects in the RAM wrapper, a next-pointer write one cycle later and a free list decoupled from the enqueue valid were planned and reviewed but not built. Two or more attempts were made at each. No release is stated |
+| `make pnr` fails | units are laid out one at a time, and twelve pass every check. `sched` at its full 1,024 queues routes with no DRC violation, is proved equal and meets hold, but misses WC setup by 124.1 ps on the cap limits that the class shapers form from their configuration inputs (`u_class.g_class_shaper[3].u_shaper.limit_high_carry_r`, from `i_eclass_cfg`), which the constraints give 30% of the period outside the block. Its 100 worst WC endpoints also hold register-to-register paths missing by 80 to 103 ps (class deficits to the hold fit and look-ahead bytes, queue idle flags to the weighted first-set search, the launch queue number), so registering the configuration alone would not close it; no scheduler change was made in this state, and its layout, run again on unchanged sources, gave the same figures. `qm` at its full 65,536 descriptors (1,207 register-file macros in 44 columns of a 999 um core) stops in global routing with congestion (GRT-0116) on M6, the only horizontal layer over the macro columns, after about 41 minutes; after the clock tree its WC setup was -1,253 ps with 2,283 failing ends, on the read gathers of the deep RAMs, on state stages whose tables stand up to 975 um apart and on ports placed far apart. A floorplan with the columns ordered by RAM group, the ports in a band under the tables and a placement density of 0.35 also stopped in global routing and was not kept. Registered row selects in the RAM wrapper, a next-pointer write one cycle later and a free list decoupled from the enqueue valid were planned and reviewed, but they are not in this state and were not laid out. Two or more attempts were made at each. No release is stated |
 | Synthesis timing, `make synth` fails | the full-size layout estimate misses 1.739 ns by 67 ps on the scheduler's path from a class hold valid flag to the output queue number, and `make synth` fails whenever the estimate misses the clock. With the unit borders kept (`SYNTH_UNIT_BORDERS=1`) it missed by 72 ps on an earlier state of the same scheduler, which was not run again. Estimates of one state differ by some tens of ps between runs (from 1 ps to 67 ps with this scheduler), and the scheduler's layout misses by more (see `make pnr` above) |
 | Tests `budget_egress_hold` (top, seeds 1 to 3) fail | with the buffer budget met exactly and the egress stream held, `o_in_tready` is low every other cycle in the middle of admitted 9,216-byte packets while about 4,000 cells are free (2,957, 2,862 and 2,202 such cycles). The cell buffer's bank pick takes the lowest eligible banks, so the buffer fills from bank 0 and the free rows gather in the top three banks, and with three or fewer usable banks the ingress write is ready only in alternate cycles, refill turn or not. The design before the registered readies refused fewer cycles (634 against 3,740 at seed 1) but fails the same test when fewer than two banks are usable. No data is lost and every run ends. `BUF_STALL_CNT` reads 0, since the buffer never has fewer than two free cells. Taking turns only while a refill cell waits removes the alternate refusals, and a pick that starts at a rotating bank removed every refusal in a trial copy, at a cost on the pick path that was not synthesized |
 | `IRQ_STATUS.DRAM_LOST` set twice per abandon | the spill engine's abandon report sets the cause when it counts the segment's lost blocks, and the abandon sets it again 300 to 600 cycles later with `STATUS.DRAM_LOST`, where the Errors section sets both bits once, together. Software that clears the cause after the first setting sees a second interrupt for the same abandon. Found by `header_reread_abandoned`, which therefore allows two settings per abandon; not fixed |

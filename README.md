@@ -216,10 +216,13 @@ stated: `make pnr` does not pass (see the known issues).
 | `make model` | the Murphi models of the migration protocol and the queue manager pipeline (needs rumur) |
 
 A full run of `.ci/run` (lint, elaboration, the regression, mutants, proofs and coverage, with lint,
-elaboration and the proofs beside the regression) took 32 minutes on the 8-core build machine, from a
-clean clone with an empty `HOME`: lint 113 s, elaboration 4 s, the regression 1,389 s with the proofs
-(824 s) beside it, mutants 137 s and coverage 398 s, "535 passed, 0 failed" with 7 known failures
-reported. It prints the time of each step. The regression starts its longest runs
+elaboration and the proofs beside the regression) from a clean clone with an empty `HOME` took 32
+minutes on the 8-core build machine on an earlier state. On this state's RTL, with layouts and a synthesis
+running beside it, it took 81 minutes: lint 176 s, elaboration 7 s, the regression 3,428 s with the
+proofs (1,604 s) beside it, mutants 354 s (66 killed, 9 proved, 2 waived, 0 survived), "540 passed,
+0 failed" with 8 known failures reported; its coverage step failed, because Verilator refused a
+declaration after a statement in the spill bench, which was then moved and the spill coverage runs
+passed. It prints the time of each step. The regression starts its longest runs
 first, by `dv/tests/durations.txt`, which `scripts/regress.sh` writes after each run to
 `build/sim/durations.txt`.
 
